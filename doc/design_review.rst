@@ -1,0 +1,166 @@
+==========================
+Gazipur-IFU Design Review
+==========================
+
+1 Method
+========
+
+The plan was reviewed against the requirements by reviewers who had no part
+in it. They worked concrete cases through it, recomputed its budgets, and
+reported only faults that they could show with a failing case. A second review
+of the plan added six cases. Every fault is listed below with the change it
+caused and the test that covers it. A test named here is in the ``make test``
+list unless the row says otherwise.
+
+2 First Review
+==============
+
+The findings of the first review are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - DR-1
+     - A taken 32-bit call at byte 62 of a line: nothing fetches or translates
+       its second half, so the aligner joins the wrong halfword or waits for
+       ever
+     - high
+     - The FTQ entry is flagged and fetch reads and translates the following
+       window before the target
+     - not yet: needs predicted-taken blocks from the BTB
+   * - DR-2
+     - A mispredict in the youngest entry of a full FTQ takes the index of the
+       uncommitted head
+     - high
+     - The redirect waits at P0 and F0 until commit frees an entry
+     - ``nextpc_dr2_full_ftq_redirect``, ``top_dr2_full_ftq``
+   * - DR-3
+     - Two address spaces at one VA in one domain, switched without
+       ``sfence.vma``, share micro-op cache lines
+     - high
+     - A micro-op cache hit also needs an ITLB hit with execute permission and
+       an I-cache tag hit in the recorded way
+     - not yet: the micro-op cache is not built
+   * - DR-4
+     - Wrong-path lines stay in the deferred fill buffer after the squash, and
+       cold code loses lines before commit
+     - high
+     - 16-line buffer, entries freed when all their blocks are squashed,
+       emptied on a domain switch, written on commit
+     - not yet: the deferred fill buffer is not built
+   * - DR-5
+     - An errored prefetch or wrong-path line is installed and later decoded
+       without a fault
+     - high
+     - An errored line is never installed or buffered, and only a waiting
+       demand fetch faults
+     - ``ifetch_dr5_error_line_not_installed``, ``top_dr5_l2_error``
+   * - DR-6
+     - A P2 override of a block already in fetch duplicates or loses
+       micro-ops, and the micro-BTB never learns blocks without a taken branch
+     - high
+     - The override kills the block and everything younger and refetches it,
+       and the micro-BTB describes blocks of any kind
+     - not yet: the predictors are not built
+   * - DR-7
+     - A stale BTB entry predicts taken at a non-branch, and a micro-op cache
+       hit follows it unchecked
+     - high
+     - The micro-op cache path checks the predicted-taken offset like the
+       aligner does
+     - not yet: needs the BTB and the micro-op cache
+   * - DR-8
+     - Loops with an instruction crossing a 64-byte line always fall back to
+       legacy decode
+     - high
+     - A micro-op cache line may hold an instruction that crosses into the
+       next line of the same page and records that line's way
+     - not yet: the micro-op cache is not built
+   * - DR-9
+     - One 32-byte block a cycle delivers 6.0 to 6.4 micro-ops a cycle, below
+       7.2
+     - high
+     - Blocks run to the end of the 64-byte line, and the BTB and micro-op
+       cache read both regions in one cycle
+     - not yet: the micro-op cache is not built
+   * - DR-10
+     - The FTQ lifetime is 8 + D + 1 cycles, not 7 + D
+     - medium
+     - The throughput runs use a back end that commits within 15 cycles
+     - not yet: the throughput runs need the micro-op cache
+   * - DR-11
+     - Fill writes that win the SRAM port after a mispredict push the decode
+       path to 13 cycles
+     - high
+     - The first read after a redirect wins the port
+     - ``ifetch_dr11_redirect_wins_port``, ``top_dr11_fills_at_redirect``
+
+3 Second Review
+===============
+
+The cases of the second review are listed in the following table. Each held
+for the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - R2-1
+     - A micro-op cache line of a region entered at its base can start with
+       the second instruction of a pair fused across the region boundary, so
+       a jump to the base skips the first instruction
+     - high
+     - The tag holds the address of the line's first instruction, and a hit
+       needs it to equal the block start or the end of the preceding
+       instruction
+     - not yet: the micro-op cache is not built
+   * - R2-2
+     - After a snoop and ``fence.i``, fetch joins a miss that was pending
+       before them and executes stale code; a walk pending at
+       ``sfence.vma`` refills the flushed ITLB
+     - high
+     - Snoops, ``fence.i``, ``sfence.vma`` and domain switches close pending
+       misses to joins and installation, and ``sfence.vma`` drops a pending
+       walk's result
+     - ``ifetch_snoop_pending_miss``, ``ifetch_fencei_pending_miss``,
+       ``ifetch_sfence_pending_walk``
+   * - R2-3
+     - A landing-pad hold waits for a resolution that arrived before the
+       block reached the guard, and the core hangs
+     - high
+     - The jump's resolved state is kept with the target block; jumps through
+       x1, x5 and x7 need no landing pad, as Zicfilp defines
+     - not yet: the guard is not built
+   * - R2-4
+     - Return stacks keep one tenant's return addresses for the next tenant
+       in the same privilege
+     - high
+     - A domain switch makes every return stack empty before the first
+       prediction in the new domain
+     - not yet: the return stacks are not built
+   * - R2-5
+     - A block cut by a surviving mispredict commits micro-op cache lines
+       built from its squashed tail
+     - high
+     - A cut discards the block's build-buffer lines that hold a squashed
+       micro-op and its claim on a line used only by a squashed crossing
+       instruction
+     - not yet: the micro-op cache is not built
+   * - R2-6
+     - A wrong-path override allocates a micro-BTB entry that survives the
+       squash and changes later timing
+     - high
+     - Overrides are recorded in the FTQ entry, and the micro-BTB is written
+       by the training sequencer after commit
+     - not yet: the predictors are not built

@@ -1,0 +1,257 @@
+======================================
+Gazipur-IFU Microarchitecture
+======================================
+
+1 Design
+========
+
+Prediction and fetch are decoupled by a 24-entry fetch target queue (FTQ).
+gz_nextpc writes one fetch block a cycle into the FTQ, and the fetch pipeline
+takes the oldest unfetched block, translates it, reads it from the I-cache,
+splits it into instructions, decodes them and writes the micro-ops into a
+48-entry queue that feeds the back end. The predictors, the micro-op cache
+and the taint and fence units sit on this path at the stages named below.
+
+The units are listed in the following table. gz_ifu is the top level and
+holds only instances and wires. Shared types are in gz_pkg.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Unit
+     - Contents
+     - Storage
+   * - gz_nextpc
+     - next-PC select, FTQ, redirect arbiter, training sequencer
+     - flops
+   * - gz_ifetch
+     - ITLB, I-cache, miss entries, fill buffer, L2 and walker ports
+     - SRAM macros (data), flops (tags, valid bits, ITLB)
+   * - gz_align
+     - fetch buffer, instruction boundaries, predecode, decode corrections
+     - flops
+   * - gz_dec
+     - four RV64GC decoders, RVC expansion, pair fusion, exception micro-ops
+     - none
+   * - gz_uq
+     - 48-entry micro-op queue, back-end port, policy CSRs
+     - flops
+   * - gz_btb, gz_tage, gz_ras
+     - main BTB and indirect predictor, TAGE, return stacks
+     - not built
+   * - gz_uopc, gz_taint, gz_guard
+     - micro-op cache and merge, taint map, fence injection
+     - not built
+
+2 Pipeline
+==========
+
+The stages are listed in the following table. Every SRAM read has a stage of
+its own, and every stage ends in a register of the unit that computes it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Stage
+     - Unit
+     - Work
+   * - P0
+     - gz_nextpc
+     - select the next PC, write the FTQ entry, present a redirected block to
+       F0 in the same cycle
+   * - P1, P2
+     - predictors
+     - read and compare the predictor arrays, override P0 (not built)
+   * - F0
+     - gz_ifetch
+     - take a block, look up the ITLB, drive the data SRAM address
+   * - F1
+     - gz_ifetch
+     - read the data SRAMs of all ways and the tags
+   * - F2
+     - gz_ifetch
+     - compare tags, select the way, allocate miss entries
+   * - A0
+     - gz_align
+     - find instruction boundaries over 16 halfwords, predecode
+   * - A1
+     - gz_align
+     - pick up to four instructions, check direct jumps, raise corrections
+   * - D0
+     - gz_dec
+     - decode, expand compressed instructions, fuse pairs
+   * - M, T, G
+     - uopc, taint, guard
+     - merge the two paths, propagate taint, inject fences (not built)
+   * - Q
+     - gz_uq
+     - write the queue, drive the back-end port from the output register
+
+A back-end redirect is registered on the edge that accepts it (c0). In c1
+gz_nextpc asserts ``flush``, writes the new block into the FTQ and presents it
+to F0. On an I-cache hit the first micro-op of the new path then takes F1 (c2),
+F2 (c3), A0 (c4), A1 (c5), D0 (c6) and the queue's output register (c7), and
+is accepted on the edge that ends c8. The decode-path latency of this build is
+therefore 8 cycles against a limit of 12, and the three stages M, T and G will
+raise it to 11.
+
+3 Unit Interfaces
+=================
+
+3.1 Global signals
+------------------
+
+gz_nextpc drives three signals that every unit on the fetch path sees. They
+are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Signal
+     - Type
+     - Meaning
+   * - ``flush``
+     - logic
+     - a back-end redirect was accepted on the previous edge; every unit drops
+       all work in flight at the next edge, including a transfer between
+       units in this cycle, except the new fetch request of this cycle
+   * - ``kill``
+     - ``gz_kill_t``
+     - a front-end kill; with ``all`` set the fetch unit drops everything
+       (decode correction), otherwise fetch and align drop the block
+       ``ftq_idx`` and every younger block (predictor override)
+   * - ``ftq_head``
+     - ``gz_ftq_idx_t``
+     - oldest allocated FTQ entry, the base of every age compare
+
+3.2 Unit to unit
+----------------
+
+The transfers between units are listed in the following table. Each has a
+valid bit inside its struct and a ready signal back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Transfer
+     - Type
+     - Contents
+   * - nextpc to ifetch
+     - ``gz_fetch_req_t``
+     - one fetch block: start PC, the offset at which its last instruction
+       starts (31 when it runs to the line end), predicted-taken flag and
+       kind, crossing flag, predicted next PC, privilege, replay taint flag,
+       redirect flag
+   * - ifetch to align
+     - ``gz_window_t``
+     - one aligned 32-byte window with its halfword range, fault, first,
+       last and crossing-window flags and the block's prediction
+   * - align to dec
+     - ``gz_dec_group_t``
+     - up to four instructions in program order with position, PC, encoding,
+       fault and prediction
+   * - align to nextpc
+     - ``gz_dec_corr_t``
+     - a decode correction with position, next PC, kind and return-stack
+       action
+   * - dec to uq
+     - ``gz_bundle_t``
+     - up to four micro-ops now, eight once the micro-op cache merges
+   * - nextpc to ifetch
+     - ``gz_inval_t``
+     - ``fence.i`` and ``sfence.vma`` from the trap port, in the flush cycle
+
+A fetch block covers the instructions that start between its start PC and its
+end offset. It is fetched as one or two 32-byte windows of its line, followed
+by the first window of the next line when its predicted-taken instruction may
+cross the line end. A 32-bit instruction that starts in the last halfword of a
+block that runs to its line end takes its second half from the first window of
+the next block, which is then sequential.
+
+4 FTQ Life Cycle
+================
+
+An FTQ entry is written at P0, read by fetch when it becomes the oldest
+unfetched entry, and freed when the commit pointer has passed it and the
+training sequencer has read it. Prediction stalls when the FTQ is full, and
+fetch never waits for the FTQ. A redirect cuts the entry at its position,
+frees every younger entry and writes the new path into the next entry. When
+the FTQ is full and the position is in the youngest entry, the redirect waits
+until commit frees an entry.
+
+5 Redirects
+===========
+
+Redirect sources are the trap port, the two resolution lanes, the load
+classification port and decode corrections from gz_align. Back-end sources
+are compared by age, the oldest wins, and they beat decode corrections. A
+back-end redirect empties every stage and the queue. A decode correction
+empties the fetch unit and the younger part of the aligner and keeps the older
+work below it.
+
+6 RAMs
+======
+
+The single-port SRAM macros of the platform have no write mask, and its
+register files have one read and one write port. They are reached only
+through gz_ram_sp and gz_ram_1r1w. Arrays of 4,096 bits or fewer are built
+from flops inside the wrappers. The arrays of this build are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Array
+     - Organization
+     - Implementation
+   * - I-cache data
+     - 8 ways x 64 sets x 512 bits
+     - two 64x256 macros a way
+   * - I-cache tags
+     - 8 ways x 64 sets x 44 bits
+     - flops (2,816 bits a way)
+   * - ITLB
+     - 48 entries
+     - flops
+
+7 Rules for the Later Units
+===========================
+
+The predictors, the micro-op cache, the taint map and the guard are not built
+yet. The rules below are fixed now because they close faults found in review,
+and the units must follow them.
+
+- A micro-op cache line's tag holds the address of its first instruction. A
+  hit needs that address to equal the block start, or for a region entered
+  sequentially, the end address of the preceding instruction. A pair fused
+  across a region boundary therefore never lets a jump to the region base skip
+  an instruction.
+- When a redirect cuts a block, the build-buffer lines of that block that hold
+  a squashed micro-op are discarded, and the block's claim on a following line
+  that only a squashed crossing instruction used is removed, both in the
+  build buffer and in the deferred fill buffer.
+- The micro-BTB is written only by the training sequencer after the block
+  commits. A P2 override is recorded in the FTQ entry, so a squashed path
+  leaves no micro-BTB entry.
+- A domain switch makes the return stacks of every privilege empty before the
+  first prediction in the new domain, so a return in the new domain stalls
+  until it resolves.
+- The landing-pad hold keeps the resolved state of the jump with its target
+  block, so a resolution that arrives first releases the block when it reaches
+  the guard.
+
+8 Unit Sections
+===============
+
+The units are described in the following sections.
+
+.. include:: units/gz_nextpc.rst
+.. include:: units/gz_ifetch.rst
+.. include:: units/gz_align.rst
+.. include:: units/gz_dec.rst
+.. include:: units/gz_uq.rst

@@ -1,0 +1,613 @@
+// =============================================================================
+// gz_pkg.sv: configuration, micro-op and port types
+// =============================================================================
+
+package gz_pkg;
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+  typedef struct packed {
+    int unsigned FtqEntries;
+    int unsigned UqEntries;
+    int unsigned ItlbEntries;
+    int unsigned IcacheSets;
+    int unsigned IcacheWays;
+    int unsigned LineBytes;
+    int unsigned MissEntries;
+    int unsigned FillBufLines;
+    int unsigned UopcBanks;
+    int unsigned UopcSets;
+    int unsigned UopcWays;
+    int unsigned UopcLineUops;
+    int unsigned BtbBanks;
+    int unsigned BtbSets;
+    int unsigned BtbWays;
+    int unsigned IndEntries;
+    int unsigned TageTables;
+    int unsigned TageMaxHist;
+    int unsigned RasDepth;
+    int unsigned UbtbEntries;
+    int unsigned DecodeWidth;
+    int unsigned DeliverWidth;
+    int unsigned ResolveLanes;
+  } gz_cfg_t;
+
+  // verilog_format: off
+  localparam gz_cfg_t GzCfg = '{
+      FtqEntries:   24,
+      UqEntries:    48,
+      ItlbEntries:  48,
+      IcacheSets:   64,
+      IcacheWays:   8,
+      LineBytes:    64,
+      MissEntries:  8,
+      FillBufLines: 16,
+      UopcBanks:    2,
+      UopcSets:     32,
+      UopcWays:     8,
+      UopcLineUops: 8,
+      BtbBanks:     2,
+      BtbSets:      512,
+      BtbWays:      4,
+      IndEntries:   512,
+      TageTables:   4,
+      TageMaxHist:  128,
+      RasDepth:     32,
+      UbtbEntries:  32,
+      DecodeWidth:  4,
+      DeliverWidth: 8,
+      ResolveLanes: 2
+  };
+  // verilog_format: on
+
+  // ===========================================================================
+  // Widths
+  // ===========================================================================
+
+  localparam int unsigned XLen = 64;
+  localparam int unsigned VaddrW = 64;
+  localparam int unsigned PaddrW = 56;
+  localparam int unsigned AsidW = 16;
+  localparam int unsigned PpnW = 44;
+  localparam int unsigned DomainW = 4;
+  localparam int unsigned PrivW = 2;
+  localparam int unsigned InstrW = 32;
+  localparam int unsigned CsrAddrW = 12;
+  localparam int unsigned LineOffW = 6;
+  localparam int unsigned WindowBytes = 32;
+  localparam int unsigned WindowBits = WindowBytes * 8;
+  localparam int unsigned WindowHalfs = WindowBytes / 2;
+  localparam int unsigned LineHalfs = 32;
+  localparam int unsigned HalfOffW = 5;
+  localparam int unsigned FtqIdxW = $clog2(GzCfg.FtqEntries);
+  localparam int unsigned L2IdW = $clog2(GzCfg.MissEntries);
+  localparam int unsigned L2LineW = PaddrW - LineOffW;
+  localparam int unsigned VpnW = 36;
+  localparam int unsigned RegIdxW = 5;
+  localparam int unsigned LenW = 4;
+  localparam int unsigned CauseW = 5;
+  localparam int unsigned DecodeLanes = GzCfg.DecodeWidth;
+  localparam int unsigned BundleLanes = GzCfg.DeliverWidth;
+  localparam int unsigned ResolveW = GzCfg.ResolveLanes;
+
+  typedef logic [VaddrW-1:0] gz_vaddr_t;
+  typedef logic [PaddrW-1:0] gz_paddr_t;
+  typedef logic [L2LineW-1:0] gz_pline_t;
+  typedef logic [FtqIdxW-1:0] gz_ftq_idx_t;
+  typedef logic [HalfOffW-1:0] gz_half_off_t;
+  typedef logic [DomainW-1:0] gz_domain_t;
+  typedef logic [AsidW-1:0] gz_asid_t;
+
+  // ===========================================================================
+  // Privilege, causes and small enumerations
+  // ===========================================================================
+
+  typedef enum logic [PrivW-1:0] {
+    PrivU = 2'd0,
+    PrivS = 2'd1,
+    PrivM = 2'd3
+  } gz_priv_e;
+
+  localparam logic [CauseW-1:0] CauseFetchAccess = 5'd1;
+  localparam logic [CauseW-1:0] CauseIllegal = 5'd2;
+  localparam logic [CauseW-1:0] CauseFetchPage = 5'd12;
+
+  typedef enum logic [1:0] {
+    FaultNone   = 2'd0,
+    FaultPage   = 2'd1,
+    FaultAccess = 2'd2
+  } gz_fault_e;
+
+  // control-flow kind of a branch slot
+  typedef enum logic [2:0] {
+    CfiNone    = 3'd0,
+    CfiCond    = 3'd1,
+    CfiJump    = 3'd2,
+    CfiCall    = 3'd3,
+    CfiRet     = 3'd4,
+    CfiInd     = 3'd5,
+    CfiIndCall = 3'd6
+  } gz_cfi_e;
+
+  typedef enum logic [1:0] {
+    RasNone    = 2'd0,
+    RasPush    = 2'd1,
+    RasPop     = 2'd2,
+    RasPopPush = 2'd3
+  } gz_ras_op_e;
+
+  // policy fence kind, also the kind of an injected fence
+  typedef enum logic [1:0] {
+    FenceOff     = 2'd0,
+    FenceNoAlloc = 2'd1,
+    FenceSerial  = 2'd2
+  } gz_fence_e;
+
+  typedef enum logic [3:0] {
+    SatpBare = 4'd0,
+    SatpSv39 = 4'd8,
+    SatpSv48 = 4'd9
+  } gz_satp_mode_e;
+
+  // ===========================================================================
+  // Micro-op operations
+  // ===========================================================================
+
+  typedef enum logic [7:0] {
+    // RV64I
+    OpLui,
+    OpAuipc,
+    OpJal,
+    OpJalr,
+    OpBeq,
+    OpBne,
+    OpBlt,
+    OpBge,
+    OpBltu,
+    OpBgeu,
+    OpLb,
+    OpLh,
+    OpLw,
+    OpLd,
+    OpLbu,
+    OpLhu,
+    OpLwu,
+    OpSb,
+    OpSh,
+    OpSw,
+    OpSd,
+    OpAddi,
+    OpSlti,
+    OpSltiu,
+    OpXori,
+    OpOri,
+    OpAndi,
+    OpSlli,
+    OpSrli,
+    OpSrai,
+    OpAdd,
+    OpSub,
+    OpSll,
+    OpSlt,
+    OpSltu,
+    OpXor,
+    OpSrl,
+    OpSra,
+    OpOr,
+    OpAnd,
+    OpAddiw,
+    OpSlliw,
+    OpSrliw,
+    OpSraiw,
+    OpAddw,
+    OpSubw,
+    OpSllw,
+    OpSrlw,
+    OpSraw,
+    OpFence,
+    OpEcall,
+    OpEbreak,
+    // Zifencei and Zicsr
+    OpFenceI,
+    OpCsrrw,
+    OpCsrrs,
+    OpCsrrc,
+    OpCsrrwi,
+    OpCsrrsi,
+    OpCsrrci,
+    // M
+    OpMul,
+    OpMulh,
+    OpMulhsu,
+    OpMulhu,
+    OpDiv,
+    OpDivu,
+    OpRem,
+    OpRemu,
+    OpMulw,
+    OpDivw,
+    OpDivuw,
+    OpRemw,
+    OpRemuw,
+    // A
+    OpLrW,
+    OpScW,
+    OpAmoswapW,
+    OpAmoaddW,
+    OpAmoxorW,
+    OpAmoandW,
+    OpAmoorW,
+    OpAmominW,
+    OpAmomaxW,
+    OpAmominuW,
+    OpAmomaxuW,
+    OpLrD,
+    OpScD,
+    OpAmoswapD,
+    OpAmoaddD,
+    OpAmoxorD,
+    OpAmoandD,
+    OpAmoorD,
+    OpAmominD,
+    OpAmomaxD,
+    OpAmominuD,
+    OpAmomaxuD,
+    // F
+    OpFlw,
+    OpFsw,
+    OpFmaddS,
+    OpFmsubS,
+    OpFnmsubS,
+    OpFnmaddS,
+    OpFaddS,
+    OpFsubS,
+    OpFmulS,
+    OpFdivS,
+    OpFsqrtS,
+    OpFsgnjS,
+    OpFsgnjnS,
+    OpFsgnjxS,
+    OpFminS,
+    OpFmaxS,
+    OpFcvtWS,
+    OpFcvtWuS,
+    OpFmvXW,
+    OpFeqS,
+    OpFltS,
+    OpFleS,
+    OpFclassS,
+    OpFcvtSW,
+    OpFcvtSWu,
+    OpFmvWX,
+    OpFcvtLS,
+    OpFcvtLuS,
+    OpFcvtSL,
+    OpFcvtSLu,
+    // D
+    OpFld,
+    OpFsd,
+    OpFmaddD,
+    OpFmsubD,
+    OpFnmsubD,
+    OpFnmaddD,
+    OpFaddD,
+    OpFsubD,
+    OpFmulD,
+    OpFdivD,
+    OpFsqrtD,
+    OpFsgnjD,
+    OpFsgnjnD,
+    OpFsgnjxD,
+    OpFminD,
+    OpFmaxD,
+    OpFcvtSD,
+    OpFcvtDS,
+    OpFeqD,
+    OpFltD,
+    OpFleD,
+    OpFclassD,
+    OpFcvtWD,
+    OpFcvtWuD,
+    OpFcvtDW,
+    OpFcvtDWu,
+    OpFcvtLD,
+    OpFcvtLuD,
+    OpFmvXD,
+    OpFcvtDL,
+    OpFcvtDLu,
+    OpFmvDX,
+    // privileged and Zicfilp
+    OpSret,
+    OpMret,
+    OpWfi,
+    OpSfenceVma,
+    OpLpad,
+    // fused pairs
+    OpLuiAddi,
+    OpAuipcJalr,
+    OpSlliSrli,
+    // injected by the front end
+    OpFenceNoAlloc,
+    OpFenceSerial,
+    OpException
+  } gz_op_e;
+
+  typedef struct packed {
+    logic               valid;
+    logic               fp;
+    logic [RegIdxW-1:0] idx;
+  } gz_reg_t;
+
+  // position of an instruction: FTQ entry and halfword offset in its line
+  typedef struct packed {
+    gz_ftq_idx_t  ftq_idx;
+    gz_half_off_t offset;
+  } gz_pos_t;
+
+  typedef struct packed {
+    gz_pos_t           pos;
+    gz_vaddr_t         pc;
+    logic [InstrW-1:0] instr;
+    logic              rvc;
+    logic              fused;
+    logic [LenW-1:0]   len;
+    gz_op_e            op;
+    gz_reg_t           rd;
+    gz_reg_t           rs1;
+    gz_reg_t           rs2;
+    gz_reg_t           rs3;
+    logic [XLen-1:0]   imm;
+    logic [2:0]        rm;
+    logic              aq;
+    logic              rl;
+    logic              pred_taken;
+    gz_vaddr_t         pred_target;
+    logic              taint;
+    logic              exc_valid;
+    logic [CauseW-1:0] exc_cause;
+    logic [XLen-1:0]   exc_tval;
+  } gz_uop_t;
+
+  typedef struct packed {
+    logic [BundleLanes-1:0]    valid;
+    gz_uop_t [BundleLanes-1:0] uop;
+  } gz_bundle_t;
+
+  // ===========================================================================
+  // Back-end port groups
+  // ===========================================================================
+
+  typedef struct packed {
+    logic      valid;
+    gz_pos_t   pos;
+    gz_cfi_e   kind;
+    logic      taken;
+    gz_vaddr_t target;
+    logic      mispredict;
+  } gz_resolve_t;
+
+  typedef struct packed {
+    logic    valid;
+    gz_pos_t pos;
+  } gz_mistaint_t;
+
+  typedef struct packed {gz_ftq_idx_t ftq_idx;} gz_commit_t;
+
+  typedef enum logic [2:0] {
+    TrapException = 3'd0,
+    TrapInterrupt = 3'd1,
+    TrapXret      = 3'd2,
+    TrapFenceI    = 3'd3,
+    TrapSfenceVma = 3'd4,
+    TrapRefetch   = 3'd5
+  } gz_trap_e;
+
+  typedef struct packed {
+    logic      valid;
+    gz_trap_e  kind;
+    gz_pos_t   pos;
+    logic      survive;
+    gz_vaddr_t target;
+    gz_priv_e  priv;
+    logic      sfence_addr_valid;
+    gz_vaddr_t sfence_addr;
+    logic      sfence_asid_valid;
+    gz_asid_t  sfence_asid;
+  } gz_trap_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic                write;
+    logic [CsrAddrW-1:0] addr;
+    logic [XLen-1:0]     wdata;
+  } gz_csr_req_t;
+
+  typedef struct packed {
+    logic            valid;
+    logic            error;
+    logic [XLen-1:0] rdata;
+  } gz_csr_rsp_t;
+
+  typedef struct packed {
+    logic [XLen-1:0] satp;
+    logic            lpad_en_u;
+    logic            lpad_en_s;
+    logic            lpad_en_m;
+  } gz_state_t;
+
+  // ===========================================================================
+  // L2 and walker ports
+  // ===========================================================================
+
+  typedef struct packed {
+    logic             valid;
+    logic [L2IdW-1:0] id;
+    gz_pline_t        line;
+    logic             prefetch;
+  } gz_l2_req_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [L2IdW-1:0]      id;
+    logic                  beat;
+    logic                  error;
+    logic [WindowBits-1:0] data;
+  } gz_l2_rsp_t;
+
+  typedef struct packed {
+    logic      valid;
+    gz_pline_t line;
+  } gz_snoop_t;
+
+  typedef struct packed {
+    logic            valid;
+    logic [VpnW-1:0] vpn;
+    gz_satp_mode_e   mode;
+    gz_asid_t        asid;
+    logic [PpnW-1:0] root_ppn;
+  } gz_walk_req_t;
+
+  typedef struct packed {
+    logic        valid;
+    gz_fault_e   fault;
+    logic [1:0]  level;
+    logic [63:0] pte;
+  } gz_walk_rsp_t;
+
+  // ===========================================================================
+  // Policy
+  // ===========================================================================
+
+  localparam logic [CsrAddrW-1:0] CsrPolicy = 12'h5C0;
+  localparam logic [CsrAddrW-1:0] CsrDomain = 12'h5C1;
+  localparam logic [CsrAddrW-1:0] CsrTaintArg = 12'h5C2;
+  localparam logic [CsrAddrW-1:0] CsrFlush = 12'h5C3;
+
+  typedef struct packed {
+    gz_fence_e   fence_u;
+    gz_fence_e   fence_s;
+    gz_fence_e   fence_m;
+    logic        taint_trap_args;
+    logic        taint_untrusted_load;
+    logic        deferred_fill;
+    logic        flush_pred_on_switch;
+    logic        flush_uopc_on_switch;
+    gz_domain_t  domain;
+    logic [31:0] taint_arg_mask;
+  } gz_policy_t;
+
+  // one-cycle pulses from a domain switch or a gzflush write
+  typedef struct packed {
+    logic domain_switch;
+    logic uopc;
+    logic pred;
+    logic itlb;
+  } gz_flush_req_t;
+
+  // ===========================================================================
+  // Unit to unit
+  // ===========================================================================
+
+  // a fetch block from the FTQ to fetch
+  typedef struct packed {
+    logic         valid;
+    gz_ftq_idx_t  ftq_idx;
+    gz_vaddr_t    start_pc;
+    gz_half_off_t end_offset;
+    logic         taken;
+    gz_cfi_e      cfi;
+    logic         crosses;
+    gz_vaddr_t    next_pc;
+    gz_priv_e     priv;
+    logic         force_taint;
+    logic         redirect;
+  } gz_fetch_req_t;
+
+  // one 32-byte window from fetch to the aligner
+  typedef struct packed {
+    logic                  valid;
+    gz_ftq_idx_t           ftq_idx;
+    gz_vaddr_t             pc;
+    logic [3:0]            first_half;
+    logic [3:0]            last_half;
+    logic [WindowBits-1:0] data;
+    gz_fault_e             fault;
+    logic                  block_first;
+    logic                  block_last;
+    logic                  cross_extra;
+    gz_vaddr_t             start_pc;
+    gz_half_off_t          end_offset;
+    logic                  taken;
+    gz_cfi_e               cfi;
+    logic                  crosses;
+    gz_vaddr_t             next_pc;
+    gz_priv_e              priv;
+    logic                  force_taint;
+  } gz_window_t;
+
+  // one instruction from the aligner to a decoder
+  typedef struct packed {
+    logic              valid;
+    gz_pos_t           pos;
+    gz_vaddr_t         pc;
+    logic [InstrW-1:0] instr;
+    logic              rvc;
+    gz_fault_e         fault;
+    gz_vaddr_t         fault_addr;
+    logic              pred_taken;
+    gz_vaddr_t         pred_target;
+    logic              force_taint;
+  } gz_inst_t;
+
+  typedef struct packed {
+    logic [DecodeLanes-1:0]     valid;
+    gz_inst_t [DecodeLanes-1:0] inst;
+  } gz_dec_group_t;
+
+  // decode correction raised by the aligner or the micro-op cache
+  typedef struct packed {
+    logic       valid;
+    gz_pos_t    pos;
+    gz_vaddr_t  next_pc;
+    gz_cfi_e    cfi;
+    gz_ras_op_e ras_op;
+    gz_vaddr_t  link;
+  } gz_dec_corr_t;
+
+  // kill to the fetch pipeline: everything, or a block and all younger
+  typedef struct packed {
+    logic        valid;
+    logic        all;
+    gz_ftq_idx_t ftq_idx;
+  } gz_kill_t;
+
+  // cache maintenance taken from the trap port
+  typedef struct packed {
+    logic      fence_i;
+    logic      sfence_vma;
+    logic      addr_valid;
+    gz_vaddr_t addr;
+    logic      asid_valid;
+    gz_asid_t  asid;
+  } gz_inval_t;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  // distance of an FTQ index from the oldest entry
+  function automatic gz_ftq_idx_t gz_ftq_age(input gz_ftq_idx_t idx, input gz_ftq_idx_t head,
+                                             input int unsigned entries);
+    int unsigned distance;
+    if (idx >= head) distance = int'(idx) - int'(head);
+    else distance = entries - int'(head) + int'(idx);
+    return gz_ftq_idx_t'(distance);
+  endfunction
+
+  function automatic gz_ftq_idx_t gz_ftq_next(input gz_ftq_idx_t idx, input int unsigned entries);
+    return (int'(idx) + 1 == entries) ? '0 : idx + 1'b1;
+  endfunction
+
+endpackage
