@@ -1,0 +1,200 @@
+# ==============================================================================
+# Makefile: lint, elaboration, tests and protocol models
+# ==============================================================================
+
+SHELL         := bash
+.SHELLFLAGS   := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+.SUFFIXES:
+
+ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+BUILD := build
+
+include $(ROOT)/tools/tools.mk
+
+VERILATOR      ?= verilator
+SLANG          ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
+VERIBLE_FLAGS  ?= --assignment_statement_alignment=align --case_items_alignment=align --class_member_variable_alignment=align --enum_assignment_statement_alignment=align --formal_parameters_alignment=align --module_net_variable_alignment=align --named_parameter_alignment=align --named_port_alignment=align --port_declarations_alignment=align --struct_union_members_alignment=align
+HOST_CC        ?= gcc
+RISCV_PREFIX   ?= riscv64-unknown-elf-
+SPIKE          ?= $(ROOT)/$(BUILD)/venv/bin/spike
+TEST_TIMEOUT   ?= 900
+
+export SPIKE RISCV_PREFIX
+
+comma := ,
+gz_quote = '$(subst ','\'',$(1))'
+
+.PHONY: ci lint elab test model format-check no-file-lists FORCE
+
+# ==============================================================================
+# File lists
+# ==============================================================================
+
+# A file list rtl/gz_NAME.f starts with the line "// top: MODULE" and names
+# its files relative to itself, one a line and each once, since every tool
+# reads it with -F. The macro models in rtl/gz_macros_sim.f go to simulation
+# and lint only, and synthesis keeps the macros as black boxes. Until the full
+# build rtl/gz_ifu.f exists, lint and elab check each unit list instead.
+TOP_LIST     := rtl/gz_ifu.f
+MACRO_LIST   := rtl/gz_macros_sim.f
+MACRO_MODELS := $(sort $(wildcard rtl/macros/*.sv))
+UNIT_LISTS   := $(filter-out $(TOP_LIST) $(MACRO_LIST),$(sort $(wildcard rtl/gz_*.f)))
+BUILD_LISTS  := $(if $(wildcard $(TOP_LIST)),$(TOP_LIST),$(UNIT_LISTS))
+BUILD_NAMES  := $(notdir $(basename $(BUILD_LISTS)))
+
+# sets the shell variable top from the first line of a file list
+define gz_list_top
+top=$$(sed -n '1s|^// top: *\([A-Za-z_][A-Za-z0-9_]*\)[[:space:]]*$$|\1|p' $(1)); \
+if [ -z "$$top" ]; then echo "$(1): first line must be // top: MODULE" >&2; exit 1; fi
+endef
+
+no-file-lists:
+	@echo "no file list rtl/gz_*.f to check" >&2
+	@exit 1
+
+# ==============================================================================
+# Lint
+# ==============================================================================
+
+lint: $(if $(BUILD_NAMES),$(addprefix lint-,$(BUILD_NAMES)),no-file-lists)
+
+lint-%: FORCE
+	@$(call gz_list_top,rtl/$*.f); \
+	status=0; \
+	echo "lint $*: Verilator"; \
+	$(VERILATOR) --lint-only -Wall --quiet-stats --top-module $$top rtl/lint.vlt \
+	  -F $(MACRO_LIST) -F rtl/$*.f || status=1; \
+	echo "lint $*: slang"; \
+	$(SLANG) -q -Werror --top $$top -F $(MACRO_LIST) -F rtl/$*.f || status=1; \
+	exit $$status
+
+# ==============================================================================
+# Elaboration
+# ==============================================================================
+
+elab: $(if $(BUILD_NAMES),$(addprefix elab-,$(BUILD_NAMES)),no-file-lists)
+
+elab-%: FORCE
+	@$(call gz_list_top,rtl/$*.f); \
+	echo "elab $*"; \
+	$(call gz_elab_cmd,rtl/$*.f,$$top,$(MACRO_MODELS))
+
+# ==============================================================================
+# Tests
+# ==============================================================================
+
+# Each bench folder registers its tests in dv/NAME/tests.mk, one line a test:
+#   $(eval $(call gz_sim_test,NAME,FILELIST,TOP,SEED,PLUSARGS))
+#   $(eval $(call gz_cmd_test,NAME,COMMAND))
+# A test runs in build/test/NAME and logs to build/test/NAME/log. A simulation
+# test passes when the simulator exits 0 (assertions on) and the log holds a
+# line starting "TEST PASSED" and none starting "TEST FAILED". A command test
+# passes when the command exits 0 and the log holds no "TEST FAILED" line.
+# FILELIST is relative to the repository and COMMAND may use $(ROOT). A test
+# that runs past TEST_TIMEOUT seconds fails. Lines of a log starting "FIGURE "
+# are measured figures and are repeated in the summary. A test named in
+# dv/known_failing.list ("NAME # reason") still runs, and its failure is
+# reported as a known issue that does not fail the target.
+TEST_DIR    := $(BUILD)/test
+KNOWN_LIST  := dv/known_failing.list
+TESTS       :=
+
+define gz_register
+$(if $(filter $(1),$(TESTS)),$(error test $(1) is registered twice))
+TESTS += $(1)
+$(TEST_DIR)/$(1)/result: TEST_CMD = $(2)
+$(TEST_DIR)/$(1)/result: TEST_NEEDS_PASS = $(3)
+endef
+
+gz_sim_test = $(call gz_register,$(1),$(call gz_sim_cmd,$(ROOT)/$(2),$(3),$(4),$(5)),1)
+gz_cmd_test = $(call gz_register,$(1),$(2),0)
+
+# ------------------------------------------------------------------------------
+# Registered tests
+# ------------------------------------------------------------------------------
+
+$(eval $(call gz_cmd_test,csr_header,$(HOST_CC) -std=c11 -Wall -Wextra -Werror -I$(ROOT)/include -c $(ROOT)/dv/tests/cases/csr_header.c -o csr_header.o))
+
+include $(sort $(wildcard dv/*/tests.mk))
+
+# ------------------------------------------------------------------------------
+# Running and reporting
+# ------------------------------------------------------------------------------
+
+$(TEST_DIR)/%/result: FORCE
+	@if [ -z $(call gz_quote,$(TEST_CMD)) ]; then \
+	  echo "$*: not a registered test" >&2; exit 1; fi
+	@rm -rf $(TEST_DIR)/$*
+	@mkdir -p $(TEST_DIR)/$*
+	@cd $(TEST_DIR)/$* && rc=0 && \
+	  { timeout $(TEST_TIMEOUT) bash -c $(call gz_quote,$(TEST_CMD)) > log 2>&1 || rc=$$?; } && \
+	  result=pass && \
+	  { [ $$rc -eq 0 ] || result=fail; } && \
+	  { ! grep -q '^TEST FAILED' log || result=fail; } && \
+	  { [ $(TEST_NEEDS_PASS) -eq 0 ] || grep -q '^TEST PASSED' log || result=fail; } && \
+	  echo $$result > result && \
+	  echo "$$result $* (exit $$rc)"
+
+# Prints known issues, failures and figures, then the closing count. Only a
+# failure that the known-issues list does not name fails the target.
+define gz_summary
+status=0; passed=0; failed=0; \
+[ -f $(KNOWN_LIST) ] || { echo "$(KNOWN_LIST) is missing" >&2; status=1; }; \
+while read -r line; do \
+  name=$${line%%#*}; name=$${name//[[:space:]]/}; \
+  case "$$line" in *'#'*[![:space:]]*) ;; *) echo "$(KNOWN_LIST): no reason for $$name" >&2; status=1;; esac; \
+  case " $(TESTS) " in *" $$name "*) ;; *) echo "$(KNOWN_LIST): $$name is not a registered test" >&2; status=1;; esac; \
+done < <(sed -e '/^[[:space:]]*#/d' -e '/^[[:space:]]*$$/d' $(KNOWN_LIST) 2>/dev/null || true); \
+for name in $(1); do \
+  result=$$(cat $(TEST_DIR)/$$name/result 2>/dev/null || echo fail); \
+  reason=$$(sed -n "s|^[[:space:]]*$$name[[:space:]]*#[[:space:]]*||p" $(KNOWN_LIST) 2>/dev/null | head -1); \
+  if [ "$$result" = pass ]; then \
+    passed=$$((passed + 1)); \
+    [ -z "$$reason" ] || echo "listed as known issue but passes: $$name"; \
+  else \
+    failed=$$((failed + 1)); \
+    if [ -n "$$reason" ]; then echo "known issue: $$name ($$reason)"; \
+    else echo "FAILED: $$name (log in $(TEST_DIR)/$$name/log)"; status=1; fi; \
+  fi; \
+  sed -n "s|^FIGURE |FIGURE $$name: |p" $(TEST_DIR)/$$name/log 2>/dev/null || true; \
+done; \
+[ -n "$(strip $(1))" ] || { echo "no test registered" >&2; status=1; }; \
+echo "$$passed passed, $$failed failed"; \
+exit $$status
+endef
+
+# Results are kept for the summary, and the list is read after every include.
+.PRECIOUS: $(TEST_DIR)/%/result
+.SECONDEXPANSION:
+
+test: $$(addprefix $(TEST_DIR)/,$$(addsuffix /result,$$(TESTS)))
+	@$(call gz_summary,$(TESTS))
+
+test-%: $(TEST_DIR)/%/result
+	@$(call gz_summary,$*)
+
+# ==============================================================================
+# CI, models and formatting
+# ==============================================================================
+
+# The test summary is printed last so that its count closes the output.
+ci:
+	@status=0; \
+	$(MAKE) --no-print-directory lint elab || status=1; \
+	$(MAKE) --no-print-directory test || status=1; \
+	exit $$status
+
+model:
+	@if [ -d model ]; then $(MAKE) -C model; \
+	else echo "model: no model folder" >&2; exit 1; fi
+
+format-check:
+	@unformatted=0; \
+	for file in $(sort $(wildcard rtl/*.sv rtl/macros/*.sv)); do \
+	  $(VERIBLE_FORMAT) $(VERIBLE_FLAGS) --verify $$file > /dev/null 2>&1 || \
+	    { echo "not formatted or not parsed: $$file"; unformatted=$$((unformatted + 1)); }; \
+	done; \
+	echo "format-check: $$unformatted files to format"; \
+	[ $$unformatted -eq 0 ]
