@@ -1,0 +1,98 @@
+// =============================================================================
+// tb_gz_ram_sp_check.sv: random traffic and checks for gz_ram_sp
+// =============================================================================
+
+module tb_gz_ram_sp_check #(
+    parameter  int unsigned Depth = 64,
+    parameter  int unsigned Width = 44,
+    parameter  int unsigned Ops   = 4000,
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic        clk_i,
+    output logic        done_o,
+    output int unsigned errors_o,
+    output int unsigned reads_o
+);
+
+  localparam int unsigned HotAddrs = 8;
+
+  logic             req;
+  logic             we;
+  logic [AddrW-1:0] addr;
+  logic [Width-1:0] wdata;
+  logic [Width-1:0] rdata;
+
+  gz_ram_sp #(
+      .Depth(Depth),
+      .Width(Width)
+  ) u_dut (
+      .clk_i  (clk_i),
+      .req_i  (req),
+      .we_i   (we),
+      .addr_i (addr),
+      .wdata_i(wdata),
+      .rdata_o(rdata)
+  );
+
+  // ===========================================================================
+  // Reference
+  // ===========================================================================
+
+  logic [Width-1:0] model        [int unsigned];
+  logic [Width-1:0] expected;
+  logic             expect_valid;
+
+  function automatic logic [Width-1:0] random_word();
+    logic [Width-1:0] word;
+    for (int bit_index = 0; bit_index < Width; bit_index += 32) begin
+      word = (word << 32) | Width'($urandom());
+    end
+    return word;
+  endfunction
+
+  function automatic logic [AddrW-1:0] random_addr();
+    if ($urandom_range(1) == 0) return AddrW'($urandom_range(HotAddrs - 1));
+    return AddrW'($urandom_range(Depth - 1));
+  endfunction
+
+  // Inputs change and outputs are checked on the falling edge. Read data must
+  // hold through idle cycles, and is not checked after a write.
+  initial begin
+    done_o       = 1'b0;
+    errors_o     = 0;
+    reads_o      = 0;
+    expect_valid = 1'b0;
+    req          = 1'b0;
+    we           = 1'b0;
+    addr         = '0;
+    wdata        = '0;
+
+    repeat (Ops) begin
+      @(negedge clk_i);
+      if (expect_valid && rdata !== expected) begin
+        errors_o++;
+        $display("gz_ram_sp %0dx%0d: read %h, expected %h at %0t", Depth, Width, rdata, expected,
+                 $time);
+      end
+
+      req   = $urandom_range(3) != 0;
+      we    = $urandom_range(1) == 0;
+      addr  = random_addr();
+      wdata = random_word();
+
+      if (req && we) begin
+        model[32'(addr)] = wdata;
+        expect_valid = 1'b0;
+      end else if (req) begin
+        expect_valid = model.exists(32'(addr));
+        if (expect_valid) expected = model[32'(addr)];
+        reads_o += expect_valid;
+      end
+    end
+
+    @(negedge clk_i);
+    req    = 1'b0;
+    done_o = 1'b1;
+  end
+
+endmodule
