@@ -600,10 +600,8 @@ package gz_pkg;
   // distance of an FTQ index from the oldest entry
   function automatic gz_ftq_idx_t gz_ftq_age(input gz_ftq_idx_t idx, input gz_ftq_idx_t head,
                                              input int unsigned entries);
-    int unsigned distance;
-    if (idx >= head) distance = int'(idx) - int'(head);
-    else distance = entries - int'(head) + int'(idx);
-    return gz_ftq_idx_t'(distance);
+    if (idx >= head) return idx - head;
+    return gz_ftq_idx_t'(entries - int'(head) + int'(idx));
   endfunction
 
   function automatic gz_ftq_idx_t gz_ftq_next(input gz_ftq_idx_t idx, input int unsigned entries);
