@@ -1,0 +1,775 @@
+// =============================================================================
+// tb_gz_nextpc.sv: next-PC unit testbench with an FTQ model
+// =============================================================================
+
+module tb_gz_nextpc;
+
+  import gz_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int unsigned Entries = GzCfg.FtqEntries;
+  localparam int unsigned Lanes = GzCfg.ResolveLanes;
+  localparam int unsigned DeliverDelay = 6;
+  localparam int unsigned AlignWindow = 4;
+  localparam int unsigned Watchdog = 400000;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  logic                      clk;
+  logic                      rst_n;
+  gz_trap_t                  trap;
+  gz_resolve_t   [Lanes-1:0] resolve;
+  gz_mistaint_t              mistaint;
+  gz_commit_t                commit;
+  gz_dec_corr_t              dec_corr;
+  gz_fetch_req_t             fetch_req;
+  logic                      fetch_ready;
+  logic                      flush;
+  gz_kill_t                  kill;
+  gz_ftq_idx_t               ftq_head;
+  gz_inval_t                 inval;
+  gz_priv_e                  priv;
+
+  gz_nextpc u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .trap_i           (trap),
+      .resolve_i        (resolve),
+      .mistaint_i       (mistaint),
+      .commit_i         (commit),
+      .dec_corr_i       (dec_corr),
+      .fetch_req_o      (fetch_req),
+      .fetch_req_ready_i(fetch_ready),
+      .flush_o          (flush),
+      .kill_o           (kill),
+      .ftq_head_o       (ftq_head),
+      .inval_o          (inval),
+      .priv_o           (priv)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // ===========================================================================
+  // Model state
+  // ===========================================================================
+
+  // one fetched block that is still allocated
+  typedef struct {
+    gz_ftq_idx_t idx;
+    gz_vaddr_t   start_pc;
+    gz_priv_e    priv;
+    int          first_off;
+    int          last_off;
+    int unsigned fetched_at;
+  } block_t;
+
+  // the next fetch request the model expects
+  typedef struct {
+    gz_ftq_idx_t idx;
+    gz_vaddr_t   start_pc;
+    gz_priv_e    priv;
+    logic        force_taint;
+    logic        redirect;
+  } expect_t;
+
+  block_t      blocks                    [$];
+  expect_t     next_block;
+  logic        running;
+  logic        flush_expected;
+  gz_inval_t   inval_expected;
+  gz_ftq_idx_t commit_prev;
+  int unsigned cycle;
+  int unsigned errors;
+
+  // event counts, so a test can show it reached its case
+  int unsigned flushes;
+  int unsigned kills;
+  int unsigned transfers;
+  int unsigned full_stalls;
+  int unsigned mistaint_wins;
+  int unsigned redirect_blocks;
+  int unsigned last_redirect_fetch_cycle;
+  gz_ftq_idx_t last_redirect_idx;
+
+  function automatic void fail(input string message);
+    errors++;
+    $display("TEST FAILED: cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic gz_ftq_idx_t idx_next(input gz_ftq_idx_t idx);
+    return (32'(idx) == Entries - 1) ? '0 : idx + 1'b1;
+  endfunction
+
+  function automatic gz_vaddr_t line_next(input gz_vaddr_t pc);
+    return {pc[VaddrW-1:LineOffW] + 1'b1, LineOffW'(0)};
+  endfunction
+
+  function automatic int find_block(input gz_ftq_idx_t idx);
+    foreach (blocks[i]) if (blocks[i].idx == idx) return i;
+    return -1;
+  endfunction
+
+  // position order is list order, then offset
+  function automatic int age_key(input gz_pos_t pos);
+    int at;
+    at = find_block(pos.ftq_idx);
+    if (at < 0) return -1;
+    return at * 32 + int'(pos.offset);
+  endfunction
+
+  // keep the block at a position and drop every younger one
+  function automatic void truncate(input gz_pos_t pos, input logic survive);
+    int at;
+    at = find_block(pos.ftq_idx);
+    if (at < 0) begin
+      fail($sformatf("redirect at entry %0d which the model does not hold", pos.ftq_idx));
+      return;
+    end
+    while (blocks.size() > at + 1) void'(blocks.pop_back());
+    blocks[at].last_off = survive ? int'(pos.offset) : int'(pos.offset) - 1;
+  endfunction
+
+  function automatic void model_reset();
+    blocks.delete();
+    running        = 1'b0;
+    flush_expected = 1'b0;
+    inval_expected = '0;
+    commit_prev    = '0;
+    next_block     = '{idx: '0, start_pc: '0, priv: PrivM, force_taint: 1'b0, redirect: 1'b1};
+  endfunction
+
+  initial begin
+    errors                    = 0;
+    cycle                     = 0;
+    flushes                   = 0;
+    kills                     = 0;
+    transfers                 = 0;
+    full_stalls               = 0;
+    mistaint_wins             = 0;
+    redirect_blocks           = 0;
+    last_redirect_fetch_cycle = 0;
+    model_reset();
+  end
+
+  // ===========================================================================
+  // Model and checks
+  // ===========================================================================
+
+  // Steps follow the order in which the design sees them within a cycle: the
+  // redirect accepted on the previous edge, this cycle's decode correction,
+  // the fetch transfer, the commit free and then this cycle's back-end inputs.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      cycle++;
+
+      // flush from the last edge
+      if (flush !== flush_expected) begin
+        fail($sformatf("flush %b, model expects %b", flush, flush_expected));
+      end
+      if (flush_expected) begin
+        flushes++;
+        if (inval.fence_i !== inval_expected.fence_i ||
+            inval.sfence_vma !== inval_expected.sfence_vma ||
+            (inval_expected.sfence_vma &&
+             (inval.addr_valid !== inval_expected.addr_valid ||
+              inval.asid_valid !== inval_expected.asid_valid ||
+              (inval_expected.addr_valid && inval.addr !== inval_expected.addr) ||
+              (inval_expected.asid_valid && inval.asid !== inval_expected.asid)))) begin
+          fail("inval does not match the trap");
+        end
+      end else if (inval.fence_i || inval.sfence_vma) begin
+        fail("inval outside a flush cycle");
+      end
+
+      // decode correction, ignored in a flush cycle
+      if (running && dec_corr.valid && !flush_expected) begin
+        int at;
+        at = find_block(dec_corr.pos.ftq_idx);
+        if (!kill.valid || !kill.all || kill.ftq_idx !== dec_corr.pos.ftq_idx) begin
+          fail("decode correction without its kill");
+        end
+        if (at >= 0) begin
+          kills++;
+          next_block = '{
+              idx: idx_next(dec_corr.pos.ftq_idx),
+              start_pc: dec_corr.next_pc,
+              priv: blocks[at].priv,
+              force_taint: 1'b0,
+              redirect: 1'b1
+          };
+          truncate(dec_corr.pos, 1'b1);
+        end else begin
+          fail("decode correction at an entry the model does not hold");
+        end
+      end else if (kill.valid) begin
+        fail("kill without a decode correction to act on");
+      end
+
+      // P0 stalls exactly when every entry is allocated
+      if (running) begin
+        if (!fetch_req.valid && blocks.size() != Entries) begin
+          fail($sformatf("no fetch request with %0d entries in use", blocks.size()));
+        end
+        if (fetch_req.valid && blocks.size() == Entries) fail("fetch request with a full FTQ");
+        if (!fetch_req.valid) full_stalls++;
+      end else if (fetch_req.valid) begin
+        fail("fetch request before the first trap");
+      end
+
+      if (blocks.size() != 0 && ftq_head !== blocks[0].idx) begin
+        fail($sformatf("ftq_head %0d, model head %0d", ftq_head, blocks[0].idx));
+      end
+
+      // fetch request against the expected block
+      if (fetch_req.valid) begin
+        if (fetch_req.ftq_idx !== next_block.idx ||
+            fetch_req.start_pc !== next_block.start_pc ||
+            fetch_req.end_offset !== HalfOffW'(LineHalfs - 1) ||
+            fetch_req.taken !== 1'b0 || fetch_req.cfi !== CfiNone || fetch_req.crosses !== 1'b0 ||
+            fetch_req.next_pc !== line_next(
+                next_block.start_pc
+            ) || fetch_req.priv !== next_block.priv || fetch_req.force_taint !==
+                next_block.force_taint || fetch_req.redirect !== next_block.redirect) begin
+          fail($sformatf(
+               {
+                 "fetch idx %0d pc %h priv %0d force %b redirect %b, model idx %0d ",
+                 "pc %h priv %0d force %b redirect %b"
+               },
+               fetch_req.ftq_idx,
+               fetch_req.start_pc,
+               fetch_req.priv,
+               fetch_req.force_taint,
+               fetch_req.redirect,
+               next_block.idx,
+               next_block.start_pc,
+               next_block.priv,
+               next_block.force_taint,
+               next_block.redirect
+               ));
+        end
+        if (fetch_ready) begin
+          transfers++;
+          if (next_block.redirect) begin
+            redirect_blocks++;
+            last_redirect_fetch_cycle = cycle;
+            last_redirect_idx         = next_block.idx;
+          end
+          blocks.push_back('{idx: next_block.idx, start_pc: next_block.start_pc,
+                           priv: next_block.priv,
+                           first_off: int'(next_block.start_pc[LineOffW-1:1]),
+                           last_off: LineHalfs - 1, fetched_at: cycle});
+          next_block.idx         = idx_next(next_block.idx);
+          next_block.start_pc    = line_next(next_block.start_pc);
+          next_block.force_taint = 1'b0;
+          next_block.redirect    = 1'b0;
+        end
+      end
+
+      // commit from the last edge frees the head
+      if (blocks.size() != 0 && blocks[0].idx != commit_prev) void'(blocks.pop_front());
+      commit_prev = commit.ftq_idx;
+
+      // back-end redirects accepted on this edge
+      begin
+        int        best;
+        int        best_key;
+        gz_pos_t   src_pos    [2+Lanes];
+        logic      src_valid  [2+Lanes];
+        gz_vaddr_t src_target [2+Lanes];
+        logic      src_survive[2+Lanes];
+
+        src_valid[0]   = trap.valid;
+        src_pos[0]     = trap.pos;
+        src_target[0]  = trap.target;
+        src_survive[0] = trap.survive;
+        src_valid[1]   = running && mistaint.valid;
+        src_pos[1]     = mistaint.pos;
+        src_survive[1] = 1'b0;
+        src_target[1]  = '0;
+        if (src_valid[1]) begin
+          int at;
+          at = find_block(mistaint.pos.ftq_idx);
+          if (at >= 0) begin
+            src_target[1] = {blocks[at].start_pc[VaddrW-1:LineOffW], mistaint.pos.offset, 1'b0};
+          end
+        end
+        for (int lane = 0; lane < Lanes; lane++) begin
+          src_valid[2+lane]   = running && resolve[lane].valid && resolve[lane].mispredict;
+          src_pos[2+lane]     = resolve[lane].pos;
+          src_target[2+lane]  = resolve[lane].target;
+          src_survive[2+lane] = 1'b1;
+        end
+
+        best     = -1;
+        best_key = 0;
+        if (!running) begin
+          if (trap.valid) best = 0;
+        end else begin
+          for (int src = 0; src < 2 + Lanes; src++) begin
+            int key;
+            if (!src_valid[src]) continue;
+            key = age_key(src_pos[src]);
+            if (key < 0) fail($sformatf("source %0d names an entry not held", src));
+            if (best < 0 || key < best_key) begin
+              best     = src;
+              best_key = key;
+            end
+          end
+        end
+
+        flush_expected = best >= 0;
+        inval_expected = '0;
+        if (best == 0) begin
+          inval_expected.fence_i    = trap.kind == TrapFenceI;
+          inval_expected.sfence_vma = trap.kind == TrapSfenceVma;
+          inval_expected.addr_valid = trap.sfence_addr_valid;
+          inval_expected.addr       = trap.sfence_addr;
+          inval_expected.asid_valid = trap.sfence_asid_valid;
+          inval_expected.asid       = trap.sfence_asid;
+        end
+
+        if (best >= 0 && !running) begin
+          blocks.delete();
+          running = 1'b1;
+          next_block = '{
+              idx: '0,
+              start_pc: trap.target,
+              priv: trap.priv,
+              force_taint: 1'b0,
+              redirect: 1'b1
+          };
+        end else if (best >= 0) begin
+          int at;
+          at = find_block(src_pos[best].ftq_idx);
+          if (best == 1) mistaint_wins++;
+          next_block = '{
+              idx: idx_next(src_pos[best].ftq_idx),
+              start_pc: src_target[best],
+              priv: (best == 0) ? trap.priv : blocks[at].priv,
+              force_taint: best == 1,
+              redirect: 1'b1
+          };
+          truncate(src_pos[best], src_survive[best]);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stimulus helpers
+  // ===========================================================================
+
+  int unsigned ready_percent;
+  int unsigned commit_percent;
+  gz_ftq_idx_t commit_idx;
+
+  function automatic gz_vaddr_t random_pc();
+    return {16'h0, 16'($urandom) & 16'h7fff, 32'($urandom)} & ~64'h1;
+  endfunction
+
+  function automatic gz_priv_e random_priv();
+    case ($urandom_range(
+        0, 2
+    ))
+      0:       return PrivU;
+      1:       return PrivS;
+      default: return PrivM;
+    endcase
+  endfunction
+
+  function automatic void clear_inputs();
+    trap           = '0;
+    resolve        = '0;
+    mistaint       = '0;
+    dec_corr       = '0;
+    commit.ftq_idx = commit_idx;
+    fetch_ready    = $urandom_range(0, 99) < ready_percent;
+  endfunction
+
+  // list index of the commit block, or -1
+  function automatic int commit_at();
+    return find_block(commit_idx);
+  endfunction
+
+  // a block the back end has received, at or after the commit block
+  function automatic int pick_delivered();
+    int low;
+    int candidates[$];
+    low = commit_at();
+    if (low < 0) low = 0;
+    for (int i = low; i < blocks.size(); i++) begin
+      if (blocks[i].fetched_at + DeliverDelay <= cycle && blocks[i].last_off >= blocks[i].first_off)
+        candidates.push_back(i);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(0, candidates.size()-1)];
+  endfunction
+
+  // a block still in the aligner
+  function automatic int pick_recent();
+    int candidates[$];
+    foreach (blocks[i]) begin
+      if (blocks[i].fetched_at + AlignWindow >= cycle && blocks[i].fetched_at + 1 < cycle &&
+          blocks[i].last_off >= blocks[i].first_off)
+        candidates.push_back(i);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(0, candidates.size()-1)];
+  endfunction
+
+  function automatic gz_pos_t pos_in(input int at);
+    gz_pos_t pos;
+    pos.ftq_idx = blocks[at].idx;
+    pos.offset  = HalfOffW'($urandom_range(blocks[at].first_off, blocks[at].last_off));
+    return pos;
+  endfunction
+
+  function automatic void drive_first_trap();
+    trap.valid  = 1'b1;
+    trap.kind   = TrapException;
+    trap.target = random_pc();
+    trap.priv   = random_priv();
+    trap.pos    = gz_pos_t'($urandom);
+  endfunction
+
+  function automatic void drive_trap(input int at);
+    trap.valid             = 1'b1;
+    trap.kind              = gz_trap_e'($urandom_range(0, 5));
+    trap.pos               = pos_in(at);
+    trap.survive           = !(trap.kind inside {TrapException, TrapInterrupt});
+    trap.target            = random_pc();
+    trap.priv              = random_priv();
+    trap.sfence_addr_valid = 1'($urandom);
+    trap.sfence_addr       = random_pc();
+    trap.sfence_asid_valid = 1'($urandom);
+    trap.sfence_asid       = 16'($urandom);
+  endfunction
+
+  function automatic void drive_resolve(input int lane, input int at, input logic mispredict);
+    resolve[lane].valid      = 1'b1;
+    resolve[lane].pos        = pos_in(at);
+    resolve[lane].kind       = ($urandom_range(0, 3) == 0) ? CfiInd : CfiCond;
+    resolve[lane].taken      = 1'($urandom);
+    resolve[lane].target     = random_pc();
+    resolve[lane].mispredict = mispredict;
+  endfunction
+
+  function automatic void drive_dec_corr(input int at);
+    dec_corr.valid   = 1'b1;
+    dec_corr.pos     = pos_in(at);
+    dec_corr.next_pc = random_pc();
+    dec_corr.cfi     = ($urandom_range(0, 3) == 0) ? CfiNone : CfiJump;
+    dec_corr.ras_op  = RasNone;
+    dec_corr.link    = '0;
+  endfunction
+
+  // the back end moves its commit block forward over received blocks
+  function automatic void advance_commit(input int steps);
+    int at;
+    at = commit_at();
+    if (at < 0) return;
+    for (int i = 0; i < steps; i++) begin
+      if (at + 1 < blocks.size() && blocks[at+1].fetched_at + DeliverDelay <= cycle) at++;
+    end
+    commit_idx     = blocks[at].idx;
+    commit.ftq_idx = commit_idx;
+  endfunction
+
+  task automatic next_cycle();
+    @(negedge clk);
+    clear_inputs();
+  endtask
+
+  task automatic start_run();
+    next_cycle();
+    drive_first_trap();
+    next_cycle();
+  endtask
+
+  task automatic apply_reset(input int unsigned cycles);
+    @(negedge clk);
+    rst_n      = 1'b0;
+    commit_idx = '0;
+    clear_inputs();
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_blocks(input int unsigned count);
+    int unsigned limit;
+    limit = 0;
+    while (blocks.size() < count || blocks[$].fetched_at + DeliverDelay > cycle) begin
+      next_cycle();
+      limit++;
+      if (limit > 1000) begin
+        fail($sformatf("FTQ did not reach %0d blocks", count));
+        return;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Random traffic
+  // ===========================================================================
+
+  task automatic random_traffic(input int unsigned cycles, input int unsigned redirect_percent);
+    repeat (cycles) begin
+      next_cycle();
+      if (!running && !flush_expected) begin
+        drive_first_trap();
+        continue;
+      end
+      if ($urandom_range(0, 99) < commit_percent) advance_commit($urandom_range(1, 3));
+
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if ($urandom_range(0, 99) < 30) begin
+          int at;
+          at = pick_delivered();
+          if (at >= 0) drive_resolve(lane, at, $urandom_range(0, 99) < redirect_percent);
+        end
+      end
+      if ($urandom_range(0, 99) < redirect_percent / 3) begin
+        int at;
+        at = pick_delivered();
+        if (at >= 0) begin
+          mistaint.valid = 1'b1;
+          mistaint.pos   = pos_in(at);
+        end
+      end
+      if ($urandom_range(0, 99) < redirect_percent / 4) begin
+        int at;
+        at = pick_delivered();
+        if (at >= 0) drive_trap(at);
+      end
+      if ($urandom_range(0, 99) < redirect_percent) begin
+        int at;
+        at = pick_recent();
+        if (at >= 0) drive_dec_corr(at);
+      end
+
+      // a correction left in the aligner as a flush arrives must be ignored
+      if (flush_expected && $urandom_range(0, 99) < 30) begin
+        dec_corr.valid   = 1'b1;
+        dec_corr.pos     = gz_pos_t'($urandom);
+        dec_corr.next_pc = random_pc();
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Directed cases
+  // ===========================================================================
+
+  task automatic test_dr2_full_ftq_redirect();
+    int unsigned flush_cycle;
+    int unsigned free_cycle;
+    gz_ftq_idx_t old_head;
+
+    ready_percent = 100;
+    start_run();
+    wait_blocks(Entries);
+    if (blocks.size() != Entries) fail("FTQ not full before the redirect");
+    old_head = blocks[0].idx;
+
+    // mispredict in the youngest entry
+    drive_resolve(0, blocks.size() - 1, 1'b1);
+    next_cycle();
+    flush_cycle = cycle;
+    repeat (12) next_cycle();
+    if (last_redirect_fetch_cycle > flush_cycle) fail("redirect block fetched into a full FTQ");
+
+    // commit frees the head, and only then the new block may go
+    free_cycle = cycle;
+    advance_commit(1);
+    repeat (6) next_cycle();
+    if (last_redirect_fetch_cycle <= free_cycle) fail("redirect block not fetched after the free");
+    if (last_redirect_idx != old_head) fail("redirect block did not take the freed head entry");
+    ready_percent = 70;
+    random_traffic(2000, 5);
+  endtask
+
+  task automatic test_two_lane_mispredict();
+    ready_percent = 100;
+    start_run();
+    repeat (40) begin
+      int older;
+      int younger;
+      wait_blocks(6);
+      advance_commit($urandom_range(0, 2));
+      older   = pick_delivered();
+      younger = pick_delivered();
+      if (older < 0 || younger < 0) continue;
+      if (older > younger) begin
+        int swap;
+        swap    = older;
+        older   = younger;
+        younger = swap;
+      end
+      begin
+        int lane_old;
+        lane_old = $urandom_range(0, 1);
+        drive_resolve(lane_old, older, 1'b1);
+        drive_resolve(1 - lane_old, younger, 1'b1);
+        // same entry: order the offsets
+        if (older == younger && resolve[lane_old].pos.offset > resolve[1-lane_old].pos.offset) begin
+          gz_half_off_t swap;
+          swap                           = resolve[lane_old].pos.offset;
+          resolve[lane_old].pos.offset   = resolve[1-lane_old].pos.offset;
+          resolve[1-lane_old].pos.offset = swap;
+        end
+      end
+      next_cycle();
+      repeat ($urandom_range(0, 8)) next_cycle();
+    end
+  endtask
+
+  task automatic test_mistaint_vs_mispredict();
+    int unsigned wins_before;
+    ready_percent = 100;
+    start_run();
+    wins_before = mistaint_wins;
+    repeat (40) begin
+      int load_at;
+      int branch_at;
+      wait_blocks(6);
+      advance_commit($urandom_range(0, 2));
+      load_at   = pick_delivered();
+      branch_at = pick_delivered();
+      if (load_at < 0 || branch_at < 0) continue;
+      if (load_at > branch_at) begin
+        int swap;
+        swap      = load_at;
+        load_at   = branch_at;
+        branch_at = swap;
+      end
+      mistaint.valid = 1'b1;
+      mistaint.pos   = pos_in(load_at);
+      drive_resolve($urandom_range(0, 1), branch_at, 1'b1);
+      // the branch at the load's position or younger
+      if (load_at == branch_at) begin
+        for (int lane = 0; lane < Lanes; lane++) begin
+          if (resolve[lane].valid && resolve[lane].pos.offset < mistaint.pos.offset)
+            resolve[lane].pos.offset = mistaint.pos.offset;
+        end
+      end
+      next_cycle();
+      repeat ($urandom_range(0, 8)) next_cycle();
+    end
+    if (mistaint_wins - wins_before < 40) fail("mistaint did not win every case");
+  endtask
+
+  task automatic test_redirect_commit_same_cycle();
+    ready_percent = 100;
+    start_run();
+    repeat (10) begin
+      // full FTQ: the free and the redirect meet in one cycle
+      wait_blocks(Entries);
+      drive_resolve(0, blocks.size() - 1, 1'b1);
+      advance_commit($urandom_range(1, 3));
+      next_cycle();
+      repeat (4) next_cycle();
+      // free entries: both change the queue in one cycle
+      wait_blocks(8);
+      advance_commit($urandom_range(1, 3));
+      if (pick_delivered() >= 0) drive_resolve(1, pick_delivered(), 1'b1);
+      next_cycle();
+      repeat (4) next_cycle();
+      advance_commit(30);
+      repeat (10) next_cycle();
+      advance_commit(30);
+      repeat (20) next_cycle();
+    end
+  endtask
+
+  task automatic test_trap_first_cycle();
+    ready_percent = 100;
+    // the trap is presented in the first cycle after reset ends
+    @(negedge clk);
+    rst_n = 1'b1;
+    clear_inputs();
+    drive_first_trap();
+    next_cycle();
+    if (cycle != 1) fail("trap not in the first cycle after reset");
+    next_cycle();
+    if (redirect_blocks != 1) fail("first block not fetched in the flush cycle");
+    ready_percent = 80;
+    random_traffic(1000, 5);
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    ready_percent = 80;
+    start_run();
+    repeat (6) begin
+      random_traffic($urandom_range(50, 400), 5);
+      apply_reset($urandom_range(1, 4));
+      // nothing is fetched before the first trap, which comes later or at once
+      clear_inputs();
+      if ($urandom_range(0, 1) == 0) begin
+        repeat ($urandom_range(1, 10)) next_cycle();
+      end
+    end
+    random_traffic(500, 5);
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    string       name;
+    int unsigned soak_cycles;
+
+    ready_percent = 100;
+    commit_idx    = '0;
+    rst_n         = 1'b0;
+    clear_inputs();
+    if (!$value$plusargs("test=%s", name)) name = "soak";
+    if (!$value$plusargs("cycles=%d", soak_cycles)) soak_cycles = 20000;
+    if (!$value$plusargs("commit=%d", commit_percent)) commit_percent = 40;
+    repeat (3) @(negedge clk);
+
+    if (name == "trap_first_cycle") begin
+      test_trap_first_cycle();
+    end else begin
+      rst_n = 1'b1;
+      case (name)
+        "dr2_full_ftq_redirect":      test_dr2_full_ftq_redirect();
+        "two_lane_mispredict":        test_two_lane_mispredict();
+        "mistaint_vs_mispredict":     test_mistaint_vs_mispredict();
+        "redirect_commit_same_cycle": test_redirect_commit_same_cycle();
+        "reset_mid_traffic":          test_reset_mid_traffic();
+        "soak": begin
+          ready_percent = 75;
+          start_run();
+          random_traffic(soak_cycles, 8);
+        end
+        default:                      fail($sformatf("unknown test %s", name));
+      endcase
+    end
+    repeat (4) next_cycle();
+
+    $display("FIGURE nextpc %s: %0d transfers, %0d flushes, %0d kills, %0d full-stall cycles",
+             name, transfers, flushes, kills, full_stalls);
+    if (transfers == 0 || flushes == 0) fail("no traffic");
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $display("TEST FAILED: watchdog after %0d cycles", Watchdog);
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,304 @@
+// =============================================================================
+// gz_ftq.sv: fetch target queue storage and pointers
+// =============================================================================
+
+// Block fields are stored as fetch requests, so fetch reads an entry as it
+// was presented when it was bypassed. Prediction metadata and outcome records
+// are kept here but never looked into.
+module gz_ftq #(
+    parameter  gz_pkg::gz_cfg_t Cfg      = gz_pkg::GzCfg,
+    parameter  type             block_t  = gz_pkg::gz_fetch_req_t,
+    parameter  type             meta_t   = logic,
+    parameter  type             record_t = logic,
+    parameter  int unsigned     Records  = 3,
+    localparam int unsigned     Lanes    = Cfg.ResolveLanes,
+    localparam int unsigned     Entries  = Cfg.FtqEntries,
+    localparam int unsigned     CountW   = $clog2(Cfg.FtqEntries + 1)
+) (
+    input logic clk_i,
+    // The reset also disables the assertions.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // restart at a position, or at entry 0 for the first trap
+    input  logic              restart_i,
+    input  logic              restart_first_i,
+    input  gz_pkg::gz_pos_t   restart_pos_i,
+    input  logic              restart_survive_i,
+    input  logic              restart_taken_i,
+    input  gz_pkg::gz_cfi_e   restart_cfi_i,
+    input  gz_pkg::gz_vaddr_t restart_next_pc_i,
+    output gz_pkg::gz_priv_e  restart_priv_o,
+
+    // allocation
+    output logic                full_o,
+    output gz_pkg::gz_ftq_idx_t tail_o,
+    input  logic                alloc_i,
+    input  block_t              alloc_block_i,
+    input  meta_t               alloc_meta_i,
+
+    // fetch
+    output logic                bypass_o,
+    output gz_pkg::gz_ftq_idx_t fetch_idx_o,
+    output block_t              fetch_block_o,
+    input  logic                take_i,
+
+    // mistaint line lookup
+    input  gz_pkg::gz_ftq_idx_t                                     read_idx_i,
+    output logic                [gz_pkg::VaddrW-1:gz_pkg::LineOffW] read_line_o,
+
+    // resolution outcomes
+    input logic                [Lanes-1:0] record_valid_i,
+    input gz_pkg::gz_ftq_idx_t [Lanes-1:0] record_idx_i,
+    input record_t             [Lanes-1:0] record_i,
+
+    // commit and training
+    input  gz_pkg::gz_ftq_idx_t               commit_idx_i,
+    input  logic                              train_ready_i,
+    output logic                              train_valid_o,
+    output gz_pkg::gz_ftq_idx_t               train_idx_o,
+    output block_t                            train_block_o,
+    output meta_t                             train_meta_o,
+    output logic                              train_cut_o,
+    output logic                [Records-1:0] train_record_used_o,
+    output record_t             [Records-1:0] train_records_o,
+    output gz_pkg::gz_ftq_idx_t               head_o,
+    output logic                [ CountW-1:0] count_o
+);
+
+  import gz_pkg::*;
+
+  // ===========================================================================
+  // Storage
+  // ===========================================================================
+
+  block_t                    block_q      [Entries];
+  meta_t                     meta_q       [Entries];
+  logic                      cut_q        [Entries];
+  logic        [Records-1:0] record_used_q[Entries];
+  record_t     [Records-1:0] records_q    [Entries];
+
+  gz_ftq_idx_t               head_q;
+  gz_ftq_idx_t               fetch_q;
+  gz_ftq_idx_t               tail_q;
+  logic        [ CountW-1:0] count_q;
+  logic        [ CountW-1:0] pending_q;
+
+  // ===========================================================================
+  // Pointers seen after a restart
+  // ===========================================================================
+
+  // A restart keeps the entry at its position, frees every younger one and
+  // leaves nothing unfetched, so the new block is bypassed to fetch.
+  gz_ftq_idx_t               restart_next;
+  gz_ftq_idx_t               base_tail;
+  gz_ftq_idx_t               base_fetch;
+  logic        [ CountW-1:0] base_count;
+  logic        [ CountW-1:0] base_pending;
+  logic                      free;
+
+  always_comb begin
+    restart_next = gz_ftq_next(restart_pos_i.ftq_idx, Entries);
+    if (restart_i && restart_first_i) begin
+      base_tail    = '0;
+      base_fetch   = '0;
+      base_count   = '0;
+      base_pending = '0;
+    end else if (restart_i) begin
+      base_tail    = restart_next;
+      base_fetch   = restart_next;
+      base_count   = CountW'(gz_ftq_age(restart_pos_i.ftq_idx, head_q, Entries)) + 1'b1;
+      base_pending = '0;
+    end else begin
+      base_tail    = tail_q;
+      base_fetch   = fetch_q;
+      base_count   = count_q;
+      base_pending = pending_q;
+    end
+
+    // the head is freed once commit has passed it and training has read it
+    free = train_ready_i && (count_q != '0) && (commit_idx_i != head_q);
+  end
+
+  assign full_o        = base_count == CountW'(Entries);
+  assign tail_o        = base_tail;
+  assign bypass_o      = base_pending == '0;
+  assign fetch_idx_o   = base_fetch;
+  assign fetch_block_o = block_q[fetch_q];
+  assign head_o        = head_q;
+  assign count_o       = count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q    <= '0;
+      fetch_q   <= '0;
+      tail_q    <= '0;
+      count_q   <= '0;
+      pending_q <= '0;
+    end else begin
+      if (free) head_q <= gz_ftq_next(head_q, Entries);
+      fetch_q   <= take_i ? gz_ftq_next(base_fetch, Entries) : base_fetch;
+      tail_q    <= alloc_i ? gz_ftq_next(base_tail, Entries) : base_tail;
+      count_q   <= base_count + CountW'(alloc_i) - CountW'(free);
+      pending_q <= base_pending + CountW'(alloc_i) - CountW'(take_i);
+    end
+  end
+
+  // ===========================================================================
+  // Block and metadata
+  // ===========================================================================
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      block_q[base_tail] <= alloc_block_i;
+      meta_q[base_tail]  <= alloc_meta_i;
+    end
+
+    // truncation at the restart position
+    if (restart_i && !restart_first_i) begin
+      block_q[restart_pos_i.ftq_idx].end_offset <= restart_pos_i.offset;
+      block_q[restart_pos_i.ftq_idx].taken <= restart_taken_i;
+      block_q[restart_pos_i.ftq_idx].cfi <= restart_cfi_i;
+      block_q[restart_pos_i.ftq_idx].crosses    <=
+          restart_taken_i && (restart_pos_i.offset == HalfOffW'(LineHalfs - 1));
+      block_q[restart_pos_i.ftq_idx].next_pc <= restart_next_pc_i;
+    end
+  end
+
+  // Entries freed by a restart keep stale flags until they are allocated
+  // again, and allocation clears them ahead of any late outcome.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int entry = 0; entry < Entries; entry++) cut_q[entry] <= 1'b0;
+    end else begin
+      if (restart_i && !restart_first_i) cut_q[restart_pos_i.ftq_idx] <= !restart_survive_i;
+      if (alloc_i) cut_q[base_tail] <= 1'b0;
+    end
+  end
+
+  assign read_line_o    = block_q[read_idx_i].start_pc[VaddrW-1:LineOffW];
+  assign restart_priv_o = block_q[restart_pos_i.ftq_idx].priv;
+
+  // ===========================================================================
+  // Outcome records
+  // ===========================================================================
+
+  // Each lane takes the first free record of its entry, and the second lane
+  // skips the one the first lane takes. Records past the last are dropped.
+  logic [Lanes-1:0][Records-1:0] record_slot;
+
+  always_comb begin
+    logic [Lanes-1:0][Records-1:0] slot;
+    slot = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic [Records-1:0] used;
+      used = record_used_q[record_idx_i[lane]];
+      for (int prior = 0; prior < lane; prior++) begin
+        if (record_idx_i[prior] == record_idx_i[lane]) used = used | slot[prior];
+      end
+      if (record_valid_i[lane]) begin
+        for (int index = Records - 1; index >= 0; index--) begin
+          if (!used[index]) slot[lane] = Records'(1) << index;
+        end
+      end
+    end
+    record_slot = slot;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int entry = 0; entry < Entries; entry++) record_used_q[entry] <= '0;
+    end else begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        logic [Records-1:0] taken;
+        taken = '0;
+        for (int lane = 0; lane < Lanes; lane++) begin
+          if (32'(record_idx_i[lane]) == entry) taken = taken | record_slot[lane];
+        end
+        if (alloc_i && 32'(base_tail) == entry) record_used_q[entry] <= '0;
+        else record_used_q[entry] <= record_used_q[entry] | taken;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int slot = 0; slot < Records; slot++) begin
+        if (record_slot[lane][slot]) records_q[record_idx_i[lane]][slot] <= record_i[lane];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Training read
+  // ===========================================================================
+
+  assign train_valid_o       = free;
+  assign train_idx_o         = head_q;
+  assign train_block_o       = block_q[head_q];
+  assign train_meta_o        = meta_q[head_q];
+  assign train_cut_o         = cut_q[head_q];
+  assign train_record_used_o = record_used_q[head_q];
+  assign train_records_o     = records_q[head_q];
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  logic [CountW-1:0] tail_age;
+  logic [CountW-1:0] fetch_age;
+  logic [CountW-1:0] restart_age;
+  logic [CountW-1:0] commit_age;
+
+  always_comb begin
+    tail_age    = CountW'(gz_ftq_age(tail_q, head_q, Entries));
+    fetch_age   = CountW'(gz_ftq_age(fetch_q, head_q, Entries));
+    restart_age = CountW'(gz_ftq_age(restart_pos_i.ftq_idx, head_q, Entries));
+    commit_age  = CountW'(gz_ftq_age(commit_idx_i, head_q, Entries));
+  end
+
+  a_count_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   count_q <= CountW'(Entries) && pending_q <= count_q)
+  else $error("gz_ftq: count %0d pending %0d out of range", count_q, pending_q);
+
+  // head <= fetch <= tail in age
+  a_pointer_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (count_q == CountW'(Entries) || tail_age == count_q) &&
+                   (count_q != CountW'(Entries) || tail_q == head_q) &&
+                   ((pending_q == count_q || count_q - pending_q == CountW'(Entries)) ? fetch_q == head_q :
+                    fetch_age == count_q - pending_q))
+  else $error("gz_ftq: pointers out of order head %0d fetch %0d tail %0d", head_q, fetch_q, tail_q);
+
+  a_no_alloc_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> !full_o)
+  else $error("gz_ftq: allocation into a full queue");
+
+  a_take_needs_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   take_i |-> (base_pending != '0 || alloc_i))
+  else $error("gz_ftq: fetch took a block that does not exist");
+
+  // A redirect names an instruction that was fetched.
+  a_restart_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   restart_i && !restart_first_i |->
+                   restart_age < count_q - pending_q)
+  else $error("gz_ftq: redirect at entry %0d outside the fetched range", restart_pos_i.ftq_idx);
+
+  a_commit_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q != '0 |-> commit_age < count_q)
+  else $error("gz_ftq: commit index %0d outside the allocated range", commit_idx_i);
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_record_check
+    a_record_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     record_valid_i[lane] |-> 32'(record_idx_i[lane]) < Entries)
+    else $error("gz_ftq: outcome record index out of range");
+  end
+`endif
+
+endmodule

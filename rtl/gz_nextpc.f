@@ -1,0 +1,5 @@
+// top: gz_nextpc
+gz_pkg.sv
+gz_redirect_arb.sv
+gz_ftq.sv
+gz_nextpc.sv
