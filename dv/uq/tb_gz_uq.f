@@ -1,0 +1,3 @@
+// top: tb_gz_uq
+-F ../../rtl/gz_uq.f
+tb_gz_uq.sv
