@@ -1,0 +1,407 @@
+============================
+gz_ifetch: Instruction Fetch
+============================
+
+1 Design
+========
+
+gz_ifetch runs stages F0 to F2 of the legacy path. It takes one fetch block at
+a time from the next-PC unit, splits it into aligned 32-byte windows, translates
+each window, reads it from the instruction cache and hands the windows to the
+aligner in block order. One window is read every cycle, also across block
+boundaries, so straight-line code runs without a bubble.
+
+F0 selects the window, looks it up in the ITLB and drives the set and half-line
+address to the data macros and the tag flops. F1 compares the eight tags with
+the physical page number and selects the hit way. F2 writes the window into
+the window queue, whose head drives the aligner. A hit therefore reaches the
+aligner three cycles after the block was presented. A miss waits in the queue
+for its line while younger windows go on being read.
+
+The unit is made of the modules listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Contents
+   * - ``gz_ifetch``
+     - block register and window select (F0), tag compare and way select (F1),
+       F2 register, port arbitration, flush and kill handling
+   * - ``gz_itlb``
+     - 48-entry ITLB in flops, permission checks, walker port, sfence.vma
+   * - ``gz_icache_tags``
+     - tags, valid bits and tree pseudo-LRU in flops, snoop match, the
+       invalidation report
+   * - ``gz_icache_data``
+     - sixteen 64x256 single-port RAMs, two a way
+   * - ``gz_imiss``
+     - eight miss entries with their line buffers, L2 requests, next-line
+       prefetch and line install
+   * - ``gz_ifetch_queue``
+     - 16-entry in-order window queue, miss lookups and beat capture
+
+2 Ports
+=======
+
+The ports of ``gz_ifetch`` are listed in the following table. The module takes
+the configuration ``Cfg`` and every port struct as a type parameter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 22 44
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - clock, active-low asynchronous reset
+   * - ``flush_i``
+     - in
+     - logic
+     - back-end redirect, drops every window in flight
+   * - ``kill_i``
+     - in
+     - ``gz_kill_t``
+     - front-end kill of everything, or of a block and all younger blocks
+   * - ``ftq_head_i``
+     - in
+     - ``gz_ftq_idx_t``
+     - oldest FTQ entry, the base of age compares
+   * - ``fetch_req_i``, ``fetch_req_ready_o``
+     - in, out
+     - ``gz_fetch_req_t``
+     - fetch block from the next-PC unit
+   * - ``window_o``, ``window_ready_i``
+     - out, in
+     - ``gz_window_t``
+     - one 32-byte window to the aligner
+   * - ``inval_i``
+     - in
+     - ``gz_inval_t``
+     - fence.i and sfence.vma, in the flush cycle of the trap
+   * - ``state_i``
+     - in
+     - ``gz_state_t``
+     - satp
+   * - ``policy_i``
+     - in
+     - ``gz_policy_t``
+     - not used until deferred fill is built
+   * - ``flush_req_i``
+     - in
+     - ``gz_flush_req_t``
+     - ITLB flush and domain switch pulses
+   * - ``l2_req_o``, ``l2_req_ready_i``
+     - out, in
+     - ``gz_l2_req_t``
+     - line request with its miss entry as ID
+   * - ``l2_rsp_i``
+     - in
+     - ``gz_l2_rsp_t``
+     - response beats, always accepted
+   * - ``snoop_i``, ``snoop_ready_o``
+     - in, out
+     - ``gz_snoop_t``
+     - snoop invalidation
+   * - ``walk_req_o``, ``walk_req_ready_i``
+     - out, in
+     - ``gz_walk_req_t``
+     - page walk request
+   * - ``walk_rsp_i``
+     - in
+     - ``gz_walk_rsp_t``
+     - leaf PTE or fault, always accepted
+   * - ``icache_inval_valid_o``, ``icache_inval_all_o``, ``icache_inval_set_o``,
+       ``icache_inval_way_o``
+     - out
+     - logic
+     - one evicted or invalidated line a cycle, or the whole cache
+
+``snoop_ready_o`` is high in every cycle out of reset, because the tags and
+valid bits are flops and a snoop needs no RAM port. During reset both ready
+outputs are low.
+
+3 Windows of a Block
+====================
+
+A block covers the halfwords from its start to the end offset plus one,
+clamped to the line end, because the last instruction may be 32 bits long.
+Its windows are listed in the following table, in delivery order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Window
+     - ``first_half``
+     - ``last_half``
+     - Flags
+   * - the window holding the start
+     - start halfword in the window
+     - 15, or the end position when the block ends in it
+     - ``block_first``
+   * - the second window, when the end lies in it
+     - 0
+     - end position in the window
+     - ``block_last``
+   * - the first window of the next line, when ``crosses`` is set
+     - 0
+     - 0
+     - ``cross_extra``
+
+A window that is both first and last carries both flags. The cross window has
+its own translation and may fault on its own.
+
+4 Translation
+=============
+
+The ITLB holds 48 entries in flops, each with the virtual page, the page level
+(4 KiB to 512 GiB), the ASID, the global bit, the user bit and the physical
+page. An entry matches when its page covers the address and it is global or
+its ASID equals the ASID in satp. Machine mode and a satp mode other than Sv39
+or Sv48 fetch with bare addresses.
+
+A window is checked in F0 in the order given in the following table. The
+first row that applies decides the outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Condition
+     - Outcome
+   * - bare and address bits 63:56 not zero
+     - access fault
+   * - Sv39 with bits 63:38 not all equal, Sv48 with bits 63:47 not all equal
+     - page fault
+   * - ITLB hit, user bit differs from (privilege is U)
+     - page fault
+   * - ITLB hit
+     - translated
+   * - failed walk for this page and privilege in the current block
+     - that walk's fault
+   * - otherwise
+     - F0 waits and one walk is sent
+
+A walk response with a page fault or access fault gives that fault. A leaf
+gives a page fault unless V, X and A are set, the encoding is not W without R,
+bits 63:54 are zero, the user bit matches the privilege, the level exists in
+the walk's mode and a superpage is aligned. Only a leaf that passes every check
+is written into the ITLB, into the lowest free entry or else the entry under a
+round-robin pointer. A failed walk is kept for the block that asked for it and
+is dropped when a new block is accepted, on a flush or kill of that block and
+on any ITLB flush, so faults are never cached.
+
+sfence.vma flushes the entries listed in the following table in the cycle of
+the pulse. A gzflush write with the ITLB bit flushes every entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Operands
+     - Entries flushed
+   * - none
+     - every entry
+   * - address
+     - every entry whose page covers the address
+   * - ASID
+     - non-global entries of that ASID
+   * - address and ASID
+     - non-global entries of that ASID whose page covers the address
+
+A walk pending when sfence.vma or an ITLB flush arrives is not cancelled on the
+port. Its response is dropped, and the next walk is sent after it. F0 sends no
+read in a cycle with fence.i, sfence.vma or an ITLB flush, so the first window
+after the pulse sees the flushed state.
+
+5 Instruction Cache
+===================
+
+The cache holds 32 KiB in 64 sets of 8 ways with 64-byte lines, indexed by
+VA[11:6] and tagged with the 44-bit physical page number. Each way has two
+64x256 RAMs, one for each half line, and F0 reads the half named by VA[5] in all
+eight ways. Tags, valid bits and seven pseudo-LRU bits a set are flops
+(2,816 tag bits a way), so fence.i and sfence.vma clear the cache in one cycle
+and a snoop is matched without a RAM port. A hit updates the pseudo-LRU bits in
+F2.
+
+The data RAMs have one port. The port is shared as listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Request in the same cycle
+     - Winner
+   * - first window of a block with ``redirect`` set, and a fill write
+     - the window read, the fill waits
+   * - any other window read, and a fill write
+     - the fill write, the read waits a cycle
+   * - fill write alone, or read alone
+     - that request
+
+``icache_inval_*`` reports, in the cycle whose edge clears the valid bit, one
+line a cycle: a fence.i or sfence.vma (``all``), a snoop hit, or the eviction
+of a valid victim. An install does not start its eviction in a cycle with a
+snoop or a full invalidation, so two reports never meet.
+
+6 Misses and Fills
+==================
+
+6.1 Miss entries
+----------------
+
+There are eight miss entries, one for each L2 ID. Each entry holds the line
+address, a line buffer of two 256-bit halves and the flags listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Flag
+     - Meaning
+   * - ``valid``
+     - the entry owns its ID
+   * - ``sent``
+     - the request has been loaded into the L2 request register
+   * - ``closed``
+     - no window may join, and the line is never installed
+   * - ``prefetch``
+     - the entry was opened by next-line prefetch
+   * - ``arrived[1:0]``
+     - beat 0 or 1 has returned
+   * - ``error[1:0]``
+     - that beat returned with ``error`` set
+
+A window that misses in F1 enters the queue as waiting for a lookup. Each
+cycle the oldest such window looks the line up in the miss entries. It joins
+an open entry of the same line, or else allocates the lowest free entry, or
+else tries again in the next cycle. Because misses are looked up in queue
+order and one a cycle, the queue lets up to eight lines be in flight while
+delivery stays in order. A joining window whose beat has already returned takes
+it from the line buffer, and one whose beat returns in that cycle takes it from
+the response.
+
+Requests leave from one register, held until ``l2_req_ready_i``. Demand
+entries are sent before prefetches, lowest ID first.
+
+6.2 Prefetch
+------------
+
+Each demand allocation proposes the next line when it lies in the same 4 KiB
+page (the physical next line is not known across a page). The proposal is
+allocated in a cycle without a demand allocation when at least two entries are
+free and the line is neither valid in the cache nor pending in an open entry.
+A newer demand miss replaces it. A demand lookup of the same line, a snoop of
+it, or a full invalidation drops it.
+
+6.3 Beats and install
+---------------------
+
+A beat is stored in the line buffer and written into every queue window that
+waits on its ID and half. An errored beat is not stored, and the waiting
+windows take an access fault. When both beats of an open, error-free entry are
+in, the entry installs its line in two port writes. The first write checks that
+the line is not already valid in the set (an entry can be allocated from a
+lookup that began before another entry installed the same line, and is then
+released unwritten), picks the lowest invalid way or the pseudo-LRU way,
+clears that way's valid bit and writes the low half. The second write stores
+the high half, the tag and the valid bit. The entry keeps its ID until the
+second write, or until it is released.
+
+An entry that is closed or errored is released as soon as its last beat is in,
+without a write. A closed entry whose line is already in the buffer is
+released at once. An errored prefetch is released the same way, and no window
+sees its fault unless one had joined it.
+
+The line buffers are the fill buffer of this design. Deferred fill will move a
+completed line from its entry into a separate 16-line buffer in one 64x256 RAM
+instead of installing it, which frees the ID at the same point as now.
+
+7 Invalidation, Flush and Kill
+==============================
+
+The events that change the cache and the miss entries are listed in the
+following table. Each takes effect at the edge that ends the cycle in which it
+is presented.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Event
+     - Effect
+   * - snoop accepted
+     - clears the line's valid bit, closes every entry of the line, and closes
+       an entry allocated for the line in the same cycle
+   * - fence.i
+     - clears every valid bit and closes every entry, including one allocated
+       in the same cycle
+   * - sfence.vma
+     - as fence.i, and flushes the ITLB as in section 4
+   * - domain switch
+     - closes every entry
+   * - ``flush_i``, kill with ``all``
+     - drops the block register, F1, F2 and the queue; entries stay and
+       complete
+   * - kill of ``ftq_idx``
+     - drops every window of that block and of every younger block, by age
+       from ``ftq_head_i``
+
+A lookup that starts after a snoop is accepted reads the cleared valid bit and
+cannot join the closed entry, so it allocates a new one. Two entries for one
+line can therefore be pending, at most one of them open. A window that joined
+an entry before it was closed still takes its beats. The fetch request
+presented in a flush or kill cycle is accepted, and its first window is read
+in that cycle.
+
+8 Verification
+==============
+
+The unit testbench in dv/ifetch contains an L2 model, a walker model and a
+model of the next-PC unit. The L2 model answers after at least 20 cycles,
+sends beats of different IDs in any order, applies random request
+backpressure, injects errors on whole lines and snoops recently requested
+lines, often while they are pending. The walker model reads Sv39 and Sv48
+tables from the same memory image, with every page size, faulting leaves, a
+misaligned superpage, non-canonical addresses and a table that answers with an
+access fault. Each window is checked against the testbench's own translation
+and image. A window's data must match a version of its line between the one at
+block acceptance and the current one, and an access fault needs an L2 error on
+that line during the block's lifetime.
+
+The tests are registered in dv/ifetch/tests.mk and listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Checks
+   * - ``ifetch_dr5_error_line_not_installed``
+     - errored prefetch and errored wrong-path miss, then good data from a
+       second request for each line
+   * - ``ifetch_dr11_redirect_wins_port``
+     - 24 redirects to cached lines while fills and snoops are pending; the
+       first window appears three cycles after the flush cycle
+   * - ``ifetch_snoop_pending_miss``
+     - snoop during a miss; a later block requests the line again and sees
+       the new data, and the stale line is never installed
+   * - ``ifetch_fencei_pending_miss``
+     - fence.i during a miss; the next fetch requests the line again
+   * - ``ifetch_sfence_pending_walk``, ``_sv48``
+     - a page remapped, then unmapped, while its walk is pending; the walk
+       result is dropped
+   * - ``ifetch_soak_*``
+     - 20,000 random cycles with flushes, kills, fences, sfence.vma, satp
+       changes, backpressure, and by seed errors, snoops and resets with a
+       request in the first cycle after reset

@@ -1,0 +1,869 @@
+// =============================================================================
+// tb_ifetch.sv: gz_ifetch unit testbench
+// =============================================================================
+
+module tb_ifetch;
+
+  import gz_pkg::*;
+  import ifetch_mem_pkg::*;
+
+  localparam gz_cfg_t Cfg = GzCfg;
+  localparam int unsigned FtqEntries = Cfg.FtqEntries;
+  localparam int unsigned MaxBlocks = 16;
+  localparam int unsigned Watchdog = 4000;
+
+  // ===========================================================================
+  // Clock, reset and the unit
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+
+  always #5 clk = !clk;
+
+  logic                flush;
+  gz_kill_t            kill;
+  gz_ftq_idx_t         ftq_head;
+  gz_fetch_req_t       fetch_req;
+  logic                fetch_req_ready;
+  gz_window_t          window;
+  logic                window_ready;
+  gz_inval_t           inval;
+  gz_state_t           state;
+  gz_policy_t          policy;
+  gz_flush_req_t       flush_req;
+  gz_l2_req_t          l2_req;
+  logic                l2_req_ready;
+  gz_l2_rsp_t          l2_rsp;
+  gz_snoop_t           snoop;
+  logic                snoop_ready;
+  gz_walk_req_t        walk_req;
+  logic                walk_req_ready;
+  gz_walk_rsp_t        walk_rsp;
+  logic                icache_inval_valid;
+  logic                icache_inval_all;
+  logic          [5:0] icache_inval_set;
+  logic          [2:0] icache_inval_way;
+  logic                l2_failed;
+  logic                walk_failed;
+
+  gz_ifetch #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_ni),
+      .flush_i             (flush),
+      .kill_i              (kill),
+      .ftq_head_i          (ftq_head),
+      .fetch_req_i         (fetch_req),
+      .fetch_req_ready_o   (fetch_req_ready),
+      .window_o            (window),
+      .window_ready_i      (window_ready),
+      .inval_i             (inval),
+      .state_i             (state),
+      .policy_i            (policy),
+      .flush_req_i         (flush_req),
+      .l2_req_o            (l2_req),
+      .l2_req_ready_i      (l2_req_ready),
+      .l2_rsp_i            (l2_rsp),
+      .snoop_i             (snoop),
+      .snoop_ready_o       (snoop_ready),
+      .walk_req_o          (walk_req),
+      .walk_req_ready_i    (walk_req_ready),
+      .walk_rsp_i          (walk_rsp),
+      .icache_inval_valid_o(icache_inval_valid),
+      .icache_inval_all_o  (icache_inval_all),
+      .icache_inval_set_o  (icache_inval_set),
+      .icache_inval_way_o  (icache_inval_way)
+  );
+
+  ifetch_l2_model #(
+      .Cfg(Cfg)
+  ) u_l2 (
+      .clk_i         (clk),
+      .rst_ni        (rst_ni),
+      .l2_req_i      (l2_req),
+      .l2_req_ready_o(l2_req_ready),
+      .l2_rsp_o      (l2_rsp),
+      .snoop_o       (snoop),
+      .snoop_ready_i (snoop_ready),
+      .failed_o      (l2_failed)
+  );
+
+  ifetch_walk_model u_walk (
+      .clk_i           (clk),
+      .rst_ni          (rst_ni),
+      .walk_req_i      (walk_req),
+      .walk_req_ready_o(walk_req_ready),
+      .walk_rsp_o      (walk_rsp),
+      .failed_o        (walk_failed)
+  );
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  string       test_name;
+  int unsigned seed;
+  longint      run_cycles;
+  int unsigned errors;
+
+  // per mille of cycles
+  int unsigned flush_pm;
+  int unsigned kill_all_pm;
+  int unsigned kill_part_pm;
+  int unsigned fencei_pm;
+  int unsigned sfence_pm;
+  int unsigned domain_pm;
+  int unsigned itlb_flush_pm;
+  int unsigned reset_pm;
+  int unsigned jump_pct;
+  int unsigned window_ready_pct;
+  bit          random_mode;
+  bit          trace;
+
+  function automatic void fail(input string message);
+    $display("TEST FAILED: cycle %0d: %s", cycle, message);
+    errors++;
+  endfunction
+
+  // ===========================================================================
+  // Expected windows
+  // ===========================================================================
+
+  typedef struct {
+    gz_window_t  window;
+    gz_fault_e   fault;
+    gz_pline_t   line;
+    int unsigned version_low;
+    longint      accepted;
+  } expect_t;
+
+  expect_t expected[$];
+
+  function automatic int unsigned age(input gz_ftq_idx_t idx, input gz_ftq_idx_t head);
+    return (int'(idx) >= int'(head)) ? int'(idx) - int'(head) : FtqEntries - int'(head) + int'(idx);
+  endfunction
+
+  // windows of a block, worked out from the block alone
+  function automatic void expect_block(input gz_fetch_req_t request, input logic [63:0] satp);
+    int unsigned last;
+    int unsigned first_window;
+    int unsigned last_window;
+    int unsigned count;
+    last         = (request.end_offset == 31) ? 31 : int'(request.end_offset) + 1;
+    first_window = int'(request.start_pc[5]);
+    last_window  = last / 16;
+    count        = last_window - first_window + 1 + (request.crosses ? 1 : 0);
+    for (int k = 0; k < int'(count); k++) begin
+      expect_t      item;
+      translation_t translation;
+      bit           is_cross;
+      int unsigned  index;
+      is_cross = request.crosses && k == int'(count) - 1;
+      index = first_window + k;
+      item.window = '0;
+      item.window.valid = 1'b1;
+      item.window.ftq_idx = request.ftq_idx;
+      item.window.pc            = is_cross ? {request.start_pc[63:6], 6'h0} + 64'd64 :
+          {request.start_pc[63:6], 1'(index), 5'h0};
+      item.window.first_half = (!is_cross && index == first_window) ? request.start_pc[4:1] : 4'h0;
+      item.window.last_half = is_cross ? 4'h0 : (index == last_window) ? 4'(last % 16) : 4'hf;
+      item.window.block_first = !is_cross && index == first_window;
+      item.window.block_last = !is_cross && index == last_window;
+      item.window.cross_extra = is_cross;
+      item.window.start_pc = request.start_pc;
+      item.window.end_offset = request.end_offset;
+      item.window.taken = request.taken;
+      item.window.cfi = request.cfi;
+      item.window.crosses = request.crosses;
+      item.window.next_pc = request.next_pc;
+      item.window.priv = request.priv;
+      item.window.force_taint = request.force_taint;
+      translation = translate(item.window.pc, request.priv, satp);
+      item.fault = translation.fault;
+      item.line = translation.pa[55:6];
+      item.version_low = version_of(item.line);
+      item.accepted = cycle;
+      expected.push_back(item);
+    end
+  endfunction
+
+  int unsigned windows_checked;
+  int unsigned windows_with_data;
+  int unsigned access_faults_seen;
+  int unsigned page_faults_seen;
+
+  function automatic void check_window(input gz_window_t got);
+    expect_t    item;
+    gz_window_t masked;
+    bit         found;
+    if (expected.size() == 0) begin
+      fail($sformatf("window %h delivered with none expected", got.pc));
+      return;
+    end
+    item         = expected.pop_front();
+    masked       = got;
+    masked.data  = '0;
+    masked.fault = FaultNone;
+    windows_checked++;
+    if (masked != item.window) begin
+      fail($sformatf(
+           "window fields differ: got pc %h idx %0d first %0d last %0d bf %0d bl %0d x %0d, expected pc %h idx %0d first %0d last %0d bf %0d bl %0d x %0d",
+           got.pc,
+           got.ftq_idx,
+           got.first_half,
+           got.last_half,
+           got.block_first,
+           got.block_last,
+           got.cross_extra,
+           item.window.pc,
+           item.window.ftq_idx,
+           item.window.first_half,
+           item.window.last_half,
+           item.window.block_first,
+           item.window.block_last,
+           item.window.cross_extra
+           ));
+      return;
+    end
+    if (item.fault != FaultNone) begin
+      if (got.fault != item.fault) begin
+        fail($sformatf("window %h fault %0d, expected %0d", got.pc, got.fault, item.fault));
+      end
+      if (item.fault == FaultPage) page_faults_seen++;
+      else access_faults_seen++;
+      return;
+    end
+    if (got.fault == FaultAccess) begin
+      if (!error_last_beat.exists(
+              item.line
+          ) || (error_last_beat[item.line] < item.accepted && error_pending[item.line] == 0)) begin
+        fail($sformatf(
+             "window %h access fault with no L2 error on line %h in its lifetime", got.pc, item.line
+             ));
+      end
+      access_faults_seen++;
+      return;
+    end
+    if (got.fault != FaultNone) begin
+      fail($sformatf("window %h fault %0d, expected none", got.pc, got.fault));
+      return;
+    end
+    found = 0;
+    for (int unsigned v = item.version_low; v <= version_of(item.line); v++) begin
+      if (got.data == beat_data(item.line, got.pc[5], v)) found = 1;
+    end
+    if (!found) begin
+      fail($sformatf(
+           "window %h (line %h) data matches no version from %0d to %0d",
+           got.pc,
+           item.line,
+           item.version_low,
+           version_of(
+               item.line
+           )
+           ));
+    end
+    windows_with_data++;
+  endfunction
+
+  // ===========================================================================
+  // Fetch requests
+  // ===========================================================================
+
+  typedef struct {
+    logic [63:0] pc;
+    gz_priv_e    priv;
+    bit          jump;
+  } script_t;
+
+  script_t            script                [$];
+  bit                 fetching;
+  int unsigned        blocks_left;
+  logic        [63:0] pc;
+  gz_priv_e           priv;
+  gz_ftq_idx_t        next_idx;
+  logic        [63:0] satp;
+  bit                 cmd_redirect;
+  logic        [63:0] cmd_pc;
+  gz_priv_e           cmd_priv;
+  bit                 cmd_fence_i;
+  bit                 cmd_sfence;
+  logic        [63:0] cmd_sfence_addr;
+  bit                 cmd_sfence_addr_valid;
+  bit                 just_reset;
+  longint             last_progress;
+  longint             last_flush;
+  int unsigned        redirect_latency;
+  int unsigned        redirect_trials;
+  int unsigned        redirect_with_fill;
+  bit                 measure_redirect;
+  bit                 cmd_measure;
+  gz_ftq_idx_t        measure_idx;
+  longint             redirect_cycle;
+  bit                 redirect_fill_seen;
+
+  function automatic gz_ftq_idx_t next_of(input gz_ftq_idx_t idx);
+    return (int'(idx) == FtqEntries - 1) ? '0 : idx + 1'b1;
+  endfunction
+
+  function automatic logic [63:0] random_target(output gz_priv_e target_priv);
+    region_t            region;
+    logic        [63:0] target;
+    int unsigned        pick;
+    pick = $urandom_range(99);
+    if (pick < 12) begin
+      target_priv = PrivM;
+      target = (pick < 2) ? 64'h0100_0000_0000_0000 : 64'h1000_0000 + 64'($urandom_range(63)) * 64;
+    end else begin
+      region      = regions[$urandom_range(regions.size()-1)];
+      target      = region.va + 64'($urandom_range((region.bytes / 64) - 1)) * 64;
+      target_priv = region.user ? PrivU : PrivS;
+      if ($urandom_range(19) == 0) target_priv = region.user ? PrivS : PrivU;
+    end
+    return target + 64'($urandom_range(31)) * 2;
+  endfunction
+
+  // one block from pc, usually to its line end
+  function automatic gz_fetch_req_t make_block(input logic [63:0] start, input gz_priv_e level,
+                                               input bit redirect, output logic [63:0] next);
+    gz_fetch_req_t request;
+    request             = '0;
+    request.valid       = 1'b1;
+    request.ftq_idx     = next_idx;
+    request.start_pc    = start;
+    request.end_offset  = 5'd31;
+    request.priv        = level;
+    request.redirect    = redirect;
+    request.force_taint = $urandom_range(9) == 0;
+    request.next_pc     = {start[63:6], 6'h0} + 64'd64;
+    next                = request.next_pc;
+    if (random_mode && $urandom_range(99) < jump_pct) begin
+      gz_priv_e unused_priv;
+      request.taken = 1'b1;
+      request.cfi   = CfiJump;
+      if ($urandom_range(3) == 0) begin
+        request.end_offset = 5'(int'(start[5:1]) + $urandom_range(31 - int'(start[5:1])));
+      end
+      request.crosses = request.end_offset == 31 && $urandom_range(1) == 1;
+      request.next_pc = random_target(unused_priv);
+      next            = request.next_pc;
+    end
+    return request;
+  endfunction
+
+  // ===========================================================================
+  // Cycle process
+  // ===========================================================================
+
+  always @(negedge clk) cycle++;
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      if (fetch_req_ready || snoop_ready) fail("ready asserted in reset");
+      expected.delete();
+      flush        <= 1'b0;
+      kill         <= '0;
+      fetch_req    <= '0;
+      inval        <= '0;
+      flush_req    <= '0;
+      window_ready <= 1'b0;
+      last_progress = cycle;
+      // the first request after reset is presented while reset is still low
+      if (cmd_redirect) begin
+        logic [63:0] next_after;
+        gz_fetch_req_t first;
+        cmd_redirect = 0;
+        pc           = cmd_pc;
+        priv         = cmd_priv;
+        fetching     = 1;
+        first        = make_block(pc, priv, 1'b1, next_after);
+        fetch_req <= first;
+        flush     <= 1'b1;
+        ftq_head  <= next_idx;
+        pc = next_after;
+      end
+    end else begin
+      bit                   transfer;
+      bit                   event_flush;
+      bit                   event_kill_all;
+      bit                   event_kill_part;
+      gz_ftq_idx_t          kill_idx;
+      gz_fetch_req_t        request;
+      logic          [63:0] next;
+      int unsigned          in_flight;
+
+      // ----- what happened in the cycle that ended -----
+      if (l2_failed || walk_failed) errors++;
+      if (just_reset && fetch_req.valid && !fetch_req_ready) begin
+        fail("request in the first cycle after reset not accepted");
+      end
+      just_reset = 0;
+
+      transfer   = window.valid && window_ready;
+      if (transfer) last_progress = cycle;
+      if (transfer && !flush && !(kill.valid && kill.all)) begin
+        if (!(kill.valid && age(window.ftq_idx, ftq_head) >= age(kill.ftq_idx, ftq_head))) begin
+          check_window(window);
+        end
+      end
+      if (measure_redirect && window.valid && window.ftq_idx == measure_idx && !flush) begin
+        measure_redirect = 0;
+        redirect_trials++;
+        if (redirect_fill_seen) redirect_with_fill++;
+        if (cycle - redirect_cycle != 3) begin
+          fail($sformatf("first window %0d cycles after the redirect", cycle - redirect_cycle));
+        end
+        if (cycle - redirect_cycle > redirect_latency) begin
+          redirect_latency = int'(cycle - redirect_cycle);
+        end
+      end
+      if (flush && measure_redirect && dut.fill_req) redirect_fill_seen = 1;
+
+      if (trace && (flush || kill.valid)) begin
+        $display("trace %0d: flush %0d kill %0d all %0d idx %0d head %0d", cycle, flush,
+                 kill.valid, kill.all, kill.ftq_idx, ftq_head);
+      end
+      if (trace && fetch_req.valid && fetch_req_ready) begin
+        $display("trace %0d: accept idx %0d pc %h end %0d crosses %0d", cycle, fetch_req.ftq_idx,
+                 fetch_req.start_pc, fetch_req.end_offset, fetch_req.crosses);
+      end
+      if (trace && l2_req.valid && l2_req_ready) begin
+        $display("trace %0d: l2 req id %0d line %h pf %0d", cycle, l2_req.id, l2_req.line,
+                 l2_req.prefetch);
+      end
+      if (trace && l2_rsp.valid) begin
+        $display("trace %0d: l2 rsp id %0d beat %0d err %0d", cycle, l2_rsp.id, l2_rsp.beat,
+                 l2_rsp.error);
+      end
+      if (trace && snoop.valid && snoop_ready) begin
+        $display("trace %0d: snoop line %h", cycle, snoop.line);
+      end
+      if (trace && dut.lookup) begin
+        $display("trace %0d: lookup line %h half %0d done %0d id %0d ready %0d err %0d", cycle,
+                 dut.lookup_line, dut.lookup_half, dut.lookup_done, dut.lookup_id,
+                 dut.lookup_ready, dut.lookup_error);
+      end
+      if (trace && transfer) begin
+        $display("trace %0d: window idx %0d pc %h fault %0d", cycle, window.ftq_idx, window.pc,
+                 window.fault);
+      end
+      if (flush || (kill.valid && kill.all)) begin
+        expected.delete();
+      end else if (kill.valid) begin
+        expect_t kept[$];
+        kept.delete();
+        foreach (expected[i]) begin
+          if (age(expected[i].window.ftq_idx, ftq_head) < age(kill.ftq_idx, ftq_head)) begin
+            kept.push_back(expected[i]);
+          end
+        end
+        expected = kept;
+      end
+      if (fetch_req.valid && fetch_req_ready) begin
+        expect_block(fetch_req, state.satp);
+        next_idx = next_of(fetch_req.ftq_idx);
+      end
+      if (expected.size() == 0) last_progress = cycle;
+      if (expected.size() != 0 && cycle - last_progress >= Watchdog) begin
+        fail("no window delivered for the watchdog period");
+        last_progress = cycle;
+      end
+
+      // ----- inputs of the next cycle -----
+      event_flush     = 0;
+      event_kill_all  = 0;
+      event_kill_part = 0;
+      kill_idx        = '0;
+      inval     <= '0;
+      flush_req <= '0;
+      kill      <= '0;
+
+      if (cmd_redirect) begin
+        cmd_redirect = 0;
+        event_flush  = 1;
+        if (cmd_measure) begin
+          cmd_measure        = 0;
+          measure_redirect   = 1;
+          measure_idx        = next_idx;
+          redirect_cycle     = cycle + 1;
+          redirect_fill_seen = 0;
+        end
+        pc       = cmd_pc;
+        priv     = cmd_priv;
+        fetching = 1;
+      end else if (random_mode) begin
+        int unsigned roll;
+        roll = $urandom_range(999);
+        if (roll < flush_pm) event_flush = 1;
+        else if (roll < flush_pm + kill_all_pm) event_kill_all = 1;
+        else if (roll < flush_pm + kill_all_pm + kill_part_pm && expected.size() != 0) begin
+          event_kill_part = 1;
+          kill_idx = expected[$urandom_range(expected.size()-1)].window.ftq_idx;
+        end
+        if (event_flush || event_kill_all) pc = random_target(priv);
+      end
+
+      if (event_flush) begin
+        last_flush = cycle;
+        if (cmd_fence_i || (random_mode && $urandom_range(999) < fencei_pm * 10)) begin
+          // code written before the fence: lines of the image change
+          cmd_fence_i = 0;
+          inval.fence_i <= 1'b1;
+          foreach (request_count[line]) if ($urandom_range(3) == 0) bump(line);
+        end else if (cmd_sfence || (random_mode && $urandom_range(999) < sfence_pm * 10)) begin
+          gz_inval_t sfence;
+          sfence            = '0;
+          sfence.sfence_vma = 1'b1;
+          if (cmd_sfence) begin
+            sfence.addr_valid = cmd_sfence_addr_valid;
+            sfence.addr       = cmd_sfence_addr;
+          end else begin
+            sfence.addr_valid = $urandom_range(1) == 1;
+            sfence.addr       = pc;
+            sfence.asid_valid = $urandom_range(1) == 1;
+            sfence.asid       = satp[59:44];
+            // a mode change always comes with a full sfence
+            if (!sfence.addr_valid && !sfence.asid_valid && $urandom_range(1) == 1) begin
+              satp[63:60] = (satp[63:60] == 4'd8) ? 4'd9 : 4'd8;
+            end
+          end
+          cmd_sfence = 0;
+          inval <= sfence;
+        end else if (random_mode && $urandom_range(9) == 0) begin
+          // an ASID change needs no sfence
+          satp[59:44] = 16'($urandom_range(3));
+        end
+        state.satp <= satp;
+      end
+      if (random_mode && $urandom_range(999) < domain_pm) flush_req.domain_switch <= 1'b1;
+      if (random_mode && $urandom_range(999) < itlb_flush_pm) flush_req.itlb <= 1'b1;
+
+      flush <= event_flush;
+      if (event_kill_all) kill <= '{valid: 1'b1, all: 1'b1, ftq_idx: '0};
+      if (event_kill_part) kill <= '{valid: 1'b1, all: 1'b0, ftq_idx: kill_idx};
+
+      // next request: a new path after a redirect, else the held or next one
+      in_flight = age(next_idx, ftq_head);
+      if (event_flush || event_kill_all || event_kill_part) begin
+        if (event_kill_part) begin
+          next_idx = kill_idx;
+          pc       = expected[0].window.start_pc;
+          foreach (expected[i])
+          if (expected[i].window.ftq_idx == kill_idx) pc = expected[i].window.start_pc;
+        end
+        request = make_block(pc, priv, 1'b1, next);
+        request.ftq_idx = next_idx;
+        fetch_req <= request;
+        pc = next;
+      end else if (fetch_req.valid && !fetch_req_ready) begin
+        fetch_req <= fetch_req;
+      end else if (fetching && in_flight < MaxBlocks) begin
+        if (script.size() != 0) begin
+          script_t step;
+          step = script.pop_front();
+          pc   = step.pc;
+          priv = step.priv;
+        end
+        request = make_block(pc, priv, 1'b0, next);
+        fetch_req <= request;
+        pc = next;
+        if (!random_mode) begin
+          if (blocks_left <= 1) fetching = 0;
+          else blocks_left--;
+        end
+      end else begin
+        fetch_req <= '0;
+      end
+
+      window_ready <= $urandom_range(99) < window_ready_pct;
+
+      // oldest block still in this unit
+      if (expected.size() != 0) ftq_head <= expected[0].window.ftq_idx;
+      else ftq_head <= next_idx;
+      if (event_flush || event_kill_all) ftq_head <= next_idx;
+      if (event_kill_part)
+        ftq_head <= (expected.size() != 0) ? expected[0].window.ftq_idx : next_idx;
+    end
+  end
+
+  // ===========================================================================
+  // Directed steps
+  // ===========================================================================
+
+  task automatic redirect(input logic [63:0] target, input gz_priv_e level, input int blocks);
+    @(negedge clk);
+    cmd_redirect = 1;
+    cmd_pc       = target;
+    cmd_priv     = level;
+    blocks_left  = blocks;
+  endtask
+
+  task automatic drain();
+    int unsigned waited;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while ((fetching || expected.size() != 0 || fetch_req.valid) && waited < 5000);
+    if (waited >= 5000) fail("fetch did not drain");
+  endtask
+
+  task automatic idle(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic expect_requests(input gz_pline_t line, input int unsigned count);
+    int unsigned seen;
+    seen = request_count.exists(line) ? request_count[line] : 0;
+    if (seen != count)
+      fail($sformatf("line %h requested %0d times, expected %0d", line, seen, count));
+  endtask
+
+  task automatic wait_request(input gz_pline_t line, input int unsigned count);
+    int unsigned waited;
+    waited = 0;
+    while ((!request_count.exists(
+        line
+    ) || request_count[line] < count) && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 2000) fail($sformatf("line %h never requested", line));
+  endtask
+
+  // a plain 4 KiB page from the start of the map
+  function automatic region_t plain_page();
+    for (int i = 0; i < 11; i++) begin
+      if (i % 5 != 0) return regions[i];
+    end
+    return regions[1];
+  endfunction
+
+  task automatic test_dr5();
+    gz_pline_t line;
+    gz_pline_t wrong;
+    // error on a prefetch, then a demand fetch of that line
+    line = 50'h1000_0000 >> 6;
+    error_next[line+1] = 1;
+    redirect(64'h1000_0000, PrivM, 1);
+    drain();
+    wait_request(line + 1, 1);
+    idle(120);
+    if (!error_last_beat.exists(line + 1)) fail("prefetch of the next line was not errored");
+    redirect(64'h1000_0040, PrivM, 1);
+    drain();
+    expect_requests(line + 1, 2);
+
+    // error on a wrong-path demand miss, then the correct path
+    wrong = 50'h1000_4000 >> 6;
+    error_next[wrong] = 1;
+    redirect(64'h1000_4000, PrivM, 1);
+    idle(6);
+    redirect(64'h1000_8000, PrivM, 1);
+    drain();
+    idle(120);
+    if (!error_last_beat.exists(wrong)) fail("wrong-path line was not errored");
+    redirect(64'h1000_4000, PrivM, 1);
+    drain();
+    expect_requests(wrong, 2);
+    redirect(64'h1000_4000, PrivM, 1);
+    drain();
+    expect_requests(wrong, 2);
+  endtask
+
+  task automatic test_dr11();
+    // warm four lines, then redirect to them while a cold stream fills
+    redirect(64'h1000_0000, PrivM, 4);
+    drain();
+    idle(100);
+    for (int trial = 0; trial < 24; trial++) begin
+      int unsigned waited;
+      // snoops start once the warm lines have left the L2 model's recent list
+      if (trial == 2) snoop_pct = 200;
+      redirect(64'h2000_0800 + 64'(trial) * 64'h1000, PrivM, 12);
+      waited = 0;
+      while (!(l2_rsp.valid && l2_rsp.beat) && waited < 500) begin
+        @(negedge clk);
+        waited++;
+      end
+      cmd_measure = 1;
+      redirect(64'h1000_0000 + 64'(trial % 4) * 64, PrivM, 1);
+      drain();
+      idle(60);
+    end
+    snoop_pct = 0;
+    if (redirect_with_fill == 0) fail("no redirect met a pending fill");
+    $display("FIGURE redirect_to_window_cycles %0d", redirect_latency);
+    $display("FIGURE redirect_trials_with_fill_pending %0d of %0d", redirect_with_fill,
+             redirect_trials);
+  endtask
+
+  task automatic test_snoop_pending();
+    gz_pline_t line;
+    line = 50'h1000_c000 >> 6;
+    // the first block waits on the miss, the second starts after the snoop
+    redirect(64'h1000_c000, PrivM, 1);
+    wait_request(line, 1);
+    snoop_now.push_back(line);
+    idle(3);
+    script.push_back('{pc: 64'h1000_c000, priv: PrivM, jump: 1});
+    blocks_left = 1;
+    fetching    = 1;
+    drain();
+    expect_requests(line, 2);
+    idle(100);
+    redirect(64'h1000_c000, PrivM, 1);
+    drain();
+    expect_requests(line, 2);
+    if (version_of(line) != 1) fail("snoop did not reach the line");
+  endtask
+
+  task automatic test_fencei_pending();
+    gz_pline_t line;
+    line = 50'h1001_0000 >> 6;
+    redirect(64'h1001_0000, PrivM, 1);
+    wait_request(line, 1);
+    idle(2);
+    cmd_fence_i = 1;
+    redirect(64'h1001_0000, PrivM, 1);
+    @(negedge clk);
+    if (version_of(line) != 1) bump(line);
+    drain();
+    expect_requests(line, 2);
+    idle(100);
+    redirect(64'h1001_0000, PrivM, 1);
+    drain();
+    expect_requests(line, 2);
+  endtask
+
+  task automatic test_sfence_walk();
+    region_t         page;
+    logic     [55:0] table_addr;
+    logic     [63:0] pte;
+    gz_priv_e        level;
+    page = plain_page();
+    level = page.user ? PrivU : PrivS;
+    walk_lat_min = 60;
+    walk_lat_max = 80;
+    redirect(page.va, level, 1);
+    while (!(walk_req.valid && walk_req_ready)) @(negedge clk);
+    idle(2);
+    // remap the page to a new frame while the walk is out
+    table_addr = leaf_table(satp[63:60] == 4'd9 ? root_sv48 : root_sv39,
+                            satp[63:60] == 4'd9 ? 4 : 3, page.va, 0);
+    table_addr = table_addr + 56'(page.va[20:12]) * 8;
+    pte = read_word(table_addr);
+    words[table_addr] = {pte[63:54], frame(0), pte[9:0]};
+    cmd_sfence = 1;
+    cmd_sfence_addr_valid = 1;
+    cmd_sfence_addr = page.va;
+    redirect(page.va, level, 1);
+    drain();
+    walk_lat_min          = 0;
+    walk_lat_max          = 20;
+    // and now unmapped
+    words[table_addr]     = 64'h0;
+    cmd_sfence            = 1;
+    cmd_sfence_addr_valid = 0;
+    redirect(page.va, level, 1);
+    drain();
+    if (page_faults_seen == 0) fail("unmapped page gave no page fault");
+  endtask
+
+  // ===========================================================================
+  // Run
+  // ===========================================================================
+
+  task automatic soak(input longint cycles);
+    longint stop_at;
+    random_mode  = 1;
+    fetching     = 1;
+    cmd_redirect = 1;
+    cmd_pc       = random_target(cmd_priv);
+    stop_at      = cycle + cycles;
+    while (cycle < stop_at) begin
+      @(negedge clk);
+      if (reset_pm != 0 && $urandom_range(99999) < reset_pm) begin
+        rst_ni = 1'b0;
+        idle(1 + $urandom_range(3));
+        cmd_redirect = 1;
+        cmd_pc       = random_target(cmd_priv);
+        idle(1);
+        rst_ni     = 1'b1;
+        just_reset = 1;
+      end
+    end
+    random_mode = 0;
+    fetching    = 0;
+    cmd_redirect = 0;
+    idle(2);
+    drain();
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "ifetch_soak";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
+    trace = $test$plusargs("trace");
+    build(seed);
+
+    flush_pm         = 8;
+    kill_all_pm      = 4;
+    kill_part_pm     = 4;
+    fencei_pm        = 1;
+    sfence_pm        = 2;
+    domain_pm        = 2;
+    itlb_flush_pm    = 1;
+    reset_pm         = 0;
+    jump_pct         = 25;
+    window_ready_pct = 75;
+    l2_error_pct     = 0;
+    snoop_pct        = 0;
+    if ($test$plusargs("errors")) l2_error_pct = 5;
+    if ($test$plusargs("snoops")) snoop_pct = 30;
+    if ($test$plusargs("resets")) reset_pm = 20;
+    if ($test$plusargs("slow")) begin
+      window_ready_pct = 30;
+      l2_ready_pct     = 30;
+      walk_ready_pct   = 30;
+    end
+
+    satp = {4'd8, 16'd1, 44'(root_sv39)};
+    if (seed % 2 == 0) satp = {4'd9, 16'd1, 44'(root_sv48)};
+    // one table root holds both: Sv48 walks from its own root
+    state    = '0;
+    state.satp = satp;
+    policy   = '0;
+    next_idx = '0;
+    ftq_head = '0;
+    fetching = 0;
+    random_mode = 0;
+
+    rst_ni = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_ni     = 1'b1;
+    just_reset = 1;
+
+    case (test_name)
+      "ifetch_dr5_error_line_not_installed": test_dr5();
+      "ifetch_dr11_redirect_wins_port": test_dr11();
+      "ifetch_snoop_pending_miss": test_snoop_pending();
+      "ifetch_fencei_pending_miss": test_fencei_pending();
+      "ifetch_sfence_pending_walk": test_sfence_walk();
+      default: soak(run_cycles);
+    endcase
+
+    idle(10);
+    $display("FIGURE windows_checked %0d", windows_checked);
+    $display("FIGURE windows_with_data %0d", windows_with_data);
+    $display("FIGURE page_fault_windows %0d", page_faults_seen);
+    $display("FIGURE access_fault_windows %0d", access_faults_seen);
+    if (windows_checked == 0) fail("no window was checked");
+    if (errors == 0) $display("TEST PASSED: %s seed %0d", test_name, seed);
+    else $display("TEST FAILED: %s seed %0d, %0d errors", test_name, seed, errors);
+    $finish;
+  end
+
+endmodule

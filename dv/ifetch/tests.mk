@@ -1,0 +1,26 @@
+# ==============================================================================
+# tests.mk: gz_ifetch unit tests
+# ==============================================================================
+
+IFETCH_TB := dv/ifetch/tb_ifetch.f
+
+# ------------------------------------------------------------------------------
+# Directed
+# ------------------------------------------------------------------------------
+
+$(eval $(call gz_sim_test,ifetch_dr5_error_line_not_installed,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_dr5_error_line_not_installed +seed=1))
+$(eval $(call gz_sim_test,ifetch_dr11_redirect_wins_port,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_dr11_redirect_wins_port +seed=1))
+$(eval $(call gz_sim_test,ifetch_snoop_pending_miss,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_snoop_pending_miss +seed=1))
+$(eval $(call gz_sim_test,ifetch_fencei_pending_miss,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_fencei_pending_miss +seed=1))
+$(eval $(call gz_sim_test,ifetch_sfence_pending_walk,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_sfence_pending_walk +seed=1))
+$(eval $(call gz_sim_test,ifetch_sfence_pending_walk_sv48,$(IFETCH_TB),tb_ifetch,2,+test=ifetch_sfence_pending_walk +seed=2))
+
+# ------------------------------------------------------------------------------
+# Random soak on fixed seeds
+# ------------------------------------------------------------------------------
+
+$(eval $(call gz_sim_test,ifetch_soak_1,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_soak +seed=1 +cycles=20000))
+$(eval $(call gz_sim_test,ifetch_soak_snoop_error_2,$(IFETCH_TB),tb_ifetch,2,+test=ifetch_soak +seed=2 +cycles=20000 +errors +snoops))
+$(eval $(call gz_sim_test,ifetch_soak_reset_3,$(IFETCH_TB),tb_ifetch,3,+test=ifetch_soak +seed=3 +cycles=20000 +errors +snoops +resets))
+$(eval $(call gz_sim_test,ifetch_soak_reset_4,$(IFETCH_TB),tb_ifetch,4,+test=ifetch_soak +seed=4 +cycles=20000 +errors +snoops +resets))
+$(eval $(call gz_sim_test,ifetch_soak_slow_5,$(IFETCH_TB),tb_ifetch,5,+test=ifetch_soak +seed=5 +cycles=20000 +slow +errors +snoops))

@@ -1,0 +1,545 @@
+// =============================================================================
+// gz_ifetch.sv: instruction fetch, stages F0 to F2
+// =============================================================================
+
+module gz_ifetch #(
+    parameter  gz_pkg::gz_cfg_t Cfg         = gz_pkg::GzCfg,
+    parameter  type             fetch_req_t = gz_pkg::gz_fetch_req_t,
+    parameter  type             window_t    = gz_pkg::gz_window_t,
+    parameter  type             kill_t      = gz_pkg::gz_kill_t,
+    parameter  type             inval_t     = gz_pkg::gz_inval_t,
+    parameter  type             state_t     = gz_pkg::gz_state_t,
+    parameter  type             policy_t    = gz_pkg::gz_policy_t,
+    parameter  type             flush_req_t = gz_pkg::gz_flush_req_t,
+    parameter  type             l2_req_t    = gz_pkg::gz_l2_req_t,
+    parameter  type             l2_rsp_t    = gz_pkg::gz_l2_rsp_t,
+    parameter  type             snoop_t     = gz_pkg::gz_snoop_t,
+    parameter  type             walk_req_t  = gz_pkg::gz_walk_req_t,
+    parameter  type             walk_rsp_t  = gz_pkg::gz_walk_rsp_t,
+    localparam int unsigned     SetW        = $clog2(Cfg.IcacheSets),
+    localparam int unsigned     WayW        = $clog2(Cfg.IcacheWays)
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // the ready outputs are gated with the reset itself
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    input logic                flush_i,
+    input kill_t               kill_i,
+    input gz_pkg::gz_ftq_idx_t ftq_head_i,
+
+    input  fetch_req_t fetch_req_i,
+    output logic       fetch_req_ready_o,
+
+    output window_t window_o,
+    input  logic    window_ready_i,
+
+    input inval_t     inval_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // landing-pad enables, the policy and the predictor flushes belong to
+    // other units until deferred fill is built
+    input state_t     state_i,
+    input policy_t    policy_i,
+    input flush_req_t flush_req_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    output l2_req_t l2_req_o,
+    input  logic    l2_req_ready_i,
+    input  l2_rsp_t l2_rsp_i,
+    input  snoop_t  snoop_i,
+    output logic    snoop_ready_o,
+
+    output walk_req_t walk_req_o,
+    input  logic      walk_req_ready_i,
+    input  walk_rsp_t walk_rsp_i,
+
+    output logic            icache_inval_valid_o,
+    output logic            icache_inval_all_o,
+    output logic [SetW-1:0] icache_inval_set_o,
+    output logic [WayW-1:0] icache_inval_way_o
+);
+
+  import gz_pkg::*;
+
+  localparam int unsigned Ways = Cfg.IcacheWays;
+  localparam int unsigned IdW = $clog2(Cfg.MissEntries);
+  localparam int unsigned QueueDepth = 2 * Cfg.MissEntries;
+  localparam int unsigned CountW = $clog2(QueueDepth) + 1;
+  localparam int unsigned TagW = L2LineW - SetW;
+  localparam int unsigned HalfBit = 5;
+
+  typedef logic [CountW-1:0] count_t;
+
+  typedef struct packed {
+    fetch_req_t req;
+    logic       window;
+    logic       in_cross;
+  } block_t;
+
+  // ===========================================================================
+  // Flush and kill
+  // ===========================================================================
+
+  logic        drop_all;
+  logic        kill_part;
+  gz_ftq_idx_t kill_age;
+
+  assign drop_all  = flush_i || (kill_i.valid && kill_i.all);
+  assign kill_part = kill_i.valid && !kill_i.all;
+  assign kill_age  = gz_ftq_age(kill_i.ftq_idx, ftq_head_i, Cfg.FtqEntries);
+
+  function automatic logic killed(input gz_ftq_idx_t idx, input logic kill, input gz_ftq_idx_t head,
+                                  input gz_ftq_idx_t limit);
+    return kill && gz_ftq_age(idx, head, Cfg.FtqEntries) >= limit;
+  endfunction
+
+  // ===========================================================================
+  // F0: window select
+  // ===========================================================================
+
+  block_t block_q;
+  logic   block_valid_q;
+  logic   block_live;
+
+  assign block_live = block_valid_q && !drop_all && !killed(
+      block_q.req.ftq_idx, kill_part, ftq_head_i, kill_age
+  );
+
+  fetch_req_t         cand_req;
+  logic               cand_valid;
+  logic               cand_window;
+  logic               cand_cross;
+  gz_half_off_t       last_pos;
+  logic               cand_first;
+  logic               cand_last;
+  logic               cand_final;
+  gz_vaddr_t          cand_va;
+  gz_vaddr_t          cross_va;
+  logic         [3:0] cand_first_half;
+  logic         [3:0] cand_last_half;
+
+  // the block register is the candidate whenever it holds a live block
+  assign cand_req = block_live ? block_q.req : fetch_req_i;
+  assign cand_window = block_live ? block_q.window : fetch_req_i.start_pc[HalfBit];
+  assign cand_cross = block_live && block_q.in_cross;
+  assign cand_valid = block_live || (fetch_req_i.valid && rst_ni);
+
+  // the last window ends at the second halfword of the last instruction
+  assign last_pos = (cand_req.end_offset == '1) ? '1 : cand_req.end_offset + 1'b1;
+  assign cand_first = !cand_cross && cand_window == cand_req.start_pc[HalfBit];
+  assign cand_last = !cand_cross && cand_window == last_pos[HalfOffW-1];
+  assign cand_final = cand_cross || (cand_last && !cand_req.crosses);
+  assign cross_va = {block_q.req.start_pc[VaddrW-1:LineOffW] + 1'b1, LineOffW'(0)};
+  assign cand_va    = cand_cross ? cross_va :
+      {cand_req.start_pc[VaddrW-1:LineOffW], cand_window, HalfBit'(0)};
+
+  assign cand_first_half = cand_first ? cand_req.start_pc[4:1] : '0;
+  assign cand_last_half = cand_cross ? '0 : (cand_last ? last_pos[3:0] : '1);
+
+  // ===========================================================================
+  // F0: translation and issue
+  // ===========================================================================
+
+  logic                 itlb_done;
+  gz_fault_e            itlb_fault;
+  logic      [PpnW-1:0] itlb_ppn;
+  logic                 inval_stall;
+  logic                 fill_req;
+  logic                 redirect_first;
+  logic                 credit_ok;
+  logic                 issue;
+  logic                 f1_valid_q;
+  logic                 f2_valid_q;
+  count_t               queue_count;
+  count_t               in_flight;
+
+  assign inval_stall = inval_i.fence_i || inval_i.sfence_vma || flush_req_i.itlb;
+  assign in_flight = queue_count + count_t'(f1_valid_q) + count_t'(f2_valid_q);
+  assign credit_ok = drop_all || in_flight < count_t'(QueueDepth);
+  assign redirect_first = cand_req.redirect && cand_first;
+
+  // Only the first window of a redirect block wins the data port from a fill.
+  assign issue = cand_valid && !inval_stall && itlb_done && credit_ok &&
+      (!fill_req || redirect_first);
+
+  assign fetch_req_ready_o = rst_ni && (!block_live || (issue && cand_final));
+
+  gz_itlb #(
+      .Cfg       (Cfg),
+      .walk_req_t(walk_req_t),
+      .walk_rsp_t(walk_rsp_t),
+      .inval_t   (inval_t)
+  ) u_itlb (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .lookup_i        (cand_valid),
+      .lookup_va_i     (cand_va),
+      .lookup_priv_i   (cand_req.priv),
+      .satp_i          (state_i.satp),
+      .lookup_done_o   (itlb_done),
+      .lookup_fault_o  (itlb_fault),
+      .lookup_ppn_o    (itlb_ppn),
+      .new_block_i     (fetch_req_i.valid && fetch_req_ready_o),
+      .drop_i          (block_valid_q && !block_live),
+      .inval_i         (inval_i),
+      .flush_all_i     (flush_req_i.itlb),
+      .walk_req_o      (walk_req_o),
+      .walk_req_ready_i(walk_req_ready_i),
+      .walk_rsp_i      (walk_rsp_i)
+  );
+
+  // ===========================================================================
+  // F0: block register
+  // ===========================================================================
+
+  logic   accept;
+  block_t block_next;
+  block_t block_fresh;
+
+  assign accept = fetch_req_i.valid && fetch_req_ready_o;
+
+  always_comb begin
+    block_fresh.req      = fetch_req_i;
+    block_fresh.window   = fetch_req_i.start_pc[HalfBit];
+    block_fresh.in_cross = 1'b0;
+    block_next.req       = cand_req;
+    block_next.window    = cand_last ? cand_window : 1'b1;
+    block_next.in_cross  = cand_last;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_valid_q <= 1'b0;
+      block_q       <= '0;
+    end else if (block_live) begin
+      if (issue && cand_final) begin
+        block_valid_q <= accept;
+        if (accept) block_q <= block_fresh;
+      end else if (issue) begin
+        block_q <= block_next;
+      end
+    end else if (accept) begin
+      block_valid_q <= !(issue && cand_final);
+      block_q       <= issue ? block_next : block_fresh;
+    end else begin
+      block_valid_q <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // F1: tag compare and way select
+  // ===========================================================================
+
+  window_t            f1_window_q;
+  logic    [PpnW-1:0] f1_ppn_q;
+  logic    [SetW-1:0] f1_set_q;
+  window_t            f1_window;
+
+  always_comb begin
+    f1_window             = '0;
+    f1_window.valid       = 1'b1;
+    f1_window.ftq_idx     = cand_req.ftq_idx;
+    f1_window.pc          = cand_va;
+    f1_window.first_half  = cand_first_half;
+    f1_window.last_half   = cand_last_half;
+    f1_window.fault       = itlb_fault;
+    f1_window.block_first = cand_first;
+    f1_window.block_last  = cand_last;
+    f1_window.cross_extra = cand_cross;
+    f1_window.start_pc    = cand_req.start_pc;
+    f1_window.end_offset  = cand_req.end_offset;
+    f1_window.taken       = cand_req.taken;
+    f1_window.cfi         = cand_req.cfi;
+    f1_window.crosses     = cand_req.crosses;
+    f1_window.next_pc     = cand_req.next_pc;
+    f1_window.priv        = cand_req.priv;
+    f1_window.force_taint = cand_req.force_taint;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f1_valid_q  <= 1'b0;
+      f1_window_q <= '0;
+      f1_ppn_q    <= '0;
+      f1_set_q    <= '0;
+    end else begin
+      f1_valid_q <= issue;
+      if (issue) begin
+        f1_window_q <= f1_window;
+        f1_ppn_q    <= itlb_ppn;
+        f1_set_q    <= cand_va[LineOffW+SetW-1:LineOffW];
+      end
+    end
+  end
+
+  logic [      Ways-1:0][      TagW-1:0] tag_read;
+  logic [      Ways-1:0]                 tag_valid;
+  logic [      Ways-1:0][WindowBits-1:0] data_read;
+  logic [      Ways-1:0]                 hit_way;
+  logic                                  f1_hit;
+  logic [WindowBits-1:0]                 f1_data;
+  logic [      WayW-1:0]                 f1_way;
+
+  always_comb begin
+    f1_data = '0;
+    f1_way  = '0;
+    for (int w = 0; w < int'(Ways); w++) begin
+      hit_way[w] = tag_valid[w] && tag_read[w] == f1_ppn_q;
+      if (hit_way[w]) begin
+        f1_data = f1_data | data_read[w];
+        f1_way  = f1_way | WayW'(w);
+      end
+    end
+  end
+
+  assign f1_hit = f1_window_q.fault == FaultNone && hit_way != '0;
+
+  // ===========================================================================
+  // F2: hit or miss into the queue
+  // ===========================================================================
+
+  window_t               f2_window_q;
+  logic                  f2_hit_q;
+  logic                  f2_miss_q;
+  logic    [L2LineW-1:0] f2_line_q;
+  logic    [   WayW-1:0] f2_way_q;
+  logic                  f1_keep;
+  logic                  push;
+
+  assign f1_keep = f1_valid_q && !drop_all && !killed(
+      f1_window_q.ftq_idx, kill_part, ftq_head_i, kill_age
+  );
+  assign push = f2_valid_q && !drop_all && !killed(
+      f2_window_q.ftq_idx, kill_part, ftq_head_i, kill_age
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f2_valid_q  <= 1'b0;
+      f2_window_q <= '0;
+      f2_hit_q    <= 1'b0;
+      f2_miss_q   <= 1'b0;
+      f2_line_q   <= '0;
+      f2_way_q    <= '0;
+    end else begin
+      f2_valid_q <= f1_keep;
+      if (f1_valid_q) begin
+        f2_window_q      <= f1_window_q;
+        f2_window_q.data <= f1_hit ? f1_data : '0;
+        f2_hit_q         <= f1_hit;
+        f2_miss_q        <= f1_window_q.fault == FaultNone && !f1_hit;
+        f2_line_q        <= {f1_ppn_q, f1_set_q};
+        f2_way_q         <= f1_way;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Cache arrays
+  // ===========================================================================
+
+  logic                  fill_grant;
+  logic [      SetW-1:0] fill_set;
+  logic                  fill_half;
+  logic [      WayW-1:0] fill_way;
+  logic [WindowBits-1:0] fill_data;
+  logic                  inval_all;
+  logic                  snoop_take;
+
+  assign fill_grant    = fill_req && !issue;
+  assign inval_all     = inval_i.fence_i || inval_i.sfence_vma;
+  assign snoop_ready_o = rst_ni;
+  assign snoop_take    = snoop_i.valid && snoop_ready_o;
+
+  gz_icache_data #(
+      .Cfg(Cfg)
+  ) u_data (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .read_i      (issue),
+      .read_set_i  (cand_va[LineOffW+SetW-1:LineOffW]),
+      .read_half_i (cand_va[HalfBit]),
+      .write_i     (fill_grant),
+      .write_set_i (fill_set),
+      .write_half_i(fill_half),
+      .write_way_i (fill_way),
+      .write_data_i(fill_data),
+      .read_data_o (data_read)
+  );
+
+  logic [L2LineW-1:0] probe_line;
+  logic               probe_hit;
+  logic [   WayW-1:0] probe_victim;
+  logic [L2LineW-1:0] prefetch_line;
+  logic               prefetch_hit;
+  logic               evict;
+  logic [   SetW-1:0] evict_set;
+  logic [   WayW-1:0] evict_way;
+  logic               install;
+  logic [L2LineW-1:0] install_line;
+  logic [   WayW-1:0] install_way;
+
+  gz_icache_tags #(
+      .Cfg(Cfg)
+  ) u_tags (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .read_i         (issue),
+      .read_set_i     (cand_va[LineOffW+SetW-1:LineOffW]),
+      .read_tag_o     (tag_read),
+      .read_valid_o   (tag_valid),
+      .touch_i        (f2_valid_q && f2_hit_q),
+      .touch_set_i    (f2_line_q[SetW-1:0]),
+      .touch_way_i    (f2_way_q),
+      .snoop_i        (snoop_take),
+      .snoop_line_i   (snoop_i.line),
+      .inval_all_i    (inval_all),
+      .probe_line_i   (probe_line),
+      .probe_hit_o    (probe_hit),
+      .probe_victim_o (probe_victim),
+      .prefetch_line_i(prefetch_line),
+      .prefetch_hit_o (prefetch_hit),
+      .evict_i        (evict),
+      .evict_set_i    (evict_set),
+      .evict_way_i    (evict_way),
+      .install_i      (install),
+      .install_line_i (install_line),
+      .install_way_i  (install_way),
+      .inval_valid_o  (icache_inval_valid_o),
+      .inval_all_o    (icache_inval_all_o),
+      .inval_set_o    (icache_inval_set_o),
+      .inval_way_o    (icache_inval_way_o)
+  );
+
+  // ===========================================================================
+  // Miss entries and window queue
+  // ===========================================================================
+
+  logic                  lookup;
+  logic [   L2LineW-1:0] lookup_line;
+  logic                  lookup_half;
+  logic                  lookup_done;
+  logic [       IdW-1:0] lookup_id;
+  logic                  lookup_ready;
+  logic                  lookup_error;
+  logic [WindowBits-1:0] lookup_data;
+
+  gz_imiss #(
+      .Cfg     (Cfg),
+      .l2_req_t(l2_req_t),
+      .l2_rsp_t(l2_rsp_t)
+  ) u_miss (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .lookup_i       (lookup),
+      .lookup_line_i  (lookup_line),
+      .lookup_half_i  (lookup_half),
+      .lookup_done_o  (lookup_done),
+      .lookup_id_o    (lookup_id),
+      .lookup_ready_o (lookup_ready),
+      .lookup_error_o (lookup_error),
+      .lookup_data_o  (lookup_data),
+      .snoop_i        (snoop_take),
+      .snoop_line_i   (snoop_i.line),
+      .close_all_i    (inval_all || flush_req_i.domain_switch),
+      .l2_req_o       (l2_req_o),
+      .l2_req_ready_i (l2_req_ready_i),
+      .l2_rsp_i       (l2_rsp_i),
+      .probe_line_o   (probe_line),
+      .probe_hit_i    (probe_hit),
+      .probe_victim_i (probe_victim),
+      .prefetch_line_o(prefetch_line),
+      .prefetch_hit_i (prefetch_hit),
+      .fill_req_o     (fill_req),
+      .fill_set_o     (fill_set),
+      .fill_half_o    (fill_half),
+      .fill_way_o     (fill_way),
+      .fill_data_o    (fill_data),
+      .fill_grant_i   (fill_grant),
+      .evict_o        (evict),
+      .evict_set_o    (evict_set),
+      .evict_way_o    (evict_way),
+      .install_o      (install),
+      .install_line_o (install_line),
+      .install_way_o  (install_way)
+  );
+
+  gz_ifetch_queue #(
+      .Cfg     (Cfg),
+      .window_t(window_t),
+      .l2_rsp_t(l2_rsp_t)
+  ) u_queue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (drop_all),
+      .kill_i        (kill_part),
+      .kill_idx_i    (kill_i.ftq_idx),
+      .ftq_head_i    (ftq_head_i),
+      .push_i        (push),
+      .push_window_i (f2_window_q),
+      .push_miss_i   (f2_miss_q),
+      .push_line_i   (f2_line_q),
+      .count_o       (queue_count),
+      .lookup_o      (lookup),
+      .lookup_line_o (lookup_line),
+      .lookup_half_o (lookup_half),
+      .lookup_done_i (lookup_done),
+      .lookup_id_i   (lookup_id),
+      .lookup_ready_i(lookup_ready),
+      .lookup_error_i(lookup_error),
+      .lookup_data_i (lookup_data),
+      .l2_rsp_i      (l2_rsp_i),
+      .window_o      (window_o),
+      .window_ready_i(window_ready_i)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  logic        last_valid_q;
+  logic        last_final_q;
+  gz_ftq_idx_t last_idx_q;
+  logic        deliver;
+
+  assign deliver = window_o.valid && window_ready_i && !drop_all && !kill_i.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+      last_final_q <= 1'b0;
+      last_idx_q   <= '0;
+    end else if (drop_all || kill_i.valid) begin
+      last_valid_q <= 1'b0;
+    end else if (deliver) begin
+      last_valid_q <= 1'b1;
+      last_final_q <= window_o.cross_extra || (window_o.block_last && !window_o.crosses);
+      last_idx_q   <= window_o.ftq_idx;
+    end
+  end
+
+  a_delivery_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      deliver && last_valid_q |->
+      (last_final_q ? window_o.block_first : window_o.ftq_idx == last_idx_q && !window_o.block_first))
+  else $error("gz_ifetch: window of block %0d out of order", window_o.ftq_idx);
+
+  a_block_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept |-> fetch_req_i.start_pc[0] == 1'b0 &&
+      ({fetch_req_i.start_pc[HalfBit:1]} <= fetch_req_i.end_offset) &&
+      (!fetch_req_i.crosses || (fetch_req_i.taken && fetch_req_i.end_offset == '1)))
+  else $error("gz_ifetch: malformed fetch block");
+
+  a_no_ready_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !fetch_req_ready_o && !snoop_ready_o)
+  else $error("gz_ifetch: ready asserted in reset");
+
+  a_port_shared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue && fill_req |-> redirect_first)
+  else $error("gz_ifetch: fetch read took the port from a fill");
+`endif
+
+endmodule

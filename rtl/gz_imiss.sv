@@ -1,0 +1,406 @@
+// =============================================================================
+// gz_imiss.sv: I-cache miss entries, line buffers and fills
+// =============================================================================
+
+module gz_imiss #(
+    parameter  gz_pkg::gz_cfg_t Cfg      = gz_pkg::GzCfg,
+    parameter  type             l2_req_t = gz_pkg::gz_l2_req_t,
+    parameter  type             l2_rsp_t = gz_pkg::gz_l2_rsp_t,
+    localparam int unsigned     Misses   = Cfg.MissEntries,
+    localparam int unsigned     IdW      = $clog2(Misses),
+    localparam int unsigned     Sets     = Cfg.IcacheSets,
+    localparam int unsigned     SetW     = $clog2(Sets),
+    localparam int unsigned     WayW     = $clog2(Cfg.IcacheWays),
+    localparam int unsigned     LineW    = gz_pkg::L2LineW,
+    localparam int unsigned     DataW    = gz_pkg::WindowBits
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic             lookup_i,
+    input  logic [LineW-1:0] lookup_line_i,
+    input  logic             lookup_half_i,
+    output logic             lookup_done_o,
+    output logic [  IdW-1:0] lookup_id_o,
+    output logic             lookup_ready_o,
+    output logic             lookup_error_o,
+    output logic [DataW-1:0] lookup_data_o,
+
+    input logic             snoop_i,
+    input logic [LineW-1:0] snoop_line_i,
+    input logic             close_all_i,
+
+    output l2_req_t l2_req_o,
+    input  logic    l2_req_ready_i,
+    input  l2_rsp_t l2_rsp_i,
+
+    output logic [LineW-1:0] probe_line_o,
+    input  logic             probe_hit_i,
+    input  logic [ WayW-1:0] probe_victim_i,
+    output logic [LineW-1:0] prefetch_line_o,
+    input  logic             prefetch_hit_i,
+
+    output logic             fill_req_o,
+    output logic [ SetW-1:0] fill_set_o,
+    output logic             fill_half_o,
+    output logic [ WayW-1:0] fill_way_o,
+    output logic [DataW-1:0] fill_data_o,
+    input  logic             fill_grant_i,
+
+    output logic             evict_o,
+    output logic [ SetW-1:0] evict_set_o,
+    output logic [ WayW-1:0] evict_way_o,
+    output logic             install_o,
+    output logic [LineW-1:0] install_line_o,
+    output logic [ WayW-1:0] install_way_o
+);
+
+  localparam int unsigned Halves = 2;
+
+  typedef logic [IdW-1:0] id_t;
+  typedef logic [LineW-1:0] line_t;
+
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+
+  // An entry holds its L2 ID from allocation until its line is written into
+  // the cache or dropped. A closed entry still delivers its beats to windows
+  // that already wait on it, but is never installed.
+  logic  [Misses-1:0]                        valid_q;
+  logic  [Misses-1:0]                        sent_q;
+  logic  [Misses-1:0]                        closed_q;
+  logic  [Misses-1:0]                        prefetch_q;
+  logic  [Misses-1:0][Halves-1:0]            arrived_q;
+  logic  [Misses-1:0][Halves-1:0]            error_q;
+  line_t [Misses-1:0]                        line_q;
+  logic  [Misses-1:0][Halves-1:0][DataW-1:0] data_q;
+
+  logic  [Misses-1:0]                        closing;
+  logic  [Misses-1:0]                        open_match;
+  logic  [Misses-1:0]                        prefetch_match;
+  logic  [Misses-1:0]                        free;
+  id_t                                       free_id;
+  logic                                      any_free;
+  logic  [     IdW:0]                        free_count;
+
+  always_comb begin
+    free_id    = '0;
+    free_count = '0;
+    for (int i = int'(Misses) - 1; i >= 0; i--) begin
+      closing[i]        = valid_q[i] && (close_all_i || (snoop_i && snoop_line_i == line_q[i]));
+      open_match[i]     = valid_q[i] && !closed_q[i] && line_q[i] == lookup_line_i;
+      prefetch_match[i] = valid_q[i] && !closed_q[i] && line_q[i] == prefetch_line_o;
+      free[i]           = !valid_q[i];
+      if (free[i]) free_id = id_t'(i);
+    end
+    for (int i = 0; i < int'(Misses); i++) begin
+      free_count = free_count + (IdW + 1)'(free[i]);
+    end
+  end
+
+  assign any_free = free != '0;
+
+  // ===========================================================================
+  // Join or allocate
+  // ===========================================================================
+
+  id_t  join_id;
+  logic joined;
+  logic allocate;
+  logic rsp_now;
+
+  always_comb begin
+    join_id = '0;
+    for (int i = 0; i < int'(Misses); i++) begin
+      if (open_match[i]) join_id = id_t'(i);
+    end
+  end
+
+  assign joined        = lookup_i && open_match != '0;
+  assign allocate      = lookup_i && !joined && any_free;
+  assign lookup_done_o = joined || allocate;
+  assign lookup_id_o   = joined ? join_id : free_id;
+
+  // the beat may return in the cycle of the join
+  assign rsp_now       = l2_rsp_i.valid && l2_rsp_i.id == join_id && l2_rsp_i.beat == lookup_half_i;
+
+  always_comb begin
+    lookup_ready_o = 1'b0;
+    lookup_error_o = 1'b0;
+    lookup_data_o  = data_q[join_id][lookup_half_i];
+    if (joined) begin
+      if (arrived_q[join_id][lookup_half_i]) begin
+        lookup_ready_o = 1'b1;
+        lookup_error_o = error_q[join_id][lookup_half_i];
+      end else if (rsp_now) begin
+        lookup_ready_o = 1'b1;
+        lookup_error_o = l2_rsp_i.error;
+        lookup_data_o  = l2_rsp_i.data;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Next-line prefetch
+  // ===========================================================================
+
+  // A demand allocation proposes the next line of the same page. The proposal
+  // waits for a cycle without a demand allocation and with two free entries,
+  // so it never takes the entry a demand miss needs. A newer demand miss
+  // replaces it, and a demand lookup of the same line drops it.
+  logic  prefetch_pending_q;
+  line_t prefetch_line_q;
+  logic  prefetch_alloc;
+  logic  prefetch_drop;
+
+  assign prefetch_line_o = prefetch_line_q;
+  assign prefetch_drop = close_all_i || prefetch_hit_i || prefetch_match != '0 ||
+      (lookup_i && lookup_line_i == prefetch_line_q) ||
+      (snoop_i && snoop_line_i == prefetch_line_q);
+  assign prefetch_alloc = prefetch_pending_q && !prefetch_drop && !allocate &&
+      free_count >= (IdW + 1)'(2);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefetch_pending_q <= 1'b0;
+      prefetch_line_q    <= '0;
+    end else if (allocate && lookup_line_i[SetW-1:0] != '1) begin
+      prefetch_pending_q <= 1'b1;
+      prefetch_line_q    <= lookup_line_i + 1'b1;
+    end else if (prefetch_alloc || prefetch_drop) begin
+      prefetch_pending_q <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // L2 request
+  // ===========================================================================
+
+  logic [Misses-1:0] unsent;
+  logic              send;
+  id_t               send_id;
+
+  always_comb begin
+    unsent  = valid_q & ~sent_q;
+    send_id = '0;
+    for (int i = int'(Misses) - 1; i >= 0; i--) begin
+      if (unsent[i] && prefetch_q[i]) send_id = id_t'(i);
+    end
+    for (int i = int'(Misses) - 1; i >= 0; i--) begin
+      if (unsent[i] && !prefetch_q[i]) send_id = id_t'(i);
+    end
+  end
+
+  assign send = unsent != '0 && (!l2_req_o.valid || l2_req_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l2_req_o <= '0;
+    end else if (send) begin
+      l2_req_o.valid    <= 1'b1;
+      l2_req_o.id       <= send_id;
+      l2_req_o.line     <= line_q[send_id];
+      l2_req_o.prefetch <= prefetch_q[send_id];
+    end else if (l2_req_ready_i) begin
+      l2_req_o.valid <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Install
+  // ===========================================================================
+
+  // One line at a time: the first write evicts the victim and writes the low
+  // half, the second writes the high half and sets the tag valid.
+  logic              install_active_q;
+  id_t               install_id_q;
+  logic [  WayW-1:0] install_way_q;
+  logic [Misses-1:0] complete;
+  logic              start_ready;
+  id_t               start_id;
+  logic              start_duplicate;
+  logic              start_write;
+  logic              finish_abort;
+  logic              finish_write;
+  logic [Misses-1:0] release_entry;
+
+  always_comb begin
+    for (int i = 0; i < int'(Misses); i++) begin
+      complete[i] = valid_q[i] && arrived_q[i] == '1 && !closed_q[i] && error_q[i] == '0 &&
+          !(install_active_q && install_id_q == id_t'(i));
+    end
+    start_id = '0;
+    for (int i = int'(Misses) - 1; i >= 0; i--) begin
+      if (complete[i]) start_id = id_t'(i);
+    end
+  end
+
+  // a snoop or a full invalidation takes the report port and the entries
+  assign start_ready = !install_active_q && complete != '0 && !snoop_i && !close_all_i &&
+      !closing[start_id];
+  assign probe_line_o = line_q[start_id];
+  assign start_duplicate = start_ready && probe_hit_i;
+  assign start_write = start_ready && !probe_hit_i && fill_grant_i;
+  assign finish_abort = install_active_q && (closed_q[install_id_q] || closing[install_id_q]);
+  assign finish_write = install_active_q && !finish_abort && fill_grant_i;
+
+  always_comb begin
+    fill_req_o  = 1'b0;
+    fill_set_o  = line_q[start_id][SetW-1:0];
+    fill_half_o = 1'b0;
+    fill_way_o  = probe_victim_i;
+    fill_data_o = data_q[start_id][0];
+    if (install_active_q) begin
+      fill_req_o  = !finish_abort;
+      fill_set_o  = line_q[install_id_q][SetW-1:0];
+      fill_half_o = 1'b1;
+      fill_way_o  = install_way_q;
+      fill_data_o = data_q[install_id_q][1];
+    end else if (start_ready && !probe_hit_i) begin
+      fill_req_o = 1'b1;
+    end
+  end
+
+  assign evict_o        = start_write;
+  assign evict_set_o    = line_q[start_id][SetW-1:0];
+  assign evict_way_o    = probe_victim_i;
+  assign install_o      = finish_write;
+  assign install_line_o = line_q[install_id_q];
+  assign install_way_o  = install_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      install_active_q <= 1'b0;
+      install_id_q     <= '0;
+      install_way_q    <= '0;
+    end else if (start_write) begin
+      install_active_q <= 1'b1;
+      install_id_q     <= start_id;
+      install_way_q    <= probe_victim_i;
+    end else if (finish_write || finish_abort) begin
+      install_active_q <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Entry updates
+  // ===========================================================================
+
+  always_comb begin
+    for (int i = 0; i < int'(Misses); i++) begin
+      release_entry[i] = 1'b0;
+    end
+    if (start_duplicate) release_entry[start_id] = 1'b1;
+    if (finish_write || finish_abort) release_entry[install_id_q] = 1'b1;
+  end
+
+  logic [Misses-1:0][Halves-1:0] arrived_d;
+  logic [Misses-1:0][Halves-1:0] error_d;
+  logic [Misses-1:0]             closed_d;
+  logic [Misses-1:0]             leave;
+
+  // a closed or errored line leaves as soon as its last beat is in
+  always_comb begin
+    for (int i = 0; i < int'(Misses); i++) begin
+      arrived_d[i] = arrived_q[i];
+      error_d[i]   = error_q[i];
+      closed_d[i]  = closed_q[i] || closing[i];
+      if (l2_rsp_i.valid && l2_rsp_i.id == id_t'(i)) begin
+        arrived_d[i][l2_rsp_i.beat] = 1'b1;
+        error_d[i][l2_rsp_i.beat]   = l2_rsp_i.error;
+      end
+      leave[i] = release_entry[i] ||
+          (valid_q[i] && arrived_d[i] == '1 && (closed_d[i] || error_d[i] != '0) &&
+           !(install_active_q && install_id_q == id_t'(i)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q    <= '0;
+      sent_q     <= '0;
+      closed_q   <= '0;
+      prefetch_q <= '0;
+      arrived_q  <= '0;
+      error_q    <= '0;
+      line_q     <= '0;
+    end else begin
+      arrived_q <= arrived_d;
+      error_q   <= error_d;
+      closed_q  <= closed_d;
+      valid_q   <= valid_q & ~leave;
+      if (send) sent_q[send_id] <= 1'b1;
+
+      if (allocate) begin
+        valid_q[free_id]    <= 1'b1;
+        sent_q[free_id]     <= 1'b0;
+        closed_q[free_id]   <= close_all_i || (snoop_i && snoop_line_i == lookup_line_i);
+        prefetch_q[free_id] <= 1'b0;
+        arrived_q[free_id]  <= '0;
+        error_q[free_id]    <= '0;
+        line_q[free_id]     <= lookup_line_i;
+      end else if (prefetch_alloc) begin
+        valid_q[free_id]    <= 1'b1;
+        sent_q[free_id]     <= 1'b0;
+        closed_q[free_id]   <= 1'b0;
+        prefetch_q[free_id] <= 1'b1;
+        arrived_q[free_id]  <= '0;
+        error_q[free_id]    <= '0;
+        line_q[free_id]     <= prefetch_line_q;
+      end
+    end
+  end
+
+  // errored beats are never buffered
+  always_ff @(posedge clk_i) begin
+    if (l2_rsp_i.valid && !l2_rsp_i.error) begin
+      data_q[l2_rsp_i.id][l2_rsp_i.beat] <= l2_rsp_i.data;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_l2_req_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      l2_req_o.valid && !l2_req_ready_i |=> l2_req_o.valid && $stable(
+      l2_req_o
+  ))
+  else $error("gz_imiss: L2 request changed before it was accepted");
+
+  a_id_not_reused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (allocate || prefetch_alloc) |-> !valid_q[free_id])
+  else $error("gz_imiss: ID %0d reused while pending", free_id);
+
+  a_rsp_for_sent_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      l2_rsp_i.valid |-> valid_q[l2_rsp_i.id] && sent_q[l2_rsp_i.id] &&
+      !arrived_q[l2_rsp_i.id][l2_rsp_i.beat])
+  else $error("gz_imiss: unexpected beat %0d for ID %0d", l2_rsp_i.beat, l2_rsp_i.id);
+
+  for (genvar i = 0; i < Misses; i++) begin : g_entry_checks
+    for (genvar j = i + 1; j < Misses; j++) begin : g_pair
+      a_one_open_entry_per_line :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !(valid_q[i] && valid_q[j] && !closed_q[i] && !closed_q[j] && line_q[i] == line_q[j]))
+      else $error("gz_imiss: entries %0d and %0d both open for one line", i, j);
+    end
+  end
+
+  a_no_install_closed_or_errored :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      install_o |-> !closed_q[install_id_q] && !closing[install_id_q] &&
+      error_q[install_id_q] == '0 && arrived_q[install_id_q] == '1)
+  else $error("gz_imiss: closed or errored line installed");
+
+  a_no_install_prefetch_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_write |-> error_q[start_id] == '0 && !closed_q[start_id])
+  else $error("gz_imiss: install started for a closed or errored line");
+`endif
+
+endmodule

@@ -1,0 +1,342 @@
+// =============================================================================
+// gz_itlb.sv: instruction TLB and walker port
+// =============================================================================
+
+module gz_itlb #(
+    parameter  gz_pkg::gz_cfg_t Cfg        = gz_pkg::GzCfg,
+    parameter  type             walk_req_t = gz_pkg::gz_walk_req_t,
+    parameter  type             walk_rsp_t = gz_pkg::gz_walk_rsp_t,
+    parameter  type             inval_t    = gz_pkg::gz_inval_t,
+    localparam int unsigned     Entries    = Cfg.ItlbEntries,
+    localparam int unsigned     PpnW       = gz_pkg::PpnW
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                                 lookup_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // the page offset and fence.i are not needed here
+    input  gz_pkg::gz_vaddr_t                    lookup_va_i,
+    input  gz_pkg::gz_priv_e                     lookup_priv_i,
+    input  logic              [gz_pkg::XLen-1:0] satp_i,
+    output logic                                 lookup_done_o,
+    output gz_pkg::gz_fault_e                    lookup_fault_o,
+    output logic              [        PpnW-1:0] lookup_ppn_o,
+
+    input logic   new_block_i,
+    input logic   drop_i,
+    input inval_t inval_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic   flush_all_i,
+
+    output walk_req_t walk_req_o,
+    input  logic      walk_req_ready_i,
+    input  walk_rsp_t walk_rsp_i
+);
+
+  import gz_pkg::*;
+
+  localparam int unsigned IdxW = $clog2(Entries);
+  localparam int unsigned LevelBits = 9;
+  localparam int unsigned PageOffW = 12;
+
+  typedef logic [VpnW-1:0] vpn_t;
+  typedef logic [PpnW-1:0] ppn_t;
+  typedef logic [IdxW-1:0] idx_t;
+
+  typedef struct packed {
+    vpn_t       vpn;
+    logic [1:0] level;
+    gz_asid_t   asid;
+    logic       global_page;
+    logic       user;
+    ppn_t       ppn;
+  } entry_t;
+
+  typedef enum logic [1:0] {
+    WalkIdle,
+    WalkRequest,
+    WalkWait
+  } walk_state_e;
+
+  // ===========================================================================
+  // Page size helpers
+  // ===========================================================================
+
+  // low VPN bits that a page of this level leaves untranslated
+  function automatic vpn_t low_mask(input logic [1:0] level);
+    vpn_t mask;
+    mask = '0;
+    for (int unsigned l = 0; l < 4; l++) begin
+      if (l < 32'(level)) mask[l*LevelBits+:LevelBits] = '1;
+    end
+    return mask;
+  endfunction
+
+  function automatic logic covers(input vpn_t page, input logic [1:0] level, input vpn_t vpn);
+    return ((page ^ vpn) & ~low_mask(level)) == '0;
+  endfunction
+
+  // ===========================================================================
+  // Lookup
+  // ===========================================================================
+
+  entry_t                      entry_q        [Entries];
+  logic          [Entries-1:0] valid_q;
+
+  gz_satp_mode_e               satp_mode;
+  gz_asid_t                    satp_asid;
+  logic                        bare;
+  vpn_t                        lookup_vpn;
+  logic                        canonical;
+  logic          [Entries-1:0] match;
+  entry_t                      hit_entry;
+  logic                        hit;
+  logic                        result_hit;
+  vpn_t                        hit_offset;
+
+  // result of the last failed walk, kept only for the block that asked
+  logic                        result_valid_q;
+  vpn_t                        result_vpn_q;
+  gz_priv_e                    result_priv_q;
+  gz_fault_e                   result_fault_q;
+
+  assign satp_mode  = gz_satp_mode_e'(satp_i[63:60]);
+  assign satp_asid  = satp_i[59:44];
+  assign bare       = (lookup_priv_i == PrivM) || (satp_mode != SatpSv39 && satp_mode != SatpSv48);
+  assign lookup_vpn = lookup_va_i[47:12];
+
+  always_comb begin
+    if (satp_mode == SatpSv39) begin
+      canonical = (&lookup_va_i[63:38]) || !(|lookup_va_i[63:38]);
+    end else begin
+      canonical = (&lookup_va_i[63:47]) || !(|lookup_va_i[63:47]);
+    end
+  end
+
+  always_comb begin
+    hit_entry = '0;
+    for (int i = 0; i < int'(Entries); i++) begin
+      match[i] = valid_q[i] && covers(entry_q[i].vpn, entry_q[i].level, lookup_vpn) &&
+          (entry_q[i].global_page || entry_q[i].asid == satp_asid);
+      if (match[i]) hit_entry = hit_entry | entry_q[i];
+    end
+  end
+
+  assign hit = match != '0;
+  assign hit_offset = lookup_vpn & low_mask(hit_entry.level);
+  assign result_hit = result_valid_q && result_vpn_q == lookup_vpn &&
+      result_priv_q == lookup_priv_i;
+
+  always_comb begin
+    lookup_done_o  = 1'b1;
+    lookup_fault_o = FaultNone;
+    lookup_ppn_o   = lookup_va_i[PaddrW-1:PageOffW];
+    if (bare) begin
+      if (lookup_va_i[VaddrW-1:PaddrW] != '0) lookup_fault_o = FaultAccess;
+    end else if (!canonical) begin
+      lookup_fault_o = FaultPage;
+    end else if (hit) begin
+      lookup_ppn_o = (hit_entry.ppn & ~ppn_t'(low_mask(hit_entry.level))) | ppn_t'(hit_offset);
+      if (hit_entry.user != (lookup_priv_i == PrivU)) lookup_fault_o = FaultPage;
+    end else if (result_hit) begin
+      lookup_fault_o = result_fault_q;
+    end else begin
+      lookup_done_o = 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Walk
+  // ===========================================================================
+
+  walk_state_e   state_q;
+  logic          discard_q;
+  logic          orphan_q;
+  gz_priv_e      walk_priv_q;
+  gz_satp_mode_e walk_mode_q;
+  gz_asid_t      walk_asid_q;
+  vpn_t          walk_vpn_q;
+  logic          flush_now;
+  logic          start_walk;
+  logic          rsp_take;
+  logic          rsp_keep;
+
+  assign flush_now  = inval_i.sfence_vma || flush_all_i;
+  assign start_walk = lookup_i && !lookup_done_o && state_q == WalkIdle && !flush_now;
+  assign rsp_take   = state_q == WalkWait && walk_rsp_i.valid;
+  assign rsp_keep   = rsp_take && !discard_q && !flush_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= WalkIdle;
+      walk_req_o  <= '0;
+      discard_q   <= 1'b0;
+      orphan_q    <= 1'b0;
+      walk_priv_q <= PrivM;
+      walk_mode_q <= SatpBare;
+      walk_asid_q <= '0;
+      walk_vpn_q  <= '0;
+    end else begin
+      unique case (state_q)
+        WalkIdle: begin
+          if (start_walk) begin
+            state_q             <= WalkRequest;
+            walk_req_o.valid    <= 1'b1;
+            walk_req_o.vpn      <= lookup_vpn;
+            walk_req_o.mode     <= satp_mode;
+            walk_req_o.asid     <= satp_asid;
+            walk_req_o.root_ppn <= satp_i[PpnW-1:0];
+            walk_priv_q         <= lookup_priv_i;
+            walk_mode_q         <= satp_mode;
+            walk_asid_q         <= satp_asid;
+            walk_vpn_q          <= lookup_vpn;
+            discard_q           <= 1'b0;
+            orphan_q            <= 1'b0;
+          end
+        end
+        WalkRequest: begin
+          if (walk_req_ready_i) begin
+            state_q          <= WalkWait;
+            walk_req_o.valid <= 1'b0;
+          end
+        end
+        WalkWait: begin
+          if (walk_rsp_i.valid) state_q <= WalkIdle;
+        end
+        default: state_q <= WalkIdle;
+      endcase
+      if (state_q != WalkIdle && flush_now) discard_q <= 1'b1;
+      if (state_q != WalkIdle && drop_i) orphan_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Leaf checks
+  // ===========================================================================
+
+  // verilator lint_off UNUSEDSIGNAL
+  // dirty and software bits do not matter to a fetch
+  logic [63:0] pte;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [ 1:0] leaf_level;
+  ppn_t        leaf_ppn;
+  logic        leaf_ok;
+
+  assign pte        = walk_rsp_i.pte;
+  assign leaf_level = walk_rsp_i.level;
+  assign leaf_ppn   = pte[53:10];
+
+  // bits 63:54 are reserved here (no Svnapot or Svpbmt)
+  always_comb begin
+    leaf_ok = pte[0] && pte[3] && pte[6] && !(pte[2] && !pte[1]) && pte[63:54] == '0;
+    if (pte[4] != (walk_priv_q == PrivU)) leaf_ok = 1'b0;
+    if (walk_mode_q == SatpSv39 && leaf_level == 2'd3) leaf_ok = 1'b0;
+    if ((leaf_ppn & ppn_t'(low_mask(leaf_level))) != '0) leaf_ok = 1'b0;
+  end
+
+  // ===========================================================================
+  // Fill and flush
+  // ===========================================================================
+
+  idx_t               victim;
+  idx_t               round_robin_q;
+  logic [Entries-1:0] flush_mask;
+  logic               fill;
+
+  assign fill = rsp_keep && walk_rsp_i.fault == FaultNone && leaf_ok;
+
+  always_comb begin
+    victim = round_robin_q;
+    for (int i = int'(Entries) - 1; i >= 0; i--) begin
+      if (!valid_q[i]) victim = idx_t'(i);
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < int'(Entries); i++) begin
+      flush_mask[i] = flush_all_i;
+      if (inval_i.sfence_vma) begin
+        flush_mask[i] = 1'b1;
+        if (inval_i.addr_valid && !covers(
+                entry_q[i].vpn, entry_q[i].level, inval_i.addr[47:12]
+            )) begin
+          flush_mask[i] = 1'b0;
+        end
+        if (inval_i.asid_valid && (entry_q[i].global_page || entry_q[i].asid != inval_i.asid)) begin
+          flush_mask[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q       <= '0;
+      round_robin_q <= '0;
+    end else begin
+      valid_q <= valid_q & ~flush_mask;
+      if (fill) begin
+        valid_q[victim] <= 1'b1;
+        if (valid_q == '1) begin
+          round_robin_q <= (round_robin_q == idx_t'(Entries - 1)) ? '0 : round_robin_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill) begin
+      entry_q[victim] <= '{
+          vpn: walk_vpn_q & ~low_mask(leaf_level),
+          level: leaf_level,
+          asid: walk_asid_q,
+          global_page: pte[5],
+          user: pte[4],
+          ppn: leaf_ppn
+      };
+    end
+  end
+
+  // ===========================================================================
+  // Fault result
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_valid_q <= 1'b0;
+      result_vpn_q   <= '0;
+      result_priv_q  <= PrivM;
+      result_fault_q <= FaultNone;
+    end else if (rsp_keep && !orphan_q && !drop_i && !fill) begin
+      result_valid_q <= 1'b1;
+      result_vpn_q   <= walk_vpn_q;
+      result_priv_q  <= walk_priv_q;
+      result_fault_q <= (walk_rsp_i.fault == FaultAccess) ? FaultAccess : FaultPage;
+    end else if (new_block_i || drop_i || flush_now) begin
+      result_valid_q <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_walk_req_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_req_o.valid && !walk_req_ready_i |=> walk_req_o.valid && $stable(
+      walk_req_o
+  ))
+  else $error("gz_itlb: walk request changed before it was accepted");
+
+  a_walk_rsp_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_rsp_i.valid |-> state_q == WalkWait)
+  else $error("gz_itlb: walk response with no walk pending");
+
+  a_one_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_i |-> $onehot0(match))
+  else $error("gz_itlb: address hits two entries");
+`endif
+
+endmodule
