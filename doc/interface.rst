@@ -641,8 +641,10 @@ cycles.
 
 ``l2_rsp_i`` returns a line as two beats of 256 bits, beat 0 (bytes 0 to 31)
 first, then beat 1. Beats of different IDs may interleave in any order, and
-responses need not follow request order. ``error`` in either beat marks the
-whole line as failed. Responses are always accepted.
+responses need not follow request order. A beat with ``error`` set faults the fetches
+that take their window from it, and a line with an error in either beat is
+never installed. Responses are always accepted. An ID that returned a line
+without error stays busy until the line is written into the I-cache.
 
 9.2 Snoop invalidations
 -----------------------
@@ -698,8 +700,8 @@ following table.
    * - An error response to a prefetch
      - the line is dropped and nothing faults
    * - An error response to a demand miss
-     - the waiting fetch gets an instruction access fault; nothing is
-       installed
+     - a fetch whose window comes from the errored beat gets an instruction
+       access fault; nothing is installed
    * - Two resolution lanes in one cycle
      - the older mispredict redirects; both outcomes are recorded
    * - A mistaint and a younger mispredict in one cycle
