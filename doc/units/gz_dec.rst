@@ -1,0 +1,245 @@
+=====================
+gz_dec: Decode Stage
+=====================
+
+1 Design
+========
+
+gz_dec is stage D0 of the legacy path. It takes a group of up to four
+instructions from the aligner, decodes them in four identical lanes, fuses
+adjacent pairs, packs the resulting micro-ops into the low lanes of a bundle
+and registers that bundle for the micro-op queue. The unit holds no state
+other than the output register, so a group is decoded in the cycle in which it
+is accepted and appears at the output on the next edge.
+
+The unit is made of four modules, listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Contents
+   * - ``gz_dec``
+     - four lanes, the fusion block, the output register and the handshakes
+   * - ``gz_dec_lane``
+     - one decoder for RV64IMAFDC, Zicsr, Zifencei, the privileged
+       instructions and the landing pad, with its exception micro-ops
+   * - ``gz_dec_rvc``
+     - expansion of a 16-bit encoding into its 32-bit equivalent
+   * - ``gz_dec_fuse``
+     - detection of the three fused pairs and compaction of the lanes
+
+2 Ports
+=======
+
+The ports of ``gz_dec`` are listed in the following table. Every module takes
+the configuration ``Cfg`` and its port structs as type parameters
+(``inst_t``, ``group_t``, ``uop_t``, ``bundle_t``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 20 48
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - clock, active-low asynchronous reset
+   * - ``flush_i``
+     - in
+     - logic
+     - back-end redirect, drops the output register and the group of the
+       same cycle
+   * - ``dec_group_i``
+     - in
+     - ``gz_dec_group_t``
+     - up to four instructions in lanes 0 to 3 without gaps
+   * - ``dec_group_ready_o``
+     - out
+     - logic
+     - the group is taken at the next edge
+   * - ``dec_bundle_o``
+     - out
+     - ``gz_bundle_t``
+     - registered micro-ops in lanes 0 to 3, lanes 4 to 7 always invalid
+   * - ``dec_bundle_ready_i``
+     - in
+     - logic
+     - the queue takes the bundle at the next edge
+
+3 Operation
+===========
+
+3.1 Decode lanes
+----------------
+
+Each lane first expands a compressed encoding (bits 1:0 not equal to 11) and
+then decodes the 32-bit word with one case on the major opcode. The decode
+yields the operation, the register file of each operand, an immediate format,
+and whether bits 14:12 are a rounding mode. Operand indices and immediates are
+taken from the expanded word, while ``instr``, ``rvc`` and ``len`` describe the
+encoding as fetched. ``pos``, ``pc``, ``pred_taken`` and ``taint``
+(``force_taint`` of the instruction) are copied, and ``pred_target`` is
+cleared when ``pred_taken`` is low.
+
+3.2 Compressed expansion
+------------------------
+
+Every RV64C encoding is expanded, including c.ld, c.sd, c.ldsp and c.sdsp in
+the slots that RV32 gives to single-precision loads and stores, and the
+double-precision c.fld, c.fsd, c.fldsp and c.fsdsp. Hints expand to their base
+operation (for example c.addi with a zero immediate, c.slli with ``rd`` x0 and
+c.srli with a zero shift amount). The reserved encodings listed in section 4.4
+of the Gazipur-IFU Interface Specification, quadrant 0 slot 100, and the
+quadrant 1 c.subw and c.addw slots with bits 6:5 equal to 10 or 11 are
+illegal.
+
+3.3 Fusion and compaction
+-------------------------
+
+Lanes i and i+1 form a pair when both are valid, have the same FTQ index,
+are adjacent, and match one of the three pairs of section 4.5 of the
+Gazipur-IFU Interface Specification. Adjacency is checked as equal line
+addresses and a 7-bit sum of the first PC's line offset and length, which
+equals the full PC comparison because a block never leaves its line. The
+first operations (lui, auipc, slli) and the second operations (addi, jalr,
+srli) are disjoint, so two pairs never share a lane and the first
+lane of a pair is never also the second lane of another.
+
+The fused immediate of lui with addi and of auipc with jalr is the sum of both
+immediates. Because the upper immediate has its low 12 bits clear, the sum is
+formed as the 12-bit immediate below a 52-bit field equal to the sign-extended
+upper immediate minus the sign of the 12-bit one, which avoids a full adder.
+
+The second lane of each pair is dropped, and every kept lane moves down by the
+number of pairs before it. With four lanes this is at most a three-input
+select per output lane.
+
+3.4 Exception micro-ops
+-----------------------
+
+An instruction with a fetch fault becomes ``OpException`` with cause 12 for a
+page fault and 1 for an access fault, and ``exc_tval`` is the instruction's
+``fault_addr``. An illegal encoding becomes ``OpException`` with cause 2 and
+``exc_tval`` equal to the encoding. An exception micro-op has no valid
+operand, a zero immediate and zero ``rm``, ``aq`` and ``rl``, and is never
+fused.
+
+The decode choices that the interface specification leaves open are listed in
+the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Decode
+   * - fetch-fault micro-op
+     - ``instr``, ``len`` and ``rvc`` are zero, because the encoding may not
+       be known
+   * - ``rm`` of floating-point loads and stores
+     - zero, since bits 14:12 give the width there
+   * - ``rm`` of OP-FP and fused multiply-add
+     - bits 14:12 for every operation of these opcodes
+   * - ``ecall``, ``ebreak``, ``sret``, ``mret``, ``wfi``
+     - the exact encoding, any other bit set is illegal
+   * - ``sfence.vma``
+     - ``rd`` must be x0
+   * - ``fence`` and ``fence.i``
+     - the reserved ``rd``, ``rs1`` and immediate fields are ignored
+   * - ``lr.w``, ``lr.d``
+     - a nonzero ``rs2`` field is illegal
+   * - ``fsqrt``, conversions, ``fmv``, ``fclass``
+     - an ``rs2`` field outside the listed values is illegal
+   * - fused ``taint``
+     - the OR of both instructions' ``force_taint``
+
+3.5 Output register and flush
+-----------------------------
+
+``dec_group_ready_o`` is high when the output register is empty or the queue
+takes it. A group is taken when it has a valid lane, the ready is high and
+``flush_i`` is low. In a flush cycle the output register is cleared and the
+group is not taken, whatever the handshakes show. Only the lane valid bits
+are reset, and the payload is written when a group is taken.
+
+4 Timing
+========
+
+The path from the group input runs through the expansion, the major-opcode
+decode, the register and operation match of the pair, and the compaction
+select into the output register. PC adjacency is computed in parallel with
+the decode from the input PCs. No make target synthesizes this unit yet, so no
+timing figure is recorded here. The target is the clock of 400 MHz at the
+ASAP7 slow corner.
+
+5 Verification
+==============
+
+The testbench ``tb_gz_dec`` drives random groups and compares each bundle
+lane with the reference decode (``gz_ref_decode``) and the reference fusion
+(``gz_ref_fuse``). Fetch faults, block membership, adjacency and compaction
+are modelled in the testbench. It randomizes valid lane counts, idle cycles,
+backpressure, flushes, fetch faults, prediction fields and taint, and a cycle
+watchdog fails a run that stops moving. Assertions in every module check the
+handshakes, the lanes without gaps, pairs in one block, and the micro-op count.
+
+The tests are listed in the following table. Each is run by ``make test-NAME``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus
+   * - ``dec_rvc_sweep``
+     - every 16-bit value once, quadrant 3 values as the low half of a 32-bit
+       encoding with a random upper half, no flush and no fault
+   * - ``dec_random``
+     - 40,000 groups of random encodings biased to each opcode and function
+       field, with pairs mixed in, and every operation that decode can
+       produce must appear
+   * - ``dec_random_stall``
+     - 20,000 groups with the queue ready 30 % of cycles and 5 % flushes,
+       with the same operation check
+   * - ``dec_fusion``
+     - 20,000 groups, mostly candidate pairs in 32-bit and compressed forms,
+       with register mismatches, x0, split blocks, gaps and group boundaries
+
+The testbench was checked by deliberate test bugs, each applied to a copy of
+the RTL outside the repository and run with the seed and options of the test
+named beside it, against the reference package. They are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Deliberate test bug
+     - Test
+     - Result
+   * - c.srai expanded as a logical shift
+     - ``dec_rvc_sweep``
+     - failed
+   * - fusion ignores the FTQ index
+     - ``dec_fusion``
+     - failed
+   * - rounding mode not checked on fsqrt
+     - ``dec_random``
+     - failed
+   * - flush does not clear the output register
+     - ``dec_random_stall``
+     - failed
+   * - compaction skips the pair in lanes 0 and 1
+     - ``dec_fusion``
+     - failed
+   * - landing-pad label shifted as an upper immediate
+     - ``dec_random``
+     - failed
+   * - fused upper immediate without the sign borrow
+     - ``dec_fusion``
+     - failed

@@ -1,0 +1,675 @@
+// =============================================================================
+// gz_dec_lane.sv: one RV64GC instruction decoder
+// =============================================================================
+
+module gz_dec_lane #(
+    parameter gz_pkg::gz_cfg_t Cfg    = gz_pkg::GzCfg,
+    parameter type             inst_t = gz_pkg::gz_inst_t,
+    parameter type             uop_t  = gz_pkg::gz_uop_t
+) (
+    input  logic  clk_i,
+    input  logic  rst_ni,
+    input  inst_t inst_i,
+    output uop_t  uop_o
+);
+
+  import gz_pkg::*;
+
+  // ===========================================================================
+  // Encodings
+  // ===========================================================================
+
+  typedef logic [4:0] major_t;
+
+  // major opcodes, bits 6:2
+  localparam major_t MajLoad = 5'b00000;
+  localparam major_t MajLoadFp = 5'b00001;
+  localparam major_t MajMiscMem = 5'b00011;
+  localparam major_t MajOpImm = 5'b00100;
+  localparam major_t MajAuipc = 5'b00101;
+  localparam major_t MajOpImmW = 5'b00110;
+  localparam major_t MajStore = 5'b01000;
+  localparam major_t MajStoreFp = 5'b01001;
+  localparam major_t MajAmo = 5'b01011;
+  localparam major_t MajOp = 5'b01100;
+  localparam major_t MajLui = 5'b01101;
+  localparam major_t MajOpW = 5'b01110;
+  localparam major_t MajMadd = 5'b10000;
+  localparam major_t MajMsub = 5'b10001;
+  localparam major_t MajNmsub = 5'b10010;
+  localparam major_t MajNmadd = 5'b10011;
+  localparam major_t MajOpFp = 5'b10100;
+  localparam major_t MajBranch = 5'b11000;
+  localparam major_t MajJalr = 5'b11001;
+  localparam major_t MajJal = 5'b11011;
+  localparam major_t MajSystem = 5'b11100;
+
+  localparam logic [6:0] Funct7Base = 7'b0000000;
+  localparam logic [6:0] Funct7Alt = 7'b0100000;
+  localparam logic [6:0] Funct7Mul = 7'b0000001;
+
+  localparam logic [1:0] FmtSingle = 2'b00;
+  localparam logic [1:0] FmtDouble = 2'b01;
+
+  localparam logic [InstrW-1:0] EncEcall = 32'h0000_0073;
+  localparam logic [InstrW-1:0] EncEbreak = 32'h0010_0073;
+  localparam logic [InstrW-1:0] EncSret = 32'h1020_0073;
+  localparam logic [InstrW-1:0] EncMret = 32'h3020_0073;
+  localparam logic [InstrW-1:0] EncWfi = 32'h1050_0073;
+
+  typedef enum logic [3:0] {
+    ImmNone,
+    ImmI,
+    ImmS,
+    ImmB,
+    ImmU,
+    ImmJ,
+    ImmShamt,
+    ImmCsr,
+    ImmCsrUimm,
+    ImmFence,
+    ImmLabel
+  } imm_sel_e;
+
+  // register file of each operand
+  typedef enum logic [1:0] {
+    RegOff,
+    RegInt,
+    RegFp
+  } reg_kind_e;
+
+  // ===========================================================================
+  // Compressed expansion
+  // ===========================================================================
+
+  logic [InstrW-1:0] raw;
+  logic              compressed;
+  logic [InstrW-1:0] expanded;
+  logic              rvc_illegal;
+  logic [InstrW-1:0] word;
+
+  assign raw        = inst_i.instr;
+  assign compressed = (raw[1:0] != 2'b11);
+
+  gz_dec_rvc #(
+      .Cfg(Cfg)
+  ) u_rvc (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .instr_i  (raw[15:0]),
+      .instr_o  (expanded),
+      .illegal_o(rvc_illegal)
+  );
+
+  assign word = compressed ? expanded : raw;
+
+  // ===========================================================================
+  // Fields
+  // ===========================================================================
+
+  major_t       major;
+  logic   [2:0] funct3;
+  logic   [6:0] funct7;
+  logic   [4:0] funct5;
+  logic   [1:0] fmt;
+  logic   [4:0] rd_field;
+  logic   [4:0] rs1_field;
+  logic   [4:0] rs2_field;
+  logic   [4:0] rs3_field;
+  logic         bad_rm;
+
+  assign major     = word[6:2];
+  assign funct3    = word[14:12];
+  assign funct7    = word[31:25];
+  assign funct5    = word[31:27];
+  assign fmt       = word[26:25];
+  assign rd_field  = word[11:7];
+  assign rs1_field = word[19:15];
+  assign rs2_field = word[24:20];
+  assign rs3_field = word[31:27];
+
+  // static rounding modes 5 and 6 are reserved
+  assign bad_rm    = (funct3 == 3'b101) || (funct3 == 3'b110);
+
+  // ===========================================================================
+  // Operation decode
+  // ===========================================================================
+
+  gz_op_e    op;
+  logic      illegal;
+  imm_sel_e  imm_sel;
+  reg_kind_e rd_kind;
+  reg_kind_e rs1_kind;
+  reg_kind_e rs2_kind;
+  reg_kind_e rs3_kind;
+  logic      rm_used;
+  logic      ordered;
+
+  always_comb begin
+    op       = OpAddi;
+    illegal  = 1'b0;
+    imm_sel  = ImmNone;
+    rd_kind  = RegOff;
+    rs1_kind = RegOff;
+    rs2_kind = RegOff;
+    rs3_kind = RegOff;
+    rm_used  = 1'b0;
+    ordered  = 1'b0;
+
+    unique case (major)
+      // upper immediates and jumps
+      MajLui: begin
+        op      = OpLui;
+        imm_sel = ImmU;
+        rd_kind = RegInt;
+      end
+      MajAuipc: begin
+        if (rd_field == '0) begin
+          op      = OpLpad;
+          imm_sel = ImmLabel;
+        end else begin
+          op      = OpAuipc;
+          imm_sel = ImmU;
+          rd_kind = RegInt;
+        end
+      end
+      MajJal: begin
+        op      = OpJal;
+        imm_sel = ImmJ;
+        rd_kind = RegInt;
+      end
+      MajJalr: begin
+        op       = OpJalr;
+        imm_sel  = ImmI;
+        rd_kind  = RegInt;
+        rs1_kind = RegInt;
+        illegal  = (funct3 != 3'b000);
+      end
+
+      MajBranch: begin
+        imm_sel  = ImmB;
+        rs1_kind = RegInt;
+        rs2_kind = RegInt;
+        unique case (funct3)
+          3'b000:  op = OpBeq;
+          3'b001:  op = OpBne;
+          3'b100:  op = OpBlt;
+          3'b101:  op = OpBge;
+          3'b110:  op = OpBltu;
+          3'b111:  op = OpBgeu;
+          default: illegal = 1'b1;
+        endcase
+      end
+
+      // memory
+      MajLoad: begin
+        imm_sel  = ImmI;
+        rd_kind  = RegInt;
+        rs1_kind = RegInt;
+        unique case (funct3)
+          3'b000:  op = OpLb;
+          3'b001:  op = OpLh;
+          3'b010:  op = OpLw;
+          3'b011:  op = OpLd;
+          3'b100:  op = OpLbu;
+          3'b101:  op = OpLhu;
+          3'b110:  op = OpLwu;
+          default: illegal = 1'b1;
+        endcase
+      end
+      MajStore: begin
+        imm_sel  = ImmS;
+        rs1_kind = RegInt;
+        rs2_kind = RegInt;
+        unique case (funct3)
+          3'b000:  op = OpSb;
+          3'b001:  op = OpSh;
+          3'b010:  op = OpSw;
+          3'b011:  op = OpSd;
+          default: illegal = 1'b1;
+        endcase
+      end
+      MajLoadFp: begin
+        imm_sel  = ImmI;
+        rd_kind  = RegFp;
+        rs1_kind = RegInt;
+        unique case (funct3)
+          3'b010:  op = OpFlw;
+          3'b011:  op = OpFld;
+          default: illegal = 1'b1;
+        endcase
+      end
+      MajStoreFp: begin
+        imm_sel  = ImmS;
+        rs1_kind = RegInt;
+        rs2_kind = RegFp;
+        unique case (funct3)
+          3'b010:  op = OpFsw;
+          3'b011:  op = OpFsd;
+          default: illegal = 1'b1;
+        endcase
+      end
+      MajMiscMem: begin
+        unique case (funct3)
+          3'b000: begin
+            op      = OpFence;
+            imm_sel = ImmFence;
+          end
+          3'b001:  op = OpFenceI;
+          default: illegal = 1'b1;
+        endcase
+      end
+
+      // integer arithmetic
+      MajOpImm: begin
+        imm_sel  = ImmI;
+        rd_kind  = RegInt;
+        rs1_kind = RegInt;
+        unique case (funct3)
+          3'b000: op = OpAddi;
+          3'b010: op = OpSlti;
+          3'b011: op = OpSltiu;
+          3'b100: op = OpXori;
+          3'b110: op = OpOri;
+          3'b111: op = OpAndi;
+          3'b001: begin
+            op      = OpSlli;
+            imm_sel = ImmShamt;
+            illegal = (word[31:26] != 6'b000000);
+          end
+          default: begin
+            op      = word[30] ? OpSrai : OpSrli;
+            imm_sel = ImmShamt;
+            illegal = ({word[31], word[29:26]} != 5'b00000);
+          end
+        endcase
+      end
+      MajOpImmW: begin
+        imm_sel  = ImmI;
+        rd_kind  = RegInt;
+        rs1_kind = RegInt;
+        unique case (funct3)
+          3'b000:  op = OpAddiw;
+          3'b001: begin
+            op      = OpSlliw;
+            imm_sel = ImmShamt;
+            illegal = (funct7 != Funct7Base);
+          end
+          3'b101: begin
+            op      = word[30] ? OpSraiw : OpSrliw;
+            imm_sel = ImmShamt;
+            illegal = ({word[31], word[29:25]} != 6'b000000);
+          end
+          default: illegal = 1'b1;
+        endcase
+      end
+      MajOp: begin
+        rd_kind  = RegInt;
+        rs1_kind = RegInt;
+        rs2_kind = RegInt;
+        unique case ({
+          funct7, funct3
+        })
+          {Funct7Base, 3'b000} : op = OpAdd;
+          {Funct7Alt, 3'b000} : op = OpSub;
+          {Funct7Base, 3'b001} : op = OpSll;
+          {Funct7Base, 3'b010} : op = OpSlt;
+          {Funct7Base, 3'b011} : op = OpSltu;
+          {Funct7Base, 3'b100} : op = OpXor;
+          {Funct7Base, 3'b101} : op = OpSrl;
+          {Funct7Alt, 3'b101} : op = OpSra;
+          {Funct7Base, 3'b110} : op = OpOr;
+          {Funct7Base, 3'b111} : op = OpAnd;
+          {Funct7Mul, 3'b000} : op = OpMul;
+          {Funct7Mul, 3'b001} : op = OpMulh;
+          {Funct7Mul, 3'b010} : op = OpMulhsu;
+          {Funct7Mul, 3'b011} : op = OpMulhu;
+          {Funct7Mul, 3'b100} : op = OpDiv;
+          {Funct7Mul, 3'b101} : op = OpDivu;
+          {Funct7Mul, 3'b110} : op = OpRem;
+          {Funct7Mul, 3'b111} : op = OpRemu;
+          default: illegal = 1'b1;
+        endcase
+      end
+      MajOpW: begin
+        rd_kind  = RegInt;
+        rs1_kind = RegInt;
+        rs2_kind = RegInt;
+        unique case ({
+          funct7, funct3
+        })
+          {Funct7Base, 3'b000} : op = OpAddw;
+          {Funct7Alt, 3'b000} : op = OpSubw;
+          {Funct7Base, 3'b001} : op = OpSllw;
+          {Funct7Base, 3'b101} : op = OpSrlw;
+          {Funct7Alt, 3'b101} : op = OpSraw;
+          {Funct7Mul, 3'b000} : op = OpMulw;
+          {Funct7Mul, 3'b100} : op = OpDivw;
+          {Funct7Mul, 3'b101} : op = OpDivuw;
+          {Funct7Mul, 3'b110} : op = OpRemw;
+          {Funct7Mul, 3'b111} : op = OpRemuw;
+          default: illegal = 1'b1;
+        endcase
+      end
+
+      // atomics
+      MajAmo: begin
+        rd_kind  = RegInt;
+        rs1_kind = RegInt;
+        rs2_kind = RegInt;
+        ordered  = 1'b1;
+        illegal  = (funct3 != 3'b010) && (funct3 != 3'b011);
+        unique case (funct5)
+          5'b00010: begin
+            op       = funct3[0] ? OpLrD : OpLrW;
+            rs2_kind = RegOff;
+            if (rs2_field != '0) illegal = 1'b1;
+          end
+          5'b00011: op = funct3[0] ? OpScD : OpScW;
+          5'b00001: op = funct3[0] ? OpAmoswapD : OpAmoswapW;
+          5'b00000: op = funct3[0] ? OpAmoaddD : OpAmoaddW;
+          5'b00100: op = funct3[0] ? OpAmoxorD : OpAmoxorW;
+          5'b01100: op = funct3[0] ? OpAmoandD : OpAmoandW;
+          5'b01000: op = funct3[0] ? OpAmoorD : OpAmoorW;
+          5'b10000: op = funct3[0] ? OpAmominD : OpAmominW;
+          5'b10100: op = funct3[0] ? OpAmomaxD : OpAmomaxW;
+          5'b11000: op = funct3[0] ? OpAmominuD : OpAmominuW;
+          5'b11100: op = funct3[0] ? OpAmomaxuD : OpAmomaxuW;
+          default:  illegal = 1'b1;
+        endcase
+      end
+
+      // fused multiply-add
+      MajMadd, MajMsub, MajNmsub, MajNmadd: begin
+        rd_kind  = RegFp;
+        rs1_kind = RegFp;
+        rs2_kind = RegFp;
+        rs3_kind = RegFp;
+        rm_used  = 1'b1;
+        illegal  = bad_rm || (fmt != FmtSingle && fmt != FmtDouble);
+        unique case ({
+          major[1:0], fmt[0]
+        })
+          3'b000:  op = OpFmaddS;
+          3'b001:  op = OpFmaddD;
+          3'b010:  op = OpFmsubS;
+          3'b011:  op = OpFmsubD;
+          3'b100:  op = OpFnmsubS;
+          3'b101:  op = OpFnmsubD;
+          3'b110:  op = OpFnmaddS;
+          default: op = OpFnmaddD;
+        endcase
+      end
+
+      // other floating point
+      MajOpFp: begin
+        rd_kind  = RegFp;
+        rs1_kind = RegFp;
+        rs2_kind = RegFp;
+        rm_used  = 1'b1;
+        if (fmt != FmtSingle && fmt != FmtDouble) illegal = 1'b1;
+        unique case (funct5)
+          5'b00000: begin
+            op = fmt[0] ? OpFaddD : OpFaddS;
+            if (bad_rm) illegal = 1'b1;
+          end
+          5'b00001: begin
+            op = fmt[0] ? OpFsubD : OpFsubS;
+            if (bad_rm) illegal = 1'b1;
+          end
+          5'b00010: begin
+            op = fmt[0] ? OpFmulD : OpFmulS;
+            if (bad_rm) illegal = 1'b1;
+          end
+          5'b00011: begin
+            op = fmt[0] ? OpFdivD : OpFdivS;
+            if (bad_rm) illegal = 1'b1;
+          end
+          5'b01011: begin
+            op       = fmt[0] ? OpFsqrtD : OpFsqrtS;
+            rs2_kind = RegOff;
+            if (bad_rm || rs2_field != '0) illegal = 1'b1;
+          end
+          5'b00100: begin
+            unique case (funct3)
+              3'b000:  op = fmt[0] ? OpFsgnjD : OpFsgnjS;
+              3'b001:  op = fmt[0] ? OpFsgnjnD : OpFsgnjnS;
+              3'b010:  op = fmt[0] ? OpFsgnjxD : OpFsgnjxS;
+              default: illegal = 1'b1;
+            endcase
+          end
+          5'b00101: begin
+            unique case (funct3)
+              3'b000:  op = fmt[0] ? OpFminD : OpFminS;
+              3'b001:  op = fmt[0] ? OpFmaxD : OpFmaxS;
+              default: illegal = 1'b1;
+            endcase
+          end
+          5'b01000: begin
+            rs2_kind = RegOff;
+            op       = fmt[0] ? OpFcvtDS : OpFcvtSD;
+            // the source format sits in the rs2 field
+            if (bad_rm || rs2_field != {4'b0000, !fmt[0]}) illegal = 1'b1;
+          end
+          5'b10100: begin
+            rd_kind = RegInt;
+            unique case (funct3)
+              3'b010:  op = fmt[0] ? OpFeqD : OpFeqS;
+              3'b001:  op = fmt[0] ? OpFltD : OpFltS;
+              3'b000:  op = fmt[0] ? OpFleD : OpFleS;
+              default: illegal = 1'b1;
+            endcase
+          end
+          5'b11000: begin
+            rd_kind  = RegInt;
+            rs2_kind = RegOff;
+            if (bad_rm || rs2_field[4:2] != 3'b000) illegal = 1'b1;
+            unique case ({
+              fmt[0], rs2_field[1:0]
+            })
+              3'b000:  op = OpFcvtWS;
+              3'b001:  op = OpFcvtWuS;
+              3'b010:  op = OpFcvtLS;
+              3'b011:  op = OpFcvtLuS;
+              3'b100:  op = OpFcvtWD;
+              3'b101:  op = OpFcvtWuD;
+              3'b110:  op = OpFcvtLD;
+              default: op = OpFcvtLuD;
+            endcase
+          end
+          5'b11010: begin
+            rs1_kind = RegInt;
+            rs2_kind = RegOff;
+            if (bad_rm || rs2_field[4:2] != 3'b000) illegal = 1'b1;
+            unique case ({
+              fmt[0], rs2_field[1:0]
+            })
+              3'b000:  op = OpFcvtSW;
+              3'b001:  op = OpFcvtSWu;
+              3'b010:  op = OpFcvtSL;
+              3'b011:  op = OpFcvtSLu;
+              3'b100:  op = OpFcvtDW;
+              3'b101:  op = OpFcvtDWu;
+              3'b110:  op = OpFcvtDL;
+              default: op = OpFcvtDLu;
+            endcase
+          end
+          5'b11100: begin
+            rd_kind  = RegInt;
+            rs2_kind = RegOff;
+            if (rs2_field != '0) illegal = 1'b1;
+            unique case (funct3)
+              3'b000:  op = fmt[0] ? OpFmvXD : OpFmvXW;
+              3'b001:  op = fmt[0] ? OpFclassD : OpFclassS;
+              default: illegal = 1'b1;
+            endcase
+          end
+          5'b11110: begin
+            rs1_kind = RegInt;
+            rs2_kind = RegOff;
+            op       = fmt[0] ? OpFmvDX : OpFmvWX;
+            if (rs2_field != '0 || funct3 != 3'b000) illegal = 1'b1;
+          end
+          default: illegal = 1'b1;
+        endcase
+      end
+
+      // system
+      MajSystem: begin
+        unique case (funct3)
+          3'b000: begin
+            if (word == EncEcall) op = OpEcall;
+            else if (word == EncEbreak) op = OpEbreak;
+            else if (word == EncSret) op = OpSret;
+            else if (word == EncMret) op = OpMret;
+            else if (word == EncWfi) op = OpWfi;
+            else if (funct7 == 7'b0001001 && rd_field == '0) begin
+              op       = OpSfenceVma;
+              rs1_kind = RegInt;
+              rs2_kind = RegInt;
+            end else begin
+              illegal = 1'b1;
+            end
+          end
+          3'b001: begin
+            op       = OpCsrrw;
+            imm_sel  = ImmCsr;
+            rd_kind  = RegInt;
+            rs1_kind = RegInt;
+          end
+          3'b010: begin
+            op       = OpCsrrs;
+            imm_sel  = ImmCsr;
+            rd_kind  = RegInt;
+            rs1_kind = RegInt;
+          end
+          3'b011: begin
+            op       = OpCsrrc;
+            imm_sel  = ImmCsr;
+            rd_kind  = RegInt;
+            rs1_kind = RegInt;
+          end
+          3'b101: begin
+            op      = OpCsrrwi;
+            imm_sel = ImmCsrUimm;
+            rd_kind = RegInt;
+          end
+          3'b110: begin
+            op      = OpCsrrsi;
+            imm_sel = ImmCsrUimm;
+            rd_kind = RegInt;
+          end
+          3'b111: begin
+            op      = OpCsrrci;
+            imm_sel = ImmCsrUimm;
+            rd_kind = RegInt;
+          end
+          default: illegal = 1'b1;
+        endcase
+      end
+
+      default: illegal = 1'b1;
+    endcase
+
+    // a 16-bit encoding that has no expansion
+    if (compressed && rvc_illegal) illegal = 1'b1;
+  end
+
+  // ===========================================================================
+  // Immediate
+  // ===========================================================================
+
+  logic [XLen-1:0] imm;
+
+  always_comb begin
+    unique case (imm_sel)
+      ImmI:       imm = {{52{word[31]}}, word[31:20]};
+      ImmS:       imm = {{52{word[31]}}, word[31:25], word[11:7]};
+      ImmB:       imm = {{52{word[31]}}, word[7], word[30:25], word[11:8], 1'b0};
+      ImmU:       imm = {{32{word[31]}}, word[31:12], 12'b0};
+      ImmJ:       imm = {{44{word[31]}}, word[19:12], word[20], word[30:21], 1'b0};
+      ImmShamt:   imm = {58'b0, word[25:20]};
+      ImmCsr:     imm = {52'b0, word[31:20]};
+      ImmCsrUimm: imm = {47'b0, word[19:15], word[31:20]};
+      ImmFence:   imm = {52'b0, word[31:20]};
+      ImmLabel:   imm = {44'b0, word[31:12]};
+      default:    imm = '0;
+    endcase
+  end
+
+  // ===========================================================================
+  // Micro-op
+  // ===========================================================================
+
+  function automatic gz_reg_t operand(input reg_kind_e kind, input logic [RegIdxW-1:0] idx);
+    gz_reg_t result;
+    result.valid = (kind != RegOff);
+    result.fp    = (kind == RegFp);
+    result.idx   = (kind != RegOff) ? idx : '0;
+    return result;
+  endfunction
+
+  logic fetch_fault;
+
+  assign fetch_fault = (inst_i.fault != FaultNone);
+
+  always_comb begin
+    uop_o             = '0;
+    uop_o.pos         = inst_i.pos;
+    uop_o.pc          = inst_i.pc;
+    uop_o.pred_taken  = inst_i.pred_taken;
+    uop_o.pred_target = inst_i.pred_taken ? inst_i.pred_target : '0;
+    uop_o.taint       = inst_i.force_taint;
+
+    if (fetch_fault) begin
+      // the encoding is not known, so instr, len and rvc stay zero
+      uop_o.op        = OpException;
+      uop_o.exc_valid = 1'b1;
+      uop_o.exc_cause = (inst_i.fault == FaultPage) ? CauseFetchPage : CauseFetchAccess;
+      uop_o.exc_tval  = inst_i.fault_addr;
+    end else begin
+      uop_o.instr = compressed ? {16'b0, raw[15:0]} : raw;
+      uop_o.rvc   = compressed;
+      uop_o.len   = compressed ? LenW'(2) : LenW'(4);
+
+      if (illegal) begin
+        uop_o.op        = OpException;
+        uop_o.exc_valid = 1'b1;
+        uop_o.exc_cause = CauseIllegal;
+        uop_o.exc_tval  = compressed ? XLen'(raw[15:0]) : XLen'(raw);
+      end else begin
+        uop_o.op  = op;
+        uop_o.rd  = operand(rd_kind, rd_field);
+        uop_o.rs1 = operand(rs1_kind, rs1_field);
+        uop_o.rs2 = operand(rs2_kind, rs2_field);
+        uop_o.rs3 = operand(rs3_kind, rs3_field);
+        uop_o.imm = imm;
+        uop_o.rm  = rm_used ? funct3 : '0;
+        uop_o.aq  = ordered && word[26];
+        uop_o.rl  = ordered && word[25];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_rvc_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      inst_i.valid && inst_i.fault == FaultNone |-> inst_i.rvc == compressed)
+  else $error("gz_dec_lane: rvc flag disagrees with encoding %h", raw);
+
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inst_i.valid |-> !$isunknown(uop_o))
+  else $error("gz_dec_lane: unknown micro-op for %h", raw);
+
+  a_exception_no_operands :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      uop_o.exc_valid |-> !uop_o.rd.valid && !uop_o.rs1.valid && !uop_o.rs2.valid
+      && !uop_o.rs3.valid)
+  else $error("gz_dec_lane: exception micro-op with operands");
+`endif
+
+endmodule
