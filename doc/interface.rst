@@ -192,8 +192,9 @@ The fields of ``gz_uop_t`` are listed in the following table.
      - immediate, see 4.3
    * - ``rm``
      - 3
-     - bits 14:12 of a floating-point instruction (rounding mode or function),
-       zero for every other operation
+     - bits 14:12 of an OP-FP or fused multiply-add instruction (rounding mode
+       or function), zero for every other operation, floating-point loads and
+       stores included
    * - ``aq``, ``rl``
      - 1 each
      - ordering bits of an atomic, zero otherwise
@@ -303,16 +304,29 @@ illegal at decode:
 - any unassigned major opcode, funct3 or funct7 combination;
 - a floating-point instruction with a static rounding mode of 5 or 6;
 - a shift by an immediate whose shift amount does not fit the operation
-  (bit 25 set in a word shift).
+  (bit 25 set in a word shift);
+- ``ecall``, ``ebreak``, ``sret``, ``mret`` and ``wfi`` in any form other
+  than their exact encodings, ``sfence.vma`` with ``rd`` not x0, and ``lr``
+  with a nonzero ``rs2`` field;
+- ``fsqrt``, ``fcvt``, ``fmv`` and ``fclass`` with an ``rs2`` field other
+  than the defined values, and the formats H and Q (fmt 10 and 11);
+- quadrant 0 slot 100, and the ``c.subw`` and ``c.addw`` slots with bits 6:5
+  equal to 10 or 11.
+
+``fence`` and ``fence.i`` ignore their reserved fields, and ``c.slli``,
+``c.srli`` and ``c.srai`` with a zero shift amount are hints, not illegal.
 
 4.5 Fused pairs
 ---------------
 
 Two instructions are fused into one micro-op exactly when they are adjacent in
-program order, both start in the same fetch block, and they form one of the
-pairs in the following table. The fused micro-op has ``fused`` set, the
+program order (the second starts at the first's ``pc + len``), both start in
+the same fetch block, and they form one of the pairs in the following table. The fused micro-op has ``fused`` set, the
 position, ``pc``, ``instr`` and ``rvc`` of the first instruction, and ``len``
 equal to the sum of both lengths. Compressed forms are fused after expansion.
+Only ``rd`` is valid for the first two pairs, and the third reads ``slli``'s
+``rs1``. ``pred_taken`` and ``pred_target`` come from the second instruction,
+and ``taint`` is set when either instruction's would be.
 
 .. list-table::
    :header-rows: 1
@@ -347,7 +361,9 @@ section 10.3, or a walk that reports a page fault) and 1 for an access fault
 bare-mode address at or above 2 to the power 56). ``exc_tval`` is the address
 of the instruction, except for an instruction that crosses into a line whose
 fetch faults, where it is the address of that line's first byte (the address
-of the second part). ``instr`` and ``len`` are zero.
+of the second part). ``instr``, ``len``, ``rvc`` and ``imm`` are zero, no
+operand is valid, and ``pos``, ``pc``, the prediction fields and ``taint`` are
+those of the instruction.
 
 After an exception micro-op the unit delivers nothing younger until the next
 back-end redirect.
