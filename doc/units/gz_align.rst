@@ -1,0 +1,360 @@
+=======================
+gz_align: Aligner
+=======================
+
+1 Design
+========
+
+gz_align turns the 32-byte windows of the fetch unit into groups of up to four
+instructions for the decoders. It spans two stages. In A0 the window at the
+input is split into instructions: every halfword that starts an instruction of
+the fetch block is marked, and the window is written into a fetch buffer of
+four windows together with that start mask. In A1 the two oldest windows of
+the buffer are read as one span of 32 halfwords, the first four unpicked
+starts are taken, each instruction is extracted and predecoded, and the group
+is registered for the decoders. A1 also checks the predicted-taken slot and
+direct jumps and raises a decode correction when they disagree.
+
+Because A1 always sees the window after the oldest one, an instruction that
+starts in the last halfword of a window is joined with the first halfword of
+the next window without a wait. The next window can be the following window of
+the block, the first window of the next sequential block (an instruction that
+crosses a 64-byte line or a page), or the extra window that the fetch unit
+reads for a predicted-taken instruction at the line end. A1 takes instructions
+from both windows in one cycle, so window, line and block boundaries cost no
+cycle on straight-line code.
+
+The unit is made of four files, listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - File
+     - Contents
+   * - ``gz_align``
+     - fetch buffer, carry state, stop states, output registers, assertions
+   * - ``gz_align_boundary``
+     - A0 start mask of one window and the carry into the next window
+   * - ``gz_align_pick``
+     - A1 selection of four starts, extraction, predecode, slot check,
+       fused-pair hold and correction
+   * - ``gz_align_pkg``
+     - buffer entry type, predecode and fused-pair functions
+
+2 Ports
+=======
+
+The ports of ``gz_align`` are listed in the following table. The module takes
+the configuration ``Cfg`` and its port structs as type parameters
+(``window_t``, ``inst_t``, ``dec_group_t``, ``dec_corr_t``, ``kill_t``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 20 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - clock, active-low asynchronous reset
+   * - ``flush_i``
+     - in
+     - logic
+     - back-end redirect, drops all state and the transfers of the cycle
+   * - ``kill_i``
+     - in
+     - ``gz_kill_t``
+     - front-end kill, all or a block and every younger one
+   * - ``ftq_head_i``
+     - in
+     - ``gz_ftq_idx_t``
+     - oldest FTQ entry, the base of age compares
+   * - ``window_i``
+     - in
+     - ``gz_window_t``
+     - one window from the fetch unit, valid inside
+   * - ``window_ready_o``
+     - out
+     - logic
+     - the window is taken on this edge, low during reset
+   * - ``dec_group_o``
+     - out
+     - ``gz_dec_group_t``
+     - up to four instructions in lanes 0 to 3 without gaps
+   * - ``dec_group_ready_i``
+     - in
+     - logic
+     - the decoders take the whole group
+   * - ``dec_corr_o``
+     - out
+     - ``gz_dec_corr_t``
+     - decode correction, valid for one cycle
+
+3 Operation
+===========
+
+3.1 Instruction starts
+----------------------
+
+A0 walks the 16 halfwords of the window from the first halfword of the block
+(``first_half``) to ``last_half``. A halfword is a start unless it is the
+second halfword of a 32-bit instruction that starts one halfword earlier, and
+the walk begins with the carry of the previous window. Starts at a line offset
+beyond ``end_offset`` are dropped, because the block ends at the instruction
+that covers ``end_offset``. A window flagged ``cross_extra`` has no starts.
+The carry out of a window is set when its last halfword starts a 32-bit
+instruction of the block.
+
+A window is written into the buffer when it has a start or completes a carried
+instruction. Any other window is dropped at A0, which includes the extra window
+of a taken block whose last instruction does not cross the line. A window is
+taken whenever the buffer has a free entry, so ``window_ready_o`` depends only
+on registered state and the reset.
+
+3.2 Pick
+--------
+
+A1 takes the first four remaining starts of the two oldest windows in program
+order and forms one instruction from each. The fields of an instruction are
+given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``pos``
+     - FTQ index of the window that holds the first halfword, and the line
+       offset of that halfword
+   * - ``pc``
+     - address of the first halfword
+   * - ``instr``
+     - the encoding, a compressed one in bits 15:0, zero for a faulting
+       instruction
+   * - ``rvc``
+     - the encoding is 16 bits long, zero for a faulting instruction
+   * - ``fault``, ``fault_addr``
+     - see section 3.4, zero when there is no fault
+   * - ``pred_taken``, ``pred_target``
+     - see section 3.3, zero otherwise
+   * - ``force_taint``
+     - the block has ``force_taint`` and the instruction starts at the block
+       start
+
+A lane is taken only when the instruction is complete, so a 32-bit
+instruction in the last halfword of the second window waits one cycle. The
+group ends after a faulting instruction and after a corrected one.
+
+Fused pairs are never split between groups. When the last lane of a group
+would be a ``lui``, ``auipc`` or ``slli`` (also in compressed form) that does
+not cover the block end, the next instruction of the block is looked at. When
+the two form a pair as defined in the interface specification (section 4.5
+of the Gazipur-IFU Interface Specification), or when the next instruction is
+not in the buffer yet, the lane is left for the next group. A group of three
+follows, or no group when the lane is the first.
+
+Windows leave the buffer when their last start is picked, up to two a cycle,
+so an empty or used-up window at the head costs no cycle.
+
+3.3 Predecode and corrections
+-----------------------------
+
+Every picked instruction is predecoded into its control-flow kind, its RAS
+action and, for ``jal`` and ``c.j``, its target. The kinds follow the
+RISC-V convention for the return-address stack in the following table, where
+a link register is ``x1`` or ``x5``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Instruction
+     - Kind
+     - RAS action
+   * - ``jal`` with a link ``rd``
+     - ``CfiCall``
+     - push
+   * - ``jal`` otherwise, ``c.j``
+     - ``CfiJump``
+     - none
+   * - ``jalr`` with a link ``rd`` (``c.jalr``)
+     - ``CfiIndCall``
+     - push, or pop then push when ``rs1`` is another link register
+   * - ``jalr`` with a link ``rs1`` only (``c.jr``)
+     - ``CfiRet``
+     - pop
+   * - other ``jalr``
+     - ``CfiInd``
+     - none
+   * - conditional branch, ``c.beqz``, ``c.bnez``
+     - ``CfiCond``
+     - none
+
+The instruction that covers ``end_offset`` of a block with ``taken`` set is
+its predicted-taken slot. It gets ``pred_taken`` and ``pred_target`` equal to
+``next_pc`` when it starts at ``end_offset``, its kind equals ``cfi`` and, for
+a direct jump, its target equals ``next_pc``. Otherwise it is corrected. A
+direct jump that is not the predicted-taken slot is also corrected.
+
+A correction is registered at A1 and presented on ``dec_corr_o`` for one cycle
+with the fields in the following table. The corrected instruction is the last
+lane of its group and is delivered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - ``pos``
+     - position of the corrected instruction
+   * - ``next_pc``
+     - the target of a direct jump, ``pc + len`` for any other instruction
+   * - ``cfi``, ``ras_op``
+     - kind and RAS action of the instruction, ``CfiNone`` for a
+       non-branch
+   * - ``link``
+     - ``pc + len``
+
+A corrected direct jump is delivered with ``pred_taken`` set and its own
+target. A faulting instruction is never corrected.
+
+3.4 Faults
+----------
+
+A window with ``fault`` set keeps only its first start, because its data is
+not valid. That instruction carries the window fault with ``fault_addr`` equal
+to its ``pc``. A 32-bit instruction whose second halfword lies in a faulting
+window carries that window's fault, with ``fault_addr`` equal to the address
+of that window (the line start when the instruction crosses a line). The fault
+of the first half wins over the fault of the second half. A window none of
+whose halfwords is used by a delivered instruction never gives a fault.
+
+After a faulting instruction is picked, the buffer is emptied and every window
+is taken and dropped until ``flush_i``.
+
+3.5 Flush and kill
+------------------
+
+The unit reacts to the redirect inputs as listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Event
+     - Effect
+   * - ``flush_i``
+     - buffer, carry, output group, correction and stop states are cleared,
+       and the window and group transfers of the cycle are void
+   * - own correction
+     - on the edge that registers it, the buffer and the carry are cleared and
+       the window taken in that cycle is dropped. Windows are then taken and
+       dropped until ``kill_i`` with ``all`` set, or ``flush_i``
+   * - ``kill_i``, ``all`` set
+     - buffer and carry are cleared and the window of the cycle is dropped.
+       The output group, which is older, is kept
+   * - ``kill_i``, ``all`` clear
+     - buffer windows, output lanes and the window of the cycle whose FTQ
+       index is the named one or younger are dropped. No group is picked in
+       that cycle. The carry is restored to its value at the first window of
+       the named block
+
+Killed output lanes are removed from ``dec_group_o`` in the kill cycle itself,
+so a killed instruction is never transferred. The restore of the carry uses
+the carry recorded for the first window of each block since the last kill.
+It therefore assumes that successive partial kills name the same block or
+younger ones, as P2 overrides do, and that no partial kill names a block that
+raised a correction.
+
+4 Timing and Size
+=================
+
+A window taken on edge n can be picked on edge n + 1, and its first group is
+at the decoders in the cycle after that, which gives one cycle for each of A0
+and A1. A1 holds the longest path: a prefix count over 32 starts, a 32-to-1
+halfword select, predecode, a 64-bit add for the jump target and its compare
+with ``next_pc``. It has not been through synthesis. If it misses 400 MHz,
+the predecode and target add can move to A0 for every halfword whose
+instruction lies inside the window.
+
+The storage is listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Item
+     - Entries
+     - Contents
+   * - fetch buffer
+     - 4 windows
+     - data, start mask, FTQ index, block fields
+   * - output group
+     - 4 lanes
+     - ``gz_inst_t``
+   * - carry of each block
+     - 32 bits and 32 valid bits
+     - carry into the block's first window
+
+5 Verification
+==============
+
+The unit testbench (``dv/align``) drives the aligner from a model of next-PC
+and fetch. It makes fetch blocks with right, stale, aliased and absent
+predictions, cuts them into windows as the fetch unit does, and checks every
+delivered instruction against a sequential walk of the same program image from
+each block start. Corrections, faults, lost or extra instructions and split
+fused pairs are errors. The stimulus contains random compressed and 32-bit
+code at every alignment, fusible pairs and near misses, jumps and branches,
+page faults and access faults, crossings of windows, lines and pages, random
+decoder backpressure and window gaps, flushes in any cycle, kills that arrive
+up to three cycles after a correction, partial kills and resets in mid-traffic
+with a window in the first cycle after each reset.
+
+The tests are listed in the following table and run with ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Stimulus
+   * - ``align_random_s1`` to ``_s3``
+     - random code and faults, three seeds
+   * - ``align_random_high_base``
+     - code around the 2 to the power 47 boundary, which exercises carries in
+       the address adds
+   * - ``align_random_stall``
+     - decoders ready 30 percent of cycles, windows missing half the time
+   * - ``align_random_redirects``
+     - frequent flushes, partial kills and access faults
+   * - ``align_page_cross_fault_second_half``
+     - a 32-bit instruction at every page end, with page faults on the second
+       half, on the first half and access faults on the second half
+   * - ``align_page_cross_fault_stall``
+     - the same with backpressure and gaps
+   * - ``align_ipc_rv32``, ``align_ipc_rvc``
+     - straight-line 32-bit and compressed code, no backpressure
+
+The throughput figures measured by ``make test`` over 2,000 cycles are given in
+the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Test
+     - Figure
+     - Instructions a cycle
+   * - ``align_ipc_rv32``
+     - ``align_ipc``
+     - 4.000
+   * - ``align_ipc_rvc``
+     - ``align_ipc``
+     - 4.000

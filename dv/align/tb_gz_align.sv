@@ -1,0 +1,1159 @@
+// =============================================================================
+// tb_gz_align.sv: aligner unit testbench with sequential model
+// =============================================================================
+
+module tb_gz_align;
+
+  import gz_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int unsigned RegionBytes = 65536;
+  localparam int unsigned RegionHalfs = RegionBytes / 2;
+  localparam int unsigned PageBytes = 4096;
+  localparam int unsigned MaxBlocks = 20;
+  localparam int unsigned Watchdog = 3000;
+
+  string                mode;
+  int unsigned          run_cycles;
+  int unsigned          ready_pct;
+  int unsigned          gap_pct;
+  int unsigned          flush_permille;
+  int unsigned          kill_permille;
+  int unsigned          reset_count;
+  int unsigned          fault_pages;
+  int unsigned          access_permille;
+  logic          [63:0] base;
+  bit                   trace;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  logic                 clk;
+  logic                 rst_ni;
+  logic                 flush;
+  gz_kill_t             kill;
+  gz_ftq_idx_t          ftq_head;
+  gz_window_t           window;
+  logic                 window_ready;
+  gz_dec_group_t        dec_group;
+  logic                 dec_ready;
+  gz_dec_corr_t         dec_corr;
+
+  gz_align u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush),
+      .kill_i           (kill),
+      .ftq_head_i       (ftq_head),
+      .window_i         (window),
+      .window_ready_o   (window_ready),
+      .dec_group_o      (dec_group),
+      .dec_group_ready_i(dec_ready),
+      .dec_corr_o       (dec_corr)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ===========================================================================
+  // Program image and faults
+  // ===========================================================================
+
+  logic      [15:0] image       [RegionHalfs];
+  gz_fault_e        page_fault  [longint];
+  bit               access_fault[longint];
+  logic      [63:0] starts_list [          $];
+  logic      [63:0] cross_pcs   [          $];
+
+  function automatic logic [15:0] hash16(input logic [63:0] addr);
+    logic [63:0] mix;
+    mix = addr ^ 64'h9E37_79B9_7F4A_7C15;
+    mix = mix ^ (mix >> 29);
+    mix = mix * 64'hBF58_476D_1CE4_E5B9;
+    mix = mix ^ (mix >> 32);
+    return mix[15:0];
+  endfunction
+
+  function automatic logic [15:0] mem16(input logic [63:0] addr);
+    logic [63:0] rel;
+    rel = addr - base;
+    if (rel < RegionBytes) return image[rel[15:1]];
+    return hash16(addr);
+  endfunction
+
+  function automatic gz_fault_e fault_of(input logic [63:0] window_pc);
+    longint page;
+    page = longint'(window_pc >> 12);
+    if (page_fault.exists(page)) return page_fault[page];
+    if (access_fault.exists(longint'(window_pc))) return FaultAccess;
+    return FaultNone;
+  endfunction
+
+  // ===========================================================================
+  // Reference decode
+  // ===========================================================================
+
+  // Compressed forms are first rewritten as their 32-bit equivalents, so the
+  // checks below look at one format only.
+  function automatic logic [31:0] rv_i(input logic [11:0] imm, input logic [4:0] rs1,
+                                       input logic [2:0] f3, input logic [4:0] rd,
+                                       input logic [6:0] opcode);
+    return {imm, rs1, f3, rd, opcode};
+  endfunction
+
+  function automatic logic [31:0] expand(input logic [15:0] half);
+    logic [ 4:0] rd;
+    logic [ 4:0] rdp;
+    logic [ 5:0] six;
+    logic [11:0] off;
+    int          map_from[11];
+    int          map_to  [11];
+    rd  = half[11:7];
+    rdp = {2'b01, half[9:7]};
+    six = {half[12], half[6:2]};
+    case ({
+      half[1:0], half[15:13]
+    })
+      5'b01_000: return rv_i({{6{six[5]}}, six}, rd, 3'b000, rd, 7'b0010011);
+      5'b01_011: begin
+        if (six == 0) return 32'h0;
+        if (rd == 5'd2) return rv_i(12'h0, 5'd2, 3'b000, 5'd2, 7'b0010011);
+        return {{14{six[5]}}, six, rd, 7'b0110111};
+      end
+      5'b01_100: begin
+        if (half[11:10] != 2'b00) return 32'h0;
+        return rv_i({6'b0, six}, rdp, 3'b101, rdp, 7'b0010011);
+      end
+      5'b01_101: begin
+        map_from = '{12, 11, 10, 9, 8, 7, 6, 5, 4, 3, 2};
+        map_to   = '{11, 4, 9, 8, 10, 6, 7, 3, 2, 1, 5};
+        off      = '0;
+        for (int bit_index = 0; bit_index < 11; bit_index++) begin
+          off[map_to[bit_index]] = half[map_from[bit_index]];
+        end
+        // jal x0 with a 12-bit offset sign-extended into the J immediate
+        return {off[11], {off[10:1]}, off[11], {8{off[11]}}, 5'd0, 7'b1101111};
+      end
+      5'b01_110: return {7'b0, 5'd0, rdp, 3'b000, 5'b0, 7'b1100011};
+      5'b01_111: return {7'b0, 5'd0, rdp, 3'b001, 5'b0, 7'b1100011};
+      5'b10_000: return rv_i({6'b0, six}, rd, 3'b001, rd, 7'b0010011);
+      5'b10_100: begin
+        if (half[6:2] != 0 || rd == 0) return 32'h0;
+        return rv_i(12'h0, rd, 3'b000, half[12] ? 5'd1 : 5'd0, 7'b1100111);
+      end
+      default:   return 32'h0;
+    endcase
+  endfunction
+
+  typedef struct {
+    gz_cfi_e     kind;
+    bit          direct;
+    logic [63:0] target;
+    gz_ras_op_e  ras;
+  } cf_t;
+
+  function automatic bit linkreg(input logic [4:0] idx);
+    return idx == 1 || idx == 5;
+  endfunction
+
+  function automatic cf_t classify(input logic [31:0] instr, input logic [63:0] pc);
+    cf_t         cf;
+    logic [31:0] full;
+    logic [63:0] offset;
+    cf.kind   = CfiNone;
+    cf.direct = 0;
+    cf.target = '0;
+    cf.ras    = RasNone;
+    full      = (instr[1:0] == 2'b11) ? instr : expand(instr[15:0]);
+    if (full[6:0] == 7'b1101111) begin
+      offset    = {{44{full[31]}}, full[19:12], full[20], full[30:21], 1'b0};
+      cf.direct = 1;
+      cf.target = pc + offset;
+      cf.kind   = linkreg(full[11:7]) ? CfiCall : CfiJump;
+      cf.ras    = linkreg(full[11:7]) ? RasPush : RasNone;
+    end else if (full[6:0] == 7'b1100111 && full[14:12] == 0) begin
+      bit push;
+      bit pop;
+      push    = linkreg(full[11:7]);
+      pop     = linkreg(full[19:15]) && full[19:15] != full[11:7];
+      cf.kind = push ? CfiIndCall : (pop ? CfiRet : CfiInd);
+      cf.ras  = push && pop ? RasPopPush : push ? RasPush : pop ? RasPop : RasNone;
+    end else if (full[6:0] == 7'b1100011 && full[14:12] != 3'd2 && full[14:12] != 3'd3) begin
+      cf.kind = CfiCond;
+    end
+    return cf;
+  endfunction
+
+  // 1 lui/addi, 2 auipc/jalr, 3 slli/srli; zero when the instruction opens none
+  function automatic int opens_pair(input logic [31:0] instr, output logic [4:0] rd);
+    logic [31:0] full;
+    full = (instr[1:0] == 2'b11) ? instr : expand(instr[15:0]);
+    rd   = full[11:7];
+    if (full == 0 || rd == 0) return 0;
+    if (full[6:0] == 7'b0110111) return 1;
+    if (full[6:0] == 7'b0010111) return 2;
+    if (full[6:0] == 7'b0010011 && full[14:12] == 3'b001 && full[31:26] == 0) return 3;
+    return 0;
+  endfunction
+
+  function automatic int closes_pair(input logic [31:0] instr, output logic [4:0] rd);
+    logic [31:0] full;
+    full = (instr[1:0] == 2'b11) ? instr : expand(instr[15:0]);
+    rd   = full[11:7];
+    if (full == 0 || full[19:15] != full[11:7]) return 0;
+    if (full[6:0] == 7'b0010011 && full[14:12] == 3'b000) return 1;
+    if (full[6:0] == 7'b1100111 && full[14:12] == 3'b000) return 2;
+    if (full[6:0] == 7'b0010011 && full[14:12] == 3'b101 && full[31:26] == 0) return 3;
+    return 0;
+  endfunction
+
+  function automatic bit is_pair(input logic [31:0] first, input logic [31:0] second);
+    logic [4:0] rd_first;
+    logic [4:0] rd_second;
+    int         kind_first;
+    int         kind_second;
+    kind_first  = opens_pair(first, rd_first);
+    kind_second = closes_pair(second, rd_second);
+    return kind_first != 0 && kind_first == kind_second && rd_first == rd_second;
+  endfunction
+
+  // ===========================================================================
+  // Code generation
+  // ===========================================================================
+
+  int unsigned fill_half;
+
+  function automatic void put16(input logic [15:0] value);
+    if (fill_half < RegionHalfs) image[fill_half] = value;
+    fill_half++;
+  endfunction
+
+  function automatic void put32(input logic [31:0] value);
+    put16(value[15:0]);
+    put16(value[31:16]);
+  endfunction
+
+  function automatic logic [4:0] any_reg();
+    int unsigned pick;
+    pick = $urandom_range(0, 9);
+    if (pick == 0) return 5'd1;
+    if (pick == 1) return 5'd5;
+    if (pick == 2) return 5'd0;
+    return 5'($urandom_range(2, 31));
+  endfunction
+
+  function automatic logic [31:0] plain32(input bit safe);
+    logic [ 6:0] opcodes[9];
+    logic [31:0] value;
+    opcodes = '{
+        7'b0110011,
+        7'b0000011,
+        7'b0100011,
+        7'b0111011,
+        7'b0010011,
+        7'b0011011,
+        7'b0110111,
+        7'b0010111,
+        7'b1110011
+    };
+    value = $urandom();
+    value[6:0] = opcodes[safe?$urandom_range(0, 3) : $urandom_range(0, 8)];
+    return value;
+  endfunction
+
+  function automatic logic [15:0] plain16(input bit safe);
+    logic [15:0] value;
+    if (safe) begin
+      // c.lw, c.sw, c.mv and c.add only
+      case ($urandom_range(
+          0, 2
+      ))
+        0: value = {3'b010, 3'($urandom), 3'($urandom), 2'($urandom), 3'($urandom), 2'b00};
+        1: value = {3'b110, 3'($urandom), 3'($urandom), 2'($urandom), 3'($urandom), 2'b00};
+        default:
+        value = {3'b100, 1'($urandom), 5'($urandom_range(1, 31)), 5'($urandom_range(1, 31)), 2'b10};
+      endcase
+      return value;
+    end
+    forever begin
+      value = 16'($urandom());
+      if (value[1:0] == 2'b11) continue;
+      if (value[1:0] == 2'b01 && value[15:13] >= 3'b101) continue;
+      if (value[1:0] == 2'b10 && value[15:13] == 3'b100 && value[6:2] == 0 && value[11:7] != 0)
+        continue;
+      return value;
+    end
+  endfunction
+
+  function automatic logic [31:0] jal_to(input logic [4:0] rd, input logic [63:0] offset);
+    return {offset[20], offset[10:1], offset[11], offset[19:12], rd, 7'b1101111};
+  endfunction
+
+  function automatic void put_control(input logic [63:0] pc);
+    logic [63:0] target;
+    logic [63:0] offset;
+    logic [ 4:0] rs1;
+    target = base + 64'(2 * $urandom_range(0, RegionHalfs - 1));
+    offset = target - pc;
+    case ($urandom_range(
+        0, 6
+    ))
+      0: put32(jal_to(any_reg(), offset));
+      1: put32({12'($urandom), any_reg(), 3'b000, any_reg(), 7'b1100111});
+      2:
+      put32({
+            7'($urandom),
+            5'($urandom),
+            5'($urandom),
+            3'($urandom_range(4, 7)),
+            5'($urandom),
+            7'b1100011
+            });
+      3: begin
+        logic [11:0] short_offset;
+        short_offset = 12'($urandom) & 12'hFFE;
+        put16({
+              3'b101,
+              short_offset[11],
+              short_offset[4],
+              short_offset[9:8],
+              short_offset[10],
+              short_offset[6],
+              short_offset[7],
+              short_offset[3:1],
+              short_offset[5],
+              2'b01
+              });
+      end
+      4: begin
+        rs1 = any_reg();
+        if (rs1 == 0) rs1 = 5'd1;
+        put16({4'b1000, rs1, 5'b0, 2'b10});
+      end
+      5: begin
+        rs1 = any_reg();
+        if (rs1 == 0) rs1 = 5'd5;
+        put16({4'b1001, rs1, 5'b0, 2'b10});
+      end
+      default: put16({3'($urandom_range(6, 7)), 3'($urandom), 3'($urandom), 5'($urandom), 2'b01});
+    endcase
+  endfunction
+
+  function automatic void put_pair();
+    logic [4:0] rd;
+    logic [4:0] rdp;
+    rd = 5'($urandom_range(1, 31));
+    if ($urandom_range(0, 4) == 0) rd = 5'd1;
+    rdp = 5'($urandom_range(8, 15));
+    case ($urandom_range(
+        0, 7
+    ))
+      0: begin
+        put32({20'($urandom), rd, 7'b0110111});
+        put32({12'($urandom), rd, 3'b000, rd, 7'b0010011});
+      end
+      1: begin
+        put32({20'($urandom), rd, 7'b0010111});
+        put32({12'($urandom), rd, 3'b000, rd, 7'b1100111});
+      end
+      2: begin
+        put32({6'b0, 6'($urandom), 5'($urandom), 3'b001, rd, 7'b0010011});
+        put32({6'b0, 6'($urandom), rd, 3'b101, rd, 7'b0010011});
+      end
+      3: begin
+        if (rd == 2) rd = 3;
+        put16({3'b011, 1'b1, rd, 5'($urandom), 2'b01});
+        put16({3'b000, 1'($urandom), rd, 5'($urandom), 2'b01});
+      end
+      4: begin
+        put16({3'b000, 1'($urandom), rdp, 5'($urandom), 2'b10});
+        put16({3'b100, 1'($urandom), 2'b00, rdp[2:0], 5'($urandom), 2'b01});
+      end
+      5: begin
+        put32({20'($urandom), 5'd1, 7'b0010111});
+        put16({4'b1001, 5'd1, 5'b0, 2'b10});
+      end
+      6: begin
+        put32({20'($urandom), 5'd2, 7'b0110111});
+        put16({3'b011, 1'b1, 5'd2, 5'b1, 2'b01});
+      end
+      default: begin
+        // a near miss: the second one names another register
+        put32({20'($urandom), rd, 7'b0110111});
+        put32({12'($urandom), rd ^ 5'd1, 3'b000, rd ^ 5'd1, 7'b0010011});
+      end
+    endcase
+  endfunction
+
+  function automatic void build_image();
+    bit safe;
+    safe      = (mode == "ipc32") || (mode == "ipcrvc");
+    fill_half = 0;
+    while (fill_half < RegionHalfs) begin
+      logic        [63:0] pc;
+      int unsigned        roll;
+      pc = base + 64'(2 * fill_half);
+      starts_list.push_back(pc);
+      roll = $urandom_range(0, 99);
+      if (mode == "ipc32") put32(plain32(1));
+      else if (mode == "ipcrvc") put16(plain16(1));
+      else if (mode == "pagecross" && (pc % PageBytes) >= PageBytes - 16) begin
+        // pad with compressed code up to a 32-bit instruction at the page end
+        if ((pc % PageBytes) == PageBytes - 2) begin
+          put32(plain32(0));
+          cross_pcs.push_back(pc);
+        end else begin
+          put16(plain16(0));
+        end
+      end else if (roll < 33) put16(plain16(0));
+      else if (roll < 70) put32(plain32(0));
+      else if (roll < 80) put_control(pc);
+      else if (roll < 92) put_pair();
+      else if (roll < 96) put16(16'($urandom()));
+      else put32($urandom());
+    end
+  endfunction
+
+  function automatic void build_faults();
+    int unsigned pages;
+    pages = RegionBytes / PageBytes;
+    if (mode == "pagecross") begin
+      // Crossings out of pages 0, 1 and 2 of every four see a page fault on
+      // the second half, a page fault on the first half and an access fault
+      // on the second half. Those out of page 3 are clean.
+      for (int unsigned page = 1; page < pages; page += 4) begin
+        page_fault[longint'((base>>12)+page)]           = FaultPage;
+        access_fault[longint'(base+(page+2)*PageBytes)] = 1;
+      end
+      return;
+    end
+    for (int unsigned index = 0; index < fault_pages; index++) begin
+      page_fault[longint'((base>>12)+$urandom_range(0, pages-1))] = FaultPage;
+    end
+    for (int unsigned window_index = 0; window_index < RegionBytes / 32; window_index++) begin
+      if ($urandom_range(0, 999) < access_permille) begin
+        access_fault[longint'(base+window_index*32)] = 1;
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Blocks, windows and the expected stream
+  // ===========================================================================
+
+  typedef struct {
+    int          seq;
+    gz_ftq_idx_t idx;
+    logic [63:0] start_pc;
+    logic [63:0] walk_start;
+    logic [4:0]  end_offset;
+    bit          taken;
+    gz_cfi_e     cfi;
+    bit          crosses;
+    logic [63:0] next_pc;
+    bit          force_taint;
+    bit          started;
+  } block_t;
+
+  typedef struct {
+    int           seq;
+    gz_inst_t     inst;
+    bit           corr;
+    gz_dec_corr_t corr_value;
+    bit           corr_seen;
+  } item_t;
+
+  block_t             blocks             [$];
+  item_t              expected           [$];
+  gz_window_t         win_queue          [$];
+  int                 win_seq            [$];
+  gz_window_t         shown;
+  int                 shown_seq;
+  bit                 shown_valid;
+  int                 next_seq;
+  gz_ftq_idx_t        next_idx;
+  logic        [63:0] fetch_pc;
+  logic        [63:0] fetch_walk;
+
+  int                 errors;
+  longint             delivered;
+  longint             corrections;
+  longint             faults_seen;
+  longint             second_half_faults;
+  longint             first_half_faults;
+  longint             flushes;
+  longint             partial_kills;
+  longint             resets_done;
+  longint             pair_edges;
+  int                 flush_countdown;
+  int                 corr_seq;
+  int                 idle_cycles;
+
+  function automatic void fail(input string text);
+    errors++;
+    if (errors < 20) $display("ERROR %0t: %s", $time, text);
+  endfunction
+
+  function automatic gz_ftq_idx_t idx_next(input gz_ftq_idx_t idx);
+    return (idx == gz_ftq_idx_t'(GzCfg.FtqEntries - 1)) ? '0 : idx + 1'b1;
+  endfunction
+
+  function automatic int unsigned ilen(input logic [63:0] pc);
+    return (mem16(pc) & 16'h3) == 16'h3 ? 4 : 2;
+  endfunction
+
+  // pc after the instruction that covers the block's end offset
+  function automatic logic [63:0] walk_end(input logic [63:0] walk, input logic [63:0] line,
+                                           input logic [4:0] end_offset);
+    logic [63:0] pc;
+    pc = walk;
+    while (pc < line + 64 && ((pc - line) >> 1) <= end_offset) pc += ilen(pc);
+    return pc;
+  endfunction
+
+  function automatic void model_block(input block_t block);
+    logic [63:0] line;
+    logic [63:0] pc;
+    line = block.start_pc & ~64'h3F;
+    pc   = block.walk_start;
+    while (pc < line + 64 && ((pc - line) >> 1) <= block.end_offset) begin
+      item_t              item;
+      logic        [63:0] window_pc;
+      logic        [63:0] second_pc;
+      logic        [ 4:0] offset;
+      gz_fault_e          first_fault;
+      gz_fault_e          second_fault;
+      cf_t                cf;
+      bit                 is_long;
+      bit                 covers;
+      bit                 slot;
+      bit                 exact;
+      int unsigned        length;
+
+      offset                = 5'((pc - line) >> 1);
+      window_pc             = pc & ~64'h1F;
+      item                  = '{default: '0};
+      item.seq              = block.seq;
+      item.inst.valid       = 1;
+      item.inst.pos.ftq_idx = block.idx;
+      item.inst.pos.offset  = offset;
+      item.inst.pc          = pc;
+      item.inst.force_taint = block.force_taint && pc == block.start_pc;
+      is_long               = ilen(pc) == 4;
+      length                = is_long ? 4 : 2;
+      second_pc             = (pc + 2) & ~64'h1F;
+      first_fault           = fault_of(window_pc);
+      second_fault          = (is_long && second_pc != window_pc) ? fault_of(second_pc) : FaultNone;
+
+      if (first_fault != FaultNone) begin
+        item.inst.fault      = first_fault;
+        item.inst.fault_addr = pc;
+        expected.push_back(item);
+        return;
+      end
+      if (second_fault != FaultNone) begin
+        item.inst.fault      = second_fault;
+        item.inst.fault_addr = second_pc;
+        expected.push_back(item);
+        return;
+      end
+
+      item.inst.instr = is_long ? {mem16(pc + 2), mem16(pc)} : {16'h0, mem16(pc)};
+      item.inst.rvc = !is_long;
+      cf = classify(item.inst.instr, pc);
+      covers = offset == block.end_offset || (is_long && 6'(offset) + 1 == 6'(block.end_offset));
+      slot = block.taken && covers;
+      exact           = offset == block.end_offset && cf.kind == block.cfi &&
+          (!cf.direct || cf.target == block.next_pc);
+      if (slot && exact) begin
+        item.inst.pred_taken  = 1;
+        item.inst.pred_target = block.next_pc;
+      end else if (slot || cf.direct) begin
+        item.corr               = 1;
+        item.inst.pred_taken    = cf.direct;
+        item.inst.pred_target   = cf.direct ? cf.target : '0;
+        item.corr_value.valid   = 1;
+        item.corr_value.pos     = item.inst.pos;
+        item.corr_value.next_pc = cf.direct ? cf.target : pc + length;
+        item.corr_value.cfi     = cf.kind;
+        item.corr_value.ras_op  = cf.ras;
+        item.corr_value.link    = pc + length;
+      end
+      expected.push_back(item);
+      if (item.corr) return;
+      pc += length;
+    end
+  endfunction
+
+  function automatic void push_windows(input block_t block);
+    logic        [63:0] line;
+    int unsigned        start_half;
+    int unsigned        last_half;
+    line       = block.start_pc & ~64'h3F;
+    start_half = 32'((block.start_pc - line) >> 1);
+    last_half  = (block.end_offset == 31) ? 31 : block.end_offset + 1;
+    for (int unsigned region = start_half / 16; region <= last_half / 16; region++) begin
+      gz_window_t win;
+      win            = '0;
+      win.valid      = 1;
+      win.ftq_idx    = block.idx;
+      win.pc         = line + 64'(32 * region);
+      win.first_half = (region == start_half / 16) ? 4'(start_half % 16) : 4'd0;
+      win.last_half  = (region == last_half / 16) ? 4'(last_half % 16) : 4'd15;
+      for (int unsigned half = 0; half < 16; half++)
+      win.data[16*half+:16] = mem16(win.pc + 2 * half);
+      win.fault       = fault_of(win.pc);
+      win.block_first = region == start_half / 16;
+      win.block_last  = region == last_half / 16;
+      win.start_pc    = block.start_pc;
+      win.end_offset  = block.end_offset;
+      win.taken       = block.taken;
+      win.cfi         = block.cfi;
+      win.crosses     = block.crosses;
+      win.next_pc     = block.next_pc;
+      win.force_taint = block.force_taint;
+      win_queue.push_back(win);
+      win_seq.push_back(block.seq);
+    end
+    if (block.taken && block.crosses) begin
+      gz_window_t win;
+      win         = '0;
+      win.valid   = 1;
+      win.ftq_idx = block.idx;
+      win.pc      = line + 64;
+      for (int unsigned half = 0; half < 16; half++)
+      win.data[16*half+:16] = mem16(win.pc + 2 * half);
+      win.fault       = fault_of(win.pc);
+      win.cross_extra = 1;
+      win.start_pc    = block.start_pc;
+      win.end_offset  = block.end_offset;
+      win.taken       = 1;
+      win.cfi         = block.cfi;
+      win.crosses     = 1;
+      win.next_pc     = block.next_pc;
+      win.force_taint = block.force_taint;
+      win_queue.push_back(win);
+      win_seq.push_back(block.seq);
+    end
+  endfunction
+
+  function automatic logic [63:0] any_target();
+    if ($urandom_range(0, 19) == 0) return base + 64'(2 * $urandom_range(0, RegionHalfs - 1));
+    return starts_list[$urandom_range(0, starts_list.size()-1)];
+  endfunction
+
+  // Prediction of one block, made up by the testbench the way a predictor
+  // could: right, stale, aliased or absent.
+  function automatic void predict(inout block_t block);
+    logic        [63:0] line;
+    logic        [63:0] pc;
+    int unsigned        roll;
+    gz_cfi_e            kinds[6];
+    kinds             = '{CfiCond, CfiJump, CfiCall, CfiRet, CfiInd, CfiIndCall};
+    line              = block.start_pc & ~64'h3F;
+    block.end_offset  = 31;
+    block.taken       = 0;
+    block.cfi         = CfiNone;
+    block.next_pc     = line + 64;
+    block.force_taint = (mode == "random") && $urandom_range(0, 19) == 0;
+    if (mode != "random" && mode != "pagecross") return;
+    roll = $urandom_range(0, 99);
+    if (roll < 45) return;
+    if (roll < 70) begin
+      // taken at the first control-flow instruction, kind and target right
+      pc = block.walk_start;
+      while (pc < line + 64) begin
+        cf_t         cf;
+        logic [31:0] instr;
+        instr = ilen(pc) == 4 ? {mem16(pc + 2), mem16(pc)} : {16'h0, mem16(pc)};
+        cf    = classify(instr, pc);
+        if (cf.kind != CfiNone) begin
+          block.end_offset = 5'((pc - line) >> 1);
+          block.taken      = 1;
+          block.cfi        = cf.kind;
+          block.next_pc    = cf.direct ? cf.target : any_target();
+          if ($urandom_range(0, 9) == 0) block.next_pc = any_target();
+          break;
+        end
+        pc += ilen(pc);
+      end
+    end else if (roll < 82) begin
+      // ends early at a second conditional that is not taken
+      block.end_offset = 5'($urandom_range(32'((block.walk_start - line) >> 1) % 32, 31));
+      block.next_pc    = walk_end(block.walk_start, line, block.end_offset);
+      if (block.end_offset == 31) block.next_pc = line + 64;
+    end else begin
+      // aliased slot
+      block.end_offset = 5'($urandom_range(32'((block.start_pc - line) >> 1), 31));
+      block.taken      = 1;
+      block.cfi        = kinds[$urandom_range(0, 5)];
+      block.next_pc    = any_target();
+    end
+    if (mode == "pagecross" && $urandom_range(0, 1) == 0) begin
+      block.end_offset = 31;
+      block.taken      = 1;
+      block.cfi        = kinds[$urandom_range(0, 5)];
+      block.next_pc    = any_target();
+    end
+  endfunction
+
+  function automatic void issue_block(input gz_ftq_idx_t idx);
+    block_t        block;
+    logic   [63:0] line;
+    block            = '{seq: next_seq++, idx: idx, cfi: CfiNone, default: '0};
+    block.start_pc   = fetch_pc;
+    block.walk_start = fetch_walk;
+    predict(block);
+    block.crosses = block.taken && block.end_offset == 31;
+    blocks.push_back(block);
+    if (trace) begin
+      $display("TRACE %0t block seq %0d idx %0d start %h walk %h end %0d taken %0d cfi %0d next %h",
+               $time, block.seq, block.idx, block.start_pc, block.walk_start, block.end_offset,
+               block.taken, block.cfi, block.next_pc);
+    end
+    model_block(block);
+    push_windows(block);
+    next_idx = idx_next(idx);
+    line     = block.start_pc & ~64'h3F;
+    if (block.taken) begin
+      fetch_pc   = block.next_pc;
+      fetch_walk = block.next_pc;
+    end else if (block.end_offset == 31) begin
+      fetch_pc   = line + 64;
+      fetch_walk = walk_end(block.walk_start, line, 31);
+      if (fetch_walk < fetch_pc) fetch_walk = fetch_pc;
+    end else begin
+      fetch_pc   = block.next_pc;
+      fetch_walk = block.next_pc;
+    end
+  endfunction
+
+  function automatic void clear_fetch();
+    win_queue.delete();
+    win_seq.delete();
+    shown_valid = 0;
+  endfunction
+
+  function automatic void new_path(input logic [63:0] pc, input gz_ftq_idx_t idx);
+    fetch_pc   = pc;
+    fetch_walk = pc;
+    issue_block(idx);
+  endfunction
+
+  function automatic logic [63:0] flush_target();
+    if (mode == "pagecross" && $urandom_range(0, 3) != 0) begin
+      logic [63:0] crossing;
+      crossing = cross_pcs[$urandom_range(0, cross_pcs.size()-1)];
+      // start at the crossing instruction or a few compressed ones before it
+      return crossing - 64'(2 * $urandom_range(0, 7));
+    end
+    return any_target();
+  endfunction
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  function automatic void check_corr();
+    int found_at;
+    found_at = -1;
+    for (int index = 0; index < expected.size() && index < DecodeLanes; index++) begin
+      if (expected[index].corr) begin
+        found_at = index;
+        break;
+      end
+    end
+    if (found_at < 0) begin
+      fail($sformatf(
+           "unexpected correction at pos %0d/%0d next %h",
+           dec_corr.pos.ftq_idx,
+           dec_corr.pos.offset,
+           dec_corr.next_pc
+           ));
+      return;
+    end
+    if (dec_corr != expected[found_at].corr_value) begin
+      fail($sformatf(
+           "correction mismatch: got pos %0d/%0d next %h cfi %0d ras %0d link %h, exp pos %0d/%0d next %h cfi %0d ras %0d link %h",
+           dec_corr.pos.ftq_idx,
+           dec_corr.pos.offset,
+           dec_corr.next_pc,
+           dec_corr.cfi,
+           dec_corr.ras_op,
+           dec_corr.link,
+           expected[found_at].corr_value.pos.ftq_idx,
+           expected[found_at].corr_value.pos.offset,
+           expected[found_at].corr_value.next_pc,
+           expected[found_at].corr_value.cfi,
+           expected[found_at].corr_value.ras_op,
+           expected[found_at].corr_value.link
+           ));
+    end
+    expected[found_at].corr_seen = 1;
+    corr_seq                     = expected[found_at].seq;
+    while (expected.size() > found_at + 1) void'(expected.pop_back());
+    corrections++;
+  endfunction
+
+  function automatic void check_group();
+    int lanes;
+    lanes = 0;
+    for (int lane = 0; lane < DecodeLanes; lane++) begin
+      if (dec_group.valid[lane]) begin
+        if (lane != lanes) fail("gap in decode group");
+        lanes++;
+      end
+    end
+    for (int lane = 0; lane < lanes; lane++) begin
+      item_t    item;
+      gz_inst_t got;
+      got = dec_group.inst[lane];
+      if (expected.size() == 0) begin
+        fail($sformatf("unexpected instruction pc %h", got.pc));
+        continue;
+      end
+      item = expected.pop_front();
+      if (trace)
+        $display(
+            "TRACE %0t lane %0d pos %0d/%0d pc %h instr %h",
+            $time,
+            lane,
+            got.pos.ftq_idx,
+            got.pos.offset,
+            got.pc,
+            got.instr
+        );
+      if (got != item.inst) begin
+        fail($sformatf(
+             "lane %0d mismatch: got pos %0d/%0d pc %h instr %h rvc %0d fault %0d/%h pred %0d/%h taint %0d; exp pos %0d/%0d pc %h instr %h rvc %0d fault %0d/%h pred %0d/%h taint %0d",
+             lane,
+             got.pos.ftq_idx,
+             got.pos.offset,
+             got.pc,
+             got.instr,
+             got.rvc,
+             got.fault,
+             got.fault_addr,
+             got.pred_taken,
+             got.pred_target,
+             got.force_taint,
+             item.inst.pos.ftq_idx,
+             item.inst.pos.offset,
+             item.inst.pc,
+             item.inst.instr,
+             item.inst.rvc,
+             item.inst.fault,
+             item.inst.fault_addr,
+             item.inst.pred_taken,
+             item.inst.pred_target,
+             item.inst.force_taint
+             ));
+      end
+      if (item.corr && !item.corr_seen)
+        fail($sformatf("correction missing at pc %h", item.inst.pc));
+      delivered++;
+      foreach (blocks[index]) if (blocks[index].seq == item.seq) blocks[index].started = 1;
+      if (item.inst.fault != FaultNone) begin
+        faults_seen++;
+        if (item.inst.fault_addr != item.inst.pc) second_half_faults++;
+        else if (((item.inst.pc + 2) & ~64'hFFF) != (item.inst.pc & ~64'hFFF)) first_half_faults++;
+        // nothing younger comes until the redirect
+        expected.delete();
+        head_held = 1;
+        if (flush_countdown < 0) flush_countdown = $urandom_range(0, 6);
+      end
+      if (lane == lanes - 1 && expected.size() > 0 && expected[0].seq == item.seq &&
+          expected[0].inst.fault == FaultNone && item.inst.fault == FaultNone &&
+          is_pair(
+              item.inst.instr, expected[0].inst.instr
+          )) begin
+        fail($sformatf("fused pair split at pc %h", item.inst.pc));
+      end
+      if (lane < lanes - 1 && is_pair(item.inst.instr, dec_group.inst[lane+1].instr)) pair_edges++;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Cycle
+  // ===========================================================================
+
+  // A block whose faulting instruction went out never commits, so the head
+  // stays on it until the redirect.
+  bit head_held;
+
+  function automatic void retire_blocks();
+    while (blocks.size() > 0 && !head_held) begin
+      bit busy;
+      busy = 0;
+      foreach (expected[index]) if (expected[index].seq == blocks[0].seq) busy = 1;
+      foreach (win_seq[index]) if (win_seq[index] == blocks[0].seq) busy = 1;
+      if (shown_valid && shown_seq == blocks[0].seq) busy = 1;
+      if (busy) break;
+      void'(blocks.pop_front());
+    end
+  endfunction
+
+  function automatic void reset_models();
+    blocks.delete();
+    expected.delete();
+    clear_fetch();
+    flush_countdown = -1;
+    head_held       = 0;
+    corr_pending    = '0;
+  endfunction
+
+  bit           drain;
+  bit           measuring;
+  int           kill_delay;
+  gz_dec_corr_t corr_pending;
+  longint       measure_count;
+  longint       measure_cycles;
+
+  task automatic drive_idle();
+    flush     = 0;
+    kill      = '0;
+    window    = '0;
+    dec_ready = 0;
+    ftq_head  = '0;
+  endtask
+
+  task automatic step();
+    bit           do_flush;
+    bit           do_corr_kill;
+    bit           do_part_kill;
+    int           victim;
+    gz_dec_corr_t corr_now;
+
+    do_flush     = 0;
+    do_corr_kill = 0;
+    do_part_kill = 0;
+    victim       = -1;
+    corr_now     = dec_corr;
+
+    // redirects
+    if (flush_countdown == 0) do_flush = 1;
+    if (flush_countdown > 0) flush_countdown--;
+    if (!drain && $urandom_range(0, 999) < flush_permille) do_flush = 1;
+    if (!do_flush && corr_now.valid) begin
+      // the kill may wait a few cycles, as when the FTQ is full
+      check_corr();
+      corr_pending = corr_now;
+      kill_delay   = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 3) : 0;
+    end
+    if (do_flush) corr_pending = '0;
+    if (corr_pending.valid) begin
+      if (kill_delay == 0) do_corr_kill = 1;
+      else kill_delay--;
+    end
+    if (!do_flush && !corr_pending.valid && !drain && $urandom_range(0, 999) < kill_permille) begin
+      // The youngest blocks that have not delivered anything yet. A block that
+      // raised a correction has passed P2 long ago, so it is never named.
+      for (int index = blocks.size() - 1; index >= 0; index--) begin
+        if (!blocks[index].started && blocks[index].seq > corr_seq) victim = index;
+        else break;
+      end
+      if (victim >= 0) do_part_kill = 1;
+    end
+
+    // inputs of this cycle
+    flush = do_flush;
+    kill  = '0;
+    if (do_corr_kill) begin
+      kill.valid = 1;
+      kill.all   = 1;
+    end
+    if (do_part_kill) begin
+      kill.valid   = 1;
+      kill.ftq_idx = blocks[victim].idx;
+    end
+    ftq_head  = blocks.size() > 0 ? blocks[0].idx : next_idx;
+    dec_ready = $urandom_range(0, 99) < ready_pct;
+    if (!shown_valid && win_queue.size() > 0 && $urandom_range(0, 99) >= gap_pct) begin
+      shown       = win_queue.pop_front();
+      shown_seq   = win_seq.pop_front();
+      shown_valid = 1;
+    end
+    window = shown_valid ? shown : '0;
+    #1;
+
+    // transfers at the coming edge
+    if (!do_flush && dec_ready && dec_group.valid != 0) begin
+      check_group();
+      idle_cycles = 0;
+      if (measuring) begin
+        for (int lane = 0; lane < DecodeLanes; lane++) measure_count += dec_group.valid[lane];
+      end
+    end else if (expected.size() > 0) begin
+      idle_cycles++;
+    end
+    if (measuring) measure_cycles++;
+    if (shown_valid && window_ready) shown_valid = 0;
+
+    // redirect effects
+    if (trace && (do_flush || do_corr_kill || do_part_kill)) begin
+      $display("TRACE %0t redirect flush %0d corr %0d part %0d", $time, do_flush, do_corr_kill,
+               do_part_kill);
+    end
+    if (do_flush) begin
+      flushes++;
+      reset_models();
+      new_path(flush_target(), next_idx);
+    end else if (do_corr_kill) begin
+      clear_fetch();
+      while (blocks.size() > 0 && blocks[$].seq > corr_seq) void'(blocks.pop_back());
+      new_path(corr_pending.next_pc, idx_next(corr_pending.pos.ftq_idx));
+      corr_pending = '0;
+    end else if (do_part_kill) begin
+      block_t victim_block;
+      victim_block = blocks[victim];
+      partial_kills++;
+      while (blocks.size() > victim) void'(blocks.pop_back());
+      while (expected.size() > 0 && expected[$].seq >= victim_block.seq) void'(expected.pop_back());
+      while (win_queue.size() > 0 && win_seq[$] >= victim_block.seq) begin
+        void'(win_queue.pop_back());
+        void'(win_seq.pop_back());
+      end
+      if (shown_valid && shown_seq >= victim_block.seq) shown_valid = 0;
+      fetch_pc   = victim_block.start_pc;
+      fetch_walk = victim_block.walk_start;
+      issue_block(victim_block.idx);
+    end
+
+    // keep fetch ahead, but not down a path that is about to be killed
+    if (corr_pending.valid) begin
+    end else if (!drain || (blocks.size() > 0 && fetch_walk != fetch_pc)) begin
+      while (win_queue.size() < 6 && blocks.size() < MaxBlocks) issue_block(next_idx);
+    end
+    retire_blocks();
+  endtask
+
+  task automatic do_reset(input int unsigned cycles);
+    rst_ni = 0;
+    drive_idle();
+    reset_models();
+    repeat (cycles) @(negedge clk);
+    resets_done++;
+    rst_ni = 1;
+    // the first window is shown in the first cycle out of reset
+    new_path(flush_target(), '0);
+  endtask
+
+  always @(posedge clk) begin
+    if (trace && rst_ni && kill.valid) begin
+      $display(
+          "TRACE %0t kill all %0d idx %0d head %0d count %0d killed %b kept %0d carry %0d->%0d write %0d seen %b",
+          $time, kill.all, kill.ftq_idx, ftq_head, u_dut.count_q, u_dut.entry_killed,
+          u_dut.kept_count, u_dut.carry_q, u_dut.kept_carry, u_dut.write, u_dut.block_seen_q);
+    end
+    if (trace && rst_ni && u_dut.can_pick) begin
+      $display("TRACE %0t pick valid %b pops %0d count %0d corr %0d fault %0d head %h next %h",
+               $time, u_dut.pick_valid, u_dut.pops, u_dut.count_q, u_dut.pick_corr.valid,
+               u_dut.pick_fault, u_dut.buffer_q[u_dut.read_q].pc,
+               u_dut.buffer_q[u_dut.second_ptr].pc);
+    end
+    if (trace && rst_ni && u_dut.write) begin
+      $display("TRACE %0t write pc %h starts %b carry_in %0d carry_out %0d count %0d", $time,
+               window.pc, u_dut.new_starts, u_dut.carry_q, u_dut.new_carry, u_dut.count_q);
+    end
+  end
+
+  // ===========================================================================
+  // Run
+  // ===========================================================================
+
+  initial begin
+    int unsigned base_sel;
+    if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
+    if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
+    if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 20;
+    if (!$value$plusargs("flush=%d", flush_permille)) flush_permille = 8;
+    if (!$value$plusargs("kill=%d", kill_permille)) kill_permille = 8;
+    if (!$value$plusargs("resets=%d", reset_count)) reset_count = 2;
+    if (!$value$plusargs("fault_pages=%d", fault_pages)) fault_pages = 2;
+    if (!$value$plusargs("access=%d", access_permille)) access_permille = 10;
+    if (!$value$plusargs("base=%d", base_sel)) base_sel = 0;
+    trace = $test$plusargs("trace");
+    base  = (base_sel == 1) ? 64'h0000_7FFF_FFFF_8000 : 64'h0000_0000_8000_0000;
+    if (mode == "ipc32" || mode == "ipcrvc") begin
+      ready_pct       = 100;
+      gap_pct         = 0;
+      flush_permille  = 0;
+      kill_permille   = 0;
+      reset_count     = 0;
+      fault_pages     = 0;
+      access_permille = 0;
+    end
+
+    errors          = 0;
+    corr_seq        = -1;
+    next_seq        = 0;
+    next_idx        = '0;
+    flush_countdown = -1;
+    build_image();
+    build_faults();
+
+    rst_ni = 0;
+    drive_idle();
+    repeat (3) @(negedge clk);
+    rst_ni = 1;
+    if (mode == "ipc32" || mode == "ipcrvc") new_path(base, '0);
+    else new_path(flush_target(), '0);
+
+    for (int unsigned cycle = 0; cycle < run_cycles; cycle++) begin
+      @(negedge clk);
+      if (reset_count != 0 && cycle % (run_cycles / (reset_count + 1)) == run_cycles / (reset_count + 1) - 1 &&
+          cycle < run_cycles - 1000) begin
+        do_reset($urandom_range(1, 3));
+      end
+      measuring = (mode == "ipc32" || mode == "ipcrvc") && cycle >= 100 && cycle < 2100;
+      step();
+      if (idle_cycles > Watchdog) begin
+        fail($sformatf(
+             "watchdog: nothing delivered for %0d cycles, %0d expected", Watchdog, expected.size()
+             ));
+        break;
+      end
+    end
+
+    // drain without new redirects
+    drain = 1;
+    for (int unsigned cycle = 0; cycle < 4000 && expected.size() > 0; cycle++) begin
+      @(negedge clk);
+      step();
+    end
+    if (expected.size() != 0) begin
+      fail($sformatf(
+           "%0d expected instructions never delivered, first pc %h",
+           expected.size(),
+           expected[0].inst.pc
+           ));
+    end
+
+    $display(
+        "STATS delivered %0d corrections %0d faults %0d (second half %0d, first half at page end %0d) flushes %0d partial kills %0d resets %0d pairs in group %0d",
+        delivered, corrections, faults_seen, second_half_faults, first_half_faults, flushes,
+        partial_kills, resets_done, pair_edges);
+    if (measure_cycles > 0) begin
+      $display("FIGURE align_ipc %0.3f", real'(measure_count) / real'(measure_cycles));
+    end
+
+    // a run that saw too little proves nothing
+    if (delivered < 1000) fail("fewer than 1000 instructions delivered");
+    if (mode == "random" && (corrections < 10 || faults_seen < 3 || pair_edges < 10)) begin
+      fail("random run saw too few corrections, faults or pairs");
+    end
+    if (mode == "pagecross" && (second_half_faults < 3 || first_half_faults < 3)) begin
+      fail("page crossing run saw too few faults on either half");
+    end
+
+    if (errors == 0) $display("TEST PASSED");
+    else $error("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule

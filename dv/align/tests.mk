@@ -1,0 +1,21 @@
+# ==============================================================================
+# tests.mk: aligner unit testbench tests
+# ==============================================================================
+
+ALIGN_TB_F := dv/align/tb_gz_align.f
+
+# random code, redirects, partial kills, faults and resets under backpressure
+$(eval $(call gz_sim_test,align_random_s1,$(ALIGN_TB_F),tb_gz_align,1,+mode=random))
+$(eval $(call gz_sim_test,align_random_s2,$(ALIGN_TB_F),tb_gz_align,2,+mode=random))
+$(eval $(call gz_sim_test,align_random_s3,$(ALIGN_TB_F),tb_gz_align,3,+mode=random))
+$(eval $(call gz_sim_test,align_random_high_base,$(ALIGN_TB_F),tb_gz_align,4,+mode=random +base=1))
+$(eval $(call gz_sim_test,align_random_stall,$(ALIGN_TB_F),tb_gz_align,5,+mode=random +ready=30 +gap=50 +resets=4))
+$(eval $(call gz_sim_test,align_random_redirects,$(ALIGN_TB_F),tb_gz_align,6,+mode=random +flush=30 +kill=30 +access=40))
+
+# instructions that straddle a page with a fault on either half
+$(eval $(call gz_sim_test,align_page_cross_fault_second_half,$(ALIGN_TB_F),tb_gz_align,7,+mode=pagecross))
+$(eval $(call gz_sim_test,align_page_cross_fault_stall,$(ALIGN_TB_F),tb_gz_align,8,+mode=pagecross +ready=40 +gap=40))
+
+# throughput with no backpressure
+$(eval $(call gz_sim_test,align_ipc_rv32,$(ALIGN_TB_F),tb_gz_align,9,+mode=ipc32))
+$(eval $(call gz_sim_test,align_ipc_rvc,$(ALIGN_TB_F),tb_gz_align,10,+mode=ipcrvc))

@@ -1,0 +1,430 @@
+// =============================================================================
+// gz_align.sv: fetch buffer, instruction boundaries and pick
+// =============================================================================
+
+module gz_align
+  import gz_pkg::*;
+  import gz_align_pkg::*;
+#(
+    parameter gz_pkg::gz_cfg_t Cfg         = gz_pkg::GzCfg,
+    parameter type             window_t    = gz_pkg::gz_window_t,
+    parameter type             inst_t      = gz_pkg::gz_inst_t,
+    parameter type             dec_group_t = gz_pkg::gz_dec_group_t,
+    parameter type             dec_corr_t  = gz_pkg::gz_dec_corr_t,
+    parameter type             kill_t      = gz_pkg::gz_kill_t
+) (
+    input  logic        clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // the window ready is gated with the reset itself
+    input  logic        rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic        flush_i,
+    input  kill_t       kill_i,
+    input  gz_ftq_idx_t ftq_head_i,
+    input  window_t     window_i,
+    output logic        window_ready_o,
+    output dec_group_t  dec_group_o,
+    input  logic        dec_group_ready_i,
+    output dec_corr_t   dec_corr_o
+);
+
+  typedef gz_align_entry_t entry_t;
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  entry_t                        buffer_q         [BufWindows];
+  logic        [    BufPtrW-1:0] read_q;
+  logic        [    BufCntW-1:0] count_q;
+  logic                          carry_q;
+  logic        [ 2**FtqIdxW-1:0] block_carry_q;
+  logic        [ 2**FtqIdxW-1:0] block_seen_q;
+  logic                          corr_wait_q;
+  logic                          fault_stop_q;
+  gz_ftq_idx_t                   stop_ftq_idx_q;
+  logic                          out_valid_q;
+  logic        [DecodeLanes-1:0] out_lane_valid_q;
+  inst_t       [DecodeLanes-1:0] out_lane_q;
+  dec_corr_t                     corr_q;
+
+  // ===========================================================================
+  // Kill by age
+  // ===========================================================================
+
+  logic                          kill_all;
+  logic                          kill_part;
+  gz_ftq_idx_t                   kill_age;
+
+  assign kill_all  = kill_i.valid && kill_i.all;
+  assign kill_part = kill_i.valid && !kill_i.all;
+  assign kill_age  = gz_ftq_age(kill_i.ftq_idx, ftq_head_i, Cfg.FtqEntries);
+
+  function automatic logic killed_by_part(input gz_ftq_idx_t idx, input gz_ftq_idx_t head,
+                                          input gz_ftq_idx_t limit);
+    return gz_ftq_age(idx, head, Cfg.FtqEntries) >= limit;
+  endfunction
+
+  // ===========================================================================
+  // A0: boundaries of the incoming window
+  // ===========================================================================
+
+  logic                     drop_mode;
+  logic                     window_fire;
+  logic   [WindowHalfs-1:0] new_starts;
+  logic                     new_carry;
+  logic                     new_keep;
+  entry_t                   new_entry;
+
+  assign drop_mode      = corr_wait_q || fault_stop_q;
+  assign window_ready_o = rst_ni && (drop_mode || (count_q < BufCntW'(BufWindows)));
+  assign window_fire    = window_i.valid && window_ready_o;
+
+  gz_align_boundary #(
+      .Cfg     (Cfg),
+      .window_t(window_t)
+  ) u_boundary (
+      .window_i(window_i),
+      .carry_i (carry_q),
+      .starts_o(new_starts),
+      .carry_o (new_carry),
+      .keep_o  (new_keep)
+  );
+
+  always_comb begin
+    new_entry             = '0;
+    new_entry.ftq_idx     = window_i.ftq_idx;
+    new_entry.pc          = window_i.pc;
+    new_entry.data        = window_i.data;
+    new_entry.starts      = new_starts;
+    new_entry.fault       = window_i.fault;
+    new_entry.start_off   = window_i.start_pc[5:1];
+    new_entry.end_offset  = window_i.end_offset;
+    new_entry.taken       = window_i.taken;
+    new_entry.cfi         = window_i.cfi;
+    new_entry.next_pc     = window_i.next_pc;
+    new_entry.force_taint = window_i.force_taint && window_i.block_first;
+  end
+
+  // ===========================================================================
+  // A1: pick from the two oldest windows
+  // ===========================================================================
+
+  logic        [    BufPtrW-1:0] second_ptr;
+  logic                          head_valid;
+  logic                          next_valid;
+  logic        [DecodeLanes-1:0] pick_valid;
+  inst_t       [DecodeLanes-1:0] pick_lane;
+  logic        [WindowHalfs-1:0] head_used;
+  logic        [WindowHalfs-1:0] next_used;
+  logic                          head_done;
+  logic                          next_done;
+  dec_corr_t                     pick_corr;
+  logic                          pick_fault;
+  gz_ftq_idx_t                   pick_stop_idx;
+  logic                          out_free;
+  logic                          can_pick;
+  logic                          pick_fire;
+  logic                          pick_stop;
+
+  assign second_ptr = read_q + 1'b1;
+  assign head_valid = count_q != '0;
+  assign next_valid = count_q > BufCntW'(1);
+
+  gz_align_pick #(
+      .Cfg       (Cfg),
+      .entry_t   (entry_t),
+      .inst_t    (inst_t),
+      .dec_corr_t(dec_corr_t)
+  ) u_pick (
+      .head_i        (buffer_q[read_q]),
+      .head_valid_i  (head_valid),
+      .next_i        (buffer_q[second_ptr]),
+      .next_valid_i  (next_valid),
+      .lane_valid_o  (pick_valid),
+      .lane_o        (pick_lane),
+      .head_used_o   (head_used),
+      .next_used_o   (next_used),
+      .head_done_o   (head_done),
+      .next_done_o   (next_done),
+      .corr_o        (pick_corr),
+      .fault_o       (pick_fault),
+      .stop_ftq_idx_o(pick_stop_idx)
+  );
+
+  assign out_free  = !out_valid_q || dec_group_ready_i;
+  assign can_pick  = out_free && !drop_mode && !flush_i && !kill_i.valid && head_valid;
+  assign pick_fire = can_pick && (|pick_valid);
+  assign pick_stop = pick_fire && (pick_corr.valid || pick_fault);
+
+  // ===========================================================================
+  // Buffer update
+  // ===========================================================================
+
+  logic [BufWindows-1:0] entry_killed;
+  logic [   BufCntW-1:0] kept_count;
+  logic                  kept_carry;
+  logic [           1:0] pops;
+  logic                  accept;
+  logic                  write;
+  logic [   BufPtrW-1:0] write_ptr;
+
+  // Windows are held in program order, so the killed ones are a suffix.
+  always_comb begin
+    entry_killed = '0;
+    kept_count   = count_q;
+    for (int unsigned slot = 0; slot < BufWindows; slot++) begin
+      logic [BufPtrW-1:0] ptr;
+      ptr = read_q + BufPtrW'(slot);
+      entry_killed[slot] = (BufCntW'(slot) < count_q) &&
+          killed_by_part(buffer_q[ptr].ftq_idx, ftq_head_i, kill_age);
+    end
+    for (int slot = BufWindows - 1; slot >= 0; slot--) begin
+      if (entry_killed[slot]) kept_count = BufCntW'(slot);
+    end
+  end
+
+  // A partial kill restarts the carry from the first window of the killed
+  // block. That window may already be gone, because an older crossing
+  // instruction can take its first halfword and let it pop. The seen bits are
+  // cleared by every kill, so a stale record is never used. This relies on
+  // successive partial kills naming the same or younger blocks, as P2 does.
+  assign kept_carry = block_seen_q[kill_i.ftq_idx] ? block_carry_q[kill_i.ftq_idx] : carry_q;
+
+  always_comb begin
+    pops = '0;
+    if (can_pick) pops = {1'b0, head_done} + {1'b0, next_done};
+  end
+
+  assign accept = window_fire && !drop_mode && !flush_i && !kill_all && !pick_stop &&
+      !(kill_part && killed_by_part(
+      window_i.ftq_idx, ftq_head_i, kill_age
+  ));
+  assign write = accept && new_keep;
+  assign write_ptr = read_q + BufPtrW'(kill_part ? kept_count : count_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q  <= '0;
+      count_q <= '0;
+      carry_q <= 1'b0;
+    end else if (flush_i || kill_all || pick_stop) begin
+      count_q <= '0;
+      carry_q <= 1'b0;
+    end else if (kill_part) begin
+      count_q <= kept_count + BufCntW'(write);
+      if (write) carry_q <= new_carry;
+      else carry_q <= kept_carry;
+    end else begin
+      read_q  <= read_q + BufPtrW'(pops);
+      count_q <= count_q - BufCntW'(pops) + BufCntW'(write);
+      if (write) carry_q <= new_carry;
+    end
+  end
+
+  // carry into each block's first window
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_carry_q <= '0;
+      block_seen_q  <= '0;
+    end else begin
+      if (flush_i || kill_all || pick_stop || kill_part) block_seen_q <= '0;
+      if (accept && window_i.block_first) begin
+        block_seen_q[window_i.ftq_idx]  <= 1'b1;
+        block_carry_q[window_i.ftq_idx] <= kill_part ? kept_carry : carry_q;
+      end
+    end
+  end
+
+  // Entry contents carry no reset, because count_q says which are live.
+  always_ff @(posedge clk_i) begin
+    if (write) buffer_q[write_ptr] <= new_entry;
+    if (can_pick && !head_done) buffer_q[read_q].starts <= buffer_q[read_q].starts & ~head_used;
+    if (can_pick && head_done && next_valid && !next_done) begin
+      buffer_q[second_ptr].starts <= buffer_q[second_ptr].starts & ~next_used;
+    end
+  end
+
+  // ===========================================================================
+  // Stop states
+  // ===========================================================================
+
+  // After a correction the old path keeps arriving until the kill, and after a
+  // faulting instruction nothing younger goes out until the redirect.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corr_wait_q    <= 1'b0;
+      fault_stop_q   <= 1'b0;
+      stop_ftq_idx_q <= '0;
+    end else if (flush_i) begin
+      corr_wait_q  <= 1'b0;
+      fault_stop_q <= 1'b0;
+    end else if (kill_all) begin
+      corr_wait_q <= 1'b0;
+    end else if (kill_part) begin
+      if (killed_by_part(stop_ftq_idx_q, ftq_head_i, kill_age)) begin
+        corr_wait_q  <= 1'b0;
+        fault_stop_q <= 1'b0;
+      end
+    end else if (pick_stop) begin
+      corr_wait_q    <= !pick_fault;
+      fault_stop_q   <= pick_fault;
+      stop_ftq_idx_q <= pick_stop_idx;
+    end
+  end
+
+  // ===========================================================================
+  // Output registers
+  // ===========================================================================
+
+  logic [DecodeLanes-1:0] out_lane_kept;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < DecodeLanes; lane++) begin
+      out_lane_kept[lane] = out_lane_valid_q[lane] &&
+          !(kill_part && killed_by_part(out_lane_q[lane].pos.ftq_idx, ftq_head_i, kill_age));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q      <= 1'b0;
+      out_lane_valid_q <= '0;
+    end else if (flush_i) begin
+      out_valid_q      <= 1'b0;
+      out_lane_valid_q <= '0;
+    end else if (can_pick) begin
+      out_valid_q      <= |pick_valid;
+      out_lane_valid_q <= pick_valid;
+    end else if (out_valid_q && dec_group_ready_i) begin
+      out_valid_q      <= 1'b0;
+      out_lane_valid_q <= '0;
+    end else if (kill_part) begin
+      out_valid_q      <= |out_lane_kept;
+      out_lane_valid_q <= out_lane_kept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (can_pick) out_lane_q <= pick_lane;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corr_q <= '0;
+    end else begin
+      corr_q <= '0;
+      if (pick_fire && pick_corr.valid && !pick_fault) corr_q <= pick_corr;
+    end
+  end
+
+  always_comb begin
+    dec_group_o = '0;
+    for (int unsigned lane = 0; lane < DecodeLanes; lane++) begin
+      dec_group_o.valid[lane]      = out_valid_q && out_lane_kept[lane];
+      dec_group_o.inst[lane]       = out_lane_q[lane];
+      dec_group_o.inst[lane].valid = out_valid_q && out_lane_kept[lane];
+    end
+  end
+
+  assign dec_corr_o = corr_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  gz_pos_t last_pos_q;
+  logic    last_pos_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_pos_valid_q <= 1'b0;
+      last_pos_q       <= '0;
+    end else if (flush_i) begin
+      last_pos_valid_q <= 1'b0;
+    end else if (out_valid_q && dec_group_ready_i) begin
+      for (int unsigned lane = 0; lane < DecodeLanes; lane++) begin
+        if (out_lane_kept[lane]) begin
+          last_pos_valid_q <= 1'b1;
+          last_pos_q       <= out_lane_q[lane].pos;
+        end
+      end
+    end
+  end
+
+  // Lanes of one group are all uncommitted, so their ages from the head are
+  // exact. Across groups the head may have passed the older block already.
+  function automatic logic pos_younger(input gz_pos_t young, input gz_pos_t old);
+    gz_ftq_idx_t young_age;
+    gz_ftq_idx_t old_age;
+    young_age = gz_ftq_age(young.ftq_idx, ftq_head_i, Cfg.FtqEntries);
+    old_age   = gz_ftq_age(old.ftq_idx, ftq_head_i, Cfg.FtqEntries);
+    return (young_age > old_age) || ((young.ftq_idx == old.ftq_idx) && (young.offset > old.offset));
+  endfunction
+
+  function automatic logic pos_after(input gz_pos_t young, input gz_pos_t old);
+    return (young.ftq_idx != old.ftq_idx) || (young.offset > old.offset);
+  endfunction
+
+  logic group_in_order;
+
+  always_comb begin
+    group_in_order = 1'b1;
+    for (int unsigned lane = 1; lane < DecodeLanes; lane++) begin
+      if (out_lane_valid_q[lane] && !pos_younger(
+              out_lane_q[lane].pos, out_lane_q[lane-1].pos
+          )) begin
+        group_in_order = 1'b0;
+      end
+    end
+  end
+
+  // decode handshake
+  a_group_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_q && !dec_group_ready_i && !flush_i && !kill_i.valid |=>
+      out_valid_q && $stable(
+      out_lane_valid_q
+  ) && $stable(
+      out_lane_q
+  ));
+
+  a_corr_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) corr_q.valid |=> !corr_q.valid);
+
+  // fetch buffer
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write |-> count_q < BufCntW'(BufWindows));
+
+  a_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) BufCntW'(pops) <= count_q);
+
+  a_count_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= BufCntW'(BufWindows));
+
+  a_carry_joins_line_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      window_fire && carry_q && !drop_mode && !flush_i && !kill_i.valid |->
+      window_i.first_half == '0);
+
+  // groups
+  a_group_no_gap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((out_lane_valid_q + 1'b1) & out_lane_valid_q) == '0);
+
+  a_group_not_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_q |-> |out_lane_valid_q);
+
+  a_group_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_q |-> group_in_order);
+
+  a_groups_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_q && last_pos_valid_q && !kill_i.valid |->
+      pos_after(
+      out_lane_q[0].pos, last_pos_q
+  ));
+`endif
+
+endmodule
