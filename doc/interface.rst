@@ -348,8 +348,10 @@ and ``taint`` is set when either instruction's would be.
 Two adjacent instructions in one block are therefore never delivered as two
 micro-ops when they form a pair, and a pair split by a block boundary, a
 redirect or a trap is never fused. A fused ``auipc`` and ``jalr`` is a jump
-through a register, and its resolution and prediction use the position of the
-pair.
+through a register, and its resolution reports the position of the pair.
+Because ``auipc`` has no compressed form, the ``jalr`` starts two halfwords
+after that position, and a block that ends at the pair has its end offset at
+the ``jalr``.
 
 4.6 Exception micro-ops
 -----------------------
