@@ -658,7 +658,11 @@ next-line prefetch. The L2 may hold ``l2_req_ready_i`` low for any number of
 cycles.
 
 ``l2_rsp_i`` returns a line as two beats of 256 bits, beat 0 (bytes 0 to 31)
-first, then beat 1. Beats of different IDs may interleave in any order, and
+first, then beat 1. Every accepted request, demand or prefetch, gets exactly
+two beats on its ID, and the L2 keeps sending beats while it holds a snoop. A
+request accepted in a later cycle than a snoop returns data no older than the
+write that caused the snoop. A beat with ``error`` set carries no data, and an
+unreadable line has the bit on both beats. Beats of different IDs may interleave in any order, and
 responses need not follow request order. A beat with ``error`` set faults the fetches
 that take their window from it, and a line with an error in either beat is
 never installed. Responses are always accepted. An ID that returned a line
@@ -709,6 +713,13 @@ following table.
      - the miss is closed (section 9.2) and a later lookup requests again
    * - A snoop and a fill of that line in the same cycle
      - the snoop wins, and the line is not valid afterwards
+   * - A snoop and the last beat of a pending miss of that line in the same
+       cycle
+     - the line is not installed
+   * - ``fence.i`` or ``sfence.vma`` in the cycle of a last beat
+     - the line is not installed
+   * - A demand lookup that joins a pending miss after beat 0 has returned
+     - the lookup is served from the entry, and no second request is sent
    * - ``fence.i`` or ``sfence.vma`` with misses pending
      - every pending miss is closed, and its ID stays busy until its last beat
    * - ``sfence.vma`` with a walk pending
