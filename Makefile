@@ -198,3 +198,102 @@ format-check:
 	done; \
 	echo "format-check: $$unformatted files to format"; \
 	[ $$unformatted -eq 0 ]
+
+# ==============================================================================
+# Synthesis
+# ==============================================================================
+
+# Every unit file list except the RAM wrappers, which are built inside the
+# units that use them, is synthesized on its own against the slow corner
+# (WC) of ASAP7 with the block constraints. The fakeram7 and fakeregfile
+# macros stay black boxes timed by their own Liberty models. Results go to
+# build/synth/NAME: netlist, report.txt, synth.log, summary.txt, paths.txt.
+ASAP7_DIR     ?= $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR ?= $(ASAP7_DIR)/lib/NLDM
+ASAP7_VT      ?= RVT
+
+SYNTH_DIR  := $(BUILD)/synth
+SYNTH_SDC  ?= syn/gz_ifu.sdc
+SYNTH_LIBS ?= $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
+                AO_$(ASAP7_VT)_SS_nldm_211120.lib.gz \
+                INVBUF_$(ASAP7_VT)_SS_nldm_220122.lib.gz \
+                OA_$(ASAP7_VT)_SS_nldm_211120.lib.gz \
+                SEQ_$(ASAP7_VT)_SS_nldm_220123.lib \
+                SIMPLE_$(ASAP7_VT)_SS_nldm_211120.lib.gz)
+SYNTH_MACRO_LIBS ?= $(sort $(wildcard $(ASAP7_LIB_DIR)/fakeram7_*.lib $(ASAP7_LIB_DIR)/fakeregfile_*.lib))
+SYNTH_DONT_USE   ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# The micro-op queue keeps its 48 entries in flip-flops because all eight
+# lanes read and write it each cycle, which no PDK macro offers, and the
+# I-cache tags are eight 2,816-bit way arrays that the tool sees as one. The
+# limit is raised above the usual 4,096 bits so that these arrays are built.
+SYNTH_MEMORY_MAX_BITS ?= 32768
+
+SYNTH_LISTS := $(filter-out $(MACRO_LIST) rtl/gz_ram_%.f,$(sort $(wildcard rtl/gz_*.f)))
+SYNTH_NAMES := $(notdir $(basename $(SYNTH_LISTS)))
+
+.PHONY: synth
+
+# Every unit is built even if one fails, and the table closes the output.
+synth:
+	@status=0; \
+	for name in $(SYNTH_NAMES); do \
+	  $(MAKE) --no-print-directory synth-$$name || status=1; \
+	done; \
+	echo; \
+	printf '%-10s %8s %10s %12s\n' unit cells area_um2 worst_ps; \
+	for name in $(SYNTH_NAMES); do \
+	  summary=$(SYNTH_DIR)/$$name/summary.txt; \
+	  if [ -f $$summary ]; then \
+	    awk -v name=$$name '{value[$$1] = $$2} END {printf "%-10s %8s %10s %12s\n", name, value["cells"], value["area_um2"], value["worst_ps"]}' $$summary; \
+	  else printf '%-10s %8s\n' $$name "no result"; fi; \
+	done; \
+	exit $$status
+
+# A unit fails when it does not build or misses the clock at the slow corner.
+synth-%: FORCE
+	@$(call gz_list_top,rtl/$*.f); \
+	if [ ! -d "$(ASAP7_LIB_DIR)" ]; then \
+	  echo "synth $*: no ASAP7 libraries in '$(ASAP7_LIB_DIR)' (set FLOW_HOME)" >&2; exit 1; fi; \
+	out=$(ROOT)/$(SYNTH_DIR)/$*; \
+	rm -rf $$out; \
+	mkdir -p $$out; \
+	echo "synth $*: $$top"; \
+	$(call gz_synth_cmd,$(ROOT)/rtl/$*.f,$$top,$(ROOT)/$(SYNTH_SDC),$$out,$(SYNTH_LIBS),$(SYNTH_MACRO_LIBS),$(SYNTH_DONT_USE),$(SYNTH_MEMORY_MAX_BITS)) || \
+	  { echo "synth $*: synthesis failed, log in $(SYNTH_DIR)/$*/synth.log" >&2; exit 1; }; \
+	$(call gz_synth_paths,$$out) || \
+	  { echo "synth $*: no path table from $(SYNTH_DIR)/$*/report.txt" >&2; exit 1; }; \
+	sed 's/^/  /' $$out/summary.txt; \
+	echo "  estimate   $$($(call gz_synth_estimate,$$out))"; \
+	sed 's/^/  /' $$out/paths.txt; \
+	worst=$$(awk '$$1 == "worst_ps" {print $$2}' $$out/summary.txt); \
+	if [ -z "$$worst" ]; then echo "synth $*: no worst slack in summary" >&2; exit 1; fi; \
+	if awk -v slack="$$worst" 'BEGIN {exit !(slack < 0)}'; then \
+	  echo "synth $*: setup slack $$worst ps at the slow corner, clock missed" >&2; exit 1; fi
+
+# ------------------------------------------------------------------------------
+# Layout of one unit
+# ------------------------------------------------------------------------------
+
+# Takes the netlist of synth-NAME through the stock OpenROAD flow with
+# syn/config.mk, in build/synth/NAME/pnr. Outside CI. A run that passes
+# PNR_TIMEOUT seconds is stopped and fails.
+PNR_TIMEOUT ?= 1800
+PNR_GOAL    ?= finish
+
+pnr-%: FORCE
+	@$(call gz_list_top,rtl/$*.f); \
+	netlist=$(ROOT)/$(SYNTH_DIR)/$*/$$top.v; \
+	if [ ! -f $$netlist ]; then \
+	  echo "pnr $*: no netlist $(SYNTH_DIR)/$*/$$top.v (run make synth-$*)" >&2; exit 1; fi; \
+	work=$(ROOT)/$(SYNTH_DIR)/$*/pnr; \
+	rm -rf $$work; \
+	mkdir -p $$work; \
+	echo "pnr $*: $$top, log in $(SYNTH_DIR)/$*/pnr/flow.log"; \
+	cd $$work && rc=0 && \
+	{ timeout $(PNR_TIMEOUT) $(call gz_pnr_cmd,$(ROOT)/syn/config.mk,$(PNR_GOAL)) \
+	    GZ_ROOT=$(ROOT) GZ_UNIT=$* GZ_TOP=$$top GZ_NETLIST=$$netlist \
+	    WORK_HOME=$$work NUM_CORES=$$(nproc) > flow.log 2>&1 || rc=$$?; } && \
+	if [ $$rc -eq 124 ]; then echo "pnr $*: stopped after $(PNR_TIMEOUT) s" >&2; exit 1; fi && \
+	if [ $$rc -ne 0 ]; then echo "pnr $*: flow failed (exit $$rc)" >&2; tail -20 flow.log >&2; exit 1; fi && \
+	echo "pnr $*: flow finished, reports in $(SYNTH_DIR)/$*/pnr/reports"
