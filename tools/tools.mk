@@ -27,6 +27,38 @@ gz_macro_boxes = $(foreach model,$(1),--ours $(model) --blackbox $(basename $(no
 gz_elab_cmd = $(GATESYN) lint --top $(2) $(GATESYN_LINT_FLAGS) $(call gz_macro_boxes,$(3)) -F $(1)
 
 # ------------------------------------------------------------------------------
+# Synthesis
+# ------------------------------------------------------------------------------
+
+GATESYN_THREADS ?= $(shell nproc)
+
+# gz_synth_cmd: file list, top, constraints, output folder, libraries, macro
+# libraries, cells not to use, memory limit in bits. Reports go to report.txt
+# and messages to synth.log in the output folder.
+gz_synth_cmd = $(GATESYN) $(ROOT)/tools/synth.tcl \
+  list=$(1) top=$(2) sdc=$(3) out=$(4) \
+  libs=$(call gz_quote,$(5)) macro_libs=$(call gz_quote,$(6)) \
+  dont_use=$(call gz_quote,$(7)) memory_bits=$(8) threads=$(GATESYN_THREADS) \
+  > $(4)/report.txt 2> $(4)/synth.log
+
+# gz_synth_paths: output folder; the ten worst paths as a table
+gz_synth_paths = awk -f $(ROOT)/tools/synth_paths.awk $(1)/report.txt > $(1)/paths.txt
+
+# gz_synth_estimate: output folder; the closing estimate of the layout
+gz_synth_estimate = sed -n 's/^Note: \[FLOW-040\] //p' $(1)/synth.log
+
+# ------------------------------------------------------------------------------
+# Place and route
+# ------------------------------------------------------------------------------
+
+LAYPNR ?= laypnr
+
+# gz_pnr_cmd: flow settings file, flow goal; run in the layout folder, with
+# the router standing in for OpenROAD in the stock flow
+gz_pnr_cmd = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(1) OPENROAD_EXE=$$(command -v $(LAYPNR)) $(2)
+
+# ------------------------------------------------------------------------------
 # Versions
 # ------------------------------------------------------------------------------
 
