@@ -84,25 +84,42 @@ module gz_dec #(
   logic [Lanes-1:0] valid_q;
   uop_t [Lanes-1:0] uop_q;
   logic             take;
+  logic [Lanes-1:0] keep;
+  logic             exception_taken;
+  logic             halted_q;
 
-  assign dec_group_ready_o = (valid_q == '0) || dec_bundle_ready_i;
+  // Nothing younger than an exception micro-op is delivered until the next
+  // flush, so lanes behind one are dropped and later groups are consumed.
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    for (int i = 0; i < Lanes; i++) begin
+      keep[i] = packed_valid[i] && !seen;
+      seen    = seen || (packed_valid[i] && packed_uop[i].exc_valid);
+    end
+    exception_taken = take && seen;
+  end
+
+  assign dec_group_ready_o = halted_q || (valid_q == '0) || dec_bundle_ready_i;
   assign take              = (dec_group_i.valid != '0) && dec_group_ready_o && !flush_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
+      valid_q  <= '0;
+      halted_q <= 1'b0;
     end else if (flush_i) begin
-      valid_q <= '0;
-    end else if (take) begin
-      valid_q <= packed_valid;
-    end else if (dec_bundle_ready_i) begin
-      valid_q <= '0;
+      valid_q  <= '0;
+      halted_q <= 1'b0;
+    end else begin
+      if (exception_taken) halted_q <= 1'b1;
+      if (take && !halted_q) valid_q <= keep;
+      else if (dec_bundle_ready_i) valid_q <= '0;
     end
   end
 
   // payload, qualified by valid_q
   always_ff @(posedge clk_i) begin
-    if (take) uop_q <= packed_uop;
+    if (take && !halted_q) uop_q <= packed_uop;
   end
 
   always_comb begin

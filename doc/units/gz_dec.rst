@@ -8,9 +8,14 @@ gz_dec: Decode Stage
 gz_dec is stage D0 of the legacy path. It takes a group of up to four
 instructions from the aligner, decodes them in four identical lanes, fuses
 adjacent pairs, packs the resulting micro-ops into the low lanes of a bundle
-and registers that bundle for the micro-op queue. The unit holds no state
-other than the output register, so a group is decoded in the cycle in which it
-is accepted and appears at the output on the next edge.
+and registers that bundle for the micro-op queue. A group is decoded in the
+cycle in which it is accepted and appears at the output on the next edge.
+
+Besides the output register the unit keeps one halt bit. Lanes behind an
+exception micro-op are dropped, the bit is set, and until the next flush every
+group is accepted and discarded, so nothing younger than an exception
+micro-op reaches the queue. An illegal encoding is found only here, which is
+why the rule is kept in decode and not in the aligner.
 
 The unit is made of four modules, listed in the following table.
 

@@ -402,6 +402,14 @@ module tb_gz_dec;
         g.inst[i].fault_addr = chance(50) ? pc : {pc[63:6] + 1'b1, 6'b0};
       end
 
+      // the sweep ends a group at an exception, whose younger lanes are dropped
+      if (test_name == "rvc_sweep" && (g.inst[i].fault != FaultNone
+          || gz_ref_decode(w, pc).exc_valid)) begin
+        next_pc = pc + (g.inst[i].rvc ? 2 : 4);
+        if (next_pc[63:6] != pc[63:6]) new_block(1'b0);
+        break;
+      end
+
       // a block never leaves its line
       next_pc = pc + (g.inst[i].rvc ? 2 : 4);
       if (next_pc[63:6] != pc[63:6]) new_block(1'b0);
@@ -420,6 +428,7 @@ module tb_gz_dec;
   } expect_t;
 
   expect_t     expected        [          $];
+  bit          halted;
   int unsigned errors;
   int unsigned checked_uops;
   int unsigned checked_bundles;
@@ -500,6 +509,16 @@ module tb_gz_dec;
         i += 1;
       end
       e.count++;
+    end
+
+    // nothing younger than an exception micro-op until the next flush
+    if (halted) e.count = 0;
+    for (int unsigned k = 0; k < e.count; k++) begin
+      if (e.uop[k].exc_valid) begin
+        e.count = k + 1;
+        halted  = 1'b1;
+        break;
+      end
     end
     return e;
   endfunction
@@ -645,10 +664,15 @@ module tb_gz_dec;
 
       if (flush_now) begin
         expected.delete();
+        halted = 1'b0;
         flush_count++;
       end else begin
         if (out_fire) check_bundle(bundle);
-        if (in_fire) expected.push_back(model_group(group));
+        if (in_fire) begin
+          expect_t e;
+          e = model_group(group);
+          if (e.count != 0) expected.push_back(e);
+        end
       end
 
       if (in_fire || out_fire) idle_cycles = 0;
@@ -663,7 +687,14 @@ module tb_gz_dec;
       // inputs for the next cycle
       @(posedge clk);
       #1;
-      if (in_fire || flush_now || group.valid == '0) begin
+      // the back end takes the trap once it holds the exception micro-op
+      flush = !stream_done && (chance(flush_pct) || (halted && expected.size() == 0 && chance(50)));
+
+      // While halted the stream mostly waits for the trap, and the sweep
+      // always does, so that groups behind an exception are rarely dropped.
+      if (halted && (test_name == "rvc_sweep" || !chance(25))) begin
+        group = '0;
+      end else if (in_fire || flush_now || group.valid == '0) begin
         if (sent_groups >= groups && test_name != "rvc_sweep") stream_done = 1'b1;
         if (stream_done) begin
           group = '0;
@@ -676,7 +707,6 @@ module tb_gz_dec;
         end
       end
       bundle_ready = stream_done ? 1'b1 : chance(ready_pct);
-      flush        = !stream_done && chance(flush_pct);
     end
 
     // ===========================================================================
