@@ -119,6 +119,9 @@ $(eval $(call gz_cmd_test,csr_header,$(HOST_CC) -std=c11 -Wall -Wextra -Werror -
 
 include $(sort $(wildcard dv/*/tests.mk))
 
+# proofs, run by make formal outside CI until every unit runs at the top level
+include $(ROOT)/formal/formal.mk
+
 # ------------------------------------------------------------------------------
 # Running and reporting
 # ------------------------------------------------------------------------------

@@ -1,0 +1,24 @@
+# ==============================================================================
+# gz_nextpc.sby: FTQ port handshakes of gz_nextpc at four entries
+# ==============================================================================
+
+[options]
+mode prove
+timeout 900
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS --top gz_nextpc_props gz_pkg.sv gz_redirect_arb.sv gz_ftq.sv gz_nextpc.sv gz_nextpc_props.sv
+prep -top gz_nextpc_props
+memory_map
+opt -full
+opt_clean -purge
+
+[files]
+../rtl/gz_pkg.sv
+../rtl/gz_redirect_arb.sv
+../rtl/gz_ftq.sv
+../rtl/gz_nextpc.sv
+gz_nextpc_props.sv
