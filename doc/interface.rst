@@ -479,7 +479,9 @@ the following table.
 ``commit_i.ftq_idx`` names the FTQ entry of the oldest micro-op that the back
 end holds uncommitted, or, when it holds none, the entry of the youngest
 committed micro-op. Every entry older than it is retired and may be reused.
-It is 0 after reset and moves only towards younger entries. A commit and a
+It is 0 after reset and moves only towards younger entries. Every position
+and FTQ index that the back end names on any port belongs to a micro-op it has
+received. A commit and a
 redirect in the same cycle both take effect.
 
 5.5 Redirect order
