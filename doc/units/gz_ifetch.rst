@@ -376,7 +376,9 @@ misaligned superpage, non-canonical addresses and a table that answers with an
 access fault. Each window is checked against the testbench's own translation
 and image. A window's data must match a version of its line between the one at
 block acceptance and the current one, and an access fault needs an L2 error on
-that line during the block's lifetime.
+that line during the block's lifetime. A report checker keeps the bench's own
+copy of the cache contents and compares every I-cache invalidation report and
+the valid state of every set and way in each cycle.
 
 The tests are registered in dv/ifetch/tests.mk and listed in the following
 table.
@@ -401,6 +403,10 @@ table.
    * - ``ifetch_sfence_pending_walk``, ``_sv48``
      - a page remapped, then unmapped, while its walk is pending; the walk
        result is dropped
+   * - ``ifetch_sfence_remap``, ``_sv48``
+     - pages remapped across two ASIDs and flushed by address, by ASID, by
+       both, with a global entry and without operands; every window's frame
+       and the walk count of every page are checked
    * - ``ifetch_soak_*``
      - 20,000 random cycles with flushes, kills, fences, sfence.vma, satp
        changes, backpressure, and by seed errors, snoops and resets with a

@@ -344,5 +344,6 @@ The tests are listed in the following table and run with ``make test``.
      - random traffic with a slow commit, so the FTQ is often full when
        redirects arrive
 
-Not covered: training data consumers, predictor metadata, and the outcome
-records, which are written but not checked by the testbench.
+Every training read is checked against the testbench's own model of the
+block, its cut and its outcome records. Not covered: training data consumers,
+predictor metadata and the ``crosses`` flag of a cut entry.

@@ -11,6 +11,8 @@ module tb_ifetch;
   localparam int unsigned FtqEntries = Cfg.FtqEntries;
   localparam int unsigned MaxBlocks = 16;
   localparam int unsigned Watchdog = 4000;
+  localparam int unsigned Sets = Cfg.IcacheSets;
+  localparam int unsigned Ways = Cfg.IcacheWays;
 
   // ===========================================================================
   // Clock, reset and the unit
@@ -128,6 +130,60 @@ module tb_ifetch;
   endfunction
 
   // ===========================================================================
+  // ITLB model of the directed sfence test
+  // ===========================================================================
+
+  // 4 KiB pages only, and never full, so an entry leaves only by sfence.vma
+  typedef struct {
+    logic [15:0] asid;
+    logic [35:0] vpn;
+    bit          global_page;
+    logic [43:0] ppn;
+  } tlb_entry_t;
+
+  bit          itlb_model_on;
+  tlb_entry_t  itlb_model     [$];
+  int unsigned walks_seen     [logic [51:0]];
+  int unsigned walks_expected [logic [51:0]];
+
+  // a hit gives the entry's frame, which may be older than the tables
+  function automatic translation_t itlb_translate(input logic [63:0] va, input gz_priv_e level,
+                                                  input logic [63:0] satp_now,
+                                                  input translation_t fresh);
+    translation_t        result;
+    walk_t               leaf;
+    logic         [15:0] asid;
+    result = fresh;
+    if (level == PrivM || fresh.fault != FaultNone) return result;
+    asid = satp_now[59:44];
+    foreach (itlb_model[i]) begin
+      if (itlb_model[i].vpn == va[47:12] &&
+          (itlb_model[i].global_page || itlb_model[i].asid == asid)) begin
+        result.pa = {itlb_model[i].ppn, va[11:0]};
+        return result;
+      end
+    end
+    leaf = walk(gz_satp_mode_e'(satp_now[63:60]), satp_now[43:0], va[47:12]);
+    itlb_model.push_back('{asid: asid, vpn: va[47:12], global_page: leaf.pte[5],
+                           ppn: leaf.pte[53:10]});
+    if (walks_expected.exists({asid, va[47:12]})) walks_expected[{asid, va[47:12]}]++;
+    else walks_expected[{asid, va[47:12]}] = 1;
+    return result;
+  endfunction
+
+  function automatic void itlb_sfence(input bit addr_valid, input logic [63:0] addr,
+                                      input bit asid_valid, input logic [15:0] asid);
+    tlb_entry_t kept[$];
+    foreach (itlb_model[i]) begin
+      bit named;
+      named = (!addr_valid || itlb_model[i].vpn == addr[47:12]) &&
+          (!asid_valid || (!itlb_model[i].global_page && itlb_model[i].asid == asid));
+      if (!named) kept.push_back(itlb_model[i]);
+    end
+    itlb_model = kept;
+  endfunction
+
+  // ===========================================================================
   // Expected windows
   // ===========================================================================
 
@@ -181,6 +237,9 @@ module tb_ifetch;
       item.window.priv = request.priv;
       item.window.force_taint = request.force_taint;
       translation = translate(item.window.pc, request.priv, satp);
+      if (itlb_model_on) begin
+        translation = itlb_translate(item.window.pc, request.priv, satp, translation);
+      end
       item.fault = translation.fault;
       item.line = translation.pa[55:6];
       item.version_low = version_of(item.line);
@@ -292,6 +351,8 @@ module tb_ifetch;
   bit                 cmd_sfence;
   logic        [63:0] cmd_sfence_addr;
   bit                 cmd_sfence_addr_valid;
+  logic        [15:0] cmd_sfence_asid;
+  bit                 cmd_sfence_asid_valid;
   bit                 just_reset;
   longint             last_progress;
   longint             last_flush;
@@ -519,6 +580,8 @@ module tb_ifetch;
           if (cmd_sfence) begin
             sfence.addr_valid = cmd_sfence_addr_valid;
             sfence.addr       = cmd_sfence_addr;
+            sfence.asid_valid = cmd_sfence_asid_valid;
+            sfence.asid       = cmd_sfence_asid;
           end else begin
             sfence.addr_valid = $urandom_range(1) == 1;
             sfence.addr       = pc;
@@ -585,6 +648,148 @@ module tb_ifetch;
       if (event_flush || event_kill_all) ftq_head <= next_idx;
       if (event_kill_part)
         ftq_head <= (expected.size() != 0) ? expected[0].window.ftq_idx : next_idx;
+    end
+  end
+
+  // ===========================================================================
+  // I-cache contents and the invalidation report
+  // ===========================================================================
+
+  // Lines enter the model at the install write, seen inside the unit, and
+  // leave it only through a report. The report itself is worked out here.
+  bit          held_valid     [Sets][Ways];
+  gz_pline_t   held_line      [Sets][Ways];
+  bit          install_open;
+  int unsigned install_set;
+  int unsigned install_way;
+  int unsigned reports_all;
+  int unsigned reports_snoop;
+  int unsigned reports_evict;
+  int unsigned installs_seen;
+
+  function automatic void held_clear();
+    foreach (held_valid[set, way]) held_valid[set][way] = 0;
+    install_open = 0;
+  endfunction
+
+  function automatic int held_way(input gz_pline_t line);
+    int unsigned set;
+    set = int'(line[5:0]);
+    for (int way = 0; way < int'(Ways); way++) begin
+      if (held_valid[set][way] && held_line[set][way] == line) return way;
+    end
+    return -1;
+  endfunction
+
+  // a valid bit that differs from the model was set or cleared unreported
+  function automatic void compare_held();
+    for (int set = 0; set < int'(Sets); set++) begin
+      for (int way = 0; way < int'(Ways); way++) begin
+        if (dut.u_tags.valid_q[set][way] !== held_valid[set][way]) begin
+          fail($sformatf("I-cache set %0d way %0d valid %b, model %b (line %h)", set, way,
+                         dut.u_tags.valid_q[set][way], held_valid[set][way],
+                         held_line[set][way]));
+          held_valid[set][way] = dut.u_tags.valid_q[set][way];
+        end else if (held_valid[set][way] &&
+                     dut.u_tags.tag_q[set][way] !== held_line[set][way][49:6]) begin
+          fail($sformatf("I-cache set %0d way %0d holds tag %h, model line %h", set, way,
+                         dut.u_tags.tag_q[set][way], held_line[set][way]));
+        end
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      held_clear();
+    end else begin
+      bit          all_now;
+      bit          snoop_now;
+      int          snoop_way;
+      bit          want_valid;
+      bit          want_all;
+      int unsigned want_set;
+      int unsigned want_way;
+
+      compare_held();
+
+      // report of this cycle
+      all_now    = inval.fence_i || inval.sfence_vma;
+      snoop_now  = snoop.valid && snoop_ready;
+      snoop_way  = snoop_now ? held_way(snoop.line) : -1;
+      want_valid = 0;
+      want_all   = 0;
+      want_set   = 0;
+      want_way   = 0;
+      if (dut.evict && (all_now || snoop_now)) fail("eviction started in a snoop or fence cycle");
+      if (all_now) begin
+        want_valid = 1;
+        want_all   = 1;
+      end else if (snoop_way >= 0) begin
+        want_valid = 1;
+        want_set   = int'(snoop.line[5:0]);
+        want_way   = snoop_way;
+      end else if (dut.evict && held_valid[dut.evict_set][dut.evict_way]) begin
+        want_valid = 1;
+        want_set   = int'(dut.evict_set);
+        want_way   = int'(dut.evict_way);
+      end
+      if (icache_inval_valid !== want_valid ||
+          (want_valid && icache_inval_all !== want_all) ||
+          (want_valid && !want_all &&
+           (int'(icache_inval_set) != want_set || int'(icache_inval_way) != want_way))) begin
+        fail($sformatf(
+             "I-cache report %b all %b set %0d way %0d, model %b all %b set %0d way %0d",
+             icache_inval_valid,
+             icache_inval_all,
+             icache_inval_set,
+             icache_inval_way,
+             want_valid,
+             want_all,
+             want_set,
+             want_way
+             ));
+      end
+      if (want_all) reports_all++;
+      else if (snoop_way >= 0) reports_snoop++;
+      else if (want_valid) reports_evict++;
+
+      // contents after the edge
+      if (all_now) begin
+        held_clear();
+      end else begin
+        if (snoop_way >= 0) held_valid[snoop.line[5:0]][snoop_way] = 0;
+        if (dut.evict) begin
+          int lowest;
+          lowest = -1;
+          for (int way = int'(Ways) - 1; way >= 0; way--) begin
+            if (!held_valid[dut.evict_set][way]) lowest = way;
+          end
+          if (lowest >= 0 && int'(dut.evict_way) != lowest) begin
+            fail($sformatf("victim way %0d in set %0d, lowest invalid way is %0d", dut.evict_way,
+                           dut.evict_set, lowest));
+          end
+          held_valid[dut.evict_set][dut.evict_way] = 0;
+          install_open = 1;
+          install_set  = int'(dut.evict_set);
+          install_way  = int'(dut.evict_way);
+        end
+        if (dut.install) begin
+          gz_pline_t line;
+          line = dut.install_line;
+          installs_seen++;
+          if (!install_open || install_set != int'(line[5:0]) ||
+              install_way != int'(dut.install_way)) begin
+            fail($sformatf("line %h installed in way %0d without its eviction", line,
+                           dut.install_way));
+          end
+          if (held_way(line) >= 0) fail($sformatf("line %h installed twice", line));
+          if (!request_count.exists(line)) fail($sformatf("line %h never requested", line));
+          held_valid[line[5:0]][dut.install_way] = 1;
+          held_line[line[5:0]][dut.install_way]  = line;
+          install_open                           = 0;
+        end
+      end
     end
   end
 
@@ -773,6 +978,133 @@ module tb_ifetch;
   endtask
 
   // ===========================================================================
+  // sfence.vma after a remap
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (rst_ni && walk_req.valid && walk_req_ready) begin
+      if (walks_seen.exists({walk_req.asid, walk_req.vpn})) begin
+        walks_seen[{walk_req.asid, walk_req.vpn}]++;
+      end else begin
+        walks_seen[{walk_req.asid, walk_req.vpn}] = 1;
+      end
+    end
+  end
+
+  // gives a 4 KiB page a new frame in both table sets
+  function automatic void remap(input region_t page);
+    logic [43:0] ppn;
+    logic [55:0] pte_addr;
+    logic [63:0] pte;
+    ppn = frame(0);
+    for (int sv48 = 0; sv48 < 2; sv48++) begin
+      pte_addr = leaf_table(sv48 ? root_sv48 : root_sv39, sv48 ? 4 : 3, page.va, 0) +
+          56'(page.va[20:12]) * 8;
+      pte = read_word(pte_addr);
+      words[pte_addr] = {pte[63:54], ppn, pte[9:0]};
+    end
+  endfunction
+
+  task automatic visit(input region_t page, input logic [15:0] asid, input string step);
+    satp[59:44] = asid;
+    redirect(page.va, page.user ? PrivU : PrivS, 1);
+    drain();
+    foreach (walks_seen[key]) begin
+      if (!walks_expected.exists(key) || walks_expected[key] != walks_seen[key]) begin
+        fail($sformatf("%s: ASID %0d page %h walked %0d times, expected %0d", step, key[51:36],
+                       {key[35:0], 12'h0}, walks_seen[key],
+                       walks_expected.exists(key) ? walks_expected[key] : 0));
+        walks_seen[key] = walks_expected.exists(key) ? walks_expected[key] : 0;
+      end
+    end
+    foreach (walks_expected[key]) begin
+      if (!walks_seen.exists(key)) begin
+        fail($sformatf("%s: ASID %0d page %h never walked", step, key[51:36], {key[35:0], 12'h0}));
+        walks_seen[key] = walks_expected[key];
+      end
+    end
+  endtask
+
+  // the pulse goes out with the next visit's redirect
+  task automatic sfence(input bit by_addr, input region_t page, input bit by_asid,
+                        input logic [15:0] asid);
+    cmd_sfence            = 1;
+    cmd_sfence_addr_valid = by_addr;
+    cmd_sfence_addr       = page.va;
+    cmd_sfence_asid_valid = by_asid;
+    cmd_sfence_asid       = asid;
+    itlb_sfence(by_addr, page.va, by_asid, asid);
+  endtask
+
+  task automatic test_sfence_remap();
+    region_t     a;
+    region_t     b;
+    region_t     c;
+    region_t     g;
+    logic [15:0] x;
+    logic [15:0] y;
+    a = regions[1];
+    b = regions[2];
+    c = regions[3];
+    g = regions[5];
+    x = satp[59:44];
+    y = x + 16'd1;
+    itlb_model_on = 1;
+
+    // entries under two ASIDs and one global entry
+    visit(a, x, "warm");
+    visit(b, x, "warm");
+    visit(g, x, "warm");
+    visit(b, y, "warm");
+    visit(c, y, "warm");
+    visit(g, y, "warm");
+
+    // address only
+    remap(a);
+    sfence(1, a, 0, 0);
+    visit(a, x, "address");
+    visit(b, x, "address");
+    visit(g, x, "address");
+    visit(b, y, "address");
+
+    // ASID only
+    remap(c);
+    sfence(0, a, 1, y);
+    visit(c, y, "asid");
+    visit(b, y, "asid");
+    visit(g, y, "asid");
+    visit(b, x, "asid");
+    visit(a, x, "asid");
+
+    // address and ASID: the other ASID keeps its stale entry
+    remap(b);
+    sfence(1, b, 1, y);
+    visit(b, y, "both");
+    visit(c, y, "both");
+    visit(b, x, "both");
+    visit(a, x, "both");
+
+    // global entry: kept unless the address alone is named
+    remap(g);
+    sfence(0, a, 1, x);
+    visit(g, x, "global");
+    visit(a, x, "global");
+    sfence(1, g, 1, y);
+    visit(g, y, "global");
+    sfence(1, g, 0, 0);
+    visit(g, x, "global");
+    visit(c, y, "global");
+
+    // no operands
+    sfence(0, a, 0, 0);
+    visit(c, y, "all");
+    visit(b, x, "all");
+    visit(g, y, "all");
+    itlb_model_on = 0;
+    if (walks_expected.size() == 0) fail("no walk was expected");
+  endtask
+
+  // ===========================================================================
   // Run
   // ===========================================================================
 
@@ -852,6 +1184,7 @@ module tb_ifetch;
       "ifetch_snoop_pending_miss": test_snoop_pending();
       "ifetch_fencei_pending_miss": test_fencei_pending();
       "ifetch_sfence_pending_walk": test_sfence_walk();
+      "ifetch_sfence_remap": test_sfence_remap();
       default: soak(run_cycles);
     endcase
 
@@ -860,6 +1193,9 @@ module tb_ifetch;
     $display("FIGURE windows_with_data %0d", windows_with_data);
     $display("FIGURE page_fault_windows %0d", page_faults_seen);
     $display("FIGURE access_fault_windows %0d", access_faults_seen);
+    $display("FIGURE icache_installs %0d", installs_seen);
+    $display("FIGURE icache_reports_all_snoop_evict %0d %0d %0d", reports_all, reports_snoop,
+             reports_evict);
     if (windows_checked == 0) fail("no window was checked");
     if (errors == 0) $display("TEST PASSED: %s seed %0d", test_name, seed);
     else $display("TEST FAILED: %s seed %0d, %0d errors", test_name, seed, errors);

@@ -14,6 +14,8 @@ $(eval $(call gz_sim_test,ifetch_snoop_pending_miss,$(IFETCH_TB),tb_ifetch,1,+te
 $(eval $(call gz_sim_test,ifetch_fencei_pending_miss,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_fencei_pending_miss +seed=1))
 $(eval $(call gz_sim_test,ifetch_sfence_pending_walk,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_sfence_pending_walk +seed=1))
 $(eval $(call gz_sim_test,ifetch_sfence_pending_walk_sv48,$(IFETCH_TB),tb_ifetch,2,+test=ifetch_sfence_pending_walk +seed=2))
+$(eval $(call gz_sim_test,ifetch_sfence_remap,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_sfence_remap +seed=1))
+$(eval $(call gz_sim_test,ifetch_sfence_remap_sv48,$(IFETCH_TB),tb_ifetch,2,+test=ifetch_sfence_remap +seed=2))
 
 # ------------------------------------------------------------------------------
 # Random soak on fixed seeds

@@ -15,6 +15,7 @@ module tb_gz_nextpc;
   localparam int unsigned DeliverDelay = 6;
   localparam int unsigned AlignWindow = 4;
   localparam int unsigned Watchdog = 400000;
+  localparam int unsigned Records = 3;
 
   // ===========================================================================
   // Device under test
@@ -61,14 +62,32 @@ module tb_gz_nextpc;
   // Model state
   // ===========================================================================
 
-  // one fetched block that is still allocated
+  // one resolution outcome kept with its block
   typedef struct {
-    gz_ftq_idx_t idx;
-    gz_vaddr_t   start_pc;
-    gz_priv_e    priv;
-    int          first_off;
-    int          last_off;
-    int unsigned fetched_at;
+    gz_half_off_t offset;
+    gz_cfi_e      kind;
+    logic         taken;
+    logic         mispredict;
+    gz_vaddr_t    target;
+  } outcome_t;
+
+  // one fetched block that is still allocated, as training must read it
+  typedef struct {
+    gz_ftq_idx_t  idx;
+    gz_vaddr_t    start_pc;
+    gz_priv_e     priv;
+    int           first_off;
+    int           last_off;
+    int unsigned  fetched_at;
+    gz_half_off_t end_offset;
+    logic         taken;
+    gz_cfi_e      cfi;
+    gz_vaddr_t    next_pc;
+    logic         force_taint;
+    logic         redirect;
+    logic         cut;
+    outcome_t     outcomes[Records];
+    int unsigned  outcome_count;
   } block_t;
 
   // the next fetch request the model expects
@@ -86,6 +105,9 @@ module tb_gz_nextpc;
   logic        flush_expected;
   gz_inval_t   inval_expected;
   gz_ftq_idx_t commit_prev;
+  logic        record_pending[Lanes];
+  gz_ftq_idx_t record_idx    [Lanes];
+  outcome_t    record_value  [Lanes];
   int unsigned cycle;
   int unsigned errors;
 
@@ -98,6 +120,10 @@ module tb_gz_nextpc;
   int unsigned redirect_blocks;
   int unsigned last_redirect_fetch_cycle;
   gz_ftq_idx_t last_redirect_idx;
+  int unsigned train_reads;
+  int unsigned train_cut_reads;
+  int unsigned train_outcomes;
+  int unsigned train_full_records;
 
   function automatic void fail(input string message);
     errors++;
@@ -126,7 +152,8 @@ module tb_gz_nextpc;
   endfunction
 
   // keep the block at a position and drop every younger one
-  function automatic void truncate(input gz_pos_t pos, input logic survive);
+  function automatic void truncate(input gz_pos_t pos, input logic survive, input logic taken,
+                                   input gz_cfi_e cfi, input gz_vaddr_t target);
     int at;
     at = find_block(pos.ftq_idx);
     if (at < 0) begin
@@ -134,7 +161,122 @@ module tb_gz_nextpc;
       return;
     end
     while (blocks.size() > at + 1) void'(blocks.pop_back());
-    blocks[at].last_off = survive ? int'(pos.offset) : int'(pos.offset) - 1;
+    blocks[at].last_off   = survive ? int'(pos.offset) : int'(pos.offset) - 1;
+    blocks[at].end_offset = pos.offset;
+    blocks[at].taken      = taken;
+    blocks[at].cfi        = cfi;
+    blocks[at].next_pc    = target;
+    blocks[at].cut        = !survive;
+  endfunction
+
+  function automatic block_t new_block(input expect_t request);
+    block_t block;
+    block.idx           = request.idx;
+    block.start_pc      = request.start_pc;
+    block.priv          = request.priv;
+    block.first_off     = int'(request.start_pc[LineOffW-1:1]);
+    block.last_off      = LineHalfs - 1;
+    block.fetched_at    = cycle;
+    block.end_offset    = HalfOffW'(LineHalfs - 1);
+    block.taken         = 1'b0;
+    block.cfi           = CfiNone;
+    block.next_pc       = line_next(request.start_pc);
+    block.force_taint   = request.force_taint;
+    block.redirect      = request.redirect;
+    block.cut           = 1'b0;
+    block.outcome_count = 0;
+    foreach (block.outcomes[slot]) block.outcomes[slot] = '{offset: '0, kind: CfiNone, taken: 1'b0,
+                                                            mispredict: 1'b0, target: '0};
+    return block;
+  endfunction
+
+  // ===========================================================================
+  // Training read
+  // ===========================================================================
+
+  // The training outputs are not ports of gz_nextpc, so they are read inside.
+  function automatic void check_train(input block_t block);
+    gz_fetch_req_t      got;
+    logic [Records-1:0] used;
+    used = Records'((1 << block.outcome_count) - 1);
+    got  = u_dut.train_block;
+    if (u_dut.train_valid !== 1'b1) begin
+      fail($sformatf("entry %0d freed without a training read", block.idx));
+      return;
+    end
+    train_reads++;
+    if (block.cut) train_cut_reads++;
+    if (block.outcome_count == Records) train_full_records++;
+    if (u_dut.train_idx !== block.idx || got.valid !== 1'b1 || got.ftq_idx !== block.idx ||
+        got.start_pc !== block.start_pc || got.end_offset !== block.end_offset ||
+        got.taken !== block.taken || got.cfi !== block.cfi || got.next_pc !== block.next_pc ||
+        got.priv !== block.priv || got.force_taint !== block.force_taint ||
+        got.redirect !== block.redirect) begin
+      fail($sformatf(
+           {
+             "training read idx %0d pc %h end %0d taken %b cfi %0d next %h priv %0d force %b ",
+             "redirect %b, model idx %0d pc %h end %0d taken %b cfi %0d next %h priv %0d ",
+             "force %b redirect %b"
+           },
+           u_dut.train_idx,
+           got.start_pc,
+           got.end_offset,
+           got.taken,
+           got.cfi,
+           got.next_pc,
+           got.priv,
+           got.force_taint,
+           got.redirect,
+           block.idx,
+           block.start_pc,
+           block.end_offset,
+           block.taken,
+           block.cfi,
+           block.next_pc,
+           block.priv,
+           block.force_taint,
+           block.redirect
+           ));
+    end
+    if (u_dut.train_cut !== block.cut) begin
+      fail($sformatf("training read of entry %0d cut %b, model %b", block.idx, u_dut.train_cut,
+                     block.cut));
+    end
+    if (u_dut.train_record_used !== used) begin
+      fail($sformatf("training read of entry %0d records used %b, model %b", block.idx,
+                     u_dut.train_record_used, used));
+      return;
+    end
+    for (int slot = 0; slot < int'(block.outcome_count); slot++) begin
+      outcome_t want;
+      want = block.outcomes[slot];
+      train_outcomes++;
+      if (u_dut.train_records[slot].offset !== want.offset ||
+          u_dut.train_records[slot].kind !== want.kind ||
+          u_dut.train_records[slot].taken !== want.taken ||
+          u_dut.train_records[slot].mispredict !== want.mispredict ||
+          u_dut.train_records[slot].target !== want.target) begin
+        fail($sformatf(
+             {
+               "training read of entry %0d record %0d: offset %0d kind %0d taken %b ",
+               "mispredict %b target %h, model offset %0d kind %0d taken %b mispredict %b ",
+               "target %h"
+             },
+             block.idx,
+             slot,
+             u_dut.train_records[slot].offset,
+             u_dut.train_records[slot].kind,
+             u_dut.train_records[slot].taken,
+             u_dut.train_records[slot].mispredict,
+             u_dut.train_records[slot].target,
+             want.offset,
+             want.kind,
+             want.taken,
+             want.mispredict,
+             want.target
+             ));
+      end
+    end
   endfunction
 
   function automatic void model_reset();
@@ -144,6 +286,7 @@ module tb_gz_nextpc;
     inval_expected = '0;
     commit_prev    = '0;
     next_block     = '{idx: '0, start_pc: '0, priv: PrivM, force_taint: 1'b0, redirect: 1'b1};
+    foreach (record_pending[lane]) record_pending[lane] = 1'b0;
   endfunction
 
   initial begin
@@ -156,6 +299,10 @@ module tb_gz_nextpc;
     mistaint_wins             = 0;
     redirect_blocks           = 0;
     last_redirect_fetch_cycle = 0;
+    train_reads               = 0;
+    train_cut_reads           = 0;
+    train_outcomes            = 0;
+    train_full_records        = 0;
     model_reset();
   end
 
@@ -207,12 +354,25 @@ module tb_gz_nextpc;
               force_taint: 1'b0,
               redirect: 1'b1
           };
-          truncate(dec_corr.pos, 1'b1);
+          truncate(dec_corr.pos, 1'b1, dec_corr.cfi != CfiNone, dec_corr.cfi, dec_corr.next_pc);
         end else begin
           fail("decode correction at an entry the model does not hold");
         end
       end else if (kill.valid) begin
         fail("kill without a decode correction to act on");
+      end
+
+      // outcomes accepted on the last edge, first free record in lane order
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (record_pending[lane]) begin
+          int at;
+          at = find_block(record_idx[lane]);
+          if (at >= 0 && blocks[at].outcome_count < Records) begin
+            blocks[at].outcomes[blocks[at].outcome_count] = record_value[lane];
+            blocks[at].outcome_count++;
+          end
+        end
+        record_pending[lane] = 1'b0;
       end
 
       // P0 stalls exactly when every entry is allocated
@@ -264,10 +424,7 @@ module tb_gz_nextpc;
             last_redirect_fetch_cycle = cycle;
             last_redirect_idx         = next_block.idx;
           end
-          blocks.push_back('{idx: next_block.idx, start_pc: next_block.start_pc,
-                           priv: next_block.priv,
-                           first_off: int'(next_block.start_pc[LineOffW-1:1]),
-                           last_off: LineHalfs - 1, fetched_at: cycle});
+          blocks.push_back(new_block(next_block));
           next_block.idx         = idx_next(next_block.idx);
           next_block.start_pc    = line_next(next_block.start_pc);
           next_block.force_taint = 1'b0;
@@ -275,8 +432,13 @@ module tb_gz_nextpc;
         end
       end
 
-      // commit from the last edge frees the head
-      if (blocks.size() != 0 && blocks[0].idx != commit_prev) void'(blocks.pop_front());
+      // commit from the last edge frees the head, which training reads
+      if (blocks.size() != 0 && blocks[0].idx != commit_prev) begin
+        check_train(blocks[0]);
+        void'(blocks.pop_front());
+      end else if (u_dut.train_valid !== 1'b0) begin
+        fail("training read while no entry is freed");
+      end
       commit_prev = commit.ftq_idx;
 
       // back-end redirects accepted on this edge
@@ -327,6 +489,25 @@ module tb_gz_nextpc;
           end
         end
 
+        // a lane records unless an older source won, the earlier source at one position
+        for (int lane = 0; lane < Lanes; lane++) begin
+          int key;
+          key = age_key(resolve[lane].pos);
+          record_pending[lane] = running && resolve[lane].valid && key >= 0;
+          if (best >= 0 && best != 2 + lane &&
+              (best_key < key || (best_key == key && best < 2 + lane))) begin
+            record_pending[lane] = 1'b0;
+          end
+          record_idx[lane]   = resolve[lane].pos.ftq_idx;
+          record_value[lane] = '{
+              offset: resolve[lane].pos.offset,
+              kind: resolve[lane].kind,
+              taken: resolve[lane].taken,
+              mispredict: resolve[lane].mispredict,
+              target: resolve[lane].target
+          };
+        end
+
         flush_expected = best >= 0;
         inval_expected = '0;
         if (best == 0) begin
@@ -359,7 +540,13 @@ module tb_gz_nextpc;
               force_taint: best == 1,
               redirect: 1'b1
           };
-          truncate(src_pos[best], src_survive[best]);
+          case (best)
+            0: truncate(src_pos[0], src_survive[0], 1'b0, CfiNone, src_target[0]);
+            1: truncate(src_pos[1], 1'b0, 1'b0, CfiNone, src_target[1]);
+            default:
+            truncate(src_pos[best], 1'b1, resolve[best-2].taken, resolve[best-2].kind,
+                     src_target[best]);
+          endcase
         end
       end
     end
@@ -760,7 +947,10 @@ module tb_gz_nextpc;
 
     $display("FIGURE nextpc %s: %0d transfers, %0d flushes, %0d kills, %0d full-stall cycles",
              name, transfers, flushes, kills, full_stalls);
+    $display("FIGURE nextpc %s: %0d training reads, %0d cut, %0d outcomes, %0d with every record",
+             name, train_reads, train_cut_reads, train_outcomes, train_full_records);
     if (transfers == 0 || flushes == 0) fail("no traffic");
+    if (train_reads == 0) fail("no training read checked");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
