@@ -26,7 +26,7 @@ export SPIKE RISCV_PREFIX
 comma := ,
 gz_quote = '$(subst ','\'',$(1))'
 
-.PHONY: ci lint elab test model format-check no-file-lists FORCE
+.PHONY: ci lint elab test mutants model format-check no-file-lists FORCE
 
 # ==============================================================================
 # File lists
@@ -183,11 +183,17 @@ test-%: $(TEST_DIR)/%/result
 # ==============================================================================
 
 # The test summary is printed last so that its count closes the output.
+# The test count closes the output, so mutants run before the tests.
 ci:
 	@status=0; \
 	$(MAKE) --no-print-directory lint elab || status=1; \
+	$(MAKE) --no-print-directory mutants || status=1; \
 	$(MAKE) --no-print-directory test || status=1; \
 	exit $$status
+
+# Deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy.
+mutants:
+	@bash dv/mutants/run.sh
 
 model:
 	@if [ -d model ]; then $(MAKE) -C model; \

@@ -25,7 +25,16 @@ run_row() {
   # copy of the sources, never the build folder
   cp -r rtl dv include tools Makefile "$copy"/
 
+  # a line that moved is found again by its exact text when that text is unique
   current=$(sed -n "${line}p" "$copy/$file")
+  if [ "$current" != "$old" ]; then
+    local found
+    found=$(grep -nxF -- "$old" "$copy/$file" | cut -d: -f1 || true)
+    if [ -n "$found" ] && [ "$(wc -l <<< "$found")" -eq 1 ]; then
+      line=$found
+      current=$old
+    fi
+  fi
   if [ "$current" != "$old" ]; then
     result=line-gone
   else
