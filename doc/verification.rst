@@ -1,0 +1,591 @@
+.. ============================================================================
+.. verification.rst: top-level test plan of gz_ifu
+.. ============================================================================
+
+==================================
+Gazipur-IFU Top-Level Verification
+==================================
+
+1 Testbench
+===========
+
+The top-level testbench (``tb_gz_ifu``) drives ``gz_ifu`` through every port
+of the Gazipur-IFU Interface Specification, section 3. A program image and
+the commit trace of the same program on the ISA simulator fix the correct
+path. A transaction-level reference model turns the trace into the expected
+micro-ops, and a back-end model matches every correct-path micro-op against
+them while it resolves branches, commits and sends traps. The L2 and walker
+models serve the unit from one byte memory that committed stores update.
+
+The parts are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - File (``dv/``)
+     - Contents
+   * - ``top/tb_gz_ifu.sv``
+     - clock, reset (also in mid-traffic), the unit and the models
+   * - ``top/tb_gz_backend.sv``
+     - back-end model: matcher, resolution, commit pointer, traps, CSR
+       requests, load classification, fence invariant, watchdog, figures
+   * - ``top/tb_gz_l2.sv``
+     - L2 model: latency, out-of-order beats, backpressure, errors, snoops
+   * - ``top/tb_gz_walker.sv``
+     - page walker model for Sv39 and Sv48
+   * - ``top/tb_gz_ifu_checker.sv``
+     - concurrent assertions on the port protocol
+   * - ``top/gz_tb_pkg.sv``
+     - shared memory, page walk, program symbols, cover counts, knobs
+   * - ``ref/gz_ref_model_pkg.sv``
+     - reference model: trace reader, expected micro-ops, taint and fences
+   * - ``ref/gz_ref_decode_pkg.sv``
+     - reference decoder and pair fusion, used by the reference model
+   * - ``top/tests.mk``
+     - the top-level test list
+
+The testbench builds in the simulator of the flow and in Verilator 5.052. It
+uses no UVM and draws every random value with ``$urandom`` from the seed
+given as ``+seed``.
+
+1.1 Run
+-------
+
+A test runs ``tb_gz_ifu`` with ``+prog=DIR``, where ``DIR`` holds
+``image.hex`` (bytes from 0x8000_0000, read with ``$readmemh``),
+``trace.txt`` and, where present, ``symbols.txt``. Knobs that take an address
+accept a hex value, a symbol of the program, or a symbol plus a hex offset
+(``chain+1b0``). A run ends when the last
+expected micro-op commits. It prints ``TEST PASSED`` when no check failed and
+every cover point named in ``+require`` was hit, and ``TEST FAILED``
+otherwise. Every cover point hit is printed as ``COVER name count``.
+
+2 Reference Model
+=================
+
+2.1 Trace
+---------
+
+The trace holds one event a line, with hex values without a prefix. The
+events are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Line
+     - Event
+   * - ``I priv pc instr``
+     - a committed instruction (4 hex digits for a compressed one)
+   * - ``M addr bytes data``
+     - a store committed by the preceding instruction
+   * - ``X cause epc tval new_priv handler``
+     - a trap at ``epc``, whose instruction did not commit
+   * - ``C csr value``
+     - a write of ``satp`` (0x180) or of a policy CSR by the preceding
+       instruction
+   * - ``E``
+     - end of the program
+
+A line that is not one of these fails the run.
+
+2.2 Expected micro-ops
+----------------------
+
+Every ``I`` line is decoded by the reference decoder. Two consecutive ``I``
+lines that start in the same 64-byte line, follow each other in program
+order, carry no store or CSR write on the first, and form a pair of the
+Interface Specification, section 4.5, become one fused micro-op. An ``X``
+line gives a micro-op at ``epc`` as follows:
+
+- cause 1 or 12 gives an exception micro-op with the trace's ``tval``, and
+  ``instr``, ``len``, operands and ``imm`` zero;
+- cause 2 on an encoding that the decoder calls illegal gives the decoder's
+  exception micro-op;
+- any other cause gives the decoded instruction read from the memory, after
+  which the back end sends the trap.
+
+The matcher compares ``pc``, ``instr``, ``rvc``, ``fused``, ``len``, ``op``,
+the four operands, ``imm``, ``rm``, ``aq``, ``rl``, ``taint`` and the three
+exception fields. ``rvc`` is not compared on a fetch-fault micro-op, and
+``taint`` is not compared on an exception micro-op. ``pred_target`` must be
+zero without ``pred_taken``, and the predicted next PC of a micro-op that is
+neither a conditional branch nor a jump through a register, and has no trap
+after it, must be the next PC of the trace.
+
+Each expected micro-op also carries the physical address of its first byte
+and, for one that crosses a line, of the next line. The model translates with
+the trace's privilege and ``satp`` and with the memory as the stores before
+it left it.
+
+2.3 Taint and fences
+--------------------
+
+The model keeps a taint bit for each integer and floating-point register as
+the Interface Specification, section 7, gives it. A replayed load is tainted,
+and a trap into a higher privilege taints the registers of ``gztaintarg``
+when ``TAINT_TRAP_ARGS`` is set. The state is kept with every micro-op in the
+back end and restored at each redirect. Before a load whose ``rs1`` is
+tainted, or a ``jalr`` through a tainted register, the model expects a fence
+micro-op of the kind that the policy gives for the privilege, unless a fence
+at least as strong stands earlier in the basic block. With the reset policy
+no fence is expected.
+
+3 Models
+========
+
+3.1 Back end
+------------
+
+The back end accepts bundles under random backpressure and keeps every
+accepted micro-op in program order. While it is on the correct path it
+matches each micro-op against the next expected one. After a micro-op whose
+predicted next PC differs from the trace, after one that will be trapped or
+reported as mistainted, and after an exception micro-op, it treats the
+following micro-ops as wrong-path until its own redirect. Micro-ops
+transferred in the cycle of a redirect are dropped.
+
+Every conditional branch and jump through a register is resolved once, after
+a random delay, on a random lane, in any order of age. A correct-path
+outcome comes from the trace. A wrong-path outcome is drawn at random, so
+wrong-path redirects come before older mispredicts. Micro-ops commit in
+order after a random delay, a branch only once it is resolved, and the
+commit pointer follows the Interface Specification, section 5.4. At the head
+the back end sends the trap that the trace gives, listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 22 42
+
+   * - Head micro-op
+     - Trap
+     - Target and privilege
+   * - ``X`` line in the trace
+     - ``TrapException``
+     - handler and new privilege of the trace
+   * - ``mret``, ``sret``
+     - ``TrapXret``
+     - next PC and privilege of the trace
+   * - ``fence.i``
+     - ``TrapFenceI``
+     - next PC
+   * - ``sfence.vma``
+     - ``TrapSfenceVma``
+     - next PC, without operands
+   * - a write of ``satp`` or of a policy CSR
+     - ``TrapRefetch``
+     - next PC
+   * - access fault of an injected L2 error
+     - ``TrapException``
+     - its own PC, to retry
+
+The back end also sends interrupts whose handler returns at once. At the
+head such an interrupt does not survive and the head is expected again, and
+with nothing held it names the youngest committed micro-op and survives.
+Random writes of the policy CSRs are placed after a committed micro-op and
+followed by a refetch, so that domain switches, flushes and changes of
+``DEFERRED_FILL`` meet fills in flight. A random ``gzpolicy`` write clears
+the taint sources and leaves every fence kind off or unchanged.
+
+Policy CSR writes of the trace are sent on the CSR port before the refetch,
+and reads of 0x5C0 to 0x5C3 are sent and checked against a copy of the
+registers. A write of ``satp`` updates ``state_i.satp`` with the refetch.
+Stores are written to the memory at commit and their lines are snooped.
+
+A load whose PC lies in ``+untrusted_lo`` to ``+untrusted_hi`` and whose
+``taint`` is clear is reported on the load classification port after a
+random delay. Wrong-path loads in that range are reported at random as well. The trace carries no load addresses, so the PC stands for the
+address.
+
+3.2 L2 and walker
+-----------------
+
+The L2 model answers a request after 20 cycles or more, takes the line from
+the memory when it accepts the request, and returns two beats of each ID,
+beat 0 first, interleaved at random across IDs. A line outside the memory
+fails. Snoops come from committed stores, at a random rate on pending or
+recent lines, and around each redirect for the lines of ``+snoop_range``.
+
+The walker model walks Sv39 and Sv48 tables in the memory at response time.
+It returns the leaf for the unit to check, a page fault for an invalid PTE,
+a PTE with W and not R, a set reserved bit, or a walk without a leaf, and an
+access fault for a PTE address outside the memory.
+
+3.3 Knobs
+---------
+
+The knobs are plusargs, listed in the following table with their defaults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Knob
+     - Default
+     - Meaning
+   * - ``uop_ready``, ``l2_ready``, ``walk_ready``
+     - 80
+     - percent of cycles with the ready high
+   * - ``l2_rsp``
+     - 80
+     - percent of cycles with a response beat when one is due
+   * - ``l2_lat_min``, ``l2_lat_max``
+     - 20, 60
+     - L2 latency in cycles
+   * - ``walk_lat_max``
+     - 30
+     - walker latency in cycles
+   * - ``resolve_max``
+     - 30
+     - longest delay from acceptance to resolution
+   * - ``commit_min``, ``commit_max``
+     - 2, 40
+     - delay from acceptance to commit
+   * - ``l2_err_rate``
+     - 0
+     - failed L2 responses per thousand
+   * - ``l2_err_line``
+     - none
+     - a line that fails every response until its retry
+   * - ``l2_err_first``, ``l2_err_first2``
+     - none
+     - ranges whose lines fail their first response only
+   * - ``l2_err_beats``
+     - random
+     - beats that carry ``error`` (1 beat 0, 2 beat 1, 3 both)
+   * - ``snoop_rate``
+     - 0
+     - random snoops per thousand cycles
+   * - ``snoop_range``
+     - none
+     - lines snooped around each redirect
+   * - ``untrusted_lo``, ``untrusted_hi``
+     - none
+     - PC range of untrusted loads
+   * - ``pair_resolve``
+     - 0
+     - hold a due resolution up to 8 cycles for a second one
+   * - ``pair_mistaint``
+     - 0
+     - send a younger mispredict with every mistaint
+   * - ``stall_at``, ``stall_len``
+     - none
+     - hold commit for a number of cycles at a PC
+   * - ``interrupt_rate``
+     - 0
+     - interrupts per thousand cycles, at most one per commit
+   * - ``csr_rate``
+     - 0
+     - random CSR reads per thousand cycles, one of them to an unused
+       address
+   * - ``switch_rate``
+     - 0
+     - policy CSR writes per thousand commits, each followed by a refetch
+   * - ``sfence_addr``, ``sfence_asid``
+     - none, 0
+     - operands sent with ``sfence.vma`` when its ``rs1`` or ``rs2`` is not
+       x0
+   * - ``reset_at``
+     - none
+     - assert reset again at that cycle
+   * - ``first_cycle``
+     - 0
+     - CSR reads and a snoop in the first cycle after reset
+   * - ``figure``
+     - none
+     - ``legacy_ipc`` or ``mispredict_latency``
+   * - ``require``
+     - none
+     - cover points that must be hit, separated by commas
+   * - ``watchdog``
+     - 20,000
+     - cycles without commit progress that fail the run
+   * - ``verbose``
+     - 0
+     - print every redirect that the back end takes
+
+4 Checks
+========
+
+The checks are listed in the following table. A failed check prints a line
+starting ``ERROR`` with the cycle, and a mismatch also prints the expected and
+the seen micro-op and ends the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - Correct-path order
+     - every correct-path micro-op equals the next expected one, so none is
+       lost or duplicated across any sequence of redirects
+   * - Prediction fields
+     - see section 2.2
+   * - Exception stop
+     - no micro-op follows an exception micro-op until a redirect
+   * - L2 error
+     - an access fault the trace does not hold is taken only at an
+       instruction of a line that failed, with the ``tval`` of the
+       Interface Specification, section 4.6, and no micro-op of a line that
+       fails every response is delivered before its retry
+   * - Snoop
+     - a correct-path micro-op from a line that was snooped before the last
+       back-end redirect comes only after a new L2 request for the line
+       (every micro-op after a redirect was looked up after it)
+   * - Cache maintenance
+     - a correct-path micro-op after ``fence.i`` or ``sfence.vma`` comes from
+       a line requested from the L2 after that trap
+   * - CSR port
+     - ``csr_req_ready_o`` is high out of reset, a response follows one
+       cycle after each request, reads return the modelled value, other
+       addresses give ``error``
+   * - Reset
+     - every valid and ready output is low in reset
+   * - Start
+     - no micro-op, L2 request or walk before the first trap
+   * - Bundle
+     - lanes are filled from lane 0, and a bundle, an L2 request or a walk
+       request that waits for its ready does not change without a redirect
+   * - L2 IDs
+     - no request uses an ID whose last beat has not been sent
+   * - Walker
+     - one walk at a time, in Sv39 or Sv48
+   * - Fence invariant
+     - every load with a tainted address under an active policy has a fence
+       between it and each older unresolved branch
+   * - Watchdog
+     - commit progresses at least every ``watchdog`` cycles
+   * - Cover points
+     - every point in ``require`` is hit
+
+5 Tests
+=======
+
+The top-level tests are registered in ``dv/top/tests.mk`` and run by
+``make test``. Each depends on the program build of its program, and every
+test keeps the default backpressure on every port unless its knobs say
+otherwise. The directed tests are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 54
+
+   * - Test
+     - Program
+     - Covers (required cover points)
+   * - ``top_legacy_ipc``
+     - ``straight_line``
+     - legacy decode throughput, back end always ready
+   * - ``top_mispredict_latency``
+     - ``mispredict_loop``
+     - decode-path mispredict latency, back end always ready
+   * - ``top_page_cross_itlb_miss``
+     - ``page_cross_itlb``
+     - instruction across a page with an ITLB miss on its second half
+       (``page_cross_translated``, ``walk_sv39``)
+   * - ``top_page_cross_fault``
+     - ``page_cross_fault``
+     - page fault on the second half (``fetch_exception_12``)
+   * - ``top_page_faults``
+     - ``page_faults``
+     - page and access faults (``fetch_exception_12``,
+       ``fetch_exception_1``)
+   * - ``top_fence_i_smc``
+     - ``fence_i_smc``
+     - self-modifying code (``fence_i``, ``snoop_store``)
+   * - ``top_sfence_remap``
+     - ``sfence_remap``
+     - remapped code after ``sfence.vma``, the address operand sent for
+       ``window`` (``sfence_vma``, ``sfence_vma_addr``, ``walk_sv39``)
+   * - ``top_ecall_roundtrip``
+     - ``ecall_roundtrip``
+     - traps and returns across privileges
+   * - ``top_fusion_pairs``
+     - ``fusion_pairs``
+     - fused pairs and near misses (``fused``)
+   * - ``top_policy_csr``
+     - ``policy_csr``
+     - policy CSR writes, refetch, trap-argument taint (``csr_write``)
+   * - ``top_dr5_l2_error``
+     - ``l2_error_lines``
+     - first-response errors on wrong-path and prefetched lines, and a
+       correct-path line retried (``l2_error_first_request``,
+       ``l2_error_fault``, ``l2_error_retry``)
+   * - ``top_l2_error_second_beat``
+     - ``straight_line``
+     - the line at ``body+169e``, whose beat 1 fails (``l2_error_fault``,
+       ``l2_error_retry``)
+   * - ``top_dr2_full_ftq``
+     - ``ftq_full``
+     - redirect in the youngest entry of a full FTQ behind a commit stall
+       that starts at ``chain+1b0``, where the FTQ fills up to the final
+       branch of the chain (``redirect_full_ftq``)
+   * - ``top_dr11_fills_at_redirect``
+     - ``redirect_fills``
+     - fills and snoops pending at a redirect (``redirect_fills_snoops``,
+       ``snoop_pending_miss``)
+   * - ``top_two_lanes``
+     - ``rand_branch_1``
+     - two resolutions in one cycle (``two_lanes``,
+       ``two_lanes_mispredict``)
+   * - ``top_mistaint_mispredict``
+     - ``rand_mixed_1``
+     - a mistaint and a younger mispredict in one cycle
+       (``mistaint_with_younger_mispredict``, ``replayed_load``)
+   * - ``top_mistaint_interrupt``
+     - ``ecall_roundtrip``
+     - mistaints of consecutive loads with interrupts at the head (seed 92,
+       ``replayed_load``, ``interrupt_at_head``)
+   * - ``top_reset_mid_traffic``
+     - ``rand_mixed_2``
+     - reset in mid-traffic, then the program from the start
+       (``reset_in_traffic``)
+   * - ``top_first_cycle``
+     - ``ecall_roundtrip``
+     - trap, CSR requests and a snoop in the first cycle after both resets
+       (``start_trap_first_cycle``, ``csr_first_cycle``,
+       ``snoop_first_cycle``)
+
+The random programs of the program generator run as ``top_rand_PROFILE_SEED``
+for the profiles ``branch``, ``mixed``, ``fusion``, ``cross``, ``trap`` and
+``illegal`` and the seeds 1 to 3. The knobs by seed are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Seed
+     - Knobs
+   * - 1
+     - default backpressure, ``snoop_rate=10``, ``interrupt_rate=5``,
+       ``csr_rate=5``
+   * - 2
+     - ready 40% on the micro-op, L2 and walker ports, beats 50%,
+       ``pair_resolve``
+   * - 3
+     - ``l2_err_rate=30``, ``snoop_rate=40``, L2 latency up to 100,
+       ``switch_rate=10``
+
+The 37 tests take about 7 seconds of wall time on 8 cores.
+
+6 Cover Points
+==============
+
+The cover points are counted by the models and printed at the end of every
+run. The following table lists those that tests require.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cover point
+     - Event
+   * - ``page_cross_translated``
+     - a correct-path instruction across a page boundary under translation
+   * - ``walk_sv39``, ``walk_sv48``
+     - a walk in that mode
+   * - ``fetch_exception_1``, ``fetch_exception_12``
+     - a trap at an expected fetch-fault micro-op
+   * - ``fence_i``, ``sfence_vma``, ``csr_write``
+     - the trap or request was sent
+   * - ``snoop_store``
+     - a snoop of a line written by a committed store
+   * - ``fused``
+     - a fused micro-op matched
+   * - ``l2_error_first_request``
+     - a first response failed in an ``l2_err_first`` range
+   * - ``l2_error_fault``, ``l2_error_retry``
+     - an access fault of an injected error, and its retry
+   * - ``redirect_full_ftq``
+     - a mispredict in the youngest entry while the held micro-ops span all
+       24 FTQ entries
+   * - ``redirect_fills_snoops``
+     - a redirect with L2 requests pending and a snoop waiting
+   * - ``snoop_pending_miss``
+     - a snoop of a line with a pending request
+   * - ``two_lanes``, ``two_lanes_mispredict``
+     - both lanes valid in one cycle, and both mispredicting
+   * - ``mistaint_with_younger_mispredict``
+     - a mistaint that wins over a younger mispredict in the same cycle
+   * - ``replayed_load``
+     - a replayed load matched with ``taint`` set
+   * - ``reset_in_traffic``
+     - a reset after the first trap
+   * - ``start_trap_first_cycle``, ``csr_first_cycle``, ``snoop_first_cycle``
+     - a transfer on that port in the first cycle after reset
+
+7 Figures
+=========
+
+The figures are printed as ``FIGURE`` lines and fail their test when they
+miss the target of the Interface Specification, section 11. The legacy
+figure counts instructions (a fused pair as two) from the first to the last
+micro-op between the start and stop marks of ``straight_line``, which bracket
+its second pass. The latency figure is the largest over the mispredicts of
+``mispredict_loop`` after the first 8. The values in the following table were
+measured with the design as integrated when this plan was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 14 14 40
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - ``legacy_ipc``
+     - 3.5
+     - 4.00
+     - ``make test-top_legacy_ipc``
+   * - ``mispredict_latency_decode``
+     - 12
+     - 8
+     - ``make test-top_mispredict_latency``
+
+8 Open Failures
+===============
+
+The failures found by these tests are listed in the following table, and the
+tests that show them stay in the list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Failure
+     - Tests that show it first
+   * - Taint is not propagated from a replayed load or from trap arguments
+       to later micro-ops (Interface Specification, section 7)
+     - ``top_mistaint_mispredict``, ``top_policy_csr``
+   * - A load replayed after a mistaint comes back with ``taint`` clear
+       (after an earlier interrupt at the head)
+     - ``top_mistaint_interrupt``
+   * - A line whose beat 1 fails still delivers the instructions of beat 0,
+       and an instruction across the two beats gets the beat 1 address as
+       ``tval``
+     - ``top_l2_error_second_beat``
+
+9 Not Covered Yet
+=================
+
+The following are not checked by the top-level tests yet:
+
+- landing pads, because ``state_i`` keeps every landing-pad enable low;
+- deferred fill, because no check compares cache contents with a run
+  without the squashed path;
+- selective ``sfence.vma`` by ASID, because the trace holds no register
+  values, so operands are sent only where a knob names them;
+- interrupts at positions other than the head or the youngest committed
+  micro-op, which the back end never picks;
+- load addresses, which the trace does not hold, so load classification uses
+  the PC;
+- the micro-op cache figure and the taint-policy throughput figure of the
+  Interface Specification, section 11;
+- that the access fault of a failed line is at the first instruction fetched
+  from it, except for the line of ``l2_err_line``;
+- Sv48 and walker access faults, which no program reaches;
+- the fence checks are in place but vacuous until the unit places fences.

@@ -1,0 +1,1324 @@
+// =============================================================================
+// tb_gz_backend.sv: back-end model, matcher and commit
+// =============================================================================
+
+module tb_gz_backend
+  import gz_pkg::*;
+  import gz_tb_pkg::*;
+  import gz_ref_model_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  gz_bundle_t                 uop_i,
+    output logic                       uop_ready_o,
+    output gz_resolve_t [ResolveW-1:0] resolve_o,
+    output gz_mistaint_t               mistaint_o,
+    output gz_commit_t                 commit_o,
+    output gz_trap_t                   trap_o,
+    output gz_csr_req_t                csr_req_o,
+    input  logic                       csr_req_ready_i,
+    input  gz_csr_rsp_t                csr_rsp_i,
+    output gz_state_t                  state_o,
+    output logic                       redirect_o,
+    output logic                       started_o,
+    output logic                       done_o
+);
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+
+  // slli x0, x0, 1 and slli x0, x0, 2 bracket a measured region
+  localparam logic [31:0] MarkStart = 32'h0010_1013;
+  localparam logic [31:0] MarkStop  = 32'h0020_1013;
+
+  // path state before or after one micro-op
+  typedef struct {
+    bit            correct;
+    bit            after_exception;
+    int            exp;
+    int            replay_exp;
+    gz_ref_state_t state;
+    logic [63:0]   seen_taint;
+  } path_t;
+
+  typedef enum int {
+    RetireNone,
+    RetireTrace,
+    RetryFault
+  } retire_e;
+
+  typedef struct {
+    longint unsigned id;
+    gz_uop_t         uop;
+    bit              correct;
+    bit              is_fence;
+    int              exp;
+    retire_e         special;
+    bit              branch;
+    bit              resolved;
+    bit              resolve_presented;
+    longint unsigned resolve_at;
+    gz_cfi_e         resolve_kind;
+    bit              resolve_taken;
+    logic [63:0]     resolve_target;
+    bit              resolve_mispredict;
+    bit              mistaint_plan;
+    bit              mistaint_presented;
+    longint unsigned mistaint_at;
+    longint unsigned commit_at;
+    longint unsigned accepted_at;
+    bit              csr_sent;
+    bit              refetch_checked;
+    bit              refetch_injected;
+    path_t           path_before;
+    path_t           path_after;
+  } rob_entry_t;
+
+  typedef struct {
+    bit          valid;
+    logic [63:0] rdata;
+    bit          error;
+    bit          check_data;
+  } csr_expect_t;
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  gz_ref_model     ref_model;
+  rob_entry_t      rob[$];
+  path_t           path;
+  longint unsigned next_id;
+  gz_priv_e        priv;
+  logic [63:0]     policy;
+  logic [63:0]     domain;
+  logic [63:0]     taint_args;
+  gz_ftq_idx_t     commit_ptr;
+  int              committed;
+  bit              started;
+  bit              finished;
+  bit              run_loaded;
+  longint unsigned last_progress;
+  longint unsigned start_cycle;
+  int unsigned     resets_done;
+
+  // presented reports, by entry id
+  bit              trap_pending;
+  longint unsigned trap_id;
+  bit              trap_is_start;
+  bit              trap_is_interrupt;
+  bit              last_valid;
+  int              interrupt_commits;
+  gz_pos_t         last_pos;
+  bit              resolve_valid[ResolveW];
+  longint unsigned resolve_id[ResolveW];
+  bit              mistaint_valid;
+  longint unsigned mistaint_id;
+
+  gz_csr_req_t     csr_queue[$];
+
+  // outputs for the next cycle
+  logic            ready_reg;
+  gz_resolve_t     resolve_reg[ResolveW];
+  gz_mistaint_t    mistaint_reg;
+  gz_commit_t      commit_reg;
+  gz_trap_t        trap_reg;
+  gz_csr_req_t     csr_reg;
+  gz_state_t       state_reg;
+  csr_expect_t     csr_rsp_due;
+  int              csr_outstanding;
+
+  // knobs
+  int unsigned     ready_percent;
+  int unsigned     resolve_max;
+  int unsigned     commit_min;
+  int unsigned     commit_max;
+  int unsigned     watchdog;
+  longint unsigned max_cycles;
+  logic [63:0]     untrusted_low;
+  logic [63:0]     untrusted_high;
+  bit              pair_resolve;
+  bit              pair_mistaint;
+  longint unsigned stall_from;
+  longint unsigned stall_length;
+  int unsigned     start_delay;
+  bit              first_cycle;
+  int unsigned     interrupt_rate;
+  int unsigned     csr_rate;
+  int unsigned     switch_rate;
+  bit              verbose;
+  longint unsigned last_redirect;
+  longint unsigned last_flush;
+  bit              sfence_addr_known;
+  logic [63:0]     sfence_addr;
+  int unsigned     sfence_asid;
+  logic [63:0]     snoop_low;
+  logic [63:0]     snoop_high;
+  logic [63:0]     stall_pc;
+  bit              stall_at_pc;
+  string           required;
+  string           figure;
+  logic [63:0]     measure_low;
+  logic [63:0]     measure_high;
+  int unsigned     ipc_target;
+  int unsigned     latency_target;
+
+  // figures
+  int              region_pass;
+  bit              region_inside;
+  longint unsigned pass_first;
+  longint unsigned pass_last;
+  int unsigned     pass_instrs;
+  bit              latency_open;
+  longint unsigned latency_start;
+  int unsigned     latency_seen;
+  int unsigned     latency_skip;
+  int unsigned     latency_max;
+  int unsigned     latency_count;
+  int unsigned     mispredicts;
+
+  // ===========================================================================
+  // Set-up
+  // ===========================================================================
+
+  initial begin
+    string prog;
+    string trace_path;
+    string image_path;
+    int unsigned seed;
+
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    ready_percent  = knob("uop_ready", 80);
+    resolve_max    = knob("resolve_max", 30);
+    commit_min     = knob("commit_min", 2);
+    commit_max     = knob("commit_max", 40);
+    watchdog       = knob("watchdog", 20000);
+    max_cycles     = knob("max_cycles", 2000000);
+    untrusted_low  = knob_hex("untrusted_lo", 64'd0);
+    untrusted_high = knob_hex("untrusted_hi", 64'd0);
+    pair_resolve   = knob("pair_resolve", 0) != 0;
+    pair_mistaint  = knob("pair_mistaint", 0) != 0;
+    stall_from     = knob("stall_from", 0);
+    if (stall_from == 0) stall_from = 64'hFFFF_FFFF_FFFF_0000;
+    stall_length   = knob("stall_len", 0);
+    start_delay    = knob("start_delay", 0);
+    first_cycle    = knob("first_cycle", 0) != 0;
+    interrupt_rate = knob("interrupt_rate", 0);
+    csr_rate       = knob("csr_rate", 0);
+    switch_rate    = knob("switch_rate", 0);
+    verbose        = knob("verbose", 0) != 0;
+    sfence_addr_known = knob_address("sfence_addr", sfence_addr);
+    sfence_asid    = knob("sfence_asid", 0);
+    void'(knob_range("snoop_range", snoop_low, snoop_high));
+    stall_at_pc    = knob_address("stall_at", stall_pc);
+    measure_low    = knob_hex("measure_lo", 64'd0);
+    measure_high   = knob_hex("measure_hi", 64'd0);
+    ipc_target     = knob("ipc_target", 350);
+    latency_target = knob("latency_target", 12);
+    latency_skip   = knob("latency_skip", 8);
+    if (!$value$plusargs("require=%s", required)) required = "";
+    if (!$value$plusargs("figure=%s", figure)) figure = "";
+
+    ref_model = new();
+    run_loaded = 0;
+    if (!$value$plusargs("prog=%s", prog)) begin
+      fail("no program given (+prog=DIR)");
+    end else begin
+      image_path = {prog, "/image.hex"};
+      trace_path = {prog, "/trace.txt"};
+      $readmemh(image_path, memory);
+      run_loaded = ref_model.load(trace_path);
+      if (run_loaded && ref_model.entries.size() == 0) begin
+        fail("trace holds no instruction");
+        run_loaded = 0;
+      end
+      $display("back end: %0d expected micro-ops from %s", ref_model.entries.size(), trace_path);
+    end
+  end
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  function automatic int find(input longint unsigned id);
+    foreach (rob[index]) if (rob[index].id == id) return index;
+    return -1;
+  endfunction
+
+  function automatic logic [63:0] predicted_next(input gz_uop_t uop);
+    return uop.pred_taken ? uop.pred_target : uop.pc + 64'(uop.len);
+  endfunction
+
+  function automatic bit untrusted(input logic [63:0] pc);
+    return pc >= untrusted_low && pc < untrusted_high;
+  endfunction
+
+  function automatic logic seen_taint(input logic [63:0] map, input gz_reg_t register);
+    if (!register.valid) return 1'b0;
+    if (register.fp) return map[32+register.idx];
+    return register.idx != 0 && map[register.idx];
+  endfunction
+
+  function automatic void policy_write(input logic [11:0] addr, input logic [63:0] data);
+    case (addr)
+      CsrPolicy: begin
+        for (int field = 0; field < 3; field++)
+          if (data[2*field+:2] != 2'd3) policy[2*field+:2] = data[2*field+:2];
+        policy[8]  = data[8];
+        policy[9]  = data[9];
+        policy[16] = data[16];
+        policy[24] = data[24];
+        policy[25] = data[25];
+      end
+      CsrDomain:   domain = {60'd0, data[3:0]};
+      CsrTaintArg: taint_args = {32'd0, data[31:1], 1'b0};
+      default:     ;
+    endcase
+  endfunction
+
+  function automatic csr_expect_t policy_read(input logic [11:0] addr);
+    csr_expect_t wanted;
+    wanted = '{valid: 1, rdata: 64'd0, error: 0, check_data: 1};
+    case (addr)
+      CsrPolicy:   wanted.rdata = policy;
+      CsrDomain:   wanted.rdata = domain;
+      CsrTaintArg: wanted.rdata = taint_args;
+      CsrFlush:    wanted.rdata = 64'd0;
+      default:     wanted.error = 1;
+    endcase
+    return wanted;
+  endfunction
+
+  function automatic void finish_run(input string reason);
+    if (finished) return;
+    finished = 1;
+    if (reason != "") fail(reason);
+    report();
+  endfunction
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  function automatic void reset_model();
+    rob.delete();
+    csr_queue.delete();
+    csr_rsp_due = '{valid: 0, rdata: 0, error: 0, check_data: 0};
+    csr_outstanding = 0;
+    path = '{correct: 1, after_exception: 0, exp: 0, replay_exp: -1, state: '0, seen_taint: '0};
+    priv = PrivM;
+    policy = 64'h0001_0000;
+    domain = 64'd0;
+    taint_args = 64'h0003_FC00;
+    commit_ptr = '0;
+    committed = 0;
+    started = 0;
+    trap_pending = 0;
+    trap_is_start = 0;
+    trap_is_interrupt = 0;
+    last_valid = 0;
+    interrupt_commits = -1;
+    mistaint_valid = 0;
+    last_redirect = 0;
+    last_flush = 0;
+    for (int lane = 0; lane < ResolveW; lane++) resolve_valid[lane] = 0;
+    region_pass = 0;
+    region_inside = 0;
+    pass_instrs = 0;
+    latency_open = 0;
+    latency_seen = 0;
+    mem_restore();
+    snoop_queue.delete();
+    l2_immune.delete();
+  endfunction
+
+  // ===========================================================================
+  // Matching
+  // ===========================================================================
+
+  function automatic bit same_fields(input gz_uop_t seen, input gz_uop_t wanted,
+                                     input bit check_rvc, input bit check_taint);
+    return seen.pc == wanted.pc && seen.instr == wanted.instr && (!check_rvc || seen.rvc == wanted.rvc) &&
+        seen.fused == wanted.fused && seen.len == wanted.len && seen.op == wanted.op &&
+        seen.rd == wanted.rd && seen.rs1 == wanted.rs1 && seen.rs2 == wanted.rs2 &&
+        seen.rs3 == wanted.rs3 && seen.imm == wanted.imm && seen.rm == wanted.rm &&
+        seen.aq == wanted.aq && seen.rl == wanted.rl && (!check_taint || seen.taint == wanted.taint) &&
+        seen.exc_valid == wanted.exc_valid && seen.exc_cause == wanted.exc_cause &&
+        seen.exc_tval == wanted.exc_tval;
+  endfunction
+
+  function automatic void mismatch(input gz_uop_t seen, input gz_uop_t wanted, input string what,
+                                   input int exp);
+    fail($sformatf("%s at expected micro-op %0d (trace line %0d)", what, exp,
+                   ref_model.entries[exp].line));
+    $display("  expected: %s", uop_text(wanted));
+    $display("  seen:     %s pos=%0d/%0d pred=%0d/%h", uop_text(seen), seen.pos.ftq_idx,
+             seen.pos.offset, seen.pred_taken, seen.pred_target);
+    $display("  L2 errors on the line of pc %h: %0d, on the next line: %0d",
+               ref_model.entries[exp].paddr, l2_errors.exists(ref_model.entries[exp].paddr[55:6]),
+               l2_errors.exists(ref_model.entries[exp].paddr[55:6] + 1));
+    finish_run("");
+  endfunction
+
+  // L2 error on the line of an expected instruction, seen as an access fault
+  function automatic bit retry_fault(input gz_uop_t seen, input gz_ref_entry_t entry);
+    logic [63:0] line_end;
+    if (!seen.exc_valid || seen.exc_cause != CauseFetchAccess || seen.op != OpException ||
+        seen.pc != entry.uop.pc || seen.instr != 0 || seen.len != 0)
+      return 0;
+    if (entry.uop.exc_valid && entry.uop.exc_cause == CauseFetchAccess) return 0;
+    line_end = {entry.uop.pc[63:6], 6'd0} + 64;
+    if (entry.paddr_ok && seen.exc_tval == entry.uop.pc && l2_errors.exists(entry.paddr[55:6]))
+      return 1;
+    if (entry.crosses_line && entry.paddr_second_ok && seen.exc_tval == line_end &&
+        l2_errors.exists(entry.paddr_second[55:6]))
+      return 1;
+    return 0;
+  endfunction
+
+  // Every micro-op accepted after a back-end redirect was looked up after
+  // it, because all older ones were delivered before the redirect named a
+  // position. A line snooped before that redirect must then miss and be
+  // requested again before it is used.
+  function automatic bit snooped_line_used(input logic [49:0] line);
+    return snoop_time.exists(line) && last_redirect > snoop_time[line];
+  endfunction
+
+  // after fence.i or sfence.vma every line is fetched from the L2 again
+  function automatic bit flushed_line_used(input logic [49:0] line);
+    return last_flush != 0 && (!request_time.exists(line) || request_time[line] <= last_flush);
+  endfunction
+
+  function automatic void schedule_resolve(inout rob_entry_t entry, input bit taken,
+                                           input logic [63:0] target, input gz_cfi_e kind);
+    entry.branch = 1;
+    entry.resolve_kind = kind;
+    entry.resolve_taken = taken;
+    entry.resolve_target = target;
+    entry.resolve_mispredict = target != predicted_next(entry.uop);
+    entry.resolve_at = cycle + range(1, resolve_max);
+  endfunction
+
+  function automatic void accept_wrong(inout rob_entry_t entry);
+    gz_uop_t uop;
+    uop = entry.uop;
+    entry.correct = 0;
+    entry.exp = -1;
+    if (uop.exc_valid) begin
+      path.after_exception = 1;
+      return;
+    end
+    if (op_is_load(uop.op) && !uop.taint && untrusted(uop.pc) && chance(50)) begin
+      entry.mistaint_plan = 1;
+      entry.mistaint_at = cycle + range(1, resolve_max);
+    end
+    if (op_is_cond(uop.op)) begin
+      bit taken;
+      taken = chance(50);
+      schedule_resolve(entry, taken, taken ? uop.pc + uop.imm : uop.pc + 64'(uop.len), CfiCond);
+    end else if (op_is_reg_jump(uop.op)) begin
+      logic [63:0] target;
+      target = chance(50) ? predicted_next(uop) :
+          {uop.pc[63:7], 7'd0} + 64'(2 * ($urandom % 64));
+      schedule_resolve(entry, 1, target, jump_kind(uop));
+    end
+  endfunction
+
+  function automatic void accept_correct(inout rob_entry_t entry);
+    gz_ref_entry_t expect_entry;
+    gz_ref_state_t state;
+    gz_fence_e fence;
+    logic taint;
+    gz_uop_t wanted;
+    bit replay;
+    bit check_rvc;
+    bit check_taint;
+
+    expect_entry = ref_model.entries[path.exp];
+    replay = path.replay_exp == path.exp;
+    state = path.state;
+    ref_model.step(expect_entry.uop, expect_entry.priv, policy, replay, state, fence, taint);
+    entry.exp = path.exp;
+    entry.correct = 1;
+
+    // fence before a tainted load or jump
+    if (fence != FenceOff) begin
+      wanted = '0;
+      wanted.pc = expect_entry.uop.pc;
+      wanted.op = (fence == FenceSerial) ? OpFenceSerial : OpFenceNoAlloc;
+      if (!same_fields(entry.uop, wanted, 0, 0)) begin
+        mismatch(entry.uop, wanted, "fence expected", path.exp);
+        return;
+      end
+      entry.is_fence = 1;
+      path.state.block_fence = fence;
+      cover_hit("fence_matched");
+      return;
+    end
+
+    // access fault from an injected L2 error, retried at its own PC
+    if (retry_fault(entry.uop, expect_entry)) begin
+      entry.special = RetryFault;
+      path.correct = 0;
+      path.after_exception = 1;
+      cover_hit("l2_error_fault");
+      return;
+    end
+
+    wanted = expect_entry.uop;
+    wanted.taint = taint;
+    check_rvc = !(wanted.exc_valid && wanted.exc_cause != CauseIllegal);
+    check_taint = !wanted.exc_valid;
+    if (!same_fields(entry.uop, wanted, check_rvc, check_taint)) begin
+      mismatch(entry.uop, wanted, replay ? "replayed load differs" : "micro-op differs", path.exp);
+      return;
+    end
+    if (!entry.uop.pred_taken && entry.uop.pred_target != 0) begin
+      mismatch(entry.uop, wanted, "pred_target not zero without pred_taken", path.exp);
+      return;
+    end
+    // a snooped or flushed line is fetched again before it is used
+    if (!expect_entry.uop.exc_valid && expect_entry.paddr_ok) begin
+      if (snooped_line_used(expect_entry.paddr[55:6]) ||
+          (expect_entry.crosses_line && expect_entry.paddr_second_ok &&
+           snooped_line_used(expect_entry.paddr_second[55:6]))) begin
+        mismatch(entry.uop, wanted, "micro-op from a snooped line that was not requested again", path.exp);
+        return;
+      end
+      if (flushed_line_used(expect_entry.paddr[55:6]) ||
+          (expect_entry.crosses_line && expect_entry.paddr_second_ok &&
+           flushed_line_used(expect_entry.paddr_second[55:6]))) begin
+        mismatch(entry.uop, wanted, "micro-op from a line not requested again after fence.i or sfence.vma",
+                 path.exp);
+        return;
+      end
+    end
+
+    // nothing of a failed line may be delivered before its retry
+    if (l2_poison_valid && !l2_immune.exists(l2_poison_line) && !expect_entry.uop.exc_valid &&
+        ((expect_entry.paddr_ok && expect_entry.paddr[55:6] == l2_poison_line) ||
+         (expect_entry.crosses_line && expect_entry.paddr_second_ok &&
+          expect_entry.paddr_second[55:6] == l2_poison_line))) begin
+      mismatch(entry.uop, wanted, "micro-op delivered from a line whose L2 response failed", path.exp);
+      return;
+    end
+    if (replay) path.replay_exp = -1;
+    path.state = state;
+    path.exp++;
+    entry.special = RetireTrace;
+
+    // outcome from the trace
+    if (expect_entry.is_branch) begin
+      logic [63:0] target;
+      target = expect_entry.next_known ? expect_entry.next_pc : predicted_next(entry.uop);
+      schedule_resolve(entry, expect_entry.cfi != CfiCond ||
+                       target != entry.uop.pc + 64'(entry.uop.len), target, expect_entry.cfi);
+      if (entry.resolve_mispredict) begin
+        path.correct = 0;
+        snoop_around(2);
+      end
+      if (op_is_cond(entry.uop.op) && entry.resolve_taken) cover_hit("branch_taken");
+    end else if (expect_entry.action == ActNone && expect_entry.next_known &&
+                 !wanted.exc_valid && predicted_next(entry.uop) != expect_entry.next_pc) begin
+      mismatch(entry.uop, wanted, $sformatf("predicted next PC %h, trace goes to %h",
+               predicted_next(entry.uop), expect_entry.next_pc), path.exp - 1);
+      return;
+    end
+
+    // untrusted load with a clear taint
+    if (expect_entry.is_load && !entry.uop.taint && untrusted(entry.uop.pc)) begin
+      entry.mistaint_plan = 1;
+      entry.mistaint_at = cycle + range(1, resolve_max);
+      path.correct = 0;
+    end
+    if (replay) cover_hit("replayed_load");
+    if (stall_at_pc && entry.uop.pc == stall_pc && !stalled()) begin
+      stall_from = cycle;
+      cover_hit("commit_stall");
+    end
+
+    if (expect_entry.action != ActNone || wanted.exc_valid) path.correct = 0;
+    if (wanted.exc_valid) path.after_exception = 1;
+    if (expect_entry.crosses_line && expect_entry.uop.pc[11:0] >= 12'hFFE &&
+        expect_entry.priv != PrivM)
+      cover_hit("page_cross_translated");
+    if (expect_entry.crosses_line) cover_hit("line_cross");
+    if (entry.uop.fused) cover_hit("fused");
+    if (entry.uop.rvc) cover_hit("compressed");
+  endfunction
+
+  function automatic void accept(input gz_uop_t uop);
+    rob_entry_t entry;
+
+    if (path.after_exception) begin
+      fail($sformatf("micro-op after an exception micro-op without a redirect: %s pos=%0d/%0d",
+                     uop_text(uop), uop.pos.ftq_idx, uop.pos.offset));
+      if (rob.size() > 0)
+        $display("  previous: %s pos=%0d/%0d accepted in cycle %0d", uop_text(rob[$].uop),
+                 rob[$].uop.pos.ftq_idx, rob[$].uop.pos.offset, rob[$].accepted_at);
+      finish_run("");
+      return;
+    end
+    entry = '{id: next_id++, uop: uop, correct: 0, is_fence: 0, exp: -1, special: RetireNone,
+              branch: 0, resolved: 0, resolve_presented: 0, resolve_at: 0, resolve_kind: CfiNone,
+              resolve_taken: 0, resolve_target: 0, resolve_mispredict: 0, mistaint_plan: 0,
+              mistaint_presented: 0, mistaint_at: 0, commit_at: cycle + range(commit_min, commit_max),
+              accepted_at: cycle, csr_sent: 0, refetch_checked: 0, refetch_injected: 0, path_before: path, path_after: path};
+
+    // fence invariant, on every path
+    if (op_is_load(uop.op) && !uop.exc_valid && seen_taint(path.seen_taint, uop.rs1) &&
+        fence_kind(policy, priv) != FenceOff) begin
+      bit fenced;
+      fenced = 0;
+      for (int index = rob.size() - 1; index >= 0; index--) begin
+        if (rob[index].uop.op inside {OpFenceNoAlloc, OpFenceSerial}) fenced = 1;
+        if (rob[index].branch && !rob[index].resolved && !fenced) begin
+          fail($sformatf("load at %h with a tainted address has no fence after the unresolved branch at %h",
+                         uop.pc, rob[index].uop.pc));
+          break;
+        end
+      end
+    end
+
+    if (path.correct && path.exp < ref_model.entries.size()) begin
+      accept_correct(entry);
+      if (finished) return;
+      if (latency_open && entry.correct) begin
+        int unsigned latency;
+        latency = int'(cycle - latency_start);
+        latency_open = 0;
+        latency_seen++;
+        if (figure == "mispredict_latency" && latency_seen > latency_skip) begin
+          latency_count++;
+          if (latency > latency_max) latency_max = latency;
+        end
+      end
+      if (!entry.is_fence) measure(entry.uop);
+    end else begin
+      accept_wrong(entry);
+    end
+
+    if (uop.rd.valid) begin
+      if (uop.rd.fp) path.seen_taint[32+uop.rd.idx] = uop.taint;
+      else if (uop.rd.idx != 0) path.seen_taint[uop.rd.idx] = uop.taint;
+    end
+    entry.path_after = path;
+    if (entry.correct && !entry.is_fence && entry.special == RetireTrace) begin
+      entry.path_after.correct = 1;
+      entry.path_after.after_exception = 0;
+    end
+    rob.push_back(entry);
+  endfunction
+
+  // ===========================================================================
+  // Figures
+  // ===========================================================================
+
+  // The measured region is bracketed by the start and stop marks, or given
+  // by address, in which case its second pass is taken.
+  function automatic void measure(input gz_uop_t uop);
+    bit inside_region;
+    if (measure_high == 0) begin
+      if (uop.instr == MarkStart && region_pass == 0) begin
+        region_pass = 1;
+        return;
+      end
+      if (uop.instr == MarkStop && region_pass == 1) region_pass = 3;
+      if (region_pass != 1) return;
+      if (pass_instrs == 0) pass_first = cycle;
+      pass_last = cycle;
+      pass_instrs += uop.fused ? 2 : 1;
+      return;
+    end
+    inside_region = uop.pc >= measure_low && uop.pc < measure_high;
+    if (inside_region && !region_inside) begin
+      region_pass++;
+      if (region_pass == 2) begin
+        pass_first = cycle;
+        pass_instrs = 0;
+      end
+    end
+    region_inside = inside_region;
+    if (inside_region && region_pass == 2) begin
+      pass_last = cycle;
+      pass_instrs += uop.fused ? 2 : 1;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Redirects
+  // ===========================================================================
+
+  // Cuts the ROB at the oldest redirect presented at this edge.
+  function automatic void take_redirect(input int index, input bit survive, input bit is_mistaint,
+                                        input bit is_interrupt);
+    rob_entry_t entry;
+    int first;
+
+    entry = rob[index];
+    if (survive) begin
+      while (rob.size() > index + 1) void'(rob.pop_back());
+      path = entry.path_after;
+      if (entry.correct) begin
+        path.correct = 1;
+        path.after_exception = 0;
+        path.exp = entry.exp + 1;
+      end
+      path.state.block_fence = FenceOff;
+      return;
+    end
+
+    // the fences placed before it go with it
+    first = index;
+    while (first > 0 && rob[first-1].is_fence && rob[first-1].uop.pos == entry.uop.pos) first--;
+    path = rob[first].path_before;
+    while (rob.size() > first) void'(rob.pop_back());
+    path.after_exception = 0;
+    path.state.block_fence = FenceOff;
+    if (!entry.correct) return;
+    path.correct = 1;
+    // only the instance that follows the mistaint is a replay
+    path.replay_exp = -1;
+    if (is_mistaint) begin
+      path.exp = entry.exp;
+      path.replay_exp = entry.exp;
+    end else if (entry.special == RetryFault || is_interrupt) begin
+      path.exp = entry.exp;
+    end else begin
+      gz_ref_entry_t expect_entry;
+      expect_entry = ref_model.entries[entry.exp];
+      path.exp = entry.exp + 1;
+      gz_ref_model::trap_taint(path.state, expect_entry.priv, expect_entry.trap_priv, policy,
+                               taint_args);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Commit
+  // ===========================================================================
+
+  function automatic void apply_stores(input gz_ref_entry_t expect_entry);
+    for (int s = expect_entry.store_first; s < expect_entry.store_first + expect_entry.store_count; s++) begin
+      gz_ref_store_t store;
+      store = ref_model.stores[s];
+      for (int b = 0; b < store.bytes && b < 8; b++)
+        mem_write8(64'(store.paddr) + b, store.data[8*b+:8]);
+      snoop_queue.push_back(store.paddr[55:6]);
+      if (store.paddr[5:0] + store.bytes > 64) snoop_queue.push_back(store.paddr[55:6] + 1);
+    end
+  endfunction
+
+  function automatic void retire(input rob_entry_t entry);
+    commit_ptr = entry.uop.pos.ftq_idx;
+    last_valid = 1;
+    last_pos = entry.uop.pos;
+    last_progress = cycle;
+    if (entry.is_fence) return;
+    apply_stores(ref_model.entries[entry.exp]);
+    committed++;
+    if (entry.exp == ref_model.entries.size() - 1) done();
+  endfunction
+
+  // snoops of random lines of the snoop range, sent around a redirect
+  function automatic void snoop_around(input int count);
+    int lines;
+    if (snoop_high <= snoop_low) return;
+    lines = int'((snoop_high - snoop_low) >> 6);
+    if (lines == 0) lines = 1;
+    for (int index = 0; index < count; index++)
+      snoop_queue.push_back(snoop_low[55:6] + 50'($urandom % lines));
+  endfunction
+
+  function automatic bit stalled();
+    return stall_length != 0 && cycle >= stall_from && cycle < stall_from + stall_length;
+  endfunction
+
+  // Commits from the head, and prepares the trap of an entry that needs one.
+  function automatic void commit_head();
+    for (int count = 0; count < 8 && rob.size() > 0 && !trap_pending && !finished; count++) begin
+      rob_entry_t head;
+      gz_ref_entry_t expect_entry;
+      head = rob[0];
+      if (!head.correct) begin
+        finish_run($sformatf("testbench: wrong-path micro-op at %h reached the head", head.uop.pc));
+        return;
+      end
+      if (cycle < head.commit_at || (head.branch && !head.resolved) || head.mistaint_plan ||
+          stalled())
+        return;
+      expect_entry = ref_model.entries[head.exp];
+      if (head.is_fence ||
+          (head.special == RetireTrace && expect_entry.action == ActNone && !head.uop.exc_valid)) begin
+        // a domain switch or flush write, then a refetch after this micro-op
+        if (!head.refetch_checked) begin
+          rob[0].refetch_checked = 1;
+          if (switch_rate != 0 && ($urandom % 1000) < switch_rate && !head.is_fence &&
+              expect_entry.next_known) begin
+            rob[0].refetch_injected = 1;
+            case ($urandom % 4)
+              0: csr_queue.push_back('{valid: 1, write: 1, addr: CsrDomain, wdata: 64'($urandom % 16)});
+              1: csr_queue.push_back('{valid: 1, write: 1, addr: CsrFlush, wdata: 64'(range(1, 7))});
+              2: csr_queue.push_back('{valid: 1, write: 1, addr: CsrTaintArg, wdata: {$urandom, $urandom}});
+              default: begin
+                // fence fields stay off (or unchanged) and taint sources
+                // stay clear, so the expected micro-ops do not change
+                logic [63:0] value;
+                value = {$urandom, $urandom};
+                for (int field = 0; field < 3; field++) value[2*field+:2] = chance(50) ? 2'd3 : 2'd0;
+                value[9:8] = 2'd0;
+                csr_queue.push_back('{valid: 1, write: 1, addr: CsrPolicy, wdata: value});
+              end
+            endcase
+          end
+        end
+        if (rob[0].refetch_injected) begin
+          gz_ref_entry_t refetch;
+          if (csr_queue.size() != 0 || csr_outstanding != 0) return;
+          refetch = expect_entry;
+          refetch.action = ActRefetch;
+          refetch.trap_target = expect_entry.next_pc;
+          refetch.trap_priv = expect_entry.priv;
+          refetch.csr_count = 0;
+          start_trap(head, refetch);
+          cover_hit("policy_switch_refetch");
+          return;
+        end
+        retire(head);
+        void'(rob.pop_front());
+        continue;
+      end
+
+      // policy CSR accesses go out ahead of the refetch
+      if (!head.csr_sent) begin
+        rob[0].csr_sent = 1;
+        if (head.special == RetireTrace) queue_csr(expect_entry);
+      end
+      if (csr_queue.size() != 0 || csr_outstanding != 0) return;
+      start_trap(head, expect_entry);
+      return;
+    end
+  endfunction
+
+  function automatic void queue_csr(input gz_ref_entry_t expect_entry);
+    bit written;
+    logic [11:0] addr;
+    written = 0;
+    for (int c = expect_entry.csr_first; c < expect_entry.csr_first + expect_entry.csr_count; c++) begin
+      gz_ref_csr_t write;
+      write = ref_model.csr_writes[c];
+      if (write.csr inside {[12'h5C0 : 12'h5C3]}) begin
+        csr_queue.push_back('{valid: 1, write: 1, addr: write.csr, wdata: write.value});
+        written = 1;
+      end
+    end
+    addr = expect_entry.uop.imm[11:0];
+    if (!written && op_is_csr(expect_entry.uop.op) && addr inside {[12'h5C0 : 12'h5C3]})
+      csr_queue.push_back('{valid: 1, write: 0, addr: addr, wdata: 64'd0});
+  endfunction
+
+  function automatic void start_trap(input rob_entry_t head, input gz_ref_entry_t expect_entry);
+    gz_trap_t trap;
+    trap = '0;
+    trap.valid = 1;
+    trap.pos = head.uop.pos;
+    trap.priv = expect_entry.trap_priv;
+    trap.target = expect_entry.trap_target;
+    if (head.special == RetryFault) begin
+      trap.kind = TrapException;
+      trap.target = expect_entry.uop.pc;
+      trap.priv = expect_entry.priv;
+      if (expect_entry.paddr_ok) l2_immune[expect_entry.paddr[55:6]] = 1;
+      if (expect_entry.crosses_line && expect_entry.paddr_second_ok)
+        l2_immune[expect_entry.paddr_second[55:6]] = 1;
+      cover_hit("l2_error_retry");
+    end else begin
+      case (expect_entry.action)
+        ActInterrupt: trap.kind = TrapInterrupt;
+        ActXret: begin
+          trap.kind = TrapXret;
+          trap.survive = 1;
+        end
+        ActFenceI: begin
+          trap.kind = TrapFenceI;
+          trap.survive = 1;
+          cover_hit("fence_i");
+        end
+        ActSfence: begin
+          trap.kind = TrapSfenceVma;
+          trap.survive = 1;
+          cover_hit("sfence_vma");
+
+          // The trace holds no register values, so operands are sent only
+          // where a knob names them, and a full flush otherwise.
+          if (sfence_addr_known && expect_entry.uop.rs1.idx != 0) begin
+            trap.sfence_addr_valid = 1;
+            trap.sfence_addr = sfence_addr;
+            cover_hit("sfence_vma_addr");
+          end
+          if (sfence_addr_known && expect_entry.uop.rs2.idx != 0) begin
+            trap.sfence_asid_valid = 1;
+            trap.sfence_asid = 16'(sfence_asid);
+          end
+        end
+        ActRefetch: begin
+          trap.kind = TrapRefetch;
+          trap.survive = 1;
+          trap.priv = expect_entry.priv;
+          for (int c = expect_entry.csr_first; c < expect_entry.csr_first + expect_entry.csr_count; c++)
+            if (ref_model.csr_writes[c].csr == 12'h180) begin
+              state_reg.satp = ref_model.csr_writes[c].value;
+              cover_hit("satp_write");
+            end
+        end
+        default: begin
+          trap.kind = TrapException;
+          if (expect_entry.uop.exc_valid) cover_hit($sformatf("fetch_exception_%0d", expect_entry.uop.exc_cause));
+        end
+      endcase
+    end
+    trap_reg = trap;
+    trap_pending = 1;
+    trap_id = head.id;
+    trap_is_start = 0;
+    trap_is_interrupt = 0;
+  endfunction
+
+  function automatic void done();
+    $display("back end: program complete at cycle %0d, %0d micro-ops committed", cycle, committed);
+    finish_run("");
+  endfunction
+
+  // ===========================================================================
+  // Report
+  // ===========================================================================
+
+  function automatic void report();
+    string name;
+    string rest;
+    int position;
+
+    foreach (covers[key]) $display("COVER %s %0d", key, covers[key]);
+    $display("back end: %0d mispredicts, %0d resets", mispredicts, resets_done);
+
+    // figures
+    if (figure == "legacy_ipc") begin
+      real ipc;
+      if (region_pass < 2 || pass_instrs == 0) fail("legacy_ipc: the measured region was not run");
+      else begin
+        ipc = real'(pass_instrs) / real'(pass_last - pass_first + 1);
+        $display("FIGURE legacy_ipc %0.2f", ipc);
+        if (ipc * 100.0 < real'(ipc_target))
+          fail($sformatf("legacy_ipc %0.2f misses the target %0.2f", ipc, real'(ipc_target) / 100.0));
+      end
+    end
+    if (figure == "mispredict_latency") begin
+      if (latency_count == 0) fail("mispredict_latency: no mispredict measured");
+      else begin
+        $display("FIGURE mispredict_latency_decode %0d", latency_max);
+        if (latency_max > latency_target)
+          fail($sformatf("mispredict latency %0d misses the target %0d", latency_max, latency_target));
+      end
+    end
+
+    // required cover points
+    rest = required;
+    while (rest.len() > 0) begin
+      position = 0;
+      while (position < rest.len() && rest[position] != ",") position++;
+      name = rest.substr(0, position - 1);
+      rest = (position < rest.len()) ? rest.substr(position + 1, rest.len() - 1) : "";
+      if (name.len() > 0 && !covers.exists(name)) fail($sformatf("cover point %s not hit", name));
+    end
+
+    if (errors == 0 && run_loaded) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  endfunction
+
+  // ===========================================================================
+  // Cycle
+  // ===========================================================================
+
+  task automatic step();
+    int redirect_index;
+    int redirect_rank;
+    bit redirect_survive;
+    bit redirect_trap;
+    bit redirect_mistaint;
+    bit any_redirect;
+    bit correct_mispredict;
+
+    if (finished) return;
+
+    // CSR port
+    if (csr_rsp_due.valid) begin
+      if (!csr_rsp_i.valid) fail("CSR response missing one cycle after the request");
+      else if (csr_rsp_i.error != csr_rsp_due.error ||
+               (csr_rsp_due.check_data && csr_rsp_i.rdata != csr_rsp_due.rdata))
+        fail($sformatf("CSR response error=%0d rdata=%h, expected error=%0d rdata=%h",
+                       csr_rsp_i.error, csr_rsp_i.rdata, csr_rsp_due.error, csr_rsp_due.rdata));
+      csr_outstanding--;
+    end else if (csr_rsp_i.valid) begin
+      fail("CSR response without a request");
+    end
+    csr_rsp_due = '{valid: 0, rdata: 0, error: 0, check_data: 0};
+    if (csr_req_o.valid && csr_req_ready_i) begin
+      csr_rsp_due = policy_read(csr_req_o.addr);
+      if (csr_req_o.write) begin
+        csr_rsp_due.check_data = 0;
+        if (!csr_rsp_due.error) policy_write(csr_req_o.addr, csr_req_o.wdata);
+      end
+      csr_outstanding++;
+      void'(csr_queue.pop_front());
+      if (cycle == start_cycle) cover_hit("csr_first_cycle");
+      cover_hit(csr_req_o.write ? "csr_write" : "csr_read");
+    end
+
+    // redirects presented at this edge, oldest first
+    any_redirect = 0;
+    redirect_index = -1;
+    redirect_rank = 0;
+    redirect_survive = 0;
+    redirect_trap = 0;
+    redirect_mistaint = 0;
+    correct_mispredict = 0;
+    if (trap_pending) begin
+      any_redirect = 1;
+      if (trap_is_interrupt && trap_o.survive) begin
+        path.state.block_fence = FenceOff;
+        path.after_exception = 0;
+        cover_hit("interrupt_after_commit");
+      end else if (trap_is_start) begin
+        started = 1;
+        last_progress = cycle;
+        cover_hit(cycle == start_cycle ? "start_trap_first_cycle" : "start_trap");
+      end else begin
+        redirect_index = find(trap_id);
+        redirect_rank = 0;
+        redirect_survive = trap_o.survive;
+        redirect_trap = 1;
+      end
+    end
+    if (mistaint_valid) begin
+      int index;
+      index = find(mistaint_id);
+      any_redirect = 1;
+      if (index >= 0 && (redirect_index < 0 || index < redirect_index)) begin
+        redirect_index = index;
+        redirect_rank = 1;
+        redirect_survive = 0;
+        redirect_trap = 0;
+        redirect_mistaint = 1;
+      end
+      if (index >= 0) rob[index].mistaint_presented = 1;
+      cover_hit("mistaint");
+    end
+    for (int lane = 0; lane < ResolveW; lane++) begin
+      int index;
+      if (!resolve_valid[lane]) continue;
+      index = find(resolve_id[lane]);
+      if (index < 0) continue;
+      rob[index].resolved = 1;
+      if (!resolve_o[lane].mispredict) continue;
+      any_redirect = 1;
+      if (redirect_index < 0 || index < redirect_index) begin
+        redirect_index = index;
+        redirect_rank = 2 + lane;
+        redirect_survive = 1;
+        redirect_trap = 0;
+        redirect_mistaint = 0;
+        correct_mispredict = rob[index].correct;
+      end else begin
+        correct_mispredict = 0;
+      end
+    end
+    if (resolve_valid[0] && resolve_valid[1]) begin
+      cover_hit("two_lanes");
+      if (resolve_o[0].mispredict && resolve_o[1].mispredict) cover_hit("two_lanes_mispredict");
+    end
+    if (mistaint_valid && redirect_mistaint)
+      for (int lane = 0; lane < ResolveW; lane++)
+        if (resolve_valid[lane] && resolve_o[lane].mispredict) cover_hit("mistaint_with_younger_mispredict");
+    if (any_redirect && l2_outstanding != 0 && snoop_waiting) cover_hit("redirect_fills_snoops");
+    if (any_redirect && l2_outstanding != 0) cover_hit("redirect_fills");
+    if (any_redirect) last_redirect = cycle;
+
+    // micro-ops of this edge
+    if (uop_ready_o && uop_i.valid != 0) begin
+      if (any_redirect) begin
+        cover_hit("dropped_in_redirect_cycle");
+      end else if (started) begin
+        for (int lane = 0; lane < BundleLanes && !finished; lane++)
+          if (uop_i.valid[lane]) accept(uop_i.uop[lane]);
+        if (uop_i.valid == '1) cover_hit("full_bundle");
+      end else begin
+        fail("micro-op delivered before the first trap");
+      end
+    end
+    if (finished) return;
+
+    // take the oldest redirect
+    if (redirect_index >= 0) begin
+      rob_entry_t entry;
+      entry = rob[redirect_index];
+      if (verbose)
+        $display("cycle %0d: redirect %s at pos %0d/%0d pc %h, %s path, expected %0d",
+                 cycle, redirect_trap ? trap_o.kind.name() : redirect_mistaint ? "mistaint" : "mispredict",
+                 entry.uop.pos.ftq_idx, entry.uop.pos.offset, entry.uop.pc,
+                 entry.correct ? "correct" : "wrong", entry.exp);
+      if (redirect_trap && !entry.correct) begin
+        finish_run("testbench: trap on a wrong-path entry");
+        return;
+      end
+      if (redirect_rank >= 2) begin
+        mispredicts++;
+        if (entry.correct) cover_hit("mispredict_correct_path");
+        else cover_hit("mispredict_wrong_path");
+        if (check_full_ftq(entry)) cover_hit("redirect_full_ftq");
+      end
+      take_redirect(redirect_index, redirect_survive, redirect_mistaint,
+                    redirect_trap && trap_is_interrupt);
+      if (redirect_trap && trap_is_interrupt) begin
+        cover_hit("interrupt_at_head");
+      end else if (redirect_trap) begin
+        priv = trap_o.priv;
+        if (trap_o.kind inside {TrapFenceI, TrapSfenceVma}) last_flush = cycle;
+        if (redirect_survive) begin
+          retire(rob[0]);
+          void'(rob.pop_front());
+        end else begin
+          last_progress = cycle;
+          if (entry.special == RetireTrace && entry.exp == ref_model.entries.size() - 1) done();
+        end
+      end
+      if (redirect_rank >= 2) snoop_around(2);
+      if (correct_mispredict) begin
+        latency_open = 1;
+        latency_start = cycle;
+      end
+    end
+    trap_pending = 0;
+    trap_reg = '0;
+    mistaint_valid = 0;
+    for (int lane = 0; lane < ResolveW; lane++) resolve_valid[lane] = 0;
+    if (finished) return;
+
+    // first trap after reset
+    if (!started && !trap_pending && cycle >= start_cycle + start_delay) present_start();
+
+    if (started) commit_head();
+    if (finished) return;
+    if (started && !trap_pending) interrupt();
+    if (started && csr_rate != 0 && csr_queue.size() == 0 && ($urandom % 1000) < csr_rate) begin
+      logic [11:0] addresses[6] = '{12'h5C0, 12'h5C1, 12'h5C2, 12'h5C3, 12'h5C4, 12'h000};
+      csr_queue.push_back('{valid: 1, write: 0, addr: addresses[$urandom%6], wdata: 64'd0});
+    end
+    if (rob.size() > 0 && rob[0].correct) commit_ptr_from_head();
+    commit_reg.ftq_idx = commit_ptr;
+
+    present_reports();
+    present_csr();
+    ready_reg = chance(ready_percent);
+
+    if (started && cycle - last_progress > watchdog)
+      finish_run($sformatf("watchdog: no commit for %0d cycles", watchdog));
+    if (cycle > max_cycles) finish_run("cycle limit reached");
+  endtask
+
+  function automatic void commit_ptr_from_head();
+    commit_ptr = rob[0].uop.pos.ftq_idx;
+  endfunction
+
+  // the FTQ is taken as full when the micro-ops held span all its entries
+  function automatic bit check_full_ftq(input rob_entry_t entry);
+    bit held[GzCfg.FtqEntries];
+    int count;
+    count = 0;
+    foreach (rob[index])
+      if (!held[rob[index].uop.pos.ftq_idx]) begin
+        held[rob[index].uop.pos.ftq_idx] = 1;
+        count++;
+      end
+    return count >= GzCfg.FtqEntries && rob.size() > 0 &&
+        entry.uop.pos.ftq_idx == rob[rob.size()-1].uop.pos.ftq_idx;
+  endfunction
+
+  // An interrupt whose handler returns at once: at the head it does not
+  // survive and restarts the head, and with nothing held it follows the
+  // youngest committed micro-op.
+  function automatic void interrupt();
+    gz_trap_t trap;
+    if (interrupt_rate == 0 || ($urandom % 1000) >= interrupt_rate) return;
+
+    // one interrupt per commit at most, so the program still progresses
+    if (committed == interrupt_commits) return;
+    if (csr_queue.size() != 0 || csr_outstanding != 0) return;
+    trap = '0;
+    trap.valid = 1;
+    trap.kind = TrapInterrupt;
+    trap.priv = priv;
+    if (rob.size() == 0) begin
+      if (!last_valid || !path.correct || path.exp >= ref_model.entries.size() ||
+          commit_ptr != last_pos.ftq_idx)
+        return;
+      trap.survive = 1;
+      trap.pos = last_pos;
+      trap.target = ref_model.entries[path.exp].uop.pc;
+      trap_id = 0;
+    end else begin
+      if (!rob[0].correct || rob[0].mistaint_plan || rob[0].special == RetryFault ||
+          rob[0].uop.exc_valid)
+        return;
+      trap.pos = rob[0].uop.pos;
+      trap.target = ref_model.entries[rob[0].exp].uop.pc;
+      trap.priv = ref_model.entries[rob[0].exp].priv;
+      trap_id = rob[0].id;
+    end
+    trap_reg = trap;
+    trap_pending = 1;
+    trap_is_start = 0;
+    trap_is_interrupt = 1;
+    interrupt_commits = committed;
+  endfunction
+
+  function automatic void present_start();
+    gz_trap_t trap;
+    trap = '0;
+    trap.valid = 1;
+    trap.kind = TrapException;
+    trap.target = ref_model.entries[0].uop.pc;
+    trap.priv = ref_model.entries[0].priv;
+    trap_reg = trap;
+    trap_pending = 1;
+    trap_is_start = 1;
+    trap_is_interrupt = 0;
+  endfunction
+
+  // Picks the resolutions and the mistaint due at the next edge.
+  function automatic void present_reports();
+    int due[$];
+    int pick;
+    gz_resolve_t lanes[ResolveW];
+    bit hold;
+
+    for (int lane = 0; lane < ResolveW; lane++) lanes[lane] = '0;
+    foreach (rob[index]) begin
+      if (!rob[index].branch || rob[index].resolve_presented || rob[index].resolve_at > cycle)
+        continue;
+      // During a commit stall only the youngest block resolves, so that a
+      // redirect lands in a full FTQ.
+      if (stalled() && rob[index].uop.pos.ftq_idx != rob[rob.size()-1].uop.pos.ftq_idx) continue;
+      due.push_back(index);
+    end
+    hold = pair_resolve && due.size() == 1 && cycle < rob[due[0]].resolve_at + 8;
+    if (!hold) begin
+      for (int lane = 0; lane < ResolveW && due.size() > 0; lane++) begin
+        int index;
+        pick = $urandom % due.size();
+        index = due[pick];
+        due.delete(pick);
+        lanes[lane] = '{valid: 1, pos: rob[index].uop.pos, kind: rob[index].resolve_kind,
+                        taken: rob[index].resolve_taken, target: rob[index].resolve_target,
+                        mispredict: rob[index].resolve_mispredict};
+        resolve_valid[lane] = 1;
+        resolve_id[lane] = rob[index].id;
+        rob[index].resolve_presented = 1;
+      end
+      // any order of age across the lanes
+      if (resolve_valid[0] && resolve_valid[1] && chance(50)) begin
+        gz_resolve_t swap_lane;
+        longint unsigned swap_id;
+        swap_lane = lanes[0];
+        lanes[0] = lanes[1];
+        lanes[1] = swap_lane;
+        swap_id = resolve_id[0];
+        resolve_id[0] = resolve_id[1];
+        resolve_id[1] = swap_id;
+      end
+    end
+
+    // mistaint, with a younger mispredict beside it when asked
+    mistaint_reg = '0;
+    foreach (rob[index]) begin
+      if (!rob[index].mistaint_plan || rob[index].mistaint_presented || rob[index].mistaint_at > cycle)
+        continue;
+      mistaint_reg = '{valid: 1, pos: rob[index].uop.pos};
+      mistaint_valid = 1;
+      mistaint_id = rob[index].id;
+      rob[index].mistaint_presented = 1;
+      if (pair_mistaint && !resolve_valid[1]) begin
+        for (int young = index + 1; young < rob.size(); young++) begin
+          if (!rob[young].branch || rob[young].resolve_presented || rob[young].correct) continue;
+          rob[young].resolve_target = predicted_next(rob[young].uop) + 64'd64;
+          rob[young].resolve_taken = 1;
+          rob[young].resolve_mispredict = 1;
+          lanes[1] = '{valid: 1, pos: rob[young].uop.pos, kind: rob[young].resolve_kind,
+                       taken: 1, target: rob[young].resolve_target, mispredict: 1};
+          resolve_valid[1] = 1;
+          resolve_id[1] = rob[young].id;
+          rob[young].resolve_presented = 1;
+          break;
+        end
+      end
+      break;
+    end
+    for (int lane = 0; lane < ResolveW; lane++) resolve_reg[lane] = lanes[lane];
+  endfunction
+
+  function automatic void present_csr();
+    if (csr_queue.size() > 0) csr_reg = csr_queue[0];
+    else csr_reg = '0;
+  endfunction
+
+  // ===========================================================================
+  // Process
+  // ===========================================================================
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      if (started) begin
+        resets_done++;
+        cover_hit("reset_in_traffic");
+      end
+      reset_model();
+      start_cycle = cycle + 1;
+      last_progress = cycle;
+      ready_reg = 1'b0;
+      resolve_reg = '{default: '0};
+      mistaint_reg = '0;
+      commit_reg = '0;
+      trap_reg = '0;
+      csr_reg = '0;
+      state_reg = '0;
+      // transfers in the first cycle after reset
+      if (run_loaded && start_delay == 0) begin
+        present_start();
+        if (first_cycle) begin
+          csr_queue.push_back('{valid: 1, write: 0, addr: CsrPolicy, wdata: 64'd0});
+          csr_queue.push_back('{valid: 1, write: 0, addr: 12'h5C4, wdata: 64'd0});
+          csr_reg = csr_queue[0];
+        end
+        ready_reg = 1'b1;
+      end
+    end else if (run_loaded) begin
+      step();
+    end else if (!finished) begin
+      finish_run("");
+    end
+
+    uop_ready_o <= ready_reg;
+    for (int lane = 0; lane < ResolveW; lane++) resolve_o[lane] <= resolve_reg[lane];
+    mistaint_o <= mistaint_reg;
+    commit_o <= commit_reg;
+    trap_o <= trap_reg;
+    csr_req_o <= csr_reg;
+    state_o <= state_reg;
+  end
+
+  assign redirect_o = trap_o.valid || mistaint_o.valid ||
+      (resolve_o[0].valid && resolve_o[0].mispredict) || (resolve_o[1].valid && resolve_o[1].mispredict);
+  assign started_o = started;
+  assign done_o = finished;
+
+endmodule

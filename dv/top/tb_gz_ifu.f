@@ -1,0 +1,11 @@
+// top: tb_gz_ifu
+-F ../../rtl/gz_macros_sim.f
+-F ../../rtl/gz_ifu.f
+../ref/gz_ref_decode_pkg.sv
+gz_tb_pkg.sv
+../ref/gz_ref_model_pkg.sv
+tb_gz_l2.sv
+tb_gz_walker.sv
+tb_gz_backend.sv
+tb_gz_ifu_checker.sv
+tb_gz_ifu.sv
