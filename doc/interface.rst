@@ -360,10 +360,12 @@ A fetch fault becomes an exception micro-op at the instruction it belongs to.
 Its cause is 12 for a page fault (a translation that fails the checks of
 section 10.3, or a walk that reports a page fault) and 1 for an access fault
 (a walk that reports an access fault, an L2 response with ``error`` set, or a
-bare-mode address at or above 2 to the power 56). ``exc_tval`` is the address
-of the instruction, except for an instruction that crosses into a line whose
-fetch faults, where it is the address of that line's first byte (the address
-of the second part). ``instr``, ``len``, ``rvc`` and ``imm`` are zero, no
+bare-mode address at or above 2 to the power 56). A fetch fault belongs
+to a 32-byte window: a translation fault to every window of the page, an L2
+error to the beat that carried the error. ``exc_tval`` is the address of the
+instruction when its own first window faults. For an instruction whose second
+part lies in the next window, and only that window faults, it is the address
+of the second part, the first byte of that window. ``instr``, ``len``, ``rvc`` and ``imm`` are zero, no
 operand is valid, and ``pos``, ``pc``, the prediction fields and ``taint`` are
 those of the instruction.
 

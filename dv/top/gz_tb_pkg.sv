@@ -156,6 +156,14 @@ package gz_tb_pkg;
   int unsigned l2_errors[logic [49:0]];
   bit          l2_immune[logic [49:0]];
 
+  // beats (32-byte windows) of each line that came back with an error
+  logic [1:0]  l2_error_beats[logic [49:0]];
+
+  // whether the window of a physical address came back with an error
+  function automatic bit l2_window_failed(input logic [55:0] paddr);
+    return l2_error_beats.exists(paddr[55:6]) && l2_error_beats[paddr[55:6]][paddr[5]];
+  endfunction
+
   // line that fails every response until its retry, from +l2_err_line
   bit          l2_poison_valid;
   logic [49:0] l2_poison_line;

@@ -361,18 +361,31 @@ module tb_gz_backend
     finish_run("");
   endfunction
 
-  // L2 error on the line of an expected instruction, seen as an access fault
+  // physical address of the part of an instruction in the next 32-byte window
+  function automatic bit second_part(input gz_ref_entry_t entry, output logic [55:0] paddr);
+    logic [63:0] second;
+    second = entry.uop.pc + 2;
+    paddr  = '0;
+    if (entry.uop.len < 4 || second[4:0] != 5'd0) return 0;
+    if (entry.crosses_line) begin
+      paddr = entry.paddr_second;
+      return entry.paddr_second_ok;
+    end
+    paddr = entry.paddr + 2;
+    return entry.paddr_ok;
+  endfunction
+
+  // L2 error on a window of an expected instruction, seen as an access fault:
+  // the trap value is the instruction when its first window failed, and the
+  // second part when only the window holding that part failed
   function automatic bit retry_fault(input gz_uop_t seen, input gz_ref_entry_t entry);
-    logic [63:0] line_end;
+    logic [55:0] second;
     if (!seen.exc_valid || seen.exc_cause != CauseFetchAccess || seen.op != OpException ||
         seen.pc != entry.uop.pc || seen.instr != 0 || seen.len != 0)
       return 0;
     if (entry.uop.exc_valid && entry.uop.exc_cause == CauseFetchAccess) return 0;
-    line_end = {entry.uop.pc[63:6], 6'd0} + 64;
-    if (entry.paddr_ok && seen.exc_tval == entry.uop.pc && l2_errors.exists(entry.paddr[55:6]))
-      return 1;
-    if (entry.crosses_line && entry.paddr_second_ok && seen.exc_tval == line_end &&
-        l2_errors.exists(entry.paddr_second[55:6]))
+    if (entry.paddr_ok && seen.exc_tval == entry.uop.pc && l2_window_failed(entry.paddr)) return 1;
+    if (second_part(entry, second) && seen.exc_tval == entry.uop.pc + 2 && l2_window_failed(second))
       return 1;
     return 0;
   endfunction
@@ -495,13 +508,17 @@ module tb_gz_backend
       end
     end
 
-    // nothing of a failed line may be delivered before its retry
-    if (l2_poison_valid && !l2_immune.exists(l2_poison_line) && !expect_entry.uop.exc_valid &&
-        ((expect_entry.paddr_ok && expect_entry.paddr[55:6] == l2_poison_line) ||
-         (expect_entry.crosses_line && expect_entry.paddr_second_ok &&
-          expect_entry.paddr_second[55:6] == l2_poison_line))) begin
-      mismatch(entry.uop, wanted, "micro-op delivered from a line whose L2 response failed", path.exp);
-      return;
+    // nothing from a failed window of the failing line may be delivered before its retry
+    if (l2_poison_valid && !l2_immune.exists(l2_poison_line) && !expect_entry.uop.exc_valid) begin
+      logic [55:0] second;
+      if ((expect_entry.paddr_ok && expect_entry.paddr[55:6] == l2_poison_line &&
+           l2_window_failed(expect_entry.paddr)) ||
+          (second_part(expect_entry, second) && second[55:6] == l2_poison_line &&
+           l2_window_failed(second))) begin
+        mismatch(entry.uop, wanted, "micro-op delivered from a window whose L2 response failed",
+                 path.exp);
+        return;
+      end
     end
     if (replay) path.replay_exp = -1;
     path.state = state;

@@ -136,6 +136,10 @@ module tb_gz_l2
     rsp_reg.id = 3'(id);
     rsp_reg.beat = requests[id].next_beat;
     rsp_reg.error = requests[id].error_beat[requests[id].next_beat];
+    if (rsp_reg.error) begin
+      if (!l2_error_beats.exists(requests[id].line)) l2_error_beats[requests[id].line] = '0;
+      l2_error_beats[requests[id].line][requests[id].next_beat] = 1'b1;
+    end
     rsp_reg.data = requests[id].next_beat ? requests[id].data[511:256] : requests[id].data[255:0];
     if (!requests[id].next_beat) begin
       if (requests[id].error) begin
