@@ -455,9 +455,10 @@ the following table.
      - the excepting micro-op; also used to retry an instruction (target equal
        to its own PC)
    * - ``TrapInterrupt``
-     - 0 or 1
-     - the oldest uncommitted micro-op with ``survive`` 0, or when the back end
-       holds none, the youngest committed micro-op with ``survive`` 1
+     - 0
+     - the oldest micro-op that the back end holds uncommitted; when it holds
+       none, the back end waits for the next micro-op and takes the interrupt
+       there
    * - ``TrapXret``
      - 1
      - the ``mret`` or ``sret``
@@ -621,15 +622,18 @@ micro-op of the trap target on. The taint map is restored exactly to its value
 at the position of every redirect.
 
 When the fence kind for the privilege of a micro-op is not off, a fence
-micro-op of that kind is placed immediately before every load whose ``rs1`` is
+micro-op of that kind is placed immediately before every load (integer and
+floating-point loads and ``lr``, whose address the back end may use
+speculatively; atomics and ``sc`` are performed at commit) whose ``rs1`` is
 tainted and before every jump through a tainted register (always
 serializing for such a jump), unless a fence of at least the same strength
 already stands earlier in the same basic block. Serializing is stronger than
 no-allocate. A basic block begins after every control-flow micro-op and at the
 first micro-op after every redirect. The fence micro-op has the load's (or
 jump's) ``pos`` and ``pc``, ``len`` 0, no operands, and ``op``
-``OpFenceNoAlloc`` or ``OpFenceSerial``. A no-allocate fence lets younger loads
-execute but keeps them from allocating in any cache. A serializing fence holds
+``OpFenceNoAlloc`` or ``OpFenceSerial``. A fence belongs to the position of its load, so a redirect that removes
+the load removes its fence too, and the replay places it again. A no-allocate
+fence lets younger loads execute but keeps them from allocating in any cache. A serializing fence holds
 younger micro-ops until every older branch has resolved.
 
 With landing pads enabled for the current privilege (``state_i``), the first
