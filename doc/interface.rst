@@ -455,10 +455,11 @@ the following table.
      - the excepting micro-op; also used to retry an instruction (target equal
        to its own PC)
    * - ``TrapInterrupt``
-     - 0
-     - the oldest micro-op that the back end holds uncommitted; when it holds
-       none, the back end waits for the next micro-op and takes the interrupt
-       there
+     - 0 or 1
+     - the oldest micro-op that the back end holds uncommitted, with
+       ``survive`` 0; when it holds none and the commit pointer names the
+       entry of the youngest committed micro-op, that micro-op with
+       ``survive`` 1; otherwise the back end waits for the next micro-op
    * - ``TrapXret``
      - 1
      - the ``mret`` or ``sret``
