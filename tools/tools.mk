@@ -63,3 +63,10 @@ gz_pnr_cmd = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # ------------------------------------------------------------------------------
 
 gz_tool_versions = $(POPPY) --version; $(GATESYN) --version; laypnr -version; eqcheck --version
+
+# ------------------------------------------------------------------------------
+# Random start state
+# ------------------------------------------------------------------------------
+
+# gz_random_init: seed, module whose flops start from drawn values
+gz_random_init = --two-state=random:$(1) --two-state-module $(2)
