@@ -54,3 +54,10 @@ TOP_RANDOM_KNOBS_3 := +l2_err_rate=30 +snoop_rate=40 +l2_lat_max=100 +switch_rat
 
 $(foreach profile,branch mixed fusion cross trap illegal,$(foreach seed,1 2 3,$(eval \
   $(call gz_top_test,top_rand_$(profile)_$(seed),rand_$(profile)_$(seed),$(seed),$(TOP_RANDOM_KNOBS_$(seed))))))
+
+# ------------------------------------------------------------------------------
+# Random start state of every flop in the unit before reset
+# ------------------------------------------------------------------------------
+
+$(eval $(call gz_top_test,top_random_init_1,rand_mixed_1,1,$(call gz_random_init,1,gz_ifu)))
+$(eval $(call gz_top_test,top_random_init_2,ecall_roundtrip,2,$(call gz_random_init,2,gz_ifu)))
