@@ -550,7 +550,7 @@ measured with the design as integrated when this plan was written.
 ===============
 
 The failures found by these tests are listed in the following table, and the
-tests that show them stay in the list.
+tests that show them stay in the list as known issues.
 
 .. list-table::
    :header-rows: 1
@@ -559,18 +559,97 @@ tests that show them stay in the list.
    * - Failure
      - Tests that show it first
    * - Taint is not propagated from a replayed load or from trap arguments
-       to later micro-ops (Interface Specification, section 7)
-     - ``top_mistaint_mispredict``, ``top_policy_csr``
-   * - A load replayed after a mistaint comes back with ``taint`` clear
-       (after an earlier interrupt at the head)
-     - ``top_mistaint_interrupt``
-   * - A line whose beat 1 fails still delivers the instructions of beat 0,
-       and an instruction across the two beats gets the beat 1 address as
-       ``tval``
-     - ``top_l2_error_second_beat``
+       to later micro-ops (Interface Specification, section 7), because the
+       taint map is not built
+     - ``top_mistaint_mispredict``, ``top_mistaint_interrupt``,
+       ``top_policy_csr``
 
-9 Not Covered Yet
-=================
+An earlier run of ``top_mistaint_interrupt`` (seed 92) showed the replayed
+load itself delivered with ``taint`` clear after an interrupt at the head. The
+run now stops earlier, on a younger micro-op that needs the taint map, so that
+failure is not shown by the present test list and stays open until the taint
+map is built.
+
+9 Formal Proofs
+===============
+
+The FTQ is proved with SymbiYosys on gz_ftq built with 4 entries and 2 resolution lanes, against a
+reference model that keeps an allocated and a fetched bit per entry and numbers every allocation.
+The inputs are free apart from the port contract. Allocation comes only while ``full_o`` is low,
+fetch takes only an unfetched entry or the bypassed block, and the first trap precedes any
+allocation. The commit index and redirect positions lie in the fetched range, and the commit
+index moves only towards younger entries and is never younger than a redirect. Reset may come in
+any cycle. The properties are listed in the following table.
+
+.. csv-table::
+   :header: Property, Statement
+   :widths: 45, 55
+
+   "``p_head``, ``p_tail``, ``p_fetch``, ``p_bypass``, ``p_order``", "head, fetch and tail equal the model's, so head <= fetch <= tail in age"
+   "``p_count``, ``p_full``, ``p_alloc_free_entry``", "the count equals the allocated entries and is at most 4, and allocation writes a free entry"
+   "``p_restart_tail``, ``p_restart_fetch``, ``p_restart_full``, ``p_train_cut``", "a redirect frees exactly the younger entries, the new block goes into the next entry, and the cut flag follows ``survive``"
+   "``p_free_rule``, ``p_free_when_allowed``, ``p_train_entry``", "an entry is freed in the cycle its training read is taken with the commit index past it, and never otherwise"
+   "``p_fetch_next``, ``p_fetch_block``, ``p_bypass_entry``, ``p_stored_block``", "fetch takes blocks in allocation order, each once, and after a redirect the first block allocated after it"
+   "``p_drain``", "with ``train_ready_i`` held and the commit index on the youngest entry, a full FTQ is down to one entry within 3 cycles"
+
+The jobs of ``make formal`` are listed in the following table.
+
+.. csv-table::
+   :header: Job, Engine, Result
+   :widths: 22, 28, 50
+
+   "``ftq_prove``", "abc pdr", "all properties proved, unbounded"
+   "``ftq_cover``", "smtbmc yices, depth 20", "all 7 reach points hit"
+   "``ftq_restart_wide``", "smtbmc yices, depth 16", "counterexample on ``p_fetch``, as required"
+   "``ftq_commit_wide``", "smtbmc yices, depth 16", "counterexample on ``p_free_rule``, as required"
+   "``nextpc_prove``", "abc pdr", "gz_nextpc allocates only while not full and takes only an existing block"
+
+The wide jobs stretch one contract to the whole allocated range and must fail. A redirect at an
+unfetched entry moves fetch past it, and a commit index past an unfetched head frees that head
+unfetched. Redirects and the commit index name fetched instructions (interface sections 5.4 and
+5.5), so the fetched range is the contract. The same properties run as concurrent assertions at 4
+and 24 entries in the ``formal_sim_ftq_*`` tests of ``make test``, which also fail when a reach
+point of ``ftq_cover`` is never hit. Bounded checks with smtbmc slow steeply with depth and did not
+reach depth 20, so the pdr result stands alone. Outcome records and predictor metadata are not
+checked, and the taint checkpoint restore is not proved because its unit is not built.
+
+10 Planned Tests
+================
+
+The review cases of the Design Review, section 3, whose units are not built
+are entered here so that their tests are written with the units. They are
+listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Case
+     - Test
+   * - R2-1
+     - a block from 0x1000 fuses ``lui`` at 0x101C with ``addi`` at 0x1020,
+       then a loop branches to 0x1020; every pass must deliver the ``addi``
+       (also with a 32-bit instruction at 0x101E and a jump to 0x1020)
+   * - R2-3
+     - a far call through ``auipc``/``jalr`` on a register other than x1, x5
+       and x7 to a target without a landing pad whose line misses in the
+       I-cache; the call resolves before the block reaches the guard, and
+       the block must be released without a hang
+   * - R2-4
+     - 32 nested calls in U-mode under one domain, a ``gzdomain`` write, and a
+       return in U-mode under the new domain; the return must not be
+       predicted and fetch must stall until it resolves
+   * - R2-5
+     - a block cut by a surviving mispredict at its first region; the
+       squashed-path invariant must find no micro-op cache line of the
+       second region after commit
+   * - R2-6
+     - a wrong path that makes P2 override a block with a main BTB entry
+       while the micro-BTB is full; after the squash the micro-BTB must hold
+       the entries of a run without the wrong path
+
+11 Not Covered Yet
+==================
 
 The following are not checked by the top-level tests yet:
 
