@@ -34,8 +34,7 @@ module gz_align
   // State
   // ===========================================================================
 
-  entry_t                        buffer_q         [BufWindows];
-  logic        [    BufPtrW-1:0] read_q;
+  entry_t                        slot_q           [BufWindows];
   logic        [    BufCntW-1:0] count_q;
   logic                          carry_q;
   logic        [ 2**FtqIdxW-1:0] block_carry_q;
@@ -54,27 +53,23 @@ module gz_align
 
   logic                          kill_all;
   logic                          kill_part;
-  gz_ftq_idx_t                   kill_age;
+  logic                          window_killed;
 
-  assign kill_all  = kill_i.valid && kill_i.all;
-  assign kill_part = kill_i.valid && !kill_i.all;
-  assign kill_age  = gz_ftq_age(kill_i.ftq_idx, ftq_head_i, Cfg.FtqEntries);
-
-  function automatic logic killed_by_part(input gz_ftq_idx_t idx, input gz_ftq_idx_t head,
-                                          input gz_ftq_idx_t limit);
-    return gz_ftq_age(idx, head, Cfg.FtqEntries) >= limit;
-  endfunction
+  assign kill_all      = kill_i.valid && kill_i.all;
+  assign kill_part     = kill_i.valid && !kill_i.all;
+  assign window_killed = gz_align_at_or_after(window_i.ftq_idx, kill_i.ftq_idx, ftq_head_i);
 
   // ===========================================================================
   // A0: boundaries of the incoming window
   // ===========================================================================
 
-  logic                     drop_mode;
-  logic                     window_fire;
-  logic   [WindowHalfs-1:0] new_starts;
-  logic                     new_carry;
-  logic                     new_keep;
-  entry_t                   new_entry;
+  logic                             drop_mode;
+  logic                             window_fire;
+  logic           [WindowHalfs-1:0] new_starts;
+  gz_align_half_t [WindowHalfs-1:0] new_half;
+  logic                             new_carry;
+  logic                             new_keep;
+  entry_t                           new_entry;
 
   assign drop_mode      = corr_wait_q || fault_stop_q;
   assign window_ready_o = rst_ni && (drop_mode || (count_q < BufCntW'(BufWindows)));
@@ -87,6 +82,7 @@ module gz_align
       .window_i(window_i),
       .carry_i (carry_q),
       .starts_o(new_starts),
+      .half_o  (new_half),
       .carry_o (new_carry),
       .keep_o  (new_keep)
   );
@@ -97,6 +93,7 @@ module gz_align
     new_entry.pc          = window_i.pc;
     new_entry.data        = window_i.data;
     new_entry.starts      = new_starts;
+    new_entry.half        = new_half;
     new_entry.fault       = window_i.fault;
     new_entry.start_off   = window_i.start_pc[5:1];
     new_entry.end_offset  = window_i.end_offset;
@@ -110,7 +107,8 @@ module gz_align
   // A1: pick from the two oldest windows
   // ===========================================================================
 
-  logic        [    BufPtrW-1:0] second_ptr;
+  // The two oldest windows sit in slots 0 and 1 of a shifting buffer, so the
+  // pick reads registers without a select by pointer.
   logic                          head_valid;
   logic                          next_valid;
   logic        [DecodeLanes-1:0] pick_valid;
@@ -127,7 +125,6 @@ module gz_align
   logic                          pick_fire;
   logic                          pick_stop;
 
-  assign second_ptr = read_q + 1'b1;
   assign head_valid = count_q != '0;
   assign next_valid = count_q > BufCntW'(1);
 
@@ -137,9 +134,9 @@ module gz_align
       .inst_t    (inst_t),
       .dec_corr_t(dec_corr_t)
   ) u_pick (
-      .head_i        (buffer_q[read_q]),
+      .head_i        (slot_q[0]),
       .head_valid_i  (head_valid),
-      .next_i        (buffer_q[second_ptr]),
+      .next_i        (slot_q[1]),
       .next_valid_i  (next_valid),
       .lane_valid_o  (pick_valid),
       .lane_o        (pick_lane),
@@ -161,23 +158,22 @@ module gz_align
   // Buffer update
   // ===========================================================================
 
-  logic [BufWindows-1:0] entry_killed;
-  logic [   BufCntW-1:0] kept_count;
-  logic                  kept_carry;
-  logic [           1:0] pops;
-  logic                  accept;
-  logic                  write;
-  logic [   BufPtrW-1:0] write_ptr;
+  logic   [BufWindows-1:0] entry_killed;
+  logic   [   BufCntW-1:0] kept_count;
+  logic                    kept_carry;
+  logic   [           1:0] pops;
+  logic                    accept;
+  logic                    write;
+  logic   [   BufCntW-1:0] write_slot;
+  entry_t                  slot_d       [BufWindows];
 
   // Windows are held in program order, so the killed ones are a suffix.
   always_comb begin
     entry_killed = '0;
     kept_count   = count_q;
     for (int unsigned slot = 0; slot < BufWindows; slot++) begin
-      logic [BufPtrW-1:0] ptr;
-      ptr = read_q + BufPtrW'(slot);
       entry_killed[slot] = (BufCntW'(slot) < count_q) &&
-          killed_by_part(buffer_q[ptr].ftq_idx, ftq_head_i, kill_age);
+          gz_align_at_or_after(slot_q[slot].ftq_idx, kill_i.ftq_idx, ftq_head_i);
     end
     for (int slot = BufWindows - 1; slot >= 0; slot--) begin
       if (entry_killed[slot]) kept_count = BufCntW'(slot);
@@ -197,15 +193,12 @@ module gz_align
   end
 
   assign accept = window_fire && !drop_mode && !flush_i && !kill_all && !pick_stop &&
-      !(kill_part && killed_by_part(
-      window_i.ftq_idx, ftq_head_i, kill_age
-  ));
+      !(kill_part && window_killed);
   assign write = accept && new_keep;
-  assign write_ptr = read_q + BufPtrW'(kill_part ? kept_count : count_q);
+  assign write_slot = kill_part ? kept_count : count_q - BufCntW'(pops);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_q  <= '0;
       count_q <= '0;
       carry_q <= 1'b0;
     end else if (flush_i || kill_all || pick_stop) begin
@@ -216,7 +209,6 @@ module gz_align
       if (write) carry_q <= new_carry;
       else carry_q <= kept_carry;
     end else begin
-      read_q  <= read_q + BufPtrW'(pops);
       count_q <= count_q - BufCntW'(pops) + BufCntW'(write);
       if (write) carry_q <= new_carry;
     end
@@ -236,13 +228,27 @@ module gz_align
     end
   end
 
+  // Popped windows shift down, and a picked window keeps only its unpicked
+  // starts. Pops are zero unless a group can be picked. The incoming window
+  // is written into the first free slot even when it is not taken, because
+  // only count_q makes it live. This keeps the boundaries and the pick stop
+  // off the select of the slot flip-flops.
+  always_comb begin
+    for (int unsigned slot = 0; slot < BufWindows; slot++) begin
+      slot_d[slot] = slot_q[slot];
+      if (pops == 2'd1) slot_d[slot] = slot_q[(slot+1)%BufWindows];
+      if (pops == 2'd2) slot_d[slot] = slot_q[(slot+2)%BufWindows];
+    end
+    if (can_pick && pops == 2'd0) slot_d[0].starts = slot_q[0].starts & ~head_used;
+    if (pops == 2'd1) slot_d[0].starts = slot_q[1].starts & ~next_used;
+    for (int unsigned slot = 0; slot < BufWindows; slot++) begin
+      if (write_slot == BufCntW'(slot)) slot_d[slot] = new_entry;
+    end
+  end
+
   // Entry contents carry no reset, because count_q says which are live.
   always_ff @(posedge clk_i) begin
-    if (write) buffer_q[write_ptr] <= new_entry;
-    if (can_pick && !head_done) buffer_q[read_q].starts <= buffer_q[read_q].starts & ~head_used;
-    if (can_pick && head_done && next_valid && !next_done) begin
-      buffer_q[second_ptr].starts <= buffer_q[second_ptr].starts & ~next_used;
-    end
+    slot_q <= slot_d;
   end
 
   // ===========================================================================
@@ -262,7 +268,7 @@ module gz_align
     end else if (kill_all) begin
       corr_wait_q <= 1'b0;
     end else if (kill_part) begin
-      if (killed_by_part(stop_ftq_idx_q, ftq_head_i, kill_age)) begin
+      if (gz_align_at_or_after(stop_ftq_idx_q, kill_i.ftq_idx, ftq_head_i)) begin
         corr_wait_q  <= 1'b0;
         fault_stop_q <= 1'b0;
       end
@@ -282,7 +288,8 @@ module gz_align
   always_comb begin
     for (int unsigned lane = 0; lane < DecodeLanes; lane++) begin
       out_lane_kept[lane] = out_lane_valid_q[lane] &&
-          !(kill_part && killed_by_part(out_lane_q[lane].pos.ftq_idx, ftq_head_i, kill_age));
+          !(kill_part &&
+            gz_align_at_or_after(out_lane_q[lane].pos.ftq_idx, kill_i.ftq_idx, ftq_head_i));
     end
   end
 

@@ -26,25 +26,54 @@ module gz_align_pick
     output gz_ftq_idx_t                   stop_ftq_idx_o
 );
 
-  // ===========================================================================
-  // Span of two windows
-  // ===========================================================================
-
   localparam int unsigned RegionBit = $clog2(Cfg.LineBytes) - 1;
-  localparam int unsigned HalfIdxW = SpanIdxW + 1;
+  localparam int unsigned LastHalf = WindowHalfs - 1;
+  localparam int unsigned HalfW = $bits(gz_align_half_t);
 
-  logic [SpanHalfs-1:0] span_starts;
-  logic [         15:0] halves      [SpanHalfs+1];
+  // ===========================================================================
+  // Start ranks
+  // ===========================================================================
 
-  assign span_starts = {next_valid_i ? next_i.starts : '0, head_valid_i ? head_i.starts : '0};
+  // Counts are thermometer codes saturated at PickLanes (bit j set for a
+  // count above j), so a sum is a small AND-OR without a carry.
+  function automatic logic count_above(input logic [PickLanes-1:0] count, input int value);
+    if (value < 0) return 1'b1;
+    if (value >= int'(PickLanes)) return 1'b0;
+    return count[value];
+  endfunction
 
-  always_comb begin
-    for (int unsigned half = 0; half < WindowHalfs; half++) begin
-      halves[half]             = head_i.data[16*half+:16];
-      halves[WindowHalfs+half] = next_i.data[16*half+:16];
+  function automatic logic [PickLanes-1:0] count_add(input logic [PickLanes-1:0] a,
+                                                     input logic [PickLanes-1:0] b);
+    logic [PickLanes-1:0] sum;
+    for (int bound = 0; bound < int'(PickLanes); bound++) begin
+      sum[bound] = 1'b0;
+      for (int split = -1; split <= bound; split++) begin
+        sum[bound] = sum[bound] | (count_above(a, split) && count_above(b, bound - split - 1));
+      end
     end
-    halves[SpanHalfs] = '0;
-  end
+    return sum;
+  endfunction
+
+  function automatic logic count_is(input logic [PickLanes-1:0] count, input int value);
+    return count_above(count, value - 1) && !count_above(count, value);
+  endfunction
+
+  // Starts below each halfword, counted by a parallel prefix. The top entry
+  // holds the count of the whole window.
+  function automatic logic [WindowHalfs:0][PickLanes-1:0] window_ranks(
+      input logic [WindowHalfs-1:0] starts);
+    logic [WindowHalfs-1:0][PickLanes-1:0] running;
+    logic [  WindowHalfs:0][PickLanes-1:0] result;
+    for (int half = 0; half < WindowHalfs; half++) running[half] = PickLanes'(starts[half]);
+    for (int stride = 1; stride < WindowHalfs; stride = 2 * stride) begin
+      for (int half = WindowHalfs - 1; half >= stride; half--) begin
+        running[half] = count_add(running[half], running[half-stride]);
+      end
+    end
+    result[0] = '0;
+    for (int half = 1; half <= WindowHalfs; half++) result[half] = running[half-1];
+    return result;
+  endfunction
 
   // ===========================================================================
   // First five starts
@@ -52,25 +81,30 @@ module gz_align_pick
 
   // Lane k takes the start with k older starts before it. The fifth start is
   // only looked at, to tell whether the fourth lane opens a fused pair.
-  logic [PickLanes-1:0][SpanHalfs-1:0] select;
-  logic [PickLanes-1:0]                found;
-  logic [PickLanes-1:0][ SpanIdxW-1:0] index;
+  logic [WindowHalfs-1:0]                head_starts;
+  logic [WindowHalfs-1:0]                next_starts;
+  logic [  WindowHalfs:0][PickLanes-1:0] head_rank;
+  logic [  WindowHalfs:0][PickLanes-1:0] next_rank;
+  logic [  PickLanes-1:0][SpanHalfs-1:0] select;
+  logic [  PickLanes-1:0][ SpanIdxW-1:0] index;
+
+  assign head_starts = head_valid_i ? head_i.starts : '0;
+  assign next_starts = next_valid_i ? next_i.starts : '0;
+  assign head_rank   = window_ranks(head_starts);
+  assign next_rank   = window_ranks(next_starts);
 
   always_comb begin
-    logic [2:0] older;
-    older  = '0;
-    select = '0;
-    for (int unsigned half = 0; half < SpanHalfs; half++) begin
-      for (int unsigned lane = 0; lane < PickLanes; lane++) begin
-        select[lane][half] = span_starts[half] && (older == 3'(lane));
+    for (int lane = 0; lane < int'(PickLanes); lane++) begin
+      for (int half = 0; half < int'(WindowHalfs); half++) begin
+        select[lane][half] = head_starts[half] && count_is(head_rank[half], lane);
+        select[lane][WindowHalfs+half] = next_starts[half] &&
+            count_is(count_add(next_rank[half], head_rank[WindowHalfs]), lane);
       end
-      if (span_starts[half] && older < 3'(PickLanes)) older = older + 1'b1;
     end
   end
 
   always_comb begin
     for (int unsigned lane = 0; lane < PickLanes; lane++) begin
-      found[lane] = |select[lane];
       index[lane] = '0;
       for (int unsigned half = 0; half < SpanHalfs; half++) begin
         if (select[lane][half]) index[lane] = SpanIdxW'(half);
@@ -79,86 +113,80 @@ module gz_align_pick
   end
 
   // ===========================================================================
-  // Candidates
+  // Checks of the span
   // ===========================================================================
 
-  entry_t        [PickLanes-1:0] owner;
-  logic          [PickLanes-1:0] complete;
-  logic          [PickLanes-1:0] is_long;
-  logic          [PickLanes-1:0] covers_end;
-  logic          [PickLanes-1:0] correct;
-  logic          [PickLanes-1:0] faulted;
-  gz_predecode_t [PickLanes-1:0] predecode;
-  inst_t         [PickLanes-1:0] cand;
-  gz_vaddr_t     [PickLanes-1:0] link;
-  gz_vaddr_t     [PickLanes-1:0] target;
+  logic                           head_fault;
+  logic                           next_fault;
+  logic                           tail_long;
+  logic                           next_tail_long;
+  logic                           same_block;
+  gz_align_half_t                 tail_check;
+  gz_align_half_t [SpanHalfs-1:0] span_check;
+  logic           [SpanHalfs-1:0] span_complete;
+  logic           [SpanHalfs-1:0] span_faulted;
+
+  assign head_fault = head_i.fault != FaultNone;
+  assign next_fault = next_i.fault != FaultNone;
+  assign tail_long = head_i.data[16*LastHalf+:2] == 2'b11;
+  assign next_tail_long = next_i.data[16*LastHalf+:2] == 2'b11;
+  assign same_block = head_i.ftq_idx == next_i.ftq_idx;
+
+  // 32-bit instruction in the last halfword of the head window
+  assign tail_check = gz_align_check(
+      {
+        next_i.data[15:0], head_i.data[16*LastHalf+:16]
+      },
+      {
+        head_i.pc[VaddrW-1:5], 4'(LastHalf), 1'b0
+      },
+      {
+        head_i.pc[RegionBit], 4'(LastHalf)
+      },
+      head_i.end_offset,
+      head_i.taken,
+      head_i.cfi,
+      head_i.next_pc,
+      head_fault || next_fault
+  );
+
+  always_comb begin
+    for (int unsigned half = 0; half < WindowHalfs; half++) begin
+      span_check[half]                = head_i.half[half];
+      span_check[WindowHalfs+half]    = next_i.half[half];
+      span_complete[half]             = 1'b1;
+      span_complete[WindowHalfs+half] = 1'b1;
+      span_faulted[half]              = head_fault;
+      span_faulted[WindowHalfs+half]  = next_fault;
+    end
+    if (tail_long && !head_fault) begin
+      span_check[LastHalf]    = tail_check;
+      span_complete[LastHalf] = next_valid_i;
+      span_faulted[LastHalf]  = next_fault;
+    end
+    if (next_tail_long && !next_fault) span_complete[SpanHalfs-1] = 1'b0;
+  end
+
+  // ===========================================================================
+  // Lane checks
+  // ===========================================================================
+
+  logic           [PickLanes-1:0] complete;
+  logic           [PickLanes-1:0] faulted;
+  logic           [PickLanes-1:0] in_next;
+  gz_align_half_t [PickLanes-1:0] check;
 
   always_comb begin
     for (int unsigned lane = 0; lane < PickLanes; lane++) begin
-      logic [        15:0] half_low;
-      logic [        15:0] half_high;
-      logic                own_fault;
-      logic                need_next;
-      logic                second_ok;
-      logic                second_fault;
-      logic [HalfOffW-1:0] line_off;
-      logic                slot;
-      logic                exact;
-
-      owner[lane]   = index[lane][SpanIdxW-1] ? next_i : head_i;
-      half_low      = halves[HalfIdxW'(index[lane])];
-      half_high     = halves[HalfIdxW'(index[lane])+1'b1];
-      is_long[lane] = half_low[1:0] == 2'b11;
-      own_fault     = owner[lane].fault != FaultNone;
-      need_next     = is_long[lane] && !own_fault;
-
-      // second halfword of an instruction at the last halfword of a window
-      if (index[lane] == SpanIdxW'(WindowHalfs - 1)) second_ok = next_valid_i;
-      else second_ok = index[lane] != SpanIdxW'(SpanHalfs - 1);
-      complete[lane] = found[lane] && (!need_next || second_ok);
-      second_fault   = need_next && (index[lane] == SpanIdxW'(WindowHalfs - 1)) &&
-          (next_i.fault != FaultNone);
-      faulted[lane] = own_fault || second_fault;
-
-      line_off = {owner[lane].pc[RegionBit], index[lane][3:0]};
-
-      // instruction fields
-      cand[lane] = '0;
-      cand[lane].valid = complete[lane];
-      cand[lane].pos = '{ftq_idx: owner[lane].ftq_idx, offset: line_off};
-      cand[lane].pc = {owner[lane].pc[VaddrW-1:5], index[lane][3:0], 1'b0};
-      if (own_fault) begin
-        cand[lane].fault      = owner[lane].fault;
-        cand[lane].fault_addr = cand[lane].pc;
-      end else if (second_fault) begin
-        cand[lane].fault      = next_i.fault;
-        cand[lane].fault_addr = next_i.pc;
-      end else begin
-        cand[lane].instr = is_long[lane] ? {half_high, half_low} : {16'h0, half_low};
-        cand[lane].rvc   = !is_long[lane];
+      logic [HalfW-1:0] merged;
+      complete[lane] = |(select[lane] & span_complete);
+      faulted[lane]  = |(select[lane] & span_faulted);
+      in_next[lane]  = |select[lane][SpanHalfs-1:WindowHalfs];
+      merged         = '0;
+      for (int unsigned half = 0; half < SpanHalfs; half++) begin
+        merged = merged | (span_check[half] & {HalfW{select[lane][half]}});
       end
-      cand[lane].force_taint = owner[lane].force_taint && (line_off == owner[lane].start_off);
-
-      // predecode and direct target
-      predecode[lane] = gz_predecode(cand[lane].instr);
-      link[lane] = cand[lane].pc + (is_long[lane] ? VaddrW'(4) : VaddrW'(2));
-      target[lane] = cand[lane].pc + predecode[lane].offset;
-
-      // predicted-taken slot check
-      covers_end[lane] = (line_off == owner[lane].end_offset) ||
-          (is_long[lane] && ({1'b0, line_off} + 1'b1 == {1'b0, owner[lane].end_offset}));
-      slot = owner[lane].taken && covers_end[lane];
-      exact = (line_off == owner[lane].end_offset) && (predecode[lane].cfi == owner[lane].cfi) &&
-          (!predecode[lane].direct || (target[lane] == owner[lane].next_pc));
-      correct[lane] = !faulted[lane] && ((slot && !exact) || (!slot && predecode[lane].direct));
-
-      if (!faulted[lane] && slot && exact) begin
-        cand[lane].pred_taken  = 1'b1;
-        cand[lane].pred_target = owner[lane].next_pc;
-      end else if (correct[lane] && predecode[lane].direct) begin
-        cand[lane].pred_taken  = 1'b1;
-        cand[lane].pred_target = target[lane];
-      end
+      check[lane] = gz_align_half_t'(merged);
     end
   end
 
@@ -175,7 +203,7 @@ module gz_align_pick
     for (int unsigned lane = 0; lane < DecodeLanes; lane++) begin
       open           = open && complete[lane];
       in_order[lane] = open;
-      open           = open && !faulted[lane] && !correct[lane];
+      open           = open && !faulted[lane] && !check[lane].correct;
     end
   end
 
@@ -187,22 +215,16 @@ module gz_align_pick
       logic opens;
       logic partner;
       is_last = in_order[lane] && ((lane == DecodeLanes - 1) || !in_order[(lane+1)%DecodeLanes]);
-      opens = (predecode[lane].fuse_first.kind != FuseNone) && !faulted[lane] && !covers_end[lane];
+      opens = (check[lane].fuse_first.kind != FuseNone) && !faulted[lane] &&
+          !check[lane].covers_end;
       partner = complete[lane+1] && !faulted[lane+1] &&
-          (owner[lane+1].ftq_idx == owner[lane].ftq_idx) &&
-          gz_fuses(predecode[lane].fuse_first, predecode[lane+1].fuse_second);
+          ((in_next[lane] == in_next[lane+1]) || same_block) &&
+          gz_fuses(check[lane].fuse_first, check[lane+1].fuse_second);
       hold[lane] = is_last && opens && (!complete[lane+1] || partner);
     end
   end
 
   assign lane_valid_o = in_order & ~hold;
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < DecodeLanes; lane++) begin
-      lane_o[lane]       = cand[lane];
-      lane_o[lane].valid = lane_valid_o[lane];
-    end
-  end
 
   // ===========================================================================
   // Consumed starts
@@ -223,6 +245,121 @@ module gz_align_pick
   assign next_done_o = head_done_o && next_valid_i && ((next_i.starts & ~next_used_o) == '0);
 
   // ===========================================================================
+  // Instruction fields
+  // ===========================================================================
+
+  // These only feed the output registers, so they may follow the halfword
+  // select and the target add.
+  logic [15:0] halves[SpanHalfs+1];
+
+  // A direct jump offset fits in 21 bits, so the bits above are the PC's
+  // own, one more or one less, and only the low part needs a carry chain.
+  // The upper sums of both windows start from their registers.
+  localparam int unsigned JumpW = 21;
+  localparam int unsigned WindowOffW = $clog2(WindowBytes);
+
+  logic [1:0][VaddrW-WindowOffW-1:0] window_base;
+  logic [1:0][VaddrW-WindowOffW-1:0] window_up;
+  logic [1:0][     VaddrW-JumpW-1:0] jump_up;
+  logic [1:0][     VaddrW-JumpW-1:0] jump_down;
+
+  assign window_base[0] = head_i.pc[VaddrW-1:WindowOffW];
+  assign window_base[1] = next_i.pc[VaddrW-1:WindowOffW];
+
+  always_comb begin
+    for (int unsigned side = 0; side < 2; side++) begin
+      window_up[side] = window_base[side] + 1'b1;
+      jump_up[side]   = window_base[side][VaddrW-WindowOffW-1:JumpW-WindowOffW] + 1'b1;
+      jump_down[side] = window_base[side][VaddrW-WindowOffW-1:JumpW-WindowOffW] - 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned half = 0; half < WindowHalfs; half++) begin
+      halves[half]             = head_i.data[16*half+:16];
+      halves[WindowHalfs+half] = next_i.data[16*half+:16];
+    end
+    halves[SpanHalfs] = '0;
+  end
+
+  entry_t        [DecodeLanes-1:0] owner;
+  logic          [DecodeLanes-1:0] is_long;
+  gz_predecode_t [DecodeLanes-1:0] predecode;
+  inst_t         [DecodeLanes-1:0] cand;
+  gz_vaddr_t     [DecodeLanes-1:0] link;
+  gz_vaddr_t     [DecodeLanes-1:0] target;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < DecodeLanes; lane++) begin
+      logic [            15:0] half_low;
+      logic [            15:0] half_high;
+      logic [      InstrW-1:0] instr;
+      logic                    own_fault;
+      logic [    HalfOffW-1:0] line_off;
+      logic                    side;
+      logic [    WindowOffW:0] link_low;
+      logic [         JumpW:0] jump_low;
+      logic [VaddrW-JumpW-1:0] jump_high;
+
+      side        = index[lane][SpanIdxW-1];
+      owner[lane] = index[lane][SpanIdxW-1] ? next_i : head_i;
+      half_low    = '0;
+      half_high   = '0;
+      for (int unsigned half = 0; half < SpanHalfs; half++) begin
+        half_low  = half_low | (halves[half] & {16{select[lane][half]}});
+        half_high = half_high | (halves[half+1] & {16{select[lane][half]}});
+      end
+      instr            = (half_low[1:0] == 2'b11) ? {half_high, half_low} : {16'h0, half_low};
+      is_long[lane]    = half_low[1:0] == 2'b11;
+      own_fault        = owner[lane].fault != FaultNone;
+      line_off         = {owner[lane].pc[RegionBit], index[lane][3:0]};
+
+      cand[lane]       = '0;
+      cand[lane].valid = complete[lane];
+      cand[lane].pos   = '{ftq_idx: owner[lane].ftq_idx, offset: line_off};
+      cand[lane].pc    = {owner[lane].pc[VaddrW-1:5], index[lane][3:0], 1'b0};
+      if (own_fault) begin
+        cand[lane].fault      = owner[lane].fault;
+        cand[lane].fault_addr = cand[lane].pc;
+      end else if (faulted[lane]) begin
+        cand[lane].fault      = next_i.fault;
+        cand[lane].fault_addr = next_i.pc;
+      end else begin
+        cand[lane].instr = instr;
+        cand[lane].rvc   = !is_long[lane];
+      end
+      cand[lane].force_taint = owner[lane].force_taint && (line_off == owner[lane].start_off);
+
+      predecode[lane] = gz_predecode(instr);
+      link_low = {1'b0, index[lane][3:0], 1'b0} + (is_long[lane] ? 6'd4 : 6'd2);
+      link[lane] = {
+        link_low[WindowOffW] ? window_up[side] : window_base[side], link_low[WindowOffW-1:0]
+      };
+
+      jump_low = {1'b0, cand[lane].pc[JumpW-1:0]} + {1'b0, predecode[lane].offset[JumpW-1:0]};
+      jump_high = cand[lane].pc[VaddrW-1:JumpW];
+      if (jump_low[JumpW] && !predecode[lane].offset[JumpW-1]) jump_high = jump_up[side];
+      if (!jump_low[JumpW] && predecode[lane].offset[JumpW-1]) jump_high = jump_down[side];
+      target[lane] = {jump_high, jump_low[JumpW-1:0]};
+
+      if (check[lane].slot_hit) begin
+        cand[lane].pred_taken  = 1'b1;
+        cand[lane].pred_target = owner[lane].next_pc;
+      end else if (check[lane].correct && predecode[lane].direct) begin
+        cand[lane].pred_taken  = 1'b1;
+        cand[lane].pred_target = target[lane];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < DecodeLanes; lane++) begin
+      lane_o[lane]       = cand[lane];
+      lane_o[lane].valid = lane_valid_o[lane];
+    end
+  end
+
+  // ===========================================================================
   // Correction and fault
   // ===========================================================================
 
@@ -235,7 +372,7 @@ module gz_align_pick
         fault_o        = 1'b1;
         stop_ftq_idx_o = cand[lane].pos.ftq_idx;
       end
-      if (lane_valid_o[lane] && correct[lane]) begin
+      if (lane_valid_o[lane] && check[lane].correct) begin
         corr_o.valid   = 1'b1;
         corr_o.pos     = cand[lane].pos;
         corr_o.next_pc = predecode[lane].direct ? target[lane] : link[lane];

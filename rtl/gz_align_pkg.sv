@@ -11,31 +11,10 @@ package gz_align_pkg;
   // ===========================================================================
 
   localparam int unsigned BufWindows = 4;
-  localparam int unsigned BufPtrW = $clog2(BufWindows);
   localparam int unsigned BufCntW = $clog2(BufWindows + 1);
   localparam int unsigned SpanHalfs = 2 * WindowHalfs;
   localparam int unsigned SpanIdxW = $clog2(SpanHalfs);
   localparam int unsigned PickLanes = DecodeLanes + 1;
-
-  // ===========================================================================
-  // Fetch buffer entry
-  // ===========================================================================
-
-  // One window after A0. starts marks the instruction starts of the block that
-  // have not been picked yet.
-  typedef struct packed {
-    gz_ftq_idx_t            ftq_idx;
-    gz_vaddr_t              pc;
-    logic [WindowBits-1:0]  data;
-    logic [WindowHalfs-1:0] starts;
-    gz_fault_e              fault;
-    gz_half_off_t           start_off;
-    gz_half_off_t           end_offset;
-    logic                   taken;
-    gz_cfi_e                cfi;
-    gz_vaddr_t              next_pc;
-    logic                   force_taint;
-  } gz_align_entry_t;
 
   // ===========================================================================
   // Fusion classes
@@ -62,6 +41,41 @@ package gz_align_pkg;
     gz_fuse_t   fuse_first;
     gz_fuse_t   fuse_second;
   } gz_predecode_t;
+
+  // ===========================================================================
+  // Halfword checks
+  // ===========================================================================
+
+  // Checks of the instruction that starts at one halfword, made in A0. For a
+  // 32-bit instruction in the last halfword they are redone in A1.
+  typedef struct packed {
+    logic     correct;
+    logic     slot_hit;
+    logic     covers_end;
+    gz_fuse_t fuse_first;
+    gz_fuse_t fuse_second;
+  } gz_align_half_t;
+
+  // ===========================================================================
+  // Fetch buffer entry
+  // ===========================================================================
+
+  // One window after A0. starts marks the instruction starts of the block that
+  // have not been picked yet.
+  typedef struct packed {
+    gz_ftq_idx_t                      ftq_idx;
+    gz_vaddr_t                        pc;
+    logic [WindowBits-1:0]            data;
+    logic [WindowHalfs-1:0]           starts;
+    gz_align_half_t [WindowHalfs-1:0] half;
+    gz_fault_e                        fault;
+    gz_half_off_t                     start_off;
+    gz_half_off_t                     end_offset;
+    logic                             taken;
+    gz_cfi_e                          cfi;
+    gz_vaddr_t                        next_pc;
+    logic                             force_taint;
+  } gz_align_entry_t;
 
   // ===========================================================================
   // Predecode
@@ -202,5 +216,68 @@ package gz_align_pkg;
     return (first.kind != FuseNone) && (first.kind == second.kind) &&
         (first.rd == second.rd) && (first.rd != '0);
   endfunction
+
+  // ===========================================================================
+  // Slot and jump checks
+  // ===========================================================================
+
+  // a + b == sum without a carry chain: the carry into every bit follows
+  // from the three operands, and each must match the carry out below it.
+  function automatic logic gz_align_sum_equals(input gz_vaddr_t a, input gz_vaddr_t b,
+                                               input gz_vaddr_t sum);
+    gz_vaddr_t              carry_in;
+    logic      [VaddrW-2:0] carry_out;
+    carry_in = a ^ b ^ sum;
+    carry_out = (a[VaddrW-2:0] & b[VaddrW-2:0]) |
+        ((a[VaddrW-2:0] ^ b[VaddrW-2:0]) & carry_in[VaddrW-2:0]);
+    return !carry_in[0] && (carry_in[VaddrW-1:1] == carry_out);
+  endfunction
+
+  function automatic gz_align_half_t gz_align_check(
+      input logic [InstrW-1:0] instr, input gz_vaddr_t pc, input gz_half_off_t line_off,
+      input gz_half_off_t end_offset, input logic taken, input gz_cfi_e cfi,
+      input gz_vaddr_t next_pc, input logic faulted);
+    gz_align_half_t result;
+    // verilator lint_off UNUSEDSIGNAL
+    // the RAS action is not checked here
+    gz_predecode_t  predecode;
+    // verilator lint_on UNUSEDSIGNAL
+    logic           is_long;
+    logic           slot;
+    logic           exact;
+
+    predecode = gz_predecode(instr);
+    is_long = instr[1:0] == 2'b11;
+    result = '0;
+    result.covers_end = (line_off == end_offset) ||
+        (is_long && ({1'b0, line_off} + 1'b1 == {1'b0, end_offset}));
+    slot = taken && result.covers_end;
+    exact = (line_off == end_offset) && (predecode.cfi == cfi) &&
+        (!predecode.direct || gz_align_sum_equals(pc, predecode.offset, next_pc));
+    if (!faulted) begin
+      result.correct     = (slot && !exact) || (!slot && predecode.direct);
+      result.slot_hit    = slot && exact;
+      result.fuse_first  = predecode.fuse_first;
+      result.fuse_second = predecode.fuse_second;
+    end
+    return result;
+  endfunction
+
+  // ===========================================================================
+  // Age compare
+  // ===========================================================================
+
+  // The age of idx from head is at least that of limit. Indices below the
+  // head have wrapped, which avoids a subtract on the kill path.
+  function automatic logic gz_align_at_or_after(input gz_ftq_idx_t idx, input gz_ftq_idx_t limit,
+                                                input gz_ftq_idx_t head);
+    logic idx_wrapped;
+    logic limit_wrapped;
+    idx_wrapped   = idx < head;
+    limit_wrapped = limit < head;
+    if (idx_wrapped == limit_wrapped) return idx >= limit;
+    return idx_wrapped;
+  endfunction
+
 
 endpackage

@@ -8,12 +8,18 @@ gz_align: Aligner
 gz_align turns the 32-byte windows of the fetch unit into groups of up to four
 instructions for the decoders. It spans two stages. In A0 the window at the
 input is split into instructions: every halfword that starts an instruction of
-the fetch block is marked, and the window is written into a fetch buffer of
-four windows together with that start mask. In A1 the two oldest windows of
-the buffer are read as one span of 32 halfwords, the first four unpicked
-starts are taken, each instruction is extracted and predecoded, and the group
-is registered for the decoders. A1 also checks the predicted-taken slot and
-direct jumps and raises a decode correction when they disagree.
+the fetch block is marked, the instruction at every halfword is predecoded and
+checked against the block's prediction, and the window is written into a fetch
+buffer of four windows together with the start mask and these checks. In A1
+the two oldest windows of the buffer are read as one span of 32 halfwords, the
+first four unpicked starts are taken, each instruction is extracted, and the
+group is registered for the decoders. A1 raises a decode correction when the
+check of a picked instruction calls for one.
+
+The buffer shifts, so the two oldest windows are always held in slots 0 and 1
+and A1 reads them straight from their registers. Only a 32-bit instruction in
+the last halfword of the oldest window is checked in A1, because its second
+halfword arrives with the next window.
 
 Because A1 always sees the window after the oldest one, an instruction that
 starts in the last halfword of a window is joined with the first halfword of
@@ -33,14 +39,16 @@ The unit is made of four files, listed in the following table.
    * - File
      - Contents
    * - ``gz_align``
-     - fetch buffer, carry state, stop states, output registers, assertions
+     - shifting fetch buffer, carry state, stop states, output registers,
+       assertions
    * - ``gz_align_boundary``
-     - A0 start mask of one window and the carry into the next window
+     - A0 start mask of one window, the carry into the next window and the
+       check of every halfword
    * - ``gz_align_pick``
-     - A1 selection of four starts, extraction, predecode, slot check,
-       fused-pair hold and correction
+     - A1 selection of four starts, extraction, check of the crossing
+       instruction, fused-pair hold and correction
    * - ``gz_align_pkg``
-     - buffer entry type, predecode and fused-pair functions
+     - buffer entry type, predecode, slot check, fused-pair and age functions
 
 2 Ports
 =======
@@ -107,7 +115,28 @@ the walk begins with the carry of the previous window. Starts at a line offset
 beyond ``end_offset`` are dropped, because the block ends at the instruction
 that covers ``end_offset``. A window flagged ``cross_extra`` has no starts.
 The carry out of a window is set when its last halfword starts a 32-bit
-instruction of the block.
+instruction of the block. The walk is computed as a parallel prefix over the
+16 halfwords.
+
+A0 also checks the instruction that would start at each halfword, whether or
+not it is a start. The results kept in the buffer entry are listed in the
+following table. They are zero for a window with ``fault`` set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Result
+     - Meaning
+   * - ``correct``
+     - the instruction raises a correction (section 3.3)
+   * - ``slot_hit``
+     - the instruction is the predicted-taken slot and matches the prediction
+   * - ``covers_end``
+     - the instruction covers ``end_offset``
+   * - ``fuse_first``, ``fuse_second``
+     - fused-pair class and register of the instruction as first and as
+       second of a pair
 
 A window is written into the buffer when it has a start or completes a carried
 instruction. Any other window is dropped at A0, which includes the extra window
@@ -158,8 +187,16 @@ of the Gazipur-IFU Interface Specification), or when the next instruction is
 not in the buffer yet, the lane is left for the next group. A group of three
 follows, or no group when the lane is the first.
 
+The starts are selected by a parallel prefix count over each window, saturated
+at five, and the count of the oldest window is added to the counts of the
+next. The checks of the selected halfwords, together with completeness and
+faults, decide which lanes are valid. The instruction fields are then taken
+from the selected halfwords, and the target of a direct jump is added.
+
 Windows leave the buffer when their last start is picked, up to two a cycle,
-so an empty or used-up window at the head costs no cycle.
+so an empty or used-up window at the head costs no cycle. The remaining
+windows shift down by the number popped, and the incoming window is written
+into the first free slot.
 
 3.3 Predecode and corrections
 -----------------------------
@@ -277,11 +314,51 @@ raised a correction.
 
 A window taken on edge n can be picked on edge n + 1, and its first group is
 at the decoders in the cycle after that, which gives one cycle for each of A0
-and A1. A1 holds the longest path: a prefix count over 32 starts, a 32-to-1
-halfword select, predecode, a 64-bit add for the jump target and its compare
-with ``next_pc``. It has not been through synthesis. If it misses 400 MHz,
-the predecode and target add can move to A0 for every halfword whose
-instruction lies inside the window.
+and A1. The A1 loop, from the buffer registers through the start counts, the
+lane checks and the pops back to the buffer, holds no predecode and no add.
+The paths of each stage are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Path
+     - Logic
+   * - A0, from ``window_i``
+     - parallel start walk, predecode and target compare of 16 halfwords,
+       write into the buffer slot
+   * - A1 loop
+     - prefix count over two windows of 16 starts, lane checks, fused-pair
+       hold, pops and start clear
+   * - A1 to the output registers
+     - halfword select, predecode, 21-bit target add with the upper PC bits
+       incremented or decremented, correction select
+   * - ``kill_i`` to ``dec_group_o``
+     - age compare of each output lane
+
+A0 compares a jump target with ``next_pc`` without forming the sum. The
+carry into each bit follows from the two operands and ``next_pc``, and the
+sum is equal exactly when each of these carries is the carry out of the bit
+below. Age compares against ``kill_i`` use the position of each index
+relative to ``ftq_head_i`` instead of a subtraction.
+
+The results of ``make synth-gz_align`` at the slow corner of ASAP7 with the
+block constraints are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30
+
+   * - Item
+     - Value
+   * - clock period
+     - 2,500 ps
+   * - worst slack
+     - 76 ps
+   * - cells
+     - 27,558, of which 3,930 are flip-flops
+   * - area
+     - 3,803 um2
 
 The storage is listed in the following table.
 
@@ -294,7 +371,7 @@ The storage is listed in the following table.
      - Contents
    * - fetch buffer
      - 4 windows
-     - data, start mask, FTQ index, block fields
+     - data, start mask, checks of 16 halfwords, FTQ index, block fields
    * - output group
      - 4 lanes
      - ``gz_inst_t``

@@ -1052,8 +1052,7 @@ module tb_gz_align;
     if (trace && rst_ni && u_dut.can_pick) begin
       $display("TRACE %0t pick valid %b pops %0d count %0d corr %0d fault %0d head %h next %h",
                $time, u_dut.pick_valid, u_dut.pops, u_dut.count_q, u_dut.pick_corr.valid,
-               u_dut.pick_fault, u_dut.buffer_q[u_dut.read_q].pc,
-               u_dut.buffer_q[u_dut.second_ptr].pc);
+               u_dut.pick_fault, u_dut.slot_q[0].pc, u_dut.slot_q[1].pc);
     end
     if (trace && rst_ni && u_dut.write) begin
       $display("TRACE %0t write pc %h starts %b carry_in %0d carry_out %0d count %0d", $time,
