@@ -71,6 +71,15 @@ module gz_align
   logic                             new_keep;
   entry_t                           new_entry;
 
+  // The data of a faulting window is undefined, so it is read as zeros to
+  // keep unknown values out of the boundary walk.
+  window_t                          window_clean;
+
+  always_comb begin
+    window_clean = window_i;
+    if (window_i.fault != gz_pkg::FaultNone) window_clean.data = '0;
+  end
+
   assign drop_mode      = corr_wait_q || fault_stop_q;
   assign window_ready_o = rst_ni && (drop_mode || (count_q < BufCntW'(BufWindows)));
   assign window_fire    = window_i.valid && window_ready_o;
@@ -79,7 +88,7 @@ module gz_align
       .Cfg     (Cfg),
       .window_t(window_t)
   ) u_boundary (
-      .window_i(window_i),
+      .window_i(window_clean),
       .carry_i (carry_q),
       .starts_o(new_starts),
       .half_o  (new_half),
@@ -91,7 +100,7 @@ module gz_align
     new_entry             = '0;
     new_entry.ftq_idx     = window_i.ftq_idx;
     new_entry.pc          = window_i.pc;
-    new_entry.data        = window_i.data;
+    new_entry.data        = window_clean.data;
     new_entry.starts      = new_starts;
     new_entry.half        = new_half;
     new_entry.fault       = window_i.fault;
