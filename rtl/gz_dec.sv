@@ -33,15 +33,14 @@ module gz_dec #(
   // Decoders
   // ===========================================================================
 
-  logic [Lanes-1:0] lane_valid;
-  uop_t [Lanes-1:0] lane_uop;
+  logic  [Lanes-1:0] lane_valid;
+  inst_t [Lanes-1:0] lane_inst;
+  uop_t  [Lanes-1:0] lane_uop;
 
   for (genvar i = 0; i < Lanes; i++) begin : g_lane
-    inst_t inst;
-
     always_comb begin
-      inst       = dec_group_i.inst[i];
-      inst.valid = dec_group_i.valid[i];
+      lane_inst[i]       = dec_group_i.inst[i];
+      lane_inst[i].valid = dec_group_i.valid[i];
     end
 
     assign lane_valid[i] = dec_group_i.valid[i];
@@ -53,9 +52,30 @@ module gz_dec #(
     ) u_lane (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
-        .inst_i(inst),
+        .inst_i(lane_inst[i]),
         .uop_o (lane_uop[i])
     );
+  end
+
+  // ===========================================================================
+  // Exception halt
+  // ===========================================================================
+
+  // Nothing younger than an exception micro-op is delivered until the next
+  // flush, so lanes behind one are dropped and later groups are consumed.
+  // Exceptions are never fused, so lanes behind one are found before the
+  // compaction.
+  logic [Lanes-1:0] lane_live;
+  logic             exception_seen;
+
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    for (int i = 0; i < Lanes; i++) begin
+      lane_live[i] = lane_valid[i] && !seen;
+      seen         = seen || (lane_valid[i] && lane_uop[i].exc_valid);
+    end
+    exception_seen = seen;
   end
 
   // ===========================================================================
@@ -66,12 +86,15 @@ module gz_dec #(
   uop_t [Lanes-1:0] packed_uop;
 
   gz_dec_fuse #(
-      .Cfg  (Cfg),
-      .uop_t(uop_t)
+      .Cfg   (Cfg),
+      .inst_t(inst_t),
+      .uop_t (uop_t)
   ) u_fuse (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(lane_valid),
+      .live_i (lane_live),
+      .inst_i (lane_inst),
       .uop_i  (lane_uop),
       .valid_o(packed_valid),
       .uop_o  (packed_uop)
@@ -84,21 +107,7 @@ module gz_dec #(
   logic [Lanes-1:0] valid_q;
   uop_t [Lanes-1:0] uop_q;
   logic             take;
-  logic [Lanes-1:0] keep;
-  logic             exception_taken;
   logic             halted_q;
-
-  // Nothing younger than an exception micro-op is delivered until the next
-  // flush, so lanes behind one are dropped and later groups are consumed.
-  always_comb begin
-    logic seen;
-    seen = 1'b0;
-    for (int i = 0; i < Lanes; i++) begin
-      keep[i] = packed_valid[i] && !seen;
-      seen    = seen || (packed_valid[i] && packed_uop[i].exc_valid);
-    end
-    exception_taken = take && seen;
-  end
 
   assign dec_group_ready_o = halted_q || (valid_q == '0) || dec_bundle_ready_i;
   assign take              = (dec_group_i.valid != '0) && dec_group_ready_o && !flush_i;
@@ -111,8 +120,8 @@ module gz_dec #(
       valid_q  <= '0;
       halted_q <= 1'b0;
     end else begin
-      if (exception_taken) halted_q <= 1'b1;
-      if (take && !halted_q) valid_q <= keep;
+      if (take && exception_seen) halted_q <= 1'b1;
+      if (take && !halted_q) valid_q <= packed_valid;
       else if (dec_bundle_ready_i) valid_q <= '0;
     end
   end
@@ -122,11 +131,31 @@ module gz_dec #(
     if (take && !halted_q) uop_q <= packed_uop;
   end
 
+  // ===========================================================================
+  // Exception clean-up
+  // ===========================================================================
+
+  // The lanes leave the decoded fields of an illegal encoding in place, so
+  // they are cleared here, behind the register, and the operation is set.
   always_comb begin
     dec_bundle_o       = '0;
     dec_bundle_o.valid = BundleLanes'(valid_q);
     for (int i = 0; i < Lanes; i++) begin
       dec_bundle_o.uop[i] = uop_q[i];
+      if (uop_q[i].exc_valid) begin
+        dec_bundle_o.uop[i].op  = gz_pkg::OpException;
+        dec_bundle_o.uop[i].rd  = '0;
+        dec_bundle_o.uop[i].rs1 = '0;
+        dec_bundle_o.uop[i].rs2 = '0;
+        dec_bundle_o.uop[i].rs3 = '0;
+        dec_bundle_o.uop[i].imm = '0;
+        dec_bundle_o.uop[i].rm  = '0;
+        dec_bundle_o.uop[i].aq  = 1'b0;
+        dec_bundle_o.uop[i].rl  = 1'b0;
+      end else begin
+        dec_bundle_o.uop[i].exc_cause = '0;
+        dec_bundle_o.uop[i].exc_tval  = '0;
+      end
     end
   end
 
@@ -156,6 +185,13 @@ module gz_dec #(
   else $error("gz_dec: bundle valid after flush");
 
   for (genvar i = 0; i < Lanes; i++) begin : g_lane_checks
+    a_exception_no_operands :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        dec_bundle_o.valid[i] && dec_bundle_o.uop[i].exc_valid |-> !dec_bundle_o.uop[i].fused
+        && !dec_bundle_o.uop[i].rd.valid && !dec_bundle_o.uop[i].rs1.valid
+        && !dec_bundle_o.uop[i].rs2.valid && !dec_bundle_o.uop[i].rs3.valid)
+    else $error("gz_dec: exception micro-op with operands in lane %0d", i);
+
     a_fused_len :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         valid_q[i] && uop_q[i].fused |-> uop_q[i].len >= 4 && uop_q[i].len <= 8)

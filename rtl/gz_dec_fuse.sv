@@ -3,16 +3,19 @@
 // =============================================================================
 
 module gz_dec_fuse #(
-    parameter  gz_pkg::gz_cfg_t Cfg   = gz_pkg::GzCfg,
-    parameter  type             uop_t = gz_pkg::gz_uop_t,
-    localparam int unsigned     Lanes = Cfg.DecodeWidth
+    parameter  gz_pkg::gz_cfg_t Cfg    = gz_pkg::GzCfg,
+    parameter  type             inst_t = gz_pkg::gz_inst_t,
+    parameter  type             uop_t  = gz_pkg::gz_uop_t,
+    localparam int unsigned     Lanes  = Cfg.DecodeWidth
 ) (
-    input  logic             clk_i,
-    input  logic             rst_ni,
-    input  logic [Lanes-1:0] valid_i,
-    input  uop_t [Lanes-1:0] uop_i,
-    output logic [Lanes-1:0] valid_o,
-    output uop_t [Lanes-1:0] uop_o
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic  [Lanes-1:0] valid_i,
+    input  logic  [Lanes-1:0] live_i,
+    input  inst_t [Lanes-1:0] inst_i,
+    input  uop_t  [Lanes-1:0] uop_i,
+    output logic  [Lanes-1:0] valid_o,
+    output uop_t  [Lanes-1:0] uop_o
 );
 
   import gz_pkg::*;
@@ -20,6 +23,116 @@ module gz_dec_fuse #(
   localparam int unsigned CountW = $clog2(Lanes + 1);
 
   typedef logic [CountW-1:0] count_t;
+  typedef logic [RegIdxW-1:0] reg_idx_t;
+  typedef logic [InstrW-1:0] word_t;
+
+  // ===========================================================================
+  // Candidates from the raw encoding
+  // ===========================================================================
+
+  // The pair check reads the fetched encoding and not the decoded micro-op,
+  // so that it runs beside the expansion and decode instead of after them.
+  // Only encodings that decode to the listed operation without an exception
+  // are candidates, which the assertions below compare with the decode.
+  localparam logic [6:0] OpcLui = 7'b0110111;
+  localparam logic [6:0] OpcAuipc = 7'b0010111;
+  localparam logic [6:0] OpcOpImm = 7'b0010011;
+  localparam logic [6:0] OpcJalr = 7'b1100111;
+
+  localparam logic [1:0] QuadOne = 2'b01;
+  localparam logic [1:0] QuadTwo = 2'b10;
+
+  localparam reg_idx_t RegRa = 5'd1;
+  localparam reg_idx_t RegSp = 5'd2;
+
+  typedef struct packed {
+    logic        lui;
+    logic        auipc;
+    logic        slli;
+    logic        addi;
+    logic        jalr;
+    logic        srli;
+    reg_idx_t    rd;
+    reg_idx_t    rs1;
+    // upper immediate of a first, sign of the 12-bit immediate of a second
+    logic [19:0] upper;
+    logic        sign;
+  } cand_t;
+
+  // immediate bits 25:20 are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic cand_t candidate(input word_t raw);
+    cand_t    result;
+    logic     full;
+    logic     shift_base;
+    reg_idx_t rd_full;
+    reg_idx_t rd_prime;
+
+    result     = '0;
+    full       = (raw[1:0] == 2'b11);
+    shift_base = (raw[31:26] == 6'b000000);
+    rd_full    = raw[11:7];
+    rd_prime   = {2'b01, raw[9:7]};
+
+    if (full) begin
+      result.rd    = rd_full;
+      result.rs1   = raw[19:15];
+      result.upper = raw[31:12];
+      result.sign  = raw[31];
+      result.lui   = (raw[6:0] == OpcLui);
+      result.auipc = (raw[6:0] == OpcAuipc) && (rd_full != '0);
+      result.addi  = (raw[6:0] == OpcOpImm) && (raw[14:12] == 3'b000);
+      result.slli  = (raw[6:0] == OpcOpImm) && (raw[14:12] == 3'b001) && shift_base;
+      result.srli  = (raw[6:0] == OpcOpImm) && (raw[14:12] == 3'b101) && shift_base;
+      result.jalr  = (raw[6:0] == OpcJalr) && (raw[14:12] == 3'b000);
+    end else begin
+      result.rd    = rd_full;
+      result.rs1   = rd_full;
+      result.upper = {{14{raw[12]}}, raw[12], raw[6:2]};
+      result.sign  = raw[12];
+      unique case ({
+        raw[1:0], raw[15:13]
+      })
+        // c.addi, and c.addi16sp or c.lui
+        {QuadOne, 3'b000} : result.addi = 1'b1;
+        {
+          QuadOne, 3'b011
+        } : begin
+          result.addi = (rd_full == RegSp) && ({raw[12], raw[6:2]} != '0);
+          result.lui  = (rd_full != RegSp) && ({raw[12], raw[6:2]} != '0);
+        end
+        // c.srli
+        {
+          QuadOne, 3'b100
+        } : begin
+          result.rd   = rd_prime;
+          result.rs1  = rd_prime;
+          result.srli = (raw[11:10] == 2'b00);
+        end
+        // c.slli
+        {QuadTwo, 3'b000} : result.slli = 1'b1;
+        // c.jalr
+        {
+          QuadTwo, 3'b100
+        } : begin
+          result.rd   = RegRa;
+          result.sign = 1'b0;
+          result.jalr = raw[12] && (raw[6:2] == '0) && (rd_full != '0);
+        end
+        default:            ;
+      endcase
+    end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cand_t [Lanes-1:0] cand;
+  logic  [Lanes-1:0] clean;
+
+  for (genvar i = 0; i < Lanes; i++) begin : g_cand
+    assign cand[i]  = candidate(inst_i[i].instr);
+    assign clean[i] = valid_i[i] && (inst_i[i].fault == FaultNone);
+  end
 
   // ===========================================================================
   // Pair detection
@@ -31,6 +144,8 @@ module gz_dec_fuse #(
 
   for (genvar i = 0; i < Lanes - 1; i++) begin : g_pair
     logic              same_line;
+    logic [  LenW-1:0] first_len;
+    logic [  LenW-1:0] second_len;
     logic [LineOffW:0] next_offset;
     logic              adjacent;
     logic              same_block;
@@ -38,53 +153,51 @@ module gz_dec_fuse #(
     logic              lui_addi;
     logic              auipc_jalr;
     logic              slli_srli;
-    logic [ XLen-1:12] upper_ext;
-    logic [ XLen-1:12] upper_sum;
+    logic [      20:0] upper_sum;
 
     // Adjacency is checked within the line because a block never leaves its
     // line, which avoids a 64-bit add on the fusion path.
-    assign same_line = (uop_i[i].pc[XLen-1:LineOffW] == uop_i[i+1].pc[XLen-1:LineOffW]);
-    assign next_offset = {1'b0, uop_i[i].pc[LineOffW-1:0]} + (LineOffW + 1)'(uop_i[i].len);
-    assign adjacent = same_line && (next_offset == {1'b0, uop_i[i+1].pc[LineOffW-1:0]});
-    assign same_block = (uop_i[i].pos.ftq_idx == uop_i[i+1].pos.ftq_idx);
+    assign first_len = (inst_i[i].instr[1:0] == 2'b11) ? LenW'(4) : LenW'(2);
+    assign second_len = (inst_i[i+1].instr[1:0] == 2'b11) ? LenW'(4) : LenW'(2);
+    assign same_line = (inst_i[i].pc[XLen-1:LineOffW] == inst_i[i+1].pc[XLen-1:LineOffW]);
+    assign next_offset = {1'b0, inst_i[i].pc[LineOffW-1:0]} + (LineOffW + 1)'(first_len);
+    assign adjacent = same_line && (next_offset == {1'b0, inst_i[i+1].pc[LineOffW-1:0]});
+    assign same_block = (inst_i[i].pos.ftq_idx == inst_i[i+1].pos.ftq_idx);
 
     // second reads and writes the register the first one wrote
-    assign same_reg = uop_i[i].rd.valid && (uop_i[i].rd.idx != '0) && uop_i[i+1].rd.valid
-        && uop_i[i+1].rs1.valid && (uop_i[i+1].rd.idx == uop_i[i].rd.idx)
-        && (uop_i[i+1].rs1.idx == uop_i[i].rd.idx);
+    assign same_reg = (cand[i].rd != '0) && (cand[i+1].rd == cand[i].rd)
+        && (cand[i+1].rs1 == cand[i].rd);
 
-    assign lui_addi = (uop_i[i].op == OpLui) && (uop_i[i+1].op == OpAddi);
-    assign auipc_jalr = (uop_i[i].op == OpAuipc) && (uop_i[i+1].op == OpJalr);
-    assign slli_srli = (uop_i[i].op == OpSlli) && (uop_i[i+1].op == OpSrli);
+    assign lui_addi = cand[i].lui && cand[i+1].addi;
+    assign auipc_jalr = cand[i].auipc && cand[i+1].jalr;
+    assign slli_srli = cand[i].slli && cand[i+1].srli;
 
-    assign pair[i] = valid_i[i] && valid_i[i+1] && same_block && adjacent && same_reg
+    assign pair[i] = clean[i] && clean[i+1] && same_block && adjacent && same_reg
         && (lui_addi || auipc_jalr || slli_srli);
 
-    // upper immediate plus the sign of the 12-bit one
-    assign upper_ext = {{(XLen - 32) {uop_i[i].imm[31]}}, uop_i[i].imm[31:12]};
-    assign upper_sum = upper_ext - (XLen - 12)'(uop_i[i+1].imm[11]);
+    // Upper immediate plus the sign of the 12-bit one, from the raw fields.
+    // The difference fits 21 bits and is sign-extended above.
+    assign upper_sum = {cand[i].upper[19], cand[i].upper} - 21'(cand[i+1].sign);
 
+    // The first's micro-op already holds the fused pc, position, encoding,
+    // registers and zero fields, so only the fields below change and the
+    // pair select fans out to them alone.
     always_comb begin
-      fused[i]             = '0;
-      fused[i].pos         = uop_i[i].pos;
-      fused[i].pc          = uop_i[i].pc;
-      fused[i].instr       = uop_i[i].instr;
-      fused[i].rvc         = uop_i[i].rvc;
+      fused[i]             = uop_i[i];
       fused[i].fused       = 1'b1;
-      fused[i].len         = uop_i[i].len + uop_i[i+1].len;
-      fused[i].rd          = uop_i[i].rd;
+      fused[i].len         = first_len + second_len;
       fused[i].pred_taken  = uop_i[i+1].pred_taken;
       fused[i].pred_target = uop_i[i+1].pred_target;
       fused[i].taint       = uop_i[i].taint || uop_i[i+1].taint;
 
-      if (slli_srli) begin
+      if (cand[i].slli) begin
         fused[i].op        = OpSlliSrli;
-        fused[i].rs1       = uop_i[i].rs1;
+        fused[i].imm       = '0;
         fused[i].imm[5:0]  = uop_i[i].imm[5:0];
         fused[i].imm[11:6] = uop_i[i+1].imm[5:0];
       end else begin
-        fused[i].op             = auipc_jalr ? OpAuipcJalr : OpLuiAddi;
-        fused[i].imm[XLen-1:12] = upper_sum;
+        fused[i].op             = cand[i].auipc ? OpAuipcJalr : OpLuiAddi;
+        fused[i].imm[XLen-1:12] = {{(XLen - 33) {upper_sum[20]}}, upper_sum};
         fused[i].imm[11:0]      = uop_i[i+1].imm[11:0];
       end
     end
@@ -97,8 +210,11 @@ module gz_dec_fuse #(
   // Compaction
   // ===========================================================================
 
-  // The second of a pair is dropped. Firsts and seconds are disjoint sets of
-  // operations, so two pairs never share a lane.
+  // The second of a pair is dropped and every kept lane moves down by the
+  // pairs before it. Only live lanes, those not behind an exception, come
+  // out valid. Firsts and seconds are disjoint sets of operations, so
+  // two pairs never share a lane, at most i/2 lanes are dropped below lane i,
+  // and output lane j only looks at input lanes j to 2j.
   logic   [Lanes-1:0] keep;
   count_t [Lanes-1:0] dest;
   uop_t   [Lanes-1:0] merged;
@@ -108,7 +224,7 @@ module gz_dec_fuse #(
     dropped = '0;
     for (int i = 0; i < Lanes; i++) begin
       if (i > 0 && pair[i-1]) dropped = dropped + 1'b1;
-      keep[i]   = valid_i[i] && !(i > 0 && pair[i-1]);
+      keep[i]   = live_i[i] && !(i > 0 && pair[i-1]);
       dest[i]   = count_t'(i) - dropped;
       merged[i] = pair[i] ? fused[i] : uop_i[i];
     end
@@ -118,7 +234,7 @@ module gz_dec_fuse #(
     valid_o = '0;
     uop_o   = '0;
     for (int j = 0; j < Lanes; j++) begin
-      for (int i = j; i < Lanes; i++) begin
+      for (int i = j; i < Lanes && i <= 2 * j; i++) begin
         if (keep[i] && dest[i] == count_t'(j)) begin
           valid_o[j] = 1'b1;
           uop_o[j]   = uop_o[j] | merged[i];
@@ -144,6 +260,42 @@ module gz_dec_fuse #(
         pair[i] |-> !uop_i[i].exc_valid && !uop_i[i+1].exc_valid)
     else $error("gz_dec_fuse: exception micro-op fused in lane %0d", i);
 
+    // the raw candidates agree with the decode
+    a_pair_decoded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pair[i] |-> uop_i[i].rd.valid && !uop_i[i].rd.fp && uop_i[i].rd.idx == cand[i].rd
+        && uop_i[i+1].rd.valid && !uop_i[i+1].rd.fp && uop_i[i+1].rd.idx == cand[i+1].rd
+        && uop_i[i+1].rs1.valid && !uop_i[i+1].rs1.fp && uop_i[i+1].rs1.idx == cand[i+1].rs1
+        && ((uop_i[i].op == OpLui && uop_i[i+1].op == OpAddi)
+        || (uop_i[i].op == OpAuipc && uop_i[i+1].op == OpJalr)
+        || (uop_i[i].op == OpSlli && uop_i[i+1].op == OpSrli)))
+    else $error("gz_dec_fuse: lanes %0d and %0d fused without a decoded pair", i, i + 1);
+
+    a_fused_fields :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pair[i] |-> !uop_i[i].rs2.valid && !uop_i[i].rs3.valid && uop_i[i].rm == '0
+        && !uop_i[i].aq && !uop_i[i].rl
+        && (cand[i].slli || uop_i[i].rs1 == '0))
+    else $error("gz_dec_fuse: first of the pair in lane %0d has fields fusion drops", i);
+
+    a_fused_imm :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pair[i] && !cand[i].slli |-> fused[i].imm == uop_i[i].imm + uop_i[i+1].imm)
+    else $error("gz_dec_fuse: fused immediate in lane %0d is not the sum", i);
+
+    a_pair_found :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        valid_i[i] && valid_i[i+1] && !uop_i[i].exc_valid && !uop_i[i+1].exc_valid
+        && (uop_i[i].pos.ftq_idx == uop_i[i+1].pos.ftq_idx)
+        && (uop_i[i].pc[XLen-1:LineOffW] == uop_i[i+1].pc[XLen-1:LineOffW])
+        && (uop_i[i+1].pc == uop_i[i].pc + XLen'(uop_i[i].len))
+        && (uop_i[i].rd.idx != '0) && (uop_i[i+1].rd.idx == uop_i[i].rd.idx)
+        && (uop_i[i+1].rs1.idx == uop_i[i].rd.idx)
+        && ((uop_i[i].op == OpLui && uop_i[i+1].op == OpAddi)
+        || (uop_i[i].op == OpAuipc && uop_i[i+1].op == OpJalr)
+        || (uop_i[i].op == OpSlli && uop_i[i+1].op == OpSrli)) |-> pair[i])
+    else $error("gz_dec_fuse: decoded pair in lanes %0d and %0d not fused", i, i + 1);
+
     if (i < Lanes - 2) begin : g_disjoint
       a_pairs_disjoint :
       assert property (@(posedge clk_i) disable iff (!rst_ni) !(pair[i] && pair[i+1]))
@@ -159,15 +311,20 @@ module gz_dec_fuse #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (valid_o & (valid_o + 1'b1)) == '0)
   else $error("gz_dec_fuse: output lanes %b have gaps", valid_o);
 
+  a_live_prefix :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (live_i & ~valid_i) == '0
+      && (live_i & (live_i + 1'b1)) == '0)
+  else $error("gz_dec_fuse: live lanes %b for valid lanes %b", live_i, valid_i);
+
   a_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
       valid_o
   ) == $countones(
-      valid_i
+      live_i
   ) - $countones(
-      pair
+      pair & live_i
   ))
-  else $error("gz_dec_fuse: %b in, %b out, pairs %b", valid_i, valid_o, pair);
+  else $error("gz_dec_fuse: %b live, %b out, pairs %b", live_i, valid_o, pair);
 `endif
 
 endmodule

@@ -311,24 +311,24 @@ module gz_dec_lane #(
           funct7, funct3
         })
           {Funct7Base, 3'b000} : op = OpAdd;
-          {Funct7Alt, 3'b000} : op = OpSub;
+          {Funct7Alt, 3'b000} :  op = OpSub;
           {Funct7Base, 3'b001} : op = OpSll;
           {Funct7Base, 3'b010} : op = OpSlt;
           {Funct7Base, 3'b011} : op = OpSltu;
           {Funct7Base, 3'b100} : op = OpXor;
           {Funct7Base, 3'b101} : op = OpSrl;
-          {Funct7Alt, 3'b101} : op = OpSra;
+          {Funct7Alt, 3'b101} :  op = OpSra;
           {Funct7Base, 3'b110} : op = OpOr;
           {Funct7Base, 3'b111} : op = OpAnd;
-          {Funct7Mul, 3'b000} : op = OpMul;
-          {Funct7Mul, 3'b001} : op = OpMulh;
-          {Funct7Mul, 3'b010} : op = OpMulhsu;
-          {Funct7Mul, 3'b011} : op = OpMulhu;
-          {Funct7Mul, 3'b100} : op = OpDiv;
-          {Funct7Mul, 3'b101} : op = OpDivu;
-          {Funct7Mul, 3'b110} : op = OpRem;
-          {Funct7Mul, 3'b111} : op = OpRemu;
-          default: illegal = 1'b1;
+          {Funct7Mul, 3'b000} :  op = OpMul;
+          {Funct7Mul, 3'b001} :  op = OpMulh;
+          {Funct7Mul, 3'b010} :  op = OpMulhsu;
+          {Funct7Mul, 3'b011} :  op = OpMulhu;
+          {Funct7Mul, 3'b100} :  op = OpDiv;
+          {Funct7Mul, 3'b101} :  op = OpDivu;
+          {Funct7Mul, 3'b110} :  op = OpRem;
+          {Funct7Mul, 3'b111} :  op = OpRemu;
+          default:               illegal = 1'b1;
         endcase
       end
       MajOpW: begin
@@ -339,16 +339,16 @@ module gz_dec_lane #(
           funct7, funct3
         })
           {Funct7Base, 3'b000} : op = OpAddw;
-          {Funct7Alt, 3'b000} : op = OpSubw;
+          {Funct7Alt, 3'b000} :  op = OpSubw;
           {Funct7Base, 3'b001} : op = OpSllw;
           {Funct7Base, 3'b101} : op = OpSrlw;
-          {Funct7Alt, 3'b101} : op = OpSraw;
-          {Funct7Mul, 3'b000} : op = OpMulw;
-          {Funct7Mul, 3'b100} : op = OpDivw;
-          {Funct7Mul, 3'b101} : op = OpDivuw;
-          {Funct7Mul, 3'b110} : op = OpRemw;
-          {Funct7Mul, 3'b111} : op = OpRemuw;
-          default: illegal = 1'b1;
+          {Funct7Alt, 3'b101} :  op = OpSraw;
+          {Funct7Mul, 3'b000} :  op = OpMulw;
+          {Funct7Mul, 3'b100} :  op = OpDivw;
+          {Funct7Mul, 3'b101} :  op = OpDivuw;
+          {Funct7Mul, 3'b110} :  op = OpRemw;
+          {Funct7Mul, 3'b111} :  op = OpRemuw;
+          default:               illegal = 1'b1;
         endcase
       end
 
@@ -613,6 +613,9 @@ module gz_dec_lane #(
 
   assign fetch_fault = (inst_i.fault != FaultNone);
 
+  // An illegal encoding keeps its decoded fields here, and gz_dec clears them
+  // behind its output register. The illegal flag is the deepest decode
+  // result, so it drives only the exception flag and not every field.
   always_comb begin
     uop_o             = '0;
     uop_o.pos         = inst_i.pos;
@@ -628,26 +631,21 @@ module gz_dec_lane #(
       uop_o.exc_cause = (inst_i.fault == FaultPage) ? CauseFetchPage : CauseFetchAccess;
       uop_o.exc_tval  = inst_i.fault_addr;
     end else begin
-      uop_o.instr = compressed ? {16'b0, raw[15:0]} : raw;
-      uop_o.rvc   = compressed;
-      uop_o.len   = compressed ? LenW'(2) : LenW'(4);
-
-      if (illegal) begin
-        uop_o.op        = OpException;
-        uop_o.exc_valid = 1'b1;
-        uop_o.exc_cause = CauseIllegal;
-        uop_o.exc_tval  = compressed ? XLen'(raw[15:0]) : XLen'(raw);
-      end else begin
-        uop_o.op  = op;
-        uop_o.rd  = operand(rd_kind, rd_field);
-        uop_o.rs1 = operand(rs1_kind, rs1_field);
-        uop_o.rs2 = operand(rs2_kind, rs2_field);
-        uop_o.rs3 = operand(rs3_kind, rs3_field);
-        uop_o.imm = imm;
-        uop_o.rm  = rm_used ? funct3 : '0;
-        uop_o.aq  = ordered && word[26];
-        uop_o.rl  = ordered && word[25];
-      end
+      uop_o.instr     = compressed ? {16'b0, raw[15:0]} : raw;
+      uop_o.rvc       = compressed;
+      uop_o.len       = compressed ? LenW'(2) : LenW'(4);
+      uop_o.exc_valid = illegal;
+      uop_o.exc_cause = CauseIllegal;
+      uop_o.exc_tval  = compressed ? XLen'(raw[15:0]) : XLen'(raw);
+      uop_o.op        = op;
+      uop_o.rd        = operand(rd_kind, rd_field);
+      uop_o.rs1       = operand(rs1_kind, rs1_field);
+      uop_o.rs2       = operand(rs2_kind, rs2_field);
+      uop_o.rs3       = operand(rs3_kind, rs3_field);
+      uop_o.imm       = imm;
+      uop_o.rm        = rm_used ? funct3 : '0;
+      uop_o.aq        = ordered && word[26];
+      uop_o.rl        = ordered && word[25];
     end
   end
 
@@ -665,11 +663,10 @@ module gz_dec_lane #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) inst_i.valid |-> !$isunknown(uop_o))
   else $error("gz_dec_lane: unknown micro-op for %h", raw);
 
-  a_exception_no_operands :
+  a_fault_no_operands :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      uop_o.exc_valid |-> !uop_o.rd.valid && !uop_o.rs1.valid && !uop_o.rs2.valid
-      && !uop_o.rs3.valid)
-  else $error("gz_dec_lane: exception micro-op with operands");
+      fetch_fault |-> !uop_o.rd.valid && !uop_o.rs1.valid && !uop_o.rs2.valid && !uop_o.rs3.valid)
+  else $error("gz_dec_lane: fetch-fault micro-op with operands");
 `endif
 
 endmodule

@@ -106,26 +106,64 @@ illegal.
 3.3 Fusion and compaction
 -------------------------
 
-Lanes i and i+1 form a pair when both are valid, have the same FTQ index,
-are adjacent, and match one of the three pairs of section 4.5 of the
-Gazipur-IFU Interface Specification. Adjacency is checked as equal line
-addresses and a 7-bit sum of the first PC's line offset and length, which
-equals the full PC comparison because a block never leaves its line. The
-first operations (lui, auipc, slli) and the second operations (addi, jalr,
-srli) are disjoint, so two pairs never share a lane and the first
-lane of a pair is never also the second lane of another.
+Lanes i and i+1 form a pair when both are valid without a fetch fault, have
+the same FTQ index, are adjacent, and match one of the three pairs of section
+4.5 of the Gazipur-IFU Interface Specification. The pair check reads the
+fetched encodings and not the decoded micro-ops, so it runs beside the
+expansion and decode. Each lane's encoding is classified as a first (lui,
+auipc with a nonzero ``rd``, slli) or a second (addi, jalr, srli), with its
+``rd`` and ``rs1`` fields. The candidates are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Operation
+     - Encodings
+   * - lui
+     - lui, c.lui with a nonzero immediate and ``rd`` other than x2
+   * - auipc
+     - auipc with a nonzero ``rd``
+   * - slli
+     - slli with bits 31:26 zero, c.slli
+   * - addi
+     - addi, c.addi, c.addi16sp with a nonzero immediate
+   * - jalr
+     - jalr with bits 14:12 zero, c.jalr
+   * - srli
+     - srli with bits 31:26 zero, c.srli
+
+These are exactly the encodings that decode to the operation without an
+exception. c.li, c.addi4spn and c.jr never meet the register rule and are not
+listed. Assertions in ``gz_dec_fuse`` compare every pair with the decoded
+operations and registers, and check that every decoded pair is found.
+
+Adjacency is checked as equal line addresses and a 7-bit sum of the first PC's
+line offset and length, which equals the full PC comparison because a block
+never leaves its line. The first operations and the second operations are
+disjoint, so two pairs never share a lane.
 
 The fused immediate of lui with addi and of auipc with jalr is the sum of both
 immediates. Because the upper immediate has its low 12 bits clear, the sum is
-formed as the 12-bit immediate below a 52-bit field equal to the sign-extended
-upper immediate minus the sign of the 12-bit one, which avoids a full adder.
+formed as the 12-bit immediate below the sign-extended difference of the
+20-bit upper field and the sign of the 12-bit one. Both are taken from the
+encodings. A fused micro-op starts from the first lane's micro-op, and only
+``fused``, ``len``, ``op``, ``imm``, ``pred_taken``, ``pred_target`` and
+``taint`` are replaced, so the pair select drives only those fields.
 
 The second lane of each pair is dropped, and every kept lane moves down by the
-number of pairs before it. With four lanes this is at most a three-input
-select per output lane.
+number of pairs before it. At most i/2 lanes are dropped below lane i, so
+output lane j is taken from input lane j to 2j. With four lanes this is at
+most a two-input select per output lane.
 
 3.4 Exception micro-ops
 -----------------------
+
+The decode lanes give an illegal encoding its decoded fields and set only
+``exc_valid``, because the illegal flag is the deepest decode result. The
+operation, operands, immediate, ``rm``, ``aq`` and ``rl`` of an exception
+micro-op, and the cause and ``exc_tval`` of any other micro-op, are cleared
+after the output register, so the bundle shows the values below.
 
 An instruction with a fetch fault becomes ``OpException`` with cause 12 for a
 page fault and 1 for an access fault, and ``exc_tval`` is the instruction's
@@ -172,15 +210,25 @@ takes it. A group is taken when it has a valid lane, the ready is high and
 group is not taken, whatever the handshakes show. Only the lane valid bits
 are reset, and the payload is written when a group is taken.
 
+Lanes behind an exception are found on the decoded lanes before compaction,
+which gives the same result as on the packed lanes because an exception is
+never fused. Only lanes ahead of the first exception enter the compaction as
+valid.
+
 4 Timing
 ========
 
-The path from the group input runs through the expansion, the major-opcode
-decode, the register and operation match of the pair, and the compaction
-select into the output register. PC adjacency is computed in parallel with
-the decode from the input PCs. No make target synthesizes this unit yet, so no
-timing figure is recorded here. The target is the clock of 400 MHz at the
-ASAP7 slow corner.
+The target is the clock of 400 MHz at the ASAP7 slow corner, with inputs
+arriving at 1,000 ps. ``make synth-gz_dec`` reported a worst slack of
+-102.0 ps before the changes of sections 3.3 to 3.5 and -98.0 ps after them,
+so the unit still misses the clock. The worst paths now run through one decode
+lane alone, from the encoding through the compressed expansion, the
+immediate format decode and the immediate select, then the two-input
+compaction select and the enable of the output register. The fusion and
+compaction no longer lead the list. The decode lane itself has to be
+shortened to close the clock, for example by decoding the immediate format of
+a compressed encoding from its quadrant and function bits beside the
+expansion.
 
 5 Verification
 ==============
