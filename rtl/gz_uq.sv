@@ -84,17 +84,27 @@ module gz_uq #(
   // ===========================================================================
 
   // Ready needs room for a whole bundle and does not look at this cycle's
-  // read, to keep the back-end ready out of the decode handshake.
+  // read, to keep the back-end ready out of the decode handshake. A flush
+  // does not gate the write, because the flush clears the count and the
+  // output register, so whatever is written in that cycle is never read.
   logic                   in_take;
+  logic  [LaneCountW-1:0] in_lanes;
   logic  [LaneCountW-1:0] in_count;
+
+  // the valid lanes are a thermometer code, so the count is its top lane
+  always_comb begin
+    logic [Lanes:0] valid;
+    valid    = {1'b0, dec_bundle_i.valid};
+    in_lanes = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (valid[lane] && !valid[lane+1]) in_lanes = in_lanes | LaneCountW'(lane + 1);
+    end
+  end
 
   always_comb begin
     dec_bundle_ready_o = count_q <= CountW'(Entries - Lanes);
-    in_take            = dec_bundle_i.valid[0] && dec_bundle_ready_o && !flush_i;
-    in_count           = '0;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      if (in_take && dec_bundle_i.valid[lane]) in_count = in_count + 1'b1;
-    end
+    in_take            = dec_bundle_i.valid[0] && dec_bundle_ready_o;
+    in_count           = in_take ? in_lanes : '0;
   end
 
   // input lane k goes to bank (write bank + k), a row further on past the wrap
@@ -125,25 +135,35 @@ module gz_uq #(
   // Read lane k takes slot (read pointer + k). A slot past the stored count
   // holds this cycle's input, which is taken from the write data instead, so
   // an empty queue adds no cycle.
+  // The output count is the stored count plus the input, clamped to a
+  // bundle. Below a bundle the stored count fits the bank field, so the
+  // clamp needs only a short sum.
   logic                     out_free;
-  logic    [    CountW-1:0] avail;
+  logic                     stored_bundle;
+  logic    [LaneCountW-1:0] short_avail;
   logic    [LaneCountW-1:0] out_count;
   uop_t    [     Lanes-1:0] bank_rdata;
   bundle_t                  out_next;
 
   always_comb begin
-    out_free  = !out_valid_q[0] || uop_ready_i;
-    avail     = count_q + CountW'(in_count);
-    out_count = (avail > CountW'(Lanes)) ? LaneCountW'(Lanes) : LaneCountW'(avail);
+    out_free      = !out_valid_q[0] || uop_ready_i;
+    stored_bundle = count_q >= CountW'(Lanes);
+    short_avail   = LaneCountW'(count_q[BankW-1:0]) + in_count;
     if (!out_free) out_count = '0;
+    else if (stored_bundle || short_avail >= LaneCountW'(Lanes)) out_count = LaneCountW'(Lanes);
+    else out_count = short_avail;
 
     for (int bank = 0; bank < Lanes; bank++) begin
       bank_t lane;
       row_t  row;
-      lane = bank_t'(bank) - rd_bank_q;
-      row  = (bank_t'(bank) < rd_bank_q) ? row_next(rd_row_q) : rd_row_q;
-      if (CountW'(lane) < count_q) bank_rdata[bank] = store_q[bank][row];
-      else bank_rdata[bank] = bank_wdata[bank];
+      uop_t  stored;
+      lane   = bank_t'(bank) - rd_bank_q;
+      row    = (bank_t'(bank) < rd_bank_q) ? row_next(rd_row_q) : rd_row_q;
+      stored = '0;
+      for (int index = 0; index < Rows; index++) begin
+        if (row == row_t'(index)) stored = store_q[bank][index];
+      end
+      bank_rdata[bank] = (CountW'(lane) < count_q) ? stored : bank_wdata[bank];
     end
 
     for (int lane = 0; lane < Lanes; lane++) begin
@@ -199,7 +219,7 @@ module gz_uq #(
       end else begin
         {wr_row_q, wr_bank_q} <= advance(wr_bank_q, wr_row_q, in_count);
         {rd_row_q, rd_bank_q} <= advance(rd_bank_q, rd_row_q, out_count);
-        count_q               <= avail - CountW'(out_count);
+        count_q               <= count_q + CountW'(in_count) - CountW'(out_count);
       end
     end
   end
@@ -242,8 +262,20 @@ module gz_uq #(
   else $error("gz_uq: overflow, %0d stored and %0d written", count_q, in_count);
 
   a_no_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) CountW'(out_count) <= avail)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(out_count) <= 32'(count_q) + 32'(in_count))
   else $error("gz_uq: underflow");
+
+  a_rows_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(wr_row_q) < Rows && 32'(rd_row_q) < Rows)
+  else $error("gz_uq: row pointer past the last row");
+
+  a_input_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(in_lanes) == $countones(
+      dec_bundle_i.valid
+  ))
+  else $error("gz_uq: input count %0d for lanes %b", in_lanes, dec_bundle_i.valid);
 
   a_output_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) |uop_o.valid && !uop_ready_i |=> $stable(

@@ -91,7 +91,28 @@ until it is taken.
 
 In a cycle with ``flush_i`` the output valid bits are forced to zero, any
 input transfer in that cycle is dropped, and the queue and the output register
-are emptied at the clock edge.
+are emptied at the clock edge. The flush does not gate the bank writes. A
+bundle offered in a flush cycle may be written into its slots, but the count
+and the output register are cleared on the same edge, so those slots are
+never read.
+
+3.1 Counts and timing
+---------------------
+
+The input valid lanes are a thermometer code, so the input count is taken from
+the position of the last valid lane rather than from an adder over the lanes.
+The output count is the stored count plus the input count, limited to 8. When
+8 or more micro-ops are stored the limit applies at once, and otherwise the
+stored count fits 3 bits and a 4-bit sum decides it. The next stored count is
+the single sum of the stored count, the input count and the negated output
+count. Each bank reads its row through a select over its 6 rows, so a row
+index past the last row reads zero and not an undefined value.
+
+With these changes ``make synth-gz_uq`` reports a worst slack of +286.6 ps at
+the ASAP7 slow corner against the 2,500 ps clock (it was -60.6 ps with the
+flush in the input handshake). The worst path is the combinational one from
+``flush_i`` to the output valid bits, followed by the input valid lanes into
+the stored count at +339.1 ps.
 
 4 Policy CSRs
 =============
@@ -206,6 +227,10 @@ The concurrent assertions of the unit are listed in the following table.
      - a presented bundle is unchanged until taken unless flushed
    * - ``a_output_lanes_packed``, ``a_input_lanes_packed``
      - valid lanes are filled from lane 0 without gaps
+   * - ``a_input_count``
+     - the input count equals the number of valid input lanes
+   * - ``a_rows_in_range``
+     - the read and write rows never pass row 5
    * - ``a_program_order``
      - positions within the output bundle are in program order
    * - ``a_response_follows_request``, ``a_no_unrequested_response``
