@@ -86,17 +86,41 @@ module gz_ftq #(
   logic        [ CountW-1:0] pending_q;
 
   // ===========================================================================
+  // Entry selects
+  // ===========================================================================
+
+  // Reads are an AND-OR over the real entries, because the index field also
+  // encodes values past the last entry. Such an index reads zero.
+  typedef logic [Entries-1:0] entry_mask_t;
+
+  function automatic entry_mask_t entry_select(input gz_ftq_idx_t idx);
+    entry_mask_t mask;
+    for (int entry = 0; entry < Entries; entry++) mask[entry] = (idx == gz_ftq_idx_t'(entry));
+    return mask;
+  endfunction
+
+  entry_mask_t fetch_select;
+  entry_mask_t head_select;
+  entry_mask_t read_select;
+  entry_mask_t restart_select;
+
+  assign fetch_select   = entry_select(fetch_q);
+  assign head_select    = entry_select(head_q);
+  assign read_select    = entry_select(read_idx_i);
+  assign restart_select = entry_select(restart_pos_i.ftq_idx);
+
+  // ===========================================================================
   // Pointers seen after a restart
   // ===========================================================================
 
   // A restart keeps the entry at its position, frees every younger one and
   // leaves nothing unfetched, so the new block is bypassed to fetch.
-  gz_ftq_idx_t               restart_next;
-  gz_ftq_idx_t               base_tail;
-  gz_ftq_idx_t               base_fetch;
-  logic        [ CountW-1:0] base_count;
-  logic        [ CountW-1:0] base_pending;
-  logic                      free;
+  gz_ftq_idx_t              restart_next;
+  gz_ftq_idx_t              base_tail;
+  gz_ftq_idx_t              base_fetch;
+  logic        [CountW-1:0] base_count;
+  logic        [CountW-1:0] base_pending;
+  logic                     free;
 
   always_comb begin
     restart_next = gz_ftq_next(restart_pos_i.ftq_idx, Entries);
@@ -121,13 +145,12 @@ module gz_ftq #(
     free = train_ready_i && (count_q != '0) && (commit_idx_i != head_q);
   end
 
-  assign full_o        = base_count == CountW'(Entries);
-  assign tail_o        = base_tail;
-  assign bypass_o      = base_pending == '0;
-  assign fetch_idx_o   = base_fetch;
-  assign fetch_block_o = block_q[fetch_q];
-  assign head_o        = head_q;
-  assign count_o       = count_q;
+  assign full_o      = base_count == CountW'(Entries);
+  assign tail_o      = base_tail;
+  assign bypass_o    = base_pending == '0;
+  assign fetch_idx_o = base_fetch;
+  assign head_o      = head_q;
+  assign count_o     = count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -177,8 +200,19 @@ module gz_ftq #(
     end
   end
 
-  assign read_line_o    = block_q[read_idx_i].start_pc[VaddrW-1:LineOffW];
-  assign restart_priv_o = block_q[restart_pos_i.ftq_idx].priv;
+  // fetch, mistaint and restart reads
+  always_comb begin
+    fetch_block_o  = '0;
+    read_line_o    = '0;
+    restart_priv_o = PrivU;
+    for (int entry = 0; entry < Entries; entry++) begin
+      fetch_block_o = fetch_block_o | (block_q[entry] & {$bits(block_t) {fetch_select[entry]}});
+      read_line_o = read_line_o |
+          (block_q[entry].start_pc[VaddrW-1:LineOffW] & {(VaddrW - LineOffW){read_select[entry]}});
+      restart_priv_o = gz_priv_e'(restart_priv_o |
+                                  (block_q[entry].priv & {PrivW{restart_select[entry]}}));
+    end
+  end
 
   // ===========================================================================
   // Outcome records
@@ -193,7 +227,10 @@ module gz_ftq #(
     slot = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
       logic [Records-1:0] used;
-      used = record_used_q[record_idx_i[lane]];
+      used = '0;
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (32'(record_idx_i[lane]) == entry) used = used | record_used_q[entry];
+      end
       for (int prior = 0; prior < lane; prior++) begin
         if (record_idx_i[prior] == record_idx_i[lane]) used = used | slot[prior];
       end
@@ -234,13 +271,25 @@ module gz_ftq #(
   // Training read
   // ===========================================================================
 
-  assign train_valid_o       = free;
-  assign train_idx_o         = head_q;
-  assign train_block_o       = block_q[head_q];
-  assign train_meta_o        = meta_q[head_q];
-  assign train_cut_o         = cut_q[head_q];
-  assign train_record_used_o = record_used_q[head_q];
-  assign train_records_o     = records_q[head_q];
+  assign train_valid_o = free;
+  assign train_idx_o   = head_q;
+
+  always_comb begin
+    train_block_o       = '0;
+    train_meta_o        = '0;
+    train_cut_o         = 1'b0;
+    train_record_used_o = '0;
+    train_records_o     = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (head_select[entry]) begin
+        train_block_o       = train_block_o | block_q[entry];
+        train_meta_o        = train_meta_o | meta_q[entry];
+        train_cut_o         = train_cut_o | cut_q[entry];
+        train_record_used_o = train_record_used_o | record_used_q[entry];
+        train_records_o     = train_records_o | records_q[entry];
+      end
+    end
+  end
 
   // ===========================================================================
   // Assertions

@@ -161,6 +161,41 @@ module gz_nextpc #(
   );
 
   // ===========================================================================
+  // Decode correction register
+  // ===========================================================================
+
+  // A correction is registered and acted on in the next cycle, with its kill,
+  // which keeps the aligner's correction out of the fetch request path. One
+  // that arrives with a redirect, or while an earlier correction is acted on,
+  // belongs to the killed path and is dropped.
+  logic      corr_accept;
+  logic      corr_valid_q;
+  gz_pos_t   corr_pos_q;
+  gz_cfi_e   corr_cfi_q;
+  gz_vaddr_t corr_next_pc_q;
+
+  assign corr_accept = run_q && dec_corr_i.valid && !redirect_valid && !corr_valid_q;
+
+  // The position is reset as well, because kill_o shows it in every cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corr_valid_q <= 1'b0;
+      corr_pos_q   <= '0;
+    end else begin
+      corr_valid_q <= corr_accept;
+      if (corr_accept) corr_pos_q <= dec_corr_i.pos;
+    end
+  end
+
+  // payload, qualified by corr_valid_q
+  always_ff @(posedge clk_i) begin
+    if (corr_accept) begin
+      corr_cfi_q     <= dec_corr_i.cfi;
+      corr_next_pc_q <= dec_corr_i.next_pc;
+    end
+  end
+
+  // ===========================================================================
   // Restart select
   // ===========================================================================
 
@@ -174,7 +209,7 @@ module gz_nextpc #(
   gz_vaddr_t restart_target;
 
   always_comb begin
-    correct = run_q && dec_corr_i.valid && !redirect_valid;
+    correct = corr_valid_q && !redirect_valid;
     restart = redirect_valid || correct;
     if (redirect_valid) begin
       restart_pos     = redirect_pos;
@@ -183,11 +218,11 @@ module gz_nextpc #(
       restart_cfi     = redirect_cfi;
       restart_target  = redirect_target;
     end else begin
-      restart_pos     = dec_corr_i.pos;
+      restart_pos     = corr_pos_q;
       restart_survive = 1'b1;
-      restart_taken   = dec_corr_i.cfi != CfiNone;
-      restart_cfi     = dec_corr_i.cfi;
-      restart_target  = dec_corr_i.next_pc;
+      restart_taken   = corr_cfi_q != CfiNone;
+      restart_cfi     = corr_cfi_q;
+      restart_target  = corr_next_pc_q;
     end
   end
 
@@ -370,7 +405,7 @@ module gz_nextpc #(
     flush_o            = redirect_valid;
     kill_o.valid       = correct;
     kill_o.all         = 1'b1;
-    kill_o.ftq_idx     = dec_corr_i.pos.ftq_idx;
+    kill_o.ftq_idx     = corr_pos_q.ftq_idx;
     inval_o            = redirect_inval;
     inval_o.fence_i    = redirect_valid && redirect_inval.fence_i;
     inval_o.sfence_vma = redirect_valid && redirect_inval.sfence_vma;
@@ -386,6 +421,11 @@ module gz_nextpc #(
   a_one_restart_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(redirect_valid && correct))
   else $error("gz_nextpc: a redirect and a decode correction acted on together");
+
+  a_correction_next_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   corr_accept |=> redirect_valid || (kill_o.valid && restart))
+  else $error("gz_nextpc: decode correction not acted on in the next cycle");
 
   a_fetch_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -406,7 +446,7 @@ module gz_nextpc #(
 
   a_outputs_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {fetch_req_o.valid, flush_o, kill_o.valid, ftq_head_o}
+      {fetch_req_o.valid, flush_o, kill_o.valid, kill_o.ftq_idx, ftq_head_o}
   ))
   else $error("gz_nextpc: control output unknown");
 `endif

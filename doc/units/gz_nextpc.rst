@@ -82,7 +82,8 @@ The ports are listed in the following table. All types are those of
    * - ``kill_o``
      - out
      - ``gz_kill_t``
-     - a decode correction is acted on in this cycle (``all`` is 1)
+     - a decode correction is acted on in this cycle (``all`` is 1), one
+       cycle after ``dec_corr_i``
    * - ``ftq_head_o``
      - out
      - ``gz_ftq_idx_t``
@@ -249,11 +250,25 @@ accepted in c0 also takes effect in c1.
 5.3 Decode corrections
 ----------------------
 
-A decode correction is acted on in the cycle in which ``dec_corr_i.valid`` is
-presented, unless that cycle is a flush cycle, in which case it is ignored.
-The corrected instruction survives, ``kill_o`` is asserted with ``all`` set,
-and the new block at ``next_pc`` is presented in the same cycle with
-``redirect`` set. The RAS action and link are not used in this build.
+A decode correction presented in cycle c0 is registered and acted on in c1.
+The corrected instruction survives, ``kill_o`` is asserted with ``all`` set in
+c1, and the new block at ``next_pc`` is presented in c1 with ``redirect``
+set. The register keeps ``dec_corr_i`` off the path to ``fetch_req_o``, and
+the unit keeps no combinational path from an input port to an output port. A
+back-end redirect still drives P0 and ``fetch_req_o`` in the cycle after it
+is accepted.
+
+A correction is dropped in the following cases:
+
+- c0 is a flush cycle.
+- c0 is the cycle in which an earlier correction is acted on, because the
+  aligner's output in that cycle lies behind the corrected instruction and is
+  removed by the kill.
+- c1 is a flush cycle, because the back-end redirect acted on in c1 wins.
+
+The aligner drops its windows from its own correction until the kill, so the
+later kill costs one cycle of the new path and needs no change there. The RAS
+action and link are not used in this build.
 
 5.4 Full FTQ
 ------------
@@ -265,6 +280,21 @@ the head entry, and is then written into that entry and presented. Because an
 entry freed in a cycle is allocated from the next cycle on, the block is
 presented no earlier than two cycles after the commit index that frees the
 head is presented.
+
+5.5 FTQ reads and timing
+------------------------
+
+Every read of an FTQ array (fetch, training, mistaint line, restart
+privilege, outcome record flags) is an AND-OR select over the 24 entries, so
+an index of 24 to 31 reads zero and not an undefined value. The mistaint line
+is read in c0 from the index on ``mistaint_i``. Its path into the registered
+redirect target has a slack of +462.5 ps in ``make synth-gz_nextpc``, so it
+is left in c0.
+
+``make synth-gz_nextpc`` reports a worst slack of +241.5 ps at the ASAP7 slow
+corner (it was +88.9 ps on the path from ``dec_corr_i`` to ``fetch_req_o``).
+The worst path now runs from the registered redirect valid through the
+restart select into the truncated FTQ entry.
 
 6 Assertions
 ============
@@ -295,6 +325,9 @@ are left out of synthesis.
      - one redirect source is acted on per cycle
    * - ``a_winner_when_requested``
      - a valid back-end request always produces a winner
+   * - ``a_correction_next_cycle``
+     - a registered correction is acted on in the next cycle unless a
+       redirect is acted on
    * - ``a_fetch_held``
      - a fetch request is held until taken unless a restart is acted on
    * - ``a_no_fetch_before_start``
@@ -312,7 +345,9 @@ fetch request field by field, ``flush_o``, ``kill_o``, ``inval_o`` and
 use. The back-end model reports only on blocks fetched at least 6 cycles
 earlier and at or after its commit block, and raises decode corrections on
 blocks fetched 2 to 4 cycles earlier. It also presents stale corrections in
-flush cycles, which must be ignored.
+flush cycles, which must be ignored. The model acts on a correction one cycle
+after it is presented and drops it by the rules of section 5.3, and the log
+counts corrections overtaken by a redirect and dropped on arrival.
 
 The tests are listed in the following table and run with ``make test``.
 

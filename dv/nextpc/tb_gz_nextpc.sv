@@ -103,6 +103,7 @@ module tb_gz_nextpc;
   expect_t     next_block;
   logic        running;
   logic        flush_expected;
+  gz_dec_corr_t corr_pending;
   gz_inval_t   inval_expected;
   gz_ftq_idx_t commit_prev;
   logic        record_pending[Lanes];
@@ -114,6 +115,8 @@ module tb_gz_nextpc;
   // event counts, so a test can show it reached its case
   int unsigned flushes;
   int unsigned kills;
+  int unsigned corr_overtaken;
+  int unsigned corr_dropped;
   int unsigned transfers;
   int unsigned full_stalls;
   int unsigned mistaint_wins;
@@ -283,6 +286,7 @@ module tb_gz_nextpc;
     blocks.delete();
     running        = 1'b0;
     flush_expected = 1'b0;
+    corr_pending   = '0;
     inval_expected = '0;
     commit_prev    = '0;
     next_block     = '{idx: '0, start_pc: '0, priv: PrivM, force_taint: 1'b0, redirect: 1'b1};
@@ -294,6 +298,8 @@ module tb_gz_nextpc;
     cycle                     = 0;
     flushes                   = 0;
     kills                     = 0;
+    corr_overtaken            = 0;
+    corr_dropped              = 0;
     transfers                 = 0;
     full_stalls               = 0;
     mistaint_wins             = 0;
@@ -311,8 +317,9 @@ module tb_gz_nextpc;
   // ===========================================================================
 
   // Steps follow the order in which the design sees them within a cycle: the
-  // redirect accepted on the previous edge, this cycle's decode correction,
-  // the fetch transfer, the commit free and then this cycle's back-end inputs.
+  // redirect accepted on the previous edge, the decode correction registered
+  // on the previous edge, the fetch transfer, the commit free and then this
+  // cycle's back-end inputs and decode correction.
   always @(posedge clk) begin
     if (!rst_n) begin
       model_reset();
@@ -338,28 +345,39 @@ module tb_gz_nextpc;
         fail("inval outside a flush cycle");
       end
 
-      // decode correction, ignored in a flush cycle
-      if (running && dec_corr.valid && !flush_expected) begin
+      // decode correction registered on the last edge, dropped in a flush cycle
+      if (corr_pending.valid && !flush_expected) begin
         int at;
-        at = find_block(dec_corr.pos.ftq_idx);
-        if (!kill.valid || !kill.all || kill.ftq_idx !== dec_corr.pos.ftq_idx) begin
+        at = find_block(corr_pending.pos.ftq_idx);
+        if (!kill.valid || !kill.all || kill.ftq_idx !== corr_pending.pos.ftq_idx) begin
           fail("decode correction without its kill");
         end
         if (at >= 0) begin
           kills++;
           next_block = '{
-              idx: idx_next(dec_corr.pos.ftq_idx),
-              start_pc: dec_corr.next_pc,
+              idx: idx_next(corr_pending.pos.ftq_idx),
+              start_pc: corr_pending.next_pc,
               priv: blocks[at].priv,
               force_taint: 1'b0,
               redirect: 1'b1
           };
-          truncate(dec_corr.pos, 1'b1, dec_corr.cfi != CfiNone, dec_corr.cfi, dec_corr.next_pc);
+          truncate(corr_pending.pos, 1'b1, corr_pending.cfi != CfiNone, corr_pending.cfi,
+                   corr_pending.next_pc);
         end else begin
           fail("decode correction at an entry the model does not hold");
         end
       end else if (kill.valid) begin
         fail("kill without a decode correction to act on");
+      end
+      if (corr_pending.valid && flush_expected) corr_overtaken++;
+
+      // This cycle's correction is registered unless a redirect or an earlier
+      // correction acts now, since it then lies on the killed path.
+      if (running && dec_corr.valid && !flush_expected && !corr_pending.valid) begin
+        corr_pending = dec_corr;
+      end else begin
+        if (running && dec_corr.valid) corr_dropped++;
+        corr_pending = '0;
       end
 
       // outcomes accepted on the last edge, first free record in lane order
@@ -949,6 +967,8 @@ module tb_gz_nextpc;
              name, transfers, flushes, kills, full_stalls);
     $display("FIGURE nextpc %s: %0d training reads, %0d cut, %0d outcomes, %0d with every record",
              name, train_reads, train_cut_reads, train_outcomes, train_full_records);
+    $display("tb_gz_nextpc %s: %0d corrections overtaken by a redirect, %0d dropped on arrival",
+             name, corr_overtaken, corr_dropped);
     if (transfers == 0 || flushes == 0) fail("no traffic");
     if (train_reads == 0) fail("no training read checked");
     if (errors != 0) $fatal(1, "%0d errors", errors);
