@@ -40,6 +40,8 @@ module gz_icache_tags #(
     input logic [LineW-1:0] install_line_i,
     input logic [ WayW-1:0] install_way_i,
 
+    output logic snoop_busy_o,
+
     output logic            inval_valid_o,
     output logic            inval_all_o,
     output logic [SetW-1:0] inval_set_o,
@@ -86,19 +88,51 @@ module gz_icache_tags #(
   // State
   // ===========================================================================
 
-  tag_t tag_q[Sets][Ways];
-  logic [Ways-1:0] valid_q[Sets];
-  plru_t plru_q[Sets];
+  tag_t             tag_q              [Sets] [Ways];
+  logic  [Ways-1:0] valid_q            [Sets];
+  plru_t            plru_q             [Sets];
+
+  // ===========================================================================
+  // Snoop register
+  // ===========================================================================
+
+  // An accepted snoop is matched against the tags at once, and clears its
+  // way and reports it one cycle later, which keeps the snoop port off the
+  // invalidation report. The way is cleared only if it is still valid then.
+  logic             snoop_valid_q;
+  set_t             snoop_set_q;
+  logic  [Ways-1:0] snoop_match_q;
+  logic  [Ways-1:0] snoop_accept_match;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_valid_q <= 1'b0;
+      snoop_set_q   <= '0;
+      snoop_match_q <= '0;
+    end else begin
+      snoop_valid_q <= snoop_i;
+      if (snoop_i) begin
+        snoop_set_q   <= snoop_line_i[SetW-1:0];
+        snoop_match_q <= snoop_accept_match;
+      end
+    end
+  end
+
+  assign snoop_busy_o = snoop_valid_q;
 
   // ===========================================================================
   // Lookup read
   // ===========================================================================
 
+  // A read in the cycle that clears a snooped way already sees it cleared,
+  // as if the snoop had been matched when it was accepted.
+  logic [Ways-1:0] snoop_clear;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid_o <= '0;
     end else if (read_i) begin
-      read_valid_o <= valid_q[read_set_i];
+      read_valid_o <= valid_q[read_set_i] & ~snoop_clear;
     end
   end
 
@@ -137,10 +171,14 @@ module gz_icache_tags #(
   logic            snoop_hit;
   way_t            snoop_way;
 
-  assign snoop_set = snoop_line_i[SetW-1:0];
-  assign snoop_match = line_match(snoop_line_i[LineW-1:SetW], valid_q[snoop_set], tag_q[snoop_set]);
-  assign snoop_hit = snoop_i && (snoop_match != '0);
+  assign snoop_accept_match = line_match(
+      snoop_line_i[LineW-1:SetW], valid_q[snoop_line_i[SetW-1:0]], tag_q[snoop_line_i[SetW-1:0]]
+  );
+  assign snoop_set = snoop_set_q;
+  assign snoop_match = snoop_match_q & valid_q[snoop_set_q];
+  assign snoop_hit = snoop_valid_q && (snoop_match != '0);
   assign snoop_way = onehot_way(snoop_match);
+  assign snoop_clear = (snoop_valid_q && snoop_set == read_set_i) ? snoop_match : '0;
 
   set_t            probe_set;
   logic [Ways-1:0] probe_valid;
@@ -218,24 +256,12 @@ module gz_icache_tags #(
   // Invalidation report
   // ===========================================================================
 
-  always_comb begin
-    inval_valid_o = 1'b0;
-    inval_all_o   = 1'b0;
-    inval_set_o   = '0;
-    inval_way_o   = '0;
-    if (inval_all_i) begin
-      inval_valid_o = 1'b1;
-      inval_all_o   = 1'b1;
-    end else if (snoop_hit) begin
-      inval_valid_o = 1'b1;
-      inval_set_o   = snoop_set;
-      inval_way_o   = snoop_way;
-    end else if (evict_i && evict_was_valid) begin
-      inval_valid_o = 1'b1;
-      inval_set_o   = evict_set_i;
-      inval_way_o   = evict_way_i;
-    end
-  end
+  // The set and way are left as they are under a full invalidation, so the
+  // fence input reaches only the valid and all bits.
+  assign inval_valid_o = inval_all_i || snoop_hit || (evict_i && evict_was_valid);
+  assign inval_all_o   = inval_all_i;
+  assign inval_set_o   = snoop_hit ? snoop_set : evict_set_i;
+  assign inval_way_o   = snoop_hit ? snoop_way : evict_way_i;
 
   // ===========================================================================
   // Assertions
@@ -243,11 +269,11 @@ module gz_icache_tags #(
 
 `ifndef SYNTHESIS
   a_one_snoop_way :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) snoop_i |-> $onehot0(snoop_match))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snoop_i |-> $onehot0(snoop_accept_match))
   else $error("gz_icache_tags: snoop line valid in two ways");
 
   a_evict_not_with_snoop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) evict_i |-> !snoop_i && !inval_all_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) evict_i |-> !snoop_valid_q)
   else $error("gz_icache_tags: eviction would share the invalidation report");
 
   a_install_no_duplicate :

@@ -98,12 +98,21 @@ module gz_ifetch #(
   // F0: window select
   // ===========================================================================
 
+  // The block register is selected without the kill compare, so the data
+  // macros see no age compare. A window of a killed block is read, and then
+  // dropped on its way into F1.
   block_t block_q;
   logic   block_valid_q;
-  logic   block_live;
+  block_t next_q;
+  logic   next_valid_q;
+  logic   block_held;
+  logic   cand_killed;
+  logic   next_live;
 
-  assign block_live = block_valid_q && !drop_all && !killed(
-      block_q.req.ftq_idx, kill_part, ftq_head_i, kill_age
+  assign block_held = block_valid_q && !drop_all;
+  assign cand_killed = block_held && killed(block_q.req.ftq_idx, kill_part, ftq_head_i, kill_age);
+  assign next_live = next_valid_q && !drop_all && !killed(
+      next_q.req.ftq_idx, kill_part, ftq_head_i, kill_age
   );
 
   fetch_req_t         cand_req;
@@ -116,14 +125,15 @@ module gz_ifetch #(
   logic               cand_final;
   gz_vaddr_t          cand_va;
   gz_vaddr_t          cross_va;
+  gz_vaddr_t          held_va;
+  gz_vaddr_t          req_va;
   logic         [3:0] cand_first_half;
   logic         [3:0] cand_last_half;
 
-  // the block register is the candidate whenever it holds a live block
-  assign cand_req = block_live ? block_q.req : fetch_req_i;
-  assign cand_window = block_live ? block_q.window : fetch_req_i.start_pc[HalfBit];
-  assign cand_cross = block_live && block_q.in_cross;
-  assign cand_valid = block_live || (fetch_req_i.valid && rst_ni);
+  assign cand_req = block_held ? block_q.req : fetch_req_i;
+  assign cand_window = block_held ? block_q.window : fetch_req_i.start_pc[HalfBit];
+  assign cand_cross = block_held && block_q.in_cross;
+  assign cand_valid = rst_ni && (block_held || fetch_req_i.valid);
 
   // the last window ends at the second halfword of the last instruction
   assign last_pos = (cand_req.end_offset == '1) ? '1 : cand_req.end_offset + 1'b1;
@@ -131,23 +141,27 @@ module gz_ifetch #(
   assign cand_last = !cand_cross && cand_window == last_pos[HalfOffW-1];
   assign cand_final = cand_cross || (cand_last && !cand_req.crosses);
   assign cross_va = {block_q.req.start_pc[VaddrW-1:LineOffW] + 1'b1, LineOffW'(0)};
-  assign cand_va    = cand_cross ? cross_va :
-      {cand_req.start_pc[VaddrW-1:LineOffW], cand_window, HalfBit'(0)};
+  assign held_va    = block_q.in_cross ? cross_va :
+      {block_q.req.start_pc[VaddrW-1:LineOffW], block_q.window, HalfBit'(0)};
+  assign req_va = {fetch_req_i.start_pc[VaddrW-1:HalfBit], HalfBit'(0)};
+  assign cand_va = block_held ? held_va : req_va;
 
   assign cand_first_half = cand_first ? cand_req.start_pc[4:1] : '0;
   assign cand_last_half = cand_cross ? '0 : (cand_last ? last_pos[3:0] : '1);
 
   // ===========================================================================
-  // F0: translation and issue
+  // F0: read, translation and issue
   // ===========================================================================
 
   logic                 itlb_done;
   gz_fault_e            itlb_fault;
   logic      [PpnW-1:0] itlb_ppn;
+  logic                 itlb_walking;
   logic                 inval_stall;
   logic                 fill_req;
   logic                 redirect_first;
   logic                 credit_ok;
+  logic                 read;
   logic                 issue;
   logic                 f1_valid_q;
   logic                 f2_valid_q;
@@ -157,13 +171,17 @@ module gz_ifetch #(
   assign inval_stall = inval_i.fence_i || inval_i.sfence_vma || flush_req_i.itlb;
   assign in_flight = queue_count + count_t'(f1_valid_q) + count_t'(f2_valid_q);
   assign credit_ok = drop_all || in_flight < count_t'(QueueDepth);
-  assign redirect_first = cand_req.redirect && cand_first;
+  assign redirect_first = cand_req.redirect && cand_first && !itlb_walking;
 
-  // Only the first window of a redirect block wins the data port from a fill.
-  assign issue = cand_valid && !inval_stall && itlb_done && credit_ok &&
-      (!fill_req || redirect_first);
+  // The macros and tags are read before the ITLB answers, so the port and
+  // the ready never wait for the lookup. A read that misses the ITLB is
+  // wasted. Only the first window of a redirect block wins the data port
+  // from a fill, and not while a walk is out, so fills go on during walks.
+  assign read = cand_valid && !inval_stall && credit_ok && (!fill_req || redirect_first);
+  assign issue = read && itlb_done;
 
-  assign fetch_req_ready_o = rst_ni && (!block_live || (issue && cand_final));
+  // One block waits behind the block register, so the ready is a flop.
+  assign fetch_req_ready_o = rst_ni && (drop_all || !next_valid_q);
 
   gz_itlb #(
       .Cfg       (Cfg),
@@ -173,15 +191,18 @@ module gz_ifetch #(
   ) u_itlb (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .lookup_i        (cand_valid),
-      .lookup_va_i     (cand_va),
+      .lookup_i        (cand_valid && !cand_killed),
+      .lookup_held_i   (block_held),
+      .lookup_held_va_i(held_va),
+      .lookup_req_va_i (req_va),
       .lookup_priv_i   (cand_req.priv),
       .satp_i          (state_i.satp),
       .lookup_done_o   (itlb_done),
       .lookup_fault_o  (itlb_fault),
       .lookup_ppn_o    (itlb_ppn),
-      .new_block_i     (fetch_req_i.valid && fetch_req_ready_o),
-      .drop_i          (block_valid_q && !block_live),
+      .walking_o       (itlb_walking),
+      .new_block_i     (issue && cand_final),
+      .drop_i          (block_valid_q && (drop_all || cand_killed)),
       .inval_i         (inval_i),
       .flush_all_i     (flush_req_i.itlb),
       .walk_req_o      (walk_req_o),
@@ -190,40 +211,51 @@ module gz_ifetch #(
   );
 
   // ===========================================================================
-  // F0: block register
+  // F0: block registers
   // ===========================================================================
 
   logic   accept;
-  block_t block_next;
+  logic   cand_stays;
+  logic   second_valid;
+  block_t cand_after;
   block_t block_fresh;
+  block_t second;
 
   assign accept = fetch_req_i.valid && fetch_req_ready_o;
 
+  // the candidate's block, then the waiting block or a new one, in order
   always_comb begin
     block_fresh.req      = fetch_req_i;
     block_fresh.window   = fetch_req_i.start_pc[HalfBit];
     block_fresh.in_cross = 1'b0;
-    block_next.req       = cand_req;
-    block_next.window    = cand_last ? cand_window : 1'b1;
-    block_next.in_cross  = cand_last;
+    cand_after.req       = cand_req;
+    cand_after.window    = cand_window;
+    cand_after.in_cross  = cand_cross;
+    if (issue) begin
+      cand_after.window   = cand_last ? cand_window : 1'b1;
+      cand_after.in_cross = cand_last;
+    end
+    second = next_live ? next_q : block_fresh;
   end
+
+  assign cand_stays   = cand_valid && !cand_killed && !(issue && cand_final);
+  assign second_valid = next_live || (accept && block_held);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       block_valid_q <= 1'b0;
       block_q       <= '0;
-    end else if (block_live) begin
-      if (issue && cand_final) begin
-        block_valid_q <= accept;
-        if (accept) block_q <= block_fresh;
-      end else if (issue) begin
-        block_q <= block_next;
-      end
-    end else if (accept) begin
-      block_valid_q <= !(issue && cand_final);
-      block_q       <= issue ? block_next : block_fresh;
+      next_valid_q  <= 1'b0;
+      next_q        <= '0;
+    end else if (cand_stays) begin
+      block_valid_q <= 1'b1;
+      block_q       <= cand_after;
+      next_valid_q  <= second_valid;
+      if (second_valid) next_q <= second;
     end else begin
-      block_valid_q <= 1'b0;
+      block_valid_q <= second_valid;
+      next_valid_q  <= 1'b0;
+      if (second_valid) block_q <= second;
     end
   end
 
@@ -264,8 +296,9 @@ module gz_ifetch #(
       f1_ppn_q    <= '0;
       f1_set_q    <= '0;
     end else begin
-      f1_valid_q <= issue;
-      if (issue) begin
+      // loaded without the port grant, which waits on the snoop compare
+      f1_valid_q <= issue && !cand_killed;
+      if (cand_valid) begin
         f1_window_q <= f1_window;
         f1_ppn_q    <= itlb_ppn;
         f1_set_q    <= cand_va[LineOffW+SetW-1:LineOffW];
@@ -347,7 +380,7 @@ module gz_ifetch #(
   logic                  inval_all;
   logic                  snoop_take;
 
-  assign fill_grant    = fill_req && !issue;
+  assign fill_grant    = rst_ni && fill_req && !read;
   assign inval_all     = inval_i.fence_i || inval_i.sfence_vma;
   assign snoop_ready_o = rst_ni;
   assign snoop_take    = snoop_i.valid && snoop_ready_o;
@@ -357,7 +390,7 @@ module gz_ifetch #(
   ) u_data (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .read_i      (issue),
+      .read_i      (read),
       .read_set_i  (cand_va[LineOffW+SetW-1:LineOffW]),
       .read_half_i (cand_va[HalfBit]),
       .write_i     (fill_grant),
@@ -373,6 +406,7 @@ module gz_ifetch #(
   logic [   WayW-1:0] probe_victim;
   logic [L2LineW-1:0] prefetch_line;
   logic               prefetch_hit;
+  logic               snoop_busy;
   logic               evict;
   logic [   SetW-1:0] evict_set;
   logic [   WayW-1:0] evict_way;
@@ -385,7 +419,7 @@ module gz_ifetch #(
   ) u_tags (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .read_i         (issue),
+      .read_i         (cand_valid),
       .read_set_i     (cand_va[LineOffW+SetW-1:LineOffW]),
       .read_tag_o     (tag_read),
       .read_valid_o   (tag_valid),
@@ -400,6 +434,7 @@ module gz_ifetch #(
       .probe_victim_o (probe_victim),
       .prefetch_line_i(prefetch_line),
       .prefetch_hit_o (prefetch_hit),
+      .snoop_busy_o   (snoop_busy),
       .evict_i        (evict),
       .evict_set_i    (evict_set),
       .evict_way_i    (evict_way),
@@ -443,6 +478,7 @@ module gz_ifetch #(
       .snoop_i        (snoop_take),
       .snoop_line_i   (snoop_i.line),
       .close_all_i    (inval_all || flush_req_i.domain_switch),
+      .report_busy_i  (snoop_busy),
       .l2_req_o       (l2_req_o),
       .l2_req_ready_i (l2_req_ready_i),
       .l2_rsp_i       (l2_rsp_i),
@@ -476,6 +512,7 @@ module gz_ifetch #(
       .kill_i        (kill_part),
       .kill_idx_i    (kill_i.ftq_idx),
       .ftq_head_i    (ftq_head_i),
+      .push_valid_i  (f2_valid_q),
       .push_i        (push),
       .push_window_i (f2_window_q),
       .push_miss_i   (f2_miss_q),
@@ -538,8 +575,16 @@ module gz_ifetch #(
   else $error("gz_ifetch: ready asserted in reset");
 
   a_port_shared :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue && fill_req |-> redirect_first)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read && fill_req |-> redirect_first)
   else $error("gz_ifetch: fetch read took the port from a fill");
+
+  a_ready_when_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !block_held |-> fetch_req_ready_o)
+  else $error("gz_ifetch: request not taken with the block register free");
+
+  a_next_behind_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) next_valid_q |-> block_valid_q)
+  else $error("gz_ifetch: waiting block with no block in the register");
 `endif
 
 endmodule

@@ -22,6 +22,7 @@ module gz_ifetch_queue #(
     input gz_pkg::gz_ftq_idx_t kill_idx_i,
     input gz_pkg::gz_ftq_idx_t ftq_head_i,
 
+    input  logic                 push_valid_i,
     input  logic                 push_i,
     input  window_t              push_window_i,
     input  logic                 push_miss_i,
@@ -49,12 +50,20 @@ module gz_ifetch_queue #(
 
   typedef logic [PtrW-1:0] ptr_t;
   typedef logic [CountW-1:0] count_t;
+  typedef logic [Depth-1:0] mask_t;
 
   typedef enum logic [1:0] {
     QueueReady,
     QueueLookup,
     QueueWait
   } entry_state_e;
+
+  function automatic count_t popcount(input mask_t mask);
+    count_t total;
+    total = '0;
+    for (int unsigned i = 0; i < Depth; i++) total = total + count_t'(mask[i]);
+    return total;
+  endfunction
 
   // ===========================================================================
   // Storage
@@ -64,100 +73,184 @@ module gz_ifetch_queue #(
   entry_state_e             state_q [Depth];
   logic         [LineW-1:0] line_q  [Depth];
   logic         [  IdW-1:0] id_q    [Depth];
+  mask_t                    valid_q;
   ptr_t                     head_q;
+  ptr_t                     tail_q;
   count_t                   count_q;
 
   assign count_o = count_q;
 
   // ===========================================================================
-  // Live entries and kills
+  // Kills
   // ===========================================================================
 
-  logic        [Depth-1:0] live;
-  logic        [Depth-1:0] killed;
-  count_t                  keep_count;
-  gz_ftq_idx_t             kill_age;
+  // Windows sit in FTQ order, so the killed ones are always a tail, and a
+  // window in F2 survives only when no entry is killed.
+  mask_t       killed;
+  mask_t       survive;
+  logic        kill_any;
+  gz_ftq_idx_t kill_age;
 
   assign kill_age = gz_ftq_age(kill_idx_i, ftq_head_i, Cfg.FtqEntries);
 
-  // Windows sit in FTQ order, so the killed ones are always a tail.
   always_comb begin
-    keep_count = '0;
-    for (int unsigned k = 0; k < Depth; k++) begin
-      ptr_t index;
-      index = head_q + ptr_t'(k);
-      live[index] = count_t'(k) < count_q;
-      killed[index] = kill_i &&
-          gz_ftq_age(window_q[index].ftq_idx, ftq_head_i, Cfg.FtqEntries) >= kill_age;
-    end
     for (int unsigned i = 0; i < Depth; i++) begin
-      keep_count = keep_count + count_t'(live[i] && !killed[i]);
+      killed[i] = kill_i && valid_q[i] &&
+          gz_ftq_age(window_q[i].ftq_idx, ftq_head_i, Cfg.FtqEntries) >= kill_age;
     end
   end
+
+  assign survive  = valid_q & ~killed;
+  assign kill_any = killed != '0;
 
   // ===========================================================================
   // Miss lookup, oldest first
   // ===========================================================================
 
-  ptr_t pick;
-  logic pick_found;
+  // The pick is registered. The next one is searched among the waiting
+  // entries other than the current pick, before the lookup result is known.
+  // A kill drops the pick, and the search starts again from the head.
+  ptr_t  pick_q;
+  logic  pick_valid_q;
+  mask_t waiting;
+  ptr_t  after_pick;
+  logic  after_found;
+  logic  resolved;
 
   always_comb begin
-    pick       = head_q;
-    pick_found = 1'b0;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      waiting[i] = valid_q[i] && state_q[i] == QueueLookup && !(pick_valid_q && pick_q == ptr_t'(i));
+    end
+    after_pick  = head_q;
+    after_found = 1'b0;
     for (int k = int'(Depth) - 1; k >= 0; k--) begin
       ptr_t index;
       index = head_q + ptr_t'(k);
-      if (live[index] && state_q[index] == QueueLookup) begin
-        pick       = index;
-        pick_found = 1'b1;
+      if (waiting[index]) begin
+        after_pick  = index;
+        after_found = 1'b1;
       end
     end
   end
 
-  assign lookup_o      = pick_found && !clear_i && !killed[pick];
-  assign lookup_line_o = line_q[pick];
-  assign lookup_half_o = window_q[pick].pc[HalfBit];
+  // no lookup in a kill cycle
+  assign lookup_o      = pick_valid_q && !clear_i && !kill_i;
+  assign lookup_line_o = line_q[pick_q];
+  assign lookup_half_o = window_q[pick_q].pc[HalfBit];
+  assign resolved      = lookup_o && lookup_done_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q       <= '0;
+      pick_valid_q <= 1'b0;
+    end else if (clear_i || kill_i) begin
+      pick_valid_q <= 1'b0;
+    end else if (!pick_valid_q || resolved) begin
+      if (after_found) begin
+        pick_q       <= after_pick;
+        pick_valid_q <= 1'b1;
+      end else if (push_valid_i && push_miss_i) begin
+        pick_q       <= tail_q;
+        pick_valid_q <= 1'b1;
+      end else begin
+        pick_valid_q <= 1'b0;
+      end
+    end
+  end
 
   // ===========================================================================
   // Delivery
   // ===========================================================================
 
-  logic   head_ready;
-  logic   pop;
-  logic   pop_keep;
-  count_t base_count;
-  ptr_t   head_next;
-  ptr_t   push_index;
-
-  assign head_ready = count_q != '0 && state_q[head_q] == QueueReady;
-  assign pop        = head_ready && window_ready_i;
-  assign pop_keep   = pop && !killed[head_q];
-  assign base_count = (kill_i ? keep_count : count_q) - count_t'(pop_keep);
-  assign head_next  = head_q + ptr_t'(pop);
-  assign push_index = head_next + ptr_t'(base_count);
+  // The output mux is selected by a one-hot copy of the head, which keeps
+  // the head flops off the select fan-out of 16 windows.
+  mask_t head_hot_q;
+  mask_t ready_mask;
+  logic  head_ready;
+  logic  pop;
 
   always_comb begin
-    window_o       = window_q[head_q];
+    for (int unsigned i = 0; i < Depth; i++) begin
+      ready_mask[i] = valid_q[i] && state_q[i] == QueueReady;
+    end
+  end
+
+  assign head_ready = (head_hot_q & ready_mask) != '0;
+  assign pop        = head_ready && window_ready_i;
+
+  always_comb begin
+    window_o = '0;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      if (head_hot_q[i]) window_o = window_o | window_q[i];
+    end
     window_o.valid = head_ready;
+  end
+
+  // A kill only clears valid bits. The tail and count are worked out from
+  // them in the next cycle, which keeps the age compares off the tail. No
+  // window can be pushed in that cycle, since F2 then holds a window that
+  // is younger than a killed one, or none.
+  logic   fix_q;
+  count_t valid_count;
+  ptr_t   head_next;
+  mask_t  valid_next;
+
+  assign valid_count = popcount(valid_q);
+  assign head_next   = head_q + ptr_t'(pop);
+
+  always_comb begin
+    valid_next = survive;
+    if (pop) valid_next[head_q] = 1'b0;
+    if (push_i) valid_next[tail_q] = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q  <= '0;
-      count_q <= '0;
+      valid_q    <= '0;
+      head_q     <= '0;
+      head_hot_q <= mask_t'(1);
+      tail_q     <= '0;
+      count_q    <= '0;
+      fix_q      <= 1'b0;
     end else if (clear_i) begin
-      head_q  <= '0;
-      count_q <= '0;
+      valid_q    <= '0;
+      head_q     <= '0;
+      head_hot_q <= mask_t'(1);
+      tail_q     <= '0;
+      count_q    <= '0;
+      fix_q      <= 1'b0;
     end else begin
+      valid_q <= valid_next;
       head_q  <= head_next;
-      count_q <= base_count + count_t'(push_i);
+      if (pop) head_hot_q <= {head_hot_q[Depth-2:0], head_hot_q[Depth-1]};
+      // the count stays high for the cycle of the fix, which only holds F0
+      if (kill_any) begin
+        fix_q <= 1'b1;
+      end else if (fix_q) begin
+        fix_q   <= 1'b0;
+        tail_q  <= head_q + ptr_t'(valid_count);
+        count_q <= valid_count - count_t'(pop);
+      end else begin
+        tail_q  <= tail_q + ptr_t'(push_i);
+        count_q <= count_q - count_t'(pop) + count_t'(push_i);
+      end
     end
   end
 
   // ===========================================================================
   // Entry updates
   // ===========================================================================
+
+  // The tail entry is free whenever F2 holds a window, so it is written
+  // without waiting for the kill compare. Only the valid bit needs push_i.
+  mask_t beat_take;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      beat_take[i] = valid_q[i] && state_q[i] == QueueWait && l2_rsp_i.valid &&
+          l2_rsp_i.id == id_q[i] && l2_rsp_i.beat == window_q[i].pc[HalfBit];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -167,36 +260,32 @@ module gz_ifetch_queue #(
       end
     end else begin
       for (int i = 0; i < int'(Depth); i++) begin
-        if (state_q[i] == QueueWait && l2_rsp_i.valid && l2_rsp_i.id == id_q[i] &&
-            l2_rsp_i.beat == window_q[i].pc[HalfBit]) begin
-          state_q[i] <= QueueReady;
-        end
+        if (beat_take[i]) state_q[i] <= QueueReady;
       end
-      if (lookup_o && lookup_done_i) begin
-        state_q[pick] <= lookup_ready_i ? QueueReady : QueueWait;
-        id_q[pick]    <= lookup_id_i;
+      if (resolved) begin
+        state_q[pick_q] <= lookup_ready_i ? QueueReady : QueueWait;
+        id_q[pick_q]    <= lookup_id_i;
       end
-      if (push_i && !clear_i) begin
-        state_q[push_index] <= push_miss_i ? QueueLookup : QueueReady;
+      if (push_valid_i) begin
+        state_q[tail_q] <= push_miss_i ? QueueLookup : QueueReady;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < int'(Depth); i++) begin
-      if (state_q[i] == QueueWait && l2_rsp_i.valid && l2_rsp_i.id == id_q[i] &&
-          l2_rsp_i.beat == window_q[i].pc[HalfBit]) begin
+      if (beat_take[i]) begin
         window_q[i].data  <= l2_rsp_i.data;
         window_q[i].fault <= l2_rsp_i.error ? FaultAccess : FaultNone;
       end
     end
-    if (lookup_o && lookup_done_i && lookup_ready_i) begin
-      window_q[pick].data  <= lookup_data_i;
-      window_q[pick].fault <= lookup_error_i ? FaultAccess : FaultNone;
+    if (resolved && lookup_ready_i) begin
+      window_q[pick_q].data  <= lookup_data_i;
+      window_q[pick_q].fault <= lookup_error_i ? FaultAccess : FaultNone;
     end
-    if (push_i && !clear_i) begin
-      window_q[push_index] <= push_window_i;
-      line_q[push_index]   <= push_line_i;
+    if (push_valid_i) begin
+      window_q[tail_q] <= push_window_i;
+      line_q[tail_q]   <= push_line_i;
     end
   end
 
@@ -205,19 +294,61 @@ module gz_ifetch_queue #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_no_overflow :
+  a_head_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_hot_q == mask_t'(1) << head_q)
+  else $error("gz_ifetch_queue: one-hot head differs from the head pointer");
+
+  a_count_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push_i && !clear_i |-> base_count < count_t'(Depth))
+      fix_q ? count_q >= valid_count : count_q == valid_count)
+  else $error("gz_ifetch_queue: count differs from the valid bits");
+
+  a_no_push_in_fix :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fix_q |-> !push_valid_i)
+  else $error("gz_ifetch_queue: window pushed before the tail was fixed");
+
+  a_tail_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_valid_i && !clear_i |-> !valid_q[tail_q] && count_q < count_t'(Depth))
   else $error("gz_ifetch_queue: push into a full queue");
+
+  a_push_not_with_kill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !kill_any)
+  else $error("gz_ifetch_queue: push in a cycle that kills queued windows");
+
+  a_push_is_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> push_valid_i)
+  else $error("gz_ifetch_queue: push without its window");
+
+  a_kill_is_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      kill_i |-> survive == '0 || !killed[head_q])
+  else $error("gz_ifetch_queue: kill would leave a hole");
+
+  a_contiguous :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !fix_q |-> tail_q == head_q + ptr_t'(count_q) && (count_q == '0 || valid_q[head_q]))
+  else $error("gz_ifetch_queue: entries are not contiguous from the head");
+
+  a_pick_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_valid_q |-> valid_q[pick_q] && state_q[pick_q] == QueueLookup)
+  else $error("gz_ifetch_queue: pick names no window waiting for a lookup");
+
+  a_pick_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      after_found && pick_valid_q |-> ptr_t'(after_pick - head_q) > ptr_t'(pick_q - head_q))
+  else $error("gz_ifetch_queue: an older window waits for a lookup than the pick");
+
+  a_pick_after_kill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) after_found && !pick_valid_q |-> $past(
+      kill_i
+  ))
+  else $error("gz_ifetch_queue: windows wait for a lookup with no pick");
 
   a_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> count_q != '0)
   else $error("gz_ifetch_queue: pop from an empty queue");
-
-  a_kill_is_tail :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      kill_i |-> (live & ~killed) == '0 || !killed[head_q])
-  else $error("gz_ifetch_queue: kill would leave a hole");
 
   a_window_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -29,6 +29,7 @@ module gz_imiss #(
     input logic             snoop_i,
     input logic [LineW-1:0] snoop_line_i,
     input logic             close_all_i,
+    input logic             report_busy_i,
 
     output l2_req_t l2_req_o,
     input  logic    l2_req_ready_i,
@@ -211,75 +212,114 @@ module gz_imiss #(
   // Install
   // ===========================================================================
 
-  // One line at a time: the first write evicts the victim and writes the low
-  // half, the second writes the high half and sets the tag valid.
-  logic              install_active_q;
-  id_t               install_id_q;
-  logic [  WayW-1:0] install_way_q;
-  logic [Misses-1:0] complete;
-  logic              start_ready;
-  id_t               start_id;
-  logic              start_duplicate;
-  logic              start_write;
-  logic              finish_abort;
-  logic              finish_write;
-  logic [Misses-1:0] release_entry;
+  // One line at a time, in three steps. The victim is evicted from
+  // registered state alone, so the invalidation report does not wait on the
+  // data port or on any input. Then the low half is written, and last the
+  // high half with the tag and valid bit.
+  typedef enum logic [1:0] {
+    InstallIdle,
+    InstallLow,
+    InstallHigh
+  } install_state_e;
+
+  install_state_e              install_state_q;
+  id_t                         install_id_q;
+  logic           [  WayW-1:0] install_way_q;
+  logic                        installing;
+  logic           [Misses-1:0] complete;
+  logic                        start_ready;
+  id_t                         start_next;
+  id_t                         start_id_q;
+  logic                        start_duplicate;
+  logic                        start_evict;
+  logic                        install_abort;
+  logic                        write_done;
+  logic                        install_done;
+  logic           [Misses-1:0] release_entry;
+
+  assign installing = install_state_q != InstallIdle;
 
   always_comb begin
     for (int i = 0; i < int'(Misses); i++) begin
       complete[i] = valid_q[i] && arrived_q[i] == '1 && !closed_q[i] && error_q[i] == '0 &&
-          !(install_active_q && install_id_q == id_t'(i));
+          !(installing && install_id_q == id_t'(i));
     end
-    start_id = '0;
+    start_next = '0;
     for (int i = int'(Misses) - 1; i >= 0; i--) begin
-      if (complete[i]) start_id = id_t'(i);
+      if (complete[i]) start_next = id_t'(i);
     end
   end
 
-  // a snoop or a full invalidation takes the report port and the entries
-  assign start_ready = !install_active_q && complete != '0 && !snoop_i && !close_all_i &&
-      !closing[start_id];
-  assign probe_line_o = line_q[start_id];
-  assign start_duplicate = start_ready && probe_hit_i;
-  assign start_write = start_ready && !probe_hit_i && fill_grant_i;
-  assign finish_abort = install_active_q && (closed_q[install_id_q] || closing[install_id_q]);
-  assign finish_write = install_active_q && !finish_abort && fill_grant_i;
+  // The entry to install and its probe of the tags are registered a cycle
+  // ahead, so the eviction and its report start from flops. A probe taken
+  // in a cycle that set or cleared a valid bit is not used.
+  logic            probe_hit_q;
+  logic [WayW-1:0] probe_victim_q;
+  logic            probe_fresh_q;
+
+  assign probe_line_o = line_q[start_next];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_id_q     <= '0;
+      probe_hit_q    <= 1'b0;
+      probe_victim_q <= '0;
+      probe_fresh_q  <= 1'b0;
+    end else begin
+      start_id_q     <= start_next;
+      probe_hit_q    <= probe_hit_i;
+      probe_victim_q <= probe_victim_i;
+      probe_fresh_q  <= !install_done && !report_busy_i && !close_all_i;
+    end
+  end
+
+  // A snoop being matched owns the report. A close in the eviction cycle
+  // aborts the writes that follow.
+  assign start_ready     = !installing && complete[start_id_q] && probe_fresh_q && !report_busy_i;
+  assign start_duplicate = start_ready && probe_hit_q;
+  assign start_evict     = start_ready && !probe_hit_q;
+  assign install_abort   = installing && (closed_q[install_id_q] || closing[install_id_q]);
+  assign write_done      = fill_req_o && fill_grant_i;
+  assign install_done    = write_done && install_state_q == InstallHigh;
 
   always_comb begin
-    fill_req_o  = 1'b0;
-    fill_set_o  = line_q[start_id][SetW-1:0];
-    fill_half_o = 1'b0;
-    fill_way_o  = probe_victim_i;
-    fill_data_o = data_q[start_id][0];
-    if (install_active_q) begin
-      fill_req_o  = !finish_abort;
-      fill_set_o  = line_q[install_id_q][SetW-1:0];
-      fill_half_o = 1'b1;
-      fill_way_o  = install_way_q;
-      fill_data_o = data_q[install_id_q][1];
-    end else if (start_ready && !probe_hit_i) begin
-      fill_req_o = 1'b1;
-    end
+    fill_req_o  = installing && !install_abort;
+    fill_set_o  = line_q[install_id_q][SetW-1:0];
+    fill_half_o = install_state_q == InstallHigh;
+    fill_way_o  = install_way_q;
+    fill_data_o = data_q[install_id_q][fill_half_o];
   end
 
-  assign evict_o        = start_write;
-  assign evict_set_o    = line_q[start_id][SetW-1:0];
-  assign evict_way_o    = probe_victim_i;
-  assign install_o      = finish_write;
+  assign evict_o        = start_evict;
+  assign evict_set_o    = line_q[start_id_q][SetW-1:0];
+  assign evict_way_o    = probe_victim_q;
+  assign install_o      = install_done;
   assign install_line_o = line_q[install_id_q];
   assign install_way_o  = install_way_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      install_active_q <= 1'b0;
-      install_id_q     <= '0;
-      install_way_q    <= '0;
-    end else if (start_write) begin
-      install_active_q <= 1'b1;
-      install_id_q     <= start_id;
-      install_way_q    <= probe_victim_i;
-    end else if (finish_write || finish_abort) begin
-      install_active_q <= 1'b0;
+      install_state_q <= InstallIdle;
+      install_id_q    <= '0;
+      install_way_q   <= '0;
+    end else begin
+      unique case (install_state_q)
+        InstallIdle: begin
+          if (start_evict) begin
+            install_state_q <= InstallLow;
+            install_id_q    <= start_id_q;
+            install_way_q   <= probe_victim_q;
+          end
+        end
+        InstallLow: begin
+          if (install_abort) install_state_q <= InstallIdle;
+          else if (write_done) install_state_q <= InstallHigh;
+        end
+        InstallHigh: begin
+          if (install_abort || write_done) install_state_q <= InstallIdle;
+        end
+        default: install_state_q <= InstallIdle;
+      endcase
     end
   end
 
@@ -291,8 +331,8 @@ module gz_imiss #(
     for (int i = 0; i < int'(Misses); i++) begin
       release_entry[i] = 1'b0;
     end
-    if (start_duplicate) release_entry[start_id] = 1'b1;
-    if (finish_write || finish_abort) release_entry[install_id_q] = 1'b1;
+    if (start_duplicate) release_entry[start_id_q] = 1'b1;
+    if (install_done || install_abort) release_entry[install_id_q] = 1'b1;
   end
 
   logic [Misses-1:0][Halves-1:0] arrived_d;
@@ -312,7 +352,7 @@ module gz_imiss #(
       end
       leave[i] = release_entry[i] ||
           (valid_q[i] && arrived_d[i] == '1 && (closed_d[i] || error_d[i] != '0) &&
-           !(install_active_q && install_id_q == id_t'(i)));
+           !(installing && install_id_q == id_t'(i)));
     end
   end
 
@@ -399,7 +439,7 @@ module gz_imiss #(
 
   a_no_install_prefetch_error :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      start_write |-> error_q[start_id] == '0 && !closed_q[start_id])
+      start_evict |-> error_q[start_id_q] == '0 && !closed_q[start_id_q])
   else $error("gz_imiss: install started for a closed or errored line");
 `endif
 

@@ -16,12 +16,15 @@ module gz_itlb #(
     input  logic                                 lookup_i,
     // verilator lint_off UNUSEDSIGNAL
     // the page offset and fence.i are not needed here
-    input  gz_pkg::gz_vaddr_t                    lookup_va_i,
+    input  logic                                 lookup_held_i,
+    input  gz_pkg::gz_vaddr_t                    lookup_held_va_i,
+    input  gz_pkg::gz_vaddr_t                    lookup_req_va_i,
     input  gz_pkg::gz_priv_e                     lookup_priv_i,
     input  logic              [gz_pkg::XLen-1:0] satp_i,
     output logic                                 lookup_done_o,
     output gz_pkg::gz_fault_e                    lookup_fault_o,
     output logic              [        PpnW-1:0] lookup_ppn_o,
+    output logic                                 walking_o,
 
     input logic   new_block_i,
     input logic   drop_i,
@@ -84,10 +87,16 @@ module gz_itlb #(
   entry_t                      entry_q        [Entries];
   logic          [Entries-1:0] valid_q;
 
+  // verilator lint_off UNUSEDSIGNAL
+  // the page offset is not translated
+  gz_vaddr_t                   lookup_va;
+  // verilator lint_on UNUSEDSIGNAL
   gz_satp_mode_e               satp_mode;
   gz_asid_t                    satp_asid;
   logic                        bare;
   vpn_t                        lookup_vpn;
+  logic          [Entries-1:0] match_held;
+  logic          [Entries-1:0] match_req;
   logic                        canonical;
   logic          [Entries-1:0] match;
   entry_t                      hit_entry;
@@ -104,21 +113,32 @@ module gz_itlb #(
   assign satp_mode  = gz_satp_mode_e'(satp_i[63:60]);
   assign satp_asid  = satp_i[59:44];
   assign bare       = (lookup_priv_i == PrivM) || (satp_mode != SatpSv39 && satp_mode != SatpSv48);
-  assign lookup_vpn = lookup_va_i[47:12];
+  assign lookup_va  = lookup_held_i ? lookup_held_va_i : lookup_req_va_i;
+  assign lookup_vpn = lookup_va[47:12];
 
   always_comb begin
     if (satp_mode == SatpSv39) begin
-      canonical = (&lookup_va_i[63:38]) || !(|lookup_va_i[63:38]);
+      canonical = (&lookup_va[63:38]) || !(|lookup_va[63:38]);
     end else begin
-      canonical = (&lookup_va_i[63:47]) || !(|lookup_va_i[63:47]);
+      canonical = (&lookup_va[63:47]) || !(|lookup_va[63:47]);
+    end
+  end
+
+  // Both candidates are compared, and the late select picks a match vector,
+  // so the flush and kill inputs skip the comparators.
+  always_comb begin
+    for (int i = 0; i < int'(Entries); i++) begin
+      logic asid_ok;
+      asid_ok       = valid_q[i] && (entry_q[i].global_page || entry_q[i].asid == satp_asid);
+      match_held[i] = asid_ok && covers(entry_q[i].vpn, entry_q[i].level, lookup_held_va_i[47:12]);
+      match_req[i]  = asid_ok && covers(entry_q[i].vpn, entry_q[i].level, lookup_req_va_i[47:12]);
     end
   end
 
   always_comb begin
+    match     = lookup_held_i ? match_held : match_req;
     hit_entry = '0;
     for (int i = 0; i < int'(Entries); i++) begin
-      match[i] = valid_q[i] && covers(entry_q[i].vpn, entry_q[i].level, lookup_vpn) &&
-          (entry_q[i].global_page || entry_q[i].asid == satp_asid);
       if (match[i]) hit_entry = hit_entry | entry_q[i];
     end
   end
@@ -131,9 +151,9 @@ module gz_itlb #(
   always_comb begin
     lookup_done_o  = 1'b1;
     lookup_fault_o = FaultNone;
-    lookup_ppn_o   = lookup_va_i[PaddrW-1:PageOffW];
+    lookup_ppn_o   = lookup_va[PaddrW-1:PageOffW];
     if (bare) begin
-      if (lookup_va_i[VaddrW-1:PaddrW] != '0) lookup_fault_o = FaultAccess;
+      if (lookup_va[VaddrW-1:PaddrW] != '0) lookup_fault_o = FaultAccess;
     end else if (!canonical) begin
       lookup_fault_o = FaultPage;
     end else if (hit) begin
@@ -162,6 +182,7 @@ module gz_itlb #(
   logic          rsp_take;
   logic          rsp_keep;
 
+  assign walking_o  = state_q != WalkIdle;
   assign flush_now  = inval_i.sfence_vma || flush_all_i;
   assign start_walk = lookup_i && !lookup_done_o && state_q == WalkIdle && !flush_now;
   assign rsp_take   = state_q == WalkWait && walk_rsp_i.valid;
@@ -302,19 +323,27 @@ module gz_itlb #(
   // Fault result
   // ===========================================================================
 
+  // The result's fields are loaded without the drop, which waits on the kill
+  // compare. Only the valid bit needs it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       result_valid_q <= 1'b0;
+    end else if (rsp_keep && !orphan_q && !drop_i && !fill) begin
+      result_valid_q <= 1'b1;
+    end else if (new_block_i || drop_i || flush_now) begin
+      result_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       result_vpn_q   <= '0;
       result_priv_q  <= PrivM;
       result_fault_q <= FaultNone;
-    end else if (rsp_keep && !orphan_q && !drop_i && !fill) begin
-      result_valid_q <= 1'b1;
+    end else if (rsp_keep && !orphan_q && !fill) begin
       result_vpn_q   <= walk_vpn_q;
       result_priv_q  <= walk_priv_q;
       result_fault_q <= (walk_rsp_i.fault == FaultAccess) ? FaultAccess : FaultPage;
-    end else if (new_block_i || drop_i || flush_now) begin
-      result_valid_q <= 1'b0;
     end
   end
 
