@@ -11,12 +11,20 @@ each window, reads it from the instruction cache and hands the windows to the
 aligner in block order. One window is read every cycle, also across block
 boundaries, so straight-line code runs without a bubble.
 
-F0 selects the window, looks it up in the ITLB and drives the set and half-line
-address to the data macros and the tag flops. F1 compares the eight tags with
-the physical page number and selects the hit way. F2 writes the window into
-the window queue, whose head drives the aligner. A hit therefore reaches the
-aligner three cycles after the block was presented. A miss waits in the queue
-for its line while younger windows go on being read.
+F0 selects the window, drives the set and half-line address to the data macros
+and the tag flops, and looks the window up in the ITLB in parallel. The read
+does not wait for the ITLB, so a window that misses in the ITLB is read again
+after its walk. F1 compares the eight tags with the physical page number and
+selects the hit way. F2 writes the window into the window queue, whose head
+drives the aligner. A hit therefore reaches the aligner three cycles after the
+block was presented. A miss waits in the queue for its line while younger
+windows go on being read.
+
+F0 holds the block being split in the block register and one more accepted
+block behind it, so ``fetch_req_ready_o`` comes from a flop. The block
+register is selected without the kill compare, which keeps the FTQ age
+compare off the macro address. A window of a block killed in its read cycle
+is dropped on its way into F1.
 
 The unit is made of the modules listed in the following table.
 
@@ -27,20 +35,22 @@ The unit is made of the modules listed in the following table.
    * - Module
      - Contents
    * - ``gz_ifetch``
-     - block register and window select (F0), tag compare and way select (F1),
-       F2 register, port arbitration, flush and kill handling
+     - block register, waiting block and window select (F0), tag compare and
+       way select (F1), F2 register, port arbitration, flush and kill
+       handling
    * - ``gz_itlb``
      - 48-entry ITLB in flops, permission checks, walker port, sfence.vma
    * - ``gz_icache_tags``
-     - tags, valid bits and tree pseudo-LRU in flops, snoop match, the
-       invalidation report
+     - tags, valid bits and tree pseudo-LRU in flops, snoop match and snoop
+       register, the invalidation report
    * - ``gz_icache_data``
      - sixteen 64x256 single-port RAMs, two a way
    * - ``gz_imiss``
      - eight miss entries with their line buffers, L2 requests, next-line
-       prefetch and line install
+       prefetch and the three-step line install
    * - ``gz_ifetch_queue``
-     - 16-entry in-order window queue, miss lookups and beat capture
+     - 16-entry in-order window queue with valid bits and a registered tail,
+       registered miss lookup pick, beat capture
 
 2 Ports
 =======
@@ -123,8 +133,9 @@ the configuration ``Cfg`` and every port struct as a type parameter.
      - one evicted or invalidated line a cycle, or the whole cache
 
 ``snoop_ready_o`` is high in every cycle out of reset, because the tags and
-valid bits are flops and a snoop needs no RAM port. During reset both ready
-outputs are low.
+valid bits are flops and a snoop needs no RAM port. ``fetch_req_ready_o`` is
+high when no block waits behind the block register, and in every cycle with
+``flush_i`` or a kill of everything. During reset both ready outputs are low.
 
 3 Windows of a Block
 ====================
@@ -240,7 +251,8 @@ table.
 
    * - Request in the same cycle
      - Winner
-   * - first window of a block with ``redirect`` set, and a fill write
+   * - first window of a block with ``redirect`` set while no walk is
+       pending, and a fill write
      - the window read, the fill waits
    * - any other window read, and a fill write
      - the fill write, the read waits a cycle
@@ -249,8 +261,13 @@ table.
 
 ``icache_inval_*`` reports, in the cycle whose edge clears the valid bit, one
 line a cycle: a fence.i or sfence.vma (``all``), a snoop hit, or the eviction
-of a valid victim. An install does not start its eviction in a cycle with a
-snoop or a full invalidation, so two reports never meet.
+of a valid victim. The set and way are not defined when ``valid`` is low or
+``all`` is set. A snoop is matched against the tags in the cycle it is
+accepted, and its way is cleared and reported in the next cycle if it is
+still valid then. A read in that next cycle already sees the way cleared. An
+install does not start its eviction in a cycle that reports a snoop. An
+eviction in the cycle of a fence.i or sfence.vma is covered by the ``all``
+report, and its install is abandoned.
 
 6 Misses and Fills
 ==================
@@ -286,7 +303,10 @@ cycle the oldest such window looks the line up in the miss entries. It joins
 an open entry of the same line, or else allocates the lowest free entry, or
 else tries again in the next cycle. Because misses are looked up in queue
 order and one a cycle, the queue lets up to eight lines be in flight while
-delivery stays in order. A joining window whose beat has already returned takes
+delivery stays in order. The window to look up is held in a register, and the
+next one is found among the other waiting windows before the result is known.
+No lookup is made in a cycle with a kill, and the search starts again from
+the head in the next cycle. A joining window whose beat has already returned takes
 it from the line buffer, and one whose beat returns in that cycle takes it from
 the response.
 
@@ -309,13 +329,17 @@ it, or a full invalidation drops it.
 A beat is stored in the line buffer and written into every queue window that
 waits on its ID and half. An errored beat is not stored, and the waiting
 windows take an access fault. When both beats of an open, error-free entry are
-in, the entry installs its line in two port writes. The first write checks that
-the line is not already valid in the set (an entry can be allocated from a
-lookup that began before another entry installed the same line, and is then
-released unwritten), picks the lowest invalid way or the pseudo-LRU way,
-clears that way's valid bit and writes the low half. The second write stores
-the high half, the tag and the valid bit. The entry keeps its ID until the
-second write, or until it is released.
+in, the entry installs its line in three steps, one line at a time. The entry
+and its probe of the tags are registered a cycle ahead, and a probe taken in
+a cycle that set or cleared a valid bit is taken again. The first step checks
+that the line is not already valid in the set (an entry can be allocated from
+a lookup that began before another entry installed the same line, and is then
+released unwritten), picks the lowest invalid way or the pseudo-LRU way and
+clears that way's valid bit. It needs no port and no input of its cycle. The
+second step writes the low half through the port, and the third writes the
+high half, the tag and the valid bit. A close of the entry before the third
+write abandons the install. The entry keeps its ID until the third write, or
+until it is released.
 
 An entry that is closed or errored is released as soon as its last beat is in,
 without a write. A closed entry whose line is already in the buffer is
@@ -340,8 +364,8 @@ is presented.
    * - Event
      - Effect
    * - snoop accepted
-     - clears the line's valid bit, closes every entry of the line, and closes
-       an entry allocated for the line in the same cycle
+     - closes every entry of the line, and an entry allocated for the line in
+       the same cycle, and clears the line's valid bit at the next edge
    * - fence.i
      - clears every valid bit and closes every entry, including one allocated
        in the same cycle
@@ -354,16 +378,63 @@ is presented.
        complete
    * - kill of ``ftq_idx``
      - drops every window of that block and of every younger block, by age
-       from ``ftq_head_i``
+       from ``ftq_head_i``, and the queue sets its tail again in the next
+       cycle
 
 A lookup that starts after a snoop is accepted reads the cleared valid bit and
 cannot join the closed entry, so it allocates a new one. Two entries for one
 line can therefore be pending, at most one of them open. A window that joined
 an entry before it was closed still takes its beats. The fetch request
-presented in a flush or kill cycle is accepted, and its first window is read
-in that cycle.
+presented in a flush or kill-all cycle is accepted, and its first window is
+read in that cycle. After a partial kill the request is accepted when no block
+waits, and when the block register held a killed block, its first window is
+read one cycle later.
 
-8 Verification
+A partial kill only clears valid bits in the queue. No window can enter the
+queue in the next cycle, because F2 then holds a window younger than a killed
+one or none, so the tail is set again in that cycle from the valid bits.
+
+8 Timing
+========
+
+The unit is synthesized on its own at the slow corner of ASAP7 against a
+2,500 ps clock, with 40 % of the period given to the logic outside every port.
+The structures that keep its paths inside the period are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Path
+     - Structure
+   * - F0 to the data macros
+     - The window is selected by ``flush_i`` and a kill of everything only, and
+       the port is granted without the ITLB result or an age compare.
+   * - F0 to ``fetch_req_ready_o``
+     - The ready comes from the waiting-block flop, ``flush_i`` and
+       ``kill_i``.
+   * - F0 through the ITLB
+     - Both candidate addresses are compared with every entry, and the match
+       vector is selected late. The F1 and tag registers load without the
+       port grant.
+   * - Queue kill and push
+     - Valid bits and a registered tail, set again in the cycle after a kill.
+       The push writes the tail entry without the kill compare.
+   * - Queue to ``window_o`` and to the miss entries
+     - A one-hot copy of the head selects the output, and the lookup pick is
+       a register.
+   * - Snoop to ``icache_inval_*``
+     - The snoop is matched when accepted, and cleared and reported from
+       flops in the next cycle.
+   * - Install to the report and the port
+     - The entry, its probe and the eviction come from flops, and the port
+       writes follow as separate steps.
+
+Measured by ``make synth-gz_ifetch``, the worst setup slack is 20.7 ps and the
+layout estimate meets the clock with 17 ps to spare.
+
+9 Verification
 ==============
 
 The unit testbench in dv/ifetch contains an L2 model, a walker model and a
@@ -378,7 +449,16 @@ and image. A window's data must match a version of its line between the one at
 block acceptance and the current one, and an access fault needs an L2 error on
 that line during the block's lifetime. A report checker keeps the bench's own
 copy of the cache contents and compares every I-cache invalidation report and
-the valid state of every set and way in each cycle.
+the valid state of every set and way in each cycle. It expects the report of a
+snoop in the cycle after the snoop is taken.
+
+For the cases found by the protocol model (Fetch Unit L2 Protocol Model,
+section 6), a directed test can hold the beats of a line in the L2 model and
+let each one out in a cycle it chooses, ahead of every other beat. Each trial
+records the cycles of the beats, lookups, snoops, fences and install steps of
+its line and fails when the intended offsets were not reached. Cases 6.4, 6.6,
+6.8 and 6.9 need deferred fill and the micro-op cache, which are not built, so
+they have no test yet.
 
 The tests are registered in dv/ifetch/tests.mk and listed in the following
 table.
@@ -407,6 +487,26 @@ table.
      - pages remapped across two ASIDs and flushed by address, by ASID, by
        both, with a global entry and without operands; every window's frame
        and the walk count of every page are checked
+   * - ``ifetch_late_join``
+     - model case 6.1, 25 trials: block B joins A's miss 0 to 4 cycles after
+       beat 0 and 1 to 5 cycles before beat 1; B gets the line's data and one
+       request is sent
+   * - ``ifetch_join_beat_cycle``
+     - model case 6.2, 5 trials: beat 0 arrives from two cycles before to two
+       cycles after B's F2; B gets the line's data and one request is sent
+   * - ``ifetch_joined_prefetch_error``
+     - model case 6.3, 5 trials: B joins the prefetch of the next line 0 to 4
+       cycles before its errored beat 0; B takes an access fault, the line is
+       not installed and the unit drains
+   * - ``ifetch_snoop_last_beat``
+     - model case 6.5, 10 trials: a snoop from two cycles before to two after
+       beat 1, and from two before to two after the last install write; the
+       line is not valid after the snoop, and the next fetch requests it again
+       and gets the new data
+   * - ``ifetch_fencei_last_beat``
+     - model case 6.7, 5 trials: beat 1 from two cycles before to two after a
+       fence.i redirect; the line is not installed, and the first fetch after
+       the fence sends a request and gets the new data
    * - ``ifetch_soak_*``
      - 20,000 random cycles with flushes, kills, fences, sfence.vma, satp
        changes, backpressure, and by seed errors, snoops and resets with a

@@ -86,10 +86,16 @@ module ifetch_l2_model #(
         bit          sent;
         start = $urandom_range(Ids - 1);
         sent  = 0;
-        for (int k = 0; k < int'(Ids); k++) begin
+        // a beat let out by a directed test goes first, in the cycle it names
+        for (int k = 0; k < 2 * int'(Ids); k++) begin
           int unsigned id;
-          id = (start + k) % Ids;
-          if (!sent && pending[id].busy && pending[id].due <= cycle &&
+          bit          due;
+          bit          held;
+          id   = (start + k) % Ids;
+          held = beats_allowed.exists(pending[id].line);
+          due  = !held && pending[id].due <= cycle && k >= int'(Ids);
+          if (held) due = pending[id].beats_sent < beats_allowed[pending[id].line] && k < int'(Ids);
+          if (!sent && pending[id].busy && due &&
               !(l2_req_i.valid && l2_req_ready_o && int'(l2_req_i.id) == id)) begin
             sent = 1;
             l2_rsp_o.valid <= 1'b1;

@@ -27,6 +27,8 @@ package ifetch_mem_pkg;
   int unsigned walk_lat_max = 20;
   int unsigned error_next[gz_pline_t];
   gz_pline_t snoop_now[$];
+  // a line named here sends only this many beats, each when the count allows
+  int unsigned beats_allowed[gz_pline_t];
 
   // what the L2 model saw, for the checks
   int unsigned request_count[gz_pline_t];

@@ -361,6 +361,8 @@ module tb_ifetch;
   int unsigned        redirect_with_fill;
   bit                 measure_redirect;
   bit                 cmd_measure;
+  bit                 cmd_alone;
+  int unsigned        block_end = 31;
   gz_ftq_idx_t        measure_idx;
   longint             redirect_cycle;
   bit                 redirect_fill_seen;
@@ -394,7 +396,7 @@ module tb_ifetch;
     request.valid       = 1'b1;
     request.ftq_idx     = next_idx;
     request.start_pc    = start;
-    request.end_offset  = 5'd31;
+    request.end_offset  = 5'(block_end);
     request.priv        = level;
     request.redirect    = redirect;
     request.force_taint = $urandom_range(9) == 0;
@@ -551,9 +553,10 @@ module tb_ifetch;
           redirect_cycle     = cycle + 1;
           redirect_fill_seen = 0;
         end
-        pc       = cmd_pc;
-        priv     = cmd_priv;
-        fetching = 1;
+        pc        = cmd_pc;
+        priv      = cmd_priv;
+        fetching  = !cmd_alone;
+        cmd_alone = 0;
       end else if (random_mode) begin
         int unsigned roll;
         roll = $urandom_range(999);
@@ -699,12 +702,18 @@ module tb_ifetch;
     end
   endfunction
 
+  // the unit matches a snoop in the cycle after it takes it
+  bit        snoop_taken;
+  gz_pline_t snoop_taken_line;
+
   always @(posedge clk) begin
     if (!rst_ni) begin
       held_clear();
+      snoop_taken = 0;
     end else begin
       bit          all_now;
       bit          snoop_now;
+      gz_pline_t   snoop_now_line;
       int          snoop_way;
       bit          want_valid;
       bit          want_all;
@@ -714,20 +723,23 @@ module tb_ifetch;
       compare_held();
 
       // report of this cycle
-      all_now    = inval.fence_i || inval.sfence_vma;
-      snoop_now  = snoop.valid && snoop_ready;
-      snoop_way  = snoop_now ? held_way(snoop.line) : -1;
+      all_now          = inval.fence_i || inval.sfence_vma;
+      snoop_now        = snoop_taken;
+      snoop_now_line   = snoop_taken_line;
+      snoop_way        = snoop_now ? held_way(snoop_now_line) : -1;
+      snoop_taken      = snoop.valid && snoop_ready;
+      snoop_taken_line = snoop.line;
       want_valid = 0;
       want_all   = 0;
       want_set   = 0;
       want_way   = 0;
-      if (dut.evict && (all_now || snoop_now)) fail("eviction started in a snoop or fence cycle");
+      if (dut.evict && snoop_now) fail("eviction started in a snoop cycle");
       if (all_now) begin
         want_valid = 1;
         want_all   = 1;
       end else if (snoop_way >= 0) begin
         want_valid = 1;
-        want_set   = int'(snoop.line[5:0]);
+        want_set   = int'(snoop_now_line[5:0]);
         want_way   = snoop_way;
       end else if (dut.evict && held_valid[dut.evict_set][dut.evict_way]) begin
         want_valid = 1;
@@ -758,7 +770,7 @@ module tb_ifetch;
       if (all_now) begin
         held_clear();
       end else begin
-        if (snoop_way >= 0) held_valid[snoop.line[5:0]][snoop_way] = 0;
+        if (snoop_way >= 0) held_valid[snoop_now_line[5:0]][snoop_way] = 0;
         if (dut.evict) begin
           int lowest;
           lowest = -1;
@@ -1105,6 +1117,294 @@ module tb_ifetch;
   endtask
 
   // ===========================================================================
+  // Protocol model cases
+  // ===========================================================================
+
+  // Events of one watched line, by the cycle in which they happened
+  gz_pline_t   watch_line;
+  int unsigned watch_id;
+  int unsigned watch_requests;
+  bit          watch_prefetch;
+  longint      watch_second_request;
+  longint      watch_beat     [2];
+  longint      watch_lookup;
+  bit          watch_joined;
+  longint      watch_accept;
+  longint      watch_snoop;
+  longint      watch_fence;
+  longint      watch_evict;
+  longint      watch_install;
+  int unsigned watch_installs;
+
+  always @(posedge clk) begin
+    if (rst_ni) begin
+      if (l2_req.valid && l2_req_ready) begin
+        if (l2_req.line == watch_line) begin
+          watch_requests++;
+          if (watch_requests == 1) begin
+            watch_id       = int'(l2_req.id);
+            watch_prefetch = l2_req.prefetch;
+          end
+          if (watch_requests == 2) watch_second_request = cycle;
+        end
+      end
+      // beats of the first request only
+      if (l2_rsp.valid && watch_requests != 0 && int'(l2_rsp.id) == watch_id &&
+          watch_beat[l2_rsp.beat] < 0) begin
+        watch_beat[l2_rsp.beat] = cycle;
+      end
+      if (dut.lookup && dut.lookup_done && dut.lookup_line == watch_line) begin
+        watch_lookup = cycle;
+        watch_joined = dut.u_miss.joined;
+      end
+      if (fetch_req.valid && fetch_req_ready) watch_accept = cycle;
+      if (snoop.valid && snoop_ready && snoop.line == watch_line) watch_snoop = cycle;
+      if (flush && inval.fence_i) watch_fence = cycle;
+      if (dut.evict && dut.probe_line == watch_line) watch_evict = cycle;
+      if (dut.install && dut.install_line == watch_line) begin
+        watch_install = cycle;
+        watch_installs++;
+      end
+    end
+  end
+
+  task automatic watch(input gz_pline_t line);
+    watch_line           = line;
+    watch_requests       = 0;
+    watch_prefetch       = 0;
+    watch_second_request = -1;
+    watch_beat[0]        = -1;
+    watch_beat[1]        = -1;
+    watch_lookup         = -1;
+    watch_joined         = 0;
+    watch_accept         = -1;
+    watch_snoop          = -1;
+    watch_fence          = -1;
+    watch_evict          = -1;
+    watch_install        = -1;
+    watch_installs       = 0;
+  endtask
+
+  // a fresh line in its own set for every trial
+  function automatic logic [63:0] trial_va(input int unsigned case_number,
+                                           input int unsigned trial);
+    return 64'h2000_0000 + 64'(case_number) * 64'h10_0000 + 64'(trial) * 64'h1040;
+  endfunction
+
+  // one block of a single window, presented in the next cycle
+  task automatic present(input logic [63:0] start);
+    script.push_back('{pc: start, priv: PrivM, jump: 0});
+    blocks_left = 1;
+    fetching    = 1;
+  endtask
+
+  // Block A alone misses on its line. Both beats of the line and of the
+  // prefetched next line are held until the trial lets them out.
+  task automatic open_miss(input logic [63:0] va);
+    gz_pline_t line;
+    line = va[55:6];
+    watch(line);
+    beats_allowed[line]   = 0;
+    beats_allowed[line+1] = 0;
+    cmd_alone             = 1;
+    redirect(va, PrivM, 1);
+    wait_request(line, 1);
+    idle(4);
+  endtask
+
+  task automatic close_trial(input gz_pline_t line);
+    beats_allowed[line]   = 2;
+    beats_allowed[line+1] = 2;
+    drain();
+    idle(40);
+    beats_allowed.delete(line);
+    beats_allowed.delete(line + 1);
+  endtask
+
+  function automatic void expect_offset(input string what, input longint got, input longint want);
+    if (got != want) fail($sformatf("case not reached: %s is %0d, expected %0d", what, got, want));
+  endfunction
+
+  // 6.1: B joins after beat 0 and at least a cycle before beat 1
+  task automatic test_late_join();
+    int unsigned trial;
+    trial     = 0;
+    block_end = 7;
+    for (int join_offset = -2; join_offset <= 2; join_offset++) begin
+      for (int beat1_offset = -2; beat1_offset <= 2; beat1_offset++) begin
+        logic [63:0] va;
+        gz_pline_t   line;
+        int unsigned data_before;
+        va          = trial_va(1, trial++);
+        line        = va[55:6];
+        data_before = windows_with_data;
+        open_miss(va);
+        // B looks up four cycles after its step, beats one cycle after theirs
+        for (int step = 0; step <= 16; step++) begin
+          @(negedge clk);
+          if (step == 3 + join_offset) present(va);
+          if (step == 4) beats_allowed[line] = 1;
+          if (step == 9 + join_offset + beat1_offset) beats_allowed[line] = 2;
+        end
+        close_trial(line);
+        expect_offset("B lookup after beat 0", watch_lookup - watch_beat[0], 2 + join_offset);
+        expect_offset("beat 1 after B lookup", watch_beat[1] - watch_lookup, 3 + beat1_offset);
+        if (!watch_joined) fail("B did not join the pending miss");
+        expect_requests(line, 1);
+        if (windows_with_data != data_before + 2) fail("A and B were not both served with data");
+      end
+    end
+    $display("FIGURE late_join_trials %0d", trial);
+  endtask
+
+  // 6.2: beat 0 arrives in the cycle of B's F2, swept around it
+  task automatic test_join_beat_cycle();
+    int unsigned trial;
+    trial     = 0;
+    block_end = 7;
+    for (int beat0_offset = -2; beat0_offset <= 2; beat0_offset++) begin
+      logic [63:0] va;
+      gz_pline_t   line;
+      int unsigned data_before;
+      va          = trial_va(2, trial++);
+      line        = va[55:6];
+      data_before = windows_with_data;
+      open_miss(va);
+      for (int step = 0; step <= 16; step++) begin
+        @(negedge clk);
+        if (step == 3) present(va);
+        if (step == 5 + beat0_offset) beats_allowed[line] = 1;
+        if (step == 11 + beat0_offset) beats_allowed[line] = 2;
+      end
+      close_trial(line);
+      expect_offset("beat 0 after B's F2", watch_beat[0] - (watch_accept + 2), beat0_offset);
+      expect_requests(line, 1);
+      if (windows_with_data != data_before + 2) fail("A and B were not both served with data");
+    end
+    $display("FIGURE join_beat_cycle_trials %0d", trial);
+  endtask
+
+  // 6.3: B joins the prefetch of the next line, whose beat 0 is errored
+  task automatic test_joined_prefetch_error();
+    int unsigned trial;
+    trial     = 0;
+    block_end = 7;
+    for (int beat0_offset = -2; beat0_offset <= 2; beat0_offset++) begin
+      logic [63:0] va;
+      gz_pline_t   line;
+      gz_pline_t   next;
+      int unsigned faults_before;
+      va            = trial_va(3, trial++);
+      line          = va[55:6];
+      next          = line + 1;
+      faults_before = access_faults_seen;
+      beats_allowed[line] = 0;
+      beats_allowed[next] = 0;
+      error_next[next]    = 1;
+      watch(next);
+      cmd_alone = 1;
+      redirect(va, PrivM, 1);
+      wait_request(next, 1);
+      idle(4);
+      for (int step = 0; step <= 16; step++) begin
+        @(negedge clk);
+        if (step == 1) present(va + 64);
+        if (step == 6 + beat0_offset) beats_allowed[next] = 1;
+        if (step == 8 + beat0_offset) beats_allowed[next] = 2;
+      end
+      close_trial(line);
+      if (!watch_prefetch) fail("the next line was not requested as a prefetch");
+      expect_offset("beat 0 after B lookup", watch_beat[0] - watch_lookup, 2 + beat0_offset);
+      if (!watch_joined) fail("B did not join the prefetch");
+      expect_requests(next, 1);
+      if (access_faults_seen != faults_before + 1) fail("B got no access fault");
+      if (watch_installs != 0 || held_way(next) >= 0) fail("errored prefetch line installed");
+    end
+    $display("FIGURE joined_prefetch_error_trials %0d", trial);
+  endtask
+
+  // 6.5: a snoop with the last beat, and with the install of the line
+  task automatic test_snoop_last_beat();
+    int unsigned trial;
+    trial     = 0;
+    block_end = 7;
+    for (int variant = 0; variant < 2; variant++) begin
+      for (int snoop_offset = -2; snoop_offset <= 2; snoop_offset++) begin
+        logic [63:0] va;
+        gz_pline_t   line;
+        int unsigned data_before;
+        int unsigned snoop_step;
+        va          = trial_va(5, trial++);
+        line        = va[55:6];
+        data_before = windows_with_data;
+        // beat 1 at step 6, and the final install write three cycles later
+        snoop_step  = (variant == 0 ? 6 : 9) + snoop_offset;
+        open_miss(va);
+        for (int step = 0; step <= 16; step++) begin
+          @(negedge clk);
+          if (step == 2) beats_allowed[line] = 1;
+          if (step == 6) beats_allowed[line] = 2;
+          if (step == snoop_step) snoop_now.push_back(line);
+        end
+        if (held_way(line) >= 0) fail("snooped line valid after the snoop");
+        if (watch_install >= watch_snoop) fail("line installed in or after the snoop cycle");
+        expect_offset("snoop after beat 1", watch_snoop - watch_beat[1], snoop_step - 6);
+        if (variant == 1) begin
+          expect_offset("eviction after beat 1", watch_evict - watch_beat[1], 1);
+        end
+        close_trial(line);
+        // the next fetch sees the data written before the snoop
+        present(va);
+        drain();
+        expect_requests(line, 2);
+        if (version_of(line) != 1) fail("snoop did not reach the line");
+        if (windows_with_data != data_before + 2) fail("the fetch after the snoop got no data");
+        idle(40);
+      end
+    end
+    $display("FIGURE snoop_last_beat_trials %0d", trial);
+  endtask
+
+  // 6.7: beat 1 in the cycle of a fence.i redirect, swept around it
+  task automatic test_fencei_last_beat();
+    int unsigned trial;
+    trial     = 0;
+    block_end = 7;
+    for (int beat1_offset = -2; beat1_offset <= 2; beat1_offset++) begin
+      logic [63:0] va;
+      gz_pline_t   line;
+      int unsigned data_before;
+      va          = trial_va(7, trial++);
+      line        = va[55:6];
+      data_before = windows_with_data;
+      open_miss(va);
+      for (int step = 0; step <= 16; step++) begin
+        @(negedge clk);
+        if (step == 2) beats_allowed[line] = 1;
+        if (step == 6 + beat1_offset) beats_allowed[line] = 2;
+        if (step == 6) begin
+          // code written before the fence, fetched again by the redirect
+          bump(line);
+          cmd_fence_i  = 1;
+          cmd_alone    = 1;
+          cmd_redirect = 1;
+          cmd_pc       = va;
+          cmd_priv     = PrivM;
+        end
+      end
+      if (held_way(line) >= 0) fail("line valid after the fence");
+      close_trial(line);
+      expect_offset("beat 1 after the fence", watch_beat[1] - watch_fence, beat1_offset);
+      expect_requests(line, 2);
+      if (watch_installs != 0 && watch_install < watch_second_request) begin
+        fail("line requested before the fence was installed");
+      end
+      if (windows_with_data != data_before + 2) fail("A or the fetch after the fence got no data");
+    end
+    $display("FIGURE fencei_last_beat_trials %0d", trial);
+  endtask
+
+  // ===========================================================================
   // Run
   // ===========================================================================
 
@@ -1185,6 +1485,11 @@ module tb_ifetch;
       "ifetch_fencei_pending_miss": test_fencei_pending();
       "ifetch_sfence_pending_walk": test_sfence_walk();
       "ifetch_sfence_remap": test_sfence_remap();
+      "ifetch_late_join": test_late_join();
+      "ifetch_join_beat_cycle": test_join_beat_cycle();
+      "ifetch_joined_prefetch_error": test_joined_prefetch_error();
+      "ifetch_snoop_last_beat": test_snoop_last_beat();
+      "ifetch_fencei_last_beat": test_fencei_last_beat();
       default: soak(run_cycles);
     endcase
 

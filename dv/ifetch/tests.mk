@@ -18,6 +18,16 @@ $(eval $(call gz_sim_test,ifetch_sfence_remap,$(IFETCH_TB),tb_ifetch,1,+test=ife
 $(eval $(call gz_sim_test,ifetch_sfence_remap_sv48,$(IFETCH_TB),tb_ifetch,2,+test=ifetch_sfence_remap +seed=2))
 
 # ------------------------------------------------------------------------------
+# Protocol model cases
+# ------------------------------------------------------------------------------
+
+$(eval $(call gz_sim_test,ifetch_late_join,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_late_join +seed=1))
+$(eval $(call gz_sim_test,ifetch_join_beat_cycle,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_join_beat_cycle +seed=1))
+$(eval $(call gz_sim_test,ifetch_joined_prefetch_error,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_joined_prefetch_error +seed=1))
+$(eval $(call gz_sim_test,ifetch_snoop_last_beat,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_snoop_last_beat +seed=1))
+$(eval $(call gz_sim_test,ifetch_fencei_last_beat,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_fencei_last_beat +seed=1))
+
+# ------------------------------------------------------------------------------
 # Random soak on fixed seeds
 # ------------------------------------------------------------------------------
 
