@@ -80,6 +80,50 @@ OPERATORS=(invert equal constant logic term state index)
 # Draw
 # ------------------------------------------------------------------------------
 
+# draw_unit UNIT COUNT SALT: appends COUNT rows of UNIT, half of them on
+# control lines, skipping lines the table already holds
+draw_unit() {
+  local unit=$1 share=$2 salt=$3 control_share taken=0 kind want got file line text operator new
+  control_share=$(((share + 1) / 2))
+  for kind in control data; do
+    want=$control_share
+    [ "$kind" = data ] && want=$((share - taken))
+    got=0
+    while IFS=: read -r file line _; do
+      [ "$got" -lt "$want" ] || break
+      if awk -F'\t' -v f="$file" -v l="$line" '$2 == f && $3 == l {found = 1} END {exit !found}' "$TABLE"; then
+        continue
+      fi
+      text=$(sed -n "${line}p" "$file")
+      for operator in $(printf '%s\n' "${OPERATORS[@]}" | shuf --random-source=<(stream "$salt$file$line")); do
+        new=$(mutate "$text" "$operator" "$file")
+        if [ -n "$new" ] && [ "$new" != "$text" ]; then
+          printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$unit" "$file" "$line" "$text" "$new" "${TEST[$unit]}" >> "$TABLE"
+          got=$((got + 1))
+          break
+        fi
+      done
+    done < <(candidates "$unit" | grep ":$kind\$" | shuf --random-source=<(stream "$salt$unit$kind"))
+    taken=$((taken + got))
+  done
+}
+
+# Later draws only add rows: "draw.sh --add UNIT COUNT" replaces rows that
+# left the table, with a salt taken from the number of rows drawn so far.
+if [ "${1:-}" = --add ]; then
+  [ -f "$TABLE" ] || { echo "draw: no table to add to" >&2; exit 1; }
+  unit=$2
+  count=$3
+  [ -n "${TEST[$unit]:-}" ] || { echo "draw: unknown unit $unit" >&2; exit 1; }
+  drawn=$(grep -c '^# drawn' "$TABLE" || true)
+  echo "# drawn again: $count rows of $unit (salt add$drawn)" >> "$TABLE"
+  draw_unit "$unit" "$count" "add$drawn"
+  echo "draw: $(grep -vc '^#\|^unit' "$TABLE") rows in $TABLE"
+  exit 0
+fi
+
+[ ! -f "$TABLE" ] || { echo "draw: $TABLE exists; rows are only added (--add UNIT COUNT)" >&2; exit 1; }
+
 declare -A SIZE
 sum=0
 for unit in "${UNITS[@]}"; do
@@ -100,27 +144,7 @@ for unit in "${UNITS[@]}"; do
   if [ "$index" -eq "${#UNITS[@]}" ]; then share=$((TOTAL - given))
   else share=$(((SIZE[$unit] * TOTAL + sum / 2) / sum)); fi
   given=$((given + share))
-  control_share=$(((share + 1) / 2))
-
-  taken=0
-  for kind in control data; do
-    want=$control_share
-    [ "$kind" = data ] && want=$((share - taken))
-    got=0
-    while IFS=: read -r file line _; do
-      [ "$got" -lt "$want" ] || break
-      text=$(sed -n "${line}p" "$file")
-      for operator in $(printf '%s\n' "${OPERATORS[@]}" | shuf --random-source=<(stream "$file$line")); do
-        new=$(mutate "$text" "$operator" "$file")
-        if [ -n "$new" ] && [ "$new" != "$text" ]; then
-          printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$unit" "$file" "$line" "$text" "$new" "${TEST[$unit]}" >> "$TABLE"
-          got=$((got + 1))
-          break
-        fi
-      done
-    done < <(candidates "$unit" | grep ":$kind\$" | shuf --random-source=<(stream "$unit$kind"))
-    taken=$((taken + got))
-  done
+  draw_unit "$unit" "$share" ""
 done
 
-echo "draw: $((taken > 0 ? $(grep -vc '^#\|^unit' "$TABLE") : 0)) rows in $TABLE"
+echo "draw: $(grep -vc '^#\|^unit' "$TABLE") rows in $TABLE"

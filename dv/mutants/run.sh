@@ -23,7 +23,7 @@ run_row() {
   mkdir -p "$copy"
 
   # copy of the sources, never the build folder
-  cp -r rtl dv include tools Makefile "$copy"/
+  cp -r rtl dv include tools formal Makefile "$copy"/
 
   # a line that moved is found again by its exact text when that text is unique
   current=$(sed -n "${line}p" "$copy/$file")
