@@ -73,25 +73,25 @@ module gz_dec_rvc #(
   // Fields
   // ===========================================================================
 
-  logic [15:0] c;
-  reg_idx_t    rd_full;
-  reg_idx_t    rs2_full;
-  reg_idx_t    rd_prime;
-  reg_idx_t    rs2_prime;
-  logic [ 5:0] imm6;
-  logic [11:0] imm6_sext;
-  logic [11:0] shamt;
-  logic [11:0] addi4spn_imm;
-  logic [11:0] addi16sp_imm;
-  logic [11:0] lw_imm;
-  logic [11:0] ld_imm;
-  logic [11:0] lwsp_imm;
-  logic [11:0] ldsp_imm;
-  logic [11:0] swsp_imm;
-  logic [11:0] sdsp_imm;
-  logic [19:0] lui_imm;
-  logic [20:1] jump_imm;
-  logic [12:1] branch_imm;
+  logic     [15:0] c;
+  reg_idx_t        rd_full;
+  reg_idx_t        rs2_full;
+  reg_idx_t        rd_prime;
+  reg_idx_t        rs2_prime;
+  logic     [ 5:0] imm6;
+  logic     [11:0] imm6_sext;
+  logic     [11:0] shamt;
+  logic     [11:0] addi4spn_imm;
+  logic     [11:0] addi16sp_imm;
+  logic     [11:0] lw_imm;
+  logic     [11:0] ld_imm;
+  logic     [11:0] lwsp_imm;
+  logic     [11:0] ldsp_imm;
+  logic     [11:0] swsp_imm;
+  logic     [11:0] sdsp_imm;
+  logic     [19:0] lui_imm;
+  logic     [20:1] jump_imm;
+  logic     [12:1] branch_imm;
 
   assign c            = instr_i;
   assign rd_full      = c[11:7];

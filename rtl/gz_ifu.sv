@@ -60,30 +60,30 @@ module gz_ifu #(
   // Wires
   // ===========================================================================
 
-  logic            flush;
-  gz_kill_t        kill;
-  gz_ftq_idx_t     ftq_head;
-  gz_inval_t       inval;
-  gz_priv_e        priv;
+  logic                     flush;
+  gz_kill_t                 kill;
+  gz_ftq_idx_t              ftq_head;
+  gz_inval_t                inval;
+  gz_priv_e                 priv;
 
-  gz_fetch_req_t   fetch_req;
-  logic            fetch_req_ready;
-  gz_window_t      window;
-  logic            window_ready;
-  gz_dec_group_t   dec_group;
-  logic            dec_group_ready;
-  gz_dec_corr_t    dec_corr;
-  gz_bundle_t      dec_bundle;
-  logic            dec_bundle_ready;
+  gz_fetch_req_t            fetch_req;
+  logic                     fetch_req_ready;
+  gz_window_t               window;
+  logic                     window_ready;
+  gz_dec_group_t            dec_group;
+  logic                     dec_group_ready;
+  gz_dec_corr_t             dec_corr;
+  gz_bundle_t               dec_bundle;
+  logic                     dec_bundle_ready;
 
-  gz_policy_t      policy;
-  gz_flush_req_t   flush_req;
+  gz_policy_t               policy;
+  gz_flush_req_t            flush_req;
 
   // I-cache invalidations, for the micro-op cache's inclusion
-  logic            icache_inval_valid;
-  logic            icache_inval_all;
-  logic [SetW-1:0] icache_inval_set;
-  logic [WayW-1:0] icache_inval_way;
+  logic                     icache_inval_valid;
+  logic                     icache_inval_all;
+  logic          [SetW-1:0] icache_inval_set;
+  logic          [WayW-1:0] icache_inval_way;
 
   // ===========================================================================
   // Next PC and FTQ

@@ -64,7 +64,7 @@ module gz_ram_1r1w #(
   // ===========================================================================
 
   if (UseFlops) begin : g_flops
-    logic [Width-1:0] mem[Depth];
+    logic [Width-1:0] mem     [Depth];
     logic [Width-1:0] rdata_q;
 
     always_ff @(posedge clk_i) begin
@@ -109,7 +109,7 @@ module gz_ram_1r1w #(
       assign wslot = waddr_i[FoldW-1:0];
 
       always_comb begin
-        wmask_word = '0;
+        wmask_word        = '0;
         wmask_word[wslot] = '1;
       end
 

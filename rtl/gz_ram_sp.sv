@@ -43,7 +43,7 @@ module gz_ram_sp #(
         if (width <= 28) return 28;
         return 256;
       end
-      128: return 64;
+      128:     return 64;
       256: begin
         if (width <= 32) return 32;
         if (width <= 34) return 34;
@@ -72,7 +72,7 @@ module gz_ram_sp #(
   // ===========================================================================
 
   if (UseFlops) begin : g_flops
-    logic [Width-1:0] mem[Depth];
+    logic [Width-1:0] mem     [Depth];
     logic [Width-1:0] rdata_q;
 
     always_ff @(posedge clk_i) begin
