@@ -6,42 +6,117 @@ Gazipur-IFU Known Issues
 ======
 
 Failing tests, missed targets, features not yet built and weaknesses found by
-review are listed in the following table, a line and a reason each. A test
-listed here still runs in ``make test`` and is reported as a known issue.
+review, by probes or by reasoning are listed in the following tables, a line
+and a reason each. A test listed here still runs in ``make test`` and is
+reported as a known issue.
+
+1.1 Failing tests
+-----------------
+
+The tests below fail and stay in the suite.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 56
+   :widths: 30 70
 
-   * - Item
-     - Kind
+   * - Test
      - Reason
+   * - ``top_policy_csr``
+     - the taint map is not built, so registers tainted by a trap from a
+       lower privilege do not taint the micro-ops that read them
+   * - ``top_mistaint_mispredict``
+     - the taint map is not built, so the result of a replayed load does not
+       taint the micro-ops that read it
+   * - ``top_mistaint_interrupt``
+     - as ``top_mistaint_mispredict``; an earlier run of this test (seed 92)
+       also showed the replayed load itself with ``taint`` clear after an
+       interrupt at the head, which the present runs stop before reaching, so
+       that case stays open until the taint map is built
+
+1.2 Features not built
+----------------------
+
+The features below are specified but not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - Effect
    * - Micro-BTB, main BTB, TAGE, indirect predictor, return stacks
-     - not built
-     - every block is predicted sequential to its line end, and every taken
+     - every block is predicted sequential to its line end, so every taken
        branch other than a direct jump costs a mispredict
    * - P2 override
-     - not built
-     - needs the predictors; the kill of a block and its younger blocks is
-       wired and honoured by fetch and align
+     - needs the predictors; fetch and align already honour the kill of a
+       block and its younger blocks
    * - Micro-op cache and merge stage
-     - not built
-     - every micro-op comes from legacy decode, so the 7.2 micro-ops a cycle
-       target and the 8-cycle micro-op cache latency are not measured
+     - every micro-op comes from legacy decode, so neither the 7.2 micro-ops
+       a cycle target nor the 8-cycle micro-op cache latency is measured
    * - Taint map and guard
-     - not built
-     - only the replay of a mistainted load sets ``taint``; no fence is
-       injected and the fence invariant check is vacuous
+     - only the replay of a mistainted load sets ``taint``, no fence is
+       placed, the landing-pad hold does not exist, and the fence invariant
+       check of the testbench has nothing to check
    * - Deferred fill buffer
-     - not built
-     - ``DEFERRED_FILL`` is stored but lines are installed as they return,
-       so the squashed-path invariant does not hold yet
-   * - Taint-on throughput target
-     - not measured
-     - needs the taint map and guard
-   * - Coverage, formal and mutant targets of the full flow
-     - not run
-     - they join CI once every unit runs at the top level
-   * - Synthesis and layout (``make synth``, ``make pnr``)
-     - not run
-     - outside the per-landing CI; no timing figure is claimed
+     - ``DEFERRED_FILL`` is stored but lines are installed as they return, so
+       a squashed path can leave an I-cache allocation, and protocol-model
+       cases 4, 6, 8 and 9 have no test
+   * - Taint-on throughput figure
+     - needs the taint map and the guard
+   * - Line and branch coverage
+     - the ``coverage`` target is not written; it joins CI once every unit
+       runs at the top level
+   * - Equivalence of synthesized and routed netlists
+     - ``make pnr`` runs the layout of one unit but no equivalence check yet
+
+1.3 Targets and checks
+----------------------
+
+The items below are measured or run, and miss or are only partly done.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Status
+   * - 400 MHz at the slow corner
+     - see ``doc/implementation.rst``; the units meet the clock in
+       ``make synth`` except where that document lists a negative slack
+   * - Design review DR-1
+     - no test, because no block is predicted taken before the BTB exists
+   * - Sv48 and walker access faults at the top level
+     - covered by the fetch unit bench only; no test program reaches them
+   * - Landing pads
+     - the top-level tests keep every landing-pad enable low
+
+1.4 Weaknesses
+--------------
+
+The weaknesses below were found by probes or by reasoning and are not
+mended.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Weakness
+     - Detail
+   * - Mutant on the tag-read valid bits
+     - the row on ``gz_icache_tags`` that updates the read valid bits in the
+       wrong cycle is caught only by an assertion on an unknown SRAM request,
+       not by a functional check
+   * - Overlapping ITLB entries
+     - two matching entries (a global and a non-global mapping of one
+       address) give a wrong translation; an assertion fires in simulation,
+       but there is no priority select
+   * - Next-line prefetch
+     - never crosses a 4 KiB page, because the physical next line is unknown
+       there
+   * - Fusion split by a decode correction
+     - the reference model fuses any pair in one line; a correction at the
+       first instruction of a pair (possible only with a stale BTB entry)
+       would split it, so the model must learn block ends before the
+       predictors land
+   * - Thin timing margins in the fetch unit
+     - the worst fetch-unit paths have about 20 ps of slack in synthesis
