@@ -105,6 +105,7 @@ module gz_dec #(
   // ===========================================================================
 
   logic [Lanes-1:0] valid_q;
+  logic [Lanes-1:0] filled_q;
   uop_t [Lanes-1:0] uop_q;
   logic             take;
   logic             halted_q;
@@ -128,7 +129,10 @@ module gz_dec #(
 
   // payload, qualified by valid_q
   always_ff @(posedge clk_i) begin
-    if (take && !halted_q) uop_q <= packed_uop;
+    if (take && !halted_q) begin
+      uop_q    <= packed_uop;
+      filled_q <= packed_valid;
+    end
   end
 
   // ===========================================================================
@@ -137,24 +141,28 @@ module gz_dec #(
 
   // The lanes leave the decoded fields of an illegal encoding in place, so
   // they are cleared here, behind the register, and the operation is set.
+  // A lane that was written invalid holds the payload of a lane behind an
+  // exception and is cleared whole, as if the compaction had left it empty.
   always_comb begin
     dec_bundle_o       = '0;
     dec_bundle_o.valid = BundleLanes'(valid_q);
     for (int i = 0; i < Lanes; i++) begin
-      dec_bundle_o.uop[i] = uop_q[i];
-      if (uop_q[i].exc_valid) begin
-        dec_bundle_o.uop[i].op  = gz_pkg::OpException;
-        dec_bundle_o.uop[i].rd  = '0;
-        dec_bundle_o.uop[i].rs1 = '0;
-        dec_bundle_o.uop[i].rs2 = '0;
-        dec_bundle_o.uop[i].rs3 = '0;
-        dec_bundle_o.uop[i].imm = '0;
-        dec_bundle_o.uop[i].rm  = '0;
-        dec_bundle_o.uop[i].aq  = 1'b0;
-        dec_bundle_o.uop[i].rl  = 1'b0;
-      end else begin
-        dec_bundle_o.uop[i].exc_cause = '0;
-        dec_bundle_o.uop[i].exc_tval  = '0;
+      if (filled_q[i]) begin
+        dec_bundle_o.uop[i] = uop_q[i];
+        if (uop_q[i].exc_valid) begin
+          dec_bundle_o.uop[i].op  = gz_pkg::OpException;
+          dec_bundle_o.uop[i].rd  = '0;
+          dec_bundle_o.uop[i].rs1 = '0;
+          dec_bundle_o.uop[i].rs2 = '0;
+          dec_bundle_o.uop[i].rs3 = '0;
+          dec_bundle_o.uop[i].imm = '0;
+          dec_bundle_o.uop[i].rm  = '0;
+          dec_bundle_o.uop[i].aq  = 1'b0;
+          dec_bundle_o.uop[i].rl  = 1'b0;
+        end else begin
+          dec_bundle_o.uop[i].exc_cause = '0;
+          dec_bundle_o.uop[i].exc_tval  = '0;
+        end
       end
     end
   end

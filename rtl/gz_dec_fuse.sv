@@ -126,6 +126,27 @@ module gz_dec_fuse #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Upper immediate of a first less one, for a second with a negative sign.
+  // The decrement is written out bit by bit, because synthesis otherwise
+  // folds the later select back into a subtraction that borrows the sign.
+  function automatic logic [20:0] decrement(input logic [20:0] value);
+    logic [20:0] result;
+    logic        zero_below;
+    zero_below = 1'b1;
+    for (int k = 0; k < 21; k++) begin
+      result[k]  = value[k] ^ zero_below;
+      zero_below = zero_below && !value[k];
+    end
+    return result;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [20:0] upper_minus_one(input word_t raw);
+    if (raw[1:0] == 2'b11) return decrement({raw[31], raw[31:12]});
+    return decrement({{15{raw[12]}}, raw[12], raw[6:2]});
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   cand_t [Lanes-1:0] cand;
   logic  [Lanes-1:0] clean;
 
@@ -153,6 +174,7 @@ module gz_dec_fuse #(
     logic              lui_addi;
     logic              auipc_jalr;
     logic              slli_srli;
+    logic [      20:0] upper_less;
     logic [      20:0] upper_sum;
 
     // Adjacency is checked within the line because a block never leaves its
@@ -176,8 +198,11 @@ module gz_dec_fuse #(
         && (lui_addi || auipc_jalr || slli_srli);
 
     // Upper immediate plus the sign of the 12-bit one, from the raw fields.
-    // The difference fits 21 bits and is sign-extended above.
-    assign upper_sum = {cand[i].upper[19], cand[i].upper} - 21'(cand[i+1].sign);
+    // The difference fits 21 bits and is sign-extended above. The borrow is
+    // taken by a select of the first's precomputed decrement, because the
+    // sign of the second arrives too late to ripple through the subtraction.
+    assign upper_less = upper_minus_one(inst_i[i].instr);
+    assign upper_sum = cand[i+1].sign ? upper_less : {cand[i].upper[19], cand[i].upper};
 
     // The first's micro-op already holds the fused pc, position, encoding,
     // registers and zero fields, so only the fields below change and the
@@ -215,7 +240,15 @@ module gz_dec_fuse #(
   // out valid. Firsts and seconds are disjoint sets of operations, so
   // two pairs never share a lane, at most i/2 lanes are dropped below lane i,
   // and output lane j only looks at input lanes j to 2j.
+  //
+  // The payload select ignores the valid and live lanes, because the
+  // exception flag is the deepest decode result and a fetch fault would
+  // otherwise steer every payload bit. An output lane that comes out
+  // invalid may hold the payload of a dropped lane and is cleared behind the
+  // output register in gz_dec. Non-second lanes land on
+  // distinct output lanes, so a valid output lane still gets its own lane.
   logic   [Lanes-1:0] keep;
+  logic   [Lanes-1:0] second;
   count_t [Lanes-1:0] dest;
   uop_t   [Lanes-1:0] merged;
 
@@ -224,7 +257,8 @@ module gz_dec_fuse #(
     dropped = '0;
     for (int i = 0; i < Lanes; i++) begin
       if (i > 0 && pair[i-1]) dropped = dropped + 1'b1;
-      keep[i]   = live_i[i] && !(i > 0 && pair[i-1]);
+      second[i] = (i > 0 && pair[i-1]);
+      keep[i]   = live_i[i] && !second[i];
       dest[i]   = count_t'(i) - dropped;
       merged[i] = pair[i] ? fused[i] : uop_i[i];
     end
@@ -232,13 +266,11 @@ module gz_dec_fuse #(
 
   always_comb begin
     valid_o = '0;
-    uop_o   = '0;
     for (int j = 0; j < Lanes; j++) begin
+      uop_o[j] = '0;
       for (int i = j; i < Lanes && i <= 2 * j; i++) begin
-        if (keep[i] && dest[i] == count_t'(j)) begin
-          valid_o[j] = 1'b1;
-          uop_o[j]   = uop_o[j] | merged[i];
-        end
+        if (keep[i] && dest[i] == count_t'(j)) valid_o[j] = 1'b1;
+        if (!second[i] && dest[i] == count_t'(j)) uop_o[j] = uop_o[j] | merged[i];
       end
     end
   end

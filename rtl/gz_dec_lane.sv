@@ -78,83 +78,62 @@ module gz_dec_lane #(
     RegFp
   } reg_kind_e;
 
-  // ===========================================================================
-  // Compressed expansion
-  // ===========================================================================
-
-  logic [InstrW-1:0] raw;
-  logic              compressed;
-  logic [InstrW-1:0] expanded;
-  logic              rvc_illegal;
-  logic [InstrW-1:0] word;
-
-  assign raw        = inst_i.instr;
-  assign compressed = (raw[1:0] != 2'b11);
-
-  gz_dec_rvc #(
-      .Cfg(Cfg)
-  ) u_rvc (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .instr_i  (raw[15:0]),
-      .instr_o  (expanded),
-      .illegal_o(rvc_illegal)
-  );
-
-  assign word = compressed ? expanded : raw;
-
-  // ===========================================================================
-  // Fields
-  // ===========================================================================
-
-  major_t       major;
-  logic   [2:0] funct3;
-  logic   [6:0] funct7;
-  logic   [4:0] funct5;
-  logic   [1:0] fmt;
-  logic   [4:0] rd_field;
-  logic   [4:0] rs1_field;
-  logic   [4:0] rs2_field;
-  logic   [4:0] rs3_field;
-  logic         bad_rm;
-
-  assign major     = word[6:2];
-  assign funct3    = word[14:12];
-  assign funct7    = word[31:25];
-  assign funct5    = word[31:27];
-  assign fmt       = word[26:25];
-  assign rd_field  = word[11:7];
-  assign rs1_field = word[19:15];
-  assign rs2_field = word[24:20];
-  assign rs3_field = word[31:27];
-
-  // static rounding modes 5 and 6 are reserved
-  assign bad_rm    = (funct3 == 3'b101) || (funct3 == 3'b110);
+  typedef struct packed {
+    gz_op_e    op;
+    logic      illegal;
+    imm_sel_e  imm_sel;
+    reg_kind_e rd_kind;
+    reg_kind_e rs1_kind;
+    reg_kind_e rs2_kind;
+    reg_kind_e rs3_kind;
+    logic      rm_used;
+    logic      ordered;
+  } decode_t;
 
   // ===========================================================================
   // Operation decode
   // ===========================================================================
 
-  gz_op_e    op;
-  logic      illegal;
-  imm_sel_e  imm_sel;
-  reg_kind_e rd_kind;
-  reg_kind_e rs1_kind;
-  reg_kind_e rs2_kind;
-  reg_kind_e rs3_kind;
-  logic      rm_used;
-  logic      ordered;
+  function automatic decode_t decode(input logic [InstrW-1:0] word);
+    decode_t         result;
+    major_t          major;
+    logic      [2:0] funct3;
+    logic      [6:0] funct7;
+    logic      [4:0] funct5;
+    logic      [1:0] fmt;
+    logic      [4:0] rd_field;
+    logic      [4:0] rs2_field;
+    logic            bad_rm;
+    gz_op_e          op;
+    logic            illegal;
+    imm_sel_e        imm_sel;
+    reg_kind_e       rd_kind;
+    reg_kind_e       rs1_kind;
+    reg_kind_e       rs2_kind;
+    reg_kind_e       rs3_kind;
+    logic            rm_used;
+    logic            ordered;
 
-  always_comb begin
-    op       = OpAddi;
-    illegal  = 1'b0;
-    imm_sel  = ImmNone;
-    rd_kind  = RegOff;
-    rs1_kind = RegOff;
-    rs2_kind = RegOff;
-    rs3_kind = RegOff;
-    rm_used  = 1'b0;
-    ordered  = 1'b0;
+    major     = word[6:2];
+    funct3    = word[14:12];
+    funct7    = word[31:25];
+    funct5    = word[31:27];
+    fmt       = word[26:25];
+    rd_field  = word[11:7];
+    rs2_field = word[24:20];
+
+    // static rounding modes 5 and 6 are reserved
+    bad_rm    = (funct3 == 3'b101) || (funct3 == 3'b110);
+
+    op        = OpAddi;
+    illegal   = 1'b0;
+    imm_sel   = ImmNone;
+    rd_kind   = RegOff;
+    rs1_kind  = RegOff;
+    rs2_kind  = RegOff;
+    rs3_kind  = RegOff;
+    rm_used   = 1'b0;
+    ordered   = 1'b0;
 
     unique case (major)
       // upper immediates and jumps
@@ -571,17 +550,23 @@ module gz_dec_lane #(
       default: illegal = 1'b1;
     endcase
 
-    // a 16-bit encoding that has no expansion
-    if (compressed && rvc_illegal) illegal = 1'b1;
-  end
+    result.op       = op;
+    result.illegal  = illegal;
+    result.imm_sel  = imm_sel;
+    result.rd_kind  = rd_kind;
+    result.rs1_kind = rs1_kind;
+    result.rs2_kind = rs2_kind;
+    result.rs3_kind = rs3_kind;
+    result.rm_used  = rm_used;
+    result.ordered  = ordered;
+    return result;
+  endfunction
 
-  // ===========================================================================
-  // Immediate
-  // ===========================================================================
-
-  logic [XLen-1:0] imm;
-
-  always_comb begin
+  // the opcode bits are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [XLen-1:0] immediate(input imm_sel_e imm_sel,
+                                                input logic [InstrW-1:0] word);
+    logic [XLen-1:0] imm;
     unique case (imm_sel)
       ImmI:       imm = {{52{word[31]}}, word[31:20]};
       ImmS:       imm = {{52{word[31]}}, word[31:25], word[11:7]};
@@ -595,7 +580,67 @@ module gz_dec_lane #(
       ImmLabel:   imm = {44'b0, word[31:12]};
       default:    imm = '0;
     endcase
-  end
+    return imm;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // Compressed expansion
+  // ===========================================================================
+
+  logic [ InstrW-1:0] raw;
+  logic               compressed;
+  logic [ InstrW-1:0] expanded;
+  logic               rvc_illegal;
+  logic [   XLen-1:0] rvc_imm;
+  logic [RegIdxW-1:0] rvc_rd;
+  logic [RegIdxW-1:0] rvc_rs1;
+  logic [RegIdxW-1:0] rvc_rs2;
+
+  assign raw        = inst_i.instr;
+  assign compressed = (raw[1:0] != 2'b11);
+
+  gz_dec_rvc #(
+      .Cfg(Cfg)
+  ) u_rvc (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .instr_i  (raw[15:0]),
+      .instr_o  (expanded),
+      .illegal_o(rvc_illegal),
+      .imm_o    (rvc_imm),
+      .rd_o     (rvc_rd),
+      .rs1_o    (rvc_rs1),
+      .rs2_o    (rvc_rs2)
+  );
+
+  // ===========================================================================
+  // Late select
+  // ===========================================================================
+
+  // The fetched word and the expansion are decoded by separate copies of the
+  // table and picked at the end, so the 32-bit path never waits on the
+  // expansion. Every expansion of a legal halfword decodes without an
+  // exception and never to an operation with a rounding mode, ordering bits
+  // or a third source, so those come from the fetched word alone.
+  decode_t               full_dec;
+  decode_t               rvc_dec;
+  logic                  illegal;
+  logic    [   XLen-1:0] imm;
+  logic    [RegIdxW-1:0] rd_idx;
+  logic    [RegIdxW-1:0] rs1_idx;
+  logic    [RegIdxW-1:0] rs2_idx;
+  logic                  full_word;
+
+  assign full_dec  = decode(raw);
+  assign rvc_dec   = decode(expanded);
+  assign full_word = !compressed;
+
+  assign illegal   = compressed ? rvc_illegal : full_dec.illegal;
+  assign imm       = compressed ? rvc_imm : immediate(full_dec.imm_sel, raw);
+  assign rd_idx    = compressed ? rvc_rd : raw[11:7];
+  assign rs1_idx   = compressed ? rvc_rs1 : raw[19:15];
+  assign rs2_idx   = compressed ? rvc_rs2 : raw[24:20];
 
   // ===========================================================================
   // Micro-op
@@ -637,15 +682,15 @@ module gz_dec_lane #(
       uop_o.exc_valid = illegal;
       uop_o.exc_cause = CauseIllegal;
       uop_o.exc_tval  = compressed ? XLen'(raw[15:0]) : XLen'(raw);
-      uop_o.op        = op;
-      uop_o.rd        = operand(rd_kind, rd_field);
-      uop_o.rs1       = operand(rs1_kind, rs1_field);
-      uop_o.rs2       = operand(rs2_kind, rs2_field);
-      uop_o.rs3       = operand(rs3_kind, rs3_field);
+      uop_o.op        = compressed ? rvc_dec.op : full_dec.op;
+      uop_o.rd        = operand(compressed ? rvc_dec.rd_kind : full_dec.rd_kind, rd_idx);
+      uop_o.rs1       = operand(compressed ? rvc_dec.rs1_kind : full_dec.rs1_kind, rs1_idx);
+      uop_o.rs2       = operand(compressed ? rvc_dec.rs2_kind : full_dec.rs2_kind, rs2_idx);
+      uop_o.rs3       = operand(full_word ? full_dec.rs3_kind : RegOff, raw[31:27]);
       uop_o.imm       = imm;
-      uop_o.rm        = rm_used ? funct3 : '0;
-      uop_o.aq        = ordered && word[26];
-      uop_o.rl        = ordered && word[25];
+      uop_o.rm        = (full_word && full_dec.rm_used) ? raw[14:12] : '0;
+      uop_o.aq        = full_word && full_dec.ordered && raw[26];
+      uop_o.rl        = full_word && full_dec.ordered && raw[25];
     end
   end
 
@@ -662,6 +707,18 @@ module gz_dec_lane #(
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inst_i.valid |-> !$isunknown(uop_o))
   else $error("gz_dec_lane: unknown micro-op for %h", raw);
+
+  // the fields read from the halfword agree with the expansion
+  a_rvc_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      inst_i.valid && compressed && !rvc_illegal |-> !rvc_dec.illegal && !rvc_dec.rm_used
+      && !rvc_dec.ordered && rvc_dec.rs3_kind == RegOff
+      && rvc_imm == immediate(
+      rvc_dec.imm_sel, expanded
+  ) && (rvc_dec.rd_kind == RegOff || rvc_rd == expanded[11:7]) &&
+      (rvc_dec.rs1_kind == RegOff || rvc_rs1 == expanded[19:15]) &&
+      (rvc_dec.rs2_kind == RegOff || rvc_rs2 == expanded[24:20]))
+  else $error("gz_dec_lane: halfword fields disagree with the expansion of %h", raw[15:0]);
 
   a_fault_no_operands :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

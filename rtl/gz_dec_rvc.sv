@@ -8,11 +8,15 @@ module gz_dec_rvc #(
     parameter gz_pkg::gz_cfg_t Cfg = gz_pkg::GzCfg
 ) (
     /* verilator lint_on UNUSEDPARAM */
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic [              15:0] instr_i,
-    output logic [gz_pkg::InstrW-1:0] instr_o,
-    output logic                      illegal_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic [               15:0] instr_i,
+    output logic [ gz_pkg::InstrW-1:0] instr_o,
+    output logic                       illegal_o,
+    output logic [   gz_pkg::XLen-1:0] imm_o,
+    output logic [gz_pkg::RegIdxW-1:0] rd_o,
+    output logic [gz_pkg::RegIdxW-1:0] rs1_o,
+    output logic [gz_pkg::RegIdxW-1:0] rs2_o
 );
 
   // ===========================================================================
@@ -20,6 +24,7 @@ module gz_dec_rvc #(
   // ===========================================================================
 
   typedef logic [gz_pkg::InstrW-1:0] word_t;
+  typedef logic [gz_pkg::XLen-1:0] imm_t;
   typedef logic [4:0] reg_idx_t;
   typedef logic [6:0] opcode_t;
 
@@ -229,9 +234,97 @@ module gz_dec_rvc #(
       // a 32-bit encoding never reaches here
       default: illegal_o = 1'b1;
     endcase
+  end
 
-    // an illegal halfword expands to nothing
-    if (illegal_o) instr_o = '0;
+  // ===========================================================================
+  // Immediate and registers
+  // ===========================================================================
+
+  // The immediate and the register fields are read from the halfword beside
+  // the expansion, so that only the operation and operand kinds wait for the
+  // decode of the expanded word. Each value equals what the 32-bit decode
+  // takes from the expansion, and the lane asserts that. Fields of a reserved
+  // encoding and of an unused operand are left as they fall.
+  always_comb begin
+    imm_o = '0;
+    rd_o  = rd_full;
+    rs1_o = rd_full;
+    rs2_o = rs2_full;
+
+    unique case (c[1:0])
+      QuadZero: begin
+        rd_o  = rs2_prime;
+        rs1_o = (c[15:13] == 3'b000) ? RegSp : rd_prime;
+        rs2_o = rs2_prime;
+        unique case (c[15:13])
+          3'b000:         imm_o = imm_t'(addi4spn_imm);
+          3'b010, 3'b110: imm_o = imm_t'(lw_imm);
+          default:        imm_o = imm_t'(ld_imm);
+        endcase
+      end
+
+      QuadOne: begin
+        unique case (c[15:13])
+          3'b000, 3'b001: imm_o = imm_t'(signed'(imm6));
+          3'b010: begin
+            rs1_o = RegZero;
+            imm_o = imm_t'(signed'(imm6));
+          end
+          3'b011: begin
+            if (rd_full == RegSp) imm_o = imm_t'(signed'(addi16sp_imm));
+            else imm_o = imm_t'(signed'({lui_imm, 12'b0}));
+          end
+          3'b100: begin
+            rd_o  = rd_prime;
+            rs1_o = rd_prime;
+            rs2_o = rs2_prime;
+            unique case (c[11:10])
+              2'b00, 2'b01: imm_o = imm_t'(imm6);
+              2'b10:        imm_o = imm_t'(signed'(imm6));
+              default:      imm_o = '0;
+            endcase
+          end
+          3'b101: begin
+            rd_o  = RegZero;
+            imm_o = imm_t'(signed'({jump_imm, 1'b0}));
+          end
+          default: begin
+            rs1_o = rd_prime;
+            rs2_o = RegZero;
+            imm_o = imm_t'(signed'({branch_imm, 1'b0}));
+          end
+        endcase
+      end
+
+      QuadTwo: begin
+        unique case (c[15:13])
+          3'b000: imm_o = imm_t'(imm6);
+          3'b001, 3'b011: begin
+            rs1_o = RegSp;
+            imm_o = imm_t'(ldsp_imm);
+          end
+          3'b010: begin
+            rs1_o = RegSp;
+            imm_o = imm_t'(lwsp_imm);
+          end
+          3'b100: begin
+            // c.jr and c.jalr link to x0 and ra, c.mv reads x0
+            if (rs2_full == RegZero) rd_o = c[12] ? RegRa : RegZero;
+            if (!c[12] && rs2_full != RegZero) rs1_o = RegZero;
+          end
+          3'b110: begin
+            rs1_o = RegSp;
+            imm_o = imm_t'(swsp_imm);
+          end
+          default: begin
+            rs1_o = RegSp;
+            imm_o = imm_t'(sdsp_imm);
+          end
+        endcase
+      end
+
+      default: ;
+    endcase
   end
 
   // ===========================================================================

@@ -31,7 +31,8 @@ The unit is made of four modules, listed in the following table.
      - one decoder for RV64IMAFDC, Zicsr, Zifencei, the privileged
        instructions and the landing pad, with its exception micro-ops
    * - ``gz_dec_rvc``
-     - expansion of a 16-bit encoding into its 32-bit equivalent
+     - expansion of a 16-bit encoding into its 32-bit equivalent, and the
+       immediate and register fields read from the 16-bit encoding
    * - ``gz_dec_fuse``
      - detection of the three fused pairs and compaction of the lanes
 
@@ -82,12 +83,23 @@ the configuration ``Cfg`` and its port structs as type parameters
 3.1 Decode lanes
 ----------------
 
-Each lane first expands a compressed encoding (bits 1:0 not equal to 11) and
-then decodes the 32-bit word with one case on the major opcode. The decode
+Each lane decodes a 32-bit word with one case on the major opcode. The decode
 yields the operation, the register file of each operand, an immediate format,
-and whether bits 14:12 are a rounding mode. Operand indices and immediates are
-taken from the expanded word, while ``instr``, ``rvc`` and ``len`` describe the
-encoding as fetched. ``pos``, ``pc``, ``pred_taken`` and ``taint``
+and whether bits 14:12 are a rounding mode. Two copies of this decode run in
+every lane, one on the fetched word and one on the expansion of a compressed
+encoding (bits 1:0 not equal to 11), and the result is selected at the end by
+the encoding length. The 32-bit path therefore never waits on the expansion.
+
+The immediate and the register indices of a compressed encoding are read from
+the 16 bits directly by ``gz_dec_rvc``, beside the expansion, so the expansion
+feeds only the operation and the operand register files. The immediate of a
+32-bit encoding is formed from the fetched word by the format of its own
+decode. The illegal flag of a compressed encoding is the expansion's own
+reserved-encoding flag, because every legal expansion decodes without an
+exception. For the same reason ``rm``, ``aq``, ``rl`` and ``rs3`` come from
+the 32-bit decode alone. Assertions in ``gz_dec_lane`` compare the fields
+read from the halfword with the decode of its expansion. ``instr``, ``rvc``
+and ``len`` describe the encoding as fetched. ``pos``, ``pc``, ``pred_taken`` and ``taint``
 (``force_taint`` of the instruction) are copied, and ``pred_target`` is
 cleared when ``pred_taken`` is low.
 
@@ -147,7 +159,9 @@ The fused immediate of lui with addi and of auipc with jalr is the sum of both
 immediates. Because the upper immediate has its low 12 bits clear, the sum is
 formed as the 12-bit immediate below the sign-extended difference of the
 20-bit upper field and the sign of the 12-bit one. Both are taken from the
-encodings. A fused micro-op starts from the first lane's micro-op, and only
+encodings. The upper field less one is formed from the first encoding alone,
+and the sign of the second selects it, so the sign never ripples through a
+subtraction. A fused micro-op starts from the first lane's micro-op, and only
 ``fused``, ``len``, ``op``, ``imm``, ``pred_taken``, ``pred_target`` and
 ``taint`` are replaced, so the pair select drives only those fields.
 
@@ -155,6 +169,13 @@ The second lane of each pair is dropped, and every kept lane moves down by the
 number of pairs before it. At most i/2 lanes are dropped below lane i, so
 output lane j is taken from input lane j to 2j. With four lanes this is at
 most a two-input select per output lane.
+
+The payload select is steered by the pairs alone and not by the valid or live
+lanes, because a fetch fault and the illegal flag would otherwise drive every
+payload bit. Lanes that are not seconds land on distinct output lanes, so a
+valid output lane still receives its own micro-op. An output lane that comes
+out invalid may carry the payload of a dropped lane and is cleared behind the
+output register (section 3.5).
 
 3.4 Exception micro-ops
 -----------------------
@@ -210,6 +231,32 @@ takes it. A group is taken when it has a valid lane, the ready is high and
 group is not taken, whatever the handshakes show. Only the lane valid bits
 are reset, and the payload is written when a group is taken.
 
+The registers of the unit are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Register
+     - Reset
+     - Contents
+   * - ``valid_q``
+     - 0
+     - valid bit of each output lane, cleared when the queue takes the bundle
+   * - ``halted_q``
+     - 0
+     - set by a taken group with an exception micro-op, cleared by a flush
+   * - ``uop_q``
+     - none
+     - micro-op payload of each output lane
+   * - ``filled_q``
+     - none
+     - lanes that were valid when the payload was written, written with it
+
+A payload lane whose ``filled_q`` bit is clear is shown as all zeros, which is
+the value the compaction gave an empty lane before its select ignored the
+live lanes.
+
 Lanes behind an exception are found on the decoded lanes before compaction,
 which gives the same result as on the packed lanes because an exception is
 never fused. Only lanes ahead of the first exception enter the compaction as
@@ -220,15 +267,17 @@ valid.
 
 The target is the clock of 400 MHz at the ASAP7 slow corner, with inputs
 arriving at 1,000 ps. ``make synth-gz_dec`` reported a worst slack of
--102.0 ps before the changes of sections 3.3 to 3.5 and -98.0 ps after them,
-so the unit still misses the clock. The worst paths now run through one decode
-lane alone, from the encoding through the compressed expansion, the
-immediate format decode and the immediate select, then the two-input
-compaction select and the enable of the output register. The fusion and
-compaction no longer lead the list. The decode lane itself has to be
-shortened to close the clock, for example by decoding the immediate format of
-a compressed encoding from its quadrant and function bits beside the
-expansion.
+-98.0 ps before the late-select decode of section 3.1, and +20.7 ps with it,
+with no failing endpoint. The unit has 11,571 cells, 1,277 of them registers,
+and an area of 1,319.8 um². The worst paths now run from the encoding of one
+lane through its pair detection to the fused and compaction selects of the
+payload, whose fan-out is not yet buffered at this step.
+
+The gain comes from three changes. The immediate and register fields of a
+compressed encoding no longer pass through the expansion, the 32-bit decode no
+longer passes through the expansion select, and the fused upper immediate
+selects a precomputed decrement. Taking the live lanes out of the payload
+select also keeps the illegal flag off the wide selects.
 
 5 Verification
 ==============
@@ -239,7 +288,9 @@ lane with the reference decode (``gz_ref_decode``) and the reference fusion
 are modelled in the testbench. It randomizes valid lane counts, idle cycles,
 backpressure, flushes, fetch faults, prediction fields and taint, and a cycle
 watchdog fails a run that stops moving. Assertions in every module check the
-handshakes, the lanes without gaps, pairs in one block, and the micro-op count.
+handshakes, the lanes without gaps, pairs in one block, the micro-op count,
+and in every lane the fields read from a halfword against the decode of its
+expansion.
 
 The tests are listed in the following table. Each is run by ``make test-NAME``.
 
