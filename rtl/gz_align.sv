@@ -36,6 +36,7 @@ module gz_align
 
   entry_t                        slot_q           [BufWindows];
   logic        [    BufCntW-1:0] count_q;
+  logic        [ BufWindows-1:0] live_q;
   logic                          carry_q;
   logic        [ 2**FtqIdxW-1:0] block_carry_q;
   logic        [ 2**FtqIdxW-1:0] block_seen_q;
@@ -81,7 +82,7 @@ module gz_align
   end
 
   assign drop_mode      = corr_wait_q || fault_stop_q;
-  assign window_ready_o = rst_ni && (drop_mode || (count_q < BufCntW'(BufWindows)));
+  assign window_ready_o = rst_ni && (drop_mode || !live_q[BufWindows-1]);
   assign window_fire    = window_i.valid && window_ready_o;
 
   gz_align_boundary #(
@@ -134,8 +135,8 @@ module gz_align
   logic                          pick_fire;
   logic                          pick_stop;
 
-  assign head_valid = count_q != '0;
-  assign next_valid = count_q > BufCntW'(1);
+  assign head_valid = live_q[0];
+  assign next_valid = live_q[1];
 
   gz_align_pick #(
       .Cfg       (Cfg),
@@ -171,9 +172,14 @@ module gz_align
   logic   [   BufCntW-1:0] kept_count;
   logic                    kept_carry;
   logic   [           1:0] pops;
+  logic                    pop_one;
+  logic                    pop_two;
   logic                    accept;
   logic                    write;
   logic   [   BufCntW-1:0] write_slot;
+  logic   [   BufCntW-1:0] count_d;
+  logic   [BufWindows-1:0] live_kept;
+  logic   [BufWindows-1:0] live_d;
   entry_t                  slot_d       [BufWindows];
 
   // Windows are held in program order, so the killed ones are a suffix.
@@ -181,7 +187,7 @@ module gz_align
     entry_killed = '0;
     kept_count   = count_q;
     for (int unsigned slot = 0; slot < BufWindows; slot++) begin
-      entry_killed[slot] = (BufCntW'(slot) < count_q) &&
+      entry_killed[slot] = live_q[slot] &&
           gz_align_at_or_after(slot_q[slot].ftq_idx, kill_i.ftq_idx, ftq_head_i);
     end
     for (int slot = BufWindows - 1; slot >= 0; slot--) begin
@@ -196,6 +202,9 @@ module gz_align
   // successive partial kills naming the same or younger blocks, as P2 does.
   assign kept_carry = block_seen_q[kill_i.ftq_idx] ? block_carry_q[kill_i.ftq_idx] : carry_q;
 
+  assign pop_two    = can_pick && next_done;
+  assign pop_one    = can_pick && head_done && !next_done;
+
   always_comb begin
     pops = '0;
     if (can_pick) pops = {1'b0, head_done} + {1'b0, next_done};
@@ -204,22 +213,42 @@ module gz_align
   assign accept = window_fire && !drop_mode && !flush_i && !kill_all && !pick_stop &&
       !(kill_part && window_killed);
   assign write = accept && new_keep;
-  assign write_slot = kill_part ? kept_count : count_q - BufCntW'(pops);
+  assign write_slot = kill_part ? kept_count : count_q;
+
+  // The write is the last step of the count, for the window input path.
+  always_comb begin
+    if (flush_i || kill_all || pick_stop) count_d = '0;
+    else if (kill_part) count_d = kept_count;
+    else count_d = count_q - BufCntW'(pops);
+    if (write) count_d = count_d + 1'b1;
+  end
+
+  // The live flags shift like the slots, so the write is the last step and
+  // no count is compared on the window input path.
+  always_comb begin
+    live_kept = live_q;
+    for (int unsigned slot = 0; slot < BufWindows; slot++) begin
+      if ((entry_killed & ~({BufWindows{1'b1}} << (slot + 1))) != '0) live_kept[slot] = 1'b0;
+    end
+    if (flush_i || kill_all || pick_stop) live_d = '0;
+    else if (kill_part) live_d = live_kept;
+    else if (pop_two) live_d = live_q >> 2;
+    else if (pop_one) live_d = live_q >> 1;
+    else live_d = live_q;
+    if (write) live_d = {live_d[BufWindows-2:0], 1'b1};
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
+      live_q  <= '0;
       carry_q <= 1'b0;
-    end else if (flush_i || kill_all || pick_stop) begin
-      count_q <= '0;
-      carry_q <= 1'b0;
-    end else if (kill_part) begin
-      count_q <= kept_count + BufCntW'(write);
-      if (write) carry_q <= new_carry;
-      else carry_q <= kept_carry;
     end else begin
-      count_q <= count_q - BufCntW'(pops) + BufCntW'(write);
-      if (write) carry_q <= new_carry;
+      count_q <= count_d;
+      live_q  <= live_d;
+      if (flush_i || kill_all || pick_stop) carry_q <= 1'b0;
+      else if (kill_part) carry_q <= write ? new_carry : kept_carry;
+      else if (write) carry_q <= new_carry;
     end
   end
 
@@ -238,20 +267,55 @@ module gz_align
   end
 
   // Popped windows shift down, and a picked window keeps only its unpicked
-  // starts. Pops are zero unless a group can be picked. The incoming window
-  // is written into the first free slot even when it is not taken, because
-  // only count_q makes it live. This keeps the boundaries and the pick stop
-  // off the select of the slot flip-flops.
+  // starts. The incoming window is written into the first free slot even when
+  // it is not taken, because only count_q makes it live. This keeps the
+  // boundaries and the pick stop off the select of the slot flip-flops.
+  //
+  // The free slot is decoded for each pop count from count_q ahead of the
+  // pick. Each slot then takes one of four sources by a one-hot select that is
+  // a single gate after the pops, which keeps the pops off a subtract and off
+  // a second fanout tree. The incoming window still goes through a single
+  // 2:1 select, because A0 has little margin. A pop needs a pick, and no group is picked during a
+  // kill, so the kept count only matters without a pop.
+  localparam int unsigned EntryW = $bits(entry_t);
+
+  logic   [BufWindows-1:0] hit_stay;
+  logic   [BufWindows-1:0] hit_pop_one;
+  logic   [BufWindows-1:0] hit_pop_two;
+  logic   [BufWindows-1:0] take_new;
+  logic   [BufWindows-1:0] take_stay;
+  logic   [BufWindows-1:0] take_pop_one;
+  logic   [BufWindows-1:0] take_pop_two;
+  entry_t                  source_stay   [BufWindows];
+  entry_t                  source_pop_one[BufWindows];
+
   always_comb begin
     for (int unsigned slot = 0; slot < BufWindows; slot++) begin
-      slot_d[slot] = slot_q[slot];
-      if (pops == 2'd1) slot_d[slot] = slot_q[(slot+1)%BufWindows];
-      if (pops == 2'd2) slot_d[slot] = slot_q[(slot+2)%BufWindows];
+      hit_stay[slot] = write_slot == BufCntW'(slot);
+      hit_pop_one[slot] = count_q == BufCntW'(slot + 1);
+      hit_pop_two[slot] = count_q == BufCntW'(slot + 2);
+      take_new[slot] = pop_two ? hit_pop_two[slot] : pop_one ? hit_pop_one[slot] : hit_stay[slot];
+      take_pop_two[slot] = pop_two && !hit_pop_two[slot];
+      take_pop_one[slot] = pop_one && !hit_pop_one[slot];
+      take_stay[slot] = !pop_two && !pop_one && !hit_stay[slot];
     end
-    if (can_pick && pops == 2'd0) slot_d[0].starts = slot_q[0].starts & ~head_used;
-    if (pops == 2'd1) slot_d[0].starts = slot_q[1].starts & ~next_used;
+  end
+
+  always_comb begin
     for (int unsigned slot = 0; slot < BufWindows; slot++) begin
-      if (write_slot == BufCntW'(slot)) slot_d[slot] = new_entry;
+      source_stay[slot]    = slot_q[slot];
+      source_pop_one[slot] = slot_q[(slot+1)%BufWindows];
+    end
+    if (can_pick) source_stay[0].starts = slot_q[0].starts & ~head_used;
+    source_pop_one[0].starts = slot_q[1].starts & ~next_used;
+  end
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < BufWindows; slot++) begin
+      slot_d[slot] = take_new[slot] ? new_entry : entry_t'(
+          ({EntryW{take_stay[slot]}} & source_stay[slot]) |
+          ({EntryW{take_pop_one[slot]}} & source_pop_one[slot]) |
+          ({EntryW{take_pop_two[slot]}} & slot_q[(slot+2)%BufWindows]));
     end
   end
 
@@ -418,6 +482,21 @@ module gz_align
 
   a_count_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= BufCntW'(BufWindows));
+
+  a_live_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      live_q == BufWindows'((1 << count_q) - 1));
+
+  a_pop_select :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      {pop_two, pop_one} == {pops == 2'd2, pops == 2'd1});
+
+  for (genvar slot = 0; slot < BufWindows; slot++) begin : g_slot_source
+    a_slot_source_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(
+        {take_new[slot], take_stay[slot], take_pop_one[slot], take_pop_two[slot]}
+    ));
+  end
 
   a_carry_joins_line_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -58,6 +58,12 @@ module gz_align_pick
     return count_above(count, value - 1) && !count_above(count, value);
   endfunction
 
+  // count at most the number of lanes set in a prefix mask
+  function automatic logic count_within(input logic [PickLanes-1:0] count,
+                                        input logic [DecodeLanes-1:0] lanes);
+    return !count[PickLanes-1] && ((count[DecodeLanes-1:0] & ~lanes) == '0);
+  endfunction
+
   // Starts below each halfword, counted by a parallel prefix. The top entry
   // holds the count of the whole window.
   function automatic logic [WindowHalfs:0][PickLanes-1:0] window_ranks(
@@ -87,11 +93,13 @@ module gz_align_pick
   logic [  WindowHalfs:0][PickLanes-1:0] next_rank;
   logic [  PickLanes-1:0][SpanHalfs-1:0] select;
   logic [  PickLanes-1:0][ SpanIdxW-1:0] index;
+  logic [  PickLanes-1:0]                span_count;
 
   assign head_starts = head_valid_i ? head_i.starts : '0;
   assign next_starts = next_valid_i ? next_i.starts : '0;
   assign head_rank   = window_ranks(head_starts);
   assign next_rank   = window_ranks(next_starts);
+  assign span_count  = count_add(next_rank[WindowHalfs], head_rank[WindowHalfs]);
 
   always_comb begin
     for (int lane = 0; lane < int'(PickLanes); lane++) begin
@@ -241,8 +249,11 @@ module gz_align_pick
     end
   end
 
-  assign head_done_o = head_valid_i && ((head_i.starts & ~head_used_o) == '0);
-  assign next_done_o = head_done_o && next_valid_i && ((next_i.starts & ~next_used_o) == '0);
+  // Valid lanes take the oldest starts, so a window is done when the starts
+  // up to its end are no more than the valid lanes. This keeps the consumed
+  // starts off the pops.
+  assign head_done_o = head_valid_i && count_within(head_rank[WindowHalfs], lane_valid_o);
+  assign next_done_o = head_done_o && next_valid_i && count_within(span_count, lane_valid_o);
 
   // ===========================================================================
   // Instruction fields
@@ -258,6 +269,42 @@ module gz_align_pick
   localparam int unsigned JumpW = 21;
   localparam int unsigned WindowOffW = $clog2(WindowBytes);
 
+  // The low jump sum takes a parallel prefix carry. A ripple carry after the
+  // halfword select and predecode misses the clock on the correction path.
+  function automatic logic [JumpW:0] jump_add(input logic [JumpW-1:0] a, input logic [JumpW-1:0] b);
+    logic [JumpW-1:0] generate_bits;
+    logic [JumpW-1:0] propagate_bits;
+    logic [JumpW-1:0] half_sum;
+    generate_bits  = a & b;
+    propagate_bits = a ^ b;
+    half_sum       = propagate_bits;
+    for (int stride = 1; stride < int'(JumpW); stride = 2 * stride) begin
+      for (int bit_index = int'(JumpW) - 1; bit_index >= stride; bit_index--) begin
+        generate_bits[bit_index] = generate_bits[bit_index] |
+            (propagate_bits[bit_index] & generate_bits[bit_index-stride]);
+        propagate_bits[bit_index] = propagate_bits[bit_index] & propagate_bits[bit_index-stride];
+      end
+    end
+    return {generate_bits[JumpW-1], half_sum ^ {generate_bits[JumpW-2:0], 1'b0}};
+  endfunction
+
+  localparam int unsigned BaseW = VaddrW - WindowOffW;
+  localparam int unsigned HighW = VaddrW - JumpW;
+
+  // The steps of the window base take the carry of every bit from a parallel
+  // prefix of the bits below. Written as adds they were mapped to a ripple
+  // chain that missed the clock on the correction path.
+  function automatic logic [BaseW-1:0] base_step(input logic [BaseW-1:0] value, input logic down);
+    logic [BaseW-1:0] all_set;
+    all_set = down ? ~value : value;
+    for (int stride = 1; stride < int'(BaseW); stride = 2 * stride) begin
+      for (int bit_index = int'(BaseW) - 1; bit_index >= stride; bit_index--) begin
+        all_set[bit_index] = all_set[bit_index] & all_set[bit_index-stride];
+      end
+    end
+    return value ^ {all_set[BaseW-2:0], 1'b1};
+  endfunction
+
   logic [1:0][VaddrW-WindowOffW-1:0] window_base;
   logic [1:0][VaddrW-WindowOffW-1:0] window_up;
   logic [1:0][     VaddrW-JumpW-1:0] jump_up;
@@ -268,9 +315,10 @@ module gz_align_pick
 
   always_comb begin
     for (int unsigned side = 0; side < 2; side++) begin
-      window_up[side] = window_base[side] + 1'b1;
-      jump_up[side]   = window_base[side][VaddrW-WindowOffW-1:JumpW-WindowOffW] + 1'b1;
-      jump_down[side] = window_base[side][VaddrW-WindowOffW-1:JumpW-WindowOffW] - 1'b1;
+      window_up[side] = base_step(window_base[side], 1'b0);
+      jump_up[side] = HighW'(base_step(BaseW'(window_base[side][BaseW-1:JumpW-WindowOffW]), 1'b0));
+      jump_down[side] =
+          HighW'(base_step(BaseW'(window_base[side][BaseW-1:JumpW-WindowOffW]), 1'b1));
     end
   end
 
@@ -336,7 +384,7 @@ module gz_align_pick
         link_low[WindowOffW] ? window_up[side] : window_base[side], link_low[WindowOffW-1:0]
       };
 
-      jump_low = {1'b0, cand[lane].pc[JumpW-1:0]} + {1'b0, predecode[lane].offset[JumpW-1:0]};
+      jump_low = jump_add(cand[lane].pc[JumpW-1:0], predecode[lane].offset[JumpW-1:0]);
       jump_high = cand[lane].pc[VaddrW-1:JumpW];
       if (jump_low[JumpW] && !predecode[lane].offset[JumpW-1]) jump_high = jump_up[side];
       if (!jump_low[JumpW] && predecode[lane].offset[JumpW-1]) jump_high = jump_down[side];

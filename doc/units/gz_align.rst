@@ -198,6 +198,13 @@ so an empty or used-up window at the head costs no cycle. The remaining
 windows shift down by the number popped, and the incoming window is written
 into the first free slot.
 
+Because the valid lanes always take the oldest starts, a window is used up
+when the number of starts from the head to its end is no more than the number
+of valid lanes. The pops are found from the saturated window counts and the
+lane valid mask in this way, without forming the used starts. The used starts
+are still formed, but only to clear the start mask of the window that stays
+at the head.
+
 3.3 Predecode and corrections
 -----------------------------
 
@@ -318,6 +325,16 @@ and A1. The A1 loop, from the buffer registers through the start counts, the
 lane checks and the pops back to the buffer, holds no predecode and no add.
 The paths of each stage are listed in the following table.
 
+The pops select the next contents of about 2,800 buffer flip-flops, so the
+end of the A1 loop is kept short. The loop starts from ``live_q``, a
+thermometer copy of ``count_q`` with one bit for each slot, so the valid
+window flags are flip-flop outputs. The slot that the incoming window is
+written into is decoded from ``count_q`` for each possible pop count ahead of
+the pick. Every slot then takes one of four sources (the incoming window, its
+own entry, or the entry one or two slots up) by a one-hot select that is a
+single gate after the pops. The pops therefore drive one fanout tree and no
+subtract.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 76
@@ -329,10 +346,10 @@ The paths of each stage are listed in the following table.
        write into the buffer slot
    * - A1 loop
      - prefix count over two windows of 16 starts, lane checks, fused-pair
-       hold, pops and start clear
+       hold, pops from the window counts, one-hot slot select
    * - A1 to the output registers
-     - halfword select, predecode, 21-bit target add with the upper PC bits
-       incremented or decremented, correction select
+     - halfword select, predecode, 21-bit parallel prefix target add with the
+       upper PC bits incremented or decremented, correction select
    * - ``kill_i`` to ``dec_group_o``
      - age compare of each output lane
 
@@ -341,6 +358,11 @@ carry into each bit follows from the two operands and ``next_pc``, and the
 sum is equal exactly when each of these carries is the carry out of the bit
 below. Age compares against ``kill_i`` use the position of each index
 relative to ``ftq_head_i`` instead of a subtraction.
+
+The 21-bit target add in A1 uses a Kogge-Stone carry. The increment and
+decrement of the window PC take the carry of each bit from a wide AND or OR
+of the bits below. Written as plain adds, both were mapped to ripple chains
+that missed the clock in the whole fetch unit.
 
 The results of ``make synth-gz_align`` at the slow corner of ASAP7 with the
 block constraints are given in the following table.
@@ -354,11 +376,15 @@ block constraints are given in the following table.
    * - clock period
      - 2,500 ps
    * - worst slack
-     - 76 ps
+     - 11 ps
    * - cells
-     - 27,558, of which 3,930 are flip-flops
+     - 27,307, of which 3,934 are flip-flops
    * - area
-     - 3,803 um2
+     - 3,780 um2
+
+In ``make synth-gz_ifu``, where the aligner sits in the whole fetch unit, no
+aligner path is among the ten worst, so every aligner path has at least
+104 ps of slack.
 
 The storage is listed in the following table.
 
@@ -372,6 +398,9 @@ The storage is listed in the following table.
    * - fetch buffer
      - 4 windows
      - data, start mask, checks of 16 halfwords, FTQ index, block fields
+   * - buffer fill
+     - 3 bits and 4 bits
+     - ``count_q`` and its thermometer copy ``live_q``
    * - output group
      - 4 lanes
      - ``gz_inst_t``
