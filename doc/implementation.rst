@@ -111,7 +111,9 @@ negative. The logic depth of a path counts the cells that it passes.
 
 The results of each unit are listed in the following table. Every figure was
 measured by ``make synth``. Area is the cell area in um2 and includes the
-macros, and slack is the setup slack at the slow corner in ps.
+macros, slack is the setup slack at the slow corner in ps with ideal clocks
+and fan-out wires, and the estimate is the tool's own layout estimate (wires,
+clock tree, buffers at the ports) of the spare time at the worst path.
 
 .. list-table::
    :header-rows: 1
@@ -127,58 +129,58 @@ macros, and slack is the setup slack at the slow corner in ps.
      - Estimate
      - Result
    * - gz_nextpc
-     - 14,628
-     - 3,675
+     - 14,515
+     - 3,753
      - 0
      - 2,182
      - 0
-     - +88.9
-     - 0
+     - +241.5
+     - +22
      - met
    * - gz_ifetch
-     - 214,360
-     - 43,029
+     - 212,662
+     - 43,051
      - 16
-     - 55,456
+     - 55,324
      - 24,279
-     - -951.7
-     - -689
-     - missed
+     - +20.7
+     - +17
+     - met
    * - gz_align
-     - 25,179
-     - 2,844
+     - 27,307
+     - 3,934
      - 0
-     - 3,138
+     - 3,780
      - 0
-     - -748.2
-     - -436
-     - missed
+     - +11.0
+     - -3
+     - met
    * - gz_dec
-     - 9,987
-     - 1,272
+     - 11,571
+     - 1,277
      - 0
-     - 1,167
+     - 1,320
      - 0
-     - -102.0
-     - +33
-     - missed
+     - +20.7
+     - +60
+     - met
    * - gz_uq
-     - 89,151
+     - 89,141
      - 19,878
      - 0
-     - 12,486
+     - 12,482
      - 0
-     - -60.6
-     - +108
-     - missed
+     - +286.6
+     - +113
+     - met
    * - gz_ifu
-     - 337,936
-     - 68,209
+     - 332,978
+     - 68,240
      - 16
-     - 72,739
+     - 72,924
      - 24,279
-     - -1,746.0
-     - -1,362
+     - -68.5
+     - +22
      - missed
 
 The worst path of each unit is listed in the following table, as measured by
@@ -194,50 +196,56 @@ The worst path of each unit is listed in the following table, as measured by
      - Depth
      - Slack
    * - gz_nextpc
-     - ``dec_corr_i`` (input)
-     - ``fetch_req_o`` (output)
-     - 9
-     - +88.9
+     - ``u_redirect_arb.redirect_valid_o``
+     - ``u_ftq.block_q``
+     - 19
+     - +241.5
    * - gz_ifetch
-     - ``u_queue.head_q``
-     - ``u_queue.window_q`` (write)
-     - 66
-     - -951.7
+     - ``fetch_req_i`` (input)
+     - ``block_q``
+     - 19
+     - +20.7
    * - gz_align
-     - ``read_q``
-     - ``count_q``
-     - 74
-     - -748.2
+     - ``flush_i`` (input)
+     - ``corr_q``
+     - 14
+     - +11.0
    * - gz_dec
      - ``dec_group_i`` (input)
      - ``uop_q``
-     - 28
-     - -102.0
+     - 20
+     - +20.7
    * - gz_uq
      - ``flush_i`` (input)
-     - ``count_q``
-     - 24
-     - -60.6
+     - ``uop_o`` (output)
+     - 2
+     - +286.6
    * - gz_ifu
-     - ``u_align.read_q``
-     - ``u_align.count_q``
-     - 104
-     - -1,746.0
+     - ``u_ifetch.u_miss.install_id_q``
+     - ``u_ifetch.u_miss.probe_hit_q``
+     - 35
+     - -68.5
 
-In gz_ifetch the address pins of the I-cache data macros are reached from
-the input ``ftq_head_i`` with a slack of -371.9 ps, and in gz_ifu from
-``u_ifetch.block_q`` with -356.0 ps, both measured by ``make synth``,
-although every SRAM read is meant to start from a register.
+The whole design misses the clock on exactly one endpoint (total negative
+slack equal to the worst slack), a path from the fill-install register to the
+probe-hit register of the miss entries. The same path meets the clock when
+the fetch unit is built alone, and its slack moved by about 130 ps between
+runs with unrelated changes elsewhere, so it is sensitive to the tool's
+choices. The first synthesis of the units, before the timing rework, missed
+the clock by up to 1,746 ps (gz_ifu) in the aligner and the fetch queue. The
+aligner has only 11 ps of margin alone, and its layout estimate misses by
+3 ps.
 
 6 Layout
 ========
 
 The layouts of gz_dec and gz_uq were each run once, by ``make pnr-gz_dec``
 and ``make pnr-gz_uq``, from the netlists of ``make synth-gz_dec`` and
-``make synth-gz_uq``. Their results are listed in the following table. Both
-units miss the clock in the synthesis timing and meet it after layout,
-because the layout buffers and resizes the paths that synthesis reports
-before any repair.
+``make synth-gz_uq`` of the RTL before the timing rework, when both units
+missed the clock in synthesis. Their results are listed in the following
+table. The layout buffers and resizes the paths that synthesis reports before
+any repair, so both met the clock after layout. The reworked RTL has not been
+laid out.
 
 .. list-table::
    :header-rows: 1

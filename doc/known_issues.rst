@@ -80,9 +80,13 @@ The items below are measured or run, and miss or are only partly done.
 
    * - Item
      - Status
-   * - 400 MHz at the slow corner
-     - see ``doc/implementation.rst``; the units meet the clock in
-       ``make synth`` except where that document lists a negative slack
+   * - 400 MHz at the slow corner, whole design
+     - missed after two rounds of timing work: ``make synth-gz_ifu`` has one
+       failing endpoint at -68.5 ps (best figure), from the fill-install
+       register to the probe-hit register of the miss entries; every unit
+       alone meets the clock in ``make synth``, gz_align with 11 ps to spare
+   * - Layout of the reworked RTL
+     - not run; only gz_dec and gz_uq were laid out, before the rework
    * - Design review DR-1
      - no test, because no block is predicted taken before the BTB exists
    * - Sv48 and walker access faults at the top level
@@ -118,5 +122,9 @@ mended.
        first instruction of a pair (possible only with a stale BTB entry)
        would split it, so the model must learn block ends before the
        predictors land
-   * - Thin timing margins in the fetch unit
-     - the worst fetch-unit paths have about 20 ps of slack in synthesis
+   * - Thin timing margins
+     - the worst paths of gz_ifetch, gz_dec and gz_align have 11 to 21 ps of
+       slack in synthesis, and results move by tens of ps between runs
+   * - Size of the decode lane
+     - ``gz_dec_lane.sv`` holds about 640 lines of logic, past the house limit
+       of about 600, because the op decode is called on both encodings
