@@ -138,13 +138,13 @@ clock tree, buffers at the ports) of the spare time at the worst path.
      - +22
      - met
    * - gz_ifetch
-     - 212,662
+     - 213,574
      - 43,051
      - 16
-     - 55,324
+     - 55,382
      - 24,279
-     - +20.7
-     - +17
+     - +170.1
+     - +5
      - met
    * - gz_align
      - 27,307
@@ -202,9 +202,9 @@ The worst path of each unit is listed in the following table, as measured by
      - +241.5
    * - gz_ifetch
      - ``fetch_req_i`` (input)
-     - ``block_q``
-     - 19
-     - +20.7
+     - ``next_q``
+     - 24
+     - +170.1
    * - gz_align
      - ``flush_i`` (input)
      - ``corr_q``

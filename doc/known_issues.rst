@@ -123,8 +123,9 @@ mended.
        would split it, so the model must learn block ends before the
        predictors land
    * - Thin timing margins
-     - the worst paths of gz_ifetch, gz_dec and gz_align have 11 to 21 ps of
-       slack in synthesis, and results move by tens of ps between runs
+     - the worst paths of gz_dec and gz_align have 11 to 21 ps of slack in
+       synthesis, the layout estimate of gz_ifetch leaves 5 ps, and results
+       move by tens of ps between runs
    * - Size of the decode lane
      - ``gz_dec_lane.sv`` holds about 640 lines of logic, past the house limit
        of about 600, because the op decode is called on both encodings

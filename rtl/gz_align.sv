@@ -58,7 +58,7 @@ module gz_align
 
   assign kill_all      = kill_i.valid && kill_i.all;
   assign kill_part     = kill_i.valid && !kill_i.all;
-  assign window_killed = gz_align_at_or_after(window_i.ftq_idx, kill_i.ftq_idx, ftq_head_i);
+  assign window_killed = gz_ftq_at_or_after(window_i.ftq_idx, kill_i.ftq_idx, ftq_head_i);
 
   // ===========================================================================
   // A0: boundaries of the incoming window
@@ -188,7 +188,7 @@ module gz_align
     kept_count   = count_q;
     for (int unsigned slot = 0; slot < BufWindows; slot++) begin
       entry_killed[slot] = live_q[slot] &&
-          gz_align_at_or_after(slot_q[slot].ftq_idx, kill_i.ftq_idx, ftq_head_i);
+          gz_ftq_at_or_after(slot_q[slot].ftq_idx, kill_i.ftq_idx, ftq_head_i);
     end
     for (int slot = BufWindows - 1; slot >= 0; slot--) begin
       if (entry_killed[slot]) kept_count = BufCntW'(slot);
@@ -341,7 +341,7 @@ module gz_align
     end else if (kill_all) begin
       corr_wait_q <= 1'b0;
     end else if (kill_part) begin
-      if (gz_align_at_or_after(stop_ftq_idx_q, kill_i.ftq_idx, ftq_head_i)) begin
+      if (gz_ftq_at_or_after(stop_ftq_idx_q, kill_i.ftq_idx, ftq_head_i)) begin
         corr_wait_q  <= 1'b0;
         fault_stop_q <= 1'b0;
       end
@@ -362,7 +362,7 @@ module gz_align
     for (int unsigned lane = 0; lane < DecodeLanes; lane++) begin
       out_lane_kept[lane] = out_lane_valid_q[lane] &&
           !(kill_part &&
-            gz_align_at_or_after(out_lane_q[lane].pos.ftq_idx, kill_i.ftq_idx, ftq_head_i));
+            gz_ftq_at_or_after(out_lane_q[lane].pos.ftq_idx, kill_i.ftq_idx, ftq_head_i));
     end
   end
 

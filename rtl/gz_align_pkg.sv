@@ -263,21 +263,4 @@ package gz_align_pkg;
     return result;
   endfunction
 
-  // ===========================================================================
-  // Age compare
-  // ===========================================================================
-
-  // The age of idx from head is at least that of limit. Indices below the
-  // head have wrapped, which avoids a subtract on the kill path.
-  function automatic logic gz_align_at_or_after(input gz_ftq_idx_t idx, input gz_ftq_idx_t limit,
-                                                input gz_ftq_idx_t head);
-    logic idx_wrapped;
-    logic limit_wrapped;
-    idx_wrapped   = idx < head;
-    limit_wrapped = limit < head;
-    if (idx_wrapped == limit_wrapped) return idx >= limit;
-    return idx_wrapped;
-  endfunction
-
-
 endpackage

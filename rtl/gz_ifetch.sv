@@ -81,17 +81,15 @@ module gz_ifetch #(
   // Flush and kill
   // ===========================================================================
 
-  logic        drop_all;
-  logic        kill_part;
-  gz_ftq_idx_t kill_age;
+  logic drop_all;
+  logic kill_part;
 
   assign drop_all  = flush_i || (kill_i.valid && kill_i.all);
   assign kill_part = kill_i.valid && !kill_i.all;
-  assign kill_age  = gz_ftq_age(kill_i.ftq_idx, ftq_head_i, Cfg.FtqEntries);
 
   function automatic logic killed(input gz_ftq_idx_t idx, input logic kill, input gz_ftq_idx_t head,
                                   input gz_ftq_idx_t limit);
-    return kill && gz_ftq_age(idx, head, Cfg.FtqEntries) >= limit;
+    return kill && gz_ftq_at_or_after(idx, limit, head);
   endfunction
 
   // ===========================================================================
@@ -110,9 +108,11 @@ module gz_ifetch #(
   logic   next_live;
 
   assign block_held = block_valid_q && !drop_all;
-  assign cand_killed = block_held && killed(block_q.req.ftq_idx, kill_part, ftq_head_i, kill_age);
+  assign cand_killed = block_held && killed(
+      block_q.req.ftq_idx, kill_part, ftq_head_i, kill_i.ftq_idx
+  );
   assign next_live = next_valid_q && !drop_all && !killed(
-      next_q.req.ftq_idx, kill_part, ftq_head_i, kill_age
+      next_q.req.ftq_idx, kill_part, ftq_head_i, kill_i.ftq_idx
   );
 
   fetch_req_t         cand_req;
@@ -341,10 +341,10 @@ module gz_ifetch #(
   logic                  push;
 
   assign f1_keep = f1_valid_q && !drop_all && !killed(
-      f1_window_q.ftq_idx, kill_part, ftq_head_i, kill_age
+      f1_window_q.ftq_idx, kill_part, ftq_head_i, kill_i.ftq_idx
   );
   assign push = f2_valid_q && !drop_all && !killed(
-      f2_window_q.ftq_idx, kill_part, ftq_head_i, kill_age
+      f2_window_q.ftq_idx, kill_part, ftq_head_i, kill_i.ftq_idx
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

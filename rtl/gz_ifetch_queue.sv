@@ -86,17 +86,13 @@ module gz_ifetch_queue #(
 
   // Windows sit in FTQ order, so the killed ones are always a tail, and a
   // window in F2 survives only when no entry is killed.
-  mask_t       killed;
-  mask_t       survive;
-  logic        kill_any;
-  gz_ftq_idx_t kill_age;
-
-  assign kill_age = gz_ftq_age(kill_idx_i, ftq_head_i, Cfg.FtqEntries);
-
+  mask_t killed;
+  mask_t survive;
+  logic  kill_any;
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
       killed[i] = kill_i && valid_q[i] &&
-          gz_ftq_age(window_q[i].ftq_idx, ftq_head_i, Cfg.FtqEntries) >= kill_age;
+          gz_ftq_at_or_after(window_q[i].ftq_idx, kill_idx_i, ftq_head_i);
     end
   end
 

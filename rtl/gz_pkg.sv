@@ -604,6 +604,18 @@ package gz_pkg;
     return gz_ftq_idx_t'(entries - int'(head) + int'(idx));
   endfunction
 
+  // The age of idx from head is at least that of limit. Indices below the
+  // head have wrapped, which avoids a subtract on the kill paths.
+  function automatic logic gz_ftq_at_or_after(input gz_ftq_idx_t idx, input gz_ftq_idx_t limit,
+                                              input gz_ftq_idx_t head);
+    logic idx_wrapped;
+    logic limit_wrapped;
+    idx_wrapped   = idx < head;
+    limit_wrapped = limit < head;
+    if (idx_wrapped == limit_wrapped) return idx >= limit;
+    return idx_wrapped;
+  endfunction
+
   function automatic gz_ftq_idx_t gz_ftq_next(input gz_ftq_idx_t idx, input int unsigned entries);
     return (int'(idx) + 1 == entries) ? '0 : idx + 1'b1;
   endfunction
