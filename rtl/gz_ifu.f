@@ -21,6 +21,9 @@ gz_dec_rvc.sv
 gz_dec_lane.sv
 gz_dec_fuse.sv
 gz_dec.sv
+gz_merge.sv
+gz_taint.sv
+gz_guard.sv
 gz_uq_csr.sv
 gz_uq.sv
 gz_ifu.sv

@@ -75,6 +75,13 @@ module gz_ifu #(
   gz_dec_corr_t             dec_corr;
   gz_bundle_t               dec_bundle;
   logic                     dec_bundle_ready;
+  gz_bundle_t               merge_bundle;
+  logic                     merge_bundle_ready;
+  gz_bundle_t               taint_bundle;
+  logic                     taint_bundle_ready;
+  gz_bundle_t               guard_bundle;
+  logic                     guard_bundle_ready;
+  gz_restart_t              restart;
 
   gz_policy_t               policy;
   gz_flush_req_t            flush_req;
@@ -105,7 +112,8 @@ module gz_ifu #(
       .kill_o           (kill),
       .ftq_head_o       (ftq_head),
       .inval_o          (inval),
-      .priv_o           (priv)
+      .priv_o           (priv),
+      .restart_o        (restart)
   );
 
   // ===========================================================================
@@ -174,6 +182,46 @@ module gz_ifu #(
   );
 
   // ===========================================================================
+  // Merge, taint and guard
+  // ===========================================================================
+
+  gz_merge #(
+      .Cfg(Cfg)
+  ) u_merge (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (flush),
+      .dec_bundle_i      (dec_bundle),
+      .dec_bundle_ready_o(dec_bundle_ready),
+      .bundle_o          (merge_bundle),
+      .bundle_ready_i    (merge_bundle_ready)
+  );
+
+  gz_taint #(
+      .Cfg(Cfg)
+  ) u_taint (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush),
+      .bundle_i      (merge_bundle),
+      .bundle_ready_o(merge_bundle_ready),
+      .bundle_o      (taint_bundle),
+      .bundle_ready_i(taint_bundle_ready)
+  );
+
+  gz_guard #(
+      .Cfg(Cfg)
+  ) u_guard (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush),
+      .bundle_i      (taint_bundle),
+      .bundle_ready_o(taint_bundle_ready),
+      .bundle_o      (guard_bundle),
+      .bundle_ready_i(guard_bundle_ready)
+  );
+
+  // ===========================================================================
   // Micro-op queue and policy
   // ===========================================================================
 
@@ -184,8 +232,8 @@ module gz_ifu #(
       .rst_ni            (rst_ni),
       .flush_i           (flush),
       .ftq_head_i        (ftq_head),
-      .dec_bundle_i      (dec_bundle),
-      .dec_bundle_ready_o(dec_bundle_ready),
+      .dec_bundle_i      (guard_bundle),
+      .dec_bundle_ready_o(guard_bundle_ready),
       .uop_o             (uop_o),
       .uop_ready_i       (uop_ready_i),
       .csr_req_i         (csr_req_i),

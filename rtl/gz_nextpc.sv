@@ -12,6 +12,7 @@ module gz_nextpc #(
     parameter  type             dec_corr_t  = gz_pkg::gz_dec_corr_t,
     parameter  type             kill_t      = gz_pkg::gz_kill_t,
     parameter  type             inval_t     = gz_pkg::gz_inval_t,
+    parameter  type             restart_t   = gz_pkg::gz_restart_t,
     localparam int unsigned     Lanes       = Cfg.ResolveLanes
 ) (
     input logic clk_i,
@@ -41,7 +42,8 @@ module gz_nextpc #(
     output kill_t               kill_o,
     output gz_pkg::gz_ftq_idx_t ftq_head_o,
     output inval_t              inval_o,
-    output gz_pkg::gz_priv_e    priv_o
+    output gz_pkg::gz_priv_e    priv_o,
+    output restart_t            restart_o
 );
 
   import gz_pkg::*;
@@ -50,13 +52,6 @@ module gz_nextpc #(
   // FTQ entry fields
   // ===========================================================================
 
-  localparam int unsigned CondSlots = 2;
-  localparam int unsigned TageMetaW = 24;
-  localparam int unsigned BtbMetaW = 8;
-  localparam int unsigned IndMetaW = 12;
-  localparam int unsigned PathHistW = 16;
-  localparam int unsigned RasPtrW = $clog2(Cfg.RasDepth);
-  localparam int unsigned RasCountW = $clog2(Cfg.RasDepth + 1);
   localparam int unsigned Records = 3;
 
   typedef struct packed {
@@ -119,6 +114,7 @@ module gz_nextpc #(
   logic                            redirect_valid;
   logic                            redirect_first;
   logic                            redirect_trap;
+  gz_trap_e                        redirect_trap_kind;
   logic                            redirect_mistaint;
   gz_pos_t                         redirect_pos;
   logic                            redirect_survive;
@@ -148,6 +144,7 @@ module gz_nextpc #(
       .redirect_valid_o   (redirect_valid),
       .redirect_first_o   (redirect_first),
       .redirect_trap_o    (redirect_trap),
+      .redirect_trap_kind_o(redirect_trap_kind),
       .redirect_mistaint_o(redirect_mistaint),
       .redirect_pos_o     (redirect_pos),
       .redirect_survive_o (redirect_survive),
@@ -411,6 +408,17 @@ module gz_nextpc #(
     inval_o.sfence_vma = redirect_valid && redirect_inval.sfence_vma;
     ftq_head_o         = head;
     priv_o             = priv_q;
+
+    restart_o           = '0;
+    restart_o.valid     = redirect_valid;
+    restart_o.pos       = redirect_pos;
+    restart_o.survive   = redirect_survive;
+    restart_o.trap      = redirect_trap && (redirect_trap_kind == TrapException ||
+                                            redirect_trap_kind == TrapInterrupt);
+    restart_o.xret      = redirect_trap && redirect_trap_kind == TrapXret;
+    restart_o.mistaint  = redirect_mistaint;
+    restart_o.priv      = p0_priv;
+    restart_o.prev_priv = priv_q;
   end
 
   // ===========================================================================

@@ -523,6 +523,7 @@ package gz_pkg;
     gz_priv_e     priv;
     logic         force_taint;
     logic         redirect;
+    logic         uopc_mode;
   } gz_fetch_req_t;
 
   // one 32-byte window from fetch to the aligner
@@ -592,6 +593,153 @@ package gz_pkg;
     logic      asid_valid;
     gz_asid_t  asid;
   } gz_inval_t;
+
+  // ===========================================================================
+  // Prediction
+  // ===========================================================================
+
+  localparam int unsigned CondSlots = 2;
+  localparam int unsigned BtbHits = GzCfg.BtbBanks * GzCfg.BtbWays;
+  localparam int unsigned PathHistW = 16;
+  localparam int unsigned GlobalHistW = GzCfg.TageMaxHist;
+  localparam int unsigned TageMetaW = 160;
+  localparam int unsigned BtbMetaW = 16;
+  localparam int unsigned IndMetaW = 16;
+  localparam int unsigned RasPtrW = $clog2(GzCfg.RasDepth);
+  localparam int unsigned RasCountW = $clog2(GzCfg.RasDepth + 1);
+
+  // P0 lookup of the main predictors, answered two cycles later at P2
+  typedef struct packed {
+    logic       valid;
+    gz_vaddr_t  pc;
+    gz_priv_e   priv;
+    gz_domain_t domain;
+  } gz_pred_req_t;
+
+  // one BTB hit: a branch of the looked-up line
+  typedef struct packed {
+    logic         valid;
+    gz_half_off_t offset;
+    gz_cfi_e      kind;
+    gz_vaddr_t    target;
+  } gz_btb_slot_t;
+
+  typedef struct packed {
+    logic                        valid;
+    gz_btb_slot_t [BtbHits-1:0]  slot;
+    logic                        ind_hit;
+    gz_vaddr_t                   ind_target;
+    logic         [BtbMetaW-1:0] meta;
+    logic         [IndMetaW-1:0] ind_meta;
+  } gz_btb_rsp_t;
+
+  // commit-time write of one branch
+  typedef struct packed {
+    logic                valid;
+    gz_vaddr_t           pc;
+    gz_cfi_e             kind;
+    gz_vaddr_t           target;
+    gz_priv_e            priv;
+    gz_domain_t          domain;
+    logic                remove;
+    logic [BtbMetaW-1:0] meta;
+  } gz_btb_train_t;
+
+  typedef struct packed {
+    logic                 valid;
+    gz_vaddr_t            block_pc;
+    gz_vaddr_t            target;
+    gz_priv_e             priv;
+    gz_domain_t           domain;
+    logic [PathHistW-1:0] path_hist;
+    logic                 mispredict;
+    logic [IndMetaW-1:0]  meta;
+  } gz_ind_train_t;
+
+  typedef struct packed {
+    logic [GlobalHistW-1:0] global_hist;
+    logic [PathHistW-1:0]   path_hist;
+  } gz_hist_t;
+
+  // what one block adds to the histories
+  typedef struct packed {
+    logic [1:0] cond_count;
+    logic       last_taken;
+    logic       taken;
+    gz_vaddr_t  target;
+  } gz_hist_step_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [CondSlots-1:0] taken;
+    logic [TageMetaW-1:0] meta;
+    gz_hist_t             hist;
+  } gz_tage_rsp_t;
+
+  // P2 update, or restart repair from an FTQ checkpoint plus the cut block
+  typedef struct packed {
+    logic          valid;
+    logic          restore;
+    gz_hist_t      hist;
+    gz_hist_step_t step;
+  } gz_hist_update_t;
+
+  typedef struct packed {
+    logic                 valid;
+    gz_vaddr_t            pc;
+    logic [CondSlots-1:0] slot_valid;
+    logic [CondSlots-1:0] slot_taken;
+    logic [CondSlots-1:0] slot_mispredict;
+    logic [TageMetaW-1:0] meta;
+  } gz_tage_train_t;
+
+  // ===========================================================================
+  // Micro-op cache steering
+  // ===========================================================================
+
+  localparam int unsigned IcacheWayW = $clog2(GzCfg.IcacheWays);
+
+  // F2 translation and tag result of a block, for the physical hit check
+  typedef struct packed {
+    logic                  valid;
+    gz_ftq_idx_t           ftq_idx;
+    logic                  itlb_ok;
+    logic                  hit;
+    logic [IcacheWayW-1:0] way;
+    logic                  next_hit;
+    logic [IcacheWayW-1:0] next_way;
+    logic                  fill_buffer;
+  } gz_fetch_info_t;
+
+  // return fetch to a block, delivered from the micro-op cache or decoded
+  typedef struct packed {
+    logic        valid;
+    gz_ftq_idx_t ftq_idx;
+    logic        uopc_mode;
+  } gz_rewind_t;
+
+  // one decode group with the block ends the merge stage needs
+  typedef struct packed {
+    logic [DecodeLanes-1:0]    valid;
+    logic [DecodeLanes-1:0]    block_end;
+    gz_uop_t [DecodeLanes-1:0] uop;
+  } gz_dec_out_t;
+
+  // ===========================================================================
+  // Restart broadcast
+  // ===========================================================================
+
+  // every back-end redirect, in the cycle flush is asserted
+  typedef struct packed {
+    logic     valid;
+    gz_pos_t  pos;
+    logic     survive;
+    logic     trap;
+    logic     xret;
+    logic     mistaint;
+    gz_priv_e priv;
+    gz_priv_e prev_priv;
+  } gz_restart_t;
 
   // ===========================================================================
   // Helpers

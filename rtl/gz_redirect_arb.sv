@@ -30,6 +30,7 @@ module gz_redirect_arb #(
     output logic                          redirect_valid_o,
     output logic                          redirect_first_o,
     output logic                          redirect_trap_o,
+    output gz_pkg::gz_trap_e              redirect_trap_kind_o,
     output logic                          redirect_mistaint_o,
     output gz_pkg::gz_pos_t               redirect_pos_o,
     output logic                          redirect_survive_o,
@@ -185,7 +186,8 @@ module gz_redirect_arb #(
   end
 
   always_ff @(posedge clk_i) begin
-    redirect_trap_o     <= win[SrcTrap];
+    redirect_trap_o      <= win[SrcTrap];
+    redirect_trap_kind_o <= trap_i.kind;
     redirect_mistaint_o <= win[SrcMistaint];
     redirect_pos_o      <= win_pos;
     redirect_survive_o  <= win_survive;

@@ -61,3 +61,10 @@ $(foreach profile,branch mixed fusion cross trap illegal,$(foreach seed,1 2 3,$(
 
 $(eval $(call gz_top_test,top_random_init_1,rand_mixed_1,1,$(call gz_random_init,1,gz_ifu)))
 $(eval $(call gz_top_test,top_random_init_2,ecall_roundtrip,2,$(call gz_random_init,2,gz_ifu)))
+
+# ------------------------------------------------------------------------------
+# Prediction, micro-op cache and policy tests
+# ------------------------------------------------------------------------------
+
+include $(ROOT)/dv/top/tests_predict.mk
+include $(ROOT)/dv/top/tests_policy.mk
