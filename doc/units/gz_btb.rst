@@ -1,0 +1,334 @@
+=======================================
+gz_btb: Main BTB and Indirect Predictor
+=======================================
+
+1 Design
+========
+
+gz_btb holds 4,096 branches of the code being run and a 512-entry indirect
+target predictor. A lookup at P0 covers the whole 64-byte line of the request
+PC and is answered at P2 with up to eight branches, one for each way of each
+32-byte region. Entries are written only at commit, through a training port.
+
+The BTB is split into two banks selected by VA[5], so each bank holds the
+branches of one 32-byte region of a line. A bank has 512 sets indexed by
+VA[14:6] and 4 ways. Each way of a bank is one ``gz_ram_sp`` of 512 entries
+of 96 bits, built from 2 rows of 3 columns of the 256x32 single-port macro
+(6 macros a way, 48 in all). Two 256x256 macros a way would also hold the
+entry, at more than twice the area. The valid bits are kept in 4,096 flops,
+so a flush clears them in one edge and no sweep is needed after reset or a
+flush.
+
+An entry holds the fields in the following table.
+
+.. list-table:: BTB entry.
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field
+     - Bits
+     - Contents
+   * - ``tag``
+     - 20
+     - VA[63:15] folded by XOR, bit i into bit i mod 20
+   * - ``offset``
+     - 4
+     - halfword of the branch in its 32-byte region
+   * - ``kind``
+     - 3
+     - ``gz_cfi_e`` of the branch
+   * - ``priv``
+     - 2
+     - privilege that trained the entry
+   * - ``domain``
+     - 4
+     - domain that trained the entry
+   * - ``target``
+     - 63
+     - target VA[63:1]
+
+2 Ports
+=======
+
+The ports are listed in the following table. All types are those of
+``gz_pkg`` and are also module type parameters.
+
+.. list-table:: Ports of gz_btb.
+   :header-rows: 1
+   :widths: 24 8 22 46
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``flush_i``
+     - in
+     - logic
+     - one-cycle pulse that invalidates every BTB and indirect entry
+   * - ``req_i``
+     - in
+     - ``gz_pred_req_t``
+     - P0 lookup of the line of ``pc`` under ``priv`` and ``domain``
+   * - ``path_hist_i``
+     - in
+     - logic [15:0]
+     - path history that indexes the indirect lookup of ``req_i``
+   * - ``rsp_o``
+     - out
+     - ``gz_btb_rsp_t``
+     - P2 answer, from registers
+   * - ``train_i``
+     - in
+     - ``gz_btb_train_t``
+     - allocation, update or removal of one branch
+   * - ``train_ready_o``
+     - out
+     - logic
+     - ``train_i`` is taken in this cycle when valid
+   * - ``ind_train_i``
+     - in
+     - ``gz_ind_train_t``
+     - training of the indirect predictor for one block
+   * - ``ind_train_ready_o``
+     - out
+     - logic
+     - always 1
+
+3 Lookup
+========
+
+At P0 the set address of ``req_i.pc`` is driven to all eight way macros. At
+P1 each way's entry is compared with the request. A way hits when its valid
+bit is set, its tag equals the tag of the request and both ``priv`` and
+``domain`` equal those of the request. The hits and their fields are
+registered and presented at P2, so ``rsp_o`` leaves flops. Slot ``4b + w`` of
+``rsp_o.slot`` holds way ``w`` of bank ``b``, its ``offset`` is the halfword in
+the line (bank in bit 4), and the fields of a slot without a hit are zero.
+``rsp_o.valid`` is set two cycles after every valid request.
+
+Two probe signals are kept for the testbench. ``way_hit`` holds the hits
+answered at P2, and ``foreign_match`` the ways whose tag matched but whose
+privilege or domain differed. An assertion checks that no answered hit is
+foreign.
+
+``rsp_o.meta`` holds the lost-bank flags (bits 9:8) and ``way_hit`` (bits
+7:0) of the lookup. Training does not use it.
+
+4 Training
+==========
+
+A transfer on ``train_i`` is registered when it is accepted and then passes
+three stages. In T0 it reads all four ways of its set. In T1 it compares them
+with the tag and offset of the branch, whatever privilege or domain they
+carry. In T2 it writes the chosen way and sets its valid bit. The way is the
+one that matched. Without a match it is the lowest invalid way, and in a full
+set it is given by a 2-bit counter that advances on every such replacement. A
+removal (``remove`` = 1) ends in T1, where it clears the valid bit of the
+matching way.
+
+Because a branch is found by its tag and offset alone, a branch retrained
+under another privilege or domain replaces the old owner and never occupies
+two ways.
+
+``train_ready_o`` is low while a transfer is in T0 or T1, so one transfer is
+taken every three cycles and the write of one transfer lands before the read
+of the next. A transfer is never dropped for lack of room, because the
+back-pressure holds it at the port.
+
+5 Training and Lookups on One Port
+==================================
+
+Each way macro has one port. When a training read or write needs a bank in a
+cycle, it takes that bank's port and a lookup issued in the same cycle
+answers no hit for that bank, while the other bank answers normally. For a
+transfer accepted in cycle a the cycles are those of the following table.
+
+.. list-table:: Effect of a transfer accepted in cycle a.
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Lookup issued in
+     - Answer for the bank of the branch
+   * - a + 1
+     - no hit (T0 read)
+   * - a + 2
+     - the state before the transfer, or after it for a removal
+   * - a + 3
+     - no hit for a write (T2), the state after a removal
+   * - a + 4 and later
+     - the state after the transfer
+
+The cost is that each trained branch takes two lookups of one bank, and each
+removal one. The other choice, a lookup that wins and a write that waits,
+would need a queue and could hold training off while prediction runs every
+cycle.
+
+6 Flush and Reset
+=================
+
+A flush pulse in cycle f clears every valid bit of the BTB and of the
+indirect predictor at the edge that ends f, and also clears the P2 registers
+of the lookup in P1. Every lookup issued in cycle f - 1 or later therefore
+answers no hit until new entries are trained. A transfer accepted in cycle f
+or earlier whose write has not landed is dropped, which leaves the same state
+as the write followed by the flush. Reset acts as a flush and also empties
+the lookup pipeline.
+
+7 Indirect Predictor
+====================
+
+The indirect predictor (``gz_btb_ind``) has 512 entries. It is indexed by
+VA[9:1] of the block start PC XOR the path history folded into 9 bits (bit i
+into bit i mod 9), and tagged by VA[63:10] folded into 10 bits in the same
+way. An entry holds the tag, ``priv``, ``domain`` and the target VA[63:1] in a
+``gz_ram_1r1w`` of 512 x 79 bits (8 register-file macros), a 2-bit confidence
+counter in a second ``gz_ram_1r1w`` of flops, and a valid bit in flops.
+
+The entry, counter and valid bit are read at P0. The valid bit is read with
+the entry because a valid bit read at P1 could show an allocation whose data
+the entry read missed. At P2 ``ind_hit`` is set when the entry is valid and
+its tag, privilege and domain equal those of the request, and ``ind_target``
+is its target (zero without a hit). gz_nextpc uses the answer for indirect
+jumps that are not returns.
+
+``rsp_o.ind_meta`` records the lookup as listed in the following table, and
+gz_nextpc returns it in ``ind_train_i.meta``.
+
+.. list-table:: Indirect meta.
+   :header-rows: 1
+   :widths: 16 20 64
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 13
+     - ``valid``
+     - the lookup was answered and no flush came between
+   * - 12
+     - ``hit``
+     - ``ind_hit`` of the lookup
+   * - 11
+     - ``occupied``
+     - the indexed entry was valid
+   * - 10:9
+     - ``conf``
+     - confidence counter of the indexed entry
+   * - 8:0
+     - ``index``
+     - entry that was read
+
+Training writes the entry named by the meta, or with ``valid`` clear the
+entry indexed by ``block_pc`` and ``path_hist``. The rules are those of the
+following table. The write port is free every cycle, so ``ind_train_ready_o``
+is always 1, and a write is seen by lookups issued from the next cycle on.
+
+.. list-table:: Indirect training.
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Lookup
+     - Mispredict
+     - Action
+   * - hit
+     - 0
+     - confidence + 1, saturating at 3
+   * - hit, confidence above 0
+     - 1
+     - confidence - 1
+   * - hit, confidence 0
+     - 1
+     - replace target, owner and tag, confidence 1
+   * - miss, entry free or confidence 0
+     - 1
+     - allocate, confidence 1
+   * - miss, entry confident
+     - 1
+     - confidence - 1
+   * - miss
+     - 0
+     - none
+   * - no lookup record
+     - 1
+     - allocate, confidence 1
+
+The counters are updated from the values in the meta. Two trainings of one
+entry in flight together therefore keep only the later update.
+
+8 Verification
+==============
+
+The testbench ``dv/btb/tb_gz_btb.sv`` drives random lookups and training
+against a reference map from branch address to kind, target, privilege and
+domain, from which every lookup's expected hits and foreign matches are
+derived. The lines are chosen so that a tag is exact, and several lines share
+each set. In the exact runs no set holds more than four branches and the
+answer must equal the map. With ``+overflow`` a set can hold six, and for a
+set that has overflowed since the last flush every hit must still be in the
+map and unique. The port collisions of section 5 and the flush rule of
+section 6 are applied to the expected answers. The indirect runs keep a
+reference table built from the rules of section 7 and check ``ind_hit`` and
+``ind_target`` on every answer. Every run starts a lookup and a transfer in
+the first cycle after reset.
+
+The tests are listed in the following table. Each one passes with ``make
+BUILD=build/NAME test-TEST``.
+
+.. list-table:: Tests of gz_btb.
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Contents
+   * - ``btb_random_1``
+     - 20,000 cycles, exact sets, back-pressure and port collisions
+   * - ``btb_overflow_flush_2``
+     - overflowing sets and flushes
+   * - ``btb_overflow_reset_3``
+     - overflowing sets, flushes and resets in traffic
+   * - ``btb_ind_4``
+     - indirect training with moving targets and flushes
+   * - ``btb_ind_reset_5``
+     - indirect training, flushes and resets in traffic
+
+Each run fails unless it saw hits, foreign matches, lookups that lost their
+port, and with the matching options overflowed sets, flushes and resets.
+
+9 Synthesis
+===========
+
+The unit alone was synthesized once at the slow corner by ``make
+synth-gz_btb``, with the results of the following table. Area is in um2 and
+includes the macros, and slack is in ps.
+
+.. list-table:: Synthesis of gz_btb.
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Cells
+     - 43,304
+   * - Registers
+     - 6,698
+   * - Macros
+     - 56 (48 SRAM, 8 register file)
+   * - Area
+     - 24,630 (macros 18,713)
+   * - Worst slack at 400 MHz
+     - +204.6
+   * - Layout estimate of the spare time
+     - +47
+
+The worst path runs from ``path_hist_i`` through the indirect index to the
+confidence read register. A first version, which drove every way's address
+from one multiplexer per bank, missed by 88 ps on the unbuffered address
+nets, so each way now has its own address multiplexer with its own select
+registers.
+
+10 Limitations
+==============
+
+The 20-bit tag aliases lines whose upper address bits differ in a folded
+pattern, and such a line can take another line's branches. A lookup that
+loses its bank to training predicts that region as if it held no branch.
+Training runs at one branch every three cycles.

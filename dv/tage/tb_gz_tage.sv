@@ -1,0 +1,814 @@
+// =============================================================================
+// tb_gz_tage.sv: TAGE testbench with a history model and learning checks
+// =============================================================================
+
+module tb_gz_tage;
+
+  import gz_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int unsigned SweepCycles = 2048;
+  localparam int unsigned TrainDelay = 8;
+  localparam real MinAccuracy = 0.90;
+
+  string       test_name;
+  int unsigned cycles;
+  int unsigned seed;
+  bit          use_resets;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  logic                 clk;
+  logic                 rst_n;
+  gz_pred_req_t         req;
+  gz_tage_rsp_t         rsp;
+  gz_hist_update_t      hist_update;
+  logic [PathHistW-1:0] path_hist;
+  gz_tage_train_t       train;
+  logic                 ready;
+
+  gz_tage u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .req_i        (req),
+      .rsp_o        (rsp),
+      .hist_update_i(hist_update),
+      .path_hist_o  (path_hist),
+      .train_i      (train),
+      .ready_o      (ready)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // ===========================================================================
+  // History model
+  // ===========================================================================
+
+  // The global history is kept as a list of outcomes, newest first, and the
+  // path history as a number.
+  bit          model_bits[$];
+  int unsigned model_path;
+
+  function automatic void model_clear();
+    model_bits.delete();
+    model_path = 0;
+  endfunction
+
+  function automatic void model_push(input bit outcome);
+    model_bits.push_front(outcome);
+    while (model_bits.size() > GlobalHistW) void'(model_bits.pop_back());
+  endfunction
+
+  function automatic void model_step(input gz_hist_step_t step);
+    if (step.cond_count == 2) model_push(1'b0);
+    if (step.cond_count >= 1) model_push(step.last_taken);
+    if (step.taken) begin
+      model_path = ((model_path << 2) ^ int'(step.target[16:1])) & 32'hFFFF;
+    end
+  endfunction
+
+  function automatic void model_load(input gz_hist_t hist);
+    model_bits.delete();
+    for (int index = 0; index < GlobalHistW; index++) model_bits.push_back(hist.global_hist[index]);
+    model_path = int'(hist.path_hist);
+  endfunction
+
+  function automatic gz_hist_t model_value();
+    gz_hist_t value;
+    value = '0;
+    foreach (model_bits[index]) value.global_hist[index] = model_bits[index];
+    value.path_hist = PathHistW'(model_path);
+    return value;
+  endfunction
+
+
+  // ===========================================================================
+  // Table model
+  // ===========================================================================
+
+  // Built from the hashes and training rules of the unit's description. A
+  // training transfer taken in cycle a is seen by lookups from a + 2 on.
+  localparam int unsigned Tables = 4;
+  localparam int unsigned TableEntries = 1024;
+  localparam int unsigned BimEntries = 2048;
+  localparam int unsigned HistLen[Tables] = '{8, 20, 51, 128};
+
+  typedef struct {
+    bit          valid;
+    int unsigned provider;
+    int unsigned alt;
+    bit [1:0]    taken;
+    bit          hit[Tables];
+    bit [2:0]    ctr[Tables][2];
+    bit [1:0]    useful[Tables];
+    bit [8:0]    tag[Tables];
+    int unsigned index[Tables];
+    bit [1:0]    bim[2];
+    int unsigned bim_index;
+  } record_t;
+
+  bit          m_valid [Tables][TableEntries];
+  bit [8:0]    m_tag   [Tables][TableEntries];
+  bit [2:0]    m_ctr   [Tables][TableEntries][2];
+  bit [1:0]    m_useful[Tables][TableEntries];
+  bit [1:0]    m_bim   [BimEntries][2];
+  int unsigned m_tick;
+  bit          m_clear_high;
+  int unsigned m_useful_resets;
+  int unsigned m_allocs;
+  int unsigned m_alloc_fails;
+  int unsigned compared;
+
+  function automatic void tables_clear();
+    foreach (m_valid[t, e]) begin
+      m_valid[t][e]  = 1'b0;
+      m_useful[t][e] = 2'd0;
+    end
+    foreach (m_bim[e]) m_bim[e] = '{2'd1, 2'd1};
+    m_tick       = 0;
+    m_clear_high = 1'b1;
+  endfunction
+
+  function automatic int unsigned fold_hist(input gz_hist_t hist, input bit path,
+                                            input int unsigned len, input int unsigned width);
+    int unsigned value;
+    value = 0;
+    for (int unsigned bit_idx = 0; bit_idx < len; bit_idx++) begin
+      bit outcome;
+      outcome = path ? hist.path_hist[bit_idx] : hist.global_hist[bit_idx];
+      if (outcome) value ^= (1 << (bit_idx % width));
+    end
+    return value;
+  endfunction
+
+  function automatic bit [2:0] ctr_move(input bit [2:0] ctr, input bit taken);
+    if (taken) return (ctr == 3'd7) ? ctr : ctr + 3'd1;
+    return (ctr == 3'd0) ? ctr : ctr - 3'd1;
+  endfunction
+
+  function automatic bit [1:0] bim_move(input bit [1:0] ctr, input bit taken);
+    if (taken) return (ctr == 2'd3) ? ctr : ctr + 2'd1;
+    return (ctr == 2'd0) ? ctr : ctr - 2'd1;
+  endfunction
+
+  function automatic record_t model_lookup(input gz_vaddr_t pc, input gz_hist_t hist,
+                                           input bit ready_now);
+    record_t item;
+    item.valid     = ready_now;
+    item.bim_index = int'(pc[11:1] ^ pc[22:12]);
+    item.bim       = m_bim[item.bim_index];
+    item.provider  = 0;
+    item.alt       = 0;
+    for (int t = 0; t < Tables; t++) begin
+      int unsigned path_len;
+      path_len      = (HistLen[t] < PathHistW) ? HistLen[t] : PathHistW;
+      item.index[t] = int'(pc[10:1] ^ pc[20:11]) ^ fold_hist(hist, 1'b0, HistLen[t], 10) ^
+          fold_hist(hist, 1'b1, path_len, 10);
+      item.tag[t] = 9'(int'(pc[9:1] ^ pc[29:21]) ^ fold_hist(hist, 1'b0, HistLen[t], 9) ^
+                       (fold_hist(hist, 1'b0, HistLen[t], 8) << 1));
+      item.hit[t] = m_valid[t][item.index[t]] && m_tag[t][item.index[t]] == item.tag[t];
+      item.ctr[t] = m_ctr[t][item.index[t]];
+      item.useful[t] = m_useful[t][item.index[t]];
+      if (item.hit[t]) begin
+        item.alt      = item.provider;
+        item.provider = t + 1;
+      end
+    end
+    for (int slot = 0; slot < 2; slot++) begin
+      item.taken[slot] = (item.provider != 0) ? item.ctr[item.provider-1][slot][2] :
+          item.bim[slot][1];
+    end
+    if (!ready_now) item.taken = 2'b00;
+    return item;
+  endfunction
+
+  function automatic void model_train(input gz_tage_train_t item, input record_t rec);
+    int unsigned p;
+    int unsigned a;
+    bit          alt_moves[2];
+    bit          up;
+    bit          down;
+    bit          wrong;
+    int          chosen;
+
+    if (!rec.valid) return;
+    p     = rec.provider;
+    a     = rec.alt;
+    up    = 1'b0;
+    down  = 1'b0;
+    wrong = 1'b0;
+
+    // counters
+    if (p != 0) begin
+      bit [2:0] next_ctr[2];
+      next_ctr = rec.ctr[p-1];
+      for (int slot = 0; slot < 2; slot++) begin
+        alt_moves[slot] = item.slot_valid[slot] && rec.useful[p-1] == 0 &&
+            (rec.ctr[p-1][slot] == 3'd3 || rec.ctr[p-1][slot] == 3'd4);
+        if (item.slot_valid[slot]) next_ctr[slot] = ctr_move(rec.ctr[p-1][slot],
+                                                             item.slot_taken[slot]);
+      end
+      m_valid[p-1][rec.index[p-1]] = 1'b1;
+      m_tag[p-1][rec.index[p-1]]   = rec.tag[p-1];
+      m_ctr[p-1][rec.index[p-1]]   = next_ctr;
+      if (alt_moves[0] || alt_moves[1]) begin
+        if (a != 0) begin
+          bit [2:0] alt_ctr[2];
+          alt_ctr = rec.ctr[a-1];
+          for (int slot = 0; slot < 2; slot++) begin
+            if (alt_moves[slot]) alt_ctr[slot] = ctr_move(rec.ctr[a-1][slot], item.slot_taken[slot]);
+          end
+          m_valid[a-1][rec.index[a-1]] = 1'b1;
+          m_tag[a-1][rec.index[a-1]]   = rec.tag[a-1];
+          m_ctr[a-1][rec.index[a-1]]   = alt_ctr;
+        end else begin
+          bit [1:0] bim_ctr[2];
+          bim_ctr = rec.bim;
+          for (int slot = 0; slot < 2; slot++) begin
+            if (alt_moves[slot]) bim_ctr[slot] = bim_move(rec.bim[slot], item.slot_taken[slot]);
+          end
+          m_bim[rec.bim_index] = bim_ctr;
+        end
+      end
+    end else begin
+      bit [1:0] bim_ctr[2];
+      bim_ctr = rec.bim;
+      for (int slot = 0; slot < 2; slot++) begin
+        if (item.slot_valid[slot]) bim_ctr[slot] = bim_move(rec.bim[slot], item.slot_taken[slot]);
+      end
+      m_bim[rec.bim_index] = bim_ctr;
+    end
+
+    // usefulness of the provider
+    for (int slot = 0; slot < 2; slot++) begin
+      bit provider_pred;
+      bit alt_pred;
+      if (p == 0 || !item.slot_valid[slot]) continue;
+      provider_pred = rec.ctr[p-1][slot][2];
+      alt_pred      = (a != 0) ? rec.ctr[a-1][slot][2] : rec.bim[slot][1];
+      if (provider_pred != alt_pred) begin
+        if (provider_pred == item.slot_taken[slot]) up = 1'b1;
+        else down = 1'b1;
+      end
+    end
+    if (p != 0) begin
+      if (down && rec.useful[p-1] != 0) m_useful[p-1][rec.index[p-1]] = rec.useful[p-1] - 2'd1;
+      else if (!down && up && rec.useful[p-1] != 3)
+        m_useful[p-1][rec.index[p-1]] = rec.useful[p-1] + 2'd1;
+    end
+
+    // allocation
+    for (int slot = 0; slot < 2; slot++) wrong |= item.slot_valid[slot] && item.slot_mispredict[slot];
+    if (wrong && p < Tables) begin
+      chosen = -1;
+      for (int t = Tables - 1; t >= int'(p); t--) if (rec.useful[t] == 0) chosen = t;
+      if (chosen >= 0) begin
+        m_valid[chosen][rec.index[chosen]] = 1'b1;
+        m_tag[chosen][rec.index[chosen]]   = rec.tag[chosen];
+        for (int slot = 0; slot < 2; slot++) begin
+          m_ctr[chosen][rec.index[chosen]][slot] =
+              (item.slot_valid[slot] && item.slot_taken[slot]) ? 3'd4 : 3'd3;
+        end
+        m_useful[chosen][rec.index[chosen]] = 2'd0;
+        m_allocs++;
+      end else begin
+        for (int t = p; t < Tables; t++) begin
+          if (rec.useful[t] != 0) m_useful[t][rec.index[t]] = rec.useful[t] - 2'd1;
+        end
+        m_alloc_fails++;
+        m_tick = (m_tick + 1) % 256;
+        if (m_tick == 0) begin
+          foreach (m_useful[t, e]) m_useful[t][e] &= m_clear_high ? 2'b01 : 2'b10;
+          m_clear_high = !m_clear_high;
+          m_useful_resets++;
+        end
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Counters
+  // ===========================================================================
+
+  longint      cycle;
+  int unsigned errors;
+  int unsigned hist_checks;
+  int unsigned restores_done;
+  int unsigned restore_kinds[6];
+  int unsigned resets_done;
+  int unsigned scored;
+  int unsigned scored_right;
+  int unsigned answers;
+
+  function automatic void fail(input string message);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  // ===========================================================================
+  // Block stream for the learning checks
+  // ===========================================================================
+
+  typedef struct {
+    gz_vaddr_t  pc;
+    logic [1:0] slot_valid;
+    logic [1:0] slot_taken;
+    logic       taken;
+    gz_vaddr_t  target;
+    bit         scored;
+  } block_t;
+
+  block_t      stream[$];
+  int unsigned loop_count;
+  bit          alternate;
+  bit          corr_bit;
+  int unsigned corr_phase;
+
+  function automatic block_t make_block(input gz_vaddr_t pc, input logic [1:0] valid,
+                                        input logic [1:0] taken, input bit ends_taken,
+                                        input gz_vaddr_t target, input bit is_scored);
+    block_t block;
+    block.pc         = pc;
+    block.slot_valid = valid;
+    block.slot_taken = taken & valid;
+    block.taken      = ends_taken;
+    block.target     = ends_taken ? target : '0;
+    block.scored     = is_scored;
+    return block;
+  endfunction
+
+  // A loop of eight iterations closed by a block with a never-taken and an
+  // alternating branch.
+  function automatic void grow_loop();
+    if (loop_count < 7) begin
+      stream.push_back(make_block(64'h1000, 2'b01, 2'b01, 1'b1, 64'h1000, 1'b1));
+      loop_count++;
+    end else begin
+      stream.push_back(make_block(64'h1000, 2'b01, 2'b00, 1'b0, '0, 1'b1));
+      loop_count = 0;
+      alternate  = !alternate;
+      stream.push_back(make_block(64'h1040, 2'b11, {alternate, 1'b0}, alternate, 64'h1000, 1'b1));
+      if (!alternate) stream.push_back(make_block(64'h3000, 2'b00, 2'b00, 1'b1, 64'h1000, 1'b0));
+    end
+  endfunction
+
+  // A random branch, two jumps, then two branches that repeat its outcome.
+  // The lookup history lacks the two youngest blocks, so the repeats stand
+  // three and four blocks after the random branch.
+  function automatic void grow_corr();
+    corr_bit = 1'($urandom_range(1));
+    stream.push_back(make_block(64'h5000, 2'b01, {1'b0, corr_bit}, corr_bit, 64'h5100, 1'b0));
+    stream.push_back(make_block(64'h5100, 2'b00, 2'b00, 1'b1, 64'h5200, 1'b0));
+    stream.push_back(make_block(64'h5200, 2'b00, 2'b00, 1'b1, 64'h5300, 1'b0));
+    stream.push_back(make_block(64'h5300, 2'b01, {1'b0, corr_bit}, corr_bit, 64'h5380, 1'b1));
+    stream.push_back(make_block(64'h5380, 2'b11, {!corr_bit, 1'b0}, !corr_bit, 64'h5000, 1'b1));
+    if (corr_bit) stream.push_back(make_block(64'h5400, 2'b00, 2'b00, 1'b1, 64'h5000, 1'b0));
+  endfunction
+
+  // Loops of 2 to 9 iterations at 32 addresses, which make many entries
+  // useful, between blocks with random branches, which keep allocating.
+  function automatic void grow_noise();
+    int unsigned pick;
+    gz_vaddr_t   pc;
+    pick = $urandom_range(31);
+    pc   = 64'h8000 + gz_vaddr_t'(pick * 128 + (pick % 7) * 2);
+    if ($urandom_range(1) == 0) begin
+      int unsigned trips;
+      trips = pick % 8 + 2;
+      for (int unsigned trip = 1; trip < trips; trip++) begin
+        stream.push_back(make_block(pc, 2'b01, 2'b01, 1'b1, pc, 1'b0));
+      end
+      stream.push_back(make_block(pc, 2'b01, 2'b00, 1'b0, '0, 1'b0));
+    end else begin
+      logic [1:0] valid;
+      logic [1:0] taken;
+      valid = 2'($urandom_range(1, 3));
+      if (valid == 2'b10) valid = 2'b11;
+      taken = 2'($urandom_range(3));
+      if (taken[0]) valid[1] = 1'b0;
+      stream.push_back(make_block(pc + 64, valid, taken, |(taken & valid), pc + 64'h1000, 1'b0));
+    end
+  endfunction
+
+  // Eight blocks that differ only in VA[25:23] under a history that never
+  // moves. They share one entry of each tagged table and one bimodal entry,
+  // and lean alternately taken and not taken, so the entries become useful
+  // and allocation keeps failing.
+  function automatic void grow_useful();
+    int unsigned pick;
+    logic        taken;
+    pick  = $urandom_range(7);
+    taken = pick[0] ^ ($urandom_range(19) == 0);
+    stream.push_back(make_block(64'hA000 + (gz_vaddr_t'(pick) << 23), 2'b01, {1'b0, taken}, 1'b0,
+                                '0, 1'b0));
+  endfunction
+
+  function automatic gz_hist_step_t block_step(input block_t block);
+    gz_hist_step_t step;
+    step            = '0;
+    step.cond_count = block.slot_valid[1] ? 2'd2 : (block.slot_valid[0] ? 2'd1 : 2'd0);
+    step.last_taken = block.slot_valid[1] ? block.slot_taken[1] : block.slot_taken[0];
+    step.taken      = block.taken;
+    step.target     = block.target;
+    return step;
+  endfunction
+
+  // ===========================================================================
+  // Random steps for the history check
+  // ===========================================================================
+
+  gz_hist_t checkpoints[$];
+
+  // restart kinds: 0 first branch, 1 second branch, 2 jump target,
+  // 3 exception or interrupt, 4 decode correction, 5 return
+  function automatic gz_hist_step_t restart_step(input int unsigned kind);
+    gz_hist_step_t step;
+    step        = '0;
+    step.target = {$urandom(), $urandom()} & ~64'h1;
+    case (kind)
+      0: begin
+        step.cond_count = 2'd1;
+        step.last_taken = 1'($urandom_range(1));
+        step.taken      = step.last_taken;
+      end
+      1: begin
+        step.cond_count = 2'd2;
+        step.last_taken = 1'($urandom_range(1));
+        step.taken      = step.last_taken;
+      end
+      2: begin
+        step.cond_count = 2'($urandom_range(2));
+        step.taken      = 1'b1;
+      end
+      3: begin
+        step.cond_count = 2'($urandom_range(2));
+        step.taken      = 1'b0;
+      end
+      4: begin
+        step.cond_count = 2'($urandom_range(1));
+        step.taken      = 1'b1;
+      end
+      default: begin
+        step.taken = 1'b1;
+      end
+    endcase
+    if (!step.taken) step.target = '0;
+    return step;
+  endfunction
+
+  function automatic gz_hist_step_t random_step();
+    gz_hist_step_t step;
+    step            = '0;
+    step.cond_count = 2'($urandom_range(2));
+    step.last_taken = (step.cond_count != 0) && $urandom_range(1);
+    step.taken      = step.last_taken || ($urandom_range(3) == 0);
+    step.target     = step.taken ? ({$urandom(), $urandom()} & ~64'h1) : '0;
+    return step;
+  endfunction
+
+  // ===========================================================================
+  // Cycle
+  // ===========================================================================
+
+  typedef struct {
+    longint      issued;
+    int unsigned index;
+    bit          live;
+    record_t     rec;
+  } lookup_t;
+
+  typedef struct {
+    longint         due;
+    gz_tage_train_t train;
+    record_t        rec;
+  } train_job_t;
+
+  // trainings taken by the unit and not yet seen by lookups
+  typedef struct {
+    longint         visible;
+    gz_tage_train_t train;
+    record_t        rec;
+  } pending_t;
+
+  pending_t    pending[$];
+
+  lookup_t     inflight[$];
+  train_job_t  train_jobs[$];
+  int unsigned next_block;
+
+  // block answered in the previous cycle
+  bit                   p3_valid;
+  block_t               p3_block;
+  int unsigned          p3_index;
+  logic [1:0]           p3_wrong;
+  logic [TageMetaW-1:0] p3_meta;
+  gz_hist_t             p3_hist;
+  record_t              p3_rec;
+
+  task automatic drive_idle();
+    req         = '0;
+    hist_update = '0;
+    train       = '0;
+  endtask
+
+  // history that indexes the lookup of this cycle
+  gz_hist_t lookup_hist;
+
+  // Moves the model by the update driven in this cycle, then checks the
+  // answer's history, which includes it, and the lookup path history, which
+  // includes it unless it is a repair.
+  task automatic check_and_step();
+    gz_hist_t expected;
+    gz_hist_t previous;
+
+    previous = model_value();
+    if (hist_update.valid) begin
+      if (hist_update.restore) model_load(hist_update.hist);
+      model_step(hist_update.step);
+    end
+    expected    = model_value();
+    lookup_hist = (hist_update.valid && hist_update.restore) ? previous : expected;
+
+    // let the combinational outputs settle on this cycle's update
+    #1;
+    if (rsp.hist !== expected) begin
+      fail($sformatf("history %h/%h, expected %h/%h", rsp.hist.global_hist, rsp.hist.path_hist,
+                     expected.global_hist, expected.path_hist));
+      model_load(rsp.hist);
+    end
+    if (path_hist !== lookup_hist.path_hist) begin
+      fail($sformatf("lookup path history %h, expected %h", path_hist, lookup_hist.path_hist));
+    end
+    hist_checks++;
+  endtask
+
+  task automatic next_edge();
+    @(negedge clk);
+    cycle++;
+  endtask
+
+  task automatic do_reset(input int unsigned length);
+    int unsigned low_cycles;
+    rst_n = 1'b0;
+    drive_idle();
+    model_clear();
+    tables_clear();
+    pending.delete();
+    inflight.delete();
+    train_jobs.delete();
+    p3_valid = 1'b0;
+    checkpoints.delete();
+    repeat (length) next_edge();
+    rst_n = 1'b1;
+
+    // Lookups and trainings go in from the first cycle after reset and must
+    // be answered not taken with empty meta until the sweep ends.
+    low_cycles = 0;
+    while (!ready) begin
+      if (inflight.size() > 0 && inflight[0].issued == cycle - 2) begin
+        void'(inflight.pop_front());
+        if (!rsp.valid || rsp.taken != '0 || rsp.meta != '0) begin
+          fail("answer during the sweep is not an empty not-taken one");
+        end
+      end
+      check_and_step();
+      drive_idle();
+      req.valid = 1'b1;
+      req.pc    = {$urandom(), $urandom()} & ~64'h1;
+      inflight.push_back('{issued: cycle, index: 0, live: 1'b0, rec: '{default: 0}});
+      train.valid      = 1'b1;
+      train.slot_valid = 2'b11;
+      train.meta       = {5{$urandom()}};
+      low_cycles++;
+      next_edge();
+      if (low_cycles > 4 * SweepCycles) break;
+    end
+    if (low_cycles != SweepCycles) begin
+      fail($sformatf("ready low for %0d cycles after reset, expected %0d", low_cycles,
+                     SweepCycles));
+    end
+    drive_idle();
+  endtask
+
+  // History check: P2 updates, restores of every kind and lookups in random
+  // order, with the checkpoints taken from earlier answers.
+  task automatic run_hist_cycle();
+    bit answered;
+    answered = 1'b0;
+    if (inflight.size() > 0 && inflight[0].issued == cycle - 2) begin
+      void'(inflight.pop_front());
+      if (!rsp.valid) fail("lookup not answered");
+      answered = 1'b1;
+      answers++;
+    end else if (rsp.valid) begin
+      fail("answer without a lookup");
+    end
+
+    drive_idle();
+    if ($urandom_range(99) < 80) begin
+      req.valid = 1'b1;
+      req.pc    = {$urandom(), $urandom()} & ~64'h1;
+      inflight.push_back('{issued: cycle, index: 0, live: 1'b1, rec: '{default: 0}});
+    end
+    case ($urandom_range(9))
+      0, 1, 2, 3, 4, 5: begin
+        hist_update.valid = 1'b1;
+        hist_update.step  = random_step();
+      end
+      6: begin
+        int unsigned kind;
+        kind                = $urandom_range(5);
+        hist_update.valid   = 1'b1;
+        hist_update.restore = 1'b1;
+        hist_update.hist    = (checkpoints.size() > 0) ?
+            checkpoints[$urandom_range(checkpoints.size() - 1)] :
+            gz_hist_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
+        hist_update.step    = restart_step(kind);
+        restore_kinds[kind]++;
+        restores_done++;
+      end
+      default: ;
+    endcase
+    check_and_step();
+    if (answered) begin
+      checkpoints.push_back(rsp.hist);
+      if (checkpoints.size() > GzCfg.FtqEntries) void'(checkpoints.pop_front());
+    end
+    next_edge();
+  endtask
+
+  // Learning check: a front end that predicts the true path, sends the
+  // history update of a block in the cycle after its answer, repairs the
+  // history on a wrong direction and trains at commit.
+
+  task automatic run_learn_cycle(input string pattern);
+    while (stream.size() < next_block + 8) begin
+      case (pattern)
+        "corr":  grow_corr();
+        "noise": grow_noise();
+        "useful": grow_useful();
+        default: grow_loop();
+      endcase
+    end
+
+    drive_idle();
+    if (p3_valid && pattern == "useful") begin
+      train_jobs.push_back('{due: cycle + TrainDelay, train: '{
+          valid: 1'b1, pc: p3_block.pc, slot_valid: p3_block.slot_valid,
+          slot_taken: p3_block.slot_taken, slot_mispredict: p3_wrong, meta: p3_meta},
+          rec: p3_rec});
+    end else if (p3_valid) begin
+      hist_update.valid = 1'b1;
+      hist_update.step  = block_step(p3_block);
+      if (p3_wrong != 2'b00) begin
+        hist_update.restore = 1'b1;
+        hist_update.hist    = p3_hist;
+        foreach (inflight[index]) inflight[index].live = 1'b0;
+        next_block = p3_index + 1;
+      end
+      train_jobs.push_back('{due: cycle + TrainDelay, train: '{
+          valid: 1'b1, pc: p3_block.pc, slot_valid: p3_block.slot_valid,
+          slot_taken: p3_block.slot_taken, slot_mispredict: p3_wrong, meta: p3_meta},
+          rec: p3_rec});
+    end
+    p3_valid = 1'b0;
+
+    if (inflight.size() > 0 && inflight[0].issued == cycle - 2) begin
+      lookup_t item;
+      item = inflight.pop_front();
+      if (!rsp.valid) fail("lookup not answered");
+      if (item.rec.valid) begin
+        compared++;
+        if (rsp.taken != item.rec.taken) begin
+          fail($sformatf("pc %h: taken %b, model %b (provider %0d, alt %0d)",
+                         stream[item.index].pc, rsp.taken, item.rec.taken, item.rec.provider,
+                         item.rec.alt));
+        end
+      end
+      if (item.live) begin
+        p3_valid = 1'b1;
+        p3_index = item.index;
+        p3_block = stream[item.index];
+        p3_wrong = p3_block.slot_valid & (rsp.taken ^ p3_block.slot_taken);
+        p3_meta  = rsp.meta;
+        p3_rec   = item.rec;
+        if (p3_block.scored && cycle > longint'(cycles / 2)) begin
+          for (int slot = 0; slot < 2; slot++) begin
+            if (p3_block.slot_valid[slot]) begin
+              scored++;
+              if (!p3_wrong[slot]) scored_right++;
+            end
+          end
+        end
+      end
+    end
+
+    if ($urandom_range(99) < 90) begin
+      req.valid = 1'b1;
+      req.pc    = stream[next_block].pc;
+      inflight.push_back('{issued: cycle, index: next_block, live: 1'b1, rec: '{default: 0}});
+      next_block++;
+    end
+    if (train_jobs.size() > 0 && train_jobs[0].due <= cycle) begin
+      train_job_t job;
+      job   = train_jobs.pop_front();
+      train = job.train;
+      if (ready) pending.push_back('{visible: cycle + 2, train: job.train, rec: job.rec});
+    end
+
+    check_and_step();
+    if (p3_valid) p3_hist = rsp.hist;
+
+    // the model sees the trainings due now, then makes this cycle's lookup
+    while (pending.size() > 0 && pending[0].visible <= cycle) begin
+      pending_t done;
+      done = pending.pop_front();
+      model_train(done.train, done.rec);
+    end
+    if (req.valid) inflight[$].rec = model_lookup(req.pc, lookup_hist, ready);
+    next_edge();
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    rst_n = 1'b0;
+    drive_idle();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "hist";
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    use_resets = $test$plusargs("resets");
+    void'($urandom(seed));
+
+    errors     = 0;
+    cycle      = 0;
+    next_block = 0;
+    p3_valid   = 1'b0;
+    loop_count = 0;
+    alternate  = 1'b0;
+    model_clear();
+    tables_clear();
+    compared        = 0;
+    m_useful_resets = 0;
+    m_allocs        = 0;
+    m_alloc_fails   = 0;
+
+    next_edge();
+    do_reset(3);
+
+    for (int unsigned step = 0; step < cycles; step++) begin
+      case (test_name)
+        "loop", "corr", "noise", "useful": run_learn_cycle(test_name);
+        default: run_hist_cycle();
+      endcase
+      if (use_resets && $urandom_range(2999) == 0) begin
+        do_reset($urandom_range(1, 4));
+        resets_done++;
+      end
+    end
+
+    $display("history checks %0d, answers %0d, restores %0d, resets %0d", hist_checks, answers,
+             restores_done, resets_done);
+    if (test_name == "hist") begin
+      $display("restores by kind: %0d %0d %0d %0d %0d %0d", restore_kinds[0], restore_kinds[1],
+               restore_kinds[2], restore_kinds[3], restore_kinds[4], restore_kinds[5]);
+      foreach (restore_kinds[kind]) begin
+        if (restore_kinds[kind] == 0) fail($sformatf("no restore of kind %0d", kind));
+      end
+    end else begin
+      real accuracy;
+      accuracy = (scored == 0) ? 0.0 : real'(scored_right) / real'(scored);
+      if (scored != 0) begin
+        $display("%s accuracy %0.4f over %0d predictable branches of the second half", test_name,
+                 accuracy, scored);
+      end
+      $display("model: %0d answers compared, %0d allocations, %0d failed, %0d usefulness resets",
+               compared, m_allocs, m_alloc_fails, m_useful_resets);
+      if (compared < cycles / 2) fail("too few answers compared with the model");
+      if (test_name == "useful") begin
+        if (m_useful_resets < 2) fail("fewer than two usefulness resets");
+      end else if (test_name == "noise") begin
+        if (m_allocs < cycles / 8) fail("too few allocations");
+      end else begin
+        if (scored < cycles / 8) fail("too few predictions scored");
+        if (accuracy < MinAccuracy) fail($sformatf("accuracy below %0.2f", MinAccuracy));
+      end
+    end
+    if (use_resets && resets_done == 0) fail("no reset in traffic");
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,14 @@
+# ==============================================================================
+# tests.mk: gz_tage unit tests
+# ==============================================================================
+
+TAGE_TB := dv/tage/tb_gz_tage.f
+
+$(eval $(call gz_sim_test,tage_hist_1,$(TAGE_TB),tb_gz_tage,1,+test=hist +seed=1 +cycles=20000))
+$(eval $(call gz_sim_test,tage_hist_reset_2,$(TAGE_TB),tb_gz_tage,2,+test=hist +seed=2 +cycles=30000 +resets))
+$(eval $(call gz_sim_test,tage_loop_3,$(TAGE_TB),tb_gz_tage,3,+test=loop +seed=3 +cycles=30000))
+$(eval $(call gz_sim_test,tage_corr_4,$(TAGE_TB),tb_gz_tage,4,+test=corr +seed=4 +cycles=30000))
+$(eval $(call gz_sim_test,tage_corr_reset_5,$(TAGE_TB),tb_gz_tage,5,+test=corr +seed=5 +cycles=40000 +resets))
+$(eval $(call gz_sim_test,tage_noise_6,$(TAGE_TB),tb_gz_tage,6,+test=noise +seed=6 +cycles=40000))
+$(eval $(call gz_sim_test,tage_noise_reset_7,$(TAGE_TB),tb_gz_tage,7,+test=noise +seed=7 +cycles=40000 +resets))
+$(eval $(call gz_sim_test,tage_useful_8,$(TAGE_TB),tb_gz_tage,8,+test=useful +seed=8 +cycles=30000))

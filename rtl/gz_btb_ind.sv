@@ -1,0 +1,297 @@
+// =============================================================================
+// gz_btb_ind.sv: tagged indirect target predictor
+// =============================================================================
+
+module gz_btb_ind #(
+    parameter gz_pkg::gz_cfg_t Cfg         = gz_pkg::GzCfg,
+    parameter type             req_t       = gz_pkg::gz_pred_req_t,
+    parameter type             ind_train_t = gz_pkg::gz_ind_train_t
+) (
+    input logic clk_i,
+    // The reset also disables the assertions.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic flush_i,
+
+    // P0 lookup, answered at P2
+    input  req_t                                      req_i,
+    input  logic              [gz_pkg::PathHistW-1:0] path_hist_i,
+    output logic                                      hit_o,
+    output gz_pkg::gz_vaddr_t                         target_o,
+    output logic              [ gz_pkg::IndMetaW-1:0] meta_o,
+
+    // commit-time training
+    input  ind_train_t train_i,
+    output logic       train_ready_o
+);
+
+  import gz_pkg::*;
+
+  // ===========================================================================
+  // Shape
+  // ===========================================================================
+
+  localparam int unsigned Entries = Cfg.IndEntries;
+  localparam int unsigned IndexW = $clog2(Entries);
+  localparam int unsigned TagW = 10;
+  localparam int unsigned ConfW = 2;
+  localparam int unsigned TagSpan = VaddrW - IndexW - 1;
+
+  if (Entries != 2 ** IndexW) begin : g_bad_shape
+    $error("gz_btb_ind: %0d entries is not a power of two", Entries);
+  end
+
+  typedef logic [IndexW-1:0] index_t;
+  typedef logic [TagW-1:0] tag_t;
+  typedef logic [ConfW-1:0] conf_t;
+
+  typedef struct packed {
+    tag_t              tag;
+    gz_priv_e          priv;
+    gz_domain_t        domain;
+    logic [VaddrW-2:0] target;
+  } entry_t;
+
+  typedef struct packed {
+    logic   valid;
+    logic   hit;
+    logic   occupied;
+    conf_t  conf;
+    index_t index;
+  } meta_t;
+
+  localparam int unsigned EntryW = $bits(entry_t);
+
+  if ($bits(meta_t) > IndMetaW) begin : g_bad_meta
+    $error("gz_btb_ind: meta needs %0d bits", $bits(meta_t));
+  end
+
+  // ===========================================================================
+  // Hashes
+  // ===========================================================================
+
+  function automatic index_t index_of(input index_t pc_bits, input logic [PathHistW-1:0] path);
+    index_t index;
+    index = pc_bits;
+    for (int unsigned bit_idx = 0; bit_idx < PathHistW; bit_idx++) begin
+      index[bit_idx%IndexW] ^= path[bit_idx];
+    end
+    return index;
+  endfunction
+
+  function automatic tag_t tag_of(input logic [TagSpan-1:0] upper);
+    tag_t tag;
+    tag = '0;
+    for (int unsigned bit_idx = 0; bit_idx < TagSpan; bit_idx++) begin
+      tag[bit_idx%TagW] ^= upper[bit_idx];
+    end
+    return tag;
+  endfunction
+
+  // ===========================================================================
+  // Arrays
+  // ===========================================================================
+
+  index_t               lookup_index;
+  logic   [ EntryW-1:0] entry_rdata;
+  conf_t                conf_rdata;
+  logic                 entry_we;
+  logic                 conf_we;
+  index_t               write_index;
+  entry_t               write_entry;
+  conf_t                write_conf;
+  logic   [Entries-1:0] valid_q;
+
+  assign lookup_index = index_of(req_i.pc[1+:IndexW], path_hist_i);
+
+  gz_ram_1r1w #(
+      .Depth(Entries),
+      .Width(EntryW)
+  ) u_entries (
+      .clk_i  (clk_i),
+      .re_i   (req_i.valid),
+      .raddr_i(lookup_index),
+      .rdata_o(entry_rdata),
+      .we_i   (entry_we),
+      .waddr_i(write_index),
+      .wdata_i(write_entry)
+  );
+
+  gz_ram_1r1w #(
+      .Depth(Entries),
+      .Width(ConfW)
+  ) u_conf (
+      .clk_i  (clk_i),
+      .re_i   (req_i.valid),
+      .raddr_i(lookup_index),
+      .rdata_o(conf_rdata),
+      .we_i   (conf_we),
+      .waddr_i(write_index),
+      .wdata_i(write_conf)
+  );
+
+  // ===========================================================================
+  // P1: compare
+  // ===========================================================================
+
+  logic       p1_valid_q;
+  index_t     p1_index_q;
+  tag_t       p1_tag_q;
+  gz_priv_e   p1_priv_q;
+  gz_domain_t p1_domain_q;
+  entry_t     p1_entry;
+  logic       p1_occupied_q;
+  logic       p1_hit;
+
+  // The valid bit is read with the entry at P0. Read at P1 it could already
+  // show an allocation whose data the entry read missed.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_valid_q    <= 1'b0;
+      p1_occupied_q <= 1'b0;
+    end else begin
+      p1_valid_q    <= req_i.valid;
+      p1_occupied_q <= req_i.valid && valid_q[lookup_index] && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_i.valid) begin
+      p1_index_q  <= lookup_index;
+      p1_tag_q    <= tag_of(req_i.pc[VaddrW-1:IndexW+1]);
+      p1_priv_q   <= req_i.priv;
+      p1_domain_q <= req_i.domain;
+    end
+  end
+
+  assign p1_entry = entry_t'(entry_rdata);
+  assign p1_hit = p1_valid_q && p1_occupied_q && (p1_entry.tag == p1_tag_q) &&
+      (p1_entry.priv == p1_priv_q) && (p1_entry.domain == p1_domain_q);
+
+  // ===========================================================================
+  // P2: answer
+  // ===========================================================================
+
+  logic               p2_hit_q;
+  logic  [VaddrW-2:0] p2_target_q;
+  meta_t              p2_meta_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p2_hit_q  <= 1'b0;
+      p2_meta_q <= '0;
+    end else begin
+      p2_hit_q           <= p1_hit && !flush_i;
+      p2_meta_q.valid    <= p1_valid_q && !flush_i;
+      p2_meta_q.hit      <= p1_hit && !flush_i;
+      p2_meta_q.occupied <= p1_occupied_q && !flush_i;
+      p2_meta_q.conf     <= conf_rdata;
+      p2_meta_q.index    <= p1_index_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p1_valid_q) p2_target_q <= p1_entry.target;
+  end
+
+  assign hit_o    = p2_hit_q;
+  assign target_o = p2_hit_q ? {p2_target_q, 1'b0} : '0;
+  assign meta_o   = IndMetaW'(p2_meta_q);
+
+  // ===========================================================================
+  // Training
+  // ===========================================================================
+
+  // The write port is free every cycle, so training never waits.
+  meta_t train_meta;
+  logic  train_allocate;
+  logic  train_conf_only;
+
+  assign train_ready_o = 1'b1;
+  assign train_meta = meta_t'(train_i.meta[$bits(meta_t)-1:0]);
+  assign write_index = train_meta.valid ? train_meta.index : index_of(
+      train_i.block_pc[1+:IndexW], train_i.path_hist
+  );
+
+  always_comb begin
+    write_entry        = '0;
+    write_entry.tag    = tag_of(train_i.block_pc[VaddrW-1:IndexW+1]);
+    write_entry.priv   = train_i.priv;
+    write_entry.domain = train_i.domain;
+    write_entry.target = train_i.target[VaddrW-1:1];
+  end
+
+  // A hit gains confidence when right and loses it when wrong, and is
+  // replaced once none is left. A miss that mispredicted takes a free or
+  // unconfident entry, or ages the confident owner. Without a lookup record
+  // the entry is taken.
+  always_comb begin
+    train_allocate  = 1'b0;
+    train_conf_only = 1'b0;
+    write_conf      = train_meta.conf;
+    if (train_i.valid) begin
+      if (!train_meta.valid) begin
+        train_allocate = train_i.mispredict;
+      end else if (train_meta.hit) begin
+        if (!train_i.mispredict) begin
+          train_conf_only = 1'b1;
+          if (train_meta.conf != '1) write_conf = train_meta.conf + 1'b1;
+        end else if (train_meta.conf != '0) begin
+          train_conf_only = 1'b1;
+          write_conf      = train_meta.conf - 1'b1;
+        end else begin
+          train_allocate = 1'b1;
+        end
+      end else if (train_i.mispredict) begin
+        if (!train_meta.occupied || train_meta.conf == '0) begin
+          train_allocate = 1'b1;
+        end else begin
+          train_conf_only = 1'b1;
+          write_conf      = train_meta.conf - 1'b1;
+        end
+      end
+    end
+    if (train_allocate) write_conf = conf_t'(1);
+  end
+
+  assign entry_we = train_allocate;
+  assign conf_we  = train_allocate || train_conf_only;
+
+  // ===========================================================================
+  // Valid bits
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (flush_i) begin
+      valid_q <= '0;
+    end else if (train_allocate) begin
+      valid_q[write_index] <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_hit_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      p1_hit |-> (p1_entry.priv == p1_priv_q) && (p1_entry.domain == p1_domain_q))
+  else $error("gz_btb_ind: hit with a foreign owner");
+
+  a_one_write_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(train_allocate && train_conf_only))
+  else $error("gz_btb_ind: allocation and confidence update together");
+
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {req_i.valid, train_i.valid, flush_i, hit_o}
+  ))
+  else $error("gz_btb_ind: control unknown");
+`endif
+
+endmodule

@@ -1,0 +1,583 @@
+// =============================================================================
+// gz_tage.sv: TAGE conditional predictor and speculative histories
+// =============================================================================
+
+// Training rewrites an entry from the counters saved in the meta of its
+// prediction, so the write port never needs a second read. Two trainings of
+// one entry in flight together keep only the later update.
+module gz_tage #(
+    parameter gz_pkg::gz_cfg_t Cfg           = gz_pkg::GzCfg,
+    parameter type             req_t         = gz_pkg::gz_pred_req_t,
+    parameter type             rsp_t         = gz_pkg::gz_tage_rsp_t,
+    parameter type             hist_t        = gz_pkg::gz_hist_t,
+    parameter type             hist_update_t = gz_pkg::gz_hist_update_t,
+    parameter type             train_t       = gz_pkg::gz_tage_train_t
+) (
+    input logic clk_i,
+    // The reset also disables the assertions.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // P0 lookup, answered at P2
+    // verilator lint_off UNUSEDSIGNAL
+    // the tables are shared by every privilege and domain
+    input  req_t req_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output rsp_t rsp_o,
+
+    // histories
+    input  hist_update_t                         hist_update_i,
+    output logic         [gz_pkg::PathHistW-1:0] path_hist_o,
+
+    // commit-time training
+    input train_t train_i,
+
+    // low during the table sweep after reset
+    output logic ready_o
+);
+
+  import gz_pkg::*;
+
+  // ===========================================================================
+  // Shape
+  // ===========================================================================
+
+  localparam int unsigned Tables = Cfg.TageTables;
+  localparam int unsigned Slots = CondSlots;
+  localparam int unsigned TableEntries = 1024;
+  localparam int unsigned IndexW = $clog2(TableEntries);
+  localparam int unsigned TagW = 9;
+  localparam int unsigned CtrW = 3;
+  localparam int unsigned UsefulW = 2;
+  localparam int unsigned BimEntries = 2048;
+  localparam int unsigned BimIndexW = $clog2(BimEntries);
+  localparam int unsigned BimCtrW = 2;
+  localparam int unsigned TableIdW = $clog2(Tables + 1);
+  localparam int unsigned TickW = 8;
+
+  if (Tables != 4 || Cfg.TageMaxHist != GlobalHistW || Slots != 2) begin : g_bad_shape
+    $error("gz_tage: %0d tables and %0d history bits are not supported", Tables, Cfg.TageMaxHist);
+  end
+
+  typedef logic [IndexW-1:0] index_t;
+  typedef logic [TagW-1:0] tag_t;
+  typedef logic [CtrW-1:0] ctr_t;
+  typedef logic [UsefulW-1:0] useful_t;
+  typedef logic [BimIndexW-1:0] bim_index_t;
+  typedef logic [BimCtrW-1:0] bim_ctr_t;
+  typedef logic [TableIdW-1:0] table_id_t;
+
+  typedef struct packed {
+    logic                 valid;
+    tag_t                 tag;
+    ctr_t [CondSlots-1:0] ctr;
+  } entry_t;
+
+  // provider and alt 0 name the bimodal table, 1 to 4 the tagged tables
+  typedef struct packed {
+    logic                     valid;
+    table_id_t                provider;
+    table_id_t                alt;
+    ctr_t [CondSlots-1:0]     provider_ctr;
+    ctr_t [CondSlots-1:0]     alt_ctr;
+    bim_ctr_t [CondSlots-1:0] bim_ctr;
+    useful_t [Tables-1:0]     useful;
+    tag_t [Tables-1:0]        tag;
+    index_t [Tables-1:0]      index;
+    bim_index_t               bim_index;
+  } meta_t;
+
+  localparam int unsigned EntryW = $bits(entry_t);
+  localparam int unsigned BimEntryW = Slots * BimCtrW;
+  localparam ctr_t CtrWeakTaken = ctr_t'(4);
+  localparam ctr_t CtrWeakNotTaken = ctr_t'(3);
+  localparam bim_ctr_t BimWeakNotTaken = bim_ctr_t'(1);
+
+  if ($bits(meta_t) > TageMetaW) begin : g_bad_meta
+    $error("gz_tage: meta needs %0d bits", $bits(meta_t));
+  end
+
+  // ===========================================================================
+  // Counter steps
+  // ===========================================================================
+
+  function automatic ctr_t ctr_update(input ctr_t ctr, input logic taken);
+    if (taken && ctr != '1) return ctr + 1'b1;
+    if (!taken && ctr != '0) return ctr - 1'b1;
+    return ctr;
+  endfunction
+
+  function automatic bim_ctr_t bim_update(input bim_ctr_t ctr, input logic taken);
+    if (taken && ctr != '1) return ctr + 1'b1;
+    if (!taken && ctr != '0) return ctr - 1'b1;
+    return ctr;
+  endfunction
+
+  // ===========================================================================
+  // Histories
+  // ===========================================================================
+
+  hist_t                          hist;
+  logic  [Tables-1:0][IndexW-1:0] fold_index;
+  logic  [Tables-1:0][  TagW-1:0] fold_tag;
+  logic  [Tables-1:0][  TagW-2:0] fold_tag_short;
+  logic  [Tables-1:0][IndexW-1:0] fold_path;
+
+  gz_tage_hist #(
+      .Tables       (Tables),
+      .IndexW       (IndexW),
+      .TagW         (TagW),
+      .hist_t       (hist_t),
+      .hist_update_t(hist_update_t)
+  ) u_hist (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .update_i        (hist_update_i),
+      .hist_o          (hist),
+      .fold_index_o    (fold_index),
+      .fold_tag_o      (fold_tag),
+      .fold_tag_short_o(fold_tag_short),
+      .fold_path_o     (fold_path),
+      .lookup_path_o   (path_hist_o)
+  );
+
+  // ===========================================================================
+  // Sweep after reset
+  // ===========================================================================
+
+  logic       sweep_q;
+  bim_index_t sweep_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q     <= 1'b1;
+      sweep_row_q <= '0;
+    end else if (sweep_q) begin
+      sweep_row_q <= sweep_row_q + 1'b1;
+      if (sweep_row_q == '1) sweep_q <= 1'b0;
+    end
+  end
+
+  assign ready_o = !sweep_q;
+
+  // ===========================================================================
+  // P0: index and tag
+  // ===========================================================================
+
+  index_t     [Tables-1:0] lookup_index;
+  tag_t       [Tables-1:0] lookup_tag;
+  bim_index_t              lookup_bim_index;
+
+  for (genvar t = 0; t < Tables; t++) begin : g_hash
+    assign lookup_index[t] = req_i.pc[1+:IndexW] ^ req_i.pc[1+IndexW+:IndexW] ^ fold_index[t] ^
+        fold_path[t];
+    assign lookup_tag[t] = req_i.pc[1+:TagW] ^ req_i.pc[1+2*IndexW+:TagW] ^ fold_tag[t] ^
+        {fold_tag_short[t], 1'b0};
+  end
+
+  assign lookup_bim_index = req_i.pc[1+:BimIndexW] ^ req_i.pc[1+BimIndexW+:BimIndexW];
+
+  // ===========================================================================
+  // Tables
+  // ===========================================================================
+
+  logic       [   Tables-1:0][EntryW-1:0] table_rdata;
+  logic       [   Tables-1:0]             table_we;
+  index_t     [   Tables-1:0]             table_waddr;
+  entry_t     [   Tables-1:0]             table_wdata;
+  logic       [   Tables-1:0]             useful_we;
+  useful_t    [   Tables-1:0]             useful_wdata;
+  useful_t    [   Tables-1:0]             useful_rdata;
+  useful_t                                useful_clear;
+  logic       [BimEntryW-1:0]             bim_rdata;
+  logic                                   bim_we;
+  bim_index_t                             bim_waddr;
+  logic       [BimEntryW-1:0]             bim_wdata;
+  index_t     [   Tables-1:0]             p1_index_q;
+
+  for (genvar t = 0; t < Tables; t++) begin : g_table
+    gz_ram_1r1w #(
+        .Depth(TableEntries),
+        .Width(EntryW)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .re_i   (req_i.valid),
+        .raddr_i(lookup_index[t]),
+        .rdata_o(table_rdata[t]),
+        .we_i   (table_we[t]),
+        .waddr_i(table_waddr[t]),
+        .wdata_i(table_wdata[t])
+    );
+
+    gz_tage_useful #(
+        .Depth(TableEntries),
+        .Width(UsefulW)
+    ) u_useful (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .raddr_i(p1_index_q[t]),
+        .rdata_o(useful_rdata[t]),
+        .we_i   (useful_we[t]),
+        .waddr_i(table_waddr[t]),
+        .wdata_i(useful_wdata[t]),
+        .clear_i(useful_clear)
+    );
+  end
+
+  gz_ram_1r1w #(
+      .Depth(BimEntries),
+      .Width(BimEntryW)
+  ) u_bim (
+      .clk_i  (clk_i),
+      .re_i   (req_i.valid),
+      .raddr_i(lookup_bim_index),
+      .rdata_o(bim_rdata),
+      .we_i   (bim_we),
+      .waddr_i(bim_waddr),
+      .wdata_i(bim_wdata)
+  );
+
+  // ===========================================================================
+  // P1: tag compare
+  // ===========================================================================
+
+  logic                    p1_valid_q;
+  logic                    p1_ready_q;
+  tag_t       [Tables-1:0] p1_tag_q;
+  bim_index_t              p1_bim_index_q;
+  logic       [Tables-1:0] p1_hit;
+  entry_t     [Tables-1:0] p1_entry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_valid_q <= 1'b0;
+      p1_ready_q <= 1'b0;
+    end else begin
+      p1_valid_q <= req_i.valid;
+      p1_ready_q <= ready_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_i.valid) begin
+      p1_index_q     <= lookup_index;
+      p1_tag_q       <= lookup_tag;
+      p1_bim_index_q <= lookup_bim_index;
+    end
+  end
+
+  for (genvar t = 0; t < Tables; t++) begin : g_compare
+    assign p1_entry[t] = entry_t'(table_rdata[t]);
+    assign p1_hit[t]   = p1_entry[t].valid && (p1_entry[t].tag == p1_tag_q[t]);
+  end
+
+  // ===========================================================================
+  // P2: provider and alternate
+  // ===========================================================================
+
+  logic                       p2_valid_q;
+  logic                       p2_ready_q;
+  logic       [   Tables-1:0] p2_hit_q;
+  entry_t     [   Tables-1:0] p2_entry_q;
+  useful_t    [   Tables-1:0] p2_useful_q;
+  index_t     [   Tables-1:0] p2_index_q;
+  tag_t       [   Tables-1:0] p2_tag_q;
+  bim_index_t                 p2_bim_index_q;
+  logic       [BimEntryW-1:0] p2_bim_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p2_valid_q <= 1'b0;
+      p2_ready_q <= 1'b0;
+    end else begin
+      p2_valid_q <= p1_valid_q;
+      p2_ready_q <= p1_valid_q && p1_ready_q && ready_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p1_valid_q) begin
+      p2_hit_q       <= p1_hit;
+      p2_entry_q     <= p1_entry;
+      p2_useful_q    <= useful_rdata;
+      p2_index_q     <= p1_index_q;
+      p2_tag_q       <= p1_tag_q;
+      p2_bim_index_q <= p1_bim_index_q;
+      p2_bim_q       <= bim_rdata;
+    end
+  end
+
+  table_id_t                 provider;
+  table_id_t                 alt;
+  ctr_t      [CondSlots-1:0] provider_ctr;
+  ctr_t      [CondSlots-1:0] alt_ctr;
+  bim_ctr_t  [CondSlots-1:0] p2_bim_ctr;
+  logic      [CondSlots-1:0] p2_taken;
+  meta_t                     p2_meta;
+
+  assign p2_bim_ctr = p2_bim_q;
+
+  always_comb begin
+    provider     = '0;
+    alt          = '0;
+    provider_ctr = '0;
+    alt_ctr      = '0;
+    for (int unsigned t = 0; t < Tables; t++) begin
+      if (p2_hit_q[t]) begin
+        alt          = provider;
+        alt_ctr      = provider_ctr;
+        provider     = table_id_t'(t + 1);
+        provider_ctr = p2_entry_q[t].ctr;
+      end
+    end
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      p2_taken[slot] = (provider != '0) ? provider_ctr[slot][CtrW-1] : p2_bim_ctr[slot][BimCtrW-1];
+    end
+  end
+
+  always_comb begin
+    p2_meta              = '0;
+    p2_meta.valid        = p2_ready_q;
+    p2_meta.provider     = provider;
+    p2_meta.alt          = alt;
+    p2_meta.provider_ctr = provider_ctr;
+    p2_meta.alt_ctr      = alt_ctr;
+    p2_meta.bim_ctr      = p2_bim_ctr;
+    p2_meta.useful       = p2_useful_q;
+    p2_meta.tag          = p2_tag_q;
+    p2_meta.index        = p2_index_q;
+    p2_meta.bim_index    = p2_bim_index_q;
+  end
+
+  always_comb begin
+    rsp_o      = '0;
+    rsp_o.hist = hist;
+    if (p2_valid_q) begin
+      rsp_o.valid = 1'b1;
+      rsp_o.taken = p2_ready_q ? p2_taken : '0;
+      rsp_o.meta  = p2_ready_q ? TageMetaW'(p2_meta) : '0;
+    end
+  end
+
+  // ===========================================================================
+  // Training: decisions
+  // ===========================================================================
+
+  // The transfer is registered first, so the decisions below and the write
+  // decode of the usefulness counters start from flops.
+  logic                      train_valid_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the pc is not needed because the meta holds every index and tag
+  train_t                    train_q;
+  // verilator lint_on UNUSEDSIGNAL
+  meta_t                     train_meta;
+  logic                      train_accept;
+  logic      [CondSlots-1:0] slot_valid;
+  logic      [CondSlots-1:0] slot_taken;
+  logic      [CondSlots-1:0] provider_pred;
+  logic      [CondSlots-1:0] alt_pred;
+  logic      [CondSlots-1:0] alt_update;
+  logic                      provider_new;
+  useful_t                   provider_useful;
+  logic                      useful_up;
+  logic                      useful_down;
+  logic                      mispredict;
+  logic      [   Tables-1:0] alloc_candidate;
+  table_id_t                 alloc_id;
+  logic                      alloc_fail;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) train_valid_q <= 1'b0;
+    else train_valid_q <= train_i.valid && ready_o;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (train_i.valid) train_q <= train_i;
+  end
+
+  assign train_meta   = meta_t'(train_q.meta[$bits(meta_t)-1:0]);
+  assign train_accept = train_valid_q && train_meta.valid;
+  assign slot_valid   = train_q.slot_valid;
+  assign slot_taken   = train_q.slot_taken;
+  assign mispredict   = |(train_q.slot_valid & train_q.slot_mispredict);
+
+  always_comb begin
+    provider_useful = '0;
+    for (int unsigned t = 0; t < Tables; t++) begin
+      if (train_meta.provider == table_id_t'(t + 1)) provider_useful = train_meta.useful[t];
+    end
+  end
+
+  assign provider_new = (train_meta.provider != '0) && (provider_useful == '0);
+
+  // The alternate learns beside a provider that is weak and not yet useful.
+  always_comb begin
+    useful_up   = 1'b0;
+    useful_down = 1'b0;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      provider_pred[slot] = (train_meta.provider != '0) ?
+          train_meta.provider_ctr[slot][CtrW-1] : train_meta.bim_ctr[slot][BimCtrW-1];
+      alt_pred[slot] = (train_meta.alt != '0) ?
+          train_meta.alt_ctr[slot][CtrW-1] : train_meta.bim_ctr[slot][BimCtrW-1];
+      alt_update[slot] = slot_valid[slot] && provider_new &&
+          (train_meta.provider_ctr[slot] == CtrWeakTaken ||
+           train_meta.provider_ctr[slot] == CtrWeakNotTaken);
+      if (slot_valid[slot] && (train_meta.provider != '0) &&
+          (provider_pred[slot] != alt_pred[slot])) begin
+        if (provider_pred[slot] == slot_taken[slot]) useful_up = 1'b1;
+        else useful_down = 1'b1;
+      end
+    end
+  end
+
+  // A mispredicted block takes the shortest longer table whose entry is not
+  // useful. When none is free, those entries age instead.
+  always_comb begin
+    alloc_id = '0;
+    for (int unsigned t = Tables; t > 0; t--) begin
+      alloc_candidate[t-1] = (table_id_t'(t) > train_meta.provider) &&
+          (train_meta.useful[t-1] == '0);
+      if (alloc_candidate[t-1]) alloc_id = table_id_t'(t);
+    end
+  end
+
+  assign alloc_fail = train_accept && mispredict && (alloc_id == '0) &&
+      (train_meta.provider != table_id_t'(Tables));
+
+  // ===========================================================================
+  // Training: writes
+  // ===========================================================================
+
+  for (genvar t = 0; t < Tables; t++) begin : g_train
+    localparam table_id_t Id = table_id_t'(t + 1);
+    logic   is_provider;
+    logic   is_alt;
+    logic   is_alloc;
+    logic   is_aged;
+    entry_t kept;
+    entry_t fresh;
+
+    assign is_provider = train_accept && (train_meta.provider == Id);
+    assign is_alt      = train_accept && (train_meta.alt == Id) && (|alt_update);
+    assign is_alloc    = train_accept && mispredict && (alloc_id == Id);
+    assign is_aged     = alloc_fail && (Id > train_meta.provider) && (train_meta.useful[t] != '0);
+
+    always_comb begin
+      kept.valid = 1'b1;
+      kept.tag   = train_meta.tag[t];
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        kept.ctr[slot] = is_provider ? train_meta.provider_ctr[slot] : train_meta.alt_ctr[slot];
+        if (is_provider && slot_valid[slot]) begin
+          kept.ctr[slot] = ctr_update(train_meta.provider_ctr[slot], slot_taken[slot]);
+        end
+        if (!is_provider && alt_update[slot]) begin
+          kept.ctr[slot] = ctr_update(train_meta.alt_ctr[slot], slot_taken[slot]);
+        end
+      end
+    end
+
+    always_comb begin
+      fresh.valid = 1'b1;
+      fresh.tag   = train_meta.tag[t];
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        fresh.ctr[slot] = (slot_valid[slot] && slot_taken[slot]) ? CtrWeakTaken : CtrWeakNotTaken;
+      end
+    end
+
+    assign table_we[t]    = sweep_q || is_provider || is_alt || is_alloc;
+    assign table_waddr[t] = sweep_q ? index_t'(sweep_row_q) : train_meta.index[t];
+    assign table_wdata[t] = sweep_q ? entry_t'('0) : (is_alloc ? fresh : kept);
+
+    always_comb begin
+      useful_we[t]    = 1'b0;
+      useful_wdata[t] = train_meta.useful[t];
+      if (is_provider && useful_down) begin
+        useful_we[t]    = train_meta.useful[t] != '0;
+        useful_wdata[t] = train_meta.useful[t] - 1'b1;
+      end else if (is_provider && useful_up) begin
+        useful_we[t]    = train_meta.useful[t] != '1;
+        useful_wdata[t] = train_meta.useful[t] + 1'b1;
+      end
+      if (is_alloc) begin
+        useful_we[t]    = 1'b1;
+        useful_wdata[t] = '0;
+      end
+      if (is_aged) begin
+        useful_we[t]    = 1'b1;
+        useful_wdata[t] = train_meta.useful[t] - 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    bim_wdata = train_meta.bim_ctr;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      if ((train_meta.provider == '0 && slot_valid[slot]) ||
+          (train_meta.alt == '0 && alt_update[slot])) begin
+        bim_wdata[slot*BimCtrW+:BimCtrW] = bim_update(train_meta.bim_ctr[slot], slot_taken[slot]);
+      end
+    end
+    if (sweep_q) bim_wdata = {Slots{BimWeakNotTaken}};
+  end
+
+  assign bim_we = sweep_q || (train_accept && (train_meta.provider == '0 ||
+                                              (train_meta.alt == '0 && (|alt_update))));
+  assign bim_waddr = sweep_q ? sweep_row_q : train_meta.bim_index;
+
+  // ===========================================================================
+  // Usefulness reset
+  // ===========================================================================
+
+  // Every 256 failed allocations clear one bit of every usefulness counter,
+  // the high bit and the low bit in turn.
+  logic [TickW-1:0] tick_q;
+  logic             clear_high_q;
+  logic             tick_wrap;
+
+  assign tick_wrap = alloc_fail && (tick_q == '1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_q       <= '0;
+      clear_high_q <= 1'b1;
+    end else begin
+      if (alloc_fail) tick_q <= tick_q + 1'b1;
+      if (tick_wrap) clear_high_q <= !clear_high_q;
+    end
+  end
+
+  always_comb begin
+    useful_clear = '0;
+    if (tick_wrap) useful_clear = clear_high_q ? useful_t'(2) : useful_t'(1);
+    if (sweep_q) useful_clear = '1;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_no_training_in_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_q |-> !train_accept)
+  else $error("gz_tage: training accepted during the sweep");
+
+  a_provider_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      train_accept |-> (train_meta.provider <= table_id_t'(Tables)) &&
+                       (train_meta.provider == '0 || train_meta.alt < train_meta.provider))
+  else $error("gz_tage: training meta names no table");
+
+  a_sweep_answers_not_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_o.valid && !p2_ready_q |-> rsp_o.taken == '0 && !p2_meta.valid)
+  else $error("gz_tage: answer with taken or valid meta before the sweep ended");
+
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {req_i.valid, train_i.valid, rsp_o.valid, ready_o}
+  ))
+  else $error("gz_tage: control unknown");
+`endif
+
+endmodule
