@@ -1,0 +1,3 @@
+// top: gz_guard
+gz_pkg.sv
+gz_guard.sv
