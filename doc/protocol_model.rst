@@ -313,3 +313,30 @@ The following parts of the protocol are not covered by either model:
   the next line.
 * Snoops held on the handshake in the pipeline model. The message model lets
   a snoop wait for any number of steps.
+* The user set of a buffered line and its staging for the cache. Both models
+  write a committed line into the cache in one step, where the RTL reads it
+  out of the buffer RAM into a staging register, passes it to a ready
+  register and installs it in the three steps of a miss install.
+
+The RTL departs from the models in the points below, which the models
+therefore do not check:
+
+* A commit removes its block from the user set of a pending miss entry, as in
+  the models, but also marks the entry for the cache. The line is then
+  buffered with the mark and installed, where the models drop it. Without the
+  mark a block that ran on the first beat and committed before the second
+  would leave its line out of the cache on every pass.
+* A line that returns while the same line is already buffered is not written
+  again. The buffered copy takes its users.
+* A full buffer drops its oldest line, but never the two lines being staged
+  for the cache.
+* The pipeline model invalidates in the cycle of the lookup. In the RTL the
+  tags are read in F0 and the hit is reported in F2, so an invalidation of
+  the way reported in F0 or F1 turns the report into a miss, and only one in
+  the F2 cycle is matched by the micro-op cache (case 6.8).
+* The flush keeps the restart block and its users, as the FTQ keeps its
+  entry. The models squash whole fetches.
+* A squash or commit takes effect in the RTL one cycle after it is
+  presented, so the user set copied at a last beat is the one after the
+  squash or commit of the cycle before (case 6.6 with that offset). The
+  entry written in that cycle is cleaned by the same late mask.

@@ -18,6 +18,8 @@ module gz_icache_tags #(
     input  logic [SetW-1:0]           read_set_i,
     output logic [Ways-1:0][TagW-1:0] read_tag_o,
     output logic [Ways-1:0]           read_valid_o,
+    output logic [Ways-1:0][TagW-1:0] read_next_tag_o,
+    output logic [Ways-1:0]           read_next_valid_o,
 
     input logic            touch_i,
     input logic [SetW-1:0] touch_set_i,
@@ -101,19 +103,22 @@ module gz_icache_tags #(
   // invalidation report. The way is cleared only if it is still valid then.
   logic             snoop_valid_q;
   set_t             snoop_set_q;
+  set_t             snoop_prev_set_q;
   logic  [Ways-1:0] snoop_match_q;
   logic  [Ways-1:0] snoop_accept_match;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snoop_valid_q <= 1'b0;
-      snoop_set_q   <= '0;
-      snoop_match_q <= '0;
+      snoop_valid_q    <= 1'b0;
+      snoop_set_q      <= '0;
+      snoop_prev_set_q <= '0;
+      snoop_match_q    <= '0;
     end else begin
       snoop_valid_q <= snoop_i;
       if (snoop_i) begin
-        snoop_set_q   <= snoop_line_i[SetW-1:0];
-        snoop_match_q <= snoop_accept_match;
+        snoop_set_q      <= snoop_line_i[SetW-1:0];
+        snoop_prev_set_q <= snoop_line_i[SetW-1:0] - 1'b1;
+        snoop_match_q    <= snoop_accept_match;
       end
     end
   end
@@ -127,19 +132,38 @@ module gz_icache_tags #(
   // A read in the cycle that clears a snooped way already sees it cleared,
   // as if the snoop had been matched when it was accepted.
   logic [Ways-1:0] snoop_clear;
+  logic [Ways-1:0] snoop_clear_next;
+
+  // The next line of the same page, for an instruction that crosses it. The
+  // next set's state is wired to the index of the set, so the read select
+  // carries no increment. The last set has no next line in its page.
+  logic [Ways-1:0] valid_next       [Sets];
+  tag_t            tag_next         [Sets] [Ways];
+
+  always_comb begin
+    for (int s = 0; s < int'(Sets); s++) begin
+      valid_next[s] = (s == int'(Sets) - 1) ? '0 : valid_q[(s+1)%int'(Sets)];
+      for (int w = 0; w < int'(Ways); w++) begin
+        tag_next[s][w] = tag_q[(s+1)%int'(Sets)][w];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_valid_o <= '0;
+      read_valid_o      <= '0;
+      read_next_valid_o <= '0;
     end else if (read_i) begin
-      read_valid_o <= valid_q[read_set_i] & ~snoop_clear;
+      read_valid_o      <= valid_q[read_set_i] & ~snoop_clear;
+      read_next_valid_o <= valid_next[read_set_i] & ~snoop_clear_next;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (read_i) begin
       for (int w = 0; w < int'(Ways); w++) begin
-        read_tag_o[w] <= tag_q[read_set_i][w];
+        read_tag_o[w]      <= tag_q[read_set_i][w];
+        read_next_tag_o[w] <= tag_next[read_set_i][w];
       end
     end
   end
@@ -179,6 +203,7 @@ module gz_icache_tags #(
   assign snoop_hit = snoop_valid_q && (snoop_match != '0);
   assign snoop_way = onehot_way(snoop_match);
   assign snoop_clear = (snoop_valid_q && snoop_set == read_set_i) ? snoop_match : '0;
+  assign snoop_clear_next = (snoop_valid_q && snoop_prev_set_q == read_set_i) ? snoop_match : '0;
 
   set_t            probe_set;
   logic [Ways-1:0] probe_valid;

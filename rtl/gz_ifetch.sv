@@ -16,6 +16,8 @@ module gz_ifetch #(
     parameter  type             snoop_t     = gz_pkg::gz_snoop_t,
     parameter  type             walk_req_t  = gz_pkg::gz_walk_req_t,
     parameter  type             walk_rsp_t  = gz_pkg::gz_walk_rsp_t,
+    parameter  type             restart_t   = gz_pkg::gz_restart_t,
+    parameter  type             info_t      = gz_pkg::gz_fetch_info_t,
     localparam int unsigned     SetW        = $clog2(Cfg.IcacheSets),
     localparam int unsigned     WayW        = $clog2(Cfg.IcacheWays)
 ) (
@@ -26,6 +28,10 @@ module gz_ifetch #(
     // verilator lint_on SYNCASYNCNET
 
     input logic                flush_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the position of the restart is needed
+    input restart_t            restart_i,
+    // verilator lint_on UNUSEDSIGNAL
     input kill_t               kill_i,
     input gz_pkg::gz_ftq_idx_t ftq_head_i,
 
@@ -34,11 +40,12 @@ module gz_ifetch #(
 
     output window_t window_o,
     input  logic    window_ready_i,
+    output info_t   fetch_info_o,
 
     input inval_t     inval_i,
     // verilator lint_off UNUSEDSIGNAL
-    // landing-pad enables, the policy and the predictor flushes belong to
-    // other units until deferred fill is built
+    // landing-pad enables, the other policy fields and the predictor flushes
+    // belong to other units
     input state_t     state_i,
     input policy_t    policy_i,
     input flush_req_t flush_req_i,
@@ -129,8 +136,10 @@ module gz_ifetch #(
   gz_vaddr_t          req_va;
   logic         [3:0] cand_first_half;
   logic         [3:0] cand_last_half;
+  logic               cand_uopc;
 
   assign cand_req = block_held ? block_q.req : fetch_req_i;
+  assign cand_uopc = cand_req.uopc_mode;
   assign cand_window = block_held ? block_q.window : fetch_req_i.start_pc[HalfBit];
   assign cand_cross = block_held && block_q.in_cross;
   assign cand_valid = rst_ni && (block_held || fetch_req_i.valid);
@@ -139,7 +148,8 @@ module gz_ifetch #(
   assign last_pos = (cand_req.end_offset == '1) ? '1 : cand_req.end_offset + 1'b1;
   assign cand_first = !cand_cross && cand_window == cand_req.start_pc[HalfBit];
   assign cand_last = !cand_cross && cand_window == last_pos[HalfOffW-1];
-  assign cand_final = cand_cross || (cand_last && !cand_req.crosses);
+  // a block for the micro-op cache is checked in one step, on its first line
+  assign cand_final = cand_uopc || cand_cross || (cand_last && !cand_req.crosses);
   assign cross_va = {block_q.req.start_pc[VaddrW-1:LineOffW] + 1'b1, LineOffW'(0)};
   assign held_va    = block_q.in_cross ? cross_va :
       {block_q.req.start_pc[VaddrW-1:LineOffW], block_q.window, HalfBit'(0)};
@@ -161,6 +171,7 @@ module gz_ifetch #(
   logic                 fill_req;
   logic                 redirect_first;
   logic                 credit_ok;
+  logic                 go;
   logic                 read;
   logic                 issue;
   logic                 f1_valid_q;
@@ -177,8 +188,10 @@ module gz_ifetch #(
   // the ready never wait for the lookup. A read that misses the ITLB is
   // wasted. Only the first window of a redirect block wins the data port
   // from a fill, and not while a walk is out, so fills go on during walks.
-  assign read = cand_valid && !inval_stall && credit_ok && (!fill_req || redirect_first);
-  assign issue = read && itlb_done;
+  // A block for the micro-op cache reads only the tags.
+  assign go = cand_valid && !inval_stall && credit_ok && (cand_uopc || !fill_req || redirect_first);
+  assign read = go && !cand_uopc;
+  assign issue = go && itlb_done;
 
   // One block waits behind the block register, so the ready is a flop.
   assign fetch_req_ready_o = rst_ni && (drop_all || !next_valid_q);
@@ -266,6 +279,7 @@ module gz_ifetch #(
   window_t            f1_window_q;
   logic    [PpnW-1:0] f1_ppn_q;
   logic    [SetW-1:0] f1_set_q;
+  logic               f1_uopc_q;
   window_t            f1_window;
 
   always_comb begin
@@ -295,6 +309,7 @@ module gz_ifetch #(
       f1_window_q <= '0;
       f1_ppn_q    <= '0;
       f1_set_q    <= '0;
+      f1_uopc_q   <= 1'b0;
     end else begin
       // loaded without the port grant, which waits on the snoop compare
       f1_valid_q <= issue && !cand_killed;
@@ -302,12 +317,18 @@ module gz_ifetch #(
         f1_window_q <= f1_window;
         f1_ppn_q    <= itlb_ppn;
         f1_set_q    <= cand_va[LineOffW+SetW-1:LineOffW];
+        f1_uopc_q   <= cand_uopc;
       end
     end
   end
 
   logic [      Ways-1:0][      TagW-1:0] tag_read;
   logic [      Ways-1:0]                 tag_valid;
+  logic [      Ways-1:0][      TagW-1:0] next_tag_read;
+  logic [      Ways-1:0]                 next_tag_valid;
+  logic [      Ways-1:0]                 next_hit_way;
+  logic                                  f1_next_hit;
+  logic [      WayW-1:0]                 f1_next_way;
   logic [      Ways-1:0][WindowBits-1:0] data_read;
   logic [      Ways-1:0]                 hit_way;
   logic                                  f1_hit;
@@ -315,57 +336,162 @@ module gz_ifetch #(
   logic [      WayW-1:0]                 f1_way;
 
   always_comb begin
-    f1_data = '0;
-    f1_way  = '0;
+    f1_data     = '0;
+    f1_way      = '0;
+    f1_next_way = '0;
     for (int w = 0; w < int'(Ways); w++) begin
-      hit_way[w] = tag_valid[w] && tag_read[w] == f1_ppn_q;
+      hit_way[w]      = tag_valid[w] && tag_read[w] == f1_ppn_q;
+      next_hit_way[w] = next_tag_valid[w] && next_tag_read[w] == f1_ppn_q;
       if (hit_way[w]) begin
         f1_data = f1_data | data_read[w];
         f1_way  = f1_way | WayW'(w);
       end
+      if (next_hit_way[w]) f1_next_way = f1_next_way | WayW'(w);
     end
   end
 
-  assign f1_hit = f1_window_q.fault == FaultNone && hit_way != '0;
+  assign f1_hit      = f1_window_q.fault == FaultNone && hit_way != '0;
+  assign f1_next_hit = f1_window_q.fault == FaultNone && next_hit_way != '0;
+
+  // A way invalidated after the tags were read still serves this window,
+  // whose lookup began first, but is not reported to the micro-op cache.
+  // Reports in the F0 and F1 cycles are caught here, and the one in the F2
+  // cycle is the receiver's to match.
+  logic            inval_q;
+  logic            inval_all_q;
+  logic [SetW-1:0] inval_set_q;
+  logic [WayW-1:0] inval_way_q;
+  logic            f1_stale;
+  logic            f1_next_stale;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inval_q     <= 1'b0;
+      inval_all_q <= 1'b0;
+      inval_set_q <= '0;
+      inval_way_q <= '0;
+    end else begin
+      inval_q     <= icache_inval_valid_o;
+      inval_all_q <= icache_inval_all_o;
+      inval_set_q <= icache_inval_set_o;
+      inval_way_q <= icache_inval_way_o;
+    end
+  end
+
+  function automatic logic names(input logic valid, input logic all, input logic [SetW-1:0] set,
+                                 input logic [WayW-1:0] way, input logic [SetW-1:0] read_set,
+                                 input logic [WayW-1:0] read_way);
+    return valid && (all || (set == read_set && way == read_way));
+  endfunction
+
+  assign f1_stale = names(
+      inval_q, inval_all_q, inval_set_q, inval_way_q, f1_set_q, f1_way
+  ) || names(
+      icache_inval_valid_o,
+      icache_inval_all_o,
+      icache_inval_set_o,
+      icache_inval_way_o,
+      f1_set_q,
+      f1_way
+  );
+  assign f1_next_stale = names(
+      inval_q, inval_all_q, inval_set_q, inval_way_q, f1_set_q + 1'b1, f1_next_way
+  ) || names(
+      icache_inval_valid_o,
+      icache_inval_all_o,
+      icache_inval_set_o,
+      icache_inval_way_o,
+      f1_set_q + 1'b1,
+      f1_next_way
+  );
+
+  // ===========================================================================
+  // F1: fill buffer
+  // ===========================================================================
+
+  // The buffer is searched with the tags, and a hit reads its RAM in F1 for
+  // the data in F2. A window served from it records its block as a user.
+  logic                     fill_hit;
+  logic    [WindowBits-1:0] fill_read_data;
+  logic                     f1_keep;
 
   // ===========================================================================
   // F2: hit or miss into the queue
   // ===========================================================================
 
-  window_t               f2_window_q;
-  logic                  f2_hit_q;
-  logic                  f2_miss_q;
-  logic    [L2LineW-1:0] f2_line_q;
-  logic    [   WayW-1:0] f2_way_q;
-  logic                  f1_keep;
-  logic                  push;
+  window_t                  f2_window_q;
+  logic                     f2_hit_q;
+  logic                     f2_miss_q;
+  logic    [   L2LineW-1:0] f2_line_q;
+  logic    [      WayW-1:0] f2_way_q;
+  logic                     f2_uopc_q;
+  logic                     f2_fill_q;
+  logic                     f2_next_hit_q;
+  logic    [      WayW-1:0] f2_next_way_q;
+  logic                     f2_report_hit_q;
+  logic                     f2_keep;
+  logic                     push;
+  window_t                  push_window;
 
   assign f1_keep = f1_valid_q && !drop_all && !killed(
       f1_window_q.ftq_idx, kill_part, ftq_head_i, kill_i.ftq_idx
   );
-  assign push = f2_valid_q && !drop_all && !killed(
+  assign f2_keep = f2_valid_q && !drop_all && !killed(
       f2_window_q.ftq_idx, kill_part, ftq_head_i, kill_i.ftq_idx
   );
+  assign push = f2_keep && !f2_uopc_q;
+
+  always_comb begin
+    push_window = f2_window_q;
+    if (f2_fill_q) push_window.data = fill_read_data;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      f2_valid_q  <= 1'b0;
-      f2_window_q <= '0;
-      f2_hit_q    <= 1'b0;
-      f2_miss_q   <= 1'b0;
-      f2_line_q   <= '0;
-      f2_way_q    <= '0;
+      f2_valid_q      <= 1'b0;
+      f2_window_q     <= '0;
+      f2_hit_q        <= 1'b0;
+      f2_miss_q       <= 1'b0;
+      f2_line_q       <= '0;
+      f2_way_q        <= '0;
+      f2_uopc_q       <= 1'b0;
+      f2_fill_q       <= 1'b0;
+      f2_next_hit_q   <= 1'b0;
+      f2_next_way_q   <= '0;
+      f2_report_hit_q <= 1'b0;
     end else begin
       f2_valid_q <= f1_keep;
       if (f1_valid_q) begin
         f2_window_q      <= f1_window_q;
         f2_window_q.data <= f1_hit ? f1_data : '0;
         f2_hit_q         <= f1_hit;
-        f2_miss_q        <= f1_window_q.fault == FaultNone && !f1_hit;
+        f2_miss_q        <= f1_window_q.fault == FaultNone && !f1_hit && !fill_hit;
         f2_line_q        <= {f1_ppn_q, f1_set_q};
         f2_way_q         <= f1_way;
+        f2_uopc_q        <= f1_uopc_q;
+        f2_fill_q        <= !f1_hit && fill_hit;
+        f2_next_hit_q    <= f1_next_hit && f1_set_q != '1 && !f1_next_stale;
+        f2_next_way_q    <= f1_next_way;
+        f2_report_hit_q  <= f1_hit && !f1_stale;
       end
     end
+  end
+
+  // ===========================================================================
+  // F2: report to the micro-op cache
+  // ===========================================================================
+
+  // one report a block, at F2 of its first window
+  always_comb begin
+    fetch_info_o             = '0;
+    fetch_info_o.valid       = f2_keep && f2_window_q.block_first;
+    fetch_info_o.ftq_idx     = f2_window_q.ftq_idx;
+    fetch_info_o.itlb_ok     = f2_window_q.fault == FaultNone;
+    fetch_info_o.hit         = f2_report_hit_q;
+    fetch_info_o.way         = f2_way_q;
+    fetch_info_o.next_hit    = f2_next_hit_q;
+    fetch_info_o.next_way    = f2_next_way_q;
+    fetch_info_o.fill_buffer = f2_fill_q;
   end
 
   // ===========================================================================
@@ -417,48 +543,176 @@ module gz_ifetch #(
   gz_icache_tags #(
       .Cfg(Cfg)
   ) u_tags (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .read_i         (cand_valid),
-      .read_set_i     (cand_va[LineOffW+SetW-1:LineOffW]),
-      .read_tag_o     (tag_read),
-      .read_valid_o   (tag_valid),
-      .touch_i        (f2_valid_q && f2_hit_q),
-      .touch_set_i    (f2_line_q[SetW-1:0]),
-      .touch_way_i    (f2_way_q),
-      .snoop_i        (snoop_take),
-      .snoop_line_i   (snoop_i.line),
-      .inval_all_i    (inval_all),
-      .probe_line_i   (probe_line),
-      .probe_hit_o    (probe_hit),
-      .probe_victim_o (probe_victim),
-      .prefetch_line_i(prefetch_line),
-      .prefetch_hit_o (prefetch_hit),
-      .snoop_busy_o   (snoop_busy),
-      .evict_i        (evict),
-      .evict_set_i    (evict_set),
-      .evict_way_i    (evict_way),
-      .install_i      (install),
-      .install_line_i (install_line),
-      .install_way_i  (install_way),
-      .inval_valid_o  (icache_inval_valid_o),
-      .inval_all_o    (icache_inval_all_o),
-      .inval_set_o    (icache_inval_set_o),
-      .inval_way_o    (icache_inval_way_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .read_i           (cand_valid),
+      .read_set_i       (cand_va[LineOffW+SetW-1:LineOffW]),
+      .read_tag_o       (tag_read),
+      .read_valid_o     (tag_valid),
+      .read_next_tag_o  (next_tag_read),
+      .read_next_valid_o(next_tag_valid),
+      .touch_i          (f2_valid_q && f2_hit_q),
+      .touch_set_i      (f2_line_q[SetW-1:0]),
+      .touch_way_i      (f2_way_q),
+      .snoop_i          (snoop_take),
+      .snoop_line_i     (snoop_i.line),
+      .inval_all_i      (inval_all),
+      .probe_line_i     (probe_line),
+      .probe_hit_o      (probe_hit),
+      .probe_victim_o   (probe_victim),
+      .prefetch_line_i  (prefetch_line),
+      .prefetch_hit_o   (prefetch_hit),
+      .snoop_busy_o     (snoop_busy),
+      .evict_i          (evict),
+      .evict_set_i      (evict_set),
+      .evict_way_i      (evict_way),
+      .install_i        (install),
+      .install_line_i   (install_line),
+      .install_way_i    (install_way),
+      .inval_valid_o    (icache_inval_valid_o),
+      .inval_all_o      (icache_inval_all_o),
+      .inval_set_o      (icache_inval_set_o),
+      .inval_way_o      (icache_inval_way_o)
   );
+
+  // ===========================================================================
+  // Users of fetched lines
+  // ===========================================================================
+
+  // A block leaves the user sets when it is squashed or when the head passes
+  // it. A flush and a decode correction keep their own block, which stays in
+  // the FTQ, and a predictor kill drops its block as well. Both masks are
+  // registered and applied one cycle late, which keeps the age compares of
+  // the inputs off the user sets. A user added in that cycle is newer than
+  // the mask and is kept.
+  localparam int unsigned Blocks = Cfg.FtqEntries;
+
+  logic        [Blocks-1:0] squash;
+  logic        [Blocks-1:0] commit;
+  logic        [Blocks-1:0] squash_q;
+  logic        [Blocks-1:0] commit_q;
+  logic        [Blocks-1:0] drop_users;
+  gz_ftq_idx_t              head_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q   <= '0;
+      squash_q <= '0;
+      commit_q <= '0;
+    end else begin
+      head_q   <= ftq_head_i;
+      squash_q <= squash;
+      commit_q <= commit;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < int'(Blocks); b++) begin
+      gz_ftq_idx_t block;
+      block     = gz_ftq_idx_t'(b);
+      squash[b] = 1'b0;
+      if (flush_i) begin
+        squash[b] = !restart_i.valid || (block != restart_i.pos.ftq_idx && gz_ftq_at_or_after(
+                                         block, restart_i.pos.ftq_idx, ftq_head_i));
+      end
+      if (kill_i.valid && gz_ftq_at_or_after(
+              block, kill_i.ftq_idx, ftq_head_i
+          ) && !(kill_i.all && block == kill_i.ftq_idx)) begin
+        squash[b] = 1'b1;
+      end
+      commit[b] = !gz_ftq_at_or_after(block, ftq_head_i, head_q);
+    end
+  end
+
+  assign drop_users = squash_q | commit_q;
+
+  // ===========================================================================
+  // Fill buffer
+  // ===========================================================================
+
+  logic                               move_valid;
+  logic [L2LineW-1:0]                 move_line;
+  logic [ Blocks-1:0]                 move_users;
+  logic                               move_commit;
+  logic [        1:0][WindowBits-1:0] move_data;
+  logic                               move_close;
+  logic                               move_done;
+  logic                               stage_valid;
+  logic [L2LineW-1:0]                 stage_line;
+  logic [        1:0][WindowBits-1:0] stage_data;
+  logic                               stage_kill;
+  logic                               stage_done;
+  // verilator lint_off UNUSEDSIGNAL
+  // probes read by the testbench only
+  logic                               fill_buffer_write_valid;
+  logic [L2LineW-1:0]                 fill_buffer_write_line;
+  // verilator lint_on UNUSEDSIGNAL
+
+  gz_fill_buffer #(
+      .Cfg(Cfg)
+  ) u_fill (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .lookup_i     (f1_valid_q && f1_window_q.fault == FaultNone),
+      .lookup_read_i(!f1_uopc_q),
+      .lookup_line_i({f1_ppn_q, f1_set_q}),
+      .lookup_half_i(f1_window_q.pc[HalfBit]),
+      .lookup_add_i (f1_keep && !f1_uopc_q && !f1_hit),
+      .lookup_user_i(f1_window_q.ftq_idx),
+      .lookup_hit_o (fill_hit),
+      .read_data_o  (fill_read_data),
+      .drop_users_i (drop_users),
+      .commit_i     (commit_q),
+      .snoop_i      (snoop_take),
+      .snoop_line_i (snoop_i.line),
+      .clear_i      (inval_all || flush_req_i.domain_switch),
+      .move_valid_i (move_valid),
+      .move_line_i  (move_line),
+      .move_users_i (move_users),
+      .move_commit_i(move_commit),
+      .move_data_i  (move_data),
+      .move_close_i (move_close),
+      .move_done_o  (move_done),
+      .write_valid_o(fill_buffer_write_valid),
+      .write_line_o (fill_buffer_write_line),
+      .stage_valid_o(stage_valid),
+      .stage_line_o (stage_line),
+      .stage_data_o (stage_data),
+      .stage_kill_o (stage_kill),
+      .stage_done_i (stage_done)
+  );
+
+  // ===========================================================================
+  // Testbench probes
+  // ===========================================================================
+
+  // verilator lint_off UNUSEDSIGNAL
+  // probes read by the testbench only
+  logic               icache_install_valid;
+  logic [   SetW-1:0] icache_install_set;
+  logic [   WayW-1:0] icache_install_way;
+  logic [L2LineW-1:0] icache_install_line;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign icache_install_valid = install;
+  assign icache_install_set   = install_line[SetW-1:0];
+  assign icache_install_way   = install_way;
+  assign icache_install_line  = install_line;
 
   // ===========================================================================
   // Miss entries and window queue
   // ===========================================================================
 
-  logic                  lookup;
-  logic [   L2LineW-1:0] lookup_line;
-  logic                  lookup_half;
-  logic                  lookup_done;
-  logic [       IdW-1:0] lookup_id;
-  logic                  lookup_ready;
-  logic                  lookup_error;
-  logic [WindowBits-1:0] lookup_data;
+  logic                         lookup;
+  logic        [   L2LineW-1:0] lookup_line;
+  logic                         lookup_half;
+  gz_ftq_idx_t                  lookup_user;
+  logic                         lookup_done;
+  logic        [       IdW-1:0] lookup_id;
+  logic                         lookup_ready;
+  logic                         lookup_found;
+  logic                         lookup_error;
+  logic        [WindowBits-1:0] lookup_data;
 
   gz_imiss #(
       .Cfg     (Cfg),
@@ -470,9 +724,14 @@ module gz_ifetch #(
       .lookup_i       (lookup),
       .lookup_line_i  (lookup_line),
       .lookup_half_i  (lookup_half),
+      .lookup_user_i  (lookup_user),
+      .deferred_i     (policy_i.deferred_fill),
+      .drop_users_i   (drop_users),
+      .commit_i       (commit_q),
       .lookup_done_o  (lookup_done),
       .lookup_id_o    (lookup_id),
       .lookup_ready_o (lookup_ready),
+      .lookup_found_o (lookup_found),
       .lookup_error_o (lookup_error),
       .lookup_data_o  (lookup_data),
       .snoop_i        (snoop_take),
@@ -498,7 +757,19 @@ module gz_ifetch #(
       .evict_way_o    (evict_way),
       .install_o      (install),
       .install_line_o (install_line),
-      .install_way_o  (install_way)
+      .install_way_o  (install_way),
+      .move_valid_o   (move_valid),
+      .move_line_o    (move_line),
+      .move_users_o   (move_users),
+      .move_commit_o  (move_commit),
+      .move_data_o    (move_data),
+      .move_close_o   (move_close),
+      .move_done_i    (move_done),
+      .stage_valid_i  (stage_valid),
+      .stage_line_i   (stage_line),
+      .stage_data_i   (stage_data),
+      .stage_kill_i   (stage_kill),
+      .stage_done_o   (stage_done)
   );
 
   gz_ifetch_queue #(
@@ -512,18 +783,20 @@ module gz_ifetch #(
       .kill_i        (kill_part),
       .kill_idx_i    (kill_i.ftq_idx),
       .ftq_head_i    (ftq_head_i),
-      .push_valid_i  (f2_valid_q),
+      .push_valid_i  (f2_valid_q && !f2_uopc_q),
       .push_i        (push),
-      .push_window_i (f2_window_q),
+      .push_window_i (push_window),
       .push_miss_i   (f2_miss_q),
       .push_line_i   (f2_line_q),
       .count_o       (queue_count),
       .lookup_o      (lookup),
       .lookup_line_o (lookup_line),
       .lookup_half_o (lookup_half),
+      .lookup_user_o (lookup_user),
       .lookup_done_i (lookup_done),
       .lookup_id_i   (lookup_id),
       .lookup_ready_i(lookup_ready),
+      .lookup_found_i(lookup_found),
       .lookup_error_i(lookup_error),
       .lookup_data_i (lookup_data),
       .l2_rsp_i      (l2_rsp_i),

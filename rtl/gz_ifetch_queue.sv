@@ -29,14 +29,16 @@ module gz_ifetch_queue #(
     input  logic    [ LineW-1:0] push_line_i,
     output logic    [CountW-1:0] count_o,
 
-    output logic             lookup_o,
-    output logic [LineW-1:0] lookup_line_o,
-    output logic             lookup_half_o,
-    input  logic             lookup_done_i,
-    input  logic [  IdW-1:0] lookup_id_i,
-    input  logic             lookup_ready_i,
-    input  logic             lookup_error_i,
-    input  logic [DataW-1:0] lookup_data_i,
+    output logic                            lookup_o,
+    output logic                [LineW-1:0] lookup_line_o,
+    output logic                            lookup_half_o,
+    output gz_pkg::gz_ftq_idx_t             lookup_user_o,
+    input  logic                            lookup_done_i,
+    input  logic                [  IdW-1:0] lookup_id_i,
+    input  logic                            lookup_ready_i,
+    input  logic                            lookup_found_i,
+    input  logic                            lookup_error_i,
+    input  logic                [DataW-1:0] lookup_data_i,
 
     input l2_rsp_t l2_rsp_i,
 
@@ -133,6 +135,7 @@ module gz_ifetch_queue #(
   assign lookup_o      = pick_valid_q && !clear_i && !kill_i;
   assign lookup_line_o = line_q[pick_q];
   assign lookup_half_o = window_q[pick_q].pc[HalfBit];
+  assign lookup_user_o = window_q[pick_q].ftq_idx;
   assign resolved      = lookup_o && lookup_done_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -275,7 +278,10 @@ module gz_ifetch_queue #(
         window_q[i].fault <= l2_rsp_i.error ? FaultAccess : FaultNone;
       end
     end
-    if (resolved && lookup_ready_i) begin
+    // The data is taken whenever the pick finds it, without the kill. A
+    // killed pick is dropped, and a surviving one takes it again when it
+    // resolves, so the kill compare stays off the data enables.
+    if (pick_valid_q && lookup_found_i) begin
       window_q[pick_q].data  <= lookup_data_i;
       window_q[pick_q].fault <= lookup_error_i ? FaultAccess : FaultNone;
     end

@@ -12,19 +12,25 @@ module gz_imiss #(
     localparam int unsigned     SetW     = $clog2(Sets),
     localparam int unsigned     WayW     = $clog2(Cfg.IcacheWays),
     localparam int unsigned     LineW    = gz_pkg::L2LineW,
-    localparam int unsigned     DataW    = gz_pkg::WindowBits
+    localparam int unsigned     DataW    = gz_pkg::WindowBits,
+    localparam int unsigned     Blocks   = Cfg.FtqEntries
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic             lookup_i,
-    input  logic [LineW-1:0] lookup_line_i,
-    input  logic             lookup_half_i,
-    output logic             lookup_done_o,
-    output logic [  IdW-1:0] lookup_id_o,
-    output logic             lookup_ready_o,
-    output logic             lookup_error_o,
-    output logic [DataW-1:0] lookup_data_o,
+    input  logic                             lookup_i,
+    input  logic                [ LineW-1:0] lookup_line_i,
+    input  logic                             lookup_half_i,
+    input  gz_pkg::gz_ftq_idx_t              lookup_user_i,
+    input  logic                             deferred_i,
+    input  logic                [Blocks-1:0] drop_users_i,
+    input  logic                [Blocks-1:0] commit_i,
+    output logic                             lookup_done_o,
+    output logic                [   IdW-1:0] lookup_id_o,
+    output logic                             lookup_ready_o,
+    output logic                             lookup_found_o,
+    output logic                             lookup_error_o,
+    output logic                [ DataW-1:0] lookup_data_o,
 
     input logic             snoop_i,
     input logic [LineW-1:0] snoop_line_i,
@@ -53,7 +59,21 @@ module gz_imiss #(
     output logic [ WayW-1:0] evict_way_o,
     output logic             install_o,
     output logic [LineW-1:0] install_line_o,
-    output logic [ WayW-1:0] install_way_o
+    output logic [ WayW-1:0] install_way_o,
+
+    output logic                         move_valid_o,
+    output logic [ LineW-1:0]            move_line_o,
+    output logic [Blocks-1:0]            move_users_o,
+    output logic                         move_commit_o,
+    output logic [       1:0][DataW-1:0] move_data_o,
+    output logic                         move_close_o,
+    input  logic                         move_done_i,
+
+    input  logic                        stage_valid_i,
+    input  logic [LineW-1:0]            stage_line_i,
+    input  logic [      1:0][DataW-1:0] stage_data_i,
+    input  logic                        stage_kill_i,
+    output logic                        stage_done_o
 );
 
   localparam int unsigned Halves = 2;
@@ -76,6 +96,9 @@ module gz_imiss #(
   logic  [Misses-1:0][Halves-1:0]            error_q;
   line_t [Misses-1:0]                        line_q;
   logic  [Misses-1:0][Halves-1:0][DataW-1:0] data_q;
+  logic  [Misses-1:0]                        deferred_q;
+  logic  [Misses-1:0][Blocks-1:0]            users_q;
+  logic  [Misses-1:0]                        committed_q;
 
   logic  [Misses-1:0]                        closing;
   logic  [Misses-1:0]                        open_match;
@@ -127,20 +150,23 @@ module gz_imiss #(
   assign rsp_now       = l2_rsp_i.valid && l2_rsp_i.id == join_id && l2_rsp_i.beat == lookup_half_i;
 
   always_comb begin
-    lookup_ready_o = 1'b0;
+    lookup_found_o = 1'b0;
     lookup_error_o = 1'b0;
     lookup_data_o  = data_q[join_id][lookup_half_i];
-    if (joined) begin
+    if (open_match != '0) begin
       if (arrived_q[join_id][lookup_half_i]) begin
-        lookup_ready_o = 1'b1;
+        lookup_found_o = 1'b1;
         lookup_error_o = error_q[join_id][lookup_half_i];
       end else if (rsp_now) begin
-        lookup_ready_o = 1'b1;
+        lookup_found_o = 1'b1;
         lookup_error_o = l2_rsp_i.error;
         lookup_data_o  = l2_rsp_i.data;
       end
     end
   end
+
+  // the data is offered without the lookup valid, which waits on the kill
+  assign lookup_ready_o = joined && lookup_found_o;
 
   // ===========================================================================
   // Next-line prefetch
@@ -224,6 +250,11 @@ module gz_imiss #(
 
   install_state_e              install_state_q;
   id_t                         install_id_q;
+  logic                        install_stage_q;
+  logic                        install_entry;
+  logic                        stage_ok;
+  logic                        start_stage_q;
+  logic                        probe_stage_q;
   logic           [  WayW-1:0] install_way_q;
   logic                        installing;
   logic           [Misses-1:0] complete;
@@ -237,12 +268,17 @@ module gz_imiss #(
   logic                        install_done;
   logic           [Misses-1:0] release_entry;
 
-  assign installing = install_state_q != InstallIdle;
+  assign installing    = install_state_q != InstallIdle;
+  assign install_entry = installing && !install_stage_q;
+  assign stage_ok      = stage_valid_i && !(installing && install_stage_q);
 
+  // A staged fill-buffer line goes ahead of the miss entries. Its start does
+  // not wait on a snoop of the same cycle, which keeps the snoop input off
+  // the invalidation report. That snoop aborts the writes instead.
   always_comb begin
     for (int i = 0; i < int'(Misses); i++) begin
       complete[i] = valid_q[i] && arrived_q[i] == '1 && !closed_q[i] && error_q[i] == '0 &&
-          !(installing && install_id_q == id_t'(i));
+          !deferred_q[i] && !(install_entry && install_id_q == id_t'(i));
     end
     start_next = '0;
     for (int i = int'(Misses) - 1; i >= 0; i--) begin
@@ -250,64 +286,84 @@ module gz_imiss #(
     end
   end
 
-  // The entry to install and its probe of the tags are registered a cycle
-  // ahead, so the eviction and its report start from flops. A probe taken
-  // in a cycle that set or cleared a valid bit is not used.
+  // The entry to install is picked one cycle, probes the tags the next and
+  // starts the third, so the eviction and its report come from flops. The
+  // pick is registered ahead of the probe to keep the install-state compare
+  // and the priority pick off the tag compare. A probe taken in a cycle that
+  // set or cleared a valid bit is not used.
+  id_t             probe_id_q;
   logic            probe_hit_q;
   logic [WayW-1:0] probe_victim_q;
   logic            probe_fresh_q;
 
-  assign probe_line_o = line_q[start_next];
+  assign probe_line_o = start_stage_q ? stage_line_i : line_q[start_id_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      start_stage_q  <= 1'b0;
+      probe_stage_q  <= 1'b0;
       start_id_q     <= '0;
+      probe_id_q     <= '0;
       probe_hit_q    <= 1'b0;
       probe_victim_q <= '0;
       probe_fresh_q  <= 1'b0;
     end else begin
+      start_stage_q  <= stage_ok;
+      probe_stage_q  <= start_stage_q;
       start_id_q     <= start_next;
+      probe_id_q     <= start_id_q;
       probe_hit_q    <= probe_hit_i;
       probe_victim_q <= probe_victim_i;
-      probe_fresh_q  <= !install_done && !report_busy_i && !close_all_i;
+      probe_fresh_q  <= !install_done && !start_evict && !report_busy_i && !close_all_i;
     end
   end
 
   // A snoop being matched owns the report. A close in the eviction cycle
   // aborts the writes that follow.
-  assign start_ready     = !installing && complete[start_id_q] && probe_fresh_q && !report_busy_i;
+  logic  [SetW-1:0] probe_source_set;
+  line_t            install_source_line;
+
+  assign probe_source_set = probe_stage_q ? stage_line_i[SetW-1:0] : line_q[probe_id_q][SetW-1:0];
+  assign install_source_line = install_stage_q ? stage_line_i : line_q[install_id_q];
+
+  assign start_ready = !installing && probe_fresh_q && !report_busy_i &&
+      (probe_stage_q ? stage_ok : complete[probe_id_q]);
   assign start_duplicate = start_ready && probe_hit_q;
-  assign start_evict     = start_ready && !probe_hit_q;
-  assign install_abort   = installing && (closed_q[install_id_q] || closing[install_id_q]);
-  assign write_done      = fill_req_o && fill_grant_i;
-  assign install_done    = write_done && install_state_q == InstallHigh;
+  assign start_evict = start_ready && !probe_hit_q;
+  assign install_abort = installing && (install_stage_q ? !stage_valid_i || stage_kill_i :
+      closed_q[install_id_q] || closing[install_id_q]);
+  assign write_done = fill_req_o && fill_grant_i;
+  assign install_done = write_done && install_state_q == InstallHigh;
+  assign stage_done_o = (start_duplicate && probe_stage_q) || (install_done && install_stage_q);
 
   always_comb begin
     fill_req_o  = installing && !install_abort;
-    fill_set_o  = line_q[install_id_q][SetW-1:0];
+    fill_set_o  = install_source_line[SetW-1:0];
     fill_half_o = install_state_q == InstallHigh;
     fill_way_o  = install_way_q;
-    fill_data_o = data_q[install_id_q][fill_half_o];
+    fill_data_o = install_stage_q ? stage_data_i[fill_half_o] : data_q[install_id_q][fill_half_o];
   end
 
   assign evict_o        = start_evict;
-  assign evict_set_o    = line_q[start_id_q][SetW-1:0];
+  assign evict_set_o    = probe_source_set;
   assign evict_way_o    = probe_victim_q;
   assign install_o      = install_done;
-  assign install_line_o = line_q[install_id_q];
+  assign install_line_o = install_source_line;
   assign install_way_o  = install_way_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       install_state_q <= InstallIdle;
       install_id_q    <= '0;
+      install_stage_q <= 1'b0;
       install_way_q   <= '0;
     end else begin
       unique case (install_state_q)
         InstallIdle: begin
           if (start_evict) begin
             install_state_q <= InstallLow;
-            install_id_q    <= start_id_q;
+            install_id_q    <= probe_id_q;
+            install_stage_q <= probe_stage_q;
             install_way_q   <= probe_victim_q;
           end
         end
@@ -324,6 +380,59 @@ module gz_imiss #(
   end
 
   // ===========================================================================
+  // Move into the fill buffer
+  // ===========================================================================
+
+  // An entry allocated with deferred fill hands its line to the fill buffer
+  // instead of the cache, with the blocks that used it. A committing user
+  // leaves the set at once, because its FTQ index can be reused before the
+  // line returns, and marks the line for the cache instead. A line whose
+  // users were all squashed is dropped. The move and the drop take the users
+  // without a lookup of the same cycle, which keeps the lookup compare off
+  // the fill buffer. Such a late user was served from the line buffer, and
+  // only misses the install.
+  logic                          move_active_q;
+  id_t                           move_id_q;
+  logic [Misses-1:0]             movable;
+  logic [Misses-1:0]             unused_line;
+  logic [Misses-1:0][Blocks-1:0] users_kept;
+  logic [Misses-1:0][Blocks-1:0] users_d;
+  logic [Misses-1:0]             committed_d;
+
+  always_comb begin
+    for (int i = 0; i < int'(Misses); i++) begin
+      users_kept[i] = users_q[i] & ~drop_users_i;
+      users_d[i]    = users_kept[i];
+      if (lookup_done_o && lookup_id_o == id_t'(i)) users_d[i][lookup_user_i] = 1'b1;
+      committed_d[i] = committed_q[i] || (users_q[i] & commit_i) != '0;
+      movable[i] = valid_q[i] && deferred_q[i] && arrived_q[i] == '1 && !closed_q[i] &&
+          error_q[i] == '0 && !(move_active_q && move_id_q == id_t'(i));
+      unused_line[i] = movable[i] && users_kept[i] == '0 && !committed_d[i];
+    end
+  end
+
+  assign move_valid_o  = move_active_q;
+  assign move_line_o   = line_q[move_id_q];
+  assign move_users_o  = users_kept[move_id_q];
+  assign move_commit_o = committed_d[move_id_q];
+  assign move_data_o   = data_q[move_id_q];
+  assign move_close_o  = closed_q[move_id_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      move_active_q <= 1'b0;
+      move_id_q     <= '0;
+    end else if (move_active_q) begin
+      if (move_done_i) move_active_q <= 1'b0;
+    end else if ((movable & ~unused_line) != '0) begin
+      move_active_q <= 1'b1;
+      for (int i = int'(Misses) - 1; i >= 0; i--) begin
+        if (movable[i] && !unused_line[i]) move_id_q <= id_t'(i);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Entry updates
   // ===========================================================================
 
@@ -331,8 +440,9 @@ module gz_imiss #(
     for (int i = 0; i < int'(Misses); i++) begin
       release_entry[i] = 1'b0;
     end
-    if (start_duplicate) release_entry[start_id_q] = 1'b1;
-    if (install_done || install_abort) release_entry[install_id_q] = 1'b1;
+    if (start_duplicate && !probe_stage_q) release_entry[probe_id_q] = 1'b1;
+    if ((install_done || install_abort) && !install_stage_q) release_entry[install_id_q] = 1'b1;
+    if (move_active_q && move_done_i) release_entry[move_id_q] = 1'b1;
   end
 
   logic [Misses-1:0][Halves-1:0] arrived_d;
@@ -350,44 +460,56 @@ module gz_imiss #(
         arrived_d[i][l2_rsp_i.beat] = 1'b1;
         error_d[i][l2_rsp_i.beat]   = l2_rsp_i.error;
       end
-      leave[i] = release_entry[i] ||
+      leave[i] = release_entry[i] || unused_line[i] ||
           (valid_q[i] && arrived_d[i] == '1 && (closed_d[i] || error_d[i] != '0) &&
-           !(installing && install_id_q == id_t'(i)));
+           !(install_entry && install_id_q == id_t'(i)) &&
+           !(move_active_q && move_id_q == id_t'(i)));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q    <= '0;
-      sent_q     <= '0;
-      closed_q   <= '0;
-      prefetch_q <= '0;
-      arrived_q  <= '0;
-      error_q    <= '0;
-      line_q     <= '0;
+      valid_q     <= '0;
+      sent_q      <= '0;
+      closed_q    <= '0;
+      prefetch_q  <= '0;
+      arrived_q   <= '0;
+      error_q     <= '0;
+      line_q      <= '0;
+      deferred_q  <= '0;
+      users_q     <= '0;
+      committed_q <= '0;
     end else begin
-      arrived_q <= arrived_d;
-      error_q   <= error_d;
-      closed_q  <= closed_d;
-      valid_q   <= valid_q & ~leave;
+      users_q     <= users_d;
+      committed_q <= committed_d;
+      arrived_q   <= arrived_d;
+      error_q     <= error_d;
+      closed_q    <= closed_d;
+      valid_q     <= valid_q & ~leave;
       if (send) sent_q[send_id] <= 1'b1;
 
       if (allocate) begin
-        valid_q[free_id]    <= 1'b1;
-        sent_q[free_id]     <= 1'b0;
-        closed_q[free_id]   <= close_all_i || (snoop_i && snoop_line_i == lookup_line_i);
-        prefetch_q[free_id] <= 1'b0;
-        arrived_q[free_id]  <= '0;
-        error_q[free_id]    <= '0;
-        line_q[free_id]     <= lookup_line_i;
+        valid_q[free_id]     <= 1'b1;
+        sent_q[free_id]      <= 1'b0;
+        closed_q[free_id]    <= close_all_i || (snoop_i && snoop_line_i == lookup_line_i);
+        prefetch_q[free_id]  <= 1'b0;
+        arrived_q[free_id]   <= '0;
+        error_q[free_id]     <= '0;
+        line_q[free_id]      <= lookup_line_i;
+        deferred_q[free_id]  <= deferred_i;
+        users_q[free_id]     <= Blocks'(1) << lookup_user_i;
+        committed_q[free_id] <= 1'b0;
       end else if (prefetch_alloc) begin
-        valid_q[free_id]    <= 1'b1;
-        sent_q[free_id]     <= 1'b0;
-        closed_q[free_id]   <= 1'b0;
-        prefetch_q[free_id] <= 1'b1;
-        arrived_q[free_id]  <= '0;
-        error_q[free_id]    <= '0;
-        line_q[free_id]     <= prefetch_line_q;
+        valid_q[free_id]     <= 1'b1;
+        sent_q[free_id]      <= 1'b0;
+        closed_q[free_id]    <= 1'b0;
+        prefetch_q[free_id]  <= 1'b1;
+        arrived_q[free_id]   <= '0;
+        error_q[free_id]     <= '0;
+        line_q[free_id]      <= prefetch_line_q;
+        deferred_q[free_id]  <= deferred_i;
+        users_q[free_id]     <= '0;
+        committed_q[free_id] <= 1'b0;
       end
     end
   end
@@ -433,13 +555,13 @@ module gz_imiss #(
 
   a_no_install_closed_or_errored :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      install_o |-> !closed_q[install_id_q] && !closing[install_id_q] &&
+      install_o && !install_stage_q |-> !closed_q[install_id_q] && !closing[install_id_q] &&
       error_q[install_id_q] == '0 && arrived_q[install_id_q] == '1)
   else $error("gz_imiss: closed or errored line installed");
 
   a_no_install_prefetch_error :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      start_evict |-> error_q[start_id_q] == '0 && !closed_q[start_id_q])
+      start_evict && !probe_stage_q |-> error_q[probe_id_q] == '0 && !closed_q[probe_id_q])
   else $error("gz_imiss: install started for a closed or errored line");
 `endif
 

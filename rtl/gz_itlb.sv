@@ -263,9 +263,22 @@ module gz_itlb #(
   idx_t               victim;
   idx_t               round_robin_q;
   logic [Entries-1:0] flush_mask;
+  logic [Entries-1:0] overlap;
   logic               fill;
 
   assign fill = rsp_keep && walk_rsp_i.fault == FaultNone && leaf_ok;
+
+  // A fill removes every entry that a lookup could match together with the
+  // new one, so the hit select never merges two entries. Stale entries can
+  // overlap when the tables change without sfence.vma.
+  always_comb begin
+    for (int i = 0; i < int'(Entries); i++) begin
+      overlap[i] = valid_q[i] && (pte[5] || entry_q[i].global_page ||
+          entry_q[i].asid == walk_asid_q) &&
+          ((entry_q[i].vpn ^ walk_vpn_q) & ~(low_mask(entry_q[i].level) | low_mask(leaf_level))) ==
+          '0;
+    end
+  end
 
   always_comb begin
     victim = round_robin_q;
@@ -296,7 +309,7 @@ module gz_itlb #(
       valid_q       <= '0;
       round_robin_q <= '0;
     end else begin
-      valid_q <= valid_q & ~flush_mask;
+      valid_q <= valid_q & ~flush_mask & ~(fill ? overlap : '0);
       if (fill) begin
         valid_q[victim] <= 1'b1;
         if (valid_q == '1) begin

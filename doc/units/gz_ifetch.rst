@@ -18,7 +18,15 @@ after its walk. F1 compares the eight tags with the physical page number and
 selects the hit way. F2 writes the window into the window queue, whose head
 drives the aligner. A hit therefore reaches the aligner three cycles after the
 block was presented. A miss waits in the queue for its line while younger
-windows go on being read.
+windows go on being read. With deferred fill on, a returned line goes into the
+fill buffer, which F1 searches together with the tags, and is written into the
+cache only when a block that used it commits.
+
+At F2 of the first window of every block the unit reports the block's
+translation and tag result to the micro-op cache on ``fetch_info_o``. A block
+fetched with ``uopc_mode`` set is only translated and its tags checked. It
+takes one cycle in F0, reads no data, sends no miss request and gives the
+aligner no window.
 
 F0 holds the block being split in the block register and one more accepted
 block behind it, so ``fetch_req_ready_o`` comes from a flop. The block
@@ -36,8 +44,9 @@ The unit is made of the modules listed in the following table.
      - Contents
    * - ``gz_ifetch``
      - block register, waiting block and window select (F0), tag compare and
-       way select (F1), F2 register, port arbitration, flush and kill
-       handling
+       way select (F1), F2 register and the micro-op cache report, port
+       arbitration, flush and kill handling, the squash and commit masks of
+       the user sets
    * - ``gz_itlb``
      - 48-entry ITLB in flops, permission checks, walker port, sfence.vma
    * - ``gz_icache_tags``
@@ -46,8 +55,13 @@ The unit is made of the modules listed in the following table.
    * - ``gz_icache_data``
      - sixteen 64x256 single-port RAMs, two a way
    * - ``gz_imiss``
-     - eight miss entries with their line buffers, L2 requests, next-line
-       prefetch and the three-step line install
+     - eight miss entries with their line buffers and user sets, L2 requests,
+       next-line prefetch, the move into the fill buffer and the three-step
+       line install
+   * - ``gz_fill_buffer``
+     - 16-line deferred fill buffer, one 64x256 single-port RAM with line
+       addresses, user sets and valid bits in flops, the staging and ready
+       registers for commit writes
    * - ``gz_ifetch_queue``
      - 16-entry in-order window queue with valid bits and a registered tail,
        registered miss lookup pick, beat capture
@@ -74,6 +88,10 @@ the configuration ``Cfg`` and every port struct as a type parameter.
      - in
      - logic
      - back-end redirect, drops every window in flight
+   * - ``restart_i``
+     - in
+     - ``gz_restart_t``
+     - position of the back-end redirect, in the cycle of ``flush_i``
    * - ``kill_i``
      - in
      - ``gz_kill_t``
@@ -90,6 +108,10 @@ the configuration ``Cfg`` and every port struct as a type parameter.
      - out, in
      - ``gz_window_t``
      - one 32-byte window to the aligner
+   * - ``fetch_info_o``
+     - out
+     - ``gz_fetch_info_t``
+     - translation and tag result of each block, at F2 of its first window
    * - ``inval_i``
      - in
      - ``gz_inval_t``
@@ -101,7 +123,7 @@ the configuration ``Cfg`` and every port struct as a type parameter.
    * - ``policy_i``
      - in
      - ``gz_policy_t``
-     - not used until deferred fill is built
+     - ``deferred_fill``, sampled at each miss allocation
    * - ``flush_req_i``
      - in
      - ``gz_flush_req_t``
@@ -204,7 +226,12 @@ gives a page fault unless V, X and A are set, the encoding is not W without R,
 bits 63:54 are zero, the user bit matches the privilege, the level exists in
 the walk's mode and a superpage is aligned. Only a leaf that passes every check
 is written into the ITLB, into the lowest free entry or else the entry under a
-round-robin pointer. A failed walk is kept for the block that asked for it and
+round-robin pointer. The same write removes every entry whose page overlaps
+the new one and that a lookup could match together with it (either entry is
+global, or both have one ASID). Such entries are left behind when the tables
+change without sfence.vma, for example a superpage laid over a cached 4 KiB
+page. A lookup therefore matches at most one entry, and the hit entry is taken
+with an AND-OR select. A failed walk is kept for the block that asked for it and
 is dropped when a new block is accepted, on a flush or kill of that block and
 on any ITLB flush, so faults are never cached.
 
@@ -268,6 +295,41 @@ still valid then. A read in that next cycle already sees the way cleared. An
 install does not start its eviction in a cycle that reports a snoop. An
 eviction in the cycle of a fence.i or sfence.vma is covered by the ``all``
 report, and its install is abandoned.
+
+Each read also fetches the tags and valid bits of the next set, and F1
+compares them with the same physical page. They give the next line of a
+block's line when that line lies in the same page (set 63 has none).
+
+The report on ``fetch_info_o`` is made at F2 of the first window of every
+block, and of the single step of a block with ``uopc_mode`` set, in block
+order. It is not made for a window dropped by a flush or kill in its F2
+cycle. Its fields are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Meaning
+   * - ``itlb_ok``
+     - the window translated without a fault
+   * - ``hit``, ``way``
+     - the block's line is valid in that way
+   * - ``next_hit``, ``next_way``
+     - the next line, in the same page, is valid in that way
+   * - ``fill_buffer``
+     - the line missed in the cache and was found in the fill buffer
+
+A way whose invalidation is reported in the F0 or F1 cycle of the window is
+reported as a miss, although the window itself is still served from the data
+it read, because its lookup began first. An invalidation reported in the F2
+cycle is left to the receiver, which sees both in one cycle. A reported hit
+therefore names a way that still holds the line up to that cycle.
+
+A block with ``uopc_mode`` set is split into one step only, on its first
+window. It reads the tags but not the data port, so it never waits for a
+fill write. It waits for a walk on an ITLB miss like any window, and it
+neither looks up the miss entries nor reaches the window queue.
 
 6 Misses and Fills
 ==================
@@ -346,9 +408,64 @@ without a write. A closed entry whose line is already in the buffer is
 released at once. An errored prefetch is released the same way, and no window
 sees its fault unless one had joined it.
 
-The line buffers are the fill buffer of this design. Deferred fill will move a
-completed line from its entry into a separate 16-line buffer in one 64x256 RAM
-instead of installing it, which frees the ID at the same point as now.
+The entry to install is picked in one cycle, probes the tags in the next and
+starts in the third. The pick is registered ahead of the probe so that the
+priority pick and the install-state compare stay off the path into the tag
+compare. A staged fill-buffer line (section 6.4) is picked ahead of every
+miss entry and follows the same three steps.
+
+6.4 Deferred fill
+-----------------
+
+Each miss entry records ``policy_i.deferred_fill`` when it is allocated, and
+its line follows that setting when it returns. It also keeps the set of
+blocks (FTQ indices) whose windows looked it up. A block leaves the set when
+it is squashed. A block leaves it as well when the head passes it, because
+its index can be reused before the line returns, and the entry is then marked
+as committed. The squash and commit masks are registered, so both take effect
+one cycle after the flush, kill or head move is presented. A user added in
+that cycle is newer than the mask and stays, and an index cannot be reused
+sooner.
+
+A complete, error-free and open entry with the bit set is moved into the fill
+buffer instead of the cache. The move writes the two halves through the
+buffer RAM in two cycles and then sets the buffer entry with the user set and
+the committed mark of its last cycle. A line with no user and no mark is
+dropped without a move. A line already in the buffer takes the users of the
+new copy, which is not written. The entry keeps its ID until the move ends.
+The buffer entry for a new line is the lowest free one, or else the oldest
+entry, which is dropped.
+
+F1 compares the window's line with the 16 buffer lines. A hit reads the RAM in
+F1 and the data is taken in F2, unless the cache hits as well. A window served
+from the buffer adds its block to the entry's users. An entry whose users all
+leave by squash is freed when the squash takes effect. When the head passes a
+user,
+the entry is marked for the cache. A marked entry is read into the staging
+register, half by half, and moves on to the ready register, from which it is
+installed into the cache like a miss entry. The next marked entry is read
+while that install runs, so committed lines drain at the pace of the install.
+The buffer entry is freed when the install ends, or
+when the probe finds the line already in the cache. The staged and the ready
+entry are never taken as the victim of a move.
+
+The buffer RAM has one port, which is shared as listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Request in the same cycle
+     - Winner
+   * - F1 read of a buffer hit, and a move write or a staging read
+     - the F1 read
+   * - move write and staging read
+     - the move write
+   * - one request alone
+     - that request
+
+With the bit clear, new lines are installed as the cache port allows. Lookups
+still search the buffer, and a commit still writes the buffered lines it used.
 
 7 Invalidation, Flush and Kill
 ==============================
@@ -380,6 +497,29 @@ is presented.
      - drops every window of that block and of every younger block, by age
        from ``ftq_head_i``, and the queue sets its tail again in the next
        cycle
+
+Every event that closes the miss entries also clears the fill buffer. A snoop
+drops the buffered copy of its line, and fence.i, sfence.vma and a domain
+switch empty the buffer. A snoop or a clear in the last cycle of a move, or in
+the cycle of a staged install's last write, cancels that write. A squash
+removes its blocks from every user set, as given in the following table. The
+restart position is taken from ``restart_i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Blocks removed from the user sets
+   * - ``flush_i``
+     - every block younger than the restart position, or every block when
+       ``restart_i.valid`` is low
+   * - kill with ``all``
+     - every block younger than ``kill_i.ftq_idx``
+   * - kill without ``all``
+     - ``kill_i.ftq_idx`` and every younger block
+   * - head passes a block
+     - that block, which marks its lines for the cache
 
 A lookup that starts after a snoop is accepted reads the cleared valid bit and
 cannot join the closed entry, so it allocates a new one. Two entries for one
@@ -430,9 +570,26 @@ following table.
    * - Install to the report and the port
      - The entry, its probe and the eviction come from flops, and the port
        writes follow as separate steps.
+   * - Install pick to the probe register
+     - The picked entry is registered before the tag probe, so the probe
+       starts from one line mux.
+   * - F1 to the fill-buffer RAM
+     - The 16 line compares select the row, and only an F1 hit takes the
+       port ahead of the move and staging requests.
+   * - F0 to the next-set tags
+     - The state of set s+1 is wired to index s, so the read select has no
+       increment.
+   * - Kill to the queue data
+     - A lookup result is written into the picked window without the kill,
+       and only the window state waits for it.
+   * - Flush, kill and head to the user sets
+     - The squash and commit masks are registered and applied a cycle late.
+   * - Snoop to the fill-buffer marks and to the report
+     - A staged install starts without the snoop of its cycle, and the mark
+       of a free entry is not cleared.
 
-Measured by ``make synth-gz_ifetch``, the worst setup slack is 20.7 ps and the
-layout estimate meets the clock with 17 ps to spare.
+Measured by ``make synth-gz_ifetch``, the worst setup slack is 12.8 ps and the
+layout estimate meets the clock with 2 ps to spare.
 
 9 Verification
 ==============
@@ -456,9 +613,21 @@ For the cases found by the protocol model (Fetch Unit L2 Protocol Model,
 section 6), a directed test can hold the beats of a line in the L2 model and
 let each one out in a cycle it chooses, ahead of every other beat. Each trial
 records the cycles of the beats, lookups, snoops, fences and install steps of
-its line and fails when the intended offsets were not reached. Cases 6.4, 6.6,
-6.8 and 6.9 need deferred fill and the micro-op cache, which are not built, so
-they have no test yet.
+its line and fails when the intended offsets were not reached. For cases 6.8
+and 6.9 the micro-op cache itself is not in the unit bench, so those tests
+check the part of each rule that the fetch unit owns, the report and the
+invalidation it must be matched with.
+
+The bench's next-PC model keeps the head at the oldest block with a window
+still to deliver, and a block counts as committed when the head passes it. A
+flush keeps the head block, as the FTQ does, and the new path takes the entry
+after it. A directed test can hold the head to keep a block from committing.
+The bench keeps its own user sets from the translated lines of every block.
+A line may enter the fill buffer only while a live block uses it or after a
+user has committed since its miss entry was allocated. With deferred fill on
+and the setting fixed, a line may enter the cache only after a user has
+committed since then. Every report on ``fetch_info_o`` is checked in block
+order against the bench's translation and its copy of the cache contents.
 
 The tests are registered in dv/ifetch/tests.mk and listed in the following
 table.
@@ -503,6 +672,10 @@ table.
        beat 1, and from two before to two after the last install write; the
        line is not valid after the snoop, and the next fetch requests it again
        and gets the new data
+   * - ``ifetch_snoop_last_beat_deferred``
+     - model case 6.5 with deferred fill, 10 trials: the snoop swept around
+       beat 1 and around the write into the fill buffer; the line is neither
+       buffered nor valid after the snoop
    * - ``ifetch_fencei_last_beat``
      - model case 6.7, 5 trials: beat 1 from two cycles before to two after a
        fence.i redirect; the line is not installed, and the first fetch after
@@ -511,3 +684,39 @@ table.
      - 20,000 random cycles with flushes, kills, fences, sfence.vma, satp
        changes, backpressure, and by seed errors, snoops and resets with a
        request in the first cycle after reset
+   * - ``ifetch_soak_deferred_*``
+     - the soak with deferred fill on and the user-set checks; by seed
+       micro-op cache blocks, errors, snoops, resets, and the setting
+       toggled at refetches
+   * - ``ifetch_itlb_overlap``, ``_sv48``
+     - a 2 MiB page written over a cached 4 KiB page, and a global page over
+       a non-global entry of another ASID, both without sfence.vma; the page
+       under both entries gives the code of one of the two frames
+   * - ``ifetch_policy_change_pending``
+     - model case 6.4, 6 trials: beat 1 from three cycles before to two after
+       a refetch that turns deferred fill off and squashes A; the line is
+       never installed or kept, and the next fetch requests it again
+   * - ``ifetch_commit_last_beat``
+     - model case 6.6, 26 trials: A commits, or is squashed, from 4 cycles
+       before to 8 after beat 1, covering one cycle before, at and after the
+       buffer write; the buffered user set holds A exactly when A was still
+       live, the line is installed once after a commit and never after a
+       squash, and the next block at A's index leaves it alone
+   * - ``ifetch_deferred_fill``
+     - a commit installs a buffered line, and both halves are served from the
+       buffer before it; a flush that restarts in the using block keeps the
+       line; a squash, a domain switch, a snoop and a fence.i each drop it;
+       20 lines fill the buffer and only the 16 newest are installed; an
+       errored line is never buffered
+   * - ``ifetch_inval_after_hit``
+     - model case 6.8, 7 trials: a snoop of B's line around B's tag read,
+       with the report in B's F0, F1 and F2 cycles; a reported hit names a
+       way that held the line up to the report
+   * - ``ifetch_inval_at_commit``
+     - model case 6.9, 5 trials: a snoop 0 to 4 cycles after B's hit report;
+       the invalidation names B's way one cycle after the snoop, and the next
+       fetch reports a miss and requests the line again
+   * - ``ifetch_uopc_mode``
+     - eight blocks for the micro-op cache back to back, one report a cycle,
+       with hits, next-line hits, a snooped next line and cold lines that
+       send no request; a faulting page and a walk; legacy blocks

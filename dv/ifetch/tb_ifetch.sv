@@ -9,7 +9,6 @@ module tb_ifetch;
 
   localparam gz_cfg_t Cfg = GzCfg;
   localparam int unsigned FtqEntries = Cfg.FtqEntries;
-  localparam int unsigned MaxBlocks = 16;
   localparam int unsigned Watchdog = 4000;
   localparam int unsigned Sets = Cfg.IcacheSets;
   localparam int unsigned Ways = Cfg.IcacheWays;
@@ -24,6 +23,8 @@ module tb_ifetch;
   always #5 clk = !clk;
 
   logic                flush;
+  gz_restart_t         restart;
+  gz_fetch_info_t      fetch_info;
   gz_kill_t            kill;
   gz_ftq_idx_t         ftq_head;
   gz_fetch_req_t       fetch_req;
@@ -55,12 +56,14 @@ module tb_ifetch;
       .clk_i               (clk),
       .rst_ni              (rst_ni),
       .flush_i             (flush),
+      .restart_i           (restart),
       .kill_i              (kill),
       .ftq_head_i          (ftq_head),
       .fetch_req_i         (fetch_req),
       .fetch_req_ready_o   (fetch_req_ready),
       .window_o            (window),
       .window_ready_i      (window_ready),
+      .fetch_info_o        (fetch_info),
       .inval_i             (inval),
       .state_i             (state),
       .policy_i            (policy),
@@ -123,6 +126,10 @@ module tb_ifetch;
   int unsigned window_ready_pct;
   bit          random_mode;
   bit          trace;
+  bit          deferred_on;
+  bit          deferred_strict;
+  bit          uopc_random;
+  bit          info_strict;
 
   function automatic void fail(input string message);
     $display("TEST FAILED: cycle %0d: %s", cycle, message);
@@ -191,11 +198,39 @@ module tb_ifetch;
     gz_window_t  window;
     gz_fault_e   fault;
     gz_pline_t   line;
+    bit          has_alt;
+    gz_pline_t   alt_line;
     int unsigned version_low;
     longint      accepted;
   } expect_t;
 
   expect_t expected[$];
+
+  // a page left with a stale translation may give either frame
+  logic [43:0] alt_frame[logic [51:0]];
+
+  // one report to the micro-op cache for each block
+  typedef struct {
+    gz_ftq_idx_t ftq_idx;
+    bit          uopc;
+    gz_fault_e   fault;
+    gz_pline_t   line;
+    bit          has_alt;
+    gz_pline_t   alt_line;
+  } info_expect_t;
+
+  info_expect_t info_expected[$];
+
+  // blocks in flight and the lines they use, for the deferred fill checks
+  bit          block_live [FtqEntries];
+  gz_pline_t   block_lines[FtqEntries][$];
+  longint      line_committed[gz_pline_t];
+  longint      line_requested[gz_pline_t];
+  gz_ftq_idx_t head_before;
+  int unsigned buffer_writes;
+  int unsigned deferred_installs;
+  int unsigned blocks_committed;
+  int unsigned blocks_squashed;
 
   function automatic int unsigned age(input gz_ftq_idx_t idx, input gz_ftq_idx_t head);
     return (int'(idx) >= int'(head)) ? int'(idx) - int'(head) : FtqEntries - int'(head) + int'(idx);
@@ -211,12 +246,16 @@ module tb_ifetch;
     first_window = int'(request.start_pc[5]);
     last_window  = last / 16;
     count        = last_window - first_window + 1 + (request.crosses ? 1 : 0);
+    // a block for the micro-op cache is only translated and its tags checked
+    if (request.uopc_mode) count = 1;
+    block_live[request.ftq_idx] = !request.uopc_mode;
+    block_lines[request.ftq_idx].delete();
     for (int k = 0; k < int'(count); k++) begin
       expect_t      item;
       translation_t translation;
       bit           is_cross;
       int unsigned  index;
-      is_cross = request.crosses && k == int'(count) - 1;
+      is_cross = request.crosses && k == int'(count) - 1 && !request.uopc_mode;
       index = first_window + k;
       item.window = '0;
       item.window.valid = 1'b1;
@@ -242,9 +281,19 @@ module tb_ifetch;
       end
       item.fault = translation.fault;
       item.line = translation.pa[55:6];
+      item.has_alt = alt_frame.exists(item.window.pc[63:12]);
+      item.alt_line = item.has_alt ? {alt_frame[item.window.pc[63:12]], item.window.pc[11:6]} : '0;
       item.version_low = version_of(item.line);
       item.accepted = cycle;
-      expected.push_back(item);
+      if (k == 0) begin
+        info_expected.push_back('{ftq_idx: request.ftq_idx, uopc: request.uopc_mode,
+                                  fault: item.fault, line: item.line, has_alt: item.has_alt,
+                                  alt_line: item.alt_line});
+      end
+      if (!request.uopc_mode) expected.push_back(item);
+      if (!request.uopc_mode && item.fault == FaultNone) begin
+        block_lines[request.ftq_idx].push_back(item.line);
+      end
     end
   endfunction
 
@@ -313,6 +362,11 @@ module tb_ifetch;
     for (int unsigned v = item.version_low; v <= version_of(item.line); v++) begin
       if (got.data == beat_data(item.line, got.pc[5], v)) found = 1;
     end
+    if (item.has_alt) begin
+      for (int unsigned v = 0; v <= version_of(item.alt_line); v++) begin
+        if (got.data == beat_data(item.alt_line, got.pc[5], v)) found = 1;
+      end
+    end
     if (!found) begin
       fail($sformatf(
            "window %h (line %h) data matches no version from %0d to %0d",
@@ -366,6 +420,14 @@ module tb_ifetch;
   gz_ftq_idx_t        measure_idx;
   longint             redirect_cycle;
   bit                 redirect_fill_seen;
+  bit                 head_hold;
+  gz_ftq_idx_t        head_hold_idx;
+  bit                 cmd_pos_valid;
+  gz_ftq_idx_t        cmd_pos;
+  bit                 cmd_policy_off;
+  bit                 cmd_uopc;
+  int unsigned        uopc_pct = 15;
+  int unsigned        max_blocks = 16;
 
   function automatic gz_ftq_idx_t next_of(input gz_ftq_idx_t idx);
     return (int'(idx) == FtqEntries - 1) ? '0 : idx + 1'b1;
@@ -400,6 +462,7 @@ module tb_ifetch;
     request.priv        = level;
     request.redirect    = redirect;
     request.force_taint = $urandom_range(9) == 0;
+    request.uopc_mode   = cmd_uopc || (random_mode && uopc_random && $urandom_range(99) < uopc_pct);
     request.next_pc     = {start[63:6], 6'h0} + 64'd64;
     next                = request.next_pc;
     if (random_mode && $urandom_range(99) < jump_pct) begin
@@ -431,7 +494,11 @@ module tb_ifetch;
       fetch_req    <= '0;
       inval        <= '0;
       flush_req    <= '0;
+      restart      <= '0;
       window_ready <= 1'b0;
+      info_expected.delete();
+      for (int b = 0; b < int'(FtqEntries); b++) squash_block(b);
+      head_before = '0;
       last_progress = cycle;
       // the first request after reset is presented while reset is still low
       if (cmd_redirect) begin
@@ -508,22 +575,46 @@ module tb_ifetch;
                  dut.lookup_line, dut.lookup_half, dut.lookup_done, dut.lookup_id,
                  dut.lookup_ready, dut.lookup_error);
       end
+      if (trace && dut.fill_buffer_write_valid) begin
+        $display("trace %0d: buffer write line %h users %h commit %0d", cycle,
+                 dut.fill_buffer_write_line, dut.move_users, dut.move_commit);
+      end
+      if (trace && dut.icache_install_valid) begin
+        $display("trace %0d: install line %h way %0d", cycle, dut.icache_install_line,
+                 dut.icache_install_way);
+      end
+      if (trace && dut.commit_q != 0) $display("trace %0d: commit %h", cycle, dut.commit_q);
+      if (trace && fetch_info.valid) begin
+        $display("trace %0d: info idx %0d hit %0d way %0d expected %0d", cycle, fetch_info.ftq_idx,
+                 fetch_info.hit, fetch_info.way,
+                 info_expected.size() != 0 ? int'(info_expected[0].ftq_idx) : -1);
+      end
       if (trace && transfer) begin
         $display("trace %0d: window idx %0d pc %h fault %0d", cycle, window.ftq_idx, window.pc,
                  window.fault);
       end
       if (flush || (kill.valid && kill.all)) begin
         expected.delete();
+        info_expected.delete();
       end else if (kill.valid) begin
-        expect_t kept[$];
+        expect_t      kept[$];
+        info_expect_t kept_info[$];
         kept.delete();
+        kept_info.delete();
         foreach (expected[i]) begin
           if (age(expected[i].window.ftq_idx, ftq_head) < age(kill.ftq_idx, ftq_head)) begin
             kept.push_back(expected[i]);
           end
         end
         expected = kept;
+        foreach (info_expected[i]) begin
+          if (age(info_expected[i].ftq_idx, ftq_head) < age(kill.ftq_idx, ftq_head)) begin
+            kept_info.push_back(info_expected[i]);
+          end
+        end
+        info_expected = kept_info;
       end
+      track_users();
       if (fetch_req.valid && fetch_req_ready) begin
         expect_block(fetch_req, state.satp);
         next_idx = next_of(fetch_req.ftq_idx);
@@ -542,6 +633,7 @@ module tb_ifetch;
       inval     <= '0;
       flush_req <= '0;
       kill      <= '0;
+      restart   <= '0;
 
       if (cmd_redirect) begin
         cmd_redirect = 0;
@@ -606,8 +698,27 @@ module tb_ifetch;
       if (random_mode && $urandom_range(999) < domain_pm) flush_req.domain_switch <= 1'b1;
       if (random_mode && $urandom_range(999) < itlb_flush_pm) flush_req.itlb <= 1'b1;
 
+      // A flush or decode correction keeps the head block, which stays in
+      // the FTQ, and the new path takes the entry after it.
+      if (event_flush || event_kill_all) begin
+        gz_ftq_idx_t pos;
+        pos = cmd_pos_valid ? cmd_pos : ftq_head;
+        cmd_pos_valid = 0;
+        next_idx = next_of(pos);
+        if (measure_redirect && redirect_cycle == cycle + 1) measure_idx = next_idx;
+        if (event_flush) restart <= '{valid: 1'b1, pos: '{ftq_idx: pos, offset: '0}, default: '0};
+        if (event_kill_all) kill <= '{valid: 1'b1, all: 1'b1, ftq_idx: pos};
+        if (event_flush && cmd_policy_off) begin
+          cmd_policy_off = 0;
+          policy.deferred_fill <= 1'b0;
+        end
+        // a policy write is followed by a refetch
+        if (event_flush && random_mode && deferred_on && !deferred_strict &&
+            $urandom_range(9) == 0) begin
+          policy.deferred_fill <= !policy.deferred_fill;
+        end
+      end
       flush <= event_flush;
-      if (event_kill_all) kill <= '{valid: 1'b1, all: 1'b1, ftq_idx: '0};
       if (event_kill_part) kill <= '{valid: 1'b1, all: 1'b0, ftq_idx: kill_idx};
 
       // next request: a new path after a redirect, else the held or next one
@@ -625,7 +736,7 @@ module tb_ifetch;
         pc = next;
       end else if (fetch_req.valid && !fetch_req_ready) begin
         fetch_req <= fetch_req;
-      end else if (fetching && in_flight < MaxBlocks) begin
+      end else if (fetching && in_flight < max_blocks) begin
         if (script.size() != 0) begin
           script_t step;
           step = script.pop_front();
@@ -645,12 +756,13 @@ module tb_ifetch;
 
       window_ready <= $urandom_range(99) < window_ready_pct;
 
-      // oldest block still in this unit
+      // oldest block still in this unit, held in place by a flush
       if (expected.size() != 0) ftq_head <= expected[0].window.ftq_idx;
       else ftq_head <= next_idx;
-      if (event_flush || event_kill_all) ftq_head <= next_idx;
+      if (event_flush || event_kill_all) ftq_head <= ftq_head;
       if (event_kill_part)
         ftq_head <= (expected.size() != 0) ? expected[0].window.ftq_idx : next_idx;
+      if (head_hold) ftq_head <= head_hold_idx;
     end
   end
 
@@ -702,6 +814,68 @@ module tb_ifetch;
     end
   endfunction
 
+  // A reported hit must name a way that holds the line until this cycle's
+  // report, so the micro-op cache can match every later invalidation.
+  int unsigned infos_checked;
+  int unsigned info_hits;
+  int unsigned info_next_hits;
+  int unsigned info_uopc;
+  int unsigned info_fill_buffer;
+
+  function automatic bit holds(input gz_pline_t line, input logic [2:0] way);
+    return held_valid[line[5:0]][way] && held_line[line[5:0]][way] == line;
+  endfunction
+
+  function automatic void check_info(input gz_fetch_info_t got);
+    info_expect_t item;
+    gz_pline_t    line;
+    bit           same_page;
+    if (info_expected.size() == 0) begin
+      fail($sformatf("report for block %0d with none expected", got.ftq_idx));
+      return;
+    end
+    item = info_expected.pop_front();
+    infos_checked++;
+    if (got.ftq_idx != item.ftq_idx) begin
+      fail($sformatf("report for block %0d, expected block %0d", got.ftq_idx, item.ftq_idx));
+      return;
+    end
+    if (item.uopc) info_uopc++;
+    if (got.itlb_ok != (item.fault == FaultNone)) begin
+      fail($sformatf("block %0d itlb_ok %0d, expected fault %0d", got.ftq_idx, got.itlb_ok,
+                     item.fault));
+      return;
+    end
+    if (!got.itlb_ok) return;
+    line = item.line;
+    if (item.has_alt && got.hit && holds(item.alt_line, got.way)) line = item.alt_line;
+    same_page = line[5:0] != 6'h3f;
+    if (got.hit) begin
+      info_hits++;
+      if (!holds(line, got.way)) begin
+        fail($sformatf("block %0d reports line %h in way %0d, which does not hold it",
+                       got.ftq_idx, line, got.way));
+      end
+    end else if (info_strict && held_way(line) >= 0) begin
+      fail($sformatf("block %0d reports a miss on line %h held in way %0d", got.ftq_idx, line,
+                     held_way(line)));
+    end
+    if (got.next_hit) begin
+      info_next_hits++;
+      if (!same_page || !holds(line + 1, got.next_way)) begin
+        fail($sformatf("block %0d reports next line %h in way %0d, which does not hold it",
+                       got.ftq_idx, line + 1, got.next_way));
+      end
+    end else if (info_strict && same_page && held_way(line + 1) >= 0) begin
+      fail($sformatf("block %0d reports a miss on next line %h held in way %0d", got.ftq_idx,
+                     line + 1, held_way(line + 1)));
+    end
+    if (got.fill_buffer) begin
+      info_fill_buffer++;
+      if (got.hit) fail($sformatf("block %0d reports both a cache and a buffer hit", got.ftq_idx));
+    end
+  endfunction
+
   // the unit matches a snoop in the cycle after it takes it
   bit        snoop_taken;
   gz_pline_t snoop_taken_line;
@@ -721,6 +895,7 @@ module tb_ifetch;
       int unsigned want_way;
 
       compare_held();
+      if (fetch_info.valid) check_info(fetch_info);
 
       // report of this cycle
       all_now          = inval.fence_i || inval.sfence_vma;
@@ -806,6 +981,91 @@ module tb_ifetch;
   end
 
   // ===========================================================================
+  // Deferred fill: users of each line
+  // ===========================================================================
+
+  // A block uses the lines of its windows from its acceptance until it is
+  // squashed or the head passes it. A line may enter the fill buffer only
+  // while a live block uses it, and with deferred fill on it may enter the
+  // cache only after a block that used it has committed.
+
+  function automatic bit line_in_use(input gz_pline_t line);
+    for (int b = 0; b < int'(FtqEntries); b++) begin
+      if (block_live[b]) begin
+        foreach (block_lines[b][k]) if (block_lines[b][k] == line) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic void squash_block(input int b);
+    if (trace && block_live[b]) $display("trace %0d: tb squash %0d", cycle, b);
+    if (block_live[b]) blocks_squashed++;
+    block_live[b] = 0;
+    block_lines[b].delete();
+  endfunction
+
+  function automatic bit committed_since_request(input gz_pline_t line);
+    return line_committed.exists(line) &&
+        (!line_requested.exists(line) || line_committed[line] >= line_requested[line]);
+  endfunction
+
+  // The unit applies a squash or a commit one cycle after it is presented,
+  // so the writes of a cycle are checked against the users before its own
+  // events, and the block accepted in it is added after them.
+  function automatic void track_users();
+    // The first miss entry of the line allocated for a fetch since its last
+    // install. A prefetch has no user and is not counted, and a later entry
+    // is not either, because the copy already buffered may be the one that
+    // is installed.
+    if (dut.u_miss.allocate && !line_requested.exists(dut.lookup_line)) begin
+      line_requested[dut.lookup_line] = cycle;
+    end
+
+    if (dut.fill_buffer_write_valid) begin
+      buffer_writes++;
+      if (!line_in_use(dut.fill_buffer_write_line) &&
+          !committed_since_request(dut.fill_buffer_write_line)) begin
+        fail($sformatf("line %h written into the fill buffer with no live or committed user",
+                       dut.fill_buffer_write_line));
+      end
+    end
+    if (deferred_strict && dut.icache_install_valid) begin
+      deferred_installs++;
+      if (!committed_since_request(dut.icache_install_line)) begin
+        fail($sformatf("line %h installed with no user committed since it was requested",
+                       dut.icache_install_line));
+      end
+    end
+    if (dut.icache_install_valid) line_requested.delete(dut.icache_install_line);
+    for (gz_ftq_idx_t idx = head_before; idx != ftq_head; idx = next_of(idx)) begin
+      if (trace) begin
+        $display("trace %0d: tb commit %0d live %0d lines %p", cycle, idx, block_live[idx],
+                 block_lines[idx]);
+      end
+      if (block_live[idx]) begin
+        blocks_committed++;
+        foreach (block_lines[idx][k]) line_committed[block_lines[idx][k]] = cycle;
+      end
+      block_live[idx] = 0;
+      block_lines[idx].delete();
+    end
+    for (int b = 0; b < int'(FtqEntries); b++) begin
+      gz_ftq_idx_t idx;
+      idx = gz_ftq_idx_t'(b);
+      if (flush && (!restart.valid ||
+                    age(idx, ftq_head) > age(restart.pos.ftq_idx, ftq_head))) begin
+        squash_block(b);
+      end
+      if (kill.valid && (kill.all ? age(idx, ftq_head) > age(kill.ftq_idx, ftq_head) :
+                                    age(idx, ftq_head) >= age(kill.ftq_idx, ftq_head))) begin
+        squash_block(b);
+      end
+    end
+    head_before = ftq_head;
+  endfunction
+
+  // ===========================================================================
   // Directed steps
   // ===========================================================================
 
@@ -823,7 +1083,8 @@ module tb_ifetch;
     do begin
       @(negedge clk);
       waited++;
-    end while ((fetching || expected.size() != 0 || fetch_req.valid) && waited < 5000);
+    end while ((fetching || expected.size() != 0 || info_expected.size() != 0 || fetch_req.valid) &&
+               waited < 5000);
     if (waited >= 5000) fail("fetch did not drain");
   endtask
 
@@ -900,6 +1161,8 @@ module tb_ifetch;
       // snoops start once the warm lines have left the L2 model's recent list
       if (trial == 2) snoop_pct = 200;
       redirect(64'h2000_0800 + 64'(trial) * 64'h1000, PrivM, 12);
+      // the measured redirect must not be taken for this one
+      @(negedge clk);
       waited = 0;
       while (!(l2_rsp.valid && l2_rsp.beat) && waited < 500) begin
         @(negedge clk);
@@ -1135,6 +1398,19 @@ module tb_ifetch;
   longint      watch_evict;
   longint      watch_install;
   int unsigned watch_installs;
+  longint      watch_flush;
+  longint      watch_buffer;
+  longint      watch_buffer_try;
+  int unsigned watch_buffers;
+  logic [23:0] watch_buffer_users;
+  bit          watch_buffer_commit;
+  longint      watch_head_pass;
+  gz_ftq_idx_t watch_block;
+  longint      watch_report;
+  int unsigned watch_report_way;
+  longint      watch_info;
+  bit          watch_info_hit;
+  int unsigned watch_info_way;
 
   always @(posedge clk) begin
     if (rst_ni) begin
@@ -1160,6 +1436,25 @@ module tb_ifetch;
       if (fetch_req.valid && fetch_req_ready) watch_accept = cycle;
       if (snoop.valid && snoop_ready && snoop.line == watch_line) watch_snoop = cycle;
       if (flush && inval.fence_i) watch_fence = cycle;
+      if (flush) watch_flush = cycle;
+      if (dut.u_fill.entry_write && dut.move_line == watch_line) watch_buffer_try = cycle;
+      if (dut.fill_buffer_write_valid && dut.fill_buffer_write_line == watch_line) begin
+        watch_buffer        = cycle;
+        watch_buffers++;
+        watch_buffer_users  = dut.move_users;
+        watch_buffer_commit = dut.move_commit;
+      end
+      if (dut.commit_q[watch_block] && watch_head_pass < 0) watch_head_pass = cycle;
+      if (icache_inval_valid && !icache_inval_all && icache_inval_set == watch_line[5:0] &&
+          watch_report < 0) begin
+        watch_report     = cycle;
+        watch_report_way = int'(icache_inval_way);
+      end
+      if (fetch_info.valid && watch_info < 0) begin
+        watch_info     = cycle;
+        watch_info_hit = fetch_info.hit;
+        watch_info_way = int'(fetch_info.way);
+      end
       if (dut.evict && dut.probe_line == watch_line) watch_evict = cycle;
       if (dut.install && dut.install_line == watch_line) begin
         watch_install = cycle;
@@ -1183,6 +1478,15 @@ module tb_ifetch;
     watch_evict          = -1;
     watch_install        = -1;
     watch_installs       = 0;
+    watch_flush          = -1;
+    watch_buffer         = -1;
+    watch_buffer_try     = -1;
+    watch_buffers        = 0;
+    watch_buffer_users   = '0;
+    watch_buffer_commit  = 0;
+    watch_head_pass      = -1;
+    watch_report         = -1;
+    watch_info           = -1;
   endtask
 
   // a fresh line in its own set for every trial
@@ -1337,8 +1641,10 @@ module tb_ifetch;
         va          = trial_va(5, trial++);
         line        = va[55:6];
         data_before = windows_with_data;
-        // beat 1 at step 6, and the final install write three cycles later
-        snoop_step  = (variant == 0 ? 6 : 9) + snoop_offset;
+        // Beat 1 at step 6, and the final install write three cycles later.
+        // With deferred fill the line is written into the fill buffer four
+        // cycles after beat 1 instead.
+        snoop_step  = (variant == 0 ? 6 : (deferred_on ? 10 : 9)) + snoop_offset;
         open_miss(va);
         for (int step = 0; step <= 16; step++) begin
           @(negedge clk);
@@ -1347,9 +1653,15 @@ module tb_ifetch;
           if (step == snoop_step) snoop_now.push_back(line);
         end
         if (held_way(line) >= 0) fail("snooped line valid after the snoop");
+        if (deferred_on && buffered(line)) fail("snooped line still buffered after the snoop");
         if (watch_install >= watch_snoop) fail("line installed in or after the snoop cycle");
         expect_offset("snoop after beat 1", watch_snoop - watch_beat[1], snoop_step - 6);
-        if (variant == 1) begin
+        // a snoop before the last cycle of the move closes it first
+        if (variant == 1 && deferred_on && snoop_offset >= 0) begin
+          expect_offset("buffer write after beat 1", watch_buffer_try - watch_beat[1], 4);
+        end else if (variant == 1 && deferred_on) begin
+          if (watch_buffers != 0) fail("line buffered after an earlier snoop");
+        end else if (variant == 1) begin
           expect_offset("eviction after beat 1", watch_evict - watch_beat[1], 1);
         end
         close_trial(line);
@@ -1402,6 +1714,461 @@ module tb_ifetch;
       if (windows_with_data != data_before + 2) fail("A or the fetch after the fence got no data");
     end
     $display("FIGURE fencei_last_beat_trials %0d", trial);
+  endtask
+
+  // ===========================================================================
+  // ITLB entries that overlap after a table change
+  // ===========================================================================
+
+  // Neither change is followed by sfence.vma, so a fetch may use either
+  // mapping, but never a frame that neither one gives.
+  task automatic test_itlb_overlap();
+    logic [63:0] base;
+    logic [63:0] other;
+    logic [43:0] small_ppn;
+    logic [43:0] super_ppn;
+    logic [43:0] first_ppn;
+    logic [43:0] second_ppn;
+    logic [ 9:0] flags;
+    logic [15:0] asid;
+    int unsigned data_before;
+    flags = PteV | PteR | PteX | PteA;
+    asid  = satp[59:44];
+
+    // a 2 MiB page laid over a cached 4 KiB entry
+    base       = 64'h7000_0000;
+    small_ppn  = 44'h40_0101;
+    super_ppn  = 44'h40_0200;
+    map_both(base + 64'h3000, 0, small_ppn, flags, 10'h0);
+    redirect(base + 64'h3000, PrivS, 1);
+    drain();
+    map_both(base, 1, super_ppn, flags, 10'h0);
+    alt_frame[(base + 64'h3000) >> 12] = small_ppn;
+    redirect(base + 64'h5000, PrivS, 1);
+    drain();
+    data_before = windows_with_data;
+    redirect(base + 64'h3000, PrivS, 1);
+    drain();
+    if (windows_with_data < data_before + 2) fail("superpage: the page under both entries gave no data");
+
+    // a global page over a non-global entry of another ASID
+    other      = 64'h7100_0000;
+    first_ppn  = 44'h40_0001;
+    second_ppn = 44'h40_0002;
+    map_both(other, 0, first_ppn, flags, 10'h0);
+    redirect(other, PrivS, 1);
+    drain();
+    map_both(other, 0, second_ppn, flags | PteG, 10'h0);
+    alt_frame[other >> 12] = first_ppn;
+    satp[59:44] = asid + 16'd1;
+    redirect(other, PrivS, 1);
+    drain();
+    satp[59:44] = asid;
+    data_before = windows_with_data;
+    redirect(other, PrivS, 1);
+    drain();
+    if (windows_with_data < data_before + 2) fail("global page: the page under both entries gave no data");
+    alt_frame.delete();
+  endtask
+
+  // ===========================================================================
+  // Deferred fill
+  // ===========================================================================
+
+  // The head stays at the block before A until released, so A is neither
+  // committed nor older than a flush at the head.
+  task automatic hold_head();
+    head_hold     = 1;
+    head_hold_idx = ftq_head;
+  endtask
+
+  function automatic bit buffered(input gz_pline_t line);
+    for (int i = 0; i < int'(Cfg.FillBufLines); i++) begin
+      if (dut.u_fill.valid_q[i] && dut.u_fill.line_q[i] == line) return 1;
+    end
+    return 0;
+  endfunction
+
+  // a flush whose restart keeps the held head, to a line of its own
+  task automatic flush_to(input logic [63:0] target);
+    cmd_pos_valid = 1;
+    cmd_pos       = head_hold_idx;
+    cmd_alone     = 1;
+    cmd_redirect  = 1;
+    cmd_pc        = target;
+    cmd_priv      = PrivM;
+  endtask
+
+  // 6.4: a policy write turns deferred fill off while A's line is pending
+  task automatic test_policy_change_pending();
+    int unsigned trial;
+    trial           = 0;
+    block_end       = 7;
+    // lines fetched after the change are installed without a commit
+    deferred_strict = 0;
+    for (int beat1_offset = -3; beat1_offset <= 2; beat1_offset++) begin
+      logic [63:0] va;
+      gz_pline_t   line;
+      int unsigned data_before;
+      va          = trial_va(4, trial++);
+      line        = va[55:6];
+      data_before = windows_with_data;
+      policy.deferred_fill = 1'b1;
+      idle(2);
+      hold_head();
+      open_miss(va);
+      for (int step = 0; step <= 16; step++) begin
+        @(negedge clk);
+        if (step == 2) beats_allowed[line] = 1;
+        if (step == 6) begin
+          cmd_policy_off = 1;
+          flush_to(va + 64'h800);
+        end
+        if (step == 6 + beat1_offset) beats_allowed[line] = 2;
+      end
+      head_hold = 0;
+      close_trial(line);
+      expect_offset("beat 1 after the policy write", watch_beat[1] - watch_flush, beat1_offset);
+      if (watch_installs != 0) fail("line of a squashed block installed after the policy change");
+      if (buffered(line)) fail("line of a squashed block still buffered");
+      present(va);
+      drain();
+      idle(40);
+      expect_requests(line, 2);
+      if (watch_installs != 1) fail("line fetched after the policy change was not installed");
+      if (windows_with_data != data_before + 3) fail("a fetch of the trial got no data");
+    end
+    policy.deferred_fill = 1'b1;
+    $display("FIGURE policy_change_pending_trials %0d", trial);
+  endtask
+
+  // 6.6: A commits, or is squashed, around the cycle its line is buffered
+  task automatic test_commit_last_beat();
+    int unsigned trial;
+    bit          reached[int];
+    trial     = 0;
+    block_end = 7;
+    for (int variant = 0; variant < 2; variant++) begin
+      for (int event_offset = -4; event_offset <= 8; event_offset++) begin
+        logic [63:0] va;
+        gz_pline_t   line;
+        gz_ftq_idx_t block_a;
+        longint      event_cycle;
+        va   = trial_va(6, trial++);
+        line = va[55:6];
+        hold_head();
+        block_a = next_of(head_hold_idx);
+        open_miss(va);
+        watch_block = block_a;
+        for (int step = 0; step <= 20; step++) begin
+          @(negedge clk);
+          if (step == 2) beats_allowed[line] = 1;
+          if (step == 6) beats_allowed[line] = 2;
+          if (step == 6 + event_offset) begin
+            if (variant == 0) head_hold_idx = next_of(block_a);
+            else flush_to(va + 64'h800);
+          end
+        end
+        // the cycle in which the unit applies the commit or the squash
+        event_cycle = (variant == 0) ? watch_head_pass : watch_flush + 1;
+        head_hold = 0;
+        close_trial(line);
+        // the block that takes A's entry next uses another line and commits
+        present(va + 64'h800);
+        drain();
+        idle(40);
+        if (event_cycle < 0) fail("the commit or squash of A was not seen");
+        if (watch_buffers != 0) reached[int'(event_cycle - watch_buffer)] = 1;
+        if (watch_buffers > 1) fail("line buffered twice");
+        if (watch_buffers != 0 && (watch_buffer_users[block_a] != (event_cycle > watch_buffer))) begin
+          fail($sformatf("line buffered at %0d with user A %0d, A left at %0d", watch_buffer,
+                         watch_buffer_users[block_a], event_cycle));
+        end
+        if (variant == 0 && watch_installs != 1) fail("line of a committed block not installed once");
+        if (variant == 1 && watch_installs != 0) fail("line of a squashed block installed");
+        if (variant == 1 && buffered(line)) fail("line of a squashed block still buffered");
+      end
+    end
+    for (int offset = -1; offset <= 1; offset++) begin
+      if (!reached.exists(offset)) fail($sformatf("case not reached: A left %0d cycles after the buffer write", offset));
+    end
+    $display("FIGURE commit_last_beat_trials %0d", trial);
+  endtask
+
+  // commit, squash, invalidation and a full buffer
+  task automatic test_deferred_fill();
+    logic [63:0] va;
+    gz_pline_t   line;
+    gz_pline_t   written[$];
+    int unsigned waited;
+    block_end = 7;
+
+    // a commit writes the buffered line into the cache
+    va   = trial_va(10, 0);
+    line = va[55:6];
+    hold_head();
+    watch(line);
+    cmd_alone = 1;
+    redirect(va, PrivM, 1);
+    drain();
+    idle(40);
+    if (watch_buffers != 1) fail("commit: line not buffered");
+    if (watch_installs != 0) fail("commit: line installed before its block committed");
+    // both halves served from the buffer while the first block waits
+    begin
+      int unsigned data_before;
+      int unsigned buffer_reports;
+      data_before    = windows_with_data;
+      buffer_reports = info_fill_buffer;
+      block_end      = 31;
+      present(va);
+      drain();
+      block_end = 7;
+      if (windows_with_data < data_before + 2) fail("commit: buffered line gave no data");
+      if (info_fill_buffer == buffer_reports) fail("commit: no report of a buffer hit");
+      expect_requests(line, 1);
+    end
+    head_hold = 0;
+    idle(30);
+    if (watch_installs != 1) fail("commit: line not installed after its block committed");
+    if (buffered(line)) fail("commit: line still buffered after its install");
+
+    // a flush keeps the lines of the block it restarts in
+    va   = trial_va(10, 7);
+    line = va[55:6];
+    hold_head();
+    watch(line);
+    cmd_alone = 1;
+    redirect(va, PrivM, 1);
+    drain();
+    idle(40);
+    if (!buffered(line)) fail("restart block: line not buffered");
+    cmd_pos_valid = 1;
+    cmd_pos       = next_of(head_hold_idx);
+    cmd_alone     = 1;
+    cmd_redirect  = 1;
+    cmd_pc        = va + 64'h800;
+    cmd_priv      = PrivM;
+    idle(4);
+    if (!buffered(line)) fail("restart block: line dropped by the flush");
+    head_hold = 0;
+    drain();
+    idle(30);
+    if (watch_installs != 1) fail("restart block: line not installed after its block committed");
+
+    // a squash, a domain switch, a snoop and a fence each drop the line
+    for (int variant = 0; variant < 4; variant++) begin
+      va   = trial_va(10, 1 + variant);
+      line = va[55:6];
+      hold_head();
+      watch(line);
+      cmd_alone = 1;
+      redirect(va, PrivM, 1);
+      drain();
+      idle(40);
+      if (!buffered(line)) fail($sformatf("variant %0d: line not buffered", variant));
+      case (variant)
+        0: flush_to(va + 64'h800);
+        1: flush_req.domain_switch <= 1'b1;
+        2: snoop_now.push_back(line);
+        default: begin
+          cmd_fence_i = 1;
+          flush_to(va + 64'h800);
+        end
+      endcase
+      idle(4);
+      if (buffered(line)) fail($sformatf("variant %0d: line still buffered", variant));
+      head_hold = 0;
+      drain();
+      idle(30);
+      if (watch_installs != 0) fail($sformatf("variant %0d: dropped line installed", variant));
+      present(va);
+      drain();
+      expect_requests(line, 2);
+      idle(30);
+    end
+
+    // a full buffer drops its oldest line
+    max_blocks = 22;
+    block_end  = 31;
+    hold_head();
+    redirect(trial_va(10, 8) & ~64'h3f, PrivM, 20);
+    waited = 0;
+    while (waited < 400) begin
+      @(negedge clk);
+      waited++;
+      if (dut.fill_buffer_write_valid) written.push_back(dut.fill_buffer_write_line);
+    end
+    if (written.size() < 18) fail($sformatf("full buffer: %0d lines buffered", written.size()));
+    for (int k = 0; k < written.size(); k++) begin
+      if (buffered(written[k]) != (k + int'(Cfg.FillBufLines) >= written.size())) begin
+        fail($sformatf("full buffer: line %0d of %0d buffered %0d", k, written.size(),
+                       buffered(written[k])));
+      end
+    end
+    head_hold = 0;
+    drain();
+    idle(200);
+    for (int k = 0; k < written.size(); k++) begin
+      if ((held_way(written[k]) >= 0) != (k + int'(Cfg.FillBufLines) >= written.size())) begin
+        fail($sformatf("full buffer: line %0d of %0d in the cache %0d", k, written.size(),
+                       held_way(written[k]) >= 0));
+      end
+    end
+    max_blocks = 16;
+
+    // an errored line is never buffered
+    va   = trial_va(10, 9);
+    line = va[55:6];
+    watch(line);
+    error_next[line] = 1;
+    hold_head();
+    cmd_alone = 1;
+    redirect(va, PrivM, 1);
+    drain();
+    idle(40);
+    if (watch_buffers != 0) fail("errored line buffered");
+    head_hold = 0;
+    idle(20);
+    if (watch_installs != 0) fail("errored line installed");
+  endtask
+
+  // ===========================================================================
+  // Reports to the micro-op cache
+  // ===========================================================================
+
+  // 6.8: a snoop of the line around B's tag read; a way invalidated before
+  // B's F2 must not be reported as a hit
+  task automatic test_inval_after_hit();
+    int unsigned trial;
+    int unsigned hits;
+    bit          reached[int];
+    trial     = 0;
+    hits      = 0;
+    block_end = 7;
+    for (int snoop_step = 0; snoop_step <= 6; snoop_step++) begin
+      logic [63:0] va;
+      gz_pline_t   line;
+      va   = trial_va(8, trial++);
+      line = va[55:6];
+      present(va);
+      drain();
+      idle(40);
+      if (held_way(line) < 0) fail("line not installed before the trial");
+      watch(line);
+      for (int step = 0; step <= 10; step++) begin
+        @(negedge clk);
+        if (step == 3) present(va);
+        if (step == snoop_step) snoop_now.push_back(line);
+      end
+      drain();
+      idle(20);
+      reached[int'(watch_report - watch_accept)] = 1;
+      if (watch_info_hit) hits++;
+      // the next fetch misses and gets the data written before the snoop
+      present(va);
+      drain();
+      idle(40);
+    end
+    // the report in B's F0, F1 and F2 cycles
+    for (int offset = 0; offset <= 2; offset++) begin
+      if (!reached.exists(offset)) fail($sformatf("case not reached: report %0d cycles after B's F0", offset));
+    end
+    if (hits == 0) fail("no trial reported a hit");
+    $display("FIGURE inval_after_hit_trials %0d hits %0d", trial, hits);
+  endtask
+
+  // 6.9: B's way is invalidated after its report; the invalidation names the
+  // way B reported, and the next fetch of the line reports a miss
+  task automatic test_inval_at_commit();
+    int unsigned trial;
+    trial       = 0;
+    block_end   = 7;
+    info_strict = 1;
+    for (int delay = 0; delay <= 4; delay++) begin
+      logic [63:0] va;
+      gz_pline_t   line;
+      va   = trial_va(9, trial++);
+      line = va[55:6];
+      present(va);
+      drain();
+      idle(40);
+      watch(line);
+      present(va);
+      while (watch_info < 0) @(negedge clk);
+      if (!watch_info_hit) fail("B did not report a hit");
+      repeat (delay) @(negedge clk);
+      snoop_now.push_back(line);
+      drain();
+      idle(10);
+      expect_offset("report after the snoop", watch_report - watch_snoop, 1);
+      if (watch_report_way != watch_info_way) fail("report names another way than B's");
+      if (held_way(line) >= 0) fail("line valid after the snoop");
+      present(va);
+      drain();
+      idle(40);
+      expect_requests(line, 2);
+    end
+    info_strict = 0;
+    $display("FIGURE inval_at_commit_trials %0d", trial);
+  endtask
+
+  // blocks for the micro-op cache: tags only, one a cycle, no request
+  task automatic test_uopc_mode();
+    longint info_cycles[$];
+    int unsigned checked_before;
+    block_end   = 31;
+    info_strict = 1;
+    // warm four lines and the line after each
+    for (int k = 0; k < 4; k++) begin
+      present(trial_va(11, k));
+      drain();
+      present(trial_va(11, k) + 64);
+      drain();
+    end
+    idle(60);
+
+    // a next line that was snooped keeps its tag but is not valid
+    snoop_now.push_back((trial_va(11, 3) + 64) >> 6);
+    idle(10);
+
+    // hits and next-line hits, back to back
+    checked_before = infos_checked;
+    cmd_uopc = 1;
+    for (int k = 0; k < 4; k++) script.push_back('{pc: trial_va(11, k), priv: PrivM, jump: 0});
+    for (int k = 0; k < 4; k++) script.push_back('{pc: trial_va(12, k), priv: PrivM, jump: 0});
+    blocks_left = 8;
+    fetching    = 1;
+    while (infos_checked < checked_before + 8) begin
+      @(posedge clk);
+      if (fetch_info.valid) info_cycles.push_back(cycle);
+      if (info_cycles.size() > 8) break;
+    end
+    @(negedge clk);
+    cmd_uopc = 0;
+    drain();
+    idle(10);
+    for (int k = 1; k < info_cycles.size(); k++) begin
+      if (info_cycles[k] != info_cycles[k-1] + 1) fail("reports of micro-op cache blocks not one a cycle");
+    end
+    for (int k = 0; k < 4; k++) expect_requests(trial_va(12, k) >> 6, 0);
+    if (info_hits < 4 || info_next_hits < 3) fail("warm lines not reported as hits");
+
+    // a fault, and a walk for a block of the micro-op cache
+    cmd_uopc = 1;
+    redirect(64'h6000_0000, PrivS, 1);
+    drain();
+    redirect(regions[2].va, regions[2].user ? PrivU : PrivS, 1);
+    drain();
+    cmd_uopc = 0;
+    idle(10);
+
+    // legacy blocks report as well
+    redirect(trial_va(11, 0), PrivM, 2);
+    drain();
+    idle(10);
+    info_strict = 0;
+    if (infos_checked < checked_before + 12) fail("a block was not reported");
   endtask
 
   // ===========================================================================
@@ -1468,6 +2235,10 @@ module tb_ifetch;
     state    = '0;
     state.satp = satp;
     policy   = '0;
+    deferred_on = $test$plusargs("deferred");
+    deferred_strict = deferred_on && !$test$plusargs("toggle");
+    uopc_random = $test$plusargs("uopc");
+    policy.deferred_fill = deferred_on;
     next_idx = '0;
     ftq_head = '0;
     fetching = 0;
@@ -1490,6 +2261,13 @@ module tb_ifetch;
       "ifetch_joined_prefetch_error": test_joined_prefetch_error();
       "ifetch_snoop_last_beat": test_snoop_last_beat();
       "ifetch_fencei_last_beat": test_fencei_last_beat();
+      "ifetch_itlb_overlap": test_itlb_overlap();
+      "ifetch_policy_change_pending": test_policy_change_pending();
+      "ifetch_commit_last_beat": test_commit_last_beat();
+      "ifetch_deferred_fill": test_deferred_fill();
+      "ifetch_inval_after_hit": test_inval_after_hit();
+      "ifetch_inval_at_commit": test_inval_at_commit();
+      "ifetch_uopc_mode": test_uopc_mode();
       default: soak(run_cycles);
     endcase
 
@@ -1499,6 +2277,11 @@ module tb_ifetch;
     $display("FIGURE page_fault_windows %0d", page_faults_seen);
     $display("FIGURE access_fault_windows %0d", access_faults_seen);
     $display("FIGURE icache_installs %0d", installs_seen);
+    $display("FIGURE fill_buffer_writes %0d", buffer_writes);
+    $display("FIGURE blocks_committed_squashed %0d %0d", blocks_committed, blocks_squashed);
+    $display("FIGURE reports_checked_hits_next_hits %0d %0d %0d", infos_checked, info_hits,
+             info_next_hits);
+    $display("FIGURE reports_uopc_fill_buffer %0d %0d", info_uopc, info_fill_buffer);
     $display("FIGURE icache_reports_all_snoop_evict %0d %0d %0d", reports_all, reports_snoop,
              reports_evict);
     if (windows_checked == 0) fail("no window was checked");

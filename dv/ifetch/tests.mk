@@ -36,3 +36,20 @@ $(eval $(call gz_sim_test,ifetch_soak_snoop_error_2,$(IFETCH_TB),tb_ifetch,2,+te
 $(eval $(call gz_sim_test,ifetch_soak_reset_3,$(IFETCH_TB),tb_ifetch,3,+test=ifetch_soak +seed=3 +cycles=20000 +errors +snoops +resets))
 $(eval $(call gz_sim_test,ifetch_soak_reset_4,$(IFETCH_TB),tb_ifetch,4,+test=ifetch_soak +seed=4 +cycles=20000 +errors +snoops +resets))
 $(eval $(call gz_sim_test,ifetch_soak_slow_5,$(IFETCH_TB),tb_ifetch,5,+test=ifetch_soak +seed=5 +cycles=20000 +slow +errors +snoops))
+
+# ------------------------------------------------------------------------------
+# Deferred fill and micro-op cache reports
+# ------------------------------------------------------------------------------
+
+$(eval $(call gz_sim_test,ifetch_soak_deferred_6,$(IFETCH_TB),tb_ifetch,6,+test=ifetch_soak +seed=6 +cycles=20000 +deferred +uopc))
+$(eval $(call gz_sim_test,ifetch_soak_deferred_snoop_7,$(IFETCH_TB),tb_ifetch,7,+test=ifetch_soak +seed=7 +cycles=20000 +deferred +errors +snoops +resets))
+$(eval $(call gz_sim_test,ifetch_soak_deferred_toggle_8,$(IFETCH_TB),tb_ifetch,8,+test=ifetch_soak +seed=8 +cycles=20000 +deferred +toggle +uopc +snoops +slow))
+$(eval $(call gz_sim_test,ifetch_itlb_overlap,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_itlb_overlap +seed=1))
+$(eval $(call gz_sim_test,ifetch_itlb_overlap_sv48,$(IFETCH_TB),tb_ifetch,2,+test=ifetch_itlb_overlap +seed=2))
+$(eval $(call gz_sim_test,ifetch_policy_change_pending,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_policy_change_pending +seed=1 +deferred))
+$(eval $(call gz_sim_test,ifetch_commit_last_beat,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_commit_last_beat +seed=1 +deferred))
+$(eval $(call gz_sim_test,ifetch_deferred_fill,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_deferred_fill +seed=1 +deferred))
+$(eval $(call gz_sim_test,ifetch_inval_after_hit,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_inval_after_hit +seed=1))
+$(eval $(call gz_sim_test,ifetch_inval_at_commit,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_inval_at_commit +seed=1))
+$(eval $(call gz_sim_test,ifetch_uopc_mode,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_uopc_mode +seed=1))
+$(eval $(call gz_sim_test,ifetch_snoop_last_beat_deferred,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_snoop_last_beat +seed=1 +deferred))
