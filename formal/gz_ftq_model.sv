@@ -18,6 +18,9 @@ module gz_ftq_model #(
     input logic                 restart_first_i,
     input gz_pkg::gz_pos_t      restart_pos_i,
     input logic                 restart_survive_i,
+    input logic                 restart_refetch_i,
+    input logic                 rewind_i,
+    input gz_pkg::gz_ftq_idx_t  rewind_idx_i,
     input logic                 alloc_i,
     input gz_pkg::gz_half_off_t alloc_end_i,
     input logic                 take_i,
@@ -80,7 +83,6 @@ module gz_ftq_model #(
   logic         [Entries-1:0]           valid_q;
   logic         [Entries-1:0]           fetched_q;
   logic         [   TagW-1:0]           next_tag_q;
-  logic         [   TagW-1:0]           expect_q;
   logic         [Entries-1:0][TagW-1:0] tag_q;
   gz_half_off_t [Entries-1:0]           end_q;
   logic         [Entries-1:0]           cut_q;
@@ -88,6 +90,10 @@ module gz_ftq_model #(
   // ===========================================================================
   // View after a restart
   // ===========================================================================
+
+  // An override fetches its own entry again and a rewind every entry from
+  // its own on, so the fetched set stays a run from the head. The next block
+  // taken is the oldest unfetched entry, or the one allocated now.
 
   logic         [Entries-1:0]           view_valid;
   logic         [Entries-1:0]           view_fetched;
@@ -97,11 +103,9 @@ module gz_ftq_model #(
   always_comb begin
     view_valid   = valid_q;
     view_fetched = fetched_q;
-    view_expect  = expect_q;
     if (restart_i && restart_first_i) begin
       view_valid   = '0;
       view_fetched = '0;
-      view_expect  = next_tag_q;
     end else if (restart_i) begin
       for (int entry = 0; entry < Entries; entry++) begin
         if (age(gz_ftq_idx_t'(entry), head_q) > age(restart_pos_i.ftq_idx, head_q)) begin
@@ -109,8 +113,17 @@ module gz_ftq_model #(
           view_fetched[entry] = 1'b0;
         end
       end
-      view_expect = next_tag_q;
+      if (restart_refetch_i) view_fetched[restart_pos_i.ftq_idx] = 1'b0;
     end
+    if (rewind_i) begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (age(gz_ftq_idx_t'(entry), head_q) >= age(rewind_idx_i, head_q)) begin
+          view_fetched[entry] = 1'b0;
+        end
+      end
+    end
+    if (ones(view_fetched) == ones(view_valid)) view_expect = next_tag_q;
+    else view_expect = tag_q[advance(head_q, ones(view_fetched))];
 
     free = train_ready_i && valid_q[head_q] && (commit_idx_i != head_q);
   end
@@ -145,7 +158,6 @@ module gz_ftq_model #(
       valid_q    <= '0;
       fetched_q  <= '0;
       next_tag_q <= '0;
-      expect_q   <= '0;
     end else begin
       logic [Entries-1:0] valid_next;
       logic [Entries-1:0] fetched_next;
@@ -167,7 +179,6 @@ module gz_ftq_model #(
 
       valid_q   <= valid_next;
       fetched_q <= fetched_next;
-      expect_q  <= view_expect + TagW'(take_i);
       if (restart_i && restart_first_i) started_q <= 1'b1;
     end
   end

@@ -25,7 +25,10 @@ module gz_ftq_props
     input gz_ftq_idx_t  [1:0] record_idx_i,
     input logic         [1:0] record_i,
     input gz_ftq_idx_t        commit_idx_i,
-    input logic               train_ready_i
+    input logic               train_ready_i,
+    input logic               restart_refetch_i,
+    input logic               rewind_i,
+    input gz_ftq_idx_t        rewind_idx_i
 );
 
   // ===========================================================================
@@ -80,6 +83,12 @@ module gz_ftq_props
 
   /* verilator lint_off UNUSEDSIGNAL */
   gz_priv_e                          restart_priv;
+  logic          [VaddrW-1:LineOffW] restart_line;
+  logic                              restart_meta;
+  logic                              restart_pred;
+  logic                              train_pending;
+  logic                              train_pred;
+  logic          [              1:0] train_src;
   logic                              train_meta;
   logic          [      Records-1:0] train_record_used;
   logic          [      Records-1:0] train_records;
@@ -90,6 +99,7 @@ module gz_ftq_props
       .block_t (gz_fetch_req_t),
       .meta_t  (logic),
       .record_t(logic),
+      .pred_t  (logic),
       .Records (Records)
   ) u_ftq (
       .clk_i              (clk_i),
@@ -101,12 +111,22 @@ module gz_ftq_props
       .restart_taken_i    (restart_taken_i),
       .restart_cfi_i      (restart_cfi_i),
       .restart_next_pc_i  (restart_next_pc_i),
+      .restart_refetch_i  (restart_refetch_i),
+      .restart_src_i      (2'b00),
       .restart_priv_o     (restart_priv),
+      .restart_line_o     (restart_line),
+      .restart_meta_o     (restart_meta),
+      .restart_pred_o     (restart_pred),
+      .rewind_i           (rewind_i),
+      .rewind_idx_i       (rewind_idx_i),
       .full_o             (full),
       .tail_o             (tail),
       .alloc_i            (alloc_i),
       .alloc_block_i      (alloc_block),
       .alloc_meta_i       (1'b0),
+      .pred_write_i       (1'b0),
+      .pred_idx_i         ('0),
+      .pred_i             (1'b0),
       .bypass_o           (bypass),
       .fetch_idx_o        (fetch_idx),
       .fetch_block_o      (fetch_block),
@@ -118,10 +138,13 @@ module gz_ftq_props
       .record_i           (record_i),
       .commit_idx_i       (commit_idx_i),
       .train_ready_i      (train_ready_i),
+      .train_pending_o    (train_pending),
       .train_valid_o      (train_valid),
       .train_idx_o        (train_idx),
       .train_block_o      (train_block),
       .train_meta_o       (train_meta),
+      .train_pred_o       (train_pred),
+      .train_src_o        (train_src),
       .train_cut_o        (train_cut),
       .train_record_used_o(train_record_used),
       .train_records_o    (train_records),
@@ -162,6 +185,9 @@ module gz_ftq_props
       .restart_first_i     (restart_first_i),
       .restart_pos_i       (restart_pos_i),
       .restart_survive_i   (restart_survive_i),
+      .restart_refetch_i   (restart_refetch_i),
+      .rewind_i            (rewind_i),
+      .rewind_idx_i        (rewind_idx_i),
       .alloc_i             (alloc_i),
       .alloc_end_i         (alloc_end_i),
       .take_i              (take_i),
@@ -241,11 +267,24 @@ module gz_ftq_props
       if (alloc_i) assume (!full && (model_started || restart_first_i));
       if (take_i) assume (!bypass || alloc_i);
 
-      // redirect positions
+      // Redirect positions name fetched entries, and an override an allocated
+      // one. A rewind names a fetched entry, older than an override of the
+      // same cycle, and comes with no other restart.
+      if (restart_refetch_i) assume (restart_i && !restart_first_i);
       if (restart_i && !restart_first_i) begin
         assume (restart_pos_i.ftq_idx < Entries);
-        assume (age(restart_pos_i.ftq_idx, model_head) < wide_t'(restart_range));
+        if (restart_refetch_i) assume (age(restart_pos_i.ftq_idx, model_head) < wide_t'(model_count));
+        else assume (age(restart_pos_i.ftq_idx, model_head) < wide_t'(restart_range));
         assume (age(commit_idx_i, model_head) <= age(restart_pos_i.ftq_idx, model_head));
+      end
+      if (rewind_i) begin
+        assume (model_started && !restart_first_i && rewind_idx_i < Entries);
+        assume (age(rewind_idx_i, model_head) < wide_t'(model_fetched_count));
+        assume (age(commit_idx_i, model_head) <= age(rewind_idx_i, model_head));
+        if (restart_i) begin
+          assume (restart_refetch_i);
+          assume (age(rewind_idx_i, model_head) < age(restart_pos_i.ftq_idx, model_head));
+        end
       end
 
       // commit index
@@ -268,7 +307,10 @@ module gz_ftq_props
   // Properties
   // ===========================================================================
 
-  assign taken_tag = bypass ? alloc_tag : fetch_block.start_pc[LineOffW+:TagW];
+  logic refetch_own;
+
+  assign taken_tag   = bypass ? alloc_tag : fetch_block.start_pc[LineOffW+:TagW];
+  assign refetch_own = restart_i && restart_refetch_i && fetch_idx == restart_pos_i.ftq_idx;
 
   assign youngest = advance(model_head, model_count - 1'b1);
   assign drain_hold = train_ready_i && !restart_i && !alloc_i &&
@@ -296,8 +338,10 @@ module gz_ftq_props
       // restart
       if (restart_i && !restart_first_i) begin
         p_restart_tail : assert (tail == advance(restart_pos_i.ftq_idx, CountW'(1)));
-        p_restart_fetch :
-        assert (fetch_idx == advance(restart_pos_i.ftq_idx, CountW'(1)) && bypass);
+        if (!restart_refetch_i && !rewind_i) begin
+          p_restart_fetch :
+          assert (fetch_idx == advance(restart_pos_i.ftq_idx, CountW'(1)) && bypass);
+        end
         p_restart_full :
         assert (full == (age(restart_pos_i.ftq_idx, head) + 1'b1 == wide_t'(Entries)));
       end
@@ -313,12 +357,14 @@ module gz_ftq_props
         assert (train_cut == model_cut[head] && train_block.end_offset == model_end[head]);
       end
 
-      // fetch order
-      if (take_i) begin
+      // Fetch order. An overridden entry that fetch takes again in the
+      // override cycle is presented by gz_nextpc from its stage register,
+      // because the FTQ rewrites it on that edge.
+      if (take_i && !refetch_own) begin
         p_fetch_next : assert (taken_tag == expect_tag && !view_fetched[view_fetch]);
         if (bypass) p_bypass_entry : assert (alloc_i && fetch_idx == tail);
       end
-      if (!bypass) begin
+      if (!bypass && !refetch_own) begin
         p_fetch_block : assert (fetch_block.start_pc[LineOffW+:TagW] == model_tag[fetch_idx]);
       end
       if (model_valid[read_idx_i]) begin
@@ -346,6 +392,10 @@ module gz_ftq_props
       c_restart_free : cover (restart_i && !restart_first_i && train_valid);
       c_train_cut : cover (train_valid && train_cut);
       c_drain : cover (drain_cycles_q == Entries - 1);
+      c_refetch_own : cover (refetch_own && take_i);
+      c_refetch_unfetched : cover (restart_i && restart_refetch_i && !refetch_own && !bypass);
+      c_rewind : cover (rewind_i && take_i);
+      c_rewind_override : cover (rewind_i && restart_i);
     end
   end
 

@@ -10,7 +10,7 @@ timeout 900
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS --top gz_nextpc_props gz_pkg.sv gz_redirect_arb.sv gz_ftq.sv gz_nextpc.sv gz_nextpc_props.sv
+read_slang -D SYNTHESIS --top gz_nextpc_props gz_pkg.sv gz_nextpc_pkg.sv gz_redirect_arb.sv gz_ftq.sv gz_ubtb.sv gz_nextpc_p2.sv gz_nextpc_train.sv gz_nextpc.sv gz_nextpc_props.sv
 prep -top gz_nextpc_props
 memory_map
 opt -full
@@ -18,7 +18,11 @@ opt_clean -purge
 
 [files]
 ../rtl/gz_pkg.sv
+../rtl/gz_nextpc_pkg.sv
 ../rtl/gz_redirect_arb.sv
 ../rtl/gz_ftq.sv
+../rtl/gz_ubtb.sv
+../rtl/gz_nextpc_p2.sv
+../rtl/gz_nextpc_train.sv
 ../rtl/gz_nextpc.sv
 gz_nextpc_props.sv

@@ -14,6 +14,19 @@ module gz_nextpc_props
     input gz_mistaint_t                mistaint_i,
     input gz_commit_t                  commit_i,
     input gz_dec_corr_t                dec_corr_i,
+    input gz_dec_corr_t                uopc_corr_i,
+    input gz_rewind_t                  rewind_i,
+    input logic                        lpad_stall_i,
+    input gz_policy_t                  policy_i,
+    input gz_flush_req_t               flush_req_i,
+    input gz_btb_rsp_t                 btb_rsp_i,
+    input gz_tage_rsp_t                tage_rsp_i,
+    input logic                        tage_ready_i,
+    input logic                        btb_train_ready_i,
+    input logic                        ind_train_ready_i,
+    input logic [RasPtrW-1:0]          ras_top_i,
+    input logic [RasCountW-1:0]        ras_count_i,
+    input gz_vaddr_t                   ras_value_i,
     input logic                        fetch_req_ready_i
 );
 
@@ -24,7 +37,8 @@ module gz_nextpc_props
   function automatic gz_cfg_t ftq_cfg(input int unsigned entries);
     gz_cfg_t cfg;
     cfg            = GzCfg;
-    cfg.FtqEntries = entries;
+    cfg.FtqEntries  = entries;
+    cfg.UbtbEntries = 2;
     return cfg;
   endfunction
 
@@ -41,6 +55,7 @@ module gz_nextpc_props
   gz_ftq_idx_t   ftq_head;
   gz_inval_t     inval;
   gz_priv_e      priv;
+  gz_restart_t   restart;
   /* verilator lint_on UNUSEDSIGNAL */
 
   gz_nextpc #(
@@ -53,13 +68,45 @@ module gz_nextpc_props
       .mistaint_i       (mistaint_i),
       .commit_i         (commit_i),
       .dec_corr_i       (dec_corr_i),
+      .uopc_corr_i      (uopc_corr_i),
+      .rewind_i         (rewind_i),
+      .lpad_stall_i     (lpad_stall_i),
+      .policy_i         (policy_i),
+      .flush_req_i      (flush_req_i),
       .fetch_req_o      (fetch_req),
       .fetch_req_ready_i(fetch_req_ready_i),
+      .pred_req_o       (),
+      .pred_flush_o     (),
+      .btb_rsp_i        (btb_rsp_i),
+      .tage_rsp_i       (tage_rsp_i),
+      .tage_ready_i     (tage_ready_i),
+      .hist_update_o    (),
+      .btb_train_o      (),
+      .btb_train_ready_i(btb_train_ready_i),
+      .ind_train_o      (),
+      .ind_train_ready_i(ind_train_ready_i),
+      .tage_train_o     (),
+      .ras_clear_o      (),
+      .ras_repair_o     (),
+      .ras_repair_priv_o(),
+      .ras_repair_top_o (),
+      .ras_repair_count_o(),
+      .ras_repair_value_o(),
+      .ras_repair_op_o  (),
+      .ras_repair_link_o(),
+      .ras_priv_o       (),
+      .ras_op_valid_o   (),
+      .ras_op_o         (),
+      .ras_link_o       (),
+      .ras_top_i        (ras_top_i),
+      .ras_count_i      (ras_count_i),
+      .ras_value_i      (ras_value_i),
       .flush_o          (flush),
       .kill_o           (kill),
       .ftq_head_o       (ftq_head),
       .inval_o          (inval),
-      .priv_o           (priv)
+      .priv_o           (priv),
+      .restart_o        (restart)
   );
 
   // ===========================================================================

@@ -10,6 +10,7 @@ module gz_ftq #(
     parameter  type             block_t  = gz_pkg::gz_fetch_req_t,
     parameter  type             meta_t   = logic,
     parameter  type             record_t = logic,
+    parameter  type             pred_t   = logic,
     parameter  int unsigned     Records  = 3,
     localparam int unsigned     Lanes    = Cfg.ResolveLanes,
     localparam int unsigned     Entries  = Cfg.FtqEntries,
@@ -22,14 +23,23 @@ module gz_ftq #(
     /* verilator lint_on SYNCASYNCNET */
 
     // restart at a position, or at entry 0 for the first trap
-    input  logic              restart_i,
-    input  logic              restart_first_i,
-    input  gz_pkg::gz_pos_t   restart_pos_i,
-    input  logic              restart_survive_i,
-    input  logic              restart_taken_i,
-    input  gz_pkg::gz_cfi_e   restart_cfi_i,
-    input  gz_pkg::gz_vaddr_t restart_next_pc_i,
-    output gz_pkg::gz_priv_e  restart_priv_o,
+    input  logic                                                  restart_i,
+    input  logic                                                  restart_first_i,
+    input  gz_pkg::gz_pos_t                                       restart_pos_i,
+    input  logic                                                  restart_survive_i,
+    input  logic                                                  restart_taken_i,
+    input  gz_pkg::gz_cfi_e                                       restart_cfi_i,
+    input  gz_pkg::gz_vaddr_t                                     restart_next_pc_i,
+    input  logic                                                  restart_refetch_i,
+    input  logic              [                              1:0] restart_src_i,
+    output gz_pkg::gz_priv_e                                      restart_priv_o,
+    output logic              [gz_pkg::VaddrW-1:gz_pkg::LineOffW] restart_line_o,
+    output meta_t                                                 restart_meta_o,
+    output pred_t                                                 restart_pred_o,
+
+    // fetch pointer back to an older fetched entry
+    input logic                rewind_i,
+    input gz_pkg::gz_ftq_idx_t rewind_idx_i,
 
     // allocation
     output logic                full_o,
@@ -37,6 +47,11 @@ module gz_ftq #(
     input  logic                alloc_i,
     input  block_t              alloc_block_i,
     input  meta_t               alloc_meta_i,
+
+    // P2 prediction record
+    input logic                pred_write_i,
+    input gz_pkg::gz_ftq_idx_t pred_idx_i,
+    input pred_t               pred_i,
 
     // fetch
     output logic                bypass_o,
@@ -56,10 +71,13 @@ module gz_ftq #(
     // commit and training
     input  gz_pkg::gz_ftq_idx_t               commit_idx_i,
     input  logic                              train_ready_i,
+    output logic                              train_pending_o,
     output logic                              train_valid_o,
     output gz_pkg::gz_ftq_idx_t               train_idx_o,
     output block_t                            train_block_o,
     output meta_t                             train_meta_o,
+    output pred_t                             train_pred_o,
+    output logic                [        1:0] train_src_o,
     output logic                              train_cut_o,
     output logic                [Records-1:0] train_record_used_o,
     output record_t             [Records-1:0] train_records_o,
@@ -75,6 +93,8 @@ module gz_ftq #(
 
   block_t                    block_q      [Entries];
   meta_t                     meta_q       [Entries];
+  pred_t                     pred_q       [Entries];
+  logic        [        1:0] src_q        [Entries];
   logic                      cut_q        [Entries];
   logic        [Records-1:0] record_used_q[Entries];
   record_t     [Records-1:0] records_q    [Entries];
@@ -104,7 +124,7 @@ module gz_ftq #(
   entry_mask_t read_select;
   entry_mask_t restart_select;
 
-  assign fetch_select   = entry_select(fetch_q);
+  assign fetch_select   = entry_select(rewind_i ? rewind_idx_i : fetch_q);
   assign head_select    = entry_select(head_q);
   assign read_select    = entry_select(read_idx_i);
   assign restart_select = entry_select(restart_pos_i.ftq_idx);
@@ -114,25 +134,43 @@ module gz_ftq #(
   // ===========================================================================
 
   // A restart keeps the entry at its position, frees every younger one and
-  // leaves nothing unfetched, so the new block is bypassed to fetch.
+  // leaves nothing unfetched, so the new block is bypassed to fetch. A
+  // refetching restart (P2 override) fetches its own entry again when fetch
+  // has already taken it, and otherwise leaves the fetch pointer alone. A
+  // rewind moves the fetch pointer back to an entry that fetch has taken.
   gz_ftq_idx_t              restart_next;
+  logic        [CountW-1:0] restart_age;
+  logic        [CountW-1:0] fetch_age_now;
   gz_ftq_idx_t              base_tail;
   gz_ftq_idx_t              base_fetch;
   logic        [CountW-1:0] base_count;
   logic        [CountW-1:0] base_pending;
+  logic                     head_ready;
   logic                     free;
 
   always_comb begin
-    restart_next = gz_ftq_next(restart_pos_i.ftq_idx, Entries);
+    restart_next  = gz_ftq_next(restart_pos_i.ftq_idx, Entries);
+    restart_age   = CountW'(gz_ftq_age(restart_pos_i.ftq_idx, head_q, Entries));
+    fetch_age_now = count_q - pending_q;
     if (restart_i && restart_first_i) begin
       base_tail    = '0;
       base_fetch   = '0;
       base_count   = '0;
       base_pending = '0;
+    end else if (restart_i && restart_refetch_i) begin
+      base_tail  = restart_next;
+      base_count = restart_age + 1'b1;
+      if (restart_age < fetch_age_now) begin
+        base_fetch   = restart_pos_i.ftq_idx;
+        base_pending = CountW'(1);
+      end else begin
+        base_fetch   = fetch_q;
+        base_pending = restart_age + 1'b1 - fetch_age_now;
+      end
     end else if (restart_i) begin
       base_tail    = restart_next;
       base_fetch   = restart_next;
-      base_count   = CountW'(gz_ftq_age(restart_pos_i.ftq_idx, head_q, Entries)) + 1'b1;
+      base_count   = restart_age + 1'b1;
       base_pending = '0;
     end else begin
       base_tail    = tail_q;
@@ -141,8 +179,14 @@ module gz_ftq #(
       base_pending = pending_q;
     end
 
+    if (rewind_i) begin
+      base_fetch   = rewind_idx_i;
+      base_pending = base_count - CountW'(gz_ftq_age(rewind_idx_i, head_q, Entries));
+    end
+
     // the head is freed once commit has passed it and training has read it
-    free = train_ready_i && (count_q != '0) && (commit_idx_i != head_q);
+    head_ready = (count_q != '0) && (commit_idx_i != head_q);
+    free       = train_ready_i && head_ready;
   end
 
   assign full_o      = base_count == CountW'(Entries);
@@ -178,6 +222,8 @@ module gz_ftq #(
       meta_q[base_tail]  <= alloc_meta_i;
     end
 
+    if (pred_write_i) pred_q[pred_idx_i] <= pred_i;
+
     // truncation at the restart position
     if (restart_i && !restart_first_i) begin
       block_q[restart_pos_i.ftq_idx].end_offset <= restart_pos_i.offset;
@@ -193,10 +239,19 @@ module gz_ftq #(
   // again, and allocation clears them ahead of any late outcome.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int entry = 0; entry < Entries; entry++) cut_q[entry] <= 1'b0;
+      for (int entry = 0; entry < Entries; entry++) begin
+        cut_q[entry] <= 1'b0;
+        src_q[entry] <= '0;
+      end
     end else begin
-      if (restart_i && !restart_first_i) cut_q[restart_pos_i.ftq_idx] <= !restart_survive_i;
-      if (alloc_i) cut_q[base_tail] <= 1'b0;
+      if (restart_i && !restart_first_i) begin
+        cut_q[restart_pos_i.ftq_idx] <= !restart_survive_i;
+        src_q[restart_pos_i.ftq_idx] <= restart_src_i;
+      end
+      if (alloc_i) begin
+        cut_q[base_tail] <= 1'b0;
+        src_q[base_tail] <= '0;
+      end
     end
   end
 
@@ -205,12 +260,19 @@ module gz_ftq #(
     fetch_block_o  = '0;
     read_line_o    = '0;
     restart_priv_o = PrivU;
+    restart_line_o = '0;
+    restart_meta_o = '0;
+    restart_pred_o = '0;
     for (int entry = 0; entry < Entries; entry++) begin
       fetch_block_o = fetch_block_o | (block_q[entry] & {$bits(block_t) {fetch_select[entry]}});
       read_line_o = read_line_o |
           (block_q[entry].start_pc[VaddrW-1:LineOffW] & {(VaddrW - LineOffW){read_select[entry]}});
       restart_priv_o = gz_priv_e'(restart_priv_o |
                                   (block_q[entry].priv & {PrivW{restart_select[entry]}}));
+      restart_line_o = restart_line_o | (block_q[entry].start_pc[VaddrW-1:LineOffW] &
+                                         {(VaddrW - LineOffW){restart_select[entry]}});
+      restart_meta_o = restart_meta_o | (meta_q[entry] & {$bits(meta_t) {restart_select[entry]}});
+      restart_pred_o = restart_pred_o | (pred_q[entry] & {$bits(pred_t) {restart_select[entry]}});
     end
   end
 
@@ -271,12 +333,15 @@ module gz_ftq #(
   // Training read
   // ===========================================================================
 
-  assign train_valid_o = free;
-  assign train_idx_o   = head_q;
+  assign train_pending_o = head_ready;
+  assign train_valid_o   = free;
+  assign train_idx_o     = head_q;
 
   always_comb begin
     train_block_o       = '0;
     train_meta_o        = '0;
+    train_pred_o        = '0;
+    train_src_o         = '0;
     train_cut_o         = 1'b0;
     train_record_used_o = '0;
     train_records_o     = '0;
@@ -284,6 +349,8 @@ module gz_ftq #(
       if (head_select[entry]) begin
         train_block_o       = train_block_o | block_q[entry];
         train_meta_o        = train_meta_o | meta_q[entry];
+        train_pred_o        = train_pred_o | pred_q[entry];
+        train_src_o         = train_src_o | src_q[entry];
         train_cut_o         = train_cut_o | cut_q[entry];
         train_record_used_o = train_record_used_o | record_used_q[entry];
         train_records_o     = train_records_o | records_q[entry];
@@ -298,14 +365,12 @@ module gz_ftq #(
 `ifndef SYNTHESIS
   logic [CountW-1:0] tail_age;
   logic [CountW-1:0] fetch_age;
-  logic [CountW-1:0] restart_age;
   logic [CountW-1:0] commit_age;
 
   always_comb begin
-    tail_age    = CountW'(gz_ftq_age(tail_q, head_q, Entries));
-    fetch_age   = CountW'(gz_ftq_age(fetch_q, head_q, Entries));
-    restart_age = CountW'(gz_ftq_age(restart_pos_i.ftq_idx, head_q, Entries));
-    commit_age  = CountW'(gz_ftq_age(commit_idx_i, head_q, Entries));
+    tail_age   = CountW'(gz_ftq_age(tail_q, head_q, Entries));
+    fetch_age  = CountW'(gz_ftq_age(fetch_q, head_q, Entries));
+    commit_age = CountW'(gz_ftq_age(commit_idx_i, head_q, Entries));
   end
 
   a_count_in_range :
@@ -331,12 +396,32 @@ module gz_ftq #(
                    take_i |-> (base_pending != '0 || alloc_i))
   else $error("gz_ftq: fetch took a block that does not exist");
 
-  // A redirect names an instruction that was fetched.
+  // A redirect names an instruction that was fetched, and an override an
+  // allocated block.
   a_restart_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   restart_i && !restart_first_i |->
+                   restart_i && !restart_first_i && !restart_refetch_i |->
                    restart_age < count_q - pending_q)
   else $error("gz_ftq: redirect at entry %0d outside the fetched range", restart_pos_i.ftq_idx);
+
+  a_override_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   restart_i && restart_refetch_i |-> !restart_first_i && restart_age < count_q)
+  else $error("gz_ftq: override at entry %0d outside the allocated range", restart_pos_i.ftq_idx);
+
+  a_rewind_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rewind_i |-> !(restart_i && restart_first_i) &&
+                                CountW'(gz_ftq_age(
+      rewind_idx_i, head_q, Entries
+  )) < fetch_age_now)
+  else $error("gz_ftq: rewind to entry %0d that fetch has not taken", rewind_idx_i);
+
+  a_pred_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pred_write_i |-> CountW'(gz_ftq_age(
+      pred_idx_i, head_q, Entries
+  )) < count_q)
+  else $error("gz_ftq: prediction record for entry %0d not allocated", pred_idx_i);
 
   a_commit_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q != '0 |-> commit_age < count_q)

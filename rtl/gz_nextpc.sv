@@ -1,19 +1,31 @@
 // =============================================================================
-// gz_nextpc.sv: next-PC select, FTQ and redirects
+// gz_nextpc.sv: next-PC select, FTQ, overrides and redirects
 // =============================================================================
 
-module gz_nextpc #(
-    parameter  gz_pkg::gz_cfg_t Cfg         = gz_pkg::GzCfg,
-    parameter  type             fetch_req_t = gz_pkg::gz_fetch_req_t,
-    parameter  type             trap_t      = gz_pkg::gz_trap_t,
-    parameter  type             resolve_t   = gz_pkg::gz_resolve_t,
-    parameter  type             mistaint_t  = gz_pkg::gz_mistaint_t,
-    parameter  type             commit_t    = gz_pkg::gz_commit_t,
-    parameter  type             dec_corr_t  = gz_pkg::gz_dec_corr_t,
-    parameter  type             kill_t      = gz_pkg::gz_kill_t,
-    parameter  type             inval_t     = gz_pkg::gz_inval_t,
-    parameter  type             restart_t   = gz_pkg::gz_restart_t,
-    localparam int unsigned     Lanes       = Cfg.ResolveLanes
+module gz_nextpc
+  import gz_nextpc_pkg::*;
+#(
+    parameter  gz_pkg::gz_cfg_t Cfg           = gz_pkg::GzCfg,
+    parameter  type             fetch_req_t   = gz_pkg::gz_fetch_req_t,
+    parameter  type             trap_t        = gz_pkg::gz_trap_t,
+    parameter  type             resolve_t     = gz_pkg::gz_resolve_t,
+    parameter  type             mistaint_t    = gz_pkg::gz_mistaint_t,
+    parameter  type             commit_t      = gz_pkg::gz_commit_t,
+    parameter  type             dec_corr_t    = gz_pkg::gz_dec_corr_t,
+    parameter  type             kill_t        = gz_pkg::gz_kill_t,
+    parameter  type             inval_t       = gz_pkg::gz_inval_t,
+    parameter  type             restart_t     = gz_pkg::gz_restart_t,
+    parameter  type             rewind_t      = gz_pkg::gz_rewind_t,
+    parameter  type             policy_t      = gz_pkg::gz_policy_t,
+    parameter  type             flush_req_t   = gz_pkg::gz_flush_req_t,
+    parameter  type             pred_req_t    = gz_pkg::gz_pred_req_t,
+    parameter  type             btb_rsp_t     = gz_pkg::gz_btb_rsp_t,
+    parameter  type             tage_rsp_t    = gz_pkg::gz_tage_rsp_t,
+    parameter  type             hist_update_t = gz_pkg::gz_hist_update_t,
+    parameter  type             btb_train_t   = gz_pkg::gz_btb_train_t,
+    parameter  type             ind_train_t   = gz_pkg::gz_ind_train_t,
+    parameter  type             tage_train_t  = gz_pkg::gz_tage_train_t,
+    localparam int unsigned     Lanes         = Cfg.ResolveLanes
 ) (
     input logic clk_i,
     // The reset also disables the assertions.
@@ -27,15 +39,51 @@ module gz_nextpc #(
     input mistaint_t             mistaint_i,
     input commit_t               commit_i,
 
-    // The RAS action and link of a correction go to the return stack, which
-    // this build does not have.
-    /* verilator lint_off UNUSEDSIGNAL */
+    // front-end corrections and holds
     input dec_corr_t dec_corr_i,
+    input dec_corr_t uopc_corr_i,
+    input rewind_t   rewind_i,
+    input logic      lpad_stall_i,
+
+    // Only the domain and the predictor flush fields are read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input policy_t    policy_i,
+    input flush_req_t flush_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // fetch
     output fetch_req_t fetch_req_o,
     input  logic       fetch_req_ready_i,
+
+    // BTB and TAGE
+    output pred_req_t    pred_req_o,
+    output logic         pred_flush_o,
+    input  btb_rsp_t     btb_rsp_i,
+    input  tage_rsp_t    tage_rsp_i,
+    input  logic         tage_ready_i,
+    output hist_update_t hist_update_o,
+    output btb_train_t   btb_train_o,
+    input  logic         btb_train_ready_i,
+    output ind_train_t   ind_train_o,
+    input  logic         ind_train_ready_i,
+    output tage_train_t  tage_train_o,
+
+    // return stack
+    output logic                                       ras_clear_o,
+    output logic                                       ras_repair_o,
+    output gz_pkg::gz_priv_e                           ras_repair_priv_o,
+    output logic               [  gz_pkg::RasPtrW-1:0] ras_repair_top_o,
+    output logic               [gz_pkg::RasCountW-1:0] ras_repair_count_o,
+    output gz_pkg::gz_vaddr_t                          ras_repair_value_o,
+    output gz_pkg::gz_ras_op_e                         ras_repair_op_o,
+    output gz_pkg::gz_vaddr_t                          ras_repair_link_o,
+    output gz_pkg::gz_priv_e                           ras_priv_o,
+    output logic                                       ras_op_valid_o,
+    output gz_pkg::gz_ras_op_e                         ras_op_o,
+    output gz_pkg::gz_vaddr_t                          ras_link_o,
+    input  logic               [  gz_pkg::RasPtrW-1:0] ras_top_i,
+    input  logic               [gz_pkg::RasCountW-1:0] ras_count_i,
+    input  gz_pkg::gz_vaddr_t                          ras_value_i,
 
     // global
     output logic                flush_o,
@@ -47,49 +95,6 @@ module gz_nextpc #(
 );
 
   import gz_pkg::*;
-
-  // ===========================================================================
-  // FTQ entry fields
-  // ===========================================================================
-
-  localparam int unsigned Records = 3;
-
-  typedef struct packed {
-    logic         valid;
-    gz_half_off_t offset;
-    logic         taken;
-  } cond_slot_t;
-
-  // per slot: provider table, alternate table, provider counter, weak bit
-  typedef struct packed {logic [TageMetaW/CondSlots-1:0] tage;} tage_slot_t;
-
-  typedef struct packed {
-    gz_priv_e             priv;
-    logic [RasPtrW-1:0]   top;
-    logic [RasCountW-1:0] count;
-    gz_vaddr_t            top_entry;
-  } ras_ckpt_t;
-
-  typedef struct packed {
-    cond_slot_t [CondSlots-1:0] cond;
-    tage_slot_t [CondSlots-1:0] tage;
-    logic [BtbMetaW-1:0]        btb;
-    logic [IndMetaW-1:0]        ind;
-    logic [Cfg.TageMaxHist-1:0] ghist;
-    logic [PathHistW-1:0]       phist;
-    ras_ckpt_t                  ras;
-    logic                       ind_start;
-    logic                       ras_underflow;
-  } meta_t;
-
-  // one resolution outcome inside a block
-  typedef struct packed {
-    gz_half_off_t offset;
-    gz_cfi_e      kind;
-    logic         taken;
-    logic         mispredict;
-    gz_vaddr_t    target;
-  } record_t;
 
   // ===========================================================================
   // Commit register
@@ -133,28 +138,28 @@ module gz_nextpc #(
       .mistaint_t(mistaint_t),
       .inval_t   (inval_t)
   ) u_redirect_arb (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .running_i          (run_q),
-      .head_i             (head),
-      .trap_i             (trap_i),
-      .resolve_i          (resolve_i),
-      .mistaint_i         (mistaint_i),
-      .mistaint_line_i    (mistaint_line),
-      .redirect_valid_o   (redirect_valid),
-      .redirect_first_o   (redirect_first),
-      .redirect_trap_o    (redirect_trap),
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .running_i           (run_q),
+      .head_i              (head),
+      .trap_i              (trap_i),
+      .resolve_i           (resolve_i),
+      .mistaint_i          (mistaint_i),
+      .mistaint_line_i     (mistaint_line),
+      .redirect_valid_o    (redirect_valid),
+      .redirect_first_o    (redirect_first),
+      .redirect_trap_o     (redirect_trap),
       .redirect_trap_kind_o(redirect_trap_kind),
-      .redirect_mistaint_o(redirect_mistaint),
-      .redirect_pos_o     (redirect_pos),
-      .redirect_survive_o (redirect_survive),
-      .redirect_target_o  (redirect_target),
-      .redirect_priv_o    (redirect_priv),
-      .redirect_taken_o   (redirect_taken),
-      .redirect_cfi_o     (redirect_cfi),
-      .inval_o            (redirect_inval),
-      .record_valid_o     (record_valid),
-      .record_o           (record_resolve)
+      .redirect_mistaint_o (redirect_mistaint),
+      .redirect_pos_o      (redirect_pos),
+      .redirect_survive_o  (redirect_survive),
+      .redirect_target_o   (redirect_target),
+      .redirect_priv_o     (redirect_priv),
+      .redirect_taken_o    (redirect_taken),
+      .redirect_cfi_o      (redirect_cfi),
+      .inval_o             (redirect_inval),
+      .record_valid_o      (record_valid),
+      .record_o            (record_resolve)
   );
 
   // ===========================================================================
@@ -164,14 +169,25 @@ module gz_nextpc #(
   // A correction is registered and acted on in the next cycle, with its kill,
   // which keeps the aligner's correction out of the fetch request path. One
   // that arrives with a redirect, or while an earlier correction is acted on,
-  // belongs to the killed path and is dropped.
+  // belongs to the killed path and is dropped. Of the aligner's and the
+  // micro-op cache's corrections the older position is taken.
   logic      corr_accept;
   logic      corr_valid_q;
   gz_pos_t   corr_pos_q;
-  gz_cfi_e   corr_cfi_q;
-  gz_vaddr_t corr_next_pc_q;
+  dec_corr_t corr_in;
+  // the position is kept in corr_pos_q, which has a reset
+  /* verilator lint_off UNUSEDSIGNAL */
+  dec_corr_t corr_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign corr_accept = run_q && dec_corr_i.valid && !redirect_valid && !corr_valid_q;
+  always_comb begin
+    logic uopc_older;
+    uopc_older = {gz_ftq_age(uopc_corr_i.pos.ftq_idx, head, Cfg.FtqEntries), uopc_corr_i.pos.offset}
+        < {gz_ftq_age(dec_corr_i.pos.ftq_idx, head, Cfg.FtqEntries), dec_corr_i.pos.offset};
+    corr_in = (uopc_corr_i.valid && (!dec_corr_i.valid || uopc_older)) ? uopc_corr_i : dec_corr_i;
+  end
+
+  assign corr_accept = run_q && corr_in.valid && !redirect_valid && !corr_valid_q;
 
   // The position is reset as well, because kill_o shows it in every cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -180,72 +196,230 @@ module gz_nextpc #(
       corr_pos_q   <= '0;
     end else begin
       corr_valid_q <= corr_accept;
-      if (corr_accept) corr_pos_q <= dec_corr_i.pos;
+      if (corr_accept) corr_pos_q <= corr_in.pos;
     end
   end
 
   // payload, qualified by corr_valid_q
   always_ff @(posedge clk_i) begin
-    if (corr_accept) begin
-      corr_cfi_q     <= dec_corr_i.cfi;
-      corr_next_pc_q <= dec_corr_i.next_pc;
-    end
+    if (corr_accept) corr_q <= corr_in;
   end
+
+  // ===========================================================================
+  // Prediction stages
+  // ===========================================================================
+
+  // One register a stage from P0 to the override cycle (P3). A stage holds
+  // the block as P0 sent it to fetch and the stack checkpoint taken before it.
+  typedef struct packed {
+    fetch_req_t   block;
+    gz_ras_ckpt_t ckpt;
+    logic         keepable;
+    logic         fetched;
+  } stage_t;
+
+  typedef struct packed {
+    fetch_req_t    block;
+    gz_ras_ckpt_t  ckpt;
+    logic          differ;
+    logic          underflow;
+    gz_hist_step_t step;
+    gz_hist_step_t kept_step;
+    gz_pred_meta_t pred;
+    gz_ras_op_e    ras_op;
+  } p3_t;
+
+  // fetch handshake, which marks the blocks fetch has taken
+  logic        bypass;
+  gz_ftq_idx_t fetch_idx;
+  fetch_req_t  fetch_block;
+  logic        take;
+
+  logic        p1_valid_q;
+  logic        p2_valid_q;
+  logic        p3_valid_q;
+  stage_t      p1_q;
+  stage_t      p2_q;
+  p3_t         p3_q;
+  p3_t         p2_result;
+
+  gz_nextpc_p2 #(
+      .Cfg        (Cfg),
+      .fetch_req_t(fetch_req_t),
+      .btb_rsp_t  (btb_rsp_t),
+      .tage_rsp_t (tage_rsp_t)
+  ) u_p2 (
+      .block_i     (p2_q.block),
+      .ckpt_i      (p2_q.ckpt),
+      .btb_rsp_i   (btb_rsp_i),
+      .tage_rsp_i  (tage_rsp_i),
+      .tage_ready_i(tage_ready_i),
+      .block_o     (p2_result.block),
+      .differ_o    (p2_result.differ),
+      .underflow_o (p2_result.underflow),
+      .step_o      (p2_result.step),
+      .kept_step_o (p2_result.kept_step),
+      .pred_o      (p2_result.pred),
+      .ras_op_o    (p2_result.ras_op)
+  );
+
+  assign p2_result.ckpt = p2_q.ckpt;
+  // fetch has taken the P2 block by the end of this cycle
+  logic p2_fetched;
+
+  assign p2_fetched = p2_q.fetched || (take && fetch_req_o.ftq_idx == p2_q.block.ftq_idx);
 
   // ===========================================================================
   // Restart select
   // ===========================================================================
 
-  // A back-end redirect wins over a decode correction in the same cycle.
-  logic      correct;
-  logic      restart;
-  gz_pos_t   restart_pos;
-  logic      restart_survive;
-  logic      restart_taken;
-  gz_cfi_e   restart_cfi;
-  gz_vaddr_t restart_target;
+  // A back-end redirect wins over a decode correction, and both over the
+  // override, which truncates its own entry and fetches it again. The first
+  // block after a back-end redirect is not overridden when the micro-BTB
+  // predicted it and fetch has taken it, because its refetch would add three
+  // cycles to the mispredict latency. Its P0 prediction stands, and training
+  // rewrites the micro-BTB entry if the block is then corrected.
+  logic        correct;
+  logic        override;
+  logic        p3_act_q;
+  logic        restart;
+  logic        restart_back;
+  gz_pos_t     restart_pos;
+  logic        restart_survive;
+  logic        restart_taken;
+  gz_cfi_e     restart_cfi;
+  gz_vaddr_t   restart_target;
+  gz_end_src_e restart_src;
 
   always_comb begin
-    correct = corr_valid_q && !redirect_valid;
-    restart = redirect_valid || correct;
+    correct      = corr_valid_q && !redirect_valid;
+    override     = p3_act_q && !redirect_valid && !corr_valid_q;
+    restart_back = redirect_valid || correct;
+    restart      = redirect_valid || corr_valid_q || p3_act_q;
     if (redirect_valid) begin
       restart_pos     = redirect_pos;
       restart_survive = redirect_survive;
       restart_taken   = redirect_taken;
       restart_cfi     = redirect_cfi;
       restart_target  = redirect_target;
-    end else begin
+      restart_src     = (redirect_trap || redirect_mistaint) ? EndTrap : EndResolved;
+    end else if (correct) begin
       restart_pos     = corr_pos_q;
       restart_survive = 1'b1;
-      restart_taken   = corr_cfi_q != CfiNone;
-      restart_cfi     = corr_cfi_q;
-      restart_target  = corr_next_pc_q;
+      restart_taken   = corr_q.cfi != CfiNone;
+      restart_cfi     = corr_q.cfi;
+      restart_target  = corr_q.next_pc;
+      restart_src     = EndCorrected;
+    end else begin
+      restart_pos     = '{ftq_idx: p3_q.block.ftq_idx, offset: p3_q.block.end_offset};
+      restart_survive = 1'b1;
+      restart_taken   = p3_q.block.taken;
+      restart_cfi     = p3_q.block.cfi;
+      restart_target  = p3_q.block.next_pc;
+      restart_src     = EndPredicted;
     end
   end
+
+  // ===========================================================================
+  // Rewind register
+  // ===========================================================================
+
+  // A rewind is acted on in the cycle after it arrives. It is dropped when a
+  // redirect or correction acts in either cycle, and when the override or an
+  // earlier rewind acting on its arrival kills its block.
+  logic        rewind_valid_q;
+  gz_ftq_idx_t rewind_idx_q;
+  logic        rewind_mode_q;
+  logic        rewind;
+  logic        rewind_keep;
+  logic        refetch;
+  gz_ftq_idx_t refetch_idx;
+  logic        mode_q;
+  logic        mode;
+
+  always_comb begin
+    rewind = rewind_valid_q && !restart_back &&
+        !(override && gz_ftq_at_or_after(rewind_idx_q, p3_q.block.ftq_idx, head));
+    refetch = override || rewind;
+    refetch_idx = rewind ? rewind_idx_q : p3_q.block.ftq_idx;
+    rewind_keep = run_q && rewind_i.valid && !restart_back &&
+        !(refetch && gz_ftq_at_or_after(rewind_i.ftq_idx, refetch_idx, head));
+
+    if (restart_back) mode = 1'b0;
+    else if (rewind_valid_q) mode = rewind_mode_q;
+    else mode = mode_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rewind_valid_q <= 1'b0;
+      rewind_idx_q   <= '0;
+      rewind_mode_q  <= 1'b0;
+      mode_q         <= 1'b0;
+    end else begin
+      rewind_valid_q <= rewind_keep;
+      if (rewind_i.valid) begin
+        rewind_idx_q  <= rewind_i.ftq_idx;
+        rewind_mode_q <= rewind_i.uopc_mode;
+      end
+      mode_q <= mode;
+    end
+  end
+
+  // ===========================================================================
+  // FTQ restart reads
+  // ===========================================================================
+
+  gz_priv_e                          restart_priv;
+  logic          [VaddrW-1:LineOffW] restart_line;
+  // A restart reads the stack checkpoint, histories and slots of its entry.
+  /* verilator lint_off UNUSEDSIGNAL */
+  gz_p0_meta_t                       restart_meta;
+  gz_pred_meta_t                     restart_pred;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // P0 next-PC select
   // ===========================================================================
 
-  // After a restart that found the FTQ full, the new block waits here with its
-  // flags until commit frees an entry.
-  gz_vaddr_t   pc_q;
-  logic        redirect_pending_q;
-  logic        force_taint_pending_q;
+  // After a restart that found the FTQ full, or while P0 is held, the new
+  // block waits here with its flags until it can be allocated.
+  gz_vaddr_t                         pc_q;
+  logic                              redirect_pending_q;
+  logic                              force_taint_pending_q;
+  logic                              ras_stall_q;
+  logic                              clear_pending_q;
+  logic                              first_pending_q;
+  logic                              p0_first;
+  gz_domain_t                        domain_q;
+  logic                              tage_ready_q;
 
-  gz_vaddr_t   p0_pc;
-  gz_priv_e    p0_priv;
-  logic        p0_redirect;
-  logic        p0_force_taint;
-  logic        p0_run;
-  gz_vaddr_t   p0_line_next;
-  fetch_req_t  p0_block;
-  meta_t       p0_meta;
+  gz_vaddr_t                         p0_pc;
+  gz_priv_e                          p0_priv;
+  logic                              p0_redirect;
+  logic                              p0_force_taint;
+  logic                              p0_run;
+  gz_vaddr_t                         p0_line_next;
+  fetch_req_t                        p0_block;
+  gz_p0_meta_t                       p0_meta;
+  gz_ras_ckpt_t                      p0_ckpt;
+  logic                              p0_underflow;
+  gz_ras_op_e                        p0_ras_op;
+  gz_vaddr_t                         p0_link;
 
-  gz_priv_e    restart_priv;
-  logic        full;
-  gz_ftq_idx_t tail;
-  logic        alloc;
+  logic                              ubtb_hit;
+  gz_ubtb_data_t                     ubtb_data;
+  logic                              ubtb_use;
+  logic                              ubtb_write;
+  gz_vaddr_t                         ubtb_write_pc;
+  gz_priv_e                          ubtb_write_priv;
+  gz_domain_t                        ubtb_write_domain;
+  gz_ubtb_data_t                     ubtb_write_data;
+
+  logic                              full;
+  gz_ftq_idx_t                       tail;
+  logic                              alloc;
+  logic                              hold;
 
   always_comb begin
     p0_pc = restart ? restart_target : pc_q;
@@ -253,29 +427,93 @@ module gz_nextpc #(
     if (redirect_valid && redirect_trap) p0_priv = redirect_priv;
     else if (restart) p0_priv = restart_priv;
     else p0_priv = priv_q;
-    p0_redirect          = restart || redirect_pending_q;
-    p0_force_taint       = redirect_valid ? redirect_mistaint : !correct && force_taint_pending_q;
-    p0_run               = run_q || redirect_valid;
-    p0_line_next         = {p0_pc[VaddrW-1:LineOffW] + 1'b1, LineOffW'(0)};
+    p0_redirect    = restart_back || redirect_pending_q;
+    p0_first       = redirect_valid || (first_pending_q && !restart);
+    p0_force_taint = redirect_valid ? redirect_mistaint : !correct && force_taint_pending_q;
+    p0_run         = run_q || redirect_valid;
+    p0_line_next   = gz_line_next(p0_pc);
+  end
 
-    // every block runs to its line end until the predictors are in
+  gz_ubtb #(
+      .Cfg   (Cfg),
+      .data_t(gz_ubtb_data_t)
+  ) u_ubtb (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (pred_flush_o),
+      .lookup_pc_i    (p0_pc),
+      .lookup_priv_i  (p0_priv),
+      .lookup_domain_i(domain_q),
+      .hit_o          (ubtb_hit),
+      .data_o         (ubtb_data),
+      .write_i        (ubtb_write),
+      .write_pc_i     (ubtb_write_pc),
+      .write_priv_i   (ubtb_write_priv),
+      .write_domain_i (ubtb_write_domain),
+      .write_data_i   (ubtb_write_data)
+  );
+
+  // One select follows the entry compare: the entry's next PC, the stack top,
+  // the line end, or for a return on an empty stack its own address, which
+  // ends the block at itself and holds P0 until a restart.
+  always_comb begin
+    ubtb_use     = ubtb_hit && tage_ready_q;
+    p0_underflow = ubtb_use && ubtb_data.cfi == CfiRet && ubtb_data.taken && ras_count_i == '0;
+    p0_link      = gz_call_link(p0_pc, p0_line_next, ubtb_data.end_offset);
+    p0_ras_op    = ubtb_use ? gz_ras_action(ubtb_data.cfi, ubtb_data.taken) : RasNone;
+    if (p0_underflow) p0_ras_op = RasNone;
+
     p0_block             = '0;
     p0_block.valid       = 1'b1;
     p0_block.ftq_idx     = tail;
     p0_block.start_pc    = p0_pc;
-    p0_block.end_offset  = HalfOffW'(LineHalfs - 1);
-    p0_block.taken       = 1'b0;
-    p0_block.cfi         = CfiNone;
-    p0_block.crosses     = 1'b0;
-    p0_block.next_pc     = p0_line_next;
     p0_block.priv        = p0_priv;
     p0_block.force_taint = p0_force_taint;
     p0_block.redirect    = p0_redirect;
+    p0_block.uopc_mode   = mode;
+    if (ubtb_use) begin
+      p0_block.end_offset = ubtb_data.end_offset;
+      p0_block.taken      = ubtb_data.taken;
+      p0_block.cfi        = ubtb_data.cfi;
+      p0_block.crosses    = ubtb_data.crosses;
+      if (ubtb_data.cfi == CfiRet && ubtb_data.taken) begin
+        p0_block.next_pc = p0_underflow ? gz_pos_pc(p0_pc, ubtb_data.end_offset) : ras_value_i;
+      end else begin
+        p0_block.next_pc = ubtb_data.next_pc;
+      end
+    end else begin
+      p0_block.end_offset = HalfOffW'(LineHalfs - 1);
+      p0_block.taken      = 1'b0;
+      p0_block.cfi        = CfiNone;
+      p0_block.crosses    = 1'b0;
+      p0_block.next_pc    = p0_line_next;
+    end
 
-    p0_meta              = '0;
-    p0_meta.ras.priv     = p0_priv;
+    p0_ckpt = '{priv: p0_priv, top: ras_top_i, count: ras_count_i, value: ras_value_i};
 
-    alloc                = p0_run && !full;
+    p0_meta = '0;
+    p0_meta.ras = p0_ckpt;
+    p0_meta.domain = domain_q;
+    p0_meta.ubtb_hit = ubtb_use;
+    p0_meta.ras_underflow = p0_underflow;
+
+    // An override to a return on an empty stack holds P0 from its own cycle.
+    hold = lpad_stall_i || (ras_stall_q && !restart) || (override && p3_q.underflow);
+    alloc = p0_run && !full && !hold;
+  end
+
+  // The domain is taken one cycle late, which is before the first prediction
+  // in a new domain, because that comes from the refetch that follows the
+  // domain write on the trap port. The end of the TAGE sweep is also taken
+  // one cycle late, which only delays the first micro-BTB use.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      domain_q     <= '0;
+      tage_ready_q <= 1'b0;
+    end else begin
+      domain_q     <= policy_i.domain;
+      tage_ready_q <= tage_ready_i;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -284,16 +522,174 @@ module gz_nextpc #(
       priv_q                <= PrivM;
       redirect_pending_q    <= 1'b0;
       force_taint_pending_q <= 1'b0;
+      ras_stall_q           <= 1'b0;
+      clear_pending_q       <= 1'b0;
+      first_pending_q       <= 1'b0;
     end else begin
       if (redirect_valid) run_q <= 1'b1;
       priv_q                <= p0_priv;
       redirect_pending_q    <= p0_redirect && !alloc;
       force_taint_pending_q <= p0_force_taint && !alloc;
+      first_pending_q       <= p0_first && !alloc;
+      if ((override && p3_q.underflow) || (alloc && p0_underflow)) ras_stall_q <= 1'b1;
+      else if (restart) ras_stall_q <= 1'b0;
+      clear_pending_q <= flush_req_i.domain_switch || (clear_pending_q && !redirect_valid);
+    end
+  end
+
+  // An underflowed return leaves pc_q unused until the restart that ends the
+  // hold.
+  always_ff @(posedge clk_i) begin
+    pc_q <= alloc ? p0_block.next_pc : p0_pc;
+  end
+
+  // ===========================================================================
+  // Prediction stage registers
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_valid_q <= 1'b0;
+      p2_valid_q <= 1'b0;
+      p3_valid_q <= 1'b0;
+      p3_act_q   <= 1'b0;
+    end else begin
+      p1_valid_q <= alloc;
+      p2_valid_q <= p1_valid_q && !restart;
+      p3_valid_q <= p2_valid_q && !restart;
+      p3_act_q   <= p2_valid_q && !restart && p2_result.differ && !(p2_q.keepable && p2_fetched);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    pc_q <= alloc ? p0_line_next : p0_pc;
+    if (alloc) begin
+      p1_q <= '{
+          block: p0_block,
+          ckpt: p0_ckpt,
+          keepable: p0_first && ubtb_use,
+          fetched: bypass && take
+      };
+    end
+    p2_q         <= p1_q;
+    p2_q.fetched <= p1_q.fetched || (take && fetch_req_o.ftq_idx == p1_q.block.ftq_idx);
+    p3_q         <= p2_result;
+  end
+
+  // ===========================================================================
+  // Return stack
+  // ===========================================================================
+
+  // A restart puts the cut block's stack back to its checkpoint and applies
+  // the block's own action up to the restart position. A trap repairs the
+  // stack of the old privilege, and P0 goes on in that of the new one.
+  gz_ras_ckpt_t repair_ckpt;
+  gz_ras_op_e   repair_op;
+  gz_vaddr_t    repair_link;
+  gz_vaddr_t    restart_pc;
+
+  always_comb begin
+    if (override) begin
+      repair_ckpt = p3_q.ckpt;
+      repair_op = p3_q.ras_op;
+      repair_link = gz_call_link(p3_q.block.start_pc, gz_line_next(p3_q.block.start_pc),
+                                 p3_q.block.end_offset);
+    end else begin
+      repair_ckpt = restart_meta.ras;
+      repair_op   = RasNone;
+      repair_link = '0;
+      if (correct) begin
+        repair_op   = corr_q.ras_op;
+        repair_link = corr_q.link;
+      end else if (redirect_valid && !redirect_trap && !redirect_mistaint) begin
+        repair_op   = gz_ras_action(redirect_cfi, redirect_taken);
+        repair_link = gz_call_link(restart_pc, gz_line_next(restart_pc), redirect_pos.offset);
+      end
+    end
+  end
+
+  always_comb begin
+    ras_clear_o        = flush_req_i.domain_switch || (clear_pending_q && redirect_valid);
+    ras_repair_o       = restart && !(redirect_valid && redirect_first);
+    ras_repair_priv_o  = repair_ckpt.priv;
+    ras_repair_top_o   = repair_ckpt.top;
+    ras_repair_count_o = repair_ckpt.count;
+    ras_repair_value_o = repair_ckpt.value;
+    ras_repair_op_o    = repair_op;
+    ras_repair_link_o  = repair_link;
+    ras_priv_o         = p0_priv;
+    ras_op_valid_o     = alloc && p0_ras_op != RasNone;
+    ras_op_o           = p0_ras_op;
+    ras_link_o         = p0_link;
+  end
+
+  // ===========================================================================
+  // Histories
+  // ===========================================================================
+
+  // A redirect or correction restores the checkpoint of its entry and adds
+  // the conditionals of the entry up to the position. The override restores
+  // its own block. Otherwise the block leaving P2 in the last cycle updates
+  // the histories, unless a restart kills it now.
+  gz_hist_step_t restart_step;
+
+  always_comb begin
+    logic [1:0] slots_before;
+    logic       lane_cond;
+    logic       slot_at;
+    logic       slot_taken;
+    slots_before = '0;
+    slot_at      = 1'b0;
+    slot_taken   = 1'b0;
+    for (int index = 0; index < CondSlots; index++) begin
+      if (restart_pred.cond[index].valid) begin
+        if (restart_pred.cond[index].offset < restart_pos.offset)
+          slots_before = slots_before + 1'b1;
+        if (restart_pred.cond[index].offset == restart_pos.offset) begin
+          slot_at    = 1'b1;
+          slot_taken = restart_pred.cond[index].taken;
+        end
+      end
+    end
+    lane_cond = redirect_valid && !redirect_trap && !redirect_mistaint && redirect_cfi == CfiCond;
+    // a surviving trap at a conditional keeps its predicted direction
+    slot_at = slot_at && redirect_valid && redirect_trap && restart_survive;
+
+    restart_step.cond_count = (slots_before + 2'(lane_cond || slot_at) > 2'd2) ? 2'd2 :
+                              slots_before + 2'(lane_cond || slot_at);
+    restart_step.last_taken = lane_cond ? restart_taken : (slot_at && slot_taken);
+    restart_step.taken = restart_taken;
+    restart_step.target = restart_target;
+
+    hist_update_o = '0;
+    if (restart_back && !(redirect_valid && redirect_first)) begin
+      hist_update_o.valid   = 1'b1;
+      hist_update_o.restore = 1'b1;
+      hist_update_o.hist    = restart_pred.hist;
+      hist_update_o.step    = restart_step;
+    end else if (override) begin
+      hist_update_o.valid   = 1'b1;
+      hist_update_o.restore = 1'b1;
+      hist_update_o.hist    = p3_q.pred.hist;
+      hist_update_o.step    = p3_q.step;
+    end else if (p3_valid_q && !restart) begin
+      hist_update_o.valid   = 1'b1;
+      hist_update_o.restore = 1'b0;
+      hist_update_o.hist    = p3_q.pred.hist;
+      hist_update_o.step    = p3_q.differ ? p3_q.kept_step : p3_q.step;
+    end
+  end
+
+  // ===========================================================================
+  // Predictor requests and flush
+  // ===========================================================================
+
+  always_comb begin
+    pred_req_o = '0;
+    pred_req_o.valid = alloc;
+    pred_req_o.pc = p0_pc;
+    pred_req_o.priv = p0_priv;
+    pred_req_o.domain = domain_q;
+    pred_flush_o = flush_req_i.pred || (flush_req_i.domain_switch && policy_i.flush_pred_on_switch);
   end
 
   // ===========================================================================
@@ -302,24 +698,28 @@ module gz_nextpc #(
 
   localparam int unsigned CountW = $clog2(Cfg.FtqEntries + 1);
 
-  logic                      bypass;
-  gz_ftq_idx_t               fetch_idx;
-  fetch_req_t                fetch_block;
-  logic                      take;
-  record_t     [  Lanes-1:0] record;
-  gz_ftq_idx_t [  Lanes-1:0] record_idx;
+  gz_record_t    [  Lanes-1:0] record;
+  gz_ftq_idx_t   [  Lanes-1:0] record_idx;
+  logic                        pred_write;
+  gz_pred_meta_t               pred_meta;
 
-  // Training reads one block a cycle at the head. Its data goes to the
-  // predictors' commit ports, which this build does not have yet.
+  logic                        train_pending;
+  logic                        train_ready;
+  // the training index and the free are read by the testbench
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                      train_valid;
-  gz_ftq_idx_t               train_idx;
-  fetch_req_t                train_block;
-  meta_t                     train_meta;
-  logic                      train_cut;
-  logic        [Records-1:0] train_record_used;
-  record_t     [Records-1:0] train_records;
-  logic        [ CountW-1:0] count;
+  logic                        train_valid;
+  gz_ftq_idx_t                 train_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  fetch_req_t                  train_block;
+  gz_p0_meta_t                 train_meta;
+  gz_pred_meta_t               train_pred;
+  logic          [        1:0] train_src;
+  logic                        train_cut;
+  logic          [Records-1:0] train_record_used;
+  gz_record_t    [Records-1:0] train_records;
+  // the count is read by the testbench and the proofs
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [ CountW-1:0] count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -331,13 +731,19 @@ module gz_nextpc #(
       record[lane].target     = record_resolve[lane].target;
       record_idx[lane]        = record_resolve[lane].pos.ftq_idx;
     end
+
+    pred_write           = p3_valid_q && !restart_back;
+    pred_meta            = p3_q.pred;
+    pred_meta.overridden = override;
+    pred_meta.kept       = p3_q.differ && !override;
   end
 
   gz_ftq #(
       .Cfg     (Cfg),
       .block_t (fetch_req_t),
-      .meta_t  (meta_t),
-      .record_t(record_t),
+      .meta_t  (gz_p0_meta_t),
+      .record_t(gz_record_t),
+      .pred_t  (gz_pred_meta_t),
       .Records (Records)
   ) u_ftq (
       .clk_i              (clk_i),
@@ -349,12 +755,22 @@ module gz_nextpc #(
       .restart_taken_i    (restart_taken),
       .restart_cfi_i      (restart_cfi),
       .restart_next_pc_i  (restart_target),
+      .restart_refetch_i  (override),
+      .restart_src_i      (restart_src),
       .restart_priv_o     (restart_priv),
+      .restart_line_o     (restart_line),
+      .restart_meta_o     (restart_meta),
+      .restart_pred_o     (restart_pred),
+      .rewind_i           (rewind),
+      .rewind_idx_i       (rewind_idx_q),
       .full_o             (full),
       .tail_o             (tail),
       .alloc_i            (alloc),
       .alloc_block_i      (p0_block),
       .alloc_meta_i       (p0_meta),
+      .pred_write_i       (pred_write),
+      .pred_idx_i         (p3_q.block.ftq_idx),
+      .pred_i             (pred_meta),
       .bypass_o           (bypass),
       .fetch_idx_o        (fetch_idx),
       .fetch_block_o      (fetch_block),
@@ -365,11 +781,14 @@ module gz_nextpc #(
       .record_idx_i       (record_idx),
       .record_i           (record),
       .commit_idx_i       (commit_q),
-      .train_ready_i      (1'b1),
+      .train_ready_i      (train_ready),
+      .train_pending_o    (train_pending),
       .train_valid_o      (train_valid),
       .train_idx_o        (train_idx),
       .train_block_o      (train_block),
       .train_meta_o       (train_meta),
+      .train_pred_o       (train_pred),
+      .train_src_o        (train_src),
       .train_cut_o        (train_cut),
       .train_record_used_o(train_record_used),
       .train_records_o    (train_records),
@@ -377,21 +796,63 @@ module gz_nextpc #(
       .count_o            (count)
   );
 
+  assign restart_pc = gz_pos_pc({restart_line, LineOffW'(0)}, redirect_pos.offset);
+
+  // ===========================================================================
+  // Training sequencer
+  // ===========================================================================
+
+  gz_nextpc_train #(
+      .Cfg         (Cfg),
+      .fetch_req_t (fetch_req_t),
+      .btb_train_t (btb_train_t),
+      .ind_train_t (ind_train_t),
+      .tage_train_t(tage_train_t)
+  ) u_train (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .pending_i        (train_pending),
+      .ready_o          (train_ready),
+      .block_i          (train_block),
+      .meta_i           (train_meta),
+      .pred_i           (train_pred),
+      .src_i            (gz_end_src_e'(train_src)),
+      .cut_i            (train_cut),
+      .record_used_i    (train_record_used),
+      .records_i        (train_records),
+      .btb_train_o      (btb_train_o),
+      .btb_train_ready_i(btb_train_ready_i),
+      .ind_train_o      (ind_train_o),
+      .ind_train_ready_i(ind_train_ready_i),
+      .tage_train_o     (tage_train_o),
+      .ubtb_write_o     (ubtb_write),
+      .ubtb_pc_o        (ubtb_write_pc),
+      .ubtb_priv_o      (ubtb_write_priv),
+      .ubtb_domain_o    (ubtb_write_domain),
+      .ubtb_data_o      (ubtb_write_data)
+  );
+
   // ===========================================================================
   // Fetch request
   // ===========================================================================
 
   // With no unfetched entry the block written at P0 goes to fetch directly.
+  // The overridden block is sent from its stage register, because its entry
+  // is rewritten on this edge.
   always_comb begin
     if (bypass) begin
       fetch_req_o       = p0_block;
       fetch_req_o.valid = alloc;
+    end else if (override && fetch_idx == p3_q.block.ftq_idx) begin
+      fetch_req_o       = p3_q.block;
+      fetch_req_o.valid = 1'b1;
     end else begin
       fetch_req_o         = fetch_block;
       fetch_req_o.valid   = 1'b1;
       fetch_req_o.ftq_idx = fetch_idx;
     end
-    take = fetch_req_o.valid && fetch_req_ready_i;
+    fetch_req_o.uopc_mode = mode;
+    take                  = fetch_req_o.valid && fetch_req_ready_i;
   end
 
   // ===========================================================================
@@ -399,25 +860,25 @@ module gz_nextpc #(
   // ===========================================================================
 
   always_comb begin
-    flush_o            = redirect_valid;
-    kill_o.valid       = correct;
-    kill_o.all         = 1'b1;
-    kill_o.ftq_idx     = corr_pos_q.ftq_idx;
-    inval_o            = redirect_inval;
-    inval_o.fence_i    = redirect_valid && redirect_inval.fence_i;
+    flush_o = redirect_valid;
+    kill_o.valid = correct || refetch;
+    kill_o.all = correct;
+    kill_o.ftq_idx = (refetch && !correct) ? refetch_idx : corr_pos_q.ftq_idx;
+    inval_o = redirect_inval;
+    inval_o.fence_i = redirect_valid && redirect_inval.fence_i;
     inval_o.sfence_vma = redirect_valid && redirect_inval.sfence_vma;
-    ftq_head_o         = head;
-    priv_o             = priv_q;
+    ftq_head_o = head;
+    priv_o = priv_q;
 
-    restart_o           = '0;
-    restart_o.valid     = redirect_valid;
-    restart_o.pos       = redirect_pos;
-    restart_o.survive   = redirect_survive;
+    restart_o = '0;
+    restart_o.valid = redirect_valid;
+    restart_o.pos = redirect_pos;
+    restart_o.survive = redirect_survive;
     restart_o.trap      = redirect_trap && (redirect_trap_kind == TrapException ||
                                             redirect_trap_kind == TrapInterrupt);
-    restart_o.xret      = redirect_trap && redirect_trap_kind == TrapXret;
-    restart_o.mistaint  = redirect_mistaint;
-    restart_o.priv      = p0_priv;
+    restart_o.xret = redirect_trap && redirect_trap_kind == TrapXret;
+    restart_o.mistaint = redirect_mistaint;
+    restart_o.priv = p0_priv;
     restart_o.prev_priv = priv_q;
   end
 
@@ -432,13 +893,13 @@ module gz_nextpc #(
 
   a_correction_next_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   corr_accept |=> redirect_valid || (kill_o.valid && restart))
+                   corr_accept |=> redirect_valid || (kill_o.valid && kill_o.all && restart))
   else $error("gz_nextpc: decode correction not acted on in the next cycle");
 
   a_fetch_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    fetch_req_o.valid && !fetch_req_ready_i |=>
-                   restart || (fetch_req_o.valid && $stable(
+                   restart || refetch || (fetch_req_o.valid && $stable(
       fetch_req_o
   )))
   else $error("gz_nextpc: fetch request changed before it was taken");
@@ -449,12 +910,39 @@ module gz_nextpc #(
 
   a_first_redirect_flag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   restart && alloc && bypass |-> fetch_req_o.redirect)
+                   restart_back && alloc && bypass |-> fetch_req_o.redirect)
   else $error("gz_nextpc: first block after a redirect without its flag");
+
+  a_override_after_p2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) override |-> $past(p2_valid_q))
+  else $error("gz_nextpc: override without a block in P2");
+
+  a_override_names_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   override |-> !p2_valid_q || p2_q.block.ftq_idx != p3_q.block.ftq_idx)
+  else $error("gz_nextpc: two prediction stages hold one entry");
+
+  a_stack_hold_until_restart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ras_stall_q && !restart |-> !alloc)
+  else $error("gz_nextpc: P0 allocated while held by an empty return stack");
+
+  a_lpad_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lpad_stall_i |-> !alloc)
+  else $error("gz_nextpc: P0 allocated during a landing-pad hold");
 
   a_outputs_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {fetch_req_o.valid, flush_o, kill_o.valid, kill_o.ftq_idx, ftq_head_o}
+      {
+        fetch_req_o.valid,
+        flush_o,
+        kill_o.valid,
+        kill_o.ftq_idx,
+        ftq_head_o,
+        pred_req_o.valid,
+        hist_update_o.valid,
+        ras_repair_o,
+        ras_op_valid_o
+      }
   ))
   else $error("gz_nextpc: control output unknown");
 `endif

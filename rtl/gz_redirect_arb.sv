@@ -188,15 +188,15 @@ module gz_redirect_arb #(
   always_ff @(posedge clk_i) begin
     redirect_trap_o      <= win[SrcTrap];
     redirect_trap_kind_o <= trap_i.kind;
-    redirect_mistaint_o <= win[SrcMistaint];
-    redirect_pos_o      <= win_pos;
-    redirect_survive_o  <= win_survive;
-    redirect_target_o   <= win_target;
-    redirect_priv_o     <= win_priv;
-    redirect_taken_o    <= win_taken;
-    redirect_cfi_o      <= win_cfi;
-    inval_o             <= win_inval;
-    record_o            <= resolve_i;
+    redirect_mistaint_o  <= win[SrcMistaint];
+    redirect_pos_o       <= win_pos;
+    redirect_survive_o   <= win_survive;
+    redirect_target_o    <= win_target;
+    redirect_priv_o      <= win_priv;
+    redirect_taken_o     <= win_taken;
+    redirect_cfi_o       <= win_cfi;
+    inval_o              <= win_inval;
+    record_o             <= resolve_i;
   end
 
   // ===========================================================================

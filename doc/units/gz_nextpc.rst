@@ -1,37 +1,47 @@
-==========================
-gz_nextpc: Next-PC and FTQ
-==========================
+==========================================
+gz_nextpc: Next PC, Prediction and FTQ
+==========================================
 
 1 Design
 ========
 
-gz_nextpc selects the next fetch block at P0, writes it into the fetch target
-queue (FTQ) and hands the oldest unfetched block to gz_ifetch. It also takes
-every redirect of the unit: the trap port, both resolution lanes, the load
-classification port and decode corrections from gz_align. The unit is made of
-three modules.
+gz_nextpc selects one fetch block a cycle at P0, writes it into the fetch
+target queue (FTQ) and hands the oldest unfetched block to gz_ifetch. The
+block comes from the micro-BTB at P0. Two cycles later (P2) the block is
+rebuilt from the main BTB, TAGE and the return stack, and when the two differ
+the P2 block replaces the P0 block in the next cycle (P3). The unit also takes
+every redirect, repairs the histories and the return stack on each restart,
+and trains the predictors from the FTQ head once a block commits.
+
+The unit is made of the modules listed in the following table. gz_btb,
+gz_tage and gz_ras are separate units that gz_ifu connects to the ports of
+section 2.
 
 .. list-table:: Modules of gz_nextpc.
    :header-rows: 1
-   :widths: 22 78
+   :widths: 24 76
 
    * - Module
      - Contents
    * - ``gz_nextpc``
-     - P0 next-PC select, restart select, commit register, fetch request
-       bypass, global outputs
+     - P0 select, prediction stage registers, restart select, rewind and
+       correction registers, stack and history repair, fetch request, global
+       outputs
+   * - ``gz_ubtb``
+     - 32-entry fully associative micro-BTB in flops
+   * - ``gz_nextpc_p2``
+     - P2 block from the BTB hits, TAGE directions and stack checkpoint, and
+       its compare with the P0 block
+   * - ``gz_nextpc_train``
+     - training sequencer at the FTQ head
    * - ``gz_redirect_arb``
      - age compare of the back-end sources and the register that holds the
        winner and the resolution outcomes for one cycle
    * - ``gz_ftq``
-     - 24 entries in flops, head, fetch and tail pointers, truncation, outcome
-       records and the training read
-
-In this build no predictor is present. Every block starts at the P0 PC and
-runs to the end of its 64-byte line, so ``end_offset`` is 31, ``taken`` is 0,
-``cfi`` is ``CfiNone``, ``crosses`` is 0 and ``next_pc`` is the line base plus
-64. The predictor fields of each entry are written with the defaults of
-section 4.
+     - 24 entries in flops, head, fetch and tail pointers, truncation,
+       refetch, rewind, outcome records and the training read
+   * - ``gz_nextpc_pkg``
+     - FTQ entry fields, micro-BTB entry data and small address helpers
 
 2 Ports
 =======
@@ -41,7 +51,7 @@ The ports are listed in the following table. All types are those of
 
 .. list-table:: Ports of gz_nextpc.
    :header-rows: 1
-   :widths: 22 8 20 50
+   :widths: 24 8 20 48
 
    * - Port
      - Dir
@@ -66,7 +76,27 @@ The ports are listed in the following table. All types are those of
    * - ``dec_corr_i``
      - in
      - ``gz_dec_corr_t``
-     - decode correction, registered in gz_align, valid for one cycle
+     - decode correction from gz_align, valid for one cycle
+   * - ``uopc_corr_i``
+     - in
+     - ``gz_dec_corr_t``
+     - decode correction from the micro-op cache, valid for one cycle
+   * - ``rewind_i``
+     - in
+     - ``gz_rewind_t``
+     - return fetch to a block, with the micro-op cache mode to fetch it in
+   * - ``lpad_stall_i``
+     - in
+     - logic
+     - landing-pad hold, P0 allocates nothing while it is high
+   * - ``policy_i``
+     - in
+     - ``gz_policy_t``
+     - current domain and ``flush_pred_on_switch``
+   * - ``flush_req_i``
+     - in
+     - ``gz_flush_req_t``
+     - domain switch and predictor flush pulses
    * - ``fetch_req_o``
      - out
      - ``gz_fetch_req_t``
@@ -75,6 +105,43 @@ The ports are listed in the following table. All types are those of
      - in
      - logic
      - gz_ifetch takes the block
+   * - ``pred_req_o``
+     - out
+     - ``gz_pred_req_t``
+     - P0 lookup of gz_btb and gz_tage, valid for every allocated block
+   * - ``pred_flush_o``
+     - out
+     - logic
+     - flush of the BTB and indirect predictor (the micro-BTB is flushed
+       inside)
+   * - ``btb_rsp_i``, ``tage_rsp_i``
+     - in
+     - ``gz_btb_rsp_t``, ``gz_tage_rsp_t``
+     - P2 answers to the lookup of two cycles before
+   * - ``tage_ready_i``
+     - in
+     - logic
+     - low during the TAGE sweep, when every block is predicted sequential
+   * - ``hist_update_o``
+     - out
+     - ``gz_hist_update_t``
+     - history update of a block leaving P2, or a repair on a restart
+   * - ``btb_train_o``, ``btb_train_ready_i``
+     - out, in
+     - ``gz_btb_train_t``
+     - one BTB write a committed block at most
+   * - ``ind_train_o``, ``ind_train_ready_i``
+     - out, in
+     - ``gz_ind_train_t``
+     - indirect predictor training of a committed block
+   * - ``tage_train_o``
+     - out
+     - ``gz_tage_train_t``
+     - TAGE training of a committed block
+   * - ``ras_*_o``, ``ras_*_i``
+     - out, in
+     - see section 6
+     - repair and P0 action of gz_ras, and its top, count and top entry
    * - ``flush_o``
      - out
      - logic
@@ -82,8 +149,7 @@ The ports are listed in the following table. All types are those of
    * - ``kill_o``
      - out
      - ``gz_kill_t``
-     - a decode correction is acted on in this cycle (``all`` is 1), one
-       cycle after ``dec_corr_i``
+     - ``all`` set for a decode correction, clear for an override or rewind
    * - ``ftq_head_o``
      - out
      - ``gz_ftq_idx_t``
@@ -96,44 +162,135 @@ The ports are listed in the following table. All types are those of
      - out
      - ``gz_priv_e``
      - privilege of the path being fetched
+   * - ``restart_o``
+     - out
+     - ``gz_restart_t``
+     - every back-end redirect, in its flush cycle
 
 3 Normal Operation
 ==================
 
-3.1 Allocation and fetch
+3.1 P0 and the micro-BTB
 ------------------------
 
-Each cycle in which the FTQ is not full, P0 builds one block from its PC and
-writes it at the tail. The FTQ is full when 24 entries are allocated, and an
-entry freed in a cycle can be allocated from the next cycle on. A full FTQ
-stalls P0 but never fetch.
+Each cycle in which the FTQ is not full and P0 is not held, P0 builds one
+block from its PC and writes it at the tail. The micro-BTB is looked up with
+the PC, the privilege and the domain, and a hit gives the block's end offset,
+taken flag, kind, crossing flag and next PC. For a taken return the next PC is
+the top entry of the return stack of the current privilege. A miss gives the
+sequential block, which ends at offset 31 with ``next_pc`` at the next line.
+The select behind the entry compare chooses among the entry's next PC, the
+stack top, the return's own PC (for an empty stack, section 5.4) and the line
+end, which keeps the P0 loop to one compare and one select.
+
+A taken call in the P0 block pushes its link, and a taken return pops. The
+link is taken as the address 4 bytes past the call, because no predictor
+keeps instruction lengths. A compressed ``c.jalr`` call therefore pushes a
+wrong link and its return is mispredicted once.
+
+The block is also sent to gz_btb and gz_tage (``pred_req_o``), and the
+return stack checkpoint (privilege, top pointer, count and top entry) before
+the block is written into the FTQ entry.
 
 Fetch reads the oldest unfetched entry. When no entry is unfetched, the block
-that P0 writes in the cycle is also presented on ``fetch_req_o`` in that cycle,
-so an empty FTQ adds no cycle. A presented block stays unchanged until it is
-taken, unless a redirect or decode correction is acted on.
+of P0 is presented on ``fetch_req_o`` in the same cycle. A presented block
+stays unchanged until it is taken, unless a restart, override or rewind acts.
+``fetch_req_o.uopc_mode`` is the mode of the latest rewind, and is 0 after
+reset and after every back-end redirect and decode correction.
 
-3.2 Commit and freeing
-----------------------
+3.2 P2 block
+------------
 
-``commit_i`` is registered on every edge (reset value 0). In the next cycle,
-when the head entry is strictly older than the registered index, the training
-sequencer reads it and it is freed at the end of that cycle. One entry is freed
-a cycle. An entry named by ``commit_i`` in cycle c is therefore freed no
-earlier than at the end of cycle c + 1, and the n-th entry before it at the end
-of cycle c + n.
+At P2 the BTB hits at or after the block's start offset are ordered by
+offset. The first conditional hit takes the TAGE direction of slot 0, the
+second that of slot 1, and every other kind is taken. The block ends at the
+first taken hit, or at the line end when there is none. A conditional past
+the second one is predicted not taken, and a block whose second conditional
+is not taken runs on past it, because a BTB hit carries no instruction length
+to form the fall-through address from. The next PC of the end is the BTB
+target, the indirect predictor's target for an indirect jump when it hits,
+or the checkpoint's top entry for a return.
 
-The training read presents the head entry (block, metadata, outcome records
-and the cut flag of section 5.1) for one cycle. In this build it has no
-consumer.
+The P2 block differs from the P0 block when the end offset, taken flag, kind
+or next PC differ. The result is registered, and the difference is acted on
+in the following cycle (P3).
 
-3.3 Start after reset
+3.3 Override
+------------
+
+An override acts in P3 as a restart at the block's own entry. The entry is
+rewritten with the P2 block, every younger entry is freed, ``kill_o`` is
+asserted with ``all`` clear and the block's index, and P0 restarts at the P2
+next PC in the same cycle. When fetch has already taken the block, the fetch
+pointer returns to it and the rewritten block is presented from the stage
+register in that cycle. When fetch has not taken it yet, the pointer stays.
+The next block after an overridden one is allocated two cycles later than
+the micro-BTB would have allocated it.
+
+The first block after a back-end redirect is not overridden when the
+micro-BTB predicted it and fetch has taken it. Its refetch would add three
+cycles to the mispredict latency that the Gazipur-IFU Interface
+Specification limits in section 11. Its P0 prediction stands, the
+history is updated with the P0 block, and training rewrites its micro-BTB
+entry if the block is then corrected.
+
+3.4 Histories
+-------------
+
+A block that leaves P3 without being killed updates the TAGE histories with
+``restore`` clear and the step of its final block (conditionals up to the
+end, last direction, taken flag and target). The update is sent one cycle
+after P2 because the P2 result is registered. Every restart other than a
+rewind sends ``restore`` set with the histories that gz_tage returned for the
+cut block, which the FTQ entry keeps, and the step up to the restart
+position. For a resolution the step counts the conditional slots before the
+position and the resolved branch when it is conditional. An override sends
+its own block's step.
+
+3.5 Commit and training
+-----------------------
+
+``commit_i`` is registered on every edge. When the head entry is strictly
+older than the registered index, the training sequencer reads it, and the
+entry is freed at the end of the cycle in which every write it needs is
+accepted. One entry is freed a cycle at most.
+
+The writes of a committed block are listed in the following table.
+
+.. list-table:: Training writes.
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - Written when
+   * - BTB
+     - the block was truncated by a decode correction (allocate the jump, or
+       remove the entry when the correction kind is ``CfiNone``), or by a
+       mispredicted resolution at its end of a taken conditional that was
+       not a slot, an indirect jump or call, or a return that the BTB did
+       not give
+   * - indirect predictor
+     - the block holds a resolution of an indirect jump or call
+   * - TAGE
+     - a conditional slot has a resolution record at its offset, which gives
+       its direction and mispredict
+   * - micro-BTB
+     - P2 overrode the block, or kept a difference and the block was then
+       corrected, the block is not cut, its end was not set by a trap, and it
+       is taken or runs to the line end
+
+A write that is accepted while another write of the block waits is not sent
+again. The micro-BTB is written only from this read, so a block on a path
+that is squashed later leaves no entry.
+
+3.6 Start after reset
 ---------------------
 
-After reset nothing is fetched until the first trap-port transfer. Its
-position and ``survive`` are ignored, and its block is written into entry 0
-and presented in the flush cycle with the trap's PC and privilege. Until then
-the other back-end ports and ``dec_corr_i`` are ignored.
+After reset nothing is fetched until the first trap-port transfer. Its block
+is written into entry 0 and presented in the flush cycle with the trap's PC
+and privilege. While ``tage_ready_i`` is low the micro-BTB is not used and
+P2 gives the sequential block, so every block is sequential. P0 samples
+``tage_ready_i`` one cycle late.
 
 4 FTQ Entry
 ===========
@@ -143,160 +300,181 @@ stored in the layout of ``gz_fetch_req_t``.
 
 .. list-table:: FTQ entry fields.
    :header-rows: 1
-   :widths: 24 12 64
+   :widths: 24 16 60
 
    * - Field
-     - Bits
-     - Meaning and value in this build
+     - Written
+     - Meaning
    * - block
-     - 141
-     - start PC, end offset, taken, cfi, crosses, predicted next PC,
-       privilege, force_taint and the redirect flag, as fetched
-   * - ``cond[1:0]``
-     - 2 x 7
-     - conditional slot: valid, offset, predicted direction; 0
-   * - ``tage[1:0]``
-     - 2 x 12
-     - TAGE metadata of each slot; 0
-   * - ``btb``
-     - 8
-     - BTB hit and way; 0
-   * - ``ind``
-     - 12
-     - indirect predictor metadata; 0
-   * - ``ghist``
-     - 128
-     - global history before the block; 0
-   * - ``phist``
-     - 16
-     - path history before the block; 0
+     - P0, restart, override
+     - start PC, end offset, taken, kind, crossing, next PC, privilege,
+       force_taint, redirect
    * - ``ras``
-     - 77
-     - RAS checkpoint: privilege, top pointer (5), count (6), top entry (64);
-       privilege of the block, the rest 0
-   * - ``ind_start``
-     - 1
-     - the block start was predicted for an indirect jump; 0
-   * - ``ras_underflow``
-     - 1
-     - the block was predicted with an empty RAS; 0
+     - P0
+     - stack checkpoint before the block: privilege, top (5), count (6), top
+       entry (64)
+   * - ``domain``, ``ubtb_hit``, ``ras_underflow``
+     - P0
+     - domain of the prediction, micro-BTB hit, return on an empty stack
+   * - ``cond[1:0]``
+     - P3
+     - conditional slot: valid, offset, predicted direction
+   * - ``tage``, ``btb``, ``ind``
+     - P3
+     - predictor metadata returned at training
+   * - ``hist``
+     - P3
+     - global (128) and path (16) histories before the block
+   * - ``end_hit``, ``end_kind``, ``ind_hit``
+     - P3
+     - the P2 end came from a BTB hit of that kind, indirect hit
+   * - ``overridden``, ``kept``
+     - P3
+     - P2 overrode the block, or differed and was not acted on
    * - records
-     - 3 x 74
-     - resolution outcomes (offset, kind, taken, mispredict, target) with a
-       used bit each
-   * - cut
-     - 1
-     - the instruction at ``end_offset`` is not part of the block
-
-The metadata and record layouts are typedefs of ``gz_nextpc`` and are passed to
-``gz_ftq`` as type parameters, which stores them without looking into them.
+     - resolution
+     - three outcomes (offset, kind, taken, mispredict, target) with a used
+       bit each
+   * - cut, end source
+     - restart
+     - the instruction at ``end_offset`` is not part of the block, and which
+       restart last set the end (prediction, resolution, correction, trap)
 
 5 Redirects
 ===========
 
-5.1 Truncation
---------------
+5.1 Restart select
+------------------
 
-A redirect names a position (FTQ index, halfword offset). The entry at that
-index is kept, every younger entry is freed, and the new block is written into
-the next entry. With ``survive`` the instruction at the position stays the last
-of its entry. Without it the entry is cut before the position and may be left
-empty, and its cut flag is set. In both cases the entry's ``end_offset``
-becomes the position's offset and its ``next_pc`` the redirect target. For a
-resolution the kind and outcome of the branch are also written, and for a
-decode correction its ``cfi``.
+In one cycle the unit acts on one of a back-end redirect, a decode
+correction and an override, in that order of priority. A rewind may act in
+the same cycle as an override. The back-end sources are arbitrated as before:
+the oldest position wins, and at one position the trap wins, then the
+mistaint, then resolution lane 0, then lane 1.
 
-The PC of a position is the line address of the entry's start PC with the
-offset at bits 5:1.
+A restart cuts the entry at its position, frees every younger entry and
+writes the new block into the next entry, which is presented in the same
+cycle with ``redirect`` set. When the FTQ is full and the position is in the
+youngest entry, the new block waits at P0 until commit frees the head.
 
-5.2 Back-end redirects
+5.2 Decode corrections
 ----------------------
 
-The back-end sources are arbitrated on the accepting edge (c0), and the winner
-is acted on in the next cycle (c1). The oldest position wins, with age taken as
-the index distance from ``ftq_head_o`` in c0 and then the offset. At one
-position the trap wins, then the mistaint, then resolution lane 0, then lane 1.
-A source that loses is dropped, and a trap that loses also drops its
-invalidation.
+Corrections from gz_align and from the micro-op cache are registered, and the
+older of the two positions is taken when both arrive together. A registered
+correction is acted on in the next cycle with ``kill_o.all`` set. It is
+dropped when a back-end redirect is acted on in its arrival cycle or the
+next, or when an earlier correction is acted on in its arrival cycle.
 
-.. list-table:: Back-end redirect sources.
+5.3 Rewind
+----------
+
+A rewind is registered and acted on in the next cycle. ``kill_o`` names the
+rewound block with ``all`` clear, the fetch pointer returns to that block,
+and it is presented from the FTQ in the same cycle. No prediction changes, so
+the histories and the return stack are not repaired. A rewind is dropped
+when a back-end redirect or correction acts in its arrival cycle or the next,
+and when an override or rewind acting in its arrival cycle kills its block.
+When an override acts with a rewind, the kill and the fetch pointer take the
+older of the two blocks.
+
+5.4 Return stack repair
+-----------------------
+
+Every restart other than a rewind repairs the stack of the cut entry's
+privilege from the entry's checkpoint and then applies the action at the
+restart position. The actions are listed in the following table.
+
+.. list-table:: Stack action at a restart position.
    :header-rows: 1
-   :widths: 20 14 30 36
+   :widths: 30 70
 
-   * - Source
-     - Survives
-     - New block PC
-     - Privilege
-   * - trap
-     - ``survive``
-     - ``target``
-     - ``priv``
-   * - mistaint
-     - no
-     - PC of the load, with ``force_taint`` set
-     - that of the load's entry
-   * - resolution lane
-     - yes
-     - ``target`` (the correct next PC)
-     - that of the branch's entry
+   * - Restart
+     - Action
+   * - resolution of a return
+     - pop
+   * - resolution of an indirect call
+     - push the position's PC plus 4
+   * - decode correction
+     - its ``ras_op`` with its ``link``
+   * - override
+     - the action of the P2 block's end
+   * - trap, mistaint, other resolutions
+     - none
 
-In c1 ``flush_o`` is asserted, the entry is truncated, and the new block is
-written into the FTQ and presented on ``fetch_req_o`` with ``redirect`` set.
-``inval_o`` carries the fence.i or sfence.vma of a winning trap in c1 and is
-zero in every other cycle. A resolution lane without ``mispredict`` records its
-outcome in c1, unless an older redirect won in the same cycle. A commit
-accepted in c0 also takes effect in c1.
+A trap repairs the stack of the old privilege, and P0 continues with the
+stack of the new one. A domain switch sets every count to zero at once and
+again after the repair of the next back-end redirect, which is the switch's
+refetch. A return predicted on an empty stack gets its own PC as the next PC
+and holds P0 until a restart.
 
-5.3 Decode corrections
-----------------------
+6 Return Stack Port
+===================
 
-A decode correction presented in cycle c0 is registered and acted on in c1.
-The corrected instruction survives, ``kill_o`` is asserted with ``all`` set in
-c1, and the new block at ``next_pc`` is presented in c1 with ``redirect``
-set. The register keeps ``dec_corr_i`` off the path to ``fetch_req_o``, and
-the unit keeps no combinational path from an input port to an output port. A
-back-end redirect still drives P0 and ``fetch_req_o`` in the cycle after it
-is accepted.
+gz_nextpc drives the repair and the P0 action of gz_ras and reads the state
+of the P0 privilege's stack in the same cycle, as listed in the following
+table.
 
-A correction is dropped in the following cases:
+.. list-table:: gz_ras connection.
+   :header-rows: 1
+   :widths: 30 70
 
-- c0 is a flush cycle.
-- c0 is the cycle in which an earlier correction is acted on, because the
-  aligner's output in that cycle lies behind the corrected instruction and is
-  removed by the kill.
-- c1 is a flush cycle, because the back-end redirect acted on in c1 wins.
+   * - Signal
+     - Meaning
+   * - ``ras_clear_o``
+     - every count to zero
+   * - ``ras_repair_o`` and ``ras_repair_{priv,top,count,value,op,link}_o``
+     - checkpoint and action of a restart
+   * - ``ras_priv_o``, ``ras_op_valid_o``, ``ras_op_o``, ``ras_link_o``
+     - P0 privilege and the action of the allocated block
+   * - ``ras_top_i``, ``ras_count_i``, ``ras_value_i``
+     - state of the P0 stack after this cycle's repair, which is also the
+       checkpoint of the P0 block
 
-The aligner drops its windows from its own correction until the kill, so the
-later kill costs one cycle of the new path and needs no change there. The RAS
-action and link are not used in this build.
+7 Domains and Flushes
+=====================
 
-5.4 Full FTQ
-------------
+Every micro-BTB hit needs the entry's privilege and domain to equal those of
+the lookup, and the same fields go to gz_btb. The domain is registered from
+``policy_i`` before use. The first prediction in a new domain comes from the
+refetch after the ``gzdomain`` write, which is at least one cycle later, so
+it already sees the new domain. ``pred_flush_o`` pulses with
+``flush_req_i.pred``, and with ``flush_req_i.domain_switch`` when
+``flush_pred_on_switch`` is set. The micro-BTB is emptied on the same edge, so
+the first prediction in the new domain sees no entry.
 
-When a redirect names the youngest entry of a full FTQ, truncation frees
-nothing. The flush or kill is still asserted in its cycle, but the new block
-waits at P0 with its ``redirect`` and ``force_taint`` flags until commit frees
-the head entry, and is then written into that entry and presented. Because an
-entry freed in a cycle is allocated from the next cycle on, the block is
-presented no earlier than two cycles after the commit index that frees the
-head is presented.
+8 Timing
+========
 
-5.5 FTQ reads and timing
-------------------------
+The P0 loop runs from the PC register through the micro-BTB compare and the
+three-input select back to the PC register. A back-end redirect still drives
+P0 and ``fetch_req_o`` in the cycle after it is accepted, so the decode-path
+mispredict latency keeps its stage count.
 
-Every read of an FTQ array (fetch, training, mistaint line, restart
-privilege, outcome record flags) is an AND-OR select over the 24 entries, so
-an index of 24 to 31 reads zero and not an undefined value. The mistaint line
-is read in c0 from the index on ``mistaint_i``. Its path into the registered
-redirect target has a slack of +462.5 ps in ``make synth-gz_nextpc``, so it
-is left in c0.
+The P2 compare starts from the BTB and TAGE answers, which arrive late in
+their cycle, so its result is registered before it drives the restart select.
+Each hit's next PC and its compare with the P0 block are formed beside the
+ranks, and the first end only selects among them. The override decision is a
+single register, and the call link of an overridden block is formed in P3.
 
-``make synth-gz_nextpc`` reports a worst slack of +241.5 ps at the ASAP7 slow
-corner (it was +88.9 ps on the path from ``dec_corr_i`` to ``fetch_req_o``).
-The worst path now runs from the registered redirect valid through the
-restart select into the truncated FTQ entry.
+The results of ``make synth-gz_nextpc`` at the ASAP7 slow corner and 400 MHz
+are listed in the following table.
 
-6 Assertions
+.. list-table:: Synthesis of gz_nextpc.
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - worst setup slack
+     - +32.0 ps, from the FTQ head pointer through the training read into a
+       micro-BTB data flop
+   * - cells, of them registers
+     - 102,452, 25,695
+   * - area
+     - 15,507 um2
+
+9 Assertions
 ============
 
 The concurrent assertions of the unit are listed in the following table. They
@@ -308,77 +486,150 @@ are left out of synthesis.
 
    * - Assertion
      - Property
-   * - ``a_pointer_order``
-     - head, fetch and tail agree with the allocated and unfetched counts,
-       so head <= fetch <= tail in age
-   * - ``a_count_in_range``
-     - at most 24 entries allocated, unfetched entries no more than allocated
-   * - ``a_no_alloc_when_full``
-     - no allocation into a full FTQ
-   * - ``a_take_needs_entry``
-     - fetch takes only an existing block
-   * - ``a_restart_in_range``
-     - a redirect or correction names a fetched entry
+   * - ``a_pointer_order``, ``a_count_in_range``
+     - FTQ pointers agree with the allocated and unfetched counts
+   * - ``a_no_alloc_when_full``, ``a_take_needs_entry``
+     - no allocation into a full FTQ, fetch takes only an existing block
+   * - ``a_restart_in_range``, ``a_override_in_range``
+     - a redirect names a fetched entry and an override an allocated one
+   * - ``a_rewind_in_range``, ``a_pred_in_range``
+     - a rewind names a fetched entry, a P3 record an allocated one
    * - ``a_commit_in_range``
      - the commit index names an allocated entry
    * - ``a_one_winner``, ``a_one_restart_source``
-     - one redirect source is acted on per cycle
-   * - ``a_winner_when_requested``
-     - a valid back-end request always produces a winner
+     - one back-end source and one restart source act per cycle
    * - ``a_correction_next_cycle``
      - a registered correction is acted on in the next cycle unless a
        redirect is acted on
    * - ``a_fetch_held``
-     - a fetch request is held until taken unless a restart is acted on
-   * - ``a_no_fetch_before_start``
-     - nothing is fetched before the first trap
+     - a fetch request is held until taken unless a restart, override or
+       rewind acts
+   * - ``a_override_after_p2``, ``a_override_names_tail``
+     - an override follows a block in P2, and two stages never hold one entry
+   * - ``a_stack_hold_until_restart``, ``a_lpad_hold``
+     - nothing is allocated during a stack or landing-pad hold
+   * - ``a_btb_held``, ``a_ind_held``
+     - a training write is held until it is taken
+   * - ``a_one_match``
+     - one micro-BTB entry matches a lookup at most
 
-7 Verification
-==============
+10 Verification
+===============
 
-The testbench ``dv/nextpc`` drives gz_nextpc alone with a fetch sink of random
-readiness and a back-end model. Its FTQ model keeps the fetched blocks in
-order, picks the expected winner of each cycle by list order and offset,
-frees entries on the commit timing of section 3.2, and checks every presented
-fetch request field by field, ``flush_o``, ``kill_o``, ``inval_o`` and
-``ftq_head_o``. It also checks that P0 stalls exactly when 24 entries are in
-use. The back-end model reports only on blocks fetched at least 6 cycles
-earlier and at or after its commit block, and raises decode corrections on
-blocks fetched 2 to 4 cycles earlier. It also presents stale corrections in
-flush cycles, which must be ignored. The model acts on a correction one cycle
-after it is presented and drops it by the rules of section 5.3, and the log
-counts corrections overtaken by a redirect and dropped on arrival.
+10.1 FTQ and redirect bench
+---------------------------
 
-The tests are listed in the following table and run with ``make test``.
+``dv/nextpc/tb_gz_nextpc.sv`` drives gz_nextpc with predictors that hold no
+branch, so every block is sequential. Its FTQ model picks the expected
+redirect winner, frees entries on the commit timing of section 3.5 and checks
+every fetch request, ``flush_o``, ``kill_o``, ``inval_o``, ``ftq_head_o`` and
+every training read. The back-end model reports only on blocks fetched at
+least 6 cycles earlier, raises corrections on blocks fetched 2 to 4 cycles
+earlier, and presents stale corrections in flush cycles.
+
+10.2 Prediction bench
+---------------------
+
+``dv/nextpc/tb_gz_nextpc_pred.sv`` runs small programs. A behavioural BTB and
+TAGE (``tb_gz_pred_stub.sv``) answer from the program's branch list and fixed
+directions, and gz_ras is the real unit. The bench executes every fetched
+block against the program and answers as the back end or the aligner would:
+a mispredicted conditional, return or indirect jump is resolved, a direct
+jump that the block does not predict is corrected on either correction port
+at random, and ecall, sret and ``gzdomain`` writes are traps. Its checks are the following:
+
+- each fetched block follows the youngest held block or the expected
+  redirect target, and carries the expected ``uopc_mode``;
+- nothing is allocated during a landing-pad hold, and every block allocated
+  during a TAGE sweep is sequential;
+- a stack model written from section 5.4 follows every P0 allocation and
+  override and checks each predicted return target, the empty-stack rule and
+  the P0 hold;
+- each executed block equals the P2 block that the bench computes from the
+  program with the rules of section 3.2, unless P2 kept its difference;
+- every micro-BTB write comes with the training read of a block that P2
+  overrode or kept, and each such block is written when the rules of section
+  3.5 say so;
+- every history repair carries histories that the stand-in TAGE returned;
+- every BTB write names a program branch with its kind and, for a direct
+  branch, its target, and every removal names an address without a branch.
+
+The tests of both benches are listed in the following table and run with
+``make test``.
 
 .. list-table:: Tests of gz_nextpc.
    :header-rows: 1
-   :widths: 40 60
+   :widths: 36 64
 
    * - Test
      - Case
    * - ``nextpc_dr2_full_ftq_redirect``
-     - FTQ filled behind a held commit, mispredict in the youngest entry, the
-       new block must wait for the free and take the freed entry
+     - mispredict in the youngest entry of a full FTQ
    * - ``nextpc_two_lane_mispredict``
-     - both lanes mispredict in one cycle, in either lane order and within one
-       entry
+     - both lanes mispredict in one cycle
    * - ``nextpc_mistaint_vs_mispredict``
-     - mistaint with a mispredict at the same or a younger position, the
-       mistaint must win every time
+     - mistaint with a mispredict at the same or a younger position
    * - ``nextpc_redirect_commit_same_cycle``
-     - redirect and commit in one cycle, with the FTQ full and not full
+     - redirect and commit in one cycle, FTQ full and not full
    * - ``nextpc_trap_first_cycle``
      - first trap in the first cycle after reset
    * - ``nextpc_reset_mid_traffic``
-     - reset asserted under random traffic, then restart
-   * - ``nextpc_soak_seed1`` to ``seed3``
-     - random redirects, corrections, commits and backpressure, 20,000
-       cycles each
-   * - ``nextpc_soak_slow_commit``
-     - random traffic with a slow commit, so the FTQ is often full when
-       redirects arrive
+     - reset under random traffic, then restart
+   * - ``nextpc_soak_seed1`` to ``seed3``, ``nextpc_soak_slow_commit``
+     - random redirects, corrections, commits and backpressure
+   * - ``nextpc_override``
+     - two lines that jump to each other: overrides on the first pass only,
+       then the micro-BTB predicts both
+   * - ``nextpc_ras_overflow_trap``
+     - 40 nested calls, a trap into an S handler that calls and returns,
+       sret, then 40 returns, of which exactly 8 find the stack empty
+   * - ``nextpc_underflow_stall``
+     - a return right after reset holds P0 until its resolution
+   * - ``nextpc_domain_switch``
+     - three calls, a ``gzdomain`` write, then three returns that each find
+       the stack empty, with one predictor flush
+   * - ``nextpc_ubtb_wrong_path``
+     - an override on a path that a mispredict squashes leaves no micro-BTB
+       entry
+   * - ``nextpc_rewind``
+     - random rewinds in straight code, with slow BTB and indirect write
+       readiness and random landing-pad holds
+   * - ``nextpc_keep_first_block``
+     - P2 differences on the first block after a mispredict are kept, later
+       blocks are overridden
+   * - ``nextpc_tage_sweep``
+     - the two-line loop with TAGE not ready for 60 cycles, during which
+       every allocated block must be sequential, with random landing-pad
+       holds
+   * - ``nextpc_pred_reset_mid_traffic``
+     - a loop with a call and a return, reset three times in traffic with
+       the first trap in the first cycle after reset, and rewinds
+   * - ``nextpc_pred_soak_seed1``, ``seed2``
+     - sixteen lines of random conditionals and jumps, a fifth of them not
+       in the BTB, random TAGE directions, rewinds, landing-pad holds, slow
+       commit or slow training writes, 6,000 cycles
+   * - ``nextpc_p2_rules``
+     - four lines: three conditionals not taken before a jump, a taken
+       second conditional ahead of a jump, a taken first conditional, and a
+       branch below the start offset, with no redirect once learned
 
-Every training read is checked against the testbench's own model of the
-block, its cut and its outcome records. Not covered: training data consumers,
-predictor metadata and the ``crosses`` flag of a cut entry.
+10.3 Proofs
+-----------
+
+``make formal`` proves the FTQ pointer, count, fetch order and training
+properties at four entries (``formal/gz_ftq_props.sv``) against a model that
+keeps an allocated and a fetched bit per entry. The free environment includes
+overrides that fetch their own entry again, overrides of unfetched entries,
+and rewinds alone or with an override, and the cover task reaches each of
+them. A fetch of the overridden entry in the override cycle is left out of
+the fetch-order properties, because gz_nextpc presents that block from its
+stage register. A second proof shows that gz_nextpc allocates only while the
+FTQ is not full and takes only an existing block.
+
+10.4 Coverage limits
+--------------------
+
+Not covered by these benches: TAGE training contents, the completeness of
+BTB writes (only their contents are checked), the indirect predictor, corrections on both ports in
+one cycle, the history step values, and a rewind in the same cycle as an
+override.

@@ -36,21 +36,126 @@ module tb_gz_nextpc;
   gz_inval_t                 inval;
   gz_priv_e                  priv;
 
+  // predictors with no branches, and the return stack
+  gz_rewind_t                         rewind;
+  gz_dec_corr_t                       uopc_corr;
+  gz_policy_t                         policy;
+  gz_flush_req_t                      flush_req;
+  gz_pred_req_t                       pred_req;
+  logic                               pred_flush;
+  gz_btb_rsp_t                        btb_rsp;
+  gz_tage_rsp_t                       tage_rsp;
+  logic                               tage_ready;
+  gz_hist_update_t                    hist_update;
+  gz_btb_train_t                      btb_train;
+  logic                               btb_train_ready;
+  gz_ind_train_t                      ind_train;
+  logic                               ind_train_ready;
+  gz_tage_train_t                     tage_train;
+  logic                               ras_clear;
+  logic                               ras_repair;
+  gz_priv_e                           ras_repair_priv;
+  logic           [    RasPtrW-1:0]   ras_repair_top;
+  logic           [  RasCountW-1:0]   ras_repair_count;
+  gz_vaddr_t                          ras_repair_value;
+  gz_ras_op_e                         ras_repair_op;
+  gz_vaddr_t                          ras_repair_link;
+  gz_priv_e                           ras_priv;
+  logic                               ras_op_valid;
+  gz_ras_op_e                         ras_op;
+  gz_vaddr_t                          ras_link;
+  logic           [    RasPtrW-1:0]   ras_top;
+  logic           [  RasCountW-1:0]   ras_count;
+  gz_vaddr_t                          ras_value;
+
+  assign rewind    = '0;
+  assign uopc_corr = '0;
+  assign policy    = '0;
+  assign flush_req = '0;
+
   gz_nextpc u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .trap_i            (trap),
+      .resolve_i         (resolve),
+      .mistaint_i        (mistaint),
+      .commit_i          (commit),
+      .dec_corr_i        (dec_corr),
+      .uopc_corr_i       (uopc_corr),
+      .rewind_i          (rewind),
+      .lpad_stall_i      (1'b0),
+      .policy_i          (policy),
+      .flush_req_i       (flush_req),
+      .fetch_req_o       (fetch_req),
+      .fetch_req_ready_i (fetch_ready),
+      .pred_req_o        (pred_req),
+      .pred_flush_o      (pred_flush),
+      .btb_rsp_i         (btb_rsp),
+      .tage_rsp_i        (tage_rsp),
+      .tage_ready_i      (tage_ready),
+      .hist_update_o     (hist_update),
+      .btb_train_o       (btb_train),
+      .btb_train_ready_i (btb_train_ready),
+      .ind_train_o       (ind_train),
+      .ind_train_ready_i (ind_train_ready),
+      .tage_train_o      (tage_train),
+      .ras_clear_o       (ras_clear),
+      .ras_repair_o      (ras_repair),
+      .ras_repair_priv_o (ras_repair_priv),
+      .ras_repair_top_o  (ras_repair_top),
+      .ras_repair_count_o(ras_repair_count),
+      .ras_repair_value_o(ras_repair_value),
+      .ras_repair_op_o   (ras_repair_op),
+      .ras_repair_link_o (ras_repair_link),
+      .ras_priv_o        (ras_priv),
+      .ras_op_valid_o    (ras_op_valid),
+      .ras_op_o          (ras_op),
+      .ras_link_o        (ras_link),
+      .ras_top_i         (ras_top),
+      .ras_count_i       (ras_count),
+      .ras_value_i       (ras_value),
+      .flush_o           (flush),
+      .kill_o            (kill),
+      .ftq_head_o        (ftq_head),
+      .inval_o           (inval),
+      .priv_o            (priv),
+      .restart_o         ()
+  );
+
+  tb_gz_pred_stub u_pred (
       .clk_i            (clk),
       .rst_ni           (rst_n),
-      .trap_i           (trap),
-      .resolve_i        (resolve),
-      .mistaint_i       (mistaint),
-      .commit_i         (commit),
-      .dec_corr_i       (dec_corr),
-      .fetch_req_o      (fetch_req),
-      .fetch_req_ready_i(fetch_ready),
-      .flush_o          (flush),
-      .kill_o           (kill),
-      .ftq_head_o       (ftq_head),
-      .inval_o          (inval),
-      .priv_o           (priv)
+      .flush_i          (pred_flush),
+      .req_i            (pred_req),
+      .btb_rsp_o        (btb_rsp),
+      .tage_rsp_o       (tage_rsp),
+      .tage_ready_o     (tage_ready),
+      .hist_update_i    (hist_update),
+      .btb_train_i      (btb_train),
+      .btb_train_ready_o(btb_train_ready),
+      .ind_train_i      (ind_train),
+      .ind_train_ready_o(ind_train_ready),
+      .tage_train_i     (tage_train)
+  );
+
+  gz_ras u_ras (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .clear_i       (ras_clear),
+      .repair_i      (ras_repair),
+      .repair_priv_i (ras_repair_priv),
+      .repair_top_i  (ras_repair_top),
+      .repair_count_i(ras_repair_count),
+      .repair_value_i(ras_repair_value),
+      .repair_op_i   (ras_repair_op),
+      .repair_link_i (ras_repair_link),
+      .priv_i        (ras_priv),
+      .op_valid_i    (ras_op_valid),
+      .op_i          (ras_op),
+      .link_i        (ras_link),
+      .top_o         (ras_top),
+      .count_o       (ras_count),
+      .value_o       (ras_value)
   );
 
   initial begin

@@ -14,3 +14,18 @@ $(eval $(call gz_sim_test,nextpc_soak_seed1,$(NEXTPC_TB),tb_gz_nextpc,1,+test=so
 $(eval $(call gz_sim_test,nextpc_soak_seed2,$(NEXTPC_TB),tb_gz_nextpc,2,+test=soak))
 $(eval $(call gz_sim_test,nextpc_soak_seed3,$(NEXTPC_TB),tb_gz_nextpc,3,+test=soak))
 $(eval $(call gz_sim_test,nextpc_soak_slow_commit,$(NEXTPC_TB),tb_gz_nextpc,4,+test=soak +commit=6))
+
+NEXTPC_PRED_TB := dv/nextpc/tb_gz_nextpc_pred.f
+
+$(eval $(call gz_sim_test,nextpc_override,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,1,+test=override))
+$(eval $(call gz_sim_test,nextpc_ras_overflow_trap,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,1,+test=ras_overflow_trap))
+$(eval $(call gz_sim_test,nextpc_underflow_stall,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,1,+test=underflow_stall))
+$(eval $(call gz_sim_test,nextpc_domain_switch,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,1,+test=domain_switch))
+$(eval $(call gz_sim_test,nextpc_ubtb_wrong_path,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,1,+test=ubtb_wrong_path))
+$(eval $(call gz_sim_test,nextpc_rewind,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,2,+test=rewind +slow_train +lpad=15))
+$(eval $(call gz_sim_test,nextpc_keep_first_block,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,3,+test=keep_first_block))
+$(eval $(call gz_sim_test,nextpc_tage_sweep,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,4,+test=override +ready_delay=60 +lpad=10))
+$(eval $(call gz_sim_test,nextpc_pred_reset_mid_traffic,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,5,+test=reset_mid_traffic))
+$(eval $(call gz_sim_test,nextpc_p2_rules,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,6,+test=p2_rules))
+$(eval $(call gz_sim_test,nextpc_pred_soak_seed1,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,13,+test=soak +lpad=3 +commit=40))
+$(eval $(call gz_sim_test,nextpc_pred_soak_seed2,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,12,+test=soak +slow_train))

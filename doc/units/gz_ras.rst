@@ -1,0 +1,142 @@
+=========================
+gz_ras: Return Stacks
+=========================
+
+1 Design
+========
+
+gz_ras holds one return stack of 32 entries for each of the privileges U, S
+and M, in flops. Each stack is circular, with a top pointer and a count that
+saturates at 32, so a push onto a full stack overwrites the oldest entry. A
+copy of the top entry is kept in a register of its own, so a return target
+is read at P0 without the 32-entry select.
+
+gz_nextpc drives two operations a cycle. A repair restores one stack from an
+FTQ checkpoint and applies the cut block's own action. The P0 action then
+pushes or pops the stack of the P0 privilege. When both name one stack, the
+P0 action applies to the repaired state. The outputs show the state of the
+P0 privilege's stack after the repair and before the P0 action, which is the
+return target of the P0 block and the checkpoint written with it.
+
+2 Ports
+=======
+
+The ports are listed in the following table. ``PtrW`` is 5 and ``CountW`` is
+6 for 32 entries.
+
+.. list-table:: Ports of gz_ras.
+   :header-rows: 1
+   :widths: 22 8 22 48
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clear_i``
+     - in
+     - logic
+     - every count to zero, after this cycle's repair
+   * - ``repair_i``
+     - in
+     - logic
+     - repair the stack of ``repair_priv_i``
+   * - ``repair_priv_i``
+     - in
+     - ``gz_priv_e``
+     - privilege of the checkpoint
+   * - ``repair_top_i``, ``repair_count_i``
+     - in
+     - ``[PtrW-1:0]``, ``[CountW-1:0]``
+     - top pointer and count of the checkpoint
+   * - ``repair_value_i``
+     - in
+     - ``gz_vaddr_t``
+     - top entry of the checkpoint, written back at the top pointer
+   * - ``repair_op_i``, ``repair_link_i``
+     - in
+     - ``gz_ras_op_e``, ``gz_vaddr_t``
+     - action of the cut block up to the restart position
+   * - ``priv_i``
+     - in
+     - ``gz_priv_e``
+     - privilege of P0
+   * - ``op_valid_i``, ``op_i``, ``link_i``
+     - in
+     - logic, ``gz_ras_op_e``, ``gz_vaddr_t``
+     - action of the block allocated at P0
+   * - ``top_o``, ``count_o``, ``value_o``
+     - out
+     - ``[PtrW-1:0]``, ``[CountW-1:0]``, ``gz_vaddr_t``
+     - state of the P0 stack after the repair
+
+3 Operations
+============
+
+The actions are listed in the following table. A pop of an empty stack
+leaves the count at zero and moves only the top pointer, which no live entry
+depends on.
+
+.. list-table:: Stack actions.
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Action
+     - Effect
+   * - ``RasPush``
+     - top advances by one, the link is written there, count rises to 32 at
+       most
+   * - ``RasPop``
+     - top steps back by one, count falls by one and stays at zero
+   * - ``RasPopPush``
+     - the top entry is replaced by the link, count becomes 1 when it was 0
+   * - ``RasNone``
+     - no change
+
+A repair sets the top pointer and count from the checkpoint and writes the
+checkpoint's top entry back at the top pointer. Entries below the top that a
+squashed path overwrote after a pop are not restored. A wrong path that pops
+and then pushes can therefore leave a wrong target below the top, which
+costs a return mispredict later.
+
+4 Privileges and Domains
+========================
+
+A trap repairs the stack of the old privilege to its checkpoint at the trap
+position, and P0 then uses the stack of the new privilege, which is left as
+it was. ``clear_i`` is asserted by gz_nextpc on a domain switch and again
+with the repair of the switch's refetch, so every stack is empty before the
+first prediction in the new domain.
+
+5 Assertions
+============
+
+The concurrent assertions of the unit are listed in the following table.
+
+.. list-table:: Assertions of gz_ras.
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Property
+   * - ``a_count_in_range``
+     - no count exceeds 32
+   * - ``a_value_is_top``
+     - the top copy equals the entry at the top pointer of a non-empty
+       stack
+   * - ``a_repair_priv_known``
+     - a repair names U, S or M
+   * - ``a_inputs_known``
+     - the clear, repair and action valids are never unknown
+
+6 Verification
+==============
+
+gz_ras has no bench of its own. It is the real unit in the gz_nextpc
+prediction bench, whose stack model checks every predicted return target
+(``nextpc_ras_overflow_trap``, ``nextpc_underflow_stall``,
+``nextpc_domain_switch``).
+
+``make synth-gz_ras`` meets 400 MHz at the ASAP7 slow corner with a worst
+setup slack of +36.0 ps, on the path from ``repair_top_i`` to the entry that
+a P0 push writes, in 34,414 cells of which 6,369 are registers. The
+synthesis estimate of the layout misses the clock by 18 ps on that path.

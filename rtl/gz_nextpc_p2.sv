@@ -1,0 +1,255 @@
+// =============================================================================
+// gz_nextpc_p2.sv: P2 block from the BTB, TAGE and stack
+// =============================================================================
+
+module gz_nextpc_p2
+  import gz_pkg::*;
+  import gz_nextpc_pkg::*;
+#(
+    // the configuration is taken for the house interface only
+    /* verilator lint_off UNUSEDPARAM */
+    parameter gz_pkg::gz_cfg_t Cfg         = gz_pkg::GzCfg,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter type             fetch_req_t = gz_pkg::gz_fetch_req_t,
+    parameter type             btb_rsp_t   = gz_pkg::gz_btb_rsp_t,
+    parameter type             tage_rsp_t  = gz_pkg::gz_tage_rsp_t
+) (
+    // the block as P0 predicted it, with its stack checkpoint
+    input fetch_req_t   block_i,
+    // the privilege and top pointer of the checkpoint are not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input gz_ras_ckpt_t ckpt_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input btb_rsp_t  btb_rsp_i,
+    // the TAGE valid is implied by the BTB valid of the same request
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tage_rsp_t tage_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      tage_ready_i,
+
+    output fetch_req_t    block_o,
+    output logic          differ_o,
+    output logic          underflow_o,
+    output gz_hist_step_t step_o,
+    output gz_hist_step_t kept_step_o,
+    output gz_pred_meta_t pred_o,
+    output gz_ras_op_e    ras_op_o
+);
+
+  localparam int unsigned Hits = BtbHits;
+
+  // ===========================================================================
+  // Hits in the block
+  // ===========================================================================
+
+  gz_half_off_t                      start_offset;
+  logic         [Hits-1:0]           hit;
+  logic         [Hits-1:0]           cond;
+  gz_half_off_t [Hits-1:0]           offset;
+
+  // older[a][b]: hit b lies before hit a, with the index breaking a tie
+  logic         [Hits-1:0][Hits-1:0] older;
+
+  always_comb begin
+    start_offset = block_i.start_pc[LineOffW-1:1];
+    for (int slot = 0; slot < Hits; slot++) begin
+      offset[slot] = btb_rsp_i.slot[slot].offset;
+      hit[slot] = btb_rsp_i.valid && btb_rsp_i.slot[slot].valid &&
+          btb_rsp_i.slot[slot].offset >= start_offset;
+      cond[slot] = hit[slot] && btb_rsp_i.slot[slot].kind == CfiCond;
+    end
+    for (int a = 0; a < Hits; a++) begin
+      for (int b = 0; b < Hits; b++) begin
+        older[a][b] = (offset[b] < offset[a]) || (offset[b] == offset[a] && b < a);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Conditional ranks and the block end
+  // ===========================================================================
+
+  // Only the first two conditionals get a TAGE direction. A block whose second
+  // conditional is predicted not taken runs on past it, because a BTB hit has
+  // no instruction length to form the fall-through address from. A hit is
+  // the first end when no older hit ends: no older non-conditional, no older
+  // conditional with slot 0 taken, and no second older conditional with slot
+  // 1 taken. This keeps each hit's test to masked ORs of the older hits.
+  logic [Hits-1:0] first_cond;
+  logic [Hits-1:0] second_cond;
+  logic [Hits-1:0] first_end;
+  logic [Hits-1:0] in_block;
+
+  // one bit set, found by a tree of any and several
+  function automatic logic exactly_one(input logic [Hits-1:0] bits);
+    logic [Hits-1:0] any;
+    logic [Hits-1:0] several;
+    any     = bits;
+    several = '0;
+    for (int stride = 1; stride < Hits; stride = 2 * stride) begin
+      for (int low = 0; low + stride < Hits; low += 2 * stride) begin
+        several[low] = several[low] || several[low+stride] || (any[low] && any[low+stride]);
+        any[low]     = any[low] || any[low+stride];
+      end
+    end
+    return any[0] && !several[0];
+  endfunction
+
+  // While TAGE sweeps its tables after reset, conditionals are predicted not
+  // taken and every other kind of branch is predicted from the BTB.
+  logic [CondSlots-1:0] taken;
+
+  assign taken = tage_ready_i ? tage_rsp_i.taken : '0;
+
+  always_comb begin
+    for (int a = 0; a < Hits; a++) begin
+      logic [Hits-1:0] older_cond;
+      logic [Hits-1:0] older_other;
+      logic            no_older_cond;
+      logic            one_older_cond;
+      logic            blocked;
+      older_cond = cond & older[a];
+      older_other = hit & ~cond & older[a];
+      older_cond[a] = 1'b0;
+      older_other[a] = 1'b0;
+      no_older_cond = older_cond == '0;
+      one_older_cond = exactly_one(older_cond);
+      first_cond[a] = cond[a] && no_older_cond;
+      second_cond[a] = cond[a] && one_older_cond;
+      blocked = older_other != '0 || (taken[0] && !no_older_cond) ||
+          (taken[1] && !no_older_cond && !one_older_cond);
+      in_block[a] = !blocked;
+      first_end[a] = hit[a] && !blocked &&
+          (!cond[a] || (no_older_cond && taken[0]) ||
+           (one_older_cond && taken[1]));
+    end
+  end
+
+  // ===========================================================================
+  // Next PC and difference of each hit
+  // ===========================================================================
+
+  // Each hit's target and its compare with the P0 block are formed beside the
+  // ranks, and the first end only selects among them.
+  gz_vaddr_t  [Hits-1:0] hit_next;
+  logic       [Hits-1:0] hit_differs;
+  logic       [Hits-1:0] hit_ret;
+  gz_ras_op_e [Hits-1:0] hit_op;
+  gz_vaddr_t             line_next;
+
+  // An empty stack gives the return its own address as the target, which no
+  // real return reaches, so the back end reports it and releases P0.
+  always_comb begin
+    line_next = gz_line_next(block_i.start_pc);
+    for (int a = 0; a < Hits; a++) begin
+      hit_ret[a] = btb_rsp_i.slot[a].kind == CfiRet;
+      case (btb_rsp_i.slot[a].kind)
+        CfiRet: begin
+          hit_next[a] = (ckpt_i.count == '0) ? gz_pos_pc(block_i.start_pc, offset[a]) :
+              ckpt_i.value;
+        end
+        CfiInd, CfiIndCall: begin
+          hit_next[a] = btb_rsp_i.ind_hit ? btb_rsp_i.ind_target : btb_rsp_i.slot[a].target;
+        end
+        default: hit_next[a] = btb_rsp_i.slot[a].target;
+      endcase
+      hit_op[a] = gz_ras_action(btb_rsp_i.slot[a].kind, 1'b1);
+      hit_differs[a] = offset[a] != block_i.end_offset || !block_i.taken ||
+          btb_rsp_i.slot[a].kind != block_i.cfi || hit_next[a] != block_i.next_pc;
+    end
+  end
+
+  // ===========================================================================
+  // Final block
+  // ===========================================================================
+
+  logic                          any_end;
+  gz_half_off_t                  end_offset;
+  gz_cfi_e                       end_kind;
+  gz_vaddr_t                     end_next;
+  gz_ras_op_e                    end_op;
+  gz_cond_slot_t [CondSlots-1:0] slot;
+
+  always_comb begin
+    any_end    = |first_end;
+    end_offset = '0;
+    end_kind   = CfiNone;
+    end_next   = '0;
+    end_op     = RasNone;
+    slot       = '0;
+    for (int a = 0; a < Hits; a++) begin
+      if (first_end[a]) begin
+        end_offset = end_offset | offset[a];
+        end_kind   = gz_cfi_e'(end_kind | btb_rsp_i.slot[a].kind);
+        end_next   = end_next | hit_next[a];
+        end_op     = gz_ras_op_e'(end_op | hit_op[a]);
+      end
+      // conditionals after the end are not in the block
+      if (first_cond[a] && in_block[a]) begin
+        slot[0] = '{valid: 1'b1, offset: offset[a], taken: taken[0]};
+      end
+      if (second_cond[a] && in_block[a]) begin
+        slot[1] = '{valid: 1'b1, offset: offset[a], taken: taken[1]};
+      end
+    end
+
+    underflow_o = |(first_end & hit_ret) && ckpt_i.count == '0;
+
+    block_o     = block_i;
+    if (any_end) begin
+      block_o.end_offset = end_offset;
+      block_o.taken      = 1'b1;
+      block_o.cfi        = end_kind;
+      block_o.crosses    = end_offset == HalfOffW'(LineHalfs - 1);
+      block_o.next_pc    = end_next;
+      differ_o           = |(first_end & hit_differs);
+    end else begin
+      block_o.end_offset = HalfOffW'(LineHalfs - 1);
+      block_o.taken = 1'b0;
+      block_o.cfi = CfiNone;
+      block_o.crosses = 1'b0;
+      block_o.next_pc = line_next;
+      differ_o = block_i.taken || block_i.end_offset != HalfOffW'(LineHalfs - 1) ||
+          block_i.cfi != CfiNone || block_i.next_pc != line_next;
+    end
+
+    ras_op_o = end_op;
+  end
+
+  // ===========================================================================
+  // History step and FTQ record
+  // ===========================================================================
+
+  // conditionals up to the end of the P0 block, compared beside the ranks
+  logic [Hits-1:0] kept_hit;
+
+  always_comb begin
+    for (int a = 0; a < Hits; a++) kept_hit[a] = offset[a] <= block_i.end_offset;
+  end
+
+  always_comb begin
+    step_o.cond_count      = 2'(slot[0].valid) + 2'(slot[1].valid);
+    step_o.last_taken      = slot[1].valid ? slot[1].taken : (slot[0].valid && slot[0].taken);
+    step_o.taken           = block_o.taken;
+    step_o.target          = block_o.next_pc;
+
+    // the step of the block as P0 sent it, for a difference that is not acted on
+    kept_step_o.cond_count = 2'(|(first_cond & kept_hit)) + 2'(|(second_cond & kept_hit));
+    kept_step_o.last_taken = block_i.taken && block_i.cfi == CfiCond;
+    kept_step_o.taken      = block_i.taken;
+    kept_step_o.target     = block_i.next_pc;
+
+    pred_o                 = '0;
+    pred_o.cond            = slot;
+    pred_o.tage            = tage_rsp_i.meta;
+    pred_o.btb             = btb_rsp_i.meta;
+    pred_o.ind             = btb_rsp_i.ind_meta;
+    pred_o.hist            = tage_rsp_i.hist;
+    pred_o.end_hit         = any_end;
+    pred_o.end_kind        = end_kind;
+    pred_o.ind_hit         = btb_rsp_i.ind_hit;
+    pred_o.ras_underflow   = underflow_o;
+  end
+
+endmodule

@@ -1,0 +1,245 @@
+// =============================================================================
+// gz_nextpc_train.sv: commit-time training sequencer
+// =============================================================================
+
+module gz_nextpc_train
+  import gz_pkg::*;
+  import gz_nextpc_pkg::*;
+#(
+    // the configuration is taken for the house interface only
+    /* verilator lint_off UNUSEDPARAM */
+    parameter gz_pkg::gz_cfg_t Cfg          = gz_pkg::GzCfg,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter type             fetch_req_t  = gz_pkg::gz_fetch_req_t,
+    parameter type             btb_train_t  = gz_pkg::gz_btb_train_t,
+    parameter type             ind_train_t  = gz_pkg::gz_ind_train_t,
+    parameter type             tage_train_t = gz_pkg::gz_tage_train_t
+) (
+    input logic clk_i,
+    // The reset also disables the assertions.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // FTQ head, of which the fetch flags and stack checkpoint are not used
+    input  logic                        pending_i,
+    output logic                        ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  fetch_req_t                  block_i,
+    input  gz_p0_meta_t                 meta_i,
+    input  gz_pred_meta_t               pred_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  gz_end_src_e                 src_i,
+    input  logic                        cut_i,
+    input  logic          [Records-1:0] record_used_i,
+    input  gz_record_t    [Records-1:0] records_i,
+
+    // predictors
+    output btb_train_t  btb_train_o,
+    input  logic        btb_train_ready_i,
+    output ind_train_t  ind_train_o,
+    input  logic        ind_train_ready_i,
+    output tage_train_t tage_train_o,
+
+    // micro-BTB
+    output logic          ubtb_write_o,
+    output gz_vaddr_t     ubtb_pc_o,
+    output gz_priv_e      ubtb_priv_o,
+    output gz_domain_t    ubtb_domain_o,
+    output gz_ubtb_data_t ubtb_data_o
+);
+
+  // ===========================================================================
+  // Outcome at the block end
+  // ===========================================================================
+
+  logic       end_record;
+  logic       ind_record;
+  // only the kind, direction and target of these records are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  gz_record_t last;
+  gz_record_t ind;
+  /* verilator lint_on UNUSEDSIGNAL */
+  gz_vaddr_t  line_next;
+  gz_vaddr_t  end_pc;
+
+  always_comb begin
+    end_record = 1'b0;
+    last       = '0;
+    ind_record = 1'b0;
+    ind        = '0;
+    for (int index = 0; index < Records; index++) begin
+      if (record_used_i[index] && records_i[index].offset == block_i.end_offset &&
+          records_i[index].mispredict) begin
+        end_record = 1'b1;
+        last       = records_i[index];
+      end
+    end
+    for (int index = Records - 1; index >= 0; index--) begin
+      if (record_used_i[index] && records_i[index].kind inside {CfiInd, CfiIndCall}) begin
+        ind_record = 1'b1;
+        ind        = records_i[index];
+      end
+    end
+    line_next = gz_line_next(block_i.start_pc);
+    end_pc    = gz_pos_pc(block_i.start_pc, block_i.end_offset);
+  end
+
+  // ===========================================================================
+  // BTB write
+  // ===========================================================================
+
+  // One BTB write a block at most: the branch that a decode correction found,
+  // a stale entry it removed, or the mispredicted branch that ended the block
+  // when the BTB did not predict it with that kind.
+  logic      btb_need;
+  logic      btb_remove;
+  gz_cfi_e   btb_kind;
+  gz_vaddr_t btb_target;
+  logic      slot_at_end;
+
+  always_comb begin
+    slot_at_end = 1'b0;
+    for (int index = 0; index < CondSlots; index++) begin
+      if (pred_i.cond[index].valid && pred_i.cond[index].offset == block_i.end_offset)
+        slot_at_end = 1'b1;
+    end
+
+    btb_need   = 1'b0;
+    btb_remove = 1'b0;
+    btb_kind   = block_i.cfi;
+    btb_target = block_i.next_pc;
+    if (src_i == EndCorrected && !cut_i) begin
+      btb_need   = 1'b1;
+      btb_remove = block_i.cfi == CfiNone;
+    end else if (src_i == EndResolved && end_record && !cut_i) begin
+      btb_kind   = last.kind;
+      btb_target = last.target;
+      case (last.kind)
+        CfiCond:            btb_need = last.taken && !slot_at_end;
+        CfiInd, CfiIndCall: btb_need = 1'b1;
+        CfiRet:             btb_need = !(pred_i.end_hit && pred_i.end_kind == CfiRet);
+        default:            btb_need = 1'b0;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Handshakes
+  // ===========================================================================
+
+  // A write that was taken while the other one waits is not sent again.
+  logic btb_sent_q;
+  logic ind_sent_q;
+  logic btb_wait;
+  logic ind_wait;
+  logic fire;
+
+  assign btb_wait = btb_need && !btb_sent_q;
+  assign ind_wait = ind_record && !ind_sent_q;
+  assign ready_o  = (!btb_wait || btb_train_ready_i) && (!ind_wait || ind_train_ready_i);
+  assign fire     = pending_i && ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      btb_sent_q <= 1'b0;
+      ind_sent_q <= 1'b0;
+    end else if (fire || !pending_i) begin
+      btb_sent_q <= 1'b0;
+      ind_sent_q <= 1'b0;
+    end else begin
+      if (btb_train_o.valid && btb_train_ready_i) btb_sent_q <= 1'b1;
+      if (ind_train_o.valid && ind_train_ready_i) ind_sent_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Predictor writes
+  // ===========================================================================
+
+  always_comb begin
+    btb_train_o            = '0;
+    btb_train_o.valid      = pending_i && btb_wait;
+    btb_train_o.pc         = end_pc;
+    btb_train_o.kind       = btb_kind;
+    btb_train_o.target     = btb_target;
+    btb_train_o.priv       = block_i.priv;
+    btb_train_o.domain     = meta_i.domain;
+    btb_train_o.remove     = btb_remove;
+    btb_train_o.meta       = pred_i.btb;
+
+    ind_train_o            = '0;
+    ind_train_o.valid      = pending_i && ind_wait;
+    ind_train_o.block_pc   = block_i.start_pc;
+    ind_train_o.target     = ind.target;
+    ind_train_o.priv       = block_i.priv;
+    ind_train_o.domain     = meta_i.domain;
+    ind_train_o.path_hist  = pred_i.hist.path_hist;
+    ind_train_o.mispredict = ind.mispredict;
+    ind_train_o.meta       = pred_i.ind;
+  end
+
+  // Each conditional slot trains with the outcome recorded at its offset. A
+  // slot with no record was not reached or its record was dropped.
+  always_comb begin
+    tage_train_o      = '0;
+    tage_train_o.pc   = block_i.start_pc;
+    tage_train_o.meta = pred_i.tage;
+    for (int index = 0; index < CondSlots; index++) begin
+      for (int record = 0; record < Records; record++) begin
+        if (pred_i.cond[index].valid && record_used_i[record] &&
+            records_i[record].kind == CfiCond &&
+            records_i[record].offset == pred_i.cond[index].offset) begin
+          tage_train_o.slot_valid[index]      = 1'b1;
+          tage_train_o.slot_taken[index]      = records_i[record].taken;
+          tage_train_o.slot_mispredict[index] = records_i[record].mispredict;
+        end
+      end
+    end
+    tage_train_o.valid = fire && |tage_train_o.slot_valid;
+  end
+
+  // ===========================================================================
+  // Micro-BTB write
+  // ===========================================================================
+
+  // Only a committed block that P2 overrode is written, and only in a shape P2
+  // itself predicts (taken, or run to the line end), so the entry is not
+  // overridden again on its next use. A block whose P2 difference was not
+  // acted on is written when the back end or the aligner corrected it.
+  always_comb begin
+    ubtb_write_o = fire && !cut_i && src_i != EndTrap &&
+        (pred_i.overridden || (pred_i.kept && src_i != EndPredicted)) &&
+        (block_i.taken || block_i.end_offset == HalfOffW'(LineHalfs - 1)) &&
+        !(block_i.cfi == CfiRet && pred_i.ras_underflow && src_i == EndPredicted);
+    ubtb_pc_o = block_i.start_pc;
+    ubtb_priv_o = block_i.priv;
+    ubtb_domain_o = meta_i.domain;
+    ubtb_data_o.end_offset = block_i.end_offset;
+    ubtb_data_o.taken = block_i.taken;
+    ubtb_data_o.cfi = block_i.taken ? block_i.cfi : CfiNone;
+    ubtb_data_o.crosses = block_i.crosses;
+    ubtb_data_o.next_pc = block_i.taken ? block_i.next_pc : line_next;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_btb_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   btb_train_o.valid && !btb_train_ready_i |=> btb_train_o.valid && $stable(
+      btb_train_o
+  ))
+  else $error("gz_nextpc_train: BTB write withdrawn before it was taken");
+
+  a_ind_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ind_train_o.valid && !ind_train_ready_i |=> ind_train_o.valid && $stable(
+      ind_train_o
+  ))
+  else $error("gz_nextpc_train: indirect write withdrawn before it was taken");
+`endif
+
+endmodule

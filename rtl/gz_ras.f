@@ -1,0 +1,3 @@
+// top: gz_ras
+gz_pkg.sv
+gz_ras.sv

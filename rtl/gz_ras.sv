@@ -1,0 +1,235 @@
+// =============================================================================
+// gz_ras.sv: return stacks for U, S and M
+// =============================================================================
+
+module gz_ras #(
+    parameter  gz_pkg::gz_cfg_t Cfg    = gz_pkg::GzCfg,
+    localparam int unsigned     Depth  = Cfg.RasDepth,
+    localparam int unsigned     PtrW   = $clog2(Cfg.RasDepth),
+    localparam int unsigned     CountW = $clog2(Cfg.RasDepth + 1)
+) (
+    input logic clk_i,
+    // The reset also disables the assertions.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // every count to zero
+    input logic clear_i,
+
+    // repair from a checkpoint, then the cut block's own action
+    input logic                            repair_i,
+    input gz_pkg::gz_priv_e                repair_priv_i,
+    input logic               [  PtrW-1:0] repair_top_i,
+    input logic               [CountW-1:0] repair_count_i,
+    input gz_pkg::gz_vaddr_t               repair_value_i,
+    input gz_pkg::gz_ras_op_e              repair_op_i,
+    input gz_pkg::gz_vaddr_t               repair_link_i,
+
+    // P0 state and action of the allocated block
+    input  gz_pkg::gz_priv_e                priv_i,
+    input  logic                            op_valid_i,
+    input  gz_pkg::gz_ras_op_e              op_i,
+    input  gz_pkg::gz_vaddr_t               link_i,
+    output logic               [  PtrW-1:0] top_o,
+    output logic               [CountW-1:0] count_o,
+    output gz_pkg::gz_vaddr_t               value_o
+);
+
+  import gz_pkg::*;
+
+  localparam int unsigned Stacks = 3;
+
+  typedef logic [PtrW-1:0] ptr_t;
+  typedef logic [CountW-1:0] count_t;
+
+  // U, S and M use stacks 0, 1 and 2
+  function automatic int unsigned stack_of(input gz_priv_e priv);
+    case (priv)
+      PrivU:   return 0;
+      PrivS:   return 1;
+      default: return 2;
+    endcase
+  endfunction
+
+  function automatic count_t count_up(input count_t count);
+    return (count == count_t'(Depth)) ? count : count + 1'b1;
+  endfunction
+
+  function automatic count_t count_down(input count_t count);
+    return (count == '0) ? count : count - 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Storage
+  // ===========================================================================
+
+  // value_q is a copy of the top entry, kept so P0 reads a return target
+  // without the 32-way entry select.
+  gz_vaddr_t              entry_q     [Stacks][Depth];
+  ptr_t      [Stacks-1:0] top_q;
+  count_t    [Stacks-1:0] count_q;
+  gz_vaddr_t [Stacks-1:0] value_q;
+
+  // ===========================================================================
+  // Repair
+  // ===========================================================================
+
+  // The base state of each stack for this cycle: the repaired state for the
+  // stack being repaired, otherwise the stored one. below is the entry under
+  // the top, which a pop at P0 makes the new top.
+  ptr_t      [Stacks-1:0] base_top;
+  count_t    [Stacks-1:0] base_count;
+  gz_vaddr_t [Stacks-1:0] base_value;
+  gz_vaddr_t [Stacks-1:0] base_below;
+  logic      [Stacks-1:0] repair_here;
+
+  always_comb begin
+    for (int stack = 0; stack < Stacks; stack++) begin
+      ptr_t top;
+      top                = top_q[stack];
+      repair_here[stack] = repair_i && stack_of(repair_priv_i) == stack;
+      base_top[stack]    = top;
+      base_count[stack]  = count_q[stack];
+      base_value[stack]  = value_q[stack];
+      base_below[stack]  = entry_q[stack][ptr_t'(top-1'b1)];
+
+      if (repair_here[stack]) begin
+        case (repair_op_i)
+          RasPush: begin
+            base_top[stack]   = repair_top_i + 1'b1;
+            base_count[stack] = count_up(repair_count_i);
+            base_value[stack] = repair_link_i;
+            base_below[stack] = repair_value_i;
+          end
+          RasPop: begin
+            base_top[stack]   = repair_top_i - 1'b1;
+            base_count[stack] = count_down(repair_count_i);
+            base_value[stack] = entry_q[stack][ptr_t'(repair_top_i-1'b1)];
+            base_below[stack] = entry_q[stack][ptr_t'(repair_top_i-ptr_t'(2))];
+          end
+          RasPopPush: begin
+            base_top[stack]   = repair_top_i;
+            base_count[stack] = (repair_count_i == '0) ? count_t'(1) : repair_count_i;
+            base_value[stack] = repair_link_i;
+            base_below[stack] = entry_q[stack][ptr_t'(repair_top_i-1'b1)];
+          end
+          default: begin
+            base_top[stack]   = repair_top_i;
+            base_count[stack] = repair_count_i;
+            base_value[stack] = repair_value_i;
+            base_below[stack] = entry_q[stack][ptr_t'(repair_top_i-1'b1)];
+          end
+        endcase
+      end
+
+      if (clear_i) base_count[stack] = '0;
+    end
+  end
+
+  // ===========================================================================
+  // P0 action
+  // ===========================================================================
+
+  ptr_t      [Stacks-1:0] next_top;
+  count_t    [Stacks-1:0] next_count;
+  gz_vaddr_t [Stacks-1:0] next_value;
+  logic      [Stacks-1:0] op_here;
+
+  always_comb begin
+    for (int stack = 0; stack < Stacks; stack++) begin
+      op_here[stack]    = op_valid_i && stack_of(priv_i) == stack;
+      next_top[stack]   = base_top[stack];
+      next_count[stack] = base_count[stack];
+      next_value[stack] = base_value[stack];
+      if (op_here[stack]) begin
+        case (op_i)
+          RasPush: begin
+            next_top[stack]   = base_top[stack] + 1'b1;
+            next_count[stack] = count_up(base_count[stack]);
+            next_value[stack] = link_i;
+          end
+          RasPop: begin
+            next_top[stack]   = base_top[stack] - 1'b1;
+            next_count[stack] = count_down(base_count[stack]);
+            next_value[stack] = base_below[stack];
+          end
+          RasPopPush: begin
+            next_count[stack] = (base_count[stack] == '0) ? count_t'(1) : base_count[stack];
+            next_value[stack] = link_i;
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      top_q   <= '0;
+      count_q <= '0;
+      value_q <= '0;
+    end else begin
+      top_q   <= next_top;
+      count_q <= next_count;
+      value_q <= next_value;
+    end
+  end
+
+  // Entries need no reset, because the count says which are live. The repair
+  // writes come first, so the P0 push of the same cycle wins. A pop of an
+  // empty stack still moves the top pointer, which is harmless because no
+  // entry is live, and keeps the count out of the pointer path.
+  always_ff @(posedge clk_i) begin
+    for (int stack = 0; stack < Stacks; stack++) begin
+      if (repair_here[stack]) begin
+        entry_q[stack][repair_top_i] <= repair_value_i;
+        if (repair_op_i == RasPush) entry_q[stack][ptr_t'(repair_top_i+1'b1)] <= repair_link_i;
+        if (repair_op_i == RasPopPush) entry_q[stack][repair_top_i] <= repair_link_i;
+      end
+      if (op_here[stack] && (op_i == RasPush || op_i == RasPopPush)) begin
+        entry_q[stack][next_top[stack]] <= link_i;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // P0 outputs
+  // ===========================================================================
+
+  always_comb begin
+    top_o   = base_top[stack_of(priv_i)];
+    count_o = base_count[stack_of(priv_i)];
+    value_o = base_value[stack_of(priv_i)];
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  for (genvar stack = 0; stack < Stacks; stack++) begin : g_stack_check
+    a_count_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) count_q[stack] <= count_t'(Depth))
+    else $error("gz_ras: stack %0d count %0d past the depth", stack, count_q[stack]);
+
+    a_value_is_top :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     count_q[stack] != '0 |-> value_q[stack] == entry_q[stack][top_q[stack]])
+    else $error("gz_ras: stack %0d top copy differs from its entry", stack);
+  end
+
+  a_repair_priv_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) repair_i |-> !$isunknown(
+      repair_priv_i
+  ) && repair_priv_i != gz_priv_e'(2))
+  else $error("gz_ras: repair of an unknown privilege");
+
+  a_inputs_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {clear_i, repair_i, op_valid_i}
+  ))
+  else $error("gz_ras: control input unknown");
+`endif
+
+endmodule
