@@ -19,6 +19,8 @@ formal_sby_nextpc_prove     := gz_nextpc.sby
 formal_fails_ftq_restart_wide := p_fetch
 formal_fails_ftq_commit_wide  := p_free_rule
 
+include $(ROOT)/formal/taint.mk
+
 .PHONY: formal
 formal: $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_JOBS)))
 	@status=0; passed=0; failed=0; \

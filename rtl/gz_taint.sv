@@ -1,10 +1,15 @@
 // =============================================================================
-// gz_taint.sv: taint stage T
+// gz_taint.sv: register taint map, stage T
 // =============================================================================
 
 module gz_taint #(
-    parameter gz_pkg::gz_cfg_t Cfg      = gz_pkg::GzCfg,
-    parameter type             bundle_t = gz_pkg::gz_bundle_t
+    parameter  gz_pkg::gz_cfg_t Cfg       = gz_pkg::GzCfg,
+    parameter  type             bundle_t  = gz_pkg::gz_bundle_t,
+    parameter  type             restart_t = gz_pkg::gz_restart_t,
+    parameter  type             policy_t  = gz_pkg::gz_policy_t,
+    parameter  int unsigned     RegCount  = 32,
+    parameter  int unsigned     Offsets   = gz_pkg::LineHalfs,
+    localparam int unsigned     MapW      = 2 * RegCount
 ) (
     input logic clk_i,
     // The reset also disables the assertions.
@@ -12,7 +17,10 @@ module gz_taint #(
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input logic flush_i,
+    input logic                flush_i,
+    input restart_t            restart_i,
+    input policy_t             policy_i,
+    input gz_pkg::gz_ftq_idx_t ftq_head_i,
 
     input  bundle_t bundle_i,
     output logic    bundle_ready_o,
@@ -21,6 +29,35 @@ module gz_taint #(
     input  logic    bundle_ready_i
 );
 
+  localparam int unsigned Lanes = Cfg.DeliverWidth;
+  localparam int unsigned RegW = $clog2(RegCount);
+
+  typedef logic [MapW-1:0] map_t;
+
+  // ===========================================================================
+  // Propagation
+  // ===========================================================================
+
+  map_t                map_q;
+  map_t                map_now;
+  logic    [Lanes-1:0] lane_taint;
+  bundle_t             tainted;
+
+  gz_taint_lanes #(
+      .Cfg     (Cfg),
+      .bundle_t(bundle_t),
+      .RegCount(RegCount)
+  ) u_lanes (
+      .bundle_i(bundle_i),
+      .map_i   (map_now),
+      .taint_o (lane_taint)
+  );
+
+  always_comb begin
+    tainted = bundle_i;
+    for (int lane = 0; lane < Lanes; lane++) tainted.uop[lane].taint = lane_taint[lane];
+  end
+
   // ===========================================================================
   // Stage register
   // ===========================================================================
@@ -28,18 +65,25 @@ module gz_taint #(
   logic    valid_q;
   bundle_t bundle_q;
   logic    load;
+  logic    take;
+  logic    restore_valid;
+  map_t    restore_map;
 
-  assign bundle_ready_o = rst_ni && (!valid_q || bundle_ready_i);
-  assign load = bundle_ready_o && (|bundle_i.valid) && !flush_i;
+  // The input waits while a restored map is computed.
+  assign bundle_ready_o = rst_ni && !restore_valid && (!valid_q || bundle_ready_i);
+  assign take           = bundle_ready_o && (|bundle_i.valid);
+  assign load           = take && !flush_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) valid_q <= 1'b0;
     else if (flush_i) valid_q <= 1'b0;
-    else if (bundle_ready_o) valid_q <= |bundle_i.valid;
+    else if (!valid_q || bundle_ready_i) valid_q <= load;
   end
 
+  // The data registers ignore the flush, which reaches thousands of enables
+  // late in the cycle. The valid bit and the record flag drop the bundle.
   always_ff @(posedge clk_i) begin
-    if (load) bundle_q <= bundle_i;
+    if (take) bundle_q <= tainted;
   end
 
   always_comb begin
@@ -48,18 +92,95 @@ module gz_taint #(
   end
 
   // ===========================================================================
+  // Map
+  // ===========================================================================
+
+  // The bundle taken in the previous cycle is folded into the map from the
+  // output register, early in the cycle. This keeps the map update off the
+  // path from the input bundle, which ends in the output register alone.
+  logic record_q;
+
+  always_comb begin
+    map_now = map_q;
+    if (record_q) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (bundle_q.valid[lane] && bundle_q.uop[lane].rd.valid &&
+            (bundle_q.uop[lane].rd.fp || bundle_q.uop[lane].rd.idx != '0))
+          map_now[{
+            bundle_q.uop[lane].rd.fp, bundle_q.uop[lane].rd.idx[RegW-1:0]
+          }] = bundle_q.uop[lane].taint;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_q    <= '0;
+      record_q <= 1'b0;
+    end else begin
+      map_q    <= restore_valid ? restore_map : map_now;
+      record_q <= load;
+    end
+  end
+
+  // ===========================================================================
+  // Checkpoints
+  // ===========================================================================
+
+  // The log is written in the cycle after a bundle is taken, which keeps the
+  // per-lane checkpoints off the propagation path. A redirect can name that
+  // bundle no earlier than two cycles later, once it has reached the back end.
+  // A bundle flushed in its record cycle is still logged, because its entries
+  // are opened again by the new path and its cells lie past the redirect.
+  gz_taint_ckpt #(
+      .Cfg      (Cfg),
+      .bundle_t (bundle_t),
+      .restart_t(restart_t),
+      .policy_t (policy_t),
+      .RegCount (RegCount),
+      .Offsets  (Offsets)
+  ) u_ckpt (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .record_i       (record_q),
+      .record_bundle_i(bundle_q),
+      .record_map_i   (map_q),
+      .ftq_head_i     (ftq_head_i),
+      .restart_i      (restart_i),
+      .policy_i       (policy_i),
+      .map_i          (map_now),
+      .restore_valid_o(restore_valid),
+      .restore_map_o  (restore_map)
+  );
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
   a_held_until_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   valid_q && !bundle_ready_i && !flush_i |=> valid_q && $stable(bundle_q))
+                   valid_q && !bundle_ready_i && !flush_i |=> valid_q && $stable(
+      bundle_q
+  ))
   else $error("gz_taint: bundle changed before it was taken");
 
   a_valid_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(valid_q))
   else $error("gz_taint: valid unknown");
+
+  a_flush_is_restart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i == restart_i.valid)
+  else $error("gz_taint: flush without a restart report");
+
+  a_lanes_packed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   load |-> (bundle_i.valid & (bundle_i.valid + 1'b1)) == '0)
+  else $error("gz_taint: bundle lanes not filled from lane 0");
+
+  a_x0_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !map_now[0])
+  else $error("gz_taint: x0 tainted");
 `endif
 
 endmodule

@@ -1,0 +1,343 @@
+===================
+gz_taint: Taint Map
+===================
+
+1 Design
+========
+
+gz_taint is stage T, between the merge stage and the guard. It keeps one
+taint bit for every integer and floating-point register, computes the taint of
+each micro-op's result as a bundle of up to eight micro-ops passes, and writes
+it into ``uop.taint``. The map is restored exactly at the position of every
+back-end redirect from a checkpoint of the map at the start of each FTQ entry
+and a log of the destinations written in that entry.
+
+The stage is one register deep, like the plain stage it replaces. The taints
+are computed from the input bundle in the cycle the bundle is taken and are
+stored with it in the output register. In the next cycle (the record cycle)
+the bundle's destinations are folded into the map register, and the checkpoint
+and the log are written, all from the output register. A bundle taken in the
+record cycle reads the map with the previous bundle already folded in, and the
+fold depends on registers only, so the path from the input bundle ends in the
+output register.
+
+2 Ports and Parameters
+======================
+
+The ports are listed in the following table. The types are those of
+``gz_pkg`` and are module type parameters (``bundle_t``, ``restart_t``,
+``policy_t``).
+
+.. list-table:: Ports of gz_taint.
+   :header-rows: 1
+   :widths: 22 8 22 48
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``flush_i``
+     - in
+     - logic
+     - back-end redirect in this cycle, equal to ``restart_i.valid``
+   * - ``restart_i``
+     - in
+     - ``gz_restart_t``
+     - position, ``survive``, trap and privileges of the redirect
+   * - ``policy_i``
+     - in
+     - ``gz_policy_t``
+     - ``taint_trap_args`` and ``taint_arg_mask`` are read
+   * - ``ftq_head_i``
+     - in
+     - ``gz_ftq_idx_t``
+     - oldest FTQ entry, and every entry it passes is freed
+   * - ``bundle_i``, ``bundle_ready_o``
+     - in, out
+     - ``gz_bundle_t``
+     - micro-ops from the merge stage and the stage's ready
+   * - ``bundle_o``, ``bundle_ready_i``
+     - out, in
+     - ``gz_bundle_t``
+     - micro-ops with their result taints, to the guard
+
+The parameters are listed in the following table. ``RegCount`` and ``Offsets``
+are reduced only by the proof harness.
+
+.. list-table:: Parameters of gz_taint.
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``Cfg``
+     - ``GzCfg``
+     - ``FtqEntries`` (checkpoints) and ``DeliverWidth`` (lanes) are used
+   * - ``RegCount``
+     - 32
+     - registers in each register file
+   * - ``Offsets``
+     - 32
+     - halfword offsets logged for each FTQ entry
+
+3 Propagation
+=============
+
+A register operand is tracked when it is valid and is not ``x0``. A micro-op's
+result is tainted when ``uop.taint`` is set on entry, or when any tracked
+source is tainted and the operation is not ``lui``, ``auipc``, the fused
+``lui`` and ``addi``, ``jal``, ``jalr`` or the fused ``auipc`` and ``jalr``.
+Decode sets ``uop.taint`` on entry only for the load replayed after a mistaint,
+so that load keeps its taint and taints its destination. A tracked destination
+takes the result's taint, and ``x0`` is never tainted. Every valid lane gets
+``uop.taint`` set to its result's taint, stores and branches included.
+
+Within a bundle each lane sees the results of the older lanes. For every source
+of every lane the nearest older lane that writes the same register is found
+from the register numbers alone. A source with no such lane reads the map. The
+lane's own term is its entry taint, or its map reads when the operation can be
+tainted. The edges to the older lanes whose results it reads form a graph,
+which is closed in three squaring steps for eight lanes. A lane's taint is its
+own term or the own term of any lane it reaches. The compares, the map reads
+and the closure run side by side, so no lane waits on a ripple through the
+older lanes. The map after the bundle takes, for each register, the taint of
+the youngest lane that writes it.
+
+4 Checkpoints and Log
+=====================
+
+The state is listed in the following table. It is held in flip-flops because
+up to eight lanes write the log in one cycle and a restore reads a whole entry
+at once.
+
+.. list-table:: State of gz_taint.
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - State
+     - Size
+     - Contents
+   * - map
+     - 64 bits
+     - taint of x0 to x31 and f0 to f31 before the bundle in the output
+       register while it is recorded, bit 0 held clear
+   * - checkpoint
+     - 24 x 64 bits
+     - map before the first micro-op of each FTQ entry
+   * - log
+     - 24 x 32 x 8 bits
+     - valid, destination and result taint at each halfword offset
+   * - entry valid
+     - 24 bits
+     - the entry holds a checkpoint and is not freed
+
+A micro-op opens an entry when its FTQ index differs from that of the micro-op
+before it, and the first micro-op after every redirect opens one, because the
+new path always starts in the next entry. Opening an entry writes its
+checkpoint with the map before that lane and clears its log. Each micro-op with
+a tracked destination then writes the log cell at its offset. These writes
+happen in the cycle after the bundle is taken (the record cycle), from the
+output register and the map register, which still holds the map before the
+bundle. A bundle that is flushed in its record cycle is still logged and
+folded, which keeps the flush off the enables of the log. Its cells lie past
+the redirect position, the entries it opens are opened again by the new path
+before any redirect can name them, and the restore overwrites the map.
+
+An entry is freed when ``ftq_head_i`` moves past it. The freed bit only makes
+a redirect into an entry without a checkpoint recognizable.
+
+5 Restore
+=========
+
+A redirect is acted on in two cycles. In the cycle ``flush_i`` is asserted the
+checkpoint of ``restart_i.pos.ftq_idx`` and its log are read. The log cells
+younger than the position, and the position itself unless it survives, are
+dropped, and the result is registered. In the next cycle the remaining log is
+applied in offset order over the checkpoint, each register taking the taint of
+its youngest logged writer. The restored map is written on the edge that ends
+this cycle, and ``bundle_ready_o`` is low during the cycle, so the first
+micro-op of the new path sees the restored map. The guard and the queue are
+empty after a back-end redirect anyway, so the stall costs nothing.
+
+When ``restart_i.trap`` is set, ``restart_i.priv`` is above
+``restart_i.prev_priv`` and ``taint_trap_args`` is set, the integer registers
+selected by ``taint_arg_mask`` (bits 31 to 1) are also tainted in the restored
+map. The policy is sampled in the cycle of the redirect.
+
+A redirect into an entry without a checkpoint keeps the map. Only the first
+trap after reset does this, and its position is not meaningful.
+
+A redirect in the cycle after another one starts a new restore, which replaces
+the first one on the following edge. A mistaint that wins over a younger
+mispredict in the same cycle reaches the stage as a single redirect at the
+load, so its restore is exact.
+
+The log must hold every micro-op that a redirect can name. A micro-op is logged
+one cycle after it is taken, and the back end names only micro-ops it has
+received, which leave the guard and the queue at least two cycles after the
+stage. This holds for every build of the pipeline in which the guard and the
+queue register their outputs.
+
+6 Timing
+========
+
+The path from the input bundle runs through the operand compares and the
+dependency closure into the taint bits of the output register and nowhere
+else. The output register's data bits ignore ``flush_i``, which would
+otherwise reach some 3,300 enables late in the cycle, and only its valid bit
+and the record flag drop a flushed bundle. The worst path measured starts at
+the output register, folds its destinations into the map, selects a source
+taint with the register number of the input bundle and ends in the taint bits
+of the output register.
+
+The figures of ``make synth-gz_taint`` at the slow corner are listed in the
+following table.
+
+.. list-table:: Synthesis of gz_taint.
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Target
+     - Measured
+   * - Worst setup slack at 400 MHz
+     - 0 ps or more
+     - 46 ps
+   * - Cells
+     - none
+     - 87,863, of them 10,941 flip-flops
+   * - Area
+     - none
+     - 11,654 um2
+
+7 Assertions
+============
+
+The assertions are listed in the following table.
+
+.. list-table:: Assertions of gz_taint.
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Assertion
+     - Statement
+   * - ``a_held_until_taken``
+     - a presented output bundle is held until it is taken
+   * - ``a_flush_is_restart``
+     - ``flush_i`` equals ``restart_i.valid``
+   * - ``a_lanes_packed``
+     - a taken bundle fills its lanes from lane 0
+   * - ``a_x0_clean``
+     - the map never holds ``x0`` tainted
+   * - ``a_one_start_per_entry``
+     - no entry is opened twice in one bundle
+   * - ``a_one_writer_per_cell``
+     - no two lanes write the same log cell
+   * - ``a_restart_names_live_entry``
+     - once any entry is valid, a redirect names an entry with a checkpoint
+
+8 Verification
+==============
+
+8.1 Unit tests
+--------------
+
+The testbench ``dv/taint/tb_gz_taint.sv`` drives random micro-op streams in
+blocks of 1 to 12 micro-ops, each block in its own FTQ entry, with random
+operands over a few registers so that chains form inside bundles. Its model
+applies the rules of section 3 one micro-op at a time and keeps the map before
+and after every micro-op that has been delivered. A redirect picks a delivered
+micro-op at random, and the model takes the stored map (after it when it
+survives, before it otherwise) with the trap arguments added. The bench checks
+the position, operation and taint of every delivered lane and, in every cycle
+outside a restore, compares the stage's map with the model's map. The tests are
+listed in the following table and run with ``make test``.
+
+.. list-table:: Tests of gz_taint.
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``taint_random_seed1``
+     - random traffic, 8 registers in use, redirects of every kind
+   * - ``taint_random_seed2``
+     - as above with 4 registers, so most lanes depend on older lanes
+   * - ``taint_backpressure``
+     - guard ready in 30% of cycles
+   * - ``taint_restart_heavy``
+     - a redirect in 15% of cycles, half of them followed by an older one in
+       the next cycle
+   * - ``taint_reset``
+     - reset in traffic, then the first trap or a bundle in the first cycle
+   * - ``taint_wide_regs``
+     - all 32 registers of each file in use, fast commit
+   * - ``taint_props_seed1``, ``taint_props_reset``
+     - the proof harness of section 8.2 with random choices and the
+       properties as concurrent assertions, without and with reset in traffic
+
+Redirect kinds are drawn among mispredict (surviving), mistaint (followed by
+the replayed load with ``uop.taint`` set), exception, interrupt (surviving or
+not) and ``xret``, with random privileges. The policy changes every 200 cycles
+on average. A test fails when it reaches no redirect, replay or tainted result.
+
+8.2 Formal proof
+----------------
+
+``formal/gz_taint.sby`` checks the stage at 4 FTQ entries and 2 lanes against
+``formal/gz_taint_model.sv``, which turns free choices into a legal stream and
+stores the whole map before and after every position. Redirects name only
+delivered micro-ops that are still live, the FTQ never holds more than 3
+entries, and reset may come in any cycle. The properties are listed in the
+following table.
+
+.. list-table:: Properties of the taint proof.
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``p_restore``
+     - from the second cycle after a redirect on, the map equals the model's
+       map at the redirect position (after it when it survives), with the trap
+       arguments added
+   * - ``p_valid``, ``p_pos_0``, ``p_pos_1``
+     - the stage delivers exactly the micro-ops the model expects, in order
+   * - ``p_taint_0``, ``p_taint_1``
+     - every delivered micro-op carries the model's serial taint
+
+The jobs of ``make formal`` are listed in the following table, with the
+results of one run of each.
+
+.. list-table:: Jobs of the taint proof.
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - Job
+     - Size and engine
+     - Result
+   * - ``taint_bmc``
+     - 4 registers, 4 offsets, abc bmc3, depth 8
+     - no counterexample
+   * - ``taint_bmc_small``
+     - 2 registers, 2 offsets, abc bmc3, depth 12
+     - no counterexample
+   * - ``taint_prove_small``
+     - 2 registers, 2 offsets, abc pdr
+     - every property proved, unbounded
+   * - ``taint_cover``
+     - 4 registers, 4 offsets, smtbmc yices, depth 12
+     - all 4 reach points hit by step 5
+
+The small size keeps every register class (``x0``, one integer register, two
+floating-point registers) and two offsets in each of the four entries, so the
+unbounded proof covers redirects at both offsets, with and without
+``survive``, across entry reuse and reset. At the full size the bounded check
+slows by a factor of about ten from depth 7 to depth 8, so deeper bounds were
+not run there. An unbounded run (abc pdr) at the full size ended undecided at
+its 50-minute limit, so it is not a job.
+
+A copy of the stage that drops the surviving position from the restore gives
+a counterexample on ``p_restore`` at step 5, and a copy without the dependency
+edges gives one on ``p_taint_1`` at step 2.

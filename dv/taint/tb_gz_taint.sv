@@ -1,0 +1,577 @@
+// =============================================================================
+// tb_gz_taint.sv: taint stage testbench with a serial map model
+// =============================================================================
+
+module tb_gz_taint;
+
+  import gz_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int unsigned Lanes = GzCfg.DeliverWidth;
+  localparam int unsigned Entries = GzCfg.FtqEntries;
+  localparam int unsigned Window = Entries - 1;
+  localparam int unsigned Watchdog = 2000;
+
+  int unsigned target_uops;
+  int unsigned valid_rate;
+  int unsigned ready_rate;
+  int unsigned restart_rate;
+  int unsigned double_rate;
+  int unsigned reset_rate;
+  int unsigned commit_rate;
+  int unsigned narrow_regs;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  logic        clk;
+  logic        rst_n;
+  logic        flush;
+  gz_restart_t restart;
+  gz_policy_t  policy;
+  gz_ftq_idx_t ftq_head;
+  gz_bundle_t  bundle_in;
+  logic        bundle_in_ready;
+  gz_bundle_t  bundle_out;
+  logic        bundle_out_ready;
+
+  gz_taint u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .flush_i       (flush),
+      .restart_i     (restart),
+      .policy_i      (policy),
+      .ftq_head_i    (ftq_head),
+      .bundle_i      (bundle_in),
+      .bundle_ready_o(bundle_in_ready),
+      .bundle_o      (bundle_out),
+      .bundle_ready_i(bundle_out_ready)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // ===========================================================================
+  // Map model
+  // ===========================================================================
+
+  // A micro-op with the map of its path before and after it, and the taint
+  // its result must carry.
+  typedef struct {
+    gz_uop_t     uop;
+    logic [63:0] map_before;
+    logic [63:0] map_after;
+    logic        taint;
+  } record_t;
+
+  logic        [63:0] model_map;
+  record_t            inflight          [$];
+  record_t            delivered         [$];
+
+  int unsigned        cycle;
+  int unsigned        errors;
+  int unsigned        idle;
+  int unsigned        uops_in;
+  int unsigned        uops_out;
+  int unsigned        tainted_out;
+  int unsigned        restarts;
+  int unsigned        double_restarts;
+  int unsigned        trap_arg_restarts;
+  int unsigned        replays;
+  int unsigned        resets;
+  int unsigned        stalls;
+
+  function automatic void fail(input string message);
+    errors++;
+    $display("TEST FAILED: cycle %0d: %s", cycle, message);
+    if (errors > 10) $fatal(1, "too many errors");
+  endfunction
+
+  function automatic int map_bit(input gz_reg_t register);
+    if (!register.valid) return -1;
+    if (!register.fp && register.idx == 0) return -1;
+    return register.fp ? 32 + int'(register.idx) : int'(register.idx);
+  endfunction
+
+  function automatic bit result_never_tainted(input gz_op_e op);
+    case (op)
+      OpLui, OpAuipc, OpLuiAddi, OpJal, OpJalr, OpAuipcJalr: return 1;
+      default:                                               return 0;
+    endcase
+  endfunction
+
+  // one micro-op in program order
+  function automatic void model_step(inout record_t item);
+    bit sources;
+    int index;
+    item.map_before = model_map;
+    sources         = 0;
+    index           = map_bit(item.uop.rs1);
+    if (index >= 0 && model_map[index]) sources = 1;
+    index = map_bit(item.uop.rs2);
+    if (index >= 0 && model_map[index]) sources = 1;
+    index = map_bit(item.uop.rs3);
+    if (index >= 0 && model_map[index]) sources = 1;
+    item.taint = item.uop.taint || (!result_never_tainted(item.uop.op) && sources);
+    index      = map_bit(item.uop.rd);
+    if (index >= 0) model_map[index] = item.taint;
+    item.map_after = model_map;
+  endfunction
+
+  // ===========================================================================
+  // Micro-op stream
+  // ===========================================================================
+
+  gz_ftq_idx_t tail;
+  logic        block_open;
+  gz_ftq_idx_t block_idx;
+  int unsigned block_off;
+  int unsigned block_left;
+  bit          replay_pending;
+
+  function automatic gz_ftq_idx_t next_idx(input gz_ftq_idx_t idx);
+    return (int'(idx) + 1 == Entries) ? '0 : idx + 1'b1;
+  endfunction
+
+  function automatic int unsigned entries_used();
+    return int'(gz_ftq_age(tail, ftq_head, Entries));
+  endfunction
+
+  function automatic gz_reg_t pick_reg(input bit fp);
+    gz_reg_t register;
+    register.valid = 1'b1;
+    register.fp = fp;
+    register.idx = ($urandom_range(0, 9) == 0) ? 5'($urandom) :
+        5'($urandom_range(0, narrow_regs - 1));
+    return register;
+  endfunction
+
+  function automatic gz_uop_t make_uop(input gz_pos_t pos);
+    gz_uop_t uop;
+    uop       = '0;
+    uop.pos   = pos;
+    uop.pc    = {32'h8000_0000, 32'($urandom)};
+    uop.instr = $urandom;
+    uop.len   = 4'd4;
+    if (replay_pending) begin
+      uop.op    = ($urandom_range(0, 1) == 0) ? OpLd : OpFld;
+      uop.rd    = pick_reg(uop.op == OpFld);
+      uop.rs1   = pick_reg(0);
+      uop.taint = 1'b1;
+      return uop;
+    end
+    case ($urandom_range(
+        0, 18
+    ))
+      0, 1: begin
+        uop.op  = OpAdd;
+        uop.rd  = pick_reg(0);
+        uop.rs1 = pick_reg(0);
+        uop.rs2 = pick_reg(0);
+      end
+      2, 3: begin
+        uop.op  = OpAddi;
+        uop.rd  = pick_reg(0);
+        uop.rs1 = pick_reg(0);
+      end
+      4: begin
+        uop.op    = OpLd;
+        uop.rd    = pick_reg(0);
+        uop.rs1   = pick_reg(0);
+        // a load that decode already marked as replayed
+        uop.taint = ($urandom_range(0, 15) == 0);
+      end
+      5: begin
+        uop.op  = OpFld;
+        uop.rd  = pick_reg(1);
+        uop.rs1 = pick_reg(0);
+      end
+      6: begin
+        uop.op  = OpSd;
+        uop.rs1 = pick_reg(0);
+        uop.rs2 = pick_reg(0);
+      end
+      7: begin
+        uop.op  = OpBeq;
+        uop.rs1 = pick_reg(0);
+        uop.rs2 = pick_reg(0);
+      end
+      8: begin
+        case ($urandom_range(
+            0, 2
+        ))
+          0:       uop.op = OpLui;
+          1:       uop.op = OpAuipc;
+          default: uop.op = OpLuiAddi;
+        endcase
+        uop.rd = pick_reg(0);
+      end
+      9: begin
+        uop.op = OpJal;
+        uop.rd = pick_reg(0);
+      end
+      10: begin
+        uop.op  = OpJalr;
+        uop.rd  = pick_reg(0);
+        uop.rs1 = pick_reg(0);
+      end
+      11: begin
+        uop.op    = OpAuipcJalr;
+        uop.rd    = pick_reg(0);
+        uop.len   = 4'd8;
+        uop.fused = 1'b1;
+      end
+      12: begin
+        uop.op  = OpFmaddD;
+        uop.rd  = pick_reg(1);
+        uop.rs1 = pick_reg(1);
+        uop.rs2 = pick_reg(1);
+        uop.rs3 = pick_reg(1);
+      end
+      13: begin
+        uop.op  = OpFcvtWS;
+        uop.rd  = pick_reg(0);
+        uop.rs1 = pick_reg(1);
+      end
+      14: begin
+        uop.op  = OpFmvDX;
+        uop.rd  = pick_reg(1);
+        uop.rs1 = pick_reg(0);
+      end
+      15: begin
+        uop.op        = OpException;
+        uop.exc_valid = 1'b1;
+        uop.exc_cause = CauseIllegal;
+        uop.len       = '0;
+      end
+      16: begin
+        uop.op  = OpLrD;
+        uop.rd  = pick_reg(0);
+        uop.rs1 = pick_reg(0);
+      end
+      17: begin
+        uop.op    = OpSlliSrli;
+        uop.rd    = pick_reg(0);
+        uop.rs1   = pick_reg(0);
+        uop.len   = 4'd8;
+        uop.fused = 1'b1;
+      end
+      default: begin
+        uop.op  = OpCsrrw;
+        uop.rd  = pick_reg(0);
+        uop.rs1 = pick_reg(0);
+      end
+    endcase
+    return uop;
+  endfunction
+
+  // next micro-op in program order, or none while the FTQ is full
+  function automatic bit next_uop(output gz_uop_t uop);
+    gz_pos_t pos;
+    if (!block_open) begin
+      if (entries_used() >= Window) return 0;
+      block_open = 1'b1;
+      block_idx  = tail;
+      tail       = next_idx(tail);
+      block_off  = $urandom_range(0, 20);
+      block_left = $urandom_range(1, 12);
+    end
+    pos.ftq_idx = block_idx;
+    pos.offset  = gz_half_off_t'(block_off);
+    uop         = make_uop(pos);
+    block_off += (uop.len == 4'd8) ? 4 : $urandom_range(1, 2);
+    block_left--;
+    if (block_left == 0 || block_off > 27) block_open = 1'b0;
+    return 1;
+  endfunction
+
+  // ===========================================================================
+  // Drivers
+  // ===========================================================================
+
+  gz_bundle_t pending;
+
+  function automatic void fill_pending();
+    int unsigned count;
+    gz_uop_t     uop;
+    pending = '0;
+    if ($urandom_range(1, 100) > valid_rate) return;
+    count = $urandom_range(1, Lanes);
+    for (int lane = 0; lane < int'(count); lane++) begin
+      if (!next_uop(uop)) break;
+      pending.valid[lane] = 1'b1;
+      pending.uop[lane]   = uop;
+      // only the first micro-op of the new path is the replayed load
+      if (replay_pending) replay_pending = 0;
+    end
+  endfunction
+
+  function automatic void new_path(input gz_ftq_idx_t idx);
+    pending    = '0;
+    block_open = 1'b0;
+    tail       = next_idx(idx);
+    inflight.delete();
+  endfunction
+
+  function automatic logic [63:0] arg_taint(input gz_restart_t report);
+    logic [63:0] bits;
+    bits = '0;
+    if (report.trap && report.priv > report.prev_priv && policy.taint_trap_args)
+      bits[31:1] = policy.taint_arg_mask[31:1];
+    return bits;
+  endfunction
+
+  function automatic gz_priv_e pick_priv();
+    case ($urandom_range(
+        0, 2
+    ))
+      0:       return PrivU;
+      1:       return PrivS;
+      default: return PrivM;
+    endcase
+  endfunction
+
+  // A redirect at a delivered micro-op, which the model answers from its own
+  // history of maps.
+  function automatic gz_restart_t make_restart(input int index);
+    gz_restart_t report;
+    record_t     target;
+    target           = delivered[index];
+    report           = '0;
+    report.valid     = 1'b1;
+    report.pos       = target.uop.pos;
+    report.priv      = pick_priv();
+    report.prev_priv = pick_priv();
+    case ($urandom_range(
+        0, 4
+    ))
+      0: report.survive = 1'b1;
+      1: report.mistaint = 1'b1;
+      2: report.trap = 1'b1;
+      3: begin
+        report.trap    = 1'b1;
+        report.survive = 1'b1;
+      end
+      default: begin
+        report.xret    = 1'b1;
+        report.survive = 1'b1;
+      end
+    endcase
+
+    model_map = report.survive ? target.map_after : target.map_before;
+    model_map |= arg_taint(report);
+    while (delivered.size() > index + (report.survive ? 1 : 0)) void'(delivered.pop_back());
+    new_path(report.pos.ftq_idx);
+    replay_pending = report.mistaint;
+    restarts++;
+    if (arg_taint(report) != 0) trap_arg_restarts++;
+    if (report.mistaint) replays++;
+    return report;
+  endfunction
+
+  function automatic void random_policy();
+    policy                 = '0;
+    policy.taint_trap_args = ($urandom_range(0, 3) != 0);
+    policy.taint_arg_mask  = ($urandom_range(0, 1) == 0) ? 32'h0003_FC00 : $urandom;
+  endfunction
+
+  // ===========================================================================
+  // Cycle
+  // ===========================================================================
+
+  gz_restart_t next_restart;
+  int          last_restart_index;
+
+  // Cycles until a redirect's map is restored. The map of the stage is
+  // compared with the model in every other cycle.
+  int unsigned restore_wait;
+
+  task automatic cycle_edge();
+    @(posedge clk);
+    cycle++;
+    idle++;
+
+    if (rst_n && restore_wait == 0 && u_dut.map_now !== model_map)
+      fail($sformatf("map %h, expected %h", u_dut.map_now, model_map));
+    if (restore_wait != 0) restore_wait--;
+
+    // Delivered micro-ops are checked against the model. Those taken with a
+    // redirect are dropped, as the back end does.
+    if (rst_n && bundle_out_ready && !flush) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        record_t item;
+        if (!bundle_out.valid[lane]) continue;
+        idle = 0;
+        if (inflight.size() == 0) begin
+          fail($sformatf(
+               "lane %0d: micro-op at %0d.%0d not expected",
+               lane,
+               bundle_out.uop[lane].pos.ftq_idx,
+               bundle_out.uop[lane].pos.offset
+               ));
+          continue;
+        end
+        item = inflight.pop_front();
+        if (bundle_out.uop[lane].pos != item.uop.pos || bundle_out.uop[lane].pc != item.uop.pc ||
+            bundle_out.uop[lane].op != item.uop.op || bundle_out.uop[lane].rd != item.uop.rd) begin
+          fail($sformatf(
+               "lane %0d: micro-op at %0d.%0d, expected %0d.%0d",
+               lane,
+               bundle_out.uop[lane].pos.ftq_idx,
+               bundle_out.uop[lane].pos.offset,
+               item.uop.pos.ftq_idx,
+               item.uop.pos.offset
+               ));
+        end else if (bundle_out.uop[lane].taint !== item.taint) begin
+          fail($sformatf(
+               "lane %0d: %s at %0d.%0d taint %b, expected %b",
+               lane,
+               item.uop.op.name(),
+               item.uop.pos.ftq_idx,
+               item.uop.pos.offset,
+               bundle_out.uop[lane].taint,
+               item.taint
+               ));
+        end
+        uops_out++;
+        if (item.taint) tainted_out++;
+        delivered.push_back(item);
+      end
+    end
+
+    // accepted micro-ops enter the model in program order
+    if (rst_n && !flush && bundle_in_ready && |bundle_in.valid) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        record_t item;
+        if (!bundle_in.valid[lane]) continue;
+        item.uop = bundle_in.uop[lane];
+        model_step(item);
+        inflight.push_back(item);
+        uops_in++;
+      end
+      pending = '0;
+    end else if (rst_n && !flush && !bundle_in_ready && |bundle_in.valid) begin
+      stalls++;
+    end
+  endtask
+
+  task automatic drive();
+    #1;
+    if (!next_restart.valid && $urandom_range(0, 199) == 0) random_policy();
+
+    // commit and head
+    if (delivered.size() > 1 && $urandom_range(1, 100) <= commit_rate) void'(delivered.pop_front());
+    if (delivered.size() != 0 && ftq_head != delivered[0].uop.pos.ftq_idx)
+      ftq_head = next_idx(ftq_head);
+
+    // redirect, sometimes a second older one in the next cycle
+    restart = '0;
+    flush   = 1'b0;
+    if (next_restart.valid) begin
+      restart      = next_restart;
+      next_restart = '0;
+    end else if (delivered.size() != 0 && $urandom_range(1, 1000) <= restart_rate) begin
+      last_restart_index = $urandom_range(0, delivered.size() - 1);
+      restart            = make_restart(last_restart_index);
+      if (last_restart_index > 0 && $urandom_range(1, 100) <= double_rate) begin
+        next_restart = make_restart($urandom_range(0, last_restart_index - 1));
+        double_restarts++;
+      end
+    end
+    flush = restart.valid;
+    if (flush) restore_wait = 2;
+
+    bundle_out_ready = $urandom_range(1, 100) <= ready_rate;
+    if (!flush && pending.valid == '0) fill_pending();
+    bundle_in = flush ? '0 : pending;
+    if (flush) pending = '0;
+  endtask
+
+  // reset in traffic, then the first trap or a bundle at once
+  task automatic reset_unit(input bit first);
+    rst_n     = 1'b0;
+    model_map = '0;
+    inflight.delete();
+    delivered.delete();
+    pending        = '0;
+    next_restart   = '0;
+    block_open     = 1'b0;
+    tail           = '0;
+    ftq_head       = '0;
+    replay_pending = 0;
+    restart        = '0;
+    flush          = 1'b0;
+    bundle_in      = '0;
+    restore_wait   = 0;
+    repeat ($urandom_range(1, 3)) @(posedge clk);
+    #2;
+    rst_n = 1'b1;
+    if (!first) resets++;
+    if ($urandom_range(0, 1) == 0) begin
+      restart.valid     = 1'b1;
+      restart.trap      = 1'b1;
+      restart.pos       = gz_pos_t'($urandom);
+      restart.priv      = pick_priv();
+      restart.prev_priv = PrivM;
+      flush             = 1'b1;
+      restore_wait      = 2;
+    end else begin
+      fill_pending();
+      bundle_in = pending;
+    end
+    bundle_out_ready = 1'b1;
+  endtask
+
+  // ===========================================================================
+  // Test
+  // ===========================================================================
+
+  initial begin
+    if (!$value$plusargs("uops=%d", target_uops)) target_uops = 20000;
+    if (!$value$plusargs("valid=%d", valid_rate)) valid_rate = 80;
+    if (!$value$plusargs("ready=%d", ready_rate)) ready_rate = 80;
+    if (!$value$plusargs("restart=%d", restart_rate)) restart_rate = 30;
+    if (!$value$plusargs("double=%d", double_rate)) double_rate = 20;
+    if (!$value$plusargs("reset=%d", reset_rate)) reset_rate = 0;
+    if (!$value$plusargs("commit=%d", commit_rate)) commit_rate = 30;
+    if (!$value$plusargs("regs=%d", narrow_regs)) narrow_regs = 8;
+
+    cycle        = 0;
+    errors       = 0;
+    idle         = 0;
+    next_restart = '0;
+    random_policy();
+    reset_unit(1);
+
+    while (uops_out < target_uops && errors == 0) begin
+      cycle_edge();
+      if (idle > Watchdog) begin
+        fail($sformatf("no micro-op delivered for %0d cycles", Watchdog));
+        break;
+      end
+      if (reset_rate != 0 && $urandom_range(1, 10000) <= reset_rate) begin
+        #1;
+        reset_unit(0);
+      end else begin
+        drive();
+      end
+    end
+
+    $display(
+        "uops in %0d, out %0d, tainted %0d, restarts %0d (double %0d, trap arguments %0d, replays %0d), resets %0d, stalls %0d",
+        uops_in, uops_out, tainted_out, restarts, double_restarts, trap_arg_restarts, replays,
+        resets, stalls);
+    if (restart_rate != 0 && (restarts == 0 || tainted_out == 0 || replays == 0))
+      fail("stimulus reached no restart, replay or tainted result");
+    if (reset_rate != 0 && resets == 0) fail("no reset in traffic");
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

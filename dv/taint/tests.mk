@@ -1,0 +1,18 @@
+# ==============================================================================
+# tests.mk: taint map unit tests
+# ==============================================================================
+
+TAINT_TB := dv/taint/tb_gz_taint.f
+
+$(eval $(call gz_sim_test,taint_random_seed1,$(TAINT_TB),tb_gz_taint,1,+uops=20000))
+$(eval $(call gz_sim_test,taint_random_seed2,$(TAINT_TB),tb_gz_taint,2,+uops=20000 +regs=4))
+$(eval $(call gz_sim_test,taint_backpressure,$(TAINT_TB),tb_gz_taint,3,+uops=10000 +ready=30 +valid=95))
+$(eval $(call gz_sim_test,taint_restart_heavy,$(TAINT_TB),tb_gz_taint,4,+uops=10000 +restart=150 +double=50))
+$(eval $(call gz_sim_test,taint_reset,$(TAINT_TB),tb_gz_taint,5,+uops=10000 +reset=20))
+$(eval $(call gz_sim_test,taint_wide_regs,$(TAINT_TB),tb_gz_taint,6,+uops=10000 +regs=32 +commit=80))
+
+# restore properties of the proof, as concurrent assertions
+TAINT_PROPS_TB := dv/taint/tb_gz_taint_props.f
+
+$(eval $(call gz_sim_test,taint_props_seed1,$(TAINT_PROPS_TB),tb_gz_taint_props,1,+cycles=50000))
+$(eval $(call gz_sim_test,taint_props_reset,$(TAINT_PROPS_TB),tb_gz_taint_props,2,+cycles=50000 +reset=30))

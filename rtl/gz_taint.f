@@ -1,0 +1,5 @@
+// top: gz_taint
+gz_pkg.sv
+gz_taint_lanes.sv
+gz_taint_ckpt.sv
+gz_taint.sv
