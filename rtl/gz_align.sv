@@ -46,6 +46,7 @@ module gz_align
   logic                          out_valid_q;
   logic        [DecodeLanes-1:0] out_lane_valid_q;
   inst_t       [DecodeLanes-1:0] out_lane_q;
+  logic        [DecodeLanes-1:0] out_lane_end_q;
   dec_corr_t                     corr_q;
 
   // ===========================================================================
@@ -123,6 +124,7 @@ module gz_align
   logic                          next_valid;
   logic        [DecodeLanes-1:0] pick_valid;
   inst_t       [DecodeLanes-1:0] pick_lane;
+  logic        [DecodeLanes-1:0] pick_end;
   logic        [WindowHalfs-1:0] head_used;
   logic        [WindowHalfs-1:0] next_used;
   logic                          head_done;
@@ -150,6 +152,7 @@ module gz_align
       .next_valid_i  (next_valid),
       .lane_valid_o  (pick_valid),
       .lane_o        (pick_lane),
+      .lane_end_o    (pick_end),
       .head_used_o   (head_used),
       .next_used_o   (next_used),
       .head_done_o   (head_done),
@@ -252,6 +255,22 @@ module gz_align
     end
   end
 
+  // An FTQ index is used again once the head has passed it, so its record is
+  // dropped when the head moves past.
+  gz_ftq_idx_t              head_q;
+  logic [2**FtqIdxW-1:0] freed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) head_q <= '0;
+    else head_q <= ftq_head_i;
+  end
+
+  always_comb begin
+    for (int idx = 0; idx < 2 ** FtqIdxW; idx++) begin
+      freed[idx] = !gz_ftq_at_or_after(gz_ftq_idx_t'(idx), ftq_head_i, head_q);
+    end
+  end
+
   // carry into each block's first window
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -259,6 +278,7 @@ module gz_align
       block_seen_q  <= '0;
     end else begin
       if (flush_i || kill_all || pick_stop || kill_part) block_seen_q <= '0;
+      else block_seen_q <= block_seen_q & ~freed;
       if (accept && window_i.block_first) begin
         block_seen_q[window_i.ftq_idx]  <= 1'b1;
         block_carry_q[window_i.ftq_idx] <= kill_part ? kept_carry : carry_q;
@@ -386,7 +406,10 @@ module gz_align
   end
 
   always_ff @(posedge clk_i) begin
-    if (can_pick) out_lane_q <= pick_lane;
+    if (can_pick) begin
+      out_lane_q     <= pick_lane;
+      out_lane_end_q <= pick_end;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -402,6 +425,7 @@ module gz_align
     dec_group_o = '0;
     for (int unsigned lane = 0; lane < DecodeLanes; lane++) begin
       dec_group_o.valid[lane]      = out_valid_q && out_lane_kept[lane];
+      dec_group_o.block_end[lane]  = out_valid_q && out_lane_kept[lane] && out_lane_end_q[lane];
       dec_group_o.inst[lane]       = out_lane_q[lane];
       dec_group_o.inst[lane].valid = out_valid_q && out_lane_kept[lane];
     end

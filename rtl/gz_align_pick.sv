@@ -17,6 +17,7 @@ module gz_align_pick
     input  logic                          next_valid_i,
     output logic        [DecodeLanes-1:0] lane_valid_o,
     output inst_t       [DecodeLanes-1:0] lane_o,
+    output logic        [DecodeLanes-1:0] lane_end_o,
     output logic        [WindowHalfs-1:0] head_used_o,
     output logic        [WindowHalfs-1:0] next_used_o,
     output logic                          head_done_o,
@@ -404,6 +405,13 @@ module gz_align_pick
     for (int unsigned lane = 0; lane < DecodeLanes; lane++) begin
       lane_o[lane]       = cand[lane];
       lane_o[lane].valid = lane_valid_o[lane];
+    end
+  end
+
+  // A corrected instruction becomes the last of its block.
+  always_comb begin
+    for (int unsigned lane = 0; lane < DecodeLanes; lane++) begin
+      lane_end_o[lane] = lane_valid_o[lane] && (check[lane].covers_end || check[lane].correct);
     end
   end
 

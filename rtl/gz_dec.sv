@@ -3,30 +3,32 @@
 // =============================================================================
 
 module gz_dec #(
-    parameter gz_pkg::gz_cfg_t Cfg      = gz_pkg::GzCfg,
-    parameter type             inst_t   = gz_pkg::gz_inst_t,
-    parameter type             group_t  = gz_pkg::gz_dec_group_t,
-    parameter type             uop_t    = gz_pkg::gz_uop_t,
-    parameter type             bundle_t = gz_pkg::gz_bundle_t
+    parameter gz_pkg::gz_cfg_t Cfg     = gz_pkg::GzCfg,
+    parameter type             inst_t  = gz_pkg::gz_inst_t,
+    parameter type             group_t = gz_pkg::gz_dec_group_t,
+    parameter type             uop_t   = gz_pkg::gz_uop_t,
+    parameter type             out_t   = gz_pkg::gz_dec_out_t,
+    parameter type             kill_t  = gz_pkg::gz_kill_t
 ) (
-    input  logic    clk_i,
+    input  logic   clk_i,
     // The reset also disables the assertions, which Verilator counts as a
     // synchronous use.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic    rst_ni,
+    input  logic   rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic    flush_i,
-    input  group_t  dec_group_i,
-    output logic    dec_group_ready_o,
-    output bundle_t dec_bundle_o,
-    input  logic    dec_bundle_ready_i
+    input  logic                flush_i,
+    input  kill_t               kill_i,
+    input  gz_pkg::gz_ftq_idx_t ftq_head_i,
+    input  group_t dec_group_i,
+    output logic   dec_group_ready_o,
+    output out_t   dec_bundle_o,
+    input  logic   dec_bundle_ready_i
 );
 
   localparam int unsigned Lanes = Cfg.DecodeWidth;
-  localparam int unsigned BundleLanes = gz_pkg::BundleLanes;
 
-  if (Lanes > BundleLanes) begin : g_bad_width
-    $error("gz_dec: %0d decode lanes do not fit a bundle of %0d", Lanes, BundleLanes);
+  if (Lanes != gz_pkg::DecodeLanes) begin : g_bad_width
+    $error("gz_dec: %0d decode lanes, the output has %0d", Lanes, gz_pkg::DecodeLanes);
   end
 
   // ===========================================================================
@@ -65,18 +67,29 @@ module gz_dec #(
   // flush, so lanes behind one are dropped and later groups are consumed.
   // Exceptions are never fused, so lanes behind one are found before the
   // compaction.
-  logic [Lanes-1:0] lane_live;
-  logic             exception_seen;
+  logic                [Lanes-1:0] lane_live;
+  logic                            exception_seen;
+  gz_pkg::gz_ftq_idx_t             exception_idx;
 
   always_comb begin
     logic seen;
-    seen = 1'b0;
+    seen          = 1'b0;
+    exception_idx = '0;
     for (int i = 0; i < Lanes; i++) begin
       lane_live[i] = lane_valid[i] && !seen;
-      seen         = seen || (lane_valid[i] && lane_uop[i].exc_valid);
+      if (lane_valid[i] && lane_uop[i].exc_valid && !seen) exception_idx = lane_uop[i].pos.ftq_idx;
+      seen = seen || (lane_valid[i] && lane_uop[i].exc_valid);
     end
     exception_seen = seen;
   end
+
+  // A front-end kill of the block that holds the exception ends the halt. A
+  // decode correction keeps its own block, so only younger blocks count.
+  function automatic logic killed(input gz_pkg::gz_ftq_idx_t idx);
+    if (!kill_i.valid) return 1'b0;
+    if (kill_i.all && idx == kill_i.ftq_idx) return 1'b0;
+    return gz_pkg::gz_ftq_at_or_after(idx, kill_i.ftq_idx, ftq_head_i);
+  endfunction
 
   // ===========================================================================
   // Fusion and compaction
@@ -104,11 +117,17 @@ module gz_dec #(
   // Output register
   // ===========================================================================
 
-  logic [Lanes-1:0] valid_q;
-  logic [Lanes-1:0] filled_q;
-  uop_t [Lanes-1:0] uop_q;
-  logic             take;
-  logic             halted_q;
+  logic                [Lanes-1:0] valid_q;
+  logic                [Lanes-1:0] filled_q;
+  uop_t                [Lanes-1:0] uop_q;
+  logic                            take;
+  logic                            halted_q;
+  gz_pkg::gz_ftq_idx_t             halt_idx_q;
+
+  // block ends of the input lanes, matched to the packed lanes after the register
+  logic                [Lanes-1:0] end_q;
+  gz_pkg::gz_ftq_idx_t [Lanes-1:0] end_idx_q;
+  logic                [Lanes-1:0] lane_end;
 
   assign dec_group_ready_o = halted_q || (valid_q == '0) || dec_bundle_ready_i;
   assign take              = (dec_group_i.valid != '0) && dec_group_ready_o && !flush_i;
@@ -121,10 +140,15 @@ module gz_dec #(
       valid_q  <= '0;
       halted_q <= 1'b0;
     end else begin
-      if (take && exception_seen) halted_q <= 1'b1;
+      if (halted_q && killed(halt_idx_q)) halted_q <= 1'b0;
+      if (take && exception_seen && !killed(exception_idx)) halted_q <= 1'b1;
       if (take && !halted_q) valid_q <= packed_valid;
       else if (dec_bundle_ready_i) valid_q <= '0;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take && exception_seen) halt_idx_q <= exception_idx;
   end
 
   // payload, qualified by valid_q
@@ -132,6 +156,10 @@ module gz_dec #(
     if (take && !halted_q) begin
       uop_q    <= packed_uop;
       filled_q <= packed_valid;
+      for (int i = 0; i < Lanes; i++) begin
+        end_q[i]     <= lane_live[i] && dec_group_i.block_end[i];
+        end_idx_q[i] <= dec_group_i.inst[i].pos.ftq_idx;
+      end
     end
   end
 
@@ -144,8 +172,9 @@ module gz_dec #(
   // A lane that was written invalid holds the payload of a lane behind an
   // exception and is cleared whole, as if the compaction had left it empty.
   always_comb begin
-    dec_bundle_o       = '0;
-    dec_bundle_o.valid = BundleLanes'(valid_q);
+    dec_bundle_o           = '0;
+    dec_bundle_o.valid     = valid_q;
+    dec_bundle_o.block_end = lane_end;
     for (int i = 0; i < Lanes; i++) begin
       if (filled_q[i]) begin
         dec_bundle_o.uop[i] = uop_q[i];
@@ -164,6 +193,26 @@ module gz_dec #(
           dec_bundle_o.uop[i].exc_tval  = '0;
         end
       end
+    end
+  end
+
+  // ===========================================================================
+  // Block ends
+  // ===========================================================================
+
+  // A pair never spans a block end, so the packed lane that ends a block is
+  // the last one of its FTQ entry in the group.
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic last_of_block;
+      logic ended;
+      last_of_block = (lane == Lanes - 1) || !valid_q[(lane+1)%Lanes] ||
+          (uop_q[(lane+1)%Lanes].pos.ftq_idx != uop_q[lane].pos.ftq_idx);
+      ended = 1'b0;
+      for (int source = 0; source < Lanes; source++) begin
+        ended = ended || (end_q[source] && (end_idx_q[source] == uop_q[lane].pos.ftq_idx));
+      end
+      lane_end[lane] = valid_q[lane] && last_of_block && ended;
     end
   end
 

@@ -52,6 +52,8 @@ module gz_ifu #(
 );
 
   import gz_pkg::*;
+  import gz_uopc_pkg::gz_uopc_order_t;
+  import gz_uopc_pkg::gz_uopc_pkt_t;
 
   localparam int unsigned SetW = $clog2(Cfg.IcacheSets);
   localparam int unsigned WayW = $clog2(Cfg.IcacheWays);
@@ -73,7 +75,7 @@ module gz_ifu #(
   gz_dec_group_t            dec_group;
   logic                     dec_group_ready;
   gz_dec_corr_t             dec_corr;
-  gz_bundle_t               dec_bundle;
+  gz_dec_out_t              dec_bundle;
   logic                     dec_bundle_ready;
   gz_bundle_t               merge_bundle;
   logic                     merge_bundle_ready;
@@ -93,27 +95,194 @@ module gz_ifu #(
   logic          [WayW-1:0] icache_inval_way;
 
   // ===========================================================================
-  // Next PC and FTQ
+  // Next PC, FTQ and predictors
   // ===========================================================================
+
+  gz_pred_req_t                         pred_req;
+  logic                                 pred_flush;
+  gz_btb_rsp_t                          btb_rsp;
+  gz_tage_rsp_t                         tage_rsp;
+  logic                                 tage_ready;
+  gz_hist_update_t                      hist_update;
+  logic            [     PathHistW-1:0] path_hist;
+  gz_btb_train_t                        btb_train;
+  logic                                 btb_train_ready;
+  gz_ind_train_t                        ind_train;
+  logic                                 ind_train_ready;
+  gz_tage_train_t                       tage_train;
+
+  logic                                 ras_clear;
+  logic                                 ras_repair;
+  gz_priv_e                             ras_repair_priv;
+  logic            [       RasPtrW-1:0] ras_repair_top;
+  logic            [     RasCountW-1:0] ras_repair_count;
+  gz_vaddr_t                            ras_repair_value;
+  gz_ras_op_e                           ras_repair_op;
+  gz_vaddr_t                            ras_repair_link;
+  gz_priv_e                             ras_priv;
+  logic                                 ras_op_valid;
+  gz_ras_op_e                           ras_op;
+  gz_vaddr_t                            ras_link;
+  logic            [       RasPtrW-1:0] ras_top;
+  logic            [     RasCountW-1:0] ras_count;
+  gz_vaddr_t                            ras_value;
+
+  gz_rewind_t                           rewind;
+  gz_dec_corr_t                         uopc_corr;
+  logic                                 lpad_stall;
+  logic                 [BundleLanes-1:0] taint_rs1;
 
   gz_nextpc #(
       .Cfg(Cfg)
   ) u_nextpc (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .trap_i            (trap_i),
+      .resolve_i         (resolve_i),
+      .mistaint_i        (mistaint_i),
+      .commit_i          (commit_i),
+      .dec_corr_i        (dec_corr),
+      .uopc_corr_i       (uopc_corr),
+      .rewind_i          (rewind),
+      .lpad_stall_i      (lpad_stall),
+      .policy_i          (policy),
+      .flush_req_i       (flush_req),
+      .fetch_req_o       (fetch_req),
+      .fetch_req_ready_i (fetch_req_ready),
+      .pred_req_o        (pred_req),
+      .pred_flush_o      (pred_flush),
+      .btb_rsp_i         (btb_rsp),
+      .tage_rsp_i        (tage_rsp),
+      .tage_ready_i      (tage_ready),
+      .hist_update_o     (hist_update),
+      .btb_train_o       (btb_train),
+      .btb_train_ready_i (btb_train_ready),
+      .ind_train_o       (ind_train),
+      .ind_train_ready_i (ind_train_ready),
+      .tage_train_o      (tage_train),
+      .ras_clear_o       (ras_clear),
+      .ras_repair_o      (ras_repair),
+      .ras_repair_priv_o (ras_repair_priv),
+      .ras_repair_top_o  (ras_repair_top),
+      .ras_repair_count_o(ras_repair_count),
+      .ras_repair_value_o(ras_repair_value),
+      .ras_repair_op_o   (ras_repair_op),
+      .ras_repair_link_o (ras_repair_link),
+      .ras_priv_o        (ras_priv),
+      .ras_op_valid_o    (ras_op_valid),
+      .ras_op_o          (ras_op),
+      .ras_link_o        (ras_link),
+      .ras_top_i         (ras_top),
+      .ras_count_i       (ras_count),
+      .ras_value_i       (ras_value),
+      .flush_o           (flush),
+      .kill_o            (kill),
+      .ftq_head_o        (ftq_head),
+      .inval_o           (inval),
+      .priv_o            (priv),
+      .restart_o         (restart)
+  );
+
+  gz_btb #(
+      .Cfg(Cfg)
+  ) u_btb (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .trap_i           (trap_i),
-      .resolve_i        (resolve_i),
-      .mistaint_i       (mistaint_i),
-      .commit_i         (commit_i),
-      .dec_corr_i       (dec_corr),
-      .fetch_req_o      (fetch_req),
-      .fetch_req_ready_i(fetch_req_ready),
-      .flush_o          (flush),
-      .kill_o           (kill),
-      .ftq_head_o       (ftq_head),
-      .inval_o          (inval),
-      .priv_o           (priv),
-      .restart_o        (restart)
+      .flush_i          (pred_flush),
+      .req_i            (pred_req),
+      .path_hist_i      (path_hist),
+      .rsp_o            (btb_rsp),
+      .train_i          (btb_train),
+      .train_ready_o    (btb_train_ready),
+      .ind_train_i      (ind_train),
+      .ind_train_ready_o(ind_train_ready)
+  );
+
+  gz_tage #(
+      .Cfg(Cfg)
+  ) u_tage (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (pred_req),
+      .rsp_o        (tage_rsp),
+      .hist_update_i(hist_update),
+      .path_hist_o  (path_hist),
+      .train_i      (tage_train),
+      .ready_o      (tage_ready)
+  );
+
+  gz_ras #(
+      .Cfg(Cfg)
+  ) u_ras (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (ras_clear),
+      .repair_i      (ras_repair),
+      .repair_priv_i (ras_repair_priv),
+      .repair_top_i  (ras_repair_top),
+      .repair_count_i(ras_repair_count),
+      .repair_value_i(ras_repair_value),
+      .repair_op_i   (ras_repair_op),
+      .repair_link_i (ras_repair_link),
+      .priv_i        (ras_priv),
+      .op_valid_i    (ras_op_valid),
+      .op_i          (ras_op),
+      .link_i        (ras_link),
+      .top_o         (ras_top),
+      .count_o       (ras_count),
+      .value_o       (ras_value)
+  );
+
+  // ===========================================================================
+  // Micro-op cache
+  // ===========================================================================
+
+  // A block is taken by fetch and the micro-op cache together, so fetch sees
+  // it only while the cache is ready.
+  gz_fetch_req_t  ifetch_req;
+  logic           ifetch_ready;
+  logic           uopc_ready;
+  gz_fetch_info_t fetch_info;
+  gz_uopc_order_t uopc_order;
+  logic           uopc_order_ready;
+  gz_uopc_pkt_t   uopc_pkt;
+  logic           uopc_pkt_ready;
+  gz_dec_out_t    uopc_build;
+
+  always_comb begin
+    ifetch_req       = fetch_req;
+    ifetch_req.valid = fetch_req.valid && uopc_ready;
+  end
+
+  assign fetch_req_ready = ifetch_ready && uopc_ready;
+
+  gz_uopc #(
+      .Cfg(Cfg)
+  ) u_uopc (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .flush_i             (flush),
+      .kill_i              (kill),
+      .ftq_head_i          (ftq_head),
+      .restart_i           (restart),
+      .inval_i             (inval),
+      .policy_i            (policy),
+      .flush_req_i         (flush_req),
+      .fetch_req_i         (fetch_req),
+      .fetch_req_ready_i   (fetch_req_ready),
+      .ready_o             (uopc_ready),
+      .fetch_info_i        (fetch_info),
+      .icache_inval_valid_i(icache_inval_valid),
+      .icache_inval_all_i  (icache_inval_all),
+      .icache_inval_set_i  (icache_inval_set),
+      .icache_inval_way_i  (icache_inval_way),
+      .build_i             (uopc_build),
+      .order_o             (uopc_order),
+      .order_ready_i       (uopc_order_ready),
+      .pkt_o               (uopc_pkt),
+      .pkt_ready_i         (uopc_pkt_ready),
+      .rewind_o            (rewind),
+      .corr_o              (uopc_corr)
   );
 
   // ===========================================================================
@@ -126,12 +295,14 @@ module gz_ifu #(
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .flush_i             (flush),
+      .restart_i           (restart),
       .kill_i              (kill),
       .ftq_head_i          (ftq_head),
-      .fetch_req_i         (fetch_req),
-      .fetch_req_ready_o   (fetch_req_ready),
+      .fetch_req_i         (ifetch_req),
+      .fetch_req_ready_o   (ifetch_ready),
       .window_o            (window),
       .window_ready_i      (window_ready),
+      .fetch_info_o        (fetch_info),
       .inval_i             (inval),
       .state_i             (state_i),
       .policy_i            (policy),
@@ -175,6 +346,8 @@ module gz_ifu #(
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .flush_i           (flush),
+      .kill_i            (kill),
+      .ftq_head_i        (ftq_head),
       .dec_group_i       (dec_group),
       .dec_group_ready_o (dec_group_ready),
       .dec_bundle_o      (dec_bundle),
@@ -191,8 +364,15 @@ module gz_ifu #(
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .flush_i           (flush),
+      .kill_i            (kill),
+      .ftq_head_i        (ftq_head),
+      .order_i           (uopc_order),
+      .order_ready_o     (uopc_order_ready),
       .dec_bundle_i      (dec_bundle),
       .dec_bundle_ready_o(dec_bundle_ready),
+      .pkt_i             (uopc_pkt),
+      .pkt_ready_o       (uopc_pkt_ready),
+      .build_o           (uopc_build),
       .bundle_o          (merge_bundle),
       .bundle_ready_i    (merge_bundle_ready)
   );
@@ -203,9 +383,13 @@ module gz_ifu #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .flush_i       (flush),
+      .restart_i     (restart),
+      .policy_i      (policy),
+      .ftq_head_i    (ftq_head),
       .bundle_i      (merge_bundle),
       .bundle_ready_o(merge_bundle_ready),
       .bundle_o      (taint_bundle),
+      .rs1_taint_o   (taint_rs1),
       .bundle_ready_i(taint_bundle_ready)
   );
 
@@ -215,10 +399,16 @@ module gz_ifu #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .flush_i       (flush),
+      .restart_i     (restart),
+      .policy_i      (policy),
+      .state_i       (state_i),
+      .resolve_i     (resolve_i),
       .bundle_i      (taint_bundle),
+      .rs1_taint_i   (taint_rs1),
       .bundle_ready_o(taint_bundle_ready),
       .bundle_o      (guard_bundle),
-      .bundle_ready_i(guard_bundle_ready)
+      .bundle_ready_i(guard_bundle_ready),
+      .lpad_stall_o  (lpad_stall)
   );
 
   // ===========================================================================

@@ -1,10 +1,17 @@
 // =============================================================================
-// gz_merge.sv: merge stage M, decode path only
+// gz_merge.sv: merge stage M, micro-op cache and decode paths
 // =============================================================================
 
-module gz_merge #(
+module gz_merge
+  import gz_pkg::*;
+  import gz_uopc_pkg::*;
+#(
     parameter gz_pkg::gz_cfg_t Cfg      = gz_pkg::GzCfg,
-    parameter type             bundle_t = gz_pkg::gz_bundle_t
+    parameter type             dec_t    = gz_pkg::gz_dec_out_t,
+    parameter type             pkt_t    = gz_uopc_pkg::gz_uopc_pkt_t,
+    parameter type             order_t  = gz_uopc_pkg::gz_uopc_order_t,
+    parameter type             bundle_t = gz_pkg::gz_bundle_t,
+    parameter type             kill_t   = gz_pkg::gz_kill_t
 ) (
     input logic clk_i,
     // The reset also disables the assertions.
@@ -12,39 +19,356 @@ module gz_merge #(
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input logic flush_i,
+    input logic        flush_i,
+    input kill_t       kill_i,
+    input gz_ftq_idx_t ftq_head_i,
 
-    input  bundle_t dec_bundle_i,
-    output logic    dec_bundle_ready_o,
+    // block order from the micro-op cache
+    input  order_t order_i,
+    output logic   order_ready_o,
+
+    // decode path
+    input  dec_t dec_bundle_i,
+    output logic dec_bundle_ready_o,
+
+    // micro-op cache path
+    input  pkt_t pkt_i,
+    output logic pkt_ready_o,
+
+    // decoded micro-ops taken this cycle, for the build buffer
+    output dec_t build_o,
 
     output bundle_t bundle_o,
     input  logic    bundle_ready_i
 );
 
-  // ===========================================================================
-  // Stage register
-  // ===========================================================================
+  localparam int unsigned Lanes = BundleLanes;
+  localparam int unsigned DecLanes = DecodeLanes;
+  localparam int unsigned PendLanes = PktLanes;
+  localparam int unsigned PendCntW = $clog2(PendLanes + 1);
+  localparam int unsigned JoinLanes = Lanes + PktLanes;
+  localparam int unsigned OrderCntW = $clog2(OrderEntries + 1);
 
-  logic    valid_q;
-  bundle_t bundle_q;
-  logic    load;
-
-  assign dec_bundle_ready_o = rst_ni && (!valid_q || bundle_ready_i);
-  assign load = dec_bundle_ready_o && (|dec_bundle_i.valid) && !flush_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) valid_q <= 1'b0;
-    else if (flush_i) valid_q <= 1'b0;
-    else if (dec_bundle_ready_o) valid_q <= |dec_bundle_i.valid;
+  if (Cfg.DeliverWidth != Lanes) begin : g_bad_width
+    $error("gz_merge: %0d lanes configured, the bundle has %0d", Cfg.DeliverWidth, Lanes);
   end
 
+  // ===========================================================================
+  // Kill by age
+  // ===========================================================================
+
+  // A partial kill removes its block and every younger one. A full kill
+  // follows a decode correction and keeps the corrected block.
+  function automatic logic killed_by(input gz_ftq_idx_t idx, input kill_t kill,
+                                     input gz_ftq_idx_t head);
+    if (!kill.valid) return 1'b0;
+    if (kill.all && idx == kill.ftq_idx) return 1'b0;
+    return gz_ftq_at_or_after(idx, kill.ftq_idx, head);
+  endfunction
+
+  // ===========================================================================
+  // Block order
+  // ===========================================================================
+
+  // A ring of 32 slots holds at most OrderEntries blocks, so the pops move
+  // a pointer and no entry is shifted.
+  localparam int unsigned OrderSlots = 32;
+  localparam int unsigned OrderPtrW = $clog2(OrderSlots);
+
+  order_t [OrderSlots-1:0] order_q;
+  logic   [ OrderPtrW-1:0] order_head_q;
+  logic   [ OrderCntW-1:0] order_count_q;
+
+  // the oldest blocks, for the lane pick
+  order_t [    DecLanes:0] order_peek;
+
+  always_comb begin
+    for (int k = 0; k <= int'(DecLanes); k++) order_peek[k] = order_q[order_head_q+OrderPtrW'(k)];
+  end
+  logic [OrderCntW-1:0] order_pops;
+  logic                 order_push;
+
+  assign order_ready_o = rst_ni && (order_count_q < OrderCntW'(OrderEntries)) && !flush_i &&
+      !kill_i.valid;
+  assign order_push = order_i.valid && order_ready_o && !killed_by(
+      order_i.ftq_idx, kill_i, ftq_head_i
+  );
+
+  // ===========================================================================
+  // Input select
+  // ===========================================================================
+
+  logic                         out_valid_q;
+  logic        [     Lanes-1:0] out_lane_q;
+  gz_uop_t     [     Lanes-1:0] out_uop_q;
+  logic        [  PendCntW-1:0] pend_count_q;
+  gz_uop_t     [ PendLanes-1:0] pend_uop_q;
+  logic        [  DecLanes-1:0] dec_used_q;
+  logic                         halted_q;
+  gz_ftq_idx_t                  halt_idx_q;
+
+  logic                         advance;
+  logic                         room;
+  logic                         head_uopc;
+  logic                         head_legacy;
+  logic                         take_pkt;
+  logic        [  DecLanes-1:0] dec_avail;
+  logic        [  DecLanes-1:0] dec_take;
+  logic        [  DecLanes-1:0] dec_drop;
+  logic        [2**FtqIdxW-1:0] discard_q;
+  logic        [ OrderCntW-1:0] dec_ends;
+  logic                         dec_consumed;
+  logic        [  PendCntW-1:0] in_count;
+  gz_uop_t     [  PktLanes-1:0] in_uop;
+
+  assign advance = !out_valid_q || bundle_ready_i;
+  assign room = pend_count_q <= PendCntW'(Lanes);
+  assign head_uopc = (order_count_q != '0) && order_peek[0].from_uopc;
+  assign head_legacy = (order_count_q != '0) && !order_peek[0].from_uopc;
+  assign take_pkt    = advance && room && !halted_q && !flush_i && !kill_i.valid &&
+      head_uopc && pkt_i.valid && (pkt_i.ftq_idx == order_peek[0].ftq_idx);
+
+  // Decoded lanes are taken up to a block end whose next block is not yet
+  // known to come from the decode path. Lanes of a block that the cache
+  // delivered as well are dropped in order, whatever the block order holds.
+  always_comb begin
+    logic open;
+    logic prior;
+    int   ends;
+    for (int lane = 0; lane < int'(DecLanes); lane++) begin
+      dec_avail[lane] = dec_bundle_i.valid[lane] && !dec_used_q[lane];
+    end
+    open  = advance && room && !halted_q && head_legacy;
+    prior = !flush_i && !kill_i.valid;
+    ends  = 0;
+    for (int lane = 0; lane < int'(DecLanes); lane++) begin
+      dec_take[lane] = 1'b0;
+      dec_drop[lane] = 1'b0;
+      if (dec_avail[lane]) begin
+        if (discard_q[dec_bundle_i.uop[lane].pos.ftq_idx]) begin
+          dec_drop[lane] = prior;
+        end else begin
+          dec_take[lane] = prior && open;
+          if (dec_take[lane] && dec_bundle_i.block_end[lane]) begin
+            ends++;
+            if (ends >= int'(order_count_q) || order_peek[ends%(DecLanes+1)].from_uopc) open = 1'b0;
+          end
+        end
+        prior = dec_take[lane] || dec_drop[lane];
+      end
+    end
+    dec_ends = OrderCntW'(ends);
+  end
+
+  assign pkt_ready_o = take_pkt;
+
+  assign dec_consumed = ((dec_take | dec_drop | dec_used_q) & dec_bundle_i.valid) ==
+      dec_bundle_i.valid && (dec_bundle_i.valid != '0);
+  assign dec_bundle_ready_o = rst_ni && (dec_consumed || flush_i);
+
+  // Taken lanes are a contiguous run, so they move down by the index of the
+  // first one.
+  always_comb begin
+    int used;
+    used = 0;
+    for (int lane = DecLanes - 1; lane >= 0; lane--) if (dec_take[lane]) used = lane;
+    in_uop   = '0;
+    in_count = '0;
+    if (take_pkt) begin
+      in_uop = pkt_i.uop;
+      for (int lane = 0; lane < int'(PktLanes); lane++) begin
+        in_count += PendCntW'(pkt_i.lane_valid[lane]);
+      end
+    end else begin
+      for (int lane = 0; lane < int'(DecLanes); lane++) begin
+        in_uop[lane] = dec_bundle_i.uop[(lane+used)%DecLanes];
+        in_count += PendCntW'(dec_take[lane]);
+      end
+    end
+  end
+
+  assign order_pops = take_pkt ? OrderCntW'(1) : dec_ends;
+
+  always_comb begin
+    build_o = '0;
+    for (int lane = 0; lane < int'(DecLanes); lane++) begin
+      build_o.valid[lane]     = dec_take[lane];
+      build_o.block_end[lane] = dec_take[lane] && dec_bundle_i.block_end[lane];
+      build_o.uop[lane]       = dec_bundle_i.uop[lane];
+    end
+  end
+
+  // ===========================================================================
+  // Packing
+  // ===========================================================================
+
+  // The new micro-ops join behind the pending ones, the first eight go to the
+  // output register and the rest wait. Input is taken only while at most
+  // eight are pending, so nothing is lost.
+  gz_uop_t [JoinLanes-1:0] join_uop;
+  logic    [   PendCntW:0] join_count;
+  logic    [    Lanes-1:0] out_lane_d;
+  logic    [ PendCntW-1:0] pend_count_d;
+
+  always_comb begin
+    for (int lane = 0; lane < int'(JoinLanes); lane++) begin
+      join_uop[lane] = '0;
+      if (lane < int'(PendLanes) && lane < int'(pend_count_q)) begin
+        join_uop[lane] = pend_uop_q[lane%PendLanes];
+      end else begin
+        for (int shift = 0; shift <= int'(Lanes); shift++) begin
+          if (shift == int'(pend_count_q) && lane >= shift && lane - shift < int'(PktLanes)) begin
+            join_uop[lane] = in_uop[(lane-shift)%PktLanes];
+          end
+        end
+      end
+    end
+    join_count = (PendCntW + 1)'(pend_count_q) + (PendCntW + 1)'(in_count);
+    for (int lane = 0; lane < int'(Lanes); lane++) begin
+      out_lane_d[lane] = join_count > (PendCntW + 1)'(lane);
+    end
+    pend_count_d = (join_count > (PendCntW + 1)'(Lanes)) ?
+        PendCntW'(join_count - (PendCntW + 1)'(Lanes)) : '0;
+  end
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  logic        [PendLanes-1:0] pend_kept;
+  logic        [    Lanes-1:0] out_kept;
+  logic                        exception_out;
+  gz_ftq_idx_t                 exception_idx;
+
+  always_comb begin
+    for (int lane = 0; lane < int'(PendLanes); lane++) begin
+      pend_kept[lane] = (lane < int'(pend_count_q)) &&
+          !killed_by(pend_uop_q[lane].pos.ftq_idx, kill_i, ftq_head_i);
+    end
+    for (int lane = 0; lane < int'(Lanes); lane++) begin
+      out_kept[lane] = out_lane_q[lane] &&
+          !killed_by(out_uop_q[lane].pos.ftq_idx, kill_i, ftq_head_i);
+    end
+    exception_out = 1'b0;
+    exception_idx = '0;
+    for (int lane = 0; lane < int'(Lanes); lane++) begin
+      if (out_lane_d[lane] && join_uop[lane].exc_valid) begin
+        exception_out = 1'b1;
+        exception_idx = join_uop[lane].pos.ftq_idx;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q   <= 1'b0;
+      out_lane_q    <= '0;
+      pend_count_q  <= '0;
+      dec_used_q    <= '0;
+      halted_q      <= 1'b0;
+      halt_idx_q    <= '0;
+      order_count_q <= '0;
+    end else if (flush_i) begin
+      out_valid_q   <= 1'b0;
+      out_lane_q    <= '0;
+      pend_count_q  <= '0;
+      dec_used_q    <= '0;
+      halted_q      <= 1'b0;
+      order_count_q <= '0;
+    end else if (kill_i.valid) begin
+      // Pending micro-ops of killed blocks form a suffix, as do queued blocks.
+      logic [ PendCntW-1:0] kept;
+      logic [OrderCntW-1:0] order_kept;
+      kept = pend_count_q;
+      for (int lane = PendLanes - 1; lane >= 0; lane--) begin
+        if (lane < int'(pend_count_q) && !pend_kept[lane]) kept = PendCntW'(lane);
+      end
+      order_kept = order_count_q;
+      for (int entry = OrderEntries - 1; entry >= 0; entry--) begin
+        if (entry < int'(order_count_q) && killed_by(
+                order_q[order_head_q+OrderPtrW'(entry)].ftq_idx, kill_i, ftq_head_i
+            )) begin
+          order_kept = OrderCntW'(entry);
+        end
+      end
+      pend_count_q  <= kept;
+      order_count_q <= order_kept;
+      // a bundle taken in this cycle is gone, the rest is filtered
+      out_lane_q    <= bundle_ready_i ? '0 : out_kept;
+      out_valid_q   <= !bundle_ready_i && out_kept != '0;
+      if (halted_q && killed_by(halt_idx_q, kill_i, ftq_head_i)) halted_q <= 1'b0;
+      if (dec_bundle_ready_o) dec_used_q <= '0;
+      else begin
+        for (int lane = 0; lane < int'(DecLanes); lane++) begin
+          if (dec_bundle_i.valid[lane] && killed_by(
+                  dec_bundle_i.uop[lane].pos.ftq_idx, kill_i, ftq_head_i
+              )) begin
+            dec_used_q[lane] <= 1'b1;
+          end
+        end
+      end
+    end else begin
+      if (advance) begin
+        out_valid_q  <= out_lane_d != '0;
+        out_lane_q   <= out_lane_d;
+        pend_count_q <= pend_count_d;
+        if (exception_out) begin
+          halted_q   <= 1'b1;
+          halt_idx_q <= exception_idx;
+        end
+      end
+      if (dec_bundle_ready_o) dec_used_q <= '0;
+      else dec_used_q <= dec_used_q | dec_take | dec_drop;
+      order_count_q <= order_count_q - order_pops + OrderCntW'(order_push);
+    end
+  end
+
+  // blocks whose decoded copy is dropped
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      discard_q <= '0;
+    end else if (flush_i) begin
+      discard_q <= '0;
+    end else begin
+      for (int idx = 0; idx < 2 ** FtqIdxW; idx++) begin
+        if (kill_i.valid && killed_by(gz_ftq_idx_t'(idx), kill_i, ftq_head_i))
+          discard_q[idx] <= 1'b0;
+      end
+      for (int lane = 0; lane < int'(DecLanes); lane++) begin
+        if (dec_drop[lane] && dec_bundle_i.block_end[lane]) begin
+          discard_q[dec_bundle_i.uop[lane].pos.ftq_idx] <= 1'b0;
+        end
+      end
+      if (order_push && order_i.dual) discard_q[order_i.ftq_idx] <= 1'b1;
+    end
+  end
+
+  // payload, qualified by the counts and lane bits
   always_ff @(posedge clk_i) begin
-    if (load) bundle_q <= dec_bundle_i;
+    if (advance && !flush_i && !kill_i.valid) begin
+      for (int lane = 0; lane < int'(Lanes); lane++) out_uop_q[lane] <= join_uop[lane];
+      for (int lane = 0; lane < int'(PendLanes); lane++) begin
+        pend_uop_q[lane] <= join_uop[(lane+Lanes)%JoinLanes];
+      end
+    end
+  end
+
+  // The new block is written behind the ones kept.
+  always_ff @(posedge clk_i) begin
+    if (order_push) order_q[OrderPtrW'(order_head_q+OrderPtrW'(order_count_q))] <= order_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) order_head_q <= '0;
+    else if (!flush_i && !kill_i.valid) order_head_q <= order_head_q + OrderPtrW'(order_pops);
   end
 
   always_comb begin
-    bundle_o       = bundle_q;
-    bundle_o.valid = valid_q ? bundle_q.valid : '0;
+    bundle_o = '0;
+    for (int lane = 0; lane < int'(Lanes); lane++) begin
+      bundle_o.valid[lane] = out_valid_q && out_kept[lane];
+      bundle_o.uop[lane]   = out_uop_q[lane];
+    end
   end
 
   // ===========================================================================
@@ -54,12 +378,52 @@ module gz_merge #(
 `ifndef SYNTHESIS
   a_held_until_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   valid_q && !bundle_ready_i && !flush_i |=> valid_q && $stable(bundle_q))
+                   out_valid_q && !bundle_ready_i && !flush_i && !kill_i.valid |=>
+                   out_valid_q && $stable(
+      out_lane_q
+  ) && $stable(
+      out_uop_q
+  ))
   else $error("gz_merge: bundle changed before it was taken");
 
   a_valid_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(valid_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(out_valid_q))
   else $error("gz_merge: valid unknown");
+
+  a_pending_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pend_count_q <= PendCntW'(PendLanes))
+  else $error("gz_merge: %0d micro-ops pending", pend_count_q);
+
+  a_order_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_count_q <= OrderCntW'(OrderEntries))
+  else $error("gz_merge: block order overflow");
+
+  a_pops_present :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_pops <= order_count_q)
+  else $error("gz_merge: more blocks ended than were queued");
+
+  a_packet_matches_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pkt_i.valid && head_uopc |-> pkt_i.ftq_idx == order_peek[0].ftq_idx)
+  else
+    $error(
+        "gz_merge: packet of block %0d, order expects %0d", pkt_i.ftq_idx, order_peek[0].ftq_idx
+    );
+
+  logic [DecLanes-1:0] first_take;
+
+  assign first_take = dec_take & ~(dec_take << 1);
+
+  a_dec_matches_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (dec_take != '0) |-> dec_bundle_i.uop[$clog2(
+      first_take
+  )].pos.ftq_idx == order_peek[0].ftq_idx)
+  else $error("gz_merge: decoded block does not match the block order");
+
+  a_out_no_gaps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((out_lane_q + 1'b1) & out_lane_q) == '0)
+  else $error("gz_merge: output lanes %b have gaps", out_lane_q);
 `endif
 
 endmodule

@@ -564,6 +564,7 @@ package gz_pkg;
 
   typedef struct packed {
     logic [DecodeLanes-1:0]     valid;
+    logic [DecodeLanes-1:0]     block_end;
     gz_inst_t [DecodeLanes-1:0] inst;
   } gz_dec_group_t;
 

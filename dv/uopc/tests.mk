@@ -1,0 +1,32 @@
+# ==============================================================================
+# tests.mk: micro-op cache and merge stage tests
+# ==============================================================================
+
+UOPC_TB := dv/uopc/tb_gz_uopc.f
+
+# ------------------------------------------------------------------------------
+# Lookups, builds and handover
+# ------------------------------------------------------------------------------
+
+$(eval $(call gz_sim_test,uopc_basic,$(UOPC_TB),tb_gz_uopc,1,+test=basic +seed=1 +blocks=3000))
+$(eval $(call gz_sim_test,uopc_backpressure,$(UOPC_TB),tb_gz_uopc,2,+test=backpressure +seed=2 +blocks=3000 +ready_pct=40 +fetch_ready_pct=60 +late_pct=20))
+$(eval $(call gz_sim_test,uopc_hot_loop,$(UOPC_TB),tb_gz_uopc,3,+test=hot_loop +seed=3 +blocks=600 +hot_loop +ready_pct=100 +fetch_ready_pct=100))
+
+# ------------------------------------------------------------------------------
+# Squashes, truncation and corrections
+# ------------------------------------------------------------------------------
+
+$(eval $(call gz_sim_test,uopc_flush_kill,$(UOPC_TB),tb_gz_uopc,4,+test=flush_kill +seed=4 +blocks=3000 +flush_permille=10 +kill_permille=20))
+$(eval $(call gz_sim_test,uopc_truncate,$(UOPC_TB),tb_gz_uopc,5,+test=truncate +seed=5 +blocks=3000 +flush_permille=40 +clear_permille=20))
+$(eval $(call gz_sim_test,uopc_dr7_stale_slot,$(UOPC_TB),tb_gz_uopc,6,+test=dr7 +seed=6 +blocks=3000 +stale_pct=4))
+
+# ------------------------------------------------------------------------------
+# Inclusion, flushes and reset
+# ------------------------------------------------------------------------------
+
+$(eval $(call gz_sim_test,uopc_inclusion,$(UOPC_TB),tb_gz_uopc,7,+test=inclusion +seed=7 +blocks=3000 +inval_permille=20 +remap_permille=30 +fill_pct=5))
+$(eval $(call gz_sim_test,uopc_dr3_remap,$(UOPC_TB),tb_gz_uopc,10,+test=dr3 +seed=7 +blocks=3000 +remap_permille=30 +fill_pct=5))
+$(eval $(call gz_sim_test,uopc_clear,$(UOPC_TB),tb_gz_uopc,8,+test=clear +seed=8 +blocks=3000 +clear_permille=5 +flush_permille=5))
+$(eval $(call gz_sim_test,uopc_reset,$(UOPC_TB),tb_gz_uopc,9,+test=reset +seed=9 +blocks=3000 +resets=3 +flush_permille=5))
+$(eval $(call gz_sim_test,uopc_random_s1,$(UOPC_TB),tb_gz_uopc,11,+test=random +seed=11 +blocks=4000 +ready_pct=70 +flush_permille=8 +kill_permille=10 +inval_permille=8 +remap_permille=2 +clear_permille=1 +stale_pct=2 +fill_pct=3 +late_pct=10))
+$(eval $(call gz_sim_test,uopc_random_s2,$(UOPC_TB),tb_gz_uopc,12,+test=random +seed=12 +blocks=4000 +ready_pct=70 +flush_permille=8 +kill_permille=10 +inval_permille=8 +remap_permille=2 +clear_permille=1 +stale_pct=2 +fill_pct=3 +late_pct=10))

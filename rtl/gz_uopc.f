@@ -1,0 +1,7 @@
+// top: gz_uopc
+gz_pkg.sv
+gz_uopc_pkg.sv
+gz_ram_sp_macro.sv
+gz_ram_sp.sv
+gz_uopc_build.sv
+gz_uopc.sv

@@ -1,0 +1,458 @@
+// =============================================================================
+// gz_uopc_build.sv: micro-op cache build buffer
+// =============================================================================
+
+module gz_uopc_build
+  import gz_pkg::*;
+  import gz_uopc_pkg::*;
+#(
+    parameter gz_pkg::gz_cfg_t Cfg       = gz_pkg::GzCfg,
+    parameter type             dec_t     = gz_pkg::gz_dec_out_t,
+    parameter type             kill_t    = gz_pkg::gz_kill_t,
+    parameter type             restart_t = gz_pkg::gz_restart_t,
+    parameter type             line_t    = gz_uopc_pkg::gz_uopc_line_t,
+    parameter type             block_t   = gz_uopc_pkg::gz_uopc_block_t
+) (
+    input logic clk_i,
+    // The reset also disables the assertions.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic        flush_i,
+    input kill_t       kill_i,
+    input gz_ftq_idx_t ftq_head_i,
+    // the restart's kind bits are not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input restart_t    restart_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        clear_i,
+    input gz_domain_t  domain_i,
+
+    // I-cache invalidations
+    input logic                 icache_inval_valid_i,
+    input logic                 icache_inval_all_i,
+    input logic           [5:0] icache_inval_set_i,
+    input gz_icache_way_t       icache_inval_way_i,
+
+    // decoded micro-ops taken by the merge stage, and their blocks
+    input dec_t                    build_i,
+    input block_t [2**FtqIdxW-1:0] block_i,
+
+    // committed lines to the cache
+    output line_t line_o,
+    output logic  line_valid_o,
+    input  logic  line_ready_i
+);
+
+  localparam int unsigned Lanes = DecodeLanes;
+
+  if (Cfg.UopcLineUops != LineUops || Cfg.DecodeWidth != Lanes) begin : g_bad_cfg
+    $error("gz_uopc_build: built for %0d-micro-op lines and %0d decode lanes", LineUops, Lanes);
+  end
+  localparam int unsigned PtrW = $clog2(BuildEntries);
+  localparam int unsigned CntW = $clog2(BuildEntries + 1);
+
+  // ===========================================================================
+  // Squash checks
+  // ===========================================================================
+
+  // Kills and restarts are applied one cycle late from flops, with the FTQ
+  // head of their cycle, which keeps the FTQ head off the buffer writes. A
+  // line of a killed block may be built in the kill cycle and is dropped in
+  // the next, before its block could commit.
+  kill_t       kill_q;
+  // the kind bits of the restart are not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  restart_t    restart_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  gz_ftq_idx_t ftq_head_q;
+
+  typedef struct packed {
+    logic           valid;
+    logic           all;
+    logic [5:0]     set;
+    gz_icache_way_t way;
+  } inval_t;
+
+  inval_t inval_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_q    <= '0;
+      restart_q <= '0;
+      inval_q   <= '0;
+    end else begin
+      kill_q <= kill_i;
+      restart_q <= restart_i;
+      restart_q.valid <= restart_i.valid && flush_i;
+      inval_q <= '{
+          valid: icache_inval_valid_i,
+          all: icache_inval_all_i,
+          set: icache_inval_set_i,
+          way: icache_inval_way_i
+      };
+    end
+  end
+
+  function automatic logic killed(input gz_ftq_idx_t idx);
+    if (!kill_q.valid) return 1'b0;
+    if (kill_q.all && idx == kill_q.ftq_idx) return 1'b0;
+    return gz_ftq_at_or_after(idx, kill_q.ftq_idx, ftq_head_q);
+  endfunction
+
+  // A restart keeps the older blocks and the cut block up to its position.
+  function automatic logic cut(input gz_ftq_idx_t idx, input gz_half_off_t last_off);
+    if (!restart_q.valid) return 1'b0;
+    if (idx == restart_q.pos.ftq_idx) begin
+      return (last_off > restart_q.pos.offset) ||
+          (last_off == restart_q.pos.offset && !restart_q.survive);
+    end
+    return gz_ftq_at_or_after(idx, restart_q.pos.ftq_idx, ftq_head_q);
+  endfunction
+
+  // the invalidation of this cycle, passed to the checks below
+  inval_t inval_now;
+
+  assign inval_now = '{
+          valid: icache_inval_valid_i,
+          all: icache_inval_all_i,
+          set: icache_inval_set_i,
+          way: icache_inval_way_i
+      };
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic included_by(input line_t line, input inval_t inval);
+    logic [5:0] next_set;
+    next_set = line.va_set + 6'd1;
+    if (!inval.valid) return 1'b0;
+    if (inval.all) return 1'b1;
+    return (line.va_set == inval.set && line.tag.way == inval.way) ||
+        (line.tag.crosses && next_set == inval.set && line.tag.next_way == inval.way);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // B0: input register
+  // ===========================================================================
+
+  logic    [Lanes-1:0] in_valid_q;
+  logic    [Lanes-1:0] in_end_q;
+  gz_uop_t [Lanes-1:0] in_uop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= '0;
+      in_end_q   <= '0;
+    end else if (flush_i || clear_i) begin
+      in_valid_q <= '0;
+      in_end_q   <= '0;
+    end else begin
+      in_valid_q <= build_i.valid;
+      in_end_q   <= build_i.block_end;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_uop_q <= build_i.uop;
+  end
+
+  // ===========================================================================
+  // B1: line assembly
+  // ===========================================================================
+
+  // The open line, with the position its next micro-op must start at. A
+  // lane that does not follow on marks the line bad, so a line never holds
+  // a gap.
+  typedef struct packed {
+    logic  valid;
+    logic  good;
+    line_t line;
+    logic  region;
+  } open_t;
+
+  typedef struct packed {
+    logic            valid;
+    gz_ftq_idx_t     ftq_idx;
+    logic            region;
+    logic            full;
+    logic            bad;
+    logic [EndW-1:0] next_off;
+  } chain_t;
+
+  open_t              open_q;
+  logic               cut_pending_q;
+  open_t              open_d;
+  chain_t             chain_q;
+  chain_t             chain_d;
+  line_t              emit_line;
+  logic               emit_valid;
+
+  logic   [Lanes-1:0] lane_ok;
+  logic   [Lanes-1:0] lane_live;
+
+  always_comb begin
+    for (int lane = 0; lane < int'(Lanes); lane++) begin
+      gz_uop_t            uop;
+      // the checks and the tag fields read different parts of the block
+      /* verilator lint_off UNUSEDSIGNAL */
+      block_t             info;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic    [EndW-1:0] end_off;
+      logic               crosses;
+      uop = in_uop_q[lane];
+      info = block_i[uop.pos.ftq_idx];
+      end_off = EndW'(uop.pos.offset) + EndW'(uop.len >> 1);
+      crosses = end_off > EndW'(32);
+      lane_live[lane] = in_valid_q[lane];
+      lane_ok[lane]   = info.missed && info.seen && info.itlb_ok && info.hit &&
+          !info.fill_buffer && gz_uopc_fits(uop) &&
+          !(crosses && (uop.pc[11:6] == 6'h3F || !info.next_hit));
+    end
+  end
+
+  always_comb begin
+    open_t                 cur;
+    chain_t                chain;
+    logic     [CountW-1:0] kept;
+    // only the position, encoding and length bits of the last micro-op
+    /* verilator lint_off UNUSEDSIGNAL */
+    gz_cuop_t              last;
+    /* verilator lint_on UNUSEDSIGNAL */
+    kept       = '0;
+    last       = '0;
+    cur        = open_q;
+    chain      = chain_q;
+    emit_line  = '0;
+    emit_valid = 1'b0;
+
+    if (cur.valid && killed(cur.line.ftq_idx)) cur.valid = 1'b0;
+
+    // After a flush the open line keeps the micro-ops up to the restart
+    // position and is closed there, as its block now ends at that position.
+    if (cut_pending_q) begin
+      if (cur.valid && cur.good && restart_q.valid &&
+          cur.line.ftq_idx == restart_q.pos.ftq_idx) begin
+        for (int slot = 0; slot < int'(LineUops); slot++) begin
+          if (slot < int'(cur.line.tag.count) &&
+              (cur.line.data[slot].offset < restart_q.pos.offset ||
+               (cur.line.data[slot].offset == restart_q.pos.offset && restart_q.survive))) begin
+            kept = CountW'(slot + 1);
+          end
+        end
+        if (kept != '0) begin
+          last = cur.line.data[LaneW'(kept-1'b1)];
+          emit_line = cur.line;
+          emit_line.tag.count = kept;
+          emit_line.tag.end_off = EndW'(last.offset) +
+              EndW'(gz_uopc_len(last.instr, last.fused, last.second_long) >> 1);
+          emit_line.tag.crosses = emit_line.tag.end_off > EndW'(32);
+          emit_line.tag.ends_block = 1'b1;
+          emit_line.last_off = last.offset;
+          emit_valid = 1'b1;
+        end
+      end
+      cur.valid   = 1'b0;
+      chain.valid = 1'b0;
+    end
+    if (chain.valid && killed(chain.ftq_idx)) chain.valid = 1'b0;
+
+    for (int lane = 0; lane < int'(Lanes); lane++) begin
+      gz_uop_t            uop;
+      /* verilator lint_off UNUSEDSIGNAL */
+      block_t             info;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic               region;
+      logic    [EndW-1:0] end_off;
+      logic               follows;
+      follows = 1'b0;
+      uop     = in_uop_q[lane];
+      info    = block_i[uop.pos.ftq_idx];
+      region  = uop.pos.offset[4];
+      end_off = EndW'(uop.pos.offset) + EndW'(uop.len >> 1);
+
+      if (lane_live[lane]) begin
+        // a line holds one region of one block
+        if (cur.valid && (cur.line.ftq_idx != uop.pos.ftq_idx || cur.region != region)) begin
+          if (cur.line.ftq_idx == uop.pos.ftq_idx && cur.good && !emit_valid) begin
+            emit_line  = cur.line;
+            emit_valid = 1'b1;
+          end
+          cur.valid = 1'b0;
+        end
+
+        follows = chain.valid && chain.ftq_idx == uop.pos.ftq_idx;
+        if (!cur.valid) begin
+          cur = '0;
+          cur.valid = 1'b1;
+          cur.good = !(follows && (chain.bad || chain.next_off != EndW'(uop.pos.offset)));
+          cur.region = region;
+          cur.line.ftq_idx = uop.pos.ftq_idx;
+          cur.line.bank = region;
+          cur.line.va_set = uop.pc[11:6];
+          cur.line.tag.va_high = uop.pc[VaddrW-1:TagLsb];
+          cur.line.tag.first = uop.pos.offset[3:0];
+          cur.line.tag.line_no = follows && chain.full && chain.region == region;
+          cur.line.tag.priv = info.priv;
+          cur.line.tag.domain = domain_i;
+          cur.line.tag.way = info.way;
+          cur.line.tag.next_way = info.next_way;
+        end else if (cur.line.tag.end_off != EndW'(uop.pos.offset)) begin
+          cur.good = 1'b0;
+        end
+
+        cur.line.data[cur.line.tag.count[LaneW-1:0]] = gz_uopc_compact(uop);
+        cur.line.tag.count                           = cur.line.tag.count + 1'b1;
+        cur.line.tag.end_off                         = end_off;
+        cur.line.tag.crosses                         = end_off > EndW'(32);
+        cur.line.last_off                            = uop.pos.offset;
+        cur.good                                     = cur.good && lane_ok[lane];
+
+        chain.valid                                  = 1'b1;
+        chain.ftq_idx                                = uop.pos.ftq_idx;
+        chain.region                                 = region;
+        chain.next_off                               = end_off;
+        chain.full                                   = 1'b0;
+        chain.bad                                    = chain.bad && follows || !cur.good;
+
+        if (in_end_q[lane] || cur.line.tag.count == CountW'(LineUops)) begin
+          cur.line.tag.ends_block = in_end_q[lane];
+          if (cur.good && !emit_valid) begin
+            emit_line  = cur.line;
+            emit_valid = 1'b1;
+          end
+          cur.valid  = 1'b0;
+          chain.full = !in_end_q[lane];
+          if (in_end_q[lane]) chain.valid = 1'b0;
+        end
+      end
+    end
+
+    open_d  = cur;
+    chain_d = chain;
+  end
+
+  // The open line is dropped by every event that can squash part of it,
+  // and the buffer by those that squash all of it. A flush cuts the buffer
+  // by position below.
+  logic drop_all;
+  logic drop_open;
+
+  assign drop_all  = clear_i || (icache_inval_valid_i && icache_inval_all_i);
+  assign drop_open = drop_all || flush_i;
+
+  // A flush keeps the open line for the cut in the next cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q        <= '0;
+      chain_q       <= '0;
+      cut_pending_q <= 1'b0;
+    end else if (drop_all) begin
+      open_q        <= '0;
+      chain_q       <= '0;
+      cut_pending_q <= 1'b0;
+    end else if (flush_i) begin
+      open_q        <= open_q;
+      open_q.good   <= open_q.good && !included_by(open_q.line, inval_now);
+      chain_q       <= '0;
+      cut_pending_q <= open_q.valid && !cut_pending_q;
+    end else begin
+      cut_pending_q <= 1'b0;
+      open_q        <= open_d;
+      open_q.good   <= open_d.good && !included_by(open_d.line, inval_now);
+      chain_q       <= chain_d;
+      chain_q.bad   <= chain_d.bad || included_by(open_d.line, inval_now);
+    end
+  end
+
+  // ===========================================================================
+  // Buffer
+  // ===========================================================================
+
+  line_t                    entry_q   [BuildEntries];
+  logic  [BuildEntries-1:0] live_q;
+  logic  [BuildEntries-1:0] done_q;
+  logic  [        PtrW-1:0] head_q;
+  logic  [        CntW-1:0] count_q;
+  logic                     push;
+  logic                     full;
+  logic                     pop;
+  logic                     head_move;
+
+  assign head_move = ftq_head_i != ftq_head_q;
+  assign full = count_q == CntW'(BuildEntries);
+  assign push = emit_valid && !drop_open;
+  assign line_o = entry_q[head_q];
+  assign line_valid_o = (count_q != '0) && live_q[head_q] && done_q[head_q] && !drop_all &&
+      !included_by(
+      entry_q[head_q], inval_now
+  );
+  assign pop          = (count_q != '0) && (!live_q[head_q] || (line_valid_o && line_ready_i) ||
+                                            (push && full));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q     <= '0;
+      done_q     <= '0;
+      head_q     <= '0;
+      count_q    <= '0;
+      ftq_head_q <= '0;
+    end else begin
+      logic [PtrW-1:0] tail;
+      ftq_head_q <= ftq_head_i;
+      tail = PtrW'(head_q + count_q[PtrW-1:0]);
+      // A committed line is older than every kill and restart, and its FTQ
+      // index may already count as young again.
+      for (int entry = 0; entry < int'(BuildEntries); entry++) begin
+        logic squashed;
+        squashed = !done_q[entry] && (killed(entry_q[entry].ftq_idx) ||
+                                      cut(entry_q[entry].ftq_idx, entry_q[entry].last_off));
+        if (live_q[entry] && (squashed || included_by(
+                entry_q[entry], inval_now
+            ) || included_by(
+                entry_q[entry], inval_q
+            ))) begin
+          live_q[entry] <= 1'b0;
+        end
+        if (head_move && entry_q[entry].ftq_idx == ftq_head_q) done_q[entry] <= 1'b1;
+      end
+      if (drop_all) begin
+        live_q  <= '0;
+        count_q <= '0;
+      end else begin
+        if (pop) head_q <= head_q + 1'b1;
+        if (push) begin
+          live_q[tail] <= 1'b1;
+          done_q[tail] <= 1'b0;
+        end
+        count_q <= count_q + CntW'(push) - CntW'(pop);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    logic [PtrW-1:0] tail;
+    tail = PtrW'(head_q + count_q[PtrW-1:0]);
+    if (push) entry_q[tail] <= emit_line;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_count_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CntW'(BuildEntries))
+  else $error("gz_uopc_build: %0d entries", count_q);
+
+  a_emit_not_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_valid |-> emit_line.tag.count != '0)
+  else $error("gz_uopc_build: empty line emitted");
+
+  a_line_one_region :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   emit_valid |-> emit_line.tag.end_off > EndW'({emit_line.bank, emit_line.tag.first}))
+  else $error("gz_uopc_build: line ends before it starts");
+`endif
+
+endmodule
