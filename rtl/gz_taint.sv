@@ -25,8 +25,9 @@ module gz_taint #(
     input  bundle_t bundle_i,
     output logic    bundle_ready_o,
 
-    output bundle_t bundle_o,
-    input  logic    bundle_ready_i
+    output bundle_t                         bundle_o,
+    output logic    [Cfg.DeliverWidth-1:0] rs1_taint_o,
+    input  logic                            bundle_ready_i
 );
 
   localparam int unsigned Lanes = Cfg.DeliverWidth;
@@ -41,6 +42,8 @@ module gz_taint #(
   map_t                map_q;
   map_t                map_now;
   logic    [Lanes-1:0] lane_taint;
+  logic    [Lanes-1:0] lane_rs1_taint;
+  logic    [Lanes-1:0] rs1_taint_q;
   bundle_t             tainted;
 
   gz_taint_lanes #(
@@ -50,7 +53,8 @@ module gz_taint #(
   ) u_lanes (
       .bundle_i(bundle_i),
       .map_i   (map_now),
-      .taint_o (lane_taint)
+      .taint_o    (lane_taint),
+      .rs1_taint_o(lane_rs1_taint)
   );
 
   always_comb begin
@@ -83,8 +87,13 @@ module gz_taint #(
   // The data registers ignore the flush, which reaches thousands of enables
   // late in the cycle. The valid bit and the record flag drop the bundle.
   always_ff @(posedge clk_i) begin
-    if (take) bundle_q <= tainted;
+    if (take) begin
+      bundle_q    <= tainted;
+      rs1_taint_q <= lane_rs1_taint;
+    end
   end
+
+  assign rs1_taint_o = valid_q ? rs1_taint_q : '0;
 
   always_comb begin
     bundle_o       = bundle_q;

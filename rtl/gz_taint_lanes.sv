@@ -15,7 +15,8 @@ module gz_taint_lanes #(
 ) (
     input  bundle_t             bundle_i,
     input  logic    [ MapW-1:0] map_i,
-    output logic    [Lanes-1:0] taint_o
+    output logic    [Lanes-1:0] taint_o,
+    output logic    [Lanes-1:0] rs1_taint_o
 );
 
   import gz_pkg::*;
@@ -139,6 +140,14 @@ module gz_taint_lanes #(
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++)
     taint_o[lane] = bundle_i.valid[lane] && (local_taint[lane] || |(reach[Steps][lane] & local_taint));
+  end
+
+  // address register of each lane, for the fence guard
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      rs1_taint_o[lane] = bundle_i.valid[lane] && source_valid[lane][0] &&
+          ((!(|match[lane][0]) && map_i[source[lane][0]]) || |(writer[lane][0] & taint_o));
+    end
   end
 
 endmodule
