@@ -46,13 +46,16 @@ module tb_gz_dec;
   logic          flush;
   gz_dec_group_t group;
   logic          group_ready;
-  gz_bundle_t    bundle;
+  gz_dec_out_t   bundle;
   logic          bundle_ready;
 
+  // front-end kills reach decode only at the top level
   gz_dec u_dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .flush_i           (flush),
+      .kill_i            ('0),
+      .ftq_head_i        ('0),
       .dec_group_i       (group),
       .dec_group_ready_o (group_ready),
       .dec_bundle_o      (bundle),
@@ -568,15 +571,15 @@ module tb_gz_dec;
     if (errors <= MaxErrors) $display("ERROR %0t: %s", $time, message);
   endtask
 
-  task automatic check_bundle(input gz_bundle_t b);
+  task automatic check_bundle(input gz_dec_out_t b);
     expect_t e;
-    logic [BundleLanes-1:0] want_valid;
+    logic [DecodeLanes-1:0] want_valid;
     if (expected.size() == 0) begin
       fail("bundle with no group accepted");
       return;
     end
     e = expected.pop_front();
-    want_valid = BundleLanes'((1 << e.count) - 1);
+    want_valid = DecodeLanes'((1 << e.count) - 1);
     checked_bundles++;
     if (b.valid !== want_valid) begin
       fail($sformatf("valid %b, expected %b", b.valid, want_valid));
