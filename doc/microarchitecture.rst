@@ -9,8 +9,9 @@ Prediction and fetch are decoupled by a 24-entry fetch target queue (FTQ).
 gz_nextpc writes one fetch block a cycle into the FTQ, and the fetch pipeline
 takes the oldest unfetched block, translates it, reads it from the I-cache,
 splits it into instructions, decodes them and writes the micro-ops into a
-48-entry queue that feeds the back end. The predictors, the micro-op cache
-and the taint and fence units sit on this path at the stages named below.
+48-entry queue that feeds the back end. The micro-op cache looks every block
+up beside the I-cache, and the merge stage takes micro-ops from it or from
+decode in block order. Taint tracking and the fence guard follow the merge.
 
 The units are listed in the following table. gz_ifu is the top level and
 holds only instances and wires. Shared types are in gz_pkg.
@@ -23,26 +24,42 @@ holds only instances and wires. Shared types are in gz_pkg.
      - Contents
      - Storage
    * - gz_nextpc
-     - next-PC select, FTQ, redirect arbiter, training sequencer
+     - next-PC select, 32-entry micro-BTB, FTQ, P2 block build and override,
+       redirect arbiter, training sequencer
+     - flops
+   * - gz_btb
+     - 4,096-entry 4-way BTB in two banks, 512-entry indirect predictor
+     - SRAM macros, valid bits in flops
+   * - gz_tage
+     - bimodal base, four tagged tables, global, path and folded histories
+     - 1R1W register-file macros
+   * - gz_ras
+     - one 32-entry return stack for each of U, S and M
      - flops
    * - gz_ifetch
-     - ITLB, I-cache, miss entries, fill buffer, L2 and walker ports
-     - SRAM macros (data), flops (tags, valid bits, ITLB)
+     - ITLB, I-cache, miss entries, deferred fill buffer, L2 and walker ports
+     - SRAM macros (data, fill buffer), flops (tags, valid bits, ITLB)
    * - gz_align
      - fetch buffer, instruction boundaries, predecode, decode corrections
      - flops
    * - gz_dec
      - four RV64GC decoders, RVC expansion, pair fusion, exception micro-ops
      - none
+   * - gz_uopc
+     - two-bank micro-op cache, build buffer, path steering
+     - SRAM macros, tags, valid bits and inclusion data in flops
+   * - gz_merge
+     - merge of the two paths in block order, 8 micro-ops a cycle
+     - flops
+   * - gz_taint
+     - register taint map, per-block checkpoints and log
+     - flops
+   * - gz_guard
+     - fence injection and removal, landing-pad hold
+     - flops
    * - gz_uq
      - 48-entry micro-op queue, back-end port, policy CSRs
      - flops
-   * - gz_btb, gz_tage, gz_ras
-     - main BTB and indirect predictor, TAGE, return stacks
-     - not built
-   * - gz_uopc, gz_taint, gz_guard
-     - micro-op cache and merge, taint map, fence injection
-     - not built
 
 2 Pipeline
 ==========
@@ -62,11 +79,13 @@ its own, and every stage ends in a register of the unit that computes it.
      - select the next PC, write the FTQ entry, present a redirected block to
        F0 in the same cycle
    * - P1, P2
-     - predictors
-     - read and compare the predictor arrays, override P0 (not built)
+     - gz_btb, gz_tage, gz_nextpc
+     - read the predictor arrays, compare, build the block at P2 and override
+       P0 one cycle later when they differ
    * - F0
-     - gz_ifetch
-     - take a block, look up the ITLB, drive the data SRAM address
+     - gz_ifetch, gz_uopc
+     - take a block, look up the ITLB, drive the data and micro-op cache SRAM
+       addresses
    * - F1
      - gz_ifetch
      - read the data SRAMs of all ways and the tags
@@ -82,9 +101,15 @@ its own, and every stage ends in a register of the unit that computes it.
    * - D0
      - gz_dec
      - decode, expand compressed instructions, fuse pairs
-   * - M, T, G
-     - uopc, taint, guard
-     - merge the two paths, propagate taint, inject fences (not built)
+   * - M
+     - gz_merge
+     - merge the two paths in block order, pack 8 micro-ops
+   * - T
+     - gz_taint
+     - propagate taint over 8 micro-ops, log the block checkpoint
+   * - G
+     - gz_guard
+     - inject fences, hold blocks at illegal landing targets
    * - Q
      - gz_uq
      - write the queue, drive the back-end port from the output register
@@ -93,9 +118,10 @@ A back-end redirect is registered on the edge that accepts it (c0). In c1
 gz_nextpc asserts ``flush``, writes the new block into the FTQ and presents it
 to F0. On an I-cache hit the first micro-op of the new path then takes F1 (c2),
 F2 (c3), A0 (c4), A1 (c5), D0 (c6) and the queue's output register (c7), and
-is accepted on the edge that ends c8. The decode-path latency of this build is
-therefore 8 cycles against a limit of 12, and the three stages M, T and G will
-raise it to 11.
+is accepted on the edge that ends c8. With M, T and G in place the decode-path
+latency is 11 cycles against a limit of 12. The measured figures are given by
+``make test`` (``top_mispredict_latency``, ``top_uopc_mispredict_latency``) and
+in the known-issues list.
 
 3 Unit Interfaces
 =================
@@ -158,12 +184,36 @@ valid bit inside its struct and a ready signal back.
      - ``gz_dec_corr_t``
      - a decode correction with position, next PC, kind and return-stack
        action
-   * - dec to uq
+   * - nextpc to btb, tage
+     - ``gz_pred_req_t``
+     - P0 lookup of the block's line, answered at P2 by ``gz_btb_rsp_t`` and
+       ``gz_tage_rsp_t``
+   * - nextpc to btb, tage
+     - ``gz_btb_train_t``, ``gz_ind_train_t``, ``gz_tage_train_t``
+     - commit-time training, one block a cycle from the FTQ head
+   * - nextpc to tage
+     - ``gz_hist_update_t``
+     - history update of a block, or repair from an FTQ checkpoint
+   * - ifetch to uopc
+     - ``gz_fetch_info_t``
+     - translation and tag result of each block, for the physical hit check
+   * - uopc to nextpc
+     - ``gz_rewind_t``, ``gz_dec_corr_t``
+     - return fetch to a block on the other path, and micro-op cache
+       decode corrections
+   * - dec to merge
+     - ``gz_dec_out_t``
+     - up to four micro-ops with the end of each fetch block marked
+   * - merge to taint to guard to uq
      - ``gz_bundle_t``
-     - up to four micro-ops now, eight once the micro-op cache merges
-   * - nextpc to ifetch
-     - ``gz_inval_t``
-     - ``fence.i`` and ``sfence.vma`` from the trap port, in the flush cycle
+     - up to eight micro-ops in program order
+   * - guard to nextpc
+     - logic
+     - landing-pad hold, which stops P0
+   * - nextpc to every stage
+     - ``gz_inval_t``, ``gz_restart_t``
+     - ``fence.i`` and ``sfence.vma`` from the trap port, and the position,
+       kind and privileges of every back-end redirect, in the flush cycle
 
 A fetch block covers the instructions that start between its start PC and its
 end offset. It is fetched as one or two 32-byte windows of its line, followed
@@ -187,7 +237,8 @@ until commit frees an entry.
 ===========
 
 Redirect sources are the trap port, the two resolution lanes, the load
-classification port and decode corrections from gz_align. Back-end sources
+classification port, decode corrections from gz_align and gz_uopc, the P2
+override and the micro-op cache rewind. Back-end sources
 are compared by age, the oldest wins, and they beat decode corrections. A
 back-end redirect empties every stage and the queue. A decode correction
 empties the fetch unit and the younger part of the aligner and keeps the older
@@ -218,13 +269,30 @@ following table.
    * - ITLB
      - 48 entries
      - flops
+   * - Deferred fill buffer
+     - 16 lines x 512 bits
+     - one 64x256 macro through gz_ram_sp
+   * - BTB
+     - 2 banks x 4 ways x 512 sets x 96 bits
+     - six 256x32 macros a way and bank
+   * - Indirect predictor
+     - 512 entries
+     - see the gz_btb section
+   * - TAGE
+     - 2,048-entry base, four 1,024-entry tagged tables
+     - 1R1W register files
+   * - Micro-op cache data
+     - 2 banks x 8 ways x 32 sets x 8 micro-ops
+     - 96-bit compact micro-ops in 48 64x256 macros
+   * - Micro-op cache tags
+     - 2 banks x 8 ways x 32 sets x 82 bits
+     - flops
 
-7 Rules for the Later Units
-===========================
+7 Rules Closed by Review
+========================
 
-The predictors, the micro-op cache, the taint map and the guard are not built
-yet. The rules below are fixed now because they close faults found in review,
-and the units must follow them.
+The rules below close faults found in review. Each unit section says how it
+keeps them.
 
 - A micro-op cache line's tag holds the address of its first instruction. A
   hit needs that address to equal the block start, or for a region entered
@@ -244,6 +312,17 @@ and the units must follow them.
 - The landing-pad hold keeps the resolved state of the jump with its target
   block, so a resolution that arrives first releases the block when it reaches
   the guard.
+- While gz_tage sweeps its tables after reset (2,048 cycles), conditional
+  branches are predicted not taken and every other kind is predicted from the
+  BTB, the indirect predictor and the return stacks. The architecture predicts
+  every block sequential during the sweep, which leaves most short programs
+  unpredicted. Only gz_tage has arrays without valid bits in flops.
+- A fetch block ends at the end of its line or at its first predicted-taken
+  branch. Only its first two conditional branches get a TAGE direction, and a
+  block does not end at its second not-taken conditional as the architecture
+  says, because a BTB entry holds no instruction length to form the
+  fall-through address. A third conditional in a block is predicted not taken
+  (known-issues list).
 
 8 Unit Sections
 ===============
@@ -251,7 +330,13 @@ and the units must follow them.
 The units are described in the following sections.
 
 .. include:: units/gz_nextpc.rst
+.. include:: units/gz_ras.rst
+.. include:: units/gz_btb.rst
+.. include:: units/gz_tage.rst
 .. include:: units/gz_ifetch.rst
 .. include:: units/gz_align.rst
 .. include:: units/gz_dec.rst
+.. include:: units/gz_uopc.rst
+.. include:: units/gz_taint.rst
+.. include:: units/gz_guard.rst
 .. include:: units/gz_uq.rst

@@ -17,7 +17,8 @@ group is accepted and discarded, so nothing younger than an exception
 micro-op reaches the queue. An illegal encoding is found only here, which is
 why the rule is kept in decode and not in the aligner.
 
-The unit is made of four modules, listed in the following table.
+The unit is made of four modules and a package, listed in the following
+table.
 
 .. list-table::
    :header-rows: 1
@@ -35,13 +36,16 @@ The unit is made of four modules, listed in the following table.
        immediate and register fields read from the 16-bit encoding
    * - ``gz_dec_fuse``
      - detection of the three fused pairs and compaction of the lanes
+   * - ``gz_dec_pkg``
+     - decode types, encodings and the floating-point groups (fused
+       multiply-add and OP-FP) that the lanes call
 
 2 Ports
 =======
 
 The ports of ``gz_dec`` are listed in the following table. Every module takes
 the configuration ``Cfg`` and its port structs as type parameters
-(``inst_t``, ``group_t``, ``uop_t``, ``bundle_t``).
+(``inst_t``, ``group_t``, ``uop_t``, ``out_t``, ``kill_t``).
 
 .. list-table::
    :header-rows: 1
@@ -60,6 +64,11 @@ the configuration ``Cfg`` and its port structs as type parameters
      - logic
      - back-end redirect, drops the output register and the group of the
        same cycle
+   * - ``kill_i``, ``ftq_head_i``
+     - in
+     - ``gz_kill_t``, ``gz_ftq_idx_t``
+     - front-end kill and FTQ head; a kill of the block whose exception
+       micro-op halted decode ends the halt
    * - ``dec_group_i``
      - in
      - ``gz_dec_group_t``
@@ -70,12 +79,13 @@ the configuration ``Cfg`` and its port structs as type parameters
      - the group is taken at the next edge
    * - ``dec_bundle_o``
      - out
-     - ``gz_bundle_t``
-     - registered micro-ops in lanes 0 to 3, lanes 4 to 7 always invalid
+     - ``gz_dec_out_t``
+     - registered micro-ops in lanes 0 to 3, with ``block_end`` set on the
+       last micro-op of each fetch block
    * - ``dec_bundle_ready_i``
      - in
      - logic
-     - the queue takes the bundle at the next edge
+     - the merge stage takes the bundle at the next edge
 
 3 Operation
 ===========
