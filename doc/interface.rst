@@ -213,7 +213,7 @@ The fields of ``gz_uop_t`` are listed in the following table.
    * - ``exc_cause``
      - 5
      - exception cause: 1 instruction access fault, 2 illegal instruction, 12
-       instruction page fault
+       instruction page fault, 18 software check (section 7)
    * - ``exc_tval``
      - 64
      - the trap value that the back end writes into the trap value register
@@ -347,7 +347,14 @@ and ``taint`` is set when either instruction's would be.
 
 Two adjacent instructions in one block are therefore never delivered as two
 micro-ops when they form a pair, and a pair split by a block boundary, a
-redirect or a trap is never fused. A fused ``auipc`` and ``jalr`` is a jump
+redirect or a trap is never fused. A block boundary inside a pair is seen at
+the port as two micro-ops with different ``pos.ftq_idx``. It can fall there
+for reasons the program does not show, because a stale prediction that names
+the first instruction of a pair as a taken branch makes decode correct the
+block to end at that instruction (section 5.5). A checker therefore takes the
+block boundaries from the delivered positions: the pair must be fused when
+both instructions would carry the same ``ftq_idx``, and must be two micro-ops
+in different blocks otherwise. A fused ``auipc`` and ``jalr`` is a jump
 through a register, and its resolution reports the position of the pair.
 Because ``auipc`` has no compressed form, the ``jalr`` starts two halfwords
 after that position, and a block that ends at the pair has its end offset at
@@ -382,6 +389,14 @@ end compares it with the outcome and reports a conditional branch or a jump
 through a register on the resolution port. Direct jumps (``jal``) are always
 delivered with ``pred_taken`` set and their own target, because decode corrects
 them, so the back end never reports them.
+
+Returns are predicted from a return stack for each privilege. A return
+predicted while the stack of its privilege is empty is delivered with
+``pred_taken`` set and ``pred_target`` equal to its own ``pc``. The back end
+reports it as a mispredict, and the unit delivers nothing younger until that
+redirect or an older one arrives. A write to ``gzdomain`` that changes the
+domain empties every stack, so the first returns after its refetch are
+delivered this way.
 
 4.8 Taint field
 ---------------
@@ -506,6 +521,12 @@ redirect for a younger position followed in a later cycle by one for an older
 position is allowed (a wrong-path branch resolved early), and the second one
 decides the path.
 
+Each redirect puts the return stack of its entry's privilege back to its
+state before that entry and applies the action of the instruction at the
+position: a mispredicted return pops, and a mispredicted indirect call pushes
+its ``pc`` plus 4. A trap also moves prediction to the stack of the new
+privilege.
+
 The instruction at a redirect position is kept when it survives and removed
 when it does not. Its FTQ entry is cut after it (or before it), every younger
 entry is freed, and the new path starts in the next entry. When the FTQ is
@@ -587,7 +608,9 @@ leaves that field unchanged.
      - a trap from a lower privilege taints the registers of ``gztaintarg``
    * - 9
      - ``TAINT_UNTRUSTED_LOAD``
-     - a load reported untrusted is a taint source
+     - untrusted loads are taint sources. The back end reads this bit and
+       reports mistaints only while it is set. A replayed load is tainted
+       whether or not it is set.
    * - 16
      - ``DEFERRED_FILL``
      - lines fetched for unresolved paths wait in the fill buffer until commit
@@ -616,7 +639,9 @@ The unit keeps a taint bit for each integer and floating-point register, and
 x0 is never tainted. A micro-op's result is tainted when any of its valid
 source operands is tainted. A load's result is also tainted when the load was
 replayed after a mistaint. The results of ``lui``, ``auipc``, the fused
-``lui`` and ``addi``, and link values are never tainted. When
+``lui`` and ``addi``, and link values are never tainted. A micro-op without
+a result (a branch, a store) carries in ``taint`` the taint of its valid
+sources, so that the back end sees what reached it. When
 ``TAINT_TRAP_ARGS`` is set, a trap whose new privilege is higher than the old
 one taints the integer registers selected by ``gztaintarg`` from the first
 micro-op of the trap target on. The taint map is restored exactly to its value
@@ -645,6 +670,17 @@ it is not, the unit holds that block until the jump resolves. A resolution
 without a mispredict releases it, and one with a mispredict redirects as
 usual. The jump's resolved state is kept with the block, so a resolution that
 arrived before the block reached the check releases it at once.
+
+The jump is a ``jalr`` or a fused ``auipc`` and ``jalr`` delivered with
+``pred_taken`` set, and the register of the fused pair is its ``rd``. A
+fetch-fault micro-op passes the check because its fault has priority, and an
+illegal encoding does not. While a block is held, fetch allocates no new
+block. On release the held micro-op becomes an exception micro-op with
+``exc_cause`` 18 (software check) and ``exc_tval`` 2 (landing-pad fault). It
+keeps the ``pos``, ``pc`` and ``taint`` of the micro-op it replaces, and every
+other field is zero. The control-flow micro-ops that end a basic block are
+``jal``, ``jalr``, the conditional branches and the fused ``auipc`` and
+``jalr``.
 
 8 State Port
 ============
@@ -735,6 +771,23 @@ following table.
      - the walk's result is dropped and a later lookup walks again
    * - A domain switch with fills pending
      - the fill buffer is emptied and every pending miss is closed
+   * - A snoop, ``fence.i`` or ``sfence.vma`` and a line in the fill buffer
+     - the buffered line is dropped and a later lookup requests it again
+   * - A write of ``DEFERRED_FILL`` with misses pending
+     - each line follows the setting in force when its miss was allocated
+   * - A commit of a block in the cycle of the last beat of a line it used
+     - with deferred fill, the line is buffered marked for the cache and is
+       installed
+   * - A squash of every block that used a pending or buffered line
+     - the line is dropped and never installed
+   * - A new deferred line and a full fill buffer
+     - the oldest buffered line is dropped, and fetch does not stall
+   * - A block fetched with ``uopc_mode`` that misses in the cache
+     - no L2 request is sent, but an ITLB miss still starts a walk
+   * - A block's ``fetch_info`` hit and an invalidation of that way
+     - in the same cycle both are shown, and the micro-op cache matches
+       them. An invalidation in either of the two cycles before turns the
+       report into a miss.
    * - An error response to a prefetch
      - the line is dropped and nothing faults
    * - An error response to a demand miss
