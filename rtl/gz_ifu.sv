@@ -433,4 +433,76 @@ module gz_ifu #(
       .flush_req_o       (flush_req)
   );
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // L2 IDs and walks outstanding, as the ports show them
+  logic [Cfg.MissEntries-1:0] l2_busy_q;
+  logic                       walk_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l2_busy_q   <= '0;
+      walk_busy_q <= 1'b0;
+    end else begin
+      if (l2_rsp_i.valid && l2_rsp_i.beat) l2_busy_q[l2_rsp_i.id] <= 1'b0;
+      if (l2_req_o.valid && l2_req_ready_i) l2_busy_q[l2_req_o.id] <= 1'b1;
+      if (walk_rsp_i.valid) walk_busy_q <= 1'b0;
+      if (walk_req_o.valid && walk_req_ready_i) walk_busy_q <= 1'b1;
+    end
+  end
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |->
+                   !csr_req_ready_o && !snoop_ready_o && uop_o.valid == '0 &&
+                   !l2_req_o.valid && !walk_req_o.valid)
+  else $error("gz_ifu: a ready or valid output is high in reset");
+
+  a_lanes_from_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (uop_o.valid & (uop_o.valid + 1'b1)) == '0)
+  else $error("gz_ifu: micro-op lanes not filled from lane 0");
+
+  a_bundle_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   uop_o.valid != '0 && !uop_ready_i && !flush |=> flush || $stable(uop_o))
+  else $error("gz_ifu: bundle changed before it was accepted");
+
+  a_l2_request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   l2_req_o.valid && !l2_req_ready_i && !flush |=>
+                   flush || (l2_req_o.valid && $stable(l2_req_o)))
+  else $error("gz_ifu: L2 request changed before it was accepted");
+
+  a_l2_id_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   l2_req_o.valid |-> !l2_busy_q[l2_req_o.id])
+  else $error("gz_ifu: L2 request on an outstanding ID");
+
+  a_l2_response_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   l2_rsp_i.valid |-> l2_busy_q[l2_rsp_i.id])
+  else $error("gz_ifu: L2 response on an ID with no request");
+
+  a_walk_request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   walk_req_o.valid && !walk_req_ready_i && !flush |=>
+                   flush || (walk_req_o.valid && $stable(walk_req_o)))
+  else $error("gz_ifu: walk request changed before it was accepted");
+
+  a_one_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   walk_req_o.valid |-> !walk_busy_q || walk_rsp_i.valid)
+  else $error("gz_ifu: second walk requested while one is outstanding");
+
+  a_outputs_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {uop_o.valid, csr_req_ready_o, csr_rsp_o.valid, l2_req_o.valid, snoop_ready_o,
+       walk_req_o.valid}
+  ))
+  else $error("gz_ifu: control output unknown");
+`endif
+
 endmodule
