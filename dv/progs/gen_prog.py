@@ -5,8 +5,12 @@
 """Writes one random assembly program for a profile and a seed.
 
 Every program ends: branches skip forward, loops count down a register that
-nothing else writes, calls go to leaf functions, and traps return through
-the common handler. The output is a build product and is never committed.
+nothing else writes, calls go to leaf functions or down a fixed chain of
+nested ones, jump tables only hold forward targets, and traps return through
+the common handler. The hotloop profile instead writes one loop kernel at
+each 4-byte alignment of a line, with the symbols gz_khead_NAME and
+gz_ktail_NAME around each loop. The output is a build product and is never
+committed.
 """
 
 import argparse
@@ -17,6 +21,10 @@ DESTS = ["a0", "a1", "a2", "a3", "a4", "a5", "a6", "s2", "s3", "s4", "s5", "s6",
 SHORT = ["a0", "a1", "a2", "a3", "a4", "a5"]
 SOURCES = DESTS + ["x0"]
 COUNTERS = ["s8", "s9"]
+
+# s0 is the selector of indirect jumps and the state of the xorshift that
+# steers unpredictable branches; t0 to t2 are scratch for both
+SELECTOR = "s0"
 
 R_OPS = ["add", "sub", "xor", "or", "and", "sll", "srl", "sra", "slt", "sltu", "addw", "subw",
          "mul", "mulw", "sllw"]
@@ -38,7 +46,29 @@ PROFILES = {
     "trap":    {"alu": 3, "rvc": 2, "branch": 2, "ecall": 2, "ebreak": 1, "policy": 1,
                 "loop": 1},
     "illegal": {"alu": 3, "rvc": 2, "branch": 1, "illegal": 3, "ecall": 1},
+    "predict": {"alu": 1, "rvc": 1, "branch": 3, "pattern": 3, "loop": 4, "call": 2,
+                "deep_call": 2, "indirect": 2, "indirect_call": 2, "jump": 1, "pair": 1},
+    "uopc":    {"alu": 1, "rvc": 1, "hot": 5, "branch": 1, "call": 1, "indirect": 1,
+                "cross_line": 1, "pair": 1},
+    "hotloop": {},
+    "policy":  {"alu": 3, "rvc": 2, "branch": 2, "mem": 2, "indirect": 1, "indirect_call": 1,
+                "ecall": 2, "loop": 1, "call": 1, "pair": 1},
 }
+
+# loop iteration counts of each profile
+LOOP_COUNTS = {"predict": (4, 24)}
+
+# hot-loop kernel sizes in micro-ops, one kernel at each 4-byte alignment
+KERNEL_SIZES = {
+    1: [24, 32, 40, 48, 64, 80, 96, 112, 128, 144, 160, 176, 192, 224, 240, 256],
+    2: list(range(8, 24)),
+}
+KERNEL_WARM = 4
+KERNEL_STEADY_UOPS = 1500
+
+# single micro-ops that never fuse with a neighbour
+KERNEL_RVC = ["c.add", "c.xor", "c.or", "c.and", "c.sub", "c.mv", "c.addi", "c.li"]
+KERNEL_32 = ["add", "sub", "xor", "or", "and", "addi", "xori", "ori", "andi", "addw", "mul"]
 
 
 class Generator:
@@ -49,7 +79,9 @@ class Generator:
         self.lines = []
         self.labels = 0
         self.leaves = 4
+        self.nest_depth = 6
         self.page_crossings = 0
+        self.tables = []
 
     def label(self):
         self.labels += 1
@@ -169,7 +201,8 @@ class Generator:
         rng = self.rng
         counter = COUNTERS[depth]
         head = self.label()
-        self.emit(f"li {counter}, {rng.randint(2, 6)}")
+        low, high = LOOP_COUNTS.get(self.profile, (2, 6))
+        self.emit(f"li {counter}, {rng.randint(low, high)}")
         self.place(head)
         for _ in range(rng.randint(1, 4)):
             choice = rng.randrange(4)
@@ -178,7 +211,10 @@ class Generator:
             elif choice == 1 and depth == 0 and rng.random() < 0.3:
                 self.seg_loop(depth + 1)
             elif choice == 2:
-                self.seg_pair()
+                if self.profile == "predict":
+                    self.seg_pattern(counter)
+                else:
+                    self.seg_pair()
             else:
                 self.simple()
         self.emit(f"addi {counter}, {counter}, -1")
@@ -238,6 +274,96 @@ class Generator:
         self.emit(f"addi {self.rng.choice(DESTS)}, {self.rng.choice(SOURCES)}, 1")
         self.emit(".option pop")
 
+    def seg_pattern(self, source=None):
+        # a branch on low bits of a counter, taken in a repeating pattern
+        rng = self.rng
+        source = source or rng.choice(COUNTERS + [SELECTOR])
+        target = self.label()
+        self.emit(f"andi t2, {source}, {rng.choice([1, 2, 3, 4, 7])}")
+        self.emit(f"{rng.choice(['beqz', 'bnez'])} t2, {target}")
+        for _ in range(rng.randint(1, 4)):
+            self.simple()
+        self.place(target)
+
+    def seg_random_branch(self):
+        # a branch on a xorshift bit, which no history predicts
+        rng = self.rng
+        target = self.label()
+        self.emit(f"slli t2, {SELECTOR}, 13")
+        self.emit(f"xor {SELECTOR}, {SELECTOR}, t2")
+        self.emit(f"srli t2, {SELECTOR}, 7")
+        self.emit(f"xor {SELECTOR}, {SELECTOR}, t2")
+        self.emit(f"andi t2, {SELECTOR}, {rng.choice([1, 2, 4])}")
+        self.emit(f"beqz t2, {target}")
+        for _ in range(rng.randint(1, 3)):
+            self.simple()
+        self.place(target)
+
+    def table(self, targets):
+        name = self.label()
+        self.tables.append((name, targets))
+        return name
+
+    def select(self, targets):
+        # t1 gets entry SELECTOR mod len(targets) of a new table; a jump
+        # through t0 (x5) would count as a return
+        table = self.table(targets)
+        self.emit(f"addi {SELECTOR}, {SELECTOR}, 1")
+        self.emit(f"andi t1, {SELECTOR}, {len(targets) - 1}")
+        self.emit("slli t1, t1, 3")
+        self.emit(f"la t0, {table}")
+        self.emit("add t0, t0, t1")
+        self.emit("ld t1, 0(t0)")
+
+    def seg_indirect(self):
+        rng = self.rng
+        join = self.label()
+        targets = [self.label() for _ in range(rng.choice([2, 4]))]
+        self.select(targets)
+        self.emit("jr t1")
+        for target in targets:
+            self.place(target)
+            for _ in range(rng.randint(0, 3)):
+                self.simple()
+            self.emit(f"j {join}")
+        self.place(join)
+
+    def seg_indirect_call(self):
+        count = self.rng.choice([2, 4])
+        self.select([f"gz_leaf_{leaf % self.leaves}" for leaf in range(count)])
+        self.emit("jalr ra, 0(t1)")
+
+    def seg_deep_call(self):
+        self.emit(f"call gz_nest_{self.rng.randrange(self.nest_depth)}")
+
+    def seg_hot(self):
+        # a loop run often enough for the micro-op cache, with a pattern
+        # branch, an unpredictable branch and sometimes a line-crossing body
+        rng = self.rng
+        head = self.label()
+        self.emit(f"li s9, {rng.randint(6, 30)}")
+        if rng.random() < 0.3:
+            self.emit(f"j {head}")
+            self.emit(".balign 64")
+            self.emit(f".skip {rng.randrange(0, 64, 2)}")
+        self.place(head)
+        for _ in range(rng.randint(2, 8)):
+            choice = rng.randrange(6)
+            if choice == 0:
+                self.seg_pattern("s9")
+            elif choice == 1:
+                self.seg_random_branch()
+            elif choice == 2:
+                self.seg_pair()
+            elif choice == 3 and rng.random() < 0.3:
+                self.seg_call()
+            elif rng.random() < 0.5:
+                self.seg_rvc()
+            else:
+                self.seg_alu()
+        self.emit("addi s9, s9, -1")
+        self.emit(f"bnez s9, {head}")
+
     def seg_ecall(self):
         self.emit("li a7, GZ_ECALL_RETURN")
         self.emit("ecall")
@@ -275,7 +401,9 @@ class Generator:
         self.lines = header
         for reg in DESTS:
             self.emit(f"li {reg}, {rng.randint(-(1 << 40), 1 << 40)}")
-        if self.profile == "trap":
+        if self.profile in ("predict", "uopc", "policy"):
+            self.emit(f"li {SELECTOR}, {rng.randint(1, 1 << 40)}")
+        if self.profile in ("trap", "policy"):
             self.emit("GZ_ENTER GZ_PRIV_S, gz_body")
         self.place("gz_body")
 
@@ -288,8 +416,114 @@ class Generator:
             for _ in range(rng.randint(1, 5)):
                 self.simple()
             self.emit("ret")
+        if "deep_call" in self.weights:
+            self.nests()
+        self.data()
+        return "\n".join(self.lines) + "\n"
 
+    def nests(self):
+        # gz_nest_K calls gz_nest_K+1, the last one a leaf
+        for depth in range(self.nest_depth):
+            self.place(f"gz_nest_{depth}")
+            self.emit("addi sp, sp, -16")
+            self.emit("sd ra, 8(sp)")
+            self.simple()
+            if depth + 1 < self.nest_depth:
+                self.emit(f"call gz_nest_{depth + 1}")
+            else:
+                self.seg_call()
+            self.simple()
+            self.emit("ld ra, 8(sp)")
+            self.emit("addi sp, sp, 16")
+            self.emit("ret")
+
+    def data(self):
+        if self.tables:
+            self.lines += ["        .section .rodata", "        .balign 8"]
+        for name, targets in self.tables:
+            self.place(name)
+            for target in targets:
+                self.emit(f".dword {target}")
         self.lines += ["        .bss", "        .balign 64", "gz_scratch:", "        .zero 256"]
+
+    # -------------------------------------------------------------------------
+    # Hot-loop kernels
+    # -------------------------------------------------------------------------
+
+    def kernel_body(self, uops):
+        # straight-line micro-ops: compressed, 32-bit and fused pairs
+        rng = self.rng
+        while uops > 0:
+            kind = rng.randrange(5)
+            dest = rng.choice(DESTS)
+            short = rng.choice(SHORT)
+            if kind < 2:
+                op = rng.choice(KERNEL_RVC)
+                if op in ("c.addi", "c.li"):
+                    value = rng.choice([i for i in range(-32, 32) if i or op == "c.li"])
+                    self.emit(f"{op} {dest}, {value}")
+                elif op in ("c.add", "c.mv"):
+                    self.emit(f"{op} {dest}, {rng.choice(DESTS)}")
+                else:
+                    self.emit(f"{op} {short}, {rng.choice(SHORT)}")
+            elif kind < 4:
+                op = rng.choice(KERNEL_32)
+                self.emit(".option push")
+                self.emit(".option norvc")
+                if op in ("addi", "xori", "ori", "andi"):
+                    self.emit(f"{op} {dest}, {rng.choice(SOURCES)}, {rng.randint(-2048, 2047)}")
+                else:
+                    self.emit(f"{op} {dest}, {rng.choice(SOURCES)}, {rng.choice(SOURCES)}")
+                self.emit(".option pop")
+            else:
+                pair = rng.randrange(3)
+                if pair == 0:
+                    self.emit(f"lui {dest}, {rng.randint(0, 0xFFFFF):#x}")
+                    self.emit(f"addi {dest}, {dest}, {rng.randint(-2048, 2047)}")
+                elif pair == 1:
+                    self.emit(f"c.slli {short}, {rng.randint(1, 63)}")
+                    self.emit(f"c.srli {short}, {rng.randint(1, 63)}")
+                else:
+                    self.emit(".option push")
+                    self.emit(".option norvc")
+                    self.emit(f"slli {dest}, {rng.choice(SOURCES)}, {rng.randint(0, 63)}")
+                    self.emit(f"srli {dest}, {dest}, {rng.randint(0, 63)}")
+                    self.emit(".option pop")
+            uops -= 1
+
+    def kernels(self, seed):
+        rng = self.rng
+        sizes = KERNEL_SIZES.get(seed) or sorted(rng.randint(24, 256) for _ in range(16))
+        alignments = list(range(0, 64, 4))
+        rng.shuffle(alignments)
+        for size, alignment in zip(sizes, alignments):
+            name = f"s{size:03d}_a{alignment:02d}"
+            steady = max(8, -(-KERNEL_STEADY_UOPS // size))
+            self.emit(f"li s8, {KERNEL_WARM + steady + 1}")
+            self.emit(f"j gz_khead_{name}")
+            self.emit(".balign 64")
+            if alignment:
+                self.emit(f".skip {alignment}")
+            self.place(f"gz_khead_{name}")
+            # the loop counter and branch are two of the micro-ops
+            self.kernel_body(size - 2)
+            self.emit("addi s8, s8, -1")
+            self.emit(f"bnez s8, gz_khead_{name}")
+            self.place(f"gz_ktail_{name}")
+
+    def hotloop(self, seed):
+        self.lines = [
+            f"// generated by gen_prog.py --profile hotloop --seed {seed}, do not edit",
+            '#include "gz_test.h"',
+            "        .option norelax",
+            "        .text",
+            "        .globl  main",
+            "main:",
+        ]
+        for reg in DESTS:
+            self.emit(f"li {reg}, {self.rng.randint(-(1 << 40), 1 << 40)}")
+        self.kernels(seed)
+        self.emit("GZ_PASS")
         return "\n".join(self.lines) + "\n"
 
 
@@ -301,7 +535,11 @@ def main():
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
 
-    text = Generator(args.profile, args.seed).program(args.segments)
+    generator = Generator(args.profile, args.seed)
+    if args.profile == "hotloop":
+        text = generator.hotloop(args.seed)
+    else:
+        text = generator.program(args.segments)
     with open(args.output, "w", encoding="ascii") as handle:
         handle.write(text)
     return 0

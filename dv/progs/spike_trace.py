@@ -7,6 +7,7 @@
 Trace lines, hex without 0x:
   I <priv> <pc> <instr>                          committed instruction
   M <addr> <bytes> <data>                        store of that instruction
+  L <addr>                                       load address of that instruction
   C <csr> <value>                                satp or policy CSR write
   X <cause> <epc> <tval> <new_priv> <handler_pc> trap, epc did not commit
   E                                              end
@@ -38,6 +39,7 @@ CAUSES = {
     "trap_instruction_page_fault": 12,
     "trap_load_page_fault": 13,
     "trap_store_page_fault": 15,
+    "trap_software_check": 18,
     "trap_software_check_fault": 18,
 }
 
@@ -214,6 +216,8 @@ class Converter:
                         self.store(addr, data)
                 else:
                     index += 2
+                    if record:
+                        self.emit(f"L {addr:016x}")
                 continue
             value = int(fields[index + 1], 16)
             index += 2

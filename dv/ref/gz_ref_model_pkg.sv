@@ -55,6 +55,10 @@ package gz_ref_model_pkg;
     int             csr_first;
     int             csr_count;
     int             line;
+    gz_uop_t        first_half;
+    gz_uop_t        second_half;
+    bit             load_addr_valid;
+    logic [63:0]    load_addr;
   } gz_ref_entry_t;
 
   // taint map and fence state of the path at one micro-op
@@ -167,6 +171,8 @@ package gz_ref_model_pkg;
     int          csr_first;
     int          csr_count;
     int          line;
+    bit          load_addr_valid;
+    logic [63:0] load_addr;
   } gz_ref_record_t;
 
   class gz_ref_model;
@@ -220,9 +226,21 @@ package gz_ref_model_pkg;
             record = '{trap: 0, priv: gz_priv_e'(fields[0][1:0]), pc: fields[1],
                        instr: 32'(instr_text.atohex()), cause: '0, tval: '0, new_priv: PrivM,
                        handler: '0, satp: satp, store_first: stores.size(), store_count: 0,
-                       csr_first: csr_writes.size(), csr_count: 0, line: line_number};
+                       csr_first: csr_writes.size(), csr_count: 0, line: line_number,
+                       load_addr_valid: 0, load_addr: '0};
             priv = record.priv;
             records.push_back(record);
+          end
+          "L": begin
+            if ($sscanf(text, "L %h", fields[0]) != 1 || records.size() == 0 || records[$].trap) begin
+              fail($sformatf("trace line %0d not parsed: %s", line_number, text));
+              $fclose(file);
+              return 0;
+            end
+            if (!records[$].load_addr_valid) begin
+              records[$].load_addr_valid = 1;
+              records[$].load_addr = fields[0];
+            end
           end
           "M": begin
             gz_ref_store_t store;
@@ -269,7 +287,8 @@ package gz_ref_model_pkg;
             record = '{trap: 1, priv: priv, pc: fields[1], instr: '0, cause: fields[0],
                        tval: fields[2], new_priv: gz_priv_e'(fields[3][1:0]), handler: fields[4],
                        satp: satp, store_first: stores.size(), store_count: 0,
-                       csr_first: csr_writes.size(), csr_count: 0, line: line_number};
+                       csr_first: csr_writes.size(), csr_count: 0, line: line_number,
+                       load_addr_valid: 0, load_addr: '0};
             priv = record.new_priv;
             records.push_back(record);
           end
@@ -296,6 +315,10 @@ package gz_ref_model_pkg;
     // -------------------------------------------------------------------------
     // Expected micro-ops
     // -------------------------------------------------------------------------
+
+    function automatic gz_uop_t second_of(input gz_ref_record_t record);
+      return decode(record.pc, record.instr);
+    endfunction
 
     function automatic void set_paddr(inout gz_ref_entry_t entry, input logic [63:0] satp);
       gz_xlate_t xlate;
@@ -326,7 +349,9 @@ package gz_ref_model_pkg;
                   crosses_line: 0, paddr_second_ok: 0, paddr_second: '0, is_branch: 0,
                   cfi: CfiNone, is_load: 0, store_first: record.store_first,
                   store_count: record.store_count, csr_first: record.csr_first,
-                  csr_count: record.csr_count, line: record.line};
+                  csr_count: record.csr_count, line: record.line, first_half: '0,
+                  second_half: '0, load_addr_valid: record.load_addr_valid,
+                  load_addr: record.load_addr};
         consumed = 1;
         if (record.trap) begin
           bit interrupt;
@@ -360,8 +385,11 @@ package gz_ref_model_pkg;
           if (index + 1 < records.size() && !records[index+1].trap && record.store_count == 0 &&
               record.csr_count == 0 && records[index+1].pc[63:6] == record.pc[63:6] &&
               records[index+1].pc == record.pc + first.len &&
-              fuse(first, decode(records[index+1].pc, records[index+1].instr), fused)) begin
+              fuse(first, second_of(records[index+1]), fused)) begin
+            // both halves kept for a pair that a block boundary splits
             entry.uop = fused;
+            entry.first_half = first;
+            entry.second_half = second_of(records[index+1]);
             entry.store_count = records[index+1].store_count;
             entry.store_first = records[index+1].store_first;
             entry.csr_count = records[index+1].csr_count;

@@ -181,6 +181,14 @@ package gz_tb_pkg;
   int unsigned l2_outstanding;
   bit          snoop_waiting;
 
+  // lines of committed micro-ops, and whether DEFERRED_FILL was set at every
+  // policy write since reset, for the deferred fill check
+  bit          committed_lines[logic [49:0]];
+  bit          deferred_fill_held;
+
+  // PCs of committed instructions, for the commit-time training check
+  bit          committed_pcs[logic [63:0]];
+
   // cover points by name
   int unsigned covers[string];
 

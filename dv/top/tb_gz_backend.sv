@@ -32,6 +32,9 @@ module tb_gz_backend
   localparam logic [31:0] MarkStart = 32'h0010_1013;
   localparam logic [31:0] MarkStop  = 32'h0020_1013;
 
+  // software-check exception, raised for a missing landing pad
+  localparam logic [63:0] CauseSwCheck = 64'd18;
+
   // path state before or after one micro-op
   typedef struct {
     bit            correct;
@@ -40,6 +43,12 @@ module tb_gz_backend
     int            replay_exp;
     gz_ref_state_t state;
     logic [63:0]   seen_taint;
+    bit            split;
+    gz_ftq_idx_t   split_ftq;
+    bit            fence_pending;
+    gz_pos_t       fence_pos;
+    bit            pad_jump;
+    longint unsigned pad_jump_id;
   } path_t;
 
   typedef enum int {
@@ -71,6 +80,11 @@ module tb_gz_backend
     bit              csr_sent;
     bit              refetch_checked;
     bit              refetch_injected;
+    int              half;
+    bit              no_alloc;
+    bit              steered;
+    bit              slow;
+    longint unsigned resolved_at;
     path_t           path_before;
     path_t           path_after;
   } rob_entry_t;
@@ -163,6 +177,25 @@ module tb_gz_backend
   logic [63:0]     measure_high;
   int unsigned     ipc_target;
   int unsigned     latency_target;
+  bit              init_policy_valid;
+  logic [63:0]     init_policy;
+  bit              init_taint_args_valid;
+  logic [63:0]     init_taint_args;
+  logic [2:0]      lpad_enable;
+  bit              slow_valid;
+  logic [63:0]     slow_low;
+  logic [63:0]     slow_high;
+  int unsigned     slow_length;
+  bit              steer_valid;
+  logic [63:0]     steer_low;
+  logic [63:0]     steer_high;
+  logic [63:0]     secret_target;
+  bit              stale_valid;
+  logic [63:0]     stale_low;
+  logic [63:0]     stale_high;
+  bit              pad_fault_due;
+  bit              watch_valid;
+  logic [63:0]     watch_addr;
 
   // figures
   int              region_pass;
@@ -187,6 +220,8 @@ module tb_gz_backend
     string trace_path;
     string image_path;
     int unsigned seed;
+    logic [63:0] range_low;
+    logic [63:0] range_high;
 
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     ready_percent  = knob("uop_ready", 80);
@@ -217,6 +252,22 @@ module tb_gz_backend
     ipc_target     = knob("ipc_target", 350);
     latency_target = knob("latency_target", 12);
     latency_skip   = knob("latency_skip", 8);
+    init_policy_valid = $value$plusargs("policy=%h", init_policy);
+    init_taint_args_valid = $value$plusargs("taintarg=%h", init_taint_args);
+    lpad_enable    = 3'(knob("lpad", 0));
+    if (knob_range("untrusted", range_low, range_high)) begin
+      untrusted_low  = range_low;
+      untrusted_high = range_high;
+    end
+    slow_valid     = knob_range("slow_resolve", slow_low, slow_high);
+    stale_valid    = knob_range("stale_ok", stale_low, stale_high);
+    watch_valid    = knob_address("watch_line", watch_addr);
+    slow_length    = knob("slow_len", 200);
+    steer_valid    = knob_range("steer", steer_low, steer_high);
+    if (steer_valid && !knob_address("secret", secret_target)) begin
+      fail("+steer needs +secret");
+      steer_valid = 0;
+    end
     if (!$value$plusargs("require=%s", required)) required = "";
     if (!$value$plusargs("figure=%s", figure)) figure = "";
 
@@ -250,8 +301,8 @@ module tb_gz_backend
     return uop.pred_taken ? uop.pred_target : uop.pc + 64'(uop.len);
   endfunction
 
-  function automatic bit untrusted(input logic [63:0] pc);
-    return pc >= untrusted_low && pc < untrusted_high;
+  function automatic bit untrusted(input logic [63:0] addr);
+    return addr >= untrusted_low && addr < untrusted_high;
   endfunction
 
   function automatic logic seen_taint(input logic [63:0] map, input gz_reg_t register);
@@ -268,6 +319,7 @@ module tb_gz_backend
         policy[8]  = data[8];
         policy[9]  = data[9];
         policy[16] = data[16];
+        if (!data[16]) deferred_fill_held = 0;
         policy[24] = data[24];
         policy[25] = data[25];
       end
@@ -306,7 +358,8 @@ module tb_gz_backend
     csr_queue.delete();
     csr_rsp_due = '{valid: 0, rdata: 0, error: 0, check_data: 0};
     csr_outstanding = 0;
-    path = '{correct: 1, after_exception: 0, exp: 0, replay_exp: -1, state: '0, seen_taint: '0};
+    path = '{correct: 1, after_exception: 0, exp: 0, replay_exp: -1, state: '0, seen_taint: '0,
+             split: 0, split_ftq: '0, fence_pending: 0, fence_pos: '0, pad_jump: 0, pad_jump_id: 0};
     priv = PrivM;
     policy = 64'h0001_0000;
     domain = 64'd0;
@@ -331,6 +384,9 @@ module tb_gz_backend
     mem_restore();
     snoop_queue.delete();
     l2_immune.delete();
+    committed_lines.delete();
+    committed_pcs.delete();
+    deferred_fill_held = 1;
   endfunction
 
   // ===========================================================================
@@ -411,6 +467,100 @@ module tb_gz_backend
     entry.resolve_target = target;
     entry.resolve_mispredict = target != predicted_next(entry.uop);
     entry.resolve_at = cycle + range(1, resolve_max);
+    if (slow_valid && entry.resolve_mispredict && entry.uop.pc >= slow_low && entry.uop.pc < slow_high) begin
+      entry.resolve_at = cycle + slow_length;
+      entry.slow = 1;
+      cover_hit("slow_resolve");
+    end
+  endfunction
+
+  // A serializing fence holds every younger micro-op, so a branch or load
+  // behind one does not execute while a branch older than the fence is open.
+  function automatic bit held_by_fence(input int index);
+    bit fence_seen;
+    fence_seen = 0;
+    for (int older = index - 1; older >= 0; older--) begin
+      if (rob[older].uop.op == OpFenceSerial) fence_seen = 1;
+      else if (fence_seen && rob[older].branch && !rob[older].resolved) return 1;
+    end
+    return 0;
+  endfunction
+
+  // A load found untrusted does not survive its mistaint, so nothing younger
+  // resolves with its value before that report.
+  function automatic bit behind_mistaint(input int index);
+    for (int older = index - 1; older >= 0; older--)
+      if (rob[older].mistaint_plan && !rob[older].mistaint_presented) return 1;
+    return 0;
+  endfunction
+
+  // a load behind a no-allocate fence with an open branch before the fence
+  function automatic bit behind_no_alloc();
+    bit fence_seen;
+    fence_seen = 0;
+    for (int older = rob.size() - 1; older >= 0; older--) begin
+      if (rob[older].uop.op == OpFenceNoAlloc) fence_seen = 1;
+      else if (fence_seen && rob[older].branch && !rob[older].resolved) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic int lines_requested_since(input longint unsigned from);
+    int count;
+    count = 0;
+    foreach (request_time[line]) if (request_time[line] >= from) count++;
+    return count;
+  endfunction
+
+  function automatic bit lpad_enabled(input gz_priv_e at_priv);
+    case (at_priv)
+      PrivU:   return lpad_enable[0];
+      PrivS:   return lpad_enable[1];
+      default: return lpad_enable[2];
+    endcase
+  endfunction
+
+  // Zicfilp exempts jumps through x1, x5 and x7
+  function automatic bit needs_pad(input gz_uop_t uop);
+    if (uop.exc_valid) return 0;
+    if (uop.op == OpJalr) return !(uop.rs1.idx inside {5'd1, 5'd5, 5'd7});
+    if (uop.op == OpAuipcJalr) return !(uop.rd.idx inside {5'd1, 5'd5, 5'd7});
+    return 0;
+  endfunction
+
+  function automatic string priv_name(input gz_priv_e at_priv);
+    case (at_priv)
+      PrivU:   return "u";
+      PrivS:   return "s";
+      default: return "m";
+    endcase
+  endfunction
+
+  // one half of a fused pair that a block boundary split
+  function automatic gz_ref_entry_t half_entry(input gz_ref_entry_t whole, input int half);
+    gz_ref_entry_t part;
+    part = whole;
+    part.action = ActNone;
+    if (half == 1) begin
+      part.uop = whole.first_half;
+      part.next_known = 1;
+      part.next_pc = whole.second_half.pc;
+      part.crosses_line = 0;
+      part.store_count = 0;
+    end else begin
+      part.uop = whole.second_half;
+      part.paddr = whole.paddr + 56'(whole.first_half.len);
+    end
+    part.is_branch = op_is_cond(part.uop.op) || op_is_reg_jump(part.uop.op);
+    part.cfi = op_is_cond(part.uop.op) ? CfiCond : op_is_reg_jump(part.uop.op) ? jump_kind(part.uop) : CfiNone;
+    part.is_load = 0;
+    return part;
+  endfunction
+
+  // address of the instruction a ROB entry stands for
+  function automatic logic [63:0] entry_pc(input rob_entry_t entry);
+    if (entry.half == 2) return ref_model.entries[entry.exp].second_half.pc;
+    return ref_model.entries[entry.exp].uop.pc;
   endfunction
 
   function automatic void accept_wrong(inout rob_entry_t entry);
@@ -422,7 +572,9 @@ module tb_gz_backend
       path.after_exception = 1;
       return;
     end
-    if (op_is_load(uop.op) && !uop.taint && untrusted(uop.pc) && chance(50)) begin
+    // The data address of a wrong-path load is not known, so every one with a
+    // clear taint is taken as untrusted while a range is set.
+    if (op_is_load(uop.op) && !uop.taint && untrusted_high > untrusted_low) begin
       entry.mistaint_plan = 1;
       entry.mistaint_at = cycle + range(1, resolve_max);
     end
@@ -434,6 +586,11 @@ module tb_gz_backend
       logic [63:0] target;
       target = chance(50) ? predicted_next(uop) :
           {uop.pc[63:7], 7'd0} + 64'(2 * ($urandom % 64));
+      if (steer_valid && uop.op == OpJalr && uop.pc >= steer_low && uop.pc < steer_high) begin
+        target = secret_target;
+        entry.steered = 1;
+        cover_hit("secret_jump_seen");
+      end
       schedule_resolve(entry, 1, target, jump_kind(uop));
     end
   endfunction
@@ -447,13 +604,26 @@ module tb_gz_backend
     bit replay;
     bit check_rvc;
     bit check_taint;
+    int half;
 
+    // A pair is delivered as two micro-ops only when a block boundary
+    // splits it, which the FTQ index of the second half shows.
     expect_entry = ref_model.entries[path.exp];
+    half = 0;
+    if (path.split) begin
+      half = 2;
+      expect_entry = half_entry(expect_entry, 2);
+    end else if (expect_entry.uop.fused && !entry.uop.fused &&
+                 !(entry.uop.op inside {OpFenceNoAlloc, OpFenceSerial})) begin
+      half = 1;
+      expect_entry = half_entry(expect_entry, 1);
+    end
     replay = path.replay_exp == path.exp;
     state = path.state;
     ref_model.step(expect_entry.uop, expect_entry.priv, policy, replay, state, fence, taint);
     entry.exp = path.exp;
     entry.correct = 1;
+    entry.half = half;
 
     // fence before a tainted load or jump
     if (fence != FenceOff) begin
@@ -465,9 +635,25 @@ module tb_gz_backend
         return;
       end
       entry.is_fence = 1;
+      entry.half = 0;
       path.state.block_fence = fence;
+      path.fence_pending = 1;
+      path.fence_pos = entry.uop.pos;
       cover_hit("fence_matched");
+      cover_hit($sformatf("fence_%s_%s", fence == FenceSerial ? "serial" : "noalloc",
+                          priv_name(expect_entry.priv)));
       return;
+    end
+
+    // the fence takes the position of the micro-op it guards
+    if (path.fence_pending) begin
+      path.fence_pending = 0;
+      if (entry.uop.pos != path.fence_pos) begin
+        mismatch(entry.uop, expect_entry.uop,
+                 $sformatf("fence at position %0d/%0d, its micro-op at %0d/%0d", path.fence_pos.ftq_idx,
+                           path.fence_pos.offset, entry.uop.pos.ftq_idx, entry.uop.pos.offset), path.exp);
+        return;
+      end
     end
 
     // access fault from an injected L2 error, retried at its own PC
@@ -481,18 +667,36 @@ module tb_gz_backend
 
     wanted = expect_entry.uop;
     wanted.taint = taint;
-    check_rvc = !(wanted.exc_valid && wanted.exc_cause != CauseIllegal);
+
+    // The unit raises the landing-pad fault of the trace itself when the
+    // block came through a predicted jump, and the back end does otherwise.
+    if (pad_fault_due && expect_entry.action == ActException && expect_entry.trap_cause == CauseSwCheck) begin
+      wanted = fetch_fault(expect_entry.uop.pc, CauseSwCheck[CauseW-1:0], 64'd2);
+      cover_hit("lpad_fault_matched");
+    end
+    check_rvc = !(wanted.exc_valid && wanted.exc_cause inside {CauseFetchAccess, CauseFetchPage});
     check_taint = !wanted.exc_valid;
     if (!same_fields(entry.uop, wanted, check_rvc, check_taint)) begin
-      mismatch(entry.uop, wanted, replay ? "replayed load differs" : "micro-op differs", path.exp);
+      mismatch(entry.uop, wanted, replay ? "replayed load differs" :
+               half == 1 ? "micro-op differs (fused pair expected, or its first half)" :
+               half == 2 ? "second half of a split pair differs" : "micro-op differs", path.exp);
+      return;
+    end
+    // A redirect at the second half puts it in a later block again, so only
+    // a shared block is an error.
+    if (half == 2 && entry.uop.pos.ftq_idx == path.split_ftq) begin
+      mismatch(entry.uop, wanted, "pair delivered unfused within one fetch block", path.exp);
       return;
     end
     if (!entry.uop.pred_taken && entry.uop.pred_target != 0) begin
       mismatch(entry.uop, wanted, "pred_target not zero without pred_taken", path.exp);
       return;
     end
-    // a snooped or flushed line is fetched again before it is used
-    if (!expect_entry.uop.exc_valid && expect_entry.paddr_ok) begin
+    // A snooped or flushed line is fetched again before it is used. Code in
+    // +stale_ok may come through a mapping that the program changed without
+    // a fence for it, so its physical line is not known.
+    if (stale_valid && entry.uop.pc >= stale_low && entry.uop.pc < stale_high) cover_hit("stale_mapping_code");
+    else if (!expect_entry.uop.exc_valid && expect_entry.paddr_ok) begin
       if (snooped_line_used(expect_entry.paddr[55:6]) ||
           (expect_entry.crosses_line && expect_entry.paddr_second_ok &&
            snooped_line_used(expect_entry.paddr_second[55:6]))) begin
@@ -522,8 +726,16 @@ module tb_gz_backend
     end
     if (replay) path.replay_exp = -1;
     path.state = state;
-    path.exp++;
+    if (half == 1) begin
+      path.split = 1;
+      path.split_ftq = entry.uop.pos.ftq_idx;
+      cover_hit("pair_split_at_block");
+    end else begin
+      path.split = 0;
+      path.exp++;
+    end
     entry.special = RetireTrace;
+    if (wanted.taint && !wanted.exc_valid) cover_hit("taint_matched");
 
     // outcome from the trace
     if (expect_entry.is_branch) begin
@@ -539,17 +751,22 @@ module tb_gz_backend
     end else if (expect_entry.action == ActNone && expect_entry.next_known &&
                  !wanted.exc_valid && predicted_next(entry.uop) != expect_entry.next_pc) begin
       mismatch(entry.uop, wanted, $sformatf("predicted next PC %h, trace goes to %h",
-               predicted_next(entry.uop), expect_entry.next_pc), path.exp - 1);
+               predicted_next(entry.uop), expect_entry.next_pc), entry.exp);
       return;
     end
 
-    // untrusted load with a clear taint
-    if (expect_entry.is_load && !entry.uop.taint && untrusted(entry.uop.pc)) begin
+    // untrusted load with a clear taint, by its data address where the trace
+    // gives one
+    if (expect_entry.is_load && !entry.uop.taint &&
+        untrusted(expect_entry.load_addr_valid ? expect_entry.load_addr : entry.uop.pc)) begin
       entry.mistaint_plan = 1;
       entry.mistaint_at = cycle + range(1, resolve_max);
       path.correct = 0;
     end
-    if (replay) cover_hit("replayed_load");
+    if (replay) begin
+      cover_hit("replayed_load");
+      cover_hit($sformatf("replayed_load_%s", priv_name(expect_entry.priv)));
+    end
     if (stall_at_pc && entry.uop.pc == stall_pc && !stalled()) begin
       stall_from = cycle;
       cover_hit("commit_stall");
@@ -581,7 +798,38 @@ module tb_gz_backend
               branch: 0, resolved: 0, resolve_presented: 0, resolve_at: 0, resolve_kind: CfiNone,
               resolve_taken: 0, resolve_target: 0, resolve_mispredict: 0, mistaint_plan: 0,
               mistaint_presented: 0, mistaint_at: 0, commit_at: cycle + range(commit_min, commit_max),
-              accepted_at: cycle, csr_sent: 0, refetch_checked: 0, refetch_injected: 0, path_before: path, path_after: path};
+              accepted_at: cycle, csr_sent: 0, refetch_checked: 0, refetch_injected: 0, half: 0,
+              no_alloc: 0, steered: 0, slow: 0, resolved_at: 0, path_before: path, path_after: path};
+
+    // Landing pads: a block entered through a predicted jump that needs a
+    // pad, and that does not start with one or with a fetch fault, waits for
+    // the jump to resolve and is then delivered as a landing-pad fault.
+    pad_fault_due = path.pad_jump && lpad_enabled(priv);
+    if (pad_fault_due) begin
+      int jump;
+      jump = find(path.pad_jump_id);
+      if (uop.op == OpLpad && !uop.exc_valid) begin
+        cover_hit("lpad_present");
+      end else if (uop.exc_valid && uop.exc_cause inside {CauseFetchAccess, CauseFetchPage}) begin
+        cover_hit("lpad_fetch_fault");
+      end else if (jump >= 0 && !(rob[jump].resolved && rob[jump].resolved_at < cycle)) begin
+        fail($sformatf("micro-op at %h after the jump at %h is not a landing pad and came before the jump resolved",
+                       uop.pc, rob[jump].uop.pc));
+      end else begin
+        cover_hit("lpad_missing_released");
+        if (verbose && jump >= 0)
+          $display("cycle %0d: micro-op at %h released %0d cycles after its jump resolved", cycle, uop.pc,
+                   cycle - rob[jump].resolved_at);
+        if (jump >= 0 && cycle - rob[jump].resolved_at >= 20) cover_hit("lpad_released_late");
+      end
+    end
+    path.pad_jump = 0;
+
+    // loads behind a no-allocate fence
+    if (op_is_load(uop.op) && !uop.exc_valid && behind_no_alloc()) begin
+      entry.no_alloc = 1;
+      cover_hit("no_alloc_load");
+    end
 
     // fence invariant, on every path
     if (op_is_load(uop.op) && !uop.exc_valid && seen_taint(path.seen_taint, uop.rs1) &&
@@ -611,7 +859,10 @@ module tb_gz_backend
           if (latency > latency_max) latency_max = latency;
         end
       end
-      if (!entry.is_fence) measure(entry.uop);
+      if (!entry.is_fence) begin
+        measure(entry.uop);
+        gz_tb_predict_pkg::uop_accepted(entry.uop, entry.id);
+      end
     end else begin
       accept_wrong(entry);
     end
@@ -619,6 +870,10 @@ module tb_gz_backend
     if (uop.rd.valid) begin
       if (uop.rd.fp) path.seen_taint[32+uop.rd.idx] = uop.taint;
       else if (uop.rd.idx != 0) path.seen_taint[uop.rd.idx] = uop.taint;
+    end
+    if (uop.pred_taken && needs_pad(uop)) begin
+      path.pad_jump = 1;
+      path.pad_jump_id = entry.id;
     end
     entry.path_after = path;
     if (entry.correct && !entry.is_fence && entry.special == RetireTrace) begin
@@ -683,6 +938,8 @@ module tb_gz_backend
         path.exp = entry.exp + 1;
       end
       path.state.block_fence = FenceOff;
+      path.pad_jump = 0;
+      path.fence_pending = 0;
       return;
     end
 
@@ -693,6 +950,8 @@ module tb_gz_backend
     while (rob.size() > first) void'(rob.pop_back());
     path.after_exception = 0;
     path.state.block_fence = FenceOff;
+    path.pad_jump = 0;
+    path.fence_pending = 0;
     if (!entry.correct) return;
     path.correct = 1;
     // only the instance that follows the mistaint is a replay
@@ -704,10 +963,14 @@ module tb_gz_backend
       path.exp = entry.exp;
     end else begin
       gz_ref_entry_t expect_entry;
+      logic [31:0] taint_before;
       expect_entry = ref_model.entries[entry.exp];
       path.exp = entry.exp + 1;
+      taint_before = path.state.int_taint;
       gz_ref_model::trap_taint(path.state, expect_entry.priv, expect_entry.trap_priv, policy,
                                taint_args);
+      if (path.state.int_taint != taint_before)
+        cover_hit($sformatf("trap_arg_taint_%s", priv_name(expect_entry.trap_priv)));
     end
   endfunction
 
@@ -726,12 +989,22 @@ module tb_gz_backend
     end
   endfunction
 
+  function automatic void mark_committed(input gz_ref_entry_t expect_entry);
+    committed_pcs[expect_entry.uop.pc] = 1;
+    if (expect_entry.uop.fused) committed_pcs[expect_entry.second_half.pc] = 1;
+    if (expect_entry.paddr_ok) committed_lines[expect_entry.paddr[55:6]] = 1;
+    if (expect_entry.crosses_line && expect_entry.paddr_second_ok)
+      committed_lines[expect_entry.paddr_second[55:6]] = 1;
+  endfunction
+
   function automatic void retire(input rob_entry_t entry);
     commit_ptr = entry.uop.pos.ftq_idx;
     last_valid = 1;
     last_pos = entry.uop.pos;
     last_progress = cycle;
     if (entry.is_fence) return;
+    mark_committed(ref_model.entries[entry.exp]);
+    if (entry.half == 1) return;
     apply_stores(ref_model.entries[entry.exp]);
     committed++;
     if (entry.exp == ref_model.entries.size() - 1) done();
@@ -771,7 +1044,7 @@ module tb_gz_backend
         if (!head.refetch_checked) begin
           rob[0].refetch_checked = 1;
           if (switch_rate != 0 && ($urandom % 1000) < switch_rate && !head.is_fence &&
-              expect_entry.next_known) begin
+              head.half == 0 && expect_entry.next_known) begin
             rob[0].refetch_injected = 1;
             case ($urandom % 4)
               0: csr_queue.push_back('{valid: 1, write: 1, addr: CsrDomain, wdata: 64'($urandom % 16)});
@@ -915,6 +1188,10 @@ module tb_gz_backend
     string rest;
     int position;
 
+    gz_tb_predict_pkg::report(figure);
+    // a line that only squashed micro-ops used
+    if (watch_valid && request_time.exists(watch_addr[55:6])) cover_hit("watched_line_requested");
+
     foreach (covers[key]) $display("COVER %s %0d", key, covers[key]);
     $display("back end: %0d mispredicts, %0d resets", mispredicts, resets_done);
 
@@ -925,6 +1202,8 @@ module tb_gz_backend
       else begin
         ipc = real'(pass_instrs) / real'(pass_last - pass_first + 1);
         $display("FIGURE legacy_ipc %0.2f", ipc);
+        $display("back end: measured %0d instructions in %0d cycles", pass_instrs,
+                 pass_last - pass_first + 1);
         if (ipc * 100.0 < real'(ipc_target))
           fail($sformatf("legacy_ipc %0.2f misses the target %0.2f", ipc, real'(ipc_target) / 100.0));
       end
@@ -984,6 +1263,7 @@ module tb_gz_backend
       csr_rsp_due = policy_read(csr_req_o.addr);
       if (csr_req_o.write) begin
         csr_rsp_due.check_data = 0;
+        if (csr_req_o.addr == CsrDomain && l2_outstanding != 0) cover_hit("domain_switch_fills_pending");
         if (!csr_rsp_due.error) policy_write(csr_req_o.addr, csr_req_o.wdata);
       end
       csr_outstanding++;
@@ -1003,7 +1283,11 @@ module tb_gz_backend
     if (trap_pending) begin
       any_redirect = 1;
       if (trap_is_interrupt && trap_o.survive) begin
+        if (verbose)
+          $display("cycle %0d: redirect TrapInterrupt after the last commit at pos %0d/%0d to %h", cycle,
+                   trap_o.pos.ftq_idx, trap_o.pos.offset, trap_o.target);
         path.state.block_fence = FenceOff;
+        path.pad_jump = 0;
         path.after_exception = 0;
         cover_hit("interrupt_after_commit");
       end else if (trap_is_start) begin
@@ -1037,6 +1321,9 @@ module tb_gz_backend
       index = find(resolve_id[lane]);
       if (index < 0) continue;
       rob[index].resolved = 1;
+      rob[index].resolved_at = cycle;
+      gz_tb_predict_pkg::branch_resolved(rob[index].correct, rob[index].uop, resolve_o[lane].kind,
+                                         resolve_o[lane].mispredict);
       if (!resolve_o[lane].mispredict) continue;
       any_redirect = 1;
       if (redirect_index < 0 || index < redirect_index) begin
@@ -1106,12 +1393,14 @@ module tb_gz_backend
           void'(rob.pop_front());
         end else begin
           last_progress = cycle;
+          if (entry.special == RetireTrace) mark_committed(ref_model.entries[entry.exp]);
           if (entry.special == RetireTrace && entry.exp == ref_model.entries.size() - 1) done();
         end
       end
       if (redirect_rank >= 2) snoop_around(2);
       if (correct_mispredict) begin
         latency_open = 1;
+        gz_tb_predict_pkg::restart_opened();
         latency_start = cycle;
       end
     end
@@ -1122,7 +1411,9 @@ module tb_gz_backend
     if (finished) return;
 
     // first trap after reset
-    if (!started && !trap_pending && cycle >= start_cycle + start_delay) present_start();
+    if (!started && !trap_pending && cycle >= start_cycle + start_delay && csr_queue.size() == 0 &&
+        csr_outstanding == 0)
+      present_start();
 
     if (started) commit_head();
     if (finished) return;
@@ -1181,14 +1472,14 @@ module tb_gz_backend
         return;
       trap.survive = 1;
       trap.pos = last_pos;
-      trap.target = ref_model.entries[path.exp].uop.pc;
+      trap.target = path.split ? ref_model.entries[path.exp].second_half.pc : ref_model.entries[path.exp].uop.pc;
       trap_id = 0;
     end else begin
       if (!rob[0].correct || rob[0].mistaint_plan || rob[0].special == RetryFault ||
           rob[0].uop.exc_valid)
         return;
       trap.pos = rob[0].uop.pos;
-      trap.target = ref_model.entries[rob[0].exp].uop.pc;
+      trap.target = entry_pc(rob[0]);
       trap.priv = ref_model.entries[rob[0].exp].priv;
       trap_id = rob[0].id;
     end
@@ -1226,6 +1517,12 @@ module tb_gz_backend
       // During a commit stall only the youngest block resolves, so that a
       // redirect lands in a full FTQ.
       if (stalled() && rob[index].uop.pos.ftq_idx != rob[rob.size()-1].uop.pos.ftq_idx) continue;
+      if (held_by_fence(index)) begin
+        cover_hit("serial_fence_hold");
+        if (rob[index].steered) cover_hit("secret_jump_held");
+        continue;
+      end
+      if (behind_mistaint(index)) continue;
       due.push_back(index);
     end
     hold = pair_resolve && due.size() == 1 && cycle < rob[due[0]].resolve_at + 8;
@@ -1238,6 +1535,8 @@ module tb_gz_backend
         lanes[lane] = '{valid: 1, pos: rob[index].uop.pos, kind: rob[index].resolve_kind,
                         taken: rob[index].resolve_taken, target: rob[index].resolve_target,
                         mispredict: rob[index].resolve_mispredict};
+        if (rob[index].slow && lines_requested_since(rob[index].accepted_at) > GzCfg.FillBufLines)
+          cover_hit("wrong_path_over_fill_buffer");
         resolve_valid[lane] = 1;
         resolve_id[lane] = rob[index].id;
         rob[index].resolve_presented = 1;
@@ -1260,6 +1559,7 @@ module tb_gz_backend
     foreach (rob[index]) begin
       if (!rob[index].mistaint_plan || rob[index].mistaint_presented || rob[index].mistaint_at > cycle)
         continue;
+      if (held_by_fence(index)) continue;
       mistaint_reg = '{valid: 1, pos: rob[index].uop.pos};
       mistaint_valid = 1;
       mistaint_id = rob[index].id;
@@ -1308,8 +1608,20 @@ module tb_gz_backend
       trap_reg = '0;
       csr_reg = '0;
       state_reg = '0;
+      state_reg.lpad_en_u = lpad_enable[0];
+      state_reg.lpad_en_s = lpad_enable[1];
+      state_reg.lpad_en_m = lpad_enable[2];
+
+      // Policy set by knob goes out on the CSR port before the start trap,
+      // so nothing is fetched under the reset policy.
+      if (init_policy_valid)
+        csr_queue.push_back('{valid: 1, write: 1, addr: CsrPolicy, wdata: init_policy});
+      if (init_taint_args_valid)
+        csr_queue.push_back('{valid: 1, write: 1, addr: CsrTaintArg, wdata: init_taint_args});
+      if (csr_queue.size() != 0) csr_reg = csr_queue[0];
+
       // transfers in the first cycle after reset
-      if (run_loaded && start_delay == 0) begin
+      if (run_loaded && start_delay == 0 && csr_queue.size() == 0) begin
         present_start();
         if (first_cycle) begin
           csr_queue.push_back('{valid: 1, write: 0, addr: CsrPolicy, wdata: 64'd0});

@@ -3,9 +3,13 @@
 -F ../../rtl/gz_ifu.f
 ../ref/gz_ref_decode_pkg.sv
 gz_tb_pkg.sv
+gz_tb_predict_pkg.sv
 ../ref/gz_ref_model_pkg.sv
 tb_gz_l2.sv
 tb_gz_walker.sv
 tb_gz_backend.sv
 tb_gz_ifu_checker.sv
+tb_gz_btb_probe.sv
+tb_gz_uopc_probe.sv
+tb_gz_ftq_probe.sv
 tb_gz_ifu.sv

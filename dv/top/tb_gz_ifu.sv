@@ -44,23 +44,38 @@ module tb_gz_ifu;
   always @(negedge clk) cycle++;
 
   // Reset is released just after a clock edge, as a synchronizer would, and
-  // asserted again at +reset_at in mid-traffic.
+  // asserted again at +reset_at in mid-traffic, or once the micro-op at
+  // +reset_pc has been accepted +reset_count times.
+  logic [63:0] reset_pc;
+  bit          reset_pc_valid;
+  int unsigned reset_pc_seen;
+
   initial begin
     int unsigned reset_at;
+    int unsigned reset_count;
     reset_at = knob("reset_at", 0);
+    reset_pc_valid = knob_address("reset_pc", reset_pc);
+    reset_count = knob("reset_count", 1);
 
     // a real falling edge after time 0, so random start state is reset
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
-    if (reset_at != 0) begin
-      wait (cycle >= reset_at);
+    if (reset_at != 0 || reset_pc_valid) begin
+      if (reset_at != 0) wait (cycle >= reset_at);
+      else wait (reset_pc_seen >= reset_count);
       @(posedge clk);
       #2 rst_n = 1'b0;
       repeat (4) @(posedge clk);
       #1 rst_n = 1'b1;
     end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && reset_pc_valid && uop_ready)
+      for (int lane = 0; lane < BundleLanes; lane++)
+        if (uop.valid[lane] && uop.uop[lane].pc == reset_pc) reset_pc_seen++;
   end
 
   // ===========================================================================
@@ -129,6 +144,39 @@ module tb_gz_ifu;
       .req_ready_o(walk_req_ready),
       .rsp_o      (walk_rsp)
   );
+
+  // ===========================================================================
+  // Design probes
+  // ===========================================================================
+
+  // A unit that is not built yet leaves its bind without a target, which the
+  // simulator only warns about, and the figures that need it then fail.
+  bind gz_btb tb_gz_btb_probe u_predict_probe (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .way_hit      (way_hit),
+      .foreign_match(foreign_match)
+  );
+
+  // The FTQ's own full_o port serves as the probe, so gz_nextpc needs no
+  // probe wire for it.
+  bind gz_ftq tb_gz_ftq_probe u_predict_probe (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .full  (full_o)
+  );
+
+  bind gz_uopc tb_gz_uopc_probe u_predict_probe (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .uopc_hit_block  (uopc_hit_block),
+      .uopc_write_valid(uopc_write_valid),
+      .uopc_write_addr (uopc_write_addr)
+  );
+
+  // ===========================================================================
+  // Checker
+  // ===========================================================================
 
   tb_gz_ifu_checker u_checker (
       .clk_i         (clk),

@@ -72,4 +72,28 @@ module tb_gz_ifu_checker
                    walk_req.valid && !walk_req_ready && !redirect |=> $stable(walk_req))
   else gz_tb_pkg::fail("walk request changed while not accepted and without a redirect");
 
+  // ===========================================================================
+  // Forbidden code
+  // ===========================================================================
+
+  // Code in +forbid is reached only through a secret-steered jump, so the
+  // unit must neither request its lines nor deliver micro-ops from it. The
+  // tests that use it run with physical addresses equal to virtual ones.
+  bit          forbid_valid;
+  logic [63:0] forbid_low;
+  logic [63:0] forbid_high;
+
+  initial forbid_valid = gz_tb_pkg::knob_range("forbid", forbid_low, forbid_high);
+
+  always @(posedge clk_i) begin
+    if (rst_ni && forbid_valid) begin
+      if (l2_req.valid && {8'd0, l2_req.line, 6'd0} + 64'd64 > forbid_low &&
+          {8'd0, l2_req.line, 6'd0} < forbid_high)
+        gz_tb_pkg::fail($sformatf("L2 request for line %h of the forbidden range", {l2_req.line, 6'd0}));
+      for (int lane = 0; lane < gz_pkg::BundleLanes; lane++)
+        if (uop.valid[lane] && uop.uop[lane].pc >= forbid_low && uop.uop[lane].pc < forbid_high)
+          gz_tb_pkg::fail($sformatf("micro-op at %h of the forbidden range", uop.uop[lane].pc));
+    end
+  end
+
 endmodule

@@ -43,6 +43,10 @@ module tb_gz_l2
   logic [1:0]  error_beats;
   int unsigned response_percent;
   bit          first_cycle;
+  logic [63:0] periodic_low;
+  logic [63:0] periodic_high;
+  int unsigned periodic_every;
+  int unsigned periodic_next;
 
   bit          first_edge;
   logic        ready_reg;
@@ -62,6 +66,8 @@ module tb_gz_l2
     error_beats      = 2'(knob("l2_err_beats", 0));
     response_percent = knob("l2_rsp", 80);
     first_cycle      = knob("first_cycle", 0) != 0;
+    void'(knob_range("snoop_lines", periodic_low, periodic_high));
+    periodic_every   = knob("snoop_every", 0);
     if (latency_min < 20) latency_min = 20;
     if (latency_max < latency_min) latency_max = latency_min;
   end
@@ -86,6 +92,7 @@ module tb_gz_l2
     entry.prefetch = req.prefetch;
     entry.ready_at = cycle + range(latency_min, latency_max);
     entry.next_beat = 0;
+    if (snoop_time.exists(req.line) && periodic_line(req.line)) cover_hit("periodic_snoop_refetch");
     snoop_time.delete(req.line);
     request_time[req.line] = cycle;
 
@@ -158,8 +165,27 @@ module tb_gz_l2
   // Snoops
   // ===========================================================================
 
+  function automatic bit periodic_line(input gz_pline_t line);
+    return periodic_every != 0 && {8'd0, line, 6'd0} >= {periodic_low[63:6], 6'd0} &&
+        {8'd0, line, 6'd0} < periodic_high;
+  endfunction
+
+  // Every line of +snoop_lines in turn, one each +snoop_every cycles, so a
+  // line can be evicted while a loop runs from it.
+  function automatic bit pick_periodic();
+    logic [63:0] lines;
+    if (periodic_every == 0 || cycle % periodic_every != 0) return 0;
+    lines = ((periodic_high - {periodic_low[63:6], 6'd0}) + 63) >> 6;
+    if (lines == 0) lines = 1;
+    snoop_reg = '{valid: 1, line: periodic_low[55:6] + 50'(periodic_next % lines)};
+    periodic_next++;
+    cover_hit("periodic_snoop");
+    return 1;
+  endfunction
+
   function automatic void pick_snoop();
     if (snoop_reg.valid) return;
+    if (pick_periodic()) return;
     if (snoop_queue.size() > 0) begin
       snoop_reg = '{valid: 1, line: snoop_queue.pop_front()};
       cover_hit("snoop_store");
@@ -199,6 +225,9 @@ module tb_gz_l2
         snoop_time[snoop_o.line] = cycle;
         for (int id = 0; id < Ids; id++)
           if (requests[id].busy && requests[id].line == snoop_o.line) cover_hit("snoop_pending_miss");
+        if (periodic_line(snoop_o.line) && gz_tb_predict_pkg::uopc_last_hit != 0 &&
+            gz_tb_predict_pkg::uopc_last_hit + 8 >= cycle)
+          cover_hit("snoop_while_streaming");
         cover_hit("snoop");
         snoop_reg = '0;
       end

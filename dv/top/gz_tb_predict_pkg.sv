@@ -1,0 +1,456 @@
+// =============================================================================
+// gz_tb_predict_pkg.sv: prediction and micro-op cache figures
+// =============================================================================
+
+package gz_tb_predict_pkg;
+
+  import gz_pkg::*;
+  import gz_tb_pkg::*;
+
+  // ===========================================================================
+  // Design probes
+  // ===========================================================================
+
+  // Set by the bound probe modules. A probe that is not bound leaves its
+  // counters at zero, and every figure or cover point that needs it fails.
+  bit              btb_probe_bound;
+  longint unsigned btb_way_hits;
+  longint unsigned btb_foreign_matches;
+  longint unsigned btb_foreign_hits;
+
+  bit              uopc_probe_bound;
+  longint unsigned uopc_hits;
+  longint unsigned uopc_writes;
+  longint unsigned uopc_last_hit;
+
+  bit              ftq_probe_bound;
+  longint unsigned ftq_full_cycles;
+
+  // ===========================================================================
+  // Micro-op cache writes from committed code only
+  // ===========================================================================
+
+  // A line is written only from micro-ops that commit, so the 32-byte region
+  // of every written address holds an instruction of the trace. An address
+  // on a line boundary may name the whole line, so the line is searched
+  // then. The trace holds virtual PCs, so tests that map code elsewhere turn
+  // the check off with +uopc_write_check=0.
+  bit          trace_regions[logic [58:0]];
+  bit          trace_loaded;
+  bit          write_check;
+
+  function automatic void load_trace_regions();
+    string prog;
+    string text;
+    string kind;
+    int file;
+    int priv;
+    logic [63:0] pc;
+    trace_loaded = 1;
+    write_check = knob("uopc_write_check", 1) != 0;
+    if (!write_check || !$value$plusargs("prog=%s", prog)) return;
+    file = $fopen({prog, "/trace.txt"}, "r");
+    if (file == 0) begin
+      fail("uopc write check: the trace cannot be read");
+      return;
+    end
+    while ($fgets(text, file) != 0)
+      if ($sscanf(text, "%s %d %h", kind, priv, pc) == 3 && kind == "I") trace_regions[pc[63:5]] = 1;
+    $fclose(file);
+  endfunction
+
+  function automatic void uopc_written(input logic [63:0] addr);
+    bit found;
+    if (!trace_loaded) load_trace_regions();
+    if (!write_check) return;
+    found = trace_regions.exists(addr[63:5]);
+    if (addr[5:0] == 6'd0) found = found || trace_regions.exists({addr[63:6], 1'b1});
+    if (!found) fail($sformatf("micro-op cache line written at %h, where no committed instruction lies", addr));
+    else cover_hit("uopc_write_checked");
+  endfunction
+
+  // ===========================================================================
+  // Branch outcomes of the correct path
+  // ===========================================================================
+
+  int unsigned cond_resolved;
+  int unsigned cond_mispredicted;
+  int unsigned ind_resolved;
+  int unsigned ind_mispredicted;
+  int unsigned ret_resolved;
+  int unsigned ret_mispredicted;
+  int unsigned ret_taken_right;
+
+  function automatic void branch_resolved(input bit correct, input gz_uop_t uop, input gz_cfi_e kind,
+                                          input bit mispredict);
+    if (!correct) return;
+    case (kind)
+      CfiCond: begin
+        cond_resolved++;
+        if (mispredict) cond_mispredicted++;
+      end
+      CfiInd, CfiIndCall: begin
+        ind_resolved++;
+        if (mispredict) ind_mispredicted++;
+      end
+      CfiRet: begin
+        ret_resolved++;
+        if (mispredict) ret_mispredicted++;
+        else if (uop.pred_taken) begin
+          ret_taken_right++;
+          cover_hit("ret_predicted");
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Returns with an empty return stack
+  // ===========================================================================
+
+  // A return in +ret_empty is reached with every return stack empty. Once
+  // the BTB knows it (pred_taken set), it must not be predicted to its real
+  // target, and fetch must stall behind it until it resolves, so no micro-op
+  // may be accepted between it and the next micro-op of the correct path. A
+  // return that the BTB does not know yet is fetched past, as any other
+  // instruction, and is only counted.
+  bit              ret_empty_loaded;
+  bit              ret_empty_valid;
+  logic [63:0]     ret_empty_low;
+  logic [63:0]     ret_empty_high;
+  bit              ret_empty_open;
+  gz_uop_t         ret_empty_uop;
+  longint unsigned ret_empty_id;
+
+  function automatic bit is_return(input gz_uop_t uop);
+    return uop.op == OpJalr && uop.rd.idx == 0 && uop.rs1.idx inside {5'd1, 5'd5};
+  endfunction
+
+  function automatic void check_empty_return(input gz_uop_t uop, input longint unsigned id);
+    if (!ret_empty_loaded) begin
+      ret_empty_loaded = 1;
+      ret_empty_valid = knob_range("ret_empty", ret_empty_low, ret_empty_high);
+    end
+    if (!ret_empty_valid) return;
+
+    if (ret_empty_open) begin
+      ret_empty_open = 0;
+      if (!ret_empty_uop.pred_taken) begin
+        cover_hit("ret_empty_cold");
+      end else begin
+        if (ret_empty_uop.pred_target == uop.pc)
+          fail($sformatf("return at %h predicted to %h with an empty return stack", ret_empty_uop.pc,
+                         uop.pc));
+        if (id != ret_empty_id + 1)
+          fail($sformatf("%0d wrong-path micro-ops accepted after the return at %h with an empty return stack",
+                         id - ret_empty_id - 1, ret_empty_uop.pc));
+        cover_hit("ret_empty_checked");
+      end
+    end
+
+    if (is_return(uop) && uop.pc >= ret_empty_low && uop.pc < ret_empty_high) begin
+      ret_empty_open = 1;
+      ret_empty_uop = uop;
+      ret_empty_id = id;
+    end
+  endfunction
+
+  // ===========================================================================
+  // No foreign BTB match after flushing switches
+  // ===========================================================================
+
+  // Between the correct-path micro-ops at the two symbols of +flushed_range
+  // every domain switch flushes the predictors, so the BTB holds entries of
+  // the current domain only and no lookup may match a foreign one.
+  bit              flushed_loaded;
+  bit              flushed_valid;
+  logic [63:0]     flushed_start;
+  logic [63:0]     flushed_end;
+  bit              flushed_open;
+  longint unsigned flushed_matches;
+
+  function automatic void check_flushed(input gz_uop_t uop);
+    if (!flushed_loaded) begin
+      flushed_loaded = 1;
+      flushed_valid = knob_range("flushed_range", flushed_start, flushed_end);
+    end
+    if (!flushed_valid) return;
+    if (uop.pc == flushed_start && !flushed_open) begin
+      flushed_open = 1;
+      flushed_matches = btb_foreign_matches;
+    end
+    if (uop.pc == flushed_end && flushed_open) begin
+      flushed_open = 0;
+      if (btb_foreign_matches != flushed_matches)
+        fail($sformatf("%0d BTB lookups matched another domain's entry after a flushing switch",
+                       btb_foreign_matches - flushed_matches));
+      else if (btb_probe_bound) cover_hit("flushed_no_foreign");
+    end
+  endfunction
+
+  // ===========================================================================
+  // Hot-loop kernels
+  // ===========================================================================
+
+  // A kernel is a loop whose head carries the symbol gz_khead_NAME and whose
+  // code ends at gz_ktail_NAME.
+  typedef struct {
+    string           name;
+    logic [63:0]     head;
+    logic [63:0]     tail;
+    bit              done;
+    real             ipc;
+    longint unsigned hits;
+    longint unsigned ftq_full;
+    int unsigned     iterations;
+  } kernel_t;
+
+  kernel_t         kernels[$];
+  bit              kernels_loaded;
+  int              active;
+  int unsigned     iteration;
+  int unsigned     warm;
+  longint unsigned window_first;
+  longint unsigned window_last;
+  longint unsigned window_uops;
+  longint unsigned window_hits;
+  longint unsigned window_full;
+  longint unsigned closed_last;
+  longint unsigned closed_uops;
+  longint unsigned closed_hits;
+  longint unsigned closed_full;
+  int unsigned     closed_iterations;
+
+  function automatic void load_kernels();
+    string tail_name;
+    if (kernels_loaded) return;
+    kernels_loaded = 1;
+    active = -1;
+    warm = knob("uopc_warm", 4);
+    load_symbols();
+    foreach (symbols[name]) begin
+      if (name.len() <= 9 || name.substr(0, 8) != "gz_khead_") continue;
+      tail_name = {"gz_ktail_", name.substr(9, name.len() - 1)};
+      if (!symbols.exists(tail_name)) begin
+        fail($sformatf("kernel %s has no %s", name, tail_name));
+        continue;
+      end
+      kernels.push_back('{name: name.substr(9, name.len() - 1), head: symbols[name],
+                          tail: symbols[tail_name], done: 0, ipc: 0.0, hits: 0, ftq_full: 0,
+                          iterations: 0});
+    end
+  endfunction
+
+  // The last iteration holds the exit mispredict, so the window closes at
+  // the end of the one before it.
+  function automatic void close_kernel();
+    if (active < 0) return;
+    if (closed_iterations >= 2 && closed_last > window_first) begin
+      kernels[active].done = 1;
+      kernels[active].ipc = real'(closed_uops) / real'(closed_last - window_first + 1);
+      kernels[active].hits = closed_hits;
+      kernels[active].ftq_full = closed_full;
+      kernels[active].iterations = closed_iterations;
+    end
+    active = -1;
+  endfunction
+
+  function automatic void kernel_uop(input gz_uop_t uop);
+    int found;
+
+    if (active >= 0 && (uop.pc < kernels[active].head || uop.pc >= kernels[active].tail))
+      close_kernel();
+
+    if (active >= 0 && uop.pc == kernels[active].head) begin
+      iteration++;
+      if (iteration == warm) begin
+        window_first = cycle;
+        window_uops = 0;
+        window_hits = uopc_hits;
+        window_full = ftq_full_cycles;
+      end
+      if (iteration > warm) begin
+        closed_last = window_last;
+        closed_uops = window_uops;
+        closed_hits = uopc_hits - window_hits;
+        closed_full = ftq_full_cycles - window_full;
+        closed_iterations = iteration - warm;
+      end
+    end
+
+    if (active < 0) begin
+      found = -1;
+      foreach (kernels[index]) if (kernels[index].head == uop.pc && !kernels[index].done) found = index;
+      if (found < 0) return;
+      active = found;
+      iteration = 0;
+      closed_iterations = 0;
+      closed_uops = 0;
+      window_uops = 0;
+    end
+
+    if (iteration >= warm) begin
+      window_uops++;
+      window_last = cycle;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Mispredict latency on a micro-op cache hit
+  // ===========================================================================
+
+  bit              restart_open;
+  longint unsigned restart_start;
+  int unsigned     restarts_seen;
+  int unsigned     restarts_uopc;
+  int unsigned     restart_latency_max;
+  int unsigned     restart_latency_min;
+
+  function automatic void restart_opened();
+    restart_open = 1;
+    restart_start = cycle;
+  endfunction
+
+  // ===========================================================================
+  // Hooks from the back end
+  // ===========================================================================
+
+  // every micro-op of the correct path, fences excluded, at acceptance
+  function automatic void uop_accepted(input gz_uop_t uop, input longint unsigned id);
+    check_empty_return(uop, id);
+    check_flushed(uop);
+    load_kernels();
+    kernel_uop(uop);
+    if (restart_open) begin
+      int unsigned latency;
+      restart_open = 0;
+      restarts_seen++;
+      latency = int'(cycle - restart_start);
+      if (uopc_last_hit > restart_start) begin
+        restarts_uopc++;
+        if (restarts_uopc > knob("latency_skip", 8)) begin
+          if (latency > restart_latency_max) restart_latency_max = latency;
+          if (restart_latency_min == 0 || latency < restart_latency_min) restart_latency_min = latency;
+        end
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Report
+  // ===========================================================================
+
+  function automatic void report_branches();
+    $display("FIGURE cond_mispredict_rate %0.4f", rate(cond_mispredicted, cond_resolved));
+    $display("FIGURE ind_mispredict_rate %0.4f", rate(ind_mispredicted, ind_resolved));
+    $display("FIGURE ret_mispredict_rate %0.4f", rate(ret_mispredicted, ret_resolved));
+    $display("branches: %0d conditional (%0d mispredicted), %0d indirect (%0d), %0d returns (%0d)",
+             cond_resolved, cond_mispredicted, ind_resolved, ind_mispredicted, ret_resolved,
+             ret_mispredicted);
+    if (cond_resolved + ind_resolved + ret_resolved == 0)
+      fail("branch_accuracy: no branch resolved on the correct path");
+  endfunction
+
+  // +ret_predicted_min sets how many returns must be predicted taken to
+  // their real target, for programs whose call depth the return stack holds
+  function automatic void report_returns();
+    int unsigned minimum;
+    minimum = knob("ret_predicted_min", 0);
+    $display("FIGURE ret_predicted %0d", ret_taken_right);
+    if (ret_taken_right < minimum)
+      fail($sformatf("%0d returns predicted, fewer than %0d", ret_taken_right, minimum));
+  endfunction
+
+  function automatic real rate(input int unsigned part, input int unsigned whole);
+    if (whole == 0) return 0.0;
+    return real'(part) / real'(whole);
+  endfunction
+
+  // Kernel figures. A target of zero prints the figures without a limit.
+  function automatic void report_kernels(input int unsigned target);
+    real lowest;
+    int measured;
+
+    close_kernel();
+    lowest = 1.0e9;
+    measured = 0;
+    if (kernels.size() == 0) fail("uopc_ipc: the program has no gz_khead_ kernel");
+    foreach (kernels[index]) begin
+      if (!kernels[index].done) begin
+        fail($sformatf("uopc_ipc: kernel %s ran fewer than 2 steady passes", kernels[index].name));
+        continue;
+      end
+      measured++;
+      $display("kernel %s: %0d steady passes, %0d micro-op cache hits", kernels[index].name,
+               kernels[index].iterations, kernels[index].hits);
+      $display("FIGURE uopc_ipc_%s %0.2f", kernels[index].name, kernels[index].ipc);
+      if (kernels[index].hits == 0)
+        fail($sformatf("uopc_ipc: kernel %s saw no micro-op cache hit in its steady iterations",
+                       kernels[index].name));
+      if (kernels[index].ipc < lowest) lowest = kernels[index].ipc;
+    end
+    if (measured == 0) return;
+    $display("FIGURE uopc_ipc_min %0.2f", lowest);
+    if (target != 0 && lowest * 100.0 < real'(target))
+      fail($sformatf("uopc_ipc_min %0.2f misses the target %0.2f", lowest, real'(target) / 100.0));
+    cover_hit("uopc_kernels_measured");
+  endfunction
+
+  function automatic void report_restarts();
+    int unsigned limit;
+    limit = knob("latency_target", 8);
+    $display("restarts: %0d correct-path mispredicts, %0d refetched after a micro-op cache hit",
+             restarts_seen, restarts_uopc);
+    if (restarts_uopc <= knob("latency_skip", 8)) begin
+      $display("FIGURE mispredict_latency_uopc unavailable");
+      fail("mispredict_latency_uopc: too few restarts served by the micro-op cache");
+      return;
+    end
+    $display("restarts after a micro-op cache hit: latency %0d to %0d", restart_latency_min,
+             restart_latency_max);
+    $display("FIGURE mispredict_latency_uopc %0d", restart_latency_max);
+    if (restart_latency_max > limit)
+      fail($sformatf("mispredict_latency_uopc %0d misses the limit %0d", restart_latency_max, limit));
+  endfunction
+
+  // the whole run, and the steady passes of the kernels alone
+  function automatic void report_ftq_full();
+    longint unsigned steady;
+    if (!ftq_probe_bound) begin
+      $display("FIGURE ftq_full_stall_cycles unavailable");
+      fail("ftq_full_stall: no probe of the full FTQ is bound");
+      return;
+    end
+    close_kernel();
+    steady = 0;
+    foreach (kernels[index]) steady += kernels[index].ftq_full;
+    $display("FIGURE ftq_full_stall_cycles %0d", ftq_full_cycles);
+    $display("FIGURE ftq_full_stall_cycles_steady %0d", steady);
+  endfunction
+
+  // called by the back end before its own report
+  function automatic void report(input string figure);
+    if (btb_probe_bound)
+      $display("probe: %0d BTB way hits, %0d foreign matches, %0d foreign hits", btb_way_hits,
+               btb_foreign_matches, btb_foreign_hits);
+    if (uopc_probe_bound)
+      $display("probe: %0d micro-op cache block hits, %0d line writes", uopc_hits, uopc_writes);
+    if (btb_foreign_matches != 0) cover_hit("btb_foreign_match");
+    if (btb_way_hits != 0) cover_hit("btb_hit");
+    if (uopc_hits != 0) cover_hit("uopc_hit_block");
+    if (uopc_writes != 0) cover_hit("uopc_write");
+
+    case (figure)
+      "branch_accuracy":  report_branches();
+      "ret_predicted":    report_returns();
+      "uopc_ipc":         report_kernels(knob("ipc_target", 720));
+      "uopc_ipc_figures": report_kernels(0);
+      "uopc_latency":     report_restarts();
+      "ftq_full_stall":   report_ftq_full();
+      "foreign_match":    $display("FIGURE btb_foreign_matches %0d", btb_foreign_matches);
+      default: ;
+    endcase
+  endfunction
+
+endpackage

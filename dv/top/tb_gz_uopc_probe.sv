@@ -1,0 +1,37 @@
+// =============================================================================
+// tb_gz_uopc_probe.sv: micro-op cache hit and write probe
+// =============================================================================
+
+module tb_gz_uopc_probe (
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic [63:0] uopc_hit_block,
+    input logic [63:0] uopc_write_valid,
+    input logic [63:0] uopc_write_addr
+);
+
+  import gz_tb_pkg::*;
+  import gz_tb_predict_pkg::*;
+
+  bit verbose;
+
+  initial begin
+    uopc_probe_bound = 1;
+    verbose = knob("verbose", 0) != 0;
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (uopc_hit_block != '0) begin
+        uopc_hits++;
+        uopc_last_hit = cycle;
+      end
+      if (uopc_write_valid != '0) begin
+        uopc_writes++;
+        uopc_written(uopc_write_addr);
+        if (verbose) $display("cycle %0d: micro-op cache write at %h", cycle, uopc_write_addr);
+      end
+    end
+  end
+
+endmodule
