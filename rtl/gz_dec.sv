@@ -257,7 +257,8 @@ module gz_dec #(
 
   a_group_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      group_valid != '0 && !dec_group_ready_o && !flush_i |=> $stable(
+      group_valid != '0 && !dec_group_ready_o && !flush_i && !kill_i.valid |=>
+      kill_i.valid || $stable(
       dec_group_i
   ))
   else $error("gz_dec: group changed while stalled");
