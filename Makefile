@@ -306,3 +306,69 @@ pnr-%: FORCE
 	if [ $$rc -eq 124 ]; then echo "pnr $*: stopped after $(PNR_TIMEOUT) s" >&2; exit 1; fi && \
 	if [ $$rc -ne 0 ]; then echo "pnr $*: flow failed (exit $$rc)" >&2; tail -20 flow.log >&2; exit 1; fi && \
 	echo "pnr $*: flow finished, reports in $(SYNTH_DIR)/$*/pnr/reports"
+
+# ==============================================================================
+# Coverage
+# ==============================================================================
+
+# The simulator counts no line or branch coverage, so the benches of
+# dv/coverage/benches.list are also built with Verilator. They are built from
+# one copy of rtl/ and dv/, taken at the start, so that every bench and the
+# listing of missed lines see the same version of the sources. The tests of
+# dv/coverage/tests.list run on these builds with their registered seeds and
+# plusargs, in build/coverage/test/NAME and under the usual pass rule. The
+# data of the passing tests is merged and reported per unit. The target fails
+# below COV_MIN percent of line points or of branch arms, and on a listed
+# test that fails and is not a known issue. Outside CI.
+VERILATOR_COVERAGE ?= verilator_coverage
+
+COV_DIR     := $(BUILD)/coverage
+COV_SRC     := $(COV_DIR)/src
+COV_BENCHES := $(shell sed -e 's/#.*//' dv/coverage/benches.list 2>/dev/null)
+COV_TESTS   := $(shell sed -e 's/#.*//' dv/coverage/tests.list 2>/dev/null)
+COV_SIMS    := $(foreach list,$(COV_BENCHES),$(COV_DIR)/bench/$(basename $(notdir $(list)))/sim)
+COV_MIN     := 90
+COV_TIMEOUT ?= $(TEST_TIMEOUT)
+COV_VFLAGS  := --binary --timing --assert --coverage-line --coverage-user -j 2 \
+               -Wno-fatal -Wno-lint -Wno-style -Wno-ENUMVALUE
+
+# Stands in for the simulator command of every test in the runs below, so a
+# test runs the build of its file list with the same seed and plusargs.
+COV_SIM := $(ROOT)/$(COV_DIR)/bench/$$(basename $$(notdir $$(1)))/sim \
+           +verilator+seed+$$(3) +verilator+coverage+file+coverage.dat $$(4)
+
+.PHONY: coverage coverage-tests
+
+coverage:
+	@[ -n "$(strip $(COV_BENCHES))" ] && [ -n "$(strip $(COV_TESTS))" ] || \
+	  { echo "coverage: no bench or no test listed in dv/coverage" >&2; exit 1; }
+	@mkdir -p $(COV_SRC) && rsync -a --delete rtl dv $(COV_SRC)/
+	@$(MAKE) --no-print-directory $(COV_SIMS)
+	@status=0; \
+	$(MAKE) --no-print-directory TEST_DIR=$(COV_DIR)/test TEST_TIMEOUT=$(COV_TIMEOUT) \
+	  'gz_sim_cmd=$(COV_SIM)' coverage-tests || status=1; \
+	data=""; \
+	for name in $(COV_TESTS); do \
+	  [ "$$(cat $(COV_DIR)/test/$$name/result 2>/dev/null)" = pass ] || continue; \
+	  if [ -f $(COV_DIR)/test/$$name/coverage.dat ]; then data="$$data $(COV_DIR)/test/$$name/coverage.dat"; \
+	  else echo "coverage: $$name passed without coverage data" >&2; status=1; fi; \
+	done; \
+	[ -n "$$data" ] || { echo "coverage: no passing test" >&2; exit 1; }; \
+	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $$data > /dev/null; \
+	rm -rf $(COV_DIR)/annotated; \
+	$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat > /dev/null; \
+	python3 dv/coverage/coverage_report.py --root $(COV_SRC) --exclusions dv/coverage/exclusions.txt \
+	  --minimum $(COV_MIN) --uncovered $(COV_DIR)/uncovered.txt $(COV_DIR)/merged.dat || status=1; \
+	exit $$status
+
+coverage-tests: $(addprefix $(TEST_DIR)/,$(addsuffix /result,$(COV_TESTS)))
+	@$(call gz_summary,$(COV_TESTS))
+
+$(COV_DIR)/bench/%/sim: FORCE
+	@list="$(filter %/$*.f,$(COV_BENCHES))"; \
+	[ -n "$$list" ] || { echo "coverage: no bench $* in dv/coverage/benches.list" >&2; exit 1; }; \
+	$(call gz_list_top,$(COV_SRC)/$$list); \
+	mkdir -p $(@D); \
+	echo "coverage: building $$list"; \
+	$(VERILATOR) $(COV_VFLAGS) --top-module $$top -F $(COV_SRC)/$$list --Mdir $(@D) -o sim > $(@D).log 2>&1 || \
+	  { echo "coverage: build of $$list failed, log in $(@D).log" >&2; exit 1; }
