@@ -2,9 +2,12 @@
 // gz_btb.sv: main BTB and indirect predictor
 // =============================================================================
 
-// A training write and a lookup that meet on a bank's single port are
-// resolved in favour of the write, and the lookup answers no hit for that
-// bank. A flush clears the valid flops on the next edge and also drops a
+// A training access and a lookup that meet on a bank's single port are
+// resolved in favour of training, and the lookup answers no hit for that
+// bank. A lookup of the set that the training read is reading shares that
+// read instead, because a loop's closing branch is often trained in the
+// cycle its own line is looked up again, and the clash would then repeat on
+// every iteration. A flush clears the valid flops on the next edge and also drops a
 // training transfer that is still in flight, which leaves the same state as
 // the write followed by the flush.
 module gz_btb #(
@@ -142,7 +145,8 @@ module gz_btb #(
   assign accept        = train_i.valid && train_ready_o;
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
-    assign lookup_read[b] = req_i.valid && !read_busy_q[b] && !write_busy_q[b];
+    assign lookup_read[b] = req_i.valid && !write_busy_q[b] &&
+        (!read_busy_q[b] || req_i.pc[SetLsb+:SetW] == t0_set_q);
 
     // The selects are kept in one register per way so that no net of the
     // address mux drives more than one way's macros.

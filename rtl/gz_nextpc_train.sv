@@ -181,11 +181,36 @@ module gz_nextpc_train
 
   // Each conditional slot trains with the outcome recorded at its offset. A
   // slot with no record was not reached or its record was dropped.
+  //
+  // A taken conditional that the BTB is about to learn also trains the slot
+  // it will take in the block, the count of older conditional slots. TAGE
+  // then answers taken on the first lookup that finds the new BTB entry,
+  // instead of one mispredict later.
+  logic                 new_cond;
+  logic [CondSlots-1:0] new_slot;
+
+  always_comb begin
+    new_cond = src_i == EndResolved && btb_need && btb_kind == CfiCond;
+    new_slot = '0;
+    if (new_cond) begin
+      if (!(pred_i.cond[0].valid && pred_i.cond[0].offset < block_i.end_offset)) begin
+        new_slot[0] = 1'b1;
+      end else if (!(pred_i.cond[1].valid && pred_i.cond[1].offset < block_i.end_offset)) begin
+        new_slot[1] = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     tage_train_o      = '0;
     tage_train_o.pc   = block_i.start_pc;
     tage_train_o.meta = pred_i.tage;
     for (int index = 0; index < CondSlots; index++) begin
+      if (new_slot[index]) begin
+        tage_train_o.slot_valid[index]      = 1'b1;
+        tage_train_o.slot_taken[index]      = 1'b1;
+        tage_train_o.slot_mispredict[index] = 1'b1;
+      end
       for (int record = 0; record < Records; record++) begin
         if (pred_i.cond[index].valid && record_used_i[record] &&
             records_i[record].kind == CfiCond &&

@@ -33,7 +33,8 @@ module gz_tage #(
     // commit-time training
     input train_t train_i,
 
-    // low during the table sweep after reset
+    // kept for the interface, and high out of reset because unswept rows
+    // answer as cleared ones
     output logic ready_o
 );
 
@@ -146,20 +147,45 @@ module gz_tage #(
   // Sweep after reset
   // ===========================================================================
 
+  // The sweep clears one row a cycle and pauses in a cycle that trains,
+  // which owns the write ports then. A lookup reads a row only once the sweep
+  // has passed it, and an unswept row answers as if it were cleared, so
+  // prediction and training work from the first cycle after reset. The
+  // tagged tables are cleared in the first 1,024 rows only, because a
+  // second pass would wipe what training wrote during the first.
   logic       sweep_q;
   bim_index_t sweep_row_q;
+  logic       sweep_step;
+  logic       sweep_tables;
+  logic       train_accept;
+
+  assign sweep_step   = sweep_q && !train_accept;
+  assign sweep_tables = sweep_step && !sweep_row_q[BimIndexW-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sweep_q     <= 1'b1;
       sweep_row_q <= '0;
-    end else if (sweep_q) begin
-      sweep_row_q <= sweep_row_q + 1'b1;
-      if (sweep_row_q == '1) sweep_q <= 1'b0;
+    end else begin
+      if (sweep_step) begin
+        sweep_row_q <= sweep_row_q + 1'b1;
+        if (sweep_row_q == '1) sweep_q <= 1'b0;
+      end
     end
   end
 
-  assign ready_o = !sweep_q;
+  assign ready_o = 1'b1;
+
+  // rows the sweep has already cleared
+  function automatic logic bim_swept(input bim_index_t row, input logic active,
+                                     input bim_index_t done);
+    return !active || row < done;
+  endfunction
+
+  function automatic logic table_swept(input index_t row, input logic active,
+                                       input bim_index_t done);
+    return !active || done[BimIndexW-1] || row < done[IndexW-1:0];
+  endfunction
 
   // ===========================================================================
   // P0: index and tag
@@ -243,7 +269,10 @@ module gz_tage #(
   // ===========================================================================
 
   logic                    p1_valid_q;
-  logic                    p1_ready_q;
+  logic                    p1_sweep_q;
+  bim_index_t              p1_sweep_row_q;
+  logic       [Tables-1:0] p1_swept;
+  logic                    p1_bim_swept;
   tag_t       [Tables-1:0] p1_tag_q;
   bim_index_t              p1_bim_index_q;
   logic       [Tables-1:0] p1_hit;
@@ -252,10 +281,8 @@ module gz_tage #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p1_valid_q <= 1'b0;
-      p1_ready_q <= 1'b0;
     end else begin
       p1_valid_q <= req_i.valid;
-      p1_ready_q <= ready_o;
     end
   end
 
@@ -264,12 +291,23 @@ module gz_tage #(
       p1_index_q     <= lookup_index;
       p1_tag_q       <= lookup_tag;
       p1_bim_index_q <= lookup_bim_index;
+      p1_sweep_q     <= sweep_q;
+      p1_sweep_row_q <= sweep_row_q;
+    end
+  end
+
+  // The sweep row is taken with the address, because the row being cleared
+  // in the read cycle returns its old contents.
+  always_comb begin
+    p1_bim_swept = bim_swept(p1_bim_index_q, p1_sweep_q, p1_sweep_row_q);
+    for (int unsigned t = 0; t < Tables; t++) begin
+      p1_swept[t] = table_swept(p1_index_q[t], p1_sweep_q, p1_sweep_row_q);
     end
   end
 
   for (genvar t = 0; t < Tables; t++) begin : g_compare
     assign p1_entry[t] = entry_t'(table_rdata[t]);
-    assign p1_hit[t]   = p1_entry[t].valid && (p1_entry[t].tag == p1_tag_q[t]);
+    assign p1_hit[t]   = p1_swept[t] && p1_entry[t].valid && (p1_entry[t].tag == p1_tag_q[t]);
   end
 
   // ===========================================================================
@@ -277,7 +315,6 @@ module gz_tage #(
   // ===========================================================================
 
   logic                       p2_valid_q;
-  logic                       p2_ready_q;
   logic       [   Tables-1:0] p2_hit_q;
   entry_t     [   Tables-1:0] p2_entry_q;
   useful_t    [   Tables-1:0] p2_useful_q;
@@ -285,14 +322,13 @@ module gz_tage #(
   tag_t       [   Tables-1:0] p2_tag_q;
   bim_index_t                 p2_bim_index_q;
   logic       [BimEntryW-1:0] p2_bim_q;
+  logic                       p2_bim_swept_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p2_valid_q <= 1'b0;
-      p2_ready_q <= 1'b0;
     end else begin
       p2_valid_q <= p1_valid_q;
-      p2_ready_q <= p1_valid_q && p1_ready_q && ready_o;
     end
   end
 
@@ -305,6 +341,7 @@ module gz_tage #(
       p2_tag_q       <= p1_tag_q;
       p2_bim_index_q <= p1_bim_index_q;
       p2_bim_q       <= bim_rdata;
+      p2_bim_swept_q <= p1_bim_swept;
     end
   end
 
@@ -316,7 +353,7 @@ module gz_tage #(
   logic      [CondSlots-1:0] p2_taken;
   meta_t                     p2_meta;
 
-  assign p2_bim_ctr = p2_bim_q;
+  assign p2_bim_ctr = p2_bim_swept_q ? p2_bim_q : {Slots{BimWeakNotTaken}};
 
   always_comb begin
     provider     = '0;
@@ -338,7 +375,7 @@ module gz_tage #(
 
   always_comb begin
     p2_meta              = '0;
-    p2_meta.valid        = p2_ready_q;
+    p2_meta.valid        = p2_valid_q;
     p2_meta.provider     = provider;
     p2_meta.alt          = alt;
     p2_meta.provider_ctr = provider_ctr;
@@ -355,8 +392,8 @@ module gz_tage #(
     rsp_o.hist = hist;
     if (p2_valid_q) begin
       rsp_o.valid = 1'b1;
-      rsp_o.taken = p2_ready_q ? p2_taken : '0;
-      rsp_o.meta  = p2_ready_q ? TageMetaW'(p2_meta) : '0;
+      rsp_o.taken = p2_taken;
+      rsp_o.meta  = TageMetaW'(p2_meta);
     end
   end
 
@@ -372,7 +409,6 @@ module gz_tage #(
   train_t                    train_q;
   // verilator lint_on UNUSEDSIGNAL
   meta_t                     train_meta;
-  logic                      train_accept;
   logic      [CondSlots-1:0] slot_valid;
   logic      [CondSlots-1:0] slot_taken;
   logic      [CondSlots-1:0] provider_pred;
@@ -389,7 +425,7 @@ module gz_tage #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) train_valid_q <= 1'b0;
-    else train_valid_q <= train_i.valid && ready_o;
+    else train_valid_q <= train_i.valid;
   end
 
   always_ff @(posedge clk_i) begin
@@ -485,9 +521,9 @@ module gz_tage #(
       end
     end
 
-    assign table_we[t]    = sweep_q || is_provider || is_alt || is_alloc;
-    assign table_waddr[t] = sweep_q ? index_t'(sweep_row_q) : train_meta.index[t];
-    assign table_wdata[t] = sweep_q ? entry_t'('0) : (is_alloc ? fresh : kept);
+    assign table_we[t]    = sweep_tables || is_provider || is_alt || is_alloc;
+    assign table_waddr[t] = sweep_step ? index_t'(sweep_row_q) : train_meta.index[t];
+    assign table_wdata[t] = sweep_step ? entry_t'('0) : (is_alloc ? fresh : kept);
 
     always_comb begin
       useful_we[t]    = 1'b0;
@@ -518,12 +554,12 @@ module gz_tage #(
         bim_wdata[slot*BimCtrW+:BimCtrW] = bim_update(train_meta.bim_ctr[slot], slot_taken[slot]);
       end
     end
-    if (sweep_q) bim_wdata = {Slots{BimWeakNotTaken}};
+    if (sweep_step) bim_wdata = {Slots{BimWeakNotTaken}};
   end
 
-  assign bim_we = sweep_q || (train_accept && (train_meta.provider == '0 ||
-                                              (train_meta.alt == '0 && (|alt_update))));
-  assign bim_waddr = sweep_q ? sweep_row_q : train_meta.bim_index;
+  assign bim_we = sweep_step || (train_accept && (train_meta.provider == '0 ||
+                                                 (train_meta.alt == '0 && (|alt_update))));
+  assign bim_waddr = sweep_step ? sweep_row_q : train_meta.bim_index;
 
   // ===========================================================================
   // Usefulness reset
@@ -550,7 +586,6 @@ module gz_tage #(
   always_comb begin
     useful_clear = '0;
     if (tick_wrap) useful_clear = clear_high_q ? useful_t'(2) : useful_t'(1);
-    if (sweep_q) useful_clear = '1;
   end
 
   // ===========================================================================
@@ -558,9 +593,9 @@ module gz_tage #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_no_training_in_sweep :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_q |-> !train_accept)
-  else $error("gz_tage: training accepted during the sweep");
+  a_sweep_owns_idle_ports :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_step |-> !train_accept)
+  else $error("gz_tage: sweep and training write in one cycle");
 
   a_provider_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -568,10 +603,10 @@ module gz_tage #(
                        (train_meta.provider == '0 || train_meta.alt < train_meta.provider))
   else $error("gz_tage: training meta names no table");
 
-  a_sweep_answers_not_taken :
+  a_sweep_ends :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsp_o.valid && !p2_ready_q |-> rsp_o.taken == '0 && !p2_meta.valid)
-  else $error("gz_tage: answer with taken or valid meta before the sweep ended");
+      sweep_q && sweep_row_q == '1 && sweep_step |=> !sweep_q)
+  else $error("gz_tage: sweep did not end after its last row");
 
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

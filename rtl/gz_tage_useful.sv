@@ -55,7 +55,8 @@ module gz_tage_useful #(
     if (!rst_ni) begin
       write_row_q <= '0;
       write_col_q <= '0;
-      clear_q     <= '0;
+      // every counter is cleared on the first edge out of reset
+      clear_q     <= '1;
     end else begin
       write_row_q <= '0;
       write_col_q <= '0;

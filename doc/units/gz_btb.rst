@@ -150,7 +150,7 @@ transfer accepted in cycle a the cycles are those of the following table.
    * - Lookup issued in
      - Answer for the bank of the branch
    * - a + 1
-     - no hit (T0 read)
+     - no hit (T0 read), unless the lookup is of the set being read
    * - a + 2
      - the state before the transfer, or after it for a removal
    * - a + 3
@@ -158,8 +158,14 @@ transfer accepted in cycle a the cycles are those of the following table.
    * - a + 4 and later
      - the state after the transfer
 
-The cost is that each trained branch takes two lookups of one bank, and each
-removal one. The other choice, a lookup that wins and a write that waits,
+A lookup in cycle a + 1 of the set that the T0 read is reading shares that
+read and answers normally, because both need the same row. Without this, a
+loop's closing branch whose training was accepted one cycle before the next
+lookup of its own line kept losing that lookup, was mispredicted again and
+trained again, on every iteration.
+
+The cost is that each trained branch takes at most two lookups of one bank,
+and each removal at most one. The other choice, a lookup that wins and a write that waits,
 would need a queue and could hold training off while prediction runs every
 cycle.
 
@@ -264,8 +270,8 @@ derived. The lines are chosen so that a tag is exact, and several lines share
 each set. In the exact runs no set holds more than four branches and the
 answer must equal the map. With ``+overflow`` a set can hold six, and for a
 set that has overflowed since the last flush every hit must still be in the
-map and unique. The port collisions of section 5 and the flush rule of
-section 6 are applied to the expected answers. The indirect runs keep a
+map and unique. The port collisions of section 5, including the shared T0
+read, and the flush rule of section 6 are applied to the expected answers. The indirect runs keep a
 reference table built from the rules of section 7 and check ``ind_hit`` and
 ``ind_target`` on every answer. Every run starts a lookup and a transfer in
 the first cycle after reset.

@@ -97,7 +97,7 @@ The ports are listed in the following table. All types are those of
    * - ``ready_o``
      - out
      - logic
-     - low during the sweep after reset
+     - always high, kept for the interface (section 6)
 
 3 Histories
 ===========
@@ -176,7 +176,7 @@ table. Bits above 117 are zero.
      - Meaning
    * - 117
      - ``valid``
-     - the lookup was made after the sweep
+     - set on every answered lookup
    * - 116:114
      - ``provider``
      - provider table (0 bimodal, 1 to 4 T1 to T4)
@@ -233,19 +233,30 @@ Every 256th allocation failure clears one bit of every usefulness counter,
 the upper bit and the lower bit in turn, starting with the upper bit. The
 counter and the turn start from 0 and the upper bit at reset.
 
-A transfer whose meta is not valid, or that arrives during the sweep, is
-dropped. Two trainings of one entry in flight together keep only the later
+A transfer whose meta is not valid is dropped. Two trainings of one entry in flight together keep only the later
 update, because each rewrites the entry from its own meta.
 
 6 Sweep
 =======
 
-After reset the write ports walk every row of every table, writing invalid
-tagged entries and bimodal counters of 1, and every usefulness counter is
-cleared. The sweep takes 2,048 cycles, and ``ready_o`` rises in the
-2,049th cycle after the reset is released. During the sweep a lookup is
-answered with both directions not taken and a meta of zero, and training is
-dropped. The histories work during the sweep.
+After reset the write ports walk the rows in order, one row a cycle,
+writing bimodal counters of 1 to rows 0 to 2,047 and invalid tagged entries
+to rows 0 to 1,023. The tagged tables are not written in the second half,
+because that would erase entries trained in the first half. Every usefulness
+counter is cleared on the first clock edge after reset.
+
+Prediction and training work from the first cycle after reset. A lookup is
+compared with the sweep row of its P0 cycle. A bimodal row at or above that
+row answers counters of 1, and a tagged row at or above it answers no hit.
+The meta holds these values, and training then works as in section 5. A
+training write that lands on an unswept row is erased when the sweep reaches
+it.
+
+The sweep shares the write ports with training. In a cycle in which a
+training transfer is accepted the sweep holds its row and training writes.
+The sweep therefore takes 2,048 cycles plus one cycle for each training
+accepted during it. ``ready_o`` is high in every cycle and only remains as a
+port for the units that still read it. The histories work during the sweep.
 
 7 Verification
 ==============
@@ -271,8 +282,14 @@ fails often, and the test must see at least two usefulness resets.
 The learning and noise tests also keep a model of the tables written from
 sections 4 and 5, with its own hashes, provider choice and training rules,
 fed with its own record of each lookup. Every direction answered after the
-sweep must equal the model's. Every run checks the sweep length and the sweep answers, with a
-lookup and a training transfer in every cycle from the first one after reset.
+reset must equal the model's, including those made during the sweep,
+because the model walks its own sweep row and holds it in each cycle after a
+training transfer. Lookups and trainings start in the first cycle after
+reset. In the loop test, every taken iteration of the loop branch issued
+from cycle 256 to cycle 2,047 after the first reset is scored, and at least
+90 % must be predicted taken. A unit that predicted not taken during the
+sweep fails this check. Every learning run must also see the sweep pause
+for training at least once.
 
 The tests are listed in the following table.
 
@@ -287,7 +304,7 @@ The tests are listed in the following table.
    * - ``tage_hist_reset_2``
      - the same with resets in traffic
    * - ``tage_loop_3``
-     - loop learning check
+     - loop learning check, also during the sweep
    * - ``tage_corr_4``
      - correlated learning check
    * - ``tage_corr_reset_5``

@@ -115,9 +115,10 @@ module tb_gz_btb;
   longint       cycle;
   // recent acceptances, for the lookups that lose their port to training
   typedef struct {
-    longint cycle;
-    bit     write;
-    bit     bank;
+    longint    cycle;
+    bit        write;
+    bit        bank;
+    gz_vaddr_t pc;
   } accept_t;
   accept_t      accepts    [$];
   int unsigned  errors;
@@ -459,7 +460,7 @@ module tb_gz_btb;
     // BTB reference: accept, flush, visible training, then the lookup
     if (accepted) begin
       events.push_back('{visible: cycle + (train.remove ? 2 : 4), train: train});
-      accepts.push_back('{cycle: cycle, write: !train.remove, bank: train.pc[5]});
+      accepts.push_back('{cycle: cycle, write: !train.remove, bank: train.pc[5], pc: train.pc});
       if (accepts.size() > 4) void'(accepts.pop_front());
       train_pending     = 1'b0;
       trains_done++;
@@ -496,7 +497,11 @@ module tb_gz_btb;
       item.ind_occupied = 1'b0;
       item.ind_conf     = '0;
       foreach (accepts[index]) begin
-        if (accepts[index].cycle == cycle - 1) item.lost[accepts[index].bank] = 1'b1;
+        // a training read of the lookup's own set serves both
+        if (accepts[index].cycle == cycle - 1 &&
+            accepts[index].pc[14:6] != req.pc[14:6]) begin
+          item.lost[accepts[index].bank] = 1'b1;
+        end
         if (accepts[index].write && accepts[index].cycle == cycle - 3) begin
           item.lost[accepts[index].bank] = 1'b1;
         end

@@ -10,9 +10,13 @@ module tb_gz_tage;
   // Settings
   // ===========================================================================
 
-  localparam int unsigned SweepCycles = 2048;
+  localparam int unsigned SweepRows = 2048;
+  // position of the valid flag in the meta blob, the top of its packed record
+  localparam int unsigned MetaValidBit = 117;
   localparam int unsigned TrainDelay = 8;
   localparam real MinAccuracy = 0.90;
+  // the loop branch is scored from this cycle of the first sweep on
+  localparam int unsigned SweepWarmCycles = 256;
 
   string       test_name;
   int unsigned cycles;
@@ -123,6 +127,10 @@ module tb_gz_tage;
   int unsigned m_tick;
   bit          m_clear_high;
   int unsigned m_useful_resets;
+  int unsigned m_sweep_row;
+  bit          m_sweeping;
+  bit          m_train_last;
+  int unsigned m_sweep_stalls;
   int unsigned m_allocs;
   int unsigned m_alloc_fails;
   int unsigned compared;
@@ -135,6 +143,34 @@ module tb_gz_tage;
     foreach (m_bim[e]) m_bim[e] = '{2'd1, 2'd1};
     m_tick       = 0;
     m_clear_high = 1'b1;
+    m_sweep_row  = 0;
+    m_sweeping   = 1'b1;
+    m_train_last = 1'b0;
+  endfunction
+
+  // One clock edge of the sweep. A training taken in the previous cycle owns
+  // the write ports at this edge, so the sweep waits. The tagged tables are
+  // cleared on the first 1,024 rows only.
+  function automatic void model_sweep_edge(input bit train_now);
+    if (m_sweeping) begin
+      if (m_train_last) begin
+        m_sweep_stalls++;
+      end else begin
+        if (m_sweep_row < TableEntries) begin
+          for (int t = 0; t < Tables; t++) m_valid[t][m_sweep_row] = 1'b0;
+        end
+        m_bim[m_sweep_row] = '{2'd1, 2'd1};
+        m_sweep_row++;
+        if (m_sweep_row == SweepRows) m_sweeping = 1'b0;
+      end
+    end
+    m_train_last = train_now;
+  endfunction
+
+  function automatic bit model_swept(input int unsigned row, input bit table_row);
+    if (!m_sweeping) return 1'b1;
+    if (table_row) return m_sweep_row >= TableEntries || row < m_sweep_row;
+    return row < m_sweep_row;
   endfunction
 
   function automatic int unsigned fold_hist(input gz_hist_t hist, input bit path,
@@ -164,7 +200,7 @@ module tb_gz_tage;
     record_t item;
     item.valid     = ready_now;
     item.bim_index = int'(pc[11:1] ^ pc[22:12]);
-    item.bim       = m_bim[item.bim_index];
+    item.bim       = model_swept(item.bim_index, 1'b0) ? m_bim[item.bim_index] : '{2'd1, 2'd1};
     item.provider  = 0;
     item.alt       = 0;
     for (int t = 0; t < Tables; t++) begin
@@ -174,7 +210,8 @@ module tb_gz_tage;
           fold_hist(hist, 1'b1, path_len, 10);
       item.tag[t] = 9'(int'(pc[9:1] ^ pc[29:21]) ^ fold_hist(hist, 1'b0, HistLen[t], 9) ^
                        (fold_hist(hist, 1'b0, HistLen[t], 8) << 1));
-      item.hit[t] = m_valid[t][item.index[t]] && m_tag[t][item.index[t]] == item.tag[t];
+      item.hit[t] = model_swept(item.index[t], 1'b1) && m_valid[t][item.index[t]] &&
+          m_tag[t][item.index[t]] == item.tag[t];
       item.ctr[t] = m_ctr[t][item.index[t]];
       item.useful[t] = m_useful[t][item.index[t]];
       if (item.hit[t]) begin
@@ -307,6 +344,8 @@ module tb_gz_tage;
   int unsigned scored;
   int unsigned scored_right;
   int unsigned answers;
+  int unsigned sweep_taken_seen;
+  int unsigned sweep_taken_right;
 
   function automatic void fail(input string message);
     errors++;
@@ -551,12 +590,14 @@ module tb_gz_tage;
   endtask
 
   task automatic next_edge();
+    bit reset_edge;
+    reset_edge = !rst_n;
     @(negedge clk);
+    if (!reset_edge) model_sweep_edge(train.valid && train.meta[MetaValidBit]);
     cycle++;
   endtask
 
   task automatic do_reset(input int unsigned length);
-    int unsigned low_cycles;
     rst_n = 1'b0;
     drive_idle();
     model_clear();
@@ -567,35 +608,13 @@ module tb_gz_tage;
     p3_valid = 1'b0;
     checkpoints.delete();
     repeat (length) next_edge();
+    tables_clear();
     rst_n = 1'b1;
 
-    // Lookups and trainings go in from the first cycle after reset and must
-    // be answered not taken with empty meta until the sweep ends.
-    low_cycles = 0;
-    while (!ready) begin
-      if (inflight.size() > 0 && inflight[0].issued == cycle - 2) begin
-        void'(inflight.pop_front());
-        if (!rsp.valid || rsp.taken != '0 || rsp.meta != '0) begin
-          fail("answer during the sweep is not an empty not-taken one");
-        end
-      end
-      check_and_step();
-      drive_idle();
-      req.valid = 1'b1;
-      req.pc    = {$urandom(), $urandom()} & ~64'h1;
-      inflight.push_back('{issued: cycle, index: 0, live: 1'b0, rec: '{default: 0}});
-      train.valid      = 1'b1;
-      train.slot_valid = 2'b11;
-      train.meta       = {5{$urandom()}};
-      low_cycles++;
-      next_edge();
-      if (low_cycles > 4 * SweepCycles) break;
-    end
-    if (low_cycles != SweepCycles) begin
-      fail($sformatf("ready low for %0d cycles after reset, expected %0d", low_cycles,
-                     SweepCycles));
-    end
-    drive_idle();
+    // Lookups and trainings go in from the first cycle after reset, while
+    // the sweep runs, and the model answers unswept rows as cleared ones.
+    #1;
+    if (ready !== 1'b1) fail("ready is not high in the first cycle after reset");
   endtask
 
   // History check: P2 updates, restores of every kind and lookups in random
@@ -700,6 +719,11 @@ module tb_gz_tage;
         p3_wrong = p3_block.slot_valid & (rsp.taken ^ p3_block.slot_taken);
         p3_meta  = rsp.meta;
         p3_rec   = item.rec;
+        if (pattern == "loop" && resets_done == 0 && p3_block.pc == 64'h1000 &&
+            p3_block.slot_taken[0] && cycle >= SweepWarmCycles && cycle < SweepRows) begin
+          sweep_taken_seen++;
+          if (!p3_wrong[0]) sweep_taken_right++;
+        end
         if (p3_block.scored && cycle > longint'(cycles / 2)) begin
           for (int slot = 0; slot < 2; slot++) begin
             if (p3_block.slot_valid[slot]) begin
@@ -759,6 +783,9 @@ module tb_gz_tage;
     model_clear();
     tables_clear();
     compared        = 0;
+    sweep_taken_seen  = 0;
+    sweep_taken_right = 0;
+    m_sweep_stalls  = 0;
     m_useful_resets = 0;
     m_allocs        = 0;
     m_alloc_fails   = 0;
@@ -794,7 +821,21 @@ module tb_gz_tage;
       end
       $display("model: %0d answers compared, %0d allocations, %0d failed, %0d usefulness resets",
                compared, m_allocs, m_alloc_fails, m_useful_resets);
+      $display("sweep: %0d cycles paused for training", m_sweep_stalls);
       if (compared < cycles / 2) fail("too few answers compared with the model");
+      if (m_sweep_stalls == 0) fail("no training during the sweep");
+      if (test_name == "loop") begin
+        real sweep_accuracy;
+        sweep_accuracy = (sweep_taken_seen == 0) ? 0.0 :
+            real'(sweep_taken_right) / real'(sweep_taken_seen);
+        $display("loop branch taken and predicted taken during the sweep: %0d of %0d",
+                 sweep_taken_right, sweep_taken_seen);
+        if (sweep_taken_seen < 100) fail("too few loop iterations during the sweep");
+        if (sweep_accuracy < MinAccuracy) begin
+          fail($sformatf("loop branch accuracy %0.4f during the sweep, below %0.2f",
+                         sweep_accuracy, MinAccuracy));
+        end
+      end
       if (test_name == "useful") begin
         if (m_useful_resets < 2) fail("fewer than two usefulness resets");
       end else if (test_name == "noise") begin
