@@ -312,11 +312,11 @@ keeps them.
 - The landing-pad hold keeps the resolved state of the jump with its target
   block, so a resolution that arrives first releases the block when it reaches
   the guard.
-- While gz_tage sweeps its tables after reset (2,048 cycles), conditional
-  branches are predicted not taken and every other kind is predicted from the
-  BTB, the indirect predictor and the return stacks. The architecture predicts
-  every block sequential during the sweep, which leaves most short programs
-  unpredicted. Only gz_tage has arrays without valid bits in flops.
+- gz_tage clears its tables by a sweep after reset, and answers a row the
+  sweep has not reached as a cleared row, so every predictor works from the
+  first cycle after reset. The architecture predicts every block sequential
+  during the sweep, which left the first 2,048 cycles unpredicted. Only
+  gz_tage has arrays without valid bits in flops.
 - A fetch block ends at the end of its line or at its first predicted-taken
   branch. Only its first two conditional branches get a TAGE direction, and a
   block does not end at its second not-taken conditional as the architecture
