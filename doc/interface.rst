@@ -608,9 +608,9 @@ leaves that field unchanged.
      - a trap from a lower privilege taints the registers of ``gztaintarg``
    * - 9
      - ``TAINT_UNTRUSTED_LOAD``
-     - untrusted loads are taint sources. The back end reads this bit and
-       reports mistaints only while it is set. A replayed load is tainted
-       whether or not it is set.
+     - untrusted loads are taint sources. The back end reads this bit to
+       decide whether it classifies loads. The unit acts on every mistaint
+       report, and a replayed load is tainted whatever the bit says.
    * - 16
      - ``DEFERRED_FILL``
      - lines fetched for unresolved paths wait in the fill buffer until commit
@@ -645,7 +645,10 @@ sources, so that the back end sees what reached it. When
 ``TAINT_TRAP_ARGS`` is set, a trap whose new privilege is higher than the old
 one taints the integer registers selected by ``gztaintarg`` from the first
 micro-op of the trap target on. The taint map is restored exactly to its value
-at the position of every redirect.
+at the position of every redirect. An interrupt that survives at the youngest
+committed micro-op can name a position before a trap that was taken after
+that micro-op. Its restore keeps the registers that trap tainted, because the
+next micro-op is still the first of the trap target.
 
 When the fence kind for the privilege of a micro-op is not off, a fence
 micro-op of that kind is placed immediately before every load (integer and

@@ -110,6 +110,11 @@ module gz_taint_model
   logic    [  Lanes-1:0]              exp_taint_q;
   gz_pos_t [  Lanes-1:0]              exp_pos_q;
   logic    [        1:0]              wait_q;
+  logic                               carry_valid_q;
+  idx_t                               carry_idx_q;
+  logic    [   OffW-1:0]              carry_off_q;
+  logic                               carry_survive_q;
+  map_t                               carry_bits_q;
 
   // ===========================================================================
   // Micro-op lanes
@@ -230,33 +235,51 @@ module gz_taint_model
   // Update
   // ===========================================================================
 
+  // A surviving trap at a position older than the last redirect keeps that
+  // redirect's argument taint, because the micro-op after it is the first one
+  // of the earlier trap's target.
   map_t restored;
+  map_t added;
+  logic carry_hit;
 
   always_comb begin
-    restored = restart_survive_i ? after_q[restart_idx_i][restart_off_i] :
-                                   before_q[restart_idx_i][restart_off_i];
+    added = '0;
     if (restart_o.trap && restart_o.priv > restart_o.prev_priv && policy_i.taint_trap_args) begin
       for (int index = 1; index < RegCount; index++)
-      if (policy_i.taint_arg_mask[index]) restored[index] = 1'b1;
+      if (policy_i.taint_arg_mask[index]) added[index] = 1'b1;
     end
+    carry_hit = carry_valid_q && restart_o.trap && restart_survive_i &&
+        (age(restart_idx_i, head_q) < age(carry_idx_q, head_q) ||
+         (restart_idx_i == carry_idx_q &&
+          (restart_off_i < carry_off_q || (restart_off_i == carry_off_q && carry_survive_q))));
+    if (carry_hit) added = added | carry_bits_q;
+    restored = restart_survive_i ? after_q[restart_idx_i][restart_off_i] :
+                                   before_q[restart_idx_i][restart_off_i];
+    restored = restored | added;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q      <= 1'b0;
-      cur_idx_q   <= '0;
-      cur_off_q   <= '0;
-      tail_q      <= '0;
-      head_q      <= '0;
-      map_q       <= '0;
-      present_q   <= '0;
-      delivered_q <= '0;
-      exp_valid_q <= '0;
-      exp_taint_q <= '0;
-      exp_pos_q   <= '0;
-      wait_q      <= '0;
+      open_q          <= 1'b0;
+      cur_idx_q       <= '0;
+      cur_off_q       <= '0;
+      tail_q          <= '0;
+      head_q          <= '0;
+      map_q           <= '0;
+      present_q       <= '0;
+      delivered_q     <= '0;
+      exp_valid_q     <= '0;
+      exp_taint_q     <= '0;
+      exp_pos_q       <= '0;
+      wait_q          <= '0;
+      carry_valid_q   <= 1'b0;
+      carry_idx_q     <= '0;
+      carry_off_q     <= '0;
+      carry_survive_q <= 1'b0;
+      carry_bits_q    <= '0;
     end else begin
       if (wait_q != '0) wait_q <= wait_q - 1'b1;
+      if (head_move && head_q == carry_idx_q) carry_valid_q <= 1'b0;
 
       for (int lane = 0; lane < Lanes; lane++) begin
         if (deliver[lane]) delivered_q[exp_pos_q[lane].ftq_idx][exp_pos_q[lane].offset] <= 1'b1;
@@ -283,11 +306,16 @@ module gz_taint_model
             end
           end
         end
-        map_q       <= restored;
-        open_q      <= 1'b0;
-        tail_q      <= next_idx(restart_idx_i);
-        exp_valid_q <= '0;
-        wait_q      <= 2'd1;
+        map_q           <= restored;
+        carry_valid_q   <= |added;
+        carry_idx_q     <= restart_idx_i;
+        carry_off_q     <= restart_off_i;
+        carry_survive_q <= restart_survive_i;
+        carry_bits_q    <= added;
+        open_q          <= 1'b0;
+        tail_q          <= next_idx(restart_idx_i);
+        exp_valid_q     <= '0;
+        wait_q          <= 2'd1;
       end else begin
         if (accept) begin
           map_q     <= map_run;

@@ -160,8 +160,9 @@ module gz_taint_props
       c_restore_tainted : cover (u_dut.restore_valid && u_dut.restore_map != '0);
       c_survive : cover (restart.valid && restart.survive && restart.pos.offset != '0);
       c_restore_from_log :
-      cover (u_dut.restore_valid && !u_dut.u_ckpt.trap_args_q &&
+      cover (u_dut.restore_valid && u_dut.u_ckpt.arg_bits_q == '0 &&
              u_dut.restore_map != u_dut.u_ckpt.sel_ckpt_q);
+      c_carry : cover (restart.valid && u_dut.u_ckpt.carry_hit && u_dut.u_ckpt.carry_bits_q != '0);
       c_two_entries :
       cover (bundle_out.valid[1] && bundle_out.uop[0].pos.ftq_idx != bundle_out.uop[1].pos.ftq_idx);
     end

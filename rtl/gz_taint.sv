@@ -25,9 +25,9 @@ module gz_taint #(
     input  bundle_t bundle_i,
     output logic    bundle_ready_o,
 
-    output bundle_t                         bundle_o,
+    output bundle_t                        bundle_o,
     output logic    [Cfg.DeliverWidth-1:0] rs1_taint_o,
-    input  logic                            bundle_ready_i
+    input  logic                           bundle_ready_i
 );
 
   localparam int unsigned Lanes = Cfg.DeliverWidth;
@@ -51,8 +51,8 @@ module gz_taint #(
       .bundle_t(bundle_t),
       .RegCount(RegCount)
   ) u_lanes (
-      .bundle_i(bundle_i),
-      .map_i   (map_now),
+      .bundle_i   (bundle_i),
+      .map_i      (map_now),
       .taint_o    (lane_taint),
       .rs1_taint_o(lane_rs1_taint)
   );

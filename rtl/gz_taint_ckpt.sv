@@ -178,8 +178,7 @@ module gz_taint_ckpt #(
 
   logic               restore_q;
   logic               known_q;
-  logic               trap_args_q;
-  logic [       31:0] arg_mask_q;
+  logic [       31:0] arg_bits_q;
   map_t               sel_ckpt_q;
   logic [Offsets-1:0] sel_valid_q;
   log_t [Offsets-1:0] sel_log_q;
@@ -189,6 +188,7 @@ module gz_taint_ckpt #(
   logic [Offsets-1:0] sel_valid;
   log_t [Offsets-1:0] sel_log;
   logic               trap_args;
+  logic [       31:0] arg_bits;
 
   always_comb begin
     sel_known = 1'b0;
@@ -212,19 +212,64 @@ module gz_taint_ckpt #(
     trap_args = restart_i.trap && restart_i.priv > restart_i.prev_priv && policy_i.taint_trap_args;
   end
 
+  // ===========================================================================
+  // Argument taint carried past a trap
+  // ===========================================================================
+
+  // An interrupt taken with nothing held survives at the youngest committed
+  // micro-op, which can lie before a trap taken after it. The next micro-op
+  // is still the first of that trap's target, so the argument bits of the
+  // last redirect are kept and added again to a surviving trap at an older
+  // position.
+  logic           carry_valid_q;
+  gz_pos_t        carry_pos_q;
+  logic           carry_survive_q;
+  logic    [31:0] carry_bits_q;
+  logic           carry_freed;
+  logic           carry_hit;
+
+  always_comb begin
+    logic same_entry;
+    logic older_entry;
+    // once the head passes the entry, the age compare no longer holds
+    carry_freed = 1'b0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (carry_pos_q.ftq_idx == gz_ftq_idx_t'(entry)) carry_freed = entry_free[entry];
+    end
+    same_entry = restart_i.pos.ftq_idx == carry_pos_q.ftq_idx;
+    older_entry = !same_entry &&
+        !gz_ftq_at_or_after(restart_i.pos.ftq_idx, carry_pos_q.ftq_idx, ftq_head_i);
+    carry_hit = carry_valid_q && !carry_freed && restart_i.trap && restart_i.survive &&
+        (older_entry || (same_entry && (restart_i.pos.offset < carry_pos_q.offset ||
+                                        (restart_i.pos.offset == carry_pos_q.offset &&
+                                         carry_survive_q))));
+    arg_bits = '0;
+    if (trap_args) arg_bits = policy_i.taint_arg_mask;
+    if (carry_hit) arg_bits = arg_bits | carry_bits_q;
+    arg_bits[0] = 1'b0;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) restore_q <= 1'b0;
-    else restore_q <= restart_i.valid;
+    if (!rst_ni) begin
+      restore_q     <= 1'b0;
+      carry_valid_q <= 1'b0;
+    end else begin
+      restore_q <= restart_i.valid;
+      if (restart_i.valid) carry_valid_q <= sel_known && (|arg_bits);
+      else if (carry_freed) carry_valid_q <= 1'b0;
+    end
   end
 
   always_ff @(posedge clk_i) begin
     if (restart_i.valid) begin
-      known_q     <= sel_known;
-      trap_args_q <= trap_args;
-      arg_mask_q  <= policy_i.taint_arg_mask;
-      sel_ckpt_q  <= sel_ckpt;
-      sel_valid_q <= sel_valid;
-      sel_log_q   <= sel_log;
+      known_q         <= sel_known;
+      arg_bits_q      <= arg_bits;
+      sel_ckpt_q      <= sel_ckpt;
+      sel_valid_q     <= sel_valid;
+      sel_log_q       <= sel_log;
+      carry_pos_q     <= restart_i.pos;
+      carry_survive_q <= restart_i.survive;
+      carry_bits_q    <= arg_bits;
     end
   end
 
@@ -253,9 +298,8 @@ module gz_taint_ckpt #(
   // reset, whose position is not meaningful, so the map is kept.
   always_comb begin
     restore_map_o = known_q ? replayed : map_i;
-    if (trap_args_q) begin
-      for (int index = 1; index < ArgRegs; index++)
-      if (arg_mask_q[index]) restore_map_o[index] = 1'b1;
+    for (int index = 1; index < ArgRegs; index++) begin
+      if (arg_bits_q[index]) restore_map_o[index] = 1'b1;
     end
     restore_map_o[0] = 1'b0;
   end

@@ -72,9 +72,8 @@ The ports are listed in the following table. The types are those of
      - a block is held, so gz_nextpc allocates no new block
 
 ``rs1_taint_i`` belongs to ``bundle_i`` and is read only when the bundle is
-taken. The taint map computes this value for each lane anyway, so the unit
-keeps no copy of the map. Until gz_taint drives the signal, gz_ifu ties it
-low and no fence is placed at the top level.
+taken. gz_taint computes this value for each lane anyway and drives it from
+its output register (``rs1_taint_o``), so the unit keeps no copy of the map.
 
 ``bundle_ready_o`` depends only on registers of the unit and on
 ``bundle_ready_i``. It is high while the unit is closed after a failed
@@ -373,13 +372,46 @@ The first fault needs a change of fence kind inside a basic block and
 survived ``guard_random``. The fifth needs an unrelated resolution in the cycle
 after a jump is taken and survived ``guard_random``.
 
+9.4 Top-level tests
+-------------------
+
+The guard and the taint map are checked together by the policy tests of the
+top-level testbench. Its back end compares every fence with the reference
+model and holds every micro-op behind a serializing fence, resolutions
+included, until each branch before the fence has resolved. The bounds-check
+gadget runs with the tests in the following table. The fence counts are
+those of the committed path in one run of ``make test-NAME``.
+
+.. list-table:: Bounds-check gadget tests.
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Test
+     - Fences on the committed path
+     - Result
+   * - ``top_gadget_serial``
+     - one serializing fence before the first tainted load of each in-bounds
+       call, 3 in each privilege, which also covers the tainted load and jump
+       after it in the same basic block
+     - pass
+   * - ``top_gadget_noalloc``
+     - one no-allocate fence before that load and one serializing fence before
+       the jump, 3 of each in each privilege
+     - pass
+   * - ``top_gadget_off``
+     - none
+     - pass
+
+In these runs the secret-steered jump on the wrong path of the out-of-bounds
+call is held behind its serializing fence until the bounds check resolves,
+and the secret target line is never requested.
+
 10 Limitations
 ==============
 
 The items below are open:
 
-- gz_taint does not yet drive ``rs1_taint_i``, so the top-level tests see no
-  fence;
 - a fenced group reaches the queue one cycle later than a plain one (section
   4);
 - the bench feeds the taint bits directly and does not run with gz_taint.
+  The pair is checked together only by the top-level tests.

@@ -60,6 +60,11 @@ The ports are listed in the following table. The types are those of
      - out, in
      - ``gz_bundle_t``
      - micro-ops with their result taints, to the guard
+   * - ``rs1_taint_o``
+     - out
+     - logic x 8
+     - bit n is the taint of the ``rs1`` register that lane n of ``bundle_o``
+       reads, after every older lane's result, for the fence guard
 
 The parameters are listed in the following table. ``RegCount`` and ``Offsets``
 are reduced only by the proof harness.
@@ -104,6 +109,11 @@ and the closure run side by side, so no lane waits on a ripple through the
 older lanes. The map after the bundle takes, for each register, the taint of
 the youngest lane that writes it.
 
+The taint of each lane's ``rs1`` is computed in the same pass. It is the map
+bit when no older lane writes the register, and otherwise the result taint of
+the nearest older writer. It is registered beside the bundle, so the guard
+reads it with the bundle and keeps no map of its own.
+
 4 Checkpoints and Log
 =====================
 
@@ -131,6 +141,9 @@ at once.
    * - entry valid
      - 24 bits
      - the entry holds a checkpoint and is not freed
+   * - carry
+     - 1 + 10 + 1 + 32 bits
+     - argument bits of the last redirect, its position and survive flag
 
 A micro-op opens an entry when its FTQ index differs from that of the micro-op
 before it, and the first micro-op after every redirect opens one, because the
@@ -168,6 +181,17 @@ map. The policy is sampled in the cycle of the redirect.
 A redirect into an entry without a checkpoint keeps the map. Only the first
 trap after reset does this, and its position is not meaningful.
 
+An interrupt taken while the back end holds no micro-op names the youngest
+committed micro-op and survives. When a trap was taken just after that
+micro-op, the interrupt names a position before the trap, although the next
+micro-op is still the first of the trap target and must see the trap's
+argument taint. The stage therefore keeps the argument bits added by the last
+redirect with its position (the carry). A surviving trap at an older position,
+or at the same position when the carry's redirect survived, adds the carried
+bits again. Every redirect replaces the carry, and the carry is dropped when
+the FTQ head passes its entry, after which no redirect can name an older
+position.
+
 A redirect in the cycle after another one starts a new restore, which replaces
 the first one on the following edge. A mistaint that wins over a younger
 mispredict in the same cycle reaches the stage as a single redirect at the
@@ -187,9 +211,10 @@ dependency closure into the taint bits of the output register and nowhere
 else. The output register's data bits ignore ``flush_i``, which would
 otherwise reach some 3,300 enables late in the cycle, and only its valid bit
 and the record flag drop a flushed bundle. The worst path measured starts at
-the output register, folds its destinations into the map, selects a source
-taint with the register number of the input bundle and ends in the taint bits
-of the output register.
+the output register, folds its destinations into the map, selects the ``rs1``
+taint of lane 7 through the older writers of the input bundle and ends in
+``rs1_taint_q``. The next worst paths end in the other ``rs1_taint_q`` bits
+and in the checkpoint registers.
 
 The figures of ``make synth-gz_taint`` at the slow corner are listed in the
 following table.
@@ -203,13 +228,13 @@ following table.
      - Measured
    * - Worst setup slack at 400 MHz
      - 0 ps or more
-     - 46 ps
+     - 15.5 ps
    * - Cells
      - none
-     - 87,863, of them 10,941 flip-flops
+     - 88,038, of them 10,991 flip-flops
    * - Area
      - none
-     - 11,654 um2
+     - 11,700 um2
 
 7 Assertions
 ============
@@ -251,8 +276,12 @@ and after every micro-op that has been delivered. A redirect picks a delivered
 micro-op at random, and the model takes the stored map (after it when it
 survives, before it otherwise) with the trap arguments added. The bench checks
 the position, operation and taint of every delivered lane and, in every cycle
-outside a restore, compares the stage's map with the model's map. The tests are
-listed in the following table and run with ``make test``.
+outside a restore, compares the stage's map with the model's map, and it
+checks ``rs1_taint_o`` of every delivered lane against the model's map before
+that micro-op. After a trap with argument taint, half of the time the next
+redirect is a surviving trap at the delivered micro-op just before it, as an
+interrupt taken with nothing held would be. The tests are listed in the
+following table and run with ``make test``.
 
 .. list-table:: Tests of gz_taint.
    :header-rows: 1
@@ -280,7 +309,12 @@ listed in the following table and run with ``make test``.
 Redirect kinds are drawn among mispredict (surviving), mistaint (followed by
 the replayed load with ``uop.taint`` set), exception, interrupt (surviving or
 not) and ``xret``, with random privileges. The policy changes every 200 cycles
-on average. A test fails when it reaches no redirect, replay or tainted result.
+on average. A test fails when it reaches no redirect, replay, tainted result,
+tainted address register or carried argument taint.
+
+A copy of the stage without the carry fails ``taint_random_seed1`` on the map
+compare, and a copy whose ``rs1_taint_o`` ignores older lanes fails it on the
+address-register compare.
 
 8.2 Formal proof
 ----------------
@@ -301,7 +335,8 @@ following table.
    * - ``p_restore``
      - from the second cycle after a redirect on, the map equals the model's
        map at the redirect position (after it when it survives), with the trap
-       arguments added
+       arguments added, and the carried ones when a surviving trap names a
+       position before the last redirect (section 5)
    * - ``p_valid``, ``p_pos_0``, ``p_pos_1``
      - the stage delivers exactly the micro-ops the model expects, in order
    * - ``p_taint_0``, ``p_taint_1``
@@ -328,7 +363,7 @@ results of one run of each.
      - every property proved, unbounded
    * - ``taint_cover``
      - 4 registers, 4 offsets, smtbmc yices, depth 12
-     - all 4 reach points hit by step 5
+     - all 5 reach points, the carry included, hit by step 4
 
 The small size keeps every register class (``x0``, one integer register, two
 floating-point registers) and two offsets in each of the four entries, so the
@@ -340,4 +375,5 @@ its 50-minute limit, so it is not a job.
 
 A copy of the stage that drops the surviving position from the restore gives
 a counterexample on ``p_restore`` at step 5, and a copy without the dependency
-edges gives one on ``p_taint_1`` at step 2.
+edges gives one on ``p_taint_1`` at step 2. A copy without the carry gives one
+on ``p_restore`` at step 6 in ``taint_bmc_small``.

@@ -15,29 +15,30 @@ module tb_gz_taint;
   localparam int unsigned Window = Entries - 1;
   localparam int unsigned Watchdog = 2000;
 
-  int unsigned target_uops;
-  int unsigned valid_rate;
-  int unsigned ready_rate;
-  int unsigned restart_rate;
-  int unsigned double_rate;
-  int unsigned reset_rate;
-  int unsigned commit_rate;
-  int unsigned narrow_regs;
+  int unsigned             target_uops;
+  int unsigned             valid_rate;
+  int unsigned             ready_rate;
+  int unsigned             restart_rate;
+  int unsigned             double_rate;
+  int unsigned             reset_rate;
+  int unsigned             commit_rate;
+  int unsigned             narrow_regs;
 
   // ===========================================================================
   // Device under test
   // ===========================================================================
 
-  logic        clk;
-  logic        rst_n;
-  logic        flush;
-  gz_restart_t restart;
-  gz_policy_t  policy;
-  gz_ftq_idx_t ftq_head;
-  gz_bundle_t  bundle_in;
-  logic        bundle_in_ready;
-  gz_bundle_t  bundle_out;
-  logic        bundle_out_ready;
+  logic                    clk;
+  logic                    rst_n;
+  logic                    flush;
+  gz_restart_t             restart;
+  gz_policy_t              policy;
+  gz_ftq_idx_t             ftq_head;
+  gz_bundle_t              bundle_in;
+  logic                    bundle_in_ready;
+  gz_bundle_t              bundle_out;
+  logic        [Lanes-1:0] rs1_taint_out;
+  logic                    bundle_out_ready;
 
   gz_taint u_dut (
       .clk_i         (clk),
@@ -49,6 +50,7 @@ module tb_gz_taint;
       .bundle_i      (bundle_in),
       .bundle_ready_o(bundle_in_ready),
       .bundle_o      (bundle_out),
+      .rs1_taint_o   (rs1_taint_out),
       .bundle_ready_i(bundle_out_ready)
   );
 
@@ -68,11 +70,12 @@ module tb_gz_taint;
     logic [63:0] map_before;
     logic [63:0] map_after;
     logic        taint;
+    logic        rs1_taint;
   } record_t;
 
   logic        [63:0] model_map;
-  record_t            inflight          [$];
-  record_t            delivered         [$];
+  record_t            inflight              [$];
+  record_t            delivered             [$];
 
   int unsigned        cycle;
   int unsigned        errors;
@@ -80,9 +83,12 @@ module tb_gz_taint;
   int unsigned        uops_in;
   int unsigned        uops_out;
   int unsigned        tainted_out;
+  int unsigned        rs1_tainted_out;
   int unsigned        restarts;
   int unsigned        double_restarts;
   int unsigned        trap_arg_restarts;
+  int unsigned        carried_restarts;
+  int unsigned        interrupts_after_trap;
   int unsigned        replays;
   int unsigned        resets;
   int unsigned        stalls;
@@ -113,7 +119,8 @@ module tb_gz_taint;
     item.map_before = model_map;
     sources         = 0;
     index           = map_bit(item.uop.rs1);
-    if (index >= 0 && model_map[index]) sources = 1;
+    item.rs1_taint  = index >= 0 && model_map[index];
+    if (item.rs1_taint) sources = 1;
     index = map_bit(item.uop.rs2);
     if (index >= 0 && model_map[index]) sources = 1;
     index = map_bit(item.uop.rs3);
@@ -319,6 +326,11 @@ module tb_gz_taint;
     inflight.delete();
   endfunction
 
+  // Argument taint of the last redirect, which a surviving trap at an older
+  // delivered micro-op (index below carry_limit) keeps.
+  logic [63:0] carry_bits;
+  int          carry_limit;
+
   function automatic logic [63:0] arg_taint(input gz_restart_t report);
     logic [63:0] bits;
     bits = '0;
@@ -339,16 +351,19 @@ module tb_gz_taint;
 
   // A redirect at a delivered micro-op, which the model answers from its own
   // history of maps.
-  function automatic gz_restart_t make_restart(input int index);
-    gz_restart_t report;
-    record_t     target;
+  // An interrupt with nothing held names the youngest committed micro-op and
+  // survives, so it can follow a trap at the micro-op after it.
+  function automatic gz_restart_t make_restart(input int index, input bit interrupt = 0);
+    gz_restart_t        report;
+    record_t            target;
+    logic        [63:0] bits;
     target           = delivered[index];
     report           = '0;
     report.valid     = 1'b1;
     report.pos       = target.uop.pos;
     report.priv      = pick_priv();
     report.prev_priv = pick_priv();
-    case ($urandom_range(
+    case (interrupt ? 3 : $urandom_range(
         0, 4
     ))
       0: report.survive = 1'b1;
@@ -364,9 +379,16 @@ module tb_gz_taint;
       end
     endcase
 
+    bits = arg_taint(report);
+    if (report.trap && report.survive && index < carry_limit) begin
+      bits |= carry_bits;
+      if (carry_bits != 0) carried_restarts++;
+    end
     model_map = report.survive ? target.map_after : target.map_before;
-    model_map |= arg_taint(report);
+    model_map |= bits;
     while (delivered.size() > index + (report.survive ? 1 : 0)) void'(delivered.pop_back());
+    carry_bits  = bits;
+    carry_limit = (bits != 0) ? delivered.size() : 0;
     new_path(report.pos.ftq_idx);
     replay_pending = report.mistaint;
     restarts++;
@@ -438,9 +460,20 @@ module tb_gz_taint;
                bundle_out.uop[lane].taint,
                item.taint
                ));
+        end else if (rs1_taint_out[lane] !== item.rs1_taint) begin
+          fail($sformatf(
+               "lane %0d: %s at %0d.%0d rs1 taint %b, expected %b",
+               lane,
+               item.uop.op.name(),
+               item.uop.pos.ftq_idx,
+               item.uop.pos.offset,
+               rs1_taint_out[lane],
+               item.rs1_taint
+               ));
         end
         uops_out++;
         if (item.taint) tainted_out++;
+        if (item.rs1_taint) rs1_tainted_out++;
         delivered.push_back(item);
       end
     end
@@ -466,7 +499,10 @@ module tb_gz_taint;
     if (!next_restart.valid && $urandom_range(0, 199) == 0) random_policy();
 
     // commit and head
-    if (delivered.size() > 1 && $urandom_range(1, 100) <= commit_rate) void'(delivered.pop_front());
+    if (delivered.size() > 1 && $urandom_range(1, 100) <= commit_rate) begin
+      void'(delivered.pop_front());
+      if (carry_limit > 0) carry_limit--;
+    end
     if (delivered.size() != 0 && ftq_head != delivered[0].uop.pos.ftq_idx)
       ftq_head = next_idx(ftq_head);
 
@@ -479,7 +515,10 @@ module tb_gz_taint;
     end else if (delivered.size() != 0 && $urandom_range(1, 1000) <= restart_rate) begin
       last_restart_index = $urandom_range(0, delivered.size() - 1);
       restart            = make_restart(last_restart_index);
-      if (last_restart_index > 0 && $urandom_range(1, 100) <= double_rate) begin
+      if (carry_bits != 0 && carry_limit > 0 && $urandom_range(0, 1) == 0) begin
+        next_restart = make_restart(carry_limit - 1, 1);
+        interrupts_after_trap++;
+      end else if (last_restart_index > 0 && $urandom_range(1, 100) <= double_rate) begin
         next_restart = make_restart($urandom_range(0, last_restart_index - 1));
         double_restarts++;
       end
@@ -505,6 +544,8 @@ module tb_gz_taint;
     tail           = '0;
     ftq_head       = '0;
     replay_pending = 0;
+    carry_bits     = '0;
+    carry_limit    = 0;
     restart        = '0;
     flush          = 1'b0;
     bundle_in      = '0;
@@ -564,11 +605,14 @@ module tb_gz_taint;
     end
 
     $display(
-        "uops in %0d, out %0d, tainted %0d, restarts %0d (double %0d, trap arguments %0d, replays %0d), resets %0d, stalls %0d",
-        uops_in, uops_out, tainted_out, restarts, double_restarts, trap_arg_restarts, replays,
-        resets, stalls);
+        "uops in %0d, out %0d, tainted %0d, tainted rs1 %0d, restarts %0d (double %0d, trap arguments %0d, carried %0d, interrupts after a trap %0d, replays %0d), resets %0d, stalls %0d",
+        uops_in, uops_out, tainted_out, rs1_tainted_out, restarts, double_restarts,
+        trap_arg_restarts, carried_restarts, interrupts_after_trap, replays, resets, stalls);
     if (restart_rate != 0 && (restarts == 0 || tainted_out == 0 || replays == 0))
       fail("stimulus reached no restart, replay or tainted result");
+    if (rs1_tainted_out == 0) fail("stimulus reached no tainted address register");
+    if (restart_rate != 0 && carried_restarts == 0)
+      fail("no interrupt kept the argument taint of a later trap");
     if (reset_rate != 0 && resets == 0) fail("no reset in traffic");
     if (errors == 0) $display("TEST PASSED");
     $finish;
