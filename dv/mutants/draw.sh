@@ -17,6 +17,13 @@ declare -A TEST=(
   [ifetch]=ifetch_soak_snoop_error_2
   [nextpc]=nextpc_soak_seed1
   [uq]=uq_random_seed1
+  [btb]=btb_random_1
+  [tage]=tage_corr_4
+  [ras]=nextpc_pred_soak_seed1
+  [uopc]=uopc_random_s1
+  [merge]=uopc_random_s2
+  [taint]=taint_random_seed1
+  [guard]=guard_random
 )
 UNITS=(align dec ifetch nextpc uq)
 
