@@ -277,8 +277,9 @@ module gz_nextpc
   // override, which truncates its own entry and fetches it again. The first
   // block after a back-end redirect is not overridden when the micro-BTB
   // predicted it and fetch has taken it, because its refetch would add three
-  // cycles to the mispredict latency. Its P0 prediction stands, and training
-  // rewrites the micro-BTB entry if the block is then corrected.
+  // cycles to the mispredict latency. After a mispredicted resolution this
+  // holds after a micro-BTB miss as well. Its P0 prediction stands, and
+  // training writes the micro-BTB entry if the block is then corrected.
   logic        correct;
   logic        override;
   logic        p3_act_q;
@@ -390,7 +391,9 @@ module gz_nextpc
   logic                              ras_stall_q;
   logic                              clear_pending_q;
   logic                              first_pending_q;
+  logic                              resolved_pending_q;
   logic                              p0_first;
+  logic                              p0_resolved;
   gz_domain_t                        domain_q;
   logic                              tage_ready_q;
 
@@ -432,6 +435,10 @@ module gz_nextpc
     p0_force_taint = redirect_valid ? redirect_mistaint : !correct && force_taint_pending_q;
     p0_run         = run_q || redirect_valid;
     p0_line_next   = gz_line_next(p0_pc);
+
+    // first block after a mispredicted resolution
+    if (redirect_valid) p0_resolved = !(redirect_trap || redirect_mistaint);
+    else p0_resolved = resolved_pending_q && !restart;
   end
 
   gz_ubtb #(
@@ -525,12 +532,14 @@ module gz_nextpc
       ras_stall_q           <= 1'b0;
       clear_pending_q       <= 1'b0;
       first_pending_q       <= 1'b0;
+      resolved_pending_q    <= 1'b0;
     end else begin
       if (redirect_valid) run_q <= 1'b1;
       priv_q                <= p0_priv;
       redirect_pending_q    <= p0_redirect && !alloc;
       force_taint_pending_q <= p0_force_taint && !alloc;
       first_pending_q       <= p0_first && !alloc;
+      resolved_pending_q    <= p0_resolved && !alloc;
       if ((override && p3_q.underflow) || (alloc && p0_underflow)) ras_stall_q <= 1'b1;
       else if (restart) ras_stall_q <= 1'b0;
       clear_pending_q <= flush_req_i.domain_switch || (clear_pending_q && !redirect_valid);
@@ -566,7 +575,7 @@ module gz_nextpc
       p1_q <= '{
           block: p0_block,
           ckpt: p0_ckpt,
-          keepable: p0_first && ubtb_use,
+          keepable: p0_first && (ubtb_use || p0_resolved),
           fetched: bypass && take
       };
     end

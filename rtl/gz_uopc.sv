@@ -202,6 +202,9 @@ module gz_uopc
     logic          c_hit;
     logic          carry;
     logic          masked;
+    logic          a_jump;
+    logic          b_jump;
+    logic          c_jump;
     gz_uopc_tag_t  a_tag;
     gz_uopc_tag_t  b_tag;
     gz_uopc_tag_t  c_tag;
@@ -219,6 +222,7 @@ module gz_uopc
   logic                         f2_seen_q;
   logic                         f2_done;
   logic                         f1_move;
+  logic                         f1_killed;
   logic                         accept;
   logic                         write_go;
   logic                         slot_q;
@@ -227,12 +231,13 @@ module gz_uopc
   // A write first closes F0 for a cycle and then waits for F1 to empty,
   // because the macros may change their outputs on a write. Its enable then
   // comes from flops alone, which keeps it off the lookup handshake.
-  assign f1_move  = f1_valid_q && (!f2_valid_q || f2_done);
-  assign write_go = slot_q && !f1_valid_q && commit_valid && !clear && !flush_i;
-  // A redirect never waits for a write, and a write in its cycle is dropped.
-  // A redirect never waits for a write. A block taken in a write cycle reads
-  // every column but the one written, which F1 then ignores.
-  assign ready_o  = rst_ni && (flush_i || !slot_q) && (!f1_valid_q || f1_move);
+  assign f1_move   = f1_valid_q && (!f2_valid_q || f2_done);
+  assign f1_killed = f1_valid_q && killed_by(f1_q.req.ftq_idx, kill_i, ftq_head_i);
+  assign write_go  = slot_q && !f1_valid_q && commit_valid && !clear && !flush_i;
+  // A redirect never waits for a write or a stalled F2, and a write in its
+  // cycle is dropped. A block taken in a write cycle reads every column but
+  // the one written, which F1 then ignores.
+  assign ready_o   = rst_ni && (flush_i || (!slot_q && (!f1_valid_q || f1_move || f1_killed)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) slot_q <= 1'b0;
@@ -391,6 +396,8 @@ module gz_uopc
   gz_uopc_tag_t                        b_tag;
   gz_uopc_data_t                       a_data;
   gz_uopc_data_t                       b_data;
+  logic                                a_jump;
+  logic                                b_jump;
   logic                                b_bank;
   logic                                b_line_no;
   logic                                f2_crosses;
@@ -416,15 +423,30 @@ module gz_uopc
     end
   end
 
+  // line ended its block at a direct jump, found beside the tag compare
+  logic [Banks-1:0][Ways-1:0] way_jump;
+
+  always_comb begin
+    for (int bank = 0; bank < int'(Banks); bank++) begin
+      for (int way = 0; way < int'(Ways); way++) begin
+        logic [$clog2(LineUops)-1:0] last;
+        last                = ($clog2(LineUops))'(tag_rd[bank][way].count - 1'b1);
+        way_jump[bank][way] = tag_rd[bank][way].ends_block && data_rd[bank][way][last].op == OpJal;
+      end
+    end
+  end
+
   always_comb begin
     a_tag  = '0;
     a_data = '0;
+    a_jump = 1'b0;
     for (int way = 0; way < int'(Ways); way++) begin
       a_match[way] = high_ok[a_bank][way] && tag_rd[a_bank][way].first == a_first &&
           !tag_rd[a_bank][way].line_no;
       if (a_match[way]) begin
         a_tag  = a_tag | tag_rd[a_bank][way];
         a_data = a_data | data_rd[a_bank][way];
+        a_jump = a_jump | way_jump[a_bank][way];
       end
     end
   end
@@ -435,6 +457,7 @@ module gz_uopc
   always_comb begin
     b_tag  = '0;
     b_data = '0;
+    b_jump = 1'b0;
     for (int bank = 0; bank < int'(Banks); bank++) begin
       for (int way = 0; way < int'(Ways); way++) begin
         b_match[bank][way] = high_ok[bank][way] && (bank == int'(b_bank)) &&
@@ -443,6 +466,7 @@ module gz_uopc
         if (b_match[bank][way]) begin
           b_tag  = b_tag | tag_rd[bank][way];
           b_data = b_data | data_rd[bank][way];
+          b_jump = b_jump | way_jump[bank][way];
         end
       end
     end
@@ -452,6 +476,7 @@ module gz_uopc
   // micro-ops.
   logic          [Banks-1:0][Ways-1:0] c_match;
   gz_uopc_tag_t                        c_tag;
+  logic                                c_jump;
   gz_uopc_data_t                       c_data;
   logic                                c_bank;
   logic                                c_line_no;
@@ -462,6 +487,7 @@ module gz_uopc
   always_comb begin
     c_tag  = '0;
     c_data = '0;
+    c_jump = 1'b0;
     for (int bank = 0; bank < int'(Banks); bank++) begin
       for (int way = 0; way < int'(Ways); way++) begin
         c_match[bank][way] = high_ok[bank][way] && (bank == int'(c_bank)) &&
@@ -470,6 +496,7 @@ module gz_uopc
         if (c_match[bank][way]) begin
           c_tag  = c_tag | tag_rd[bank][way];
           c_data = c_data | data_rd[bank][way];
+          c_jump = c_jump | way_jump[bank][way];
         end
       end
     end
@@ -484,8 +511,7 @@ module gz_uopc
       f2_valid_q <= 1'b0;
     end else begin
       if (accept) f1_valid_q <= 1'b1;
-      else if (f1_move || (f1_valid_q && killed_by(f1_q.req.ftq_idx, kill_i, ftq_head_i)))
-        f1_valid_q <= 1'b0;
+      else if (f1_move || f1_killed) f1_valid_q <= 1'b0;
       if (f1_move) f2_valid_q <= !killed_by(f1_q.req.ftq_idx, kill_i, ftq_head_i);
       else if (f2_done || (f2_valid_q && killed_by(f2_q.req.ftq_idx, kill_i, ftq_head_i)))
         f2_valid_q <= 1'b0;
@@ -522,6 +548,9 @@ module gz_uopc
       f2_q.c_hit  <= c_match != '0 && b_match != '0;
       f2_q.carry  <= carry_guess;
       f2_q.masked <= f1_mask_q != '0;
+      f2_q.a_jump <= a_jump;
+      f2_q.b_jump <= b_jump;
+      f2_q.c_jump <= c_jump;
       f2_q.a_tag  <= a_tag;
       f2_q.b_tag  <= b_tag;
       f2_q.c_tag  <= c_tag;
@@ -770,11 +799,16 @@ module gz_uopc
     end
   end
 
+  // A block predicted past a line that ended its own block at a direct
+  // jump is also covered. It is delivered up to the jump with a correction,
+  // as decode would do, so that a restart into a sequential prediction does
+  // not fall back to the decode path.
   assign covered = f2_q.a_hit && (line_split == '0) && (kept_total <= 6'(PktLanes)) &&
-      ((f2_q.a_tag.end_off > EndW'(end_offset)) ||
-       (f2_q.b_hit && !f2_q.a_tag.ends_block && f2_q.b_tag.end_off > EndW'(end_offset)) ||
+      ((f2_q.a_tag.end_off > EndW'(end_offset)) || f2_q.a_jump ||
+       (f2_q.b_hit && !f2_q.a_tag.ends_block &&
+        (f2_q.b_tag.end_off > EndW'(end_offset) || f2_q.b_jump)) ||
        (f2_q.c_hit && !f2_q.a_tag.ends_block && !f2_q.b_tag.ends_block &&
-        f2_q.c_tag.end_off > EndW'(end_offset)));
+        (f2_q.c_tag.end_off > EndW'(end_offset) || f2_q.c_jump)));
   assign phys_ok = fi.itlb_ok && fi.hit && f2_q.a_tag.way == fi.way &&
       (!f2_q.a_tag.crosses || (fi.next_hit && f2_q.a_tag.next_way == fi.next_way)) &&
       (!f2_q.b_hit || (f2_q.b_tag.way == fi.way &&
@@ -824,10 +858,12 @@ module gz_uopc
   logic [$clog2(LegacyRun+1)-1:0] legacy_run_q;
   logic                           dual_hit;
   logic                           next_in_f1;
+  logic                           legacy_run;
 
   assign dual_hit    = !uopc_block && f2_hit;
   assign next_in_f1  = f1_valid_q && f1_q.req.ftq_idx == gz_ftq_next(f2_q.req.ftq_idx, FtqEntries);
-  assign switch_ok   = Steer && dual_hit && next_in_f1 && !f2_crosses && legacy_run_q == '0;
+  assign switch_ok   = Steer && dual_hit && next_in_f1 && !f2_crosses && !fix_valid && !legacy_run;
+  assign legacy_run  = legacy_run_q != '0;
 
   // F2 waits for room downstream and for the fetch result, whatever the
   // lookup found, so the handshake stays off the compares. A kill clears F2

@@ -228,11 +228,16 @@ The next block after an overridden one is allocated two cycles later than
 the micro-BTB would have allocated it.
 
 The first block after a back-end redirect is not overridden when the
-micro-BTB predicted it and fetch has taken it. Its refetch would add three
-cycles to the mispredict latency that the Gazipur-IFU Interface
-Specification limits in section 11. Its P0 prediction stands, the
-history is updated with the P0 block, and training rewrites its micro-BTB
-entry if the block is then corrected.
+micro-BTB predicted it and fetch has taken it. After a mispredicted
+resolution the same holds when the micro-BTB missed. The refetch would add
+three cycles to the mispredict latency that the Gazipur-IFU Interface
+Specification limits in section 11. The P0 prediction stands, the history
+is updated with the P0 block, and training writes its micro-BTB entry if
+the block is then corrected. After a micro-BTB miss the kept block is
+sequential, so a taken branch or return in it is resolved as a mispredict
+until training has written the entry. The first block after a trap, an
+``xret`` or a mistaint is still overridden, because no latency limit
+applies to it.
 
 3.4 Histories
 -------------
@@ -273,7 +278,9 @@ The writes of a committed block are listed in the following table.
      - the block holds a resolution of an indirect jump or call
    * - TAGE
      - a conditional slot has a resolution record at its offset, which gives
-       its direction and mispredict
+       its direction and mispredict, or the BTB write allocates a taken
+       conditional, which trains the slot it will take (the number of older
+       conditional slots, if below two) as taken and mispredicted
    * - micro-BTB
      - P2 overrode the block, or kept a difference and the block was then
        corrected, the block is not cut, its end was not set by a trap, and it

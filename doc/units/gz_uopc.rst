@@ -180,8 +180,9 @@ tags are registered for F2.
 
 In F2 the block is a hit when all of the following hold:
 
-- A, B or C holds the instruction that covers the block end offset, no line
-  before it ended its own block, and at most sixteen micro-ops are kept;
+- A, B or C holds the instruction that covers the block end offset, or ends
+  its own block with a direct jump before that offset, no line before it
+  ended its own block, and at most sixteen micro-ops are kept;
 - no fused pair has its second instruction behind the block end offset;
 - the fetch result reports a translation with execute permission, an I-cache
   hit in the way recorded in each line used, and for a line whose last
@@ -215,8 +216,8 @@ its tags. The rules are these:
   the cache path.
 - Such a block also rewinds the block behind it, which is in F1 and not yet
   decoded, with ``uopc_mode`` = 1, unless its last instruction crosses into
-  the next line or fewer than eight blocks have completed F2 on the decode
-  path since the last return to it. The eight blocks let the lines missing
+  the next line, it is corrected (section 8), or fewer than eight blocks
+  have completed F2 on the decode path since the last return to it. The eight blocks let the lines missing
   from a loop be built, so that the two paths do not trade one block back and
   forth.
 - A block whose last instruction crosses into the next line is held back in
@@ -255,7 +256,8 @@ way.
 A buffer line is written into the cache after the FTQ head passes its block.
 F0 is closed for a cycle, the way is chosen when F1 is empty, and the line is
 written in the next cycle from flops, so the write enables come from flops
-alone. A redirect opens F0 at once, and a block taken in the write cycle
+alone. A redirect opens F0 at once, even when F2 is stalled, and a kill of
+the block in F1 frees F1 in the same cycle, and a block taken in the write cycle
 ignores the column being written. A flush removes the lines of younger
 blocks and the lines of the cut block that hold a micro-op after the restart
 position (or at it, when it does not survive), and with them the claim of a
@@ -399,7 +401,8 @@ The following are known limits of this build:
 - A page-crossing instruction is never built, and the testbench has no code
   that reaches one.
 - Direct jumps that the block did not predict are checked but are not in the
-  testbench program.
+  testbench program. The hit of a block predicted past a line that ended at
+  a direct jump is therefore exercised only by the top-level tests.
 - The merge stage does not drop a bundle that gz_taint has already taken when
   a kill names it. The kills of this design reach a block before it leaves
   decode, which the steering rules above keep.
