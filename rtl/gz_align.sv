@@ -445,7 +445,8 @@ module gz_align
     if (!rst_ni) begin
       last_pos_valid_q <= 1'b0;
       last_pos_q       <= '0;
-    end else if (flush_i) begin
+    end else if (flush_i || (kill_i.valid && !kill_i.all) || freed[last_pos_q.ftq_idx]) begin
+      // a refetched block, or a freed index used again, starts a new order
       last_pos_valid_q <= 1'b0;
     end else if (out_valid_q && dec_group_ready_i) begin
       for (int unsigned lane = 0; lane < DecodeLanes; lane++) begin
