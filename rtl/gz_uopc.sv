@@ -860,7 +860,9 @@ module gz_uopc
   logic                           next_in_f1;
   logic                           legacy_run;
 
-  assign dual_hit    = !uopc_block && f2_hit;
+  // A decode block whose line needs a correction is left to decode, which
+  // raises it, so the cache never runs ahead of that kill.
+  assign dual_hit    = !uopc_block && f2_hit && !fix_valid;
   assign next_in_f1  = f1_valid_q && f1_q.req.ftq_idx == gz_ftq_next(f2_q.req.ftq_idx, FtqEntries);
   assign switch_ok   = Steer && dual_hit && next_in_f1 && !f2_crosses && !fix_valid && !legacy_run;
   assign legacy_run  = legacy_run_q != '0;
