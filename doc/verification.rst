@@ -364,8 +364,12 @@ the seen micro-op and ends the run.
 5 Tests
 =======
 
-The top-level tests are registered in ``dv/top/tests.mk`` and run by
-``make test``. Each depends on the program build of its program, and every
+The top-level tests are registered in ``dv/top/tests.mk``, with the
+prediction and micro-op cache tests in ``dv/top/tests_predict.mk`` and the
+taint, fence, landing-pad, deferred-fill and ITLB tests in
+``dv/top/tests_policy.mk``, and run by ``make test``. The tests of the last
+two files name their cover points in their ``+require`` lists there and are
+not repeated below. Each depends on the program build of its program, and every
 test keeps the default backpressure on every port unless its knobs say
 otherwise. The directed tests are listed in the following table.
 
@@ -525,9 +529,11 @@ The figures are printed as ``FIGURE`` lines and fail their test when they
 miss the target of the Interface Specification, section 11. The legacy
 figure counts instructions (a fused pair as two) from the first to the last
 micro-op between the start and stop marks of ``straight_line``, which bracket
-its second pass. The latency figure is the largest over the mispredicts of
-``mispredict_loop`` after the first 8. The values in the following table were
-measured with the design as integrated when this plan was written.
+its second pass. The latency figures are the largest over the mispredicts of
+their program after the first 8. The micro-op cache figure is taken per
+kernel over its steady-state iterations, and the smallest is reported. The
+values in the following table were measured with ``make test`` on the design
+as integrated when this plan was written.
 
 .. list-table::
    :header-rows: 1
@@ -536,39 +542,42 @@ measured with the design as integrated when this plan was written.
    * - Figure
      - Target
      - Measured
-     - Make target
+     - Test
    * - ``legacy_ipc``
      - 3.5
      - 4.00
-     - ``make test-top_legacy_ipc``
+     - ``top_legacy_ipc``
    * - ``mispredict_latency_decode``
      - 12
+     - 31
+     - ``top_mispredict_latency``
+   * - ``mispredict_latency_uopc``
      - 8
-     - ``make test-top_mispredict_latency``
+     - 28
+     - ``top_uopc_mispredict_latency``
+   * - ``uopc_ipc_min``
+     - 7.2
+     - 2.8
+     - ``top_uopc_ipc_hot_1``
+   * - ``taint_ratio_straight_line``
+     - within 3%
+     - 0.9994
+     - ``top_taint_ratio_straight_line``
+   * - ``taint_ratio_taint_loop``
+     - within 3%
+     - 1.0007
+     - ``top_taint_ratio_taint_loop``
+
+The prediction accuracy of the branch-dense kernels (``top_pred_rand_*``,
+``cond_mispredict_rate``, ``ind_mispredict_rate``, ``ret_mispredict_rate``)
+and the FTQ-full stall cycles (``top_uopc_ftq_full_stall``) are printed as
+figures without a target. The misses are explained in the known-issues list.
 
 8 Open Failures
 ===============
 
-The failures found by these tests are listed in the following table, and the
-tests that show them stay in the list as known issues.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 36 64
-
-   * - Failure
-     - Tests that show it first
-   * - Taint is not propagated from a replayed load or from trap arguments
-       to later micro-ops (Interface Specification, section 7), because the
-       taint map is not built
-     - ``top_mistaint_mispredict``, ``top_mistaint_interrupt``,
-       ``top_policy_csr``
-
-An earlier run of ``top_mistaint_interrupt`` (seed 92) showed the replayed
-load itself delivered with ``taint`` clear after an interrupt at the head. The
-run now stops earlier, on a younger micro-op that needs the taint map, so that
-failure is not shown by the present test list and stays open until the taint
-map is built.
+The failures found by these tests, and the tests that show them, are listed
+in the Known Issues document, section 1.1, and in ``dv/known_failing.list``.
 
 9 Formal Proofs
 ===============
@@ -611,60 +620,60 @@ unfetched. Redirects and the commit index name fetched instructions (interface s
 and 24 entries in the ``formal_sim_ftq_*`` tests of ``make test``, which also fail when a reach
 point of ``ftq_cover`` is never hit. Bounded checks with smtbmc slow steeply with depth and did not
 reach depth 20, so the pdr result stands alone. Outcome records and predictor metadata are not
-checked, and the taint checkpoint restore is not proved because its unit is not built.
+checked.
 
-10 Planned Tests
-================
+The taint checkpoint restore is proved on gz_taint built with 4 FTQ entries
+and 2 lanes against ``formal/gz_taint_model.sv``, which keeps the whole map
+before and after every position. Redirects name only delivered micro-ops that
+are still live. ``p_restore`` states that the map equals the model's from the
+second cycle after every redirect, and ``p_valid``, ``p_pos_*`` and
+``p_taint_*`` that every delivered micro-op carries the model's taint. The
+jobs are listed in the following table.
 
-The review cases of the Design Review, section 3, whose units are not built
-are entered here so that their tests are written with the units. They are
-listed in the following table.
+.. csv-table::
+   :header: Job, Engine, Result
+   :widths: 22, 28, 50
 
-.. list-table::
-   :header-rows: 1
-   :widths: 10 90
+   "``taint_bmc``", "abc bmc3, depth 8", "4 registers, 4 offsets, pass"
+   "``taint_bmc_small``", "abc bmc3, depth 12", "2 registers, 2 offsets, pass"
+   "``taint_prove_small``", "abc pdr", "2 registers, 2 offsets, proved unbounded"
+   "``taint_cover``", "smtbmc yices, depth 12", "all covers reached"
 
-   * - Case
-     - Test
-   * - R2-1
-     - a block from 0x1000 fuses ``lui`` at 0x101C with ``addi`` at 0x1020,
-       then a loop branches to 0x1020; every pass must deliver the ``addi``
-       (also with a 32-bit instruction at 0x101E and a jump to 0x1020)
-   * - R2-3
-     - a far call through ``auipc``/``jalr`` on a register other than x1, x5
-       and x7 to a target without a landing pad whose line misses in the
-       I-cache; the call resolves before the block reaches the guard, and
-       the block must be released without a hang
-   * - R2-4
-     - 32 nested calls in U-mode under one domain, a ``gzdomain`` write, and a
-       return in U-mode under the new domain; the return must not be
-       predicted and fetch must stall until it resolves
-   * - R2-5
-     - a block cut by a surviving mispredict at its first region; the
-       squashed-path invariant must find no micro-op cache line of the
-       second region after commit
-   * - R2-6
-     - a wrong path that makes P2 override a block with a main BTB entry
-       while the micro-BTB is full; after the squash the micro-BTB must hold
-       the entries of a run without the wrong path
+A full-size unbounded run stopped at its time limit without a result and is
+not a job. The same properties run as concurrent assertions in the
+``taint_props_*`` tests of ``make test``.
+
+10 Review Cases
+===============
+
+Every case of the Design Review has a covering test, named in its table.
 
 11 Not Covered Yet
 ==================
 
 The following are not checked by the top-level tests yet:
 
-- landing pads, because ``state_i`` keeps every landing-pad enable low;
-- deferred fill, because no check compares cache contents with a run
-  without the squashed path;
 - selective ``sfence.vma`` by ASID, because the trace holds no register
   values, so operands are sent only where a knob names them;
 - interrupts at positions other than the head or the youngest committed
   micro-op, which the back end never picks;
-- load addresses, which the trace does not hold, so load classification uses
-  the PC;
-- the micro-op cache figure and the taint-policy throughput figure of the
-  Interface Specification, section 11;
+- the contents of the micro-BTB after a squashed override (second review,
+  case 6), which no probe shows; the test checks the delivered micro-ops;
 - that the access fault of a failed line is at the first instruction fetched
   from it, except for the line of ``l2_err_line``;
 - Sv48 and walker access faults, which no program reaches;
-- the fence checks are in place but vacuous until the unit places fences.
+- wrong-path load addresses, which the trace does not hold, so a wrong-path
+  load with clear taint is treated as untrusted while a range is set.
+
+12 Coverage
+===========
+
+Line and branch coverage is measured by ``make coverage`` in Verilator, on the
+top-level testbench and 12 unit testbenches, with the tests of
+``dv/coverage/tests.list``. Branch coverage counts the arms of if, case and
+conditional operators. On the design as integrated before the last fixes,
+96.5% of line points and 94.9% of branch arms were hit, against a target of
+90% for each. Points of functions evaluated only at elaboration, and arms
+that end in a return, which Verilator 5.052 does not count, are excluded with
+their reasons in ``dv/coverage/exclusions.txt``. The target is not in
+``make ci`` (Known Issues, section 1.2).
