@@ -236,6 +236,64 @@ the clock by up to 1,746 ps (gz_ifu) in the aligner and the fetch queue. The
 aligner has only 11 ps of margin alone, and its layout estimate misses by
 3 ps.
 
+5.1 Integrated design
+---------------------
+
+The table above was measured before the predictors, the micro-op cache, the
+taint map and the guard were added. The later runs of ``make synth-NAME`` are
+listed in the following table, each on the RTL of its unit at the time of the
+run. The whole design was synthesized once after the integration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 56
+
+   * - Unit
+     - Cells
+     - Worst slack
+     - Note
+   * - gz_ifu
+     - 1,065,938
+     - -104.5
+     - 131 macros, 271,392 um2; worst path from the redirect register of
+       gz_nextpc into the return stacks; missed
+   * - gz_btb
+     - 43,304
+     - +103
+     - 56 macros
+   * - gz_tage
+     - 38,056
+     - met
+     - 1 ps in the layout estimate
+   * - gz_ras
+     - n/a
+     - +36.0
+     - the layout estimate misses by 18 ps
+   * - gz_nextpc
+     - 102,452
+     - -39.0
+     - from the BTB response to the override register; missed
+   * - gz_ifetch
+     - n/a
+     - +12.8
+     - with the deferred fill buffer
+   * - gz_uopc
+     - 324,505
+     - -189.0
+     - F2 hit check into the steering registers; missed
+   * - gz_merge
+     - n/a
+     - -328
+     - kill input to the bundle output; missed
+   * - gz_taint
+     - 88,038
+     - +15.5
+     - 
+   * - gz_guard
+     - 26,502
+     - +214.0
+     - 
+
 6 Layout
 ========
 
