@@ -175,6 +175,8 @@ module gz_nextpc
   logic      corr_valid_q;
   gz_pos_t   corr_pos_q;
   dec_corr_t corr_in;
+  logic      corr_uopc;
+  logic      corr_uopc_q;
   // the position is kept in corr_pos_q, which has a reset
   /* verilator lint_off UNUSEDSIGNAL */
   dec_corr_t corr_q;
@@ -184,7 +186,8 @@ module gz_nextpc
     logic uopc_older;
     uopc_older = {gz_ftq_age(uopc_corr_i.pos.ftq_idx, head, Cfg.FtqEntries), uopc_corr_i.pos.offset}
         < {gz_ftq_age(dec_corr_i.pos.ftq_idx, head, Cfg.FtqEntries), dec_corr_i.pos.offset};
-    corr_in = (uopc_corr_i.valid && (!dec_corr_i.valid || uopc_older)) ? uopc_corr_i : dec_corr_i;
+    corr_uopc = uopc_corr_i.valid && (!dec_corr_i.valid || uopc_older);
+    corr_in   = corr_uopc ? uopc_corr_i : dec_corr_i;
   end
 
   assign corr_accept = run_q && corr_in.valid && !redirect_valid && !corr_valid_q;
@@ -194,9 +197,13 @@ module gz_nextpc
     if (!rst_ni) begin
       corr_valid_q <= 1'b0;
       corr_pos_q   <= '0;
+      corr_uopc_q  <= 1'b0;
     end else begin
       corr_valid_q <= corr_accept;
-      if (corr_accept) corr_pos_q <= corr_in.pos;
+      if (corr_accept) begin
+        corr_pos_q  <= corr_in.pos;
+        corr_uopc_q <= corr_uopc;
+      end
     end
   end
 
@@ -870,9 +877,12 @@ module gz_nextpc
 
   always_comb begin
     flush_o = redirect_valid;
+    // The micro-op cache corrects a block that only it delivers, ahead of
+    // decode, so its kill spares the older blocks still on the decode path.
     kill_o.valid = correct || refetch;
-    kill_o.all = correct;
-    kill_o.ftq_idx = (refetch && !correct) ? refetch_idx : corr_pos_q.ftq_idx;
+    kill_o.all = correct && !corr_uopc_q;
+    kill_o.ftq_idx = (refetch && !correct) ? refetch_idx :
+        corr_uopc_q ? gz_ftq_next(corr_pos_q.ftq_idx, Cfg.FtqEntries) : corr_pos_q.ftq_idx;
     inval_o = redirect_inval;
     inval_o.fence_i = redirect_valid && redirect_inval.fence_i;
     inval_o.sfence_vma = redirect_valid && redirect_inval.sfence_vma;
@@ -902,7 +912,7 @@ module gz_nextpc
 
   a_correction_next_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   corr_accept |=> redirect_valid || (kill_o.valid && kill_o.all && restart))
+                   corr_accept |=> redirect_valid || (kill_o.valid && restart))
   else $error("gz_nextpc: decode correction not acted on in the next cycle");
 
   a_fetch_held :
