@@ -21,12 +21,6 @@ The tests below fail and stay in the suite.
 
    * - Test
      - Reason
-   * - ``top_pred_domain_switch``, ``top_pred_r2_6_squashed_override``,
-       ``top_fill_override``
-     - the merge stage's block-order assertion fires: after a decode
-       correction followed by overrides, a decoded block arrives that the
-       order list of the micro-op cache does not expect. The cause is not
-       found
    * - ``top_mispredict_latency``, ``top_uopc_mispredict_latency``
      - missed targets, see section 1.3
    * - ``top_uopc_ipc_hot_1``, ``top_uopc_ipc_hot_3``,
@@ -40,10 +34,6 @@ The tests below fail and stay in the suite.
      - the first block after a mispredict is kept even when the micro-BTB
        missed, which the mispredict latency needs, so a return in it is not
        held on an empty stack; the test needs eight such holds and sees one
-   * - ``top_policy_rand_policy_1``
-     - after a mistaint and an interrupt taken before the replay, the
-       replayed load is delivered with ``taint`` clear; the replay flag does
-       not survive the second redirect
    * - ``top_dr2_full_ftq``, ``top_dr11_fills_at_redirect``, ``top_lpad_m``,
        ``top_policy_rand_trap_3``
      - a cover point of the test is no longer reached with the timing of the
@@ -144,6 +134,11 @@ mended.
      - a fused ``auipc`` and ``jalr`` at the end of a cached line is not
        taken as a branch of the predicted kind, so it is corrected each time
        it is predicted
+   * - Replay flag across a second redirect
+     - an earlier run of ``top_policy_rand_policy_1`` showed a replayed load
+       delivered with ``taint`` clear after a mistaint and an interrupt taken
+       before the replay; the test passes with the present timing, and the
+       case stays open
    * - Two corrections in consecutive cycles
      - a correction of an older block from the aligner that follows one of a
        younger block from the micro-op cache by one cycle is dropped
