@@ -24,7 +24,7 @@ The tests below fail and stay in the suite.
    * - ``top_mispredict_latency``, ``top_uopc_mispredict_latency``
      - missed targets, see section 1.3
    * - ``top_uopc_ipc_hot_1``, ``top_uopc_ipc_hot_3``,
-       ``top_uopc_ipc_small``, ``top_uopc_dr8_cross_loop``,
+       ``top_uopc_ipc_small``,
        ``top_taint_ratio_hotloop_1``
      - the micro-op cache throughput target is missed, see section 1.3
    * - ``top_uopc_dr8_evict_second``
