@@ -257,8 +257,8 @@ module gz_align
 
   // An FTQ index is used again once the head has passed it, so its record is
   // dropped when the head moves past.
-  gz_ftq_idx_t              head_q;
-  logic [2**FtqIdxW-1:0] freed;
+  gz_ftq_idx_t                  head_q;
+  logic        [2**FtqIdxW-1:0] freed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) head_q <= '0;

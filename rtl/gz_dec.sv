@@ -10,19 +10,19 @@ module gz_dec #(
     parameter type             out_t   = gz_pkg::gz_dec_out_t,
     parameter type             kill_t  = gz_pkg::gz_kill_t
 ) (
-    input  logic   clk_i,
+    input  logic                clk_i,
     // The reset also disables the assertions, which Verilator counts as a
     // synchronous use.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic   rst_ni,
+    input  logic                rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                flush_i,
     input  kill_t               kill_i,
     input  gz_pkg::gz_ftq_idx_t ftq_head_i,
-    input  group_t dec_group_i,
-    output logic   dec_group_ready_o,
-    output out_t   dec_bundle_o,
-    input  logic   dec_bundle_ready_i
+    input  group_t              dec_group_i,
+    output logic                dec_group_ready_o,
+    output out_t                dec_bundle_o,
+    input  logic                dec_bundle_ready_i
 );
 
   localparam int unsigned Lanes = Cfg.DecodeWidth;

@@ -62,78 +62,82 @@ module gz_ifu #(
   // Wires
   // ===========================================================================
 
-  logic                     flush;
-  gz_kill_t                 kill;
-  gz_ftq_idx_t              ftq_head;
-  gz_inval_t                inval;
-  gz_priv_e                 priv;
+  logic                              flush;
+  gz_kill_t                          kill;
+  gz_ftq_idx_t                       ftq_head;
+  gz_inval_t                         inval;
+  gz_priv_e                          priv;
 
-  gz_fetch_req_t            fetch_req;
-  logic                     fetch_req_ready;
-  gz_window_t               window;
-  logic                     window_ready;
-  gz_dec_group_t            dec_group;
-  logic                     dec_group_ready;
-  gz_dec_corr_t             dec_corr;
-  gz_dec_out_t              dec_bundle;
-  logic                     dec_bundle_ready;
-  gz_bundle_t               merge_bundle;
-  logic                     merge_bundle_ready;
-  gz_bundle_t               taint_bundle;
-  logic                     taint_bundle_ready;
-  gz_bundle_t               guard_bundle;
-  logic                     guard_bundle_ready;
-  gz_restart_t              restart;
+  gz_fetch_req_t                     fetch_req;
+  logic                              fetch_req_ready;
+  gz_window_t                        window;
+  logic                              window_ready;
+  gz_dec_group_t                     dec_group;
+  logic                              dec_group_ready;
+  gz_dec_corr_t                      dec_corr;
+  gz_dec_out_t                       dec_bundle;
+  logic                              dec_bundle_ready;
+  bundle_t                           merge_bundle;
+  logic                              merge_bundle_ready;
+  bundle_t                           taint_bundle;
+  logic                              taint_bundle_ready;
+  bundle_t                           guard_bundle;
+  logic                              guard_bundle_ready;
+  gz_restart_t                       restart;
 
-  gz_policy_t               policy;
-  gz_flush_req_t            flush_req;
+  gz_policy_t                        policy;
+  gz_flush_req_t                     flush_req;
 
   // I-cache invalidations, for the micro-op cache's inclusion
-  logic                     icache_inval_valid;
-  logic                     icache_inval_all;
-  logic          [SetW-1:0] icache_inval_set;
-  logic          [WayW-1:0] icache_inval_way;
+  logic                              icache_inval_valid;
+  logic                              icache_inval_all;
+  logic            [       SetW-1:0] icache_inval_set;
+  logic            [       WayW-1:0] icache_inval_way;
 
   // ===========================================================================
   // Next PC, FTQ and predictors
   // ===========================================================================
 
-  gz_pred_req_t                         pred_req;
-  logic                                 pred_flush;
-  gz_btb_rsp_t                          btb_rsp;
-  gz_tage_rsp_t                         tage_rsp;
-  logic                                 tage_ready;
-  gz_hist_update_t                      hist_update;
-  logic            [     PathHistW-1:0] path_hist;
-  gz_btb_train_t                        btb_train;
-  logic                                 btb_train_ready;
-  gz_ind_train_t                        ind_train;
-  logic                                 ind_train_ready;
-  gz_tage_train_t                       tage_train;
+  gz_pred_req_t                      pred_req;
+  logic                              pred_flush;
+  gz_btb_rsp_t                       btb_rsp;
+  gz_tage_rsp_t                      tage_rsp;
+  logic                              tage_ready;
+  gz_hist_update_t                   hist_update;
+  logic            [  PathHistW-1:0] path_hist;
+  gz_btb_train_t                     btb_train;
+  logic                              btb_train_ready;
+  gz_ind_train_t                     ind_train;
+  logic                              ind_train_ready;
+  gz_tage_train_t                    tage_train;
 
-  logic                                 ras_clear;
-  logic                                 ras_repair;
-  gz_priv_e                             ras_repair_priv;
-  logic            [       RasPtrW-1:0] ras_repair_top;
-  logic            [     RasCountW-1:0] ras_repair_count;
-  gz_vaddr_t                            ras_repair_value;
-  gz_ras_op_e                           ras_repair_op;
-  gz_vaddr_t                            ras_repair_link;
-  gz_priv_e                             ras_priv;
-  logic                                 ras_op_valid;
-  gz_ras_op_e                           ras_op;
-  gz_vaddr_t                            ras_link;
-  logic            [       RasPtrW-1:0] ras_top;
-  logic            [     RasCountW-1:0] ras_count;
-  gz_vaddr_t                            ras_value;
+  logic                              ras_clear;
+  logic                              ras_repair;
+  gz_priv_e                          ras_repair_priv;
+  logic            [    RasPtrW-1:0] ras_repair_top;
+  logic            [  RasCountW-1:0] ras_repair_count;
+  gz_vaddr_t                         ras_repair_value;
+  gz_ras_op_e                        ras_repair_op;
+  gz_vaddr_t                         ras_repair_link;
+  gz_priv_e                          ras_priv;
+  logic                              ras_op_valid;
+  gz_ras_op_e                        ras_op;
+  gz_vaddr_t                         ras_link;
+  logic            [    RasPtrW-1:0] ras_top;
+  logic            [  RasCountW-1:0] ras_count;
+  gz_vaddr_t                         ras_value;
 
-  gz_rewind_t                           rewind;
-  gz_dec_corr_t                         uopc_corr;
-  logic                                 lpad_stall;
-  logic                 [BundleLanes-1:0] taint_rs1;
+  gz_rewind_t                        rewind;
+  gz_dec_corr_t                      uopc_corr;
+  logic                              lpad_stall;
+  logic            [BundleLanes-1:0] taint_rs1;
 
   gz_nextpc #(
-      .Cfg(Cfg)
+      .Cfg       (Cfg),
+      .trap_t    (trap_t),
+      .resolve_t (resolve_t),
+      .mistaint_t(mistaint_t),
+      .commit_t  (commit_t)
   ) u_nextpc (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -290,7 +294,13 @@ module gz_ifu #(
   // ===========================================================================
 
   gz_ifetch #(
-      .Cfg(Cfg)
+      .Cfg       (Cfg),
+      .state_t   (state_t),
+      .l2_req_t  (l2_req_t),
+      .l2_rsp_t  (l2_rsp_t),
+      .snoop_t   (snoop_t),
+      .walk_req_t(walk_req_t),
+      .walk_rsp_t(walk_rsp_t)
   ) u_ifetch (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -359,7 +369,8 @@ module gz_ifu #(
   // ===========================================================================
 
   gz_merge #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .bundle_t(bundle_t)
   ) u_merge (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -378,7 +389,8 @@ module gz_ifu #(
   );
 
   gz_taint #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .bundle_t(bundle_t)
   ) u_taint (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -394,7 +406,10 @@ module gz_ifu #(
   );
 
   gz_guard #(
-      .Cfg(Cfg)
+      .Cfg      (Cfg),
+      .bundle_t (bundle_t),
+      .resolve_t(resolve_t),
+      .state_t  (state_t)
   ) u_guard (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -416,7 +431,10 @@ module gz_ifu #(
   // ===========================================================================
 
   gz_uq #(
-      .Cfg(Cfg)
+      .Cfg      (Cfg),
+      .bundle_t (bundle_t),
+      .csr_req_t(csr_req_t),
+      .csr_rsp_t(csr_rsp_t)
   ) u_uq (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -467,13 +485,17 @@ module gz_ifu #(
 
   a_bundle_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   uop_o.valid != '0 && !uop_ready_i && !flush |=> flush || $stable(uop_o))
+                   uop_o.valid != '0 && !uop_ready_i && !flush |=> flush || $stable(
+      uop_o
+  ))
   else $error("gz_ifu: bundle changed before it was accepted");
 
   a_l2_request_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    l2_req_o.valid && !l2_req_ready_i && !flush |=>
-                   flush || (l2_req_o.valid && $stable(l2_req_o)))
+                   flush || (l2_req_o.valid && $stable(
+      l2_req_o
+  )))
   else $error("gz_ifu: L2 request changed before it was accepted");
 
   a_l2_id_free :
@@ -482,14 +504,15 @@ module gz_ifu #(
   else $error("gz_ifu: L2 request on an outstanding ID");
 
   a_l2_response_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   l2_rsp_i.valid |-> l2_busy_q[l2_rsp_i.id])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) l2_rsp_i.valid |-> l2_busy_q[l2_rsp_i.id])
   else $error("gz_ifu: L2 response on an ID with no request");
 
   a_walk_request_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    walk_req_o.valid && !walk_req_ready_i && !flush |=>
-                   flush || (walk_req_o.valid && $stable(walk_req_o)))
+                   flush || (walk_req_o.valid && $stable(
+      walk_req_o
+  )))
   else $error("gz_ifu: walk request changed before it was accepted");
 
   a_one_walk :
@@ -499,8 +522,14 @@ module gz_ifu #(
 
   a_outputs_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {uop_o.valid, csr_req_ready_o, csr_rsp_o.valid, l2_req_o.valid, snoop_ready_o,
-       walk_req_o.valid}
+      {
+        uop_o.valid,
+        csr_req_ready_o,
+        csr_rsp_o.valid,
+        l2_req_o.valid,
+        snoop_ready_o,
+        walk_req_o.valid
+      }
   ))
   else $error("gz_ifu: control output unknown");
 `endif

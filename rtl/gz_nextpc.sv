@@ -187,7 +187,7 @@ module gz_nextpc
     uopc_older = {gz_ftq_age(uopc_corr_i.pos.ftq_idx, head, Cfg.FtqEntries), uopc_corr_i.pos.offset}
         < {gz_ftq_age(dec_corr_i.pos.ftq_idx, head, Cfg.FtqEntries), dec_corr_i.pos.offset};
     corr_uopc = uopc_corr_i.valid && (!dec_corr_i.valid || uopc_older);
-    corr_in   = corr_uopc ? uopc_corr_i : dec_corr_i;
+    corr_in = corr_uopc ? uopc_corr_i : dec_corr_i;
   end
 
   assign corr_accept = run_q && corr_in.valid && !redirect_valid && !corr_valid_q;

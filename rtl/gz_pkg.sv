@@ -626,12 +626,12 @@ package gz_pkg;
   } gz_btb_slot_t;
 
   typedef struct packed {
-    logic                        valid;
-    gz_btb_slot_t [BtbHits-1:0]  slot;
-    logic                        ind_hit;
-    gz_vaddr_t                   ind_target;
-    logic         [BtbMetaW-1:0] meta;
-    logic         [IndMetaW-1:0] ind_meta;
+    logic                       valid;
+    gz_btb_slot_t [BtbHits-1:0] slot;
+    logic                       ind_hit;
+    gz_vaddr_t                  ind_target;
+    logic [BtbMetaW-1:0]        meta;
+    logic [IndMetaW-1:0]        ind_meta;
   } gz_btb_rsp_t;
 
   // commit-time write of one branch

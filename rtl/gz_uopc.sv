@@ -842,8 +842,11 @@ module gz_uopc
   // The kill of a correction of this unit names the block after the
   // corrected one.
   assign wait_clear = kill_i.valid && (kill_i.ftq_idx == wait_idx_q ||
-                                       kill_i.ftq_idx == gz_ftq_next(wait_idx_q, FtqEntries) ||
-                                       killed_by(wait_idx_q, kill_i, ftq_head_i));
+                                       kill_i.ftq_idx == gz_ftq_next(
+      wait_idx_q, FtqEntries
+  ) || killed_by(
+      wait_idx_q, kill_i, ftq_head_i
+  ));
   assign drop = wait_q || killed_by(f2_q.req.ftq_idx, kill_i, ftq_head_i);
   assign uopc_block = f2_q.req.uopc_mode;
   assign pkt_room = pkt_count_q < 2'd2;
