@@ -83,12 +83,9 @@ module gz_dec #(
     exception_seen = seen;
   end
 
-  // A front-end kill of the block that holds the exception ends the halt. A
-  // decode correction keeps its own block, so only younger blocks count.
+  // A front-end kill of the block that holds the exception ends the halt.
   function automatic logic killed(input gz_pkg::gz_ftq_idx_t idx);
-    if (!kill_i.valid) return 1'b0;
-    if (kill_i.all && idx == kill_i.ftq_idx) return 1'b0;
-    return gz_pkg::gz_ftq_at_or_after(idx, kill_i.ftq_idx, ftq_head_i);
+    return gz_pkg::gz_ftq_killed(idx, kill_i.valid, kill_i.all, kill_i.ftq_idx, ftq_head_i);
   endfunction
 
   // ===========================================================================

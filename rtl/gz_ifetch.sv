@@ -615,9 +615,7 @@ module gz_ifetch #(
         squash[b] = !restart_i.valid || (block != restart_i.pos.ftq_idx && gz_ftq_at_or_after(
                                          block, restart_i.pos.ftq_idx, ftq_head_i));
       end
-      if (kill_i.valid && gz_ftq_at_or_after(
-              block, kill_i.ftq_idx, ftq_head_i
-          ) && !(kill_i.all && block == kill_i.ftq_idx)) begin
+      if (gz_ftq_killed(block, kill_i.valid, kill_i.all, kill_i.ftq_idx, ftq_head_i)) begin
         squash[b] = 1'b1;
       end
       commit[b] = !gz_ftq_at_or_after(block, ftq_head_i, head_q);

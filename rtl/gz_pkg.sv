@@ -765,6 +765,16 @@ package gz_pkg;
     return idx_wrapped;
   endfunction
 
+  // A front-end kill removes its block and every younger one. With all set
+  // it follows a decode correction, which keeps the corrected block.
+  function automatic logic gz_ftq_killed(input gz_ftq_idx_t idx, input logic kill_valid,
+                                         input logic kill_all, input gz_ftq_idx_t kill_idx,
+                                         input gz_ftq_idx_t head);
+    if (!kill_valid) return 1'b0;
+    if (kill_all && idx == kill_idx) return 1'b0;
+    return gz_ftq_at_or_after(idx, kill_idx, head);
+  endfunction
+
   function automatic gz_ftq_idx_t gz_ftq_next(input gz_ftq_idx_t idx, input int unsigned entries);
     return (int'(idx) + 1 == entries) ? '0 : idx + 1'b1;
   endfunction

@@ -85,9 +85,7 @@ module gz_uopc
 
   function automatic logic killed_by(input gz_ftq_idx_t idx, input kill_t kill,
                                      input gz_ftq_idx_t head);
-    if (!kill.valid) return 1'b0;
-    if (kill.all && idx == kill.ftq_idx) return 1'b0;
-    return gz_ftq_at_or_after(idx, kill.ftq_idx, head);
+    return gz_ftq_killed(idx, kill.valid, kill.all, kill.ftq_idx, head);
   endfunction
 
   logic clear;

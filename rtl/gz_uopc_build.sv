@@ -96,9 +96,7 @@ module gz_uopc_build
   end
 
   function automatic logic killed(input gz_ftq_idx_t idx);
-    if (!kill_q.valid) return 1'b0;
-    if (kill_q.all && idx == kill_q.ftq_idx) return 1'b0;
-    return gz_ftq_at_or_after(idx, kill_q.ftq_idx, ftq_head_q);
+    return gz_ftq_killed(idx, kill_q.valid, kill_q.all, kill_q.ftq_idx, ftq_head_q);
   endfunction
 
   // A restart keeps the older blocks and the cut block up to its position.
