@@ -178,6 +178,8 @@ module gz_btb_ind #(
   logic  [VaddrW-2:0] p2_target_q;
   meta_t              p2_meta_q;
 
+  // A free entry answers confidence 0, because its counter may never have
+  // been written and would put an unknown value into the meta.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p2_hit_q  <= 1'b0;
@@ -187,7 +189,7 @@ module gz_btb_ind #(
       p2_meta_q.valid    <= p1_valid_q && !flush_i;
       p2_meta_q.hit      <= p1_hit && !flush_i;
       p2_meta_q.occupied <= p1_occupied_q && !flush_i;
-      p2_meta_q.conf     <= conf_rdata;
+      p2_meta_q.conf     <= (p1_occupied_q && !flush_i) ? conf_rdata : '0;
       p2_meta_q.index    <= p1_index_q;
     end
   end
@@ -292,6 +294,10 @@ module gz_btb_ind #(
       {req_i.valid, train_i.valid, flush_i, hit_o}
   ))
   else $error("gz_btb_ind: control unknown");
+
+  a_meta_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p2_meta_q.valid |-> !$isunknown(meta_o))
+  else $error("gz_btb_ind: meta of an answered lookup unknown");
 `endif
 
 endmodule

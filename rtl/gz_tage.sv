@@ -56,6 +56,8 @@ module gz_tage #(
   localparam int unsigned BimCtrW = 2;
   localparam int unsigned TableIdW = $clog2(Tables + 1);
   localparam int unsigned TickW = 8;
+  localparam int unsigned SweepWaitMax = 2;
+  localparam int unsigned SweepWaitW = $clog2(SweepWaitMax + 1);
 
   if (Tables != 4 || Cfg.TageMaxHist != GlobalHistW || Slots != 2) begin : g_bad_shape
     $error("gz_tage: %0d tables and %0d history bits are not supported", Tables, Cfg.TageMaxHist);
@@ -147,29 +149,43 @@ module gz_tage #(
   // Sweep after reset
   // ===========================================================================
 
-  // The sweep clears one row a cycle and pauses in a cycle that trains,
-  // which owns the write ports then. A lookup reads a row only once the sweep
-  // has passed it, and an unswept row answers as if it were cleared, so
+  // The sweep clears one row a cycle. A lookup reads a row only once the
+  // sweep has passed it, and an unswept row answers as if it were cleared, so
   // prediction and training work from the first cycle after reset. The
   // tagged tables are cleared in the first 1,024 rows only, because a
   // second pass would wipe what training wrote during the first.
-  logic       sweep_q;
-  bim_index_t sweep_row_q;
-  logic       sweep_step;
-  logic       sweep_tables;
-  logic       train_accept;
-
-  assign sweep_step   = sweep_q && !train_accept;
-  assign sweep_tables = sweep_step && !sweep_row_q[BimIndexW-1];
+  //
+  // A training write to a row that the sweep has not reached is left out,
+  // because the sweep would erase it anyway. The sweep pauses only for a
+  // training write to a row it has already cleared, and after two paused
+  // cycles in a row it takes the ports and drops that training transfer, so
+  // training in every cycle cannot hold it off.
+  logic                        sweep_q;
+  bim_index_t                  sweep_row_q;
+  logic       [SweepWaitW-1:0] sweep_wait_q;
+  logic                        sweep_force;
+  logic                        sweep_conflict;
+  logic                        sweep_step;
+  logic                        sweep_tables;
+  logic                        train_live;
+  logic                        train_drop;
+  logic                        train_accept;
+  logic       [    Tables-1:0] train_swept_write;
+  logic                        train_bim_write;
+  logic                        train_bim_swept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sweep_q     <= 1'b1;
-      sweep_row_q <= '0;
+      sweep_q      <= 1'b1;
+      sweep_row_q  <= '0;
+      sweep_wait_q <= '0;
     end else begin
       if (sweep_step) begin
-        sweep_row_q <= sweep_row_q + 1'b1;
+        sweep_row_q  <= sweep_row_q + 1'b1;
+        sweep_wait_q <= '0;
         if (sweep_row_q == '1) sweep_q <= 1'b0;
+      end else if (sweep_q) begin
+        sweep_wait_q <= sweep_wait_q + 1'b1;
       end
     end
   end
@@ -221,6 +237,7 @@ module gz_tage #(
   bim_index_t                             bim_waddr;
   logic       [BimEntryW-1:0]             bim_wdata;
   index_t     [   Tables-1:0]             p1_index_q;
+  meta_t                                  train_meta;
 
   for (genvar t = 0; t < Tables; t++) begin : g_table
     gz_ram_1r1w #(
@@ -245,7 +262,7 @@ module gz_tage #(
         .raddr_i(p1_index_q[t]),
         .rdata_o(useful_rdata[t]),
         .we_i   (useful_we[t]),
-        .waddr_i(table_waddr[t]),
+        .waddr_i(train_meta.index[t]),
         .wdata_i(useful_wdata[t]),
         .clear_i(useful_clear)
     );
@@ -408,7 +425,6 @@ module gz_tage #(
   // the pc is not needed because the meta holds every index and tag
   train_t                    train_q;
   // verilator lint_on UNUSEDSIGNAL
-  meta_t                     train_meta;
   logic      [CondSlots-1:0] slot_valid;
   logic      [CondSlots-1:0] slot_taken;
   logic      [CondSlots-1:0] provider_pred;
@@ -433,7 +449,8 @@ module gz_tage #(
   end
 
   assign train_meta   = meta_t'(train_q.meta[$bits(meta_t)-1:0]);
-  assign train_accept = train_valid_q && train_meta.valid;
+  assign train_live   = train_valid_q && train_meta.valid;
+  assign train_accept = train_live && !train_drop;
   assign slot_valid   = train_q.slot_valid;
   assign slot_taken   = train_q.slot_taken;
   assign mispredict   = |(train_q.slot_valid & train_q.slot_mispredict);
@@ -522,8 +539,8 @@ module gz_tage #(
     end
 
     assign table_we[t]    = sweep_tables || is_provider || is_alt || is_alloc;
-    assign table_waddr[t] = sweep_step ? index_t'(sweep_row_q) : train_meta.index[t];
-    assign table_wdata[t] = sweep_step ? entry_t'('0) : (is_alloc ? fresh : kept);
+    assign table_waddr[t] = sweep_tables ? index_t'(sweep_row_q) : train_meta.index[t];
+    assign table_wdata[t] = sweep_tables ? entry_t'('0) : (is_alloc ? fresh : kept);
 
     always_comb begin
       useful_we[t]    = 1'b0;
@@ -557,9 +574,36 @@ module gz_tage #(
     if (sweep_step) bim_wdata = {Slots{BimWeakNotTaken}};
   end
 
-  assign bim_we = sweep_step || (train_accept && (train_meta.provider == '0 ||
-                                                 (train_meta.alt == '0 && (|alt_update))));
+  assign bim_we    = sweep_step || (train_accept && train_bim_write);
   assign bim_waddr = sweep_step ? sweep_row_q : train_meta.bim_index;
+
+  // ===========================================================================
+  // Sweep and training on the write ports
+  // ===========================================================================
+
+  // writes of the transfer to rows that the sweep has already cleared
+  for (genvar t = 0; t < Tables; t++) begin : g_swept_write
+    localparam table_id_t Id = table_id_t'(t + 1);
+    logic written;
+
+    assign written = (train_meta.provider == Id) || ((train_meta.alt == Id) && (|alt_update)) ||
+        (mispredict && (alloc_id == Id));
+    assign train_swept_write[t] = train_live && written &&
+        (train_meta.index[t] < sweep_row_q[IndexW-1:0]);
+  end
+
+  assign train_bim_write = train_live &&
+      (train_meta.provider == '0 || (train_meta.alt == '0 && (|alt_update)));
+
+  assign train_bim_swept = train_bim_write && (train_meta.bim_index < sweep_row_q);
+
+  assign sweep_conflict = sweep_q &&
+      (train_bim_swept || (!sweep_row_q[BimIndexW-1] && (|train_swept_write)));
+
+  assign sweep_force = sweep_q && (sweep_wait_q == SweepWaitW'(SweepWaitMax));
+  assign sweep_step = sweep_q && (!sweep_conflict || sweep_force);
+  assign sweep_tables = sweep_step && !sweep_row_q[BimIndexW-1];
+  assign train_drop = sweep_conflict && sweep_force;
 
   // ===========================================================================
   // Usefulness reset
@@ -593,15 +637,20 @@ module gz_tage #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_sweep_owns_idle_ports :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_step |-> !train_accept)
-  else $error("gz_tage: sweep and training write in one cycle");
+  a_sweep_owns_cleared_rows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sweep_step && train_accept |-> !sweep_conflict)
+  else $error("gz_tage: sweep and a training write to a cleared row in one cycle");
 
   a_provider_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       train_accept |-> (train_meta.provider <= table_id_t'(Tables)) &&
                        (train_meta.provider == '0 || train_meta.alt < train_meta.provider))
   else $error("gz_tage: training meta names no table");
+
+  a_sweep_wait_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_force |-> sweep_step)
+  else $error("gz_tage: sweep paused more than %0d cycles in a row", SweepWaitMax);
 
   a_sweep_ends :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

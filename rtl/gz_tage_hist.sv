@@ -132,15 +132,20 @@ module gz_tage_hist #(
   // ===========================================================================
 
   hist_t               hist_q;
-  hist_t               hist_next;
+  hist_t               hist_stepped;
+  hist_t               hist_repaired;
   folds_t [Tables-1:0] folds_q;
   folds_t [Tables-1:0] folds_next;
   folds_t [Tables-1:0] folds_stepped;
   folds_t [Tables-1:0] folds_repaired;
+  folds_t [Tables-1:0] folds_lookup;
   logic                step_now;
+  logic                restore_now;
 
-  assign hist_next = apply_step(update_i.restore ? update_i.hist : hist_q, update_i.step);
-  assign step_now  = update_i.valid && !update_i.restore;
+  assign hist_stepped  = apply_step(hist_q, update_i.step);
+  assign hist_repaired = apply_step(update_i.hist, update_i.step);
+  assign step_now      = update_i.valid && !update_i.restore;
+  assign restore_now   = update_i.valid && update_i.restore;
 
   for (genvar t = 0; t < Tables; t++) begin : g_fold
     localparam int unsigned Len = hist_len(t);
@@ -153,22 +158,24 @@ module gz_tage_hist #(
     assign folds_repaired[t] = fold_step(
         restored, update_i.hist.global_hist, Len, update_i.step.cond_count, update_i.step.last_taken
     );
-    assign folds_next[t] = update_i.restore ? folds_repaired[t] : folds_stepped[t];
+    assign folds_next[t] = restore_now ? folds_repaired[t] : folds_lookup[t];
   end
 
+  // The registers load the outputs, so each select of the update drives one
+  // multiplexer per bit and not a second one for the register.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hist_q  <= '0;
       folds_q <= '0;
-    end else if (update_i.valid) begin
-      hist_q  <= hist_next;
+    end else begin
+      hist_q  <= hist_o;
       folds_q <= folds_next;
     end
   end
 
   // The update of a block arrives in the cycle after its answer, together
   // with the answer of the next block, so that answer includes it.
-  assign hist_o = update_i.valid ? hist_next : hist_q;
+  assign hist_o = restore_now ? hist_repaired : (step_now ? hist_stepped : hist_q);
 
   // ===========================================================================
   // Lookup histories
@@ -178,15 +185,15 @@ module gz_tage_hist #(
   // cannot be folded in time for the table address. That lookup uses the
   // history from before the repair.
   for (genvar t = 0; t < Tables; t++) begin : g_lookup
-    folds_t folds;
-
-    assign folds               = step_now ? folds_stepped[t] : folds_q[t];
-    assign fold_index_o[t]     = folds.index;
-    assign fold_tag_o[t]       = folds.tag;
-    assign fold_tag_short_o[t] = folds.tag_short;
+    assign folds_lookup[t]     = step_now ? folds_stepped[t] : folds_q[t];
+    assign fold_index_o[t]     = folds_lookup[t].index;
+    assign fold_tag_o[t]       = folds_lookup[t].tag;
+    assign fold_tag_short_o[t] = folds_lookup[t].tag_short;
   end
 
-  assign lookup_path_o = step_now ? hist_next.path_hist : hist_q.path_hist;
+  // The checkpoint is kept off this output, because the path from the port
+  // to it is the latest of the unit at its port budgets.
+  assign lookup_path_o = step_now ? hist_stepped.path_hist : hist_q.path_hist;
 
   for (genvar t = 0; t < Tables; t++) begin : g_path
     localparam int unsigned PathLen = (hist_len(t) < PathW) ? hist_len(t) : PathW;

@@ -177,8 +177,9 @@ indirect predictor at the edge that ends f, and also clears the P2 registers
 of the lookup in P1. Every lookup issued in cycle f - 1 or later therefore
 answers no hit until new entries are trained. A transfer accepted in cycle f
 or earlier whose write has not landed is dropped, which leaves the same state
-as the write followed by the flush. Reset acts as a flush and also empties
-the lookup pipeline.
+as the write followed by the flush. The dropped transfer leaves T0 and T1 at
+the flush edge, so ``train_ready_o`` is high in cycle f + 1. Reset acts as a
+flush and also empties the lookup pipeline.
 
 7 Indirect Predictor
 ====================
@@ -218,7 +219,7 @@ gz_nextpc returns it in ``ind_train_i.meta``.
      - the indexed entry was valid
    * - 10:9
      - ``conf``
-     - confidence counter of the indexed entry
+     - confidence counter of the indexed entry, 0 when ``occupied`` is 0
    * - 8:0
      - ``index``
      - entry that was read
@@ -258,7 +259,10 @@ is always 1, and a write is seen by lookups issued from the next cycle on.
      - allocate, confidence 1
 
 The counters are updated from the values in the meta. Two trainings of one
-entry in flight together therefore keep only the later update.
+entry in flight together therefore keep only the later update. A flush in P1
+clears ``valid``, ``hit``, ``occupied`` and ``conf`` of the lookup's meta,
+and the counter of a free entry is answered as 0, because it may never have
+been written.
 
 8 Verification
 ==============
@@ -271,10 +275,16 @@ each set. In the exact runs no set holds more than four branches and the
 answer must equal the map. With ``+overflow`` a set can hold six, and for a
 set that has overflowed since the last flush every hit must still be in the
 map and unique. The port collisions of section 5, including the shared T0
-read, and the flush rule of section 6 are applied to the expected answers. The indirect runs keep a
-reference table built from the rules of section 7 and check ``ind_hit`` and
-``ind_target`` on every answer. Every run starts a lookup and a transfer in
-the first cycle after reset.
+read, and the flush rule of section 6 are applied to the expected answers,
+and a flush also cancels the reads and writes of the transfers it drops.
+Every answer's ``rsp_o.meta`` must hold the expected lost banks and the
+answered hits. ``train_ready_o`` is checked in every cycle against sections
+4 and 6.
+The indirect runs keep a reference table built from the rules of section 7
+and check ``ind_hit``, ``ind_target`` and every field of ``ind_meta`` on
+every answer. Every run issues a lookup and a transfer in the first cycle
+after each reset, and in the indirect runs that transfer is an indirect
+training without a lookup record.
 
 The tests are listed in the following table. Each one passes with ``make
 BUILD=build/NAME test-TEST``.
@@ -296,8 +306,10 @@ BUILD=build/NAME test-TEST``.
    * - ``btb_ind_reset_5``
      - indirect training, flushes and resets in traffic
 
-Each run fails unless it saw hits, foreign matches, lookups that lost their
-port, and with the matching options overflowed sets, flushes and resets.
+Each BTB run fails unless it saw hits, foreign matches, lookups that lost
+their port and training held off by ``train_ready_o``, and each indirect run
+unless it saw 100 indirect hits. With the matching options a run must also
+see overflowed sets, flushes and resets.
 
 9 Synthesis
 ===========
@@ -313,20 +325,21 @@ includes the macros, and slack is in ps.
    * - Figure
      - Value
    * - Cells
-     - 43,304
+     - 43,326
    * - Registers
      - 6,698
    * - Macros
      - 56 (48 SRAM, 8 register file)
    * - Area
-     - 24,630 (macros 18,713)
+     - 24,632 (macros 18,713)
    * - Worst slack at 400 MHz
-     - +204.6
+     - +193.1
    * - Layout estimate of the spare time
-     - +47
+     - +109
 
 The worst path runs from ``path_hist_i`` through the indirect index to the
-confidence read register. A first version, which drove every way's address
+confidence read register. The layout estimate is limited by the valid bit
+update, from ``t1_bank_q`` to the valid flops. A first version, which drove every way's address
 from one multiplexer per bank, missed by 88 ps on the unbuffered address
 nets, so each way now has its own address multiplexer with its own select
 registers.

@@ -120,9 +120,7 @@ gz_nextpc presents the update of a block in the cycle after that block's
 answer, which is the cycle in which the next block is answered. The history
 of an answer (``rsp_o.hist``) therefore includes an update presented in the
 same cycle, so it is exactly the history before the answered block. An update
-must not be presented in the cycle of its own block's answer. ``path_hist_o``
-is the path part of the same value and is combinational from
-``hist_update_i``.
+must not be presented in the cycle of its own block's answer.
 
 The lookup at P0 is indexed with the same value, except in the cycle of a
 repair. The folded histories are registers that each step moves by the bits
@@ -133,6 +131,9 @@ before the repair, and the following lookups with the repaired one. In
 steady state a block is indexed with a history that lacks the two blocks
 still in P1 and P2. The index and tag of every lookup are recorded in the
 meta, so training touches exactly the entries that the prediction read.
+``path_hist_o`` is the path history of the lookup index, so in the cycle of
+a repair it also holds the value from before the repair. It is
+combinational from ``hist_update_i``.
 
 4 Lookup
 ========
@@ -233,8 +234,10 @@ Every 256th allocation failure clears one bit of every usefulness counter,
 the upper bit and the lower bit in turn, starting with the upper bit. The
 counter and the turn start from 0 and the upper bit at reset.
 
-A transfer whose meta is not valid is dropped. Two trainings of one entry in flight together keep only the later
-update, because each rewrites the entry from its own meta.
+A transfer whose meta is not valid is dropped, and so is a transfer that the
+sweep of section 6 overrides. Two trainings of one entry in flight together
+keep only the later update, because each rewrites the entry from its own
+meta.
 
 6 Sweep
 =======
@@ -248,15 +251,23 @@ counter is cleared on the first clock edge after reset.
 Prediction and training work from the first cycle after reset. A lookup is
 compared with the sweep row of its P0 cycle. A bimodal row at or above that
 row answers counters of 1, and a tagged row at or above it answers no hit.
-The meta holds these values, and training then works as in section 5. A
-training write that lands on an unswept row is erased when the sweep reaches
-it.
+The meta holds these values, and training then works as in section 5.
 
-The sweep shares the write ports with training. In a cycle in which a
-training transfer is accepted the sweep holds its row and training writes.
-The sweep therefore takes 2,048 cycles plus one cycle for each training
-accepted during it. ``ready_o`` is high in every cycle and only remains as a
-port for the units that still read it. The histories work during the sweep.
+The sweep shares the write ports with training, which writes in the cycle
+after a transfer arrives. A training write to a row that the sweep has not
+yet cleared is left out, because the sweep would erase it, and the sweep
+does not wait for it. The usefulness writes of that transfer still take
+place. A training write to a row that the sweep has already cleared, in a
+table that the sweep is still clearing, holds the sweep for that cycle, and
+all writes of the transfer are made. A write that lands on an unswept row in
+such a cycle is erased when the sweep reaches it.
+
+The sweep waits at most two cycles in a row. In the third it clears its row,
+and the transfer of that cycle is dropped with all its writes, including
+those of the usefulness counters. The sweep therefore ends within 6,144
+cycles of reset even when training arrives in every cycle. ``ready_o`` is
+high in every cycle and only remains as a port for the units that still read
+it. The histories work during the sweep.
 
 7 Verification
 ==============
@@ -280,16 +291,22 @@ never moves, so they compete for one entry of each table. Allocation then
 fails often, and the test must see at least two usefulness resets.
 
 The learning and noise tests also keep a model of the tables written from
-sections 4 and 5, with its own hashes, provider choice and training rules,
-fed with its own record of each lookup. Every direction answered after the
-reset must equal the model's, including those made during the sweep,
-because the model walks its own sweep row and holds it in each cycle after a
-training transfer. Lookups and trainings start in the first cycle after
-reset. In the loop test, every taken iteration of the loop branch issued
-from cycle 256 to cycle 2,047 after the first reset is scored, and at least
-90 % must be predicted taken. A unit that predicted not taken during the
-sweep fails this check. Every learning run must also see the sweep pause
-for training at least once.
+sections 4 to 6, with its own hashes, provider choice and training rules,
+fed with its own record of each lookup. Every answer after the reset must
+equal the model's in its directions and in every field of its meta,
+including the answers made during the sweep. The model plans the writes of
+each training when the transfer is taken, walks its own sweep row, and
+applies the pause, the left-out writes and the dropped transfers of section
+6. Lookups start in the first cycle after reset. After a reset in traffic,
+the trainings of blocks answered before it follow one a cycle from the first
+cycle on, with the meta of their lookups. In the loop test, every taken
+iteration of the loop branch issued from cycle 256 to cycle 2,047 after the
+first reset is scored, and at least 90 % must be predicted taken. A unit
+that predicted not taken during the sweep fails this check. Every learning
+run must see the sweep pause for training at least once, and no sweep may
+take longer than section 6 allows. The busy test issues a lookup in every cycle,
+so a training arrives in every cycle, and must see the sweep end and drop at
+least one transfer.
 
 The tests are listed in the following table.
 
@@ -316,6 +333,8 @@ The tests are listed in the following table.
    * - ``tage_useful_8``
      - eight blocks competing for one entry of each table, at least two
        usefulness resets
+   * - ``tage_sweep_busy_9``
+     - the blocks of ``tage_useful_8`` with a training in every cycle
 
 8 Synthesis
 ===========
@@ -331,20 +350,24 @@ includes the macros, and slack is in ps.
    * - Figure
      - Value
    * - Cells
-     - 38,056
+     - 38,035
    * - Registers
-     - 9,084
+     - 9,097
    * - Macros
      - 10 register file
    * - Area
-     - 8,383 (macros 2,752)
+     - 8,391 (macros 2,752)
    * - Worst slack at 400 MHz
-     - +105.7
+     - +103.9
    * - Layout estimate of the spare time
-     - +8
+     - +1
 
 The worst path runs from ``hist_update_i`` to ``rsp_o.hist``, which passes
-through the unit without a register. Earlier versions missed the clock by
+through the unit without a register, and the layout estimate is set by the
+same path, through the buffers of the heavily loaded ``valid`` and
+``restore`` inputs. To keep that load down, the history registers load
+``rsp_o.hist`` and the lookup folds instead of a second multiplexer of their
+own, and ``path_hist_o`` is formed without the checkpoint. Earlier versions missed the clock by
 2,740 ps on the write decode of the usefulness counters and by 520 ps on a
 full fold of the history on the way to the table address, which led to the
 registered training, the split write decode and the folded history
@@ -358,4 +381,6 @@ on a branch of one of the two preceding blocks is predicted only through its
 block's start address and path history. The path from ``hist_update_i``
 to ``rsp_o.hist`` and ``path_hist_o`` has no register and has only been
 timed with the unit's port budgets. The usefulness counters are
-8,192 flops with a 1,024-to-1 read multiplexer for each table.
+8,192 flops with a 1,024-to-1 read multiplexer for each table. While
+training arrives in most cycles during the sweep, up to one transfer in
+three can be dropped.

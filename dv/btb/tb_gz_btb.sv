@@ -79,6 +79,7 @@ module tb_gz_btb;
     gz_pred_req_t     req;
     logic [PathHistW-1:0] path;
     bit   [1:0]       lost;
+    bit   [1:0]       port_lost;
     bit   [1:0]       exact;
     logic [71:0]      expected[2][$];
     int unsigned      foreign;
@@ -87,6 +88,7 @@ module tb_gz_btb;
     bit               ind_valid;
     bit               ind_occupied;
     logic [1:0]       ind_conf;
+    logic [IndIndexW-1:0] ind_index;
   } lookup_t;
 
   typedef struct {
@@ -116,6 +118,7 @@ module tb_gz_btb;
   // recent acceptances, for the lookups that lose their port to training
   typedef struct {
     longint    cycle;
+    bit        read;
     bit        write;
     bit        bank;
     gz_vaddr_t pc;
@@ -133,6 +136,11 @@ module tb_gz_btb;
   int unsigned  ind_hits_seen;
   int unsigned  ind_trains_done;
   bit           train_pending;
+  // transfers in T0 and T1, which hold train_ready low
+  bit           model_t0;
+  bit           model_t1;
+  int unsigned  ready_low_seen;
+  bit           first_cycle;
 
   // ===========================================================================
   // Address pools
@@ -255,8 +263,9 @@ module tb_gz_btb;
     logic [IndIndexW-1:0] index;
     index             = ind_index(item.req.pc, item.path);
     item.ind_valid    = 1'b1;
+    item.ind_index    = index;
     item.ind_occupied = ind_model[index].valid;
-    item.ind_conf     = ind_conf[index];
+    item.ind_conf     = ind_model[index].valid ? ind_conf[index] : 2'd0;
     item.ind_hit = ind_model[index].valid && ind_model[index].tag == ind_tag(item.req.pc) &&
         ind_model[index].priv == item.req.priv && ind_model[index].domain == item.req.domain;
     item.ind_target = item.ind_hit ? ind_model[index].target : '0;
@@ -320,7 +329,7 @@ module tb_gz_btb;
       end
     end
     for (int bank = 0; bank < 2; bank++) begin
-      if (item.lost[bank]) lost_seen++;
+      if (item.port_lost[bank]) lost_seen++;
       if (!item.exact[bank]) overflow_seen++;
       for (int index = 0; index < got[bank].size(); index++) begin
         int found[$];
@@ -352,6 +361,16 @@ module tb_gz_btb;
                      item.path, rsp.ind_hit, rsp.ind_target, item.ind_hit, item.ind_target));
     end
     if (rsp.ind_hit) ind_hits_seen++;
+    if (rsp.meta !== BtbMetaW'({item.port_lost, u_dut.way_hit})) begin
+      fail($sformatf("pc %h: meta %h, expected lost banks %b", item.req.pc, rsp.meta,
+                     item.port_lost));
+    end
+    if (rsp.ind_meta !== IndMetaW'({item.ind_valid, item.ind_hit, item.ind_occupied,
+                                    item.ind_conf, item.ind_index})) begin
+      fail($sformatf("pc %h path %h: indirect meta %h, expected %h", item.req.pc, item.path,
+                     rsp.ind_meta, IndMetaW'({item.ind_valid, item.ind_hit, item.ind_occupied,
+                                              item.ind_conf, item.ind_index})));
+    end
   endfunction
 
   // ===========================================================================
@@ -381,6 +400,25 @@ module tb_gz_btb;
     return longint'(pc[31:0]) ^ (longint'(path) << 40);
   endfunction
 
+  // indirect training without a lookup record, sent in the first cycle after reset
+  function automatic ind_job_t first_ind_job();
+    ind_job_t job;
+    longint   key;
+    job.train            = '0;
+    job.lookup.ind_valid = 1'b0;
+    job.due              = cycle;
+    job.train.valid      = 1'b1;
+    job.train.block_pc   = ind_pcs[$urandom_range(15)];
+    job.train.path_hist  = PathHistW'($urandom_range(3) * 16'h1357);
+    job.train.target     = {$urandom(), $urandom()} & ~64'h1;
+    job.train.priv       = pick_priv();
+    job.train.domain     = pick_domain();
+    job.train.mispredict = 1'b1;
+    key                  = ind_key(job.train.block_pc, job.train.path_hist);
+    ind_truth[key]       = job.train.target;
+    return job;
+  endfunction
+
   task automatic drive_idle();
     flush     = 1'b0;
     req       = '0;
@@ -404,6 +442,9 @@ module tb_gz_btb;
     ind_jobs.delete();
     train_pending = 1'b0;
     accepts.delete();
+    model_t0      = 1'b0;
+    model_t1      = 1'b0;
+    first_cycle   = 1'b1;
     repeat (length) begin
       @(negedge clk);
       cycle++;
@@ -436,15 +477,19 @@ module tb_gz_btb;
     flush    = do_flush;
 
     if (btb_traffic) begin
-      if (!train_pending && $urandom_range(99) < 45) begin
+      if (!train_pending && (first_cycle || $urandom_range(99) < 45)) begin
         pending_train = make_train();
         train_pending = 1'b1;
       end
       if (train_pending) train = pending_train;
     end
+    if (train_ready !== !(model_t0 || model_t1)) begin
+      fail($sformatf("train_ready %b, expected %b", train_ready, !(model_t0 || model_t1)));
+    end
+    if (!train_ready) ready_low_seen++;
     accepted = train.valid && train_ready;
 
-    if ($urandom_range(99) < 85) begin
+    if (first_cycle || $urandom_range(99) < 85) begin
       req.valid  = 1'b1;
       req.pc     = ind_traffic ? ind_pcs[$urandom_range(15)] :
                                      pick_line() + gz_vaddr_t'($urandom_range(31) * 2);
@@ -453,6 +498,7 @@ module tb_gz_btb;
       path_hist  = PathHistW'($urandom_range(3) * 16'h1357);
     end
 
+    if (ind_traffic && first_cycle) ind_jobs.push_front(first_ind_job());
     if (ind_traffic && ind_jobs.size() > 0 && ind_jobs[0].due <= cycle) begin
       ind_train = ind_jobs[0].train;
     end
@@ -460,7 +506,8 @@ module tb_gz_btb;
     // BTB reference: accept, flush, visible training, then the lookup
     if (accepted) begin
       events.push_back('{visible: cycle + (train.remove ? 2 : 4), train: train});
-      accepts.push_back('{cycle: cycle, write: !train.remove, bank: train.pc[5], pc: train.pc});
+      accepts.push_back('{cycle: cycle, read: 1'b1, write: !train.remove, bank: train.pc[5],
+                          pc: train.pc});
       if (accepts.size() > 4) void'(accepts.pop_front());
       train_pending     = 1'b0;
       trains_done++;
@@ -469,6 +516,10 @@ module tb_gz_btb;
       branches.delete();
       overflowed.delete();
       events.delete();
+      foreach (accepts[index]) begin
+        if (accepts[index].cycle == cycle) accepts[index].read = 1'b0;
+        if (accepts[index].cycle >= cycle - 2) accepts[index].write = 1'b0;
+      end
       foreach (inflight[index]) begin
         if (inflight[index].issued == cycle - 1) begin
           inflight[index].lost         = 2'b11;
@@ -476,6 +527,8 @@ module tb_gz_btb;
           inflight[index].ind_hit      = 1'b0;
           inflight[index].ind_target   = '0;
           inflight[index].ind_valid    = 1'b0;
+          inflight[index].ind_occupied = 1'b0;
+          inflight[index].ind_conf     = '0;
           inflight[index].expected[0].delete();
           inflight[index].expected[1].delete();
         end
@@ -489,6 +542,7 @@ module tb_gz_btb;
       item.req     = req;
       item.path    = path_hist;
       item.lost         = '0;
+      item.port_lost    = '0;
       item.exact        = '0;
       item.foreign      = 0;
       item.ind_hit      = 1'b0;
@@ -496,16 +550,18 @@ module tb_gz_btb;
       item.ind_valid    = 1'b0;
       item.ind_occupied = 1'b0;
       item.ind_conf     = '0;
+      item.ind_index    = ind_index(req.pc, path_hist);
       foreach (accepts[index]) begin
         // a training read of the lookup's own set serves both
-        if (accepts[index].cycle == cycle - 1 &&
+        if (accepts[index].read && accepts[index].cycle == cycle - 1 &&
             accepts[index].pc[14:6] != req.pc[14:6]) begin
-          item.lost[accepts[index].bank] = 1'b1;
+          item.port_lost[accepts[index].bank] = 1'b1;
         end
         if (accepts[index].write && accepts[index].cycle == cycle - 3) begin
-          item.lost[accepts[index].bank] = 1'b1;
+          item.port_lost[accepts[index].bank] = 1'b1;
         end
       end
+      item.lost = item.port_lost;
       if (do_flush) begin
         item.exact = 2'b11;
         item.ind_valid = 1'b1;
@@ -526,6 +582,9 @@ module tb_gz_btb;
       for (int index = 0; index < IndEntries; index++) ind_model[index].valid = 1'b0;
     end
 
+    model_t1    = model_t0 && !do_flush;
+    model_t0    = accepted && !do_flush;
+    first_cycle = 1'b0;
     @(negedge clk);
     cycle++;
   endtask
@@ -604,6 +663,7 @@ module tb_gz_btb;
       if (hits_seen < 1000) fail("too few BTB hits");
       if (foreign_seen == 0) fail("no foreign match seen");
       if (lost_seen == 0) fail("no lookup met a training write");
+      if (ready_low_seen == 0) fail("training never waited");
       if (overflow_sets && overflow_seen == 0) fail("no set overflowed");
     end
     if (use_flushes && flushes_done == 0) fail("no flush");

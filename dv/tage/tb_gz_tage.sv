@@ -11,6 +11,8 @@ module tb_gz_tage;
   // ===========================================================================
 
   localparam int unsigned SweepRows = 2048;
+  // paused cycles in a row after which the sweep takes the ports
+  localparam int unsigned SweepWaitMax = 2;
   // position of the valid flag in the meta blob, the top of its packed record
   localparam int unsigned MetaValidBit = 117;
   localparam int unsigned TrainDelay = 8;
@@ -22,6 +24,7 @@ module tb_gz_tage;
   int unsigned cycles;
   int unsigned seed;
   bit          use_resets;
+  bit          busy;
 
   // ===========================================================================
   // Device under test
@@ -129,11 +132,42 @@ module tb_gz_tage;
   int unsigned m_useful_resets;
   int unsigned m_sweep_row;
   bit          m_sweeping;
-  bit          m_train_last;
+  int unsigned m_sweep_wait;
   int unsigned m_sweep_stalls;
+  int unsigned m_sweep_drops;
+  longint      m_sweep_start;
+  longint      m_sweep_longest;
+  int unsigned m_sweeps_done;
   int unsigned m_allocs;
   int unsigned m_alloc_fails;
   int unsigned compared;
+  longint      cycle;
+
+  // table writes of one training
+  typedef struct {
+    bit          valid;
+    bit          tab_we[Tables];
+    int unsigned tab_index[Tables];
+    bit [8:0]    tab_tag[Tables];
+    bit [2:0]    tab_ctr[Tables][2];
+    bit          use_we[Tables];
+    bit [1:0]    use_val[Tables];
+    bit          bim_we;
+    int unsigned bim_index;
+    bit [1:0]    bim_ctr[2];
+    bit          alloc;
+    bit          fail;
+  } plan_t;
+
+  // trainings taken by the unit and not yet seen by lookups
+  typedef struct {
+    longint visible;
+    plan_t  plan;
+    bit     keep_tables;
+    bit     keep_bim;
+  } pending_t;
+
+  pending_t    pending[$];
 
   function automatic void tables_clear();
     foreach (m_valid[t, e]) begin
@@ -145,26 +179,57 @@ module tb_gz_tage;
     m_clear_high = 1'b1;
     m_sweep_row  = 0;
     m_sweeping   = 1'b1;
-    m_train_last = 1'b0;
+    m_sweep_wait = 0;
   endfunction
 
-  // One clock edge of the sweep. A training taken in the previous cycle owns
-  // the write ports at this edge, so the sweep waits. The tagged tables are
-  // cleared on the first 1,024 rows only.
-  function automatic void model_sweep_edge(input bit train_now);
-    if (m_sweeping) begin
-      if (m_train_last) begin
-        m_sweep_stalls++;
-      end else begin
-        if (m_sweep_row < TableEntries) begin
-          for (int t = 0; t < Tables; t++) m_valid[t][m_sweep_row] = 1'b0;
+  // One clock edge of the sweep, in which the unit writes the training
+  // taken in the previous cycle. The sweep waits for a write to a row it has
+  // already cleared, but for at most SweepWaitMax edges in a row, after which
+  // it clears its row and the training is dropped. Otherwise the training's
+  // writes to the tables being cleared land on rows the sweep has not
+  // reached, and are left out. The tagged tables are cleared on the first
+  // 1,024 rows only.
+  function automatic void model_sweep_edge();
+    int  slot;
+    bit  tables_cleared;
+    bit  conflict;
+    if (!m_sweeping) return;
+    slot           = -1;
+    tables_cleared = m_sweep_row < TableEntries;
+    conflict       = 1'b0;
+    foreach (pending[index]) if (pending[index].visible == cycle + 1) slot = index;
+    if (slot >= 0) begin
+      conflict = pending[slot].plan.bim_we && pending[slot].plan.bim_index < m_sweep_row;
+      for (int t = 0; t < Tables; t++) begin
+        if (tables_cleared && pending[slot].plan.tab_we[t] &&
+            pending[slot].plan.tab_index[t] < m_sweep_row) begin
+          conflict = 1'b1;
         end
-        m_bim[m_sweep_row] = '{2'd1, 2'd1};
-        m_sweep_row++;
-        if (m_sweep_row == SweepRows) m_sweeping = 1'b0;
       end
     end
-    m_train_last = train_now;
+    if (conflict && m_sweep_wait < SweepWaitMax) begin
+      m_sweep_stalls++;
+      m_sweep_wait++;
+      return;
+    end
+    if (conflict) begin
+      pending.delete(slot);
+      m_sweep_drops++;
+    end else if (slot >= 0) begin
+      pending[slot].keep_bim = 1'b0;
+      if (tables_cleared) pending[slot].keep_tables = 1'b0;
+    end
+    if (tables_cleared) begin
+      for (int t = 0; t < Tables; t++) m_valid[t][m_sweep_row] = 1'b0;
+    end
+    m_bim[m_sweep_row] = '{2'd1, 2'd1};
+    m_sweep_row++;
+    m_sweep_wait = 0;
+    if (m_sweep_row == SweepRows) begin
+      m_sweeping = 1'b0;
+      m_sweeps_done++;
+      if (cycle + 1 - m_sweep_start > m_sweep_longest) m_sweep_longest = cycle + 1 - m_sweep_start;
+    end
   endfunction
 
   function automatic bit model_swept(input int unsigned row, input bit table_row);
@@ -227,7 +292,11 @@ module tb_gz_tage;
     return item;
   endfunction
 
-  function automatic void model_train(input gz_tage_train_t item, input record_t rec);
+  // The writes of one training, planned from its record when it is taken and
+  // applied when lookups may see it. The sweep model leaves out the table
+  // writes that land on rows it has not reached, or drops the training.
+  function automatic plan_t model_plan(input gz_tage_train_t item, input record_t rec);
+    plan_t       plan;
     int unsigned p;
     int unsigned a;
     bit          alt_moves[2];
@@ -236,52 +305,58 @@ module tb_gz_tage;
     bit          wrong;
     int          chosen;
 
-    if (!rec.valid) return;
+    plan = '{default: '0};
+    if (!rec.valid) return plan;
+    plan.valid = 1'b1;
     p     = rec.provider;
     a     = rec.alt;
     up    = 1'b0;
     down  = 1'b0;
     wrong = 1'b0;
+    for (int t = 0; t < Tables; t++) begin
+      plan.tab_index[t] = rec.index[t];
+      plan.tab_tag[t]   = rec.tag[t];
+    end
+    plan.bim_index = rec.bim_index;
 
     // counters
     if (p != 0) begin
-      bit [2:0] next_ctr[2];
-      next_ctr = rec.ctr[p-1];
+      plan.tab_we[p-1]  = 1'b1;
+      plan.tab_ctr[p-1] = rec.ctr[p-1];
       for (int slot = 0; slot < 2; slot++) begin
         alt_moves[slot] = item.slot_valid[slot] && rec.useful[p-1] == 0 &&
             (rec.ctr[p-1][slot] == 3'd3 || rec.ctr[p-1][slot] == 3'd4);
-        if (item.slot_valid[slot]) next_ctr[slot] = ctr_move(rec.ctr[p-1][slot],
-                                                             item.slot_taken[slot]);
+        if (item.slot_valid[slot]) begin
+          plan.tab_ctr[p-1][slot] = ctr_move(rec.ctr[p-1][slot], item.slot_taken[slot]);
+        end
       end
-      m_valid[p-1][rec.index[p-1]] = 1'b1;
-      m_tag[p-1][rec.index[p-1]]   = rec.tag[p-1];
-      m_ctr[p-1][rec.index[p-1]]   = next_ctr;
       if (alt_moves[0] || alt_moves[1]) begin
         if (a != 0) begin
-          bit [2:0] alt_ctr[2];
-          alt_ctr = rec.ctr[a-1];
+          plan.tab_we[a-1]  = 1'b1;
+          plan.tab_ctr[a-1] = rec.ctr[a-1];
           for (int slot = 0; slot < 2; slot++) begin
-            if (alt_moves[slot]) alt_ctr[slot] = ctr_move(rec.ctr[a-1][slot], item.slot_taken[slot]);
+            if (alt_moves[slot]) begin
+              plan.tab_ctr[a-1][slot] = ctr_move(rec.ctr[a-1][slot], item.slot_taken[slot]);
+            end
           end
-          m_valid[a-1][rec.index[a-1]] = 1'b1;
-          m_tag[a-1][rec.index[a-1]]   = rec.tag[a-1];
-          m_ctr[a-1][rec.index[a-1]]   = alt_ctr;
         end else begin
-          bit [1:0] bim_ctr[2];
-          bim_ctr = rec.bim;
+          plan.bim_we  = 1'b1;
+          plan.bim_ctr = rec.bim;
           for (int slot = 0; slot < 2; slot++) begin
-            if (alt_moves[slot]) bim_ctr[slot] = bim_move(rec.bim[slot], item.slot_taken[slot]);
+            if (alt_moves[slot]) begin
+              plan.bim_ctr[slot] = bim_move(rec.bim[slot], item.slot_taken[slot]);
+            end
           end
-          m_bim[rec.bim_index] = bim_ctr;
         end
       end
     end else begin
-      bit [1:0] bim_ctr[2];
-      bim_ctr = rec.bim;
+      plan.bim_we  = 1'b1;
+      plan.bim_ctr = rec.bim;
       for (int slot = 0; slot < 2; slot++) begin
-        if (item.slot_valid[slot]) bim_ctr[slot] = bim_move(rec.bim[slot], item.slot_taken[slot]);
+        if (item.slot_valid[slot]) begin
+          plan.bim_ctr[slot] = bim_move(rec.bim[slot], item.slot_taken[slot]);
+        end
       end
-      m_bim[rec.bim_index] = bim_ctr;
     end
 
     // usefulness of the provider
@@ -297,45 +372,90 @@ module tb_gz_tage;
       end
     end
     if (p != 0) begin
-      if (down && rec.useful[p-1] != 0) m_useful[p-1][rec.index[p-1]] = rec.useful[p-1] - 2'd1;
-      else if (!down && up && rec.useful[p-1] != 3)
-        m_useful[p-1][rec.index[p-1]] = rec.useful[p-1] + 2'd1;
+      if (down && rec.useful[p-1] != 0) begin
+        plan.use_we[p-1]  = 1'b1;
+        plan.use_val[p-1] = rec.useful[p-1] - 2'd1;
+      end else if (!down && up && rec.useful[p-1] != 3) begin
+        plan.use_we[p-1]  = 1'b1;
+        plan.use_val[p-1] = rec.useful[p-1] + 2'd1;
+      end
     end
 
     // allocation
-    for (int slot = 0; slot < 2; slot++) wrong |= item.slot_valid[slot] && item.slot_mispredict[slot];
+    for (int slot = 0; slot < 2; slot++) begin
+      wrong |= item.slot_valid[slot] && item.slot_mispredict[slot];
+    end
     if (wrong && p < Tables) begin
       chosen = -1;
       for (int t = Tables - 1; t >= int'(p); t--) if (rec.useful[t] == 0) chosen = t;
       if (chosen >= 0) begin
-        m_valid[chosen][rec.index[chosen]] = 1'b1;
-        m_tag[chosen][rec.index[chosen]]   = rec.tag[chosen];
+        plan.tab_we[chosen] = 1'b1;
         for (int slot = 0; slot < 2; slot++) begin
-          m_ctr[chosen][rec.index[chosen]][slot] =
+          plan.tab_ctr[chosen][slot] =
               (item.slot_valid[slot] && item.slot_taken[slot]) ? 3'd4 : 3'd3;
         end
-        m_useful[chosen][rec.index[chosen]] = 2'd0;
-        m_allocs++;
+        plan.use_we[chosen]  = 1'b1;
+        plan.use_val[chosen] = 2'd0;
+        plan.alloc           = 1'b1;
       end else begin
         for (int t = p; t < Tables; t++) begin
-          if (rec.useful[t] != 0) m_useful[t][rec.index[t]] = rec.useful[t] - 2'd1;
+          if (rec.useful[t] != 0) begin
+            plan.use_we[t]  = 1'b1;
+            plan.use_val[t] = rec.useful[t] - 2'd1;
+          end
         end
-        m_alloc_fails++;
-        m_tick = (m_tick + 1) % 256;
-        if (m_tick == 0) begin
-          foreach (m_useful[t, e]) m_useful[t][e] &= m_clear_high ? 2'b01 : 2'b10;
-          m_clear_high = !m_clear_high;
-          m_useful_resets++;
-        end
+        plan.fail = 1'b1;
       end
     end
+    return plan;
+  endfunction
+
+  function automatic void model_apply(input pending_t item);
+    for (int t = 0; t < Tables; t++) begin
+      if (item.plan.tab_we[t] && item.keep_tables) begin
+        m_valid[t][item.plan.tab_index[t]] = 1'b1;
+        m_tag[t][item.plan.tab_index[t]]   = item.plan.tab_tag[t];
+        m_ctr[t][item.plan.tab_index[t]]   = item.plan.tab_ctr[t];
+      end
+      if (item.plan.use_we[t]) m_useful[t][item.plan.tab_index[t]] = item.plan.use_val[t];
+    end
+    if (item.plan.bim_we && item.keep_bim) m_bim[item.plan.bim_index] = item.plan.bim_ctr;
+    if (item.plan.alloc) m_allocs++;
+    if (item.plan.fail) begin
+      m_alloc_fails++;
+      m_tick = (m_tick + 1) % 256;
+      if (m_tick == 0) begin
+        foreach (m_useful[t, e]) m_useful[t][e] &= m_clear_high ? 2'b01 : 2'b10;
+        m_clear_high = !m_clear_high;
+        m_useful_resets++;
+      end
+    end
+  endfunction
+
+  // Meta of a lookup from the model's record, in the layout of the unit's
+  // description. The counters of a table that did not hit are not recorded.
+  function automatic logic [TageMetaW-1:0] model_meta(input record_t rec);
+    logic [TageMetaW-1:0] meta;
+    meta             = '0;
+    meta[117]        = 1'b1;
+    meta[116:114]    = 3'(rec.provider);
+    meta[113:111]    = 3'(rec.alt);
+    if (rec.provider != 0) meta[110:105] = {rec.ctr[rec.provider-1][1], rec.ctr[rec.provider-1][0]};
+    if (rec.alt != 0) meta[104:99] = {rec.ctr[rec.alt-1][1], rec.ctr[rec.alt-1][0]};
+    meta[98:95]      = {rec.bim[1], rec.bim[0]};
+    for (int t = 0; t < Tables; t++) begin
+      meta[87+2*t+:2]   = rec.useful[t];
+      meta[51+9*t+:9]   = rec.tag[t];
+      meta[11+10*t+:10] = 10'(rec.index[t]);
+    end
+    meta[10:0]       = 11'(rec.bim_index);
+    return meta;
   endfunction
 
   // ===========================================================================
   // Counters
   // ===========================================================================
 
-  longint      cycle;
   int unsigned errors;
   int unsigned hist_checks;
   int unsigned restores_done;
@@ -530,14 +650,6 @@ module tb_gz_tage;
     record_t        rec;
   } train_job_t;
 
-  // trainings taken by the unit and not yet seen by lookups
-  typedef struct {
-    longint         visible;
-    gz_tage_train_t train;
-    record_t        rec;
-  } pending_t;
-
-  pending_t    pending[$];
 
   lookup_t     inflight[$];
   train_job_t  train_jobs[$];
@@ -593,7 +705,7 @@ module tb_gz_tage;
     bit reset_edge;
     reset_edge = !rst_n;
     @(negedge clk);
-    if (!reset_edge) model_sweep_edge(train.valid && train.meta[MetaValidBit]);
+    if (!reset_edge) model_sweep_edge();
     cycle++;
   endtask
 
@@ -604,15 +716,18 @@ module tb_gz_tage;
     tables_clear();
     pending.delete();
     inflight.delete();
-    train_jobs.delete();
     p3_valid = 1'b0;
     checkpoints.delete();
     repeat (length) next_edge();
     tables_clear();
-    rst_n = 1'b1;
+    rst_n         = 1'b1;
+    m_sweep_start = cycle;
 
-    // Lookups and trainings go in from the first cycle after reset, while
-    // the sweep runs, and the model answers unswept rows as cleared ones.
+    // Lookups go in from the first cycle after reset, while the sweep runs,
+    // and the model answers unswept rows as cleared ones. The trainings of
+    // blocks answered before a reset in traffic follow one a cycle from the
+    // first cycle on, with the meta of their lookups.
+    foreach (train_jobs[index]) train_jobs[index].due = cycle;
     #1;
     if (ready !== 1'b1) fail("ready is not high in the first cycle after reset");
   endtask
@@ -711,6 +826,10 @@ module tb_gz_tage;
                          stream[item.index].pc, rsp.taken, item.rec.taken, item.rec.provider,
                          item.rec.alt));
         end
+        if (rsp.meta !== model_meta(item.rec)) begin
+          fail($sformatf("pc %h: meta %h, model %h", stream[item.index].pc, rsp.meta,
+                         model_meta(item.rec)));
+        end
       end
       if (item.live) begin
         p3_valid = 1'b1;
@@ -735,7 +854,7 @@ module tb_gz_tage;
       end
     end
 
-    if ($urandom_range(99) < 90) begin
+    if (busy || $urandom_range(99) < 90) begin
       req.valid = 1'b1;
       req.pc    = stream[next_block].pc;
       inflight.push_back('{issued: cycle, index: next_block, live: 1'b1, rec: '{default: 0}});
@@ -745,7 +864,10 @@ module tb_gz_tage;
       train_job_t job;
       job   = train_jobs.pop_front();
       train = job.train;
-      if (ready) pending.push_back('{visible: cycle + 2, train: job.train, rec: job.rec});
+      if (ready && train.meta[MetaValidBit]) begin
+        pending.push_back('{visible: cycle + 2, plan: model_plan(job.train, job.rec),
+                            keep_tables: 1'b1, keep_bim: 1'b1});
+      end
     end
 
     check_and_step();
@@ -753,9 +875,7 @@ module tb_gz_tage;
 
     // the model sees the trainings due now, then makes this cycle's lookup
     while (pending.size() > 0 && pending[0].visible <= cycle) begin
-      pending_t done;
-      done = pending.pop_front();
-      model_train(done.train, done.rec);
+      model_apply(pending.pop_front());
     end
     if (req.valid) inflight[$].rec = model_lookup(req.pc, lookup_hist, ready);
     next_edge();
@@ -772,6 +892,7 @@ module tb_gz_tage;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     use_resets = $test$plusargs("resets");
+    busy       = $test$plusargs("busy");
     void'($urandom(seed));
 
     errors     = 0;
@@ -786,6 +907,9 @@ module tb_gz_tage;
     sweep_taken_seen  = 0;
     sweep_taken_right = 0;
     m_sweep_stalls  = 0;
+    m_sweep_drops   = 0;
+    m_sweep_longest = 0;
+    m_sweeps_done   = 0;
     m_useful_resets = 0;
     m_allocs        = 0;
     m_alloc_fails   = 0;
@@ -821,9 +945,16 @@ module tb_gz_tage;
       end
       $display("model: %0d answers compared, %0d allocations, %0d failed, %0d usefulness resets",
                compared, m_allocs, m_alloc_fails, m_useful_resets);
-      $display("sweep: %0d cycles paused for training", m_sweep_stalls);
+      $display("sweep: %0d cycles paused for training, %0d trainings dropped", m_sweep_stalls,
+               m_sweep_drops);
+      $display("sweep: %0d sweeps done, the longest in %0d cycles", m_sweeps_done, m_sweep_longest);
       if (compared < cycles / 2) fail("too few answers compared with the model");
       if (m_sweep_stalls == 0) fail("no training during the sweep");
+      if (m_sweep_longest > (SweepWaitMax + 1) * SweepRows) fail("sweep took too long");
+      if (busy) begin
+        if (m_sweeps_done == 0) fail("no sweep finished under training in every cycle");
+        if (m_sweep_drops == 0) fail("no training dropped for the sweep");
+      end
       if (test_name == "loop") begin
         real sweep_accuracy;
         sweep_accuracy = (sweep_taken_seen == 0) ? 0.0 :

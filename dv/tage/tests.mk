@@ -12,3 +12,4 @@ $(eval $(call gz_sim_test,tage_corr_reset_5,$(TAGE_TB),tb_gz_tage,5,+test=corr +
 $(eval $(call gz_sim_test,tage_noise_6,$(TAGE_TB),tb_gz_tage,6,+test=noise +seed=6 +cycles=40000))
 $(eval $(call gz_sim_test,tage_noise_reset_7,$(TAGE_TB),tb_gz_tage,7,+test=noise +seed=7 +cycles=40000 +resets))
 $(eval $(call gz_sim_test,tage_useful_8,$(TAGE_TB),tb_gz_tage,8,+test=useful +seed=8 +cycles=30000))
+$(eval $(call gz_sim_test,tage_sweep_busy_9,$(TAGE_TB),tb_gz_tage,9,+test=useful +seed=9 +cycles=30000 +busy))
