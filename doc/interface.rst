@@ -524,8 +524,9 @@ decides the path.
 Each redirect puts the return stack of its entry's privilege back to its
 state before that entry and applies the action of the instruction at the
 position: a mispredicted return pops, and a mispredicted indirect call pushes
-its ``pc`` plus 4. A trap also moves prediction to the stack of the new
-privilege.
+the address after the call (``pc`` plus 2 for ``c.jalr``, plus 4 for
+``jalr``, and plus 8 from the ``pc`` of a fused ``auipc``/``jalr`` pair). A
+trap also moves prediction to the stack of the new privilege.
 
 The instruction at a redirect position is kept when it survives and removed
 when it does not. Its FTQ entry is cut after it (or before it), every younger
@@ -844,7 +845,12 @@ Mispredict latency is the number of cycles from the clock edge that accepts a
 mispredict on the resolution port to the edge that accepts the first
 correct-path micro-op on the micro-op port, with ``uop_ready_i`` high and a
 free FTQ entry. The limits are 8 cycles on a micro-op cache hit and 12 on the
-decode path.
+decode path. The limit of 8 covers a restart whose first correct-path
+micro-op is delivered from the micro-op cache, and the limit of 12 one whose
+first correct-path micro-op is decoded from a line held in the L1 or the fill
+buffer when the mispredict is accepted. A restart whose line is requested from
+the L2 after that edge, or is still awaited from it then, is counted apart
+with no limit, because the L2 latency alone exceeds both limits.
 
 Throughput is counted in micro-ops (or instructions, where stated, with a
 fused pair counting as two) accepted on the micro-op port per cycle, with

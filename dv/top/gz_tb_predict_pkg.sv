@@ -297,19 +297,126 @@ package gz_tb_predict_pkg;
   endfunction
 
   // ===========================================================================
-  // Mispredict latency on a micro-op cache hit
+  // Mispredict latency by serving path
   // ===========================================================================
+
+  // Each restart is filed by what served its first correct-path micro-op: the
+  // micro-op cache, decode from a line present in the L1, or decode after an
+  // L1 miss. The last has no limit, because the L2 latency alone exceeds both
+  // limits of the specification.
+  typedef enum int {
+    ServedUopc,
+    ServedDecode,
+    ServedL1Miss
+  } served_e;
+
+  localparam int          ServedKinds = 3;
+  localparam int unsigned LimitUopc   = 8;
+  localparam int unsigned LimitDecode = 12;
+  localparam int unsigned SamplesMin  = 16;
+
+  typedef logic [$bits(gz_pos_t)+63:0] uop_key_t;
 
   bit              restart_open;
   longint unsigned restart_start;
+  logic [63:0]     restart_branch;
   int unsigned     restarts_seen;
-  int unsigned     restarts_uopc;
-  int unsigned     restart_latency_max;
-  int unsigned     restart_latency_min;
+  int unsigned     restarts_over;
+  int              restart_skip = -1;
+  bit              restart_verbose;
+  int unsigned     served_count[ServedKinds];
+  int unsigned     served_min[ServedKinds];
+  int unsigned     served_max[ServedKinds];
+  int unsigned     served_histogram[ServedKinds][int unsigned];
 
-  function automatic void restart_opened();
+  // last cycle in which gz_merge took a micro-op from the cache, by position
+  // and PC
+  longint unsigned uopc_taken[uop_key_t];
+
+  // first cycle in which the last L2 request of a line can answer
+  longint unsigned l2_ready_at[gz_pline_t];
+
+  function automatic string served_name(input served_e served);
+    case (served)
+      ServedUopc:   return "uopc";
+      ServedDecode: return "decode";
+      default:      return "l1_miss";
+    endcase
+  endfunction
+
+  function automatic int unsigned served_limit(input served_e served);
+    case (served)
+      ServedUopc:   return LimitUopc;
+      ServedDecode: return LimitDecode;
+      default:      return 0;
+    endcase
+  endfunction
+
+  function automatic void uopc_delivered(input gz_uop_t uop);
+    uopc_taken[{uop.pos, uop.pc}] = cycle;
+  endfunction
+
+  function automatic void l2_requested(input gz_pline_t line, input longint unsigned ready_at);
+    l2_ready_at[line] = ready_at;
+    if (restart_verbose)
+      $display("cycle %0d: L2 request of line %h, answered from cycle %0d", cycle, {line, 6'd0}, ready_at);
+  endfunction
+
+  function automatic void restart_opened(input logic [63:0] branch_pc);
+    if (restart_skip < 0) begin
+      restart_skip = knob("latency_skip", 8);
+      restart_verbose = knob("verbose", 0) != 0;
+    end
     restart_open = 1;
     restart_start = cycle;
+    restart_branch = branch_pc;
+  endfunction
+
+  // A line was missing from the L1 when its last L2 request was sent after
+  // the restart began, or was still unanswered then. The address is taken
+  // as physical.
+  function automatic bit line_missed(input logic [63:0] addr);
+    gz_pline_t line;
+    line = addr[55:6];
+    return l2_ready_at.exists(line) && l2_ready_at[line] > restart_start;
+  endfunction
+
+  function automatic served_e served_by(input gz_uop_t uop);
+    uop_key_t key;
+    key = {uop.pos, uop.pc};
+    if (uopc_taken.exists(key) && uopc_taken[key] > restart_start) return ServedUopc;
+    if (line_missed(uop.pc) || line_missed(uop.pc + 64'(uop.len) - 64'd1)) return ServedL1Miss;
+    return ServedDecode;
+  endfunction
+
+  // first correct-path micro-op after a restart, fences included
+  function automatic void restart_closed(input gz_uop_t uop);
+    served_e     served;
+    int unsigned latency;
+    int unsigned limit;
+
+    if (!restart_open) return;
+    restart_open = 0;
+    restarts_seen++;
+    latency = int'(cycle - restart_start);
+    served = served_by(uop);
+    if (restart_verbose)
+      $display("cycle %0d: restart from the branch at %h served by %s at %h after %0d cycles", cycle,
+               restart_branch, served_name(served), uop.pc, latency);
+    if (restarts_seen <= restart_skip) return;
+
+    served_count[served]++;
+    if (served_count[served] == 1 || latency < served_min[served]) served_min[served] = latency;
+    if (latency > served_max[served]) served_max[served] = latency;
+    if (served_histogram[served].exists(latency)) served_histogram[served][latency]++;
+    else served_histogram[served][latency] = 1;
+
+    limit = served_limit(served);
+    if (limit != 0 && latency > limit) begin
+      restarts_over++;
+      $display("LATENCY_CASE resolved in cycle %0d, branch %h, first correct-path micro-op %h, %s, limit %0d, latency %0d",
+               restart_start, restart_branch, uop.pc, served_name(served), limit, latency);
+    end
   endfunction
 
   // ===========================================================================
@@ -322,19 +429,6 @@ package gz_tb_predict_pkg;
     check_flushed(uop);
     load_kernels();
     kernel_uop(uop);
-    if (restart_open) begin
-      int unsigned latency;
-      restart_open = 0;
-      restarts_seen++;
-      latency = int'(cycle - restart_start);
-      if (uopc_last_hit > restart_start) begin
-        restarts_uopc++;
-        if (restarts_uopc > knob("latency_skip", 8)) begin
-          if (latency > restart_latency_max) restart_latency_max = latency;
-          if (restart_latency_min == 0 || latency < restart_latency_min) restart_latency_min = latency;
-        end
-      end
-    end
   endfunction
 
   // ===========================================================================
@@ -397,21 +491,49 @@ package gz_tb_predict_pkg;
     cover_hit("uopc_kernels_measured");
   endfunction
 
-  function automatic void report_restarts();
-    int unsigned limit;
-    limit = knob("latency_target", 8);
-    $display("restarts: %0d correct-path mispredicts, %0d refetched after a micro-op cache hit",
-             restarts_seen, restarts_uopc);
-    if (restarts_uopc <= knob("latency_skip", 8)) begin
-      $display("FIGURE mispredict_latency_uopc unavailable");
-      fail("mispredict_latency_uopc: too few restarts served by the micro-op cache");
+  function automatic void report_served(input served_e served);
+    string       name;
+    string       text;
+    int unsigned histogram[int unsigned];
+
+    name = {"mispredict_latency_", served_name(served)};
+    $display("FIGURE %s_count %0d", name, served_count[served]);
+    if (served_count[served] == 0) begin
+      $display("FIGURE %s unavailable", name);
       return;
     end
-    $display("restarts after a micro-op cache hit: latency %0d to %0d", restart_latency_min,
-             restart_latency_max);
-    $display("FIGURE mispredict_latency_uopc %0d", restart_latency_max);
-    if (restart_latency_max > limit)
-      fail($sformatf("mispredict_latency_uopc %0d misses the limit %0d", restart_latency_max, limit));
+    $display("FIGURE %s_min %0d", name, served_min[served]);
+    $display("FIGURE %s %0d", name, served_max[served]);
+    histogram = served_histogram[served];
+    text = "";
+    foreach (histogram[latency]) text = {text, $sformatf(" %0d:%0d", latency, histogram[latency])};
+    $display("FIGURE %s_histogram%s", name, text);
+  endfunction
+
+  // One class is held to its limit, the others are printed for information.
+  function automatic void report_restarts(input served_e checked);
+    string       program_name;
+    string       name;
+    int unsigned seed;
+    int unsigned limit;
+
+    if (!$value$plusargs("prog=%s", program_name)) program_name = "";
+    for (int index = program_name.len() - 1; index >= 0; index--)
+      if (program_name[index] == "/") begin
+        program_name = program_name.substr(index + 1, program_name.len() - 1);
+        break;
+      end
+    if (!$value$plusargs("seed=%d", seed)) seed = 0;
+    $display("restarts: %0d correct-path mispredicts in %s with seed %0d, the first %0d skipped, %0d over their limit",
+             restarts_seen, program_name, seed, restart_skip < 0 ? 0 : restart_skip, restarts_over);
+    for (int served = 0; served < ServedKinds; served++) report_served(served_e'(served));
+
+    name = {"mispredict_latency_", served_name(checked)};
+    limit = served_limit(checked);
+    if (served_count[checked] < SamplesMin)
+      fail($sformatf("%s: %0d restarts measured, fewer than %0d", name, served_count[checked], SamplesMin));
+    else if (served_max[checked] > limit)
+      fail($sformatf("%s %0d misses the limit %0d", name, served_max[checked], limit));
   endfunction
 
   // the whole run, and the steady passes of the kernels alone
@@ -442,13 +564,14 @@ package gz_tb_predict_pkg;
     if (uopc_writes != 0) cover_hit("uopc_write");
 
     case (figure)
-      "branch_accuracy":  report_branches();
-      "ret_predicted":    report_returns();
-      "uopc_ipc":         report_kernels(knob("ipc_target", 720));
-      "uopc_ipc_figures": report_kernels(0);
-      "uopc_latency":     report_restarts();
-      "ftq_full_stall":   report_ftq_full();
-      "foreign_match":    $display("FIGURE btb_foreign_matches %0d", btb_foreign_matches);
+      "branch_accuracy":    report_branches();
+      "ret_predicted":      report_returns();
+      "uopc_ipc":           report_kernels(knob("ipc_target", 720));
+      "uopc_ipc_figures":   report_kernels(0);
+      "mispredict_latency": report_restarts(ServedDecode);
+      "uopc_latency":       report_restarts(ServedUopc);
+      "ftq_full_stall":     report_ftq_full();
+      "foreign_match":      $display("FIGURE btb_foreign_matches %0d", btb_foreign_matches);
       default: ;
     endcase
   endfunction

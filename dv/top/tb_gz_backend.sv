@@ -161,6 +161,7 @@ module tb_gz_backend
   int unsigned     interrupt_rate;
   int unsigned     csr_rate;
   int unsigned     switch_rate;
+  bit              switch_keep_taint;
   bit              verbose;
   longint unsigned last_redirect;
   longint unsigned last_flush;
@@ -176,7 +177,6 @@ module tb_gz_backend
   logic [63:0]     measure_low;
   logic [63:0]     measure_high;
   int unsigned     ipc_target;
-  int unsigned     latency_target;
   bit              init_policy_valid;
   logic [63:0]     init_policy;
   bit              init_taint_args_valid;
@@ -204,11 +204,6 @@ module tb_gz_backend
   longint unsigned pass_last;
   int unsigned     pass_instrs;
   bit              latency_open;
-  longint unsigned latency_start;
-  int unsigned     latency_seen;
-  int unsigned     latency_skip;
-  int unsigned     latency_max;
-  int unsigned     latency_count;
   int unsigned     mispredicts;
 
   // ===========================================================================
@@ -242,6 +237,7 @@ module tb_gz_backend
     interrupt_rate = knob("interrupt_rate", 0);
     csr_rate       = knob("csr_rate", 0);
     switch_rate    = knob("switch_rate", 0);
+    switch_keep_taint = knob("switch_keep_taint", 0) != 0;
     verbose        = knob("verbose", 0) != 0;
     sfence_addr_known = knob_address("sfence_addr", sfence_addr);
     sfence_asid    = knob("sfence_asid", 0);
@@ -250,8 +246,6 @@ module tb_gz_backend
     measure_low    = knob_hex("measure_lo", 64'd0);
     measure_high   = knob_hex("measure_hi", 64'd0);
     ipc_target     = knob("ipc_target", 350);
-    latency_target = knob("latency_target", 12);
-    latency_skip   = knob("latency_skip", 8);
     init_policy_valid = $value$plusargs("policy=%h", init_policy);
     init_taint_args_valid = $value$plusargs("taintarg=%h", init_taint_args);
     lpad_enable    = 3'(knob("lpad", 0));
@@ -280,6 +274,7 @@ module tb_gz_backend
       trace_path = {prog, "/trace.txt"};
       $readmemh(image_path, memory);
       run_loaded = ref_model.load(trace_path);
+      gz_tb_weak_pkg::bind_model(ref_model);
       if (run_loaded && ref_model.entries.size() == 0) begin
         fail("trace holds no instruction");
         run_loaded = 0;
@@ -380,7 +375,6 @@ module tb_gz_backend
     region_inside = 0;
     pass_instrs = 0;
     latency_open = 0;
-    latency_seen = 0;
     mem_restore();
     snoop_queue.delete();
     l2_immune.delete();
@@ -850,21 +844,17 @@ module tb_gz_backend
       accept_correct(entry);
       if (finished) return;
       if (latency_open && entry.correct) begin
-        int unsigned latency;
-        latency = int'(cycle - latency_start);
         latency_open = 0;
-        latency_seen++;
-        if (figure == "mispredict_latency" && latency_seen > latency_skip) begin
-          latency_count++;
-          if (latency > latency_max) latency_max = latency;
-        end
+        gz_tb_predict_pkg::restart_closed(entry.uop);
       end
       if (!entry.is_fence) begin
         measure(entry.uop);
         gz_tb_predict_pkg::uop_accepted(entry.uop, entry.id);
+        gz_tb_weak_pkg::correct_uop(entry.uop, entry.exp, entry.half);
       end
     end else begin
       accept_wrong(entry);
+      gz_tb_weak_pkg::wrong_uop(uop);
     end
 
     if (uop.rd.valid) begin
@@ -1052,11 +1042,12 @@ module tb_gz_backend
               2: csr_queue.push_back('{valid: 1, write: 1, addr: CsrTaintArg, wdata: {$urandom, $urandom}});
               default: begin
                 // fence fields stay off (or unchanged) and taint sources
-                // stay clear, so the expected micro-ops do not change
+                // stay clear (or unchanged with +switch_keep_taint), so the
+                // expected micro-ops do not change
                 logic [63:0] value;
                 value = {$urandom, $urandom};
                 for (int field = 0; field < 3; field++) value[2*field+:2] = chance(50) ? 2'd3 : 2'd0;
-                value[9:8] = 2'd0;
+                value[9:8] = switch_keep_taint ? policy[9:8] : 2'd0;
                 csr_queue.push_back('{valid: 1, write: 1, addr: CsrPolicy, wdata: value});
               end
             endcase
@@ -1189,6 +1180,7 @@ module tb_gz_backend
     int position;
 
     gz_tb_predict_pkg::report(figure);
+    gz_tb_weak_pkg::report();
     // a line that only squashed micro-ops used
     if (watch_valid && request_time.exists(watch_addr[55:6])) cover_hit("watched_line_requested");
 
@@ -1206,14 +1198,6 @@ module tb_gz_backend
                  pass_last - pass_first + 1);
         if (ipc * 100.0 < real'(ipc_target))
           fail($sformatf("legacy_ipc %0.2f misses the target %0.2f", ipc, real'(ipc_target) / 100.0));
-      end
-    end
-    if (figure == "mispredict_latency") begin
-      if (latency_count == 0) fail("mispredict_latency: no mispredict measured");
-      else begin
-        $display("FIGURE mispredict_latency_decode %0d", latency_max);
-        if (latency_max > latency_target)
-          fail($sformatf("mispredict latency %0d misses the target %0d", latency_max, latency_target));
       end
     end
 
@@ -1324,6 +1308,7 @@ module tb_gz_backend
       rob[index].resolved_at = cycle;
       gz_tb_predict_pkg::branch_resolved(rob[index].correct, rob[index].uop, resolve_o[lane].kind,
                                          resolve_o[lane].mispredict);
+      gz_tb_weak_pkg::branch_resolved(rob[index].correct, rob[index].uop, resolve_o[lane].mispredict);
       if (!resolve_o[lane].mispredict) continue;
       any_redirect = 1;
       if (redirect_index < 0 || index < redirect_index) begin
@@ -1400,8 +1385,7 @@ module tb_gz_backend
       if (redirect_rank >= 2) snoop_around(2);
       if (correct_mispredict) begin
         latency_open = 1;
-        gz_tb_predict_pkg::restart_opened();
-        latency_start = cycle;
+        gz_tb_predict_pkg::restart_opened(entry.uop.pc);
       end
     end
     trap_pending = 0;

@@ -5,6 +5,7 @@
 gz_tb_pkg.sv
 gz_tb_predict_pkg.sv
 ../ref/gz_ref_model_pkg.sv
+gz_tb_weak_pkg.sv
 tb_gz_l2.sv
 tb_gz_walker.sv
 tb_gz_backend.sv

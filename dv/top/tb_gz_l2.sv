@@ -95,6 +95,7 @@ module tb_gz_l2
     if (snoop_time.exists(req.line) && periodic_line(req.line)) cover_hit("periodic_snoop_refetch");
     snoop_time.delete(req.line);
     request_time[req.line] = cycle;
+    gz_tb_predict_pkg::l2_requested(req.line, entry.ready_at);
 
     // the data is taken now, so a later store leaves this response stale
     for (int b = 0; b < 64; b++) entry.data[8*b+:8] = mem_read8(base + b);

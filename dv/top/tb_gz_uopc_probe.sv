@@ -34,4 +34,12 @@ module tb_gz_uopc_probe (
     end
   end
 
+  // Blocks that gz_merge takes from the packet queue, read through the
+  // unit's own pkt_o handshake so that no probe wire is needed for them.
+  always @(posedge clk_i) begin
+    if (rst_ni && gz_uopc.pkt_o.valid && gz_uopc.pkt_ready_i)
+      for (int lane = 0; lane < $bits(gz_uopc.pkt_o.lane_valid); lane++)
+        if (gz_uopc.pkt_o.lane_valid[lane]) uopc_delivered(gz_uopc.pkt_o.uop[lane]);
+  end
+
 endmodule

@@ -18,7 +18,9 @@ endef
 TOP_FIGURE := +uop_ready=100 +commit_max=4 +resolve_max=4
 
 $(eval $(call gz_top_test,top_legacy_ipc,straight_line,1,$(TOP_FIGURE) +figure=legacy_ipc))
-$(eval $(call gz_top_test,top_mispredict_latency,mispredict_loop,1,$(TOP_FIGURE) +figure=mispredict_latency))
+# Every restart inside the loop of mispredict_decode lands on a block that the
+# micro-op cache never builds, so the decode path is measured.
+$(eval $(call gz_top_test,top_mispredict_latency,mispredict_decode,1,$(TOP_FIGURE) +figure=mispredict_latency))
 
 # ------------------------------------------------------------------------------
 # Directed
@@ -34,8 +36,12 @@ $(eval $(call gz_top_test,top_fusion_pairs,fusion_pairs,1,+require=fused))
 $(eval $(call gz_top_test,top_policy_csr,policy_csr,1,+require=csr_write))
 $(eval $(call gz_top_test,top_dr5_l2_error,l2_error_lines,1,+l2_err_first=gz_err_start:gz_err_end +l2_err_first2=gz_prefetch_start:gz_prefetch_end +l2_err_line=prefetch_run +require=l2_error_first_request$(comma)l2_error_fault$(comma)l2_error_retry))
 $(eval $(call gz_top_test,top_l2_error_second_beat,straight_line,1,+l2_err_line=body+169e +l2_err_beats=2 +require=l2_error_fault$(comma)l2_error_retry))
-$(eval $(call gz_top_test,top_dr2_full_ftq,ftq_full,1,+stall_at=chain+1b0 +stall_len=300 +uop_ready=100 +require=redirect_full_ftq))
-$(eval $(call gz_top_test,top_dr11_fills_at_redirect,redirect_fills,1,+snoop_range=gz_snoop_start:gz_snoop_end +l2_lat_max=120 +require=redirect_fills_snoops$(comma)snoop_pending_miss))
+# Commit is held for 1000 cycles from the start of the chain and branches
+# resolve within 10 cycles, so the FTQ fills up in every pass.
+$(eval $(call gz_top_test,top_dr2_full_ftq,ftq_full,1,+stall_at=chain +stall_len=1000 +resolve_max=10 +uop_ready=100 +require=redirect_full_ftq))
+# Branches resolve one cycle after they are accepted, so the two snoops sent
+# when a mispredicted branch is accepted still wait at its redirect.
+$(eval $(call gz_top_test,top_dr11_fills_at_redirect,redirect_fills,1,+snoop_range=gz_snoop_start:gz_snoop_end +l2_lat_max=120 +resolve_max=1 +require=redirect_fills_snoops$(comma)snoop_pending_miss))
 $(eval $(call gz_top_test,top_two_lanes,rand_branch_1,1,+pair_resolve=1 +require=two_lanes$(comma)two_lanes_mispredict))
 $(eval $(call gz_top_test,top_mistaint_mispredict,rand_mixed_1,1,+untrusted_lo=80000000 +untrusted_hi=90000000 +pair_mistaint=1 +require=mistaint_with_younger_mispredict$(comma)replayed_load))
 $(eval $(call gz_top_test,top_mistaint_interrupt,ecall_roundtrip,92,+untrusted_lo=80000000 +untrusted_hi=90000000 +interrupt_rate=5 +require=replayed_load$(comma)interrupt_at_head))
@@ -68,3 +74,4 @@ $(eval $(call gz_top_test,top_random_init_2,ecall_roundtrip,2,$(call gz_random_i
 
 include $(ROOT)/dv/top/tests_predict.mk
 include $(ROOT)/dv/top/tests_policy.mk
+include $(ROOT)/dv/top/tests_weak.mk

@@ -45,9 +45,10 @@ $(eval $(call gz_top_test,top_trap_args_interrupt,trap_args,2,+interrupt_rate=20
 # Pads on in M-mode. Jumps resolve within 3 cycles and L2 latencies spread
 # from 20 to 200 cycles, so the cold target line after fence.i often returns
 # well after the line of its jump, and the target reaches the guard after the
-# jump has resolved.
+# jump has resolved. Micro-ops commit 150 to 200 cycles after delivery, so
+# the jump is still held when its target is released.
 $(eval $(call gz_top_test,top_lpad_m,landing_pads,1,+lpad=4 +resolve_max=3 +l2_lat_min=20 +l2_lat_max=200 \
-  +require=lpad_present$(comma)lpad_missing_released$(comma)lpad_released_late$(comma)fence_i))
+  +commit_min=150 +commit_max=200 +require=lpad_present$(comma)lpad_missing_released$(comma)lpad_released_late$(comma)fence_i))
 
 # ------------------------------------------------------------------------------
 # ITLB entries that overlap
@@ -68,7 +69,10 @@ POLICY_RANDOM := $(POLICY_TAINT) +untrusted_lo=80000000 +untrusted_hi=90000000
 
 $(eval $(call gz_top_test,top_policy_rand_trap_1,rand_trap_1,1,$(POLICY_RANDOM) +require=trap_arg_taint_m$(comma)taint_matched$(comma)replayed_load))
 $(eval $(call gz_top_test,top_policy_rand_mixed_2,rand_mixed_2,2,$(POLICY_RANDOM) +uop_ready=40 +pair_resolve=1 +require=taint_matched$(comma)replayed_load))
-$(eval $(call gz_top_test,top_policy_rand_trap_3,rand_trap_3,3,$(POLICY_RANDOM) $(TOP_RANDOM_KNOBS_3) +require=taint_matched$(comma)trap_arg_taint_m))
+# The policy writes that come with the random domain switches keep the taint
+# sources, so that traps into M-mode still taint their arguments.
+$(eval $(call gz_top_test,top_policy_rand_trap_3,rand_trap_3,3,$(POLICY_RANDOM) $(TOP_RANDOM_KNOBS_3) +switch_keep_taint=1 \
+  +require=taint_matched$(comma)trap_arg_taint_m))
 
 # The policy profile runs in S-mode with ecalls into M, and gztaintarg adds
 # s0 and s1, the bases of its table loads and data loads, to a0 to a7.

@@ -62,7 +62,11 @@ $(eval $(call gz_top_test,top_uopc_dr3_two_spaces,dr3_two_spaces,1,+uopc_write_c
 $(eval $(call gz_top_test,top_uopc_dr7_fold_alias,dr7_fold_alias,1,+uopc_write_check=0 +require=uopc_hit_block$(comma)btb_hit$(comma)walk_sv39))
 $(eval $(call gz_top_test,top_uopc_dr7_btb_alias,dr7_btb_alias,1,+require=uopc_hit_block$(comma)fence_i$(comma)snoop_store$(comma)btb_hit))
 $(eval $(call gz_top_test,top_uopc_dr8_cross_loop,dr8_cross_loop,1,$(TOP_FIGURE) +figure=uopc_ipc_figures +require=uopc_kernels_measured$(comma)line_cross))
-$(eval $(call gz_top_test,top_uopc_dr8_evict_second,dr8_cross_loop,2,+snoop_lines=gz_dr8_second:gz_dr8_second+40 +snoop_every=307 +require=snoop_while_streaming$(comma)uopc_hit_block$(comma)line_cross$(comma)periodic_snoop_refetch))
+# The loop of dr8_cross_loop runs 600 times behind a back end that commits
+# within 4 cycles. With the default commit delays its lines are seldom written
+# into the micro-op cache, so the snoops never meet it streaming.
+$(eval $(call gz_top_test,top_uopc_dr8_evict_second,dr8_evict_second,2,+uop_ready=100 +commit_max=4 +resolve_max=4 \
+  +snoop_lines=gz_dr8_second:gz_dr8_second+40 +snoop_every=307 +require=snoop_while_streaming$(comma)uopc_hit_block$(comma)line_cross$(comma)periodic_snoop_refetch))
 $(eval $(call gz_top_test,top_uopc_r2_1_fused_boundary,fused_boundary,1,+require=uopc_hit_block$(comma)fused))
 $(eval $(call gz_top_test,top_uopc_r2_5_cut_block,cut_block,1,+require=uopc_hit_block$(comma)uopc_write_checked$(comma)mispredict_correct_path$(comma)line_cross))
 $(eval $(call gz_top_test,top_uopc_icache_evict,icache_evict,1,+require=uopc_hit_block$(comma)uopc_write))

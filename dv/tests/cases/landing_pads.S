@@ -22,7 +22,7 @@ main:
         li      t0, MSECCFG_MLPE
         csrs    MSECCFG, t0
         li      s5, 0
-        li      s4, 12
+        li      s4, 24
 
         // target with a pad, warm
 gz_loop:
@@ -50,7 +50,7 @@ gz_loop:
         addi    s4, s4, -1
         bnez    s4, gz_loop
 
-        li      t0, 24
+        li      t0, 48
         beq     s5, t0, 4f
         GZ_FAIL 5
 4:      GZ_PASS
