@@ -231,18 +231,27 @@ module gz_fill_buffer #(
     if (ready_valid_q) stage_pick[ready_slot_q] = 1'b0;
   end
 
-  assign stage_cancel = stage_busy && (clear_i || snoop_match[stage_slot_q] ||
-      !valid_q[stage_slot_q]);
+  // The staged and ready lines are kept in their own flops, so a snoop is
+  // compared once with each instead of through the slot select. A staged or
+  // ready slot is never a move victim, so its line cannot change under it.
+  logic [LineW-1:0] stage_line_q;
+  logic [LineW-1:0] ready_line_q;
+  logic             stage_snooped;
+  logic             ready_snooped;
+
+  assign stage_snooped = snoop_i && snoop_line_i == stage_line_q;
+  assign ready_snooped = snoop_i && snoop_line_i == ready_line_q;
+
+  assign stage_cancel = stage_busy && (clear_i || stage_snooped || !valid_q[stage_slot_q]);
   assign stage_read = (stage_state_q == StageLow || stage_state_q == StageHigh) &&
       !port_read && move_state_q == MoveIdle;
 
-  assign ready_cancel = ready_valid_q && (clear_i || snoop_match[ready_slot_q] ||
-      !valid_q[ready_slot_q]);
+  assign ready_cancel = ready_valid_q && (clear_i || ready_snooped || !valid_q[ready_slot_q]);
   assign ready_free = !ready_valid_q || stage_done_i || ready_cancel;
   assign promote = stage_state_q == StageReady && !stage_capture_q && !stage_cancel && ready_free;
 
   assign stage_valid_o = ready_valid_q;
-  assign stage_line_o = line_q[ready_slot_q];
+  assign stage_line_o = ready_line_q;
   assign stage_data_o = ready_data_q;
   assign stage_kill_o = ready_cancel;
 
@@ -254,6 +263,8 @@ module gz_fill_buffer #(
       stage_half_q    <= 1'b0;
       ready_valid_q   <= 1'b0;
       ready_slot_q    <= '0;
+      stage_line_q    <= '0;
+      ready_line_q    <= '0;
     end else begin
       stage_capture_q <= stage_read && !stage_cancel;
       stage_half_q    <= stage_state_q == StageHigh;
@@ -265,6 +276,7 @@ module gz_fill_buffer #(
             if (stage_pick != '0) begin
               stage_state_q <= StageLow;
               stage_slot_q  <= lowest(stage_pick);
+              stage_line_q  <= line_q[lowest(stage_pick)];
             end
           end
           StageLow: begin
@@ -282,6 +294,7 @@ module gz_fill_buffer #(
       if (promote) begin
         ready_valid_q <= 1'b1;
         ready_slot_q  <= stage_slot_q;
+        ready_line_q  <= stage_line_q;
       end else if (ready_free) begin
         ready_valid_q <= 1'b0;
       end
@@ -404,6 +417,16 @@ module gz_fill_buffer #(
   a_stage_slot_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stage_valid_o |-> valid_q[ready_slot_q])
   else $error("gz_fill_buffer: staged entry no longer valid");
+
+  a_stage_line_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_busy && valid_q[stage_slot_q] |-> line_q[stage_slot_q] == stage_line_q)
+  else $error("gz_fill_buffer: staged line changed under the staging read");
+
+  a_ready_line_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_valid_q && valid_q[ready_slot_q] |-> line_q[ready_slot_q] == ready_line_q)
+  else $error("gz_fill_buffer: ready line changed before its install");
 
   a_move_slot_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

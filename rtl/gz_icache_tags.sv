@@ -15,7 +15,7 @@ module gz_icache_tags #(
     input logic rst_ni,
 
     input  logic                      read_i,
-    input  logic [SetW-1:0]           read_set_i,
+    input  logic [Sets-1:0]           read_set_i,
     output logic [Ways-1:0][TagW-1:0] read_tag_o,
     output logic [Ways-1:0]           read_valid_o,
     output logic [Ways-1:0][TagW-1:0] read_next_tag_o,
@@ -39,6 +39,8 @@ module gz_icache_tags #(
     input logic [ SetW-1:0] evict_set_i,
     input logic [ WayW-1:0] evict_way_i,
     input logic             install_i,
+    input logic             install_tag_i,
+    input logic             install_touch_i,
     input logic [LineW-1:0] install_line_i,
     input logic [ WayW-1:0] install_way_i,
 
@@ -149,22 +151,44 @@ module gz_icache_tags #(
     end
   end
 
+  // The set comes one-hot, so the select that the flush and kill inputs
+  // reach is decoded already and each set is taken with an AND-OR.
+  logic [Ways-1:0]           set_valid;
+  logic [Ways-1:0]           set_next_valid;
+  logic [Ways-1:0][TagW-1:0] set_tag;
+  logic [Ways-1:0][TagW-1:0] set_next_tag;
+
+  always_comb begin
+    set_valid      = '0;
+    set_next_valid = '0;
+    set_tag        = '0;
+    set_next_tag   = '0;
+    for (int s = 0; s < int'(Sets); s++) begin
+      if (read_set_i[s]) begin
+        set_valid      = set_valid | valid_q[s];
+        set_next_valid = set_next_valid | valid_next[s];
+        for (int w = 0; w < int'(Ways); w++) begin
+          set_tag[w]      = set_tag[w] | tag_q[s][w];
+          set_next_tag[w] = set_next_tag[w] | tag_next[s][w];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid_o      <= '0;
       read_next_valid_o <= '0;
     end else if (read_i) begin
-      read_valid_o      <= valid_q[read_set_i] & ~snoop_clear;
-      read_next_valid_o <= valid_next[read_set_i] & ~snoop_clear_next;
+      read_valid_o      <= set_valid & ~snoop_clear;
+      read_next_valid_o <= set_next_valid & ~snoop_clear_next;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (read_i) begin
-      for (int w = 0; w < int'(Ways); w++) begin
-        read_tag_o[w]      <= tag_q[read_set_i][w];
-        read_next_tag_o[w] <= tag_next[read_set_i][w];
-      end
+      read_tag_o      <= set_tag;
+      read_next_tag_o <= set_next_tag;
     end
   end
 
@@ -202,8 +226,8 @@ module gz_icache_tags #(
   assign snoop_match = snoop_match_q & valid_q[snoop_set_q];
   assign snoop_hit = snoop_valid_q && (snoop_match != '0);
   assign snoop_way = onehot_way(snoop_match);
-  assign snoop_clear = (snoop_valid_q && snoop_set == read_set_i) ? snoop_match : '0;
-  assign snoop_clear_next = (snoop_valid_q && snoop_prev_set_q == read_set_i) ? snoop_match : '0;
+  assign snoop_clear = (snoop_valid_q && read_set_i[snoop_set]) ? snoop_match : '0;
+  assign snoop_clear_next = (snoop_valid_q && read_set_i[snoop_prev_set_q]) ? snoop_match : '0;
 
   set_t            probe_set;
   logic [Ways-1:0] probe_valid;
@@ -255,8 +279,12 @@ module gz_icache_tags #(
     end
   end
 
+  // The tag is written in every cycle of the last install step, and the
+  // pseudo-LRU bits by its write even when a snoop of the same cycle aborts
+  // it, because the way stays invalid. Only the valid bit waits for the port
+  // grant and the snoop compare.
   always_ff @(posedge clk_i) begin
-    if (install_i) begin
+    if (install_tag_i) begin
       tag_q[install_set][install_way_i] <= install_line_i[LineW-1:SetW];
     end
   end
@@ -268,10 +296,10 @@ module gz_icache_tags #(
         plru_q[s] <= '0;
       end
     end else begin
-      if (touch_i && !(install_i && install_set == touch_set_i)) begin
+      if (touch_i && !(install_touch_i && install_set == touch_set_i)) begin
         plru_q[touch_set_i] <= plru_touch(plru_q[touch_set_i], touch_way_i);
       end
-      if (install_i) begin
+      if (install_touch_i) begin
         plru_q[install_set] <= plru_touch(plru_q[install_set], install_way_i);
       end
     end
@@ -306,6 +334,15 @@ module gz_icache_tags #(
       install_line_i[LineW-1:SetW], valid_q[install_set], tag_q[install_set]
   ) == '0)
   else $error("gz_icache_tags: installed line already valid in the set");
+
+  a_one_read_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> $onehot(read_set_i))
+  else $error("gz_icache_tags: read set not one-hot");
+
+  a_install_with_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      install_i |-> install_tag_i && install_touch_i)
+  else $error("gz_icache_tags: valid bit set without its tag");
 
   a_install_into_invalid_way :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

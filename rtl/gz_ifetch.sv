@@ -77,6 +77,9 @@ module gz_ifetch #(
   localparam int unsigned HalfBit = 5;
 
   typedef logic [CountW-1:0] count_t;
+  localparam int unsigned PageOffW = 12;
+
+  typedef logic [VaddrW-1:PageOffW] page_t;
 
   typedef struct packed {
     fetch_req_t req;
@@ -103,9 +106,11 @@ module gz_ifetch #(
   // F0: window select
   // ===========================================================================
 
-  // The block register is selected without the kill compare, so the data
-  // macros see no age compare. A window of a killed block is read, and then
-  // dropped on its way into F1.
+  // Everything about the held block comes from its register, and everything
+  // about a new block from the request port, and the two meet in one mux
+  // whose select is the held bit. The wide block and waiting registers are
+  // steered by the held block's own result only, so the ITLB lookup of a new
+  // request reaches only the valid, window and cross bits.
   block_t block_q;
   logic   block_valid_q;
   block_t next_q;
@@ -122,53 +127,116 @@ module gz_ifetch #(
       next_q.req.ftq_idx, kill_part, ftq_head_i, kill_i.ftq_idx
   );
 
-  fetch_req_t         cand_req;
-  logic               cand_valid;
-  logic               cand_window;
-  logic               cand_cross;
-  gz_half_off_t       last_pos;
-  logic               cand_first;
-  logic               cand_last;
-  logic               cand_final;
-  gz_vaddr_t          cand_va;
-  gz_vaddr_t          cross_va;
-  gz_vaddr_t          held_va;
-  gz_vaddr_t          req_va;
-  logic         [3:0] cand_first_half;
-  logic         [3:0] cand_last_half;
-  logic               cand_uopc;
+  function automatic gz_half_off_t last_position(input gz_half_off_t end_offset);
+    // the last window ends at the second halfword of the last instruction
+    return (end_offset == '1) ? '1 : end_offset + 1'b1;
+  endfunction
 
-  assign cand_req = block_held ? block_q.req : fetch_req_i;
-  assign cand_uopc = cand_req.uopc_mode;
-  assign cand_window = block_held ? block_q.window : fetch_req_i.start_pc[HalfBit];
-  assign cand_cross = block_held && block_q.in_cross;
-  assign cand_valid = rst_ni && (block_held || fetch_req_i.valid);
+  // held block
+  gz_half_off_t held_last_pos;
+  logic         held_first;
+  logic         held_last;
+  logic         held_final;
+  gz_vaddr_t    cross_va;
+  gz_vaddr_t    held_va;
 
-  // the last window ends at the second halfword of the last instruction
-  assign last_pos = (cand_req.end_offset == '1) ? '1 : cand_req.end_offset + 1'b1;
-  assign cand_first = !cand_cross && cand_window == cand_req.start_pc[HalfBit];
-  assign cand_last = !cand_cross && cand_window == last_pos[HalfOffW-1];
+  assign held_last_pos = last_position(block_q.req.end_offset);
+  assign held_first = !block_q.in_cross && block_q.window == block_q.req.start_pc[HalfBit];
+  assign held_last = !block_q.in_cross && block_q.window == held_last_pos[HalfOffW-1];
   // a block for the micro-op cache is checked in one step, on its first line
-  assign cand_final = cand_uopc || cand_cross || (cand_last && !cand_req.crosses);
-  assign cross_va = {block_q.req.start_pc[VaddrW-1:LineOffW] + 1'b1, LineOffW'(0)};
+  assign held_final = block_q.req.uopc_mode || block_q.in_cross ||
+      (held_last && !block_q.req.crosses);
+  // The next line of a block is added up from the block register. Its page
+  // comes from a register loaded from the block register one cycle before,
+  // so a next line in the next page waits while the block's first cycle in
+  // the register has not yet filled it. No adder sits before the ITLB.
+  page_t                         next_page_q;
+  logic                          next_page_ok_q;
+  logic  [PageOffW-LineOffW-1:0] cross_set;
+  logic                          cross_page;
+  logic                          cross_wait;
+
+  assign cross_set = block_q.req.start_pc[PageOffW-1:LineOffW] + 1'b1;
+  assign cross_page = &block_q.req.start_pc[PageOffW-1:LineOffW];
+  assign cross_wait = block_q.in_cross && cross_page && !next_page_ok_q;
+  assign cross_va = {
+    cross_page ? next_page_q : block_q.req.start_pc[VaddrW-1:PageOffW], cross_set, LineOffW'(0)
+  };
   assign held_va    = block_q.in_cross ? cross_va :
       {block_q.req.start_pc[VaddrW-1:LineOffW], block_q.window, HalfBit'(0)};
-  assign req_va = {fetch_req_i.start_pc[VaddrW-1:HalfBit], HalfBit'(0)};
-  assign cand_va = block_held ? held_va : req_va;
+
+  // new request, always on its first window
+  gz_half_off_t fresh_last_pos;
+  logic         fresh_last;
+  logic         fresh_final;
+  gz_vaddr_t    req_va;
+
+  assign fresh_last_pos = last_position(fetch_req_i.end_offset);
+  assign fresh_last     = fetch_req_i.start_pc[HalfBit] == fresh_last_pos[HalfOffW-1];
+  assign fresh_final    = fetch_req_i.uopc_mode || (fresh_last && !fetch_req_i.crosses);
+  assign req_va         = {fetch_req_i.start_pc[VaddrW-1:HalfBit], HalfBit'(0)};
+
+  // candidate
+  // verilator lint_off UNUSEDSIGNAL
+  // the valid bit comes from the held bit and the port
+  fetch_req_t       cand_req;
+  // verilator lint_on UNUSEDSIGNAL
+  logic             cand_valid;
+  logic             cand_cross;
+  logic       [3:0] last_half;
+  logic             cand_first;
+  logic             cand_last;
+  logic             cand_final;
+  gz_vaddr_t        cand_va;
+  logic       [3:0] cand_first_half;
+  logic       [3:0] cand_last_half;
+  logic             cand_uopc;
+
+  assign cand_req   = block_held ? block_q.req : fetch_req_i;
+  assign cand_uopc  = cand_req.uopc_mode;
+  assign cand_cross = block_held && block_q.in_cross;
+  assign cand_valid = rst_ni && (block_held || fetch_req_i.valid);
+  assign last_half  = block_held ? held_last_pos[3:0] : fresh_last_pos[3:0];
+  assign cand_first = !block_held || held_first;
+  assign cand_last  = block_held ? held_last : fresh_last;
+  assign cand_final = block_held ? held_final : fresh_final;
+  assign cand_va    = block_held ? held_va : req_va;
+
+  // The set and half read by the arrays have a select of their own, from the
+  // block register, and the flush and kill inputs meet only its last mux.
+  // The tags take the set decoded, and the mux is placed after the decode.
+  logic [     SetW:0] held_index;
+  logic [     SetW:0] read_index;
+  logic [2**SetW-1:0] held_set_hot;
+  logic [2**SetW-1:0] req_set_hot;
+  logic [2**SetW-1:0] read_set_hot;
+
+  assign held_index = block_valid_q ? held_va[LineOffW+SetW-1:HalfBit] :
+      req_va[LineOffW+SetW-1:HalfBit];
+  assign read_index = drop_all ? req_va[LineOffW+SetW-1:HalfBit] : held_index;
+  assign held_set_hot = (2 ** SetW)'(1) << held_index[SetW:1];
+  assign req_set_hot = (2 ** SetW)'(1) << req_va[LineOffW+SetW-1:LineOffW];
+  assign read_set_hot = drop_all ? req_set_hot : held_set_hot;
 
   assign cand_first_half = cand_first ? cand_req.start_pc[4:1] : '0;
-  assign cand_last_half = cand_cross ? '0 : (cand_last ? last_pos[3:0] : '1);
+  assign cand_last_half = cand_cross ? '0 : (cand_last ? last_half : '1);
 
   // ===========================================================================
   // F0: read, translation and issue
   // ===========================================================================
 
-  logic                 itlb_done;
+  logic                 itlb_held_done;
+  logic                 itlb_req_done;
   gz_fault_e            itlb_fault;
   logic      [PpnW-1:0] itlb_ppn;
   logic                 itlb_walking;
   logic                 inval_stall;
   logic                 fill_req;
+  logic                 port_free;
+  logic                 held_go;
+  logic                 fresh_go;
+  logic                 held_issue;
+  logic                 fresh_issue;
   logic                 redirect_first;
   logic                 credit_ok;
   logic                 go;
@@ -182,6 +250,7 @@ module gz_ifetch #(
   assign inval_stall = inval_i.fence_i || inval_i.sfence_vma || flush_req_i.itlb;
   assign in_flight = queue_count + count_t'(f1_valid_q) + count_t'(f2_valid_q);
   assign credit_ok = drop_all || in_flight < count_t'(QueueDepth);
+  assign port_free = !inval_stall && credit_ok;
   assign redirect_first = cand_req.redirect && cand_first && !itlb_walking;
 
   // The macros and tags are read before the ITLB answers, so the port and
@@ -189,9 +258,16 @@ module gz_ifetch #(
   // wasted. Only the first window of a redirect block wins the data port
   // from a fill, and not while a walk is out, so fills go on during walks.
   // A block for the micro-op cache reads only the tags.
-  assign go = cand_valid && !inval_stall && credit_ok && (cand_uopc || !fill_req || redirect_first);
+  assign held_go = port_free && !cross_wait && (block_q.req.uopc_mode || !fill_req ||
+      (block_q.req.redirect && held_first && !itlb_walking));
+  assign fresh_go = port_free && (fetch_req_i.uopc_mode || !fill_req ||
+      (fetch_req_i.redirect && !itlb_walking));
+  assign held_issue = held_go && itlb_held_done;
+  assign fresh_issue = fresh_go && itlb_req_done;
+
+  assign go = cand_valid && (block_held ? held_go : fresh_go);
   assign read = go && !cand_uopc;
-  assign issue = go && itlb_done;
+  assign issue = cand_valid && (block_held ? held_issue : fresh_issue);
 
   // One block waits behind the block register, so the ready is a flop.
   assign fetch_req_ready_o = rst_ni && (drop_all || !next_valid_q);
@@ -202,57 +278,62 @@ module gz_ifetch #(
       .walk_rsp_t(walk_rsp_t),
       .inval_t   (inval_t)
   ) u_itlb (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .lookup_i        (cand_valid && !cand_killed),
-      .lookup_held_i   (block_held),
-      .lookup_held_va_i(held_va),
-      .lookup_req_va_i (req_va),
-      .lookup_priv_i   (cand_req.priv),
-      .satp_i          (state_i.satp),
-      .lookup_done_o   (itlb_done),
-      .lookup_fault_o  (itlb_fault),
-      .lookup_ppn_o    (itlb_ppn),
-      .walking_o       (itlb_walking),
-      .new_block_i     (issue && cand_final),
-      .drop_i          (block_valid_q && (drop_all || cand_killed)),
-      .inval_i         (inval_i),
-      .flush_all_i     (flush_req_i.itlb),
-      .walk_req_o      (walk_req_o),
-      .walk_req_ready_i(walk_req_ready_i),
-      .walk_rsp_i      (walk_rsp_i)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .lookup_i          (cand_valid && !cand_killed && !(block_held && cross_wait)),
+      .lookup_held_i     (block_held),
+      .lookup_held_va_i  (held_va),
+      .lookup_held_priv_i(block_q.req.priv),
+      .lookup_req_va_i   (req_va),
+      .lookup_req_priv_i (fetch_req_i.priv),
+      .satp_i            (state_i.satp),
+      .lookup_held_done_o(itlb_held_done),
+      .lookup_req_done_o (itlb_req_done),
+      .lookup_fault_o    (itlb_fault),
+      .lookup_ppn_o      (itlb_ppn),
+      .walking_o         (itlb_walking),
+      .new_block_i       (issue && cand_final),
+      .drop_i            (block_valid_q && (drop_all || cand_killed)),
+      .inval_i           (inval_i),
+      .flush_all_i       (flush_req_i.itlb),
+      .walk_req_o        (walk_req_o),
+      .walk_req_ready_i  (walk_req_ready_i),
+      .walk_rsp_i        (walk_rsp_i)
   );
 
   // ===========================================================================
   // F0: block registers
   // ===========================================================================
 
+  // The held block stays until its final window issues. A new request goes
+  // into the block register when nothing is held, else behind it into the
+  // waiting register, whose fields load in every cycle it is empty.
   logic   accept;
-  logic   cand_stays;
-  logic   second_valid;
-  block_t cand_after;
+  logic   held_stays;
+  logic   fresh_stays;
+  block_t held_after;
+  block_t fresh_after;
   block_t block_fresh;
-  block_t second;
 
-  assign accept = fetch_req_i.valid && fetch_req_ready_o;
+  assign accept      = fetch_req_i.valid && fetch_req_ready_o;
+  assign held_stays  = !cand_killed && !(held_issue && held_final);
+  assign fresh_stays = fetch_req_i.valid && !(fresh_issue && fresh_final);
 
-  // the candidate's block, then the waiting block or a new one, in order
   always_comb begin
     block_fresh.req      = fetch_req_i;
     block_fresh.window   = fetch_req_i.start_pc[HalfBit];
     block_fresh.in_cross = 1'b0;
-    cand_after.req       = cand_req;
-    cand_after.window    = cand_window;
-    cand_after.in_cross  = cand_cross;
-    if (issue) begin
-      cand_after.window   = cand_last ? cand_window : 1'b1;
-      cand_after.in_cross = cand_last;
+    held_after           = block_q;
+    if (held_issue) begin
+      held_after.window   = held_last ? block_q.window : 1'b1;
+      held_after.in_cross = held_last;
     end
-    second = next_live ? next_q : block_fresh;
+    fresh_after = block_fresh;
+    if (fresh_issue) begin
+      fresh_after.window   = fresh_last ? fetch_req_i.start_pc[HalfBit] : 1'b1;
+      fresh_after.in_cross = fresh_last;
+    end
   end
-
-  assign cand_stays   = cand_valid && !cand_killed && !(issue && cand_final);
-  assign second_valid = next_live || (accept && block_held);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -260,15 +341,31 @@ module gz_ifetch #(
       block_q       <= '0;
       next_valid_q  <= 1'b0;
       next_q        <= '0;
-    end else if (cand_stays) begin
-      block_valid_q <= 1'b1;
-      block_q       <= cand_after;
-      next_valid_q  <= second_valid;
-      if (second_valid) next_q <= second;
     end else begin
-      block_valid_q <= second_valid;
-      next_valid_q  <= 1'b0;
-      if (second_valid) block_q <= second;
+      if (!block_held) begin
+        block_valid_q <= fresh_stays;
+        block_q       <= fresh_after;
+        next_valid_q  <= 1'b0;
+      end else if (held_stays) begin
+        block_valid_q <= 1'b1;
+        block_q       <= held_after;
+        next_valid_q  <= next_live || accept;
+      end else begin
+        block_valid_q <= next_live || accept;
+        block_q       <= next_live ? next_q : block_fresh;
+        next_valid_q  <= 1'b0;
+      end
+      if (!next_valid_q) next_q <= block_fresh;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_page_q    <= '0;
+      next_page_ok_q <= 1'b0;
+    end else begin
+      next_page_q    <= block_q.req.start_pc[VaddrW-1:PageOffW] + 1'b1;
+      next_page_ok_q <= block_held && held_stays;
     end
   end
 
@@ -517,8 +614,8 @@ module gz_ifetch #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .read_i      (read),
-      .read_set_i  (cand_va[LineOffW+SetW-1:LineOffW]),
-      .read_half_i (cand_va[HalfBit]),
+      .read_set_i  (read_index[SetW:1]),
+      .read_half_i (read_index[0]),
       .write_i     (fill_grant),
       .write_set_i (fill_set),
       .write_half_i(fill_half),
@@ -537,6 +634,8 @@ module gz_ifetch #(
   logic [   SetW-1:0] evict_set;
   logic [   WayW-1:0] evict_way;
   logic               install;
+  logic               install_tag;
+  logic               install_touch;
   logic [L2LineW-1:0] install_line;
   logic [   WayW-1:0] install_way;
 
@@ -545,8 +644,8 @@ module gz_ifetch #(
   ) u_tags (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .read_i           (cand_valid),
-      .read_set_i       (cand_va[LineOffW+SetW-1:LineOffW]),
+      .read_i           (rst_ni && (block_valid_q || fetch_req_i.valid)),
+      .read_set_i       (read_set_hot),
       .read_tag_o       (tag_read),
       .read_valid_o     (tag_valid),
       .read_next_tag_o  (next_tag_read),
@@ -567,6 +666,8 @@ module gz_ifetch #(
       .evict_set_i      (evict_set),
       .evict_way_i      (evict_way),
       .install_i        (install),
+      .install_tag_i    (install_tag),
+      .install_touch_i  (install_touch),
       .install_line_i   (install_line),
       .install_way_i    (install_way),
       .inval_valid_o    (icache_inval_valid_o),
@@ -701,10 +802,12 @@ module gz_ifetch #(
   // Miss entries and window queue
   // ===========================================================================
 
+  logic                         lookup_try;
   logic                         lookup;
   logic        [   L2LineW-1:0] lookup_line;
   logic                         lookup_half;
   gz_ftq_idx_t                  lookup_user;
+  logic                         lookup_try_done;
   logic                         lookup_done;
   logic        [       IdW-1:0] lookup_id;
   logic                         lookup_ready;
@@ -717,57 +820,61 @@ module gz_ifetch #(
       .l2_req_t(l2_req_t),
       .l2_rsp_t(l2_rsp_t)
   ) u_miss (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .lookup_i       (lookup),
-      .lookup_line_i  (lookup_line),
-      .lookup_half_i  (lookup_half),
-      .lookup_user_i  (lookup_user),
-      .deferred_i     (policy_i.deferred_fill),
-      .drop_users_i   (drop_users),
-      .commit_i       (commit_q),
-      .lookup_done_o  (lookup_done),
-      .lookup_id_o    (lookup_id),
-      .lookup_ready_o (lookup_ready),
-      .lookup_found_o (lookup_found),
-      .lookup_error_o (lookup_error),
-      .lookup_data_o  (lookup_data),
-      .snoop_i        (snoop_take),
-      .snoop_line_i   (snoop_i.line),
-      .close_all_i    (inval_all || flush_req_i.domain_switch),
-      .report_busy_i  (snoop_busy),
-      .l2_req_o       (l2_req_o),
-      .l2_req_ready_i (l2_req_ready_i),
-      .l2_rsp_i       (l2_rsp_i),
-      .probe_line_o   (probe_line),
-      .probe_hit_i    (probe_hit),
-      .probe_victim_i (probe_victim),
-      .prefetch_line_o(prefetch_line),
-      .prefetch_hit_i (prefetch_hit),
-      .fill_req_o     (fill_req),
-      .fill_set_o     (fill_set),
-      .fill_half_o    (fill_half),
-      .fill_way_o     (fill_way),
-      .fill_data_o    (fill_data),
-      .fill_grant_i   (fill_grant),
-      .evict_o        (evict),
-      .evict_set_o    (evict_set),
-      .evict_way_o    (evict_way),
-      .install_o      (install),
-      .install_line_o (install_line),
-      .install_way_o  (install_way),
-      .move_valid_o   (move_valid),
-      .move_line_o    (move_line),
-      .move_users_o   (move_users),
-      .move_commit_o  (move_commit),
-      .move_data_o    (move_data),
-      .move_close_o   (move_close),
-      .move_done_i    (move_done),
-      .stage_valid_i  (stage_valid),
-      .stage_line_i   (stage_line),
-      .stage_data_i   (stage_data),
-      .stage_kill_i   (stage_kill),
-      .stage_done_o   (stage_done)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .lookup_try_i     (lookup_try),
+      .lookup_i         (lookup),
+      .lookup_line_i    (lookup_line),
+      .lookup_half_i    (lookup_half),
+      .lookup_user_i    (lookup_user),
+      .deferred_i       (policy_i.deferred_fill),
+      .drop_users_i     (drop_users),
+      .commit_i         (commit_q),
+      .lookup_try_done_o(lookup_try_done),
+      .lookup_done_o    (lookup_done),
+      .lookup_id_o      (lookup_id),
+      .lookup_ready_o   (lookup_ready),
+      .lookup_found_o   (lookup_found),
+      .lookup_error_o   (lookup_error),
+      .lookup_data_o    (lookup_data),
+      .snoop_i          (snoop_take),
+      .snoop_line_i     (snoop_i.line),
+      .close_all_i      (inval_all || flush_req_i.domain_switch),
+      .report_busy_i    (snoop_busy),
+      .l2_req_o         (l2_req_o),
+      .l2_req_ready_i   (l2_req_ready_i),
+      .l2_rsp_i         (l2_rsp_i),
+      .probe_line_o     (probe_line),
+      .probe_hit_i      (probe_hit),
+      .probe_victim_i   (probe_victim),
+      .prefetch_line_o  (prefetch_line),
+      .prefetch_hit_i   (prefetch_hit),
+      .fill_req_o       (fill_req),
+      .fill_set_o       (fill_set),
+      .fill_half_o      (fill_half),
+      .fill_way_o       (fill_way),
+      .fill_data_o      (fill_data),
+      .fill_grant_i     (fill_grant),
+      .evict_o          (evict),
+      .evict_set_o      (evict_set),
+      .evict_way_o      (evict_way),
+      .install_o        (install),
+      .install_tag_o    (install_tag),
+      .install_touch_o  (install_touch),
+      .install_line_o   (install_line),
+      .install_way_o    (install_way),
+      .move_valid_o     (move_valid),
+      .move_line_o      (move_line),
+      .move_users_o     (move_users),
+      .move_commit_o    (move_commit),
+      .move_data_o      (move_data),
+      .move_close_o     (move_close),
+      .move_done_i      (move_done),
+      .stage_valid_i    (stage_valid),
+      .stage_line_i     (stage_line),
+      .stage_data_i     (stage_data),
+      .stage_kill_i     (stage_kill),
+      .stage_done_o     (stage_done)
   );
 
   gz_ifetch_queue #(
@@ -775,31 +882,33 @@ module gz_ifetch #(
       .window_t(window_t),
       .l2_rsp_t(l2_rsp_t)
   ) u_queue (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (drop_all),
-      .kill_i        (kill_part),
-      .kill_idx_i    (kill_i.ftq_idx),
-      .ftq_head_i    (ftq_head_i),
-      .push_valid_i  (f2_valid_q && !f2_uopc_q),
-      .push_i        (push),
-      .push_window_i (push_window),
-      .push_miss_i   (f2_miss_q),
-      .push_line_i   (f2_line_q),
-      .count_o       (queue_count),
-      .lookup_o      (lookup),
-      .lookup_line_o (lookup_line),
-      .lookup_half_o (lookup_half),
-      .lookup_user_o (lookup_user),
-      .lookup_done_i (lookup_done),
-      .lookup_id_i   (lookup_id),
-      .lookup_ready_i(lookup_ready),
-      .lookup_found_i(lookup_found),
-      .lookup_error_i(lookup_error),
-      .lookup_data_i (lookup_data),
-      .l2_rsp_i      (l2_rsp_i),
-      .window_o      (window_o),
-      .window_ready_i(window_ready_i)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (drop_all),
+      .kill_i           (kill_part),
+      .kill_idx_i       (kill_i.ftq_idx),
+      .ftq_head_i       (ftq_head_i),
+      .push_valid_i     (f2_valid_q && !f2_uopc_q),
+      .push_i           (push),
+      .push_window_i    (push_window),
+      .push_miss_i      (f2_miss_q),
+      .push_line_i      (f2_line_q),
+      .count_o          (queue_count),
+      .lookup_try_o     (lookup_try),
+      .lookup_o         (lookup),
+      .lookup_line_o    (lookup_line),
+      .lookup_half_o    (lookup_half),
+      .lookup_user_o    (lookup_user),
+      .lookup_try_done_i(lookup_try_done),
+      .lookup_done_i    (lookup_done),
+      .lookup_id_i      (lookup_id),
+      .lookup_ready_i   (lookup_ready),
+      .lookup_found_i   (lookup_found),
+      .lookup_error_i   (lookup_error),
+      .lookup_data_i    (lookup_data),
+      .l2_rsp_i         (l2_rsp_i),
+      .window_o         (window_o),
+      .window_ready_i   (window_ready_i)
   );
 
   // ===========================================================================

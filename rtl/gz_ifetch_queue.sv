@@ -29,10 +29,12 @@ module gz_ifetch_queue #(
     input  logic    [ LineW-1:0] push_line_i,
     output logic    [CountW-1:0] count_o,
 
+    output logic                            lookup_try_o,
     output logic                            lookup_o,
     output logic                [LineW-1:0] lookup_line_o,
     output logic                            lookup_half_o,
     output gz_pkg::gz_ftq_idx_t             lookup_user_o,
+    input  logic                            lookup_try_done_i,
     input  logic                            lookup_done_i,
     input  logic                [  IdW-1:0] lookup_id_i,
     input  logic                            lookup_ready_i,
@@ -105,15 +107,20 @@ module gz_ifetch_queue #(
   // Miss lookup, oldest first
   // ===========================================================================
 
-  // The pick is registered. The next one is searched among the waiting
-  // entries other than the current pick, before the lookup result is known.
-  // A kill drops the pick, and the search starts again from the head.
-  ptr_t  pick_q;
-  logic  pick_valid_q;
-  mask_t waiting;
-  ptr_t  after_pick;
-  logic  after_found;
-  logic  resolved;
+  // The pick is registered with its line, half and block, so the miss
+  // entries compare a flop and not a queue mux. The next one is searched
+  // among the waiting entries other than the current pick, before the lookup
+  // result is known. A kill drops the pick, and the search starts again from
+  // the head.
+  ptr_t                    pick_q;
+  logic                    pick_valid_q;
+  logic        [LineW-1:0] pick_line_q;
+  logic                    pick_half_q;
+  gz_ftq_idx_t             pick_user_q;
+  mask_t                   waiting;
+  ptr_t                    after_pick;
+  logic                    after_found;
+  logic                    resolved;
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
@@ -131,31 +138,52 @@ module gz_ifetch_queue #(
     end
   end
 
-  // no lookup in a kill cycle
+  // No lookup is made in a kill cycle. The miss entries see the pick and
+  // the kill apart, and apply the kill last.
+  assign lookup_try_o  = pick_valid_q;
   assign lookup_o      = pick_valid_q && !clear_i && !kill_i;
-  assign lookup_line_o = line_q[pick_q];
-  assign lookup_half_o = window_q[pick_q].pc[HalfBit];
-  assign lookup_user_o = window_q[pick_q].ftq_idx;
+  assign lookup_line_o = pick_line_q;
+  assign lookup_half_o = pick_half_q;
+  assign lookup_user_o = pick_user_q;
   assign resolved      = lookup_o && lookup_done_i;
+
+  // The pick's fields load without the kill, which only clears its valid
+  // bit, and a search starts again from the head after it.
+  logic pick_load;
+
+  assign pick_load = !pick_valid_q || lookup_try_done_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_q       <= '0;
       pick_valid_q <= 1'b0;
     end else if (clear_i || kill_i) begin
       pick_valid_q <= 1'b0;
     end else if (!pick_valid_q || resolved) begin
+      pick_valid_q <= after_found || (push_valid_i && push_miss_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q      <= '0;
+      pick_line_q <= '0;
+      pick_half_q <= 1'b0;
+      pick_user_q <= '0;
+    end else if (pick_load) begin
       if (after_found) begin
-        pick_q       <= after_pick;
-        pick_valid_q <= 1'b1;
-      end else if (push_valid_i && push_miss_i) begin
-        pick_q       <= tail_q;
-        pick_valid_q <= 1'b1;
+        pick_q      <= after_pick;
+        pick_line_q <= line_q[after_pick];
+        pick_half_q <= window_q[after_pick].pc[HalfBit];
+        pick_user_q <= window_q[after_pick].ftq_idx;
       end else begin
-        pick_valid_q <= 1'b0;
+        pick_q      <= tail_q;
+        pick_line_q <= push_line_i;
+        pick_half_q <= push_window_i.pc[HalfBit];
+        pick_user_q <= push_window_i.ftq_idx;
       end
     end
   end
+
 
   // ===========================================================================
   // Delivery

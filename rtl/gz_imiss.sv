@@ -18,6 +18,7 @@ module gz_imiss #(
     input logic clk_i,
     input logic rst_ni,
 
+    input  logic                             lookup_try_i,
     input  logic                             lookup_i,
     input  logic                [ LineW-1:0] lookup_line_i,
     input  logic                             lookup_half_i,
@@ -26,6 +27,7 @@ module gz_imiss #(
     input  logic                [Blocks-1:0] drop_users_i,
     input  logic                [Blocks-1:0] commit_i,
     output logic                             lookup_done_o,
+    output logic                             lookup_try_done_o,
     output logic                [   IdW-1:0] lookup_id_o,
     output logic                             lookup_ready_o,
     output logic                             lookup_found_o,
@@ -58,6 +60,8 @@ module gz_imiss #(
     output logic [ SetW-1:0] evict_set_o,
     output logic [ WayW-1:0] evict_way_o,
     output logic             install_o,
+    output logic             install_tag_o,
+    output logic             install_touch_o,
     output logic [LineW-1:0] install_line_o,
     output logic [ WayW-1:0] install_way_o,
 
@@ -129,10 +133,13 @@ module gz_imiss #(
   // Join or allocate
   // ===========================================================================
 
-  id_t  join_id;
-  logic joined;
-  logic allocate;
-  logic rsp_now;
+  id_t               join_id;
+  logic              join_try;
+  logic              alloc_try;
+  logic [Misses-1:0] add_try;
+  logic              joined;
+  logic              allocate;
+  logic              rsp_now;
 
   always_comb begin
     join_id = '0;
@@ -141,13 +148,24 @@ module gz_imiss #(
     end
   end
 
-  assign joined        = lookup_i && open_match != '0;
-  assign allocate      = lookup_i && !joined && any_free;
-  assign lookup_done_o = joined || allocate;
-  assign lookup_id_o   = joined ? join_id : free_id;
+  // Everything but the valid bits and the user sets is decided from the
+  // pick alone, and the kill of this cycle, in lookup_i, is applied last.
+  assign join_try          = lookup_try_i && open_match != '0;
+  assign alloc_try         = lookup_try_i && open_match == '0 && any_free;
+  assign joined            = join_try && lookup_i;
+  assign allocate          = alloc_try && lookup_i;
+  assign lookup_done_o     = joined || allocate;
+  assign lookup_try_done_o = join_try || alloc_try;
+  assign lookup_id_o       = join_try ? join_id : free_id;
+
+  always_comb begin
+    for (int i = 0; i < int'(Misses); i++) begin
+      add_try[i] = (join_try || alloc_try) && lookup_id_o == id_t'(i);
+    end
+  end
 
   // the beat may return in the cycle of the join
-  assign rsp_now       = l2_rsp_i.valid && l2_rsp_i.id == join_id && l2_rsp_i.beat == lookup_half_i;
+  assign rsp_now = l2_rsp_i.valid && l2_rsp_i.id == join_id && l2_rsp_i.beat == lookup_half_i;
 
   always_comb begin
     lookup_found_o = 1'b0;
@@ -180,13 +198,21 @@ module gz_imiss #(
   line_t prefetch_line_q;
   logic  prefetch_alloc;
   logic  prefetch_drop;
+  logic  prefetch_base_drop;
+  logic  load_lookup;
 
   assign prefetch_line_o = prefetch_line_q;
-  assign prefetch_drop = close_all_i || prefetch_hit_i || prefetch_match != '0 ||
-      (lookup_i && lookup_line_i == prefetch_line_q) ||
+  assign prefetch_base_drop = close_all_i || prefetch_hit_i || prefetch_match != '0 ||
       (snoop_i && snoop_line_i == prefetch_line_q);
+  assign prefetch_drop = prefetch_base_drop || (lookup_i && lookup_line_i == prefetch_line_q);
   assign prefetch_alloc = prefetch_pending_q && !prefetch_drop && !allocate &&
       free_count >= (IdW + 1)'(2);
+
+  // A free entry loads the pick's fields whenever the pick would allocate,
+  // unless a kill would let the prefetch have the entry, so the kill is the
+  // last term of the select.
+  assign load_lookup = alloc_try && (lookup_i || !(prefetch_pending_q && !prefetch_base_drop &&
+      free_count >= (IdW + 1)'(2)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -264,6 +290,9 @@ module gz_imiss #(
   logic                        start_duplicate;
   logic                        start_evict;
   logic                        install_abort;
+  logic                        install_early_abort;
+  logic                        install_late_abort;
+  logic                        last_write;
   logic                        write_done;
   logic                        install_done;
   logic           [Misses-1:0] release_entry;
@@ -314,7 +343,7 @@ module gz_imiss #(
       probe_id_q     <= start_id_q;
       probe_hit_q    <= probe_hit_i;
       probe_victim_q <= probe_victim_i;
-      probe_fresh_q  <= !install_done && !start_evict && !report_busy_i && !close_all_i;
+      probe_fresh_q  <= !last_write && !start_evict && !report_busy_i && !close_all_i;
     end
   end
 
@@ -330,26 +359,36 @@ module gz_imiss #(
       (probe_stage_q ? stage_ok : complete[probe_id_q]);
   assign start_duplicate = start_ready && probe_hit_q;
   assign start_evict = start_ready && !probe_hit_q;
-  assign install_abort = installing && (install_stage_q ? !stage_valid_i || stage_kill_i :
-      closed_q[install_id_q] || closing[install_id_q]);
+  // A snoop or clear of this cycle aborts the install late. Its write still
+  // takes the port, into the victim way that the eviction left invalid, and
+  // only the valid bit and the report wait for the snoop compare. That keeps
+  // the snoop off the port grant, the fetch read and the tag write enables.
+  assign install_early_abort = installing &&
+      (install_stage_q ? !stage_valid_i : closed_q[install_id_q]);
+  assign install_late_abort = installing &&
+      (install_stage_q ? stage_kill_i : closing[install_id_q]);
+  assign install_abort = install_early_abort || install_late_abort;
   assign write_done = fill_req_o && fill_grant_i;
-  assign install_done = write_done && install_state_q == InstallHigh;
-  assign stage_done_o = (start_duplicate && probe_stage_q) || (install_done && install_stage_q);
+  assign last_write = write_done && install_state_q == InstallHigh;
+  assign install_done = last_write && !install_late_abort;
+  assign stage_done_o = (start_duplicate && probe_stage_q) || (last_write && install_stage_q);
 
   always_comb begin
-    fill_req_o  = installing && !install_abort;
+    fill_req_o  = installing && !install_early_abort;
     fill_set_o  = install_source_line[SetW-1:0];
     fill_half_o = install_state_q == InstallHigh;
     fill_way_o  = install_way_q;
     fill_data_o = install_stage_q ? stage_data_i[fill_half_o] : data_q[install_id_q][fill_half_o];
   end
 
-  assign evict_o        = start_evict;
-  assign evict_set_o    = probe_source_set;
-  assign evict_way_o    = probe_victim_q;
-  assign install_o      = install_done;
-  assign install_line_o = install_source_line;
-  assign install_way_o  = install_way_q;
+  assign evict_o         = start_evict;
+  assign evict_set_o     = probe_source_set;
+  assign evict_way_o     = probe_victim_q;
+  assign install_o       = install_done;
+  assign install_tag_o   = installing && install_state_q == InstallHigh;
+  assign install_touch_o = last_write;
+  assign install_line_o  = install_source_line;
+  assign install_way_o   = install_way_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -403,7 +442,7 @@ module gz_imiss #(
     for (int i = 0; i < int'(Misses); i++) begin
       users_kept[i] = users_q[i] & ~drop_users_i;
       users_d[i]    = users_kept[i];
-      if (lookup_done_o && lookup_id_o == id_t'(i)) users_d[i][lookup_user_i] = 1'b1;
+      if (add_try[i] && lookup_i) users_d[i][lookup_user_i] = 1'b1;
       committed_d[i] = committed_q[i] || (users_q[i] & commit_i) != '0;
       movable[i] = valid_q[i] && deferred_q[i] && arrived_q[i] == '1 && !closed_q[i] &&
           error_q[i] == '0 && !(move_active_q && move_id_q == id_t'(i));
@@ -488,8 +527,10 @@ module gz_imiss #(
       valid_q     <= valid_q & ~leave;
       if (send) sent_q[send_id] <= 1'b1;
 
-      if (allocate) begin
-        valid_q[free_id]     <= 1'b1;
+      // The fields of a free entry may load for a pick that the kill stops,
+      // since only its valid bit makes them count.
+      if (load_lookup) begin
+        if (lookup_i) valid_q[free_id] <= 1'b1;
         sent_q[free_id]      <= 1'b0;
         closed_q[free_id]    <= close_all_i || (snoop_i && snoop_line_i == lookup_line_i);
         prefetch_q[free_id]  <= 1'b0;

@@ -18,10 +18,12 @@ module gz_itlb #(
     // the page offset and fence.i are not needed here
     input  logic                                 lookup_held_i,
     input  gz_pkg::gz_vaddr_t                    lookup_held_va_i,
+    input  gz_pkg::gz_priv_e                     lookup_held_priv_i,
     input  gz_pkg::gz_vaddr_t                    lookup_req_va_i,
-    input  gz_pkg::gz_priv_e                     lookup_priv_i,
+    input  gz_pkg::gz_priv_e                     lookup_req_priv_i,
     input  logic              [gz_pkg::XLen-1:0] satp_i,
-    output logic                                 lookup_done_o,
+    output logic                                 lookup_held_done_o,
+    output logic                                 lookup_req_done_o,
     output gz_pkg::gz_fault_e                    lookup_fault_o,
     output logic              [        PpnW-1:0] lookup_ppn_o,
     output logic                                 walking_o,
@@ -84,25 +86,14 @@ module gz_itlb #(
   // Lookup
   // ===========================================================================
 
+  typedef struct packed {
+    logic      done;
+    gz_fault_e fault;
+    ppn_t      ppn;
+  } result_t;
+
   entry_t                      entry_q        [Entries];
   logic          [Entries-1:0] valid_q;
-
-  // verilator lint_off UNUSEDSIGNAL
-  // the page offset is not translated
-  gz_vaddr_t                   lookup_va;
-  // verilator lint_on UNUSEDSIGNAL
-  gz_satp_mode_e               satp_mode;
-  gz_asid_t                    satp_asid;
-  logic                        bare;
-  vpn_t                        lookup_vpn;
-  logic          [Entries-1:0] match_held;
-  logic          [Entries-1:0] match_req;
-  logic                        canonical;
-  logic          [Entries-1:0] match;
-  entry_t                      hit_entry;
-  logic                        hit;
-  logic                        result_hit;
-  vpn_t                        hit_offset;
 
   // result of the last failed walk, kept only for the block that asked
   logic                        result_valid_q;
@@ -110,61 +101,131 @@ module gz_itlb #(
   gz_priv_e                    result_priv_q;
   gz_fault_e                   result_fault_q;
 
-  assign satp_mode  = gz_satp_mode_e'(satp_i[63:60]);
-  assign satp_asid  = satp_i[59:44];
-  assign bare       = (lookup_priv_i == PrivM) || (satp_mode != SatpSv39 && satp_mode != SatpSv48);
-  assign lookup_va  = lookup_held_i ? lookup_held_va_i : lookup_req_va_i;
-  assign lookup_vpn = lookup_va[47:12];
+  gz_satp_mode_e               satp_mode;
+  gz_asid_t                    satp_asid;
+  logic          [Entries-1:0] asid_ok;
+  result_t                     held_result;
+  result_t                     req_result;
+  result_t                     lookup_result;
+  vpn_t                        lookup_vpn;
+  gz_priv_e                    lookup_priv;
 
-  always_comb begin
-    if (satp_mode == SatpSv39) begin
-      canonical = (&lookup_va[63:38]) || !(|lookup_va[63:38]);
-    end else begin
-      canonical = (&lookup_va[63:47]) || !(|lookup_va[63:47]);
-    end
+  assign satp_mode = gz_satp_mode_e'(satp_i[63:60]);
+  assign satp_asid = satp_i[59:44];
+
+  // The held block is translated with the satp of the last cycle, which
+  // keeps the satp input off the block register's select. A cycle whose
+  // satp differs from it counts as a miss of the held block and starts no
+  // walk, so the block waits one cycle after a satp write.
+  logic          [       19:0] satp_q;
+  gz_satp_mode_e               held_mode;
+  logic          [Entries-1:0] held_asid_ok;
+  logic                        satp_changed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) satp_q <= '0;
+    else satp_q <= satp_i[63:44];
   end
 
-  // Both candidates are compared, and the late select picks a match vector,
-  // so the flush and kill inputs skip the comparators.
+  assign held_mode    = gz_satp_mode_e'(satp_q[19:16]);
+  assign satp_changed = satp_i[63:44] != satp_q;
+
   always_comb begin
     for (int i = 0; i < int'(Entries); i++) begin
-      logic asid_ok;
-      asid_ok       = valid_q[i] && (entry_q[i].global_page || entry_q[i].asid == satp_asid);
-      match_held[i] = asid_ok && covers(entry_q[i].vpn, entry_q[i].level, lookup_held_va_i[47:12]);
-      match_req[i]  = asid_ok && covers(entry_q[i].vpn, entry_q[i].level, lookup_req_va_i[47:12]);
+      held_asid_ok[i] = valid_q[i] && (entry_q[i].global_page || entry_q[i].asid == satp_q[15:0]);
     end
   end
 
   always_comb begin
-    match     = lookup_held_i ? match_held : match_req;
-    hit_entry = '0;
     for (int i = 0; i < int'(Entries); i++) begin
-      if (match[i]) hit_entry = hit_entry | entry_q[i];
+      asid_ok[i] = valid_q[i] && (entry_q[i].global_page || entry_q[i].asid == satp_asid);
     end
   end
 
-  assign hit = match != '0;
-  assign hit_offset = lookup_vpn & low_mask(hit_entry.level);
-  assign result_hit = result_valid_q && result_vpn_q == lookup_vpn &&
-      result_priv_q == lookup_priv_i;
-
-  always_comb begin
-    lookup_done_o  = 1'b1;
-    lookup_fault_o = FaultNone;
-    lookup_ppn_o   = lookup_va[PaddrW-1:PageOffW];
+  // The held block and the new request are translated side by side, and the
+  // results are selected last, so the flush and kill inputs and the request
+  // meet only that select.
+  // verilator lint_off UNUSEDSIGNAL
+  // the page offset is not translated
+  function automatic result_t translate(
+      input gz_vaddr_t va, input gz_priv_e priv, input logic [Entries-1:0] live,
+      input entry_t entries[Entries], input logic held_valid, input vpn_t held_vpn,
+      input gz_priv_e held_priv, input gz_fault_e held_fault, input gz_satp_mode_e mode);
+    result_t               result;
+    logic                  bare;
+    logic                  canonical;
+    logic    [Entries-1:0] hits;
+    logic                  user;
+    ppn_t                  frame;
+    vpn_t                  vpn;
+    vpn_t                  offset;
+    vpn = va[47:12];
+    bare = (priv == PrivM) || (mode != SatpSv39 && mode != SatpSv48);
+    canonical           = (mode == SatpSv39) ? ((&va[63:38]) || !(|va[63:38])) :
+        ((&va[63:47]) || !(|va[63:47]));
+    // Each entry's frame is merged with the page offset before the select,
+    // and the frame is taken whatever the fault, which only F1 looks at.
+    user = 1'b0;
+    frame = '0;
+    for (int i = 0; i < int'(Entries); i++) begin
+      offset  = vpn & low_mask(entries[i].level);
+      hits[i] = live[i] && covers(entries[i].vpn, entries[i].level, vpn);
+      if (hits[i]) begin
+        frame = frame | (entries[i].ppn & ~ppn_t'(low_mask(entries[i].level))) | ppn_t'(offset);
+        user  = user | entries[i].user;
+      end
+    end
+    result.done  = 1'b1;
+    result.fault = FaultNone;
+    result.ppn   = bare ? va[PaddrW-1:PageOffW] : frame;
     if (bare) begin
-      if (lookup_va[VaddrW-1:PaddrW] != '0) lookup_fault_o = FaultAccess;
+      if (va[VaddrW-1:PaddrW] != '0) result.fault = FaultAccess;
     end else if (!canonical) begin
-      lookup_fault_o = FaultPage;
-    end else if (hit) begin
-      lookup_ppn_o = (hit_entry.ppn & ~ppn_t'(low_mask(hit_entry.level))) | ppn_t'(hit_offset);
-      if (hit_entry.user != (lookup_priv_i == PrivU)) lookup_fault_o = FaultPage;
-    end else if (result_hit) begin
-      lookup_fault_o = result_fault_q;
+      result.fault = FaultPage;
+    end else if (hits != '0) begin
+      if (user != (priv == PrivU)) result.fault = FaultPage;
+    end else if (held_valid && held_vpn == vpn && held_priv == priv) begin
+      result.fault = held_fault;
     end else begin
-      lookup_done_o = 1'b0;
+      result.done = 1'b0;
     end
+    return result;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign held_result = translate(
+      lookup_held_va_i,
+      lookup_held_priv_i,
+      held_asid_ok,
+      entry_q,
+      result_valid_q,
+      result_vpn_q,
+      result_priv_q,
+      result_fault_q,
+      held_mode
+  );
+  assign req_result = translate(
+      lookup_req_va_i,
+      lookup_req_priv_i,
+      asid_ok,
+      entry_q,
+      result_valid_q,
+      result_vpn_q,
+      result_priv_q,
+      result_fault_q,
+      satp_mode
+  );
+
+  always_comb begin
+    lookup_result = lookup_held_i ? held_result : req_result;
+    if (lookup_held_i && satp_changed) lookup_result.done = 1'b0;
   end
+  assign lookup_held_done_o = held_result.done && !satp_changed;
+  assign lookup_req_done_o  = req_result.done;
+  assign lookup_fault_o     = lookup_result.fault;
+  assign lookup_ppn_o       = lookup_result.ppn;
+  assign lookup_vpn         = lookup_held_i ? lookup_held_va_i[47:12] : lookup_req_va_i[47:12];
+  assign lookup_priv        = lookup_held_i ? lookup_held_priv_i : lookup_req_priv_i;
 
   // ===========================================================================
   // Walk
@@ -182,11 +243,12 @@ module gz_itlb #(
   logic          rsp_take;
   logic          rsp_keep;
 
-  assign walking_o  = state_q != WalkIdle;
-  assign flush_now  = inval_i.sfence_vma || flush_all_i;
-  assign start_walk = lookup_i && !lookup_done_o && state_q == WalkIdle && !flush_now;
-  assign rsp_take   = state_q == WalkWait && walk_rsp_i.valid;
-  assign rsp_keep   = rsp_take && !discard_q && !flush_now;
+  assign walking_o = state_q != WalkIdle;
+  assign flush_now = inval_i.sfence_vma || flush_all_i;
+  assign start_walk = lookup_i && !lookup_result.done && state_q == WalkIdle && !flush_now &&
+      !(lookup_held_i && satp_changed);
+  assign rsp_take = state_q == WalkWait && walk_rsp_i.valid;
+  assign rsp_keep = rsp_take && !discard_q && !flush_now;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -200,20 +262,22 @@ module gz_itlb #(
       walk_vpn_q  <= '0;
     end else begin
       unique case (state_q)
+        // The walk fields follow the lookup in every idle cycle, so only the
+        // state and the valid bit wait for the ITLB result.
         WalkIdle: begin
+          walk_req_o.vpn      <= lookup_vpn;
+          walk_req_o.mode     <= satp_mode;
+          walk_req_o.asid     <= satp_asid;
+          walk_req_o.root_ppn <= satp_i[PpnW-1:0];
+          walk_priv_q         <= lookup_priv;
+          walk_mode_q         <= satp_mode;
+          walk_asid_q         <= satp_asid;
+          walk_vpn_q          <= lookup_vpn;
+          discard_q           <= 1'b0;
+          orphan_q            <= 1'b0;
           if (start_walk) begin
-            state_q             <= WalkRequest;
-            walk_req_o.valid    <= 1'b1;
-            walk_req_o.vpn      <= lookup_vpn;
-            walk_req_o.mode     <= satp_mode;
-            walk_req_o.asid     <= satp_asid;
-            walk_req_o.root_ppn <= satp_i[PpnW-1:0];
-            walk_priv_q         <= lookup_priv_i;
-            walk_mode_q         <= satp_mode;
-            walk_asid_q         <= satp_asid;
-            walk_vpn_q          <= lookup_vpn;
-            discard_q           <= 1'b0;
-            orphan_q            <= 1'b0;
+            state_q          <= WalkRequest;
+            walk_req_o.valid <= 1'b1;
           end
         end
         WalkRequest: begin
@@ -365,6 +429,14 @@ module gz_itlb #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  logic [Entries-1:0] match;
+
+  always_comb begin
+    for (int i = 0; i < int'(Entries); i++) begin
+      match[i] = asid_ok[i] && covers(entry_q[i].vpn, entry_q[i].level, lookup_vpn);
+    end
+  end
+
   a_walk_req_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       walk_req_o.valid && !walk_req_ready_i |=> walk_req_o.valid && $stable(

@@ -32,7 +32,16 @@ F0 holds the block being split in the block register and one more accepted
 block behind it, so ``fetch_req_ready_o`` comes from a flop. The block
 register is selected without the kill compare, which keeps the FTQ age
 compare off the macro address. A window of a block killed in its read cycle
-is dropped on its way into F1.
+is dropped on its way into F1. The held block and a new request are
+translated side by side and meet in one mux selected by the held bit. The
+block and waiting registers are steered by the held block's own lookup, so
+the lookup of a new request reaches only the valid, window and cross bits of
+the block register and the walk state. The held block is translated with the
+satp of the previous cycle, so in the cycle of a satp change it waits a cycle
+and sends no walk. The cross window's line is added up from the block
+register, with its page taken from a register loaded one cycle earlier. A
+cross window in the next page therefore waits one cycle when it follows the
+block's first cycle in the block register.
 
 The unit is made of the modules listed in the following table.
 
@@ -360,17 +369,20 @@ following table.
    * - ``error[1:0]``
      - that beat returned with ``error`` set
 
-A window that misses in F1 enters the queue as waiting for a lookup. Each
-cycle the oldest such window looks the line up in the miss entries. It joins
-an open entry of the same line, or else allocates the lowest free entry, or
-else tries again in the next cycle. Because misses are looked up in queue
-order and one a cycle, the queue lets up to eight lines be in flight while
-delivery stays in order. The window to look up is held in a register, and the
-next one is found among the other waiting windows before the result is known.
-No lookup is made in a cycle with a kill, and the search starts again from
-the head in the next cycle. A joining window whose beat has already returned takes
-it from the line buffer, and one whose beat returns in that cycle takes it from
-the response.
+A window that misses in F1 enters the queue as waiting for a lookup. Each cycle
+the oldest such window looks the line up in the miss entries. It joins an open
+entry of the same line, or else allocates the lowest free entry, or else tries
+again in the next cycle. Because misses are looked up in queue order and one a
+cycle, the queue lets up to eight lines be in flight while delivery stays in
+order. The window to look up is held in a register together with its line, half
+and block, and the next one is found among the other waiting windows before the
+result is known. No lookup is made in a cycle with a flush or kill, and the
+search starts again from the head in the next cycle. The miss entries decide
+the join or allocation from the pick alone and apply the kill last, to the
+valid bit, the user set and the choice between the pick and a pending prefetch.
+The fields of a free entry can therefore be loaded for a pick that the kill
+stops. A joining window whose beat has already returned takes it from the line
+buffer, and one whose beat returns in that cycle takes it from the response.
 
 Requests leave from one register, held until ``l2_req_ready_i``. Demand
 entries are sent before prefetches, lowest ID first.
@@ -392,16 +404,21 @@ A beat is stored in the line buffer and written into every queue window that
 waits on its ID and half. An errored beat is not stored, and the waiting
 windows take an access fault. When both beats of an open, error-free entry are
 in, the entry installs its line in three steps, one line at a time. The entry
-and its probe of the tags are registered a cycle ahead, and a probe taken in
-a cycle that set or cleared a valid bit is taken again. The first step checks
-that the line is not already valid in the set (an entry can be allocated from
-a lookup that began before another entry installed the same line, and is then
+and its probe of the tags are registered a cycle ahead, and a probe taken in a
+cycle that set or cleared a valid bit is taken again. The first step checks
+that the line is not already valid in the set (an entry can be allocated from a
+lookup that began before another entry installed the same line, and is then
 released unwritten), picks the lowest invalid way or the pseudo-LRU way and
 clears that way's valid bit. It needs no port and no input of its cycle. The
-second step writes the low half through the port, and the third writes the
-high half, the tag and the valid bit. A close of the entry before the third
-write abandons the install. The entry keeps its ID until the third write, or
-until it is released.
+second step writes the low half through the port, and the third writes the high
+half, the tag and the valid bit. A close of the entry before the third write
+abandons the install. A close by a snoop or a clear in the cycle of a write
+lets that write through the port into the victim way, which the first step left
+invalid, and only keeps the valid bit clear. The snoop compare therefore
+reaches the valid bit and the report, and not the port grant, the fetch read or
+the tag write. The tag is written in every cycle of the third step, so the tag
+flops do not wait for the port grant either. The entry keeps its ID until the
+third write, or until it is released.
 
 An entry that is closed or errored is released as soon as its last beat is in,
 without a write. A closed entry whose line is already in the buffer is
@@ -447,7 +464,13 @@ installed into the cache like a miss entry. The next marked entry is read
 while that install runs, so committed lines drain at the pace of the install.
 The buffer entry is freed when the install ends, or
 when the probe finds the line already in the cache. The staged and the ready
-entry are never taken as the victim of a move.
+entry are never taken as the victim of a move, so their lines are copied into
+registers of their own when they are picked, and a snoop is compared with
+those copies.
+
+A window served from the buffer reaches the queue in F2, the same cycle as a
+cache hit, so a restart into a buffered line delivers its first window three
+cycles after the flush, as a restart into a cached line does.
 
 The buffer RAM has one port, which is shared as listed in the following table.
 
@@ -501,9 +524,10 @@ is presented.
 Every event that closes the miss entries also clears the fill buffer. A snoop
 drops the buffered copy of its line, and fence.i, sfence.vma and a domain
 switch empty the buffer. A snoop or a clear in the last cycle of a move, or in
-the cycle of a staged install's last write, cancels that write. A squash
-removes its blocks from every user set, as given in the following table. The
-restart position is taken from ``restart_i``.
+the cycle of a staged install's last write, cancels that write, and a cancelled
+install leaves its way invalid. A squash removes its blocks from every user
+set, as given in the following table. The restart position is taken from
+``restart_i``.
 
 .. list-table::
    :header-rows: 1
@@ -555,15 +579,26 @@ following table.
      - The ready comes from the waiting-block flop, ``flush_i`` and
        ``kill_i``.
    * - F0 through the ITLB
-     - Both candidate addresses are compared with every entry, and the match
-       vector is selected late. The F1 and tag registers load without the
-       port grant.
+     - The held block and the request are each translated in full, and the
+       results are selected last. The wide block and waiting registers are
+       steered by the held block's result, the walk fields load in every idle
+       cycle, and the F1 and tag registers load without the port grant.
+   * - Request, flush and kill to the block registers
+     - A new request is written into the block register when nothing is
+       held and into the waiting register whenever it is empty, so the port
+       meets one mux before either register.
+   * - Block register through the ITLB to itself
+     - The next page of a crossing block comes from a register, and the held
+       block's ASID compares use the satp of the previous cycle.
    * - Queue kill and push
      - Valid bits and a registered tail, set again in the cycle after a kill.
        The push writes the tail entry without the kill compare.
    * - Queue to ``window_o`` and to the miss entries
-     - A one-hot copy of the head selects the output, and the lookup pick is
-       a register.
+     - A one-hot copy of the head selects the output. The lookup pick and its
+       line, half and block are registers.
+   * - Flush and kill to the miss entries
+     - The join and the allocation are decided from the pick, and the kill
+       reaches only the valid bits and the user sets.
    * - Snoop to ``icache_inval_*``
      - The snoop is matched when accepted, and cleared and reported from
        flops in the next cycle.
@@ -576,6 +611,10 @@ following table.
    * - F1 to the fill-buffer RAM
      - The 16 line compares select the row, and only an F1 hit takes the
        port ahead of the move and staging requests.
+   * - Flush and kill to the tag read
+     - The set is decoded for the held block and for the request apart, and
+       the held-or-new mux selects the decoded set, so the tags are read by
+       an AND-OR under a one-hot select.
    * - F0 to the next-set tags
      - The state of set s+1 is wired to index s, so the read select has no
        increment.
@@ -587,9 +626,17 @@ following table.
    * - Snoop to the fill-buffer marks and to the report
      - A staged install starts without the snoop of its cycle, and the mark
        of a free entry is not cleared.
+   * - Snoop to the fill-buffer staging state
+     - The staged and ready lines are registers, each compared once with the
+       snooped line.
 
-Measured by ``make synth-gz_ifetch``, the worst setup slack is 12.8 ps and the
-layout estimate meets the clock with 2 ps to spare.
+Measured by ``make synth-gz_ifetch``, the worst setup slack is 147.6 ps, from
+the block register through the ITLB to the F1 frame register, and the layout
+estimate meets the clock with 23 ps to spare. Its latest path runs from
+``kill_i`` to ``fetch_info_o``, port to port. A timing report of the same
+netlist by input port gives every path from ``fetch_req_i`` to a register at
+least 246 ps of slack, and every path from ``kill_i`` or ``flush_i`` at least
+183 ps, the least into the pseudo-LRU bits through the port grant.
 
 9 Verification
 ==============
@@ -716,6 +763,11 @@ table.
      - model case 6.9, 5 trials: a snoop 0 to 4 cycles after B's hit report;
        the invalidation names B's way one cycle after the snoop, and the next
        fetch reports a miss and requests the line again
+   * - ``ifetch_fill_restart``
+     - 4 trials, both halves of a line: a restart into a line held in the
+       fill buffer delivers its first window in the cycle that a restart into
+       a cached line does, three cycles after the flush, and neither line is
+       requested again
    * - ``ifetch_uopc_mode``
      - eight blocks for the micro-op cache back to back, one report a cycle,
        with hits, next-line hits, a snooped next line and cold lines that

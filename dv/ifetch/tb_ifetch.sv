@@ -2039,6 +2039,76 @@ module tb_ifetch;
 
   // 6.8: a snoop of the line around B's tag read; a way invalidated before
   // B's F2 must not be reported as a hit
+  // ---------------------------------------------------------------------------
+  // Restart from the fill buffer against a restart from the cache
+  // ---------------------------------------------------------------------------
+
+  // A restart whose line is only in the fill buffer must reach the aligner
+  // in the cycle that a cache hit does, because the buffer is searched with
+  // the tags in F1 and its data is taken in F2.
+  task automatic test_fill_restart();
+    logic        [63:0] va;
+    gz_pline_t          line;
+    int unsigned        cache_cycles[$];
+    int unsigned        buffer_cycles[$];
+    int unsigned        reports;
+    for (int trial = 0; trial < 4; trial++) begin
+      // odd trials start in the high half of the line
+      block_end = (trial % 2 == 1) ? 23 : 7;
+
+      // a line written into the cache by a commit
+      va   = trial_va(13, 2 * trial) + 64'(trial % 2) * 64'h20;
+      line = va[55:6];
+      watch(line);
+      cmd_alone = 1;
+      redirect(va, PrivM, 1);
+      drain();
+      idle(40);
+      if (watch_installs != 1) fail("cached line: not installed after its block committed");
+      redirect_latency = 0;
+      cmd_measure      = 1;
+      cmd_alone        = 1;
+      redirect(va, PrivM, 1);
+      drain();
+      idle(10);
+      expect_requests(line, 1);
+      cache_cycles.push_back(redirect_latency);
+
+      // a line kept in the buffer while the head is held
+      va   = trial_va(13, 2 * trial + 1) + 64'(trial % 2) * 64'h20;
+      line = va[55:6];
+      hold_head();
+      watch(line);
+      cmd_alone = 1;
+      redirect(va, PrivM, 1);
+      drain();
+      idle(40);
+      if (!buffered(line)) fail("buffered line: not in the fill buffer");
+      if (watch_installs != 0) fail("buffered line: installed before its block committed");
+      reports          = info_fill_buffer;
+      redirect_latency = 0;
+      cmd_measure      = 1;
+      flush_to(va);
+      drain();
+      if (info_fill_buffer != reports + 1) fail("buffered line: restart not served by the buffer");
+      expect_requests(line, 1);
+      buffer_cycles.push_back(redirect_latency);
+      head_hold = 0;
+      idle(40);
+    end
+    block_end = 31;
+
+    foreach (cache_cycles[i]) begin
+      $display("FIGURE restart_cycles_trial_%0d cache %0d buffer %0d", i, cache_cycles[i],
+               buffer_cycles[i]);
+      if (cache_cycles[i] == 0 || buffer_cycles[i] == 0) fail("restart window not measured");
+      if (buffer_cycles[i] != cache_cycles[i]) begin
+        fail($sformatf("restart from the buffer took %0d cycles, from the cache %0d",
+                       buffer_cycles[i], cache_cycles[i]));
+      end
+    end
+  endtask
+
   task automatic test_inval_after_hit();
     int unsigned trial;
     int unsigned hits;
@@ -2268,6 +2338,7 @@ module tb_ifetch;
       "ifetch_inval_after_hit": test_inval_after_hit();
       "ifetch_inval_at_commit": test_inval_at_commit();
       "ifetch_uopc_mode": test_uopc_mode();
+      "ifetch_fill_restart": test_fill_restart();
       default: soak(run_cycles);
     endcase
 

@@ -53,3 +53,4 @@ $(eval $(call gz_sim_test,ifetch_inval_after_hit,$(IFETCH_TB),tb_ifetch,1,+test=
 $(eval $(call gz_sim_test,ifetch_inval_at_commit,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_inval_at_commit +seed=1))
 $(eval $(call gz_sim_test,ifetch_uopc_mode,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_uopc_mode +seed=1))
 $(eval $(call gz_sim_test,ifetch_snoop_last_beat_deferred,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_snoop_last_beat +seed=1 +deferred))
+$(eval $(call gz_sim_test,ifetch_fill_restart,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_fill_restart +seed=1 +deferred))
