@@ -138,6 +138,7 @@ module gz_taint_props
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .flush_i       (flush),
+      .kill_i        ('0),
       .restart_i     (restart),
       .policy_i      (policy),
       .ftq_head_i    (head),

@@ -70,23 +70,31 @@ module gz_dec #(
   logic                [Lanes-1:0] lane_live;
   logic                            exception_seen;
   gz_pkg::gz_ftq_idx_t             exception_idx;
-
-  always_comb begin
-    logic seen;
-    seen          = 1'b0;
-    exception_idx = '0;
-    for (int i = 0; i < Lanes; i++) begin
-      lane_live[i] = lane_valid[i] && !seen;
-      if (lane_valid[i] && lane_uop[i].exc_valid && !seen) exception_idx = lane_uop[i].pos.ftq_idx;
-      seen = seen || (lane_valid[i] && lane_uop[i].exc_valid);
-    end
-    exception_seen = seen;
-  end
+  logic                            exception_killed;
 
   // A front-end kill of the block that holds the exception ends the halt.
   function automatic logic killed(input gz_pkg::gz_ftq_idx_t idx);
     return gz_pkg::gz_ftq_killed(idx, kill_i.valid, kill_i.all, kill_i.ftq_idx, ftq_head_i);
   endfunction
+
+  // The kill is checked on every lane beside the decoders, and the first
+  // exception lane picks its result, which keeps the age compare off the
+  // exception flag.
+  always_comb begin
+    logic seen;
+    seen             = 1'b0;
+    exception_idx    = '0;
+    exception_killed = 1'b0;
+    for (int i = 0; i < Lanes; i++) begin
+      lane_live[i] = lane_valid[i] && !seen;
+      if (lane_valid[i] && lane_uop[i].exc_valid && !seen) begin
+        exception_idx    = lane_uop[i].pos.ftq_idx;
+        exception_killed = killed(dec_group_i.inst[i].pos.ftq_idx);
+      end
+      seen = seen || (lane_valid[i] && lane_uop[i].exc_valid);
+    end
+    exception_seen = seen;
+  end
 
   // ===========================================================================
   // Fusion and compaction
@@ -138,7 +146,7 @@ module gz_dec #(
       halted_q <= 1'b0;
     end else begin
       if (halted_q && killed(halt_idx_q)) halted_q <= 1'b0;
-      if (take && exception_seen && !killed(exception_idx)) halted_q <= 1'b1;
+      if (take && exception_seen && !exception_killed) halted_q <= 1'b1;
       if (take && !halted_q) valid_q <= packed_valid;
       else if (dec_bundle_ready_i) valid_q <= '0;
     end

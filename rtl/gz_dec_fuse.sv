@@ -159,31 +159,53 @@ module gz_dec_fuse #(
   // Pair detection
   // ===========================================================================
 
+  // The second offset is the first plus the length when the bits below the
+  // length agree and, above them, the bits that differ are the trailing ones
+  // of the first and the zero above them. This replaces the carry chain of
+  // an add on the pair path, and an offset past the line never matches.
+  function automatic logic follows(input logic [LineOffW-1:0] first,
+                                   input logic [LineOffW-1:0] second, input logic wide);
+    logic [LineOffW-1:0] diff;
+    logic [LineOffW-1:0] upper;
+    logic                low_same;
+    diff = first ^ second;
+    if (wide) begin
+      low_same = (diff[1:0] == '0);
+      upper    = diff >> 2;
+      return low_same && upper[0] && ((upper & ~{upper[LineOffW-2:0], 1'b1}) == '0) &&
+          (((first >> 2) & upper) == (upper >> 1));
+    end
+    low_same = !diff[0];
+    upper    = diff >> 1;
+    return low_same && upper[0] && ((upper & ~{upper[LineOffW-2:0], 1'b1}) == '0) &&
+        (((first >> 1) & upper) == (upper >> 1));
+  endfunction
+
   // pair[i] fuses lane i with lane i+1
   logic [Lanes-1:0] pair;
   uop_t [Lanes-1:0] fused;
 
   for (genvar i = 0; i < Lanes - 1; i++) begin : g_pair
-    logic              same_line;
-    logic [  LenW-1:0] first_len;
-    logic [  LenW-1:0] second_len;
-    logic [LineOffW:0] next_offset;
-    logic              adjacent;
-    logic              same_block;
-    logic              same_reg;
-    logic              lui_addi;
-    logic              auipc_jalr;
-    logic              slli_srli;
-    logic [      20:0] upper_less;
-    logic [      20:0] upper_sum;
+    logic            same_line;
+    logic [LenW-1:0] first_len;
+    logic [LenW-1:0] second_len;
+    logic            adjacent;
+    logic            same_block;
+    logic            same_reg;
+    logic            lui_addi;
+    logic            auipc_jalr;
+    logic            slli_srli;
+    logic [    20:0] upper_less;
+    logic [    20:0] upper_sum;
 
     // Adjacency is checked within the line because a block never leaves its
     // line, which avoids a 64-bit add on the fusion path.
     assign first_len = (inst_i[i].instr[1:0] == 2'b11) ? LenW'(4) : LenW'(2);
     assign second_len = (inst_i[i+1].instr[1:0] == 2'b11) ? LenW'(4) : LenW'(2);
     assign same_line = (inst_i[i].pc[XLen-1:LineOffW] == inst_i[i+1].pc[XLen-1:LineOffW]);
-    assign next_offset = {1'b0, inst_i[i].pc[LineOffW-1:0]} + (LineOffW + 1)'(first_len);
-    assign adjacent = same_line && (next_offset == {1'b0, inst_i[i+1].pc[LineOffW-1:0]});
+    assign adjacent = same_line && follows(
+        inst_i[i].pc[LineOffW-1:0], inst_i[i+1].pc[LineOffW-1:0], inst_i[i].instr[1:0] == 2'b11
+    );
     assign same_block = (inst_i[i].pos.ftq_idx == inst_i[i+1].pos.ftq_idx);
 
     // second reads and writes the register the first one wrote

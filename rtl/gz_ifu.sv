@@ -395,6 +395,7 @@ module gz_ifu #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .flush_i       (flush),
+      .kill_i        (kill),
       .restart_i     (restart),
       .policy_i      (policy),
       .ftq_head_i    (ftq_head),

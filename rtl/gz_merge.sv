@@ -102,11 +102,12 @@ module gz_merge
   logic        [  DecLanes-1:0] dec_used_q;
   logic                         halted_q;
   gz_ftq_idx_t                  halt_idx_q;
+  logic                         halt_now;
+  gz_ftq_idx_t                  halt_idx_now;
 
   logic                         advance;
   logic                         room;
   logic                         head_uopc;
-  logic                         head_legacy;
   logic                         take_pkt;
   logic        [  DecLanes-1:0] dec_avail;
   logic        [  DecLanes-1:0] dec_take;
@@ -120,60 +121,90 @@ module gz_merge
   assign advance = !out_valid_q || bundle_ready_i;
   assign room = pend_count_q <= PendCntW'(Lanes);
   assign head_uopc = (order_count_q != '0) && order_peek[0].from_uopc;
-  assign head_legacy = (order_count_q != '0) && !order_peek[0].from_uopc;
-  assign take_pkt    = advance && room && !halted_q && !flush_i && !kill_i.valid &&
+  assign take_pkt    = advance && room && !halt_now && !flush_i && !kill_i.valid &&
       head_uopc && pkt_i.valid && (pkt_i.ftq_idx == order_peek[0].ftq_idx);
 
   // Decoded lanes are taken up to a block end whose next block is not yet
   // known to come from the decode path. Lanes of a block that the cache
   // delivered as well are dropped in order, whatever the block order holds.
+  // Every lane is decided at once from the block ends ahead of it, so no
+  // decision waits on the lane before.
+  logic                quiet;
+  logic                intake;
+  logic [  DecLanes:0] legacy_run;
+  logic [DecLanes-1:0] dec_skip;
+  logic [DecLanes-1:0] dec_fits;
+  logic [DecLanes-1:0] dec_clear;
+
+  assign quiet  = !flush_i && !kill_i.valid;
+  assign intake = advance && room && !halt_now;
+
+  // head blocks of the order that all come from decode
   always_comb begin
-    logic open;
-    logic prior;
-    int   ends;
+    logic run;
+    run = 1'b1;
+    for (int k = 0; k <= int'(DecLanes); k++) begin
+      run           = run && (OrderCntW'(k) < order_count_q) && !order_peek[k].from_uopc;
+      legacy_run[k] = run;
+    end
+  end
+
+  // The block ends ahead of a lane are counted as a thermometer, which
+  // selects from the legacy run without an adder.
+  always_comb begin
+    logic [DecLanes:0] ahead;
+    logic              clear;
+    ahead = (DecLanes + 1)'(1);
+    clear = 1'b1;
     for (int lane = 0; lane < int'(DecLanes); lane++) begin
       dec_avail[lane] = dec_bundle_i.valid[lane] && !dec_used_q[lane];
-    end
-    open  = advance && room && !halted_q && head_legacy;
-    prior = !flush_i && !kill_i.valid;
-    ends  = 0;
-    for (int lane = 0; lane < int'(DecLanes); lane++) begin
-      dec_take[lane] = 1'b0;
-      dec_drop[lane] = 1'b0;
-      if (dec_avail[lane]) begin
-        if (discard_q[dec_bundle_i.uop[lane].pos.ftq_idx]) begin
-          dec_drop[lane] = prior;
-        end else begin
-          dec_take[lane] = prior && open;
-          if (dec_take[lane] && dec_bundle_i.block_end[lane]) begin
-            ends++;
-            if (ends >= int'(order_count_q) || order_peek[ends%(DecLanes+1)].from_uopc) open = 1'b0;
-          end
-        end
-        prior = dec_take[lane] || dec_drop[lane];
+      dec_skip[lane]  = discard_q[dec_bundle_i.uop[lane].pos.ftq_idx];
+      dec_fits[lane]  = ((ahead & ~legacy_run) == '0);
+      dec_clear[lane] = clear;
+      if (dec_avail[lane] && !dec_skip[lane] && dec_bundle_i.block_end[lane]) begin
+        ahead = ahead | (ahead << 1);
       end
+      if (dec_avail[lane] && !dec_skip[lane] && !(intake && dec_fits[lane])) clear = 1'b0;
     end
-    dec_ends = OrderCntW'(ends);
+    for (int lane = 0; lane < int'(DecLanes); lane++) begin
+      dec_take[lane] = quiet && intake && dec_avail[lane] && !dec_skip[lane] && dec_fits[lane] &&
+          dec_clear[lane];
+      dec_drop[lane] = quiet && dec_avail[lane] && dec_skip[lane] && dec_clear[lane];
+    end
+    dec_ends = '0;
+    for (int lane = 0; lane < int'(DecLanes); lane++) begin
+      dec_ends += OrderCntW'(dec_take[lane] && dec_bundle_i.block_end[lane]);
+    end
   end
 
   assign pkt_ready_o = take_pkt;
 
-  assign dec_consumed = ((dec_take | dec_drop | dec_used_q) & dec_bundle_i.valid) ==
-      dec_bundle_i.valid && (dec_bundle_i.valid != '0);
+  // Every valid lane is used, taken or dropped, written flat to keep the
+  // ready short.
+  always_comb begin
+    logic all_go;
+    all_go = quiet;
+    for (int lane = 0; lane < int'(DecLanes); lane++) begin
+      if (dec_avail[lane] && !dec_skip[lane] && !(intake && dec_fits[lane])) all_go = 1'b0;
+    end
+    dec_consumed = (dec_bundle_i.valid != '0) && ((dec_avail == '0) || all_go);
+  end
   assign dec_bundle_ready_o = rst_ni && (dec_consumed || flush_i);
 
   // Taken lanes are a contiguous run, so they move down by the index of the
-  // first one.
+  // first one. The payload follows the head of the order, which needs no
+  // input, and the count qualifies it. No decoded lane is taken while the
+  // head comes from the cache.
   always_comb begin
     int used;
     used = 0;
     for (int lane = DecLanes - 1; lane >= 0; lane--) if (dec_take[lane]) used = lane;
     in_uop   = '0;
     in_count = '0;
-    if (take_pkt) begin
+    if (head_uopc) begin
       in_uop = pkt_i.uop;
       for (int lane = 0; lane < int'(PktLanes); lane++) begin
-        in_count += PendCntW'(pkt_i.lane_valid[lane]);
+        in_count += PendCntW'(take_pkt && pkt_i.lane_valid[lane]);
       end
     end else begin
       for (int lane = 0; lane < int'(DecLanes); lane++) begin
@@ -231,10 +262,9 @@ module gz_merge
   // State
   // ===========================================================================
 
-  logic        [PendLanes-1:0] pend_kept;
-  logic        [    Lanes-1:0] out_kept;
-  logic                        exception_out;
-  gz_ftq_idx_t                 exception_idx;
+  logic [PendLanes-1:0] pend_kept;
+  logic [    Lanes-1:0] out_kept;
+  logic [    Lanes-1:0] out_exc;
 
   always_comb begin
     for (int lane = 0; lane < int'(PendLanes); lane++) begin
@@ -245,12 +275,21 @@ module gz_merge
       out_kept[lane] = out_lane_q[lane] &&
           !killed_by(out_uop_q[lane].pos.ftq_idx, kill_i, ftq_head_i);
     end
-    exception_out = 1'b0;
-    exception_idx = '0;
+  end
+
+  // An exception micro-op stops the intake from the cycle after it enters
+  // the output register, so the halt is found there rather than on the join.
+  // The oldest exception held decides the halt, because a kill that removes
+  // it removes every younger one as well.
+  always_comb begin
     for (int lane = 0; lane < int'(Lanes); lane++) begin
-      if (out_lane_d[lane] && join_uop[lane].exc_valid) begin
-        exception_out = 1'b1;
-        exception_idx = join_uop[lane].pos.ftq_idx;
+      out_exc[lane] = out_lane_q[lane] && out_uop_q[lane].exc_valid;
+    end
+    halt_now     = halted_q || (out_exc != '0);
+    halt_idx_now = halt_idx_q;
+    if (!halted_q) begin
+      for (int lane = Lanes - 1; lane >= 0; lane--) begin
+        if (out_exc[lane]) halt_idx_now = out_uop_q[lane].pos.ftq_idx;
       end
     end
   end
@@ -292,7 +331,8 @@ module gz_merge
       // a bundle taken in this cycle is gone, the rest is filtered
       out_lane_q    <= bundle_ready_i ? '0 : out_kept;
       out_valid_q   <= !bundle_ready_i && out_kept != '0;
-      if (halted_q && killed_by(halt_idx_q, kill_i, ftq_head_i)) halted_q <= 1'b0;
+      halted_q      <= halt_now && !killed_by(halt_idx_now, kill_i, ftq_head_i);
+      halt_idx_q    <= halt_idx_now;
       if (dec_bundle_ready_o) dec_used_q <= '0;
       else begin
         for (int lane = 0; lane < int'(DecLanes); lane++) begin
@@ -308,11 +348,9 @@ module gz_merge
         out_valid_q  <= out_lane_d != '0;
         out_lane_q   <= out_lane_d;
         pend_count_q <= pend_count_d;
-        if (exception_out) begin
-          halted_q   <= 1'b1;
-          halt_idx_q <= exception_idx;
-        end
       end
+      halted_q   <= halt_now;
+      halt_idx_q <= halt_idx_now;
       if (dec_bundle_ready_o) dec_used_q <= '0;
       else dec_used_q <= dec_used_q | dec_take | dec_drop;
       order_count_q <= order_count_q - order_pops + OrderCntW'(order_push);
@@ -362,7 +400,7 @@ module gz_merge
   always_comb begin
     bundle_o = '0;
     for (int lane = 0; lane < int'(Lanes); lane++) begin
-      bundle_o.valid[lane] = out_valid_q && out_kept[lane];
+      bundle_o.valid[lane] = out_lane_q[lane];
       bundle_o.uop[lane]   = out_uop_q[lane];
     end
   end
@@ -416,6 +454,19 @@ module gz_merge
       first_take
   )].pos.ftq_idx == order_peek[0].ftq_idx)
   else $error("gz_merge: decoded block does not match the block order");
+
+  a_out_valid_lanes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_q == (out_lane_q != '0))
+  else $error("gz_merge: output valid %b with lanes %b", out_valid_q, out_lane_q);
+
+  a_halted_after_exception :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (out_exc != '0) |-> !take_pkt &&
+                   (dec_take == '0))
+  else $error("gz_merge: micro-ops taken behind an exception");
+
+  a_one_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_uopc |-> (dec_take == '0))
+  else $error("gz_merge: decoded lanes taken while the cache block is due");
 
   a_out_no_gaps :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ((out_lane_q + 1'b1) & out_lane_q) == '0)

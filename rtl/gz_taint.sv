@@ -7,6 +7,7 @@ module gz_taint #(
     parameter  type             bundle_t  = gz_pkg::gz_bundle_t,
     parameter  type             restart_t = gz_pkg::gz_restart_t,
     parameter  type             policy_t  = gz_pkg::gz_policy_t,
+    parameter  type             kill_t    = gz_pkg::gz_kill_t,
     parameter  int unsigned     RegCount  = 32,
     parameter  int unsigned     Offsets   = gz_pkg::LineHalfs,
     localparam int unsigned     MapW      = 2 * RegCount
@@ -18,6 +19,7 @@ module gz_taint #(
     /* verilator lint_on SYNCASYNCNET */
 
     input logic                flush_i,
+    input kill_t               kill_i,
     input restart_t            restart_i,
     input policy_t             policy_i,
     input gz_pkg::gz_ftq_idx_t ftq_head_i,
@@ -57,8 +59,18 @@ module gz_taint #(
       .rs1_taint_o(lane_rs1_taint)
   );
 
+  // The merge stage drives its bundle from its register and leaves a kill of
+  // this cycle to this stage, so the lanes that the kill covers are dropped
+  // here. They are the youngest lanes, so no kept lane read their results.
+  logic [Lanes-1:0] live;
+
   always_comb begin
-    tainted = bundle_i;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      live[lane] = bundle_i.valid[lane] && !gz_pkg::gz_ftq_killed(
+          bundle_i.uop[lane].pos.ftq_idx, kill_i.valid, kill_i.all, kill_i.ftq_idx, ftq_head_i);
+    end
+    tainted       = bundle_i;
+    tainted.valid = live;
     for (int lane = 0; lane < Lanes; lane++) tainted.uop[lane].taint = lane_taint[lane];
   end
 
@@ -76,7 +88,7 @@ module gz_taint #(
   // The input waits while a restored map is computed.
   assign bundle_ready_o = rst_ni && !restore_valid && (!valid_q || bundle_ready_i);
   assign take           = bundle_ready_o && (|bundle_i.valid);
-  assign load           = take && !flush_i;
+  assign load           = take && !flush_i && (|live);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) valid_q <= 1'b0;
@@ -107,28 +119,43 @@ module gz_taint #(
   // The bundle taken in the previous cycle is folded into the map from the
   // output register, early in the cycle. This keeps the map update off the
   // path from the input bundle, which ends in the output register alone.
-  logic record_q;
+  // Each register takes the taint of its youngest writer in the bundle. The
+  // writers are found side by side rather than by a chain of lane muxes, and
+  // the write bits are registered with the bundle, so the fold starts from
+  // flops alone.
+  logic             record_q;
+  logic [Lanes-1:0] fold_write_q;
 
   always_comb begin
-    map_now = map_q;
-    if (record_q) begin
+    logic [Lanes-1:0] result;
+    for (int lane = 0; lane < Lanes; lane++) result[lane] = bundle_q.uop[lane].taint;
+    for (int index = 0; index < MapW; index++) begin
+      logic [Lanes-1:0] hit;
+      logic [Lanes-1:0] last;
       for (int lane = 0; lane < Lanes; lane++) begin
-        if (bundle_q.valid[lane] && bundle_q.uop[lane].rd.valid &&
-            (bundle_q.uop[lane].rd.fp || bundle_q.uop[lane].rd.idx != '0))
-          map_now[{
-            bundle_q.uop[lane].rd.fp, bundle_q.uop[lane].rd.idx[RegW-1:0]
-          }] = bundle_q.uop[lane].taint;
+        hit[lane] = fold_write_q[lane] && ({
+          bundle_q.uop[lane].rd.fp, bundle_q.uop[lane].rd.idx[RegW-1:0]
+        } == index[RegW:0]);
       end
+      for (int lane = 0; lane < Lanes; lane++) begin
+        last[lane] = hit[lane] && ((hit >> (lane + 1)) == '0);
+      end
+      map_now[index] = (hit == '0) ? map_q[index] : ((last & result) != '0);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      map_q    <= '0;
-      record_q <= 1'b0;
+      map_q        <= '0;
+      record_q     <= 1'b0;
+      fold_write_q <= '0;
     end else begin
       map_q    <= restore_valid ? restore_map : map_now;
       record_q <= load;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        fold_write_q[lane] <= load && live[lane] && bundle_i.uop[lane].rd.valid &&
+            (bundle_i.uop[lane].rd.fp || bundle_i.uop[lane].rd.idx != '0);
+      end
     end
   end
 

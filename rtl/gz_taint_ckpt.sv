@@ -72,14 +72,12 @@ module gz_taint_ckpt #(
   gz_half_off_t [Lanes-1:0] lane_off;
   log_t         [Lanes-1:0] lane_log;
   map_t         [Lanes-1:0] lane_map;
-  map_t                     running;
   logic                     record_any;
   gz_ftq_idx_t              record_last_idx;
 
   always_comb begin
     record_any      = 1'b0;
     record_last_idx = last_idx_q;
-    running         = record_map_i;
     for (int lane = 0; lane < Lanes; lane++) begin
       lane_valid[lane] = record_i && record_bundle_i.valid[lane];
       lane_idx[lane] = record_bundle_i.uop[lane].pos.ftq_idx;
@@ -97,9 +95,29 @@ module gz_taint_ckpt #(
         record_any      = 1'b1;
         record_last_idx = lane_idx[lane];
       end
+    end
+  end
 
-      lane_map[lane] = running;
-      if (writes[lane]) running[lane_log[lane].dest] = lane_log[lane].taint;
+  // The map before each lane takes, for every register, the taint of the
+  // youngest older lane that writes it. The lanes are searched side by side,
+  // as a chain of lane muxes is too slow for the checkpoint registers.
+  always_comb begin
+    logic [Lanes-1:0] result;
+    for (int lane = 0; lane < Lanes; lane++) result[lane] = lane_log[lane].taint;
+    for (int index = 0; index < MapW; index++) begin
+      logic [Lanes-1:0] hit;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        hit[lane] = writes[lane] && (lane_log[lane].dest == map_idx_t'(index));
+      end
+      for (int lane = 0; lane < Lanes; lane++) begin
+        logic [Lanes-1:0] older;
+        logic [Lanes-1:0] last;
+        older = hit & ((Lanes'(1) << lane) - Lanes'(1));
+        for (int writer = 0; writer < Lanes; writer++) begin
+          last[writer] = older[writer] && ((older >> (writer + 1)) == '0);
+        end
+        lane_map[lane][index] = (older == '0) ? record_map_i[index] : ((last & result) != '0);
+      end
     end
   end
 

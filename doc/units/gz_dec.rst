@@ -160,9 +160,10 @@ exception. c.li, c.addi4spn and c.jr never meet the register rule and are not
 listed. Assertions in ``gz_dec_fuse`` compare every pair with the decoded
 operations and registers, and check that every decoded pair is found.
 
-Adjacency is checked as equal line addresses and a 7-bit sum of the first PC's
-line offset and length, which equals the full PC comparison because a block
-never leaves its line. The first operations and the second operations are
+Adjacency is checked as equal line addresses and a line offset of the second
+PC that follows the first by its length, which equals the full PC comparison
+because a block never leaves its line. The offsets are compared bit by bit
+rather than through a sum, so no carry chain lies on the pair path. The first operations and the second operations are
 disjoint, so two pairs never share a lane.
 
 The fused immediate of lui with addi and of auipc with jalr is the sum of both
@@ -277,11 +278,15 @@ valid.
 
 The target is the clock of 400 MHz at the ASAP7 slow corner, with inputs
 arriving at 1,000 ps. ``make synth-gz_dec`` reported a worst slack of
--98.0 ps before the late-select decode of section 3.1, and +20.7 ps with it,
-with no failing endpoint. The unit has 11,571 cells, 1,277 of them registers,
-and an area of 1,319.8 um². The worst paths now run from the encoding of one
-lane through its pair detection to the fused and compaction selects of the
-payload, whose fan-out is not yet buffered at this step.
+-98.0 ps before the late-select decode of section 3.1, and +20.7 ps with it.
+A later run of the same logic gave -24.4 ps on the path through the adjacency
+sum into the payload, and with the bitwise adjacency check and the kill
+compare of the exception halt taken off the exception flag it gives +0.6 ps,
+with 10,474 cells, 1,301 of them registers, and an area of 1,255.5 um². The
+layout estimate meets the clock by 9 ps. The worst paths run from the
+encoding of one lane through its pair detection to the fused and compaction
+selects of the payload, whose fan-out of about 170 is not yet buffered at
+this step, and their slack moves by some 30 ps between runs.
 
 The gain comes from three changes. The immediate and register fields of a
 compressed encoding no longer pass through the expansion, the 32-bit decode no

@@ -21,12 +21,19 @@ record cycle reads the map with the previous bundle already folded in, and the
 fold depends on registers only, so the path from the input bundle ends in the
 output register.
 
+The merge stage drives ``bundle_i`` from its output register and does not
+filter it by a kill of the same cycle. The stage therefore drops every lane
+of ``bundle_i`` whose FTQ entry ``kill_i`` covers when it takes the bundle,
+and a bundle whose lanes are all covered is not loaded. The covered lanes are
+the youngest of the bundle, so no kept lane has read their results. Micro-ops
+already in the output register are never covered by a kill.
+
 2 Ports and Parameters
 ======================
 
 The ports are listed in the following table. The types are those of
 ``gz_pkg`` and are module type parameters (``bundle_t``, ``restart_t``,
-``policy_t``).
+``policy_t``, ``kill_t``).
 
 .. list-table:: Ports of gz_taint.
    :header-rows: 1
@@ -40,6 +47,11 @@ The ports are listed in the following table. The types are those of
      - in
      - logic
      - back-end redirect in this cycle, equal to ``restart_i.valid``
+   * - ``kill_i``
+     - in
+     - ``gz_kill_t``
+     - front-end kill in this cycle; the lanes of ``bundle_i`` that it covers
+       are dropped
    * - ``restart_i``
      - in
      - ``gz_restart_t``
@@ -207,14 +219,20 @@ queue register their outputs.
 ========
 
 The path from the input bundle runs through the operand compares and the
-dependency closure into the taint bits of the output register and nowhere
-else. The output register's data bits ignore ``flush_i``, which would
+dependency closure into the taint bits of the output register, and ends in
+registers only. The output register's data bits ignore ``flush_i``, which would
 otherwise reach some 3,300 enables late in the cycle, and only its valid bit
-and the record flag drop a flushed bundle. The worst path measured starts at
-the output register, folds its destinations into the map, selects the ``rs1``
-taint of lane 7 through the older writers of the input bundle and ends in
-``rs1_taint_q``. The next worst paths end in the other ``rs1_taint_q`` bits
-and in the checkpoint registers.
+and the record flag drop a flushed bundle. The kill reaches only the valid
+bits, the record flag and the write bits of the fold.
+
+The fold and the maps before each lane for the checkpoints take, for every
+register, the youngest writer among the lanes concerned, found side by side.
+A chain of one multiplexer a lane put eight loaded stages on the paths from
+the output register to ``rs1_taint_q`` and to the checkpoints. The write bits
+of the fold are registered with the bundle. The worst path measured runs from
+``ftq_head_i`` through the freed-entry compare of the carry into
+``carry_valid_q``, and the layout estimate's worst path runs from the output
+register into the checkpoints.
 
 The figures of ``make synth-gz_taint`` at the slow corner are listed in the
 following table.
@@ -228,13 +246,16 @@ following table.
      - Measured
    * - Worst setup slack at 400 MHz
      - 0 ps or more
-     - 15.5 ps
+     - 149.8 ps
+   * - Slack in the layout estimate
+     - none
+     - 176 ps
    * - Cells
      - none
-     - 88,038, of them 10,991 flip-flops
+     - 93,877, of them 11,000 flip-flops
    * - Area
      - none
-     - 11,700 um2
+     - 12,145 um2
 
 7 Assertions
 ============
@@ -302,6 +323,10 @@ following table and run with ``make test``.
      - reset in traffic, then the first trap or a bundle in the first cycle
    * - ``taint_wide_regs``
      - all 32 registers of each file in use, fast commit
+   * - ``taint_kill``
+     - a kill in 15% of cycles, from a block boundary of the input bundle
+       (lane 0 included) or covering no lane, with the guard ready in 60% of
+       cycles
    * - ``taint_props_seed1``, ``taint_props_reset``
      - the proof harness of section 8.2 with random choices and the
        properties as concurrent assertions, without and with reset in traffic
@@ -314,14 +339,20 @@ tainted address register or carried argument taint.
 
 A copy of the stage without the carry fails ``taint_random_seed1`` on the map
 compare, and a copy whose ``rs1_taint_o`` ignores older lanes fails it on the
-address-register compare.
+address-register compare. A copy that keeps the lanes a kill covers fails
+``taint_kill`` on the map compare.
+
+In ``taint_kill`` the bench removes the covered lanes of a bundle that waits,
+as the merge stage does at the edge, and a test with kills fails when it
+reaches no killed lane, no kill from lane 0 or no kill that covers nothing.
 
 8.2 Formal proof
 ----------------
 
 ``formal/gz_taint.sby`` checks the stage at 4 FTQ entries and 2 lanes against
 ``formal/gz_taint_model.sv``, which turns free choices into a legal stream and
-stores the whole map before and after every position. Redirects name only
+stores the whole map before and after every position. The harness holds
+``kill_i`` low, so the kill is checked by ``taint_kill`` alone. Redirects name only
 delivered micro-ops that are still live, the FTQ never holds more than 3
 entries, and reset may come in any cycle. The properties are listed in the
 following table.

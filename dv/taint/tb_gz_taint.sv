@@ -23,6 +23,7 @@ module tb_gz_taint;
   int unsigned             reset_rate;
   int unsigned             commit_rate;
   int unsigned             narrow_regs;
+  int unsigned             kill_rate;
 
   // ===========================================================================
   // Device under test
@@ -31,6 +32,7 @@ module tb_gz_taint;
   logic                    clk;
   logic                    rst_n;
   logic                    flush;
+  gz_kill_t                kill;
   gz_restart_t             restart;
   gz_policy_t              policy;
   gz_ftq_idx_t             ftq_head;
@@ -44,6 +46,7 @@ module tb_gz_taint;
       .clk_i         (clk),
       .rst_ni        (rst_n),
       .flush_i       (flush),
+      .kill_i        (kill),
       .restart_i     (restart),
       .policy_i      (policy),
       .ftq_head_i    (ftq_head),
@@ -92,6 +95,10 @@ module tb_gz_taint;
   int unsigned        replays;
   int unsigned        resets;
   int unsigned        stalls;
+  int unsigned        kills;
+  int unsigned        kills_lane0;
+  int unsigned        kills_empty;
+  int unsigned        killed_uops;
 
   function automatic void fail(input string message);
     errors++;
@@ -319,11 +326,50 @@ module tb_gz_taint;
     end
   endfunction
 
+  // state of the kill stimulus
+  int unsigned kill_from;
+  logic        last_valid;
+  gz_ftq_idx_t last_block;
+
   function automatic void new_path(input gz_ftq_idx_t idx);
     pending    = '0;
     block_open = 1'b0;
     tail       = next_idx(idx);
+    last_valid = 1'b0;
     inflight.delete();
+  endfunction
+
+  // A front-end kill arrives with the bundle it cuts and covers the blocks
+  // from a block boundary in it. Micro-ops that already entered the stage
+  // are never covered, so lane 0 is a boundary only when its block is new.
+  // Without a boundary the kill names the next free entry and covers nothing.
+  function automatic void pick_kill();
+    int unsigned bounds[$];
+    int unsigned lane;
+    kills++;
+    if (pending.valid[0] && (!last_valid || pending.uop[0].pos.ftq_idx != last_block))
+      bounds.push_back(0);
+    for (int index = 1; index < Lanes; index++) begin
+      if (pending.valid[index] &&
+          pending.uop[index].pos.ftq_idx != pending.uop[index-1].pos.ftq_idx)
+        bounds.push_back(index);
+    end
+    if (bounds.size() == 0) begin
+      kill        = '{valid: 1'b1, all: 1'b0, ftq_idx: tail};
+      kills_empty++;
+      return;
+    end
+    lane      = bounds[$urandom_range(0, bounds.size() - 1)];
+    kill_from = lane;
+    if (lane == 0) kills_lane0++;
+    // with all set the kill names the block before the first one it covers
+    if (lane > 0 && $urandom_range(0, 1) == 0)
+      kill = '{valid: 1'b1, all: 1'b1, ftq_idx: pending.uop[lane-1].pos.ftq_idx};
+    else if (lane == 0 && last_valid && $urandom_range(0, 1) == 0)
+      kill = '{valid: 1'b1, all: 1'b1, ftq_idx: last_block};
+    else kill = '{valid: 1'b1, all: 1'b0, ftq_idx: pending.uop[lane].pos.ftq_idx};
+    block_open = 1'b0;
+    tail       = pending.uop[lane].pos.ftq_idx;
   endfunction
 
   // Argument taint of the last redirect, which a surviving trap at an older
@@ -483,14 +529,26 @@ module tb_gz_taint;
       for (int lane = 0; lane < Lanes; lane++) begin
         record_t item;
         if (!bundle_in.valid[lane]) continue;
+        if (lane >= int'(kill_from)) begin
+          killed_uops++;
+          continue;
+        end
         item.uop = bundle_in.uop[lane];
         model_step(item);
         inflight.push_back(item);
+        last_valid = 1'b1;
+        last_block = item.uop.pos.ftq_idx;
         uops_in++;
       end
       pending = '0;
     end else if (rst_n && !flush && !bundle_in_ready && |bundle_in.valid) begin
       stalls++;
+    end
+
+    // the merge stage removes the killed lanes that wait
+    for (int lane = int'(kill_from); lane < Lanes; lane++) begin
+      pending.valid[lane] = 1'b0;
+      pending.uop[lane]   = '0;
     end
   endtask
 
@@ -528,6 +586,9 @@ module tb_gz_taint;
 
     bundle_out_ready = $urandom_range(1, 100) <= ready_rate;
     if (!flush && pending.valid == '0) fill_pending();
+    kill      = '0;
+    kill_from = Lanes;
+    if (!flush && $urandom_range(1, 1000) <= kill_rate) pick_kill();
     bundle_in = flush ? '0 : pending;
     if (flush) pending = '0;
   endtask
@@ -548,6 +609,9 @@ module tb_gz_taint;
     carry_limit    = 0;
     restart        = '0;
     flush          = 1'b0;
+    kill           = '0;
+    kill_from      = Lanes;
+    last_valid     = 1'b0;
     bundle_in      = '0;
     restore_wait   = 0;
     repeat ($urandom_range(1, 3)) @(posedge clk);
@@ -582,6 +646,7 @@ module tb_gz_taint;
     if (!$value$plusargs("reset=%d", reset_rate)) reset_rate = 0;
     if (!$value$plusargs("commit=%d", commit_rate)) commit_rate = 30;
     if (!$value$plusargs("regs=%d", narrow_regs)) narrow_regs = 8;
+    if (!$value$plusargs("kill=%d", kill_rate)) kill_rate = 0;
 
     cycle        = 0;
     errors       = 0;
@@ -608,12 +673,16 @@ module tb_gz_taint;
         "uops in %0d, out %0d, tainted %0d, tainted rs1 %0d, restarts %0d (double %0d, trap arguments %0d, carried %0d, interrupts after a trap %0d, replays %0d), resets %0d, stalls %0d",
         uops_in, uops_out, tainted_out, rs1_tainted_out, restarts, double_restarts,
         trap_arg_restarts, carried_restarts, interrupts_after_trap, replays, resets, stalls);
+    $display("kills %0d (from lane 0 %0d, covering nothing %0d), killed micro-ops %0d", kills,
+             kills_lane0, kills_empty, killed_uops);
     if (restart_rate != 0 && (restarts == 0 || tainted_out == 0 || replays == 0))
       fail("stimulus reached no restart, replay or tainted result");
     if (rs1_tainted_out == 0) fail("stimulus reached no tainted address register");
     if (restart_rate != 0 && carried_restarts == 0)
       fail("no interrupt kept the argument taint of a later trap");
     if (reset_rate != 0 && resets == 0) fail("no reset in traffic");
+    if (kill_rate != 0 && (killed_uops == 0 || kills_lane0 == 0 || kills_empty == 0))
+      fail("stimulus reached no kill of a lane, of a whole bundle or of no lane");
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end

@@ -123,6 +123,7 @@ module tb_gz_taint_props;
       .clk_i         (clk),
       .rst_ni        (rst_n),
       .flush_i       (flush),
+      .kill_i        ('0),
       .restart_i     (restart),
       .policy_i      (policy),
       .ftq_head_i    (head),

@@ -10,6 +10,7 @@ $(eval $(call gz_sim_test,taint_backpressure,$(TAINT_TB),tb_gz_taint,3,+uops=100
 $(eval $(call gz_sim_test,taint_restart_heavy,$(TAINT_TB),tb_gz_taint,4,+uops=10000 +restart=150 +double=50))
 $(eval $(call gz_sim_test,taint_reset,$(TAINT_TB),tb_gz_taint,5,+uops=10000 +reset=20))
 $(eval $(call gz_sim_test,taint_wide_regs,$(TAINT_TB),tb_gz_taint,6,+uops=10000 +regs=32 +commit=80))
+$(eval $(call gz_sim_test,taint_kill,$(TAINT_TB),tb_gz_taint,7,+uops=20000 +kill=150 +ready=60))
 
 # restore properties of the proof, as concurrent assertions
 TAINT_PROPS_TB := dv/taint/tb_gz_taint_props.f

@@ -342,6 +342,16 @@ module tb_gz_uopc;
     return (idx + Entries - head) % Entries;
   endfunction
 
+  // the kill driven in this cycle covers the block
+  function automatic bit killed_now(input int unsigned idx);
+    int unsigned from_head;
+    int unsigned kill_from_head;
+    if (!kill.valid || (kill.all && idx == kill.ftq_idx)) return 1'b0;
+    from_head      = (idx + Entries - ftq_head) % Entries;
+    kill_from_head = (kill.ftq_idx + Entries - ftq_head) % Entries;
+    return from_head >= kill_from_head;
+  endfunction
+
   // Builds the block that starts at start. A stale block predicts a taken
   // branch at an instruction that is not a branch, as a stale BTB entry would.
   function automatic entry_t make_block(input logic [63:0] start);
@@ -1028,9 +1038,11 @@ module tb_gz_uopc;
         end
       end
       if (dec_ready && !flush) dec_reg = '0;
+      // The taint stage drops the lanes that a kill of this cycle covers.
       if (bundle_ready && !flush) begin
         for (int lane = 0; lane < BundleLanes; lane++) begin
-          if (bundle.valid[lane]) check_uop(bundle.uop[lane]);
+          if (bundle.valid[lane] && !killed_now(bundle.uop[lane].pos.ftq_idx))
+            check_uop(bundle.uop[lane]);
         end
       end
       if (u_uopc.uopc_hit_block) hits++;
