@@ -35,6 +35,7 @@ gz_dec_fuse.sv
 gz_dec.sv
 gz_uopc_pkg.sv
 gz_uopc_build.sv
+gz_uopc_lookup.sv
 gz_uopc.sv
 gz_merge.sv
 gz_taint_lanes.sv

@@ -3,5 +3,8 @@ gz_pkg.sv
 gz_uopc_pkg.sv
 gz_ram_sp_macro.sv
 gz_ram_sp.sv
+gz_ram_1r1w_macro.sv
+gz_ram_1r1w.sv
 gz_uopc_build.sv
+gz_uopc_lookup.sv
 gz_uopc.sv

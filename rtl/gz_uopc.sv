@@ -71,7 +71,8 @@ module gz_uopc
   localparam int unsigned IdxRows = 2 ** FtqIdxW;
   localparam int unsigned TagW = $bits(gz_uopc_tag_t);
   localparam int unsigned SigW = 7;
-  localparam int unsigned JoinLanes = PktLanes;
+  localparam int unsigned JumpW = ImmW;
+  localparam int unsigned IcacheWays = 2 ** IcacheWayW;
 
   typedef logic [SigW-1:0] sig_t;
 
@@ -115,22 +116,27 @@ module gz_uopc
   gz_uopc_data_t                                  ram_wdata;
   gz_uopc_tag_t   [Banks-1:0][Ways-1:0]           tag_rd;
   gz_uopc_data_t  [Banks-1:0][Ways-1:0]           data_rd;
+  logic                                           accept;
+  logic           [ SetW-1:0]                     wr_set_q;
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     for (genvar way = 0; way < Ways; way++) begin : g_way
       logic [ TagW-1:0] tag_raw;
       logic [LineW-1:0] data_raw;
 
-      gz_ram_sp #(
+      // The tags have a write port of their own, so the write enables of
+      // their flops come from flops and not from the lookup handshake.
+      gz_ram_1r1w #(
           .Depth(Sets),
           .Width(TagW)
       ) u_tag (
           .clk_i  (clk_i),
-          .req_i  (col_req[bank][way]),
+          .re_i   (accept),
+          .raddr_i(fetch_req_i.start_pc[6+:SetW]),
+          .rdata_o(tag_raw),
           .we_i   (col_we[bank][way]),
-          .addr_i (col_set[bank][way]),
-          .wdata_i(ram_wtag),
-          .rdata_o(tag_raw)
+          .waddr_i(wr_set_q),
+          .wdata_i(ram_wtag)
       );
 
       gz_ram_sp #(
@@ -194,34 +200,37 @@ module gz_uopc
   } stage_t;
 
   typedef struct packed {
-    fetch_req_t    req;
-    logic          a_hit;
-    logic          b_hit;
-    logic          c_hit;
-    logic          carry;
-    logic          masked;
-    logic          a_jump;
-    logic          b_jump;
-    logic          c_jump;
-    gz_uopc_tag_t  a_tag;
-    gz_uopc_tag_t  b_tag;
-    gz_uopc_tag_t  c_tag;
-    gz_uopc_data_t a_data;
-    gz_uopc_data_t b_data;
-    gz_uopc_data_t c_data;
+    fetch_req_t                        req;
+    logic [IcacheWays-1:0]             need_way;
+    logic                              need_next;
+    logic [IcacheWays-1:0]             need_next_way;
+    logic                              carry;
+    logic                              masked;
+    logic                              covered;
+    logic                              crosses;
+    logic                              fix;
+    logic [SeqUops-1:0]                out;
+    logic [SeqUops-1:0]                pred;
+    logic [SeqUops-1:0]                fix_first;
+    logic [PktLanes-1:0]               a_pick;
+    logic [PktLanes-1:0][LineUops-1:0] b_pick;
+    logic [PktLanes-1:0][LineUops-1:0] c_pick;
+    gz_uopc_data_t                     a_data;
+    gz_uopc_data_t                     b_data;
+    gz_uopc_data_t                     c_data;
   } look_t;
 
   logic                         f1_valid_q;
   stage_t                       f1_q;
   // the column written in the cycle the block in F1 was taken
   logic   [Banks-1:0][Ways-1:0] f1_mask_q;
+  logic   [ Sets-1:0]           f1_set_q;
   logic                         f2_valid_q;
   look_t                        f2_q;
   logic                         f2_seen_q;
   logic                         f2_done;
   logic                         f1_move;
   logic                         f1_killed;
-  logic                         accept;
   logic                         write_go;
   logic                         slot_q;
   logic                         wr_valid_q;
@@ -271,7 +280,6 @@ module gz_uopc
   // The chosen line is written one cycle later from flops. Its FTQ index
   // and last offset are read by the testbench alone.
   logic                     wr_bank_q;
-  logic          [SetW-1:0] wr_set_q;
   logic          [WayW-1:0] wr_way_q;
   sig_t                     wr_sig_q;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -326,9 +334,20 @@ module gz_uopc
   // Valid bits and inclusion
   // ===========================================================================
 
-  logic [5:0] inval_prev_set;
+  // The dropped I-cache line and the line before it, whose crossing
+  // instructions reach into it, are decoded per set, so that every valid bit
+  // compares its own way without a read by set.
+  logic [Sets-1:0] inval_own;
+  logic [Sets-1:0] inval_prev;
+  logic            inval_prev_va11;
 
-  assign inval_prev_set = icache_inval_set_i - 6'd1;
+  always_comb begin
+    for (int set = 0; set < int'(Sets); set++) begin
+      inval_own[set]  = icache_inval_set_i[SetW-1:0] == SetW'(set);
+      inval_prev[set] = icache_inval_set_i[SetW-1:0] == SetW'((set + 1) % Sets);
+    end
+  end
+  assign inval_prev_va11 = icache_inval_set_i[5] ^ (icache_inval_set_i[SetW-1:0] == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -341,23 +360,20 @@ module gz_uopc
       end
       if (icache_inval_valid_i) begin
         for (int bank = 0; bank < int'(Banks); bank++) begin
-          for (int way = 0; way < int'(Ways); way++) begin
-            logic [SetW-1:0] own_set;
-            logic [SetW-1:0] prev_set;
-            own_set  = icache_inval_set_i[SetW-1:0];
-            prev_set = inval_prev_set[SetW-1:0];
-            // the way written in this cycle is settled by wr_keep
-            if (va11_q[bank][own_set][way] == icache_inval_set_i[5] &&
-                way_q[bank][own_set][way] == icache_inval_way_i &&
-                !(wr_go && bank == int'(wr_bank_q) && own_set == wr_set_q &&
-                  way == int'(wr_way_q))) begin
-              valid_q[bank][own_set][way] <= 1'b0;
-            end
-            if (crosses_q[bank][prev_set][way] && va11_q[bank][prev_set][way] == inval_prev_set[5]
-                && next_way_q[bank][prev_set][way] == icache_inval_way_i &&
-                !(wr_go && bank == int'(wr_bank_q) && prev_set == wr_set_q &&
-                  way == int'(wr_way_q))) begin
-              valid_q[bank][prev_set][way] <= 1'b0;
+          for (int set = 0; set < int'(Sets); set++) begin
+            for (int way = 0; way < int'(Ways); way++) begin
+              logic written;
+              logic own_hit;
+              logic prev_hit;
+              // the way written in this cycle is settled by wr_keep
+              written = wr_go && bank == int'(wr_bank_q) && set == int'(wr_set_q) &&
+                  way == int'(wr_way_q);
+              own_hit = inval_own[set] && va11_q[bank][set][way] == icache_inval_set_i[5] &&
+                  way_q[bank][set][way] == icache_inval_way_i;
+              prev_hit = inval_prev[set] && crosses_q[bank][set][way] &&
+                  va11_q[bank][set][way] == inval_prev_va11 &&
+                  next_way_q[bank][set][way] == icache_inval_way_i;
+              if ((own_hit || prev_hit) && !written) valid_q[bank][set][way] <= 1'b0;
             end
           end
         end
@@ -377,128 +393,57 @@ module gz_uopc
   end
 
   // ===========================================================================
-  // F1: compare tags and pick the two lines
+  // F1: pick the lines and check the block
   // ===========================================================================
 
-  // Line A starts at the block start, or one halfword later when the block
-  // in F2 ends with an instruction that crosses into this line. Line B
-  // follows A, in the same region when A filled up and in the next one
-  // when A reached the region end.
+  // Line A starts one halfword in when the block in F2 ends with an
+  // instruction that crosses into the line base where this block starts.
+  gz_uopc_look_t                       ctl;
   logic                                carry_guess;
-  logic          [      3:0]           a_first;
-  logic                                a_bank;
-  logic          [Banks-1:0][Ways-1:0] high_ok;
-  logic          [ Ways-1:0]           a_match;
-  logic          [Banks-1:0][Ways-1:0] b_match;
-  gz_uopc_tag_t                        a_tag;
-  gz_uopc_tag_t                        b_tag;
+  logic          [Banks-1:0][Ways-1:0] col_valid;
   gz_uopc_data_t                       a_data;
   gz_uopc_data_t                       b_data;
-  logic                                a_jump;
-  logic                                b_jump;
-  logic                                b_bank;
-  logic                                b_line_no;
-  logic                                f2_crosses;
-  logic          [ EndW-1:0]           cover_end;
-
-  assign cover_end = (f2_q.a_tag.end_off > EndW'(f2_q.req.end_offset)) ? f2_q.a_tag.end_off :
-      (f2_q.b_tag.end_off > EndW'(f2_q.req.end_offset)) ? f2_q.b_tag.end_off : f2_q.c_tag.end_off;
-  assign f2_crosses = f2_q.a_hit && cover_end > EndW'(32);
-  assign carry_guess = f2_valid_q && f2_crosses && !f2_q.req.taken &&
-      f2_q.req.next_pc == f1_q.req.start_pc && f1_q.req.start_pc[5:0] == '0;
-  assign a_bank = f1_q.req.start_pc[5];
-  assign a_first = carry_guess ? 4'd1 : f1_q.req.start_pc[4:1];
-
-  always_comb begin
-    logic [SetW-1:0] set;
-    set = f1_q.req.start_pc[6+:SetW];
-    for (int bank = 0; bank < int'(Banks); bank++) begin
-      for (int way = 0; way < int'(Ways); way++) begin
-        high_ok[bank][way] = valid_q[bank][set][way] && !f1_mask_q[bank][way] &&
-            tag_rd[bank][way].va_high == f1_q.req.start_pc[VaddrW-1:TagLsb] &&
-            tag_rd[bank][way].priv == f1_q.req.priv && tag_rd[bank][way].domain == f1_q.domain;
-      end
-    end
-  end
-
-  // line ended its block at a direct jump, found beside the tag compare
-  logic [Banks-1:0][Ways-1:0] way_jump;
-
-  always_comb begin
-    for (int bank = 0; bank < int'(Banks); bank++) begin
-      for (int way = 0; way < int'(Ways); way++) begin
-        logic [$clog2(LineUops)-1:0] last;
-        last                = ($clog2(LineUops))'(tag_rd[bank][way].count - 1'b1);
-        way_jump[bank][way] = tag_rd[bank][way].ends_block && data_rd[bank][way][last].op == OpJal;
-      end
-    end
-  end
-
-  always_comb begin
-    a_tag  = '0;
-    a_data = '0;
-    a_jump = 1'b0;
-    for (int way = 0; way < int'(Ways); way++) begin
-      a_match[way] = high_ok[a_bank][way] && tag_rd[a_bank][way].first == a_first &&
-          !tag_rd[a_bank][way].line_no;
-      if (a_match[way]) begin
-        a_tag  = a_tag | tag_rd[a_bank][way];
-        a_data = a_data | data_rd[a_bank][way];
-        a_jump = a_jump | way_jump[a_bank][way];
-      end
-    end
-  end
-
-  assign b_bank    = a_tag.end_off[4];
-  assign b_line_no = (a_tag.count == CountW'(LineUops)) && !a_tag.ends_block && (b_bank == a_bank);
-
-  always_comb begin
-    b_tag  = '0;
-    b_data = '0;
-    b_jump = 1'b0;
-    for (int bank = 0; bank < int'(Banks); bank++) begin
-      for (int way = 0; way < int'(Ways); way++) begin
-        b_match[bank][way] = high_ok[bank][way] && (bank == int'(b_bank)) &&
-            !a_tag.end_off[5] && tag_rd[bank][way].first == a_tag.end_off[3:0] &&
-            tag_rd[bank][way].line_no == b_line_no;
-        if (b_match[bank][way]) begin
-          b_tag  = b_tag | tag_rd[bank][way];
-          b_data = b_data | data_rd[bank][way];
-          b_jump = b_jump | way_jump[bank][way];
-        end
-      end
-    end
-  end
-
-  // Line C follows B in the same way, for a region with more than eight
-  // micro-ops.
-  logic          [Banks-1:0][Ways-1:0] c_match;
-  gz_uopc_tag_t                        c_tag;
-  logic                                c_jump;
   gz_uopc_data_t                       c_data;
-  logic                                c_bank;
-  logic                                c_line_no;
 
-  assign c_bank    = b_tag.end_off[4];
-  assign c_line_no = (b_tag.count == CountW'(LineUops)) && !b_tag.ends_block && (c_bank == b_bank);
+  assign carry_guess = f2_valid_q && f2_q.crosses && !f2_q.req.taken &&
+      f2_q.req.next_pc == f1_q.req.start_pc && f1_q.req.start_pc[5:0] == '0;
 
+  // valid bits of the set, read by the one-hot set of F1
   always_comb begin
-    c_tag  = '0;
-    c_data = '0;
-    c_jump = 1'b0;
     for (int bank = 0; bank < int'(Banks); bank++) begin
       for (int way = 0; way < int'(Ways); way++) begin
-        c_match[bank][way] = high_ok[bank][way] && (bank == int'(c_bank)) &&
-            !b_tag.end_off[5] && tag_rd[bank][way].first == b_tag.end_off[3:0] &&
-            tag_rd[bank][way].line_no == c_line_no;
-        if (c_match[bank][way]) begin
-          c_tag  = c_tag | tag_rd[bank][way];
-          c_data = c_data | data_rd[bank][way];
-          c_jump = c_jump | way_jump[bank][way];
+        col_valid[bank][way] = 1'b0;
+        for (int set = 0; set < int'(Sets); set++) begin
+          col_valid[bank][way] = col_valid[bank][way] || (f1_set_q[set] && valid_q[bank][set][way]);
         end
+        col_valid[bank][way] = col_valid[bank][way] && !f1_mask_q[bank][way];
       end
     end
   end
+
+  gz_uopc_lookup #(
+      .Cfg        (Cfg),
+      .fetch_req_t(fetch_req_t),
+      .look_t     (gz_uopc_look_t)
+  ) u_lookup (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .lookup_valid_i(f1_valid_q),
+      .req_i         (f1_q.req),
+      .domain_i      (f1_q.domain),
+      .carry_i       (carry_guess),
+      .valid_i       (col_valid),
+      .tag_i         (tag_rd),
+      .data_i        (data_rd),
+      .look_o        (ctl),
+      .a_data_o      (a_data),
+      .b_data_o      (b_data),
+      .c_data_o      (c_data)
+  );
+
+  // ===========================================================================
+  // F1 and F2 registers
+  // ===========================================================================
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -513,6 +458,16 @@ module gz_uopc
       if (f1_move) f2_valid_q <= !killed_by(f1_q.req.ftq_idx, kill_i, ftq_head_i);
       else if (f2_done || (f2_valid_q && killed_by(f2_q.req.ftq_idx, kill_i, ftq_head_i)))
         f2_valid_q <= 1'b0;
+    end
+  end
+
+  // The set of the block in F1 is kept one-hot for the read of the valid
+  // bits.
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      for (int set = 0; set < int'(Sets); set++) begin
+        f1_set_q[set] <= fetch_req_i.start_pc[6+:SetW] == SetW'(set);
+      end
     end
   end
 
@@ -540,21 +495,24 @@ module gz_uopc
       f1_q.domain <= policy_i.domain;
     end
     if (f1_move) begin
-      f2_q.req    <= f1_q.req;
-      f2_q.a_hit  <= a_match != '0;
-      f2_q.b_hit  <= b_match != '0;
-      f2_q.c_hit  <= c_match != '0 && b_match != '0;
-      f2_q.carry  <= carry_guess;
-      f2_q.masked <= f1_mask_q != '0;
-      f2_q.a_jump <= a_jump;
-      f2_q.b_jump <= b_jump;
-      f2_q.c_jump <= c_jump;
-      f2_q.a_tag  <= a_tag;
-      f2_q.b_tag  <= b_tag;
-      f2_q.c_tag  <= c_tag;
-      f2_q.a_data <= a_data;
-      f2_q.b_data <= b_data;
-      f2_q.c_data <= c_data;
+      f2_q.req           <= f1_q.req;
+      f2_q.need_way      <= ctl.need_way;
+      f2_q.need_next     <= ctl.need_next;
+      f2_q.need_next_way <= ctl.need_next_way;
+      f2_q.carry         <= carry_guess;
+      f2_q.masked        <= f1_mask_q != '0;
+      f2_q.covered       <= ctl.covered;
+      f2_q.crosses       <= ctl.crosses;
+      f2_q.fix           <= ctl.fix;
+      f2_q.out           <= ctl.out;
+      f2_q.pred          <= ctl.pred;
+      f2_q.fix_first     <= ctl.fix_first;
+      f2_q.a_pick        <= ctl.a_pick;
+      f2_q.b_pick        <= ctl.b_pick;
+      f2_q.c_pick        <= ctl.c_pick;
+      f2_q.a_data        <= a_data;
+      f2_q.b_data        <= b_data;
+      f2_q.c_data        <= c_data;
     end
   end
 
@@ -612,145 +570,12 @@ module gz_uopc
   end
 
   // ===========================================================================
-  // F2: physical check, cut and delivery
+  // F2: physical check and delivery
   // ===========================================================================
 
-  // the index, valid and fill-buffer bits of the merged result are not read
-  /* verilator lint_off UNUSEDSIGNAL */
-  gz_fetch_info_t fi;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic           fi_fresh;
-  logic           fi_ready;
-
-  assign fi_fresh = fetch_info_i.valid && fetch_info_i.ftq_idx == f2_q.req.ftq_idx;
-
-  always_comb begin
-    fi          = '0;
-    fi.itlb_ok  = block_q[f2_q.req.ftq_idx].itlb_ok;
-    fi.hit      = block_q[f2_q.req.ftq_idx].hit;
-    fi.way      = block_q[f2_q.req.ftq_idx].way;
-    fi.next_hit = block_q[f2_q.req.ftq_idx].next_hit;
-    fi.next_way = block_q[f2_q.req.ftq_idx].next_way;
-    if (fi_fresh) fi = fetch_info_i;
-  end
-
-  assign fi_ready = fi_fresh || f2_seen_q;
-
-  // lines joined, cut at the block end, and checked like the aligner does
-  gz_cuop_t     [JoinLanes-1:0] join_cuop;
-  logic         [JoinLanes-1:0] join_valid;
-  logic         [JoinLanes-1:0] join_keep;
-  gz_uop_t      [ PktLanes-1:0] lane_base;
-  gz_uop_t      [ PktLanes-1:0] lane_uop;
-  logic         [ PktLanes-1:0] lane_keep;
-  logic         [ PktLanes-1:0] lane_direct;
-  logic         [ PktLanes-1:0] lane_fix;
-  gz_vaddr_t    [ PktLanes-1:0] lane_target;
-  logic         [ PktLanes-1:0] lane_out;
-  logic                         covered;
-  logic                         phys_ok;
-  logic                         seq_ok;
-  logic                         fix_valid;
-  gz_half_off_t                 end_offset;
-
-  assign end_offset = f2_q.req.end_offset;
-
-  // The three lines are joined without gaps into the sixteen packet lanes.
-  always_comb begin
-    for (int lane = 0; lane < int'(JoinLanes); lane++) begin
-      join_cuop[lane]  = '0;
-      join_valid[lane] = 1'b0;
-      if (lane < int'(LineUops)) begin
-        join_valid[lane] = lane < int'(f2_q.a_tag.count);
-        join_cuop[lane]  = f2_q.a_data[lane%LineUops];
-      end
-      for (int shift = 0; shift <= int'(LineUops); shift++) begin
-        if (shift == int'(f2_q.a_tag.count) && lane >= shift && lane - shift < int'(LineUops) &&
-            !join_valid[lane]) begin
-          join_valid[lane] = f2_q.b_hit && (lane - shift < int'(f2_q.b_tag.count));
-          join_cuop[lane]  = f2_q.b_data[(lane-shift)%LineUops];
-        end
-      end
-      for (int shift = 0; shift <= int'(2 * LineUops); shift++) begin
-        if (shift == int'(f2_q.a_tag.count) + int'(f2_q.b_tag.count) && f2_q.b_hit &&
-            lane >= shift && lane - shift < int'(LineUops) && !join_valid[lane]) begin
-          join_valid[lane] = f2_q.c_hit && (lane - shift < int'(f2_q.c_tag.count));
-          join_cuop[lane]  = f2_q.c_data[(lane-shift)%LineUops];
-        end
-      end
-      join_keep[lane] = join_valid[lane] && join_cuop[lane].offset <= end_offset;
-    end
-  end
-
-  // The branch checks read the compact form. A direct jump keeps its whole
-  // offset in the 21 stored bits, and every lane shares the PC bits above
-  // bit 20, so a target is a short add and a choice of three upper parts.
-  localparam int unsigned JumpW = ImmW;
-
-  logic [VaddrW-JumpW-1:0] high_same;
-  logic [VaddrW-JumpW-1:0] high_up;
-  logic [VaddrW-JumpW-1:0] high_down;
-
-  assign high_same = f2_q.req.start_pc[VaddrW-1:JumpW];
-  assign high_up   = high_same + 1'b1;
-  assign high_down = high_same - 1'b1;
-
-  always_comb begin
-    for (int lane = 0; lane < int'(PktLanes); lane++) begin
-      gz_cuop_t             cuop;
-      logic     [JumpW-1:0] low_pc;
-      logic     [  JumpW:0] low_sum;
-      cuop                  = join_cuop[lane];
-      lane_base[lane]       = gz_uopc_expand(cuop, f2_q.req.start_pc, f2_q.req.ftq_idx);
-      lane_base[lane].taint = f2_q.req.force_taint && cuop.offset == f2_q.req.start_pc[5:1];
-      lane_keep[lane]       = join_keep[lane];
-      lane_direct[lane]     = cuop.op == OpJal;
-      low_pc                = {f2_q.req.start_pc[JumpW-1:6], cuop.offset, 1'b0};
-      low_sum               = {1'b0, low_pc} + {1'b0, cuop.imm};
-      lane_target[lane]     = {high_same, low_sum[JumpW-1:0]};
-      if (low_sum[JumpW] && !cuop.imm[JumpW-1]) lane_target[lane][VaddrW-1:JumpW] = high_up;
-      if (!low_sum[JumpW] && cuop.imm[JumpW-1]) lane_target[lane][VaddrW-1:JumpW] = high_down;
-    end
-  end
-
-  always_comb begin
-    for (int lane = 0; lane < int'(PktLanes); lane++) begin
-      logic    slot;
-      logic    exact;
-      gz_cfi_e cfi;
-      cfi = gz_uopc_cfi_of(join_cuop[lane].op, join_cuop[lane].rd.idx, join_cuop[lane].rs1.idx);
-      slot = f2_q.req.taken && lane_keep[lane] &&
-          (lane == int'(PktLanes) - 1 || !lane_keep[(lane+1)%PktLanes]);
-      exact = join_cuop[lane].offset == end_offset && cfi == f2_q.req.cfi &&
-          (!lane_direct[lane] || lane_target[lane] == f2_q.req.next_pc);
-      lane_fix[lane] = lane_keep[lane] && ((slot && !exact) || (!slot && lane_direct[lane]));
-      lane_uop[lane] = lane_base[lane];
-      if (slot && exact) begin
-        lane_uop[lane].pred_taken  = 1'b1;
-        lane_uop[lane].pred_target = f2_q.req.next_pc;
-      end else if (lane_fix[lane] && lane_direct[lane]) begin
-        lane_uop[lane].pred_taken  = 1'b1;
-        lane_uop[lane].pred_target = lane_target[lane];
-      end
-    end
-  end
-
-  // The first lane to correct is found by a prefix OR, without encoding.
-  logic [PktLanes-1:0] fix_before;
-
-  always_comb begin
-    logic seen;
-    seen = 1'b0;
-    for (int lane = 0; lane < int'(PktLanes); lane++) begin
-      fix_before[lane] = seen;
-      seen             = seen || lane_fix[lane];
-      lane_out[lane]   = lane_keep[lane] && !fix_before[lane];
-    end
-    fix_valid = seen;
-  end
-
-  // A block of any length is covered when its last instruction is in A or B.
-  // A sequential block at a line base needs the end of the block before it.
+  // A block of any length is covered when its last instruction is in A, B
+  // or C. A sequential block at a line base needs the end of the block
+  // before it.
   typedef struct packed {
     logic      valid;
     logic      hit;
@@ -758,65 +583,96 @@ module gz_uopc
     gz_vaddr_t next_pc;
   } prev_t;
 
-  prev_t                     prev_q;
+  prev_t prev_q;
+  logic  fi_fresh;
+  logic  fi_ready;
+  logic  phys_kept;
+  logic  phys_fresh;
+  logic  phys_ok;
+  logic  seq_ok;
 
-  // B and C may not follow a line that ended its own block, because decode
-  // did not fuse across that end. A fused pair whose second instruction lies
-  // behind the block end cannot be cut, as decode would deliver its first
-  // instruction alone.
-  // The counts and the split check are taken per line, not from the joined
-  // lanes, which keeps the join off the block order output.
-  logic  [2:0][LineUops-1:0] line_keep;
-  logic  [2:0]               line_split;
-  logic  [5:0]               kept_total;
+  // A result that arrives in this cycle is checked beside the stored one,
+  // which keeps the fetch port short.
+  assign fi_fresh = fetch_info_i.valid && fetch_info_i.ftq_idx == f2_q.req.ftq_idx;
+  assign fi_ready = fi_fresh || f2_seen_q;
+  assign phys_fresh = fetch_info_i.itlb_ok && fetch_info_i.hit &&
+      f2_q.need_way[fetch_info_i.way] && (!f2_q.need_next ||
+                                          (fetch_info_i.next_hit &&
+                                           f2_q.need_next_way[fetch_info_i.next_way]));
+  assign phys_kept = block_q[f2_q.req.ftq_idx].itlb_ok && block_q[f2_q.req.ftq_idx].hit &&
+      f2_q.need_way[block_q[f2_q.req.ftq_idx].way] &&
+      (!f2_q.need_next || (block_q[f2_q.req.ftq_idx].next_hit &&
+                           f2_q.need_next_way[block_q[f2_q.req.ftq_idx].next_way]));
+  assign phys_ok = fi_fresh ? phys_fresh : phys_kept;
+  assign seq_ok = (f2_q.req.start_pc[5:0] != '0 || f2_q.req.redirect) ? !f2_q.carry :
+      (prev_q.valid && prev_q.next_pc == f2_q.req.start_pc && prev_q.hit &&
+       prev_q.crosses == f2_q.carry);
+  assign f2_hit = f2_q.covered && phys_ok && seq_ok && fi_ready;
+
+  // The lines are joined without gaps into the sixteen packet lanes, and
+  // the micro-ops are rebuilt. Which lanes are delivered and predicted was
+  // settled in F1.
+  gz_cuop_t  [     SeqUops-1:0] f2_seq;
+  gz_cuop_t  [    PktLanes-1:0] join_cuop;
+  gz_uop_t   [    PktLanes-1:0] lane_uop;
+  gz_vaddr_t [    PktLanes-1:0] lane_target;
+  logic      [    PktLanes-1:0] lane_out;
+  logic      [    PktLanes-1:0] lane_pred;
+  logic      [VaddrW-JumpW-1:0] high_same;
+  logic      [VaddrW-JumpW-1:0] high_up;
+  logic      [VaddrW-JumpW-1:0] high_down;
+
+  assign f2_seq    = {f2_q.c_data, f2_q.b_data, f2_q.a_data};
+  assign high_same = f2_q.req.start_pc[VaddrW-1:JumpW];
+  assign high_up   = high_same + 1'b1;
+  assign high_down = high_same - 1'b1;
 
   always_comb begin
-    gz_uopc_data_t              data [3];
-    logic          [CountW-1:0] count[3];
-    logic          [       2:0] used;
-    data[0]    = f2_q.a_data;
-    data[1]    = f2_q.b_data;
-    data[2]    = f2_q.c_data;
-    count[0]   = f2_q.a_tag.count;
-    count[1]   = f2_q.b_tag.count;
-    count[2]   = f2_q.c_tag.count;
-    used       = {f2_q.c_hit && f2_q.b_hit, f2_q.b_hit, 1'b1};
-    kept_total = '0;
-    for (int line = 0; line < 3; line++) begin
-      line_split[line] = 1'b0;
+    for (int lane = 0; lane < int'(PktLanes); lane++) begin
+      join_cuop[lane] = '0;
+      lane_out[lane]  = 1'b0;
+      lane_pred[lane] = 1'b0;
+      if (lane < int'(LineUops) && f2_q.a_pick[lane]) begin
+        join_cuop[lane] = f2_q.a_data[lane%LineUops];
+        lane_out[lane]  = f2_q.out[lane%LineUops];
+        lane_pred[lane] = f2_q.pred[lane%LineUops];
+      end
       for (int slot = 0; slot < int'(LineUops); slot++) begin
-        line_keep[line][slot] = used[line] && slot < int'(count[line]) &&
-            data[line][slot].offset <= end_offset;
-        if (line_keep[line][slot] && data[line][slot].fused &&
-            ({1'b0, data[line][slot].offset} + ((data[line][slot].instr[1:0] == 2'b11) ? 6'd2 : 6'd1) >
-             {1'b0, end_offset})) begin
-          line_split[line] = 1'b1;
+        if (f2_q.b_pick[lane][slot]) begin
+          join_cuop[lane] = join_cuop[lane] | f2_q.b_data[slot];
+          lane_out[lane]  = lane_out[lane] | f2_q.out[LineUops+slot];
+          lane_pred[lane] = lane_pred[lane] | f2_q.pred[LineUops+slot];
         end
-        kept_total = kept_total + 6'(line_keep[line][slot]);
+        if (f2_q.c_pick[lane][slot]) begin
+          join_cuop[lane] = join_cuop[lane] | f2_q.c_data[slot];
+          lane_out[lane]  = lane_out[lane] | f2_q.out[2*LineUops+slot];
+          lane_pred[lane] = lane_pred[lane] | f2_q.pred[2*LineUops+slot];
+        end
       end
     end
   end
 
-  // A block predicted past a line that ended its own block at a direct
-  // jump is also covered. It is delivered up to the jump with a correction,
-  // as decode would do, so that a restart into a sequential prediction does
-  // not fall back to the decode path.
-  assign covered = f2_q.a_hit && (line_split == '0) && (kept_total <= 6'(PktLanes)) &&
-      ((f2_q.a_tag.end_off > EndW'(end_offset)) || f2_q.a_jump ||
-       (f2_q.b_hit && !f2_q.a_tag.ends_block &&
-        (f2_q.b_tag.end_off > EndW'(end_offset) || f2_q.b_jump)) ||
-       (f2_q.c_hit && !f2_q.a_tag.ends_block && !f2_q.b_tag.ends_block &&
-        (f2_q.c_tag.end_off > EndW'(end_offset) || f2_q.c_jump)));
-  assign phys_ok = fi.itlb_ok && fi.hit && f2_q.a_tag.way == fi.way &&
-      (!f2_q.a_tag.crosses || (fi.next_hit && f2_q.a_tag.next_way == fi.next_way)) &&
-      (!f2_q.b_hit || (f2_q.b_tag.way == fi.way &&
-                       (!f2_q.b_tag.crosses || (fi.next_hit && f2_q.b_tag.next_way == fi.next_way)))) &&
-      (!f2_q.c_hit || (f2_q.c_tag.way == fi.way &&
-                       (!f2_q.c_tag.crosses || (fi.next_hit && f2_q.c_tag.next_way == fi.next_way))));
-  assign seq_ok = (f2_q.req.start_pc[5:0] != '0 || f2_q.req.redirect) ? !f2_q.carry :
-      (prev_q.valid && prev_q.next_pc == f2_q.req.start_pc && prev_q.hit &&
-       prev_q.crosses == f2_q.carry);
-  assign f2_hit = covered && phys_ok && seq_ok && fi_ready;
+  always_comb begin
+    for (int lane = 0; lane < int'(PktLanes); lane++) begin
+      gz_cuop_t             cuop;
+      logic     [JumpW-1:0] low_pc;
+      logic     [  JumpW:0] low_sum;
+      cuop                 = join_cuop[lane];
+      lane_uop[lane]       = gz_uopc_expand(cuop, f2_q.req.start_pc, f2_q.req.ftq_idx);
+      lane_uop[lane].taint = f2_q.req.force_taint && cuop.offset == f2_q.req.start_pc[5:1];
+      low_pc               = {f2_q.req.start_pc[JumpW-1:6], cuop.offset, 1'b0};
+      low_sum              = {1'b0, low_pc} + {1'b0, cuop.imm};
+      lane_target[lane]    = {high_same, low_sum[JumpW-1:0]};
+      if (low_sum[JumpW] && !cuop.imm[JumpW-1]) lane_target[lane][VaddrW-1:JumpW] = high_up;
+      if (!low_sum[JumpW] && cuop.imm[JumpW-1]) lane_target[lane][VaddrW-1:JumpW] = high_down;
+      // A direct jump is predicted to its own target, which equals the next
+      // PC when the block predicted it.
+      if (lane_pred[lane]) begin
+        lane_uop[lane].pred_taken  = 1'b1;
+        lane_uop[lane].pred_target = (cuop.op == OpJal) ? lane_target[lane] : f2_q.req.next_pc;
+      end
+    end
+  end
 
   // ===========================================================================
   // Steering
@@ -836,6 +692,11 @@ module gz_uopc
   logic        [1:0] pkt_count_q;
   pkt_t              pkt_q         [2];
   logic              pkt_head_q;
+  logic              fix_valid;
+  logic              f2_crosses;
+
+  assign fix_valid = f2_q.fix;
+  assign f2_crosses = f2_q.crosses;
 
   // The kill of a correction of this unit names the block after the
   // corrected one.
@@ -893,25 +754,58 @@ module gz_uopc
   assign rewind_mode_d = !uopc_block && !held_miss;
   assign rewind_idx_d  = held_miss ? held_idx_q : uopc_block ? f2_q.req.ftq_idx : f1_q.req.ftq_idx;
 
-  // The corrected micro-op is the last lane of the packet just written,
-  // read from the packet queue in the next cycle.
-  logic    fix_valid_q;
-  logic    fix_slot_q;
-  gz_uop_t fix_uop;
 
-  always_ff @(posedge clk_i) begin
-    if (f2_complete && uopc_block && fix_valid) fix_slot_q <= pkt_head_q ^ pkt_count_q[0];
-  end
+  // The corrected micro-op is picked in F2 by the one-hot position from F1
+  // and kept with its block. The next cycle builds the correction from these
+  // flops alone, with short adds, so corr_o leaves a register.
+  gz_cuop_t                       fix_pick;
+  logic                           fix_valid_q;
+  gz_cuop_t                       fix_cuop_q;
+  gz_vaddr_t                      fix_base_q;
+  logic        [VaddrW-JumpW-1:0] fix_high_up_q;
+  logic        [VaddrW-JumpW-1:0] fix_high_down_q;
+  gz_ftq_idx_t                    fix_idx_q;
+  gz_uop_t                        fix_uop;
+  logic        [       JumpW-1:0] fix_pc_low;
+  logic        [         JumpW:0] fix_link_sum;
+  logic        [         JumpW:0] fix_low_sum;
+  logic        [VaddrW-JumpW-1:0] fix_high;
+  gz_vaddr_t                      fix_link;
+  gz_vaddr_t                      fix_target;
 
   always_comb begin
-    fix_uop = '0;
-    for (int lane = 0; lane < int'(PktLanes); lane++) begin
-      if (pkt_q[fix_slot_q].lane_valid[lane] &&
-          (lane == int'(PktLanes) - 1 || !pkt_q[fix_slot_q].lane_valid[(lane+1)%PktLanes])) begin
-        fix_uop = fix_uop | pkt_q[fix_slot_q].uop[lane];
-      end
+    fix_pick = '0;
+    for (int pos = 0; pos < int'(SeqUops); pos++) begin
+      if (f2_q.fix_first[pos]) fix_pick = fix_pick | f2_seq[pos];
     end
   end
+
+  // The upper parts one above and one below the block come from the F2
+  // adds of the lane targets.
+  always_ff @(posedge clk_i) begin
+    if (f2_complete && uopc_block && fix_valid) begin
+      fix_cuop_q      <= fix_pick;
+      fix_base_q      <= f2_q.req.start_pc;
+      fix_high_up_q   <= high_up;
+      fix_high_down_q <= high_down;
+      fix_idx_q       <= f2_q.req.ftq_idx;
+    end
+  end
+
+  // correction fields
+  assign fix_uop = gz_uopc_expand(fix_cuop_q, fix_base_q, fix_idx_q);
+  assign fix_pc_low = {fix_base_q[JumpW-1:6], fix_cuop_q.offset, 1'b0};
+  assign fix_link_sum = {1'b0, fix_pc_low} + (JumpW + 1)'(fix_uop.len);
+  assign fix_link = {
+    fix_link_sum[JumpW] ? fix_high_up_q : fix_base_q[VaddrW-1:JumpW], fix_link_sum[JumpW-1:0]
+  };
+  assign fix_low_sum = {1'b0, fix_pc_low} + {1'b0, fix_cuop_q.imm};
+  always_comb begin
+    fix_high = fix_base_q[VaddrW-1:JumpW];
+    if (fix_low_sum[JumpW] && !fix_cuop_q.imm[JumpW-1]) fix_high = fix_high_up_q;
+    if (!fix_low_sum[JumpW] && fix_cuop_q.imm[JumpW-1]) fix_high = fix_high_down_q;
+  end
+  assign fix_target = {fix_high, fix_low_sum[JumpW-1:0]};
 
   always_comb begin
     order_o           = '0;
@@ -935,13 +829,12 @@ module gz_uopc
       fix_valid_q <= 1'b0;
       // the correction leaves one cycle after its micro-op is picked
       if (fix_valid_q && !flush_i) begin
-        corr_o.valid <= 1'b1;
-        corr_o.pos <= fix_uop.pos;
-        corr_o.cfi <= gz_uopc_cfi(fix_uop);
-        corr_o.ras_op <= gz_uopc_ras(fix_uop);
-        corr_o.link <= fix_uop.pc + XLen'(fix_uop.len);
-        corr_o.next_pc <= (fix_uop.op == OpJal) ? fix_uop.pc + fix_uop.imm :
-            fix_uop.pc + XLen'(fix_uop.len);
+        corr_o.valid   <= 1'b1;
+        corr_o.pos     <= fix_uop.pos;
+        corr_o.cfi     <= gz_uopc_cfi(fix_uop);
+        corr_o.ras_op  <= gz_uopc_ras(fix_uop);
+        corr_o.link    <= fix_link;
+        corr_o.next_pc <= (fix_uop.op == OpJal) ? fix_target : fix_link;
       end
       if (flush_i) begin
         wait_q <= 1'b0;
@@ -1076,18 +969,6 @@ module gz_uopc
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_a_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) f1_valid_q |-> $onehot0(a_match))
-  else $error("gz_uopc: two lines match the block start");
-
-  a_b_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) f1_valid_q |-> $onehot0(b_match))
-  else $error("gz_uopc: two lines follow line A");
-
-  a_c_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) f1_valid_q |-> $onehot0(c_match))
-  else $error("gz_uopc: two lines follow line B");
-
   a_order_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) order_o.valid |-> order_ready_i)
   else $error("gz_uopc: block order pushed without room");

@@ -134,9 +134,17 @@ module gz_uopc_build
   // B0: input register
   // ===========================================================================
 
-  logic    [Lanes-1:0] in_valid_q;
-  logic    [Lanes-1:0] in_end_q;
-  gz_uop_t [Lanes-1:0] in_uop_q;
+  // The checks and the compact form of each lane read the micro-op alone,
+  // so they are done here, and the FTQ index is kept one-hot for the read
+  // of the block table.
+  localparam int unsigned Rows = 2 ** FtqIdxW;
+
+  logic     [Lanes-1:0]           in_valid_q;
+  logic     [Lanes-1:0]           in_end_q;
+  gz_uop_t  [Lanes-1:0]           in_uop_q;
+  logic     [Lanes-1:0]           in_fits_q;
+  gz_cuop_t [Lanes-1:0]           in_cuop_q;
+  logic     [Lanes-1:0][Rows-1:0] in_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -153,6 +161,25 @@ module gz_uopc_build
 
   always_ff @(posedge clk_i) begin
     in_uop_q <= build_i.uop;
+    for (int lane = 0; lane < int'(Lanes); lane++) begin
+      in_fits_q[lane] <= gz_uopc_fits(build_i.uop[lane]);
+      in_cuop_q[lane] <= gz_uopc_compact(build_i.uop[lane]);
+      for (int row = 0; row < int'(Rows); row++) begin
+        in_row_q[lane][row] <= build_i.uop[lane].pos.ftq_idx == FtqIdxW'(row);
+      end
+    end
+  end
+
+  // block of each lane, read by the one-hot index
+  block_t [Lanes-1:0] lane_block;
+
+  always_comb begin
+    for (int lane = 0; lane < int'(Lanes); lane++) begin
+      lane_block[lane] = '0;
+      for (int row = 0; row < int'(Rows); row++) begin
+        if (in_row_q[lane][row]) lane_block[lane] = lane_block[lane] | block_i[row];
+      end
+    end
   end
 
   // ===========================================================================
@@ -191,20 +218,21 @@ module gz_uopc_build
 
   always_comb begin
     for (int lane = 0; lane < int'(Lanes); lane++) begin
-      gz_uop_t            uop;
-      // the checks and the tag fields read different parts of the block
+      // The position, PC and length of the micro-op are read here, and the
+      // checks and the tag fields read different parts of the block.
       /* verilator lint_off UNUSEDSIGNAL */
+      gz_uop_t            uop;
       block_t             info;
       /* verilator lint_on UNUSEDSIGNAL */
       logic    [EndW-1:0] end_off;
       logic               crosses;
       uop = in_uop_q[lane];
-      info = block_i[uop.pos.ftq_idx];
+      info = lane_block[lane];
       end_off = EndW'(uop.pos.offset) + EndW'(uop.len >> 1);
       crosses = end_off > EndW'(32);
       lane_live[lane] = in_valid_q[lane];
       lane_ok[lane]   = info.missed && info.seen && info.itlb_ok && info.hit &&
-          !info.fill_buffer && gz_uopc_fits(uop) &&
+          !info.fill_buffer && in_fits_q[lane] &&
           !(crosses && (uop.pc[11:6] == 6'h3F || !info.next_hit));
     end
   end
@@ -224,7 +252,9 @@ module gz_uopc_build
     emit_line  = '0;
     emit_valid = 1'b0;
 
-    if (cur.valid && killed(cur.line.ftq_idx)) cur.valid = 1'b0;
+    // The kill of the open line and of the chain is applied after the lanes.
+    // The merge stage takes no lane in a kill cycle, so a cycle whose
+    // delayed kill is valid has no lanes, and the result is the same.
 
     // After a flush the open line keeps the micro-ops up to the restart
     // position and is closed there, as its block now ends at that position.
@@ -253,11 +283,11 @@ module gz_uopc_build
       cur.valid   = 1'b0;
       chain.valid = 1'b0;
     end
-    if (chain.valid && killed(chain.ftq_idx)) chain.valid = 1'b0;
 
     for (int lane = 0; lane < int'(Lanes); lane++) begin
-      gz_uop_t            uop;
+      // the position, PC and length of the micro-op and part of its block
       /* verilator lint_off UNUSEDSIGNAL */
+      gz_uop_t            uop;
       block_t             info;
       /* verilator lint_on UNUSEDSIGNAL */
       logic               region;
@@ -265,7 +295,7 @@ module gz_uopc_build
       logic               follows;
       follows = 1'b0;
       uop     = in_uop_q[lane];
-      info    = block_i[uop.pos.ftq_idx];
+      info    = lane_block[lane];
       region  = uop.pos.offset[4];
       end_off = EndW'(uop.pos.offset) + EndW'(uop.len >> 1);
 
@@ -299,7 +329,7 @@ module gz_uopc_build
           cur.good = 1'b0;
         end
 
-        cur.line.data[cur.line.tag.count[LaneW-1:0]] = gz_uopc_compact(uop);
+        cur.line.data[cur.line.tag.count[LaneW-1:0]] = in_cuop_q[lane];
         cur.line.tag.count                           = cur.line.tag.count + 1'b1;
         cur.line.tag.end_off                         = end_off;
         cur.line.tag.crosses                         = end_off > EndW'(32);
@@ -325,6 +355,13 @@ module gz_uopc_build
         end
       end
     end
+
+    // A killed open line emits nothing, and it had no lanes to close it.
+    if (killed(open_q.line.ftq_idx)) begin
+      cur.valid = 1'b0;
+      if (cut_pending_q) emit_valid = 1'b0;
+    end
+    if (killed(chain_q.ftq_idx)) chain.valid = 1'b0;
 
     open_d  = cur;
     chain_d = chain;
@@ -367,7 +404,7 @@ module gz_uopc_build
   // Buffer
   // ===========================================================================
 
-  line_t                    entry_q   [BuildEntries];
+  line_t                    entry_q       [BuildEntries];
   logic  [BuildEntries-1:0] live_q;
   logic  [BuildEntries-1:0] done_q;
   logic  [        PtrW-1:0] head_q;
@@ -376,6 +413,21 @@ module gz_uopc_build
   logic                     full;
   logic                     pop;
   logic                     head_move;
+
+  // The state of a pushed line is set in the push cycle, and its data is
+  // written one cycle later from flops, which keeps the line assembly off
+  // the buffer write. The checks of that cycle read the line from the stage.
+  line_t                    stage_line_q;
+  logic  [        PtrW-1:0] stage_slot_q;
+  logic                     stage_valid_q;
+  line_t [BuildEntries-1:0] entry_view;
+
+  always_comb begin
+    for (int entry = 0; entry < int'(BuildEntries); entry++) begin
+      entry_view[entry] = (stage_valid_q && stage_slot_q == PtrW'(entry)) ? stage_line_q :
+          entry_q[entry];
+    end
+  end
 
   assign head_move = ftq_head_i != ftq_head_q;
   assign full = count_q == CntW'(BuildEntries);
@@ -403,16 +455,16 @@ module gz_uopc_build
       // index may already count as young again.
       for (int entry = 0; entry < int'(BuildEntries); entry++) begin
         logic squashed;
-        squashed = !done_q[entry] && (killed(entry_q[entry].ftq_idx) ||
-                                      cut(entry_q[entry].ftq_idx, entry_q[entry].last_off));
+        squashed = !done_q[entry] && (killed(entry_view[entry].ftq_idx) ||
+                                      cut(entry_view[entry].ftq_idx, entry_view[entry].last_off));
         if (live_q[entry] && (squashed || included_by(
-                entry_q[entry], inval_now
+                entry_view[entry], inval_now
             ) || included_by(
-                entry_q[entry], inval_q
+                entry_view[entry], inval_q
             ))) begin
           live_q[entry] <= 1'b0;
         end
-        if (head_move && entry_q[entry].ftq_idx == ftq_head_q) done_q[entry] <= 1'b1;
+        if (head_move && entry_view[entry].ftq_idx == ftq_head_q) done_q[entry] <= 1'b1;
       end
       if (drop_all) begin
         live_q  <= '0;
@@ -428,10 +480,17 @@ module gz_uopc_build
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) stage_valid_q <= 1'b0;
+    else stage_valid_q <= push;
+  end
+
   always_ff @(posedge clk_i) begin
-    logic [PtrW-1:0] tail;
-    tail = PtrW'(head_q + count_q[PtrW-1:0]);
-    if (push) entry_q[tail] <= emit_line;
+    if (push) begin
+      stage_line_q <= emit_line;
+      stage_slot_q <= PtrW'(head_q + count_q[PtrW-1:0]);
+    end
+    if (stage_valid_q) entry_q[stage_slot_q] <= stage_line_q;
   end
 
   // ===========================================================================
@@ -442,6 +501,10 @@ module gz_uopc_build
   a_count_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CntW'(BuildEntries))
   else $error("gz_uopc_build: %0d entries", count_q);
+
+  a_kill_no_lanes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kill_q.valid |-> in_valid_q == '0)
+  else $error("gz_uopc_build: decoded lanes taken in a kill cycle");
 
   a_emit_not_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit_valid |-> emit_line.tag.count != '0)

@@ -22,6 +22,7 @@ package gz_uopc_pkg;
   localparam int unsigned CountW = $clog2(LineUops + 1);
   localparam int unsigned LaneW = $clog2(LineUops);
   localparam int unsigned PktLanes = 2 * LineUops;
+  localparam int unsigned SeqUops = 3 * LineUops;
   localparam int unsigned TagLsb = 6 + SetW;
   localparam int unsigned CuopW = 96;
   localparam int unsigned LineW = LineUops * CuopW;
@@ -95,6 +96,29 @@ package gz_uopc_pkg;
     gz_half_off_t  last_off;
     gz_uopc_data_t data;
   } gz_uopc_line_t;
+
+  // ===========================================================================
+  // Lookup result
+  // ===========================================================================
+
+  // What F1 settles about a block from its lines A, B and C. The need masks
+  // hold the I-cache ways (and next-line ways) that every line used allows.
+  // Positions count the micro-ops of A, then B, then C. The picks name, for
+  // each packet lane, the micro-op of A, B or C that the join puts there.
+  typedef struct packed {
+    logic [2**IcacheWayW-1:0]          need_way;
+    logic                              need_next;
+    logic [2**IcacheWayW-1:0]          need_next_way;
+    logic                              covered;
+    logic                              crosses;
+    logic                              fix;
+    logic [SeqUops-1:0]                out;
+    logic [SeqUops-1:0]                pred;
+    logic [SeqUops-1:0]                fix_first;
+    logic [PktLanes-1:0]               a_pick;
+    logic [PktLanes-1:0][LineUops-1:0] b_pick;
+    logic [PktLanes-1:0][LineUops-1:0] c_pick;
+  } gz_uopc_look_t;
 
   // ===========================================================================
   // Packets to the merge stage

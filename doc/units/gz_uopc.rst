@@ -28,8 +28,10 @@ The unit is made of the modules in the following table.
    * - Module
      - Contents
    * - ``gz_uopc``
-     - arrays, lookup in F0 to F2, physical hit check, cut, branch checks,
-       steering, cache write and inclusion
+     - arrays, F0 to F2 registers, physical hit check, join, steering,
+       corrections, cache write and inclusion
+   * - ``gz_uopc_lookup``
+     - F1 line pick, cut, cover and branch checks
    * - ``gz_uopc_build``
      - line assembly from decoded micro-ops and the build buffer
    * - ``gz_merge``
@@ -55,7 +57,7 @@ region, selected by VA bit 5, and the set is VA bits 10 to 6.
      - three 64x256 macros a way and bank (48 macros)
    * - Tags
      - 2 banks x 8 ways x 32 sets x 82 bits
-     - ``gz_ram_sp`` a way and bank, built from flops
+     - ``gz_ram_1r1w`` a way and bank, built from flops
    * - Valid, signature, I-cache way, crossing flag, next way
      - 2 banks x 8 ways x 32 sets
      - flops
@@ -171,19 +173,32 @@ The names ``uopc_write_valid``, ``uopc_write_bank``, ``uopc_write_set``,
 ========
 
 A block is taken when fetch and the cache are both ready. In F0 the tags and
-data of both banks are read at the set of the block start. In F1 the tags are
-compared. Line A must start at the block start in its bank with line number
-0, and line B must start where A ends, in the same bank with line number 1
-when A is full and did not end its block, and otherwise in the next bank with
-line number 0. Line C follows B by the same rule. The three lines and their
-tags are registered for F2.
+data of both banks are read at the set of the block start, and the set is
+registered one-hot for the read of the valid bits in F1.
 
-In F2 the block is a hit when all of the following hold:
+Line A must start at the block start in its bank with line number 0, and
+line B must start where A ends, in the same bank with line number 1 when A is
+full and did not end its block, and otherwise in the next bank with line
+number 0. Line C follows B by the same rule. In F1 every column (bank and way)
+is checked on its own: its tag against the block, the columns it can follow,
+and its micro-ops against the block end and the prediction. B and C are then
+one step from A, through the follow relation and its square, so no compare
+waits for the tag of the line before. Both possible starts of A (the block
+start and one halfword in, for a carry from the block in F2) are followed,
+and the carry guess picks one at the end.
+
+F1 also settles everything that depends on the lines alone and registers it
+for F2 as flags: whether A, B or C covers the block, the cut, the block slot,
+the first micro-op to correct, the predicted lanes and the one-hot pick of
+every packet lane. The block is covered when all of the following hold:
 
 - A, B or C holds the instruction that covers the block end offset, or ends
   its own block with a direct jump before that offset, no line before it
   ended its own block, and at most sixteen micro-ops are kept;
-- no fused pair has its second instruction behind the block end offset;
+- no fused pair has its second instruction behind the block end offset.
+
+In F2 the block is a hit when it is covered and when:
+
 - the fetch result reports a translation with execute permission, an I-cache
   hit in the way recorded in each line used, and for a line whose last
   instruction crosses into the next 64-byte line, a hit in the recorded way of
@@ -192,12 +207,16 @@ In F2 the block is a hit when all of the following hold:
   and its first instruction is where that block ended (one halfword in when
   its last instruction crossed the line end).
 
-The lines are joined, the micro-ops are rebuilt, and those that start after
-the block end offset are cut. A line that ended its own block is not joined
-to the next one, because decode does not fuse a pair across a block end. A
-hit is registered as a packet in a two-entry queue, from which gz_merge takes
-it in M. On a hit with the FTQ index and
-lines ready in F1 and F2, the first micro-op of a block taken in c1 leaves the
+The I-cache ways that the lines allow are registered in F1 as masks, which
+F2 indexes with the fetch result. A result that arrives in the cycle is
+checked beside the stored one, and the arrival picks between the two.
+
+The lines are joined by the registered picks, the micro-ops are rebuilt, and
+those that start after the block end offset are cut. A line that ended its
+own block is not joined to the next one, because decode does not fuse a pair
+across a block end. A hit is registered as a packet in a two-entry queue,
+from which gz_merge takes it in M. On a hit with the FTQ index and lines
+ready in F1 and F2, the first micro-op of a block taken in c1 leaves the
 merge register at the end of c4.
 
 5 Steering
@@ -233,19 +252,42 @@ block order and the packet queue, and for the fetch result of the block,
 whatever the lookup found, which keeps the compares off the handshake. The merge stage takes a block from the packet queue when the
 head of the order comes from the cache, and decoded lanes otherwise. Decoded lanes
 are taken up to and including a block end as long as the next block also
-comes from decode. A kill removes the killed blocks from the order, the
-pending micro-ops, the output register and the decode bundle that is
-waiting, so blocks are never lost, duplicated or reordered. After an
-exception micro-op nothing is taken until the flush.
+comes from decode. Each decoded lane is decided from the number of block
+ends ahead of it in the bundle, so no lane waits for the decision of the
+lane before. A kill removes the killed blocks from the order, the
+pending micro-ops and the decode bundle that is waiting, and from the output
+register at the edge, so blocks are never lost, duplicated or reordered.
+
+A kill does not stop the intake. In the kill cycle the merge stage takes and
+drops lanes as in any other cycle, so the lanes of older blocks are delivered
+without delay, and its readies do not depend on the kill. Each input lane is
+compared with the kill beside the lane pick, and the result travels with the
+lane into the join. The micro-ops that survive are a prefix of the join, so
+the output lanes and the pending count follow from these flags at the edge.
+The block order is cut at its oldest killed entry behind the blocks that
+ended in the cycle.
+
+The output bundle is driven from the output register alone. In the cycle of
+a kill it can therefore still hold lanes that the kill covers, and gz_taint
+drops those lanes when it takes the bundle. The receiver of ``bundle_o``
+must apply ``kill_i`` of the same cycle to it, as it applies ``flush_i``.
+
+An exception micro-op stops the intake from the cycle after it enters the
+output register until the flush, or until a kill removes the oldest
+exception held.
 
 6 Build
 =======
 
-The decoded micro-ops that the merge stage takes are registered and
-assembled into lines. A line is closed at the region end, at the eighth
-micro-op or at the block end, and at most one line a cycle enters the
-build buffer. A second line closed in the same cycle is dropped. A line whose
-micro-ops do not follow each other is never written.
+The decoded micro-ops that the merge stage takes are registered with their
+compact form, the check that they fit it and a one-hot FTQ index, and are
+assembled into lines in the next cycle. A line is closed at the region end,
+at the eighth micro-op or at the block end, and at most one line a cycle
+enters the build buffer. A second line closed in the same cycle is dropped. A
+line whose micro-ops do not follow each other is never written. A closed line
+takes its buffer entry in the cycle it is closed, and its data is written into
+the entry one cycle later from a stage register, which the checks of the
+buffer read in the meantime.
 
 A block is built only when its lookup missed with every way read, its fetch
 reported a translation and an I-cache hit, and its line did not come from
@@ -265,7 +307,12 @@ crossing instruction on the next line. The open line of the cut block keeps
 its micro-ops up to the restart position and is closed there. Kills and
 restarts reach the buffer one cycle late from flops, which is safe because a
 squashed block cannot commit in that cycle. A kill removes the lines of the
-killed blocks, and a full buffer drops its oldest line.
+killed blocks, and a full buffer drops its oldest line. The kill of the open
+line is applied after the lanes of its cycle, which keeps the FTQ compare off
+the line assembly. This is exact because the merge stage passes no decoded
+lane in a kill cycle, which an assertion of ``gz_uopc_build`` checks. The
+lanes it takes in a kill cycle are not built, nor are the later lanes of a
+block that such a cycle leaves open, so that no line starts inside a block.
 
 The written way is a valid way with the same signature (tag bits 13 to 11 and
 the first halfword), a free way, or the rotating victim of the set, in this
@@ -288,8 +335,16 @@ predicted-taken end offset must start there, be a branch of the predicted
 kind, and for a direct jump reach the predicted target. A direct jump before
 the end is an unpredicted jump. In both cases the block is delivered up to
 that micro-op and ``corr_o`` is raised two cycles after F2 with the target of
-a direct jump, or the address after the micro-op otherwise. The target add
-has a cycle of its own, because corrections are not on the latency path.
+a direct jump, or the address after the micro-op otherwise.
+
+The checks run in F1 on every column. The target of the last kept micro-op
+of a column is compared with the predicted target without a carry chain,
+bit by bit against the carry that the predicted target needs. F2 keeps the
+corrected micro-op, its block start and the upper address parts one above
+and one below the block (from the adds of the lane targets) in registers of
+their own. ``corr_o`` is built from these in the next cycle with two 21-bit
+adds, for the target and for the address after the micro-op, each followed
+by a choice of the upper part.
 
 9 Verification
 ==============
@@ -299,8 +354,10 @@ FTQ, fetch, decode and the back end over a random page of code with loops. It
 checks every delivered micro-op against the program in block order, every
 cache write against the program, the block commit, the restart cut, the
 deferred fill buffer and the I-cache invalidations, and every valid bit
-against its own model of the cache contents. The tests are listed in the
-following table with their results from ``make test-NAME``.
+against its own model of the cache contents. Its back end drops the lanes of
+``bundle_o`` that the kill of the same cycle covers, as gz_taint does. The
+tests are listed in the following table with their results from
+``make test-NAME``.
 
 .. list-table::
    :header-rows: 1
@@ -327,6 +384,10 @@ following table with their results from ``make test-NAME``.
    * - ``uopc_dr7_stale_slot``
      - predicted-taken ends at non-branches
      - pass
+   * - ``uopc_lookup_jump_target``
+     - ``gz_uopc_lookup`` alone, a jal at the predicted end with its own
+       target or a wrong one, against a 64-bit add
+     - pass
    * - ``uopc_inclusion``
      - I-cache invalidations, remapped lines, fill-buffer blocks
      - pass
@@ -345,8 +406,9 @@ following table with their results from ``make test-NAME``.
 
 The testbench was checked against deliberate bugs on scratch copies of the
 design: a build buffer without the restart cut, an open line kept whole at a
-flush, a hit check without the recorded way, a merge stage that passes killed
-lanes, and a cache path without the predicted-slot check. Each made a test of
+flush, a hit check without the recorded way, a merge stage whose output
+register keeps killed lanes, and a cache path without the predicted-slot
+check. Each made a test of
 the table fail (``uopc_truncate``, ``uopc_dr3_remap``, ``uopc_flush_kill``,
 ``uopc_dr7_stale_slot``).
 
@@ -367,26 +429,54 @@ clock are listed in the following table.
    * - Figure
      - Value
    * - Cells
-     - 324,505
+     - 327,615
    * - Flip-flops
-     - 70,292
+     - 72,050
    * - SRAM macros
      - 48 (64x256)
    * - Area
-     - 119,044 um2, of which 72,836 um2 macros
+     - 120,101 um2, of which 72,836 um2 macros
    * - Worst setup slack
-     - -464 ps
+     - +157 ps
+   * - Slack in the layout estimate
+     - -10 ps
 
-The clock is missed. The worst paths run from the F2 registers through the
-join, the rebuilt micro-ops, the hit check and the steering decision to the
-wait, hold and rewind registers. Their slack moved between -155 ps and
--464 ps over small changes of the logic, because synthesis trades other
-paths once the clock is out of reach.
+The clock is met. The worst paths run through the line assembly of the build
+to its stage register, from port to port (``kill_i`` to ``ready_o`` and
+``fetch_info_i`` to ``order_o``), and from the tag registers through the
+column checks to the F2 registers, all with at least 157 ps to spare. The
+estimate of the layout in the synthesis log misses the clock by 10 ps on the
+path from ``flush_i`` to ``ready_o``, which is a single gate from port to
+port, where the unit constraints leave a fifth of the clock. The slack of
+one path moved by up to 170 ps between synthesis runs with small changes
+elsewhere in the unit, so the margin is smaller than the table suggests.
 
-``make synth-gz_merge`` gives 57,664 cells, 8,730 flip-flops and 8,057 um2,
-with a worst slack of -328 ps on the path from ``kill_i`` through the lane
-filter to ``bundle_o``. That path runs from port to port, where the unit
-constraints leave it a fifth of the clock.
+The figures of ``make synth-gz_merge`` at the slow corner are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30
+
+   * - Figure
+     - Value
+   * - Cells
+     - 60,454
+   * - Flip-flops
+     - 8,730
+   * - Area
+     - 8,168 um2
+   * - Worst setup slack
+     - +84.0 ps
+   * - Slack in the layout estimate
+     - -37 ps
+
+The worst path runs from the FTQ index of a decoded lane through the discard
+lookup and the lane pick to ``dec_bundle_ready_o``, and the next ones end in
+``build_o``. These paths run from port to port, where the unit constraints
+leave them a fifth of the clock, and their slack moved between +43 ps and
++87 ps over small changes of the logic. The layout estimate of the whole
+design, which sees the decode register at their start, is met.
 
 11 Limits
 =========

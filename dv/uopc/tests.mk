@@ -19,6 +19,7 @@ $(eval $(call gz_sim_test,uopc_hot_loop,$(UOPC_TB),tb_gz_uopc,3,+test=hot_loop +
 $(eval $(call gz_sim_test,uopc_flush_kill,$(UOPC_TB),tb_gz_uopc,4,+test=flush_kill +seed=4 +blocks=3000 +flush_permille=10 +kill_permille=20))
 $(eval $(call gz_sim_test,uopc_truncate,$(UOPC_TB),tb_gz_uopc,5,+test=truncate +seed=5 +blocks=3000 +flush_permille=40 +clear_permille=20))
 $(eval $(call gz_sim_test,uopc_dr7_stale_slot,$(UOPC_TB),tb_gz_uopc,6,+test=dr7 +seed=6 +blocks=3000 +stale_pct=4))
+$(eval $(call gz_sim_test,uopc_lookup_jump_target,dv/uopc/tb_gz_uopc_lookup.f,tb_gz_uopc_lookup,13,))
 
 # ------------------------------------------------------------------------------
 # Inclusion, flushes and reset
