@@ -8,4 +8,6 @@ gz_icache_data.sv
 gz_fill_buffer.sv
 gz_imiss.sv
 gz_ifetch_queue.sv
+gz_ifetch_select.sv
+gz_ifetch_hit.sv
 gz_ifetch.sv

@@ -71,21 +71,8 @@ module gz_ifetch #(
 
   localparam int unsigned Ways = Cfg.IcacheWays;
   localparam int unsigned IdW = $clog2(Cfg.MissEntries);
-  localparam int unsigned QueueDepth = 2 * Cfg.MissEntries;
-  localparam int unsigned CountW = $clog2(QueueDepth) + 1;
+  localparam int unsigned CountW = $clog2(2 * Cfg.MissEntries) + 1;
   localparam int unsigned TagW = L2LineW - SetW;
-  localparam int unsigned HalfBit = 5;
-
-  typedef logic [CountW-1:0] count_t;
-  localparam int unsigned PageOffW = 12;
-
-  typedef logic [VaddrW-1:PageOffW] page_t;
-
-  typedef struct packed {
-    fetch_req_t req;
-    logic       window;
-    logic       in_cross;
-  } block_t;
 
   // ===========================================================================
   // Flush and kill
@@ -93,184 +80,81 @@ module gz_ifetch #(
 
   logic drop_all;
   logic kill_part;
+  logic inval_stall;
 
-  assign drop_all  = flush_i || (kill_i.valid && kill_i.all);
-  assign kill_part = kill_i.valid && !kill_i.all;
-
-  function automatic logic killed(input gz_ftq_idx_t idx, input logic kill, input gz_ftq_idx_t head,
-                                  input gz_ftq_idx_t limit);
-    return kill && gz_ftq_at_or_after(idx, limit, head);
-  endfunction
-
-  // ===========================================================================
-  // F0: window select
-  // ===========================================================================
-
-  // Everything about the held block comes from its register, and everything
-  // about a new block from the request port, and the two meet in one mux
-  // whose select is the held bit. The wide block and waiting registers are
-  // steered by the held block's own result only, so the ITLB lookup of a new
-  // request reaches only the valid, window and cross bits.
-  block_t block_q;
-  logic   block_valid_q;
-  block_t next_q;
-  logic   next_valid_q;
-  logic   block_held;
-  logic   cand_killed;
-  logic   next_live;
-
-  assign block_held = block_valid_q && !drop_all;
-  assign cand_killed = block_held && killed(
-      block_q.req.ftq_idx, kill_part, ftq_head_i, kill_i.ftq_idx
-  );
-  assign next_live = next_valid_q && !drop_all && !killed(
-      next_q.req.ftq_idx, kill_part, ftq_head_i, kill_i.ftq_idx
-  );
-
-  function automatic gz_half_off_t last_position(input gz_half_off_t end_offset);
-    // the last window ends at the second halfword of the last instruction
-    return (end_offset == '1) ? '1 : end_offset + 1'b1;
-  endfunction
-
-  // held block
-  gz_half_off_t held_last_pos;
-  logic         held_first;
-  logic         held_last;
-  logic         held_final;
-  gz_vaddr_t    cross_va;
-  gz_vaddr_t    held_va;
-
-  assign held_last_pos = last_position(block_q.req.end_offset);
-  assign held_first = !block_q.in_cross && block_q.window == block_q.req.start_pc[HalfBit];
-  assign held_last = !block_q.in_cross && block_q.window == held_last_pos[HalfOffW-1];
-  // a block for the micro-op cache is checked in one step, on its first line
-  assign held_final = block_q.req.uopc_mode || block_q.in_cross ||
-      (held_last && !block_q.req.crosses);
-  // The next line of a block is added up from the block register. Its page
-  // comes from a register loaded from the block register one cycle before,
-  // so a next line in the next page waits while the block's first cycle in
-  // the register has not yet filled it. No adder sits before the ITLB.
-  page_t                         next_page_q;
-  logic                          next_page_ok_q;
-  logic  [PageOffW-LineOffW-1:0] cross_set;
-  logic                          cross_page;
-  logic                          cross_wait;
-
-  assign cross_set = block_q.req.start_pc[PageOffW-1:LineOffW] + 1'b1;
-  assign cross_page = &block_q.req.start_pc[PageOffW-1:LineOffW];
-  assign cross_wait = block_q.in_cross && cross_page && !next_page_ok_q;
-  assign cross_va = {
-    cross_page ? next_page_q : block_q.req.start_pc[VaddrW-1:PageOffW], cross_set, LineOffW'(0)
-  };
-  assign held_va    = block_q.in_cross ? cross_va :
-      {block_q.req.start_pc[VaddrW-1:LineOffW], block_q.window, HalfBit'(0)};
-
-  // new request, always on its first window
-  gz_half_off_t fresh_last_pos;
-  logic         fresh_last;
-  logic         fresh_final;
-  gz_vaddr_t    req_va;
-
-  assign fresh_last_pos = last_position(fetch_req_i.end_offset);
-  assign fresh_last     = fetch_req_i.start_pc[HalfBit] == fresh_last_pos[HalfOffW-1];
-  assign fresh_final    = fetch_req_i.uopc_mode || (fresh_last && !fetch_req_i.crosses);
-  assign req_va         = {fetch_req_i.start_pc[VaddrW-1:HalfBit], HalfBit'(0)};
-
-  // candidate
-  // verilator lint_off UNUSEDSIGNAL
-  // the valid bit comes from the held bit and the port
-  fetch_req_t       cand_req;
-  // verilator lint_on UNUSEDSIGNAL
-  logic             cand_valid;
-  logic             cand_cross;
-  logic       [3:0] last_half;
-  logic             cand_first;
-  logic             cand_last;
-  logic             cand_final;
-  gz_vaddr_t        cand_va;
-  logic       [3:0] cand_first_half;
-  logic       [3:0] cand_last_half;
-  logic             cand_uopc;
-
-  assign cand_req   = block_held ? block_q.req : fetch_req_i;
-  assign cand_uopc  = cand_req.uopc_mode;
-  assign cand_cross = block_held && block_q.in_cross;
-  assign cand_valid = rst_ni && (block_held || fetch_req_i.valid);
-  assign last_half  = block_held ? held_last_pos[3:0] : fresh_last_pos[3:0];
-  assign cand_first = !block_held || held_first;
-  assign cand_last  = block_held ? held_last : fresh_last;
-  assign cand_final = block_held ? held_final : fresh_final;
-  assign cand_va    = block_held ? held_va : req_va;
-
-  // The set and half read by the arrays have a select of their own, from the
-  // block register, and the flush and kill inputs meet only its last mux.
-  // The tags take the set decoded, and the mux is placed after the decode.
-  logic [     SetW:0] held_index;
-  logic [     SetW:0] read_index;
-  logic [2**SetW-1:0] held_set_hot;
-  logic [2**SetW-1:0] req_set_hot;
-  logic [2**SetW-1:0] read_set_hot;
-
-  assign held_index = block_valid_q ? held_va[LineOffW+SetW-1:HalfBit] :
-      req_va[LineOffW+SetW-1:HalfBit];
-  assign read_index = drop_all ? req_va[LineOffW+SetW-1:HalfBit] : held_index;
-  assign held_set_hot = (2 ** SetW)'(1) << held_index[SetW:1];
-  assign req_set_hot = (2 ** SetW)'(1) << req_va[LineOffW+SetW-1:LineOffW];
-  assign read_set_hot = drop_all ? req_set_hot : held_set_hot;
-
-  assign cand_first_half = cand_first ? cand_req.start_pc[4:1] : '0;
-  assign cand_last_half = cand_cross ? '0 : (cand_last ? last_half : '1);
-
-  // ===========================================================================
-  // F0: read, translation and issue
-  // ===========================================================================
-
-  logic                 itlb_held_done;
-  logic                 itlb_req_done;
-  gz_fault_e            itlb_fault;
-  logic      [PpnW-1:0] itlb_ppn;
-  logic                 itlb_walking;
-  logic                 inval_stall;
-  logic                 fill_req;
-  logic                 port_free;
-  logic                 held_go;
-  logic                 fresh_go;
-  logic                 held_issue;
-  logic                 fresh_issue;
-  logic                 redirect_first;
-  logic                 credit_ok;
-  logic                 go;
-  logic                 read;
-  logic                 issue;
-  logic                 f1_valid_q;
-  logic                 f2_valid_q;
-  count_t               queue_count;
-  count_t               in_flight;
-
+  assign drop_all    = flush_i || (kill_i.valid && kill_i.all);
+  assign kill_part   = kill_i.valid && !kill_i.all;
   assign inval_stall = inval_i.fence_i || inval_i.sfence_vma || flush_req_i.itlb;
-  assign in_flight = queue_count + count_t'(f1_valid_q) + count_t'(f2_valid_q);
-  assign credit_ok = drop_all || in_flight < count_t'(QueueDepth);
-  assign port_free = !inval_stall && credit_ok;
-  assign redirect_first = cand_req.redirect && cand_first && !itlb_walking;
 
-  // The macros and tags are read before the ITLB answers, so the port and
-  // the ready never wait for the lookup. A read that misses the ITLB is
-  // wasted. Only the first window of a redirect block wins the data port
-  // from a fill, and not while a walk is out, so fills go on during walks.
-  // A block for the micro-op cache reads only the tags.
-  assign held_go = port_free && !cross_wait && (block_q.req.uopc_mode || !fill_req ||
-      (block_q.req.redirect && held_first && !itlb_walking));
-  assign fresh_go = port_free && (fetch_req_i.uopc_mode || !fill_req ||
-      (fetch_req_i.redirect && !itlb_walking));
-  assign held_issue = held_go && itlb_held_done;
-  assign fresh_issue = fresh_go && itlb_req_done;
+  // ===========================================================================
+  // F0: window select and translation
+  // ===========================================================================
 
-  assign go = cand_valid && (block_held ? held_go : fresh_go);
-  assign read = go && !cand_uopc;
-  assign issue = cand_valid && (block_held ? held_issue : fresh_issue);
+  logic                    fill_req;
+  logic                    f1_valid;
+  logic                    f2_valid;
+  logic      [ CountW-1:0] queue_count;
+  logic                    itlb_lookup;
+  logic                    itlb_held;
+  gz_vaddr_t               itlb_held_va;
+  gz_priv_e                itlb_held_priv;
+  gz_vaddr_t               itlb_req_va;
+  logic                    itlb_held_done;
+  logic                    itlb_req_done;
+  gz_fault_e               itlb_fault;
+  logic      [   PpnW-1:0] itlb_ppn;
+  logic                    itlb_walking;
+  logic                    itlb_new_block;
+  logic                    itlb_drop;
+  logic                    tag_lookup;
+  logic      [2**SetW-1:0] tag_lookup_set;
+  logic                    read;
+  logic      [   SetW-1:0] read_set;
+  logic                    read_half;
+  logic                    f1_load;
+  logic                    f1_issue;
+  window_t                 f1_window;
+  logic                    f1_uopc;
 
-  // One block waits behind the block register, so the ready is a flop.
-  assign fetch_req_ready_o = rst_ni && (drop_all || !next_valid_q);
+  gz_ifetch_select #(
+      .Cfg        (Cfg),
+      .fetch_req_t(fetch_req_t),
+      .window_t   (window_t)
+  ) u_select (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .drop_all_i        (drop_all),
+      .kill_i            (kill_part),
+      .kill_idx_i        (kill_i.ftq_idx),
+      .ftq_head_i        (ftq_head_i),
+      .fetch_req_i       (fetch_req_i),
+      .fetch_req_ready_o (fetch_req_ready_o),
+      .stall_i           (inval_stall),
+      .queue_count_i     (queue_count),
+      .f1_valid_i        (f1_valid),
+      .f2_valid_i        (f2_valid),
+      .fill_req_i        (fill_req),
+      .lookup_o          (itlb_lookup),
+      .lookup_held_o     (itlb_held),
+      .lookup_held_va_o  (itlb_held_va),
+      .lookup_held_priv_o(itlb_held_priv),
+      .lookup_req_va_o   (itlb_req_va),
+      .lookup_held_done_i(itlb_held_done),
+      .lookup_req_done_i (itlb_req_done),
+      .lookup_fault_i    (itlb_fault),
+      .walking_i         (itlb_walking),
+      .new_block_o       (itlb_new_block),
+      .drop_o            (itlb_drop),
+      .tag_read_o        (tag_lookup),
+      .tag_set_o         (tag_lookup_set),
+      .read_o            (read),
+      .read_set_o        (read_set),
+      .read_half_o       (read_half),
+      .f1_load_o         (f1_load),
+      .f1_issue_o        (f1_issue),
+      .f1_window_o       (f1_window),
+      .f1_uopc_o         (f1_uopc)
+  );
 
   gz_itlb #(
       .Cfg       (Cfg),
@@ -280,11 +164,11 @@ module gz_ifetch #(
   ) u_itlb (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .lookup_i          (cand_valid && !cand_killed && !(block_held && cross_wait)),
-      .lookup_held_i     (block_held),
-      .lookup_held_va_i  (held_va),
-      .lookup_held_priv_i(block_q.req.priv),
-      .lookup_req_va_i   (req_va),
+      .lookup_i          (itlb_lookup),
+      .lookup_held_i     (itlb_held),
+      .lookup_held_va_i  (itlb_held_va),
+      .lookup_held_priv_i(itlb_held_priv),
+      .lookup_req_va_i   (itlb_req_va),
       .lookup_req_priv_i (fetch_req_i.priv),
       .satp_i            (state_i.satp),
       .lookup_held_done_o(itlb_held_done),
@@ -292,8 +176,8 @@ module gz_ifetch #(
       .lookup_fault_o    (itlb_fault),
       .lookup_ppn_o      (itlb_ppn),
       .walking_o         (itlb_walking),
-      .new_block_i       (issue && cand_final),
-      .drop_i            (block_valid_q && (drop_all || cand_killed)),
+      .new_block_i       (itlb_new_block),
+      .drop_i            (itlb_drop),
       .inval_i           (inval_i),
       .flush_all_i       (flush_req_i.itlb),
       .walk_req_o        (walk_req_o),
@@ -302,294 +186,76 @@ module gz_ifetch #(
   );
 
   // ===========================================================================
-  // F0: block registers
+  // F1 and F2: tag compare, queue push and report
   // ===========================================================================
 
-  // The held block stays until its final window issues. A new request goes
-  // into the block register when nothing is held, else behind it into the
-  // waiting register, whose fields load in every cycle it is empty.
-  logic   accept;
-  logic   held_stays;
-  logic   fresh_stays;
-  block_t held_after;
-  block_t fresh_after;
-  block_t block_fresh;
+  logic        [      Ways-1:0][      TagW-1:0] tag_read;
+  logic        [      Ways-1:0]                 tag_valid;
+  logic        [      Ways-1:0][      TagW-1:0] next_tag_read;
+  logic        [      Ways-1:0]                 next_tag_valid;
+  logic        [      Ways-1:0][WindowBits-1:0] data_read;
+  logic                                         fill_lookup;
+  logic                                         fill_lookup_read;
+  logic        [   L2LineW-1:0]                 fill_lookup_line;
+  logic                                         fill_lookup_half;
+  logic                                         fill_lookup_add;
+  gz_ftq_idx_t                                  fill_lookup_user;
+  logic                                         fill_hit;
+  logic        [WindowBits-1:0]                 fill_read_data;
+  logic                                         touch;
+  logic        [      SetW-1:0]                 touch_set;
+  logic        [      WayW-1:0]                 touch_way;
+  logic                                         push_valid;
+  logic                                         push;
+  window_t                                      push_window;
+  logic                                         push_miss;
+  logic        [   L2LineW-1:0]                 push_line;
 
-  assign accept      = fetch_req_i.valid && fetch_req_ready_o;
-  assign held_stays  = !cand_killed && !(held_issue && held_final);
-  assign fresh_stays = fetch_req_i.valid && !(fresh_issue && fresh_final);
-
-  always_comb begin
-    block_fresh.req      = fetch_req_i;
-    block_fresh.window   = fetch_req_i.start_pc[HalfBit];
-    block_fresh.in_cross = 1'b0;
-    held_after           = block_q;
-    if (held_issue) begin
-      held_after.window   = held_last ? block_q.window : 1'b1;
-      held_after.in_cross = held_last;
-    end
-    fresh_after = block_fresh;
-    if (fresh_issue) begin
-      fresh_after.window   = fresh_last ? fetch_req_i.start_pc[HalfBit] : 1'b1;
-      fresh_after.in_cross = fresh_last;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      block_valid_q <= 1'b0;
-      block_q       <= '0;
-      next_valid_q  <= 1'b0;
-      next_q        <= '0;
-    end else begin
-      if (!block_held) begin
-        block_valid_q <= fresh_stays;
-        block_q       <= fresh_after;
-        next_valid_q  <= 1'b0;
-      end else if (held_stays) begin
-        block_valid_q <= 1'b1;
-        block_q       <= held_after;
-        next_valid_q  <= next_live || accept;
-      end else begin
-        block_valid_q <= next_live || accept;
-        block_q       <= next_live ? next_q : block_fresh;
-        next_valid_q  <= 1'b0;
-      end
-      if (!next_valid_q) next_q <= block_fresh;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      next_page_q    <= '0;
-      next_page_ok_q <= 1'b0;
-    end else begin
-      next_page_q    <= block_q.req.start_pc[VaddrW-1:PageOffW] + 1'b1;
-      next_page_ok_q <= block_held && held_stays;
-    end
-  end
-
-  // ===========================================================================
-  // F1: tag compare and way select
-  // ===========================================================================
-
-  window_t            f1_window_q;
-  logic    [PpnW-1:0] f1_ppn_q;
-  logic    [SetW-1:0] f1_set_q;
-  logic               f1_uopc_q;
-  window_t            f1_window;
-
-  always_comb begin
-    f1_window             = '0;
-    f1_window.valid       = 1'b1;
-    f1_window.ftq_idx     = cand_req.ftq_idx;
-    f1_window.pc          = cand_va;
-    f1_window.first_half  = cand_first_half;
-    f1_window.last_half   = cand_last_half;
-    f1_window.fault       = itlb_fault;
-    f1_window.block_first = cand_first;
-    f1_window.block_last  = cand_last;
-    f1_window.cross_extra = cand_cross;
-    f1_window.start_pc    = cand_req.start_pc;
-    f1_window.end_offset  = cand_req.end_offset;
-    f1_window.taken       = cand_req.taken;
-    f1_window.cfi         = cand_req.cfi;
-    f1_window.crosses     = cand_req.crosses;
-    f1_window.next_pc     = cand_req.next_pc;
-    f1_window.priv        = cand_req.priv;
-    f1_window.force_taint = cand_req.force_taint;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      f1_valid_q  <= 1'b0;
-      f1_window_q <= '0;
-      f1_ppn_q    <= '0;
-      f1_set_q    <= '0;
-      f1_uopc_q   <= 1'b0;
-    end else begin
-      // loaded without the port grant, which waits on the snoop compare
-      f1_valid_q <= issue && !cand_killed;
-      if (cand_valid) begin
-        f1_window_q <= f1_window;
-        f1_ppn_q    <= itlb_ppn;
-        f1_set_q    <= cand_va[LineOffW+SetW-1:LineOffW];
-        f1_uopc_q   <= cand_uopc;
-      end
-    end
-  end
-
-  logic [      Ways-1:0][      TagW-1:0] tag_read;
-  logic [      Ways-1:0]                 tag_valid;
-  logic [      Ways-1:0][      TagW-1:0] next_tag_read;
-  logic [      Ways-1:0]                 next_tag_valid;
-  logic [      Ways-1:0]                 next_hit_way;
-  logic                                  f1_next_hit;
-  logic [      WayW-1:0]                 f1_next_way;
-  logic [      Ways-1:0][WindowBits-1:0] data_read;
-  logic [      Ways-1:0]                 hit_way;
-  logic                                  f1_hit;
-  logic [WindowBits-1:0]                 f1_data;
-  logic [      WayW-1:0]                 f1_way;
-
-  always_comb begin
-    f1_data     = '0;
-    f1_way      = '0;
-    f1_next_way = '0;
-    for (int w = 0; w < int'(Ways); w++) begin
-      hit_way[w]      = tag_valid[w] && tag_read[w] == f1_ppn_q;
-      next_hit_way[w] = next_tag_valid[w] && next_tag_read[w] == f1_ppn_q;
-      if (hit_way[w]) begin
-        f1_data = f1_data | data_read[w];
-        f1_way  = f1_way | WayW'(w);
-      end
-      if (next_hit_way[w]) f1_next_way = f1_next_way | WayW'(w);
-    end
-  end
-
-  assign f1_hit      = f1_window_q.fault == FaultNone && hit_way != '0;
-  assign f1_next_hit = f1_window_q.fault == FaultNone && next_hit_way != '0;
-
-  // A way invalidated after the tags were read still serves this window,
-  // whose lookup began first, but is not reported to the micro-op cache.
-  // Reports in the F0 and F1 cycles are caught here, and the one in the F2
-  // cycle is the receiver's to match.
-  logic            inval_q;
-  logic            inval_all_q;
-  logic [SetW-1:0] inval_set_q;
-  logic [WayW-1:0] inval_way_q;
-  logic            f1_stale;
-  logic            f1_next_stale;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inval_q     <= 1'b0;
-      inval_all_q <= 1'b0;
-      inval_set_q <= '0;
-      inval_way_q <= '0;
-    end else begin
-      inval_q     <= icache_inval_valid_o;
-      inval_all_q <= icache_inval_all_o;
-      inval_set_q <= icache_inval_set_o;
-      inval_way_q <= icache_inval_way_o;
-    end
-  end
-
-  function automatic logic names(input logic valid, input logic all, input logic [SetW-1:0] set,
-                                 input logic [WayW-1:0] way, input logic [SetW-1:0] read_set,
-                                 input logic [WayW-1:0] read_way);
-    return valid && (all || (set == read_set && way == read_way));
-  endfunction
-
-  assign f1_stale = names(
-      inval_q, inval_all_q, inval_set_q, inval_way_q, f1_set_q, f1_way
-  ) || names(
-      icache_inval_valid_o,
-      icache_inval_all_o,
-      icache_inval_set_o,
-      icache_inval_way_o,
-      f1_set_q,
-      f1_way
+  gz_ifetch_hit #(
+      .Cfg     (Cfg),
+      .window_t(window_t),
+      .info_t  (info_t)
+  ) u_hit (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .drop_all_i      (drop_all),
+      .kill_i          (kill_part),
+      .kill_idx_i      (kill_i.ftq_idx),
+      .ftq_head_i      (ftq_head_i),
+      .f1_load_i       (f1_load),
+      .f1_issue_i      (f1_issue),
+      .f1_window_i     (f1_window),
+      .f1_ppn_i        (itlb_ppn),
+      .f1_uopc_i       (f1_uopc),
+      .f1_valid_o      (f1_valid),
+      .tag_read_i      (tag_read),
+      .tag_valid_i     (tag_valid),
+      .next_tag_read_i (next_tag_read),
+      .next_tag_valid_i(next_tag_valid),
+      .data_read_i     (data_read),
+      .inval_valid_i   (icache_inval_valid_o),
+      .inval_all_i     (icache_inval_all_o),
+      .inval_set_i     (icache_inval_set_o),
+      .inval_way_i     (icache_inval_way_o),
+      .fill_lookup_o   (fill_lookup),
+      .fill_read_o     (fill_lookup_read),
+      .fill_line_o     (fill_lookup_line),
+      .fill_half_o     (fill_lookup_half),
+      .fill_add_o      (fill_lookup_add),
+      .fill_user_o     (fill_lookup_user),
+      .fill_hit_i      (fill_hit),
+      .fill_data_i     (fill_read_data),
+      .f2_valid_o      (f2_valid),
+      .touch_o         (touch),
+      .touch_set_o     (touch_set),
+      .touch_way_o     (touch_way),
+      .push_valid_o    (push_valid),
+      .push_o          (push),
+      .push_window_o   (push_window),
+      .push_miss_o     (push_miss),
+      .push_line_o     (push_line),
+      .fetch_info_o    (fetch_info_o)
   );
-  assign f1_next_stale = names(
-      inval_q, inval_all_q, inval_set_q, inval_way_q, f1_set_q + 1'b1, f1_next_way
-  ) || names(
-      icache_inval_valid_o,
-      icache_inval_all_o,
-      icache_inval_set_o,
-      icache_inval_way_o,
-      f1_set_q + 1'b1,
-      f1_next_way
-  );
-
-  // ===========================================================================
-  // F1: fill buffer
-  // ===========================================================================
-
-  // The buffer is searched with the tags, and a hit reads its RAM in F1 for
-  // the data in F2. A window served from it records its block as a user.
-  logic                     fill_hit;
-  logic    [WindowBits-1:0] fill_read_data;
-  logic                     f1_keep;
-
-  // ===========================================================================
-  // F2: hit or miss into the queue
-  // ===========================================================================
-
-  window_t                  f2_window_q;
-  logic                     f2_hit_q;
-  logic                     f2_miss_q;
-  logic    [   L2LineW-1:0] f2_line_q;
-  logic    [      WayW-1:0] f2_way_q;
-  logic                     f2_uopc_q;
-  logic                     f2_fill_q;
-  logic                     f2_next_hit_q;
-  logic    [      WayW-1:0] f2_next_way_q;
-  logic                     f2_report_hit_q;
-  logic                     f2_keep;
-  logic                     push;
-  window_t                  push_window;
-
-  assign f1_keep = f1_valid_q && !drop_all && !killed(
-      f1_window_q.ftq_idx, kill_part, ftq_head_i, kill_i.ftq_idx
-  );
-  assign f2_keep = f2_valid_q && !drop_all && !killed(
-      f2_window_q.ftq_idx, kill_part, ftq_head_i, kill_i.ftq_idx
-  );
-  assign push = f2_keep && !f2_uopc_q;
-
-  always_comb begin
-    push_window = f2_window_q;
-    if (f2_fill_q) push_window.data = fill_read_data;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      f2_valid_q      <= 1'b0;
-      f2_window_q     <= '0;
-      f2_hit_q        <= 1'b0;
-      f2_miss_q       <= 1'b0;
-      f2_line_q       <= '0;
-      f2_way_q        <= '0;
-      f2_uopc_q       <= 1'b0;
-      f2_fill_q       <= 1'b0;
-      f2_next_hit_q   <= 1'b0;
-      f2_next_way_q   <= '0;
-      f2_report_hit_q <= 1'b0;
-    end else begin
-      f2_valid_q <= f1_keep;
-      if (f1_valid_q) begin
-        f2_window_q      <= f1_window_q;
-        f2_window_q.data <= f1_hit ? f1_data : '0;
-        f2_hit_q         <= f1_hit;
-        f2_miss_q        <= f1_window_q.fault == FaultNone && !f1_hit && !fill_hit;
-        f2_line_q        <= {f1_ppn_q, f1_set_q};
-        f2_way_q         <= f1_way;
-        f2_uopc_q        <= f1_uopc_q;
-        f2_fill_q        <= !f1_hit && fill_hit;
-        f2_next_hit_q    <= f1_next_hit && f1_set_q != '1 && !f1_next_stale;
-        f2_next_way_q    <= f1_next_way;
-        f2_report_hit_q  <= f1_hit && !f1_stale;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // F2: report to the micro-op cache
-  // ===========================================================================
-
-  // one report a block, at F2 of its first window
-  always_comb begin
-    fetch_info_o             = '0;
-    fetch_info_o.valid       = f2_keep && f2_window_q.block_first;
-    fetch_info_o.ftq_idx     = f2_window_q.ftq_idx;
-    fetch_info_o.itlb_ok     = f2_window_q.fault == FaultNone;
-    fetch_info_o.hit         = f2_report_hit_q;
-    fetch_info_o.way         = f2_way_q;
-    fetch_info_o.next_hit    = f2_next_hit_q;
-    fetch_info_o.next_way    = f2_next_way_q;
-    fetch_info_o.fill_buffer = f2_fill_q;
-  end
 
   // ===========================================================================
   // Cache arrays
@@ -614,8 +280,8 @@ module gz_ifetch #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .read_i      (read),
-      .read_set_i  (read_index[SetW:1]),
-      .read_half_i (read_index[0]),
+      .read_set_i  (read_set),
+      .read_half_i (read_half),
       .write_i     (fill_grant),
       .write_set_i (fill_set),
       .write_half_i(fill_half),
@@ -644,15 +310,15 @@ module gz_ifetch #(
   ) u_tags (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .read_i           (rst_ni && (block_valid_q || fetch_req_i.valid)),
-      .read_set_i       (read_set_hot),
+      .read_i           (tag_lookup),
+      .read_set_i       (tag_lookup_set),
       .read_tag_o       (tag_read),
       .read_valid_o     (tag_valid),
       .read_next_tag_o  (next_tag_read),
       .read_next_valid_o(next_tag_valid),
-      .touch_i          (f2_valid_q && f2_hit_q),
-      .touch_set_i      (f2_line_q[SetW-1:0]),
-      .touch_way_i      (f2_way_q),
+      .touch_i          (touch),
+      .touch_set_i      (touch_set),
+      .touch_way_i      (touch_way),
       .snoop_i          (snoop_take),
       .snoop_line_i     (snoop_i.line),
       .inval_all_i      (inval_all),
@@ -752,12 +418,12 @@ module gz_ifetch #(
   ) u_fill (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .lookup_i     (f1_valid_q && f1_window_q.fault == FaultNone),
-      .lookup_read_i(!f1_uopc_q),
-      .lookup_line_i({f1_ppn_q, f1_set_q}),
-      .lookup_half_i(f1_window_q.pc[HalfBit]),
-      .lookup_add_i (f1_keep && !f1_uopc_q && !f1_hit),
-      .lookup_user_i(f1_window_q.ftq_idx),
+      .lookup_i     (fill_lookup),
+      .lookup_read_i(fill_lookup_read),
+      .lookup_line_i(fill_lookup_line),
+      .lookup_half_i(fill_lookup_half),
+      .lookup_add_i (fill_lookup_add),
+      .lookup_user_i(fill_lookup_user),
       .lookup_hit_o (fill_hit),
       .read_data_o  (fill_read_data),
       .drop_users_i (drop_users),
@@ -888,11 +554,11 @@ module gz_ifetch #(
       .kill_i           (kill_part),
       .kill_idx_i       (kill_i.ftq_idx),
       .ftq_head_i       (ftq_head_i),
-      .push_valid_i     (f2_valid_q && !f2_uopc_q),
+      .push_valid_i     (push_valid),
       .push_i           (push),
       .push_window_i    (push_window),
-      .push_miss_i      (f2_miss_q),
-      .push_line_i      (f2_line_q),
+      .push_miss_i      (push_miss),
+      .push_line_i      (push_line),
       .count_o          (queue_count),
       .lookup_try_o     (lookup_try),
       .lookup_o         (lookup),
@@ -943,28 +609,9 @@ module gz_ifetch #(
       (last_final_q ? window_o.block_first : window_o.ftq_idx == last_idx_q && !window_o.block_first))
   else $error("gz_ifetch: window of block %0d out of order", window_o.ftq_idx);
 
-  a_block_shape :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept |-> fetch_req_i.start_pc[0] == 1'b0 &&
-      ({fetch_req_i.start_pc[HalfBit:1]} <= fetch_req_i.end_offset) &&
-      (!fetch_req_i.crosses || (fetch_req_i.taken && fetch_req_i.end_offset == '1)))
-  else $error("gz_ifetch: malformed fetch block");
-
   a_no_ready_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !fetch_req_ready_o && !snoop_ready_o)
   else $error("gz_ifetch: ready asserted in reset");
-
-  a_port_shared :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read && fill_req |-> redirect_first)
-  else $error("gz_ifetch: fetch read took the port from a fill");
-
-  a_ready_when_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !block_held |-> fetch_req_ready_o)
-  else $error("gz_ifetch: request not taken with the block register free");
-
-  a_next_behind_block :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) next_valid_q |-> block_valid_q)
-  else $error("gz_ifetch: waiting block with no block in the register");
 `endif
 
 endmodule

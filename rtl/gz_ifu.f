@@ -23,6 +23,8 @@ gz_icache_data.sv
 gz_fill_buffer.sv
 gz_imiss.sv
 gz_ifetch_queue.sv
+gz_ifetch_select.sv
+gz_ifetch_hit.sv
 gz_ifetch.sv
 gz_align_pkg.sv
 gz_align_boundary.sv

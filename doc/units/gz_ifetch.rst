@@ -52,10 +52,17 @@ The unit is made of the modules listed in the following table.
    * - Module
      - Contents
    * - ``gz_ifetch``
-     - block register, waiting block and window select (F0), tag compare and
-       way select (F1), F2 register and the micro-op cache report, port
-       arbitration, flush and kill handling, the squash and commit masks of
-       the user sets
+     - flush and kill handling, the squash and commit masks of the user sets,
+       the grant of the data port to a fill write, the testbench probes and
+       the connections between the other modules
+   * - ``gz_ifetch_select``
+     - block register, waiting block and window select (F0), the queue
+       credit, the data port grant to a fetch read, the set and half sent to
+       the tags and the data RAMs, the ITLB lookup request
+   * - ``gz_ifetch_hit``
+     - F1 register, tag compare and way select, the stale-way check and the
+       fill-buffer lookup (F1), F2 register, the queue push and the micro-op
+       cache report
    * - ``gz_itlb``
      - 48-entry ITLB in flops, permission checks, walker port, sfence.vma
    * - ``gz_icache_tags``
