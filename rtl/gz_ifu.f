@@ -38,6 +38,11 @@ gz_dec.sv
 gz_uopc_pkg.sv
 gz_uopc_build.sv
 gz_uopc_lookup.sv
+gz_uopc_store.sv
+gz_uopc_join.sv
+gz_uopc_corr.sv
+gz_uopc_steer.sv
+gz_uopc_queue.sv
 gz_uopc.sv
 gz_merge.sv
 gz_taint_lanes.sv

@@ -7,4 +7,9 @@ gz_ram_1r1w_macro.sv
 gz_ram_1r1w.sv
 gz_uopc_build.sv
 gz_uopc_lookup.sv
+gz_uopc_store.sv
+gz_uopc_join.sv
+gz_uopc_corr.sv
+gz_uopc_steer.sv
+gz_uopc_queue.sv
 gz_uopc.sv

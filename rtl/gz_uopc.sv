@@ -66,15 +66,10 @@ module gz_uopc
     output dec_corr_t corr_o
 );
 
-  localparam int unsigned FtqEntries = Cfg.FtqEntries;
   // the block table has a row for every FTQ index value
   localparam int unsigned IdxRows = 2 ** FtqIdxW;
-  localparam int unsigned TagW = $bits(gz_uopc_tag_t);
-  localparam int unsigned SigW = 7;
   localparam int unsigned JumpW = ImmW;
   localparam int unsigned IcacheWays = 2 ** IcacheWayW;
-
-  typedef logic [SigW-1:0] sig_t;
 
   if (Cfg.UopcBanks != 2 || Cfg.UopcLineUops != 8 || Cfg.LineBytes != 64) begin : g_bad_cfg
     $error("gz_uopc: built for two banks of 8-micro-op lines in 64-byte lines");
@@ -98,70 +93,59 @@ module gz_uopc
   // Arrays
   // ===========================================================================
 
-  // Valid bits, replacement signatures and the I-cache lines each cache line
-  // was built from sit in flops, so that an invalidation checks a whole set.
-  logic           [Banks-1:0][Sets-1:0][Ways-1:0] valid_q;
-  sig_t           [Banks-1:0][Sets-1:0][Ways-1:0] sig_q;
-  logic           [Banks-1:0][Sets-1:0][Ways-1:0] va11_q;
-  gz_icache_way_t [Banks-1:0][Sets-1:0][Ways-1:0] way_q;
-  logic           [Banks-1:0][Sets-1:0][Ways-1:0] crosses_q;
-  gz_icache_way_t [Banks-1:0][Sets-1:0][Ways-1:0] next_way_q;
-  logic           [Banks-1:0][Sets-1:0][WayW-1:0] victim_q;
+  logic                                          accept;
+  logic                                          f1_valid_q;
+  logic                                          f1_masked;
+  logic          [Banks-1:0][Ways-1:0]           col_valid;
+  gz_uopc_tag_t  [Banks-1:0][Ways-1:0]           tag_rd;
+  gz_uopc_data_t [Banks-1:0][Ways-1:0]           data_rd;
+  gz_uopc_line_t                                 commit_line;
+  logic          [ WayW-1:0]                     write_way;
+  logic                                          wr_go;
+  logic                                          wr_keep;
+  logic                                          wr_bank_q;
+  logic          [ SetW-1:0]                     wr_set_q;
+  logic          [ WayW-1:0]                     wr_way_q;
+  gz_uopc_line_t                                 wr_line_q;
+  // the valid bits of the store, under the name the testbench reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [Banks-1:0][Sets-1:0][Ways-1:0] valid_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  logic           [Banks-1:0][Ways-1:0]           ram_write;
-  logic           [Banks-1:0][Ways-1:0]           col_req;
-  logic           [Banks-1:0][Ways-1:0]           col_we;
-  logic           [Banks-1:0][Ways-1:0][SetW-1:0] col_set;
-  gz_uopc_tag_t                                   ram_wtag;
-  gz_uopc_data_t                                  ram_wdata;
-  gz_uopc_tag_t   [Banks-1:0][Ways-1:0]           tag_rd;
-  gz_uopc_data_t  [Banks-1:0][Ways-1:0]           data_rd;
-  logic                                           accept;
-  logic           [ SetW-1:0]                     wr_set_q;
-
-  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-    for (genvar way = 0; way < Ways; way++) begin : g_way
-      logic [ TagW-1:0] tag_raw;
-      logic [LineW-1:0] data_raw;
-
-      // The tags have a write port of their own, so the write enables of
-      // their flops come from flops and not from the lookup handshake.
-      gz_ram_1r1w #(
-          .Depth(Sets),
-          .Width(TagW)
-      ) u_tag (
-          .clk_i  (clk_i),
-          .re_i   (accept),
-          .raddr_i(fetch_req_i.start_pc[6+:SetW]),
-          .rdata_o(tag_raw),
-          .we_i   (col_we[bank][way]),
-          .waddr_i(wr_set_q),
-          .wdata_i(ram_wtag)
-      );
-
-      gz_ram_sp #(
-          .Depth(Sets),
-          .Width(LineW)
-      ) u_data (
-          .clk_i  (clk_i),
-          .req_i  (col_req[bank][way]),
-          .we_i   (col_we[bank][way]),
-          .addr_i (col_set[bank][way]),
-          .wdata_i(ram_wdata),
-          .rdata_o(data_raw)
-      );
-
-      assign tag_rd[bank][way]  = gz_uopc_tag_t'(tag_raw);
-      assign data_rd[bank][way] = gz_uopc_data_t'(data_raw);
-    end
-  end
+  gz_uopc_store #(
+      .Cfg   (Cfg),
+      .line_t(gz_uopc_line_t)
+  ) u_store (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .clear_i             (clear),
+      .icache_inval_valid_i(icache_inval_valid_i),
+      .icache_inval_all_i  (icache_inval_all_i),
+      .icache_inval_set_i  (icache_inval_set_i),
+      .icache_inval_way_i  (icache_inval_way_i),
+      .read_i              (accept),
+      .read_set_i          (fetch_req_i.start_pc[6+:SetW]),
+      .look_valid_i        (f1_valid_q),
+      .col_valid_o         (col_valid),
+      .masked_o            (f1_masked),
+      .tag_o               (tag_rd),
+      .data_o              (data_rd),
+      .choose_line_i       (commit_line),
+      .choose_way_o        (write_way),
+      .write_i             (wr_go),
+      .write_keep_i        (wr_keep),
+      .write_bank_i        (wr_bank_q),
+      .write_set_i         (wr_set_q),
+      .write_way_i         (wr_way_q),
+      .write_line_i        (wr_line_q),
+      .valid_o             (valid_q)
+  );
 
   // ===========================================================================
   // Build buffer
   // ===========================================================================
 
   gz_uopc_block_t [IdxRows-1:0] block_q;
-  gz_uopc_line_t                commit_line;
   logic                         commit_valid;
   logic                         commit_take;
 
@@ -220,20 +204,16 @@ module gz_uopc
     gz_uopc_data_t                     c_data;
   } look_t;
 
-  logic                         f1_valid_q;
-  stage_t                       f1_q;
-  // the column written in the cycle the block in F1 was taken
-  logic   [Banks-1:0][Ways-1:0] f1_mask_q;
-  logic   [ Sets-1:0]           f1_set_q;
-  logic                         f2_valid_q;
-  look_t                        f2_q;
-  logic                         f2_seen_q;
-  logic                         f2_done;
-  logic                         f1_move;
-  logic                         f1_killed;
-  logic                         write_go;
-  logic                         slot_q;
-  logic                         wr_valid_q;
+  stage_t f1_q;
+  logic   f2_valid_q;
+  look_t  f2_q;
+  logic   f2_seen_q;
+  logic   f2_done;
+  logic   f1_move;
+  logic   f1_killed;
+  logic   write_go;
+  logic   slot_q;
+  logic   wr_valid_q;
 
   // A write first closes F0 for a cycle and then waits for F1 to empty,
   // because the macros may change their outputs on a write. Its enable then
@@ -252,42 +232,11 @@ module gz_uopc
     else slot_q <= 1'b1;
   end
   // The block presented in a flush cycle belongs to the new path and is taken.
-  assign accept = fetch_req_i.valid && fetch_req_ready_i && ready_o;
+  assign accept      = fetch_req_i.valid && fetch_req_ready_i && ready_o;
+  assign commit_take = write_go;
 
-  // Write way: a line with the same signature is replaced, so a set never
-  // holds two lines of one tag, then a free way, then the rotating victim.
-  sig_t            write_sig;
-  logic            write_bank;
-  logic [SetW-1:0] write_set;
-  logic [WayW-1:0] write_way;
-
-  assign write_bank = commit_line.bank;
-  assign write_set  = commit_line.va_set[SetW-1:0];
-  assign write_sig  = {commit_line.tag.va_high[TagLsb+2:TagLsb], commit_line.tag.first};
-
-  always_comb begin
-    write_way = victim_q[write_bank][write_set];
-    for (int way = Ways - 1; way >= 0; way--) begin
-      if (!valid_q[write_bank][write_set][way]) write_way = WayW'(way);
-    end
-    for (int way = Ways - 1; way >= 0; way--) begin
-      if (valid_q[write_bank][write_set][way] && sig_q[write_bank][write_set][way] == write_sig) begin
-        write_way = WayW'(way);
-      end
-    end
-  end
-
-  // The chosen line is written one cycle later from flops. Its FTQ index
-  // and last offset are read by the testbench alone.
-  logic                     wr_bank_q;
-  logic          [WayW-1:0] wr_way_q;
-  sig_t                     wr_sig_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  gz_uopc_line_t            wr_line_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                     wr_keep;
-  logic                     wr_go;
-  logic          [     5:0] wr_next_set;
+  // The chosen line is written one cycle later from flops.
+  logic [5:0] wr_next_set;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) wr_valid_q <= 1'b0;
@@ -296,10 +245,9 @@ module gz_uopc
 
   always_ff @(posedge clk_i) begin
     if (write_go) begin
-      wr_bank_q <= write_bank;
-      wr_set_q  <= write_set;
+      wr_bank_q <= commit_line.bank;
+      wr_set_q  <= commit_line.va_set[SetW-1:0];
       wr_way_q  <= write_way;
-      wr_sig_q  <= write_sig;
       wr_line_q <= commit_line;
     end
   end
@@ -312,114 +260,20 @@ module gz_uopc
       (wr_line_q.tag.crosses && wr_next_set == icache_inval_set_i &&
        wr_line_q.tag.next_way == icache_inval_way_i)));
 
-  always_comb begin
-    ram_write                      = '0;
-    ram_write[wr_bank_q][wr_way_q] = 1'b1;
-  end
-
-  assign commit_take = write_go;
-  always_comb begin
-    for (int bank = 0; bank < int'(Banks); bank++) begin
-      for (int way = 0; way < int'(Ways); way++) begin
-        col_we[bank][way]  = wr_go && ram_write[bank][way];
-        col_req[bank][way] = accept || col_we[bank][way];
-        col_set[bank][way] = col_we[bank][way] ? wr_set_q : fetch_req_i.start_pc[6+:SetW];
-      end
-    end
-  end
-  assign ram_wtag  = wr_line_q.tag;
-  assign ram_wdata = wr_line_q.data;
-
-  // ===========================================================================
-  // Valid bits and inclusion
-  // ===========================================================================
-
-  // The dropped I-cache line and the line before it, whose crossing
-  // instructions reach into it, are decoded per set, so that every valid bit
-  // compares its own way without a read by set.
-  logic [Sets-1:0] inval_own;
-  logic [Sets-1:0] inval_prev;
-  logic            inval_prev_va11;
-
-  always_comb begin
-    for (int set = 0; set < int'(Sets); set++) begin
-      inval_own[set]  = icache_inval_set_i[SetW-1:0] == SetW'(set);
-      inval_prev[set] = icache_inval_set_i[SetW-1:0] == SetW'((set + 1) % Sets);
-    end
-  end
-  assign inval_prev_va11 = icache_inval_set_i[5] ^ (icache_inval_set_i[SetW-1:0] == '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q  <= '0;
-      victim_q <= '0;
-    end else begin
-      if (wr_go) begin
-        valid_q[wr_bank_q][wr_set_q][wr_way_q] <= wr_keep;
-        victim_q[wr_bank_q][wr_set_q]          <= victim_q[wr_bank_q][wr_set_q] + 1'b1;
-      end
-      if (icache_inval_valid_i) begin
-        for (int bank = 0; bank < int'(Banks); bank++) begin
-          for (int set = 0; set < int'(Sets); set++) begin
-            for (int way = 0; way < int'(Ways); way++) begin
-              logic written;
-              logic own_hit;
-              logic prev_hit;
-              // the way written in this cycle is settled by wr_keep
-              written = wr_go && bank == int'(wr_bank_q) && set == int'(wr_set_q) &&
-                  way == int'(wr_way_q);
-              own_hit = inval_own[set] && va11_q[bank][set][way] == icache_inval_set_i[5] &&
-                  way_q[bank][set][way] == icache_inval_way_i;
-              prev_hit = inval_prev[set] && crosses_q[bank][set][way] &&
-                  va11_q[bank][set][way] == inval_prev_va11 &&
-                  next_way_q[bank][set][way] == icache_inval_way_i;
-              if ((own_hit || prev_hit) && !written) valid_q[bank][set][way] <= 1'b0;
-            end
-          end
-        end
-      end
-      if (clear || (icache_inval_valid_i && icache_inval_all_i)) valid_q <= '0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (wr_go) begin
-      sig_q[wr_bank_q][wr_set_q][wr_way_q]      <= wr_sig_q;
-      va11_q[wr_bank_q][wr_set_q][wr_way_q]     <= wr_line_q.va_set[5];
-      way_q[wr_bank_q][wr_set_q][wr_way_q]      <= wr_line_q.tag.way;
-      crosses_q[wr_bank_q][wr_set_q][wr_way_q]  <= wr_line_q.tag.crosses;
-      next_way_q[wr_bank_q][wr_set_q][wr_way_q] <= wr_line_q.tag.next_way;
-    end
-  end
-
   // ===========================================================================
   // F1: pick the lines and check the block
   // ===========================================================================
 
   // Line A starts one halfword in when the block in F2 ends with an
   // instruction that crosses into the line base where this block starts.
-  gz_uopc_look_t                       ctl;
-  logic                                carry_guess;
-  logic          [Banks-1:0][Ways-1:0] col_valid;
-  gz_uopc_data_t                       a_data;
-  gz_uopc_data_t                       b_data;
-  gz_uopc_data_t                       c_data;
+  gz_uopc_look_t ctl;
+  logic          carry_guess;
+  gz_uopc_data_t a_data;
+  gz_uopc_data_t b_data;
+  gz_uopc_data_t c_data;
 
   assign carry_guess = f2_valid_q && f2_q.crosses && !f2_q.req.taken &&
       f2_q.req.next_pc == f1_q.req.start_pc && f1_q.req.start_pc[5:0] == '0;
-
-  // valid bits of the set, read by the one-hot set of F1
-  always_comb begin
-    for (int bank = 0; bank < int'(Banks); bank++) begin
-      for (int way = 0; way < int'(Ways); way++) begin
-        col_valid[bank][way] = 1'b0;
-        for (int set = 0; set < int'(Sets); set++) begin
-          col_valid[bank][way] = col_valid[bank][way] || (f1_set_q[set] && valid_q[bank][set][way]);
-        end
-        col_valid[bank][way] = col_valid[bank][way] && !f1_mask_q[bank][way];
-      end
-    end
-  end
 
   gz_uopc_lookup #(
       .Cfg        (Cfg),
@@ -461,22 +315,6 @@ module gz_uopc
     end
   end
 
-  // The set of the block in F1 is kept one-hot for the read of the valid
-  // bits.
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
-      for (int set = 0; set < int'(Sets); set++) begin
-        f1_set_q[set] <= fetch_req_i.start_pc[6+:SetW] == SetW'(set);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) f1_mask_q <= '0;
-    else if (accept) f1_mask_q <= col_we;
-    else if (f1_valid_q) f1_mask_q <= f1_mask_q | col_we;
-  end
-
   // The fetch result of the block in F2 has arrived, kept here so that the
   // F2 handshake does not read the block table.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -500,7 +338,7 @@ module gz_uopc
       f2_q.need_next     <= ctl.need_next;
       f2_q.need_next_way <= ctl.need_next_way;
       f2_q.carry         <= carry_guess;
-      f2_q.masked        <= f1_mask_q != '0;
+      f2_q.masked        <= f1_masked;
       f2_q.covered       <= ctl.covered;
       f2_q.crosses       <= ctl.crosses;
       f2_q.fix           <= ctl.fix;
@@ -570,26 +408,19 @@ module gz_uopc
   end
 
   // ===========================================================================
-  // F2: physical check and delivery
+  // F2: physical check
   // ===========================================================================
 
   // A block of any length is covered when its last instruction is in A, B
   // or C. A sequential block at a line base needs the end of the block
   // before it.
-  typedef struct packed {
-    logic      valid;
-    logic      hit;
-    logic      crosses;
-    gz_vaddr_t next_pc;
-  } prev_t;
-
-  prev_t prev_q;
-  logic  fi_fresh;
-  logic  fi_ready;
-  logic  phys_kept;
-  logic  phys_fresh;
-  logic  phys_ok;
-  logic  seq_ok;
+  gz_uopc_prev_t prev;
+  logic          fi_fresh;
+  logic          fi_ready;
+  logic          phys_kept;
+  logic          phys_fresh;
+  logic          phys_ok;
+  logic          seq_ok;
 
   // A result that arrives in this cycle is checked beside the stored one,
   // which keeps the fetch port short.
@@ -605,343 +436,116 @@ module gz_uopc
                            f2_q.need_next_way[block_q[f2_q.req.ftq_idx].next_way]));
   assign phys_ok = fi_fresh ? phys_fresh : phys_kept;
   assign seq_ok = (f2_q.req.start_pc[5:0] != '0 || f2_q.req.redirect) ? !f2_q.carry :
-      (prev_q.valid && prev_q.next_pc == f2_q.req.start_pc && prev_q.hit &&
-       prev_q.crosses == f2_q.carry);
+      (prev.valid && prev.next_pc == f2_q.req.start_pc && prev.hit && prev.crosses == f2_q.carry);
   assign f2_hit = f2_q.covered && phys_ok && seq_ok && fi_ready;
 
-  // The lines are joined without gaps into the sixteen packet lanes, and
-  // the micro-ops are rebuilt. Which lanes are delivered and predicted was
-  // settled in F1.
-  gz_cuop_t  [     SeqUops-1:0] f2_seq;
-  gz_cuop_t  [    PktLanes-1:0] join_cuop;
-  gz_uop_t   [    PktLanes-1:0] lane_uop;
-  gz_vaddr_t [    PktLanes-1:0] lane_target;
-  logic      [    PktLanes-1:0] lane_out;
-  logic      [    PktLanes-1:0] lane_pred;
-  logic      [VaddrW-JumpW-1:0] high_same;
-  logic      [VaddrW-JumpW-1:0] high_up;
-  logic      [VaddrW-JumpW-1:0] high_down;
-
-  assign f2_seq    = {f2_q.c_data, f2_q.b_data, f2_q.a_data};
-  assign high_same = f2_q.req.start_pc[VaddrW-1:JumpW];
-  assign high_up   = high_same + 1'b1;
-  assign high_down = high_same - 1'b1;
-
-  always_comb begin
-    for (int lane = 0; lane < int'(PktLanes); lane++) begin
-      join_cuop[lane] = '0;
-      lane_out[lane]  = 1'b0;
-      lane_pred[lane] = 1'b0;
-      if (lane < int'(LineUops) && f2_q.a_pick[lane]) begin
-        join_cuop[lane] = f2_q.a_data[lane%LineUops];
-        lane_out[lane]  = f2_q.out[lane%LineUops];
-        lane_pred[lane] = f2_q.pred[lane%LineUops];
-      end
-      for (int slot = 0; slot < int'(LineUops); slot++) begin
-        if (f2_q.b_pick[lane][slot]) begin
-          join_cuop[lane] = join_cuop[lane] | f2_q.b_data[slot];
-          lane_out[lane]  = lane_out[lane] | f2_q.out[LineUops+slot];
-          lane_pred[lane] = lane_pred[lane] | f2_q.pred[LineUops+slot];
-        end
-        if (f2_q.c_pick[lane][slot]) begin
-          join_cuop[lane] = join_cuop[lane] | f2_q.c_data[slot];
-          lane_out[lane]  = lane_out[lane] | f2_q.out[2*LineUops+slot];
-          lane_pred[lane] = lane_pred[lane] | f2_q.pred[2*LineUops+slot];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int lane = 0; lane < int'(PktLanes); lane++) begin
-      gz_cuop_t             cuop;
-      logic     [JumpW-1:0] low_pc;
-      logic     [  JumpW:0] low_sum;
-      cuop                 = join_cuop[lane];
-      lane_uop[lane]       = gz_uopc_expand(cuop, f2_q.req.start_pc, f2_q.req.ftq_idx);
-      lane_uop[lane].taint = f2_q.req.force_taint && cuop.offset == f2_q.req.start_pc[5:1];
-      low_pc               = {f2_q.req.start_pc[JumpW-1:6], cuop.offset, 1'b0};
-      low_sum              = {1'b0, low_pc} + {1'b0, cuop.imm};
-      lane_target[lane]    = {high_same, low_sum[JumpW-1:0]};
-      if (low_sum[JumpW] && !cuop.imm[JumpW-1]) lane_target[lane][VaddrW-1:JumpW] = high_up;
-      if (!low_sum[JumpW] && cuop.imm[JumpW-1]) lane_target[lane][VaddrW-1:JumpW] = high_down;
-      // A direct jump is predicted to its own target, which equals the next
-      // PC when the block predicted it.
-      if (lane_pred[lane]) begin
-        lane_uop[lane].pred_taken  = 1'b1;
-        lane_uop[lane].pred_target = (cuop.op == OpJal) ? lane_target[lane] : f2_q.req.next_pc;
-      end
-    end
-  end
-
   // ===========================================================================
-  // Steering
+  // F2: join and delivery
   // ===========================================================================
 
-  // After a rewind or a correction the younger blocks are dropped here until
-  // the kill that the next-PC unit sends for them.
-  logic              wait_q;
-  gz_ftq_idx_t       wait_idx_q;
-  logic              wait_clear;
-  logic              drop;
-  logic              uopc_block;
-  logic              switch_ok;
-  logic              rewind_d;
-  logic              rewind_mode_d;
-  logic              pkt_room;
-  logic        [1:0] pkt_count_q;
-  pkt_t              pkt_q         [2];
-  logic              pkt_head_q;
-  logic              fix_valid;
-  logic              f2_crosses;
-
-  assign fix_valid = f2_q.fix;
-  assign f2_crosses = f2_q.crosses;
-
-  // The kill of a correction of this unit names the block after the
-  // corrected one.
-  assign wait_clear = kill_i.valid && (kill_i.ftq_idx == wait_idx_q ||
-                                       kill_i.ftq_idx == gz_ftq_next(
-      wait_idx_q, FtqEntries
-  ) || killed_by(
-      wait_idx_q, kill_i, ftq_head_i
-  ));
-  assign drop = wait_q || killed_by(f2_q.req.ftq_idx, kill_i, ftq_head_i);
-  assign uopc_block = f2_q.req.uopc_mode;
-  assign pkt_room = pkt_count_q < 2'd2;
-
-  // A decode block that hits is delivered from the cache as well, and the
-  // merge stage drops its decoded copy, so a hit right after a redirect
-  // keeps the short latency. The blocks behind it are moved to cache mode
-  // by a rewind of the block in F1, which decode has not seen yet. After a
-  // return to decode a few blocks must complete first, so that lines
-  // missing from a loop get built and the two paths cannot trade one block
-  // back and forth.
-  localparam int unsigned LegacyRun = 8;
-
-  logic [$clog2(LegacyRun+1)-1:0] legacy_run_q;
-  logic                           dual_hit;
-  logic                           next_in_f1;
-  logic                           legacy_run;
-
-  // A decode block whose line needs a correction is left to decode, which
-  // raises it, so the cache never runs ahead of that kill.
-  assign dual_hit    = !uopc_block && f2_hit && !fix_valid;
-  assign next_in_f1  = f1_valid_q && f1_q.req.ftq_idx == gz_ftq_next(f2_q.req.ftq_idx, FtqEntries);
-  assign switch_ok   = Steer && dual_hit && next_in_f1 && !f2_crosses && !fix_valid && !legacy_run;
-  assign legacy_run  = legacy_run_q != '0;
-
-  // F2 waits for room downstream and for the fetch result, whatever the
-  // lookup found, so the handshake stays off the compares. A kill clears F2
-  // on its own.
-  assign f2_done     = f2_valid_q && (wait_q || (order_ready_i && fi_ready && pkt_room));
-  assign f2_complete = f2_done && !drop;
-
-  // A block that ends with an instruction crossing into the next line is
-  // held back until the block after it hits. When that one misses, the
-  // crossing block is sent to decode as well, because the aligner cannot
-  // join the second half of an instruction it never saw.
-  logic        held_q;
-  gz_ftq_idx_t held_idx_q;
-  logic        held_miss;
-  logic        held_set;
-  gz_ftq_idx_t rewind_idx_d;
-
-  // A second crossing block behind a held one also counts as a miss, since
-  // a rewind to it would leave the aligner without the carry into it.
-  assign held_miss     = held_q && f2_complete && !(uopc_block && f2_hit && !f2_crosses);
-  assign rewind_d      = f2_complete && Steer && (held_miss || (uopc_block ? !f2_hit : switch_ok));
-  assign rewind_mode_d = !uopc_block && !held_miss;
-  assign rewind_idx_d  = held_miss ? held_idx_q : uopc_block ? f2_q.req.ftq_idx : f1_q.req.ftq_idx;
-
-
-  // The corrected micro-op is picked in F2 by the one-hot position from F1
-  // and kept with its block. The next cycle builds the correction from these
-  // flops alone, with short adds, so corr_o leaves a register.
+  pkt_t                           pkt_d;
   gz_cuop_t                       fix_pick;
-  logic                           fix_valid_q;
-  gz_cuop_t                       fix_cuop_q;
-  gz_vaddr_t                      fix_base_q;
-  logic        [VaddrW-JumpW-1:0] fix_high_up_q;
-  logic        [VaddrW-JumpW-1:0] fix_high_down_q;
-  gz_ftq_idx_t                    fix_idx_q;
-  gz_uop_t                        fix_uop;
-  logic        [       JumpW-1:0] fix_pc_low;
-  logic        [         JumpW:0] fix_link_sum;
-  logic        [         JumpW:0] fix_low_sum;
-  logic        [VaddrW-JumpW-1:0] fix_high;
-  gz_vaddr_t                      fix_link;
-  gz_vaddr_t                      fix_target;
+  logic        [VaddrW-JumpW-1:0] high_up;
+  logic        [VaddrW-JumpW-1:0] high_down;
+  logic                           pkt_push;
+  logic                           pkt_room;
+  logic                           held;
+  gz_ftq_idx_t                    held_idx;
+  logic                           fix_take;
+  logic                           fix_start;
 
-  always_comb begin
-    fix_pick = '0;
-    for (int pos = 0; pos < int'(SeqUops); pos++) begin
-      if (f2_q.fix_first[pos]) fix_pick = fix_pick | f2_seq[pos];
-    end
-  end
+  gz_uopc_join #(
+      .Cfg        (Cfg),
+      .fetch_req_t(fetch_req_t),
+      .pkt_t      (pkt_t)
+  ) u_join (
+      .req_i      (f2_q.req),
+      .a_data_i   (f2_q.a_data),
+      .b_data_i   (f2_q.b_data),
+      .c_data_i   (f2_q.c_data),
+      .a_pick_i   (f2_q.a_pick),
+      .b_pick_i   (f2_q.b_pick),
+      .c_pick_i   (f2_q.c_pick),
+      .out_i      (f2_q.out),
+      .pred_i     (f2_q.pred),
+      .fix_first_i(f2_q.fix_first),
+      .pkt_o      (pkt_d),
+      .fix_cuop_o (fix_pick),
+      .high_up_o  (high_up),
+      .high_down_o(high_down)
+  );
 
-  // The upper parts one above and one below the block come from the F2
-  // adds of the lane targets.
-  always_ff @(posedge clk_i) begin
-    if (f2_complete && uopc_block && fix_valid) begin
-      fix_cuop_q      <= fix_pick;
-      fix_base_q      <= f2_q.req.start_pc;
-      fix_high_up_q   <= high_up;
-      fix_high_down_q <= high_down;
-      fix_idx_q       <= f2_q.req.ftq_idx;
-    end
-  end
+  gz_uopc_steer #(
+      .Cfg        (Cfg),
+      .fetch_req_t(fetch_req_t),
+      .kill_t     (kill_t),
+      .rewind_t   (rewind_t),
+      .order_t    (order_t),
+      .prev_t     (gz_uopc_prev_t),
+      .Steer      (Steer)
+  ) u_steer (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .kill_i       (kill_i),
+      .ftq_head_i   (ftq_head_i),
+      .f2_valid_i   (f2_valid_q),
+      .f2_req_i     (f2_q.req),
+      .f2_hit_i     (f2_hit),
+      .f2_crosses_i (f2_q.crosses),
+      .f2_fix_i     (f2_q.fix),
+      .f2_result_i  (fi_ready),
+      .f1_valid_i   (f1_valid_q),
+      .f1_idx_i     (f1_q.req.ftq_idx),
+      .order_ready_i(order_ready_i),
+      .pkt_room_i   (pkt_room),
+      .order_o      (order_o),
+      .done_o       (f2_done),
+      .complete_o   (f2_complete),
+      .prev_o       (prev),
+      .push_o       (pkt_push),
+      .held_o       (held),
+      .held_idx_o   (held_idx),
+      .fix_take_o   (fix_take),
+      .fix_start_o  (fix_start),
+      .rewind_o     (rewind_o)
+  );
 
-  // correction fields
-  assign fix_uop = gz_uopc_expand(fix_cuop_q, fix_base_q, fix_idx_q);
-  assign fix_pc_low = {fix_base_q[JumpW-1:6], fix_cuop_q.offset, 1'b0};
-  assign fix_link_sum = {1'b0, fix_pc_low} + (JumpW + 1)'(fix_uop.len);
-  assign fix_link = {
-    fix_link_sum[JumpW] ? fix_high_up_q : fix_base_q[VaddrW-1:JumpW], fix_link_sum[JumpW-1:0]
-  };
-  assign fix_low_sum = {1'b0, fix_pc_low} + {1'b0, fix_cuop_q.imm};
-  always_comb begin
-    fix_high = fix_base_q[VaddrW-1:JumpW];
-    if (fix_low_sum[JumpW] && !fix_cuop_q.imm[JumpW-1]) fix_high = fix_high_up_q;
-    if (!fix_low_sum[JumpW] && fix_cuop_q.imm[JumpW-1]) fix_high = fix_high_down_q;
-  end
-  assign fix_target = {fix_high, fix_low_sum[JumpW-1:0]};
+  gz_uopc_corr #(
+      .Cfg       (Cfg),
+      .dec_corr_t(dec_corr_t)
+  ) u_corr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .take_i     (fix_take),
+      .start_i    (fix_start),
+      .cuop_i     (fix_pick),
+      .base_i     (f2_q.req.start_pc),
+      .high_up_i  (high_up),
+      .high_down_i(high_down),
+      .ftq_idx_i  (f2_q.req.ftq_idx),
+      .corr_o     (corr_o)
+  );
 
-  always_comb begin
-    order_o           = '0;
-    order_o.valid     = f2_complete;
-    order_o.ftq_idx   = f2_q.req.ftq_idx;
-    order_o.from_uopc = uopc_block || dual_hit;
-    order_o.dual      = dual_hit;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_q      <= 1'b0;
-      wait_idx_q  <= '0;
-      rewind_o    <= '0;
-      corr_o      <= '0;
-      fix_valid_q <= 1'b0;
-      prev_q      <= '0;
-    end else begin
-      rewind_o    <= '0;
-      corr_o      <= '0;
-      fix_valid_q <= 1'b0;
-      // the correction leaves one cycle after its micro-op is picked
-      if (fix_valid_q && !flush_i) begin
-        corr_o.valid   <= 1'b1;
-        corr_o.pos     <= fix_uop.pos;
-        corr_o.cfi     <= gz_uopc_cfi(fix_uop);
-        corr_o.ras_op  <= gz_uopc_ras(fix_uop);
-        corr_o.link    <= fix_link;
-        corr_o.next_pc <= (fix_uop.op == OpJal) ? fix_target : fix_link;
-      end
-      if (flush_i) begin
-        wait_q <= 1'b0;
-        prev_q <= '0;
-      end else begin
-        if (wait_clear) wait_q <= 1'b0;
-        if (rewind_d) begin
-          wait_q             <= 1'b1;
-          wait_idx_q         <= rewind_idx_d;
-          rewind_o.valid     <= 1'b1;
-          rewind_o.ftq_idx   <= rewind_idx_d;
-          rewind_o.uopc_mode <= rewind_mode_d;
-        end else if (f2_complete && uopc_block && fix_valid) begin
-          wait_q      <= 1'b1;
-          wait_idx_q  <= f2_q.req.ftq_idx;
-          fix_valid_q <= 1'b1;
-        end
-        if (f2_complete && !(rewind_d && (uopc_block || held_miss))) begin
-          prev_q.valid   <= !f2_q.req.taken && !fix_valid;
-          prev_q.hit     <= f2_hit;
-          prev_q.crosses <= f2_crosses;
-          prev_q.next_pc <= f2_q.req.next_pc;
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Packet queue
-  // ===========================================================================
-
-  pkt_t pkt_d;
-  logic pkt_push;
-  logic pkt_pop;
-
-  always_comb begin
-    pkt_d            = '0;
-    pkt_d.valid      = 1'b1;
-    pkt_d.ftq_idx    = f2_q.req.ftq_idx;
-    pkt_d.lane_valid = lane_out;
-    pkt_d.uop        = lane_uop;
-  end
-
-  assign pkt_push = f2_complete && f2_hit && (uopc_block ? !rewind_d : dual_hit);
-  assign held_set = pkt_push && uopc_block && f2_crosses && !fix_valid;
-
-  // After a miss behind it, the held block stays hidden until its kill.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_q     <= 1'b0;
-      held_idx_q <= '0;
-    end else if (flush_i || (held_q && killed_by(held_idx_q, kill_i, ftq_head_i))) begin
-      held_q <= 1'b0;
-    end else if (held_set) begin
-      held_q     <= 1'b1;
-      held_idx_q <= f2_q.req.ftq_idx;
-    end else if (f2_complete && !held_miss) begin
-      held_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      legacy_run_q <= '0;
-    end else if (flush_i) begin
-      legacy_run_q <= '0;
-    end else if (rewind_d && !rewind_mode_d) begin
-      legacy_run_q <= ($clog2(LegacyRun + 1))'(LegacyRun);
-    end else if (f2_complete && !uopc_block && legacy_run_q != '0) begin
-      legacy_run_q <= legacy_run_q - 1'b1;
-    end
-  end
-  assign pkt_pop = pkt_ready_i && (pkt_count_q != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pkt_count_q <= '0;
-      pkt_head_q  <= 1'b0;
-    end else if (flush_i) begin
-      pkt_count_q <= '0;
-      pkt_head_q  <= 1'b0;
-    end else begin
-      logic [1:0] count;
-      logic       head;
-      count = pkt_count_q;
-      head  = pkt_head_q;
-      if (pkt_pop) begin
-        count = count - 1'b1;
-        head  = !head;
-      end
-      // Queued packets of killed blocks are the younger end of the queue.
-      if (count == 2'd2 && killed_by(pkt_q[!head].ftq_idx, kill_i, ftq_head_i)) count = 2'd1;
-      if (count != '0 && killed_by(pkt_q[head].ftq_idx, kill_i, ftq_head_i)) count = '0;
-      if (pkt_push) count = count + 1'b1;
-      pkt_count_q <= count;
-      pkt_head_q  <= head;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pkt_push) pkt_q[pkt_head_q^pkt_count_q[0]] <= pkt_d;
-  end
-
-  always_comb begin
-    pkt_o       = pkt_q[pkt_head_q];
-    pkt_o.valid = (pkt_count_q != '0) && !(held_q && pkt_q[pkt_head_q].ftq_idx == held_idx_q);
-  end
+  gz_uopc_queue #(
+      .Cfg   (Cfg),
+      .kill_t(kill_t),
+      .pkt_t (pkt_t)
+  ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .kill_i     (kill_i),
+      .ftq_head_i (ftq_head_i),
+      .push_i     (pkt_push),
+      .pkt_i      (pkt_d),
+      .room_o     (pkt_room),
+      .hide_i     (held),
+      .hide_idx_i (held_idx),
+      .pkt_o      (pkt_o),
+      .pkt_ready_i(pkt_ready_i)
+  );
 
   // ===========================================================================
   // Probes
@@ -969,22 +573,9 @@ module gz_uopc
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_order_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) order_o.valid |-> order_ready_i)
-  else $error("gz_uopc: block order pushed without room");
-
-  a_pkt_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pkt_count_q <= 2'd2)
-  else $error("gz_uopc: packet queue overflow");
-
-  a_pkt_lanes_packed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pkt_push |-> ((lane_out + 1'b1) & lane_out) == '0 && lane_out != '0)
-  else $error("gz_uopc: packet lanes %b", lane_out);
-
-  a_rewind_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rewind_o.valid |=> !rewind_o.valid)
-  else $error("gz_uopc: rewind held");
+  a_write_f1_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_go |-> !f1_valid_q)
+  else $error("gz_uopc: line written with a block in F1");
 `endif
 
 endmodule

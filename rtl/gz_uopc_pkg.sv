@@ -146,6 +146,14 @@ package gz_uopc_pkg;
     logic [5:0]     va_set;
   } gz_uopc_block_t;
 
+  // the end of the last block that completed F2, for the sequence check
+  typedef struct packed {
+    logic      valid;
+    logic      hit;
+    logic      crosses;
+    gz_vaddr_t next_pc;
+  } gz_uopc_prev_t;
+
   // one block in program order and the path that delivers it
   typedef struct packed {
     logic        valid;

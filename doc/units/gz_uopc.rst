@@ -28,10 +28,21 @@ The unit is made of the modules in the following table.
    * - Module
      - Contents
    * - ``gz_uopc``
-     - arrays, F0 to F2 registers, physical hit check, join, steering,
-       corrections, cache write and inclusion
+     - F0 handshake and cache write stage, F1 and F2 registers, block
+       table, physical hit check
+   * - ``gz_uopc_store``
+     - tag and data arrays, valid bits, write way, inclusion and the valid
+       bits of the block in F1
    * - ``gz_uopc_lookup``
      - F1 line pick, cut, cover and branch checks
+   * - ``gz_uopc_join``
+     - F2 join of the lines into packet lanes and micro-op rebuild
+   * - ``gz_uopc_steer``
+     - F2 handshake, steering, rewinds, held crossing block and block order
+   * - ``gz_uopc_corr``
+     - correction register and ``corr_o``
+   * - ``gz_uopc_queue``
+     - two-entry packet queue to the merge stage
    * - ``gz_uopc_build``
      - line assembly from decoded micro-ops and the build buffer
    * - ``gz_merge``
@@ -461,22 +472,24 @@ following table.
    * - Figure
      - Value
    * - Cells
-     - 60,454
+     - 62,137
    * - Flip-flops
-     - 8,730
+     - 8,736
    * - Area
-     - 8,168 um2
+     - 8,628 um2
    * - Worst setup slack
-     - +84.0 ps
+     - +33.1 ps
    * - Slack in the layout estimate
-     - -37 ps
+     - -23 ps
 
-The worst path runs from the FTQ index of a decoded lane through the discard
-lookup and the lane pick to ``dec_bundle_ready_o``, and the next ones end in
-``build_o``. These paths run from port to port, where the unit constraints
-leave them a fifth of the clock, and their slack moved between +43 ps and
-+87 ps over small changes of the logic. The layout estimate of the whole
-design, which sees the decode register at their start, is met.
+The worst paths run from the FTQ index of a decoded lane through the discard
+lookup and the lane pick to ``build_o`` and ``dec_bundle_ready_o``. These
+paths run from port to port, where the unit constraints leave them a fifth of
+the clock, and their slack moved between +33 ps and +87 ps over small changes
+of the logic. The layout estimate misses the clock on the path to
+``dec_bundle_ready_o``. The worst path into a register ends in the block order
+count with 57.6 ps, and in the layout estimate the latest path from
+``kill_i``, also into the block order count, has 149 ps.
 
 11 Limits
 =========

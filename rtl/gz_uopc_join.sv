@@ -1,0 +1,140 @@
+// =============================================================================
+// gz_uopc_join.sv: micro-op cache line join and micro-op rebuild in F2
+// =============================================================================
+
+module gz_uopc_join
+  import gz_pkg::*;
+  import gz_uopc_pkg::*;
+#(
+    parameter gz_pkg::gz_cfg_t Cfg         = gz_pkg::GzCfg,
+    parameter type             fetch_req_t = gz_pkg::gz_fetch_req_t,
+    parameter type             pkt_t       = gz_uopc_pkg::gz_uopc_pkt_t
+) (
+    // Only the start, index, taint and next PC of the block are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input fetch_req_t req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // lines A, B and C with the picks and flags settled in F1
+    input gz_uopc_data_t                              a_data_i,
+    input gz_uopc_data_t                              b_data_i,
+    input gz_uopc_data_t                              c_data_i,
+    input logic          [PktLanes-1:0]               a_pick_i,
+    input logic          [PktLanes-1:0][LineUops-1:0] b_pick_i,
+    input logic          [PktLanes-1:0][LineUops-1:0] c_pick_i,
+    input logic          [ SeqUops-1:0]               out_i,
+    input logic          [ SeqUops-1:0]               pred_i,
+    input logic          [ SeqUops-1:0]               fix_first_i,
+
+    // packet of the block
+    output pkt_t pkt_o,
+
+    // corrected micro-op and the upper address parts around the block
+    output gz_cuop_t                   fix_cuop_o,
+    output logic     [VaddrW-ImmW-1:0] high_up_o,
+    output logic     [VaddrW-ImmW-1:0] high_down_o
+);
+
+  localparam int unsigned JumpW = ImmW;
+
+  if (Cfg.UopcLineUops != LineUops) begin : g_bad_cfg
+    $error("gz_uopc_join: built for %0d-micro-op lines", LineUops);
+  end
+
+  // ===========================================================================
+  // Join
+  // ===========================================================================
+
+  // The lines are joined without gaps into the sixteen packet lanes, and
+  // the micro-ops are rebuilt. Which lanes are delivered and predicted was
+  // settled in F1.
+  gz_cuop_t  [     SeqUops-1:0] seq;
+  gz_cuop_t  [    PktLanes-1:0] join_cuop;
+  gz_uop_t   [    PktLanes-1:0] lane_uop;
+  gz_vaddr_t [    PktLanes-1:0] lane_target;
+  logic      [    PktLanes-1:0] lane_out;
+  logic      [    PktLanes-1:0] lane_pred;
+  logic      [VaddrW-JumpW-1:0] high_same;
+  logic      [VaddrW-JumpW-1:0] high_up;
+  logic      [VaddrW-JumpW-1:0] high_down;
+
+  assign seq       = {c_data_i, b_data_i, a_data_i};
+  assign high_same = req_i.start_pc[VaddrW-1:JumpW];
+  assign high_up   = high_same + 1'b1;
+  assign high_down = high_same - 1'b1;
+
+  always_comb begin
+    for (int lane = 0; lane < int'(PktLanes); lane++) begin
+      join_cuop[lane] = '0;
+      lane_out[lane]  = 1'b0;
+      lane_pred[lane] = 1'b0;
+      if (lane < int'(LineUops) && a_pick_i[lane]) begin
+        join_cuop[lane] = a_data_i[lane%LineUops];
+        lane_out[lane]  = out_i[lane%LineUops];
+        lane_pred[lane] = pred_i[lane%LineUops];
+      end
+      for (int slot = 0; slot < int'(LineUops); slot++) begin
+        if (b_pick_i[lane][slot]) begin
+          join_cuop[lane] = join_cuop[lane] | b_data_i[slot];
+          lane_out[lane]  = lane_out[lane] | out_i[LineUops+slot];
+          lane_pred[lane] = lane_pred[lane] | pred_i[LineUops+slot];
+        end
+        if (c_pick_i[lane][slot]) begin
+          join_cuop[lane] = join_cuop[lane] | c_data_i[slot];
+          lane_out[lane]  = lane_out[lane] | out_i[2*LineUops+slot];
+          lane_pred[lane] = lane_pred[lane] | pred_i[2*LineUops+slot];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Rebuild
+  // ===========================================================================
+
+  always_comb begin
+    for (int lane = 0; lane < int'(PktLanes); lane++) begin
+      gz_cuop_t             cuop;
+      logic     [JumpW-1:0] low_pc;
+      logic     [  JumpW:0] low_sum;
+      cuop                 = join_cuop[lane];
+      lane_uop[lane]       = gz_uopc_expand(cuop, req_i.start_pc, req_i.ftq_idx);
+      lane_uop[lane].taint = req_i.force_taint && cuop.offset == req_i.start_pc[5:1];
+      low_pc               = {req_i.start_pc[JumpW-1:6], cuop.offset, 1'b0};
+      low_sum              = {1'b0, low_pc} + {1'b0, cuop.imm};
+      lane_target[lane]    = {high_same, low_sum[JumpW-1:0]};
+      if (low_sum[JumpW] && !cuop.imm[JumpW-1]) lane_target[lane][VaddrW-1:JumpW] = high_up;
+      if (!low_sum[JumpW] && cuop.imm[JumpW-1]) lane_target[lane][VaddrW-1:JumpW] = high_down;
+      // A direct jump is predicted to its own target, which equals the next
+      // PC when the block predicted it.
+      if (lane_pred[lane]) begin
+        lane_uop[lane].pred_taken  = 1'b1;
+        lane_uop[lane].pred_target = (cuop.op == OpJal) ? lane_target[lane] : req_i.next_pc;
+      end
+    end
+  end
+
+  always_comb begin
+    pkt_o            = '0;
+    pkt_o.valid      = 1'b1;
+    pkt_o.ftq_idx    = req_i.ftq_idx;
+    pkt_o.lane_valid = lane_out;
+    pkt_o.uop        = lane_uop;
+  end
+
+  // ===========================================================================
+  // Corrected micro-op
+  // ===========================================================================
+
+  // picked by the one-hot position from F1
+  always_comb begin
+    fix_cuop_o = '0;
+    for (int pos = 0; pos < int'(SeqUops); pos++) begin
+      if (fix_first_i[pos]) fix_cuop_o = fix_cuop_o | seq[pos];
+    end
+  end
+
+  assign high_up_o   = high_up;
+  assign high_down_o = high_down;
+
+endmodule

@@ -1,0 +1,113 @@
+// =============================================================================
+// gz_uopc_queue.sv: micro-op cache packet queue to the merge stage
+// =============================================================================
+
+module gz_uopc_queue
+  import gz_pkg::*;
+  import gz_uopc_pkg::*;
+#(
+    parameter gz_pkg::gz_cfg_t Cfg    = gz_pkg::GzCfg,
+    parameter type             kill_t = gz_pkg::gz_kill_t,
+    parameter type             pkt_t  = gz_uopc_pkg::gz_uopc_pkt_t
+) (
+    input logic clk_i,
+    // The reset also disables the assertions.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic        flush_i,
+    input kill_t       kill_i,
+    input gz_ftq_idx_t ftq_head_i,
+
+    // packet of the block completing F2
+    input  logic push_i,
+    input  pkt_t pkt_i,
+    output logic room_o,
+
+    // a crossing block held back until the block after it hits
+    input logic        hide_i,
+    input gz_ftq_idx_t hide_idx_i,
+
+    output pkt_t pkt_o,
+    input  logic pkt_ready_i
+);
+
+  localparam int unsigned Entries = 2;
+
+  if (Cfg.UopcLineUops != LineUops) begin : g_bad_cfg
+    $error("gz_uopc_queue: built for %0d-micro-op lines", LineUops);
+  end
+
+  function automatic logic killed_by(input gz_ftq_idx_t idx, input kill_t kill,
+                                     input gz_ftq_idx_t head);
+    return gz_ftq_killed(idx, kill.valid, kill.all, kill.ftq_idx, head);
+  endfunction
+
+  // ===========================================================================
+  // Queue
+  // ===========================================================================
+
+  logic [1:0] count_q;
+  pkt_t       entry_q [Entries];
+  logic       head_q;
+  logic       pop;
+
+  assign room_o = count_q < 2'(Entries);
+  assign pop    = pkt_ready_i && (count_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      head_q  <= 1'b0;
+    end else if (flush_i) begin
+      count_q <= '0;
+      head_q  <= 1'b0;
+    end else begin
+      logic [1:0] count;
+      logic       head;
+      count = count_q;
+      head  = head_q;
+      if (pop) begin
+        count = count - 1'b1;
+        head  = !head;
+      end
+      // Queued packets of killed blocks are the younger end of the queue.
+      if (count == 2'd2 && killed_by(entry_q[!head].ftq_idx, kill_i, ftq_head_i)) count = 2'd1;
+      if (count != '0 && killed_by(entry_q[head].ftq_idx, kill_i, ftq_head_i)) count = '0;
+      if (push_i) count = count + 1'b1;
+      count_q <= count;
+      head_q  <= head;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_i) entry_q[head_q^count_q[0]] <= pkt_i;
+  end
+
+  // After a miss behind it, the held block stays hidden until its kill.
+  always_comb begin
+    pkt_o       = entry_q[head_q];
+    pkt_o.valid = (count_q != '0) && !(hide_i && entry_q[head_q].ftq_idx == hide_idx_i);
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_pkt_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= 2'(Entries))
+  else $error("gz_uopc_queue: packet queue overflow");
+
+  a_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> room_o)
+  else $error("gz_uopc_queue: packet pushed without room");
+
+  a_pkt_lanes_packed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |->
+                   ((pkt_i.lane_valid + 1'b1) & pkt_i.lane_valid) == '0 && pkt_i.lane_valid != '0)
+  else $error("gz_uopc_queue: packet lanes %b", pkt_i.lane_valid);
+`endif
+
+endmodule

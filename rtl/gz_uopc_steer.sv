@@ -1,0 +1,246 @@
+// =============================================================================
+// gz_uopc_steer.sv: micro-op cache steering, rewinds and block order
+// =============================================================================
+
+module gz_uopc_steer
+  import gz_pkg::*;
+  import gz_uopc_pkg::*;
+#(
+    parameter gz_pkg::gz_cfg_t Cfg         = gz_pkg::GzCfg,
+    parameter type             fetch_req_t = gz_pkg::gz_fetch_req_t,
+    parameter type             kill_t      = gz_pkg::gz_kill_t,
+    parameter type             rewind_t    = gz_pkg::gz_rewind_t,
+    parameter type             order_t     = gz_uopc_pkg::gz_uopc_order_t,
+    parameter type             prev_t      = gz_uopc_pkg::gz_uopc_prev_t,
+    // Rewinds are sent only when the next-PC unit acts on them.
+    parameter bit              Steer       = 1'b1
+) (
+    input logic clk_i,
+    // The reset also disables the assertions.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic        flush_i,
+    input kill_t       kill_i,
+    input gz_ftq_idx_t ftq_head_i,
+
+    // block in F2 and what the lookup found
+    input logic       f2_valid_i,
+    // Only the index, mode, taken flag and next PC of the block are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input fetch_req_t f2_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       f2_hit_i,
+    input logic       f2_crosses_i,
+    input logic       f2_fix_i,
+    input logic       f2_result_i,
+
+    // block in F1
+    input logic        f1_valid_i,
+    input gz_ftq_idx_t f1_idx_i,
+
+    // room downstream
+    input  logic   order_ready_i,
+    input  logic   pkt_room_i,
+    output order_t order_o,
+
+    // F2 handshake
+    output logic  done_o,
+    output logic  complete_o,
+    output prev_t prev_o,
+
+    // packet push and the held block that the queue hides
+    output logic        push_o,
+    output logic        held_o,
+    output gz_ftq_idx_t held_idx_o,
+
+    // correction of the block completing F2
+    output logic fix_take_o,
+    output logic fix_start_o,
+
+    output rewind_t rewind_o
+);
+
+  localparam int unsigned FtqEntries = Cfg.FtqEntries;
+  // decode blocks that complete F2 after a return to decode
+  localparam int unsigned LegacyRun = 8;
+
+  function automatic logic killed_by(input gz_ftq_idx_t idx, input kill_t kill,
+                                     input gz_ftq_idx_t head);
+    return gz_ftq_killed(idx, kill.valid, kill.all, kill.ftq_idx, head);
+  endfunction
+
+  // ===========================================================================
+  // Steering
+  // ===========================================================================
+
+  // After a rewind or a correction the younger blocks are dropped here until
+  // the kill that the next-PC unit sends for them.
+  logic        wait_q;
+  gz_ftq_idx_t wait_idx_q;
+  logic        wait_clear;
+  logic        drop;
+  logic        uopc_block;
+  logic        switch_ok;
+  logic        rewind_d;
+  logic        rewind_mode_d;
+  gz_ftq_idx_t rewind_idx_d;
+  logic        done;
+  logic        complete;
+  logic        fix_take;
+  prev_t       prev_q;
+
+  // The kill of a correction of this unit names the block after the
+  // corrected one.
+  assign wait_clear = kill_i.valid && (kill_i.ftq_idx == wait_idx_q ||
+                                       kill_i.ftq_idx == gz_ftq_next(
+      wait_idx_q, FtqEntries
+  ) || killed_by(
+      wait_idx_q, kill_i, ftq_head_i
+  ));
+  assign drop = wait_q || killed_by(f2_req_i.ftq_idx, kill_i, ftq_head_i);
+  assign uopc_block = f2_req_i.uopc_mode;
+
+  // A decode block that hits is delivered from the cache as well, and the
+  // merge stage drops its decoded copy, so a hit right after a redirect
+  // keeps the short latency. The blocks behind it are moved to cache mode
+  // by a rewind of the block in F1, which decode has not seen yet. After a
+  // return to decode a few blocks must complete first, so that lines
+  // missing from a loop get built and the two paths cannot trade one block
+  // back and forth.
+  logic [$clog2(LegacyRun+1)-1:0] legacy_run_q;
+  logic                           dual_hit;
+  logic                           next_in_f1;
+  logic                           legacy_run;
+
+  // A decode block whose line needs a correction is left to decode, which
+  // raises it, so the cache never runs ahead of that kill.
+  assign dual_hit   = !uopc_block && f2_hit_i && !f2_fix_i;
+  assign next_in_f1 = f1_valid_i && f1_idx_i == gz_ftq_next(f2_req_i.ftq_idx, FtqEntries);
+  assign switch_ok  = Steer && dual_hit && next_in_f1 && !f2_crosses_i && !f2_fix_i && !legacy_run;
+  assign legacy_run = legacy_run_q != '0;
+
+  // F2 waits for room downstream and for the fetch result, whatever the
+  // lookup found, so the handshake stays off the compares. A kill clears F2
+  // on its own.
+  assign done       = f2_valid_i && (wait_q || (order_ready_i && f2_result_i && pkt_room_i));
+  assign complete   = done && !drop;
+  assign fix_take   = complete && uopc_block && f2_fix_i;
+
+  // A block that ends with an instruction crossing into the next line is
+  // held back until the block after it hits. When that one misses, the
+  // crossing block is sent to decode as well, because the aligner cannot
+  // join the second half of an instruction it never saw.
+  logic        held_q;
+  gz_ftq_idx_t held_idx_q;
+  logic        held_miss;
+  logic        held_set;
+  logic        push;
+
+  // A second crossing block behind a held one also counts as a miss, since
+  // a rewind to it would leave the aligner without the carry into it.
+  assign held_miss     = held_q && complete && !(uopc_block && f2_hit_i && !f2_crosses_i);
+  assign rewind_d      = complete && Steer && (held_miss || (uopc_block ? !f2_hit_i : switch_ok));
+  assign rewind_mode_d = !uopc_block && !held_miss;
+  assign rewind_idx_d  = held_miss ? held_idx_q : uopc_block ? f2_req_i.ftq_idx : f1_idx_i;
+
+  assign push          = complete && f2_hit_i && (uopc_block ? !rewind_d : dual_hit);
+  assign held_set      = push && uopc_block && f2_crosses_i && !f2_fix_i;
+
+  // ===========================================================================
+  // Outputs and steering state
+  // ===========================================================================
+
+  always_comb begin
+    order_o           = '0;
+    order_o.valid     = complete;
+    order_o.ftq_idx   = f2_req_i.ftq_idx;
+    order_o.from_uopc = uopc_block || dual_hit;
+    order_o.dual      = dual_hit;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q     <= 1'b0;
+      wait_idx_q <= '0;
+      rewind_o   <= '0;
+      prev_q     <= '0;
+    end else begin
+      rewind_o <= '0;
+      if (flush_i) begin
+        wait_q <= 1'b0;
+        prev_q <= '0;
+      end else begin
+        if (wait_clear) wait_q <= 1'b0;
+        if (rewind_d) begin
+          wait_q             <= 1'b1;
+          wait_idx_q         <= rewind_idx_d;
+          rewind_o.valid     <= 1'b1;
+          rewind_o.ftq_idx   <= rewind_idx_d;
+          rewind_o.uopc_mode <= rewind_mode_d;
+        end else if (fix_take) begin
+          wait_q     <= 1'b1;
+          wait_idx_q <= f2_req_i.ftq_idx;
+        end
+        if (complete && !(rewind_d && (uopc_block || held_miss))) begin
+          prev_q.valid   <= !f2_req_i.taken && !f2_fix_i;
+          prev_q.hit     <= f2_hit_i;
+          prev_q.crosses <= f2_crosses_i;
+          prev_q.next_pc <= f2_req_i.next_pc;
+        end
+      end
+    end
+  end
+
+  // After a miss behind it, the held block stays hidden until its kill.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q     <= 1'b0;
+      held_idx_q <= '0;
+    end else if (flush_i || (held_q && killed_by(held_idx_q, kill_i, ftq_head_i))) begin
+      held_q <= 1'b0;
+    end else if (held_set) begin
+      held_q     <= 1'b1;
+      held_idx_q <= f2_req_i.ftq_idx;
+    end else if (complete && !held_miss) begin
+      held_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      legacy_run_q <= '0;
+    end else if (flush_i) begin
+      legacy_run_q <= '0;
+    end else if (rewind_d && !rewind_mode_d) begin
+      legacy_run_q <= ($clog2(LegacyRun + 1))'(LegacyRun);
+    end else if (complete && !uopc_block && legacy_run_q != '0) begin
+      legacy_run_q <= legacy_run_q - 1'b1;
+    end
+  end
+
+  assign done_o      = done;
+  assign complete_o  = complete;
+  assign prev_o      = prev_q;
+  assign push_o      = push;
+  assign held_o      = held_q;
+  assign held_idx_o  = held_idx_q;
+  assign fix_take_o  = fix_take;
+  assign fix_start_o = fix_take && !rewind_d && !flush_i;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_order_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_o.valid |-> order_ready_i)
+  else $error("gz_uopc_steer: block order pushed without room");
+
+  a_rewind_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rewind_o.valid |=> !rewind_o.valid)
+  else $error("gz_uopc_steer: rewind held");
+`endif
+
+endmodule
