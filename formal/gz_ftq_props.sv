@@ -82,7 +82,7 @@ module gz_ftq_props
   logic          [       CountW-1:0] count;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  gz_priv_e                          restart_priv;
+  gz_priv_e                    [0:0] next_priv;
   logic          [VaddrW-1:LineOffW] restart_line;
   logic                              restart_meta;
   logic                              restart_pred;
@@ -113,7 +113,8 @@ module gz_ftq_props
       .restart_next_pc_i  (restart_next_pc_i),
       .restart_refetch_i  (restart_refetch_i),
       .restart_src_i      (2'b00),
-      .restart_priv_o     (restart_priv),
+      .peek_idx_i         (read_idx_i),
+      .peek_priv_o        (next_priv),
       .restart_line_o     (restart_line),
       .restart_meta_o     (restart_meta),
       .restart_pred_o     (restart_pred),

@@ -12,6 +12,7 @@ module gz_ftq #(
     parameter  type             record_t = logic,
     parameter  type             pred_t   = logic,
     parameter  int unsigned     Records  = 3,
+    parameter  int unsigned     Peeks    = 1,
     localparam int unsigned     Lanes    = Cfg.ResolveLanes,
     localparam int unsigned     Entries  = Cfg.FtqEntries,
     localparam int unsigned     CountW   = $clog2(Cfg.FtqEntries + 1)
@@ -23,19 +24,20 @@ module gz_ftq #(
     /* verilator lint_on SYNCASYNCNET */
 
     // restart at a position, or at entry 0 for the first trap
-    input  logic                                                  restart_i,
-    input  logic                                                  restart_first_i,
-    input  gz_pkg::gz_pos_t                                       restart_pos_i,
-    input  logic                                                  restart_survive_i,
-    input  logic                                                  restart_taken_i,
-    input  gz_pkg::gz_cfi_e                                       restart_cfi_i,
-    input  gz_pkg::gz_vaddr_t                                     restart_next_pc_i,
-    input  logic                                                  restart_refetch_i,
-    input  logic              [                              1:0] restart_src_i,
-    output gz_pkg::gz_priv_e                                      restart_priv_o,
-    output logic              [gz_pkg::VaddrW-1:gz_pkg::LineOffW] restart_line_o,
-    output meta_t                                                 restart_meta_o,
-    output pred_t                                                 restart_pred_o,
+    input  logic                                                    restart_i,
+    input  logic                                                    restart_first_i,
+    input  gz_pkg::gz_pos_t                                         restart_pos_i,
+    input  logic                                                    restart_survive_i,
+    input  logic                                                    restart_taken_i,
+    input  gz_pkg::gz_cfi_e                                         restart_cfi_i,
+    input  gz_pkg::gz_vaddr_t                                       restart_next_pc_i,
+    input  logic                                                    restart_refetch_i,
+    input  logic                [                              1:0] restart_src_i,
+    input  gz_pkg::gz_ftq_idx_t [                        Peeks-1:0] peek_idx_i,
+    output gz_pkg::gz_priv_e    [                        Peeks-1:0] peek_priv_o,
+    output logic                [gz_pkg::VaddrW-1:gz_pkg::LineOffW] restart_line_o,
+    output meta_t                                                   restart_meta_o,
+    output pred_t                                                   restart_pred_o,
 
     // fetch pointer back to an older fetched entry
     input logic                rewind_i,
@@ -119,15 +121,24 @@ module gz_ftq #(
     return mask;
   endfunction
 
-  entry_mask_t fetch_select;
-  entry_mask_t head_select;
-  entry_mask_t read_select;
-  entry_mask_t restart_select;
+  entry_mask_t             fetch_select;
+  entry_mask_t             read_select;
+  entry_mask_t             restart_select;
+  entry_mask_t [Peeks-1:0] peek_select;
 
   assign fetch_select   = entry_select(rewind_i ? rewind_idx_i : fetch_q);
-  assign head_select    = entry_select(head_q);
   assign read_select    = entry_select(read_idx_i);
   assign restart_select = entry_select(restart_pos_i.ftq_idx);
+  for (genvar peek = 0; peek < Peeks; peek++) begin : g_peek
+    assign peek_select[peek] = entry_select(peek_idx_i[peek]);
+  end
+
+  // The training read selects the head with one-hot copies of the head
+  // pointer, one for each group of fields, which keeps the decode and most
+  // of the fanout off the read.
+  entry_mask_t              head_block_q;
+  entry_mask_t              head_pred_q;
+  entry_mask_t              head_record_q;
 
   // ===========================================================================
   // Pointers seen after a restart
@@ -147,11 +158,19 @@ module gz_ftq #(
   logic        [CountW-1:0] base_pending;
   logic                     head_ready;
   logic                     free;
+  logic                     restart_fetched;
+  logic                     full_q;
+  logic                     idle_q;
 
   always_comb begin
-    restart_next  = gz_ftq_next(restart_pos_i.ftq_idx, Entries);
-    restart_age   = CountW'(gz_ftq_age(restart_pos_i.ftq_idx, head_q, Entries));
-    fetch_age_now = count_q - pending_q;
+    restart_next    = gz_ftq_next(restart_pos_i.ftq_idx, Entries);
+    restart_age     = CountW'(gz_ftq_age(restart_pos_i.ftq_idx, head_q, Entries));
+    fetch_age_now   = count_q - pending_q;
+
+    // The refetched entry has been taken when it lies before the fetch
+    // pointer, or when every entry has. The wrap compare replaces the age
+    // subtract, because the fetch index selects the fetch request.
+    restart_fetched = idle_q || !gz_ftq_at_or_after(restart_pos_i.ftq_idx, fetch_q, head_q);
     if (restart_i && restart_first_i) begin
       base_tail    = '0;
       base_fetch   = '0;
@@ -160,7 +179,7 @@ module gz_ftq #(
     end else if (restart_i && restart_refetch_i) begin
       base_tail  = restart_next;
       base_count = restart_age + 1'b1;
-      if (restart_age < fetch_age_now) begin
+      if (restart_fetched) begin
         base_fetch   = restart_pos_i.ftq_idx;
         base_pending = CountW'(1);
       end else begin
@@ -189,26 +208,49 @@ module gz_ftq #(
     free       = train_ready_i && head_ready;
   end
 
-  assign full_o      = base_count == CountW'(Entries);
+  // Full and bypass are formed without the restart age, because they gate
+  // the fetch request of the restart cycle. A restart leaves the queue full
+  // when its entry is the youngest of a full queue. An override and a rewind
+  // always leave a block unfetched, the one they return to.
+  always_comb begin
+    if (restart_i && restart_first_i) full_o = 1'b0;
+    else if (restart_i) full_o = restart_next == head_q;
+    else full_o = full_q;
+
+    if (restart_i) bypass_o = !restart_refetch_i && !rewind_i;
+    else bypass_o = !rewind_i && idle_q;
+  end
+
   assign tail_o      = base_tail;
-  assign bypass_o    = base_pending == '0;
   assign fetch_idx_o = base_fetch;
   assign head_o      = head_q;
   assign count_o     = count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q    <= '0;
-      fetch_q   <= '0;
-      tail_q    <= '0;
-      count_q   <= '0;
-      pending_q <= '0;
+      head_q        <= '0;
+      head_block_q  <= entry_mask_t'(1);
+      head_pred_q   <= entry_mask_t'(1);
+      head_record_q <= entry_mask_t'(1);
+      fetch_q       <= '0;
+      tail_q        <= '0;
+      count_q       <= '0;
+      pending_q     <= '0;
+      full_q        <= 1'b0;
+      idle_q        <= 1'b1;
     end else begin
-      if (free) head_q <= gz_ftq_next(head_q, Entries);
+      if (free) begin
+        head_q        <= gz_ftq_next(head_q, Entries);
+        head_block_q  <= {head_block_q[Entries-2:0], head_block_q[Entries-1]};
+        head_pred_q   <= {head_pred_q[Entries-2:0], head_pred_q[Entries-1]};
+        head_record_q <= {head_record_q[Entries-2:0], head_record_q[Entries-1]};
+      end
       fetch_q   <= take_i ? gz_ftq_next(base_fetch, Entries) : base_fetch;
       tail_q    <= alloc_i ? gz_ftq_next(base_tail, Entries) : base_tail;
       count_q   <= base_count + CountW'(alloc_i) - CountW'(free);
       pending_q <= base_pending + CountW'(alloc_i) - CountW'(take_i);
+      full_q    <= base_count + CountW'(alloc_i) - CountW'(free) == CountW'(Entries);
+      idle_q    <= base_pending + CountW'(alloc_i) - CountW'(take_i) == '0;
     end
   end
 
@@ -259,7 +301,7 @@ module gz_ftq #(
   always_comb begin
     fetch_block_o  = '0;
     read_line_o    = '0;
-    restart_priv_o = PrivU;
+    peek_priv_o    = '{default: PrivU};
     restart_line_o = '0;
     restart_meta_o = '0;
     restart_pred_o = '0;
@@ -267,8 +309,10 @@ module gz_ftq #(
       fetch_block_o = fetch_block_o | (block_q[entry] & {$bits(block_t) {fetch_select[entry]}});
       read_line_o = read_line_o |
           (block_q[entry].start_pc[VaddrW-1:LineOffW] & {(VaddrW - LineOffW){read_select[entry]}});
-      restart_priv_o = gz_priv_e'(restart_priv_o |
-                                  (block_q[entry].priv & {PrivW{restart_select[entry]}}));
+      for (int peek = 0; peek < Peeks; peek++) begin
+        peek_priv_o[peek] = gz_priv_e'(peek_priv_o[peek] |
+                                       (block_q[entry].priv & {PrivW{peek_select[peek][entry]}}));
+      end
       restart_line_o = restart_line_o | (block_q[entry].start_pc[VaddrW-1:LineOffW] &
                                          {(VaddrW - LineOffW){restart_select[entry]}});
       restart_meta_o = restart_meta_o | (meta_q[entry] & {$bits(meta_t) {restart_select[entry]}});
@@ -346,12 +390,14 @@ module gz_ftq #(
     train_record_used_o = '0;
     train_records_o     = '0;
     for (int entry = 0; entry < Entries; entry++) begin
-      if (head_select[entry]) begin
-        train_block_o       = train_block_o | block_q[entry];
-        train_meta_o        = train_meta_o | meta_q[entry];
-        train_pred_o        = train_pred_o | pred_q[entry];
-        train_src_o         = train_src_o | src_q[entry];
-        train_cut_o         = train_cut_o | cut_q[entry];
+      if (head_block_q[entry]) begin
+        train_block_o = train_block_o | block_q[entry];
+        train_meta_o  = train_meta_o | meta_q[entry];
+        train_src_o   = train_src_o | src_q[entry];
+        train_cut_o   = train_cut_o | cut_q[entry];
+      end
+      if (head_pred_q[entry]) train_pred_o = train_pred_o | pred_q[entry];
+      if (head_record_q[entry]) begin
         train_record_used_o = train_record_used_o | record_used_q[entry];
         train_records_o     = train_records_o | records_q[entry];
       end
@@ -373,6 +419,17 @@ module gz_ftq #(
     commit_age = CountW'(gz_ftq_age(commit_idx_i, head_q, Entries));
   end
 
+  a_head_one_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_block_q == entry_select(
+      head_q
+  ) && head_pred_q == head_block_q && head_record_q == head_block_q)
+  else $error("gz_ftq: one-hot head copies disagree with the head pointer");
+
+  a_restart_fetched :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   restart_i && restart_refetch_i |-> restart_fetched == (restart_age < fetch_age_now))
+  else $error("gz_ftq: refetch compare disagrees with the ages");
+
   a_count_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    count_q <= CountW'(Entries) && pending_q <= count_q)
@@ -386,6 +443,16 @@ module gz_ftq #(
                    ((pending_q == count_q || count_q - pending_q == CountW'(Entries)) ? fetch_q == head_q :
                     fetch_age == count_q - pending_q))
   else $error("gz_ftq: pointers out of order head %0d fetch %0d tail %0d", head_q, fetch_q, tail_q);
+
+  a_full_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   full_o == (base_count == CountW'(Entries)) && full_q == (count_q == CountW'(Entries)))
+  else $error("gz_ftq: full flag disagrees with the count");
+
+  a_bypass_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   bypass_o == (base_pending == '0) && idle_q == (pending_q == '0))
+  else $error("gz_ftq: bypass flag disagrees with the unfetched count");
 
   a_no_alloc_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> !full_o)

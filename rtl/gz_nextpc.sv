@@ -116,6 +116,13 @@ module gz_nextpc
   gz_ftq_idx_t                     head;
   logic        [VaddrW-1:LineOffW] mistaint_line;
 
+  logic                            win_valid;
+  logic                            win_trap;
+  logic                            win_mistaint;
+  logic        [        Lanes-1:0] win_lane;
+  gz_ftq_idx_t                     win_idx;
+  gz_vaddr_t                       win_target;
+
   logic                            redirect_valid;
   logic                            redirect_first;
   logic                            redirect_trap;
@@ -124,7 +131,6 @@ module gz_nextpc
   gz_pos_t                         redirect_pos;
   logic                            redirect_survive;
   gz_vaddr_t                       redirect_target;
-  gz_priv_e                        redirect_priv;
   logic                            redirect_taken;
   gz_cfi_e                         redirect_cfi;
   inval_t                          redirect_inval;
@@ -146,6 +152,12 @@ module gz_nextpc
       .resolve_i           (resolve_i),
       .mistaint_i          (mistaint_i),
       .mistaint_line_i     (mistaint_line),
+      .win_valid_o         (win_valid),
+      .win_trap_o          (win_trap),
+      .win_mistaint_o      (win_mistaint),
+      .win_lane_o          (win_lane),
+      .win_idx_o           (win_idx),
+      .win_target_o        (win_target),
       .redirect_valid_o    (redirect_valid),
       .redirect_first_o    (redirect_first),
       .redirect_trap_o     (redirect_trap),
@@ -154,7 +166,6 @@ module gz_nextpc
       .redirect_pos_o      (redirect_pos),
       .redirect_survive_o  (redirect_survive),
       .redirect_target_o   (redirect_target),
-      .redirect_priv_o     (redirect_priv),
       .redirect_taken_o    (redirect_taken),
       .redirect_cfi_o      (redirect_cfi),
       .inval_o             (redirect_inval),
@@ -184,8 +195,9 @@ module gz_nextpc
 
   always_comb begin
     logic uopc_older;
-    uopc_older = {gz_ftq_age(uopc_corr_i.pos.ftq_idx, head, Cfg.FtqEntries), uopc_corr_i.pos.offset}
-        < {gz_ftq_age(dec_corr_i.pos.ftq_idx, head, Cfg.FtqEntries), dec_corr_i.pos.offset};
+    uopc_older = !gz_ftq_at_or_after(uopc_corr_i.pos.ftq_idx, dec_corr_i.pos.ftq_idx, head) ||
+        (uopc_corr_i.pos.ftq_idx == dec_corr_i.pos.ftq_idx &&
+         uopc_corr_i.pos.offset < dec_corr_i.pos.offset);
     corr_uopc = uopc_corr_i.valid && (!dec_corr_i.valid || uopc_older);
     corr_in = corr_uopc ? uopc_corr_i : dec_corr_i;
   end
@@ -217,10 +229,13 @@ module gz_nextpc
   // ===========================================================================
 
   // One register a stage from P0 to the override cycle (P3). A stage holds
-  // the block as P0 sent it to fetch and the stack checkpoint taken before it.
+  // the block as P0 sent it to fetch, the stack checkpoint taken before it
+  // and the start of the next line, which P0 has formed already and P2 needs
+  // late in its cycle.
   typedef struct packed {
     fetch_req_t   block;
     gz_ras_ckpt_t ckpt;
+    gz_vaddr_t    line_next;
     logic         keepable;
     logic         fetched;
   } stage_t;
@@ -258,6 +273,7 @@ module gz_nextpc
   ) u_p2 (
       .block_i     (p2_q.block),
       .ckpt_i      (p2_q.ckpt),
+      .line_next_i (p2_q.line_next),
       .btb_rsp_i   (btb_rsp_i),
       .tage_rsp_i  (tage_rsp_i),
       .tage_ready_i(tage_ready_i),
@@ -289,6 +305,7 @@ module gz_nextpc
   // training writes the micro-BTB entry if the block is then corrected.
   logic        correct;
   logic        override;
+  logic        p3_act;
   logic        p3_act_q;
   logic        restart;
   logic        restart_back;
@@ -299,32 +316,112 @@ module gz_nextpc
   gz_vaddr_t   restart_target;
   gz_end_src_e restart_src;
 
+  // The source that acts in a cycle is known one cycle ahead, from the
+  // arbiter's winner, the accepted correction and the P2 compare. Its select,
+  // entry, target and privilege are registered then, so the P0 select, the
+  // FTQ pointers and the fetch request of a restart cycle start from flops.
+  // The override target stays in P3, because the P2 select ends too late to
+  // pass another select. The selects are kept in copies for the control,
+  // the P0 PC and the micro-BTB lookup, so that no copy drives every reader.
+  logic        restart_q;
+  logic        restart_lookup_q;
+  logic        back_q;
+  logic        back_pc_sel_q;
+  logic        back_lookup_q;
+  logic        override_pc_sel_q;
+  gz_ftq_idx_t restart_idx_q;
+  gz_vaddr_t   back_pc_q;
+  gz_vaddr_t   restart_lookup_pc;
+  gz_priv_e    restart_priv_q;
+  gz_ftq_idx_t next_idx;
+  gz_vaddr_t   next_target;
+  gz_priv_e    next_priv;
+
+  // The privilege of every source's entry is read beside the arbitration and
+  // the winner picks one, which keeps the FTQ read off the age compare.
+  localparam int unsigned PeekMistaint = Lanes;
+  localparam int unsigned PeekDec = Lanes + 1;
+  localparam int unsigned PeekUopc = Lanes + 2;
+  localparam int unsigned Peeks = Lanes + 3;
+
+  gz_ftq_idx_t [Peeks-1:0] peek_idx;
+  gz_priv_e    [Peeks-1:0] peek_priv;
+
   always_comb begin
-    correct      = corr_valid_q && !redirect_valid;
-    override     = p3_act_q && !redirect_valid && !corr_valid_q;
-    restart_back = redirect_valid || correct;
-    restart      = redirect_valid || corr_valid_q || p3_act_q;
-    if (redirect_valid) begin
-      restart_pos     = redirect_pos;
-      restart_survive = redirect_survive;
-      restart_taken   = redirect_taken;
-      restart_cfi     = redirect_cfi;
-      restart_target  = redirect_target;
-      restart_src     = (redirect_trap || redirect_mistaint) ? EndTrap : EndResolved;
-    end else if (correct) begin
-      restart_pos     = corr_pos_q;
-      restart_survive = 1'b1;
-      restart_taken   = corr_q.cfi != CfiNone;
-      restart_cfi     = corr_q.cfi;
-      restart_target  = corr_q.next_pc;
-      restart_src     = EndCorrected;
+    for (int lane = 0; lane < Lanes; lane++) peek_idx[lane] = resolve_i[lane].pos.ftq_idx;
+    peek_idx[PeekMistaint] = mistaint_i.pos.ftq_idx;
+    peek_idx[PeekDec]      = dec_corr_i.pos.ftq_idx;
+    peek_idx[PeekUopc]     = uopc_corr_i.pos.ftq_idx;
+  end
+
+  always_comb begin
+    next_target = win_valid ? win_target : corr_in.next_pc;
+    if (win_valid) begin
+      next_idx = win_idx;
+      next_priv = gz_priv_e'((trap_i.priv & {PrivW{win_trap}}) |
+                               (peek_priv[PeekMistaint] & {PrivW{win_mistaint}}));
+      for (int lane = 0; lane < Lanes; lane++) begin
+        next_priv = gz_priv_e'(next_priv | (peek_priv[lane] & {PrivW{win_lane[lane]}}));
+      end
+    end else if (corr_accept) begin
+      next_idx  = corr_in.pos.ftq_idx;
+      next_priv = corr_uopc ? peek_priv[PeekUopc] : peek_priv[PeekDec];
     end else begin
-      restart_pos     = '{ftq_idx: p3_q.block.ftq_idx, offset: p3_q.block.end_offset};
-      restart_survive = 1'b1;
-      restart_taken   = p3_q.block.taken;
-      restart_cfi     = p3_q.block.cfi;
-      restart_target  = p3_q.block.next_pc;
-      restart_src     = EndPredicted;
+      next_idx  = p2_q.block.ftq_idx;
+      next_priv = p2_q.block.priv;
+    end
+  end
+
+  assign p3_act = p2_valid_q && !restart && p2_result.differ && !(p2_q.keepable && p2_fetched);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_q         <= 1'b0;
+      restart_lookup_q  <= 1'b0;
+      back_q            <= 1'b0;
+      back_pc_sel_q     <= 1'b0;
+      back_lookup_q     <= 1'b0;
+      override_pc_sel_q <= 1'b0;
+      restart_idx_q     <= '0;
+    end else begin
+      restart_q         <= win_valid || corr_accept || p3_act;
+      restart_lookup_q  <= win_valid || corr_accept || p3_act;
+      back_q            <= win_valid || corr_accept;
+      back_pc_sel_q     <= win_valid || corr_accept;
+      back_lookup_q     <= win_valid || corr_accept;
+      override_pc_sel_q <= p3_act;
+      restart_idx_q     <= next_idx;
+    end
+  end
+
+  // a trap sets the privilege, any other restart returns to its entry's
+  always_ff @(posedge clk_i) begin
+    back_pc_q      <= next_target;
+    restart_priv_q <= next_priv;
+  end
+
+  always_comb begin
+    restart         = restart_q;
+    restart_back    = back_q;
+    correct         = corr_valid_q && !redirect_valid;
+    override        = p3_act_q && !back_q;
+    restart_target  = back_q ? back_pc_q : p3_q.block.next_pc;
+    restart_pos     = '{ftq_idx: restart_idx_q, offset: p3_q.block.end_offset};
+    restart_survive = 1'b1;
+    restart_taken   = p3_q.block.taken;
+    restart_cfi     = p3_q.block.cfi;
+    restart_src     = EndPredicted;
+    if (redirect_valid) begin
+      restart_pos.offset = redirect_pos.offset;
+      restart_survive    = redirect_survive;
+      restart_taken      = redirect_taken;
+      restart_cfi        = redirect_cfi;
+      restart_src        = (redirect_trap || redirect_mistaint) ? EndTrap : EndResolved;
+    end else if (corr_valid_q) begin
+      restart_pos.offset = corr_pos_q.offset;
+      restart_taken      = corr_q.cfi != CfiNone;
+      restart_cfi        = corr_q.cfi;
+      restart_src        = EndCorrected;
     end
   end
 
@@ -344,10 +441,21 @@ module gz_nextpc
   gz_ftq_idx_t refetch_idx;
   logic        mode_q;
   logic        mode;
+  logic        rewind_older_q;
+
+  // Whether the held rewind names a block older than the one entering P3 is
+  // compared a cycle ahead, because the rewind selects the fetch read. The
+  // order of two live entries does not change when the head moves.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rewind_older_q <= 1'b0;
+    else
+      rewind_older_q <= !gz_ftq_at_or_after(
+          rewind_i.valid ? rewind_i.ftq_idx : rewind_idx_q, p2_q.block.ftq_idx, head
+      );
+  end
 
   always_comb begin
-    rewind = rewind_valid_q && !restart_back &&
-        !(override && gz_ftq_at_or_after(rewind_idx_q, p3_q.block.ftq_idx, head));
+    rewind = rewind_valid_q && !restart_back && !(override && !rewind_older_q);
     refetch = override || rewind;
     refetch_idx = rewind ? rewind_idx_q : p3_q.block.ftq_idx;
     rewind_keep = run_q && rewind_i.valid && !restart_back &&
@@ -378,7 +486,6 @@ module gz_nextpc
   // FTQ restart reads
   // ===========================================================================
 
-  gz_priv_e                          restart_priv;
   logic          [VaddrW-1:LineOffW] restart_line;
   // A restart reads the stack checkpoint, histories and slots of its entry.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -432,16 +539,16 @@ module gz_nextpc
   logic                              hold;
 
   always_comb begin
-    p0_pc = restart ? restart_target : pc_q;
-    // a trap sets the privilege, any other restart returns to its entry's
-    if (redirect_valid && redirect_trap) p0_priv = redirect_priv;
-    else if (restart) p0_priv = restart_priv;
-    else p0_priv = priv_q;
-    p0_redirect    = restart_back || redirect_pending_q;
-    p0_first       = redirect_valid || (first_pending_q && !restart);
-    p0_force_taint = redirect_valid ? redirect_mistaint : !correct && force_taint_pending_q;
-    p0_run         = run_q || redirect_valid;
-    p0_line_next   = gz_line_next(p0_pc);
+    if (back_pc_sel_q) p0_pc = back_pc_q;
+    else if (override_pc_sel_q) p0_pc = p3_q.block.next_pc;
+    else p0_pc = pc_q;
+    p0_priv           = restart_lookup_q ? restart_priv_q : priv_q;
+    restart_lookup_pc = back_lookup_q ? back_pc_q : p3_q.block.next_pc;
+    p0_redirect       = restart_back || redirect_pending_q;
+    p0_first          = redirect_valid || (first_pending_q && !restart);
+    p0_force_taint    = redirect_valid ? redirect_mistaint : !correct && force_taint_pending_q;
+    p0_run            = run_q || redirect_valid;
+    p0_line_next      = gz_line_next(p0_pc);
 
     // first block after a mispredicted resolution
     if (redirect_valid) p0_resolved = !(redirect_trap || redirect_mistaint);
@@ -455,8 +562,11 @@ module gz_nextpc
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .flush_i        (pred_flush_o),
-      .lookup_pc_i    (p0_pc),
-      .lookup_priv_i  (p0_priv),
+      .lookup_pc_i    (pc_q),
+      .restart_pc_i   (restart_lookup_pc),
+      .lookup_priv_i  (priv_q),
+      .restart_priv_i (restart_priv_q),
+      .restart_i      (restart_lookup_q),
       .lookup_domain_i(domain_q),
       .hit_o          (ubtb_hit),
       .data_o         (ubtb_data),
@@ -490,11 +600,8 @@ module gz_nextpc
       p0_block.taken      = ubtb_data.taken;
       p0_block.cfi        = ubtb_data.cfi;
       p0_block.crosses    = ubtb_data.crosses;
-      if (ubtb_data.cfi == CfiRet && ubtb_data.taken) begin
-        p0_block.next_pc = p0_underflow ? gz_pos_pc(p0_pc, ubtb_data.end_offset) : ras_value_i;
-      end else begin
-        p0_block.next_pc = ubtb_data.next_pc;
-      end
+      if (ubtb_data.cfi == CfiRet && ubtb_data.taken) p0_block.next_pc = ras_value_i;
+      else p0_block.next_pc = ubtb_data.next_pc;
     end else begin
       p0_block.end_offset = HalfOffW'(LineHalfs - 1);
       p0_block.taken      = 1'b0;
@@ -502,6 +609,8 @@ module gz_nextpc
       p0_block.crosses    = 1'b0;
       p0_block.next_pc    = p0_line_next;
     end
+    // the stack count comes late from gz_ras, so the empty test selects last
+    if (p0_underflow) p0_block.next_pc = gz_pos_pc(p0_pc, ubtb_data.end_offset);
 
     p0_ckpt = '{priv: p0_priv, top: ras_top_i, count: ras_count_i, value: ras_value_i};
 
@@ -573,7 +682,7 @@ module gz_nextpc
       p1_valid_q <= alloc;
       p2_valid_q <= p1_valid_q && !restart;
       p3_valid_q <= p2_valid_q && !restart;
-      p3_act_q   <= p2_valid_q && !restart && p2_result.differ && !(p2_q.keepable && p2_fetched);
+      p3_act_q   <= p3_act;
     end
   end
 
@@ -582,13 +691,16 @@ module gz_nextpc
       p1_q <= '{
           block: p0_block,
           ckpt: p0_ckpt,
+          line_next: p0_line_next,
           keepable: p0_first && (ubtb_use || p0_resolved),
           fetched: bypass && take
       };
     end
-    p2_q         <= p1_q;
-    p2_q.fetched <= p1_q.fetched || (take && fetch_req_o.ftq_idx == p1_q.block.ftq_idx);
-    p3_q         <= p2_result;
+    p2_q             <= p1_q;
+    p2_q.fetched     <= p1_q.fetched || (take && fetch_req_o.ftq_idx == p1_q.block.ftq_idx);
+    p3_q             <= p2_result;
+    // the step target is the block's next PC, kept once in the block field
+    p3_q.step.target <= '0;
   end
 
   // ===========================================================================
@@ -647,6 +759,13 @@ module gz_nextpc
   // its own block. Otherwise the block leaving P2 in the last cycle updates
   // the histories, unless a restart kills it now.
   gz_hist_step_t restart_step;
+  logic          hist_back_q;
+
+  // a back-end redirect other than the first trap, or a correction, acts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) hist_back_q <= 1'b0;
+    else hist_back_q <= (win_valid && run_q) || corr_accept;
+  end
 
   always_comb begin
     logic [1:0] slots_before;
@@ -674,24 +793,24 @@ module gz_nextpc
                               slots_before + 2'(lane_cond || slot_at);
     restart_step.last_taken = lane_cond ? restart_taken : (slot_at && slot_taken);
     restart_step.taken = restart_taken;
-    restart_step.target = restart_target;
+    // only a back-end restart or a correction sends this step
+    restart_step.target = back_pc_q;
 
+    // Only the restart's own select and the FTQ read lie ahead of the
+    // histories, because the indirect predictor hashes them in this cycle.
     hist_update_o = '0;
-    if (restart_back && !(redirect_valid && redirect_first)) begin
-      hist_update_o.valid   = 1'b1;
-      hist_update_o.restore = 1'b1;
-      hist_update_o.hist    = restart_pred.hist;
-      hist_update_o.step    = restart_step;
-    end else if (override) begin
-      hist_update_o.valid   = 1'b1;
-      hist_update_o.restore = 1'b1;
-      hist_update_o.hist    = p3_q.pred.hist;
-      hist_update_o.step    = p3_q.step;
-    end else if (p3_valid_q && !restart) begin
-      hist_update_o.valid   = 1'b1;
-      hist_update_o.restore = 1'b0;
-      hist_update_o.hist    = p3_q.pred.hist;
-      hist_update_o.step    = p3_q.differ ? p3_q.kept_step : p3_q.step;
+    hist_update_o.valid = hist_back_q || override || (p3_valid_q && !restart);
+    hist_update_o.restore = hist_back_q || override;
+    if (hist_update_o.valid) begin
+      hist_update_o.hist = hist_back_q ? restart_pred.hist : p3_q.pred.hist;
+      if (hist_back_q) begin
+        hist_update_o.step = restart_step;
+      end else if (override || !p3_q.differ) begin
+        hist_update_o.step        = p3_q.step;
+        hist_update_o.step.target = p3_q.block.next_pc;
+      end else begin
+        hist_update_o.step = p3_q.kept_step;
+      end
     end
   end
 
@@ -760,7 +879,8 @@ module gz_nextpc
       .meta_t  (gz_p0_meta_t),
       .record_t(gz_record_t),
       .pred_t  (gz_pred_meta_t),
-      .Records (Records)
+      .Records (Records),
+      .Peeks   (Peeks)
   ) u_ftq (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -773,7 +893,8 @@ module gz_nextpc
       .restart_next_pc_i  (restart_target),
       .restart_refetch_i  (override),
       .restart_src_i      (restart_src),
-      .restart_priv_o     (restart_priv),
+      .peek_idx_i         (peek_idx),
+      .peek_priv_o        (peek_priv),
       .restart_line_o     (restart_line),
       .restart_meta_o     (restart_meta),
       .restart_pred_o     (restart_pred),
@@ -906,6 +1027,33 @@ module gz_nextpc
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_restart_registers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   restart_q == (redirect_valid || corr_valid_q || p3_act_q) &&
+                   restart_lookup_q == restart_q && back_q == (redirect_valid || corr_valid_q) &&
+                   back_pc_sel_q == back_q && back_lookup_q == back_q &&
+                   override_pc_sel_q == p3_act_q)
+  else $error("gz_nextpc: registered restart select disagrees with its sources");
+
+  a_rewind_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rewind_valid_q && override |->
+                   rewind_older_q == !gz_ftq_at_or_after(
+      rewind_idx_q, p3_q.block.ftq_idx, head
+  ))
+  else $error("gz_nextpc: registered rewind order disagrees with the entries");
+
+  a_hist_select :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   hist_back_q == (restart_back && !(redirect_valid && redirect_first)))
+  else $error("gz_nextpc: registered history select disagrees with the restart");
+
+  a_restart_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   redirect_valid |-> restart_idx_q == redirect_pos.ftq_idx &&
+                                      back_pc_q == redirect_target)
+  else $error("gz_nextpc: registered restart entry disagrees with the redirect");
+
   a_one_restart_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(redirect_valid && correct))
   else $error("gz_nextpc: a redirect and a decode correction acted on together");

@@ -20,6 +20,8 @@ module gz_nextpc_p2
     /* verilator lint_off UNUSEDSIGNAL */
     input gz_ras_ckpt_t ckpt_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // start of the next line, formed at P0
+    input gz_vaddr_t    line_next_i,
 
     input btb_rsp_t  btb_rsp_i,
     // the TAGE valid is implied by the BTB valid of the same request
@@ -131,32 +133,51 @@ module gz_nextpc_p2
   // ===========================================================================
 
   // Each hit's target and its compare with the P0 block are formed beside the
-  // ranks, and the first end only selects among them.
+  // ranks, and the first end only selects among them. Every candidate target
+  // is compared with the P0 next PC on its own and the hit's kind picks a
+  // result, so no target select lies ahead of the wide compare.
   gz_vaddr_t  [Hits-1:0] hit_next;
   logic       [Hits-1:0] hit_differs;
   logic       [Hits-1:0] hit_ret;
   gz_ras_op_e [Hits-1:0] hit_op;
-  gz_vaddr_t             line_next;
+  logic                  ind_same;
+  logic                  value_same;
+  logic                  own_line_same;
+
+  always_comb begin
+    ind_same = btb_rsp_i.ind_target == block_i.next_pc;
+    value_same = ckpt_i.value == block_i.next_pc;
+    own_line_same = block_i.next_pc[VaddrW-1:LineOffW] == block_i.start_pc[VaddrW-1:LineOffW] &&
+        !block_i.next_pc[0];
+  end
 
   // An empty stack gives the return its own address as the target, which no
   // real return reaches, so the back end reports it and releases P0.
   always_comb begin
-    line_next = gz_line_next(block_i.start_pc);
     for (int a = 0; a < Hits; a++) begin
-      hit_ret[a] = btb_rsp_i.slot[a].kind == CfiRet;
+      logic target_same;
+      logic next_same;
+      target_same = btb_rsp_i.slot[a].target == block_i.next_pc;
+      hit_ret[a]  = btb_rsp_i.slot[a].kind == CfiRet;
       case (btb_rsp_i.slot[a].kind)
         CfiRet: begin
           hit_next[a] = (ckpt_i.count == '0) ? gz_pos_pc(block_i.start_pc, offset[a]) :
               ckpt_i.value;
+          next_same = (ckpt_i.count == '0) ?
+              own_line_same && block_i.next_pc[LineOffW-1:1] == offset[a] : value_same;
         end
         CfiInd, CfiIndCall: begin
           hit_next[a] = btb_rsp_i.ind_hit ? btb_rsp_i.ind_target : btb_rsp_i.slot[a].target;
+          next_same   = btb_rsp_i.ind_hit ? ind_same : target_same;
         end
-        default: hit_next[a] = btb_rsp_i.slot[a].target;
+        default: begin
+          hit_next[a] = btb_rsp_i.slot[a].target;
+          next_same   = target_same;
+        end
       endcase
       hit_op[a] = gz_ras_action(btb_rsp_i.slot[a].kind, 1'b1);
       hit_differs[a] = offset[a] != block_i.end_offset || !block_i.taken ||
-          btb_rsp_i.slot[a].kind != block_i.cfi || hit_next[a] != block_i.next_pc;
+          btb_rsp_i.slot[a].kind != block_i.cfi || !next_same;
     end
   end
 
@@ -194,24 +215,23 @@ module gz_nextpc_p2
       end
     end
 
-    underflow_o = |(first_end & hit_ret) && ckpt_i.count == '0;
+    underflow_o     = |(first_end & hit_ret) && ckpt_i.count == '0;
 
-    block_o     = block_i;
+    block_o         = block_i;
+    block_o.next_pc = any_end ? end_next : line_next_i;
     if (any_end) begin
       block_o.end_offset = end_offset;
       block_o.taken      = 1'b1;
       block_o.cfi        = end_kind;
       block_o.crosses    = end_offset == HalfOffW'(LineHalfs - 1);
-      block_o.next_pc    = end_next;
       differ_o           = |(first_end & hit_differs);
     end else begin
       block_o.end_offset = HalfOffW'(LineHalfs - 1);
       block_o.taken = 1'b0;
       block_o.cfi = CfiNone;
       block_o.crosses = 1'b0;
-      block_o.next_pc = line_next;
       differ_o = block_i.taken || block_i.end_offset != HalfOffW'(LineHalfs - 1) ||
-          block_i.cfi != CfiNone || block_i.next_pc != line_next;
+          block_i.cfi != CfiNone || block_i.next_pc != line_next_i;
     end
 
     ras_op_o = end_op;

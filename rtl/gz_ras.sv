@@ -66,10 +66,34 @@ module gz_ras #(
 
   // value_q is a copy of the top entry, kept so P0 reads a return target
   // without the 32-way entry select.
-  gz_vaddr_t              entry_q     [Stacks][Depth];
+  gz_vaddr_t              entry_q [Stacks][Depth];
   ptr_t      [Stacks-1:0] top_q;
   count_t    [Stacks-1:0] count_q;
   gz_vaddr_t [Stacks-1:0] value_q;
+
+  // ===========================================================================
+  // Rows
+  // ===========================================================================
+
+  // The checkpoint's top pointer is decoded once, and the rows next to it are
+  // rotations of that decode, so the entry writes need no pointer add.
+  typedef logic [Depth-1:0] row_t;
+
+  function automatic row_t rotate_up(input row_t row);
+    return {row[Depth-2:0], row[Depth-1]};
+  endfunction
+
+  function automatic row_t rotate_down(input row_t row);
+    return {row[0], row[Depth-1:1]};
+  endfunction
+
+  row_t repair_row;
+  row_t repair_push_row;
+
+  always_comb begin
+    repair_row      = row_t'(1) << repair_top_i;
+    repair_push_row = rotate_up(repair_row);
+  end
 
   // ===========================================================================
   // Repair
@@ -176,19 +200,46 @@ module gz_ras #(
     end
   end
 
+  // ===========================================================================
+  // Entry writes
+  // ===========================================================================
+
+  // The written rows are kept one-hot. Each candidate row is the checkpoint's
+  // or the stored top decoded once and rotated, and the actions only pick
+  // one, so no pointer add lies ahead of the row decode.
+  row_t [Stacks-1:0] base_row;
+  row_t [Stacks-1:0] op_row;
+
+  always_comb begin
+    for (int stack = 0; stack < Stacks; stack++) begin
+      base_row[stack] = row_t'(1) << top_q[stack];
+      if (repair_here[stack]) begin
+        case (repair_op_i)
+          RasPush: base_row[stack] = repair_push_row;
+          RasPop:  base_row[stack] = rotate_down(repair_row);
+          default: base_row[stack] = repair_row;
+        endcase
+      end
+      op_row[stack] = (op_i == RasPush) ? rotate_up(base_row[stack]) : base_row[stack];
+    end
+  end
+
   // Entries need no reset, because the count says which are live. The repair
   // writes come first, so the P0 push of the same cycle wins. A pop of an
   // empty stack still moves the top pointer, which is harmless because no
   // entry is live, and keeps the count out of the pointer path.
   always_ff @(posedge clk_i) begin
     for (int stack = 0; stack < Stacks; stack++) begin
-      if (repair_here[stack]) begin
-        entry_q[stack][repair_top_i] <= repair_value_i;
-        if (repair_op_i == RasPush) entry_q[stack][ptr_t'(repair_top_i+1'b1)] <= repair_link_i;
-        if (repair_op_i == RasPopPush) entry_q[stack][repair_top_i] <= repair_link_i;
-      end
-      if (op_here[stack] && (op_i == RasPush || op_i == RasPopPush)) begin
-        entry_q[stack][next_top[stack]] <= link_i;
+      for (int entry = 0; entry < Depth; entry++) begin
+        if (repair_here[stack] && repair_row[entry]) begin
+          entry_q[stack][entry] <= (repair_op_i == RasPopPush) ? repair_link_i : repair_value_i;
+        end
+        if (repair_here[stack] && repair_op_i == RasPush && repair_push_row[entry]) begin
+          entry_q[stack][entry] <= repair_link_i;
+        end
+        if (op_here[stack] && (op_i == RasPush || op_i == RasPopPush) && op_row[stack][entry]) begin
+          entry_q[stack][entry] <= link_i;
+        end
       end
     end
   end
@@ -217,6 +268,14 @@ module gz_ras #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      count_q[stack] != '0 |-> value_q[stack] == entry_q[stack][top_q[stack]])
     else $error("gz_ras: stack %0d top copy differs from its entry", stack);
+  end
+
+  for (genvar stack = 0; stack < Stacks; stack++) begin : g_row_check
+    a_op_row :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     op_here[stack] && (op_i == RasPush || op_i == RasPopPush) |->
+                     op_row[stack] == row_t'(row_t'(1) << next_top[stack]))
+    else $error("gz_ras: stack %0d push row disagrees with the top pointer", stack);
   end
 
   a_repair_priv_known :

@@ -22,10 +22,21 @@ module gz_redirect_arb #(
     input logic                running_i,
     input gz_pkg::gz_ftq_idx_t head_i,
 
+    // the trap's privilege is read in gz_nextpc
+    /* verilator lint_off UNUSEDSIGNAL */
     input trap_t                                         trap_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input resolve_t  [                        Lanes-1:0] resolve_i,
     input mistaint_t                                     mistaint_i,
     input logic      [gz_pkg::VaddrW-1:gz_pkg::LineOffW] mistaint_line_i,
+
+    // winner before the register, for the selects of the next cycle
+    output logic                            win_valid_o,
+    output logic                            win_trap_o,
+    output logic                            win_mistaint_o,
+    output logic                [Lanes-1:0] win_lane_o,
+    output gz_pkg::gz_ftq_idx_t             win_idx_o,
+    output gz_pkg::gz_vaddr_t               win_target_o,
 
     output logic                          redirect_valid_o,
     output logic                          redirect_first_o,
@@ -35,7 +46,6 @@ module gz_redirect_arb #(
     output gz_pkg::gz_pos_t               redirect_pos_o,
     output logic                          redirect_survive_o,
     output gz_pkg::gz_vaddr_t             redirect_target_o,
-    output gz_pkg::gz_priv_e              redirect_priv_o,
     output logic                          redirect_taken_o,
     output gz_pkg::gz_cfi_e               redirect_cfi_o,
     output inval_t                        inval_o,
@@ -53,13 +63,9 @@ module gz_redirect_arb #(
   localparam int unsigned SrcMistaint = 1;
   localparam int unsigned SrcLane = 2;
   localparam int unsigned Sources = SrcLane + Lanes;
-  localparam int unsigned KeyW = FtqIdxW + HalfOffW;
-
-  typedef logic [KeyW-1:0] key_t;
 
   logic    [Sources-1:0] request;
   gz_pos_t [Sources-1:0] position;
-  key_t    [Sources-1:0] key;
 
   always_comb begin
     request[SrcTrap]      = trap_i.valid;
@@ -70,9 +76,6 @@ module gz_redirect_arb #(
       request[SrcLane+lane]  = running_i && resolve_i[lane].valid && resolve_i[lane].mispredict;
       position[SrcLane+lane] = resolve_i[lane].pos;
     end
-    for (int src = 0; src < Sources; src++) begin
-      key[src] = {gz_ftq_age(position[src].ftq_idx, head_i, Cfg.FtqEntries), position[src].offset};
-    end
   end
 
   // ===========================================================================
@@ -80,7 +83,9 @@ module gz_redirect_arb #(
   // ===========================================================================
 
   // All pairs are compared at once to keep the select one compare deep. A
-  // source beats a later-listed source at the same position.
+  // source beats a later-listed source at the same position. Entry order is
+  // taken from the wrap against the head and a plain compare, which avoids
+  // the age subtract.
   logic [Sources-1:0][Sources-1:0] beats;
   logic [Sources-1:0]              win;
   logic                            any_win;
@@ -88,7 +93,10 @@ module gz_redirect_arb #(
   always_comb begin
     for (int a = 0; a < Sources; a++) begin
       for (int b = 0; b < Sources; b++) begin
-        beats[a][b] = (key[a] < key[b]) || ((key[a] == key[b]) && (a < b));
+        beats[a][b] = !gz_ftq_at_or_after(position[a].ftq_idx, position[b].ftq_idx, head_i) ||
+            (position[a].ftq_idx == position[b].ftq_idx &&
+             (position[a].offset < position[b].offset ||
+              (position[a].offset == position[b].offset && a < b)));
       end
     end
     for (int a = 0; a < Sources; a++) begin
@@ -98,8 +106,7 @@ module gz_redirect_arb #(
       end
     end
 
-    // the first trap names only a PC and a privilege
-    if (!running_i) win = Sources'(trap_i.valid) << SrcTrap;
+    // Before the first trap only the trap port requests, so it wins alone.
     any_win = |win;
   end
 
@@ -110,24 +117,30 @@ module gz_redirect_arb #(
   gz_pos_t   win_pos;
   logic      win_survive;
   gz_vaddr_t win_target;
-  gz_priv_e  win_priv;
   logic      win_taken;
   gz_cfi_e   win_cfi;
   inval_t    win_inval;
 
+  // The winner is one-hot, so its position and target are AND-OR selects.
   always_comb begin
-    win_pos     = '0;
+    win_pos = gz_pos_t'((trap_i.pos & {$bits(gz_pos_t) {win[SrcTrap]}}) |
+                        (mistaint_i.pos & {$bits(gz_pos_t) {win[SrcMistaint]}}));
+    win_target = (trap_i.target & {VaddrW{win[SrcTrap]}}) |
+        ({mistaint_line_i, mistaint_i.pos.offset, 1'b0} & {VaddrW{win[SrcMistaint]}});
+    for (int lane = 0; lane < Lanes; lane++) begin
+      win_pos = gz_pos_t'(win_pos | (resolve_i[lane].pos & {$bits(gz_pos_t) {win[SrcLane+lane]}}));
+      win_target = win_target | (resolve_i[lane].target & {VaddrW{win[SrcLane+lane]}});
+    end
+  end
+
+  always_comb begin
     win_survive = 1'b0;
-    win_target  = '0;
-    win_priv    = trap_i.priv;
     win_taken   = 1'b0;
     win_cfi     = CfiNone;
     win_inval   = '0;
 
     if (win[SrcTrap]) begin
-      win_pos              = trap_i.pos;
       win_survive          = trap_i.survive;
-      win_target           = trap_i.target;
       win_inval.fence_i    = trap_i.kind == TrapFenceI;
       win_inval.sfence_vma = trap_i.kind == TrapSfenceVma;
       win_inval.addr_valid = trap_i.kind == TrapSfenceVma && trap_i.sfence_addr_valid;
@@ -136,22 +149,22 @@ module gz_redirect_arb #(
       win_inval.asid       = trap_i.sfence_asid;
     end
 
-    // replay from the load itself
-    if (win[SrcMistaint]) begin
-      win_pos    = mistaint_i.pos;
-      win_target = {mistaint_line_i, mistaint_i.pos.offset, 1'b0};
-    end
-
+    // a mistaint replays from the load itself, at the position's address
     for (int lane = 0; lane < Lanes; lane++) begin
       if (win[SrcLane+lane]) begin
-        win_pos     = resolve_i[lane].pos;
         win_survive = 1'b1;
-        win_target  = resolve_i[lane].target;
         win_taken   = resolve_i[lane].taken;
         win_cfi     = resolve_i[lane].kind;
       end
     end
   end
+
+  assign win_valid_o    = any_win;
+  assign win_trap_o     = win[SrcTrap];
+  assign win_mistaint_o = win[SrcMistaint];
+  assign win_lane_o     = win[SrcLane+:Lanes];
+  assign win_idx_o      = win_pos.ftq_idx;
+  assign win_target_o   = win_target;
 
   // ===========================================================================
   // Outcome records
@@ -192,7 +205,6 @@ module gz_redirect_arb #(
     redirect_pos_o       <= win_pos;
     redirect_survive_o   <= win_survive;
     redirect_target_o    <= win_target;
-    redirect_priv_o      <= win_priv;
     redirect_taken_o     <= win_taken;
     redirect_cfi_o       <= win_cfi;
     inval_o              <= win_inval;
@@ -207,6 +219,11 @@ module gz_redirect_arb #(
   a_one_winner :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(win))
   else $error("gz_redirect_arb: more than one redirect source won");
+
+  a_trap_alone_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !running_i |-> win == Sources'(Sources'(trap_i.valid) << SrcTrap))
+  else $error("gz_redirect_arb: a source other than the trap won before the first trap");
 
   a_winner_when_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni) running_i && |request |-> any_win)

@@ -15,11 +15,15 @@ module gz_ubtb #(
 
     input logic flush_i,
 
-    // P0 lookup; bit 0 of a block start is always zero
+    // P0 lookup of the sequential PC, or of the restart PC when restart_i is
+    // set; bit 0 of a block start is always zero
     /* verilator lint_off UNUSEDSIGNAL */
     input  gz_pkg::gz_vaddr_t  lookup_pc_i,
+    input  gz_pkg::gz_vaddr_t  restart_pc_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  gz_pkg::gz_priv_e   lookup_priv_i,
+    input  gz_pkg::gz_priv_e   restart_priv_i,
+    input  logic               restart_i,
     input  gz_pkg::gz_domain_t lookup_domain_i,
     output logic               hit_o,
     output data_t              data_o,
@@ -36,8 +40,6 @@ module gz_ubtb #(
 
   import gz_pkg::*;
 
-  localparam int unsigned SlotW = $clog2(Entries);
-
   // bit 0 of a block start is always zero
   typedef struct packed {
     logic [VaddrW-1:1] pc;
@@ -52,22 +54,31 @@ module gz_ubtb #(
   // ===========================================================================
 
   logic  [Entries-1:0] valid_q;
-  key_t                key_q        [Entries];
-  data_t               data_q       [Entries];
-  logic  [  SlotW-1:0] victim_q;
+  key_t                key_q            [Entries];
+  data_t               data_q           [Entries];
+  mask_t               victim_q;
 
   // ===========================================================================
   // Lookup
   // ===========================================================================
 
+  // Both keys are compared and the restart select acts on the match bits, so
+  // it is not on the path of the key into the compare.
   key_t                lookup_key;
+  key_t                restart_key;
+  mask_t               sequential_match;
+  mask_t               restart_match;
   mask_t               lookup_match;
 
   always_comb begin
-    lookup_key = '{pc: lookup_pc_i[VaddrW-1:1], priv: lookup_priv_i, domain: lookup_domain_i};
+    lookup_key  = '{pc: lookup_pc_i[VaddrW-1:1], priv: lookup_priv_i, domain: lookup_domain_i};
+    restart_key = '{pc: restart_pc_i[VaddrW-1:1], priv: restart_priv_i, domain: lookup_domain_i};
     for (int entry = 0; entry < Entries; entry++) begin
-      lookup_match[entry] = valid_q[entry] && key_q[entry] == lookup_key;
+      sequential_match[entry] = key_q[entry] == lookup_key;
+      restart_match[entry]    = key_q[entry] == restart_key;
     end
+    lookup_match = valid_q & ((restart_match & {Entries{restart_i}}) |
+                              (sequential_match & {Entries{!restart_i}}));
   end
 
   // A write never leaves two entries with one key, so the AND-OR select sees
@@ -85,56 +96,49 @@ module gz_ubtb #(
   // ===========================================================================
 
   // The entry with the same key is rewritten, else the first free entry, else
-  // the round-robin victim.
-  key_t              write_key;
-  mask_t             write_match;
-  logic              write_found;
-  logic              free_found;
-  logic  [SlotW-1:0] free_slot;
-  logic  [SlotW-1:0] match_slot;
-  logic  [SlotW-1:0] write_slot;
+  // the round-robin victim. The choice is kept one-hot from the compare to
+  // the row enables, and the spare entry comes from flops alone, so only the
+  // key compare lies on the write path.
+  key_t  write_key;
+  mask_t write_match;
+  logic  write_found;
+  logic  free_found;
+  mask_t first_free;
+  mask_t spare;
+  mask_t write_row;
 
   always_comb begin
-    write_key   = '{pc: write_pc_i[VaddrW-1:1], priv: write_priv_i, domain: write_domain_i};
-    write_found = 1'b0;
-    free_found  = 1'b0;
-    free_slot   = '0;
-    match_slot  = '0;
+    write_key = '{pc: write_pc_i[VaddrW-1:1], priv: write_priv_i, domain: write_domain_i};
     for (int entry = 0; entry < Entries; entry++) begin
       write_match[entry] = valid_q[entry] && key_q[entry] == write_key;
     end
-    for (int entry = Entries - 1; entry >= 0; entry--) begin
-      if (write_match[entry]) begin
-        write_found = 1'b1;
-        match_slot  = SlotW'(entry);
-      end
-      if (!valid_q[entry]) begin
-        free_found = 1'b1;
-        free_slot  = SlotW'(entry);
-      end
-    end
-    if (write_found) write_slot = match_slot;
-    else if (free_found) write_slot = free_slot;
-    else write_slot = victim_q;
+    write_found = |write_match;
+
+    free_found  = !(&valid_q);
+    first_free  = ~valid_q & (valid_q + 1'b1);
+    spare       = free_found ? first_free : victim_q;
+    write_row   = write_match | (spare & {Entries{!write_found}});
   end
 
   // A flush in the cycle of a write wins, so no entry of the old domain stays.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q  <= '0;
-      victim_q <= '0;
+      victim_q <= mask_t'(1);
     end else if (flush_i) begin
       valid_q <= '0;
     end else if (write_i) begin
-      valid_q[write_slot] <= 1'b1;
-      if (!write_found && !free_found) victim_q <= victim_q + 1'b1;
+      valid_q <= valid_q | write_row;
+      if (!write_found && !free_found) victim_q <= {victim_q[Entries-2:0], victim_q[Entries-1]};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (write_i) begin
-      key_q[write_slot]  <= write_key;
-      data_q[write_slot] <= write_data_i;
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (write_i && write_row[entry]) begin
+        key_q[entry]  <= write_key;
+        data_q[entry] <= write_data_i;
+      end
     end
   end
 
@@ -146,6 +150,14 @@ module gz_ubtb #(
   a_one_match :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lookup_match))
   else $error("gz_ubtb: more than one entry matches a lookup");
+
+  a_one_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> $onehot(write_row))
+  else $error("gz_ubtb: a write does not name exactly one entry");
+
+  a_victim_one_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(victim_q))
+  else $error("gz_ubtb: round-robin victim is not one-hot");
 
   a_inputs_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({flush_i, write_i}))

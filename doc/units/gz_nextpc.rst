@@ -458,11 +458,68 @@ three-input select back to the PC register. A back-end redirect still drives
 P0 and ``fetch_req_o`` in the cycle after it is accepted, so the decode-path
 mispredict latency keeps its stage count.
 
+The restart that acts in a cycle is known one cycle earlier, from the
+arbiter's winner ahead of its register, the correction being accepted and the
+P2 difference. The select of the restart, its FTQ entry, the back-end or
+correction target and the privilege of the new block are registered then, so
+a restart cycle starts from these flops and not from the redirect register.
+The privilege of each source's entry is read from the FTQ beside the
+arbitration, and the winner picks one. The override target is not registered
+again, because the P2 select ends too late for another select, and P0 takes
+it from the P3 register. The select is kept in the copies listed in the
+following table, so that no copy drives every reader.
+
+.. list-table:: Copies of the restart select.
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Readers
+   * - ``restart_q``
+     - control of the restart cycle (FTQ, stages, stack repair, holds)
+   * - ``restart_lookup_q``
+     - micro-BTB match select and P0 privilege
+   * - ``back_q``
+     - back-end redirect or correction acts (control)
+   * - ``back_pc_sel_q``, ``back_lookup_q``
+     - back-end or correction target into the P0 PC and into the micro-BTB
+       restart key
+   * - ``override_pc_sel_q``
+     - override target into the P0 PC
+
+The micro-BTB compares the sequential PC and the restart PC with two sets of
+comparators, and the restart select acts on the match bits. The stack count
+arrives late from gz_ras, so the empty-stack test is the last select of the
+P0 next PC.
+
+The FTQ forms the full and bypass flags of a restart from flags kept in flops
+and one index compare (the entry after the restart position against the
+head), without the restart age. Whether fetch has taken an overridden entry
+is found by its wrap against the head and a compare with the fetch pointer,
+and whether a held rewind names an older block than the one entering P3 is
+registered a cycle ahead, because both select the fetch read. The arbiter
+orders FTQ entries by their wrap against the head and a plain index compare,
+without a subtract, and selects the winner's position and target by AND-OR
+on the one-hot winner.
+
 The P2 compare starts from the BTB and TAGE answers, which arrive late in
 their cycle, so its result is registered before it drives the restart select.
 Each hit's next PC and its compare with the P0 block are formed beside the
-ranks, and the first end only selects among them. The override decision is a
-single register, and the call link of an overridden block is formed in P3.
+ranks, and the first end only selects among them. Each candidate target (the
+hit's target, the indirect target, the stack top and the return's own
+address) is compared with the P0 next PC on its own, and the hit's kind picks
+a result. The start of the next line is formed at P0 and carried in the stage
+registers, so P2 has no incrementer. The override decision is a single
+register, and the call link of an overridden block is formed in P3. The
+history update of a restart is selected by a register set a cycle ahead,
+because the indirect predictor hashes it in the same cycle.
+
+A micro-BTB write keeps its entry choice one-hot from the key compare to the
+row enables. The first free entry and the round-robin victim, which is a
+one-hot ring, come from flops alone. The training read of the FTQ head
+selects with one-hot copies of the head pointer, one each for the block
+fields, the P3 record and the outcome records, so no decode lies ahead of
+the read.
 
 The results of ``make synth-gz_nextpc`` at the ASAP7 slow corner and 400 MHz
 are listed in the following table.
@@ -474,12 +531,13 @@ are listed in the following table.
    * - Figure
      - Value
    * - worst setup slack
-     - +32.0 ps, from the FTQ head pointer through the training read into a
-       micro-BTB data flop
+     - +8.6 ps, from a BTB answer through the P2 select into the P3 next PC
+   * - layout estimate of the synthesis
+     - clock met with 28 ps to spare
    * - cells, of them registers
-     - 102,452, 25,695
+     - 106,369, 25,811
    * - area
-     - 15,507 um2
+     - 15,791 um2
 
 9 Assertions
 ============
@@ -519,6 +577,24 @@ are left out of synthesis.
      - a training write is held until it is taken
    * - ``a_one_match``
      - one micro-BTB entry matches a lookup at most
+   * - ``a_one_row``, ``a_victim_one_hot``
+     - a micro-BTB write names exactly one entry, and the victim is one-hot
+   * - ``a_restart_registers``, ``a_restart_entry``
+     - the restart select copies, entry and target registered a cycle ahead
+       equal the registered sources
+   * - ``a_full_flag``, ``a_bypass_flag``
+     - the FTQ full and bypass flags equal those formed from the counts
+   * - ``a_head_one_hot``
+     - the one-hot head copies equal the decoded head pointer
+   * - ``a_rewind_order``
+     - the registered order of a held rewind and the P3 block agrees with the
+       entries
+   * - ``a_hist_select``
+     - the registered history select equals the restart that acts
+   * - ``a_restart_fetched``
+     - the fetched test of an overridden entry agrees with the ages
+   * - ``a_trap_alone_first``
+     - before the first trap only the trap port wins
 
 10 Verification
 ===============

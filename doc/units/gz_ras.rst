@@ -98,6 +98,11 @@ squashed path overwrote after a pop are not restored. A wrong path that pops
 and then pushes can therefore leave a wrong target below the top, which
 costs a return mispredict later.
 
+The entry rows that a cycle writes are kept one-hot. The checkpoint's top
+pointer is decoded once, the rows next to it are rotations of that decode,
+and the repair and P0 actions only pick among them, so no pointer add lies
+ahead of the row decode.
+
 4 Privileges and Domains
 ========================
 
@@ -123,6 +128,9 @@ The concurrent assertions of the unit are listed in the following table.
    * - ``a_value_is_top``
      - the top copy equals the entry at the top pointer of a non-empty
        stack
+   * - ``a_op_row``
+     - the one-hot row of a P0 push or pop-push is the row of the new top
+       pointer
    * - ``a_repair_priv_known``
      - a repair names U, S or M
    * - ``a_inputs_known``
@@ -137,6 +145,7 @@ prediction bench, whose stack model checks every predicted return target
 ``nextpc_domain_switch``).
 
 ``make synth-gz_ras`` meets 400 MHz at the ASAP7 slow corner with a worst
-setup slack of +36.0 ps, on the path from ``repair_top_i`` to the entry that
-a P0 push writes, in 34,414 cells of which 6,369 are registers. The
-synthesis estimate of the layout misses the clock by 18 ps on that path.
+setup slack of +40.7 ps, on the path from ``repair_top_i`` to an entry that
+a repair writes, in 28,605 cells of which 6,369 are registers. The
+synthesis estimate of the layout misses the clock by 16 ps, on the path from
+``repair_top_i`` through the entry read of a repaired pop to ``value_o``.

@@ -57,7 +57,6 @@ module ftq_props_bench
   logic                              restart_taken;
   gz_cfi_e                           restart_cfi;
   gz_vaddr_t                         restart_next_pc;
-  gz_priv_e                          restart_priv;
   logic                              full;
   gz_ftq_idx_t                       tail;
   logic                              alloc;
@@ -103,7 +102,8 @@ module ftq_props_bench
       .restart_next_pc_i  (restart_next_pc),
       .restart_refetch_i  (1'b0),
       .restart_src_i      (2'b00),
-      .restart_priv_o     (restart_priv),
+      .peek_idx_i         (read_idx),
+      .peek_priv_o        (),
       .restart_line_o     (),
       .restart_meta_o     (),
       .restart_pred_o     (),
