@@ -421,13 +421,16 @@ module gz_align
     end
   end
 
+  // The group leaves from the registers alone. A partial kill of this cycle
+  // is applied to it by gz_dec as it takes the group, which keeps the FTQ
+  // compare off the ports.
   always_comb begin
     dec_group_o = '0;
     for (int unsigned lane = 0; lane < DecodeLanes; lane++) begin
-      dec_group_o.valid[lane]      = out_valid_q && out_lane_kept[lane];
-      dec_group_o.block_end[lane]  = out_valid_q && out_lane_kept[lane] && out_lane_end_q[lane];
+      dec_group_o.valid[lane]      = out_valid_q && out_lane_valid_q[lane];
+      dec_group_o.block_end[lane]  = out_valid_q && out_lane_valid_q[lane] && out_lane_end_q[lane];
       dec_group_o.inst[lane]       = out_lane_q[lane];
-      dec_group_o.inst[lane].valid = out_valid_q && out_lane_kept[lane];
+      dec_group_o.inst[lane].valid = out_valid_q && out_lane_valid_q[lane];
     end
   end
 

@@ -68,6 +68,9 @@ module gz_dec #(
   // Exceptions are never fused, so lanes behind one are found before the
   // compaction.
   logic                [Lanes-1:0] lane_live;
+  logic                [Lanes-1:0] lane_killed;
+  logic                [Lanes-1:0] lane_kept;
+  logic                            exception_dropped;
   logic                            exception_seen;
   gz_pkg::gz_ftq_idx_t             exception_idx;
   logic                            exception_killed;
@@ -82,18 +85,31 @@ module gz_dec #(
   // exception flag.
   always_comb begin
     logic seen;
-    seen             = 1'b0;
-    exception_idx    = '0;
-    exception_killed = 1'b0;
+    seen              = 1'b0;
+    exception_idx     = '0;
+    exception_killed  = 1'b0;
+    exception_dropped = 1'b0;
     for (int i = 0; i < Lanes; i++) begin
       lane_live[i] = lane_valid[i] && !seen;
       if (lane_valid[i] && lane_uop[i].exc_valid && !seen) begin
-        exception_idx    = lane_uop[i].pos.ftq_idx;
-        exception_killed = killed(dec_group_i.inst[i].pos.ftq_idx);
+        exception_idx     = lane_uop[i].pos.ftq_idx;
+        exception_killed  = killed(dec_group_i.inst[i].pos.ftq_idx);
+        exception_dropped = lane_killed[i];
       end
       seen = seen || (lane_valid[i] && lane_uop[i].exc_valid);
     end
     exception_seen = seen;
+  end
+
+  // The aligner hands on its group without the kill of this cycle. The lanes
+  // that a partial kill covers are dropped here, as the aligner drops them
+  // from its own register, and they reach only the valid bits.
+  always_comb begin
+    for (int i = 0; i < Lanes; i++) begin
+      lane_killed[i] = kill_i.valid && !kill_i.all &&
+          gz_pkg::gz_ftq_at_or_after(dec_group_i.inst[i].pos.ftq_idx, kill_i.ftq_idx, ftq_head_i);
+    end
+    lane_kept = lane_live & ~lane_killed;
   end
 
   // ===========================================================================
@@ -111,7 +127,7 @@ module gz_dec #(
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(lane_valid),
-      .live_i (lane_live),
+      .live_i (lane_kept),
       .inst_i (lane_inst),
       .uop_i  (lane_uop),
       .valid_o(packed_valid),
@@ -153,7 +169,7 @@ module gz_dec #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (take && exception_seen) halt_idx_q <= exception_idx;
+    if (take && exception_seen && !exception_dropped) halt_idx_q <= exception_idx;
   end
 
   // payload, qualified by valid_q

@@ -115,28 +115,34 @@ module gz_merge
   logic        [2**FtqIdxW-1:0] discard_q;
   logic        [ OrderCntW-1:0] dec_ends;
   logic                         dec_consumed;
-  logic        [  PendCntW-1:0] in_count;
   gz_uop_t     [  PktLanes-1:0] in_uop;
+  logic        [  PktLanes-1:0] in_live;
+  logic        [  DecLanes-1:0] dec_dead;
+  logic                         pkt_dead;
+  logic        [ PendLanes-1:0] pend_dead;
 
   assign advance = !out_valid_q || bundle_ready_i;
   assign room = pend_count_q <= PendCntW'(Lanes);
   assign head_uopc = (order_count_q != '0) && order_peek[0].from_uopc;
-  assign take_pkt    = advance && room && !halt_now && !flush_i && !kill_i.valid &&
-      head_uopc && pkt_i.valid && (pkt_i.ftq_idx == order_peek[0].ftq_idx);
+  assign take_pkt = advance && room && !halt_now && head_uopc && pkt_i.valid &&
+      (pkt_i.ftq_idx == order_peek[0].ftq_idx);
 
   // Decoded lanes are taken up to a block end whose next block is not yet
   // known to come from the decode path. Lanes of a block that the cache
   // delivered as well are dropped in order, whatever the block order holds.
   // Every lane is decided at once from the block ends ahead of it, so no
   // decision waits on the lane before.
-  logic                quiet;
+  //
+  // Neither a kill nor a flush stops the intake, which keeps both off the
+  // readies. The lanes a kill covers are taken or dropped as usual and
+  // removed from the registers at the edge, and a flush clears every
+  // register and the build stage input.
   logic                intake;
   logic [  DecLanes:0] legacy_run;
   logic [DecLanes-1:0] dec_skip;
   logic [DecLanes-1:0] dec_fits;
   logic [DecLanes-1:0] dec_clear;
 
-  assign quiet  = !flush_i && !kill_i.valid;
   assign intake = advance && room && !halt_now;
 
   // head blocks of the order that all come from decode
@@ -167,9 +173,9 @@ module gz_merge
       if (dec_avail[lane] && !dec_skip[lane] && !(intake && dec_fits[lane])) clear = 1'b0;
     end
     for (int lane = 0; lane < int'(DecLanes); lane++) begin
-      dec_take[lane] = quiet && intake && dec_avail[lane] && !dec_skip[lane] && dec_fits[lane] &&
+      dec_take[lane] = intake && dec_avail[lane] && !dec_skip[lane] && dec_fits[lane] &&
           dec_clear[lane];
-      dec_drop[lane] = quiet && dec_avail[lane] && dec_skip[lane] && dec_clear[lane];
+      dec_drop[lane] = dec_avail[lane] && dec_skip[lane] && dec_clear[lane];
     end
     dec_ends = '0;
     for (int lane = 0; lane < int'(DecLanes); lane++) begin
@@ -183,44 +189,101 @@ module gz_merge
   // ready short.
   always_comb begin
     logic all_go;
-    all_go = quiet;
+    all_go = 1'b1;
     for (int lane = 0; lane < int'(DecLanes); lane++) begin
       if (dec_avail[lane] && !dec_skip[lane] && !(intake && dec_fits[lane])) all_go = 1'b0;
     end
-    dec_consumed = (dec_bundle_i.valid != '0) && ((dec_avail == '0) || all_go);
+    dec_consumed = all_go;
   end
   assign dec_bundle_ready_o = rst_ni && (dec_consumed || flush_i);
 
+  // kill of each input lane, compared before the lane select
+  always_comb begin
+    for (int lane = 0; lane < int'(DecLanes); lane++) begin
+      dec_dead[lane] = killed_by(dec_bundle_i.uop[lane].pos.ftq_idx, kill_i, ftq_head_i);
+    end
+    pkt_dead = killed_by(pkt_i.ftq_idx, kill_i, ftq_head_i);
+  end
+
   // Taken lanes are a contiguous run, so they move down by the index of the
   // first one. The payload follows the head of the order, which needs no
-  // input, and the count qualifies it. No decoded lane is taken while the
+  // input, and the live flags qualify it. No decoded lane is taken while the
   // head comes from the cache.
   always_comb begin
     int used;
     used = 0;
     for (int lane = DecLanes - 1; lane >= 0; lane--) if (dec_take[lane]) used = lane;
-    in_uop   = '0;
-    in_count = '0;
+    in_uop  = '0;
+    in_live = '0;
     if (head_uopc) begin
       in_uop = pkt_i.uop;
       for (int lane = 0; lane < int'(PktLanes); lane++) begin
-        in_count += PendCntW'(take_pkt && pkt_i.lane_valid[lane]);
+        in_live[lane] = take_pkt && pkt_i.lane_valid[lane] && !pkt_dead;
       end
     end else begin
       for (int lane = 0; lane < int'(DecLanes); lane++) begin
-        in_uop[lane] = dec_bundle_i.uop[(lane+used)%DecLanes];
-        in_count += PendCntW'(dec_take[lane]);
+        in_uop[lane]  = dec_bundle_i.uop[(lane+used)%DecLanes];
+        in_live[lane] = dec_take[(lane+used)%DecLanes] && !dec_dead[(lane+used)%DecLanes];
       end
     end
   end
 
   assign order_pops = take_pkt ? OrderCntW'(1) : dec_ends;
 
+  // ===========================================================================
+  // Build lanes
+  // ===========================================================================
+
+  // The build stage applies a kill one cycle late, after the lanes of that
+  // cycle, so it is given no lane in a kill cycle. A block whose lanes are
+  // cut this way is not built from the lanes that follow either, because a
+  // line would then start inside the block.
+  logic                       cut_valid_q;
+  gz_ftq_idx_t                cut_idx_q;
+  logic                       cut_valid_d;
+  gz_ftq_idx_t                cut_idx_d;
+  logic        [DecLanes-1:0] cut_lane;
+  logic        [DecLanes-1:0] build_take;
+
+  always_comb begin
+    logic open;
+    logic ended;
+    open      = 1'b0;
+    ended     = 1'b0;
+    cut_idx_d = cut_idx_q;
+    for (int lane = 0; lane < int'(DecLanes); lane++) begin
+      cut_lane[lane]   = cut_valid_q && (dec_bundle_i.uop[lane].pos.ftq_idx == cut_idx_q);
+      build_take[lane] = dec_take[lane] && !kill_i.valid && !cut_lane[lane];
+      if (dec_take[lane]) begin
+        open      = !dec_bundle_i.block_end[lane];
+        cut_idx_d = dec_bundle_i.uop[lane].pos.ftq_idx;
+      end
+      if (dec_take[lane] && cut_lane[lane] && dec_bundle_i.block_end[lane]) ended = 1'b1;
+    end
+    if (kill_i.valid && open) cut_valid_d = !killed_by(cut_idx_d, kill_i, ftq_head_i);
+    else begin
+      cut_idx_d   = cut_idx_q;
+      cut_valid_d = cut_valid_q && !ended && !killed_by(cut_idx_q, kill_i, ftq_head_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_valid_q <= 1'b0;
+      cut_idx_q   <= '0;
+    end else if (flush_i) begin
+      cut_valid_q <= 1'b0;
+    end else begin
+      cut_valid_q <= cut_valid_d;
+      cut_idx_q   <= cut_idx_d;
+    end
+  end
+
   always_comb begin
     build_o = '0;
     for (int lane = 0; lane < int'(DecLanes); lane++) begin
-      build_o.valid[lane]     = dec_take[lane];
-      build_o.block_end[lane] = dec_take[lane] && dec_bundle_i.block_end[lane];
+      build_o.valid[lane]     = build_take[lane];
+      build_o.block_end[lane] = build_take[lane] && dec_bundle_i.block_end[lane];
       build_o.uop[lane]       = dec_bundle_i.uop[lane];
     end
   end
@@ -232,30 +295,41 @@ module gz_merge
   // The new micro-ops join behind the pending ones, the first eight go to the
   // output register and the rest wait. Input is taken only while at most
   // eight are pending, so nothing is lost.
+  //
+  // The micro-ops that a kill of this cycle leaves are a prefix of the join,
+  // so the live flags of the join are a thermometer. They give the output
+  // lanes directly and the pending count from the top of the thermometer,
+  // with no adder behind the lane pick.
   gz_uop_t [JoinLanes-1:0] join_uop;
-  logic    [   PendCntW:0] join_count;
+  logic    [JoinLanes-1:0] join_live;
+  logic    [PendLanes-1:0] pend_live;
   logic    [    Lanes-1:0] out_lane_d;
   logic    [ PendCntW-1:0] pend_count_d;
 
   always_comb begin
     for (int lane = 0; lane < int'(JoinLanes); lane++) begin
-      join_uop[lane] = '0;
+      join_uop[lane]  = '0;
+      join_live[lane] = 1'b0;
       if (lane < int'(PendLanes) && lane < int'(pend_count_q)) begin
-        join_uop[lane] = pend_uop_q[lane%PendLanes];
+        join_uop[lane]  = pend_uop_q[lane%PendLanes];
+        join_live[lane] = !pend_dead[lane%PendLanes];
       end else begin
         for (int shift = 0; shift <= int'(Lanes); shift++) begin
           if (shift == int'(pend_count_q) && lane >= shift && lane - shift < int'(PktLanes)) begin
-            join_uop[lane] = in_uop[(lane-shift)%PktLanes];
+            join_uop[lane]  = in_uop[(lane-shift)%PktLanes];
+            join_live[lane] = in_live[(lane-shift)%PktLanes];
           end
         end
       end
     end
-    join_count = (PendCntW + 1)'(pend_count_q) + (PendCntW + 1)'(in_count);
-    for (int lane = 0; lane < int'(Lanes); lane++) begin
-      out_lane_d[lane] = join_count > (PendCntW + 1)'(lane);
+    out_lane_d   = join_live[Lanes-1:0];
+    pend_live    = join_live[Lanes+:PendLanes];
+    pend_count_d = '0;
+    for (int lane = 0; lane < int'(PendLanes); lane++) begin
+      if (pend_live[lane] && (lane == PendLanes - 1 || !pend_live[(lane+1)%PendLanes])) begin
+        pend_count_d = pend_count_d | PendCntW'(lane + 1);
+      end
     end
-    pend_count_d = (join_count > (PendCntW + 1)'(Lanes)) ?
-        PendCntW'(join_count - (PendCntW + 1)'(Lanes)) : '0;
   end
 
   // ===========================================================================
@@ -268,8 +342,8 @@ module gz_merge
 
   always_comb begin
     for (int lane = 0; lane < int'(PendLanes); lane++) begin
-      pend_kept[lane] = (lane < int'(pend_count_q)) &&
-          !killed_by(pend_uop_q[lane].pos.ftq_idx, kill_i, ftq_head_i);
+      pend_dead[lane] = killed_by(pend_uop_q[lane].pos.ftq_idx, kill_i, ftq_head_i);
+      pend_kept[lane] = (lane < int'(pend_count_q)) && !pend_dead[lane];
     end
     for (int lane = 0; lane < int'(Lanes); lane++) begin
       out_kept[lane] = out_lane_q[lane] &&
@@ -294,6 +368,49 @@ module gz_merge
     end
   end
 
+  // Killed micro-ops and blocks form the younger end of every register, so
+  // the kill cuts each one at its oldest killed entry.
+  logic [    PendCntW-1:0] pend_count_kept;
+  logic [   OrderCntW-1:0] order_count_kill;
+
+  // The blocks kept are counted behind each possible number of pops, so the
+  // pops select a count and no subtract follows the kill compare.
+  logic [OrderEntries-1:0] order_dead;
+  logic [   OrderCntW-1:0] order_alive      [DecLanes+1];
+  logic [      DecLanes:0] pops_hot;
+
+  always_comb begin
+    logic [DecLanes+1:0] ended;
+    ended = (DecLanes + 2)'(1);
+    for (int lane = 0; lane < int'(DecLanes); lane++) begin
+      if (dec_take[lane] && dec_bundle_i.block_end[lane]) ended = ended | (ended << 1);
+    end
+    for (int pops = 0; pops <= int'(DecLanes); pops++) begin
+      pops_hot[pops] = take_pkt ? (pops == 1) : (ended[pops] && !ended[pops+1]);
+    end
+    for (int entry = 0; entry < int'(OrderEntries); entry++) begin
+      order_dead[entry] = (OrderCntW'(entry) >= order_count_q) ||
+          killed_by(order_q[order_head_q+OrderPtrW'(entry)].ftq_idx, kill_i, ftq_head_i);
+    end
+    for (int pops = 0; pops <= int'(DecLanes); pops++) begin
+      order_alive[pops] = OrderCntW'(int'(OrderEntries) - pops);
+      for (int entry = OrderEntries - 1; entry >= pops; entry--) begin
+        if (order_dead[entry]) order_alive[pops] = OrderCntW'(entry - pops);
+      end
+    end
+  end
+
+  always_comb begin
+    pend_count_kept = pend_count_q;
+    for (int lane = PendLanes - 1; lane >= 0; lane--) begin
+      if (lane < int'(pend_count_q) && !pend_kept[lane]) pend_count_kept = PendCntW'(lane);
+    end
+    order_count_kill = '0;
+    for (int pops = 0; pops <= int'(DecLanes); pops++) begin
+      if (pops_hot[pops]) order_count_kill = order_count_kill | order_alive[pops];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q   <= 1'b0;
@@ -310,50 +427,28 @@ module gz_merge
       dec_used_q    <= '0;
       halted_q      <= 1'b0;
       order_count_q <= '0;
-    end else if (kill_i.valid) begin
-      // Pending micro-ops of killed blocks form a suffix, as do queued blocks.
-      logic [ PendCntW-1:0] kept;
-      logic [OrderCntW-1:0] order_kept;
-      kept = pend_count_q;
-      for (int lane = PendLanes - 1; lane >= 0; lane--) begin
-        if (lane < int'(pend_count_q) && !pend_kept[lane]) kept = PendCntW'(lane);
-      end
-      order_kept = order_count_q;
-      for (int entry = OrderEntries - 1; entry >= 0; entry--) begin
-        if (entry < int'(order_count_q) && killed_by(
-                order_q[order_head_q+OrderPtrW'(entry)].ftq_idx, kill_i, ftq_head_i
-            )) begin
-          order_kept = OrderCntW'(entry);
-        end
-      end
-      pend_count_q  <= kept;
-      order_count_q <= order_kept;
-      // a bundle taken in this cycle is gone, the rest is filtered
-      out_lane_q    <= bundle_ready_i ? '0 : out_kept;
-      out_valid_q   <= !bundle_ready_i && out_kept != '0;
-      halted_q      <= halt_now && !killed_by(halt_idx_now, kill_i, ftq_head_i);
-      halt_idx_q    <= halt_idx_now;
-      if (dec_bundle_ready_o) dec_used_q <= '0;
-      else begin
-        for (int lane = 0; lane < int'(DecLanes); lane++) begin
-          if (dec_bundle_i.valid[lane] && killed_by(
-                  dec_bundle_i.uop[lane].pos.ftq_idx, kill_i, ftq_head_i
-              )) begin
-            dec_used_q[lane] <= 1'b1;
-          end
-        end
-      end
     end else begin
+      // A kill is applied to the join in its lane flags, and to the held
+      // output register and pending lanes here.
       if (advance) begin
         out_valid_q  <= out_lane_d != '0;
         out_lane_q   <= out_lane_d;
         pend_count_q <= pend_count_d;
+      end else if (kill_i.valid) begin
+        out_valid_q  <= out_kept != '0;
+        out_lane_q   <= out_kept;
+        pend_count_q <= pend_count_kept;
       end
-      halted_q   <= halt_now;
       halt_idx_q <= halt_idx_now;
+      if (kill_i.valid) begin
+        halted_q      <= halt_now && !killed_by(halt_idx_now, kill_i, ftq_head_i);
+        order_count_q <= order_count_kill;
+      end else begin
+        halted_q      <= halt_now;
+        order_count_q <= order_count_q - order_pops + OrderCntW'(order_push);
+      end
       if (dec_bundle_ready_o) dec_used_q <= '0;
-      else dec_used_q <= dec_used_q | dec_take | dec_drop;
-      order_count_q <= order_count_q - order_pops + OrderCntW'(order_push);
+      else dec_used_q <= dec_used_q | dec_take | dec_drop | (dec_bundle_i.valid & dec_dead);
     end
   end
 
@@ -379,7 +474,7 @@ module gz_merge
 
   // payload, qualified by the counts and lane bits
   always_ff @(posedge clk_i) begin
-    if (advance && !flush_i && !kill_i.valid) begin
+    if (advance) begin
       for (int lane = 0; lane < int'(Lanes); lane++) out_uop_q[lane] <= join_uop[lane];
       for (int lane = 0; lane < int'(PendLanes); lane++) begin
         pend_uop_q[lane] <= join_uop[(lane+Lanes)%JoinLanes];
@@ -394,7 +489,7 @@ module gz_merge
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) order_head_q <= '0;
-    else if (!flush_i && !kill_i.valid) order_head_q <= order_head_q + OrderPtrW'(order_pops);
+    else if (!flush_i) order_head_q <= order_head_q + OrderPtrW'(order_pops);
   end
 
   always_comb begin
@@ -436,6 +531,10 @@ module gz_merge
   assert property (@(posedge clk_i) disable iff (!rst_ni) order_pops <= order_count_q)
   else $error("gz_merge: more blocks ended than were queued");
 
+  a_pops_per_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_pops <= OrderCntW'(DecLanes))
+  else $error("gz_merge: %0d blocks ended in one cycle", order_pops);
+
   a_packet_matches_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pkt_i.valid && head_uopc |-> pkt_i.ftq_idx == order_peek[0].ftq_idx)
@@ -454,6 +553,11 @@ module gz_merge
       first_take
   )].pos.ftq_idx == order_peek[0].ftq_idx)
   else $error("gz_merge: decoded block does not match the block order");
+
+  a_join_prefix :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   advance |-> ((join_live & (join_live + 1'b1)) == '0))
+  else $error("gz_merge: joined lanes %b have gaps", join_live);
 
   a_out_valid_lanes :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_q == (out_lane_q != '0))

@@ -67,7 +67,8 @@ the configuration ``Cfg`` and its port structs as type parameters
    * - ``kill_i``, ``ftq_head_i``
      - in
      - ``gz_kill_t``, ``gz_ftq_idx_t``
-     - front-end kill and FTQ head; a kill of the block whose exception
+     - front-end kill and FTQ head; the lanes of the group that a partial
+       kill covers are dropped, and a kill of the block whose exception
        micro-op halted decode ends the halt
    * - ``dec_group_i``
      - in
@@ -273,6 +274,13 @@ which gives the same result as on the packed lanes because an exception is
 never fused. Only lanes ahead of the first exception enter the compaction as
 valid.
 
+The aligner hands on its group without applying the kill of the cycle. A lane
+whose block a partial kill covers is compared with the kill beside the
+decoders and enters the compaction as not live, so the kill reaches the valid
+bits of the output register and none of the payload selects. Killed lanes
+form the younger end of the group, and a pair never spans two blocks, so no
+pair is split by the kill.
+
 4 Timing
 ========
 
@@ -286,7 +294,12 @@ with 10,474 cells, 1,301 of them registers, and an area of 1,255.5 um². The
 layout estimate meets the clock by 9 ps. The worst paths run from the
 encoding of one lane through its pair detection to the fused and compaction
 selects of the payload, whose fan-out of about 170 is not yet buffered at
-this step, and their slack moves by some 30 ps between runs.
+this step, and their slack moves by some 30 ps between runs. With the
+partial kill applied here, the run gives +18.4 ps on the path from the
+encoding of a lane through the exception flag to ``halt_idx_q``, with 10,431
+cells, 1,301 registers and an area of 1,251.0 um², and the layout estimate
+meets the clock by 19 ps on the path into ``valid_q``. The payload paths of
+the pair select, which the change did not touch, now have 43.8 ps.
 
 The gain comes from three changes. The immediate and register fields of a
 compressed encoding no longer pass through the expansion, the 32-bit decode no
@@ -305,7 +318,8 @@ backpressure, flushes, fetch faults, prediction fields and taint, and a cycle
 watchdog fails a run that stops moving. Assertions in every module check the
 handshakes, the lanes without gaps, pairs in one block, the micro-op count,
 and in every lane the fields read from a halfword against the decode of its
-expansion.
+expansion. The testbench drives partial kills only while decode is not
+halted, so the end of a halt by a kill is checked only at the top level.
 
 The tests are listed in the following table. Each is run by ``make test-NAME``.
 
@@ -328,6 +342,10 @@ The tests are listed in the following table. Each is run by ``make test-NAME``.
    * - ``dec_fusion``
      - 20,000 groups, mostly candidate pairs in 32-bit and compressed forms,
        with register mismatches, x0, split blocks, gaps and group boundaries
+   * - ``dec_kill``
+     - 40,000 groups with the queue ready 50 % of cycles and a partial kill
+       of a block in the group in 10 % of cycles, whose lanes the model
+       drops. At least 100 lanes must be dropped by a kill
 
 The testbench was checked by deliberate test bugs, each applied to a copy of
 the RTL outside the repository and run with the seed and options of the test

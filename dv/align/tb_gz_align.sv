@@ -487,6 +487,7 @@ module tb_gz_align;
   longint             first_half_faults;
   longint             flushes;
   longint             partial_kills;
+  longint             part_dropped;
   longint             resets_done;
   longint             pair_edges;
   int                 flush_countdown;
@@ -799,13 +800,34 @@ module tb_gz_align;
     corrections++;
   endfunction
 
+  // A partial kill of this cycle covers its block and every younger one,
+  // counted from the FTQ head. The decode stage drops those lanes as it
+  // takes the group.
+  function automatic bit part_killed(input gz_ftq_idx_t idx);
+    int unsigned age;
+    int unsigned kill_age;
+    if (!kill.valid || kill.all) return 0;
+    age      = (int'(idx) + GzCfg.FtqEntries - int'(ftq_head)) % GzCfg.FtqEntries;
+    kill_age = (int'(kill.ftq_idx) + GzCfg.FtqEntries - int'(ftq_head)) % GzCfg.FtqEntries;
+    return age >= kill_age;
+  endfunction
+
   function automatic void check_group();
     int lanes;
+    int shown;
     lanes = 0;
+    shown = 0;
     for (int lane = 0; lane < DecodeLanes; lane++) begin
       if (dec_group.valid[lane]) begin
-        if (lane != lanes) fail("gap in decode group");
-        lanes++;
+        if (lane != shown) fail("gap in decode group");
+        shown++;
+        if (part_killed(dec_group.inst[lane].pos.ftq_idx)) begin
+          if (trace) $display("TRACE %0t lane %0d dropped by the kill", $time, lane);
+          part_dropped++;
+        end else begin
+          if (lane != lanes) fail("kept lane behind a killed one");
+          lanes++;
+        end
       end
     end
     for (int lane = 0; lane < lanes; lane++) begin
@@ -1134,9 +1156,9 @@ module tb_gz_align;
     end
 
     $display(
-        "STATS delivered %0d corrections %0d faults %0d (second half %0d, first half at page end %0d) flushes %0d partial kills %0d resets %0d pairs in group %0d",
+        "STATS delivered %0d corrections %0d faults %0d (second half %0d, first half at page end %0d) flushes %0d partial kills %0d lanes dropped by a kill %0d resets %0d pairs in group %0d",
         delivered, corrections, faults_seen, second_half_faults, first_half_faults, flushes,
-        partial_kills, resets_done, pair_edges);
+        partial_kills, part_dropped, resets_done, pair_edges);
     if (measure_cycles > 0) begin
       $display("FIGURE align_ipc %0.3f", real'(measure_count) / real'(measure_cycles));
     end
@@ -1145,6 +1167,9 @@ module tb_gz_align;
     if (delivered < 1000) fail("fewer than 1000 instructions delivered");
     if (mode == "random" && (corrections < 10 || faults_seen < 3 || pair_edges < 10)) begin
       fail("random run saw too few corrections, faults or pairs");
+    end
+    if (mode == "random" && kill_permille != 0 && part_dropped < 10) begin
+      fail("random run handed on too few lanes in the cycle of their kill");
     end
     if (mode == "pagecross" && (second_half_faults < 3 || first_half_faults < 3)) begin
       fail("page crossing run saw too few faults on either half");

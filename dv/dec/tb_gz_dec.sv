@@ -24,6 +24,7 @@ module tb_gz_dec;
   int unsigned fault_pct;
   int unsigned pair_pct;
   int unsigned idle_pct;
+  int unsigned kill_pct;
   int unsigned watchdog_cycles;
 
   initial begin
@@ -34,6 +35,7 @@ module tb_gz_dec;
     if (!$value$plusargs("fault_pct=%d", fault_pct)) fault_pct = 3;
     if (!$value$plusargs("pair_pct=%d", pair_pct)) pair_pct = 15;
     if (!$value$plusargs("idle_pct=%d", idle_pct)) idle_pct = 10;
+    if (!$value$plusargs("kill_pct=%d", kill_pct)) kill_pct = 0;
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 2000;
   end
 
@@ -48,14 +50,15 @@ module tb_gz_dec;
   logic          group_ready;
   gz_dec_out_t   bundle;
   logic          bundle_ready;
+  gz_kill_t      kill;
+  gz_ftq_idx_t   ftq_head;
 
-  // front-end kills reach decode only at the top level
   gz_dec u_dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .flush_i           (flush),
-      .kill_i            ('0),
-      .ftq_head_i        ('0),
+      .kill_i            (kill),
+      .ftq_head_i        (ftq_head),
       .dec_group_i       (group),
       .dec_group_ready_o (group_ready),
       .dec_bundle_o      (bundle),
@@ -606,6 +609,38 @@ module tb_gz_dec;
   endtask
 
   // ===========================================================================
+  // Partial kills
+  // ===========================================================================
+
+  // A partial kill covers its block and every younger one, by age from the
+  // FTQ head. The lanes it covers are dropped from the group that decode
+  // takes in the kill cycle.
+  int unsigned kill_drops;
+
+  function automatic bit covered(input gz_ftq_idx_t idx);
+    int unsigned age;
+    int unsigned kill_age;
+    if (!kill.valid || kill.all) return 1'b0;
+    age      = (int'(idx) + GzCfg.FtqEntries - int'(ftq_head)) % GzCfg.FtqEntries;
+    kill_age = (int'(kill.ftq_idx) + GzCfg.FtqEntries - int'(ftq_head)) % GzCfg.FtqEntries;
+    return age >= kill_age;
+  endfunction
+
+  function automatic gz_dec_group_t kill_filter(input gz_dec_group_t g);
+    gz_dec_group_t kept;
+    kept = g;
+    for (int unsigned i = 0; i < Lanes; i++) begin
+      if (g.valid[i] && covered(g.inst[i].pos.ftq_idx)) begin
+        kept.valid[i]       = 1'b0;
+        kept.block_end[i]   = 1'b0;
+        kept.inst[i].valid  = 1'b0;
+        kill_drops++;
+      end
+    end
+    return kept;
+  endfunction
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -623,6 +658,9 @@ module tb_gz_dec;
 
     rst_n           = 1'b0;
     flush           = 1'b0;
+    kill            = '0;
+    ftq_head        = '0;
+    kill_drops      = 0;
     group           = '0;
     bundle_ready    = 1'b0;
     next_pc         = random_pc();
@@ -673,7 +711,7 @@ module tb_gz_dec;
         if (out_fire) check_bundle(bundle);
         if (in_fire) begin
           expect_t e;
-          e = model_group(group);
+          e = model_group(kill_filter(group));
           if (e.count != 0) expected.push_back(e);
         end
       end
@@ -710,6 +748,17 @@ module tb_gz_dec;
         end
       end
       bundle_ready = stream_done ? 1'b1 : chance(ready_pct);
+
+      // A partial kill names a block of the group, never while halted,
+      // because the model does not follow a kill of the halted block.
+      kill = '0;
+      if (!halted && group.valid != '0 && chance(kill_pct)) begin
+        int unsigned lane;
+        lane          = $urandom_range(0, $countones(group.valid) - 1);
+        ftq_head      = group.inst[0].pos.ftq_idx;
+        kill.valid    = 1'b1;
+        kill.ftq_idx  = group.inst[lane].pos.ftq_idx;
+      end
     end
 
     // ===========================================================================
@@ -723,6 +772,7 @@ module tb_gz_dec;
     $display("tb_gz_dec: pairs not fused across blocks or gaps %0d", pairs_split);
     $display("tb_gz_dec: illegal %0d, fetch faults %0d, flushes %0d, stalled cycles %0d",
              illegal_count, fault_count, flush_count, stall_count);
+    $display("tb_gz_dec: lanes dropped by a kill %0d", kill_drops);
 
     if (checked_uops == 0) fail("no micro-op was checked");
     if (test_name == "rvc_sweep") begin
@@ -752,6 +802,7 @@ module tb_gz_dec;
       if (pairs_split == 0) fail("no pair was split by a block or a gap");
     end
     if (flush_pct != 0 && flush_count == 0) fail("no flush was seen");
+    if (kill_pct != 0 && kill_drops < 100) fail("fewer than 100 lanes were dropped by a kill");
 
     if (errors == 0) $display("TEST PASSED");
     else begin

@@ -333,6 +333,7 @@ module tb_gz_uopc;
   int unsigned hits;
   int unsigned writes;
   int unsigned corrections;
+  int unsigned kill_takes;
 
   function automatic int unsigned next_idx(input int unsigned idx);
     return (idx + 1) % Entries;
@@ -681,6 +682,7 @@ module tb_gz_uopc;
     hits          = 0;
     writes        = 0;
     corrections   = 0;
+    kill_takes    = 0;
     resets_left   = reset_count;
     path_pc       = Base;
     first_uop_cycle = 0;
@@ -725,6 +727,7 @@ module tb_gz_uopc;
     end
     $display("tb_gz_uopc: %0d blocks, %0d micro-ops, %0d cache blocks, %0d line writes, %0d corrections",
              blocks_done, uops_done, hits, writes, corrections);
+    $display("tb_gz_uopc: %0d kill cycles with micro-ops taken by the merge stage", kill_takes);
     if (hot_loop) begin
       real rate;
       rate = (last_uop_cycle > first_uop_cycle) ?
@@ -737,6 +740,10 @@ module tb_gz_uopc;
     end
     if (test != "reset" && hits == 0) begin
       $display("ERROR: no block was delivered from the micro-op cache");
+      errors++;
+    end
+    if (kill_permille != 0 && kill_takes == 0) begin
+      $display("ERROR: the merge stage took no micro-op in a kill cycle");
       errors++;
     end
     if (stale_pct != 0 && corrections == 0) begin
@@ -1046,6 +1053,8 @@ module tb_gz_uopc;
         end
       end
       if (u_uopc.uopc_hit_block) hits++;
+      // the merge stage keeps taking micro-ops in a kill cycle
+      if (kill.valid && !flush && (u_merge.dec_take != '0 || u_merge.take_pkt)) kill_takes++;
       if (icache_inval_valid) shadow_inval(icache_inval_set, icache_inval_way, icache_inval_all);
       if (u_uopc.uopc_write_valid) check_write();
       // a write whose line is dropped in its cycle leaves the way invalid
