@@ -366,7 +366,9 @@ checks every delivered micro-op against the program in block order, every
 cache write against the program, the block commit, the restart cut, the
 deferred fill buffer and the I-cache invalidations, and every valid bit
 against its own model of the cache contents. Its back end drops the lanes of
-``bundle_o`` that the kill of the same cycle covers, as gz_taint does. The
+``bundle_o`` that the kill of the same cycle covers, as gz_taint does. A
+test that drives random kills (``kill_permille`` above zero) fails when the
+merge stage takes no micro-op in any kill cycle. The
 tests are listed in the following table with their results from
 ``make test-NAME``.
 
