@@ -44,7 +44,7 @@ run_row() {
       -F "$copy/rtl/gz_$unit.f" > "$copy/build.log" 2>&1; then
       result=no-build
     else
-      make -C "$copy" --no-print-directory TEST_TIMEOUT="$TIMEOUT" "build/test/$test/result" \
+      make -C "$copy" --no-print-directory BUILD=build TEST_TIMEOUT="$TIMEOUT" "build/test/$test/result" \
         > "$copy/run.log" 2>&1 || true
       verdict=$(cat "$copy/build/test/$test/result" 2>/dev/null || echo none)
 
@@ -89,7 +89,9 @@ while IFS=$'\t' read -r row _ _ _ _ result; do
   esac
 done < <(tail -n +2 "$summary")
 
-# a row that no longer builds or whose line is gone leaves the table
+# A row that no longer builds or whose line is gone must leave the table, and
+# until it does the run fails, because that row checked nothing.
 echo "mutants: $killed killed, $survived survived, $waived waived, $unbuilt to remove"
 [ "$waived" -le 2 ] || { echo "mutants: more than two waivers" >&2; exit 1; }
+[ "$unbuilt" -eq 0 ] || { echo "mutants: $unbuilt rows did not build or lost their line" >&2; exit 1; }
 [ "$survived" -eq 0 ]
