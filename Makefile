@@ -20,11 +20,15 @@ HOST_CC        ?= gcc
 RISCV_PREFIX   ?= riscv64-unknown-elf-
 SPIKE          ?= $(ROOT)/$(BUILD)/venv/bin/spike
 TEST_TIMEOUT   ?= 900
+JOBS           ?= $(shell nproc)
 
 export SPIKE RISCV_PREFIX
 
 comma := ,
 gz_quote = '$(subst ','\'',$(1))'
+
+# -jN for a sub-make, unless make already runs jobs in parallel
+gz_parallel = $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(1))
 
 .PHONY: ci lint elab test mutants model format-check no-file-lists FORCE
 
@@ -119,7 +123,7 @@ $(eval $(call gz_cmd_test,csr_header,$(HOST_CC) -std=c11 -Wall -Wextra -Werror -
 
 include $(sort $(wildcard dv/*/tests.mk))
 
-# proofs, run by make formal outside CI until every unit runs at the top level
+# proofs of make formal
 include $(ROOT)/formal/formal.mk
 
 # ------------------------------------------------------------------------------
@@ -182,12 +186,16 @@ test-%: $(TEST_DIR)/%/result
 # CI, models and formatting
 # ==============================================================================
 
-# The test summary is printed last so that its count closes the output.
-# The test count closes the output, so mutants run before the tests.
+# Every part runs even if an earlier one fails, and all but the tests print
+# their wall time. The test count closes the output, so mutants, proofs and
+# coverage run before the tests.
 ci:
 	@status=0; \
-	$(MAKE) --no-print-directory lint elab || status=1; \
-	$(MAKE) --no-print-directory mutants || status=1; \
+	for part in "lint elab" mutants formal coverage; do \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory $$part || status=1; \
+	  echo "ci: $$part took $$(( $$(date +%s) - start )) s"; \
+	done; \
 	$(MAKE) --no-print-directory test || status=1; \
 	exit $$status
 
@@ -317,9 +325,12 @@ pnr-%: FORCE
 # listing of missed lines see the same version of the sources. The tests of
 # dv/coverage/tests.list run on these builds with their registered seeds and
 # plusargs, in build/coverage/test/NAME and under the usual pass rule. The
-# data of the passing tests is merged and reported per unit. The target fails
-# below COV_MIN percent of line points or of branch arms, and on a listed
-# test that fails and is not a known issue. Outside CI.
+# data and the COVER lines of the passing tests are merged and reported. The
+# target fails below COV_MIN percent of line points or of branch arms, on a
+# cover point of the benches that no passing test hits and that
+# dv/coverage/cover_waivers.txt does not name, and on a listed test that
+# fails and is not a known issue. JOBS tests and COV_JOBS builds run at once,
+# and COV_JOBS is also the compile job count of one build.
 VERILATOR_COVERAGE ?= verilator_coverage
 
 COV_DIR     := $(BUILD)/coverage
@@ -329,7 +340,8 @@ COV_TESTS   := $(shell sed -e 's/#.*//' dv/coverage/tests.list 2>/dev/null)
 COV_SIMS    := $(foreach list,$(COV_BENCHES),$(COV_DIR)/bench/$(basename $(notdir $(list)))/sim)
 COV_MIN     := 90
 COV_TIMEOUT ?= $(TEST_TIMEOUT)
-COV_VFLAGS  := --binary --timing --assert --coverage-line --coverage-user -j 2 \
+COV_JOBS    ?= $(JOBS)
+COV_VFLAGS  := --binary --timing --assert --coverage-line --coverage-user -j $(COV_JOBS) \
                -Wno-fatal -Wno-lint -Wno-style -Wno-ENUMVALUE
 
 # Stands in for the simulator command of every test in the runs below, so a
@@ -343,13 +355,15 @@ coverage:
 	@[ -n "$(strip $(COV_BENCHES))" ] && [ -n "$(strip $(COV_TESTS))" ] || \
 	  { echo "coverage: no bench or no test listed in dv/coverage" >&2; exit 1; }
 	@mkdir -p $(COV_SRC) && rsync -a --delete rtl dv $(COV_SRC)/
-	@$(MAKE) --no-print-directory $(COV_SIMS)
+	@$(MAKE) --no-print-directory $(call gz_parallel,$(COV_JOBS)) $(COV_SIMS)
 	@status=0; \
-	$(MAKE) --no-print-directory TEST_DIR=$(COV_DIR)/test TEST_TIMEOUT=$(COV_TIMEOUT) \
+	$(MAKE) --no-print-directory $(call gz_parallel,$(JOBS)) TEST_DIR=$(COV_DIR)/test TEST_TIMEOUT=$(COV_TIMEOUT) \
 	  'gz_sim_cmd=$(COV_SIM)' coverage-tests || status=1; \
 	data=""; \
+	logs=""; \
 	for name in $(COV_TESTS); do \
 	  [ "$$(cat $(COV_DIR)/test/$$name/result 2>/dev/null)" = pass ] || continue; \
+	  logs="$$logs $(COV_DIR)/test/$$name/log"; \
 	  if [ -f $(COV_DIR)/test/$$name/coverage.dat ]; then data="$$data $(COV_DIR)/test/$$name/coverage.dat"; \
 	  else echo "coverage: $$name passed without coverage data" >&2; status=1; fi; \
 	done; \
@@ -359,6 +373,8 @@ coverage:
 	$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat > /dev/null; \
 	python3 dv/coverage/coverage_report.py --root $(COV_SRC) --exclusions dv/coverage/exclusions.txt \
 	  --minimum $(COV_MIN) --uncovered $(COV_DIR)/uncovered.txt $(COV_DIR)/merged.dat || status=1; \
+	python3 dv/coverage/cover_points.py $(addprefix --bench $(COV_SRC)/,$(COV_BENCHES)) \
+	  --waivers dv/coverage/cover_waivers.txt $$logs || status=1; \
 	exit $$status
 
 coverage-tests: $(addprefix $(TEST_DIR)/,$(addsuffix /result,$(COV_TESTS)))

@@ -283,6 +283,10 @@ The knobs are plusargs, listed in the following table with their defaults.
    * - ``switch_rate``
      - 0
      - policy CSR writes per thousand commits, each followed by a refetch
+   * - ``switch_keep_taint``
+     - 0
+     - those writes keep the taint-source bits (9:8) of the policy instead
+       of clearing them
    * - ``sfence_addr``, ``sfence_asid``
      - none, 0
      - operands sent with ``sfence.vma`` when its ``rs1`` or ``rs2`` is not
@@ -384,8 +388,10 @@ otherwise. The directed tests are listed in the following table.
      - ``straight_line``
      - legacy decode throughput, back end always ready
    * - ``top_mispredict_latency``
-     - ``mispredict_loop``
-     - decode-path mispredict latency, back end always ready
+     - ``mispredict_decode``
+     - decode-path mispredict latency, back end always ready; every restart
+       in the loop lands on a fused ``auipc``/``jalr`` block, which the
+       micro-op cache never builds, so the decode path is measured
    * - ``top_page_cross_itlb_miss``
      - ``page_cross_itlb``
      - instruction across a page with an ITLB miss on its second half
@@ -425,11 +431,13 @@ otherwise. The directed tests are listed in the following table.
    * - ``top_dr2_full_ftq``
      - ``ftq_full``
      - redirect in the youngest entry of a full FTQ behind a commit stall
-       that starts at ``chain+1b0``, where the FTQ fills up to the final
-       branch of the chain (``redirect_full_ftq``)
+       of 1,000 cycles from the start of the chain, whose 40 blocks each end
+       in a conditional branch on a random bit and resolve within 10 cycles,
+       so the FTQ refills after each mispredict (``redirect_full_ftq``)
    * - ``top_dr11_fills_at_redirect``
      - ``redirect_fills``
-     - fills and snoops pending at a redirect (``redirect_fills_snoops``,
+     - fills and snoops pending at a redirect, with branches resolved one
+       cycle after they are accepted (``redirect_fills_snoops``,
        ``snoop_pending_miss``)
    * - ``top_two_lanes``
      - ``rand_branch_1``
@@ -475,6 +483,45 @@ following table.
        ``switch_rate=10``
 
 The 37 tests take about 7 seconds of wall time on 8 cores.
+
+The tests of ``dv/top/tests_weak.mk`` check weaknesses that were first found
+by reasoning. They run the bench of ``dv/top/tb_gz_ifu_weak.f``, which adds a
+probe on the correction ports of gz_nextpc, and their checks live in
+``dv/top/gz_tb_weak_pkg.sv``. A return check runs one return stack per
+privilege over the reference trace and requires every return predicted taken,
+whose stack holds its real target, to be predicted to that link (``pc`` plus
+the call's length). A split check requires a fused pair inside one line, at
+which no branch was ever seen, to arrive as one micro-op. The tests are
+listed in the following table. Each fails on the present design, and each is
+listed in ``dv/known_failing.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Test
+     - Program
+     - Check
+   * - ``top_weak_rvc_return``
+     - ``weak_rvc_call``
+     - returns after ``c.jalr`` calls go to ``pc`` plus 2
+   * - ``top_weak_ras_repair``
+     - ``weak_ras_repair``
+     - returns after a wrong path that pops twice and pushes once
+   * - ``top_weak_fused_link``
+     - ``weak_fused_link``
+     - returns after mispredicted fused calls go to ``pc`` plus 8
+   * - ``top_weak_fused_uopc``
+     - ``weak_fused_call``
+     - fused pairs stay whole, and warm fused jumps are not mispredicted
+   * - ``top_weak_fused_uopc_rand``
+     - generated, ``uopc`` profile
+     - fused pairs stay whole in hot code
+   * - ``top_weak_corr_pair_1``
+     - generated, ``stale`` profile
+     - every direct jump reaches the back end with its target when a decode
+       correction follows a younger micro-op cache correction by one cycle;
+       the program does not yet produce that pair
 
 6 Cover Points
 ==============
@@ -529,8 +576,17 @@ The figures are printed as ``FIGURE`` lines and fail their test when they
 miss the target of the Interface Specification, section 11. The legacy
 figure counts instructions (a fused pair as two) from the first to the last
 micro-op between the start and stop marks of ``straight_line``, which bracket
-its second pass. The latency figures are the largest over the mispredicts of
-their program after the first 8. The micro-op cache figure is taken per
+its second pass. Each correct-path restart after the first 8 is filed by
+what served its first correct-path micro-op: the micro-op cache (the merge
+stage took that micro-op from a cache packet after the restart began), decode
+from a line present in the L1 or the fill buffer, or decode after an L1 miss
+(an L2 request for its line was sent after the restart began or was still
+unanswered then). The latency figure of each class is its largest value, and
+a class's histogram is printed as well. ``top_mispredict_latency`` holds the
+decode class to 12 and ``top_uopc_mispredict_latency`` the micro-op cache
+class to 8, each with at least 16 samples. The L1-miss class is printed
+without a limit, as the Interface Specification, section 11, states, and
+every restart over its limit prints a ``LATENCY_CASE`` line. The micro-op cache figure is taken per
 kernel over its steady-state iterations, and the smallest is reported. The
 values in the following table were measured with ``make test`` on the design
 as integrated when this plan was written.
@@ -549,15 +605,15 @@ as integrated when this plan was written.
      - ``top_legacy_ipc``
    * - ``mispredict_latency_decode``
      - 12
-     - 31
+     - 12
      - ``top_mispredict_latency``
    * - ``mispredict_latency_uopc``
      - 8
-     - 28
+     - 8
      - ``top_uopc_mispredict_latency``
    * - ``uopc_ipc_min``
      - 7.2
-     - 2.8
+     - 2.6
      - ``top_uopc_ipc_hot_1``
    * - ``taint_ratio_straight_line``
      - within 3%
@@ -641,7 +697,31 @@ jobs are listed in the following table.
 
 A full-size unbounded run stopped at its time limit without a result and is
 not a job. The same properties run as concurrent assertions in the
-``taint_props_*`` tests of ``make test``.
+``taint_props_*`` tests of ``make test``. The handshake properties of
+``nextpc_prove`` have no simulation counterpart yet.
+
+``make formal`` runs in ``make ci`` and fails it on any job that does not end
+as its table says, which includes a time-out and an undecided proof. The jobs
+run ``JOBS`` at a time (the number of cores unless set), and every result
+line names the mode and, for a bounded job, its depth. The wall times of
+``make formal`` on a shared 8-core machine under a load of 15 to 35 are
+listed in the following table. They follow the load, and the run takes as
+long as ``taint_prove_small``.
+
+.. csv-table::
+   :header: Job, One at a time (s), Two at a time (s)
+   :widths: 40, 30, 30
+
+   "``ftq_prove``", "16", "50"
+   "``ftq_cover``", "3", "9"
+   "``ftq_restart_wide``", "2", "7"
+   "``ftq_commit_wide``", "1", "9"
+   "``nextpc_prove``", "14", "35"
+   "``taint_bmc``", "116", "155"
+   "``taint_bmc_small``", "36", "67"
+   "``taint_prove_small``", "494", "915"
+   "``taint_cover``", "3", "5"
+   "whole target", "693", "1042"
 
 10 Review Cases
 ===============
@@ -662,18 +742,116 @@ The following are not checked by the top-level tests yet:
 - that the access fault of a failed line is at the first instruction fetched
   from it, except for the line of ``l2_err_line``;
 - Sv48 and walker access faults, which no program reaches;
+- a block that needs a landing pad and starts with a fetch fault
+  (``lpad_fetch_fault``), which no program reaches;
 - wrong-path load addresses, which the trace does not hold, so a wrong-path
   load with clear taint is treated as untrusted while a range is set.
 
 12 Coverage
 ===========
 
-Line and branch coverage is measured by ``make coverage`` in Verilator, on the
-top-level testbench and 12 unit testbenches, with the tests of
-``dv/coverage/tests.list``. Branch coverage counts the arms of if, case and
-conditional operators. On the design as integrated before the last fixes,
-96.5% of line points and 94.9% of branch arms were hit, against a target of
-90% for each. Points of functions evaluated only at elaboration, and arms
-that end in a return, which Verilator 5.052 does not count, are excluded with
-their reasons in ``dv/coverage/exclusions.txt``. The target is not in
-``make ci`` (Known Issues, section 1.2).
+Line and branch coverage is measured by ``make coverage`` in Verilator,
+because the simulator counts none. The target copies ``rtl/`` and ``dv/``
+once, builds the top-level testbench and the 12 unit testbenches of
+``dv/coverage/benches.list`` from the copy, runs the tests of
+``dv/coverage/tests.list`` on these builds with their registered seeds and
+plusargs, and merges the data of the tests that pass. Branch coverage counts
+the arms of if, case and conditional operators. ``make coverage`` runs in
+``make ci`` and fails it in the following cases:
+
+- fewer than 90% of the line points or of the branch arms are hit;
+- a cover point of section 12.1 is never hit and is not waived;
+- a listed test fails and is not named in ``dv/known_failing.list``.
+
+A listed test that fails as a known issue does not fail the target, but its
+coverage data and cover counts are left out, so the figures can drop while
+such a test fails. ``JOBS`` (the number of cores unless set) is the number of
+tests run at once, and ``COV_JOBS`` (``JOBS`` unless set) the number of
+builds run at once and of compile jobs in each build. Verilator 5.052 formats
+a conditional between two string literals with a leading space for the
+shorter one, so the testbench casts such literals to ``string``.
+
+12.1 Cover points
+-----------------
+
+The cover points of the plan are the names that the sources of the coverage
+benches pass to ``cover_hit``, so a new point joins the plan when it is
+written. A name formatted at run time (``fetch_exception_%0d``,
+``walk_level_%0d``, ``fence_%s_%s``, ``replayed_load_%s``,
+``trap_arg_taint_%s``) is one point, hit when any of its names is, and the
+names seen are printed beside it. ``dv/coverage/cover_points.py`` reads the
+``COVER`` lines of the passing tests and prints every point as
+``COVERPOINT name count``. A ``COVER`` name that no bench defines, or a call
+whose name it cannot read, fails the target. Points that no listed test can
+reach are waived in ``dv/coverage/cover_waivers.txt``, one line and a reason
+each. A waived point is still printed with its count.
+
+The waived points are listed in the following table.
+
+.. csv-table::
+   :header: Cover point, Reason
+   :widths: 34, 66
+
+   "``walk_sv48``", "no program sets up Sv48 translation (section 11)"
+   "``walk_access_fault``", "no program places a page table in a range that fails (section 11)"
+   "``lpad_fetch_fault``", "no program reaches it (section 11)"
+   "``watched_line_requested``", "only ``top_fill_wrong_path`` sets ``watch_line``, and its testbench is not built for coverage"
+   "``correction_pair_older_second``", "counted by the probe of ``tb_gz_ifu_weak.f``, which is not built for coverage, and not reached by ``top_weak_corr_pair_1`` (known issue)"
+   "``ret_after_rvc_call``, ``ret_after_repair_checked``", "need ``ret_check``, which only the known-issue tests ``top_weak_rvc_return`` and ``top_weak_ras_repair`` set, on a testbench not built for coverage"
+   "``wrong_path_over_fill_buffer``", "reached in the simulator by ``top_gadget_serial`` and ``top_fill_wrong_path``; the Verilator runs of the gadget tests draw other random timing and miss it, and the fill testbench is not built for coverage"
+
+The probes of ``dv/top/tb_gz_ifu_weak.f`` and ``dv/top/tb_gz_ifu_fill.f``
+are not built for coverage, so ``icache_install``,
+``deferred_install_checked`` and ``btb_train_checked`` are outside the set.
+
+12.2 Exclusions
+---------------
+
+Points of functions evaluated only at elaboration, and arms that end in a
+return, which Verilator 5.052 does not count, are excluded with their
+reasons in ``dv/coverage/exclusions.txt``. A rule names a file glob and a
+regular expression on the source text, never a line number, so it follows
+its line when the file changes.
+
+12.3 Results
+------------
+
+The figures of ``make coverage`` on the design as integrated for this plan
+are listed in the following table.
+
+.. csv-table::
+   :header: Figure, Target, Measured
+   :widths: 40, 30, 30
+
+   "``coverage_line``", "90%", "99.1% (1,205 of 1,215)"
+   "``coverage_branch``", "90%", "98.3% (1,757 of 1,787)"
+   "``cover_points_hit``", "every point not waived", "81 of 82, 8 waived"
+
+The lowest unit is ``ras``, with 89.2% of its line points and 77.1% of its
+branch arms. The figures leave out 2 of the 78 listed tests, which failed on
+the Verilator builds, and both are listed as known issues.
+``top_policy_rand_policy_1`` (a replayed load that differs from the expected
+one) passes in the simulator, and Verilator draws other random values from
+the same seed, so the Verilator run finds a fault that the simulator run
+misses.
+
+12.4 Run time
+-------------
+
+``make ci`` runs lint and elaboration, the mutants, ``make formal``,
+``make coverage`` and the tests, in that order, and prints the wall time of
+every part but the tests, whose count closes the output. The times measured
+are listed in the following table.
+
+.. csv-table::
+   :header: Part, Wall time, Conditions
+   :widths: 24, 16, 60
+
+   "``make formal``", "11 min 33 s", "jobs one at a time"
+   "``make formal``", "17 min 22 s", "two jobs at a time, clean copy, empty environment"
+   "``make coverage``", "23 min 13 s", "``JOBS=2``, ``COV_JOBS=6``, 78 tests, every bench rebuilt; the top-level build took about 20 min"
+   "``make lint elab``", "1 min 35 s", "serial"
+
+All runs shared the 8-core machine with other work under a load of 15 to 50,
+so they set no bound. ``make ci`` as a whole was not run here, and the
+30 minutes aimed at for it are not shown yet.

@@ -203,8 +203,8 @@ def main():
             print(f"coverage: no branch arm in {unit}")
     line_total = percent(overall[1], overall[0])
     arm_total = percent(overall[3], overall[2])
-    print(f"FIGURE coverage_line_total {line_total:.1f}")
-    print(f"FIGURE coverage_branch_total {arm_total:.1f}")
+    print(f"FIGURE coverage_line {line_total:.1f}")
+    print(f"FIGURE coverage_branch {arm_total:.1f}")
     print(f"coverage: {overall[1]} of {overall[0]} line points and {overall[3]} of {overall[2]} branch arms hit")
 
     for rule in rules:

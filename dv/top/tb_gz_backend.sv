@@ -634,7 +634,7 @@ module tb_gz_backend
       path.fence_pending = 1;
       path.fence_pos = entry.uop.pos;
       cover_hit("fence_matched");
-      cover_hit($sformatf("fence_%s_%s", fence == FenceSerial ? "serial" : "noalloc",
+      cover_hit($sformatf("fence_%s_%s", fence == FenceSerial ? string'("serial") : string'("noalloc"),
                           priv_name(expect_entry.priv)));
       return;
     end
