@@ -235,3 +235,31 @@ The findings are listed in the following table.
      - high
      - A kill of the halting block ends the halt
      - ``top_pred_rand_1``, ``top_uopc_rand_1``
+   * - RB-8
+     - After the predictors, the micro-op cache, the taint map and the guard
+       were integrated, the whole design missed 400 MHz by 248.7 ps over
+       1,720 endpoints, from the redirect register into the fetch unit's F0
+       registers and from the taint record into its checkpoints
+     - medium
+     - The next restart is worked out a cycle ahead and registered, fetch
+       takes its set index, tag address and ITLB key from the request with
+       one select, the merge bundle comes from registers, and the micro-op
+       cache's pick and hit check were split over F1 and F2; the remaining
+       miss is listed in the known-issues list
+     - ``make synth-gz_ifu`` (-156.9 ps, 121 endpoints)
+   * - RB-9
+     - The return stack pushes ``pc`` plus 4 for every call, which is wrong
+       for ``c.jalr`` and for a fused ``auipc``/``jalr``, and its repair
+       restores the top entry only
+     - medium
+     - Not mended; listed in the known-issues list
+     - ``top_weak_rvc_return``, ``top_weak_fused_link``,
+       ``top_weak_ras_repair`` (failing)
+   * - RB-10
+     - The TAGE reset sweep paused in every training cycle, so steady
+       training held it off for good, and a free indirect-predictor entry
+       answered an unknown confidence in its training record
+     - medium
+     - The sweep pauses only for writes to rows it has cleared, at most two
+       cycles, and a free entry answers confidence 0
+     - ``tage_sweep_busy_9``, ``btb_ind_4``, ``btb_ind_reset_5``

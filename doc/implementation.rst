@@ -241,58 +241,97 @@ aligner has only 11 ps of margin alone, and its layout estimate misses by
 
 The table above was measured before the predictors, the micro-op cache, the
 taint map and the guard were added. The later runs of ``make synth-NAME`` are
-listed in the following table, each on the RTL of its unit at the time of the
-run. The whole design was synthesized once after the integration.
+listed in the following table, each on the RTL of its unit after the timing
+work on the integrated design. The layout estimate is the closing line of
+``synth.log``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 14 14 56
+   :widths: 16 14 14 14 42
 
    * - Unit
      - Cells
      - Worst slack
+     - Estimate
      - Note
    * - gz_ifu
-     - 1,065,938
-     - -104.5
-     - 131 macros, 271,392 um2; worst path from the redirect register of
-       gz_nextpc into the return stacks; missed
+     - 1,075,134
+     - -156.9
+     - +11
+     - 131 macros, 273,438 um2; 121 failing endpoints, total -7,372 ps;
+       from the registered restart index of gz_nextpc through the FTQ full
+       test and the allocate decision into the F0 and F1 registers of the
+       fetch unit, and on the held block's loop through the ITLB; missed
    * - gz_btb
-     - 43,304
-     - +103
+     - 43,326
+     - +193.1
+     - +109
      - 56 macros
    * - gz_tage
-     - 38,056
-     - met
-     - 1 ps in the layout estimate
+     - 38,035
+     - +103.9
+     - +1
+     - port-to-port path from the history update to the answer
    * - gz_ras
-     - n/a
-     - +36.0
-     - the layout estimate misses by 18 ps
+     - 28,605
+     - +40.7
+     - -16
+     - port-to-port path from the repair top to the top value
    * - gz_nextpc
-     - 102,452
-     - -39.0
-     - from the BTB response to the override register; missed
+     - 106,369
+     - +8.6
+     - +28
+     - BTB answer through the P2 select into the P3 next PC
    * - gz_ifetch
-     - n/a
-     - +12.8
-     - with the deferred fill buffer
+     - 251,619
+     - +147.6
+     - +23
+     - held block into the F1 page number
    * - gz_uopc
-     - 324,505
-     - -189.0
-     - F2 hit check into the steering registers; missed
+     - 327,615
+     - +157.3
+     - -10
+     - port-to-port path from the flush to the ready
    * - gz_merge
-     - n/a
-     - -328
-     - kill input to the bundle output; missed
+     - 62,137
+     - +33.1
+     - -23
+     - port-to-port path from the decode input to its ready
    * - gz_taint
-     - 88,038
-     - +15.5
-     - 
+     - 93,877
+     - +149.8
+     - +176
+     -
+   * - gz_dec
+     - 10,431
+     - +18.4
+     - +19
+     -
+   * - gz_align
+     - 27,278
+     - -13.2
+     - 0
+     - carry record into the correction register; missed
    * - gz_guard
      - 26,502
      - +214.0
-     - 
+     - +83
+     -
+   * - gz_uq
+     - 89,141
+     - +286.6
+     - +113
+     -
+
+The first run of the whole design in this round gave -248.7 ps over 1,720
+endpoints (total -70,382 ps), from the redirect register of gz_nextpc into
+the F0 block register, the ITLB and the tag read address of the fetch unit,
+and from the taint record into its checkpoints. The next restart is now
+worked out a cycle ahead and registered, the fetch unit's paths from the
+request were shortened, the merge bundle comes from registers, and the micro-op
+cache's F1 pick and F2 hit check were split. Runs of the same logic differ by
+100 to 170 ps, because high-fanout selects are timed before buffering, so a
+margin below that is not a result to rely on.
 
 6 Layout
 ========
