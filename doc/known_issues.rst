@@ -120,6 +120,11 @@ The items below are measured or run, and miss or are only partly done.
        layout estimates of gz_ras, gz_uopc and gz_merge miss by 10 to 23 ps
        on port-to-port paths, where the unit constraints leave a fifth of
        the clock
+   * - Run time of ``make ci``, 30 minutes aimed at
+     - missed: ``.ci/run`` on a clean clone took 42 min 42 s, of which
+       ``make coverage`` took 23 min (one serial compile of the top-level
+       testbench in Verilator) and ``make formal`` 8 min
+       (``taint_prove_small``)
    * - Layout of the integrated RTL
      - not run
    * - Sv48 and walker access faults at the top level

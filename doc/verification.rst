@@ -825,7 +825,7 @@ are listed in the following table.
 
    "``coverage_line``", "90%", "99.1% (1,205 of 1,215)"
    "``coverage_branch``", "90%", "98.3% (1,757 of 1,787)"
-   "``cover_points_hit``", "every point not waived", "81 of 82, 8 waived"
+   "``cover_points_hit``", "every point not waived", "81 of 81, 8 waived"
 
 The lowest unit is ``ras``, with 89.2% of its line points and 77.1% of its
 branch arms. The figures leave out 2 of the 78 listed tests, which failed on
@@ -852,6 +852,10 @@ are listed in the following table.
    "``make coverage``", "23 min 13 s", "``JOBS=2``, ``COV_JOBS=6``, 78 tests, every bench rebuilt; the top-level build took about 20 min"
    "``make lint elab``", "1 min 35 s", "serial"
 
-All runs shared the 8-core machine with other work under a load of 15 to 50,
-so they set no bound. ``make ci`` as a whole was not run here, and the
-30 minutes aimed at for it are not shown yet.
+All runs shared the 8-core machine with other work under a load of 10 to 50,
+so they set no bound. ``.ci/run`` on a clean clone with an empty environment
+took 42 min 42 s in all under a load of about 10: lint and elaboration 27 s,
+the mutants 51 s, ``make formal`` 476 s (``taint_prove_small`` alone), and
+``make coverage`` 1,377 s, most of it in one serial compile of the top-level
+testbench. This is over the 30 minutes aimed at, and within the limit of the
+CI.
