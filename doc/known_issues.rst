@@ -147,6 +147,12 @@ mended.
      - a replayed load can be delivered with ``taint`` clear after a
        mistaint and an interrupt taken before the replay; the Verilator run
        of ``top_policy_rand_policy_1`` shows it (section 1.1)
+   * - Block order at the merge under other timing
+     - with the return stack's restarts timed differently, the merge stage's
+       assertion that a decoded block matches the block order fired in a
+       Verilator run of ``top_pred_r2_6_squashed_override``, and it fired once
+       before in a coverage run during the timing work; the design passes the
+       test in both simulators, and the case stays open
    * - Two corrections in consecutive cycles
      - a correction of an older block from the aligner that follows one of a
        younger block from the micro-op cache by one cycle is dropped; the
