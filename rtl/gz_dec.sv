@@ -106,8 +106,7 @@ module gz_dec #(
   // from its own register, and they reach only the valid bits.
   always_comb begin
     for (int i = 0; i < Lanes; i++) begin
-      lane_killed[i] = kill_i.valid && !kill_i.all &&
-          gz_pkg::gz_ftq_at_or_after(dec_group_i.inst[i].pos.ftq_idx, kill_i.ftq_idx, ftq_head_i);
+      lane_killed[i] = !kill_i.all && killed(dec_group_i.inst[i].pos.ftq_idx);
     end
     lane_kept = lane_live & ~lane_killed;
   end
