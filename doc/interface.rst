@@ -428,6 +428,10 @@ Direct jumps are never reported. The fields are listed in the following table.
      - position of the branch
    * - ``kind``
      - ``CfiCond``, ``CfiInd``, ``CfiIndCall`` or ``CfiRet``
+   * - ``len``
+     - length of the branch: ``CfiLen2`` for a compressed instruction,
+       ``CfiLen4`` for a 32-bit one, ``CfiLen8`` for a fused ``auipc`` and
+       ``jalr`` pair, whose position is that of the ``auipc``
    * - ``taken``
      - the branch was taken (always set for a jump)
    * - ``target``

@@ -131,6 +131,13 @@ package gz_pkg;
     CfiIndCall = 3'd6
   } gz_cfi_e;
 
+  // length of a branch instruction, a fused auipc/jalr pair counting as one
+  typedef enum logic [1:0] {
+    CfiLen2 = 2'd0,
+    CfiLen4 = 2'd1,
+    CfiLen8 = 2'd2
+  } gz_cfi_len_e;
+
   typedef enum logic [1:0] {
     RasNone    = 2'd0,
     RasPush    = 2'd1,
@@ -382,10 +389,11 @@ package gz_pkg;
   typedef struct packed {
     logic      valid;
     gz_pos_t   pos;
-    gz_cfi_e   kind;
-    logic      taken;
-    gz_vaddr_t target;
-    logic      mispredict;
+    gz_cfi_e     kind;
+    gz_cfi_len_e len;
+    logic        taken;
+    gz_vaddr_t   target;
+    logic        mispredict;
   } gz_resolve_t;
 
   typedef struct packed {

@@ -453,6 +453,13 @@ module tb_gz_backend
     return last_flush != 0 && (!request_time.exists(line) || request_time[line] <= last_flush);
   endfunction
 
+  // length code of a resolved branch, from the delivered micro-op
+  function automatic gz_cfi_len_e branch_len(input gz_uop_t uop);
+    if (uop.len == 2) return CfiLen2;
+    if (uop.len == 8) return CfiLen8;
+    return CfiLen4;
+  endfunction
+
   function automatic void schedule_resolve(inout rob_entry_t entry, input bit taken,
                                            input logic [63:0] target, input gz_cfi_e kind);
     entry.branch = 1;
@@ -1517,8 +1524,8 @@ module tb_gz_backend
         index = due[pick];
         due.delete(pick);
         lanes[lane] = '{valid: 1, pos: rob[index].uop.pos, kind: rob[index].resolve_kind,
-                        taken: rob[index].resolve_taken, target: rob[index].resolve_target,
-                        mispredict: rob[index].resolve_mispredict};
+                        len: branch_len(rob[index].uop), taken: rob[index].resolve_taken,
+                        target: rob[index].resolve_target, mispredict: rob[index].resolve_mispredict};
         if (rob[index].slow && lines_requested_since(rob[index].accepted_at) > GzCfg.FillBufLines)
           cover_hit("wrong_path_over_fill_buffer");
         resolve_valid[lane] = 1;
@@ -1555,7 +1562,7 @@ module tb_gz_backend
           rob[young].resolve_taken = 1;
           rob[young].resolve_mispredict = 1;
           lanes[1] = '{valid: 1, pos: rob[young].uop.pos, kind: rob[young].resolve_kind,
-                       taken: 1, target: rob[young].resolve_target, mispredict: 1};
+                       len: branch_len(rob[young].uop), taken: 1, target: rob[young].resolve_target, mispredict: 1};
           resolve_valid[1] = 1;
           resolve_id[1] = rob[young].id;
           rob[young].resolve_presented = 1;
