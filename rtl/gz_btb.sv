@@ -2,14 +2,15 @@
 // gz_btb.sv: main BTB and indirect predictor
 // =============================================================================
 
-// A training access and a lookup that meet on a bank's single port are
-// resolved in favour of training, and the lookup answers no hit for that
-// bank. A lookup of the set that the training read is reading shares that
-// read instead, because a loop's closing branch is often trained in the
-// cycle its own line is looked up again, and the clash would then repeat on
-// every iteration. A flush clears the valid flops on the next edge and also drops a
-// training transfer that is still in flight, which leaves the same state as
-// the write followed by the flush.
+// A training read takes every way of its bank, and a lookup of another set
+// answers no hit for that bank. A lookup of the set being read shares the
+// read, because a loop's closing branch is often trained in the cycle its own
+// line is looked up again, and the clash would then repeat on every
+// iteration. A training write takes only the way it writes. A lookup of the
+// set being written takes that way's new entry from the write register, and a
+// lookup of another set loses that way alone. A flush clears the valid flops
+// on the next edge and also drops a training transfer that is still in
+// flight, which leaves the same state as the write followed by the flush.
 module gz_btb #(
     parameter gz_pkg::gz_cfg_t Cfg         = gz_pkg::GzCfg,
     parameter type             req_t       = gz_pkg::gz_pred_req_t,
@@ -137,17 +138,16 @@ module gz_btb #(
   // ===========================================================================
 
   entry_t [Banks-1:0] bank_rdata    [ Ways];
-  logic   [Banks-1:0] lookup_read;
   logic   [Banks-1:0] read_busy_q;
-  logic   [Banks-1:0] write_busy_q;
 
   assign train_ready_o = !t0_valid_q && !t1_valid_q;
   assign accept        = train_i.valid && train_ready_o;
 
-  for (genvar b = 0; b < Banks; b++) begin : g_bank
-    assign lookup_read[b] = req_i.valid && !write_busy_q[b] &&
-        (!read_busy_q[b] || req_i.pc[SetLsb+:SetW] == t0_set_q);
+  logic [Ways-1:0][Banks-1:0] write_busy;
+  logic [Ways-1:0][Banks-1:0] lookup_read;
+  logic [Ways-1:0][Banks-1:0] lookup_forward;
 
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
     // The selects are kept in one register per way so that no net of the
     // address mux drives more than one way's macros.
     for (genvar w = 0; w < Ways; w++) begin : g_way
@@ -157,6 +157,13 @@ module gz_btb #(
       logic              way_req;
       set_t              way_addr;
       logic [EntryW-1:0] rdata;
+
+      // lookup port of this way
+      assign write_busy[w][b] = write_sel_q;
+      assign lookup_forward[w][b] = req_i.valid && write_sel_q &&
+          req_i.pc[SetLsb+:SetW] == t2_set_q;
+      assign lookup_read[w][b] = req_i.valid && (read_busy_q[b] ?
+          req_i.pc[SetLsb+:SetW] == t0_set_q : !write_sel_q || lookup_forward[w][b]);
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -168,7 +175,8 @@ module gz_btb #(
           write_sel_q <= t1_valid_q && !t1_remove_q && !flush_i && (t1_bank_q == b[0]) &&
               (t1_way == w[WayW-1:0]);
           idle_q <= !(accept && !flush_i && (train_i.pc[SetLsb-1] == b[0])) &&
-              !(t1_valid_q && !t1_remove_q && !flush_i && (t1_bank_q == b[0]));
+              !(t1_valid_q && !t1_remove_q && !flush_i && (t1_bank_q == b[0]) &&
+                (t1_way == w[WayW-1:0]));
         end
       end
 
@@ -194,12 +202,10 @@ module gz_btb #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_busy_q  <= '0;
-      write_busy_q <= '0;
+      read_busy_q <= '0;
     end else begin
       for (int unsigned bank = 0; bank < Banks; bank++) begin
-        read_busy_q[bank]  <= accept && !flush_i && (train_i.pc[SetLsb-1] == bank[0]);
-        write_busy_q[bank] <= t1_valid_q && !t1_remove_q && !flush_i && (t1_bank_q == bank[0]);
+        read_busy_q[bank] <= accept && !flush_i && (train_i.pc[SetLsb-1] == bank[0]);
       end
     end
   end
@@ -208,20 +214,23 @@ module gz_btb #(
   // P1: tag compare
   // ===========================================================================
 
-  logic                   p1_valid_q;
-  logic       [Banks-1:0] p1_read_q;
-  set_t                   p1_set_q;
-  tag_t                   p1_tag_q;
-  gz_priv_e               p1_priv_q;
-  gz_domain_t             p1_domain_q;
+  logic                             p1_valid_q;
+  logic       [Ways-1:0][Banks-1:0] p1_read_q;
+  logic       [Ways-1:0][Banks-1:0] p1_forward_q;
+  set_t                             p1_set_q;
+  tag_t                             p1_tag_q;
+  gz_priv_e                         p1_priv_q;
+  gz_domain_t                       p1_domain_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p1_valid_q <= 1'b0;
-      p1_read_q  <= '0;
+      p1_valid_q   <= 1'b0;
+      p1_read_q    <= '0;
+      p1_forward_q <= '0;
     end else begin
-      p1_valid_q <= req_i.valid;
-      p1_read_q  <= lookup_read;
+      p1_valid_q   <= req_i.valid;
+      p1_read_q    <= lookup_read;
+      p1_forward_q <= lookup_forward;
     end
   end
 
@@ -236,6 +245,8 @@ module gz_btb #(
 
   logic         [BtbHits-1:0] p1_hit;
   logic         [BtbHits-1:0] p1_foreign;
+  logic         [BtbHits-1:0] p1_lost;
+  entry_t       [BtbHits-1:0] p1_entry;
   gz_btb_slot_t [BtbHits-1:0] p1_slot;
 
   for (genvar b = 0; b < Banks; b++) begin : g_compare_bank
@@ -245,9 +256,12 @@ module gz_btb #(
       logic   tag_match;
       logic   owner_match;
 
-      assign entry = bank_rdata[w][b];
-      assign tag_match   = p1_valid_q && p1_read_q[b] && valid_q[b][p1_set_q][w] &&
+      // the entry written beside the lookup comes from the write register
+      assign entry = p1_forward_q[w][b] ? t2_entry_q : bank_rdata[w][b];
+      assign p1_entry[Slot] = entry;
+      assign tag_match   = p1_valid_q && p1_read_q[w][b] && valid_q[b][p1_set_q][w] &&
           (entry.tag == p1_tag_q);
+      assign p1_lost[Slot] = p1_valid_q && !p1_read_q[w][b];
       assign owner_match = (entry.priv == p1_priv_q) && (entry.domain == p1_domain_q);
 
       assign p1_hit[Slot] = tag_match && owner_match;
@@ -264,7 +278,7 @@ module gz_btb #(
   // ===========================================================================
 
   logic                       p2_valid_q;
-  logic         [  Banks-1:0] p2_lost_q;
+  logic         [BtbHits-1:0] p2_lost_q;
   gz_btb_slot_t [BtbHits-1:0] p2_slot_q;
   logic         [BtbHits-1:0] way_hit;
   logic         [BtbHits-1:0] foreign_match;
@@ -279,7 +293,7 @@ module gz_btb #(
       foreign_match <= '0;
     end else begin
       p2_valid_q    <= p1_valid_q;
-      p2_lost_q     <= p1_valid_q ? ~p1_read_q : '0;
+      p2_lost_q     <= p1_lost;
       way_hit       <= flush_i ? '0 : p1_hit;
       foreign_match <= flush_i ? '0 : p1_foreign;
     end
@@ -459,19 +473,28 @@ module gz_btb #(
   else $error("gz_btb: an answered hit belongs to another privilege or domain");
 
   for (genvar slot = 0; slot < BtbHits; slot++) begin : g_owner_check
-    localparam int unsigned Bank = slot / Ways;
-    localparam int unsigned Way = slot % Ways;
-
     a_hit_owner :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        p1_hit[slot] |-> (bank_rdata[Way][Bank].priv == p1_priv_q) &&
-                         (bank_rdata[Way][Bank].domain == p1_domain_q))
+        p1_hit[slot] |-> (p1_entry[slot].priv == p1_priv_q) &&
+                         (p1_entry[slot].domain == p1_domain_q))
     else $error("gz_btb: slot %0d hits with a foreign owner", slot);
   end
 
-  a_one_port_user :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (read_busy_q & write_busy_q) == '0)
-  else $error("gz_btb: training read and write meet on one bank");
+  for (genvar w = 0; w < Ways; w++) begin : g_port_check
+    a_one_port_user :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (read_busy_q & write_busy[w]) == '0)
+    else $error("gz_btb: training read and write meet on way %0d", w);
+  end
+
+  a_one_way_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(write_busy))
+  else $error("gz_btb: two ways written in one cycle");
+
+  a_forward_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_forward != '0 |=> $stable(
+      t2_entry_q
+  ))
+  else $error("gz_btb: written entry changed before the lookup that takes it");
 
   a_train_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

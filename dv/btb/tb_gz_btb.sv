@@ -79,7 +79,9 @@ module tb_gz_btb;
     gz_pred_req_t     req;
     logic [PathHistW-1:0] path;
     bit   [1:0]       lost;
-    bit   [1:0]       port_lost;
+    bit   [7:0]       port_lost;
+    bit               forwarded;
+    gz_vaddr_t        written_pc;
     bit   [1:0]       exact;
     logic [71:0]      expected[2][$];
     int unsigned      foreign;
@@ -120,15 +122,25 @@ module tb_gz_btb;
     longint    cycle;
     bit        read;
     bit        write;
+    bit        compare;
     bit        bank;
-    gz_vaddr_t pc;
+    int        way;
+    gz_btb_train_t train;
   } accept_t;
   accept_t      accepts    [$];
+  // branch held by each way of each bank and set, and the replacement counter
+  gz_vaddr_t    way_key    [2*Sets][Ways];
+  bit           way_valid  [2*Sets][Ways];
+  int unsigned  victim;
   int unsigned  errors;
   int unsigned  lookups_checked;
   int unsigned  hits_seen;
   int unsigned  foreign_seen;
   int unsigned  lost_seen;
+  int unsigned  write_lost_seen;
+  int unsigned  write_lost_hits;
+  int unsigned  forward_seen;
+  int unsigned  forward_hits;
   int unsigned  overflow_seen;
   int unsigned  flushes_done;
   int unsigned  resets_done;
@@ -215,6 +227,49 @@ module tb_gz_btb;
     if (set_population(key) > Ways) overflowed[set_key(key)] = 1'b1;
   endfunction
 
+  // T1 of a transfer: the way it takes, from the valid ways of its set
+  function automatic int choose_way(input gz_btb_train_t item);
+    int        key;
+    gz_vaddr_t pc;
+    int        free_way;
+    key      = set_key(item.pc);
+    pc       = {item.pc[VaddrW-1:1], 1'b0};
+    free_way = -1;
+    for (int way = 0; way < int'(Ways); way++) begin
+      if (way_valid[key][way] && way_key[key][way] == pc) begin
+        if (item.remove) way_valid[key][way] = 1'b0;
+        return way;
+      end
+    end
+    if (item.remove) return -1;
+    for (int way = int'(Ways) - 1; way >= 0; way--) begin
+      if (!way_valid[key][way]) free_way = way;
+    end
+    if (free_way < 0) begin
+      free_way = int'(victim);
+      victim   = (victim + 1) % Ways;
+    end
+    way_valid[key][free_way] = 1'b1;
+    way_key[key][free_way]   = pc;
+    return free_way;
+  endfunction
+
+  // the way that holds a branch, or -1
+  function automatic int way_of(input gz_vaddr_t pc);
+    int key;
+    key = set_key(pc);
+    for (int way = 0; way < int'(Ways); way++) begin
+      if (way_valid[key][way] && way_key[key][way] == pc) return way;
+    end
+    return -1;
+  endfunction
+
+  function automatic void clear_ways();
+    for (int key = 0; key < int'(2 * Sets); key++) begin
+      for (int way = 0; way < int'(Ways); way++) way_valid[key][way] = 1'b0;
+    end
+  endfunction
+
   function automatic void expect_lookup(ref lookup_t item);
     for (int bank = 0; bank < 2; bank++) begin
       gz_vaddr_t region;
@@ -225,7 +280,8 @@ module tb_gz_btb;
         for (int unsigned offset = 0; offset < 16; offset++) begin
           gz_vaddr_t pc;
           pc = region + gz_vaddr_t'(offset * 2);
-          if (branches.exists(pc)) begin
+          if (branches.exists(pc) && !(way_of(pc) >= 0 && item.port_lost[bank*Ways+way_of(pc)]))
+          begin
             if (branches[pc].priv == item.req.priv && branches[pc].domain == item.req.domain) begin
               item.expected[bank].push_back({
                 1'b0, 5'(bank * 16 + offset), branches[pc].kind, branches[pc].target[VaddrW-1:1]});
@@ -328,8 +384,19 @@ module tb_gz_btb;
         hits_seen++;
       end
     end
+    if (item.port_lost != '0) lost_seen++;
+    if ($countones(item.port_lost) == 1) begin
+      write_lost_seen++;
+      if (got[item.port_lost[7:4] != '0].size() != 0) write_lost_hits++;
+    end
+    // the branch being written, answered from the write register
+    if (item.forwarded) begin
+      forward_seen++;
+      foreach (got[item.written_pc[5]][index]) begin
+        if (got[item.written_pc[5]][index][70:66] == item.written_pc[5:1]) forward_hits++;
+      end
+    end
     for (int bank = 0; bank < 2; bank++) begin
-      if (item.port_lost[bank]) lost_seen++;
       if (!item.exact[bank]) overflow_seen++;
       for (int index = 0; index < got[bank].size(); index++) begin
         int found[$];
@@ -347,7 +414,8 @@ module tb_gz_btb;
       if (item.exact[bank] && got[bank].size() != item.expected[bank].size()) begin
         fail($sformatf("pc %h priv %0d domain %0d bank %0d: %0d hits, expected %0d%s",
                        item.req.pc, item.req.priv, item.req.domain, bank, got[bank].size(),
-                       item.expected[bank].size(), item.lost[bank] ? " (port taken)" : ""));
+                       item.expected[bank].size(),
+                       item.port_lost[bank*Ways+:Ways] != '0 ? " (port taken)" : ""));
       end
     end
     foreign = $countones(u_dut.foreign_match);
@@ -362,7 +430,7 @@ module tb_gz_btb;
     end
     if (rsp.ind_hit) ind_hits_seen++;
     if (rsp.meta !== BtbMetaW'({item.port_lost, u_dut.way_hit})) begin
-      fail($sformatf("pc %h: meta %h, expected lost banks %b", item.req.pc, rsp.meta,
+      fail($sformatf("pc %h: meta %h, expected lost ways %b", item.req.pc, rsp.meta,
                      item.port_lost));
     end
     if (rsp.ind_meta !== IndMetaW'({item.ind_valid, item.ind_hit, item.ind_occupied,
@@ -431,6 +499,8 @@ module tb_gz_btb;
     branches.delete();
     overflowed.delete();
     events.delete();
+    clear_ways();
+    victim = 0;
     for (int index = 0; index < IndEntries; index++) ind_model[index].valid = 1'b0;
   endtask
 
@@ -504,10 +574,17 @@ module tb_gz_btb;
     end
 
     // BTB reference: accept, flush, visible training, then the lookup
+    // T1 compare of the transfer accepted two cycles ago
+    foreach (accepts[index]) begin
+      if (accepts[index].compare && accepts[index].cycle == cycle - 2) begin
+        accepts[index].way = choose_way(accepts[index].train);
+      end
+    end
     if (accepted) begin
-      events.push_back('{visible: cycle + (train.remove ? 2 : 4), train: train});
-      accepts.push_back('{cycle: cycle, read: 1'b1, write: !train.remove, bank: train.pc[5],
-                          pc: train.pc});
+      // a write is seen from its own cycle by a lookup of its set
+      events.push_back('{visible: cycle + (train.remove ? 2 : 3), train: train});
+      accepts.push_back('{cycle: cycle, read: 1'b1, write: !train.remove, compare: 1'b1,
+                          bank: train.pc[5], way: -1, train: train});
       if (accepts.size() > 4) void'(accepts.pop_front());
       train_pending     = 1'b0;
       trains_done++;
@@ -516,8 +593,10 @@ module tb_gz_btb;
       branches.delete();
       overflowed.delete();
       events.delete();
+      clear_ways();
       foreach (accepts[index]) begin
         if (accepts[index].cycle == cycle) accepts[index].read = 1'b0;
+        if (accepts[index].cycle >= cycle - 1) accepts[index].compare = 1'b0;
         if (accepts[index].cycle >= cycle - 2) accepts[index].write = 1'b0;
       end
       foreach (inflight[index]) begin
@@ -543,6 +622,7 @@ module tb_gz_btb;
       item.path    = path_hist;
       item.lost         = '0;
       item.port_lost    = '0;
+      item.forwarded    = 1'b0;
       item.exact        = '0;
       item.foreign      = 0;
       item.ind_hit      = 1'b0;
@@ -554,14 +634,21 @@ module tb_gz_btb;
       foreach (accepts[index]) begin
         // a training read of the lookup's own set serves both
         if (accepts[index].read && accepts[index].cycle == cycle - 1 &&
-            accepts[index].pc[14:6] != req.pc[14:6]) begin
-          item.port_lost[accepts[index].bank] = 1'b1;
+            accepts[index].train.pc[14:6] != req.pc[14:6]) begin
+          item.port_lost[accepts[index].bank*Ways+:Ways] = '1;
         end
+        // a write costs a lookup of another set the written way alone
         if (accepts[index].write && accepts[index].cycle == cycle - 3) begin
-          item.port_lost[accepts[index].bank] = 1'b1;
+          if (accepts[index].way < 0) fail("write without a way");
+          else if (accepts[index].train.pc[14:6] != req.pc[14:6]) begin
+            item.port_lost[accepts[index].bank*Ways+accepts[index].way] = 1'b1;
+          end else begin
+            item.forwarded  = 1'b1;
+            item.written_pc = accepts[index].train.pc;
+          end
         end
       end
-      item.lost = item.port_lost;
+      for (int bank = 0; bank < 2; bank++) item.lost[bank] = &item.port_lost[bank*Ways+:Ways];
       if (do_flush) begin
         item.exact = 2'b11;
         item.ind_valid = 1'b1;
@@ -650,8 +737,10 @@ module tb_gz_btb;
       end
     end
 
-    $display("lookups %0d, hits %0d, foreign %0d, lost banks %0d, overflowed banks %0d",
+    $display("lookups %0d, hits %0d, foreign %0d, lost ports %0d, overflowed banks %0d",
              lookups_checked, hits_seen, foreign_seen, lost_seen, overflow_seen);
+    $display("one way lost to a write %0d (%0d with hits), written set forwarded %0d (%0d with hits)",
+             write_lost_seen, write_lost_hits, forward_seen, forward_hits);
     $display("trains %0d, flushes %0d, resets %0d, indirect hits %0d, indirect trains %0d",
              trains_done, flushes_done, resets_done, ind_hits_seen, ind_trains_done);
 
@@ -663,6 +752,8 @@ module tb_gz_btb;
       if (hits_seen < 1000) fail("too few BTB hits");
       if (foreign_seen == 0) fail("no foreign match seen");
       if (lost_seen == 0) fail("no lookup met a training write");
+      if (write_lost_hits == 0) fail("no lookup hit beside the way a write took");
+      if (forward_hits == 0) fail("no lookup hit in the set being written");
       if (ready_low_seen == 0) fail("training never waited");
       if (overflow_sets && overflow_seen == 0) fail("no set overflowed");
     end
