@@ -55,6 +55,7 @@ module gz_btb_ind #(
   } entry_t;
 
   typedef struct packed {
+    logic   indexed;
     logic   valid;
     logic   hit;
     logic   occupied;
@@ -186,6 +187,7 @@ module gz_btb_ind #(
       p2_meta_q <= '0;
     end else begin
       p2_hit_q           <= p1_hit && !flush_i;
+      p2_meta_q.indexed  <= p1_valid_q;
       p2_meta_q.valid    <= p1_valid_q && !flush_i;
       p2_meta_q.hit      <= p1_hit && !flush_i;
       p2_meta_q.occupied <= p1_occupied_q && !flush_i;
@@ -206,14 +208,18 @@ module gz_btb_ind #(
   // Training
   // ===========================================================================
 
-  // The write port is free every cycle, so training never waits.
+  // The write port is free every cycle, so training never waits. A lookup
+  // that a flush cut short still names the entry it read, and training
+  // writes that entry, because the path history of the training is the one
+  // after the older blocks and would give another index. Only a transfer
+  // without any lookup hashes its own index.
   meta_t train_meta;
   logic  train_allocate;
   logic  train_conf_only;
 
   assign train_ready_o = 1'b1;
   assign train_meta = meta_t'(train_i.meta[$bits(meta_t)-1:0]);
-  assign write_index = train_meta.valid ? train_meta.index : index_of(
+  assign write_index = train_meta.indexed ? train_meta.index : index_of(
       train_i.block_pc[1+:IndexW], train_i.path_hist
   );
 

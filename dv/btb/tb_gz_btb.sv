@@ -87,6 +87,7 @@ module tb_gz_btb;
     int unsigned      foreign;
     bit               ind_hit;
     gz_vaddr_t        ind_target;
+    bit               ind_indexed;
     bit               ind_valid;
     bit               ind_occupied;
     logic [1:0]       ind_conf;
@@ -147,6 +148,11 @@ module tb_gz_btb;
   int unsigned  trains_done;
   int unsigned  ind_hits_seen;
   int unsigned  ind_trains_done;
+  int unsigned  ind_cut_allocs;
+  bit           ind_write_check;
+  gz_vaddr_t    ind_write_pc;
+  bit           ind_write_alloc;
+  logic [IndIndexW-1:0] ind_write_index;
   bit           train_pending;
   // transfers in T0 and T1, which hold train_ready low
   bit           model_t0;
@@ -318,6 +324,7 @@ module tb_gz_btb;
   function automatic void expect_ind(ref lookup_t item);
     logic [IndIndexW-1:0] index;
     index             = ind_index(item.req.pc, item.path);
+    item.ind_indexed  = 1'b1;
     item.ind_valid    = 1'b1;
     item.ind_index    = index;
     item.ind_occupied = ind_model[index].valid;
@@ -327,10 +334,13 @@ module tb_gz_btb;
     item.ind_target = item.ind_hit ? ind_model[index].target : '0;
   endfunction
 
+  // Training writes the entry its lookup read, also for a lookup that a
+  // flush cut short. Only a transfer without a lookup hashes its own path.
   function automatic void apply_ind_train(input ind_job_t job);
     logic [IndIndexW-1:0] index;
     bit                   allocate;
-    index    = ind_index(job.train.block_pc, job.train.path_hist);
+    index = job.lookup.ind_indexed ? job.lookup.ind_index :
+                                     ind_index(job.train.block_pc, job.train.path_hist);
     allocate = 1'b0;
     if (!job.lookup.ind_valid) begin
       allocate = job.train.mispredict;
@@ -346,6 +356,12 @@ module tb_gz_btb;
       if (!job.lookup.ind_occupied || job.lookup.ind_conf == 0) allocate = 1'b1;
       else ind_conf[index] = job.lookup.ind_conf - 2'd1;
     end
+    // the unit must write exactly there, checked once its inputs settle
+    ind_write_check = 1'b1;
+    ind_write_pc    = job.train.block_pc;
+    ind_write_alloc = allocate;
+    ind_write_index = index;
+    if (allocate && job.lookup.ind_indexed && !job.lookup.ind_valid) ind_cut_allocs++;
     if (allocate) begin
       ind_model[index] = '{valid: 1'b1, tag: ind_tag(job.train.block_pc), priv: job.train.priv,
                            domain: job.train.domain,
@@ -433,11 +449,11 @@ module tb_gz_btb;
       fail($sformatf("pc %h: meta %h, expected lost ways %b", item.req.pc, rsp.meta,
                      item.port_lost));
     end
-    if (rsp.ind_meta !== IndMetaW'({item.ind_valid, item.ind_hit, item.ind_occupied,
-                                    item.ind_conf, item.ind_index})) begin
+    if (rsp.ind_meta !== IndMetaW'({item.ind_indexed, item.ind_valid, item.ind_hit,
+                                    item.ind_occupied, item.ind_conf, item.ind_index})) begin
       fail($sformatf("pc %h path %h: indirect meta %h, expected %h", item.req.pc, item.path,
-                     rsp.ind_meta, IndMetaW'({item.ind_valid, item.ind_hit, item.ind_occupied,
-                                              item.ind_conf, item.ind_index})));
+                     rsp.ind_meta, IndMetaW'({item.ind_indexed, item.ind_valid, item.ind_hit,
+                                              item.ind_occupied, item.ind_conf, item.ind_index})));
     end
   endfunction
 
@@ -472,8 +488,9 @@ module tb_gz_btb;
   function automatic ind_job_t first_ind_job();
     ind_job_t job;
     longint   key;
-    job.train            = '0;
-    job.lookup.ind_valid = 1'b0;
+    job.train              = '0;
+    job.lookup.ind_indexed = 1'b0;
+    job.lookup.ind_valid   = 1'b0;
     job.due              = cycle;
     job.train.valid      = 1'b1;
     job.train.block_pc   = ind_pcs[$urandom_range(15)];
@@ -627,6 +644,7 @@ module tb_gz_btb;
       item.foreign      = 0;
       item.ind_hit      = 1'b0;
       item.ind_target   = '0;
+      item.ind_indexed  = 1'b1;
       item.ind_valid    = 1'b0;
       item.ind_occupied = 1'b0;
       item.ind_conf     = '0;
@@ -672,6 +690,15 @@ module tb_gz_btb;
     model_t1    = model_t0 && !do_flush;
     model_t0    = accepted && !do_flush;
     first_cycle = 1'b0;
+    #1;
+    if (ind_write_check && (u_dut.u_ind.entry_we !== ind_write_alloc ||
+                            (ind_write_alloc && u_dut.u_ind.write_index !== ind_write_index)))
+    begin
+      fail($sformatf("indirect training of %h: allocate %0b at %h, expected %0b at %h",
+                     ind_write_pc, u_dut.u_ind.entry_we, u_dut.u_ind.write_index,
+                     ind_write_alloc, ind_write_index));
+    end
+    ind_write_check = 1'b0;
     @(negedge clk);
     cycle++;
   endtask
@@ -693,7 +720,8 @@ module tb_gz_btb;
     job.train.target         = ind_truth[key];
     job.train.priv           = item.req.priv;
     job.train.domain         = item.req.domain;
-    job.train.path_hist      = item.path;
+    // the history after the older blocks, which differs from the lookup path
+    job.train.path_hist      = item.path ^ 16'h2c6b;
     job.train.mispredict     = !(item.ind_hit && item.ind_target == ind_truth[key]);
     job.train.meta           = rsp.ind_meta;
     if (ind_jobs.size() > 0 && ind_jobs[$].due > job.due) job.due = ind_jobs[$].due;
@@ -743,11 +771,13 @@ module tb_gz_btb;
              write_lost_seen, write_lost_hits, forward_seen, forward_hits);
     $display("trains %0d, flushes %0d, resets %0d, indirect hits %0d, indirect trains %0d",
              trains_done, flushes_done, resets_done, ind_hits_seen, ind_trains_done);
+    $display("indirect allocations after a lookup cut by a flush %0d", ind_cut_allocs);
 
     // the run must have reached the cases it is meant for
     if (lookups_checked < cycles / 2) fail("too few lookups checked");
     if (test_name == "ind") begin
       if (ind_hits_seen < 100) fail("too few indirect hits");
+      if (use_flushes && ind_cut_allocs == 0) fail("no allocation after a lookup cut by a flush");
     end else begin
       if (hits_seen < 1000) fail("too few BTB hits");
       if (foreign_seen == 0) fail("no foreign match seen");
