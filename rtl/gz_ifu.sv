@@ -110,6 +110,7 @@ module gz_ifu #(
   gz_ind_train_t                     ind_train;
   logic                              ind_train_ready;
   gz_tage_train_t                    tage_train;
+  logic                              tage_train_ready;
 
   logic                              ras_clear;
   logic                              ras_repair;
@@ -164,6 +165,7 @@ module gz_ifu #(
       .ind_train_o       (ind_train),
       .ind_train_ready_i (ind_train_ready),
       .tage_train_o      (tage_train),
+      .tage_train_ready_i(tage_train_ready),
       .ras_clear_o       (ras_clear),
       .ras_repair_o      (ras_repair),
       .ras_repair_priv_o (ras_repair_priv),
@@ -212,6 +214,7 @@ module gz_ifu #(
       .hist_update_i(hist_update),
       .path_hist_o  (path_hist),
       .train_i      (tage_train),
+      .train_ready_o(tage_train_ready),
       .ready_o      (tage_ready)
   );
 

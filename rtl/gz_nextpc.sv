@@ -67,6 +67,7 @@ module gz_nextpc
     output ind_train_t   ind_train_o,
     input  logic         ind_train_ready_i,
     output tage_train_t  tage_train_o,
+    input  logic         tage_train_ready_i,
 
     // return stack
     output logic                                       ras_clear_o,
@@ -946,27 +947,28 @@ module gz_nextpc
       .ind_train_t (ind_train_t),
       .tage_train_t(tage_train_t)
   ) u_train (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .pending_i        (train_pending),
-      .ready_o          (train_ready),
-      .block_i          (train_block),
-      .meta_i           (train_meta),
-      .pred_i           (train_pred),
-      .src_i            (gz_end_src_e'(train_src)),
-      .cut_i            (train_cut),
-      .record_used_i    (train_record_used),
-      .records_i        (train_records),
-      .btb_train_o      (btb_train_o),
-      .btb_train_ready_i(btb_train_ready_i),
-      .ind_train_o      (ind_train_o),
-      .ind_train_ready_i(ind_train_ready_i),
-      .tage_train_o     (tage_train_o),
-      .ubtb_write_o     (ubtb_write),
-      .ubtb_pc_o        (ubtb_write_pc),
-      .ubtb_priv_o      (ubtb_write_priv),
-      .ubtb_domain_o    (ubtb_write_domain),
-      .ubtb_data_o      (ubtb_write_data)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .pending_i         (train_pending),
+      .ready_o           (train_ready),
+      .block_i           (train_block),
+      .meta_i            (train_meta),
+      .pred_i            (train_pred),
+      .src_i             (gz_end_src_e'(train_src)),
+      .cut_i             (train_cut),
+      .record_used_i     (train_record_used),
+      .records_i         (train_records),
+      .btb_train_o       (btb_train_o),
+      .btb_train_ready_i (btb_train_ready_i),
+      .ind_train_o       (ind_train_o),
+      .ind_train_ready_i (ind_train_ready_i),
+      .tage_train_o      (tage_train_o),
+      .tage_train_ready_i(tage_train_ready_i),
+      .ubtb_write_o      (ubtb_write),
+      .ubtb_pc_o         (ubtb_write_pc),
+      .ubtb_priv_o       (ubtb_write_priv),
+      .ubtb_domain_o     (ubtb_write_domain),
+      .ubtb_data_o       (ubtb_write_data)
   );
 
   // ===========================================================================

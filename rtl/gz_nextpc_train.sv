@@ -40,6 +40,7 @@ module gz_nextpc_train
     output ind_train_t  ind_train_o,
     input  logic        ind_train_ready_i,
     output tage_train_t tage_train_o,
+    input  logic        tage_train_ready_i,
 
     // micro-BTB
     output logic          ubtb_write_o,
@@ -128,7 +129,8 @@ module gz_nextpc_train
   // Handshakes
   // ===========================================================================
 
-  // A write that was taken while the other one waits is not sent again.
+  // A write that was taken while the other one waits is not sent again. The
+  // TAGE transfer goes with the block, so the block waits for its port.
   logic btb_sent_q;
   logic ind_sent_q;
   logic btb_wait;
@@ -137,8 +139,9 @@ module gz_nextpc_train
 
   assign btb_wait = btb_need && !btb_sent_q;
   assign ind_wait = ind_record && !ind_sent_q;
-  assign ready_o  = (!btb_wait || btb_train_ready_i) && (!ind_wait || ind_train_ready_i);
-  assign fire     = pending_i && ready_o;
+  assign ready_o  = (!btb_wait || btb_train_ready_i) && (!ind_wait || ind_train_ready_i) &&
+      tage_train_ready_i;
+  assign fire = pending_i && ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

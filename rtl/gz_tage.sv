@@ -31,7 +31,8 @@ module gz_tage #(
     output logic         [gz_pkg::PathHistW-1:0] path_hist_o,
 
     // commit-time training
-    input train_t train_i,
+    input  train_t train_i,
+    output logic   train_ready_o,
 
     // kept for the interface, and high out of reset because unswept rows
     // answer as cleared ones
@@ -157,18 +158,18 @@ module gz_tage #(
   //
   // A training write to a row that the sweep has not reached is left out,
   // because the sweep would erase it anyway. The sweep pauses only for a
-  // training write to a row it has already cleared, and after two paused
-  // cycles in a row it takes the ports and drops that training transfer, so
-  // training in every cycle cannot hold it off.
+  // training write to a row it has already cleared. After one paused cycle
+  // train_ready_o is low for a cycle, so the port is empty in the cycle after
+  // and the sweep steps then. Training waits and is never dropped, and
+  // training in every cycle cannot hold the sweep off.
   logic                        sweep_q;
   bim_index_t                  sweep_row_q;
   logic       [SweepWaitW-1:0] sweep_wait_q;
-  logic                        sweep_force;
   logic                        sweep_conflict;
   logic                        sweep_step;
   logic                        sweep_tables;
+  logic                        train_ready_q;
   logic                        train_live;
-  logic                        train_drop;
   logic                        train_accept;
   logic       [    Tables-1:0] train_swept_write;
   logic                        train_bim_write;
@@ -176,10 +177,12 @@ module gz_tage #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sweep_q      <= 1'b1;
-      sweep_row_q  <= '0;
-      sweep_wait_q <= '0;
+      sweep_q       <= 1'b1;
+      sweep_row_q   <= '0;
+      sweep_wait_q  <= '0;
+      train_ready_q <= 1'b1;
     end else begin
+      train_ready_q <= !(sweep_q && !sweep_step && sweep_wait_q == '0);
       if (sweep_step) begin
         sweep_row_q  <= sweep_row_q + 1'b1;
         sweep_wait_q <= '0;
@@ -190,7 +193,8 @@ module gz_tage #(
     end
   end
 
-  assign ready_o = 1'b1;
+  assign ready_o       = 1'b1;
+  assign train_ready_o = train_ready_q;
 
   // rows the sweep has already cleared
   function automatic logic bim_swept(input bim_index_t row, input logic active,
@@ -450,7 +454,7 @@ module gz_tage #(
 
   assign train_meta   = meta_t'(train_q.meta[$bits(meta_t)-1:0]);
   assign train_live   = train_valid_q && train_meta.valid;
-  assign train_accept = train_live && !train_drop;
+  assign train_accept = train_live;
   assign slot_valid   = train_q.slot_valid;
   assign slot_taken   = train_q.slot_taken;
   assign mispredict   = |(train_q.slot_valid & train_q.slot_mispredict);
@@ -600,10 +604,8 @@ module gz_tage #(
   assign sweep_conflict = sweep_q &&
       (train_bim_swept || (!sweep_row_q[BimIndexW-1] && (|train_swept_write)));
 
-  assign sweep_force = sweep_q && (sweep_wait_q == SweepWaitW'(SweepWaitMax));
-  assign sweep_step = sweep_q && (!sweep_conflict || sweep_force);
+  assign sweep_step = sweep_q && !sweep_conflict;
   assign sweep_tables = sweep_step && !sweep_row_q[BimIndexW-1];
-  assign train_drop = sweep_conflict && sweep_force;
 
   // ===========================================================================
   // Usefulness reset
@@ -642,6 +644,10 @@ module gz_tage #(
       sweep_step && train_accept |-> !sweep_conflict)
   else $error("gz_tage: sweep and a training write to a cleared row in one cycle");
 
+  a_train_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) train_i.valid |-> train_ready_o)
+  else $error("gz_tage: training sent while the sweep holds the port");
+
   a_provider_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       train_accept |-> (train_meta.provider <= table_id_t'(Tables)) &&
@@ -649,7 +655,8 @@ module gz_tage #(
   else $error("gz_tage: training meta names no table");
 
   a_sweep_wait_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_force |-> sweep_step)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sweep_q && sweep_wait_q == SweepWaitW'(SweepWaitMax) |-> sweep_step)
   else $error("gz_tage: sweep paused more than %0d cycles in a row", SweepWaitMax);
 
   a_sweep_ends :
@@ -659,7 +666,7 @@ module gz_tage #(
 
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {req_i.valid, train_i.valid, rsp_o.valid, ready_o}
+      {req_i.valid, train_i.valid, rsp_o.valid, ready_o, train_ready_o}
   ))
   else $error("gz_tage: control unknown");
 `endif

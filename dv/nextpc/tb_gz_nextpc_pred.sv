@@ -50,6 +50,7 @@ module tb_gz_nextpc_pred;
   gz_ind_train_t                      ind_train;
   logic                               ind_train_ready;
   gz_tage_train_t                     tage_train;
+  logic                               tage_train_ready;
   logic                               ras_clear;
   logic                               ras_repair;
   gz_priv_e                           ras_repair_priv;
@@ -92,6 +93,7 @@ module tb_gz_nextpc_pred;
       .ind_train_o       (ind_train),
       .ind_train_ready_i (ind_train_ready),
       .tage_train_o      (tage_train),
+      .tage_train_ready_i(tage_train_ready),
       .ras_clear_o       (ras_clear),
       .ras_repair_o      (ras_repair),
       .ras_repair_priv_o (ras_repair_priv),
@@ -128,7 +130,8 @@ module tb_gz_nextpc_pred;
       .btb_train_ready_o(btb_train_ready),
       .ind_train_i      (ind_train),
       .ind_train_ready_o(ind_train_ready),
-      .tage_train_i     (tage_train)
+      .tage_train_i     (tage_train),
+      .tage_train_ready_o(tage_train_ready)
   );
 
   gz_ras u_ras (

@@ -17,7 +17,8 @@ module tb_gz_pred_stub
     output logic            btb_train_ready_o,
     input  gz_ind_train_t   ind_train_i,
     output logic            ind_train_ready_o,
-    input  gz_tage_train_t  tage_train_i
+    input  gz_tage_train_t  tage_train_i,
+    output logic            tage_train_ready_o
 );
 
   // ===========================================================================
@@ -109,6 +110,9 @@ module tb_gz_pred_stub
   end
 
   assign tage_ready_o = ready_count >= ready_delay;
+
+  // the sweep's hold on TAGE training is checked in the TAGE bench
+  assign tage_train_ready_o = 1'b1;
 
   always_comb begin
     btb_rsp_o  = '0;

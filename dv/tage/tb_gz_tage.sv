@@ -11,7 +11,7 @@ module tb_gz_tage;
   // ===========================================================================
 
   localparam int unsigned SweepRows = 2048;
-  // paused cycles in a row after which the sweep takes the ports
+  // paused cycles in a row that the sweep may need
   localparam int unsigned SweepWaitMax = 2;
   // position of the valid flag in the meta blob, the top of its packed record
   localparam int unsigned MetaValidBit = 117;
@@ -37,6 +37,7 @@ module tb_gz_tage;
   gz_hist_update_t      hist_update;
   logic [PathHistW-1:0] path_hist;
   gz_tage_train_t       train;
+  logic                 train_ready;
   logic                 ready;
 
   gz_tage u_dut (
@@ -47,6 +48,7 @@ module tb_gz_tage;
       .hist_update_i(hist_update),
       .path_hist_o  (path_hist),
       .train_i      (train),
+      .train_ready_o(train_ready),
       .ready_o      (ready)
   );
 
@@ -134,7 +136,8 @@ module tb_gz_tage;
   bit          m_sweeping;
   int unsigned m_sweep_wait;
   int unsigned m_sweep_stalls;
-  int unsigned m_sweep_drops;
+  int unsigned m_sweep_holds;
+  bit          m_train_ready;
   longint      m_sweep_start;
   longint      m_sweep_longest;
   int unsigned m_sweeps_done;
@@ -177,22 +180,24 @@ module tb_gz_tage;
     foreach (m_bim[e]) m_bim[e] = '{2'd1, 2'd1};
     m_tick       = 0;
     m_clear_high = 1'b1;
-    m_sweep_row  = 0;
-    m_sweeping   = 1'b1;
-    m_sweep_wait = 0;
+    m_sweep_row   = 0;
+    m_sweeping    = 1'b1;
+    m_sweep_wait  = 0;
+    m_train_ready = 1'b1;
   endfunction
 
   // One clock edge of the sweep, in which the unit writes the training
   // taken in the previous cycle. The sweep waits for a write to a row it has
-  // already cleared, but for at most SweepWaitMax edges in a row, after which
-  // it clears its row and the training is dropped. Otherwise the training's
-  // writes to the tables being cleared land on rows the sweep has not
-  // reached, and are left out. The tagged tables are cleared on the first
-  // 1,024 rows only.
+  // already cleared. The first paused edge holds train_ready low for the
+  // next cycle, so the sweep never needs more than SweepWaitMax edges in a
+  // row, and no training is dropped. Otherwise the training's writes to the
+  // tables being cleared land on rows the sweep has not reached, and are
+  // left out. The tagged tables are cleared on the first 1,024 rows only.
   function automatic void model_sweep_edge();
     int  slot;
     bit  tables_cleared;
     bit  conflict;
+    m_train_ready = 1'b1;
     if (!m_sweeping) return;
     slot           = -1;
     tables_cleared = m_sweep_row < TableEntries;
@@ -207,15 +212,15 @@ module tb_gz_tage;
         end
       end
     end
-    if (conflict && m_sweep_wait < SweepWaitMax) begin
+    if (conflict) begin
+      if (m_sweep_wait >= SweepWaitMax) fail("sweep paused past its bound");
+      m_train_ready = m_sweep_wait != 0;
+      if (!m_train_ready) m_sweep_holds++;
       m_sweep_stalls++;
       m_sweep_wait++;
       return;
     end
-    if (conflict) begin
-      pending.delete(slot);
-      m_sweep_drops++;
-    end else if (slot >= 0) begin
+    if (slot >= 0) begin
       pending[slot].keep_bim = 1'b0;
       if (tables_cleared) pending[slot].keep_tables = 1'b0;
     end
@@ -466,6 +471,7 @@ module tb_gz_tage;
   int unsigned answers;
   int unsigned sweep_taken_seen;
   int unsigned sweep_taken_right;
+  int unsigned trains_held;
 
   function automatic void fail(input string message);
     errors++;
@@ -854,13 +860,19 @@ module tb_gz_tage;
       end
     end
 
-    if (busy || $urandom_range(99) < 90) begin
+    // The lookups stop while more trainings wait than the FTQ holds, as the
+    // front end does when the sweep holds training back.
+    if ((busy || $urandom_range(99) < 90) && train_jobs.size() <= GzCfg.FtqEntries) begin
       req.valid = 1'b1;
       req.pc    = stream[next_block].pc;
       inflight.push_back('{issued: cycle, index: next_block, live: 1'b1, rec: '{default: 0}});
       next_block++;
     end
-    if (train_jobs.size() > 0 && train_jobs[0].due <= cycle) begin
+    if (train_ready !== m_train_ready) begin
+      fail($sformatf("train_ready %b, expected %b", train_ready, m_train_ready));
+    end
+    if (train_jobs.size() > 0 && train_jobs[0].due <= cycle && !train_ready) trains_held++;
+    if (train_jobs.size() > 0 && train_jobs[0].due <= cycle && train_ready) begin
       train_job_t job;
       job   = train_jobs.pop_front();
       train = job.train;
@@ -907,7 +919,8 @@ module tb_gz_tage;
     sweep_taken_seen  = 0;
     sweep_taken_right = 0;
     m_sweep_stalls  = 0;
-    m_sweep_drops   = 0;
+    m_sweep_holds   = 0;
+    trains_held     = 0;
     m_sweep_longest = 0;
     m_sweeps_done   = 0;
     m_useful_resets = 0;
@@ -945,15 +958,15 @@ module tb_gz_tage;
       end
       $display("model: %0d answers compared, %0d allocations, %0d failed, %0d usefulness resets",
                compared, m_allocs, m_alloc_fails, m_useful_resets);
-      $display("sweep: %0d cycles paused for training, %0d trainings dropped", m_sweep_stalls,
-               m_sweep_drops);
+      $display("sweep: %0d cycles paused for training, %0d cycles of training held, %0d held",
+               m_sweep_stalls, m_sweep_holds, trains_held);
       $display("sweep: %0d sweeps done, the longest in %0d cycles", m_sweeps_done, m_sweep_longest);
       if (compared < cycles / 2) fail("too few answers compared with the model");
       if (m_sweep_stalls == 0) fail("no training during the sweep");
       if (m_sweep_longest > (SweepWaitMax + 1) * SweepRows) fail("sweep took too long");
       if (busy) begin
         if (m_sweeps_done == 0) fail("no sweep finished under training in every cycle");
-        if (m_sweep_drops == 0) fail("no training dropped for the sweep");
+        if (trains_held == 0) fail("no training held back for the sweep");
       end
       if (test_name == "loop") begin
         real sweep_accuracy;
