@@ -24,6 +24,9 @@ module gz_fill_buffer #(
     output logic                            lookup_hit_o,
     output logic                [DataW-1:0] read_data_o,
 
+    input  logic [LineW-1:0] probe_line_i,
+    output logic             probe_hit_o,
+
     input logic [Blocks-1:0] drop_users_i,
     input logic [Blocks-1:0] commit_i,
 
@@ -93,6 +96,7 @@ module gz_fill_buffer #(
   mask_t              valid_d;
   mask_t              freed;
   mask_t              lookup_match;
+  mask_t              probe_match;
   mask_t              snoop_match;
   mask_t              move_match;
   slot_t              lookup_slot;
@@ -100,6 +104,7 @@ module gz_fill_buffer #(
   always_comb begin
     for (int i = 0; i < int'(Slots); i++) begin
       lookup_match[i] = valid_q[i] && line_q[i] == lookup_line_i;
+      probe_match[i]  = valid_q[i] && line_q[i] == probe_line_i;
       snoop_match[i]  = valid_q[i] && snoop_i && line_q[i] == snoop_line_i;
       move_match[i]   = valid_q[i] && line_q[i] == move_line_i;
     end
@@ -107,6 +112,9 @@ module gz_fill_buffer #(
 
   assign lookup_slot  = onehot_slot(lookup_match);
   assign lookup_hit_o = lookup_i && lookup_match != '0;
+
+  // a proposed prefetch of a buffered line is not sent
+  assign probe_hit_o  = probe_match != '0;
 
   // ===========================================================================
   // Move from a miss entry

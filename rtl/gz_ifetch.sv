@@ -295,6 +295,7 @@ module gz_ifetch #(
   logic [   WayW-1:0] probe_victim;
   logic [L2LineW-1:0] prefetch_line;
   logic               prefetch_hit;
+  logic               prefetch_buffered;
   logic               snoop_busy;
   logic               evict;
   logic [   SetW-1:0] evict_set;
@@ -426,6 +427,8 @@ module gz_ifetch #(
       .lookup_user_i(fill_lookup_user),
       .lookup_hit_o (fill_hit),
       .read_data_o  (fill_read_data),
+      .probe_line_i (prefetch_line),
+      .probe_hit_o  (prefetch_buffered),
       .drop_users_i (drop_users),
       .commit_i     (commit_q),
       .snoop_i      (snoop_take),
@@ -514,7 +517,7 @@ module gz_ifetch #(
       .probe_hit_i      (probe_hit),
       .probe_victim_i   (probe_victim),
       .prefetch_line_o  (prefetch_line),
-      .prefetch_hit_i   (prefetch_hit),
+      .prefetch_hit_i   (prefetch_hit || prefetch_buffered),
       .fill_req_o       (fill_req),
       .fill_set_o       (fill_set),
       .fill_half_o      (fill_half),

@@ -428,8 +428,10 @@ module gz_imiss #(
   // line returns, and marks the line for the cache instead. A line whose
   // users were all squashed is dropped. The move and the drop take the users
   // without a lookup of the same cycle, which keeps the lookup compare off
-  // the fill buffer. Such a late user was served from the line buffer, and
-  // only misses the install.
+  // the fill buffer. An entry that a lookup tries to join in that cycle is
+  // kept instead of released or dropped, and moves again, so the fill buffer
+  // merges the late user into the copy it holds. A join that the kill stops
+  // only costs that second move.
   logic                          move_active_q;
   id_t                           move_id_q;
   logic [Misses-1:0]             movable;
@@ -446,7 +448,7 @@ module gz_imiss #(
       committed_d[i] = committed_q[i] || (users_q[i] & commit_i) != '0;
       movable[i] = valid_q[i] && deferred_q[i] && arrived_q[i] == '1 && !closed_q[i] &&
           error_q[i] == '0 && !(move_active_q && move_id_q == id_t'(i));
-      unused_line[i] = movable[i] && users_kept[i] == '0 && !committed_d[i];
+      unused_line[i] = movable[i] && users_kept[i] == '0 && !committed_d[i] && !add_try[i];
     end
   end
 
@@ -481,7 +483,7 @@ module gz_imiss #(
     end
     if (start_duplicate && !probe_stage_q) release_entry[probe_id_q] = 1'b1;
     if ((install_done || install_abort) && !install_stage_q) release_entry[install_id_q] = 1'b1;
-    if (move_active_q && move_done_i) release_entry[move_id_q] = 1'b1;
+    if (move_active_q && move_done_i && !add_try[move_id_q]) release_entry[move_id_q] = 1'b1;
   end
 
   logic [Misses-1:0][Halves-1:0] arrived_d;

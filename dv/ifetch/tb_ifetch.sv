@@ -1411,6 +1411,8 @@ module tb_ifetch;
   longint      watch_info;
   bit          watch_info_hit;
   int unsigned watch_info_way;
+  longint      watch_move_done;
+  longint      watch_unused;
 
   always @(posedge clk) begin
     if (rst_ni) begin
@@ -1456,6 +1458,19 @@ module tb_ifetch;
         watch_info_way = int'(fetch_info.way);
       end
       if (dut.evict && dut.probe_line == watch_line) watch_evict = cycle;
+      // the first move of the line, and the first cycle its entry is movable
+      // with no user and no commit
+      if (dut.u_miss.move_active_q && dut.move_done && dut.move_line == watch_line &&
+          watch_move_done < 0) begin
+        watch_move_done = cycle;
+      end
+      for (int i = 0; i < int'(Cfg.MissEntries); i++) begin
+        if (dut.u_miss.movable[i] && dut.u_miss.users_kept[i] == '0 &&
+            !dut.u_miss.committed_d[i] && dut.u_miss.line_q[i] == watch_line &&
+            watch_unused < 0) begin
+          watch_unused = cycle;
+        end
+      end
       if (dut.install && dut.install_line == watch_line) begin
         watch_install = cycle;
         watch_installs++;
@@ -1487,6 +1502,8 @@ module tb_ifetch;
     watch_head_pass      = -1;
     watch_report         = -1;
     watch_info           = -1;
+    watch_move_done      = -1;
+    watch_unused         = -1;
   endtask
 
   // a fresh line in its own set for every trial
@@ -2033,6 +2050,135 @@ module tb_ifetch;
     if (watch_installs != 0) fail("errored line installed");
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Joins in the cycle a miss entry moves or is dropped
+  // ---------------------------------------------------------------------------
+
+  function automatic bit buffer_user(input gz_pline_t line, input gz_ftq_idx_t block);
+    for (int i = 0; i < int'(Cfg.FillBufLines); i++) begin
+      if (dut.u_fill.valid_q[i] && dut.u_fill.line_q[i] == line) return dut.u_fill.users_q[i][block];
+    end
+    return 0;
+  endfunction
+
+  // A waits on its line with the head held. B uses the same line and looks
+  // it up around the cycle the entry moves into the fill buffer. B must be a
+  // user of the buffered copy however its lookup falls.
+  task automatic test_join_at_move();
+    int unsigned trial;
+    bit          reached[int];
+    trial     = 0;
+    block_end = 7;
+    for (int b_step = 0; b_step <= 10; b_step++) begin
+      logic [63:0] va;
+      gz_pline_t   line;
+      gz_ftq_idx_t block_a;
+      gz_ftq_idx_t block_b;
+      va   = trial_va(14, trial++);
+      line = va[55:6];
+      hold_head();
+      block_a = next_of(head_hold_idx);
+      block_b = next_of(block_a);
+      open_miss(va);
+      for (int step = 0; step <= 24; step++) begin
+        @(negedge clk);
+        if (step == 2) beats_allowed[line] = 1;
+        if (step == 4) beats_allowed[line] = 2;
+        if (step == b_step) present(va);
+      end
+      beats_allowed[line+1] = 2;
+      drain();
+      idle(20);
+      if (watch_move_done < 0) fail("join at move: line never moved into the buffer");
+      else if (watch_joined) reached[int'(watch_lookup - watch_move_done)] = 1;
+      if (!buffered(line)) fail("join at move: line not buffered");
+      else if (!buffer_user(line, block_b)) begin
+        fail($sformatf("join at move: B not a user of the buffered line (lookup %0d, move %0d)",
+                       watch_lookup, watch_move_done));
+      end
+      head_hold = 0;
+      drain();
+      idle(30);
+      if (watch_installs != 1) fail("join at move: line not installed once after the commits");
+      beats_allowed.delete(line);
+      beats_allowed.delete(line + 1);
+    end
+    if (!reached.exists(0)) fail("case not reached: B joined in the cycle of the move");
+    $display("FIGURE join_at_move_trials %0d", trial);
+  endtask
+
+  // A's miss is squashed by a restart into the same line, whose block B
+  // joins the entry around the cycle in which its last beat leaves it with
+  // no user. B commits, so the line must reach the cache.
+  task automatic test_join_at_drop();
+    int unsigned trial;
+    bit          reached[int];
+    trial     = 0;
+    block_end = 7;
+    for (int beat_step = 0; beat_step <= 12; beat_step++) begin
+      logic [63:0] va;
+      gz_pline_t   line;
+      va   = trial_va(15, trial++);
+      line = va[55:6];
+      hold_head();
+      open_miss(va);
+      for (int step = 0; step <= 24; step++) begin
+        @(negedge clk);
+        if (step == 0) flush_to(va);
+        if (step == beat_step) beats_allowed[line] = 2;
+      end
+      beats_allowed[line+1] = 2;
+      drain();
+      idle(20);
+      if (watch_joined && watch_unused >= 0) reached[int'(watch_lookup - watch_unused)] = 1;
+      head_hold = 0;
+      drain();
+      idle(40);
+      if (watch_installs != 1) begin
+        fail($sformatf("join at drop: line of committed B installed %0d times (lookup %0d, unused %0d)",
+                       watch_installs, watch_lookup, watch_unused));
+      end
+      beats_allowed.delete(line);
+      beats_allowed.delete(line + 1);
+    end
+    if (!reached.exists(0)) fail("case not reached: B joined in the cycle its entry had no user");
+    $display("FIGURE join_at_drop_trials %0d", trial);
+  endtask
+
+  // The next line is already in the fill buffer when a demand miss proposes
+  // it as a prefetch, so no second request may go out for it.
+  task automatic test_prefetch_buffered();
+    block_end = 7;
+    for (int trial = 0; trial < 4; trial++) begin
+      logic [63:0] va;
+      gz_pline_t   line;
+      gz_pline_t   next;
+      va   = trial_va(16, trial) + 64'h40;
+      line = va[55:6];
+      next = line + 1;
+      if (line[5:0] == 6'h3f) fail("prefetch: trial line ends its page");
+      hold_head();
+      watch(next);
+      cmd_alone = 1;
+      redirect(va + 64'h40, PrivM, 1);
+      drain();
+      idle(40);
+      if (!buffered(next)) fail("prefetch: next line not buffered");
+      expect_requests(next, 1);
+      present(va);
+      drain();
+      idle(40);
+      expect_requests(line, 1);
+      expect_requests(next, 1);
+      head_hold = 0;
+      drain();
+      idle(40);
+      if (held_way(next) < 0) fail("prefetch: buffered next line not installed after its commit");
+    end
+    $display("FIGURE prefetch_buffered_trials 4");
+  endtask
+
   // ===========================================================================
   // Reports to the micro-op cache
   // ===========================================================================
@@ -2339,6 +2485,9 @@ module tb_ifetch;
       "ifetch_inval_at_commit": test_inval_at_commit();
       "ifetch_uopc_mode": test_uopc_mode();
       "ifetch_fill_restart": test_fill_restart();
+      "ifetch_join_at_move": test_join_at_move();
+      "ifetch_join_at_drop": test_join_at_drop();
+      "ifetch_prefetch_buffered": test_prefetch_buffered();
       default: soak(run_cycles);
     endcase
 

@@ -54,3 +54,6 @@ $(eval $(call gz_sim_test,ifetch_inval_at_commit,$(IFETCH_TB),tb_ifetch,1,+test=
 $(eval $(call gz_sim_test,ifetch_uopc_mode,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_uopc_mode +seed=1))
 $(eval $(call gz_sim_test,ifetch_snoop_last_beat_deferred,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_snoop_last_beat +seed=1 +deferred))
 $(eval $(call gz_sim_test,ifetch_fill_restart,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_fill_restart +seed=1 +deferred))
+$(eval $(call gz_sim_test,ifetch_join_at_move,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_join_at_move +seed=1 +deferred))
+$(eval $(call gz_sim_test,ifetch_join_at_drop,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_join_at_drop +seed=1 +deferred))
+$(eval $(call gz_sim_test,ifetch_prefetch_buffered,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_prefetch_buffered +seed=1 +deferred))
