@@ -157,8 +157,8 @@ module gz_tage #(
   // second pass would wipe what training wrote during the first.
   //
   // A training write to a row that the sweep has not reached is left out,
-  // because the sweep would erase it anyway. The sweep pauses only for a
-  // training write to a row it has already cleared. After one paused cycle
+  // because the sweep would erase it anyway. The sweep pauses for a transfer
+  // that may write a row it has already cleared. After one paused cycle
   // train_ready_o is low for a cycle, so the port is empty in the cycle after
   // and the sweep steps then. Training waits and is never dropped, and
   // training in every cycle cannot hold the sweep off.
@@ -585,23 +585,34 @@ module gz_tage #(
   // Sweep and training on the write ports
   // ===========================================================================
 
-  // writes of the transfer to rows that the sweep has already cleared
-  for (genvar t = 0; t < Tables; t++) begin : g_swept_write
-    localparam table_id_t Id = table_id_t'(t + 1);
-    logic written;
+  // The sweep holds for a transfer with any index below its row, in a table
+  // it is still clearing, whether or not the transfer writes that table.
+  // Which tables a transfer writes is decided late, and the conflict selects
+  // every write address, so the index compares are made as the transfer
+  // arrives, against the row that the sweep will have in the write cycle.
+  // verilator lint_off UNUSEDSIGNAL
+  // only the indices of the arriving meta are compared
+  meta_t arriving_meta;
+  // verilator lint_on UNUSEDSIGNAL
 
-    assign written = (train_meta.provider == Id) || ((train_meta.alt == Id) && (|alt_update)) ||
-        (mispredict && (alloc_id == Id));
-    assign train_swept_write[t] = train_live && written &&
-        (train_meta.index[t] < sweep_row_q[IndexW-1:0]);
+  assign arriving_meta = meta_t'(train_i.meta[$bits(meta_t)-1:0]);
+
+  always_ff @(posedge clk_i) begin
+    if (train_i.valid) begin
+      for (int unsigned t = 0; t < Tables; t++) begin
+        train_swept_write[t] <= sweep_step ?
+            arriving_meta.index[t] <= sweep_row_q[IndexW-1:0] :
+            arriving_meta.index[t] < sweep_row_q[IndexW-1:0];
+      end
+      train_bim_swept <= sweep_step ? arriving_meta.bim_index <= sweep_row_q :
+                                      arriving_meta.bim_index < sweep_row_q;
+    end
   end
 
   assign train_bim_write = train_live &&
       (train_meta.provider == '0 || (train_meta.alt == '0 && (|alt_update)));
 
-  assign train_bim_swept = train_bim_write && (train_meta.bim_index < sweep_row_q);
-
-  assign sweep_conflict = sweep_q &&
+  assign sweep_conflict = sweep_q && train_live &&
       (train_bim_swept || (!sweep_row_q[BimIndexW-1] && (|train_swept_write)));
 
   assign sweep_step = sweep_q && !sweep_conflict;

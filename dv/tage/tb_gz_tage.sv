@@ -187,8 +187,9 @@ module tb_gz_tage;
   endfunction
 
   // One clock edge of the sweep, in which the unit writes the training
-  // taken in the previous cycle. The sweep waits for a write to a row it has
-  // already cleared. The first paused edge holds train_ready low for the
+  // taken in the previous cycle. The sweep waits for a training with an
+  // index below its row, in the bimodal table or in a tagged table while
+  // those are cleared. The first paused edge holds train_ready low for the
   // next cycle, so the sweep never needs more than SweepWaitMax edges in a
   // row, and no training is dropped. Otherwise the training's writes to the
   // tables being cleared land on rows the sweep has not reached, and are
@@ -203,13 +204,11 @@ module tb_gz_tage;
     tables_cleared = m_sweep_row < TableEntries;
     conflict       = 1'b0;
     foreach (pending[index]) if (pending[index].visible == cycle + 1) slot = index;
-    if (slot >= 0) begin
-      conflict = pending[slot].plan.bim_we && pending[slot].plan.bim_index < m_sweep_row;
+    // any index below the row holds the sweep, written or not
+    if (slot >= 0 && pending[slot].plan.valid) begin
+      conflict = pending[slot].plan.bim_index < m_sweep_row;
       for (int t = 0; t < Tables; t++) begin
-        if (tables_cleared && pending[slot].plan.tab_we[t] &&
-            pending[slot].plan.tab_index[t] < m_sweep_row) begin
-          conflict = 1'b1;
-        end
+        if (tables_cleared && pending[slot].plan.tab_index[t] < m_sweep_row) conflict = 1'b1;
       end
     end
     if (conflict) begin
