@@ -111,8 +111,8 @@ answered at P2, and ``foreign_match`` the ways whose tag matched but whose
 privilege or domain differed. An assertion checks that no answered hit is
 foreign.
 
-``rsp_o.meta`` holds the lost-bank flags (bits 9:8) and ``way_hit`` (bits
-7:0) of the lookup. Training does not use it.
+``rsp_o.meta`` holds the lost-way flags (bits 15:8, slot order, section 5)
+and ``way_hit`` (bits 7:0) of the lookup. Training does not use it.
 
 4 Training
 ==========
@@ -138,10 +138,11 @@ back-pressure holds it at the port.
 5 Training and Lookups on One Port
 ==================================
 
-Each way macro has one port. When a training read or write needs a bank in a
-cycle, it takes that bank's port and a lookup issued in the same cycle
-answers no hit for that bank, while the other bank answers normally. For a
-transfer accepted in cycle a the cycles are those of the following table.
+Each way macro has one port. A training read takes all four ways of its bank,
+because T1 compares them all, and a training write takes only the way it
+writes. A lookup in the same cycle is served as listed in the following table
+for a transfer accepted in cycle a, and the other bank always answers
+normally.
 
 .. list-table:: Effect of a transfer accepted in cycle a.
    :header-rows: 1
@@ -150,11 +151,14 @@ transfer accepted in cycle a the cycles are those of the following table.
    * - Lookup issued in
      - Answer for the bank of the branch
    * - a + 1
-     - no hit (T0 read), unless the lookup is of the set being read
+     - no hit in any way (T0 read), unless the lookup is of the set being
+       read
    * - a + 2
      - the state before the transfer, or after it for a removal
    * - a + 3
-     - no hit for a write (T2), the state after a removal
+     - for a lookup of the set being written, the state after the transfer;
+       for a lookup of another set, no hit in the way being written and the
+       normal answer in the other three ways (T2 write)
    * - a + 4 and later
      - the state after the transfer
 
@@ -164,10 +168,22 @@ loop's closing branch whose training was accepted one cycle before the next
 lookup of its own line kept losing that lookup, was mispredicted again and
 trained again, on every iteration.
 
-The cost is that each trained branch takes at most two lookups of one bank,
-and each removal at most one. The other choice, a lookup that wins and a write that waits,
-would need a queue and could hold training off while prediction runs every
-cycle.
+In cycle a + 3 the written way's macro is busy with the write. A lookup of the
+set being written takes that way's new entry from the T2 write register,
+which holds it until the next transfer reaches T2, and the valid bit it
+compares with is already set. The written branch is therefore predicted from
+the cycle of its write, which keeps the loop case above from returning at
+a + 3. A lookup of another set loses only the written way, whose entry
+belongs to another line in most cases. A lost way is reported in
+``rsp_o.meta`` (bit ``8 + 4b + w``), and a lost bank sets all four bits of
+its bank.
+
+The cost is that each trained branch takes at most one bank of one lookup in
+T0 and one way of one lookup in T2, and each removal at most one bank of one
+lookup. The forwarding needs a 2-to-1 multiplexer on the entry of each way
+at P1 and two flags per way. The other choice, a lookup that wins and a
+write that waits, would need a queue and could hold training off while
+prediction runs every cycle.
 
 6 Flush and Reset
 =================
@@ -208,6 +224,9 @@ gz_nextpc returns it in ``ind_train_i.meta``.
    * - Bits
      - Field
      - Meaning
+   * - 14
+     - ``indexed``
+     - the lookup was answered, so ``index`` names the entry it read
    * - 13
      - ``valid``
      - the lookup was answered and no flush came between
@@ -224,9 +243,17 @@ gz_nextpc returns it in ``ind_train_i.meta``.
      - ``index``
      - entry that was read
 
-Training writes the entry named by the meta, or with ``valid`` clear the
-entry indexed by ``block_pc`` and ``path_hist``. The rules are those of the
-following table. The write port is free every cycle, so ``ind_train_ready_o``
+Training writes the entry named by ``index`` whenever ``indexed`` is set,
+also when a flush cleared ``valid``. The path history of a training transfer
+is the history after every older block (``rsp_o.hist`` of gz_tage), while the
+lookup was indexed with the lookup path history, which lacks the two youngest
+blocks, so hashing the training's own history would put the allocation where
+no later lookup of the block looks. Only a transfer with ``indexed`` clear,
+which had no lookup at all, hashes ``block_pc`` and ``path_hist``. The fetch
+unit never sends one, because every block that P0 allocates is looked up and
+its answer is written into the FTQ one cycle after P2 with its meta, so the
+lookup index of every indirect jump is kept in the FTQ metadata without a
+field of its own. The rules are those of the following table. The write port is free every cycle, so ``ind_train_ready_o``
 is always 1, and a write is seen by lookups issued from the next cycle on.
 
 .. list-table:: Indirect training.
@@ -254,7 +281,7 @@ is always 1, and a write is seen by lookups issued from the next cycle on.
    * - miss
      - 0
      - none
-   * - no lookup record
+   * - no lookup record (``valid`` clear)
      - 1
      - allocate, confidence 1
 
@@ -274,15 +301,19 @@ derived. The lines are chosen so that a tag is exact, and several lines share
 each set. In the exact runs no set holds more than four branches and the
 answer must equal the map. With ``+overflow`` a set can hold six, and for a
 set that has overflowed since the last flush every hit must still be in the
-map and unique. The port collisions of section 5, including the shared T0
-read, and the flush rule of section 6 are applied to the expected answers,
-and a flush also cancels the reads and writes of the transfers it drops.
-Every answer's ``rsp_o.meta`` must hold the expected lost banks and the
-answered hits. ``train_ready_o`` is checked in every cycle against sections
+map and unique. The bench also keeps the way that each branch takes, from the way choice
+of section 4 with its own replacement counter, so the port collisions of
+section 5 are applied way by way: the shared T0 read, the way lost to a
+write and the written entry answered to a lookup of its set. The flush rule
+of section 6 is applied to the expected answers, and a flush also cancels
+the reads and writes of the transfers it drops. Every answer's
+``rsp_o.meta`` must hold the expected lost ways and the answered hits. ``train_ready_o`` is checked in every cycle against sections
 4 and 6.
 The indirect runs keep a reference table built from the rules of section 7
 and check ``ind_hit``, ``ind_target`` and every field of ``ind_meta`` on
-every answer. Every run issues a lookup and a transfer in the first cycle
+every answer, and check the allocation and the written index of every
+indirect training against the reference. The training carries a path
+history that differs from the lookup path, as in the fetch unit. Every run issues a lookup and a transfer in the first cycle
 after each reset, and in the indirect runs that transfer is an indirect
 training without a lookup record.
 
@@ -307,15 +338,17 @@ BUILD=build/NAME test-TEST``.
      - indirect training, flushes and resets in traffic
 
 Each BTB run fails unless it saw hits, foreign matches, lookups that lost
-their port and training held off by ``train_ready_o``, and each indirect run
-unless it saw 100 indirect hits. With the matching options a run must also
+their port, a hit in a bank that lost one way to a write, a hit on the entry
+being written and training held off by ``train_ready_o``. Each indirect run
+fails unless it saw 100 indirect hits, and with flushes unless it saw an
+allocation after a lookup that a flush cut short. With the matching options a run must also
 see overflowed sets, flushes and resets.
 
 9 Synthesis
 ===========
 
-The unit alone was synthesized once at the slow corner by ``make
-synth-gz_btb``, with the results of the following table. Area is in um2 and
+The unit alone was synthesized at the slow corner by ``make synth-gz_btb``,
+with the results of the following table. Area is in um2 and
 includes the macros, and slack is in ps.
 
 .. list-table:: Synthesis of gz_btb.
@@ -325,21 +358,23 @@ includes the macros, and slack is in ps.
    * - Figure
      - Value
    * - Cells
-     - 43,326
+     - 42,752
    * - Registers
-     - 6,698
+     - 6,723
    * - Macros
      - 56 (48 SRAM, 8 register file)
    * - Area
-     - 24,632 (macros 18,713)
+     - 24,602 (macros 18,713)
    * - Worst slack at 400 MHz
-     - +193.1
+     - +156.2
    * - Layout estimate of the spare time
-     - +109
+     - +33
 
 The worst path runs from ``path_hist_i`` through the indirect index to the
 confidence read register. The layout estimate is limited by the valid bit
-update, from ``t1_bank_q`` to the valid flops. A first version, which drove every way's address
+update, from ``t1_bank_q`` to the valid flops. An earlier run, before the
+write forwarding of section 5, gave +193.1 and +109 with the same two paths,
+which the forwarding does not touch. A first version, which drove every way's address
 from one multiplexer per bank, missed by 88 ps on the unbuffered address
 nets, so each way now has its own address multiplexer with its own select
 registers.
@@ -349,5 +384,6 @@ registers.
 
 The 20-bit tag aliases lines whose upper address bits differ in a folded
 pattern, and such a line can take another line's branches. A lookup that
-loses its bank to training predicts that region as if it held no branch.
+loses its bank to a training read predicts that region as if it held no
+branch, and one that loses a way to a write misses the branch in that way.
 Training runs at one branch every three cycles.

@@ -400,7 +400,8 @@ entries are sent before prefetches, lowest ID first.
 Each demand allocation proposes the next line when it lies in the same 4 KiB
 page (the physical next line is not known across a page). The proposal is
 allocated in a cycle without a demand allocation when at least two entries are
-free and the line is neither valid in the cache nor pending in an open entry.
+free and the line is neither valid in the cache, nor pending in an open entry,
+nor held in the fill buffer.
 A newer demand miss replaces it. A demand lookup of the same line, a snoop of
 it, or a full invalidation drops it.
 
@@ -457,6 +458,16 @@ buffer RAM in two cycles and then sets the buffer entry with the user set and
 the committed mark of its last cycle. A line with no user and no mark is
 dropped without a move. A line already in the buffer takes the users of the
 new copy, which is not written. The entry keeps its ID until the move ends.
+
+The user set handed to the buffer is taken without the lookup of the same
+cycle, which keeps the lookup compare off the buffer. A window that tries to
+join the entry in the last cycle of its move, or in the cycle in which it
+would be dropped without a user, therefore keeps the entry for another cycle
+instead of releasing it. The entry then moves again, and the buffer merges
+the late user into the copy it already holds, or takes a new copy. A join
+that the kill stops costs only that second move. Without this rule the late
+user was lost, and a line whose only user came from such a join was never
+installed after that user committed.
 The buffer entry for a new line is the lowest free one, or else the oldest
 entry, which is dropped.
 
@@ -637,11 +648,15 @@ following table.
      - The staged and ready lines are registers, each compared once with the
        snooped line.
 
-Measured by ``make synth-gz_ifetch``, the worst setup slack is 147.6 ps, from
-the block register through the ITLB to the F1 frame register, and the layout
-estimate meets the clock with 23 ps to spare. Its latest path runs from
-``kill_i`` to ``fetch_info_o``, port to port. A timing report of the same
-netlist by input port gives every path from ``fetch_req_i`` to a register at
+Measured by ``make synth-gz_ifetch``, the worst setup slack is 130.5 ps, from
+``kill_i`` to ``fetch_info_o``, port to port, and the layout estimate misses
+the clock by 16 ps. Its latest path runs from ``ftq_head_i`` to
+``fetch_info_o``, also port to port. An earlier run gave 147.6 ps, from the block register through the ITLB to the F1 frame
+register, and an estimate met with 23 ps to spare, on the path from
+``kill_i`` to ``fetch_info_o``. None of these paths passes through the miss
+entries or the fill buffer, which the late-join rule and the prefetch check
+of section 6 change. A timing report of that earlier
+netlist by input port gave every path from ``fetch_req_i`` to a register at
 least 246 ps of slack, and every path from ``kill_i`` or ``flush_i`` at least
 183 ps, the least into the pseudo-LRU bits through the port grant.
 
@@ -775,6 +790,20 @@ table.
        fill buffer delivers its first window in the cycle that a restart into
        a cached line does, three cycles after the flush, and neither line is
        requested again
+   * - ``ifetch_join_at_move``
+     - 11 trials: B looks the line up from before to after the cycle in
+       which A's miss entry moves into the fill buffer, covering a join in
+       that cycle; B is a user of the buffered copy, and the line is installed
+       once after the commits
+   * - ``ifetch_join_at_drop``
+     - 13 trials: A's miss is squashed by a restart into the same line, and
+       B of the new path joins the entry around the cycle in which its last
+       beat leaves it without a user, covering a join in that cycle; the line
+       is installed once after B commits
+   * - ``ifetch_prefetch_buffered``
+     - 4 trials: the next line is in the fill buffer when a demand miss
+       proposes it as a prefetch; it is requested once only, and installed
+       after its block commits
    * - ``ifetch_uopc_mode``
      - eight blocks for the micro-op cache back to back, one report a cycle,
        with hits, next-line hits, a snooped next line and cold lines that

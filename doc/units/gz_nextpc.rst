@@ -134,8 +134,8 @@ The ports are listed in the following table. All types are those of
      - out, in
      - ``gz_ind_train_t``
      - indirect predictor training of a committed block
-   * - ``tage_train_o``
-     - out
+   * - ``tage_train_o``, ``tage_train_ready_i``
+     - out, in
      - ``gz_tage_train_t``
      - TAGE training of a committed block
    * - ``ras_*_o``, ``ras_*_i``
@@ -287,7 +287,9 @@ The writes of a committed block are listed in the following table.
        is taken or runs to the line end
 
 A write that is accepted while another write of the block waits is not sent
-again. The micro-BTB is written only from this read, so a block on a path
+again. The entry also waits while ``tage_train_ready_i`` is low, which gz_tage
+does for one cycle at a time during its sweep after reset, whether or not
+the block trains TAGE. The micro-BTB is written only from this read, so a block on a path
 that is squashed later leaves no entry.
 
 3.6 Start after reset

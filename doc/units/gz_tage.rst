@@ -93,7 +93,12 @@ The ports are listed in the following table. All types are those of
    * - ``train_i``
      - in
      - ``gz_tage_train_t``
-     - commit-time training of one block
+     - commit-time training of one block, sent only while ``train_ready_o``
+       is high
+   * - ``train_ready_o``
+     - out
+     - logic
+     - a transfer may be sent in this cycle, from a register (section 6)
    * - ``ready_o``
      - out
      - logic
@@ -234,10 +239,9 @@ Every 256th allocation failure clears one bit of every usefulness counter,
 the upper bit and the lower bit in turn, starting with the upper bit. The
 counter and the turn start from 0 and the upper bit at reset.
 
-A transfer whose meta is not valid is dropped, and so is a transfer that the
-sweep of section 6 overrides. Two trainings of one entry in flight together
-keep only the later update, because each rewrites the entry from its own
-meta.
+A transfer whose meta is not valid is dropped. Two trainings of one entry in
+flight together keep only the later update, because each rewrites the entry
+from its own meta.
 
 6 Sweep
 =======
@@ -254,20 +258,33 @@ row answers counters of 1, and a tagged row at or above it answers no hit.
 The meta holds these values, and training then works as in section 5.
 
 The sweep shares the write ports with training, which writes in the cycle
-after a transfer arrives. A training write to a row that the sweep has not
-yet cleared is left out, because the sweep would erase it, and the sweep
-does not wait for it. The usefulness writes of that transfer still take
-place. A training write to a row that the sweep has already cleared, in a
-table that the sweep is still clearing, holds the sweep for that cycle, and
-all writes of the transfer are made. A write that lands on an unswept row in
-such a cycle is erased when the sweep reaches it.
+after a transfer arrives. A transfer whose bimodal index, or whose index in
+a tagged table while the tagged tables are being cleared, is below the sweep
+row of its write cycle holds the sweep for that cycle, whether or not it
+writes that table, and all writes of the transfer are made. A write that
+lands on an unswept row in such a cycle is erased when the sweep reaches it.
+The indices are compared as the transfer arrives, against the row that the
+sweep will have in the write cycle, because which tables a transfer writes
+is decided in the write cycle and the hold selects every write address. A
+transfer that does not hold the sweep writes only rows that the sweep has
+not yet cleared, so its table writes are left out, because the sweep would
+erase them. The usefulness writes of that transfer still take place.
 
-The sweep waits at most two cycles in a row. In the third it clears its row,
-and the transfer of that cycle is dropped with all its writes, including
-those of the usefulness counters. The sweep therefore ends within 6,144
-cycles of reset even when training arrives in every cycle. ``ready_o`` is
-high in every cycle and only remains as a port for the units that still read
-it. The histories work during the sweep.
+Training is never dropped for the sweep. It waits instead, as follows. After
+the first cycle in which the sweep holds, ``train_ready_o`` is low for one
+cycle, so no transfer is taken in that cycle and the write ports are free of
+training in the cycle after it, in which the sweep clears its row. The
+transfer already taken is written in the cycle in which ``train_ready_o`` is
+low, and may hold the sweep once more. The sweep therefore waits at most two
+cycles in a row and ends within 6,144 cycles of reset even when training
+arrives in every cycle. The cost is that training is taken in at most two
+cycles of three while its indices keep falling below the sweep row, which is
+most of the time late in the sweep, and at full rate otherwise. ``train_ready_o`` is high after reset
+and outside the sweep. While it is low, the training sequencer of gz_nextpc
+keeps the block at the head of the FTQ, and its micro-BTB write, waiting.
+
+``ready_o`` is high in every cycle and only remains as a port for the units
+that still read it. The histories work during the sweep.
 
 7 Verification
 ==============
@@ -296,17 +313,22 @@ fed with its own record of each lookup. Every answer after the reset must
 equal the model's in its directions and in every field of its meta,
 including the answers made during the sweep. The model plans the writes of
 each training when the transfer is taken, walks its own sweep row, and
-applies the pause, the left-out writes and the dropped transfers of section
-6. Lookups start in the first cycle after reset. After a reset in traffic,
+applies the pause and the left-out writes of section 6. The model also
+predicts ``train_ready_o`` in every cycle, fails a sweep
+that would need a third paused cycle, and sends a transfer only while
+``train_ready_o`` is high. A transfer that the unit dropped would leave the
+tables different from the model's, which every later answer is compared
+with. Lookups start in the first cycle after reset. After a reset in traffic,
 the trainings of blocks answered before it follow one a cycle from the first
 cycle on, with the meta of their lookups. In the loop test, every taken
 iteration of the loop branch issued from cycle 256 to cycle 2,047 after the
 first reset is scored, and at least 90 % must be predicted taken. A unit
 that predicted not taken during the sweep fails this check. Every learning
 run must see the sweep pause for training at least once, and no sweep may
-take longer than section 6 allows. The busy test issues a lookup in every cycle,
-so a training arrives in every cycle, and must see the sweep end and drop at
-least one transfer.
+take longer than section 6 allows. The busy test issues a lookup in every
+cycle, so a training is due in every cycle, and must see the sweep end and
+hold at least one transfer back. While more transfers wait than the FTQ
+holds, the learning tests issue no lookup, as the front end would stall.
 
 The tests are listed in the following table.
 
@@ -334,13 +356,14 @@ The tests are listed in the following table.
      - eight blocks competing for one entry of each table, at least two
        usefulness resets
    * - ``tage_sweep_busy_9``
-     - the blocks of ``tage_useful_8`` with a training in every cycle
+     - the blocks of ``tage_useful_8`` with a training due in every cycle;
+       transfers are held back by ``train_ready_o`` and none is dropped
 
 8 Synthesis
 ===========
 
-The unit alone was synthesized once at the slow corner by ``make
-synth-gz_tage``, with the results of the following table. Area is in um2 and
+The unit alone was synthesized at the slow corner by ``make synth-gz_tage``,
+with the results of the following table. Area is in um2 and
 includes the macros, and slack is in ps.
 
 .. list-table:: Synthesis of gz_tage.
@@ -350,17 +373,17 @@ includes the macros, and slack is in ps.
    * - Figure
      - Value
    * - Cells
-     - 38,035
+     - 38,038
    * - Registers
-     - 9,097
+     - 9,103
    * - Macros
      - 10 register file
    * - Area
-     - 8,391 (macros 2,752)
+     - 8,392 (macros 2,752)
    * - Worst slack at 400 MHz
-     - +103.9
+     - +93.0
    * - Layout estimate of the spare time
-     - +1
+     - +9
 
 The worst path runs from ``hist_update_i`` to ``rsp_o.hist``, which passes
 through the unit without a register, and the layout estimate is set by the
@@ -371,7 +394,11 @@ own, and ``path_hist_o`` is formed without the checkpoint. Earlier versions miss
 2,740 ps on the write decode of the usefulness counters and by 520 ps on a
 full fold of the history on the way to the table address, which led to the
 registered training, the split write decode and the folded history
-registers.
+registers. A version whose sweep hold waited for the decision of which
+tables a transfer writes missed by 194.7 ps, from the registered meta through
+that decision and the write address select to the write mask of the tagged
+tables, and one that compared the indices in the write cycle met the clock
+by 8.3 ps only, so the compares are now registered with the transfer.
 
 9 Limitations
 =============
@@ -382,5 +409,5 @@ block's start address and path history. The path from ``hist_update_i``
 to ``rsp_o.hist`` and ``path_hist_o`` has no register and has only been
 timed with the unit's port budgets. The usefulness counters are
 8,192 flops with a 1,024-to-1 read multiplexer for each table. While
-training arrives in most cycles during the sweep, up to one transfer in
-three can be dropped.
+training arrives in most cycles during the sweep, commits can be held for
+one cycle in three.
