@@ -173,8 +173,8 @@ set being written takes that way's new entry from the T2 write register,
 which holds it until the next transfer reaches T2, and the valid bit it
 compares with is already set. The written branch is therefore predicted from
 the cycle of its write, which keeps the loop case above from returning at
-a + 3. A lookup of another set loses only the written way, whose entry
-belongs to another line in most cases. A lost way is reported in
+a + 3. A lookup of another set loses only that way of its own set, and a
+branch held there is predicted as absent. A lost way is reported in
 ``rsp_o.meta`` (bit ``8 + 4b + w``), and a lost bank sets all four bits of
 its bank.
 
@@ -253,8 +253,9 @@ which had no lookup at all, hashes ``block_pc`` and ``path_hist``. The fetch
 unit never sends one, because every block that P0 allocates is looked up and
 its answer is written into the FTQ one cycle after P2 with its meta, so the
 lookup index of every indirect jump is kept in the FTQ metadata without a
-field of its own. The rules are those of the following table. The write port is free every cycle, so ``ind_train_ready_o``
-is always 1, and a write is seen by lookups issued from the next cycle on.
+field of its own. The rules are those of the following table. The write
+port is free every cycle, so ``ind_train_ready_o`` is always 1, and a write
+is seen by lookups issued from the next cycle on.
 
 .. list-table:: Indirect training.
    :header-rows: 1
