@@ -651,14 +651,15 @@ following table.
 Measured by ``make synth-gz_ifetch``, the worst setup slack is 130.5 ps, from
 ``kill_i`` to ``fetch_info_o``, port to port, and the layout estimate misses
 the clock by 16 ps. Its latest path runs from ``ftq_head_i`` to
-``fetch_info_o``, also port to port. An earlier run gave 147.6 ps, from the block register through the ITLB to the F1 frame
-register, and an estimate met with 23 ps to spare, on the path from
-``kill_i`` to ``fetch_info_o``. None of these paths passes through the miss
-entries or the fill buffer, which the late-join rule and the prefetch check
-of section 6 change. A timing report of that earlier
-netlist by input port gave every path from ``fetch_req_i`` to a register at
-least 246 ps of slack, and every path from ``kill_i`` or ``flush_i`` at least
-183 ps, the least into the pseudo-LRU bits through the port grant.
+``fetch_info_o``, also port to port. The same target run on the unit without
+the late-join rule and the prefetch check of section 6 gives 147.6 ps, from
+the block register through the ITLB to the F1 frame register, and an
+estimate met with 23 ps to spare, on the path from ``kill_i`` to
+``fetch_info_o``. None of these paths passes through the miss entries or the
+fill buffer. A timing report of that earlier netlist by input port gave every
+path from ``fetch_req_i`` to a register at least 246 ps of slack, and every
+path from ``kill_i`` or ``flush_i`` at least 183 ps, the least into the
+pseudo-LRU bits through the port grant.
 
 9 Verification
 ==============
