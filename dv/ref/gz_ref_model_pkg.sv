@@ -108,6 +108,13 @@ package gz_ref_model_pkg;
     return CfiInd;
   endfunction
 
+  // length code of a resolved branch (interface section 5.1): a fused
+  // auipc/jalr pair is CfiLen8 at the auipc's position
+  function automatic gz_cfi_len_e cfi_len(input gz_uop_t uop);
+    if (uop.op == OpAuipcJalr) return CfiLen8;
+    return uop.rvc ? CfiLen2 : CfiLen4;
+  endfunction
+
   function automatic gz_fence_e fence_kind(input logic [63:0] policy, input gz_priv_e priv);
     logic [1:0] field;
     case (priv)

@@ -69,6 +69,7 @@ module tb_gz_backend
     bit              resolve_presented;
     longint unsigned resolve_at;
     gz_cfi_e         resolve_kind;
+    gz_cfi_len_e     resolve_len;
     bit              resolve_taken;
     logic [63:0]     resolve_target;
     bit              resolve_mispredict;
@@ -275,6 +276,7 @@ module tb_gz_backend
       $readmemh(image_path, memory);
       run_loaded = ref_model.load(trace_path);
       gz_tb_weak_pkg::bind_model(ref_model);
+      gz_tb_predict_pkg::bind_model(ref_model);
       if (run_loaded && ref_model.entries.size() == 0) begin
         fail("trace holds no instruction");
         run_loaded = 0;
@@ -453,17 +455,14 @@ module tb_gz_backend
     return last_flush != 0 && (!request_time.exists(line) || request_time[line] <= last_flush);
   endfunction
 
-  // length code of a resolved branch, from the delivered micro-op
-  function automatic gz_cfi_len_e branch_len(input gz_uop_t uop);
-    if (uop.len == 2) return CfiLen2;
-    if (uop.len == 8) return CfiLen8;
-    return CfiLen4;
-  endfunction
-
+  // The length of a correct-path branch comes from the reference model, and
+  // that of a wrong-path one from the delivered micro-op.
   function automatic void schedule_resolve(inout rob_entry_t entry, input bit taken,
-                                           input logic [63:0] target, input gz_cfi_e kind);
+                                           input logic [63:0] target, input gz_cfi_e kind,
+                                           input gz_cfi_len_e len);
     entry.branch = 1;
     entry.resolve_kind = kind;
+    entry.resolve_len = len;
     entry.resolve_taken = taken;
     entry.resolve_target = target;
     entry.resolve_mispredict = target != predicted_next(entry.uop);
@@ -582,7 +581,7 @@ module tb_gz_backend
     if (op_is_cond(uop.op)) begin
       bit taken;
       taken = chance(50);
-      schedule_resolve(entry, taken, taken ? uop.pc + uop.imm : uop.pc + 64'(uop.len), CfiCond);
+      schedule_resolve(entry, taken, taken ? uop.pc + uop.imm : uop.pc + 64'(uop.len), CfiCond, cfi_len(uop));
     end else if (op_is_reg_jump(uop.op)) begin
       logic [63:0] target;
       target = chance(50) ? predicted_next(uop) :
@@ -592,7 +591,7 @@ module tb_gz_backend
         entry.steered = 1;
         cover_hit("secret_jump_seen");
       end
-      schedule_resolve(entry, 1, target, jump_kind(uop));
+      schedule_resolve(entry, 1, target, jump_kind(uop), cfi_len(uop));
     end
   endfunction
 
@@ -743,7 +742,8 @@ module tb_gz_backend
       logic [63:0] target;
       target = expect_entry.next_known ? expect_entry.next_pc : predicted_next(entry.uop);
       schedule_resolve(entry, expect_entry.cfi != CfiCond ||
-                       target != entry.uop.pc + 64'(entry.uop.len), target, expect_entry.cfi);
+                       target != entry.uop.pc + 64'(entry.uop.len), target, expect_entry.cfi,
+                       cfi_len(expect_entry.uop));
       if (entry.resolve_mispredict) begin
         path.correct = 0;
         snoop_around(2);
@@ -797,6 +797,7 @@ module tb_gz_backend
     end
     entry = '{id: next_id++, uop: uop, correct: 0, is_fence: 0, exp: -1, special: RetireNone,
               branch: 0, resolved: 0, resolve_presented: 0, resolve_at: 0, resolve_kind: CfiNone,
+              resolve_len: CfiLen4,
               resolve_taken: 0, resolve_target: 0, resolve_mispredict: 0, mistaint_plan: 0,
               mistaint_presented: 0, mistaint_at: 0, commit_at: cycle + range(commit_min, commit_max),
               accepted_at: cycle, csr_sent: 0, refetch_checked: 0, refetch_injected: 0, half: 0,
@@ -1524,7 +1525,7 @@ module tb_gz_backend
         index = due[pick];
         due.delete(pick);
         lanes[lane] = '{valid: 1, pos: rob[index].uop.pos, kind: rob[index].resolve_kind,
-                        len: branch_len(rob[index].uop), taken: rob[index].resolve_taken,
+                        len: rob[index].resolve_len, taken: rob[index].resolve_taken,
                         target: rob[index].resolve_target, mispredict: rob[index].resolve_mispredict};
         if (rob[index].slow && lines_requested_since(rob[index].accepted_at) > GzCfg.FillBufLines)
           cover_hit("wrong_path_over_fill_buffer");
@@ -1562,7 +1563,7 @@ module tb_gz_backend
           rob[young].resolve_taken = 1;
           rob[young].resolve_mispredict = 1;
           lanes[1] = '{valid: 1, pos: rob[young].uop.pos, kind: rob[young].resolve_kind,
-                       len: branch_len(rob[young].uop), taken: 1, target: rob[young].resolve_target, mispredict: 1};
+                       len: rob[young].resolve_len, taken: 1, target: rob[young].resolve_target, mispredict: 1};
           resolve_valid[1] = 1;
           resolve_id[1] = rob[young].id;
           rob[young].resolve_presented = 1;
