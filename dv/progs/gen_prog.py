@@ -52,6 +52,9 @@ PROFILES = {
     "uopc":    {"alu": 1, "rvc": 1, "hot": 5, "branch": 1, "call": 1, "indirect": 1,
                 "cross_line": 1, "pair": 1},
     "hotloop": {},
+    "hotwide": {},
+    "hotrvc": {},
+    "hotfused": {},
     "stale":   {},
     "policy":  {"alu": 3, "rvc": 2, "branch": 2, "mem": 2, "indirect": 1, "indirect_call": 1,
                 "ecall": 2, "loop": 1, "call": 1, "pair": 1},
@@ -67,6 +70,12 @@ KERNEL_SIZES = {
 }
 KERNEL_WARM = 4
 KERNEL_STEADY_UOPS = 1500
+
+# Kernel sets of one kind of code each. The slow back-end runs need enough
+# passes to reach the micro-op cache from a full FTQ, so these run at least
+# KERNEL_PASSES_MIN passes.
+KERNEL_KINDS = {"hotwide": "wide", "hotrvc": "rvc", "hotfused": "fused"}
+KERNEL_PASSES_MIN = 40
 
 # single micro-ops that never fuse with a neighbour
 KERNEL_RVC = ["c.add", "c.xor", "c.or", "c.and", "c.sub", "c.mv", "c.addi", "c.li"]
@@ -502,29 +511,102 @@ class Generator:
                     self.emit(".option pop")
             uops -= 1
 
-    def kernels(self, seed):
+    def wide_body(self, uops):
+        # unfused 32-bit micro-ops; no two neighbours form a pair
         rng = self.rng
-        sizes = KERNEL_SIZES.get(seed) or sorted(rng.randint(24, 256) for _ in range(16))
+        self.emit(".option push")
+        self.emit(".option norvc")
+        for _ in range(uops):
+            op = rng.choice(KERNEL_32)
+            dest = rng.choice(DESTS)
+            if op in ("addi", "xori", "ori", "andi"):
+                self.emit(f"{op} {dest}, {rng.choice(SOURCES)}, {rng.randint(-2048, 2047)}")
+            else:
+                self.emit(f"{op} {dest}, {rng.choice(SOURCES)}, {rng.choice(SOURCES)}")
+        self.emit(".option pop")
+
+    def rvc_body(self, uops):
+        # compressed micro-ops only, none of them fusible
+        rng = self.rng
+        for _ in range(uops):
+            op = rng.choice(KERNEL_RVC)
+            if op in ("c.addi", "c.li"):
+                value = rng.choice([i for i in range(-32, 32) if i or op == "c.li"])
+                self.emit(f"{op} {rng.choice(DESTS)}, {value}")
+            elif op in ("c.add", "c.mv"):
+                self.emit(f"{op} {rng.choice(DESTS)}, {rng.choice(DESTS)}")
+            else:
+                self.emit(f"{op} {rng.choice(SHORT)}, {rng.choice(SHORT)}")
+
+    def fused_body(self, uops):
+        # three pairs in four micro-ops, in all three pair forms
+        rng = self.rng
+        while uops > 0:
+            dest = rng.choice(DESTS)
+            short = rng.choice(SHORT)
+            kind = rng.randrange(8)
+            if kind == 0:
+                self.rvc_body(1)
+            elif kind < 3:
+                self.emit(f"lui {dest}, {rng.randint(0, 0xFFFFF):#x}")
+                self.emit(".option push")
+                self.emit(".option norvc")
+                self.emit(f"addi {dest}, {dest}, {rng.randint(-2048, 2047)}")
+                self.emit(".option pop")
+            elif kind < 5:
+                self.emit(f"c.slli {short}, {rng.randint(1, 63)}")
+                self.emit(f"c.srli {short}, {rng.randint(1, 63)}")
+            else:
+                self.emit(".option push")
+                self.emit(".option norvc")
+                self.emit(f"slli {dest}, {rng.choice(SOURCES)}, {rng.randint(0, 63)}")
+                self.emit(f"srli {dest}, {dest}, {rng.randint(0, 63)}")
+                self.emit(".option pop")
+            uops -= 1
+
+    def kernels(self, seed, kind="mixed"):
+        rng = self.rng
         alignments = list(range(0, 64, 4))
-        rng.shuffle(alignments)
+        if kind == "mixed":
+            sizes = KERNEL_SIZES.get(seed) or sorted(rng.randint(24, 256) for _ in range(16))
+            rng.shuffle(alignments)
+        else:
+            # seed 1 pairs sizes and alignments at random, seed 2 puts the
+            # smallest bodies at the latest alignments
+            sizes = list(KERNEL_SIZES[1])
+            if seed == 1:
+                rng.shuffle(alignments)
+            else:
+                alignments.reverse()
+        body = {"mixed": self.kernel_body, "wide": self.wide_body, "rvc": self.rvc_body,
+                "fused": self.fused_body}[kind]
         for size, alignment in zip(sizes, alignments):
             name = f"s{size:03d}_a{alignment:02d}"
             steady = max(8, -(-KERNEL_STEADY_UOPS // size))
-            self.emit(f"li s8, {KERNEL_WARM + steady + 1}")
+            passes = KERNEL_WARM + steady + 1
+            if kind != "mixed":
+                passes = max(passes, KERNEL_PASSES_MIN)
+            self.emit(f"li s8, {passes}")
             self.emit(f"j gz_khead_{name}")
             self.emit(".balign 64")
             if alignment:
                 self.emit(f".skip {alignment}")
             self.place(f"gz_khead_{name}")
             # the loop counter and branch are two of the micro-ops
-            self.kernel_body(size - 2)
-            self.emit("addi s8, s8, -1")
+            body(size - 2)
+            if kind == "wide":
+                self.emit(".option push")
+                self.emit(".option norvc")
+                self.emit("addi s8, s8, -1")
+                self.emit(".option pop")
+            else:
+                self.emit("c.addi s8, -1")
             self.emit(f"bnez s8, gz_khead_{name}")
             self.place(f"gz_ktail_{name}")
 
     def hotloop(self, seed):
         self.lines = [
-            f"// generated by gen_prog.py --profile hotloop --seed {seed}, do not edit",
+            f"// generated by gen_prog.py --profile {self.profile} --seed {seed}, do not edit",
             '#include "gz_test.h"',
             "        .option norelax",
             "        .text",
@@ -533,7 +615,7 @@ class Generator:
         ]
         for reg in DESTS:
             self.emit(f"li {reg}, {self.rng.randint(-(1 << 40), 1 << 40)}")
-        self.kernels(seed)
+        self.kernels(seed, KERNEL_KINDS.get(self.profile, "mixed"))
         self.emit("GZ_PASS")
         return "\n".join(self.lines) + "\n"
 
@@ -660,7 +742,7 @@ def main():
     args = parser.parse_args()
 
     generator = Generator(args.profile, args.seed)
-    if args.profile == "hotloop":
+    if args.profile == "hotloop" or args.profile in KERNEL_KINDS:
         text = generator.hotloop(args.seed)
     elif args.profile == "stale":
         text = generator.stale(args.seed)

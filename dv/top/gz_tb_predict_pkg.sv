@@ -6,6 +6,7 @@ package gz_tb_predict_pkg;
 
   import gz_pkg::*;
   import gz_tb_pkg::*;
+  import gz_ref_model_pkg::*;
 
   // ===========================================================================
   // Design probes
@@ -20,6 +21,7 @@ package gz_tb_predict_pkg;
 
   bit              uopc_probe_bound;
   longint unsigned uopc_hits;
+  longint unsigned uopc_lookups;
   longint unsigned uopc_writes;
   longint unsigned uopc_last_hit;
 
@@ -194,7 +196,13 @@ package gz_tb_predict_pkg;
   // ===========================================================================
 
   // A kernel is a loop whose head carries the symbol gz_khead_NAME and whose
-  // code ends at gz_ktail_NAME.
+  // code ends at gz_ktail_NAME. Its bound is the architecture's budget: a
+  // pass of N micro-ops that takes L fetch blocks delivers at most
+  // min(8, N/L) micro-ops a cycle. N is counted in the reference model over
+  // the first pass, and L is the number of 64-byte lines that the loop's
+  // bytes touch, plus every further block that a line of the pass needs
+  // because a block also ends at its second conditional branch and at a
+  // taken branch.
   typedef struct {
     string           name;
     logic [63:0]     head;
@@ -202,28 +210,95 @@ package gz_tb_predict_pkg;
     bit              done;
     real             ipc;
     longint unsigned hits;
+    longint unsigned misses;
     longint unsigned ftq_full;
     int unsigned     iterations;
+    int unsigned     uops;
+    int unsigned     blocks;
+    real             bound;
+    int unsigned     reached;
+    int unsigned     fallbacks;
+    int unsigned     passes;
   } kernel_t;
 
+  localparam int unsigned CacheDelayMax = 64;
+
+  gz_ref_model     model;
   kernel_t         kernels[$];
   bit              kernels_loaded;
   int              active;
   int unsigned     iteration;
   int unsigned     warm;
+  bit              pass_cached;
   longint unsigned window_first;
   longint unsigned window_last;
   longint unsigned window_uops;
   longint unsigned window_hits;
+  longint unsigned window_misses;
   longint unsigned window_full;
   longint unsigned closed_last;
   longint unsigned closed_uops;
   longint unsigned closed_hits;
+  longint unsigned closed_misses;
   longint unsigned closed_full;
   int unsigned     closed_iterations;
 
+  function automatic void bind_model(input gz_ref_model handle);
+    model = handle;
+  endfunction
+
+  function automatic void kernel_shape(inout kernel_t kernel);
+    int first;
+    int next;
+    int lines;
+    int started;
+    int conds;
+    bit open;
+    logic [57:0] line;
+    gz_ref_entry_t entry;
+
+    if (model == null) return;
+    first = -1;
+    next = -1;
+    for (int index = 0; index < model.entries.size(); index++)
+      if (model.entries[index].uop.pc == kernel.head) begin
+        if (first < 0) begin
+          first = index;
+        end else begin
+          next = index;
+          break;
+        end
+      end
+    if (next < 0) return;
+
+    // one block a line, and more where the pass ends one early
+    kernel.blocks = 0;
+    started = 0;
+    open = 0;
+    conds = 0;
+    line = '1;
+    for (int index = first; index < next; index++) begin
+      entry = model.entries[index];
+      if (!open || entry.uop.pc[63:6] != line) begin
+        if (entry.uop.pc[63:6] != line) started++;
+        kernel.blocks++;
+        open = 1;
+        conds = 0;
+        line = entry.uop.pc[63:6];
+      end
+      if (op_is_cond(entry.uop.op)) conds++;
+      if ((entry.next_known && entry.next_pc != entry.uop.pc + 64'(entry.uop.len)) || conds == 2) open = 0;
+    end
+    lines = int'(kernel.tail[63:6] - kernel.head[63:6]) + (kernel.tail[5:0] != 0 ? 1 : 0);
+    kernel.blocks = lines + kernel.blocks - started;
+    kernel.uops = next - first;
+    kernel.bound = real'(kernel.uops) / real'(kernel.blocks);
+    if (kernel.bound > 8.0) kernel.bound = 8.0;
+  endfunction
+
   function automatic void load_kernels();
     string tail_name;
+    kernel_t kernel;
     if (kernels_loaded) return;
     kernels_loaded = 1;
     active = -1;
@@ -236,9 +311,24 @@ package gz_tb_predict_pkg;
         fail($sformatf("kernel %s has no %s", name, tail_name));
         continue;
       end
-      kernels.push_back('{name: name.substr(9, name.len() - 1), head: symbols[name],
-                          tail: symbols[tail_name], done: 0, ipc: 0.0, hits: 0, ftq_full: 0,
-                          iterations: 0});
+      kernel = '{name: name.substr(9, name.len() - 1), head: symbols[name], tail: symbols[tail_name],
+                 done: 0, ipc: 0.0, hits: 0, misses: 0, ftq_full: 0, iterations: 0, uops: 0, blocks: 0,
+                 bound: 0.0, reached: 0, fallbacks: 0, passes: 0};
+      kernel_shape(kernel);
+      kernels.push_back(kernel);
+    end
+  endfunction
+
+  // A pass is on the cache path when every one of its micro-ops came from
+  // the micro-op cache. The last pass holds the exit mispredict and is not
+  // judged.
+  function automatic void close_pass();
+    if (active < 0 || iteration == 0) return;
+    kernels[active].passes = iteration;
+    if (pass_cached) begin
+      if (kernels[active].reached == 0) kernels[active].reached = iteration;
+    end else if (kernels[active].reached != 0) begin
+      kernels[active].fallbacks++;
     end
   endfunction
 
@@ -250,6 +340,7 @@ package gz_tb_predict_pkg;
       kernels[active].done = 1;
       kernels[active].ipc = real'(closed_uops) / real'(closed_last - window_first + 1);
       kernels[active].hits = closed_hits;
+      kernels[active].misses = closed_misses;
       kernels[active].ftq_full = closed_full;
       kernels[active].iterations = closed_iterations;
     end
@@ -264,16 +355,20 @@ package gz_tb_predict_pkg;
 
     if (active >= 0 && uop.pc == kernels[active].head) begin
       iteration++;
+      close_pass();
+      pass_cached = 1;
       if (iteration == warm) begin
         window_first = cycle;
         window_uops = 0;
         window_hits = uopc_hits;
+        window_misses = uopc_lookups - uopc_hits;
         window_full = ftq_full_cycles;
       end
       if (iteration > warm) begin
         closed_last = window_last;
         closed_uops = window_uops;
         closed_hits = uopc_hits - window_hits;
+        closed_misses = uopc_lookups - uopc_hits - window_misses;
         closed_full = ftq_full_cycles - window_full;
         closed_iterations = iteration - warm;
       end
@@ -285,11 +380,13 @@ package gz_tb_predict_pkg;
       if (found < 0) return;
       active = found;
       iteration = 0;
+      pass_cached = 1;
       closed_iterations = 0;
       closed_uops = 0;
       window_uops = 0;
     end
 
+    if (!served_from_cache(uop)) pass_cached = 0;
     if (iteration >= warm) begin
       window_uops++;
       window_last = cycle;
@@ -354,6 +451,14 @@ package gz_tb_predict_pkg;
 
   function automatic void uopc_delivered(input gz_uop_t uop);
     uopc_taken[{uop.pos, uop.pc}] = cycle;
+  endfunction
+
+  // whether gz_merge took an accepted micro-op from a cache packet, shortly
+  // before, so that an older packet at a reused position is not taken for it
+  function automatic bit served_from_cache(input gz_uop_t uop);
+    uop_key_t key;
+    key = {uop.pos, uop.pc};
+    return uopc_taken.exists(key) && uopc_taken[key] + CacheDelayMax >= cycle;
   endfunction
 
   function automatic void l2_requested(input gz_pline_t line, input longint unsigned ready_at);
@@ -461,34 +566,86 @@ package gz_tb_predict_pkg;
     return real'(part) / real'(whole);
   endfunction
 
-  // Kernel figures. A target of zero prints the figures without a limit.
-  function automatic void report_kernels(input int unsigned target);
+  // Kernel figures. With a target, every kernel whose bound reaches it must
+  // reach it too, and a kernel with a lower bound is printed only. A target
+  // of zero prints the figures without a limit. With reach set, every kernel
+  // must run a whole pass from the micro-op cache by the pass given by
+  // reach_limit, and after that pass at most +uopc_fallback_max passes may
+  // leave the cache path.
+  function automatic void report_kernels(input int unsigned target, input bit reach);
     real lowest;
+    real lowest_bounded;
     int measured;
+    int bounded;
+    int below;
+    int unsigned limit;
+    kernel_t kernel;
 
     close_kernel();
     lowest = 1.0e9;
+    lowest_bounded = 1.0e9;
     measured = 0;
+    bounded = 0;
+    below = 0;
     if (kernels.size() == 0) fail("uopc_ipc: the program has no gz_khead_ kernel");
+    if (!uopc_probe_bound) fail("uopc_ipc: no micro-op cache probe is bound");
     foreach (kernels[index]) begin
-      if (!kernels[index].done) begin
-        fail($sformatf("uopc_ipc: kernel %s ran fewer than 2 steady passes", kernels[index].name));
+      kernel = kernels[index];
+      if (kernel.uops == 0) fail($sformatf("uopc_ipc: kernel %s has no second pass in the trace", kernel.name));
+      if (!kernel.done) begin
+        fail($sformatf("uopc_ipc: kernel %s ran fewer than 2 steady passes", kernel.name));
         continue;
       end
       measured++;
-      $display("kernel %s: %0d steady passes, %0d micro-op cache hits", kernels[index].name,
-               kernels[index].iterations, kernels[index].hits);
-      $display("FIGURE uopc_ipc_%s %0.2f", kernels[index].name, kernels[index].ipc);
-      if (kernels[index].hits == 0)
-        fail($sformatf("uopc_ipc: kernel %s saw no micro-op cache hit in its steady iterations",
-                       kernels[index].name));
-      if (kernels[index].ipc < lowest) lowest = kernels[index].ipc;
+      $display("kernel %s: %0d micro-ops in %0d blocks a pass, %0d steady passes, %0d micro-op cache hits, %0d misses, first whole pass from the cache %0d of %0d, %0d passes off it after that",
+               kernel.name, kernel.uops, kernel.blocks, kernel.iterations, kernel.hits, kernel.misses,
+               kernel.reached, kernel.passes, kernel.fallbacks);
+      $display("FIGURE uopc_ipc_%s %0.2f", kernel.name, kernel.ipc);
+      $display("FIGURE uopc_bound_%s %0.2f", kernel.name, kernel.bound);
+      if (kernel.hits == 0)
+        fail($sformatf("uopc_ipc: kernel %s saw no micro-op cache hit in its steady iterations", kernel.name));
+      if (kernel.ipc < lowest) lowest = kernel.ipc;
+      if (target != 0 && kernel.bound * 100.0 >= real'(target)) begin
+        bounded++;
+        if (kernel.ipc < lowest_bounded) lowest_bounded = kernel.ipc;
+        if (kernel.ipc * 100.0 < real'(target))
+          fail($sformatf("uopc_ipc: kernel %s gives %0.2f against the target %0.2f, with a bound of %0.2f",
+                         kernel.name, kernel.ipc, real'(target) / 100.0, kernel.bound));
+      end else if (target != 0) begin
+        below++;
+        $display("kernel %s: bound %0.2f below the target %0.2f, figure %0.2f, not held to the target",
+                 kernel.name, kernel.bound, real'(target) / 100.0, kernel.ipc);
+      end
+      if (reach) begin
+        limit = reach_limit(kernel);
+        $display("FIGURE uopc_reach_%s %0d", kernel.name, kernel.reached);
+        if (kernel.reached == 0 || kernel.reached > limit)
+          fail($sformatf("uopc_reach: kernel %s ran its first whole pass from the micro-op cache %s, limit pass %0d",
+                         kernel.name, kernel.reached == 0 ? "never" : $sformatf("in pass %0d", kernel.reached),
+                         limit));
+        if (kernel.fallbacks > knob("uopc_fallback_max", 0))
+          fail($sformatf("uopc_reach: kernel %s left the micro-op cache path in %0d later passes, at most %0d allowed",
+                         kernel.name, kernel.fallbacks, knob("uopc_fallback_max", 0)));
+      end
     end
     if (measured == 0) return;
     $display("FIGURE uopc_ipc_min %0.2f", lowest);
-    if (target != 0 && lowest * 100.0 < real'(target))
-      fail($sformatf("uopc_ipc_min %0.2f misses the target %0.2f", lowest, real'(target) / 100.0));
+    if (target != 0) begin
+      $display("FIGURE uopc_kernels_held %0d", bounded);
+      $display("FIGURE uopc_kernels_below_bound %0d", below);
+      if (bounded != 0) $display("FIGURE uopc_ipc_min_held %0.2f", lowest_bounded);
+    end
     cover_hit("uopc_kernels_measured");
+  endfunction
+
+  // A pass is fetched about FtqEntries / L passes ahead of its commit, and
+  // its lines are written only after that, so the limit is that many passes
+  // plus +uopc_reach_extra (4 unless set) for the writes and the return to
+  // the cache path.
+  function automatic int unsigned reach_limit(input kernel_t kernel);
+    int unsigned blocks;
+    blocks = kernel.blocks == 0 ? 1 : kernel.blocks;
+    return (GzCfg.FtqEntries + blocks - 1) / blocks + knob("uopc_reach_extra", 4);
   endfunction
 
   function automatic void report_served(input served_e served);
@@ -557,7 +714,8 @@ package gz_tb_predict_pkg;
       $display("probe: %0d BTB way hits, %0d foreign matches, %0d foreign hits", btb_way_hits,
                btb_foreign_matches, btb_foreign_hits);
     if (uopc_probe_bound)
-      $display("probe: %0d micro-op cache block hits, %0d line writes", uopc_hits, uopc_writes);
+      $display("probe: %0d micro-op cache block hits of %0d lookups, %0d line writes", uopc_hits, uopc_lookups,
+               uopc_writes);
     if (btb_foreign_matches != 0) cover_hit("btb_foreign_match");
     if (btb_way_hits != 0) cover_hit("btb_hit");
     if (uopc_hits != 0) cover_hit("uopc_hit_block");
@@ -566,8 +724,9 @@ package gz_tb_predict_pkg;
     case (figure)
       "branch_accuracy":    report_branches();
       "ret_predicted":      report_returns();
-      "uopc_ipc":           report_kernels(knob("ipc_target", 720));
-      "uopc_ipc_figures":   report_kernels(0);
+      "uopc_ipc":           report_kernels(knob("ipc_target", 720), 0);
+      "uopc_ipc_figures":   report_kernels(0, 0);
+      "uopc_reach":         report_kernels(0, 1);
       "mispredict_latency": report_restarts(ServedDecode);
       "uopc_latency":       report_restarts(ServedUopc);
       "ftq_full_stall":     report_ftq_full();

@@ -3,8 +3,8 @@
 -F ../../rtl/gz_ifu.f
 ../ref/gz_ref_decode_pkg.sv
 gz_tb_pkg.sv
-gz_tb_predict_pkg.sv
 ../ref/gz_ref_model_pkg.sv
+gz_tb_predict_pkg.sv
 gz_tb_weak_pkg.sv
 tb_gz_l2.sv
 tb_gz_walker.sv

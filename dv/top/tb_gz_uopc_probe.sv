@@ -34,6 +34,12 @@ module tb_gz_uopc_probe (
     end
   end
 
+  // Blocks looked up, by the joint handshake of fetch and the cache on the
+  // unit's own ports
+  always @(posedge clk_i) begin
+    if (rst_ni && gz_uopc.fetch_req_i.valid && gz_uopc.fetch_req_ready_i && gz_uopc.ready_o) uopc_lookups++;
+  end
+
   // Blocks that gz_merge takes from the packet queue, read through the
   // unit's own pkt_o handshake so that no probe wire is needed for them.
   always @(posedge clk_i) begin

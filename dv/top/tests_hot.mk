@@ -1,0 +1,32 @@
+# ==============================================================================
+# tests_hot.mk: micro-op cache throughput of hot-loop kernels
+# ==============================================================================
+
+HOT_KINDS    := wide rvc fused
+HOT_PROGRAMS := $(foreach kind,$(HOT_KINDS),$(foreach seed,1 2,rand_hot$(kind)_$(seed)))
+
+.SECONDARY: $(foreach name,$(HOT_PROGRAMS),$(addprefix $(TOP_PROGS)/$(name)/,prog.S prog.elf spike.log symbols.txt))
+
+# ------------------------------------------------------------------------------
+# Throughput against the bound (back end always ready, commits within 15)
+# ------------------------------------------------------------------------------
+
+# Kernels of 24 to 256 micro-ops at every 4-byte alignment, in 32-bit,
+# compressed and fusion-dense code. Seed 1 pairs sizes and alignments at
+# random, seed 2 puts the smallest bodies at the latest alignments.
+HOT_FAST := +uop_ready=100 +commit_max=15 +resolve_max=12
+
+$(foreach kind,$(HOT_KINDS),$(foreach seed,1 2,$(eval $(call gz_top_test,top_uopc_ipc_$(kind)_$(seed),rand_hot$(kind)_$(seed),$(seed),\
+  $(HOT_FAST) +figure=uopc_ipc +require=uopc_kernels_measured))))
+
+# ------------------------------------------------------------------------------
+# Slow back end (commits 40 cycles late)
+# ------------------------------------------------------------------------------
+
+# Every kernel program again, with a back end that commits each micro-op 40
+# cycles after it accepts it. Each kernel must run a whole pass from the
+# micro-op cache within the limit of its size and stay on that path.
+HOT_SLOW := +uop_ready=100 +commit_min=40 +commit_max=40 +resolve_max=30
+
+$(foreach name,rand_hotloop_1 rand_hotloop_3 $(HOT_PROGRAMS),$(eval $(call gz_top_test,top_uopc_slow_$(name:rand_%=%),$(name),1,\
+  $(HOT_SLOW) +figure=uopc_reach +require=uopc_kernels_measured)))
