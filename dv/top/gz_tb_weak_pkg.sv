@@ -38,6 +38,8 @@ package gz_tb_weak_pkg;
   bit              ret_check;
   bit              ret_known[int];
   bit              ret_after_rvc[int];
+  int unsigned     ret_call_len[int];
+  bit              ret_on_empty[int];
   logic [63:0]     ret_link[int];
 
   longint unsigned ret_checked;
@@ -76,6 +78,7 @@ package gz_tb_weak_pkg;
   function automatic void prepare();
     logic [63:0] links[PrivCount][$];
     bit          rvc_links[PrivCount][$];
+    int unsigned call_lens[PrivCount][$];
     gz_ref_entry_t entry;
     int priv;
 
@@ -92,28 +95,151 @@ package gz_tb_weak_pkg;
           for (int p = 0; p < PrivCount; p++) begin
             links[p].delete();
             rvc_links[p].delete();
+            call_lens[p].delete();
           end
 
+      if (is_ret(entry.uop) && links[priv].size() == 0) ret_on_empty[index] = 1;
       if (is_ret(entry.uop) || pops_then_pushes(entry.uop)) begin
         if (links[priv].size() > 0) begin
           if (is_ret(entry.uop) && entry.next_known && links[priv][$] == entry.next_pc) begin
             ret_known[index] = 1;
             ret_link[index] = entry.next_pc;
             ret_after_rvc[index] = rvc_links[priv][$];
+            ret_call_len[index] = call_lens[priv][$];
           end
           void'(links[priv].pop_back());
           void'(rvc_links[priv].pop_back());
+          void'(call_lens[priv].pop_back());
         end
       end
       if (is_call(entry.uop)) begin
         links[priv].push_back(entry.uop.pc + 64'(entry.uop.len));
         rvc_links[priv].push_back(entry.uop.rvc);
+        call_lens[priv].push_back(entry.uop.len);
         if (links[priv].size() > RasDepth) begin
           void'(links[priv].pop_front());
           void'(rvc_links[priv].pop_front());
+          void'(call_lens[priv].pop_front());
         end
       end
     end
+  endfunction
+
+  // ===========================================================================
+  // Return mispredicts with the link on the stack
+  // ===========================================================================
+
+  // Counted at resolution on the correct path: a return delivered with
+  // pred_taken set that the back end reports as a mispredict although the
+  // program-order stack held its real target, by the length of the call
+  // that pushed it (2, 4, 6 or 8). The first +link_warm runs of each return
+  // (2 unless set) may still miss in the BTB, and a return delivered without
+  // pred_taken is counted apart, as it shows no link. With +link_check set,
+  // more than +link_mispredict_max (0 unless set) fails the run.
+  localparam int unsigned LinkLens = 9;
+
+  int unsigned     ret_runs[logic [63:0]];
+  longint unsigned link_rets[LinkLens];
+  longint unsigned link_mispredicts[LinkLens];
+  longint unsigned link_unpredicted[LinkLens];
+  longint unsigned link_cold;
+
+  function automatic void return_resolved(input gz_uop_t uop, input int exp, input bit mispredict);
+    int unsigned len;
+    if (!ret_known.exists(exp)) return;
+    if (ret_runs.exists(uop.pc)) ret_runs[uop.pc]++;
+    else ret_runs[uop.pc] = 1;
+    if (ret_runs[uop.pc] <= knob("link_warm", 2)) begin
+      link_cold++;
+      return;
+    end
+    len = ret_call_len.exists(exp) && ret_call_len[exp] < LinkLens ? ret_call_len[exp] : 0;
+    if (!uop.pred_taken) begin
+      link_unpredicted[len]++;
+      return;
+    end
+    link_rets[len]++;
+    if (!mispredict) return;
+    link_mispredicts[len]++;
+    if (knob("link_check", 0) != 0 && link_mispredicts[len] <= ShowCases)
+      fail($sformatf("return at %h predicted to %h on run %0d while the stack held its link %h, pushed by a call of %0d bytes",
+                     uop.pc, uop.pred_target, ret_runs[uop.pc], ret_link[exp], len));
+  endfunction
+
+  // ===========================================================================
+  // Returns on an empty stack
+  // ===========================================================================
+
+  // With +empty_check set, a return that the program-order model reaches
+  // with an empty stack, and that has run +empty_warm times before (4
+  // unless set), must come with pred_taken set and its own PC as
+  // pred_target, and no wrong-path micro-op may be accepted between it and
+  // the next correct-path micro-op. The checked returns are counted by the
+  // restart before them, where the program marks its sections with the
+  // symbols gz_empty_KIND_start and gz_empty_KIND_end.
+  localparam int unsigned EmptyKinds = 4;
+  localparam string       EmptyKindNames[EmptyKinds] = '{"mispredict", "trap", "correction", "override"};
+
+  int unsigned     empty_runs[logic [63:0]];
+  bit              empty_open;
+  gz_uop_t         empty_uop;
+  int unsigned     empty_wrong;
+  longint unsigned empty_checked;
+  longint unsigned empty_cold;
+  longint unsigned empty_unpredicted;
+  longint unsigned empty_wrong_target;
+  longint unsigned empty_fetched_past;
+  longint unsigned empty_by_kind[EmptyKinds];
+
+  function automatic int empty_kind(input logic [63:0] pc);
+    string name;
+    for (int kind = 0; kind < EmptyKinds; kind++) begin
+      name = {"gz_empty_", EmptyKindNames[kind]};
+      if (symbols.exists({name, "_start"}) && symbols.exists({name, "_end"}) &&
+          pc >= symbols[{name, "_start"}] && pc < symbols[{name, "_end"}])
+        return kind;
+    end
+    return -1;
+  endfunction
+
+  function automatic void empty_fail(input string message);
+    if (empty_unpredicted + empty_wrong_target + empty_fetched_past <= ShowCases) fail(message);
+    else errors++;
+  endfunction
+
+  function automatic void check_empty(input gz_uop_t uop, input int exp, input int half);
+    int kind;
+    if (knob("empty_check", 0) == 0) return;
+    if (empty_open) begin
+      empty_open = 0;
+      if (empty_wrong != 0) begin
+        empty_fetched_past++;
+        empty_fail($sformatf("%0d wrong-path micro-ops accepted after the return at %h on an empty stack",
+                             empty_wrong, empty_uop.pc));
+      end
+    end
+    if (half != 0 || !ret_on_empty.exists(exp)) return;
+    if (empty_runs.exists(uop.pc)) empty_runs[uop.pc]++;
+    else empty_runs[uop.pc] = 1;
+    if (empty_runs[uop.pc] <= knob("empty_warm", 4)) begin
+      empty_cold++;
+      return;
+    end
+    load_symbols();
+    empty_checked++;
+    kind = empty_kind(uop.pc);
+    if (kind >= 0) empty_by_kind[kind]++;
+    if (!uop.pred_taken) begin
+      empty_unpredicted++;
+      empty_fail($sformatf("return at %h on an empty stack, run %0d, delivered without pred_taken", uop.pc,
+                           empty_runs[uop.pc]));
+    end else if (uop.pred_target != uop.pc) begin
+      empty_wrong_target++;
+      empty_fail($sformatf("return at %h on an empty stack predicted to %h", uop.pc, uop.pred_target));
+    end
+    empty_open = 1;
+    empty_uop = uop;
+    empty_wrong = 0;
   endfunction
 
   // ===========================================================================
@@ -128,6 +254,7 @@ package gz_tb_weak_pkg;
   int unsigned     repair_returns_left;
 
   function automatic void wrong_uop(input gz_uop_t uop);
+    if (empty_open) empty_wrong++;
     if (!uop.pred_taken) return;
     if (is_ret(uop)) wrong_pops++;
     else if (is_call(uop) && wrong_pops >= 2 && !wrong_pop_pop_push) begin
@@ -184,6 +311,7 @@ package gz_tb_weak_pkg;
 
     if (half != 2) pair_seen(uop, exp);
     if (half == 1) pair_split(uop, exp);
+    check_empty(uop, exp, half);
 
     if (uop.op == OpJal && !uop.exc_valid) begin
       jumps_checked++;
@@ -230,8 +358,11 @@ package gz_tb_weak_pkg;
   longint unsigned fused_warm_resolved;
   longint unsigned fused_warm_mispredicts;
 
-  function automatic void branch_resolved(input bit correct, input gz_uop_t uop, input bit mispredict);
+  function automatic void branch_resolved(input bit correct, input gz_uop_t uop, input bit mispredict,
+                                          input int exp, input int half);
     int unsigned warm;
+    if (!prepared) prepare();
+    if (correct && half == 0 && is_ret(uop)) return_resolved(uop, exp, mispredict);
     if (!correct || uop.op != OpAuipcJalr) return;
     warm = knob("fused_warm", 16);
     fused_resolved++;
@@ -279,6 +410,42 @@ package gz_tb_weak_pkg;
                        knob("rvc_ret_min", 0)));
       if (ret_right < knob("ret_right_min", 0))
         fail($sformatf("%0d returns predicted right, fewer than %0d", ret_right, knob("ret_right_min", 0)));
+    end
+
+    if (knob("link_check", 0) != 0) begin
+      longint unsigned total;
+      total = 0;
+      $display("returns with their link on the stack: %0d cold runs left out", link_cold);
+      foreach (link_rets[len])
+        if (link_rets[len] != 0 || link_unpredicted[len] != 0) begin
+          $display("FIGURE link_ret_predicted_len%0d %0d", len, link_rets[len]);
+          $display("FIGURE link_ret_mispredicts_len%0d %0d", len, link_mispredicts[len]);
+          $display("FIGURE link_ret_unpredicted_len%0d %0d", len, link_unpredicted[len]);
+          total += link_mispredicts[len];
+        end
+      $display("FIGURE link_ret_mispredicts %0d", total);
+      if (total > knob("link_mispredict_max", 0))
+        fail($sformatf("%0d returns mispredicted while the stack held their link, more than %0d", total,
+                       knob("link_mispredict_max", 0)));
+      for (int len = 2; len <= 8; len += 2)
+        if (link_rets[len] < knob($sformatf("link_min_len%0d", len), 0))
+          fail($sformatf("%0d returns after calls of %0d bytes predicted taken, fewer than %0d", link_rets[len], len,
+                         knob($sformatf("link_min_len%0d", len), 0)));
+    end
+    if (knob("empty_check", 0) != 0) begin
+      $display("returns on an empty stack: %0d checked, %0d cold runs left out", empty_checked, empty_cold);
+      $display("FIGURE empty_ret_checked %0d", empty_checked);
+      for (int kind = 0; kind < EmptyKinds; kind++)
+        $display("FIGURE empty_ret_checked_after_%s %0d", EmptyKindNames[kind], empty_by_kind[kind]);
+      $display("FIGURE empty_ret_unpredicted %0d", empty_unpredicted);
+      $display("FIGURE empty_ret_wrong_target %0d", empty_wrong_target);
+      $display("FIGURE empty_ret_fetched_past %0d", empty_fetched_past);
+      if (empty_checked < knob("empty_min", 1))
+        fail($sformatf("%0d returns on an empty stack checked, fewer than %0d", empty_checked,
+                       knob("empty_min", 1)));
+      for (int kind = 0; kind < EmptyKinds; kind++)
+        if (symbols.exists({"gz_empty_", EmptyKindNames[kind], "_start"}) && empty_by_kind[kind] == 0)
+          fail($sformatf("no return on an empty stack checked after a restart of kind %s", EmptyKindNames[kind]));
     end
 
     if (knob("split_check", 0) != 0) begin

@@ -1316,7 +1316,8 @@ module tb_gz_backend
       rob[index].resolved_at = cycle;
       gz_tb_predict_pkg::branch_resolved(rob[index].correct, rob[index].uop, resolve_o[lane].kind,
                                          resolve_o[lane].mispredict);
-      gz_tb_weak_pkg::branch_resolved(rob[index].correct, rob[index].uop, resolve_o[lane].mispredict);
+      gz_tb_weak_pkg::branch_resolved(rob[index].correct, rob[index].uop, resolve_o[lane].mispredict,
+                                      rob[index].exp, rob[index].half);
       if (!resolve_o[lane].mispredict) continue;
       any_redirect = 1;
       if (redirect_index < 0 || index < redirect_index) begin

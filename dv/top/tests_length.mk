@@ -1,0 +1,28 @@
+# ==============================================================================
+# tests_length.mk: call links, empty return stacks and dense conditionals
+# ==============================================================================
+
+# ------------------------------------------------------------------------------
+# Call links by length
+# ------------------------------------------------------------------------------
+
+# A return that is predicted taken while its call's link is on the stack
+# must not be mispredicted once it has run twice. The back end counts such
+# mispredicts at resolution, by the length of the call that pushed the link,
+# and the minimum counts of predicted returns make sure that the calls of
+# each length were reached.
+LINK_KNOBS := +link_check=1 +figure=branch_accuracy
+
+# c.jalr calls link pc plus 2: 8 such returns and one after a jalr a pass
+$(eval $(call gz_top_test,top_len_rvc_calls,len_rvc_calls,1,$(LINK_KNOBS) +link_min_len2=300 +link_min_len4=30 \
+  +require=compressed$(comma)ret_predicted))
+# fused auipc and jalr calls link pc plus 8, and a pair split by the line
+# end links four bytes past its jalr
+$(eval $(call gz_top_test,top_len_fused_calls,len_fused_calls,1,$(LINK_KNOBS) +link_min_len8=220 +link_min_len4=35 \
+  +require=fused$(comma)ret_predicted))
+# 48 cold call sites of each length, which the back end reports
+$(eval $(call gz_top_test,top_len_backend_calls,len_backend_calls,1,$(LINK_KNOBS) +link_min_len2=48 +link_min_len4=48 \
+  +link_min_len8=48 +require=fused$(comma)compressed$(comma)mispredict_correct_path))
+# 96 cold jal calls, which decode corrects
+$(eval $(call gz_top_test,top_len_corr_calls,len_corr_calls,1,$(LINK_KNOBS) +link_min_len4=90 \
+  +require=direct_jump_checked$(comma)ret_predicted))
