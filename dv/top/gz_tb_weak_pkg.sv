@@ -190,6 +190,9 @@ package gz_tb_weak_pkg;
   longint unsigned empty_wrong_target;
   longint unsigned empty_fetched_past;
   longint unsigned empty_by_kind[EmptyKinds];
+  longint unsigned empty_missed_by_kind[EmptyKinds];
+  int              empty_open_kind;
+  bit              empty_open_failed;
 
   function automatic int empty_kind(input logic [63:0] pc);
     string name;
@@ -214,6 +217,7 @@ package gz_tb_weak_pkg;
       empty_open = 0;
       if (empty_wrong != 0) begin
         empty_fetched_past++;
+        if (empty_open_kind >= 0 && !empty_open_failed) empty_missed_by_kind[empty_open_kind]++;
         empty_fail($sformatf("%0d wrong-path micro-ops accepted after the return at %h on an empty stack",
                              empty_wrong, empty_uop.pc));
       end
@@ -229,6 +233,7 @@ package gz_tb_weak_pkg;
     empty_checked++;
     kind = empty_kind(uop.pc);
     if (kind >= 0) empty_by_kind[kind]++;
+    if (kind >= 0 && !(uop.pred_taken && uop.pred_target == uop.pc)) empty_missed_by_kind[kind]++;
     if (!uop.pred_taken) begin
       empty_unpredicted++;
       empty_fail($sformatf("return at %h on an empty stack, run %0d, delivered without pred_taken", uop.pc,
@@ -238,6 +243,8 @@ package gz_tb_weak_pkg;
       empty_fail($sformatf("return at %h on an empty stack predicted to %h", uop.pc, uop.pred_target));
     end
     empty_open = 1;
+    empty_open_kind = kind;
+    empty_open_failed = !(uop.pred_taken && uop.pred_target == uop.pc);
     empty_uop = uop;
     empty_wrong = 0;
   endfunction
@@ -436,7 +443,10 @@ package gz_tb_weak_pkg;
       $display("returns on an empty stack: %0d checked, %0d cold runs left out", empty_checked, empty_cold);
       $display("FIGURE empty_ret_checked %0d", empty_checked);
       for (int kind = 0; kind < EmptyKinds; kind++)
-        $display("FIGURE empty_ret_checked_after_%s %0d", EmptyKindNames[kind], empty_by_kind[kind]);
+        if (symbols.exists({"gz_empty_", EmptyKindNames[kind], "_start"})) begin
+          $display("FIGURE empty_ret_checked_after_%s %0d", EmptyKindNames[kind], empty_by_kind[kind]);
+          $display("FIGURE empty_ret_failed_after_%s %0d", EmptyKindNames[kind], empty_missed_by_kind[kind]);
+        end
       $display("FIGURE empty_ret_unpredicted %0d", empty_unpredicted);
       $display("FIGURE empty_ret_wrong_target %0d", empty_wrong_target);
       $display("FIGURE empty_ret_fetched_past %0d", empty_fetched_past);

@@ -26,3 +26,15 @@ $(eval $(call gz_top_test,top_len_backend_calls,len_backend_calls,1,$(LINK_KNOBS
 # 96 cold jal calls, which decode corrects
 $(eval $(call gz_top_test,top_len_corr_calls,len_corr_calls,1,$(LINK_KNOBS) +link_min_len4=90 \
   +require=direct_jump_checked$(comma)ret_predicted))
+
+# ------------------------------------------------------------------------------
+# Returns on an empty stack
+# ------------------------------------------------------------------------------
+
+# Every return of the program meets an empty stack, in the first block after
+# a mispredict, a trap, a decode correction or a P2 override. Once it has run
+# three times (the BTB knows it in both domains of the trap section), it must
+# be delivered predicted to its own PC, with nothing younger before the
+# redirect.
+$(eval $(call gz_top_test,top_empty_ret_restarts,empty_stack_restarts,1,+empty_check=1 +empty_warm=3 +empty_min=400 \
+  +require=csr_write$(comma)mispredict_correct_path$(comma)direct_jump_checked))
