@@ -90,6 +90,7 @@ package gz_tb_predict_pkg;
       CfiCond: begin
         cond_resolved++;
         if (mispredict) cond_mispredicted++;
+        cond_by_slot(uop, mispredict);
       end
       CfiInd, CfiIndCall: begin
         ind_resolved++;
@@ -394,6 +395,82 @@ package gz_tb_predict_pkg;
   endfunction
 
   // ===========================================================================
+  // Conditionals by their place in the line
+  // ===========================================================================
+
+  // A conditional's slot is its place among the conditionals of its 64-byte
+  // line that the trace runs, from 1. Every block ends at its second
+  // conditional, so each one gets a direction of its own, and one that the
+  // trace always takes, or never takes, must not be mispredicted after
+  // +cond_warm runs (8 unless set). With +cond_slots set, more such
+  // mispredicts than +cond_const_max (0 unless set) fail the run.
+  localparam int unsigned SlotsShown = 5;
+
+  bit              cond_prepared;
+  int unsigned     cond_slot[logic [63:0]];
+  bit              cond_constant[logic [63:0]];
+  int unsigned     cond_runs[logic [63:0]];
+  int unsigned     slot_resolved[SlotsShown];
+  int unsigned     slot_mispredicted[SlotsShown];
+  int unsigned     const_checked;
+  int unsigned     const_mispredicted;
+
+  function automatic void prepare_conds();
+    bit taken_seen[logic [63:0]];
+    bit fall_seen[logic [63:0]];
+    logic [63:0] pc;
+    cond_prepared = 1;
+    if (model == null) return;
+    foreach (model.entries[index]) begin
+      if (model.entries[index].cfi != CfiCond || !model.entries[index].next_known) continue;
+      pc = model.entries[index].uop.pc;
+      if (model.entries[index].next_pc == pc + 64'(model.entries[index].uop.len)) fall_seen[pc] = 1;
+      else taken_seen[pc] = 1;
+    end
+    foreach (taken_seen[branch]) cond_constant[branch] = !fall_seen.exists(branch);
+    foreach (fall_seen[branch]) if (!taken_seen.exists(branch)) cond_constant[branch] = 1;
+    foreach (cond_constant[branch]) begin
+      int unsigned slot;
+      slot = 1;
+      foreach (cond_constant[other]) if (other[63:6] == branch[63:6] && other < branch) slot++;
+      cond_slot[branch] = slot;
+    end
+  endfunction
+
+  function automatic void cond_by_slot(input gz_uop_t uop, input bit mispredict);
+    int unsigned slot;
+    if (knob("cond_slots", 0) == 0) return;
+    if (!cond_prepared) prepare_conds();
+    if (!cond_slot.exists(uop.pc)) return;
+    slot = cond_slot[uop.pc] < SlotsShown ? cond_slot[uop.pc] : SlotsShown - 1;
+    slot_resolved[slot]++;
+    if (mispredict) slot_mispredicted[slot]++;
+    if (cond_runs.exists(uop.pc)) cond_runs[uop.pc]++;
+    else cond_runs[uop.pc] = 1;
+    if (!cond_constant[uop.pc] || cond_runs[uop.pc] <= knob("cond_warm", 8)) return;
+    const_checked++;
+    if (!mispredict) return;
+    const_mispredicted++;
+    if (const_mispredicted <= 8)
+      fail($sformatf("conditional at %h, slot %0d of its line, mispredicted on run %0d, though it always goes one way",
+                     uop.pc, cond_slot[uop.pc], cond_runs[uop.pc]));
+  endfunction
+
+  function automatic void report_slots();
+    if (knob("cond_slots", 0) == 0) return;
+    for (int slot = 1; slot < SlotsShown; slot++)
+      if (slot_resolved[slot] != 0)
+        $display("FIGURE cond_mispredict_rate_slot%0d%s %0.4f", slot, slot == SlotsShown - 1 ? "_on" : "",
+                 rate(slot_mispredicted[slot], slot_resolved[slot]));
+    $display("FIGURE cond_constant_checked %0d", const_checked);
+    $display("FIGURE cond_constant_mispredicts %0d", const_mispredicted);
+    if (const_checked == 0) fail("cond_slots: no conditional of a constant direction ran past its warm-up");
+    if (const_mispredicted > knob("cond_const_max", 0))
+      fail($sformatf("%0d mispredicts of conditionals that always go one way, more than %0d", const_mispredicted,
+                     knob("cond_const_max", 0)));
+  endfunction
+
+  // ===========================================================================
   // Mispredict latency by serving path
   // ===========================================================================
 
@@ -549,6 +626,7 @@ package gz_tb_predict_pkg;
              ret_mispredicted);
     if (cond_resolved + ind_resolved + ret_resolved == 0)
       fail("branch_accuracy: no branch resolved on the correct path");
+    report_slots();
   endfunction
 
   // +ret_predicted_min sets how many returns must be predicted taken to

@@ -38,3 +38,13 @@ $(eval $(call gz_top_test,top_len_corr_calls,len_corr_calls,1,$(LINK_KNOBS) +lin
 # redirect.
 $(eval $(call gz_top_test,top_empty_ret_restarts,empty_stack_restarts,1,+empty_check=1 +empty_warm=3 +empty_min=400 \
   +require=csr_write$(comma)mispredict_correct_path$(comma)direct_jump_checked))
+
+# ------------------------------------------------------------------------------
+# Dense conditionals
+# ------------------------------------------------------------------------------
+
+# Lines of three, four and five conditionals. The accuracy is printed by the
+# conditional's place in its line, and a conditional that always goes one way
+# must not be mispredicted after eight runs.
+$(eval $(call gz_top_test,top_cond_dense,cond_dense,1,+figure=branch_accuracy +cond_slots=1 \
+  +require=branch_taken$(comma)compressed))
