@@ -24,6 +24,7 @@ package gz_tb_predict_pkg;
   longint unsigned uopc_lookups;
   longint unsigned uopc_writes;
   longint unsigned uopc_last_hit;
+  longint unsigned uopc_last_write;
 
   bit              ftq_probe_bound;
   longint unsigned ftq_full_cycles;
@@ -63,6 +64,7 @@ package gz_tb_predict_pkg;
 
   function automatic void uopc_written(input logic [63:0] addr);
     bit found;
+    uopc_last_write = cycle;
     if (!trace_loaded) load_trace_regions();
     if (!write_check) return;
     found = trace_regions.exists(addr[63:5]);
@@ -212,6 +214,7 @@ package gz_tb_predict_pkg;
     real             ipc;
     longint unsigned hits;
     longint unsigned misses;
+    longint unsigned writes;
     longint unsigned ftq_full;
     int unsigned     iterations;
     int unsigned     uops;
@@ -236,11 +239,13 @@ package gz_tb_predict_pkg;
   longint unsigned window_uops;
   longint unsigned window_hits;
   longint unsigned window_misses;
+  longint unsigned window_writes;
   longint unsigned window_full;
   longint unsigned closed_last;
   longint unsigned closed_uops;
   longint unsigned closed_hits;
   longint unsigned closed_misses;
+  longint unsigned closed_writes;
   longint unsigned closed_full;
   int unsigned     closed_iterations;
 
@@ -313,7 +318,7 @@ package gz_tb_predict_pkg;
         continue;
       end
       kernel = '{name: name.substr(9, name.len() - 1), head: symbols[name], tail: symbols[tail_name],
-                 done: 0, ipc: 0.0, hits: 0, misses: 0, ftq_full: 0, iterations: 0, uops: 0, blocks: 0,
+                 done: 0, ipc: 0.0, hits: 0, misses: 0, writes: 0, ftq_full: 0, iterations: 0, uops: 0, blocks: 0,
                  bound: 0.0, reached: 0, fallbacks: 0, passes: 0};
       kernel_shape(kernel);
       kernels.push_back(kernel);
@@ -342,6 +347,7 @@ package gz_tb_predict_pkg;
       kernels[active].ipc = real'(closed_uops) / real'(closed_last - window_first + 1);
       kernels[active].hits = closed_hits;
       kernels[active].misses = closed_misses;
+      kernels[active].writes = closed_writes;
       kernels[active].ftq_full = closed_full;
       kernels[active].iterations = closed_iterations;
     end
@@ -363,6 +369,7 @@ package gz_tb_predict_pkg;
         window_uops = 0;
         window_hits = uopc_hits;
         window_misses = uopc_lookups - uopc_hits;
+        window_writes = uopc_writes;
         window_full = ftq_full_cycles;
       end
       if (iteration > warm) begin
@@ -370,6 +377,7 @@ package gz_tb_predict_pkg;
         closed_uops = window_uops;
         closed_hits = uopc_hits - window_hits;
         closed_misses = uopc_lookups - uopc_hits - window_misses;
+        closed_writes = uopc_writes - window_writes;
         closed_full = ftq_full_cycles - window_full;
         closed_iterations = iteration - warm;
       end
@@ -502,6 +510,7 @@ package gz_tb_predict_pkg;
   int unsigned     served_min[ServedKinds];
   int unsigned     served_max[ServedKinds];
   int unsigned     served_histogram[ServedKinds][int unsigned];
+  int unsigned     served_with_writes[ServedKinds];
 
   // last cycle in which gz_merge took a micro-op from the cache, by position
   // and PC
@@ -588,6 +597,7 @@ package gz_tb_predict_pkg;
     if (restarts_seen <= restart_skip) return;
 
     served_count[served]++;
+    if (uopc_last_write > restart_start) served_with_writes[served]++;
     if (served_count[served] == 1 || latency < served_min[served]) served_min[served] = latency;
     if (latency > served_max[served]) served_max[served] = latency;
     if (served_histogram[served].exists(latency)) served_histogram[served][latency]++;
@@ -675,8 +685,8 @@ package gz_tb_predict_pkg;
         continue;
       end
       measured++;
-      $display("kernel %s: %0d micro-ops in %0d blocks a pass, %0d steady passes, %0d micro-op cache hits, %0d misses, first whole pass from the cache %0d of %0d, %0d passes off it after that",
-               kernel.name, kernel.uops, kernel.blocks, kernel.iterations, kernel.hits, kernel.misses,
+      $display("kernel %s: %0d micro-ops in %0d blocks a pass, %0d steady passes, %0d micro-op cache hits, %0d misses, %0d line writes, first whole pass from the cache %0d of %0d, %0d passes off it after that",
+               kernel.name, kernel.uops, kernel.blocks, kernel.iterations, kernel.hits, kernel.misses, kernel.writes,
                kernel.reached, kernel.passes, kernel.fallbacks);
       $display("FIGURE uopc_ipc_%s %0.2f", kernel.name, kernel.ipc);
       $display("FIGURE uopc_bound_%s %0.2f", kernel.name, kernel.bound);
@@ -697,6 +707,7 @@ package gz_tb_predict_pkg;
       if (reach) begin
         limit = reach_limit(kernel);
         $display("FIGURE uopc_reach_%s %0d", kernel.name, kernel.reached);
+        $display("FIGURE uopc_misses_%s %0d", kernel.name, kernel.misses);
         if (kernel.reached == 0 || kernel.reached > limit)
           fail($sformatf("uopc_reach: kernel %s ran its first whole pass from the micro-op cache %s, limit pass %0d",
                          kernel.name, kernel.reached == 0 ? "never" : $sformatf("in pass %0d", kernel.reached),
@@ -733,6 +744,7 @@ package gz_tb_predict_pkg;
 
     name = {"mispredict_latency_", served_name(served)};
     $display("FIGURE %s_count %0d", name, served_count[served]);
+    $display("FIGURE %s_with_cache_writes %0d", name, served_with_writes[served]);
     if (served_count[served] == 0) begin
       $display("FIGURE %s unavailable", name);
       return;
@@ -747,10 +759,43 @@ package gz_tb_predict_pkg;
 
   // One class is held to its limit, the others are printed for information.
   function automatic void report_restarts(input served_e checked);
-    string       program_name;
     string       name;
-    int unsigned seed;
     int unsigned limit;
+
+    print_restarts();
+    name = {"mispredict_latency_", served_name(checked)};
+    limit = served_limit(checked);
+    if (served_count[checked] < SamplesMin)
+      fail($sformatf("%s: %0d restarts measured, fewer than %0d", name, served_count[checked], SamplesMin));
+    else if (served_max[checked] > limit)
+      fail($sformatf("%s %0d misses the limit %0d", name, served_max[checked], limit));
+    if (served_with_writes[checked] < knob("pending_write_min", 0))
+      fail($sformatf("%s: %0d restarts saw a micro-op cache write before their first micro-op, fewer than %0d",
+                     name, served_with_writes[checked], knob("pending_write_min", 0)));
+  endfunction
+
+  // Both limited classes are held to their limits, with SamplesMin restarts
+  // between them and +class_samples_min (0 unless set) in each.
+  function automatic void report_restarts_both();
+    int unsigned total;
+    print_restarts();
+    total = served_count[ServedDecode] + served_count[ServedUopc];
+    if (total < SamplesMin)
+      fail($sformatf("restart_latency: %0d restarts measured on decode and from the micro-op cache, fewer than %0d",
+                     total, SamplesMin));
+    for (int served = ServedUopc; served <= ServedDecode; served++)
+      if (served_count[served] < knob("class_samples_min", 0))
+        fail($sformatf("mispredict_latency_%s: %0d restarts measured, fewer than %0d", served_name(served_e'(served)),
+                       served_count[served], knob("class_samples_min", 0)));
+    for (int served = ServedUopc; served <= ServedDecode; served++)
+      if (served_count[served] != 0 && served_max[served] > served_limit(served_e'(served)))
+        fail($sformatf("mispredict_latency_%s %0d misses the limit %0d", served_name(served_e'(served)),
+                       served_max[served], served_limit(served_e'(served))));
+  endfunction
+
+  function automatic void print_restarts();
+    string       program_name;
+    int unsigned seed;
 
     if (!$value$plusargs("prog=%s", program_name)) program_name = "";
     for (int index = program_name.len() - 1; index >= 0; index--)
@@ -762,13 +807,6 @@ package gz_tb_predict_pkg;
     $display("restarts: %0d correct-path mispredicts in %s with seed %0d, the first %0d skipped, %0d over their limit",
              restarts_seen, program_name, seed, restart_skip < 0 ? 0 : restart_skip, restarts_over);
     for (int served = 0; served < ServedKinds; served++) report_served(served_e'(served));
-
-    name = {"mispredict_latency_", served_name(checked)};
-    limit = served_limit(checked);
-    if (served_count[checked] < SamplesMin)
-      fail($sformatf("%s: %0d restarts measured, fewer than %0d", name, served_count[checked], SamplesMin));
-    else if (served_max[checked] > limit)
-      fail($sformatf("%s %0d misses the limit %0d", name, served_max[checked], limit));
   endfunction
 
   // the whole run, and the steady passes of the kernels alone
@@ -807,6 +845,7 @@ package gz_tb_predict_pkg;
       "uopc_reach":         report_kernels(0, 1);
       "mispredict_latency": report_restarts(ServedDecode);
       "uopc_latency":       report_restarts(ServedUopc);
+      "restart_latency":    report_restarts_both();
       "ftq_full_stall":     report_ftq_full();
       "foreign_match":      $display("FIGURE btb_foreign_matches %0d", btb_foreign_matches);
       default: ;

@@ -30,3 +30,21 @@ HOT_SLOW := +uop_ready=100 +commit_min=40 +commit_max=40 +resolve_max=30
 
 $(foreach name,rand_hotloop_1 rand_hotloop_3 $(HOT_PROGRAMS),$(eval $(call gz_top_test,top_uopc_slow_$(name:rand_%=%),$(name),1,\
   $(HOT_SLOW) +figure=uopc_reach +require=uopc_kernels_measured)))
+
+# ------------------------------------------------------------------------------
+# Review cases of the micro-op cache path
+# ------------------------------------------------------------------------------
+
+# R3-1: the later builds of each line are written while the loop runs from
+# the micro-op cache, which must not knock it off that path.
+$(eval $(call gz_top_test,top_uopc_r3_1_second_build,r3_1_second_build,1,$(HOT_SLOW) +figure=uopc_reach \
+  +require=uopc_kernels_measured$(comma)fused))
+# R3-4: the inner branch turns in pass 13 of 48. Eight passes may leave the
+# cache path while the new blocks are predicted and built.
+$(eval $(call gz_top_test,top_uopc_r3_4_inner_flip,r3_4_inner_flip,1,$(HOT_FAST) +figure=uopc_reach +uopc_fallback_max=8 \
+  +require=uopc_kernels_measured$(comma)mispredict_correct_path))
+# R3-2: restarts served from the micro-op cache while lines of a walk that
+# overflows one set wait to be written. At least 16 of them must see a line
+# written between the redirect and their first micro-op.
+$(eval $(call gz_top_test,top_uopc_r3_2_pending_writes,r3_2_pending_writes,1,$(TOP_FIGURE) +figure=uopc_latency \
+  +pending_write_min=16 +require=uopc_hit_block$(comma)uopc_write))

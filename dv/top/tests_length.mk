@@ -48,3 +48,15 @@ $(eval $(call gz_top_test,top_empty_ret_restarts,empty_stack_restarts,1,+empty_c
 # must not be mispredicted after eight runs.
 $(eval $(call gz_top_test,top_cond_dense,cond_dense,1,+figure=branch_accuracy +cond_slots=1 \
   +require=branch_taken$(comma)compressed))
+
+# ------------------------------------------------------------------------------
+# Restart latency into a return on an empty stack
+# ------------------------------------------------------------------------------
+
+# R3-5: after each domain switch a chain of returns runs on the empty stack,
+# and every mispredict restarts into a block that holds the next return. Its
+# first micro-op must come within 12 cycles on decode and 8 from the
+# micro-op cache, with 16 restarts of each, and the returns are checked as
+# in top_empty_ret_restarts.
+$(eval $(call gz_top_test,top_pred_r3_5_empty_switch,r3_5_empty_switch,1,$(TOP_FIGURE) +figure=restart_latency +class_samples_min=16 \
+  +empty_check=1 +empty_warm=3 +empty_min=100 +require=csr_write$(comma)mispredict_correct_path))
