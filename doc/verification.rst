@@ -148,7 +148,11 @@ transferred in the cycle of a redirect are dropped.
 
 Every conditional branch and jump through a register is resolved once, after
 a random delay, on a random lane, in any order of age. A correct-path
-outcome comes from the trace. A wrong-path outcome is drawn at random, so
+outcome comes from the trace, and the length code of its report
+(Interface Specification, section 5.1) from the reference micro-op, so a
+fused ``auipc``/``jalr`` pair reports ``CfiLen8`` at the ``auipc`` and the
+second half of a split pair reports its own length. A wrong-path outcome is
+drawn at random, with the length of the delivered micro-op, so
 wrong-path redirects come before older mispredicts. Micro-ops commit in
 order after a random delay, a branch only once it is resolved, and the
 commit pointer follows the Interface Specification, section 5.4. At the head
@@ -299,7 +303,33 @@ The knobs are plusargs, listed in the following table with their defaults.
      - CSR reads and a snoop in the first cycle after reset
    * - ``figure``
      - none
-     - ``legacy_ipc`` or ``mispredict_latency``
+     - the figure to measure and check, section 7
+   * - ``uopc_warm``
+     - 4
+     - kernel passes left out before the throughput window
+   * - ``uopc_reach_extra``, ``uopc_fallback_max``
+     - 4, 0
+     - passes added to the reach limit of a kernel, and passes that may
+       leave the cache path after it was reached (``uopc_reach``)
+   * - ``pending_write_min``
+     - 0
+     - restarts of the checked latency class that must see a micro-op cache
+       line written before their first micro-op
+   * - ``class_samples_min``
+     - 0
+     - restarts that each latency class needs (``restart_latency``)
+   * - ``link_check``, ``link_warm``, ``link_mispredict_max``
+     - 0, 2, 0
+     - check returns against the links on the stack, section 5.2
+   * - ``link_min_lenN``
+     - 0
+     - predicted returns after calls of N bytes that must be checked
+   * - ``empty_check``, ``empty_warm``, ``empty_min``
+     - 0, 4, 1
+     - check returns on an empty stack, section 5.2
+   * - ``cond_slots``, ``cond_warm``, ``cond_const_max``
+     - 0, 8, 0
+     - conditional accuracy by place in the line, section 5.2
    * - ``require``
      - none
      - cover points that must be hit, separated by commas
@@ -371,9 +401,11 @@ the seen micro-op and ends the run.
 The top-level tests are registered in ``dv/top/tests.mk``, with the
 prediction and micro-op cache tests in ``dv/top/tests_predict.mk`` and the
 taint, fence, landing-pad, deferred-fill and ITLB tests in
-``dv/top/tests_policy.mk``, and run by ``make test``. The tests of the last
-two files name their cover points in their ``+require`` lists there and are
-not repeated below. Each depends on the program build of its program, and every
+``dv/top/tests_policy.mk``, and run by ``make test``. The throughput tests
+of ``dv/top/tests_hot.mk`` and the call-link, empty-stack and
+dense-conditional tests of ``dv/top/tests_length.mk`` are described in
+sections 5.1 and 5.2. The tests of these files name their cover points in
+their ``+require`` lists there and are not repeated below. Each depends on the program build of its program, and every
 test keeps the default backpressure on every port unless its knobs say
 otherwise. The directed tests are listed in the following table.
 
@@ -523,6 +555,170 @@ listed in ``dv/known_failing.list``.
        correction follows a younger micro-op cache correction by one cycle;
        the program does not yet produce that pair
 
+5.1 Micro-op cache throughput
+-----------------------------
+
+The throughput tests are registered in ``dv/top/tests_hot.mk`` and in
+``dv/top/tests_predict.mk``. They run the hot-loop programs of the program
+generator, each with 16 kernels, one at each 4-byte alignment of a line. The
+profiles are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - Profile
+     - Seeds
+     - Kernel bodies
+   * - ``hotloop``
+     - 1, 3
+     - 24 to 256 micro-ops of compressed, 32-bit and fused code
+   * - ``hotloop``
+     - 2
+     - 8 to 23 micro-ops of the same code, printed only
+   * - ``hotwide``
+     - 1, 2
+     - 24 to 256 unfused 32-bit micro-ops
+   * - ``hotrvc``
+     - 1, 2
+     - 24 to 256 compressed micro-ops, none fusible
+   * - ``hotfused``
+     - 1, 2
+     - 24 to 256 micro-ops, about three in four of them fused pairs
+
+Seed 1 pairs sizes and alignments at random, and seed 2 of the last three
+profiles puts the smallest bodies at the latest alignments. A kernel of
+those profiles runs at least 40 passes.
+
+The bound of a kernel is the budget of the architecture, min(8, N/L)
+micro-ops a cycle. The testbench takes N, the micro-ops of one pass, from
+the reference model, and L from the program's addresses: the 64-byte lines
+that the bytes from ``gz_khead_NAME`` to ``gz_ktail_NAME`` touch, plus every
+further block that a line of the pass needs because a block ends at its
+second conditional branch or at a taken branch. The design plays no part in
+the bound. The figure is taken over the passes after the first four, as
+section 7 says. With ``+figure=uopc_ipc`` every kernel whose bound is at
+least 7.2 must reach 7.2, and a kernel with a lower bound is printed with its
+bound and figure and does not fail the test.
+
+A pass is on the cache path when gz_merge took every one of its micro-ops
+from a micro-op cache packet, which the probe of ``pkt_o`` shows. Every
+kernel program runs again as ``top_uopc_slow_NAME`` with a back end that
+commits each micro-op 40 cycles after it accepts it. There, with
+``+figure=uopc_reach``, a kernel of L blocks a pass must run its first whole
+pass from the micro-op cache by pass ceil(24 / L) + 4, and no later pass but
+the last may leave the cache path. The 24 FTQ entries let at most
+ceil(24 / L) passes be fetched before the first one commits, and the 4
+further passes leave room for the writes and the return to the cache path.
+The throughput, the pass reached and the misses of each kernel are printed
+as figures. A miss is a block that the micro-op cache looked up (the joint
+handshake of ``fetch_req_i``) without a hit (``uopc_hit_block``), counted over
+the passes of the throughput window.
+
+The tests are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Test
+     - Program
+     - Check
+   * - ``top_uopc_ipc_hot_1``, ``top_uopc_ipc_hot_3``
+     - ``rand_hotloop_1``, ``_3``
+     - every kernel at 7.2 where its bound allows
+   * - ``top_uopc_ipc_small``
+     - ``rand_hotloop_2``
+     - figures and bounds only
+   * - ``top_uopc_ipc_KIND_SEED``
+     - ``rand_hotKIND_SEED``
+     - as ``top_uopc_ipc_hot_1``, for ``wide``, ``rvc`` and ``fused`` and
+       seeds 1 and 2, with commits within 15 cycles
+   * - ``top_uopc_slow_PROGRAM``
+     - every program above but ``rand_hotloop_2``
+     - reach limit and no fall back, commits 40 cycles late
+   * - ``top_uopc_r3_1_second_build``
+     - ``r3_1_second_build``
+     - two loops with commits 40 cycles late, whose later builds are written
+       while the loop runs from the cache; reach limit and no fall back
+   * - ``top_uopc_r3_4_inner_flip``
+     - ``r3_4_inner_flip``
+     - a loop whose inner branch turns in pass 13 of 48 must return to the
+       cache path, with at most 8 passes off it after it was first reached
+   * - ``top_uopc_r3_2_pending_writes``
+     - ``r3_2_pending_writes``
+     - restarts from the micro-op cache within 8 cycles while committed
+       lines of a walk through one overflowing set wait to be written; 16 of
+       them must see a line written before their first micro-op
+
+5.2 Call links, empty stacks and dense conditionals
+---------------------------------------------------
+
+These tests are registered in ``dv/top/tests_length.mk`` and run on the
+bench of ``dv/top/tb_gz_ifu.f``. Their checks run a return stack for each
+privilege over the reference trace in program order, 32 links deep, emptied
+by every write of ``gzdomain``.
+
+With ``+link_check`` a return that is delivered with ``pred_taken`` set while
+the stack holds its real target, and that has run twice before, must not be
+reported as a mispredict. The back end counts these mispredicts at
+resolution, by the length of the call that pushed the link, so a link of
+``pc`` plus 4 fails every test whose calls are 2 or 8 bytes long. Returns
+delivered without ``pred_taken`` are counted apart, and the minimum counts
+make sure that calls of each length were reached.
+
+With ``+empty_check`` a return that the stack model reaches with an empty
+stack, and that has run ``empty_warm`` times before, must be delivered with
+``pred_taken`` set and its own ``pc`` as ``pred_target``, and no wrong-path
+micro-op may be accepted between it and the next correct-path micro-op. The
+checked returns are counted by the kind of restart before them, which the
+program marks with the symbols ``gz_empty_KIND_start`` and
+``gz_empty_KIND_end``.
+
+With ``+cond_slots`` the conditional mispredict rate is printed by the
+branch's place among the conditionals of its line that the trace runs, and a
+conditional that the trace always takes, or never takes, must not be
+mispredicted after 8 runs. Every block ends at its second conditional, so
+every conditional gets a direction of its own.
+
+The tests are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Test
+     - Program
+     - Check
+   * - ``top_len_rvc_calls``
+     - ``len_rvc_calls``
+     - ``c.jalr`` calls at both halfword alignments, at a line end and two
+       deep, returns through ``c.jr`` and ``ret``
+   * - ``top_len_fused_calls``
+     - ``len_fused_calls``
+     - fused ``auipc``/``jalr`` calls, and a pair split by the line end
+   * - ``top_len_backend_calls``
+     - ``len_backend_calls``
+     - 48 cold call sites each of ``c.jalr``, ``jalr`` and fused pairs, which
+       the back end reports
+   * - ``top_len_corr_calls``
+     - ``len_corr_calls``
+     - 96 cold ``jal`` calls, which decode corrects
+   * - ``top_empty_ret_restarts``
+     - ``empty_stack_restarts``
+     - returns on an empty stack in the first block after mispredicts,
+       traps, decode corrections and P2 overrides, the last two with more
+       blocks than the micro-BTB holds
+   * - ``top_cond_dense``
+     - ``cond_dense``
+     - lines of three, four and five conditionals, the constant ones behind
+       two patterned ones
+   * - ``top_pred_r3_5_empty_switch``
+     - ``r3_5_empty_switch``
+     - restarts into returns on the stacks emptied by a domain switch, held
+       to 12 cycles on decode and 8 from the micro-op cache with 16 restarts
+       of each (``+figure=restart_latency``), and the empty-stack check
+
 6 Cover Points
 ==============
 
@@ -586,10 +782,20 @@ a class's histogram is printed as well. ``top_mispredict_latency`` holds the
 decode class to 12 and ``top_uopc_mispredict_latency`` the micro-op cache
 class to 8, each with at least 16 samples. The L1-miss class is printed
 without a limit, as the Interface Specification, section 11, states, and
-every restart over its limit prints a ``LATENCY_CASE`` line. The micro-op cache figure is taken per
-kernel over its steady-state iterations, and the smallest is reported. The
-values in the following table were measured with ``make test`` on the design
-as integrated when this plan was written.
+every restart over its limit prints a ``LATENCY_CASE`` line. With
+``+figure=restart_latency`` both the decode and the micro-op cache class are
+held to their limits. Each class also prints how many of its restarts saw a
+micro-op cache line written between the redirect and their first micro-op
+(``_with_cache_writes``).
+
+The micro-op cache figure of a kernel counts its micro-ops from the start
+of its fifth pass to the end of its next-to-last pass, whose successor holds
+the exit mispredict, over the cycles between the first and the last of them.
+Each kernel is printed with its bound (section 5.1), ``uopc_ipc_min`` is the
+smallest figure of a program, and ``uopc_ipc_min_held`` the smallest of the
+kernels whose bound reaches 7.2. The values in the following table were
+measured with ``make test`` on the design as integrated when this plan was
+written.
 
 .. list-table::
    :header-rows: 1
@@ -615,6 +821,39 @@ as integrated when this plan was written.
      - 7.2
      - 2.6
      - ``top_uopc_ipc_hot_1``
+   * - ``uopc_ipc_min_held``
+     - 7.2
+     - 2.85, 3.88, 3.82
+     - ``top_uopc_ipc_hot_3``, ``top_uopc_ipc_wide_1``, ``_wide_2``
+   * - ``uopc_ipc_min_held``
+     - 7.2
+     - 3.00, 3.05, 2.10, 1.94
+     - ``top_uopc_ipc_rvc_1``, ``_rvc_2``, ``_fused_1``, ``_fused_2``
+   * - ``uopc_reach_NAME``
+     - ceil(24 / L) + 4
+     - 0 to 1 of 16 kernels reached
+     - ``top_uopc_slow_*`` (each program)
+   * - ``mispredict_latency_uopc``
+     - 8
+     - 8 (93 restarts, 89 with cache writes)
+     - ``top_uopc_r3_2_pending_writes``
+   * - ``mispredict_latency_decode``, ``_uopc``
+     - 12, 8
+     - 12, no restart from the cache
+     - ``top_pred_r3_5_empty_switch``
+   * - ``link_ret_mispredicts``
+     - 0
+     - 314, 5, 93, 0
+     - ``top_len_rvc_calls``, ``_fused_calls``, ``_backend_calls``,
+       ``_corr_calls``
+   * - ``empty_ret_checked`` less the failed ones
+     - all
+     - 652 of 909 held
+     - ``top_empty_ret_restarts``
+   * - ``cond_constant_mispredicts``
+     - 0
+     - 94
+     - ``top_cond_dense``
    * - ``taint_ratio_straight_line``
      - within 3%
      - 0.9994
@@ -624,10 +863,15 @@ as integrated when this plan was written.
      - 1.0007
      - ``top_taint_ratio_taint_loop``
 
-The prediction accuracy of the branch-dense kernels (``top_pred_rand_*``,
+The kernels of ``top_uopc_ipc_fused_1`` (``s024_a56``, 6.50) and
+``top_uopc_ipc_fused_2`` (``s024_a60``, 6.75, and ``s032_a56``, 6.40) have
+bounds below 7.2 and are printed only. The prediction accuracy of the
+branch-dense kernels (``top_pred_rand_*``,
 ``cond_mispredict_rate``, ``ind_mispredict_rate``, ``ret_mispredict_rate``)
 and the FTQ-full stall cycles (``top_uopc_ftq_full_stall``) are printed as
-figures without a target. The misses are explained in the known-issues list.
+figures without a target, as is the conditional accuracy of ``top_cond_dense``
+by place in the line (``cond_mispredict_rate_slotN``). The misses are
+explained in the known-issues list.
 
 8 Open Failures
 ===============

@@ -468,7 +468,7 @@ package gz_tb_predict_pkg;
     if (knob("cond_slots", 0) == 0) return;
     for (int slot = 1; slot < SlotsShown; slot++)
       if (slot_resolved[slot] != 0)
-        $display("FIGURE cond_mispredict_rate_slot%0d%s %0.4f", slot, slot == SlotsShown - 1 ? "_on" : "",
+        $display("FIGURE cond_mispredict_rate_slot%0d%s %0.4f", slot, slot == SlotsShown - 1 ? string'("_on") : string'(""),
                  rate(slot_mispredicted[slot], slot_resolved[slot]));
     $display("FIGURE cond_constant_checked %0d", const_checked);
     $display("FIGURE cond_constant_mispredicts %0d", const_mispredicted);
@@ -710,7 +710,7 @@ package gz_tb_predict_pkg;
         $display("FIGURE uopc_misses_%s %0d", kernel.name, kernel.misses);
         if (kernel.reached == 0 || kernel.reached > limit)
           fail($sformatf("uopc_reach: kernel %s ran its first whole pass from the micro-op cache %s, limit pass %0d",
-                         kernel.name, kernel.reached == 0 ? "never" : $sformatf("in pass %0d", kernel.reached),
+                         kernel.name, kernel.reached == 0 ? string'("never") : $sformatf("in pass %0d", kernel.reached),
                          limit));
         if (kernel.fallbacks > knob("uopc_fallback_max", 0))
           fail($sformatf("uopc_reach: kernel %s left the micro-op cache path in %0d later passes, at most %0d allowed",

@@ -178,7 +178,6 @@ package gz_tb_weak_pkg;
   // restart before them, where the program marks its sections with the
   // symbols gz_empty_KIND_start and gz_empty_KIND_end.
   localparam int unsigned EmptyKinds = 4;
-  localparam string       EmptyKindNames[EmptyKinds] = '{"mispredict", "trap", "correction", "override"};
 
   int unsigned     empty_runs[logic [63:0]];
   bit              empty_open;
@@ -194,10 +193,19 @@ package gz_tb_weak_pkg;
   int              empty_open_kind;
   bit              empty_open_failed;
 
+  function automatic string empty_kind_name(input int kind);
+    case (kind)
+      0:       return "mispredict";
+      1:       return "trap";
+      2:       return "correction";
+      default: return "override";
+    endcase
+  endfunction
+
   function automatic int empty_kind(input logic [63:0] pc);
     string name;
     for (int kind = 0; kind < EmptyKinds; kind++) begin
-      name = {"gz_empty_", EmptyKindNames[kind]};
+      name = {"gz_empty_", empty_kind_name(kind)};
       if (symbols.exists({name, "_start"}) && symbols.exists({name, "_end"}) &&
           pc >= symbols[{name, "_start"}] && pc < symbols[{name, "_end"}])
         return kind;
@@ -443,9 +451,9 @@ package gz_tb_weak_pkg;
       $display("returns on an empty stack: %0d checked, %0d cold runs left out", empty_checked, empty_cold);
       $display("FIGURE empty_ret_checked %0d", empty_checked);
       for (int kind = 0; kind < EmptyKinds; kind++)
-        if (symbols.exists({"gz_empty_", EmptyKindNames[kind], "_start"})) begin
-          $display("FIGURE empty_ret_checked_after_%s %0d", EmptyKindNames[kind], empty_by_kind[kind]);
-          $display("FIGURE empty_ret_failed_after_%s %0d", EmptyKindNames[kind], empty_missed_by_kind[kind]);
+        if (symbols.exists({"gz_empty_", empty_kind_name(kind), "_start"})) begin
+          $display("FIGURE empty_ret_checked_after_%s %0d", empty_kind_name(kind), empty_by_kind[kind]);
+          $display("FIGURE empty_ret_failed_after_%s %0d", empty_kind_name(kind), empty_missed_by_kind[kind]);
         end
       $display("FIGURE empty_ret_unpredicted %0d", empty_unpredicted);
       $display("FIGURE empty_ret_wrong_target %0d", empty_wrong_target);
@@ -454,8 +462,8 @@ package gz_tb_weak_pkg;
         fail($sformatf("%0d returns on an empty stack checked, fewer than %0d", empty_checked,
                        knob("empty_min", 1)));
       for (int kind = 0; kind < EmptyKinds; kind++)
-        if (symbols.exists({"gz_empty_", EmptyKindNames[kind], "_start"}) && empty_by_kind[kind] == 0)
-          fail($sformatf("no return on an empty stack checked after a restart of kind %s", EmptyKindNames[kind]));
+        if (symbols.exists({"gz_empty_", empty_kind_name(kind), "_start"}) && empty_by_kind[kind] == 0)
+          fail($sformatf("no return on an empty stack checked after a restart of kind %s", empty_kind_name(kind)));
     end
 
     if (knob("split_check", 0) != 0) begin
