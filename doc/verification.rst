@@ -701,6 +701,10 @@ The tests are listed in the following table.
      - ``len_backend_calls``
      - 48 cold call sites each of ``c.jalr``, ``jalr`` and fused pairs, which
        the back end reports
+   * - ``top_len_fused6_call``
+     - ``len_fused6_call``
+     - an ``auipc ra`` and a ``c.jalr ra``, which fuse into a 6-byte call
+       whose link is ``pc`` plus 6
    * - ``top_len_corr_calls``
      - ``len_corr_calls``
      - 96 cold ``jal`` calls, which decode corrects
@@ -843,9 +847,9 @@ written.
      - ``top_pred_r3_5_empty_switch``
    * - ``link_ret_mispredicts``
      - 0
-     - 314, 5, 93, 0
+     - 314, 5, 93, 38, 0
      - ``top_len_rvc_calls``, ``_fused_calls``, ``_backend_calls``,
-       ``_corr_calls``
+       ``_fused6_call``, ``_corr_calls``
    * - ``empty_ret_checked`` less the failed ones
      - all
      - 652 of 909 held

@@ -23,6 +23,9 @@ $(eval $(call gz_top_test,top_len_fused_calls,len_fused_calls,1,$(LINK_KNOBS) +l
 # 48 cold call sites of each length, which the back end reports
 $(eval $(call gz_top_test,top_len_backend_calls,len_backend_calls,1,$(LINK_KNOBS) +link_min_len2=48 +link_min_len4=48 \
   +link_min_len8=48 +require=fused$(comma)compressed$(comma)mispredict_correct_path))
+# an auipc ra and a c.jalr ra fuse into a 6-byte call, which links pc plus 6
+$(eval $(call gz_top_test,top_len_fused6_call,len_fused6_call,1,$(LINK_KNOBS) +link_min_len6=30 \
+  +require=fused$(comma)ret_predicted))
 # 96 cold jal calls, which decode corrects
 $(eval $(call gz_top_test,top_len_corr_calls,len_corr_calls,1,$(LINK_KNOBS) +link_min_len4=90 \
   +require=direct_jump_checked$(comma)ret_predicted))
