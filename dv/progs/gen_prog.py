@@ -9,7 +9,8 @@ nothing else writes, calls go to leaf functions or down a fixed chain of
 nested ones, jump tables only hold forward targets, and traps return through
 the common handler. The hotloop profile instead writes one loop kernel at
 each 4-byte alignment of a line, with the symbols gz_khead_NAME and
-gz_ktail_NAME around each loop, and the stale profile lays out chunks of code
+gz_ktail_NAME around each loop, the hotwide, hotrvc and hotfused profiles do
+the same in one kind of code each, and the stale profile lays out chunks of code
 whose BTB entries fall inside addi instructions. The output is a build product
 and is never committed.
 """
@@ -599,6 +600,8 @@ class Generator:
                 self.emit(".option norvc")
                 self.emit("addi s8, s8, -1")
                 self.emit(".option pop")
+            elif kind == "mixed":
+                self.emit("addi s8, s8, -1")
             else:
                 self.emit("c.addi s8, -1")
             self.emit(f"bnez s8, gz_khead_{name}")
