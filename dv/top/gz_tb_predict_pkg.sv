@@ -6,6 +6,7 @@ package gz_tb_predict_pkg;
 
   import gz_pkg::*;
   import gz_tb_pkg::*;
+  import gz_ref_model_pkg::*;
 
   // ===========================================================================
   // Design probes
@@ -20,8 +21,10 @@ package gz_tb_predict_pkg;
 
   bit              uopc_probe_bound;
   longint unsigned uopc_hits;
+  longint unsigned uopc_lookups;
   longint unsigned uopc_writes;
   longint unsigned uopc_last_hit;
+  longint unsigned uopc_last_write;
 
   bit              ftq_probe_bound;
   longint unsigned ftq_full_cycles;
@@ -61,6 +64,7 @@ package gz_tb_predict_pkg;
 
   function automatic void uopc_written(input logic [63:0] addr);
     bit found;
+    uopc_last_write = cycle;
     if (!trace_loaded) load_trace_regions();
     if (!write_check) return;
     found = trace_regions.exists(addr[63:5]);
@@ -88,6 +92,7 @@ package gz_tb_predict_pkg;
       CfiCond: begin
         cond_resolved++;
         if (mispredict) cond_mispredicted++;
+        cond_by_slot(uop, mispredict);
       end
       CfiInd, CfiIndCall: begin
         ind_resolved++;
@@ -194,7 +199,13 @@ package gz_tb_predict_pkg;
   // ===========================================================================
 
   // A kernel is a loop whose head carries the symbol gz_khead_NAME and whose
-  // code ends at gz_ktail_NAME.
+  // code ends at gz_ktail_NAME. Its bound is the architecture's budget: a
+  // pass of N micro-ops that takes L fetch blocks delivers at most
+  // min(8, N/L) micro-ops a cycle. N is counted in the reference model over
+  // the first pass, and L is the number of 64-byte lines that the loop's
+  // bytes touch, plus every further block that a line of the pass needs
+  // because a block also ends at its second conditional branch and at a
+  // taken branch.
   typedef struct {
     string           name;
     logic [63:0]     head;
@@ -202,28 +213,98 @@ package gz_tb_predict_pkg;
     bit              done;
     real             ipc;
     longint unsigned hits;
+    longint unsigned misses;
+    longint unsigned writes;
     longint unsigned ftq_full;
     int unsigned     iterations;
+    int unsigned     uops;
+    int unsigned     blocks;
+    real             bound;
+    int unsigned     reached;
+    int unsigned     fallbacks;
+    int unsigned     passes;
   } kernel_t;
 
+  localparam int unsigned CacheDelayMax = 64;
+
+  gz_ref_model     model;
   kernel_t         kernels[$];
   bit              kernels_loaded;
   int              active;
   int unsigned     iteration;
   int unsigned     warm;
+  bit              pass_cached;
   longint unsigned window_first;
   longint unsigned window_last;
   longint unsigned window_uops;
   longint unsigned window_hits;
+  longint unsigned window_misses;
+  longint unsigned window_writes;
   longint unsigned window_full;
   longint unsigned closed_last;
   longint unsigned closed_uops;
   longint unsigned closed_hits;
+  longint unsigned closed_misses;
+  longint unsigned closed_writes;
   longint unsigned closed_full;
   int unsigned     closed_iterations;
 
+  function automatic void bind_model(input gz_ref_model handle);
+    model = handle;
+  endfunction
+
+  function automatic void kernel_shape(inout kernel_t kernel);
+    int first;
+    int next;
+    int lines;
+    int started;
+    int conds;
+    bit open;
+    logic [57:0] line;
+    gz_ref_entry_t entry;
+
+    if (model == null) return;
+    first = -1;
+    next = -1;
+    for (int index = 0; index < model.entries.size(); index++)
+      if (model.entries[index].uop.pc == kernel.head) begin
+        if (first < 0) begin
+          first = index;
+        end else begin
+          next = index;
+          break;
+        end
+      end
+    if (next < 0) return;
+
+    // one block a line, and more where the pass ends one early
+    kernel.blocks = 0;
+    started = 0;
+    open = 0;
+    conds = 0;
+    line = '1;
+    for (int index = first; index < next; index++) begin
+      entry = model.entries[index];
+      if (!open || entry.uop.pc[63:6] != line) begin
+        if (entry.uop.pc[63:6] != line) started++;
+        kernel.blocks++;
+        open = 1;
+        conds = 0;
+        line = entry.uop.pc[63:6];
+      end
+      if (op_is_cond(entry.uop.op)) conds++;
+      if ((entry.next_known && entry.next_pc != entry.uop.pc + 64'(entry.uop.len)) || conds == 2) open = 0;
+    end
+    lines = int'(kernel.tail[63:6] - kernel.head[63:6]) + (kernel.tail[5:0] != 0 ? 1 : 0);
+    kernel.blocks = lines + kernel.blocks - started;
+    kernel.uops = next - first;
+    kernel.bound = real'(kernel.uops) / real'(kernel.blocks);
+    if (kernel.bound > 8.0) kernel.bound = 8.0;
+  endfunction
+
   function automatic void load_kernels();
     string tail_name;
+    kernel_t kernel;
     if (kernels_loaded) return;
     kernels_loaded = 1;
     active = -1;
@@ -236,9 +317,24 @@ package gz_tb_predict_pkg;
         fail($sformatf("kernel %s has no %s", name, tail_name));
         continue;
       end
-      kernels.push_back('{name: name.substr(9, name.len() - 1), head: symbols[name],
-                          tail: symbols[tail_name], done: 0, ipc: 0.0, hits: 0, ftq_full: 0,
-                          iterations: 0});
+      kernel = '{name: name.substr(9, name.len() - 1), head: symbols[name], tail: symbols[tail_name],
+                 done: 0, ipc: 0.0, hits: 0, misses: 0, writes: 0, ftq_full: 0, iterations: 0, uops: 0, blocks: 0,
+                 bound: 0.0, reached: 0, fallbacks: 0, passes: 0};
+      kernel_shape(kernel);
+      kernels.push_back(kernel);
+    end
+  endfunction
+
+  // A pass is on the cache path when every one of its micro-ops came from
+  // the micro-op cache. The last pass holds the exit mispredict and is not
+  // judged.
+  function automatic void close_pass();
+    if (active < 0 || iteration == 0) return;
+    kernels[active].passes = iteration;
+    if (pass_cached) begin
+      if (kernels[active].reached == 0) kernels[active].reached = iteration;
+    end else if (kernels[active].reached != 0) begin
+      kernels[active].fallbacks++;
     end
   endfunction
 
@@ -250,6 +346,8 @@ package gz_tb_predict_pkg;
       kernels[active].done = 1;
       kernels[active].ipc = real'(closed_uops) / real'(closed_last - window_first + 1);
       kernels[active].hits = closed_hits;
+      kernels[active].misses = closed_misses;
+      kernels[active].writes = closed_writes;
       kernels[active].ftq_full = closed_full;
       kernels[active].iterations = closed_iterations;
     end
@@ -264,16 +362,22 @@ package gz_tb_predict_pkg;
 
     if (active >= 0 && uop.pc == kernels[active].head) begin
       iteration++;
+      close_pass();
+      pass_cached = 1;
       if (iteration == warm) begin
         window_first = cycle;
         window_uops = 0;
         window_hits = uopc_hits;
+        window_misses = uopc_lookups - uopc_hits;
+        window_writes = uopc_writes;
         window_full = ftq_full_cycles;
       end
       if (iteration > warm) begin
         closed_last = window_last;
         closed_uops = window_uops;
         closed_hits = uopc_hits - window_hits;
+        closed_misses = uopc_lookups - uopc_hits - window_misses;
+        closed_writes = uopc_writes - window_writes;
         closed_full = ftq_full_cycles - window_full;
         closed_iterations = iteration - warm;
       end
@@ -285,15 +389,93 @@ package gz_tb_predict_pkg;
       if (found < 0) return;
       active = found;
       iteration = 0;
+      pass_cached = 1;
       closed_iterations = 0;
       closed_uops = 0;
       window_uops = 0;
     end
 
+    if (!served_from_cache(uop)) pass_cached = 0;
     if (iteration >= warm) begin
       window_uops++;
       window_last = cycle;
     end
+  endfunction
+
+  // ===========================================================================
+  // Conditionals by their place in the line
+  // ===========================================================================
+
+  // A conditional's slot is its place among the conditionals of its 64-byte
+  // line that the trace runs, from 1. Every block ends at its second
+  // conditional, so each one gets a direction of its own, and one that the
+  // trace always takes, or never takes, must not be mispredicted after
+  // +cond_warm runs (8 unless set). With +cond_slots set, more such
+  // mispredicts than +cond_const_max (0 unless set) fail the run.
+  localparam int unsigned SlotsShown = 5;
+
+  bit              cond_prepared;
+  int unsigned     cond_slot[logic [63:0]];
+  bit              cond_constant[logic [63:0]];
+  int unsigned     cond_runs[logic [63:0]];
+  int unsigned     slot_resolved[SlotsShown];
+  int unsigned     slot_mispredicted[SlotsShown];
+  int unsigned     const_checked;
+  int unsigned     const_mispredicted;
+
+  function automatic void prepare_conds();
+    bit taken_seen[logic [63:0]];
+    bit fall_seen[logic [63:0]];
+    logic [63:0] pc;
+    cond_prepared = 1;
+    if (model == null) return;
+    foreach (model.entries[index]) begin
+      if (model.entries[index].cfi != CfiCond || !model.entries[index].next_known) continue;
+      pc = model.entries[index].uop.pc;
+      if (model.entries[index].next_pc == pc + 64'(model.entries[index].uop.len)) fall_seen[pc] = 1;
+      else taken_seen[pc] = 1;
+    end
+    foreach (taken_seen[branch]) cond_constant[branch] = !fall_seen.exists(branch);
+    foreach (fall_seen[branch]) if (!taken_seen.exists(branch)) cond_constant[branch] = 1;
+    foreach (cond_constant[branch]) begin
+      int unsigned slot;
+      slot = 1;
+      foreach (cond_constant[other]) if (other[63:6] == branch[63:6] && other < branch) slot++;
+      cond_slot[branch] = slot;
+    end
+  endfunction
+
+  function automatic void cond_by_slot(input gz_uop_t uop, input bit mispredict);
+    int unsigned slot;
+    if (knob("cond_slots", 0) == 0) return;
+    if (!cond_prepared) prepare_conds();
+    if (!cond_slot.exists(uop.pc)) return;
+    slot = cond_slot[uop.pc] < SlotsShown ? cond_slot[uop.pc] : SlotsShown - 1;
+    slot_resolved[slot]++;
+    if (mispredict) slot_mispredicted[slot]++;
+    if (cond_runs.exists(uop.pc)) cond_runs[uop.pc]++;
+    else cond_runs[uop.pc] = 1;
+    if (!cond_constant[uop.pc] || cond_runs[uop.pc] <= knob("cond_warm", 8)) return;
+    const_checked++;
+    if (!mispredict) return;
+    const_mispredicted++;
+    if (const_mispredicted <= 8)
+      fail($sformatf("conditional at %h, slot %0d of its line, mispredicted on run %0d, though it always goes one way",
+                     uop.pc, cond_slot[uop.pc], cond_runs[uop.pc]));
+  endfunction
+
+  function automatic void report_slots();
+    if (knob("cond_slots", 0) == 0) return;
+    for (int slot = 1; slot < SlotsShown; slot++)
+      if (slot_resolved[slot] != 0)
+        $display("FIGURE cond_mispredict_rate_slot%0d%s %0.4f", slot, slot == SlotsShown - 1 ? string'("_on") : string'(""),
+                 rate(slot_mispredicted[slot], slot_resolved[slot]));
+    $display("FIGURE cond_constant_checked %0d", const_checked);
+    $display("FIGURE cond_constant_mispredicts %0d", const_mispredicted);
+    if (const_checked == 0) fail("cond_slots: no conditional of a constant direction ran past its warm-up");
+    if (const_mispredicted > knob("cond_const_max", 0))
+      fail($sformatf("%0d mispredicts of conditionals that always go one way, more than %0d", const_mispredicted,
+                     knob("cond_const_max", 0)));
   endfunction
 
   // ===========================================================================
@@ -328,6 +510,7 @@ package gz_tb_predict_pkg;
   int unsigned     served_min[ServedKinds];
   int unsigned     served_max[ServedKinds];
   int unsigned     served_histogram[ServedKinds][int unsigned];
+  int unsigned     served_with_writes[ServedKinds];
 
   // last cycle in which gz_merge took a micro-op from the cache, by position
   // and PC
@@ -354,6 +537,14 @@ package gz_tb_predict_pkg;
 
   function automatic void uopc_delivered(input gz_uop_t uop);
     uopc_taken[{uop.pos, uop.pc}] = cycle;
+  endfunction
+
+  // whether gz_merge took an accepted micro-op from a cache packet, shortly
+  // before, so that an older packet at a reused position is not taken for it
+  function automatic bit served_from_cache(input gz_uop_t uop);
+    uop_key_t key;
+    key = {uop.pos, uop.pc};
+    return uopc_taken.exists(key) && uopc_taken[key] + CacheDelayMax >= cycle;
   endfunction
 
   function automatic void l2_requested(input gz_pline_t line, input longint unsigned ready_at);
@@ -406,6 +597,7 @@ package gz_tb_predict_pkg;
     if (restarts_seen <= restart_skip) return;
 
     served_count[served]++;
+    if (uopc_last_write > restart_start) served_with_writes[served]++;
     if (served_count[served] == 1 || latency < served_min[served]) served_min[served] = latency;
     if (latency > served_max[served]) served_max[served] = latency;
     if (served_histogram[served].exists(latency)) served_histogram[served][latency]++;
@@ -444,6 +636,7 @@ package gz_tb_predict_pkg;
              ret_mispredicted);
     if (cond_resolved + ind_resolved + ret_resolved == 0)
       fail("branch_accuracy: no branch resolved on the correct path");
+    report_slots();
   endfunction
 
   // +ret_predicted_min sets how many returns must be predicted taken to
@@ -461,34 +654,87 @@ package gz_tb_predict_pkg;
     return real'(part) / real'(whole);
   endfunction
 
-  // Kernel figures. A target of zero prints the figures without a limit.
-  function automatic void report_kernels(input int unsigned target);
+  // Kernel figures. With a target, every kernel whose bound reaches it must
+  // reach it too, and a kernel with a lower bound is printed only. A target
+  // of zero prints the figures without a limit. With reach set, every kernel
+  // must run a whole pass from the micro-op cache by the pass given by
+  // reach_limit, and after that pass at most +uopc_fallback_max passes may
+  // leave the cache path.
+  function automatic void report_kernels(input int unsigned target, input bit reach);
     real lowest;
+    real lowest_bounded;
     int measured;
+    int bounded;
+    int below;
+    int unsigned limit;
+    kernel_t kernel;
 
     close_kernel();
     lowest = 1.0e9;
+    lowest_bounded = 1.0e9;
     measured = 0;
+    bounded = 0;
+    below = 0;
     if (kernels.size() == 0) fail("uopc_ipc: the program has no gz_khead_ kernel");
+    if (!uopc_probe_bound) fail("uopc_ipc: no micro-op cache probe is bound");
     foreach (kernels[index]) begin
-      if (!kernels[index].done) begin
-        fail($sformatf("uopc_ipc: kernel %s ran fewer than 2 steady passes", kernels[index].name));
+      kernel = kernels[index];
+      if (kernel.uops == 0) fail($sformatf("uopc_ipc: kernel %s has no second pass in the trace", kernel.name));
+      if (!kernel.done) begin
+        fail($sformatf("uopc_ipc: kernel %s ran fewer than 2 steady passes", kernel.name));
         continue;
       end
       measured++;
-      $display("kernel %s: %0d steady passes, %0d micro-op cache hits", kernels[index].name,
-               kernels[index].iterations, kernels[index].hits);
-      $display("FIGURE uopc_ipc_%s %0.2f", kernels[index].name, kernels[index].ipc);
-      if (kernels[index].hits == 0)
-        fail($sformatf("uopc_ipc: kernel %s saw no micro-op cache hit in its steady iterations",
-                       kernels[index].name));
-      if (kernels[index].ipc < lowest) lowest = kernels[index].ipc;
+      $display("kernel %s: %0d micro-ops in %0d blocks a pass, %0d steady passes, %0d micro-op cache hits, %0d misses, %0d line writes, first whole pass from the cache %0d of %0d, %0d passes off it after that",
+               kernel.name, kernel.uops, kernel.blocks, kernel.iterations, kernel.hits, kernel.misses, kernel.writes,
+               kernel.reached, kernel.passes, kernel.fallbacks);
+      $display("FIGURE uopc_ipc_%s %0.2f", kernel.name, kernel.ipc);
+      $display("FIGURE uopc_bound_%s %0.2f", kernel.name, kernel.bound);
+      if (kernel.hits == 0)
+        fail($sformatf("uopc_ipc: kernel %s saw no micro-op cache hit in its steady iterations", kernel.name));
+      if (kernel.ipc < lowest) lowest = kernel.ipc;
+      if (target != 0 && kernel.bound * 100.0 >= real'(target)) begin
+        bounded++;
+        if (kernel.ipc < lowest_bounded) lowest_bounded = kernel.ipc;
+        if (kernel.ipc * 100.0 < real'(target))
+          fail($sformatf("uopc_ipc: kernel %s gives %0.2f against the target %0.2f, with a bound of %0.2f",
+                         kernel.name, kernel.ipc, real'(target) / 100.0, kernel.bound));
+      end else if (target != 0) begin
+        below++;
+        $display("kernel %s: bound %0.2f below the target %0.2f, figure %0.2f, not held to the target",
+                 kernel.name, kernel.bound, real'(target) / 100.0, kernel.ipc);
+      end
+      if (reach) begin
+        limit = reach_limit(kernel);
+        $display("FIGURE uopc_reach_%s %0d", kernel.name, kernel.reached);
+        $display("FIGURE uopc_misses_%s %0d", kernel.name, kernel.misses);
+        if (kernel.reached == 0 || kernel.reached > limit)
+          fail($sformatf("uopc_reach: kernel %s ran its first whole pass from the micro-op cache %s, limit pass %0d",
+                         kernel.name, kernel.reached == 0 ? string'("never") : $sformatf("in pass %0d", kernel.reached),
+                         limit));
+        if (kernel.fallbacks > knob("uopc_fallback_max", 0))
+          fail($sformatf("uopc_reach: kernel %s left the micro-op cache path in %0d later passes, at most %0d allowed",
+                         kernel.name, kernel.fallbacks, knob("uopc_fallback_max", 0)));
+      end
     end
     if (measured == 0) return;
     $display("FIGURE uopc_ipc_min %0.2f", lowest);
-    if (target != 0 && lowest * 100.0 < real'(target))
-      fail($sformatf("uopc_ipc_min %0.2f misses the target %0.2f", lowest, real'(target) / 100.0));
+    if (target != 0) begin
+      $display("FIGURE uopc_kernels_held %0d", bounded);
+      $display("FIGURE uopc_kernels_below_bound %0d", below);
+      if (bounded != 0) $display("FIGURE uopc_ipc_min_held %0.2f", lowest_bounded);
+    end
     cover_hit("uopc_kernels_measured");
+  endfunction
+
+  // A pass is fetched about FtqEntries / L passes ahead of its commit, and
+  // its lines are written only after that, so the limit is that many passes
+  // plus +uopc_reach_extra (4 unless set) for the writes and the return to
+  // the cache path.
+  function automatic int unsigned reach_limit(input kernel_t kernel);
+    int unsigned blocks;
+    blocks = kernel.blocks == 0 ? 1 : kernel.blocks;
+    return (GzCfg.FtqEntries + blocks - 1) / blocks + knob("uopc_reach_extra", 4);
   endfunction
 
   function automatic void report_served(input served_e served);
@@ -498,6 +744,7 @@ package gz_tb_predict_pkg;
 
     name = {"mispredict_latency_", served_name(served)};
     $display("FIGURE %s_count %0d", name, served_count[served]);
+    $display("FIGURE %s_with_cache_writes %0d", name, served_with_writes[served]);
     if (served_count[served] == 0) begin
       $display("FIGURE %s unavailable", name);
       return;
@@ -512,10 +759,43 @@ package gz_tb_predict_pkg;
 
   // One class is held to its limit, the others are printed for information.
   function automatic void report_restarts(input served_e checked);
-    string       program_name;
     string       name;
-    int unsigned seed;
     int unsigned limit;
+
+    print_restarts();
+    name = {"mispredict_latency_", served_name(checked)};
+    limit = served_limit(checked);
+    if (served_count[checked] < SamplesMin)
+      fail($sformatf("%s: %0d restarts measured, fewer than %0d", name, served_count[checked], SamplesMin));
+    else if (served_max[checked] > limit)
+      fail($sformatf("%s %0d misses the limit %0d", name, served_max[checked], limit));
+    if (served_with_writes[checked] < knob("pending_write_min", 0))
+      fail($sformatf("%s: %0d restarts saw a micro-op cache write before their first micro-op, fewer than %0d",
+                     name, served_with_writes[checked], knob("pending_write_min", 0)));
+  endfunction
+
+  // Both limited classes are held to their limits, with SamplesMin restarts
+  // between them and +class_samples_min (0 unless set) in each.
+  function automatic void report_restarts_both();
+    int unsigned total;
+    print_restarts();
+    total = served_count[ServedDecode] + served_count[ServedUopc];
+    if (total < SamplesMin)
+      fail($sformatf("restart_latency: %0d restarts measured on decode and from the micro-op cache, fewer than %0d",
+                     total, SamplesMin));
+    for (int served = ServedUopc; served <= ServedDecode; served++)
+      if (served_count[served] < knob("class_samples_min", 0))
+        fail($sformatf("mispredict_latency_%s: %0d restarts measured, fewer than %0d", served_name(served_e'(served)),
+                       served_count[served], knob("class_samples_min", 0)));
+    for (int served = ServedUopc; served <= ServedDecode; served++)
+      if (served_count[served] != 0 && served_max[served] > served_limit(served_e'(served)))
+        fail($sformatf("mispredict_latency_%s %0d misses the limit %0d", served_name(served_e'(served)),
+                       served_max[served], served_limit(served_e'(served))));
+  endfunction
+
+  function automatic void print_restarts();
+    string       program_name;
+    int unsigned seed;
 
     if (!$value$plusargs("prog=%s", program_name)) program_name = "";
     for (int index = program_name.len() - 1; index >= 0; index--)
@@ -527,13 +807,6 @@ package gz_tb_predict_pkg;
     $display("restarts: %0d correct-path mispredicts in %s with seed %0d, the first %0d skipped, %0d over their limit",
              restarts_seen, program_name, seed, restart_skip < 0 ? 0 : restart_skip, restarts_over);
     for (int served = 0; served < ServedKinds; served++) report_served(served_e'(served));
-
-    name = {"mispredict_latency_", served_name(checked)};
-    limit = served_limit(checked);
-    if (served_count[checked] < SamplesMin)
-      fail($sformatf("%s: %0d restarts measured, fewer than %0d", name, served_count[checked], SamplesMin));
-    else if (served_max[checked] > limit)
-      fail($sformatf("%s %0d misses the limit %0d", name, served_max[checked], limit));
   endfunction
 
   // the whole run, and the steady passes of the kernels alone
@@ -557,7 +830,8 @@ package gz_tb_predict_pkg;
       $display("probe: %0d BTB way hits, %0d foreign matches, %0d foreign hits", btb_way_hits,
                btb_foreign_matches, btb_foreign_hits);
     if (uopc_probe_bound)
-      $display("probe: %0d micro-op cache block hits, %0d line writes", uopc_hits, uopc_writes);
+      $display("probe: %0d micro-op cache block hits of %0d lookups, %0d line writes", uopc_hits, uopc_lookups,
+               uopc_writes);
     if (btb_foreign_matches != 0) cover_hit("btb_foreign_match");
     if (btb_way_hits != 0) cover_hit("btb_hit");
     if (uopc_hits != 0) cover_hit("uopc_hit_block");
@@ -566,10 +840,12 @@ package gz_tb_predict_pkg;
     case (figure)
       "branch_accuracy":    report_branches();
       "ret_predicted":      report_returns();
-      "uopc_ipc":           report_kernels(knob("ipc_target", 720));
-      "uopc_ipc_figures":   report_kernels(0);
+      "uopc_ipc":           report_kernels(knob("ipc_target", 720), 0);
+      "uopc_ipc_figures":   report_kernels(0, 0);
+      "uopc_reach":         report_kernels(0, 1);
       "mispredict_latency": report_restarts(ServedDecode);
       "uopc_latency":       report_restarts(ServedUopc);
+      "restart_latency":    report_restarts_both();
       "ftq_full_stall":     report_ftq_full();
       "foreign_match":      $display("FIGURE btb_foreign_matches %0d", btb_foreign_matches);
       default: ;
