@@ -40,7 +40,6 @@ module tb_gz_backend
     bit            correct;
     bit            after_exception;
     int            exp;
-    int            replay_exp;
     gz_ref_state_t state;
     logic [63:0]   seen_taint;
     bit            split;
@@ -131,6 +130,32 @@ module tb_gz_backend
   longint unsigned mistaint_id;
 
   gz_csr_req_t     csr_queue[$];
+
+  // replay taint, held from a mistaint until the load commits
+  bit              replay_sticky[int];
+  bit              replay_wrong_pc[logic [63:0]];
+
+  // mistaint reports not yet followed by a commit of their load
+  bit              reported_exp[int];
+  bit              reported_at[logic [73:0]];
+
+  // second redirect after a mistaint
+  string           second_kind;
+  int unsigned     second_gap;
+  bit              second_due;
+  longint unsigned second_at;
+  longint unsigned second_until;
+  int              second_exp;
+  logic [63:0]     second_pc;
+  longint unsigned second_load_id;
+  bit              second_replayed;
+  bit              trap_is_retry;
+  int unsigned     second_min;
+  int unsigned     seconds_early;
+  int unsigned     seconds_late;
+  int unsigned     retries_at_head;
+  int unsigned     replays_after_wrong_path;
+  longint unsigned second_marked_id;
 
   // outputs for the next cycle
   logic            ready_reg;
@@ -229,6 +254,11 @@ module tb_gz_backend
     untrusted_high = knob_hex("untrusted_hi", 64'd0);
     pair_resolve   = knob("pair_resolve", 0) != 0;
     pair_mistaint  = knob("pair_mistaint", 0) != 0;
+    if (!$value$plusargs("replay_redirect=%s", second_kind)) second_kind = "";
+    second_gap     = knob("replay_gap", 6);
+    second_min     = knob("replay_min", 1);
+    if (!(second_kind inside {"", "interrupt", "retry", "refetch", "mispredict", "mistaint"}))
+      fail($sformatf("+replay_redirect=%s is not a redirect kind", second_kind));
     stall_from     = knob("stall_from", 0);
     if (stall_from == 0) stall_from = 64'hFFFF_FFFF_FFFF_0000;
     stall_length   = knob("stall_len", 0);
@@ -353,7 +383,7 @@ module tb_gz_backend
     csr_queue.delete();
     csr_rsp_due = '{valid: 0, rdata: 0, error: 0, check_data: 0};
     csr_outstanding = 0;
-    path = '{correct: 1, after_exception: 0, exp: 0, replay_exp: -1, state: '0, seen_taint: '0,
+    path = '{correct: 1, after_exception: 0, exp: 0, state: '0, seen_taint: '0,
              split: 0, split_ftq: '0, fence_pending: 0, fence_pos: '0, pad_jump: 0, pad_jump_id: 0};
     priv = PrivM;
     policy = 64'h0001_0000;
@@ -368,6 +398,12 @@ module tb_gz_backend
     last_valid = 0;
     interrupt_commits = -1;
     mistaint_valid = 0;
+    replay_sticky.delete();
+    replay_wrong_pc.delete();
+    reported_exp.delete();
+    reported_at.delete();
+    second_due = 0;
+    trap_is_retry = 0;
     last_redirect = 0;
     last_flush = 0;
     for (int lane = 0; lane < ResolveW; lane++) resolve_valid[lane] = 0;
@@ -619,7 +655,11 @@ module tb_gz_backend
       half = 1;
       expect_entry = half_entry(expect_entry, 1);
     end
-    replay = path.replay_exp == path.exp;
+    // A load reported on a wrong path may be tainted when the correct path
+    // fetches it again, because the unit cannot tell the two paths apart.
+    replay = replay_sticky.exists(path.exp) ||
+        (replay_wrong_pc.exists(expect_entry.uop.pc) && op_is_load(entry.uop.op) && entry.uop.taint);
+    if (replay && !replay_sticky.exists(path.exp)) replays_after_wrong_path++;
     state = path.state;
     ref_model.step(expect_entry.uop, expect_entry.priv, policy, replay, state, fence, taint);
     entry.exp = path.exp;
@@ -678,7 +718,7 @@ module tb_gz_backend
     check_rvc = !(wanted.exc_valid && wanted.exc_cause inside {CauseFetchAccess, CauseFetchPage});
     check_taint = !wanted.exc_valid;
     if (!same_fields(entry.uop, wanted, check_rvc, check_taint)) begin
-      mismatch(entry.uop, wanted, replay ? "replayed load differs" :
+      mismatch(entry.uop, wanted, replay ? "replayed load differs (its taint holds until it commits)" :
                half == 1 ? "micro-op differs (fused pair expected, or its first half)" :
                half == 2 ? "second half of a split pair differs" : "micro-op differs", path.exp);
       return;
@@ -725,7 +765,7 @@ module tb_gz_backend
         return;
       end
     end
-    if (replay) path.replay_exp = -1;
+    if (replay && second_due && path.exp == second_exp) second_replayed = 1;
     path.state = state;
     if (half == 1) begin
       path.split = 1;
@@ -949,13 +989,12 @@ module tb_gz_backend
     path.state.block_fence = FenceOff;
     path.pad_jump = 0;
     path.fence_pending = 0;
+    if (is_mistaint && !entry.correct) replay_wrong_pc[entry.uop.pc] = 1;
     if (!entry.correct) return;
     path.correct = 1;
-    // only the instance that follows the mistaint is a replay
-    path.replay_exp = -1;
     if (is_mistaint) begin
       path.exp = entry.exp;
-      path.replay_exp = entry.exp;
+      replay_sticky[entry.exp] = 1;
     end else if (entry.special == RetryFault || is_interrupt) begin
       path.exp = entry.exp;
     end else begin
@@ -994,12 +1033,31 @@ module tb_gz_backend
       committed_lines[expect_entry.paddr_second[55:6]] = 1;
   endfunction
 
+  // Reports at the entries that the commit pointer leaves or passes over are
+  // closed, because those entries are retired and their positions reused.
+  function automatic void move_commit_ptr(input gz_ftq_idx_t ftq_idx);
+    logic [73:0] closed[$];
+    int passed;
+    if (ftq_idx != commit_ptr) begin
+      passed = (int'(ftq_idx) + GzCfg.FtqEntries - int'(commit_ptr)) % GzCfg.FtqEntries;
+      foreach (reported_at[key])
+        if ((int'(key[73:69]) + GzCfg.FtqEntries - int'(commit_ptr)) % GzCfg.FtqEntries < passed)
+          closed.push_back(key);
+      foreach (closed[index]) reported_at.delete(closed[index]);
+    end
+    commit_ptr = ftq_idx;
+  endfunction
+
   function automatic void retire(input rob_entry_t entry);
-    commit_ptr = entry.uop.pos.ftq_idx;
+    move_commit_ptr(entry.uop.pos.ftq_idx);
     last_valid = 1;
     last_pos = entry.uop.pos;
     last_progress = cycle;
     if (entry.is_fence) return;
+    reported_at.delete({entry.uop.pos, entry.uop.pc});
+    replay_sticky.delete(entry.exp);
+    reported_exp.delete(entry.exp);
+    replay_wrong_pc.delete(entry.uop.pc);
     mark_committed(ref_model.entries[entry.exp]);
     if (entry.half == 1) return;
     apply_stores(ref_model.entries[entry.exp]);
@@ -1170,6 +1228,7 @@ module tb_gz_backend
     trap_id = head.id;
     trap_is_start = 0;
     trap_is_interrupt = 0;
+    trap_is_retry = 0;
   endfunction
 
   function automatic void done();
@@ -1193,6 +1252,13 @@ module tb_gz_backend
 
     foreach (covers[key]) $display("COVER %s %0d", key, covers[key]);
     $display("back end: %0d mispredicts, %0d resets", mispredicts, resets_done);
+    $display("back end: %0d loads tainted at a PC reported on a wrong path", replays_after_wrong_path);
+    if (second_kind != "") begin
+      $display("back end: %0d %s redirects after a mistaint before its replay, %0d after it, %0d retries at the head",
+               seconds_early, second_kind, seconds_late, retries_at_head);
+      if (seconds_early < second_min)
+        fail($sformatf("%0d %s redirects before a replay, %0d needed", seconds_early, second_kind, second_min));
+    end
 
     // figures
     if (figure == "legacy_ipc") begin
@@ -1303,7 +1369,10 @@ module tb_gz_backend
         redirect_trap = 0;
         redirect_mistaint = 1;
       end
-      if (index >= 0) rob[index].mistaint_presented = 1;
+      if (index >= 0) begin
+        rob[index].mistaint_presented = 1;
+        check_report(rob[index]);
+      end
       cover_hit("mistaint");
     end
     for (int lane = 0; lane < ResolveW; lane++) begin
@@ -1374,9 +1443,11 @@ module tb_gz_backend
         if (check_full_ftq(entry)) cover_hit("redirect_full_ftq");
       end
       take_redirect(redirect_index, redirect_survive, redirect_mistaint,
-                    redirect_trap && trap_is_interrupt);
+                    redirect_trap && (trap_is_interrupt || trap_is_retry));
       if (redirect_trap && trap_is_interrupt) begin
         cover_hit("interrupt_at_head");
+      end else if (redirect_trap && trap_is_retry) begin
+        retries_at_head++;
       end else if (redirect_trap) begin
         priv = trap_o.priv;
         if (trap_o.kind inside {TrapFenceI, TrapSfenceVma}) last_flush = cycle;
@@ -1394,6 +1465,7 @@ module tb_gz_backend
         latency_open = 1;
         gz_tb_predict_pkg::restart_opened(entry.uop.pc);
       end
+      if (redirect_mistaint) plan_second(entry);
     end
     trap_pending = 0;
     trap_reg = '0;
@@ -1408,6 +1480,7 @@ module tb_gz_backend
 
     if (started) commit_head();
     if (finished) return;
+    if (started && !trap_pending) second_redirect();
     if (started && !trap_pending) interrupt();
     if (started && csr_rate != 0 && csr_queue.size() == 0 && ($urandom % 1000) < csr_rate) begin
       logic [11:0] addresses[6] = '{12'h5C0, 12'h5C1, 12'h5C2, 12'h5C3, 12'h5C4, 12'h000};
@@ -1426,7 +1499,7 @@ module tb_gz_backend
   endtask
 
   function automatic void commit_ptr_from_head();
-    commit_ptr = rob[0].uop.pos.ftq_idx;
+    move_commit_ptr(rob[0].uop.pos.ftq_idx);
   endfunction
 
   // the FTQ is taken as full when the micro-ops held span all its entries
@@ -1447,12 +1520,16 @@ module tb_gz_backend
   // survive and restarts the head, and with nothing held it follows the
   // youngest committed micro-op.
   function automatic void interrupt();
-    gz_trap_t trap;
     if (interrupt_rate == 0 || ($urandom % 1000) >= interrupt_rate) return;
 
     // one interrupt per commit at most, so the program still progresses
     if (committed == interrupt_commits) return;
-    if (csr_queue.size() != 0 || csr_outstanding != 0) return;
+    if (present_interrupt()) interrupt_commits = committed;
+  endfunction
+
+  function automatic bit present_interrupt();
+    gz_trap_t trap;
+    if (csr_queue.size() != 0 || csr_outstanding != 0) return 0;
     trap = '0;
     trap.valid = 1;
     trap.kind = TrapInterrupt;
@@ -1460,7 +1537,7 @@ module tb_gz_backend
     if (rob.size() == 0) begin
       if (!last_valid || !path.correct || path.exp >= ref_model.entries.size() ||
           commit_ptr != last_pos.ftq_idx)
-        return;
+        return 0;
       trap.survive = 1;
       trap.pos = last_pos;
       trap.target = path.split ? ref_model.entries[path.exp].second_half.pc : ref_model.entries[path.exp].uop.pc;
@@ -1468,7 +1545,7 @@ module tb_gz_backend
     end else begin
       if (!rob[0].correct || rob[0].mistaint_plan || rob[0].special == RetryFault ||
           rob[0].uop.exc_valid)
-        return;
+        return 0;
       trap.pos = rob[0].uop.pos;
       trap.target = entry_pc(rob[0]);
       trap.priv = ref_model.entries[rob[0].exp].priv;
@@ -1478,7 +1555,136 @@ module tb_gz_backend
     trap_pending = 1;
     trap_is_start = 0;
     trap_is_interrupt = 1;
-    interrupt_commits = committed;
+    trap_is_retry = 0;
+    return 1;
+  endfunction
+
+  // ===========================================================================
+  // Second redirect after a mistaint
+  // ===========================================================================
+
+  // A load reported twice without a commit of it in between came back from
+  // its replay with a clear taint, so the replay made no progress.
+  function automatic void check_report(input rob_entry_t entry);
+    logic [73:0] key;
+    key = {entry.uop.pos, entry.uop.pc};
+    if (entry.correct && reported_exp.exists(entry.exp))
+      fail($sformatf("load at %h (expected micro-op %0d) reported untrusted twice without its commit",
+                     entry.uop.pc, entry.exp));
+    else if (reported_at.exists(key))
+      fail($sformatf("load at %h reported untrusted twice at position %0d/%0d without its commit",
+                     entry.uop.pc, entry.uop.pos.ftq_idx, entry.uop.pos.offset));
+    if (entry.correct) reported_exp[entry.exp] = 1;
+    reported_at[key] = 1;
+    if (verbose)
+      $display("cycle %0d: mistaint report of the load at %h, position %0d/%0d, commit pointer %0d", cycle,
+               entry.uop.pc, entry.uop.pos.ftq_idx, entry.uop.pos.offset, commit_ptr);
+  endfunction
+
+  // Times the redirect of +replay_redirect between a mistaint and the
+  // delivery of its replayed load. A mispredict follows a wrong-path
+  // mistaint, every other kind a correct-path one.
+  function automatic void plan_second(input rob_entry_t load);
+    if (second_kind == "" || second_due || (second_kind == "mistaint" && load.id == second_marked_id)) return;
+    if ((second_kind == "mispredict") == load.correct) return;
+    second_due = 1;
+    second_at = cycle + range(1, second_gap);
+    second_until = cycle + 200;
+    second_exp = load.exp;
+    second_pc = load.uop.pc;
+    second_load_id = load.id;
+    second_replayed = 0;
+  endfunction
+
+  function automatic void second_redirect();
+    bit sent;
+    if (!second_due || cycle < second_at) return;
+    if (cycle > second_until) begin
+      second_due = 0;
+      return;
+    end
+    sent = 0;
+    case (second_kind)
+      "interrupt": sent = present_interrupt();
+      "retry":     sent = present_retry();
+      "refetch":   sent = present_refetch();
+      "mistaint":  sent = mark_older_load();
+      default:     sent = resolve_older_branch();
+    endcase
+    if (!sent) return;
+    second_due = 0;
+    if (second_replayed) seconds_late++;
+    else seconds_early++;
+    if (verbose)
+      $display("cycle %0d: %s after the mistaint of the load at %h, %s its replay", cycle, second_kind,
+               second_pc, second_replayed ? string'("after") : string'("before"));
+  endfunction
+
+  // an exception at the head that retries the instruction, as an L2 error does
+  function automatic bit present_retry();
+    gz_trap_t trap;
+    if (rob.size() == 0 || csr_queue.size() != 0 || csr_outstanding != 0) return 0;
+    if (!rob[0].correct || rob[0].is_fence || rob[0].mistaint_plan || rob[0].special != RetireTrace ||
+        rob[0].uop.exc_valid || rob[0].half != 0)
+      return 0;
+    trap = '0;
+    trap.valid = 1;
+    trap.kind = TrapException;
+    trap.pos = rob[0].uop.pos;
+    trap.target = rob[0].uop.pc;
+    trap.priv = ref_model.entries[rob[0].exp].priv;
+    trap_reg = trap;
+    trap_pending = 1;
+    trap_id = rob[0].id;
+    trap_is_start = 0;
+    trap_is_interrupt = 0;
+    trap_is_retry = 1;
+    return 1;
+  endfunction
+
+  // a refetch after the head, which commits with it
+  function automatic bit present_refetch();
+    gz_ref_entry_t refetch;
+    if (rob.size() == 0 || csr_queue.size() != 0 || csr_outstanding != 0) return 0;
+    if (!rob[0].correct || rob[0].is_fence || rob[0].mistaint_plan || rob[0].special != RetireTrace ||
+        rob[0].uop.exc_valid || rob[0].half != 0 || (rob[0].branch && !rob[0].resolved))
+      return 0;
+    refetch = ref_model.entries[rob[0].exp];
+    if (refetch.action != ActNone || !refetch.next_known) return 0;
+    refetch.action = ActRefetch;
+    refetch.trap_target = refetch.next_pc;
+    refetch.trap_priv = refetch.priv;
+    refetch.csr_count = 0;
+    start_trap(rob[0], refetch);
+    return 1;
+  endfunction
+
+  // an older load held with a clear taint is found untrusted as well
+  function automatic bit mark_older_load();
+    for (int index = rob.size() - 1; index >= 0; index--) begin
+      if (!rob[index].correct || rob[index].is_fence || rob[index].mistaint_plan ||
+          rob[index].exp >= second_exp || rob[index].uop.exc_valid || !op_is_load(rob[index].uop.op) ||
+          rob[index].uop.taint)
+        continue;
+      rob[index].mistaint_plan = 1;
+      rob[index].mistaint_at = cycle;
+      second_marked_id = rob[index].id;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // the older mispredicted branch that the load's path hangs on resolves now
+  function automatic bit resolve_older_branch();
+    for (int index = rob.size() - 1; index >= 0; index--) begin
+      if (!rob[index].branch || rob[index].resolve_presented || !rob[index].resolve_mispredict ||
+          !rob[index].correct)
+        continue;
+      rob[index].resolve_at = cycle;
+      rob[index].slow = 0;
+      return 1;
+    end
+    return 0;
   endfunction
 
   function automatic void present_start();
@@ -1492,6 +1698,7 @@ module tb_gz_backend
     trap_pending = 1;
     trap_is_start = 1;
     trap_is_interrupt = 0;
+    trap_is_retry = 0;
   endfunction
 
   // Picks the resolutions and the mistaint due at the next edge.
