@@ -75,3 +75,4 @@ $(eval $(call gz_top_test,top_random_init_2,ecall_roundtrip,2,$(call gz_random_i
 include $(ROOT)/dv/top/tests_predict.mk
 include $(ROOT)/dv/top/tests_policy.mk
 include $(ROOT)/dv/top/tests_weak.mk
+include $(ROOT)/dv/top/tests_replay.mk
