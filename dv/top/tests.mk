@@ -76,3 +76,4 @@ include $(ROOT)/dv/top/tests_predict.mk
 include $(ROOT)/dv/top/tests_policy.mk
 include $(ROOT)/dv/top/tests_weak.mk
 include $(ROOT)/dv/top/tests_replay.mk
+include $(ROOT)/dv/top/tests_xlate.mk
