@@ -181,6 +181,10 @@ package gz_tb_pkg;
   int unsigned l2_outstanding;
   bit          snoop_waiting;
 
+  // walk outstanding at the walker, seen by the back end at a satp change
+  bit          walk_outstanding;
+  logic [35:0] walk_vpn;
+
   // lines of committed micro-ops, and whether DEFERRED_FILL was set at every
   // policy write since reset, for the deferred fill check
   bit          committed_lines[logic [49:0]];

@@ -150,6 +150,16 @@ module tb_gz_backend
   longint unsigned second_load_id;
   bit              second_replayed;
   bit              trap_is_retry;
+
+  // satp written ahead of its refetch
+  int unsigned     satp_lead;
+  bit              satp_wait;
+  longint unsigned satp_wait_id;
+  bit              satp_applied;
+  longint unsigned satp_deadline;
+  longint unsigned satp_trap_at;
+  int unsigned     satp_early_walks;
+  int unsigned     satp_walk_min;
   int unsigned     second_min;
   int unsigned     seconds_early;
   int unsigned     seconds_late;
@@ -257,6 +267,8 @@ module tb_gz_backend
     if (!$value$plusargs("replay_redirect=%s", second_kind)) second_kind = "";
     second_gap     = knob("replay_gap", 6);
     second_min     = knob("replay_min", 1);
+    satp_lead      = knob("satp_lead", 0);
+    satp_walk_min  = knob("satp_walk_min", 0);
     if (!(second_kind inside {"", "interrupt", "retry", "refetch", "mispredict", "mistaint"}))
       fail($sformatf("+replay_redirect=%s is not a redirect kind", second_kind));
     stall_from     = knob("stall_from", 0);
@@ -404,6 +416,7 @@ module tb_gz_backend
     reported_at.delete();
     second_due = 0;
     trap_is_retry = 0;
+    satp_wait = 0;
     last_redirect = 0;
     last_flush = 0;
     for (int lane = 0; lane < ResolveW; lane++) resolve_valid[lane] = 0;
@@ -1141,9 +1154,50 @@ module tb_gz_backend
         if (head.special == RetireTrace) queue_csr(expect_entry);
       end
       if (csr_queue.size() != 0 || csr_outstanding != 0) return;
+      if (!satp_written(head, expect_entry)) return;
       start_trap(head, expect_entry);
       return;
     end
+  endfunction
+
+  // With +satp_lead, a satp write at the head changes state_o first, once the
+  // walk of the page after the write's own page is outstanding or after 150
+  // cycles, and its refetch follows 1 to satp_lead cycles later. Blocks
+  // fetched in between are younger than the write and are removed by the
+  // refetch.
+  function automatic bit next_page_walked(input rob_entry_t head);
+    return walk_outstanding && walk_vpn == head.uop.pc[47:12] + 36'd1;
+  endfunction
+
+  function automatic bit satp_written(input rob_entry_t head, input gz_ref_entry_t expect_entry);
+    int write;
+    write = -1;
+    if (head.special != RetireTrace || expect_entry.action != ActRefetch) return 1;
+    for (int c = expect_entry.csr_first; c < expect_entry.csr_first + expect_entry.csr_count; c++)
+      if (ref_model.csr_writes[c].csr == 12'h180) write = c;
+    if (satp_lead == 0 || write < 0) return 1;
+    if (!satp_wait || satp_wait_id != head.id) begin
+      satp_wait = 1;
+      satp_wait_id = head.id;
+      satp_applied = 0;
+      satp_deadline = cycle + 150;
+    end
+    if (!satp_applied) begin
+      if (!next_page_walked(head) && cycle < satp_deadline) return 0;
+      state_reg.satp = ref_model.csr_writes[write].value;
+      satp_applied = 1;
+      satp_trap_at = cycle + range(1, satp_lead);
+      if (next_page_walked(head)) begin
+        satp_early_walks++;
+        if (verbose)
+          $display("cycle %0d: satp %h written with a walk outstanding for vpn %h", cycle, state_reg.satp,
+                   walk_vpn);
+      end
+      return 0;
+    end
+    if (cycle < satp_trap_at) return 0;
+    satp_wait = 0;
+    return 1;
   endfunction
 
   function automatic void queue_csr(input gz_ref_entry_t expect_entry);
@@ -1253,6 +1307,11 @@ module tb_gz_backend
     foreach (covers[key]) $display("COVER %s %0d", key, covers[key]);
     $display("back end: %0d mispredicts, %0d resets", mispredicts, resets_done);
     $display("back end: %0d loads tainted at a PC reported on a wrong path", replays_after_wrong_path);
+    if (satp_lead != 0) begin
+      $display("back end: %0d satp writes ahead of their refetch with the next page walked", satp_early_walks);
+      if (satp_early_walks < satp_walk_min)
+        fail($sformatf("%0d satp writes with the next page walked, %0d needed", satp_early_walks, satp_walk_min));
+    end
     if (second_kind != "") begin
       $display("back end: %0d %s redirects after a mistaint before its replay, %0d after it, %0d retries at the head",
                seconds_early, second_kind, seconds_late, retries_at_head);

@@ -18,6 +18,7 @@ module tb_gz_walker
   longint unsigned ready_at;
 
   int unsigned     ready_percent;
+  int unsigned     latency_min;
   int unsigned     latency_max;
 
   logic            ready_reg;
@@ -25,6 +26,7 @@ module tb_gz_walker
 
   initial begin
     ready_percent = knob("walk_ready", 80);
+    latency_min   = knob("walk_lat_min", 2);
     latency_max   = knob("walk_lat_max", 30);
   end
 
@@ -41,7 +43,8 @@ module tb_gz_walker
           fail($sformatf("walk request in mode %0d", req_i.mode));
         pending = 1;
         request = req_i;
-        ready_at = cycle + range(2, latency_max);
+        ready_at = cycle + range(latency_min, latency_max);
+        walk_vpn = req_i.vpn;
         cover_hit(req_i.mode == SatpSv48 ? "walk_sv48" : "walk_sv39");
       end else if (pending && cycle >= ready_at) begin
         gz_walk_result_t result;
@@ -56,6 +59,7 @@ module tb_gz_walker
       end
       ready_reg = chance(ready_percent);
     end
+    walk_outstanding = pending;
     req_ready_o <= ready_reg;
     rsp_o <= rsp_reg;
   end
