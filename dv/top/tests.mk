@@ -77,3 +77,4 @@ include $(ROOT)/dv/top/tests_policy.mk
 include $(ROOT)/dv/top/tests_weak.mk
 include $(ROOT)/dv/top/tests_replay.mk
 include $(ROOT)/dv/top/tests_xlate.mk
+include $(ROOT)/dv/top/tests_kill.mk
