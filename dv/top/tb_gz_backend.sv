@@ -269,7 +269,8 @@ module tb_gz_backend
     second_min     = knob("replay_min", 1);
     satp_lead      = knob("satp_lead", 0);
     satp_walk_min  = knob("satp_walk_min", 0);
-    if (!(second_kind inside {"", "interrupt", "retry", "refetch", "mispredict", "mistaint"}))
+    if (second_kind != "" && second_kind != "interrupt" && second_kind != "retry" && second_kind != "refetch" &&
+        second_kind != "mispredict" && second_kind != "mistaint")
       fail($sformatf("+replay_redirect=%s is not a redirect kind", second_kind));
     stall_from     = knob("stall_from", 0);
     if (stall_from == 0) stall_from = 64'hFFFF_FFFF_FFFF_0000;

@@ -40,13 +40,20 @@ module tb_gz_weak_probe
       uopc_last  = '0;
       flush_last = 1'b0;
     end else begin
-      if (dec_corr.valid) dec_corrections++;
+      if (dec_corr.valid) begin
+        dec_corrections++;
+        if (verbose)
+          $display("cycle %0d: aligner correction at %0d/%0d to %h, kind %s", cycle, dec_corr.pos.ftq_idx,
+                   dec_corr.pos.offset, dec_corr.next_pc, dec_corr.cfi.name());
+      end
       if (uopc_corr.valid) begin
         uopc_corrections++;
         if (verbose)
           $display("cycle %0d: micro-op cache correction at %0d/%0d to %h, kind %s", cycle, uopc_corr.pos.ftq_idx,
                    uopc_corr.pos.offset, uopc_corr.next_pc, uopc_corr.cfi.name());
       end
+      if (rewind.valid && verbose)
+        $display("cycle %0d: rewind to the %s path", cycle, rewind.uopc_mode ? "micro-op cache" : "decode");
       if (rewind.valid && rewind.uopc_mode) rewinds_to_uopc++;
       if (rewind.valid && !rewind.uopc_mode) rewinds_to_decode++;
       if (dec_corr.valid && uopc_corr.valid) corr_same_cycle++;

@@ -13,3 +13,14 @@ KILL_KNOBS_3 := +uop_ready=100 +resolve_max=4 +commit_max=8
 
 $(foreach seed,1 2 3,$(eval $(call gz_weak_test,top_kill_stress_$(seed),kill_stress,$(seed),\
   $(KILL_KNOBS) $(KILL_KNOBS_$(seed)) +require=$(KILL_COVERS))))
+
+# ------------------------------------------------------------------------------
+# Aligner correction one cycle after a micro-op cache correction
+# ------------------------------------------------------------------------------
+
+# Each of 29 chunks runs a cold ladder into a cached block C whose jal has no
+# BTB entry after a predictor flush, followed by cached blocks O and H, H
+# holding a jal of its own. The jal of C sits 0 to 28 compressed
+# instructions into its line, so the aligner correction of C falls at a
+# different cycle in each chunk.
+$(eval $(call gz_weak_test,top_weak_corr_pair_2,corr_pair,1,+uop_ready=100 +require=$(WEAK_PAIR_COVERS)))
