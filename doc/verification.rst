@@ -125,7 +125,12 @@ it left it.
 The model keeps a taint bit for each integer and floating-point register as
 the Interface Specification, section 7, gives it. A replayed load is tainted,
 and a trap into a higher privilege taints the registers of ``gztaintarg``
-when ``TAINT_TRAP_ARGS`` is set. The state is kept with every micro-op in the
+when ``TAINT_TRAP_ARGS`` is set. A correct-path load keeps its replay taint
+from its mistaint until it commits, so every delivery of it in between,
+after any number of older redirects, is expected tainted. A load whose PC
+was reported on a wrong path may come tainted when the correct path fetches
+it again, because the unit cannot tell the paths apart, and the model then
+follows the delivered taint. The state is kept with every micro-op in the
 back end and restored at each redirect. Before a load whose ``rs1`` is
 tainted, or a ``jalr`` through a tainted register, the model expects a fence
 micro-op of the kind that the policy gives for the privilege, unless a fence
@@ -199,6 +204,42 @@ A load whose PC lies in ``+untrusted_lo`` to ``+untrusted_hi`` and whose
 random delay. Wrong-path loads in that range are reported at random as well. The trace carries no load addresses, so the PC stands for the
 address.
 
+With ``+replay_redirect`` the back end follows a mistaint, 1 to
+``replay_gap`` cycles later, with a second redirect of the kind listed in
+the following table, and fails the run unless at least ``replay_min`` of
+them come before the replayed load is delivered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 26 56
+
+   * - Kind
+     - After
+     - Second redirect
+   * - ``interrupt``
+     - a correct-path mistaint
+     - an interrupt at the head, or after the last commit when nothing is
+       held
+   * - ``retry``
+     - a correct-path mistaint
+     - ``TrapException`` at the head with its own PC as the target
+   * - ``refetch``
+     - a correct-path mistaint
+     - ``TrapRefetch`` after the head, which commits with it
+   * - ``mistaint``
+     - a correct-path mistaint
+     - a mistaint of the youngest older load that is held with a clear
+       ``taint``
+   * - ``mispredict``
+     - a wrong-path mistaint
+     - the resolution of the older mispredicted branch, brought forward
+
+With ``+satp_lead`` a ``satp`` write at the head changes ``state_o.satp``
+once the walk of the page after the write's own page is outstanding, or
+after 150 cycles, and the refetch follows 1 to ``satp_lead`` cycles later.
+Blocks fetched in between are younger than the write and are removed by the
+refetch, which the Interface Specification, section 8, allows.
+
 3.2 L2 and walker
 -----------------
 
@@ -208,7 +249,8 @@ beat 0 first, interleaved at random across IDs. A line outside the memory
 fails. Snoops come from committed stores, at a random rate on pending or
 recent lines, and around each redirect for the lines of ``+snoop_range``.
 
-The walker model walks Sv39 and Sv48 tables in the memory at response time.
+The walker model walks Sv39 and Sv48 tables in the memory at response time,
+after ``walk_lat_min`` to ``walk_lat_max`` cycles.
 It returns the leaf for the unit to check, a page fault for an invalid PTE,
 a PTE with W and not R, a set reserved bit, or a walk without a leaf, and an
 access fault for a PTE address outside the memory.
@@ -234,8 +276,8 @@ The knobs are plusargs, listed in the following table with their defaults.
    * - ``l2_lat_min``, ``l2_lat_max``
      - 20, 60
      - L2 latency in cycles
-   * - ``walk_lat_max``
-     - 30
+   * - ``walk_lat_min``, ``walk_lat_max``
+     - 2, 30
      - walker latency in cycles
    * - ``resolve_max``
      - 30
@@ -270,6 +312,19 @@ The knobs are plusargs, listed in the following table with their defaults.
    * - ``pair_mistaint``
      - 0
      - send a younger mispredict with every mistaint
+   * - ``replay_redirect``
+     - none
+     - second redirect after a mistaint (section 3.1)
+   * - ``replay_gap``, ``replay_min``
+     - 6, 1
+     - longest delay of that redirect, and how many must come before their
+       replayed load
+   * - ``satp_lead``
+     - 0
+     - longest delay from a ``satp`` change to its refetch, 0 for none
+   * - ``satp_walk_min``
+     - 0
+     - ``satp`` changes that must find the next page's walk outstanding
    * - ``stall_at``, ``stall_len``
      - none
      - hold commit for a number of cycles at a PC
@@ -360,6 +415,10 @@ the seen micro-op and ends the run.
    * - Fence invariant
      - every load with a tainted address under an active policy has a fence
        between it and each older unresolved branch
+   * - Replay progress
+     - no load is reported on the load classification port twice without a
+       commit of it in between: not a correct-path load, and not a load at
+       the same position and PC before the commit pointer leaves that entry
    * - Watchdog
      - commit progresses at least every ``watchdog`` cycles
    * - Cover points
@@ -522,6 +581,65 @@ listed in ``dv/known_failing.list``.
      - every direct jump reaches the back end with its target when a decode
        correction follows a younger micro-op cache correction by one cycle;
        the program does not yet produce that pair
+
+The tests of ``dv/top/tests_replay.mk``, ``dv/top/tests_xlate.mk`` and
+``dv/top/tests_kill.mk`` are listed in the following table, and their cover
+points are named in their ``+require`` lists there. The replay tests run
+with serializing fences in M-mode, and the word that ``replay_redirect``
+loads at ``gz_replay_load`` is the only untrusted data. The kill tests and
+``top_weak_corr_pair_2`` run the bench of ``dv/top/tb_gz_ifu_weak.f``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 54
+
+   * - Test
+     - Program
+     - Covers
+   * - ``top_replay_interrupt``
+     - ``replay_redirect``
+     - an interrupt 1 to 6 cycles after the mistaint of a correct-path
+       load, which must still come tainted when it is fetched again
+   * - ``top_replay_retry``
+     - ``replay_redirect``
+     - as ``top_replay_interrupt``, with an exception that retries the head
+   * - ``top_replay_refetch``
+     - ``replay_redirect``
+     - as ``top_replay_interrupt``, with a refetch after the head
+   * - ``top_replay_mistaint``
+     - ``replay_redirect``
+     - as ``top_replay_interrupt``, with a mistaint of an older held load
+       and commits 20 to 60 cycles after delivery
+   * - ``top_replay_mispredict``
+     - ``replay_redirect``
+     - the late branch whose taken path held a reported load resolves 1 to
+       6 cycles after the mistaint, and the correct path fetches the load
+       into the same position again
+   * - ``top_sv48_fetch``
+     - ``sv48_fetch``
+     - four-level walks to 4 KiB leaves and to a 512 GiB leaf, code at
+       0x80_8000_0000 and above, and a page fault on an address that is not
+       canonical in Sv48
+   * - ``top_walk_access_fault``
+     - ``walk_access_fault``
+     - two walks that read a second-level entry outside memory, each an
+       instruction access fault
+   * - ``top_satp_held_1``, ``top_satp_held_2``
+     - ``satp_held``
+     - ``satp`` changed 1 to 4 (1 to 40) cycles ahead of its refetch while
+       the walk of the next page is outstanding, four times with the next
+       block waiting in F0 and four times with a crossing window
+   * - ``top_kill_stress_1`` to ``top_kill_stress_3``
+     - ``kill_stress``
+     - decode corrections of jumps without BTB entries after predictor
+       flushes, a loop on a random branch, and landing-pad holds, with every
+       load address and jump register tainted; seed 2 under heavy
+       backpressure, seed 3 with fast resolution and commit
+   * - ``top_weak_corr_pair_2``
+     - ``corr_pair``
+     - as ``top_weak_corr_pair_1``, with the unpredicted jump of a cached
+       block 0 to 28 compressed instructions into its line; the program
+       produces no micro-op cache correction, so the pair is not reached
 
 6 Cover Points
 ==============
@@ -741,7 +859,12 @@ The following are not checked by the top-level tests yet:
   case 6), which no probe shows; the test checks the delivered micro-ops;
 - that the access fault of a failed line is at the first instruction fetched
   from it, except for the line of ``l2_err_line``;
-- Sv48 and walker access faults, which no program reaches;
+- micro-op cache corrections, of which the correction probe counted none
+  in ``dr7_btb_alias``, ``uopc_mispredict``, ``rand_stale_1``,
+  ``corr_pair`` and ``kill_stress``, so neither a correction pair nor a
+  kill after a cache-path correction is reached;
+- the taint of a replayed wrong-path load, which the model cannot check;
+  only a second report at the same position and PC fails;
 - a block that needs a landing pad and starts with a fetch fault
   (``lpad_fetch_fault``), which no program reaches;
 - wrong-path load addresses, which the trace does not hold, so a wrong-path
@@ -792,8 +915,6 @@ The waived points are listed in the following table.
    :header: Cover point, Reason
    :widths: 34, 66
 
-   "``walk_sv48``", "no program sets up Sv48 translation (section 11)"
-   "``walk_access_fault``", "no program places a page table in a range that fails (section 11)"
    "``lpad_fetch_fault``", "no program reaches it (section 11)"
    "``watched_line_requested``", "only ``top_fill_wrong_path`` sets ``watch_line``, and its testbench is not built for coverage"
    "``correction_pair_older_second``", "counted by the probe of ``tb_gz_ifu_weak.f``, which is not built for coverage, and not reached by ``top_weak_corr_pair_1`` (known issue)"
