@@ -3,7 +3,7 @@
 // =============================================================================
 
 // Each pass loads the untrusted word into a1, whose taint then reaches every
-// later load address and jump register of the pass. Every other pass starts
+// later load address and jump register of the pass. Every fourth pass starts
 // with a write of gzflush that clears the predictors, so the jal at the end
 // of each of the twelve hops has no BTB entry and decode corrects the hop.
 // The hops are short, so the corrections follow each other closely. A hot
