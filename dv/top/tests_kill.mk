@@ -10,8 +10,11 @@ KILL_COVERS := direct_jump_checked$(comma)lpad_missing_released$(comma)fence_ser
 KILL_KNOBS_1 :=
 KILL_KNOBS_2 := +uop_ready=40 +l2_ready=40 +l2_rsp=50 +pair_resolve=1
 KILL_KNOBS_3 := +uop_ready=100 +resolve_max=4 +commit_max=8
+KILL_KNOBS_4 := +uop_ready=100 +commit_min=150 +commit_max=200
 
-$(foreach seed,1 2 3,$(eval $(call gz_weak_test,top_kill_stress_$(seed),kill_stress,$(seed),\
+# Seed 4 commits 150 to 200 cycles after delivery, so the BTB learns the
+# corrected jumps late and the loop switches between the two paths often.
+$(foreach seed,1 2 3 4,$(eval $(call gz_weak_test,top_kill_stress_$(seed),kill_stress,$(seed),\
   $(KILL_KNOBS) $(KILL_KNOBS_$(seed)) +require=$(KILL_COVERS))))
 
 # ------------------------------------------------------------------------------
