@@ -3,8 +3,8 @@
 // =============================================================================
 
 // Counts an aligner correction that follows a micro-op cache correction by
-// one cycle and names an older position, outside back-end flushes. Only the
-// correction ports of gz_nextpc are read.
+// one cycle and names an older position, outside back-end flushes, and the
+// kills of P2 overrides. Only the ports of gz_nextpc are read.
 module tb_gz_weak_probe
   import gz_pkg::*;
 (
@@ -13,6 +13,7 @@ module tb_gz_weak_probe
     input gz_dec_corr_t dec_corr,
     input gz_dec_corr_t uopc_corr,
     input gz_rewind_t   rewind,
+    input gz_kill_t     kill,
     input gz_ftq_idx_t  ftq_head,
     input logic         flush
 );
@@ -22,6 +23,7 @@ module tb_gz_weak_probe
 
   gz_dec_corr_t uopc_last;
   logic         flush_last;
+  logic         rewind_last;
   bit           verbose;
 
   initial begin
@@ -37,9 +39,13 @@ module tb_gz_weak_probe
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      uopc_last  = '0;
-      flush_last = 1'b0;
+      uopc_last   = '0;
+      flush_last  = 1'b0;
+      rewind_last = 1'b0;
     end else begin
+      // A kill of one block that no rewind of the cycle before explains
+      // comes from an override, since corrections set all.
+      if (kill.valid && !kill.all && !rewind_last && !flush) cover_hit("p2_override_kill");
       if (dec_corr.valid) begin
         dec_corrections++;
         if (verbose)
@@ -67,8 +73,9 @@ module tb_gz_weak_probe
                      uopc_last.pos.offset);
         end
       end
-      uopc_last  = uopc_corr;
-      flush_last = flush;
+      uopc_last   = uopc_corr;
+      flush_last  = flush;
+      rewind_last = rewind.valid;
     end
   end
 
@@ -80,6 +87,7 @@ bind gz_nextpc tb_gz_weak_probe u_weak_probe (
     .dec_corr (dec_corr_i),
     .uopc_corr(uopc_corr_i),
     .rewind   (rewind_i),
+    .kill     (kill_o),
     .ftq_head (ftq_head_o),
     .flush    (flush_o)
 );

@@ -5,7 +5,7 @@
 # These runs bind the correction probe into gz_nextpc, which prints the
 # aligner and micro-op cache corrections it counted.
 KILL_KNOBS  := +policy=1032a +untrusted=gz_kill_secret:gz_kill_secret_end +lpad=4
-KILL_COVERS := direct_jump_checked$(comma)lpad_missing_released$(comma)fence_serial_m$(comma)replayed_load$(comma)csr_write
+KILL_COVERS := direct_jump_checked$(comma)p2_override_kill$(comma)lpad_missing_released$(comma)fence_serial_m$(comma)replayed_load$(comma)csr_write
 
 KILL_KNOBS_1 :=
 KILL_KNOBS_2 := +uop_ready=40 +l2_ready=40 +l2_rsp=50 +pair_resolve=1
