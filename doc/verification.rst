@@ -587,7 +587,9 @@ The tests of ``dv/top/tests_replay.mk``, ``dv/top/tests_xlate.mk`` and
 points are named in their ``+require`` lists there. The replay tests run
 with serializing fences in M-mode, and the word that ``replay_redirect``
 loads at ``gz_replay_load`` is the only untrusted data. The kill tests and
-``top_weak_corr_pair_2`` run the bench of ``dv/top/tb_gz_ifu_weak.f``.
+``top_weak_corr_pair_2`` run the bench of ``dv/top/tb_gz_ifu_weak.f``, whose
+probe also counts every kill of one block by gz_nextpc that no rewind of the
+cycle before explains as an override kill (``p2_override_kill``).
 
 .. list-table::
    :header-rows: 1
@@ -629,12 +631,14 @@ loads at ``gz_replay_load`` is the only untrusted data. The kill tests and
      - ``satp`` changed 1 to 4 (1 to 40) cycles ahead of its refetch while
        the walk of the next page is outstanding, four times with the next
        block waiting in F0 and four times with a crossing window
-   * - ``top_kill_stress_1`` to ``top_kill_stress_3``
+   * - ``top_kill_stress_1`` to ``top_kill_stress_4``
      - ``kill_stress``
      - decode corrections of jumps without BTB entries after predictor
-       flushes, a loop on a random branch, and landing-pad holds, with every
-       load address and jump register tainted; seed 2 under heavy
-       backpressure, seed 3 with fast resolution and commit
+       flushes, overrides in a loop on a random branch
+       (``p2_override_kill``), and landing-pad holds, with every load
+       address and jump register tainted; seed 2 under heavy backpressure,
+       seed 3 with fast resolution and commit, seed 4 with commits 150 to
+       200 cycles after delivery
    * - ``top_weak_corr_pair_2``
      - ``corr_pair``
      - as ``top_weak_corr_pair_1``, with the unpredicted jump of a cached
