@@ -21,9 +21,8 @@ $(foreach seed,1 2 3 4,$(eval $(call gz_weak_test,top_kill_stress_$(seed),kill_s
 # Aligner correction one cycle after a micro-op cache correction
 # ------------------------------------------------------------------------------
 
-# Each of 29 chunks runs a cold ladder into a cached block C whose jal has no
-# BTB entry after a predictor flush, followed by cached blocks O and H, H
-# holding a jal of its own. The jal of C sits 0 to 28 compressed
-# instructions into its line, so the aligner correction of C falls at a
-# different cycle in each chunk.
+# Each of 16 chunks runs a ladder of eight lines into a block C whose jal has
+# no BTB entry after a predictor flush, followed by blocks O, P and H, H
+# holding a jal of its own. The jal of C sits after 0 to 15 instructions, so
+# the aligner correction of C falls at a different cycle in each chunk.
 $(eval $(call gz_weak_test,top_weak_corr_pair_2,corr_pair,1,+uop_ready=100 +require=$(WEAK_PAIR_COVERS)))
