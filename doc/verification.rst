@@ -641,9 +641,10 @@ cycle before explains as an override kill (``p2_override_kill``).
        200 cycles after delivery
    * - ``top_weak_corr_pair_2``
      - ``corr_pair``
-     - as ``top_weak_corr_pair_1``, with the unpredicted jump of a cached
-       block 0 to 28 compressed instructions into its line; the program
-       produces no micro-op cache correction, so the pair is not reached
+     - as ``top_weak_corr_pair_1``, with the unpredicted jump of block C
+       after 0 to 15 instructions of its line; the ladder lines are built
+       again on most calls, and the micro-op cache corrects one block in the
+       whole run, outside the chunks, so the pair is not reached
 
 6 Cover Points
 ==============
@@ -864,9 +865,9 @@ The following are not checked by the top-level tests yet:
 - that the access fault of a failed line is at the first instruction fetched
   from it, except for the line of ``l2_err_line``;
 - micro-op cache corrections, of which the correction probe counted none
-  in ``dr7_btb_alias``, ``uopc_mispredict``, ``rand_stale_1``,
-  ``corr_pair`` and ``kill_stress``, so neither a correction pair nor a
-  kill after a cache-path correction is reached;
+  in ``dr7_btb_alias``, ``uopc_mispredict``, ``rand_stale_1`` and
+  ``kill_stress``, and one in ``corr_pair``, so neither a correction pair
+  nor a kill after a cache-path correction is reached;
 - the taint of a replayed wrong-path load, which the model cannot check;
   only a second report at the same position and PC fails;
 - a block that needs a landing pad and starts with a fetch fault
