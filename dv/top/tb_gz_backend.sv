@@ -134,6 +134,7 @@ module tb_gz_backend
   // replay taint, held from a mistaint until the load commits
   bit              replay_sticky[int];
   bit              replay_wrong_pc[logic [63:0]];
+  int unsigned     replays_after_wrong_path;
 
   // mistaint reports not yet followed by a commit of their load
   bit              reported_exp[int];
@@ -142,6 +143,7 @@ module tb_gz_backend
   // second redirect after a mistaint
   string           second_kind;
   int unsigned     second_gap;
+  int unsigned     second_min;
   bit              second_due;
   longint unsigned second_at;
   longint unsigned second_until;
@@ -149,23 +151,21 @@ module tb_gz_backend
   logic [63:0]     second_pc;
   longint unsigned second_load_id;
   bit              second_replayed;
+  longint unsigned second_marked_id;
+  int unsigned     seconds_early;
+  int unsigned     seconds_late;
+  int unsigned     retries_at_head;
   bit              trap_is_retry;
 
   // satp written ahead of its refetch
   int unsigned     satp_lead;
+  int unsigned     satp_walk_min;
   bit              satp_wait;
   longint unsigned satp_wait_id;
   bit              satp_applied;
   longint unsigned satp_deadline;
   longint unsigned satp_trap_at;
   int unsigned     satp_early_walks;
-  int unsigned     satp_walk_min;
-  int unsigned     second_min;
-  int unsigned     seconds_early;
-  int unsigned     seconds_late;
-  int unsigned     retries_at_head;
-  int unsigned     replays_after_wrong_path;
-  longint unsigned second_marked_id;
 
   // outputs for the next cycle
   logic            ready_reg;
