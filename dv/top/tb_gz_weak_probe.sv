@@ -3,8 +3,8 @@
 // =============================================================================
 
 // Counts an aligner correction that follows a micro-op cache correction by
-// one cycle and names an older position, outside back-end flushes. Only the
-// correction ports of gz_nextpc are read.
+// one cycle and names an older position, outside back-end flushes, and the
+// kills of P2 overrides. Only the ports of gz_nextpc are read.
 module tb_gz_weak_probe
   import gz_pkg::*;
 (
@@ -13,6 +13,7 @@ module tb_gz_weak_probe
     input gz_dec_corr_t dec_corr,
     input gz_dec_corr_t uopc_corr,
     input gz_rewind_t   rewind,
+    input gz_kill_t     kill,
     input gz_ftq_idx_t  ftq_head,
     input logic         flush
 );
@@ -22,6 +23,7 @@ module tb_gz_weak_probe
 
   gz_dec_corr_t uopc_last;
   logic         flush_last;
+  logic         rewind_last;
   bit           verbose;
 
   initial begin
@@ -37,16 +39,27 @@ module tb_gz_weak_probe
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      uopc_last  = '0;
-      flush_last = 1'b0;
+      uopc_last   = '0;
+      flush_last  = 1'b0;
+      rewind_last = 1'b0;
     end else begin
-      if (dec_corr.valid) dec_corrections++;
+      // A kill of one block that no rewind of the cycle before explains
+      // comes from an override, since corrections set all.
+      if (kill.valid && !kill.all && !rewind_last && !flush) cover_hit("p2_override_kill");
+      if (dec_corr.valid) begin
+        dec_corrections++;
+        if (verbose)
+          $display("cycle %0d: aligner correction at %0d/%0d to %h, kind %s", cycle, dec_corr.pos.ftq_idx,
+                   dec_corr.pos.offset, dec_corr.next_pc, dec_corr.cfi.name());
+      end
       if (uopc_corr.valid) begin
         uopc_corrections++;
         if (verbose)
           $display("cycle %0d: micro-op cache correction at %0d/%0d to %h, kind %s", cycle, uopc_corr.pos.ftq_idx,
                    uopc_corr.pos.offset, uopc_corr.next_pc, uopc_corr.cfi.name());
       end
+      if (rewind.valid && verbose)
+        $display("cycle %0d: rewind to the %s path", cycle, rewind.uopc_mode ? "micro-op cache" : "decode");
       if (rewind.valid && rewind.uopc_mode) rewinds_to_uopc++;
       if (rewind.valid && !rewind.uopc_mode) rewinds_to_decode++;
       if (dec_corr.valid && uopc_corr.valid) corr_same_cycle++;
@@ -60,8 +73,9 @@ module tb_gz_weak_probe
                      uopc_last.pos.offset);
         end
       end
-      uopc_last  = uopc_corr;
-      flush_last = flush;
+      uopc_last   = uopc_corr;
+      flush_last  = flush;
+      rewind_last = rewind.valid;
     end
   end
 
@@ -73,6 +87,7 @@ bind gz_nextpc tb_gz_weak_probe u_weak_probe (
     .dec_corr (dec_corr_i),
     .uopc_corr(uopc_corr_i),
     .rewind   (rewind_i),
+    .kill     (kill_o),
     .ftq_head (ftq_head_o),
     .flush    (flush_o)
 );
