@@ -1020,6 +1020,7 @@ module gz_nextpc
     restart_o.mistaint = redirect_mistaint;
     restart_o.priv = p0_priv;
     restart_o.prev_priv = priv_q;
+    restart_o.target = redirect_target;
   end
 
   // ===========================================================================

@@ -387,8 +387,8 @@ package gz_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic      valid;
-    gz_pos_t   pos;
+    logic        valid;
+    gz_pos_t     pos;
     gz_cfi_e     kind;
     gz_cfi_len_e len;
     logic        taken;
@@ -740,14 +740,15 @@ package gz_pkg;
 
   // every back-end redirect, in the cycle flush is asserted
   typedef struct packed {
-    logic     valid;
-    gz_pos_t  pos;
-    logic     survive;
-    logic     trap;
-    logic     xret;
-    logic     mistaint;
-    gz_priv_e priv;
-    gz_priv_e prev_priv;
+    logic      valid;
+    gz_pos_t   pos;
+    logic      survive;
+    logic      trap;
+    logic      xret;
+    logic      mistaint;
+    gz_priv_e  priv;
+    gz_priv_e  prev_priv;
+    gz_vaddr_t target;
   } gz_restart_t;
 
   // ===========================================================================
