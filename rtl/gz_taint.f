@@ -2,4 +2,5 @@
 gz_pkg.sv
 gz_taint_lanes.sv
 gz_taint_ckpt.sv
+gz_taint_replay.sv
 gz_taint.sv

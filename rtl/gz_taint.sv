@@ -46,29 +46,42 @@ module gz_taint #(
   logic    [Lanes-1:0] lane_taint;
   logic    [Lanes-1:0] lane_rs1_taint;
   logic    [Lanes-1:0] rs1_taint_q;
+  logic    [Lanes-1:0] replay_force;
+  bundle_t             entering;
   bundle_t             tainted;
-
-  gz_taint_lanes #(
-      .Cfg     (Cfg),
-      .bundle_t(bundle_t),
-      .RegCount(RegCount)
-  ) u_lanes (
-      .bundle_i   (bundle_i),
-      .map_i      (map_now),
-      .taint_o    (lane_taint),
-      .rs1_taint_o(lane_rs1_taint)
-  );
 
   // The merge stage drives its bundle from its register and leaves a kill of
   // this cycle to this stage, so the lanes that the kill covers are dropped
   // here. They are the youngest lanes, so no kept lane read their results.
-  logic [Lanes-1:0] live;
+  logic    [Lanes-1:0] live;
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       live[lane] = bundle_i.valid[lane] && !gz_pkg::gz_ftq_killed(
           bundle_i.uop[lane].pos.ftq_idx, kill_i.valid, kill_i.all, kill_i.ftq_idx, ftq_head_i);
     end
+  end
+
+  // replayed loads enter with their taint set
+  always_comb begin
+    entering = bundle_i;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      entering.uop[lane].taint = bundle_i.uop[lane].taint || replay_force[lane];
+    end
+  end
+
+  gz_taint_lanes #(
+      .Cfg     (Cfg),
+      .bundle_t(bundle_t),
+      .RegCount(RegCount)
+  ) u_lanes (
+      .bundle_i   (entering),
+      .map_i      (map_now),
+      .taint_o    (lane_taint),
+      .rs1_taint_o(lane_rs1_taint)
+  );
+
+  always_comb begin
     tainted       = bundle_i;
     tainted.valid = live;
     for (int lane = 0; lane < Lanes; lane++) tainted.uop[lane].taint = lane_taint[lane];
@@ -158,6 +171,25 @@ module gz_taint #(
       end
     end
   end
+
+  // ===========================================================================
+  // Replay after a mistaint
+  // ===========================================================================
+
+  gz_taint_replay #(
+      .Cfg      (Cfg),
+      .bundle_t (bundle_t),
+      .restart_t(restart_t)
+  ) u_replay (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .restart_i (restart_i),
+      .ftq_head_i(ftq_head_i),
+      .bundle_i  (bundle_i),
+      .live_i    (live),
+      .load_i    (load),
+      .force_o   (replay_force)
+  );
 
   // ===========================================================================
   // Checkpoints
