@@ -14,6 +14,8 @@ module tb_gz_taint;
   localparam int unsigned Entries = GzCfg.FtqEntries;
   localparam int unsigned Window = Entries - 1;
   localparam int unsigned Watchdog = 2000;
+  localparam int unsigned ReplaySlots = 2;
+  localparam int unsigned ReplayPool = 4;
 
   int unsigned             target_uops;
   int unsigned             valid_rate;
@@ -24,6 +26,8 @@ module tb_gz_taint;
   int unsigned             commit_rate;
   int unsigned             narrow_regs;
   int unsigned             kill_rate;
+  int unsigned             replay_rate;
+  int unsigned             second_rate;
 
   // ===========================================================================
   // Device under test
@@ -99,6 +103,9 @@ module tb_gz_taint;
   int unsigned        kills_lane0;
   int unsigned        kills_empty;
   int unsigned        killed_uops;
+  int unsigned        replays_forced;
+  int unsigned        replays_held_again;
+  int unsigned        replays_after       [5];
 
   function automatic void fail(input string message);
     errors++;
@@ -139,6 +146,89 @@ module tb_gz_taint;
   endfunction
 
   // ===========================================================================
+  // Replay slots
+  // ===========================================================================
+
+  // After a mistaint a slot waits for a load at the reported address. The
+  // first one to enter the stage is tainted and held until the FTQ head
+  // passes it, and a redirect that removes it sets the slot waiting again.
+  // The redirect kinds are counted by the index make_restart draws.
+  typedef struct {
+    bit          waiting;
+    bit          held;
+    logic [63:0] pc;
+    gz_pos_t     pos;
+    int          after;
+  } slot_t;
+
+  localparam string KindName[5] = '{"mispredict", "mistaint", "trap", "interrupt", "xret"};
+
+  slot_t       slots     [ReplaySlots];
+  int unsigned last_slot;
+  logic [63:0] replay_pcs[$];
+
+  function automatic int unsigned position_age(input gz_pos_t pos);
+    return int'(gz_ftq_age(pos.ftq_idx, ftq_head, Entries)) * 32 + int'(pos.offset);
+  endfunction
+
+  function automatic bit is_load(input gz_op_e op);
+    return op inside {OpLb, OpLh, OpLw, OpLd, OpLbu, OpLhu, OpLwu, OpFlw, OpFld, OpLrW, OpLrD};
+  endfunction
+
+  function automatic void clear_slots();
+    foreach (slots[slot]) slots[slot] = '{waiting: 0, held: 0, pc: '0, pos: '0, after: -1};
+    last_slot = 0;
+    replay_pcs.delete();
+  endfunction
+
+  // a redirect in the cycle it reaches the stage
+  function automatic void slots_restart(input gz_restart_t report, input int kind);
+    int unsigned pick;
+    if (!report.valid) return;
+    foreach (slots[slot]) begin
+      if (slots[slot].held && (position_age(report.pos) < position_age(slots[slot].pos) ||
+                               (report.pos == slots[slot].pos && !report.survive))) begin
+        slots[slot].held    = 0;
+        slots[slot].waiting = 1;
+        replays_held_again++;
+      end
+      if (slots[slot].waiting) slots[slot].after = kind;
+    end
+    if (!report.mistaint) return;
+    pick = (last_slot + 1) % ReplaySlots;
+    for (int slot = ReplaySlots - 1; slot >= 0; slot--) if (!slots[slot].waiting) pick = slot;
+    slots[pick] = '{waiting: 1, held: 0, pc: report.target, pos: '0, after: -1};
+    last_slot   = pick;
+  endfunction
+
+  // the FTQ head moved from old_head, which frees the loads it passed
+  function automatic void slots_head(input gz_ftq_idx_t old_head, input gz_ftq_idx_t new_head);
+    foreach (slots[slot]) begin
+      if (slots[slot].held && !gz_ftq_at_or_after(slots[slot].pos.ftq_idx, new_head, old_head))
+        slots[slot].held = 0;
+    end
+  endfunction
+
+  // a micro-op taken by the stage; returns whether a slot forces its taint
+  function automatic bit slots_take(input gz_uop_t uop);
+    bit forced;
+    forced = 0;
+    if (!is_load(uop.op) || uop.exc_valid) return 0;
+    foreach (slots[slot]) begin
+      if (!slots[slot].waiting || slots[slot].pc[63:1] != uop.pc[63:1]) continue;
+      slots[slot].waiting = 0;
+      slots[slot].held    = 1;
+      slots[slot].pos     = uop.pos;
+      forced              = 1;
+      if (!uop.taint) begin
+        replays_forced++;
+        if (slots[slot].after >= 0) replays_after[slots[slot].after]++;
+      end
+    end
+    return forced;
+  endfunction
+
+  // ===========================================================================
   // Micro-op stream
   // ===========================================================================
 
@@ -148,6 +238,7 @@ module tb_gz_taint;
   int unsigned block_off;
   int unsigned block_left;
   bit          replay_pending;
+  logic [63:0] replay_pc;
 
   function automatic gz_ftq_idx_t next_idx(input gz_ftq_idx_t idx);
     return (int'(idx) + 1 == Entries) ? '0 : idx + 1'b1;
@@ -173,11 +264,22 @@ module tb_gz_taint;
     uop.pc    = {32'h8000_0000, 32'($urandom)};
     uop.instr = $urandom;
     uop.len   = 4'd4;
+    // The replayed load comes first on the new path, with the flag of
+    // decode unless that was lost to a second redirect. Loads at replayed
+    // addresses come again later, as after a trap handler or a loop.
     if (replay_pending) begin
       uop.op    = ($urandom_range(0, 1) == 0) ? OpLd : OpFld;
+      uop.pc    = replay_pc;
       uop.rd    = pick_reg(uop.op == OpFld);
       uop.rs1   = pick_reg(0);
-      uop.taint = 1'b1;
+      uop.taint = (replay_rate == 0) || ($urandom_range(0, 1) == 0);
+      return uop;
+    end
+    if (replay_pcs.size() != 0 && $urandom_range(1, 1000) <= replay_rate) begin
+      uop.op  = ($urandom_range(0, 3) == 0) ? OpFld : OpLd;
+      uop.pc  = replay_pcs[$urandom_range(0, replay_pcs.size() - 1)];
+      uop.rd  = pick_reg(uop.op == OpFld);
+      uop.rs1 = pick_reg(0);
       return uop;
     end
     case ($urandom_range(
@@ -413,7 +515,10 @@ module tb_gz_taint;
         0, 4
     ))
       0: report.survive = 1'b1;
-      1: report.mistaint = 1'b1;
+      1: begin
+        report.mistaint = 1'b1;
+        report.target   = target.uop.pc;
+      end
       2: report.trap = 1'b1;
       3: begin
         report.trap    = 1'b1;
@@ -437,6 +542,11 @@ module tb_gz_taint;
     carry_limit = (bits != 0) ? delivered.size() : 0;
     new_path(report.pos.ftq_idx);
     replay_pending = report.mistaint;
+    if (report.mistaint) begin
+      replay_pc = report.target;
+      replay_pcs.push_back(report.target);
+      if (replay_pcs.size() > ReplayPool) void'(replay_pcs.pop_front());
+    end
     restarts++;
     if (arg_taint(report) != 0) trap_arg_restarts++;
     if (report.mistaint) replays++;
@@ -447,6 +557,13 @@ module tb_gz_taint;
     policy                 = '0;
     policy.taint_trap_args = ($urandom_range(0, 3) != 0);
     policy.taint_arg_mask  = ($urandom_range(0, 1) == 0) ? 32'h0003_FC00 : $urandom;
+  endfunction
+
+  function automatic int restart_kind(input gz_restart_t report);
+    if (report.mistaint) return 1;
+    if (report.trap) return report.survive ? 3 : 2;
+    if (report.xret) return 4;
+    return 0;
   endfunction
 
   // ===========================================================================
@@ -534,6 +651,7 @@ module tb_gz_taint;
           continue;
         end
         item.uop = bundle_in.uop[lane];
+        if (slots_take(item.uop)) item.uop.taint = 1'b1;
         model_step(item);
         inflight.push_back(item);
         last_valid = 1'b1;
@@ -561,8 +679,10 @@ module tb_gz_taint;
       void'(delivered.pop_front());
       if (carry_limit > 0) carry_limit--;
     end
-    if (delivered.size() != 0 && ftq_head != delivered[0].uop.pos.ftq_idx)
+    if (delivered.size() != 0 && ftq_head != delivered[0].uop.pos.ftq_idx) begin
+      slots_head(ftq_head, next_idx(ftq_head));
       ftq_head = next_idx(ftq_head);
+    end
 
     // redirect, sometimes a second older one in the next cycle
     restart = '0;
@@ -576,6 +696,10 @@ module tb_gz_taint;
       if (carry_bits != 0 && carry_limit > 0 && $urandom_range(0, 1) == 0) begin
         next_restart = make_restart(carry_limit - 1, 1);
         interrupts_after_trap++;
+      end else if (restart.mistaint && last_restart_index > 0 &&
+                   $urandom_range(1, 100) <= second_rate) begin
+        next_restart = make_restart($urandom_range(0, last_restart_index - 1));
+        double_restarts++;
       end else if (last_restart_index > 0 && $urandom_range(1, 100) <= double_rate) begin
         next_restart = make_restart($urandom_range(0, last_restart_index - 1));
         double_restarts++;
@@ -583,6 +707,7 @@ module tb_gz_taint;
     end
     flush = restart.valid;
     if (flush) restore_wait = 2;
+    slots_restart(restart, restart_kind(restart));
 
     bundle_out_ready = $urandom_range(1, 100) <= ready_rate;
     if (!flush && pending.valid == '0) fill_pending();
@@ -605,6 +730,7 @@ module tb_gz_taint;
     tail           = '0;
     ftq_head       = '0;
     replay_pending = 0;
+    clear_slots();
     carry_bits     = '0;
     carry_limit    = 0;
     restart        = '0;
@@ -634,6 +760,43 @@ module tb_gz_taint;
   endtask
 
   // ===========================================================================
+  // Kill after the stage
+  // ===========================================================================
+
+  // No micro-op that the stage has taken may be covered by a later kill. The
+  // youngest entry taken since the last redirect stands for all of them until
+  // the FTQ head passes it. The inputs settle after the driver's delay, so
+  // the check and the update run at the falling edge, for the rising edge
+  // that follows.
+  logic        taken_valid;
+  gz_ftq_idx_t taken_idx;
+  gz_ftq_idx_t taken_head;
+  int unsigned kills_checked;
+
+  always @(negedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_valid = 1'b0;
+      taken_idx   = '0;
+      taken_head  = '0;
+    end else begin
+      if (taken_valid && !gz_ftq_at_or_after(taken_idx, ftq_head, taken_head)) taken_valid = 1'b0;
+      taken_head = ftq_head;
+      if (taken_valid && kill.valid) begin
+        kills_checked++;
+        if (gz_ftq_killed(taken_idx, kill.valid, kill.all, kill.ftq_idx, ftq_head))
+          fail($sformatf("kill of entry %0d covers entry %0d, which the stage has taken",
+                         kill.ftq_idx, taken_idx));
+      end
+      if (flush) taken_valid = 1'b0;
+      else if (u_dut.load) begin
+        taken_valid = 1'b1;
+        for (int lane = 0; lane < Lanes; lane++)
+        if (u_dut.live[lane]) taken_idx = bundle_in.uop[lane].pos.ftq_idx;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Test
   // ===========================================================================
 
@@ -647,6 +810,8 @@ module tb_gz_taint;
     if (!$value$plusargs("commit=%d", commit_rate)) commit_rate = 30;
     if (!$value$plusargs("regs=%d", narrow_regs)) narrow_regs = 8;
     if (!$value$plusargs("kill=%d", kill_rate)) kill_rate = 0;
+    if (!$value$plusargs("replay=%d", replay_rate)) replay_rate = 0;
+    if (!$value$plusargs("second=%d", second_rate)) second_rate = 0;
 
     cycle        = 0;
     errors       = 0;
@@ -681,7 +846,20 @@ module tb_gz_taint;
     if (restart_rate != 0 && carried_restarts == 0)
       fail("no interrupt kept the argument taint of a later trap");
     if (reset_rate != 0 && resets == 0) fail("no reset in traffic");
-    if (kill_rate != 0 && (killed_uops == 0 || kills_lane0 == 0 || kills_empty == 0))
+    if (replay_rate != 0) begin
+      $display("replayed loads tainted by a slot %0d, held loads removed again %0d", replays_forced,
+               replays_held_again);
+      foreach (replays_after[kind]) begin
+        $display("replayed loads tainted after a %s %0d", KindName[kind], replays_after[kind]);
+        if (second_rate != 0 && replays_after[kind] == 0)
+          fail($sformatf("no replayed load tainted after a %s before it reached the stage",
+                         KindName[kind]));
+      end
+      if (replays_forced == 0 || replays_held_again == 0)
+        fail("no load tainted by a replay slot, or none held and removed again");
+    end
+    if (kill_rate != 0) $display("kills checked against taken entries %0d", kills_checked);
+    if (kill_rate != 0 && (killed_uops == 0 || kills_lane0 == 0 || kills_empty == 0 || kills_checked == 0))
       fail("stimulus reached no kill of a lane, of a whole bundle or of no lane");
     if (errors == 0) $display("TEST PASSED");
     $finish;

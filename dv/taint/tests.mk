@@ -17,3 +17,8 @@ TAINT_PROPS_TB := dv/taint/tb_gz_taint_props.f
 
 $(eval $(call gz_sim_test,taint_props_seed1,$(TAINT_PROPS_TB),tb_gz_taint_props,1,+cycles=50000))
 $(eval $(call gz_sim_test,taint_props_reset,$(TAINT_PROPS_TB),tb_gz_taint_props,2,+cycles=50000 +reset=30))
+
+# loads replayed after a mistaint, with a second redirect of every kind before
+# the replayed load reaches the stage
+$(eval $(call gz_sim_test,taint_replay,$(TAINT_TB),tb_gz_taint,8,+uops=20000 +restart=60 +replay=80 +second=70))
+$(eval $(call gz_sim_test,taint_replay_kill,$(TAINT_TB),tb_gz_taint,9,+uops=20000 +restart=40 +replay=80 +second=50 +kill=150 +ready=60))
