@@ -4,7 +4,8 @@
 
 // Free choices are turned into a legal micro-op stream and legal redirects.
 // The reference keeps the whole map before and after every position, so a
-// redirect is answered by a lookup and never by a replay of a log.
+// redirect is answered by a lookup and never by a replay of a log. Micro-ops
+// sit at one of two addresses, so that loads meet the replay slots.
 module gz_taint_model
   import gz_pkg::*;
 #(
@@ -30,6 +31,8 @@ module gz_taint_model
     input logic [          Lanes-1:0][       3:0] reg_fp_i,
     input logic [          Lanes-1:0][RegW*4-1:0] reg_idx_i,
     input logic [          Lanes-1:0]             force_i,
+    input logic [          Lanes-1:0]             pc_sel_i,
+    input logic                                   target_sel_i,
     input logic                                   restart_req_i,
     input logic [$clog2(Entries)-1:0]             restart_idx_i,
     input logic [           OffW-1:0]             restart_off_i,
@@ -92,6 +95,10 @@ module gz_taint_model
     return (value == 2'd2) ? PrivM : gz_priv_e'(value);
   endfunction
 
+  function automatic gz_vaddr_t address(input logic sel);
+    return sel ? 64'h8 : 64'h4;
+  endfunction
+
   // ===========================================================================
   // State
   // ===========================================================================
@@ -116,6 +123,16 @@ module gz_taint_model
   logic                               carry_survive_q;
   map_t                               carry_bits_q;
 
+  // replay slots: waiting for a load at an address, or holding one
+  localparam int unsigned Slots = 2;
+
+  logic    [  Slots-1:0]              slot_wait_q;
+  logic    [  Slots-1:0]              slot_held_q;
+  logic    [  Slots-1:0]              slot_pc_q;
+  idx_t    [  Slots-1:0]              slot_idx_q;
+  logic    [  Slots-1:0][   OffW-1:0] slot_off_q;
+  logic                               slot_last_q;
+
   // ===========================================================================
   // Micro-op lanes
   // ===========================================================================
@@ -131,8 +148,16 @@ module gz_taint_model
   logic    [  Lanes-1:0]              lane_taint;
   map_t    [  Lanes-1:0]              lane_before;
   map_t    [  Lanes-1:0]              lane_after;
+  logic    [  Slots-1:0]              slot_wait_run;
+  logic    [  Slots-1:0]              slot_take;
+  idx_t    [  Slots-1:0]              slot_take_idx;
+  logic    [  Slots-1:0][   OffW-1:0] slot_take_off;
 
   always_comb begin
+    slot_wait_run = slot_wait_q;
+    slot_take     = '0;
+    slot_take_idx = '0;
+    slot_take_off = '0;
     bundle_o    = '0;
     open_run    = open_q;
     idx_run     = cur_idx_q;
@@ -148,6 +173,7 @@ module gz_taint_model
     for (int lane = 0; lane < Lanes; lane++) begin
       logic    legal;
       logic    sources;
+      logic    forced;
       gz_uop_t uop;
 
       if (!open_run || new_block_i[lane]) begin
@@ -165,6 +191,7 @@ module gz_taint_model
       uop = '0;
       uop.pos.ftq_idx = gz_ftq_idx_t'(lane_idx[lane]);
       uop.pos.offset = gz_half_off_t'(lane_off[lane]);
+      uop.pc = address(pc_sel_i[lane]);
       uop.op = pick_op(op_sel_i[lane]);
       uop.exc_valid = uop.op == OpException;
       uop.taint = force_i[lane];
@@ -185,7 +212,20 @@ module gz_taint_model
         sources = 1'b1;
       if (uop.rs3.valid && (uop.rs3.fp || uop.rs3.idx != 0) && map_run[{uop.rs3.fp, uop.rs3.idx[RegW-1:0]}])
         sources = 1'b1;
-      lane_taint[lane] = bundle_o.valid[lane] && (uop.taint || (!never_tainted(uop.op) && sources));
+      // the first load at a waiting slot's address is a replay
+      forced = 1'b0;
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (bundle_o.valid[lane] && uop.op == OpLd && slot_wait_run[slot] &&
+            slot_pc_q[slot] == pc_sel_i[lane]) begin
+          forced              = 1'b1;
+          slot_wait_run[slot] = 1'b0;
+          slot_take[slot]     = 1'b1;
+          slot_take_idx[slot] = lane_idx[lane];
+          slot_take_off[slot] = lane_off[lane];
+        end
+      end
+      lane_taint[lane] = bundle_o.valid[lane] &&
+          (uop.taint || forced || (!never_tainted(uop.op) && sources));
       if (bundle_o.valid[lane] && uop.rd.valid && (uop.rd.fp || uop.rd.idx != 0))
         map_run[{uop.rd.fp, uop.rd.idx[RegW-1:0]}] = lane_taint[lane];
       lane_after[lane] = map_run;
@@ -221,6 +261,7 @@ module gz_taint_model
     restart_o.mistaint = restart_kind_i == 2'd3;
     restart_o.priv = to_priv(priv_i);
     restart_o.prev_priv = to_priv(prev_priv_i);
+    restart_o.target = address(target_sel_i);
     flush_o = restart;
 
     accept = ready_i && |bundle_o.valid && !restart;
@@ -277,6 +318,12 @@ module gz_taint_model
       carry_off_q     <= '0;
       carry_survive_q <= 1'b0;
       carry_bits_q    <= '0;
+      slot_wait_q     <= '0;
+      slot_held_q     <= '0;
+      slot_pc_q       <= '0;
+      slot_idx_q      <= '0;
+      slot_off_q      <= '0;
+      slot_last_q     <= 1'b0;
     end else begin
       if (wait_q != '0) wait_q <= wait_q - 1'b1;
       if (head_move && head_q == carry_idx_q) carry_valid_q <= 1'b0;
@@ -289,6 +336,53 @@ module gz_taint_model
         head_q              <= next_idx(head_q);
         present_q[head_q]   <= '0;
         delivered_q[head_q] <= '0;
+      end
+
+      // A held load is removed by a redirect at an older position, or at its
+      // own when that does not survive, and is committed once the head
+      // passes its entry. A mistaint takes the lowest slot not waiting, or
+      // else the slot written longest ago.
+      if (restart) begin
+        logic [Slots-1:0] waiting;
+        logic             pick;
+        waiting = slot_wait_q;
+        for (int slot = 0; slot < Slots; slot++) begin
+          if (slot_held_q[slot] && !(head_move && slot_idx_q[slot] == head_q) &&
+              (age(slot_idx_q[slot], head_q) > age(restart_idx_i, head_q) ||
+               (slot_idx_q[slot] == restart_idx_i &&
+                (slot_off_q[slot] > restart_off_i ||
+                 (slot_off_q[slot] == restart_off_i && !restart_survive_i))))) begin
+            waiting[slot]           = 1'b1;
+            slot_held_q[slot]       <= 1'b0;
+          end else if (head_move && slot_idx_q[slot] == head_q) begin
+            slot_held_q[slot] <= 1'b0;
+          end
+        end
+        pick = !slot_last_q;
+        if (!waiting[1]) pick = 1'b1;
+        if (!waiting[0]) pick = 1'b0;
+        if (restart_o.mistaint) begin
+          waiting[pick]     = 1'b1;
+          slot_held_q[pick] <= 1'b0;
+          slot_pc_q[pick]   <= target_sel_i;
+          slot_last_q       <= pick;
+        end
+        slot_wait_q <= waiting;
+      end else begin
+        for (int slot = 0; slot < Slots; slot++) begin
+          if (head_move && slot_held_q[slot] && slot_idx_q[slot] == head_q)
+            slot_held_q[slot] <= 1'b0;
+        end
+        if (accept) begin
+          slot_wait_q <= slot_wait_run;
+          for (int slot = 0; slot < Slots; slot++) begin
+            if (slot_take[slot]) begin
+              slot_held_q[slot] <= 1'b1;
+              slot_idx_q[slot]  <= slot_take_idx[slot];
+              slot_off_q[slot]  <= slot_take_off[slot];
+            end
+          end
+        end
       end
 
       if (restart) begin

@@ -28,6 +28,8 @@ module gz_taint_props
     input logic [     1:0][       3:0] reg_fp_i,
     input logic [     1:0][RegW*4-1:0] reg_idx_i,
     input logic [     1:0]             force_i,
+    input logic [     1:0]             pc_sel_i,
+    input logic                        target_sel_i,
     input logic                        restart_req_i,
     input logic [     1:0]             restart_idx_i,
     input logic [OffW-1:0]             restart_off_i,
@@ -107,6 +109,8 @@ module gz_taint_props
       .reg_fp_i         (reg_fp_i),
       .reg_idx_i        (reg_idx_i),
       .force_i          (force_i),
+      .pc_sel_i         (pc_sel_i),
+      .target_sel_i     (target_sel_i),
       .restart_req_i    (restart_req_i),
       .restart_idx_i    (restart_idx_i),
       .restart_off_i    (restart_off_i),
@@ -166,6 +170,7 @@ module gz_taint_props
       c_carry : cover (restart.valid && u_dut.u_ckpt.carry_hit && u_dut.u_ckpt.carry_bits_q != '0);
       c_two_entries :
       cover (bundle_out.valid[1] && bundle_out.uop[0].pos.ftq_idx != bundle_out.uop[1].pos.ftq_idx);
+      c_replay_again : cover (|u_dut.u_replay.removed);
     end
   end
 
