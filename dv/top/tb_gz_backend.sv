@@ -40,7 +40,6 @@ module tb_gz_backend
     bit            correct;
     bit            after_exception;
     int            exp;
-    int            replay_exp;
     gz_ref_state_t state;
     logic [63:0]   seen_taint;
     bit            split;
@@ -129,6 +128,23 @@ module tb_gz_backend
   longint unsigned resolve_id[ResolveW];
   bit              mistaint_valid;
   longint unsigned mistaint_id;
+
+  // Replay slots (Interface Specification, section 5.2). A mistaint makes a
+  // slot wait for a load at its address. The first such load delivered, on
+  // any path, is a replay, and the slot holds it until it commits. A
+  // redirect that removes it sets the slot waiting again.
+  localparam int unsigned ReplaySlots = 2;
+
+  typedef struct {
+    bit              waiting;
+    bit              held;
+    logic [63:0]     pc;
+    longint unsigned id;
+  } replay_slot_t;
+
+  replay_slot_t    replay_slots[ReplaySlots];
+  int unsigned     replay_last;
+  bit              replay_now;
 
   gz_csr_req_t     csr_queue[$];
 
@@ -353,7 +369,7 @@ module tb_gz_backend
     csr_queue.delete();
     csr_rsp_due = '{valid: 0, rdata: 0, error: 0, check_data: 0};
     csr_outstanding = 0;
-    path = '{correct: 1, after_exception: 0, exp: 0, replay_exp: -1, state: '0, seen_taint: '0,
+    path = '{correct: 1, after_exception: 0, exp: 0, state: '0, seen_taint: '0,
              split: 0, split_ftq: '0, fence_pending: 0, fence_pos: '0, pad_jump: 0, pad_jump_id: 0};
     priv = PrivM;
     policy = 64'h0001_0000;
@@ -368,6 +384,8 @@ module tb_gz_backend
     last_valid = 0;
     interrupt_commits = -1;
     mistaint_valid = 0;
+    foreach (replay_slots[slot]) replay_slots[slot] = '{waiting: 0, held: 0, pc: 0, id: 0};
+    replay_last = 0;
     last_redirect = 0;
     last_flush = 0;
     for (int lane = 0; lane < ResolveW; lane++) resolve_valid[lane] = 0;
@@ -619,7 +637,7 @@ module tb_gz_backend
       half = 1;
       expect_entry = half_entry(expect_entry, 1);
     end
-    replay = path.replay_exp == path.exp;
+    replay = replay_now;
     state = path.state;
     ref_model.step(expect_entry.uop, expect_entry.priv, policy, replay, state, fence, taint);
     entry.exp = path.exp;
@@ -725,7 +743,6 @@ module tb_gz_backend
         return;
       end
     end
-    if (replay) path.replay_exp = -1;
     path.state = state;
     if (half == 1) begin
       path.split = 1;
@@ -781,6 +798,41 @@ module tb_gz_backend
     if (expect_entry.crosses_line) cover_hit("line_cross");
     if (entry.uop.fused) cover_hit("fused");
     if (entry.uop.rvc) cover_hit("compressed");
+  endfunction
+
+  // the first load at a waiting slot's address
+  function automatic bit replay_take(input gz_uop_t uop, input longint unsigned id);
+    bit taken;
+    taken = 0;
+    if (!op_is_load(uop.op) || uop.exc_valid) return 0;
+    foreach (replay_slots[slot]) begin
+      if (!replay_slots[slot].waiting || replay_slots[slot].pc[63:1] != uop.pc[63:1]) continue;
+      replay_slots[slot].waiting = 0;
+      replay_slots[slot].held = 1;
+      replay_slots[slot].id = id;
+      taken = 1;
+    end
+    return taken;
+  endfunction
+
+  // A redirect at ROB index first sets waiting again every slot whose load it
+  // removes. A mistaint then takes the lowest slot not waiting, or else the
+  // one written longest ago.
+  function automatic void replay_redirect(input int index, input bit survive, input bit is_mistaint);
+    int unsigned pick;
+    foreach (replay_slots[slot]) begin
+      int held;
+      if (!replay_slots[slot].held) continue;
+      held = find(replay_slots[slot].id);
+      if (held < 0 || held < index || (held == index && survive)) continue;
+      replay_slots[slot].held = 0;
+      replay_slots[slot].waiting = 1;
+    end
+    if (!is_mistaint) return;
+    pick = (replay_last + 1) % ReplaySlots;
+    for (int slot = ReplaySlots - 1; slot >= 0; slot--) if (!replay_slots[slot].waiting) pick = slot;
+    replay_slots[pick] = '{waiting: 1, held: 0, pc: rob[index].uop.pc, id: 0};
+    replay_last = pick;
   endfunction
 
   function automatic void accept(input gz_uop_t uop);
@@ -847,6 +899,7 @@ module tb_gz_backend
       end
     end
 
+    replay_now = replay_take(uop, entry.id);
     if (path.correct && path.exp < ref_model.entries.size()) begin
       accept_correct(entry);
       if (finished) return;
@@ -951,11 +1004,8 @@ module tb_gz_backend
     path.fence_pending = 0;
     if (!entry.correct) return;
     path.correct = 1;
-    // only the instance that follows the mistaint is a replay
-    path.replay_exp = -1;
     if (is_mistaint) begin
       path.exp = entry.exp;
-      path.replay_exp = entry.exp;
     end else if (entry.special == RetryFault || is_interrupt) begin
       path.exp = entry.exp;
     end else begin
@@ -995,6 +1045,8 @@ module tb_gz_backend
   endfunction
 
   function automatic void retire(input rob_entry_t entry);
+    foreach (replay_slots[slot])
+      if (replay_slots[slot].held && replay_slots[slot].id == entry.id) replay_slots[slot].held = 0;
     commit_ptr = entry.uop.pos.ftq_idx;
     last_valid = 1;
     last_pos = entry.uop.pos;
@@ -1373,6 +1425,7 @@ module tb_gz_backend
         else cover_hit("mispredict_wrong_path");
         if (check_full_ftq(entry)) cover_hit("redirect_full_ftq");
       end
+      replay_redirect(redirect_index, redirect_survive, redirect_mistaint);
       take_redirect(redirect_index, redirect_survive, redirect_mistaint,
                     redirect_trap && trap_is_interrupt);
       if (redirect_trap && trap_is_interrupt) begin
