@@ -473,6 +473,54 @@ module gz_ifu #(
     end
   end
 
+  // The youngest FTQ entry that stage T has taken since the last back-end
+  // redirect stands for every micro-op past T until the head passes it. A
+  // kill in the cycle T takes a bundle is applied by T itself.
+  logic        past_taint_valid_q;
+  gz_ftq_idx_t past_taint_idx_q;
+  gz_ftq_idx_t past_taint_head_q;
+  logic        taint_take;
+  gz_ftq_idx_t taint_take_idx;
+
+  always_comb begin
+    taint_take     = 1'b0;
+    taint_take_idx = past_taint_idx_q;
+    for (int lane = 0; lane < BundleLanes; lane++) begin
+      if (merge_bundle_ready && !flush && merge_bundle.valid[lane] && !gz_ftq_killed(
+              merge_bundle.uop[lane].pos.ftq_idx, kill.valid, kill.all, kill.ftq_idx, ftq_head
+          )) begin
+        taint_take     = 1'b1;
+        taint_take_idx = merge_bundle.uop[lane].pos.ftq_idx;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_taint_valid_q <= 1'b0;
+      past_taint_idx_q   <= '0;
+      past_taint_head_q  <= '0;
+    end else begin
+      past_taint_head_q <= ftq_head;
+      if (flush) past_taint_valid_q <= 1'b0;
+      else if (taint_take) past_taint_valid_q <= 1'b1;
+      else if (!gz_ftq_at_or_after(past_taint_idx_q, ftq_head, past_taint_head_q))
+        past_taint_valid_q <= 1'b0;
+      if (taint_take) past_taint_idx_q <= taint_take_idx;
+    end
+  end
+
+  a_no_kill_past_taint :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_taint_valid_q |-> !gz_ftq_killed(
+      past_taint_idx_q, kill.valid, kill.all, kill.ftq_idx, ftq_head
+  ))
+  else
+    $error(
+        "gz_ifu: kill of FTQ entry %0d covers entry %0d, whose micro-ops have passed stage T",
+        kill.ftq_idx,
+        past_taint_idx_q
+    );
+
   a_quiet_in_reset :
   assert property (@(posedge clk_i) !rst_ni |->
                    !csr_req_ready_o && !snoop_ready_o && uop_o.valid == '0 &&
