@@ -179,9 +179,13 @@ module gz_nextpc
 
   // A correction is registered and acted on in the next cycle, with its kill,
   // which keeps the aligner's correction out of the fetch request path. One
-  // that arrives with a redirect, or while an earlier correction is acted on,
-  // belongs to the killed path and is dropped. Of the aligner's and the
-  // micro-op cache's corrections the older position is taken.
+  // that arrives with a redirect belongs to the killed path and is dropped,
+  // and so is one that arrives while an earlier correction is acted on,
+  // unless it names an older position. The micro-op cache corrects its
+  // blocks ahead of decode, so the aligner can correct an older block in the
+  // cycle after the cache corrected a younger one, and that kill spares it.
+  // Of the aligner's and the micro-op cache's corrections the older position
+  // is taken.
   logic      corr_accept;
   logic      corr_valid_q;
   gz_pos_t   corr_pos_q;
@@ -193,16 +197,28 @@ module gz_nextpc
   dec_corr_t corr_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic      corr_older;
+
   always_comb begin
     logic uopc_older;
+    logic dec_before;
+    logic uopc_before;
     uopc_older = !gz_ftq_at_or_after(uopc_corr_i.pos.ftq_idx, dec_corr_i.pos.ftq_idx, head) ||
         (uopc_corr_i.pos.ftq_idx == dec_corr_i.pos.ftq_idx &&
          uopc_corr_i.pos.offset < dec_corr_i.pos.offset);
     corr_uopc = uopc_corr_i.valid && (!dec_corr_i.valid || uopc_older);
     corr_in = corr_uopc ? uopc_corr_i : dec_corr_i;
+
+    // both compares against the acting correction run beside the select
+    dec_before = !gz_ftq_at_or_after(dec_corr_i.pos.ftq_idx, corr_pos_q.ftq_idx, head) ||
+        (dec_corr_i.pos.ftq_idx == corr_pos_q.ftq_idx && dec_corr_i.pos.offset < corr_pos_q.offset);
+    uopc_before = !gz_ftq_at_or_after(uopc_corr_i.pos.ftq_idx, corr_pos_q.ftq_idx, head) ||
+        (uopc_corr_i.pos.ftq_idx == corr_pos_q.ftq_idx &&
+         uopc_corr_i.pos.offset < corr_pos_q.offset);
+    corr_older = corr_uopc ? uopc_before : dec_before;
   end
 
-  assign corr_accept = run_q && corr_in.valid && !redirect_valid && !corr_valid_q;
+  assign corr_accept = run_q && corr_in.valid && !redirect_valid && (!corr_valid_q || corr_older);
 
   // The position is reset as well, because kill_o shows it in every cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
