@@ -384,6 +384,16 @@ module tb_gz_nextpc_pred;
   gz_ftq_idx_t rewind_sent_idx;
   logic        rewind_sent_mode;
 
+  // a decode correction held for the cycle after a cache correction of the
+  // block behind it
+  int unsigned  pair_percent;
+  int unsigned  pairs;
+  logic         pair_pending;
+  int           pair_at;
+  gz_half_off_t pair_offset;
+  gz_cfi_e      pair_kind;
+  gz_vaddr_t    pair_target;
+
   function automatic void fail(input string message);
     errors++;
     $display("TEST FAILED: cycle %0d: %s", cycle, message);
@@ -656,10 +666,42 @@ module tb_gz_nextpc_pred;
     end
   endfunction
 
+  // A correction that could come from the aligner while the block behind it
+  // is fetched may first see the micro-op cache correct that younger block.
+  // The aligner's correction then follows in the next cycle and must win.
+  function automatic bit send_pair(input int at, input gz_half_off_t offset, input gz_cfi_e kind,
+                                   input gz_vaddr_t target);
+    gz_dec_corr_t corr;
+    if (pair_percent == 0 || $urandom_range(0, 99) >= pair_percent) return 0;
+    // the younger block is fetched and not yet delivered to the back end
+    if (at + 1 >= blocks.size() || blocks[at+1].fetched_at + 1 >= cycle ||
+        blocks[at+1].fetched_at + DeliverDelay <= cycle + 1)
+      return 0;
+    corr         = '0;
+    corr.valid   = 1'b1;
+    corr.pos     = '{ftq_idx: blocks[at+1].idx, offset: blocks[at+1].end_offset};
+    corr.next_pc = line_next(blocks[at+1].start_pc) + 64'h40;
+    corr.cfi     = CfiJump;
+    corr.ras_op  = RasNone;
+    uopc_corr    = corr;
+    pair_pending = 1'b1;
+    pair_at      = at;
+    pair_offset  = offset;
+    pair_kind    = kind;
+    pair_target  = target;
+    restart_sent = cycle;
+    last_event   = cycle;
+    blocks[at].fixed = 1'b1;
+    pairs++;
+    return 1;
+  endfunction
+
   function automatic void send_correction(input int at, input gz_half_off_t offset,
-                                          input gz_cfi_e kind, input gz_vaddr_t target);
+                                          input gz_cfi_e kind, input gz_vaddr_t target,
+                                          input bit port_dec = 0);
     gz_vaddr_t    pc;
     gz_dec_corr_t corr;
+    if (!port_dec && send_pair(at, offset, kind, target)) return;
     pc           = pos_pc(blocks[at].start_pc, offset);
     corr.valid   = 1'b1;
     corr.pos     = '{ftq_idx: blocks[at].idx, offset: offset};
@@ -668,7 +710,7 @@ module tb_gz_nextpc_pred;
     corr.ras_op  = (kind == CfiCall) ? RasPush : RasNone;
     corr.link    = pc + 4;
     // the aligner's and the micro-op cache's ports act alike
-    if ($urandom_range(0, 1) == 0) dec_corr = corr;
+    if (port_dec || $urandom_range(0, 1) == 0) dec_corr = corr;
     else uopc_corr = corr;
     last_event   = cycle;
     blocks[at].fixed = 1'b1;
@@ -1015,7 +1057,12 @@ module tb_gz_nextpc_pred;
     lpad_stall = $urandom_range(0, 99) < lpad_percent;
     fetch_ready = $urandom_range(0, 99) < ready_percent;
     advance_commit();
-    execute();
+    if (pair_pending) begin
+      pair_pending = 1'b0;
+      send_correction(pair_at, pair_offset, pair_kind, pair_target, 1);
+    end else begin
+      execute();
+    end
 
     // a rewind of a recent block, away from other restarts
     if (rewind_percent != 0 && $urandom_range(0, 99) < rewind_percent && !trap.valid &&
@@ -1302,6 +1349,23 @@ module tb_gz_nextpc_pred;
 
   // Sixteen lines of random conditionals and jumps, some missing from the BTB,
   // with random TAGE directions, rewinds, landing-pad holds and commit delay.
+  // A ring of 48 lines, each left by a jump that the BTB never holds, so
+  // that decode corrects every block, more lines than the micro-BTB keeps.
+  task automatic test_corr_pair();
+    localparam int Lines = 48;
+    gz_vaddr_t base;
+    base    = 64'h0040_0000;
+    halt_pc = '1;
+    for (int line = 0; line < Lines; line++) begin
+      add(base + 64'(line) * 64'h40 + 64'h20, InsJump,
+          base + 64'((line + 1) % Lines) * 64'h40 + 64'h8, 1'b1, 1'b0);
+      set_directions(base + 64'(line) * 64'h40 + 64'h8, 2'b00);
+    end
+    start(base + 64'h8, PrivU);
+    repeat (4000) next_cycle();
+    if (corrections < 100) fail($sformatf("%0d corrections, too few for the pairs", corrections));
+  endtask
+
   task automatic test_soak();
     localparam int Lines = 16;
     gz_vaddr_t base;
@@ -1369,6 +1433,8 @@ module tb_gz_nextpc_pred;
     started         = 1'b0;
     ready_percent   = 80;
     rewind_percent  = 0;
+    pairs           = 0;
+    pair_pending    = 1'b0;
     commit          = '0;
     trap            = '0;
     resolve         = '0;
@@ -1385,6 +1451,7 @@ module tb_gz_nextpc_pred;
     if (!$value$plusargs("test=%s", name)) name = "override";
     if (!$value$plusargs("commit=%d", commit_percent)) commit_percent = 60;
     if (!$value$plusargs("lpad=%d", lpad_percent)) lpad_percent = 0;
+    if (!$value$plusargs("pair=%d", pair_percent)) pair_percent = 0;
     lpad_cycles = 0;
     repeat (3) @(negedge clk);
 
@@ -1399,6 +1466,7 @@ module tb_gz_nextpc_pred;
       "reset_mid_traffic": test_reset_mid_traffic();
       "p2_rules":         test_p2_rules();
       "soak":             test_soak();
+      "corr_pair":        test_corr_pair();
       default:            fail($sformatf("unknown test %s", name));
     endcase
     repeat (4) next_cycle();
@@ -1416,6 +1484,12 @@ module tb_gz_nextpc_pred;
     if (transfers == 0 || p2_checked == 0 || trained == 0) fail("no traffic");
     if (u_pred.ready_delay > 20 && sweep_blocks < 5) fail("too few blocks during the TAGE sweep");
     if (lpad_percent != 0 && lpad_cycles == 0) fail("no landing-pad hold");
+    if (pair_percent != 0) begin
+      $display("FIGURE nextpc_pred %s: %0d aligner corrections one cycle after a cache correction of a younger block",
+               name, pairs);
+      if (pairs == 0) fail("no correction pair was sent");
+      else $display("COVER correction_pair_older_second %0d", pairs);
+    end
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;

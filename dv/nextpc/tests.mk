@@ -29,3 +29,7 @@ $(eval $(call gz_sim_test,nextpc_pred_reset_mid_traffic,$(NEXTPC_PRED_TB),tb_gz_
 $(eval $(call gz_sim_test,nextpc_p2_rules,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,6,+test=p2_rules))
 $(eval $(call gz_sim_test,nextpc_pred_soak_seed1,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,13,+test=soak +lpad=3 +commit=40))
 $(eval $(call gz_sim_test,nextpc_pred_soak_seed2,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,12,+test=soak +slow_train))
+
+# an aligner correction one cycle after a micro-op cache correction of the
+# block behind it
+$(eval $(call gz_sim_test,nextpc_corr_pair,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,14,+test=corr_pair +pair=50))
