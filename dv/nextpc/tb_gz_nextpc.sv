@@ -222,6 +222,7 @@ module tb_gz_nextpc;
   int unsigned kills;
   int unsigned corr_overtaken;
   int unsigned corr_dropped;
+  int unsigned corr_older_second;
   int unsigned transfers;
   int unsigned full_stalls;
   int unsigned mistaint_wins;
@@ -257,6 +258,12 @@ module tb_gz_nextpc;
     at = find_block(pos.ftq_idx);
     if (at < 0) return -1;
     return at * 32 + int'(pos.offset);
+  endfunction
+
+  function automatic bit older_than(input gz_pos_t pos, input gz_pos_t limit);
+    int key;
+    key = age_key(pos);
+    return key >= 0 && key < age_key(limit);
   endfunction
 
   // keep the block at a position and drop every younger one
@@ -405,6 +412,7 @@ module tb_gz_nextpc;
     kills                     = 0;
     corr_overtaken            = 0;
     corr_dropped              = 0;
+    corr_older_second         = 0;
     transfers                 = 0;
     full_stalls               = 0;
     mistaint_wins             = 0;
@@ -476,9 +484,12 @@ module tb_gz_nextpc;
       end
       if (corr_pending.valid && flush_expected) corr_overtaken++;
 
-      // This cycle's correction is registered unless a redirect or an earlier
-      // correction acts now, since it then lies on the killed path.
-      if (running && dec_corr.valid && !flush_expected && !corr_pending.valid) begin
+      // This cycle's correction is registered unless a redirect acts now, or
+      // an earlier correction at an older position, since it then lies on
+      // the killed path.
+      if (running && dec_corr.valid && !flush_expected &&
+          (!corr_pending.valid || older_than(dec_corr.pos, corr_pending.pos))) begin
+        if (corr_pending.valid) corr_older_second++;
         corr_pending = dec_corr;
       end else begin
         if (running && dec_corr.valid) corr_dropped++;
@@ -1072,8 +1083,8 @@ module tb_gz_nextpc;
              name, transfers, flushes, kills, full_stalls);
     $display("FIGURE nextpc %s: %0d training reads, %0d cut, %0d outcomes, %0d with every record",
              name, train_reads, train_cut_reads, train_outcomes, train_full_records);
-    $display("tb_gz_nextpc %s: %0d corrections overtaken by a redirect, %0d dropped on arrival",
-             name, corr_overtaken, corr_dropped);
+    $display("tb_gz_nextpc %s: %0d corrections overtaken by a redirect, %0d dropped on arrival, %0d older ones taken while one acted",
+             name, corr_overtaken, corr_dropped, corr_older_second);
     if (transfers == 0 || flushes == 0) fail("no traffic");
     if (train_reads == 0) fail("no training read checked");
     if (errors != 0) $fatal(1, "%0d errors", errors);
