@@ -402,8 +402,8 @@ delivered this way.
 ---------------
 
 ``taint`` is the taint of the micro-op's result as computed at decode. A load
-replayed after a mistaint (section 7) is delivered with ``taint`` set, so that
-instance is never reported again.
+replayed after a mistaint (section 5.2) is delivered with ``taint`` set, so
+that instance is never reported again.
 
 5 Back-end Report Ports
 =======================
@@ -453,6 +453,19 @@ cycle, in any order of age.
 micro-op's ``taint`` was clear. It is a redirect. The load does not survive,
 fetch restarts at the load, and the replayed load is delivered with ``taint``
 set.
+
+The unit keeps the address of the reported load from the mistaint on. The
+first load delivered at that address (``pc`` bits 63 to 1) afterwards, on
+any path, is the replay and has ``taint`` set. The unit then keeps its
+position until the commit pointer passes its FTQ entry. A redirect at an
+older position, or at the replay itself without ``survive``, removes it, and
+the next load delivered at the address is the replay again. The replay is
+therefore tainted whatever redirects come before it, such as an interrupt, a
+trap, a mispredict of an older branch or a second mistaint. The unit keeps
+two addresses. A mistaint takes the place of one that no longer waits for its
+replay, or else of the one kept longer. An address whose load lies on a path
+that is not fetched again stays kept, and the next load fetched at it is
+tainted.
 
 5.3 Trap
 --------

@@ -10,7 +10,10 @@ taint bit for every integer and floating-point register, computes the taint of
 each micro-op's result as a bundle of up to eight micro-ops passes, and writes
 it into ``uop.taint``. The map is restored exactly at the position of every
 back-end redirect from a checkpoint of the map at the start of each FTQ entry
-and a log of the destinations written in that entry.
+and a log of the destinations written in that entry. It also keeps the
+address of every load that the back end reported as mistainted until the
+replayed load has passed the stage and committed, and sets ``uop.taint`` on
+that load whatever redirects come between (section 6).
 
 The stage is one register deep, like the plain stage it replaces. The taints
 are computed from the input bundle in the cycle the bundle is taken and are
@@ -26,7 +29,9 @@ filter it by a kill of the same cycle. The stage therefore drops every lane
 of ``bundle_i`` whose FTQ entry ``kill_i`` covers when it takes the bundle,
 and a bundle whose lanes are all covered is not loaded. The covered lanes are
 the youngest of the bundle, so no kept lane has read their results. Micro-ops
-already in the output register are never covered by a kill.
+already in the output register are never covered by a kill, and the top level
+asserts that no kill covers a micro-op that has passed the stage
+(``a_no_kill_past_taint`` in gz_ifu).
 
 2 Ports and Parameters
 ======================
@@ -55,7 +60,7 @@ The ports are listed in the following table. The types are those of
    * - ``restart_i``
      - in
      - ``gz_restart_t``
-     - position, ``survive``, trap and privileges of the redirect
+     - position, ``survive``, trap, privileges and target of the redirect
    * - ``policy_i``
      - in
      - ``gz_policy_t``
@@ -156,6 +161,9 @@ at once.
    * - carry
      - 1 + 10 + 1 + 32 bits
      - argument bits of the last redirect, its position and survive flag
+   * - replay slots
+     - 2 x (2 + 64 + 10) bits
+     - waiting and held flags, load address and held position (section 6)
 
 A micro-op opens an entry when its FTQ index differs from that of the micro-op
 before it, and the first micro-op after every redirect opens one, because the
@@ -215,7 +223,46 @@ received, which leave the guard and the queue at least two cycles after the
 stage. This holds for every build of the pipeline in which the guard and the
 queue register their outputs.
 
-6 Timing
+6 Replay After a Mistaint
+=========================
+
+A mistaint is a redirect at the load, which is refetched first on the new
+path. Decode marks the first micro-op of the block after the mistaint, but
+that flag is lost when a second redirect comes before the load reaches the
+stage, for instance an interrupt, a trap or a mispredict of an older branch.
+Without it the load would be delivered untainted again and reported again.
+The stage therefore keeps the replay in one of two slots, each in one of the
+states listed in the following table.
+
+.. list-table:: States of a replay slot.
+   :header-rows: 1
+   :widths: 16 84
+
+   * - State
+     - Meaning and exit
+   * - free
+     - no replay; a mistaint may take the slot
+   * - waiting
+     - holds the load address (``restart_i.target``). The first valid load
+       of a taken bundle at that address (``pc`` bits 63 to 1), outside an
+       exception micro-op and not covered by a kill, gets ``uop.taint`` set
+       as if decode had set it, and the slot holds its position
+   * - held
+     - holds the position of the tainted load. A redirect at an older
+       position, or at the load itself without ``survive``, removes the load
+       and sets the slot waiting again. The slot is freed when
+       ``ftq_head_i`` passes the load's entry, which has priority
+       over a redirect in the same cycle
+
+A mistaint takes the lowest slot that is not waiting, and when both wait,
+the one written longer ago. Slots are changed only in redirect cycles, in
+which no bundle is taken, and in cycles that take a bundle. A load of a
+wrong path that is never fetched again leaves its slot waiting, so the next
+load at that address is tainted once, which is safe. Every redirect before
+the replay names a micro-op older than the load, so the flag survives every
+redirect that does not pass the load's position.
+
+7 Timing
 ========
 
 The path from the input bundle runs through the operand compares and the
@@ -223,7 +270,9 @@ dependency closure into the taint bits of the output register, and ends in
 registers only. The output register's data bits ignore ``flush_i``, which would
 otherwise reach some 3,300 enables late in the cycle, and only its valid bit
 and the record flag drop a flushed bundle. The kill reaches only the valid
-bits, the record flag and the write bits of the fold.
+bits, the record flag and the write bits of the fold. The address compare
+of the replay slots runs beside the operand compares and joins the lane
+taints as an entry taint.
 
 The fold and the maps before each lane for the checkpoints take, for every
 register, the youngest writer among the lanes concerned, found side by side.
@@ -231,8 +280,8 @@ A chain of one multiplexer a lane put eight loaded stages on the paths from
 the output register to ``rs1_taint_q`` and to the checkpoints. The write bits
 of the fold are registered with the bundle. The worst path measured runs from
 ``ftq_head_i`` through the freed-entry compare of the carry into
-``carry_valid_q``, and the layout estimate's worst path runs from the output
-register into the checkpoints.
+``carry_valid_q``, followed by paths from ``kill_i`` through the lane drop
+and the closure into ``rs1_taint_q``.
 
 The figures of ``make synth-gz_taint`` at the slow corner are listed in the
 following table.
@@ -246,18 +295,18 @@ following table.
      - Measured
    * - Worst setup slack at 400 MHz
      - 0 ps or more
-     - 149.8 ps
+     - 119.7 ps
    * - Slack in the layout estimate
      - none
-     - 176 ps
+     - 105 ps
    * - Cells
      - none
-     - 93,877, of them 11,000 flip-flops
+     - 96,171, of them 11,151 flip-flops
    * - Area
      - none
-     - 12,145 um2
+     - 12,435 um2
 
-7 Assertions
+8 Assertions
 ============
 
 The assertions are listed in the following table.
@@ -282,11 +331,15 @@ The assertions are listed in the following table.
      - no two lanes write the same log cell
    * - ``a_restart_names_live_entry``
      - once any entry is valid, a redirect names an entry with a checkpoint
+   * - ``a_slot_state``
+     - no replay slot both waits and holds
+   * - ``a_no_take_in_redirect``
+     - no bundle is taken in a redirect cycle
 
-8 Verification
+9 Verification
 ==============
 
-8.1 Unit tests
+9.1 Unit tests
 --------------
 
 The testbench ``dv/taint/tb_gz_taint.sv`` drives random micro-op streams in
@@ -327,8 +380,15 @@ following table and run with ``make test``.
      - a kill in 15% of cycles, from a block boundary of the input bundle
        (lane 0 included) or covering no lane, with the guard ready in 60% of
        cycles
+   * - ``taint_replay``
+     - a redirect in 6% of cycles, and after 70% of mistaints an older
+       redirect of a random kind in the next cycle, before the replayed load
+       reaches the stage. Half of the replayed loads enter without the flag of
+       decode, and loads at replayed addresses recur in 8% of micro-ops
+   * - ``taint_replay_kill``
+     - as ``taint_replay`` with kills as in ``taint_kill``
    * - ``taint_props_seed1``, ``taint_props_reset``
-     - the proof harness of section 8.2 with random choices and the
+     - the proof harness of section 9.2 with random choices and the
        properties as concurrent assertions, without and with reset in traffic
 
 Redirect kinds are drawn among mispredict (surviving), mistaint (followed by
@@ -337,21 +397,36 @@ not) and ``xret``, with random privileges. The policy changes every 200 cycles
 on average. A test fails when it reaches no redirect, replay, tainted result,
 tainted address register or carried argument taint.
 
+The model keeps its own replay slots by the rule of section 6, from the
+delivered micro-ops and the redirects. The replay tests fail when no replayed
+load is tainted by a slot after a second redirect of each kind (mispredict,
+mistaint, trap, interrupt, ``xret``), or when no held load is removed again.
+In the bench's terms, a mispredict is a surviving redirect at any delivered
+micro-op.
+
 A copy of the stage without the carry fails ``taint_random_seed1`` on the map
 compare, and a copy whose ``rs1_taint_o`` ignores older lanes fails it on the
 address-register compare. A copy that keeps the lanes a kill covers fails
-``taint_kill`` on the map compare.
+``taint_kill`` on the map compare. A copy whose replay slots never set a taint
+fails ``taint_replay`` on the taint of a replayed load.
+
+Every test also checks that no kill covers an FTQ entry that the stage has
+taken since the last redirect, until the FTQ head passes it. This is the
+bench's half of the rule of section 1, and the tests with kills fail when no
+kill is checked against a taken entry.
 
 In ``taint_kill`` the bench removes the covered lanes of a bundle that waits,
 as the merge stage does at the edge, and a test with kills fails when it
 reaches no killed lane, no kill from lane 0 or no kill that covers nothing.
 
-8.2 Formal proof
+9.2 Formal proof
 ----------------
 
 ``formal/gz_taint.sby`` checks the stage at 4 FTQ entries and 2 lanes against
 ``formal/gz_taint_model.sv``, which turns free choices into a legal stream and
-stores the whole map before and after every position. The harness holds
+stores the whole map before and after every position. Micro-ops and mistaint
+targets take one of two addresses, and the model keeps the replay slots of
+section 6, so ``p_taint_0`` and ``p_taint_1`` include the replay. The harness holds
 ``kill_i`` low, so the kill is checked by ``taint_kill`` alone. Redirects name only
 delivered micro-ops that are still live, the FTQ never holds more than 3
 entries, and reset may come in any cycle. The properties are listed in the
@@ -394,7 +469,8 @@ results of one run of each.
      - every property proved, unbounded
    * - ``taint_cover``
      - 4 registers, 4 offsets, smtbmc yices, depth 12
-     - all 5 reach points, the carry included, hit by step 4
+     - all 6 reach points hit, the carry by step 4 and a held replay removed
+       again (``c_replay_again``) by step 6
 
 The small size keeps every register class (``x0``, one integer register, two
 floating-point registers) and two offsets in each of the four entries, so the
