@@ -371,7 +371,11 @@ Corrections from gz_align and from the micro-op cache are registered, and the
 older of the two positions is taken when both arrive together. A registered
 correction is acted on in the next cycle with ``kill_o.all`` set. It is
 dropped when a back-end redirect is acted on in its arrival cycle or the
-next, or when an earlier correction is acted on in its arrival cycle.
+next, or when an earlier correction at an older or the same position is acted
+on in its arrival cycle. An older one is taken and acted on in the next
+cycle, because the micro-op cache corrects its blocks ahead of decode and the
+aligner can correct an older block one cycle after the cache corrected a
+younger one, whose kill spares the older block.
 
 5.3 Rewind
 ----------
