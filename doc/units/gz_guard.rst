@@ -239,8 +239,10 @@ reset, and the data registers are read only while their valid state is set.
 ========
 
 ``make synth-gz_guard`` meets the 2,500 ps clock at the ASAP7 slow corner with
-a worst slack of +214.0 ps (26,502 cells, 5,720 registers, 3,859 um2). The
-worst paths run from ``bundle_ready_i`` through the output register enable.
+a worst slack of +372.1 ps (26,440 cells, 5,720 registers, 3,854 um2), and
+its layout estimate leaves 86 ps. The worst paths run from
+``bundle_ready_i`` to ``bundle_ready_o`` and through the output register
+enable.
 Counting fences and steering lanes in the same cycle as the classification
 missed the clock by 140 to 245 ps in synthesis, which is why fenced groups are
 staged.
