@@ -13,4 +13,5 @@ tb_gz_ifu_checker.sv
 tb_gz_btb_probe.sv
 tb_gz_uopc_probe.sv
 tb_gz_ftq_probe.sv
+tb_gz_kill_probe.sv
 tb_gz_ifu.sv

@@ -144,3 +144,19 @@ $(TEST_DIR)/top_fill_compare/result: $(TOP_PROGS)/fill_wrong_path/trace.txt $(TO
 # ------------------------------------------------------------------------------
 
 $(eval $(call gz_top_test,top_pair_split_stale,pair_split_stale,1,+require=pair_split_at_block$(comma)fence_i$(comma)snoop_store))
+
+# ------------------------------------------------------------------------------
+# Kills past stage T
+# ------------------------------------------------------------------------------
+
+# Every top-level run asserts that no front-end kill covers a micro-op past
+# stage T. These runs hold micro-ops in the guard and the queue with a slow
+# back end while P2 overrides, landing-pad holds, decode corrections and
+# micro-op cache rewinds kill younger blocks, and the probe counts the kills
+# checked.
+$(eval $(call gz_top_test,top_kill_past_taint_override,squashed_override,2,+uop_ready=30 \
+  +require=kill_past_taint$(comma)kill_past_taint_correction$(comma)mispredict_wrong_path))
+$(eval $(call gz_top_test,top_kill_past_taint_lpad,landing_pads,2,+lpad=4 +resolve_max=3 +uop_ready=40 \
+  +require=kill_past_taint$(comma)lpad_present$(comma)lpad_missing_released))
+$(eval $(call gz_top_test,top_kill_past_taint_uopc,corr_pair,2,+uop_ready=30 \
+  +require=kill_past_taint$(comma)kill_past_taint_correction$(comma)uopc_hit_block))
