@@ -6,13 +6,11 @@
 // and a chain of short blocks in the lines after it, each ending at a jump
 // to the next line. The chain is run until the micro-op cache holds it, and
 // the long block until the I-cache does. The predictors are then flushed,
-// which keeps the micro-op cache, and the long block runs once more. With no
-// prediction, fetch runs on past the long block into the chain, whose
-// blocks hit in the micro-op cache and are corrected there, while the
-// aligner is still working through the long block. Its correction names an
-// older position and must win. The variants differ in the length of the
-// long block and of the chain, so that one of them puts the aligner's
-// correction one cycle after one of the cache's.
+// which keeps the micro-op cache, and the long block runs once more, so that
+// decode corrects it while fetch runs on into the chain. The variants differ
+// in the length of the long block and of the chain. The chain lines are then
+// entered sequentially behind a decoded block, which the micro-op cache does
+// not take as a hit, so no cache correction comes from them.
 
 #include "gz_test.h"
 
