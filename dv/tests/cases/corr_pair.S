@@ -1,5 +1,5 @@
 // =============================================================================
-// corr_pair.S: aligner and micro-op cache corrections one cycle apart
+// corr_pair.S: decode corrections ahead of chains in the micro-op cache
 // =============================================================================
 
 // Each variant has a long block that only decode delivers, ending at a jump,
