@@ -132,6 +132,8 @@ module gz_taint_model
   idx_t    [  Slots-1:0]              slot_idx_q;
   logic    [  Slots-1:0][   OffW-1:0] slot_off_q;
   logic                               slot_last_q;
+  logic                               moved_q;
+  idx_t                               moved_idx_q;
 
   // ===========================================================================
   // Micro-op lanes
@@ -324,7 +326,11 @@ module gz_taint_model
       slot_idx_q      <= '0;
       slot_off_q      <= '0;
       slot_last_q     <= 1'b0;
+      moved_q         <= 1'b0;
+      moved_idx_q     <= '0;
     end else begin
+      moved_q     <= head_move;
+      moved_idx_q <= head_q;
       if (wait_q != '0) wait_q <= wait_q - 1'b1;
       if (head_move && head_q == carry_idx_q) carry_valid_q <= 1'b0;
 
@@ -339,22 +345,23 @@ module gz_taint_model
       end
 
       // A held load is removed by a redirect at an older position, or at its
-      // own when that does not survive, and is committed once the head
-      // passes its entry. A mistaint takes the lowest slot not waiting, or
-      // else the slot written longest ago.
+      // own when that does not survive, and is committed in the cycle after
+      // the head passes its entry, when the stage sees the new head. A
+      // mistaint takes the lowest slot not waiting, or else the slot written
+      // longest ago.
       if (restart) begin
         logic [Slots-1:0] waiting;
         logic             pick;
         waiting = slot_wait_q;
         for (int slot = 0; slot < Slots; slot++) begin
-          if (slot_held_q[slot] && !(head_move && slot_idx_q[slot] == head_q) &&
+          if (slot_held_q[slot] && !(moved_q && slot_idx_q[slot] == moved_idx_q) &&
               (age(slot_idx_q[slot], head_q) > age(restart_idx_i, head_q) ||
                (slot_idx_q[slot] == restart_idx_i &&
                 (slot_off_q[slot] > restart_off_i ||
                  (slot_off_q[slot] == restart_off_i && !restart_survive_i))))) begin
             waiting[slot]           = 1'b1;
             slot_held_q[slot]       <= 1'b0;
-          end else if (head_move && slot_idx_q[slot] == head_q) begin
+          end else if (moved_q && slot_idx_q[slot] == moved_idx_q) begin
             slot_held_q[slot] <= 1'b0;
           end
         end
@@ -370,7 +377,7 @@ module gz_taint_model
         slot_wait_q <= waiting;
       end else begin
         for (int slot = 0; slot < Slots; slot++) begin
-          if (head_move && slot_held_q[slot] && slot_idx_q[slot] == head_q)
+          if (moved_q && slot_held_q[slot] && slot_idx_q[slot] == moved_idx_q)
             slot_held_q[slot] <= 1'b0;
         end
         if (accept) begin
