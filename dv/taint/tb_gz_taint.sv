@@ -850,10 +850,10 @@ module tb_gz_taint;
       $display("replayed loads tainted by a slot %0d, held loads removed again %0d", replays_forced,
                replays_held_again);
       foreach (replays_after[kind]) begin
-        $display("replayed loads tainted after a %s %0d", KindName[kind], replays_after[kind]);
+        $display("replayed loads tainted after a later redirect (%s) %0d", KindName[kind],
+                 replays_after[kind]);
         if (second_rate != 0 && replays_after[kind] == 0)
-          fail($sformatf("no replayed load tainted after a %s before it reached the stage",
-                         KindName[kind]));
+          fail($sformatf("no replayed load tainted after a later redirect (%s)", KindName[kind]));
       end
       if (replays_forced == 0 || replays_held_again == 0)
         fail("no load tainted by a replay slot, or none held and removed again");
