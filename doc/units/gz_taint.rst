@@ -483,4 +483,7 @@ its 50-minute limit, so it is not a job.
 A copy of the stage that drops the surviving position from the restore gives
 a counterexample on ``p_restore`` at step 5, and a copy without the dependency
 edges gives one on ``p_taint_1`` at step 2. A copy without the carry gives one
-on ``p_restore`` at step 6 in ``taint_bmc_small``.
+on ``p_restore`` at step 6 in ``taint_bmc_small``. A copy whose replay slots
+never set a taint fails ``taint_props_seed1``, the simulation of the same
+properties, on ``p_taint`` and ``p_restore``. It was not run through the
+proof tools.
