@@ -88,18 +88,46 @@ module gz_ifetch_queue #(
   // Kills
   // ===========================================================================
 
-  // Windows sit in FTQ order, so the killed ones are always a tail, and a
-  // window in F2 survives only when no entry is killed.
+  // Windows sit in FTQ order, so the killed ones are a tail, and a window in
+  // F2 survives only when no entry is killed. The decoded copy of a block
+  // that the micro-op cache delivered can still wait here after the FTQ head
+  // has passed it, and its index then compares as younger than the kill.
+  // Such a window ahead of one that survives is marked dead rather than cut.
+  // gz_merge drops the block's record at the kill, so the window goes on
+  // with carry_only set, and the aligner takes from it only the boundary
+  // into the next window.
+  mask_t covered;
+  mask_t wrapped;
+  mask_t later_kept;
   mask_t killed;
+  mask_t stale;
   mask_t survive;
+  mask_t dead_q;
   logic  kill_any;
+
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
-      killed[i] = kill_i && valid_q[i] &&
+      covered[i] = kill_i && valid_q[i] &&
           gz_ftq_at_or_after(window_q[i].ftq_idx, kill_idx_i, ftq_head_i);
+      wrapped[i] = ptr_t'(i) < head_q;
     end
   end
 
+  // a younger window that the kill does not cover, by position from the head
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      later_kept[i] = 1'b0;
+      for (int unsigned j = 0; j < Depth; j++) begin
+        if (j != i && valid_q[j] && !covered[j] &&
+            ((wrapped[j] == wrapped[i]) ? (j > i) : wrapped[j])) begin
+          later_kept[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign killed   = covered & ~later_kept;
+  assign stale    = covered & later_kept;
   assign survive  = valid_q & ~killed;
   assign kill_any = killed != '0;
 
@@ -190,7 +218,9 @@ module gz_ifetch_queue #(
   // ===========================================================================
 
   // The output mux is selected by a one-hot copy of the head, which keeps
-  // the head flops off the select fan-out of 16 windows.
+  // the head flops off the select fan-out of 16 windows. A head window that
+  // the kill of this cycle covers does not leave, because it may be found
+  // dead only then.
   mask_t head_hot_q;
   mask_t ready_mask;
   logic  head_ready;
@@ -202,7 +232,7 @@ module gz_ifetch_queue #(
     end
   end
 
-  assign head_ready = (head_hot_q & ready_mask) != '0;
+  assign head_ready = (head_hot_q & ready_mask & ~covered) != '0;
   assign pop        = head_ready && window_ready_i;
 
   always_comb begin
@@ -210,7 +240,8 @@ module gz_ifetch_queue #(
     for (int unsigned i = 0; i < Depth; i++) begin
       if (head_hot_q[i]) window_o = window_o | window_q[i];
     end
-    window_o.valid = head_ready;
+    window_o.valid      = head_ready;
+    window_o.carry_only = (head_hot_q & dead_q) != '0;
   end
 
   // A kill only clears valid bits. The tail and count are worked out from
@@ -267,6 +298,17 @@ module gz_ifetch_queue #(
   // ===========================================================================
   // Entry updates
   // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dead_q <= '0;
+    end else if (clear_i) begin
+      dead_q <= '0;
+    end else begin
+      dead_q <= dead_q | stale;
+      if (push_valid_i) dead_q[tail_q] <= 1'b0;
+    end
+  end
 
   // The tail entry is free whenever F2 holds a window, so it is written
   // without waiting for the kill compare. Only the valid bit needs push_i.
@@ -376,6 +418,13 @@ module gz_ifetch_queue #(
   ))
   else $error("gz_ifetch_queue: windows wait for a lookup with no pick");
 
+  a_no_covered_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      window_o.valid && kill_i |-> !gz_ftq_at_or_after(
+      window_o.ftq_idx, kill_idx_i, ftq_head_i
+  ))
+  else $error("gz_ifetch_queue: window delivered in the cycle of its kill");
+
   a_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> count_q != '0)
   else $error("gz_ifetch_queue: pop from an empty queue");
@@ -383,9 +432,9 @@ module gz_ifetch_queue #(
   a_window_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       window_o.valid && !window_ready_i && !clear_i && !kill_i |=>
-      window_o.valid && $stable(
+      kill_i || (window_o.valid && $stable(
       window_o
-  ))
+  )))
   else $error("gz_ifetch_queue: window changed before it was accepted");
 `endif
 

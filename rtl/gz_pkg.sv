@@ -554,6 +554,7 @@ package gz_pkg;
     gz_vaddr_t             next_pc;
     gz_priv_e              priv;
     logic                  force_taint;
+    logic                  carry_only;
   } gz_window_t;
 
   // one instruction from the aligner to a decoder
