@@ -98,12 +98,15 @@ module gz_align
       .keep_o  (new_keep)
   );
 
+  // A window with carry_only belongs to a block that a kill dropped after
+  // the FTQ head had passed it. It is written without starts, so that only
+  // its carry into the next window is used.
   always_comb begin
     new_entry             = '0;
     new_entry.ftq_idx     = window_i.ftq_idx;
     new_entry.pc          = window_i.pc;
     new_entry.data        = window_clean.data;
-    new_entry.starts      = new_starts;
+    new_entry.starts      = window_i.carry_only ? '0 : new_starts;
     new_entry.half        = new_half;
     new_entry.fault       = window_i.fault;
     new_entry.start_off   = window_i.start_pc[5:1];
@@ -185,16 +188,25 @@ module gz_align
   logic   [BufWindows-1:0] live_d;
   entry_t                  slot_d       [BufWindows];
 
-  // Windows are held in program order, so the killed ones are a suffix.
+  // Windows are held in program order, but the killed ones need not be a
+  // suffix. The decoded copy of a block that the micro-op cache delivered
+  // can still be here after the FTQ head has passed it, and its index then
+  // compares as younger than the kill. Such a window is dropped like a
+  // killed one, as gz_merge drops its record, and keeps its slot with no
+  // starts. The buffer is cut behind the youngest window that survives.
+  logic   [BufWindows-1:0] entry_stale;
+
   always_comb begin
     entry_killed = '0;
-    kept_count   = count_q;
+    entry_stale  = '0;
+    kept_count   = '0;
     for (int unsigned slot = 0; slot < BufWindows; slot++) begin
       entry_killed[slot] = live_q[slot] &&
           gz_ftq_at_or_after(slot_q[slot].ftq_idx, kill_i.ftq_idx, ftq_head_i);
+      if (live_q[slot] && !entry_killed[slot]) kept_count = BufCntW'(slot + 1);
     end
-    for (int slot = BufWindows - 1; slot >= 0; slot--) begin
-      if (entry_killed[slot]) kept_count = BufCntW'(slot);
+    for (int unsigned slot = 0; slot < BufWindows; slot++) begin
+      entry_stale[slot] = entry_killed[slot] && (BufCntW'(slot) < kept_count);
     end
   end
 
@@ -231,7 +243,7 @@ module gz_align
   always_comb begin
     live_kept = live_q;
     for (int unsigned slot = 0; slot < BufWindows; slot++) begin
-      if ((entry_killed & ~({BufWindows{1'b1}} << (slot + 1))) != '0) live_kept[slot] = 1'b0;
+      if (BufCntW'(slot) >= kept_count) live_kept[slot] = 1'b0;
     end
     if (flush_i || kill_all || pick_stop) live_d = '0;
     else if (kill_part) live_d = live_kept;
@@ -328,6 +340,9 @@ module gz_align
     end
     if (can_pick) source_stay[0].starts = slot_q[0].starts & ~head_used;
     source_pop_one[0].starts = slot_q[1].starts & ~next_used;
+    for (int unsigned slot = 0; slot < BufWindows; slot++) begin
+      if (kill_part && entry_stale[slot]) source_stay[slot].starts = '0;
+    end
   end
 
   always_comb begin
@@ -376,13 +391,15 @@ module gz_align
   // Output registers
   // ===========================================================================
 
+  // A kill can drop the lanes of a block that the FTQ head has passed ahead
+  // of lanes it keeps, so the kept lanes are a run that need not start at
+  // lane 0.
   logic [DecodeLanes-1:0] out_lane_kept;
 
   always_comb begin
     for (int unsigned lane = 0; lane < DecodeLanes; lane++) begin
-      out_lane_kept[lane] = out_lane_valid_q[lane] &&
-          !(kill_part &&
-            gz_ftq_at_or_after(out_lane_q[lane].pos.ftq_idx, kill_i.ftq_idx, ftq_head_i));
+      out_lane_kept[lane] = out_lane_valid_q[lane] && !gz_ftq_killed(
+          out_lane_q[lane].pos.ftq_idx, kill_i.valid, kill_i.all, kill_i.ftq_idx, ftq_head_i);
     end
   end
 
@@ -399,7 +416,7 @@ module gz_align
     end else if (out_valid_q && dec_group_ready_i) begin
       out_valid_q      <= 1'b0;
       out_lane_valid_q <= '0;
-    end else if (kill_part) begin
+    end else if (kill_i.valid) begin
       out_valid_q      <= |out_lane_kept;
       out_lane_valid_q <= out_lane_kept;
     end
@@ -421,16 +438,32 @@ module gz_align
     end
   end
 
-  // The group leaves from the registers alone. A partial kill of this cycle
-  // is applied to it by gz_dec as it takes the group, which keeps the FTQ
-  // compare off the ports.
+  // The group leaves from the registers alone, moved down to lane 0. A kill
+  // of this cycle is applied to it by gz_dec as it takes the group, which
+  // keeps the FTQ compare off the ports.
+  localparam int unsigned LaneIdxW = $clog2(DecodeLanes);
+
+  logic [LaneIdxW-1:0] out_first;
+
+  always_comb begin
+    out_first = '0;
+    for (int lane = DecodeLanes - 1; lane >= 0; lane--) begin
+      if (out_lane_valid_q[lane]) out_first = LaneIdxW'(lane);
+    end
+  end
+
   always_comb begin
     dec_group_o = '0;
     for (int unsigned lane = 0; lane < DecodeLanes; lane++) begin
-      dec_group_o.valid[lane]      = out_valid_q && out_lane_valid_q[lane];
-      dec_group_o.block_end[lane]  = out_valid_q && out_lane_valid_q[lane] && out_lane_end_q[lane];
-      dec_group_o.inst[lane]       = out_lane_q[lane];
-      dec_group_o.inst[lane].valid = out_valid_q && out_lane_valid_q[lane];
+      for (int unsigned source = lane; source < DecodeLanes; source++) begin
+        if (int'(out_first) == int'(source - lane)) begin
+          dec_group_o.valid[lane] = out_valid_q && out_lane_valid_q[source];
+          dec_group_o.block_end[lane] = out_valid_q && out_lane_valid_q[source] &&
+              out_lane_end_q[source];
+          dec_group_o.inst[lane] = out_lane_q[source];
+          dec_group_o.inst[lane].valid = out_valid_q && out_lane_valid_q[source];
+        end
+      end
     end
   end
 
@@ -461,32 +494,29 @@ module gz_align
     end
   end
 
-  // Lanes of one group are all uncommitted, so their ages from the head are
-  // exact. Across groups the head may have passed the older block already.
-  function automatic logic pos_younger(input gz_pos_t young, input gz_pos_t old);
-    gz_ftq_idx_t young_age;
-    gz_ftq_idx_t old_age;
-    young_age = gz_ftq_age(young.ftq_idx, ftq_head_i, Cfg.FtqEntries);
-    old_age   = gz_ftq_age(old.ftq_idx, ftq_head_i, Cfg.FtqEntries);
-    return (young_age > old_age) || ((young.ftq_idx == old.ftq_idx) && (young.offset > old.offset));
-  endfunction
+  // A group holds lanes of at most two windows, so its block changes at most
+  // once. Ages from the FTQ head are not compared, because the head may have
+  // passed a block whose decoded copy is still here.
+  logic group_in_order;
+
+  always_comb begin
+    int changes;
+    group_in_order = 1'b1;
+    changes        = 0;
+    for (int unsigned lane = 1; lane < DecodeLanes; lane++) begin
+      if (out_lane_valid_q[lane] && out_lane_valid_q[lane-1]) begin
+        if (out_lane_q[lane].pos.ftq_idx != out_lane_q[lane-1].pos.ftq_idx) changes++;
+        else if (out_lane_q[lane].pos.offset <= out_lane_q[lane-1].pos.offset) begin
+          group_in_order = 1'b0;
+        end
+      end
+    end
+    if (changes > 1) group_in_order = 1'b0;
+  end
 
   function automatic logic pos_after(input gz_pos_t young, input gz_pos_t old);
     return (young.ftq_idx != old.ftq_idx) || (young.offset > old.offset);
   endfunction
-
-  logic group_in_order;
-
-  always_comb begin
-    group_in_order = 1'b1;
-    for (int unsigned lane = 1; lane < DecodeLanes; lane++) begin
-      if (out_lane_valid_q[lane] && !pos_younger(
-              out_lane_q[lane].pos, out_lane_q[lane-1].pos
-          )) begin
-        group_in_order = 1'b0;
-      end
-    end
-  end
 
   // decode handshake
   a_group_held :
@@ -534,7 +564,15 @@ module gz_align
   // groups
   a_group_no_gap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ((out_lane_valid_q + 1'b1) & out_lane_valid_q) == '0);
+      (((out_lane_valid_q | (out_lane_valid_q - 1'b1)) + 1'b1) & out_lane_valid_q) == '0);
+
+  a_group_out_prefix :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((dec_group_o.valid + 1'b1) & dec_group_o.valid) == '0);
+
+  a_pick_prefix :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      can_pick |-> ((pick_valid + 1'b1) & pick_valid) == '0);
 
   a_group_not_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_q |-> |out_lane_valid_q);
@@ -546,7 +584,7 @@ module gz_align
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_q && last_pos_valid_q && !kill_i.valid |->
       pos_after(
-      out_lane_q[0].pos, last_pos_q
+      dec_group_o.inst[0].pos, last_pos_q
   ));
 `endif
 
