@@ -25,6 +25,7 @@ module tb_gz_align;
   int unsigned          reset_count;
   int unsigned          fault_pages;
   int unsigned          access_permille;
+  int unsigned          pass_permille;
   logic          [63:0] base;
   bit                   trace;
 
@@ -800,13 +801,16 @@ module tb_gz_align;
     corrections++;
   endfunction
 
-  // A partial kill of this cycle covers its block and every younger one,
-  // counted from the FTQ head. The decode stage drops those lanes as it
-  // takes the group.
+  // A kill of this cycle covers its block and every younger one, counted
+  // from the FTQ head. A kill after a correction spares its own block. The
+  // decode stage drops the lanes a kill covers as it takes the group. A
+  // block that the head has passed counts as the youngest, as it does for
+  // the merge stage, and its lanes may sit ahead of kept ones.
   function automatic bit part_killed(input gz_ftq_idx_t idx);
     int unsigned age;
     int unsigned kill_age;
-    if (!kill.valid || kill.all) return 0;
+    if (!kill.valid) return 0;
+    if (kill.all && idx == kill.ftq_idx) return 0;
     age      = (int'(idx) + GzCfg.FtqEntries - int'(ftq_head)) % GzCfg.FtqEntries;
     kill_age = (int'(kill.ftq_idx) + GzCfg.FtqEntries - int'(ftq_head)) % GzCfg.FtqEntries;
     return age >= kill_age;
@@ -815,8 +819,10 @@ module tb_gz_align;
   function automatic void check_group();
     int lanes;
     int shown;
-    lanes = 0;
-    shown = 0;
+    int first_kept;
+    lanes      = 0;
+    shown      = 0;
+    first_kept = -1;
     for (int lane = 0; lane < DecodeLanes; lane++) begin
       if (dec_group.valid[lane]) begin
         if (lane != shown) fail("gap in decode group");
@@ -824,16 +830,19 @@ module tb_gz_align;
         if (part_killed(dec_group.inst[lane].pos.ftq_idx)) begin
           if (trace) $display("TRACE %0t lane %0d dropped by the kill", $time, lane);
           part_dropped++;
+          if (first_kept < 0 && is_passed(dec_group.inst[lane].pos.ftq_idx)) passed_lanes_ahead++;
         end else begin
-          if (lane != lanes) fail("kept lane behind a killed one");
+          if (first_kept < 0) first_kept = lane;
+          else if (lane != first_kept + lanes) fail("kept lanes split by a killed one");
           lanes++;
         end
       end
     end
+    if (first_kept < 0) first_kept = 0;
     for (int lane = 0; lane < lanes; lane++) begin
       item_t    item;
       gz_inst_t got;
-      got = dec_group.inst[lane];
+      got = dec_group.inst[first_kept+lane];
       if (expected.size() == 0) begin
         fail($sformatf("unexpected instruction pc %h", got.pc));
         continue;
@@ -895,7 +904,8 @@ module tb_gz_align;
           )) begin
         fail($sformatf("fused pair split at pc %h", item.inst.pc));
       end
-      if (lane < lanes - 1 && is_pair(item.inst.instr, dec_group.inst[lane+1].instr)) pair_edges++;
+      if (lane < lanes - 1 && is_pair(item.inst.instr, dec_group.inst[first_kept+lane+1].instr))
+        pair_edges++;
     end
   endfunction
 
@@ -906,6 +916,72 @@ module tb_gz_align;
   // A block whose faulting instruction went out never commits, so the head
   // stays on it until the redirect.
   bit head_held;
+
+  // With +pass the head may also pass the oldest block while its windows
+  // and instructions are still on their way, as when the micro-op cache
+  // delivered the block as well. Its decoded copy is still expected, until
+  // a kill covers its index by age from the head. Then the copy is dropped
+  // everywhere on the decode path, as the merge stage drops its record, and
+  // its windows still to come carry only the boundary into the next one, as
+  // the fetch queue marks them. The fetch queue holds back a window that a
+  // partial kill of the same cycle covers. Only blocks without a correction or a fault are
+  // passed, and passed blocks in flight still count against the FTQ, so no
+  // index is used twice.
+  block_t passed[$];
+  longint passed_blocks;
+  longint passed_dropped;
+  longint passed_lanes_ahead;
+
+  function automatic bit is_passed(input gz_ftq_idx_t idx);
+    foreach (passed[index]) if (passed[index].idx == idx) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit block_busy(input int seq);
+    foreach (expected[index]) if (expected[index].seq == seq) return 1;
+    foreach (win_seq[index]) if (win_seq[index] == seq) return 1;
+    if (shown_valid && shown_seq == seq) return 1;
+    return 0;
+  endfunction
+
+  function automatic void pass_block();
+    if (blocks.size() < 2 || head_held || !block_busy(blocks[0].seq)) return;
+    foreach (expected[index]) begin
+      if (expected[index].seq == blocks[0].seq &&
+          (expected[index].corr || expected[index].inst.fault != FaultNone)) begin
+        return;
+      end
+    end
+    if (trace) $display("TRACE %0t head passes block seq %0d idx %0d", $time, blocks[0].seq,
+                        blocks[0].idx);
+    passed.push_back(blocks.pop_front());
+    passed_blocks++;
+  endfunction
+
+  // drops the copies of passed blocks that the kill of this cycle covers
+  function automatic void drop_passed();
+    for (int index = passed.size() - 1; index >= 0; index--) begin
+      int seq;
+      if (!part_killed(passed[index].idx)) continue;
+      seq = passed[index].seq;
+      if (trace) $display("TRACE %0t kill drops passed block seq %0d idx %0d", $time, seq,
+                          passed[index].idx);
+      for (int item = expected.size() - 1; item >= 0; item--) begin
+        if (expected[item].seq == seq) begin
+          expected.delete(item);
+          passed_dropped++;
+        end
+      end
+      foreach (win_queue[win]) if (win_seq[win] == seq) win_queue[win].carry_only = 1;
+      if (shown_valid && shown_seq == seq) shown.carry_only = 1;
+    end
+  endfunction
+
+  function automatic void forget_passed();
+    for (int index = passed.size() - 1; index >= 0; index--) begin
+      if (!block_busy(passed[index].seq)) passed.delete(index);
+    end
+  endfunction
 
   function automatic void retire_blocks();
     while (blocks.size() > 0 && !head_held) begin
@@ -921,6 +997,7 @@ module tb_gz_align;
 
   function automatic void reset_models();
     blocks.delete();
+    passed.delete();
     expected.delete();
     clear_fetch();
     flush_countdown = -1;
@@ -947,6 +1024,7 @@ module tb_gz_align;
     bit           do_flush;
     bit           do_corr_kill;
     bit           do_part_kill;
+    bit           hold_window;
     int           victim;
     gz_dec_corr_t corr_now;
 
@@ -955,6 +1033,8 @@ module tb_gz_align;
     do_part_kill = 0;
     victim       = -1;
     corr_now     = dec_corr;
+
+    if (pass_permille != 0 && !drain && $urandom_range(0, 999) < pass_permille) pass_block();
 
     // redirects
     if (flush_countdown == 0) do_flush = 1;
@@ -985,8 +1065,9 @@ module tb_gz_align;
     flush = do_flush;
     kill  = '0;
     if (do_corr_kill) begin
-      kill.valid = 1;
-      kill.all   = 1;
+      kill.valid   = 1;
+      kill.all     = 1;
+      kill.ftq_idx = corr_pending.pos.ftq_idx;
     end
     if (do_part_kill) begin
       kill.valid   = 1;
@@ -999,8 +1080,10 @@ module tb_gz_align;
       shown_seq   = win_seq.pop_front();
       shown_valid = 1;
     end
-    window = shown_valid ? shown : '0;
+    hold_window = pass_permille != 0 && shown_valid && !kill.all && part_killed(shown.ftq_idx);
+    window      = (shown_valid && !hold_window) ? shown : '0;
     #1;
+    if (!do_flush && kill.valid) drop_passed();
 
     // transfers at the coming edge
     if (!do_flush && dec_ready && dec_group.valid != 0) begin
@@ -1013,7 +1096,7 @@ module tb_gz_align;
       idle_cycles++;
     end
     if (measuring) measure_cycles++;
-    if (shown_valid && window_ready) shown_valid = 0;
+    if (shown_valid && !hold_window && window_ready) shown_valid = 0;
 
     // redirect effects
     if (trace && (do_flush || do_corr_kill || do_part_kill)) begin
@@ -1048,9 +1131,12 @@ module tb_gz_align;
     // keep fetch ahead, but not down a path that is about to be killed
     if (corr_pending.valid) begin
     end else if (!drain || (blocks.size() > 0 && fetch_walk != fetch_pc)) begin
-      while (win_queue.size() < 6 && blocks.size() < MaxBlocks) issue_block(next_idx);
+      while (win_queue.size() < 6 && blocks.size() + passed.size() < MaxBlocks) begin
+        issue_block(next_idx);
+      end
     end
     retire_blocks();
+    forget_passed();
   endtask
 
   task automatic do_reset(input int unsigned cycles);
@@ -1097,6 +1183,7 @@ module tb_gz_align;
     if (!$value$plusargs("resets=%d", reset_count)) reset_count = 2;
     if (!$value$plusargs("fault_pages=%d", fault_pages)) fault_pages = 2;
     if (!$value$plusargs("access=%d", access_permille)) access_permille = 10;
+    if (!$value$plusargs("pass=%d", pass_permille)) pass_permille = 0;
     if (!$value$plusargs("base=%d", base_sel)) base_sel = 0;
     trace = $test$plusargs("trace");
     base  = (base_sel == 1) ? 64'h0000_7FFF_FFFF_8000 : 64'h0000_0000_8000_0000;
@@ -1159,6 +1246,10 @@ module tb_gz_align;
         "STATS delivered %0d corrections %0d faults %0d (second half %0d, first half at page end %0d) flushes %0d partial kills %0d lanes dropped by a kill %0d resets %0d pairs in group %0d",
         delivered, corrections, faults_seen, second_half_faults, first_half_faults, flushes,
         partial_kills, part_dropped, resets_done, pair_edges);
+    if (pass_permille != 0) begin
+      $display("STATS passed blocks %0d, their instructions dropped by a kill %0d, their lanes dropped ahead of kept ones %0d",
+               passed_blocks, passed_dropped, passed_lanes_ahead);
+    end
     if (measure_cycles > 0) begin
       $display("FIGURE align_ipc %0.3f", real'(measure_count) / real'(measure_cycles));
     end
@@ -1170,6 +1261,9 @@ module tb_gz_align;
     end
     if (mode == "random" && kill_permille != 0 && part_dropped < 10) begin
       fail("random run handed on too few lanes in the cycle of their kill");
+    end
+    if (pass_permille != 0 && (passed_dropped < 100 || passed_lanes_ahead < 10)) begin
+      fail("run with passed blocks dropped too few of their instructions at a kill");
     end
     if (mode == "pagecross" && (second_half_faults < 3 || first_half_faults < 3)) begin
       fail("page crossing run saw too few faults on either half");

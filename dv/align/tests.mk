@@ -19,3 +19,8 @@ $(eval $(call gz_sim_test,align_page_cross_fault_stall,$(ALIGN_TB_F),tb_gz_align
 # throughput with no backpressure
 $(eval $(call gz_sim_test,align_ipc_rv32,$(ALIGN_TB_F),tb_gz_align,9,+mode=ipc32))
 $(eval $(call gz_sim_test,align_ipc_rvc,$(ALIGN_TB_F),tb_gz_align,10,+mode=ipcrvc))
+
+# the FTQ head passes blocks whose windows are still on their way, as after a
+# micro-op cache delivery, and later kills cover them by age
+$(eval $(call gz_sim_test,align_passed_blocks,$(ALIGN_TB_F),tb_gz_align,16,+mode=random +pass=100 +kill=30))
+$(eval $(call gz_sim_test,align_passed_blocks_stall,$(ALIGN_TB_F),tb_gz_align,17,+mode=random +pass=100 +kill=30 +ready=30 +gap=40))
