@@ -114,6 +114,8 @@ second halfword of a 32-bit instruction that starts one halfword earlier, and
 the walk begins with the carry of the previous window. Starts at a line offset
 beyond ``end_offset`` are dropped, because the block ends at the instruction
 that covers ``end_offset``. A window flagged ``cross_extra`` has no starts.
+Nor has a window flagged ``carry_only`` (section 3.5), whose carry out is
+still found by the walk.
 The carry out of a window is set when its last halfword starts a 32-bit
 instruction of the block. The walk is computed as a parallel prefix over the
 16 halfwords.
@@ -302,18 +304,32 @@ The unit reacts to the redirect inputs as listed in the following table.
        dropped until ``kill_i`` with ``all`` set, or ``flush_i``
    * - ``kill_i``, ``all`` set
      - buffer and carry are cleared and the window of the cycle is dropped.
-       The output group, which is older, is kept
+       The output group, which is older, is kept, except lanes of a passed
+       block
    * - ``kill_i``, ``all`` clear
      - buffer windows, output lanes and the window of the cycle whose FTQ
        index is the named one or younger are dropped. No group is picked in
        that cycle. The carry is restored to its value at the first window of
        the named block
 
-The group on ``dec_group_o`` is driven from the output registers alone. In
-the cycle of a partial kill it can still hold lanes that the kill covers, and
-gz_dec drops those lanes when it takes the group, so a killed instruction is
-never decoded. The receiver of ``dec_group_o`` must therefore apply a partial
-``kill_i`` of the same cycle to it, as it applies ``flush_i``. The restore of the carry uses
+A block that the micro-op cache delivered is also decoded, and the FTQ head
+can pass it while its windows are still in the fetch queue or the aligner.
+Its index then compares as younger than any kill, so every kill covers it,
+and gz_merge drops the block's record at that kill. The aligner drops the
+block as well, even where it is older than blocks the kill leaves in place.
+A buffer window of such a block ahead of a kept one keeps its slot without
+starts and leaves at the next pick, and the buffer is cut behind the
+youngest kept window. The fetch queue marks the block's windows that it
+still holds and sends them on with ``carry_only`` set. Such a window is
+written without starts, so that only its carry reaches the next block.
+
+The group on ``dec_group_o`` is driven from the output registers alone, with
+the valid lanes moved down to lane 0. In the cycle of a kill it can still
+hold lanes that the kill covers, and gz_dec drops those lanes when it takes
+the group, so a killed instruction is never decoded. The receiver of
+``dec_group_o`` must therefore apply ``kill_i`` of the same cycle to it, as
+it applies ``flush_i``. Lanes of a passed block can be dropped ahead of kept
+ones, so the kept lanes need not start at lane 0. The restore of the carry uses
 the carry recorded for the first window of each block since the last kill.
 It therefore assumes that successive partial kills name the same block or
 younger ones, as P2 overrides do, and that no partial kill names a block that
@@ -435,9 +451,20 @@ decoder backpressure and window gaps, flushes in any cycle, kills that arrive
 up to three cycles after a correction, partial kills and resets in mid-traffic
 with a window in the first cycle after each reset.
 
-The model of the decode stage drops the lanes of a group that a partial kill
-of the same cycle covers, and a random run fails when fewer than ten lanes
-were handed on in the cycle of their kill.
+The model of the decode stage drops the lanes of a group that a kill of the
+same cycle covers, and a random run fails when fewer than ten lanes were
+handed on in the cycle of their kill.
+
+With ``+pass`` the FTQ head of the model may pass the oldest block while its
+windows and instructions are still on their way, as after a delivery from
+the micro-op cache. Only blocks without a correction or a fault are passed.
+The instructions of such a block are still expected, until a kill covers
+its index by age from the head. They are then dropped, and its windows still
+to come are sent with ``carry_only`` set. A window that the kill of the
+cycle covers is held back then, as the fetch queue does. Passed blocks in
+flight still count against the FTQ, so no index is used twice. A run with
+``+pass`` fails when fewer than 100 of these instructions were dropped or
+fewer than ten of their lanes were dropped ahead of kept ones.
 
 The tests are listed in the following table and run with ``make test``.
 
@@ -463,6 +490,12 @@ The tests are listed in the following table and run with ``make test``.
      - the same with backpressure and gaps
    * - ``align_ipc_rv32``, ``align_ipc_rvc``
      - straight-line 32-bit and compressed code, no backpressure
+   * - ``align_passed_blocks``
+     - random code with ``+pass=100``, the head passing a block in flight in
+       10 % of cycles, and partial kills in 3 % of cycles
+   * - ``align_passed_blocks_stall``
+     - the same with decoders ready 30 percent of cycles and windows missing
+       40 percent of the time
 
 The throughput figures measured by ``make test`` over 2,000 cycles are given in
 the following table.

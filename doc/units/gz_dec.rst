@@ -275,11 +275,17 @@ never fused. Only lanes ahead of the first exception enter the compaction as
 valid.
 
 The aligner hands on its group without applying the kill of the cycle. A lane
-whose block a partial kill covers is compared with the kill beside the
-decoders and enters the compaction as not live, so the kill reaches the valid
-bits of the output register and none of the payload selects. Killed lanes
-form the younger end of the group, and a pair never spans two blocks, so no
-pair is split by the kill.
+whose block a kill covers is compared with the kill beside the decoders and
+enters the compaction as not live, so the kill reaches the valid bits of the
+output register and none of the payload selects. A kill with ``all`` set
+spares the corrected block and every older one. Killed lanes normally form
+the younger end of the group. The exception is a block that the micro-op
+cache delivered as well and that the FTQ head has already passed while its
+decoded copy is still on the decode path. Its index compares as the youngest,
+so a kill drops its lanes, as gz_merge drops the block's record, even when
+they sit ahead of kept lanes. The valid lanes of the output register are
+therefore one run, which is moved down to lane 0 on ``dec_bundle_o``. A pair
+never spans two blocks, so no pair is split by a kill.
 
 4 Timing
 ========
@@ -346,6 +352,12 @@ The tests are listed in the following table. Each is run by ``make test-NAME``.
      - 40,000 groups with the queue ready 50 % of cycles and a partial kill
        of a block in the group in 10 % of cycles, whose lanes the model
        drops. At least 100 lanes must be dropped by a kill
+   * - ``dec_kill_passed``
+     - as ``dec_kill`` with kills in 20 % of cycles. In 60 % of the kills of a
+       group of more than one block, the FTQ head has passed the block of
+       lane 0 and the kill names the block after the group, so the lanes of
+       lane 0's block are dropped ahead of kept ones. At least 100 lanes must
+       be kept behind dropped ones
 
 The testbench was checked by deliberate test bugs, each applied to a copy of
 the RTL outside the repository and run with the seed and options of the test

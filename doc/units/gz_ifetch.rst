@@ -206,6 +206,14 @@ Its windows are listed in the following table, in delivery order.
 A window that is both first and last carries both flags. The cross window has
 its own translation and may fault on its own.
 
+A block that the micro-op cache delivered is also fetched on the decode path,
+and the FTQ head can pass it while its windows wait in the queue. Its index
+then compares as younger than any kill. At a kill, such a window ahead of a
+window that the kill keeps is marked dead instead of being dropped, because
+the aligner still needs its carry into the next block, and it is sent on
+with ``carry_only`` set. A head window that the kill of the cycle covers is
+not sent in that cycle.
+
 4 Translation
 =============
 
@@ -526,7 +534,8 @@ is presented.
    * - kill of ``ftq_idx``
      - drops every window of that block and of every younger block, by age
        from ``ftq_head_i``, and the queue sets its tail again in the next
-       cycle
+       cycle. A window that the kill covers but that waits ahead of one it
+       keeps is kept and sent on with ``carry_only`` set
 
 Every event that closes the miss entries also clears the fill buffer. A snoop
 drops the buffered copy of its line, and fence.i, sfence.vma and a domain
