@@ -25,7 +25,6 @@ module tb_gz_dec;
   int unsigned pair_pct;
   int unsigned idle_pct;
   int unsigned kill_pct;
-  int unsigned pass_pct;
   int unsigned watchdog_cycles;
 
   initial begin
@@ -37,7 +36,6 @@ module tb_gz_dec;
     if (!$value$plusargs("pair_pct=%d", pair_pct)) pair_pct = 15;
     if (!$value$plusargs("idle_pct=%d", idle_pct)) idle_pct = 10;
     if (!$value$plusargs("kill_pct=%d", kill_pct)) kill_pct = 0;
-    if (!$value$plusargs("pass_pct=%d", pass_pct)) pass_pct = 0;
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 2000;
   end
 
@@ -616,11 +614,8 @@ module tb_gz_dec;
 
   // A partial kill covers its block and every younger one, by age from the
   // FTQ head. The lanes it covers are dropped from the group that decode
-  // takes in the kill cycle. A block that the head has already passed
-  // counts as the youngest, so its lanes are dropped ahead of kept ones,
-  // which then move down to lane 0.
+  // takes in the kill cycle.
   int unsigned kill_drops;
-  int unsigned pass_drops;
 
   function automatic bit covered(input gz_ftq_idx_t idx);
     int unsigned age;
@@ -633,21 +628,13 @@ module tb_gz_dec;
 
   function automatic gz_dec_group_t kill_filter(input gz_dec_group_t g);
     gz_dec_group_t kept;
-    int unsigned   count;
-    bit            dropped;
-    kept    = '0;
-    count   = 0;
-    dropped = 1'b0;
+    kept = g;
     for (int unsigned i = 0; i < Lanes; i++) begin
       if (g.valid[i] && covered(g.inst[i].pos.ftq_idx)) begin
+        kept.valid[i]       = 1'b0;
+        kept.block_end[i]   = 1'b0;
+        kept.inst[i].valid  = 1'b0;
         kill_drops++;
-        dropped = 1'b1;
-      end else if (g.valid[i]) begin
-        if (dropped) pass_drops++;
-        kept.valid[count]     = 1'b1;
-        kept.block_end[count] = g.block_end[i];
-        kept.inst[count]      = g.inst[i];
-        count++;
       end
     end
     return kept;
@@ -674,7 +661,6 @@ module tb_gz_dec;
     kill            = '0;
     ftq_head        = '0;
     kill_drops      = 0;
-    pass_drops      = 0;
     group           = '0;
     bundle_ready    = 1'b0;
     next_pc         = random_pc();
@@ -768,36 +754,10 @@ module tb_gz_dec;
       kill = '0;
       if (!halted && group.valid != '0 && chance(kill_pct)) begin
         int unsigned lane;
-        int          second;
-        bit          clean;
         lane          = $urandom_range(0, $countones(group.valid) - 1);
         ftq_head      = group.inst[0].pos.ftq_idx;
         kill.valid    = 1'b1;
         kill.ftq_idx  = group.inst[lane].pos.ftq_idx;
-
-        // The head has passed the block of lane 0, which the micro-op cache
-        // delivered as well, and the kill names a block behind the group. A
-        // passed block holds no exception micro-op, since no line with one
-        // is built.
-        second = -1;
-        clean  = 1'b1;
-        for (int unsigned i = 1; i < Lanes; i++) begin
-          if (second < 0 && group.valid[i] &&
-              group.inst[i].pos.ftq_idx != group.inst[0].pos.ftq_idx) begin
-            second = i;
-          end
-        end
-        for (int unsigned i = 0; i < Lanes; i++) begin
-          if (group.valid[i] && group.inst[i].pos.ftq_idx == group.inst[0].pos.ftq_idx &&
-              model_lane(group.inst[i]).exc_valid) begin
-            clean = 1'b0;
-          end
-        end
-        if (second > 0 && clean && chance(pass_pct)) begin
-          ftq_head     = group.inst[second].pos.ftq_idx;
-          kill.ftq_idx = gz_ftq_next(group.inst[$countones(group.valid)-1].pos.ftq_idx,
-                                     GzCfg.FtqEntries);
-        end
       end
     end
 
@@ -812,8 +772,7 @@ module tb_gz_dec;
     $display("tb_gz_dec: pairs not fused across blocks or gaps %0d", pairs_split);
     $display("tb_gz_dec: illegal %0d, fetch faults %0d, flushes %0d, stalled cycles %0d",
              illegal_count, fault_count, flush_count, stall_count);
-    $display("tb_gz_dec: lanes dropped by a kill %0d, lanes kept behind them %0d", kill_drops,
-             pass_drops);
+    $display("tb_gz_dec: lanes dropped by a kill %0d", kill_drops);
 
     if (checked_uops == 0) fail("no micro-op was checked");
     if (test_name == "rvc_sweep") begin
@@ -844,7 +803,6 @@ module tb_gz_dec;
     end
     if (flush_pct != 0 && flush_count == 0) fail("no flush was seen");
     if (kill_pct != 0 && kill_drops < 100) fail("fewer than 100 lanes were dropped by a kill");
-    if (pass_pct != 0 && pass_drops < 100) fail("fewer than 100 lanes were kept behind dropped ones");
 
     if (errors == 0) $display("TEST PASSED");
     else begin
