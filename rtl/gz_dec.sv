@@ -105,8 +105,8 @@ module gz_dec #(
   // that a kill covers are dropped here, as the aligner drops them from its
   // own register, and they reach only the valid bits. A kill after a
   // correction spares the corrected block and every older one, so it drops
-  // only lanes of a block that the FTQ head has already passed. Such lanes
-  // can sit ahead of kept ones, and the gap is closed behind the register.
+  // only lanes of a block that the FTQ head has already passed. The aligner
+  // holds back a group in which such lanes sit ahead of kept ones.
   always_comb begin
     for (int i = 0; i < Lanes; i++) begin
       lane_killed[i] = killed(dec_group_i.inst[i].pos.ftq_idx);
@@ -194,57 +194,26 @@ module gz_dec #(
   // they are cleared here, behind the register, and the operation is set.
   // A lane that was written invalid holds the payload of a lane behind an
   // exception and is cleared whole, as if the compaction had left it empty.
-  out_t bundle_held;
-
   always_comb begin
-    bundle_held           = '0;
-    bundle_held.valid     = valid_q;
-    bundle_held.block_end = lane_end;
+    dec_bundle_o           = '0;
+    dec_bundle_o.valid     = valid_q;
+    dec_bundle_o.block_end = lane_end;
     for (int i = 0; i < Lanes; i++) begin
       if (filled_q[i]) begin
-        bundle_held.uop[i] = uop_q[i];
+        dec_bundle_o.uop[i] = uop_q[i];
         if (uop_q[i].exc_valid) begin
-          bundle_held.uop[i].op  = gz_pkg::OpException;
-          bundle_held.uop[i].rd  = '0;
-          bundle_held.uop[i].rs1 = '0;
-          bundle_held.uop[i].rs2 = '0;
-          bundle_held.uop[i].rs3 = '0;
-          bundle_held.uop[i].imm = '0;
-          bundle_held.uop[i].rm  = '0;
-          bundle_held.uop[i].aq  = 1'b0;
-          bundle_held.uop[i].rl  = 1'b0;
+          dec_bundle_o.uop[i].op  = gz_pkg::OpException;
+          dec_bundle_o.uop[i].rd  = '0;
+          dec_bundle_o.uop[i].rs1 = '0;
+          dec_bundle_o.uop[i].rs2 = '0;
+          dec_bundle_o.uop[i].rs3 = '0;
+          dec_bundle_o.uop[i].imm = '0;
+          dec_bundle_o.uop[i].rm  = '0;
+          dec_bundle_o.uop[i].aq  = 1'b0;
+          dec_bundle_o.uop[i].rl  = 1'b0;
         end else begin
-          bundle_held.uop[i].exc_cause = '0;
-          bundle_held.uop[i].exc_tval  = '0;
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Bundle out
-  // ===========================================================================
-
-  // kept lanes moved down to lane 0
-  localparam int unsigned LaneIdxW = $clog2(Lanes);
-
-  logic [LaneIdxW-1:0] first_lane;
-
-  always_comb begin
-    first_lane = '0;
-    for (int lane = Lanes - 1; lane >= 0; lane--) begin
-      if (valid_q[lane]) first_lane = LaneIdxW'(lane);
-    end
-  end
-
-  always_comb begin
-    dec_bundle_o = '0;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      for (int source = lane; source < Lanes; source++) begin
-        if (int'(first_lane) == source - lane) begin
-          dec_bundle_o.valid[lane]     = bundle_held.valid[source];
-          dec_bundle_o.block_end[lane] = bundle_held.block_end[source];
-          dec_bundle_o.uop[lane]       = bundle_held.uop[source];
+          dec_bundle_o.uop[i].exc_cause = '0;
+          dec_bundle_o.uop[i].exc_tval  = '0;
         end
       end
     end

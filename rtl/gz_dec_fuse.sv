@@ -361,21 +361,13 @@ module gz_dec_fuse #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (valid_i & (valid_i + 1'b1)) == '0)
   else $error("gz_dec_fuse: input lanes %b have gaps", valid_i);
 
-  // A kill can drop the lanes of a block that the FTQ head has passed ahead
-  // of the lanes it keeps, so the live lanes and the output lanes are each
-  // one run, which gz_dec moves down to lane 0.
-  function automatic logic one_run(input logic [Lanes-1:0] lanes);
-    return (((lanes | (lanes - 1'b1)) + 1'b1) & lanes) == '0;
-  endfunction
-
   a_out_no_gaps :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) one_run(valid_o))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (valid_o & (valid_o + 1'b1)) == '0)
   else $error("gz_dec_fuse: output lanes %b have gaps", valid_o);
 
-  a_live_run :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (live_i & ~valid_i) == '0 && one_run(
-      live_i
-  ))
+  a_live_prefix :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (live_i & ~valid_i) == '0
+      && (live_i & (live_i + 1'b1)) == '0)
   else $error("gz_dec_fuse: live lanes %b for valid lanes %b", live_i, valid_i);
 
   a_count :
