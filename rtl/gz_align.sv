@@ -396,6 +396,30 @@ module gz_align
   // lane 0.
   logic [DecodeLanes-1:0] out_lane_kept;
 
+  // Such lanes compare as younger than the lanes behind them, which is
+  // found from the registers and the head alone. The group is then not
+  // handed on in a kill cycle, and the kill is applied here, so that the
+  // lanes decode takes with a kill always keep their prefix.
+  logic                   out_split;
+  logic                   out_hold;
+  logic                   out_taken;
+
+  always_comb begin
+    out_split = 1'b0;
+    for (int unsigned lane = 1; lane < DecodeLanes; lane++) begin
+      if (out_lane_valid_q[lane] && out_lane_valid_q[lane-1] &&
+          (out_lane_q[lane].pos.ftq_idx != out_lane_q[lane-1].pos.ftq_idx) &&
+          gz_ftq_at_or_after(
+              out_lane_q[lane-1].pos.ftq_idx, out_lane_q[lane].pos.ftq_idx, ftq_head_i
+          )) begin
+        out_split = 1'b1;
+      end
+    end
+  end
+
+  assign out_hold  = kill_i.valid && out_split;
+  assign out_taken = out_valid_q && dec_group_ready_i && !out_hold;
+
   always_comb begin
     for (int unsigned lane = 0; lane < DecodeLanes; lane++) begin
       out_lane_kept[lane] = out_lane_valid_q[lane] && !gz_ftq_killed(
@@ -413,7 +437,7 @@ module gz_align
     end else if (can_pick) begin
       out_valid_q      <= |pick_valid;
       out_lane_valid_q <= pick_valid;
-    end else if (out_valid_q && dec_group_ready_i) begin
+    end else if (out_taken) begin
       out_valid_q      <= 1'b0;
       out_lane_valid_q <= '0;
     end else if (kill_i.valid) begin
@@ -440,7 +464,8 @@ module gz_align
 
   // The group leaves from the registers alone, moved down to lane 0. A kill
   // of this cycle is applied to it by gz_dec as it takes the group, which
-  // keeps the FTQ compare off the ports.
+  // keeps the FTQ compare off the ports. Only the hold above meets the kill
+  // there.
   localparam int unsigned LaneIdxW = $clog2(DecodeLanes);
 
   logic [LaneIdxW-1:0] out_first;
@@ -457,11 +482,11 @@ module gz_align
     for (int unsigned lane = 0; lane < DecodeLanes; lane++) begin
       for (int unsigned source = lane; source < DecodeLanes; source++) begin
         if (int'(out_first) == int'(source - lane)) begin
-          dec_group_o.valid[lane] = out_valid_q && out_lane_valid_q[source];
-          dec_group_o.block_end[lane] = out_valid_q && out_lane_valid_q[source] &&
+          dec_group_o.valid[lane] = out_valid_q && !out_hold && out_lane_valid_q[source];
+          dec_group_o.block_end[lane] = out_valid_q && !out_hold && out_lane_valid_q[source] &&
               out_lane_end_q[source];
           dec_group_o.inst[lane] = out_lane_q[source];
-          dec_group_o.inst[lane].valid = out_valid_q && out_lane_valid_q[source];
+          dec_group_o.inst[lane].valid = out_valid_q && !out_hold && out_lane_valid_q[source];
         end
       end
     end
@@ -484,7 +509,7 @@ module gz_align
     end else if (flush_i || (kill_i.valid && !kill_i.all) || freed[last_pos_q.ftq_idx]) begin
       // a refetched block, or a freed index used again, starts a new order
       last_pos_valid_q <= 1'b0;
-    end else if (out_valid_q && dec_group_ready_i) begin
+    end else if (out_taken) begin
       for (int unsigned lane = 0; lane < DecodeLanes; lane++) begin
         if (out_lane_kept[lane]) begin
           last_pos_valid_q <= 1'b1;
@@ -565,6 +590,20 @@ module gz_align
   a_group_no_gap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (((out_lane_valid_q | (out_lane_valid_q - 1'b1)) + 1'b1) & out_lane_valid_q) == '0);
+
+  // lanes that decode takes in a kill cycle lose at most a suffix
+  logic [DecodeLanes-1:0] handed_killed;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < DecodeLanes; lane++) begin
+      handed_killed[lane] = dec_group_o.valid[lane] && gz_ftq_killed(
+          dec_group_o.inst[lane].pos.ftq_idx, kill_i.valid, kill_i.all, kill_i.ftq_idx, ftq_head_i);
+    end
+  end
+
+  a_kill_leaves_prefix :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((dec_group_o.valid & ~handed_killed) & ((dec_group_o.valid & ~handed_killed) + 1'b1)) == '0);
 
   a_group_out_prefix :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
