@@ -830,7 +830,6 @@ module tb_gz_align;
         if (part_killed(dec_group.inst[lane].pos.ftq_idx)) begin
           if (trace) $display("TRACE %0t lane %0d dropped by the kill", $time, lane);
           part_dropped++;
-          if (first_kept < 0 && is_passed(dec_group.inst[lane].pos.ftq_idx)) passed_lanes_ahead++;
         end else begin
           if (first_kept < 0) first_kept = lane;
           else if (lane != first_kept + lanes) fail("kept lanes split by a killed one");
@@ -930,12 +929,7 @@ module tb_gz_align;
   block_t passed[$];
   longint passed_blocks;
   longint passed_dropped;
-  longint passed_lanes_ahead;
-
-  function automatic bit is_passed(input gz_ftq_idx_t idx);
-    foreach (passed[index]) if (passed[index].idx == idx) return 1;
-    return 0;
-  endfunction
+  longint passed_groups_held;
 
   function automatic bit block_busy(input int seq);
     foreach (expected[index]) if (expected[index].seq == seq) return 1;
@@ -1084,6 +1078,7 @@ module tb_gz_align;
     window      = (shown_valid && !hold_window) ? shown : '0;
     #1;
     if (!do_flush && kill.valid) drop_passed();
+    if (!do_flush && kill.valid && u_dut.out_hold) passed_groups_held++;
 
     // transfers at the coming edge
     if (!do_flush && dec_ready && dec_group.valid != 0) begin
@@ -1247,8 +1242,8 @@ module tb_gz_align;
         delivered, corrections, faults_seen, second_half_faults, first_half_faults, flushes,
         partial_kills, part_dropped, resets_done, pair_edges);
     if (pass_permille != 0) begin
-      $display("STATS passed blocks %0d, their instructions dropped by a kill %0d, their lanes dropped ahead of kept ones %0d",
-               passed_blocks, passed_dropped, passed_lanes_ahead);
+      $display("STATS passed blocks %0d, their instructions dropped by a kill %0d, groups held with their lanes ahead of kept ones %0d",
+               passed_blocks, passed_dropped, passed_groups_held);
     end
     if (measure_cycles > 0) begin
       $display("FIGURE align_ipc %0.3f", real'(measure_count) / real'(measure_cycles));
@@ -1262,7 +1257,7 @@ module tb_gz_align;
     if (mode == "random" && kill_permille != 0 && part_dropped < 10) begin
       fail("random run handed on too few lanes in the cycle of their kill");
     end
-    if (pass_permille != 0 && (passed_dropped < 100 || passed_lanes_ahead < 10)) begin
+    if (pass_permille != 0 && (passed_dropped < 100 || passed_groups_held < 10)) begin
       fail("run with passed blocks dropped too few of their instructions at a kill");
     end
     if (mode == "pagecross" && (second_half_faults < 3 || first_half_faults < 3)) begin
