@@ -323,13 +323,17 @@ youngest kept window. The fetch queue marks the block's windows that it
 still holds and sends them on with ``carry_only`` set. Such a window is
 written without starts, so that only its carry reaches the next block.
 
-The group on ``dec_group_o`` is driven from the output registers alone, with
-the valid lanes moved down to lane 0. In the cycle of a kill it can still
-hold lanes that the kill covers, and gz_dec drops those lanes when it takes
-the group, so a killed instruction is never decoded. The receiver of
+The group on ``dec_group_o`` is driven from the output registers, with the
+valid lanes moved down to lane 0. In the cycle of a kill it can still hold
+lanes that the kill covers, and gz_dec drops those lanes when it takes the
+group, so a killed instruction is never decoded. The receiver of
 ``dec_group_o`` must therefore apply ``kill_i`` of the same cycle to it, as
-it applies ``flush_i``. Lanes of a passed block can be dropped ahead of kept
-ones, so the kept lanes need not start at lane 0. The restore of the carry uses
+it applies ``flush_i``. Those lanes are always the younger end of the group.
+Lanes of a passed block compare as younger than the lanes behind them, which
+is found from the registers and ``ftq_head_i``. When a group holds such lanes
+ahead of others, it is not offered in a kill cycle, and the aligner applies
+that kill to its own register. The kept lanes then need not start at lane 0
+of the register. The restore of the carry uses
 the carry recorded for the first window of each block since the last kill.
 It therefore assumes that successive partial kills name the same block or
 younger ones, as P2 overrides do, and that no partial kill names a block that
@@ -395,17 +399,20 @@ block constraints are given in the following table.
    * - clock period
      - 2,500 ps
    * - worst slack
-     - -13.2 ps
+     - +61.1 ps
    * - slack in the layout estimate
-     - 0 ps
+     - 8 ps
    * - cells
-     - 27,278, of which 3,943 are flip-flops
+     - 28,231, of which 3,943 are flip-flops
    * - area
-     - 3,789 um2
+     - 3,940 um2
 
 The worst path runs from ``live_q`` through the pick and the 21-bit target
 add to ``corr_q``, and the latest path of the layout estimate from
-``window_i`` to a buffer slot. Neither was changed when the kill compare was
+``window_i`` to a buffer slot. The run before the handling of passed blocks
+gave -13.2 ps with 27,278 cells and an area of 3,789 um2, and a layout
+estimate met with 0 ps. The move of the output lanes to lane 0 accounts for
+most of the added cells. Neither was changed when the kill compare was
 taken off ``dec_group_o``, and the same logic gave +41.1 ps before, so the
 slack of these paths moves by some 50 ps between runs. The output group now
 has more than 1,000 ps to spare in the layout estimate.
@@ -452,8 +459,9 @@ up to three cycles after a correction, partial kills and resets in mid-traffic
 with a window in the first cycle after each reset.
 
 The model of the decode stage drops the lanes of a group that a kill of the
-same cycle covers, and a random run fails when fewer than ten lanes were
-handed on in the cycle of their kill.
+same cycle covers, and fails a group whose kept lanes are not one run from
+lane 0. A random run fails when fewer than ten lanes were handed on in the
+cycle of their kill.
 
 With ``+pass`` the FTQ head of the model may pass the oldest block while its
 windows and instructions are still on their way, as after a delivery from
@@ -464,7 +472,8 @@ to come are sent with ``carry_only`` set. A window that the kill of the
 cycle covers is held back then, as the fetch queue does. Passed blocks in
 flight still count against the FTQ, so no index is used twice. A run with
 ``+pass`` fails when fewer than 100 of these instructions were dropped or
-fewer than ten of their lanes were dropped ahead of kept ones.
+fewer than ten groups were held back at a kill with their lanes ahead of
+kept ones.
 
 The tests are listed in the following table and run with ``make test``.
 

@@ -278,14 +278,13 @@ The aligner hands on its group without applying the kill of the cycle. A lane
 whose block a kill covers is compared with the kill beside the decoders and
 enters the compaction as not live, so the kill reaches the valid bits of the
 output register and none of the payload selects. A kill with ``all`` set
-spares the corrected block and every older one. Killed lanes normally form
-the younger end of the group. The exception is a block that the micro-op
-cache delivered as well and that the FTQ head has already passed while its
-decoded copy is still on the decode path. Its index compares as the youngest,
-so a kill drops its lanes, as gz_merge drops the block's record, even when
-they sit ahead of kept lanes. The valid lanes of the output register are
-therefore one run, which is moved down to lane 0 on ``dec_bundle_o``. A pair
-never spans two blocks, so no pair is split by a kill.
+spares the corrected block and every older one. The FTQ head can pass a
+block that the micro-op cache delivered while its decoded copy is still on
+the decode path. Its index then compares as the youngest, so every kill drops
+its lanes, as gz_merge drops the block's record. The aligner does not hand on
+a group in a kill cycle when such lanes sit ahead of lanes the kill keeps, so
+killed lanes always form the younger end of the group. A pair never spans
+two blocks, so no pair is split by a kill.
 
 4 Timing
 ========
@@ -305,7 +304,10 @@ partial kill applied here, the run gives +18.4 ps on the path from the
 encoding of a lane through the exception flag to ``halt_idx_q``, with 10,431
 cells, 1,301 registers and an area of 1,251.0 um², and the layout estimate
 meets the clock by 19 ps on the path into ``valid_q``. The payload paths of
-the pair select, which the change did not touch, now have 43.8 ps.
+the pair select, which the change did not touch, now have 43.8 ps. With
+every kill applied, the latest run gives +62.3 ps on the path from the
+encoding of a lane to the payload, with 10,480 cells, 1,301 registers and an
+area of 1,251.9 um², and the layout estimate meets the clock by 3 ps.
 
 The gain comes from three changes. The immediate and register fields of a
 compressed encoding no longer pass through the expansion, the 32-bit decode no
@@ -352,12 +354,6 @@ The tests are listed in the following table. Each is run by ``make test-NAME``.
      - 40,000 groups with the queue ready 50 % of cycles and a partial kill
        of a block in the group in 10 % of cycles, whose lanes the model
        drops. At least 100 lanes must be dropped by a kill
-   * - ``dec_kill_passed``
-     - as ``dec_kill`` with kills in 20 % of cycles. In 60 % of the kills of a
-       group of more than one block, the FTQ head has passed the block of
-       lane 0 and the kill names the block after the group, so the lanes of
-       lane 0's block are dropped ahead of kept ones. At least 100 lanes must
-       be kept behind dropped ones
 
 The testbench was checked by deliberate test bugs, each applied to a copy of
 the RTL outside the repository and run with the seed and options of the test
