@@ -472,8 +472,8 @@ to come are sent with ``carry_only`` set. A window that the kill of the
 cycle covers is held back then, as the fetch queue does. Passed blocks in
 flight still count against the FTQ, so no index is used twice. A run with
 ``+pass`` fails when fewer than 100 of these instructions were dropped or
-fewer than ten groups were held back at a kill with their lanes ahead of
-kept ones.
+fewer than ten kills met an output group with their lanes ahead of younger
+ones.
 
 The tests are listed in the following table and run with ``make test``.
 

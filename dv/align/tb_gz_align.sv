@@ -931,6 +931,23 @@ module tb_gz_align;
   longint passed_dropped;
   longint passed_groups_held;
 
+  // The output group holds lanes of a passed block ahead of younger ones,
+  // which compare as older from the head.
+  function automatic bit group_split();
+    for (int lane = 1; lane < DecodeLanes; lane++) begin
+      gz_ftq_idx_t older;
+      gz_ftq_idx_t younger;
+      older   = u_dut.out_lane_q[lane-1].pos.ftq_idx;
+      younger = u_dut.out_lane_q[lane].pos.ftq_idx;
+      if (u_dut.out_lane_valid_q[lane] && u_dut.out_lane_valid_q[lane-1] && older != younger &&
+          (int'(older) + GzCfg.FtqEntries - int'(ftq_head)) % GzCfg.FtqEntries >
+          (int'(younger) + GzCfg.FtqEntries - int'(ftq_head)) % GzCfg.FtqEntries) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   function automatic bit block_busy(input int seq);
     foreach (expected[index]) if (expected[index].seq == seq) return 1;
     foreach (win_seq[index]) if (win_seq[index] == seq) return 1;
@@ -1078,7 +1095,7 @@ module tb_gz_align;
     window      = (shown_valid && !hold_window) ? shown : '0;
     #1;
     if (!do_flush && kill.valid) drop_passed();
-    if (!do_flush && kill.valid && u_dut.out_hold) passed_groups_held++;
+    if (!do_flush && kill.valid && group_split()) passed_groups_held++;
 
     // transfers at the coming edge
     if (!do_flush && dec_ready && dec_group.valid != 0) begin
@@ -1242,7 +1259,7 @@ module tb_gz_align;
         delivered, corrections, faults_seen, second_half_faults, first_half_faults, flushes,
         partial_kills, part_dropped, resets_done, pair_edges);
     if (pass_permille != 0) begin
-      $display("STATS passed blocks %0d, their instructions dropped by a kill %0d, groups held with their lanes ahead of kept ones %0d",
+      $display("STATS passed blocks %0d, their instructions dropped by a kill %0d, kills of a group with their lanes ahead of younger ones %0d",
                passed_blocks, passed_dropped, passed_groups_held);
     end
     if (measure_cycles > 0) begin
