@@ -219,8 +219,9 @@ module gz_ifetch_queue #(
 
   // The output mux is selected by a one-hot copy of the head, which keeps
   // the head flops off the select fan-out of 16 windows. A head window that
-  // the kill of this cycle covers does not leave, because it may be found
-  // dead only then.
+  // the kill of this cycle covers is dropped by the aligner but stays here,
+  // because it may be found dead only then. The kill compare therefore
+  // reaches the pop and not the valid output.
   mask_t head_hot_q;
   mask_t ready_mask;
   logic  head_ready;
@@ -232,8 +233,8 @@ module gz_ifetch_queue #(
     end
   end
 
-  assign head_ready = (head_hot_q & ready_mask & ~covered) != '0;
-  assign pop        = head_ready && window_ready_i;
+  assign head_ready = (head_hot_q & ready_mask) != '0;
+  assign pop        = head_ready && window_ready_i && (head_hot_q & covered) == '0;
 
   always_comb begin
     window_o = '0;
@@ -418,12 +419,11 @@ module gz_ifetch_queue #(
   ))
   else $error("gz_ifetch_queue: windows wait for a lookup with no pick");
 
-  a_no_covered_window :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      window_o.valid && kill_i |-> !gz_ftq_at_or_after(
+  a_covered_window_stays :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop && kill_i |-> !gz_ftq_at_or_after(
       window_o.ftq_idx, kill_idx_i, ftq_head_i
   ))
-  else $error("gz_ifetch_queue: window delivered in the cycle of its kill");
+  else $error("gz_ifetch_queue: window taken in the cycle of its kill");
 
   a_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> count_q != '0)
