@@ -469,7 +469,8 @@ the micro-op cache. Only blocks without a correction or a fault are passed.
 The instructions of such a block are still expected, until a kill covers
 its index by age from the head. They are then dropped, and its windows still
 to come are sent with ``carry_only`` set. A window that the kill of the
-cycle covers is held back then, as the fetch queue does. Passed blocks in
+cycle covers is dropped by the aligner and shown again in the next cycle, as
+the fetch queue does. Passed blocks in
 flight still count against the FTQ, so no index is used twice. A run with
 ``+pass`` fails when fewer than 100 of these instructions were dropped or
 fewer than ten kills met an output group with their lanes ahead of younger

@@ -211,8 +211,8 @@ and the FTQ head can pass it while its windows wait in the queue. Its index
 then compares as younger than any kill. At a kill, such a window ahead of a
 window that the kill keeps is marked dead instead of being dropped, because
 the aligner still needs its carry into the next block, and it is sent on
-with ``carry_only`` set. A head window that the kill of the cycle covers is
-not sent in that cycle.
+with ``carry_only`` set. A head window that the kill of the cycle covers
+stays in the queue, while the aligner drops it.
 
 4 Translation
 =============

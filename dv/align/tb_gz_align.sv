@@ -922,10 +922,10 @@ module tb_gz_align;
   // a kill covers its index by age from the head. Then the copy is dropped
   // everywhere on the decode path, as the merge stage drops its record, and
   // its windows still to come carry only the boundary into the next one, as
-  // the fetch queue marks them. The fetch queue holds back a window that a
-  // partial kill of the same cycle covers. Only blocks without a correction or a fault are
-  // passed, and passed blocks in flight still count against the FTQ, so no
-  // index is used twice.
+  // the fetch queue marks them. The fetch queue keeps a window that a
+  // partial kill of the same cycle covers, while the aligner drops it. Only
+  // blocks without a correction or a fault are passed, and passed blocks in
+  // flight still count against the FTQ, so no index is used twice.
   block_t passed[$];
   longint passed_blocks;
   longint passed_dropped;
@@ -1092,7 +1092,7 @@ module tb_gz_align;
       shown_valid = 1;
     end
     hold_window = pass_permille != 0 && shown_valid && !kill.all && part_killed(shown.ftq_idx);
-    window      = (shown_valid && !hold_window) ? shown : '0;
+    window      = shown_valid ? shown : '0;
     #1;
     if (!do_flush && kill.valid) drop_passed();
     if (!do_flush && kill.valid && group_split()) passed_groups_held++;
