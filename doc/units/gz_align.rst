@@ -333,8 +333,10 @@ Lanes of a passed block compare as younger than the lanes behind them, which
 is found from the registers and ``ftq_head_i``. When a group holds such lanes
 ahead of others, it is not offered in a kill cycle, and the aligner applies
 that kill to its own register. The kept lanes then need not start at lane 0
-of the register. The restore of the carry uses
-the carry recorded for the first window of each block since the last kill.
+of the register.
+
+The restore of the carry uses the carry recorded for the first window of
+each block since the last kill.
 It therefore assumes that successive partial kills name the same block or
 younger ones, as P2 overrides do, and that no partial kill names a block that
 raised a correction.
@@ -409,13 +411,13 @@ block constraints are given in the following table.
 
 The worst path runs from ``live_q`` through the pick and the 21-bit target
 add to ``corr_q``, and the latest path of the layout estimate from
-``window_i`` to a buffer slot. The run before the handling of passed blocks
-gave -13.2 ps with 27,278 cells and an area of 3,789 um2, and a layout
-estimate met with 0 ps. The move of the output lanes to lane 0 accounts for
-most of the added cells. Neither was changed when the kill compare was
+``window_i`` to a buffer slot. Neither was changed when the kill compare was
 taken off ``dec_group_o``, and the same logic gave +41.1 ps before, so the
 slack of these paths moves by some 50 ps between runs. The output group now
-has more than 1,000 ps to spare in the layout estimate.
+has more than 1,000 ps to spare in the layout estimate. The run before the
+handling of passed blocks gave -13.2 ps with 27,278 cells and an area of
+3,789 um2, and a layout estimate met with 0 ps. The move of the output lanes
+to lane 0 accounts for most of the added cells.
 
 In ``make synth-gz_ifu``, where the aligner sits in the whole fetch unit, no
 aligner path is among the ten worst, so every aligner path has at least
@@ -470,11 +472,10 @@ The instructions of such a block are still expected, until a kill covers
 its index by age from the head. They are then dropped, and its windows still
 to come are sent with ``carry_only`` set. A window that the kill of the
 cycle covers is dropped by the aligner and shown again in the next cycle, as
-the fetch queue does. Passed blocks in
-flight still count against the FTQ, so no index is used twice. A run with
-``+pass`` fails when fewer than 100 of these instructions were dropped or
-fewer than ten kills met an output group with their lanes ahead of younger
-ones.
+the fetch queue does. Passed blocks in flight still count against the FTQ, so
+no index is used twice. A run with ``+pass`` fails when fewer than 100 of
+these instructions were dropped or fewer than ten kills met an output group
+with their lanes ahead of younger ones.
 
 The tests are listed in the following table and run with ``make test``.
 

@@ -654,6 +654,13 @@ netlist by input port gives every path from ``fetch_req_i`` to a register at
 least 246 ps of slack, and every path from ``kill_i`` or ``flush_i`` at least
 183 ps, the least into the pseudo-LRU bits through the port grant.
 
+With the dead windows of the queue, ``make synth-gz_ifetch`` gives a worst
+setup slack of 193.7 ps, on the path from ``kill_i`` to ``fetch_info_o``, with
+252,550 cells and an area of 62,267 um², and the layout estimate meets the
+clock with 22 ps to spare. A first form that held back the queue's window
+output at a kill put the kill compare on ``window_o`` and missed the clock by
+73 ps in the layout estimate, so the kill now holds only the pop.
+
 9 Verification
 ==============
 
