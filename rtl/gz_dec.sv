@@ -102,11 +102,14 @@ module gz_dec #(
   end
 
   // The aligner hands on its group without the kill of this cycle. The lanes
-  // that a partial kill covers are dropped here, as the aligner drops them
-  // from its own register, and they reach only the valid bits.
+  // that a kill covers are dropped here, as the aligner drops them from its
+  // own register, and they reach only the valid bits. A kill after a
+  // correction spares the corrected block and every older one, so it drops
+  // only lanes of a block that the FTQ head has already passed. The aligner
+  // holds back a group in which such lanes sit ahead of kept ones.
   always_comb begin
     for (int i = 0; i < Lanes; i++) begin
-      lane_killed[i] = !kill_i.all && killed(dec_group_i.inst[i].pos.ftq_idx);
+      lane_killed[i] = killed(dec_group_i.inst[i].pos.ftq_idx);
     end
     lane_kept = lane_live & ~lane_killed;
   end

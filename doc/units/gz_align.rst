@@ -114,6 +114,8 @@ second halfword of a 32-bit instruction that starts one halfword earlier, and
 the walk begins with the carry of the previous window. Starts at a line offset
 beyond ``end_offset`` are dropped, because the block ends at the instruction
 that covers ``end_offset``. A window flagged ``cross_extra`` has no starts.
+Nor has a window flagged ``carry_only`` (section 3.5), whose carry out is
+still found by the walk.
 The carry out of a window is set when its last halfword starts a 32-bit
 instruction of the block. The walk is computed as a parallel prefix over the
 16 halfwords.
@@ -302,19 +304,39 @@ The unit reacts to the redirect inputs as listed in the following table.
        dropped until ``kill_i`` with ``all`` set, or ``flush_i``
    * - ``kill_i``, ``all`` set
      - buffer and carry are cleared and the window of the cycle is dropped.
-       The output group, which is older, is kept
+       The output group, which is older, is kept, except lanes of a passed
+       block
    * - ``kill_i``, ``all`` clear
      - buffer windows, output lanes and the window of the cycle whose FTQ
        index is the named one or younger are dropped. No group is picked in
        that cycle. The carry is restored to its value at the first window of
        the named block
 
-The group on ``dec_group_o`` is driven from the output registers alone. In
-the cycle of a partial kill it can still hold lanes that the kill covers, and
-gz_dec drops those lanes when it takes the group, so a killed instruction is
-never decoded. The receiver of ``dec_group_o`` must therefore apply a partial
-``kill_i`` of the same cycle to it, as it applies ``flush_i``. The restore of the carry uses
-the carry recorded for the first window of each block since the last kill.
+A block that the micro-op cache delivered is also decoded, and the FTQ head
+can pass it while its windows are still in the fetch queue or the aligner.
+Its index then compares as younger than any kill, so every kill covers it,
+and gz_merge drops the block's record at that kill. The aligner drops the
+block as well, even where it is older than blocks the kill leaves in place.
+A buffer window of such a block ahead of a kept one keeps its slot without
+starts and leaves at the next pick, and the buffer is cut behind the
+youngest kept window. The fetch queue marks the block's windows that it
+still holds and sends them on with ``carry_only`` set. Such a window is
+written without starts, so that only its carry reaches the next block.
+
+The group on ``dec_group_o`` is driven from the output registers, with the
+valid lanes moved down to lane 0. In the cycle of a kill it can still hold
+lanes that the kill covers, and gz_dec drops those lanes when it takes the
+group, so a killed instruction is never decoded. The receiver of
+``dec_group_o`` must therefore apply ``kill_i`` of the same cycle to it, as
+it applies ``flush_i``. Those lanes are always the younger end of the group.
+Lanes of a passed block compare as younger than the lanes behind them, which
+is found from the registers and ``ftq_head_i``. When a group holds such lanes
+ahead of others, it is not offered in a kill cycle, and the aligner applies
+that kill to its own register. The kept lanes then need not start at lane 0
+of the register.
+
+The restore of the carry uses the carry recorded for the first window of
+each block since the last kill.
 It therefore assumes that successive partial kills name the same block or
 younger ones, as P2 overrides do, and that no partial kill names a block that
 raised a correction.
@@ -379,20 +401,23 @@ block constraints are given in the following table.
    * - clock period
      - 2,500 ps
    * - worst slack
-     - -13.2 ps
+     - +61.1 ps
    * - slack in the layout estimate
-     - 0 ps
+     - 8 ps
    * - cells
-     - 27,278, of which 3,943 are flip-flops
+     - 28,231, of which 3,943 are flip-flops
    * - area
-     - 3,789 um2
+     - 3,940 um2
 
 The worst path runs from ``live_q`` through the pick and the 21-bit target
 add to ``corr_q``, and the latest path of the layout estimate from
 ``window_i`` to a buffer slot. Neither was changed when the kill compare was
 taken off ``dec_group_o``, and the same logic gave +41.1 ps before, so the
 slack of these paths moves by some 50 ps between runs. The output group now
-has more than 1,000 ps to spare in the layout estimate.
+has more than 1,000 ps to spare in the layout estimate. The run before the
+handling of passed blocks gave -13.2 ps with 27,278 cells and an area of
+3,789 um2, and a layout estimate met with 0 ps. The move of the output lanes
+to lane 0 accounts for most of the added cells.
 
 In ``make synth-gz_ifu``, where the aligner sits in the whole fetch unit, no
 aligner path is among the ten worst, so every aligner path has at least
@@ -435,9 +460,22 @@ decoder backpressure and window gaps, flushes in any cycle, kills that arrive
 up to three cycles after a correction, partial kills and resets in mid-traffic
 with a window in the first cycle after each reset.
 
-The model of the decode stage drops the lanes of a group that a partial kill
-of the same cycle covers, and a random run fails when fewer than ten lanes
-were handed on in the cycle of their kill.
+The model of the decode stage drops the lanes of a group that a kill of the
+same cycle covers, and fails a group whose kept lanes are not one run from
+lane 0. A random run fails when fewer than ten lanes were handed on in the
+cycle of their kill.
+
+With ``+pass`` the FTQ head of the model may pass the oldest block while its
+windows and instructions are still on their way, as after a delivery from
+the micro-op cache. Only blocks without a correction or a fault are passed.
+The instructions of such a block are still expected, until a kill covers
+its index by age from the head. They are then dropped, and its windows still
+to come are sent with ``carry_only`` set. A window that the kill of the
+cycle covers is dropped by the aligner and shown again in the next cycle, as
+the fetch queue does. Passed blocks in flight still count against the FTQ, so
+no index is used twice. A run with ``+pass`` fails when fewer than 100 of
+these instructions were dropped or fewer than ten kills met an output group
+with their lanes ahead of younger ones.
 
 The tests are listed in the following table and run with ``make test``.
 
@@ -463,6 +501,12 @@ The tests are listed in the following table and run with ``make test``.
      - the same with backpressure and gaps
    * - ``align_ipc_rv32``, ``align_ipc_rvc``
      - straight-line 32-bit and compressed code, no backpressure
+   * - ``align_passed_blocks``
+     - random code with ``+pass=100``, the head passing a block in flight in
+       10 % of cycles, and partial kills in 3 % of cycles
+   * - ``align_passed_blocks_stall``
+     - the same with decoders ready 30 percent of cycles and windows missing
+       40 percent of the time
 
 The throughput figures measured by ``make test`` over 2,000 cycles are given in
 the following table.

@@ -275,11 +275,16 @@ never fused. Only lanes ahead of the first exception enter the compaction as
 valid.
 
 The aligner hands on its group without applying the kill of the cycle. A lane
-whose block a partial kill covers is compared with the kill beside the
-decoders and enters the compaction as not live, so the kill reaches the valid
-bits of the output register and none of the payload selects. Killed lanes
-form the younger end of the group, and a pair never spans two blocks, so no
-pair is split by the kill.
+whose block a kill covers is compared with the kill beside the decoders and
+enters the compaction as not live, so the kill reaches the valid bits of the
+output register and none of the payload selects. A kill with ``all`` set
+spares the corrected block and every older one. The FTQ head can pass a
+block that the micro-op cache delivered while its decoded copy is still on
+the decode path. Its index then compares as the youngest, so every kill drops
+its lanes, as gz_merge drops the block's record. The aligner does not hand on
+a group in a kill cycle when such lanes sit ahead of lanes the kill keeps, so
+killed lanes always form the younger end of the group. A pair never spans
+two blocks, so no pair is split by a kill.
 
 4 Timing
 ========
@@ -299,7 +304,10 @@ partial kill applied here, the run gives +18.4 ps on the path from the
 encoding of a lane through the exception flag to ``halt_idx_q``, with 10,431
 cells, 1,301 registers and an area of 1,251.0 um², and the layout estimate
 meets the clock by 19 ps on the path into ``valid_q``. The payload paths of
-the pair select, which the change did not touch, now have 43.8 ps.
+the pair select, which the change did not touch, now have 43.8 ps. With
+every kill applied, the latest run gives +62.3 ps on the path from the
+encoding of a lane to the payload, with 10,480 cells, 1,301 registers and an
+area of 1,251.9 um², and the layout estimate meets the clock by 3 ps.
 
 The gain comes from three changes. The immediate and register fields of a
 compressed encoding no longer pass through the expansion, the 32-bit decode no

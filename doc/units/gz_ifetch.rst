@@ -206,6 +206,14 @@ Its windows are listed in the following table, in delivery order.
 A window that is both first and last carries both flags. The cross window has
 its own translation and may fault on its own.
 
+A block that the micro-op cache delivered is also fetched on the decode path,
+and the FTQ head can pass it while its windows wait in the queue. Its index
+then compares as younger than any kill. At a kill, such a window ahead of a
+window that the kill keeps is marked dead instead of being dropped, because
+the aligner still needs its carry into the next block, and it is sent on
+with ``carry_only`` set. A head window that the kill of the cycle covers
+stays in the queue, while the aligner drops it.
+
 4 Translation
 =============
 
@@ -537,7 +545,8 @@ is presented.
    * - kill of ``ftq_idx``
      - drops every window of that block and of every younger block, by age
        from ``ftq_head_i``, and the queue sets its tail again in the next
-       cycle
+       cycle. A window that the kill covers but that waits ahead of one it
+       keeps is kept and sent on with ``carry_only`` set
 
 Every event that closes the miss entries also clears the fill buffer. A snoop
 drops the buffered copy of its line, and fence.i, sfence.vma and a domain
@@ -660,6 +669,13 @@ fill buffer. A timing report of that earlier netlist by input port gave every
 path from ``fetch_req_i`` to a register at least 246 ps of slack, and every
 path from ``kill_i`` or ``flush_i`` at least 183 ps, the least into the
 pseudo-LRU bits through the port grant.
+
+With the dead windows of the queue, ``make synth-gz_ifetch`` gives a worst
+setup slack of 193.7 ps, on the path from ``kill_i`` to ``fetch_info_o``, with
+252,550 cells and an area of 62,267 um², and the layout estimate meets the
+clock with 22 ps to spare. A first form that held back the queue's window
+output at a kill put the kill compare on ``window_o`` and missed the clock by
+73 ps in the layout estimate, so the kill now holds only the pop.
 
 9 Verification
 ==============
