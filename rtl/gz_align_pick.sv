@@ -433,6 +433,7 @@ module gz_align_pick
         corr_o.pos     = cand[lane].pos;
         corr_o.next_pc = predecode[lane].direct ? target[lane] : link[lane];
         corr_o.cfi     = predecode[lane].cfi;
+        corr_o.len     = is_long[lane] ? CfiLen4 : CfiLen2;
         corr_o.ras_op  = predecode[lane].ras_op;
         corr_o.link    = link[lane];
         stop_ftq_idx_o = cand[lane].pos.ftq_idx;

@@ -51,7 +51,7 @@ module gz_btb #(
   localparam int unsigned RegionOffW = $clog2(WindowHalfs);
   localparam int unsigned SetLsb = LineOffW;
   localparam int unsigned TagLsb = SetLsb + SetW;
-  localparam int unsigned TagW = 20;
+  localparam int unsigned TagW = 18;
   localparam int unsigned TagSpan = VaddrW - TagLsb;
 
   if (Banks != 2 || BtbHits != Banks * Ways || Sets != 2 ** SetW || Ways != 2 ** WayW)
@@ -67,6 +67,7 @@ module gz_btb #(
     tag_t                  tag;
     logic [RegionOffW-1:0] offset;
     gz_cfi_e               kind;
+    gz_cfi_len_e           len;
     gz_priv_e              priv;
     gz_domain_t            domain;
     logic [VaddrW-2:0]     target;
@@ -255,6 +256,7 @@ module gz_btb #(
       assign p1_slot[Slot].valid = p1_hit[Slot];
       assign p1_slot[Slot].offset = {b[0], entry.offset};
       assign p1_slot[Slot].kind = entry.kind;
+      assign p1_slot[Slot].len = entry.len;
       assign p1_slot[Slot].target = {entry.target, 1'b0};
     end
   end
@@ -341,6 +343,7 @@ module gz_btb #(
     train_entry.tag    = tag_of(train_i.pc[VaddrW-1:TagLsb]);
     train_entry.offset = train_i.pc[1+:RegionOffW];
     train_entry.kind   = train_i.kind;
+    train_entry.len    = train_i.len;
     train_entry.priv   = train_i.priv;
     train_entry.domain = train_i.domain;
     train_entry.target = train_i.target[VaddrW-1:1];

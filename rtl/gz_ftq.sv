@@ -30,6 +30,7 @@ module gz_ftq #(
     input  logic                                                    restart_survive_i,
     input  logic                                                    restart_taken_i,
     input  gz_pkg::gz_cfi_e                                         restart_cfi_i,
+    input  gz_pkg::gz_cfi_len_e                                     restart_len_i,
     input  gz_pkg::gz_vaddr_t                                       restart_next_pc_i,
     input  logic                                                    restart_refetch_i,
     input  logic                [                              1:0] restart_src_i,
@@ -271,6 +272,7 @@ module gz_ftq #(
       block_q[restart_pos_i.ftq_idx].end_offset <= restart_pos_i.offset;
       block_q[restart_pos_i.ftq_idx].taken <= restart_taken_i;
       block_q[restart_pos_i.ftq_idx].cfi <= restart_cfi_i;
+      block_q[restart_pos_i.ftq_idx].len <= restart_len_i;
       block_q[restart_pos_i.ftq_idx].crosses    <=
           restart_taken_i && (restart_pos_i.offset == HalfOffW'(LineHalfs - 1));
       block_q[restart_pos_i.ftq_idx].next_pc <= restart_next_pc_i;

@@ -133,6 +133,7 @@ module gz_nextpc
   gz_vaddr_t                       redirect_target;
   logic                            redirect_taken;
   gz_cfi_e                         redirect_cfi;
+  gz_cfi_len_e                     redirect_len;
   inval_t                          redirect_inval;
   logic        [        Lanes-1:0] record_valid;
   resolve_t    [        Lanes-1:0] record_resolve;
@@ -168,6 +169,7 @@ module gz_nextpc
       .redirect_target_o   (redirect_target),
       .redirect_taken_o    (redirect_taken),
       .redirect_cfi_o      (redirect_cfi),
+      .redirect_len_o      (redirect_len),
       .inval_o             (redirect_inval),
       .record_valid_o      (record_valid),
       .record_o            (record_resolve)
@@ -264,6 +266,7 @@ module gz_nextpc
   stage_t      p2_q;
   p3_t         p3_q;
   p3_t         p2_result;
+  logic        p2_underflow_kept;
 
   gz_nextpc_p2 #(
       .Cfg        (Cfg),
@@ -271,19 +274,20 @@ module gz_nextpc
       .btb_rsp_t  (btb_rsp_t),
       .tage_rsp_t (tage_rsp_t)
   ) u_p2 (
-      .block_i     (p2_q.block),
-      .ckpt_i      (p2_q.ckpt),
-      .line_next_i (p2_q.line_next),
-      .btb_rsp_i   (btb_rsp_i),
-      .tage_rsp_i  (tage_rsp_i),
-      .tage_ready_i(tage_ready_i),
-      .block_o     (p2_result.block),
-      .differ_o    (p2_result.differ),
-      .underflow_o (p2_result.underflow),
-      .step_o      (p2_result.step),
-      .kept_step_o (p2_result.kept_step),
-      .pred_o      (p2_result.pred),
-      .ras_op_o    (p2_result.ras_op)
+      .block_i         (p2_q.block),
+      .ckpt_i          (p2_q.ckpt),
+      .line_next_i     (p2_q.line_next),
+      .btb_rsp_i       (btb_rsp_i),
+      .tage_rsp_i      (tage_rsp_i),
+      .tage_ready_i    (tage_ready_i),
+      .block_o         (p2_result.block),
+      .differ_o        (p2_result.differ),
+      .underflow_o     (p2_result.underflow),
+      .underflow_kept_o(p2_underflow_kept),
+      .step_o          (p2_result.step),
+      .kept_step_o     (p2_result.kept_step),
+      .pred_o          (p2_result.pred),
+      .ras_op_o        (p2_result.ras_op)
   );
 
   assign p2_result.ckpt = p2_q.ckpt;
@@ -305,14 +309,18 @@ module gz_nextpc
   // training writes the micro-BTB entry if the block is then corrected.
   logic        correct;
   logic        override;
+  logic        cut;
   logic        p3_act;
   logic        p3_act_q;
+  logic        p3_cut;
+  logic        p3_cut_q;
   logic        restart;
   logic        restart_back;
   gz_pos_t     restart_pos;
   logic        restart_survive;
   logic        restart_taken;
   gz_cfi_e     restart_cfi;
+  gz_cfi_len_e restart_len;
   gz_vaddr_t   restart_target;
   gz_end_src_e restart_src;
 
@@ -372,7 +380,11 @@ module gz_nextpc
     end
   end
 
-  assign p3_act = p2_valid_q && !restart && p2_result.differ && !(p2_q.keepable && p2_fetched);
+  // A kept block in which P2 finds a return on an empty stack is cut at the
+  // return instead. Younger blocks are killed and P0 holds, but the block
+  // itself is not fetched again, so the restart latency stands.
+  assign p3_cut = p2_q.keepable && p2_fetched;
+  assign p3_act = p2_valid_q && !restart && p2_result.differ && (!p3_cut || p2_underflow_kept);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -383,6 +395,7 @@ module gz_nextpc
       back_lookup_q     <= 1'b0;
       override_pc_sel_q <= 1'b0;
       restart_idx_q     <= '0;
+      p3_cut_q          <= 1'b0;
     end else begin
       restart_q         <= win_valid || corr_accept || p3_act;
       restart_lookup_q  <= win_valid || corr_accept || p3_act;
@@ -391,6 +404,7 @@ module gz_nextpc
       back_lookup_q     <= win_valid || corr_accept;
       override_pc_sel_q <= p3_act;
       restart_idx_q     <= next_idx;
+      p3_cut_q          <= p3_act && p3_cut;
     end
   end
 
@@ -405,22 +419,26 @@ module gz_nextpc
     restart_back    = back_q;
     correct         = corr_valid_q && !redirect_valid;
     override        = p3_act_q && !back_q;
+    cut             = override && p3_cut_q;
     restart_target  = back_q ? back_pc_q : p3_q.block.next_pc;
     restart_pos     = '{ftq_idx: restart_idx_q, offset: p3_q.block.end_offset};
     restart_survive = 1'b1;
     restart_taken   = p3_q.block.taken;
     restart_cfi     = p3_q.block.cfi;
+    restart_len     = p3_q.block.len;
     restart_src     = EndPredicted;
     if (redirect_valid) begin
       restart_pos.offset = redirect_pos.offset;
       restart_survive    = redirect_survive;
       restart_taken      = redirect_taken;
       restart_cfi        = redirect_cfi;
+      restart_len        = redirect_len;
       restart_src        = (redirect_trap || redirect_mistaint) ? EndTrap : EndResolved;
     end else if (corr_valid_q) begin
       restart_pos.offset = corr_pos_q.offset;
       restart_taken      = corr_q.cfi != CfiNone;
       restart_cfi        = corr_q.cfi;
+      restart_len        = corr_q.len;
       restart_src        = EndCorrected;
     end
   end
@@ -438,6 +456,7 @@ module gz_nextpc
   logic        rewind;
   logic        rewind_keep;
   logic        refetch;
+  logic        kill_block;
   gz_ftq_idx_t refetch_idx;
   logic        mode_q;
   logic        mode;
@@ -455,11 +474,17 @@ module gz_nextpc
   end
 
   always_comb begin
-    rewind = rewind_valid_q && !restart_back && !(override && !rewind_older_q);
-    refetch = override || rewind;
-    refetch_idx = rewind ? rewind_idx_q : p3_q.block.ftq_idx;
+    // A cut kills only the blocks after its own, so a rewind to the cut block
+    // still acts.
+    rewind = rewind_valid_q && !restart_back && !(override && !rewind_older_q &&
+                                                  !(cut && rewind_idx_q == p3_q.block.ftq_idx));
+    refetch = (override && !cut) || rewind;
+    kill_block = refetch || cut;
+    if (rewind) refetch_idx = rewind_idx_q;
+    else if (cut) refetch_idx = gz_ftq_next(p3_q.block.ftq_idx, Cfg.FtqEntries);
+    else refetch_idx = p3_q.block.ftq_idx;
     rewind_keep = run_q && rewind_i.valid && !restart_back &&
-        !(refetch && gz_ftq_at_or_after(rewind_i.ftq_idx, refetch_idx, head));
+        !(kill_block && gz_ftq_at_or_after(rewind_i.ftq_idx, refetch_idx, head));
 
     if (restart_back) mode = 1'b0;
     else if (rewind_valid_q) mode = rewind_mode_q;
@@ -583,7 +608,7 @@ module gz_nextpc
   always_comb begin
     ubtb_use     = ubtb_hit && tage_ready_q;
     p0_underflow = ubtb_use && ubtb_data.cfi == CfiRet && ubtb_data.taken && ras_count_i == '0;
-    p0_link      = gz_call_link(p0_pc, p0_line_next, ubtb_data.end_offset);
+    p0_link      = gz_fall_through(p0_pc, p0_line_next, ubtb_data.end_offset, ubtb_data.len);
     p0_ras_op    = ubtb_use ? gz_ras_action(ubtb_data.cfi, ubtb_data.taken) : RasNone;
     if (p0_underflow) p0_ras_op = RasNone;
 
@@ -599,6 +624,7 @@ module gz_nextpc
       p0_block.end_offset = ubtb_data.end_offset;
       p0_block.taken      = ubtb_data.taken;
       p0_block.cfi        = ubtb_data.cfi;
+      p0_block.len        = ubtb_data.len;
       p0_block.crosses    = ubtb_data.crosses;
       if (ubtb_data.cfi == CfiRet && ubtb_data.taken) p0_block.next_pc = ras_value_i;
       else p0_block.next_pc = ubtb_data.next_pc;
@@ -719,8 +745,14 @@ module gz_nextpc
     if (override) begin
       repair_ckpt = p3_q.ckpt;
       repair_op = p3_q.ras_op;
-      repair_link = gz_call_link(p3_q.block.start_pc, gz_line_next(p3_q.block.start_pc),
-                                 p3_q.block.end_offset);
+      repair_link = gz_fall_through(
+        p3_q.block.start_pc,
+        gz_line_next(
+          p3_q.block.start_pc
+        ),
+        p3_q.block.end_offset,
+        p3_q.block.len
+      );
     end else begin
       repair_ckpt = restart_meta.ras;
       repair_op   = RasNone;
@@ -729,8 +761,9 @@ module gz_nextpc
         repair_op   = corr_q.ras_op;
         repair_link = corr_q.link;
       end else if (redirect_valid && !redirect_trap && !redirect_mistaint) begin
-        repair_op   = gz_ras_action(redirect_cfi, redirect_taken);
-        repair_link = gz_call_link(restart_pc, gz_line_next(restart_pc), redirect_pos.offset);
+        repair_op = gz_ras_action(redirect_cfi, redirect_taken);
+        repair_link = gz_fall_through(restart_pc, gz_line_next(restart_pc), redirect_pos.offset,
+                                      redirect_len);
       end
     end
   end
@@ -861,6 +894,7 @@ module gz_nextpc
     for (int lane = 0; lane < Lanes; lane++) begin
       record[lane].offset     = record_resolve[lane].pos.offset;
       record[lane].kind       = record_resolve[lane].kind;
+      record[lane].len        = record_resolve[lane].len;
       record[lane].taken      = record_resolve[lane].taken;
       record[lane].mispredict = record_resolve[lane].mispredict;
       record[lane].target     = record_resolve[lane].target;
@@ -890,8 +924,9 @@ module gz_nextpc
       .restart_survive_i  (restart_survive),
       .restart_taken_i    (restart_taken),
       .restart_cfi_i      (restart_cfi),
+      .restart_len_i      (restart_len),
       .restart_next_pc_i  (restart_target),
-      .restart_refetch_i  (override),
+      .restart_refetch_i  (override && !cut),
       .restart_src_i      (restart_src),
       .peek_idx_i         (peek_idx),
       .peek_priv_o        (peek_priv),
@@ -980,7 +1015,7 @@ module gz_nextpc
     if (bypass) begin
       fetch_req_o       = p0_block;
       fetch_req_o.valid = alloc;
-    end else if (override && fetch_idx == p3_q.block.ftq_idx) begin
+    end else if (override && !cut && fetch_idx == p3_q.block.ftq_idx) begin
       fetch_req_o       = p3_q.block;
       fetch_req_o.valid = 1'b1;
     end else begin
@@ -1000,9 +1035,9 @@ module gz_nextpc
     flush_o = redirect_valid;
     // The micro-op cache corrects a block that only it delivers, ahead of
     // decode, so its kill spares the older blocks still on the decode path.
-    kill_o.valid = correct || refetch;
+    kill_o.valid = correct || kill_block;
     kill_o.all = correct && !corr_uopc_q;
-    kill_o.ftq_idx = (refetch && !correct) ? refetch_idx :
+    kill_o.ftq_idx = (kill_block && !correct) ? refetch_idx :
         corr_uopc_q ? gz_ftq_next(corr_pos_q.ftq_idx, Cfg.FtqEntries) : corr_pos_q.ftq_idx;
     inval_o = redirect_inval;
     inval_o.fence_i = redirect_valid && redirect_inval.fence_i;

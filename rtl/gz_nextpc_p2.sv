@@ -33,6 +33,7 @@ module gz_nextpc_p2
     output fetch_req_t    block_o,
     output logic          differ_o,
     output logic          underflow_o,
+    output logic          underflow_kept_o,
     output gz_hist_step_t step_o,
     output gz_hist_step_t kept_step_o,
     output gz_pred_meta_t pred_o,
@@ -72,15 +73,15 @@ module gz_nextpc_p2
   // Conditional ranks and the block end
   // ===========================================================================
 
-  // Only the first two conditionals get a TAGE direction. A block whose second
-  // conditional is predicted not taken runs on past it, because a BTB hit has
-  // no instruction length to form the fall-through address from. A hit is
-  // the first end when no older hit ends: no older non-conditional, no older
-  // conditional with slot 0 taken, and no second older conditional with slot
-  // 1 taken. This keeps each hit's test to masked ORs of the older hits.
+  // Only the first two conditionals get a TAGE direction, and the block ends
+  // at the second one when neither is taken. A hit is the first end when no
+  // older hit ends: no older non-conditional, no older conditional with slot
+  // 0 taken, and no two older conditionals. This keeps each hit's test to
+  // masked ORs of the older hits.
   logic [Hits-1:0] first_cond;
   logic [Hits-1:0] second_cond;
   logic [Hits-1:0] first_end;
+  logic [Hits-1:0] cond_stop;
   logic [Hits-1:0] in_block;
 
   // one bit set, found by a tree of any and several
@@ -120,11 +121,16 @@ module gz_nextpc_p2
       first_cond[a] = cond[a] && no_older_cond;
       second_cond[a] = cond[a] && one_older_cond;
       blocked = older_other != '0 || (taken[0] && !no_older_cond) ||
-          (taken[1] && !no_older_cond && !one_older_cond);
+          (!no_older_cond && !one_older_cond);
       in_block[a] = !blocked;
       first_end[a] = hit[a] && !blocked &&
           (!cond[a] || (no_older_cond && taken[0]) ||
            (one_older_cond && taken[1]));
+      // A second conditional in the last halfword runs to the line end as
+      // before, because a 32-bit one there takes its second half from the
+      // next block.
+      cond_stop[a] = second_cond[a] && !blocked && !taken[1] &&
+          offset[a] != HalfOffW'(LineHalfs - 1);
     end
   end
 
@@ -138,6 +144,8 @@ module gz_nextpc_p2
   // result, so no target select lies ahead of the wide compare.
   gz_vaddr_t  [Hits-1:0] hit_next;
   logic       [Hits-1:0] hit_differs;
+  gz_vaddr_t  [Hits-1:0] stop_next;
+  logic       [Hits-1:0] stop_differs;
   logic       [Hits-1:0] hit_ret;
   gz_ras_op_e [Hits-1:0] hit_op;
   logic                  ind_same;
@@ -176,8 +184,15 @@ module gz_nextpc_p2
         end
       endcase
       hit_op[a] = gz_ras_action(btb_rsp_i.slot[a].kind, 1'b1);
+      // a call's length sets the link that P0 pushed
       hit_differs[a] = offset[a] != block_i.end_offset || !block_i.taken ||
-          btb_rsp_i.slot[a].kind != block_i.cfi || !next_same;
+          btb_rsp_i.slot[a].kind != block_i.cfi || !next_same ||
+          (hit_op[a] == RasPush && btb_rsp_i.slot[a].len != block_i.len);
+
+      stop_next[a] =
+          gz_fall_through(block_i.start_pc, line_next_i, offset[a], btb_rsp_i.slot[a].len);
+      stop_differs[a] = offset[a] != block_i.end_offset || block_i.taken ||
+          block_i.cfi != CfiCond || block_i.next_pc != stop_next[a];
     end
   end
 
@@ -186,25 +201,41 @@ module gz_nextpc_p2
   // ===========================================================================
 
   logic                          any_end;
+  logic                          any_stop;
   gz_half_off_t                  end_offset;
   gz_cfi_e                       end_kind;
+  gz_cfi_len_e                   end_len;
   gz_vaddr_t                     end_next;
   gz_ras_op_e                    end_op;
+  gz_half_off_t                  stop_offset;
+  gz_cfi_len_e                   stop_len;
+  gz_vaddr_t                     stop_pc;
   gz_cond_slot_t [CondSlots-1:0] slot;
 
   always_comb begin
-    any_end    = |first_end;
-    end_offset = '0;
-    end_kind   = CfiNone;
-    end_next   = '0;
-    end_op     = RasNone;
-    slot       = '0;
+    any_end     = |first_end;
+    any_stop    = |cond_stop;
+    end_offset  = '0;
+    end_kind    = CfiNone;
+    end_len     = CfiLen2;
+    end_next    = '0;
+    end_op      = RasNone;
+    stop_offset = '0;
+    stop_len    = CfiLen2;
+    stop_pc     = '0;
+    slot        = '0;
     for (int a = 0; a < Hits; a++) begin
       if (first_end[a]) begin
         end_offset = end_offset | offset[a];
         end_kind   = gz_cfi_e'(end_kind | btb_rsp_i.slot[a].kind);
+        end_len    = gz_cfi_len_e'(end_len | btb_rsp_i.slot[a].len);
         end_next   = end_next | hit_next[a];
         end_op     = gz_ras_op_e'(end_op | hit_op[a]);
+      end
+      if (cond_stop[a]) begin
+        stop_offset = stop_offset | offset[a];
+        stop_len    = gz_cfi_len_e'(stop_len | btb_rsp_i.slot[a].len);
+        stop_pc     = stop_pc | stop_next[a];
       end
       // conditionals after the end are not in the block
       if (first_cond[a] && in_block[a]) begin
@@ -218,13 +249,21 @@ module gz_nextpc_p2
     underflow_o     = |(first_end & hit_ret) && ckpt_i.count == '0;
 
     block_o         = block_i;
-    block_o.next_pc = any_end ? end_next : line_next_i;
+    block_o.next_pc = any_end ? end_next : any_stop ? stop_pc : line_next_i;
     if (any_end) begin
       block_o.end_offset = end_offset;
       block_o.taken      = 1'b1;
       block_o.cfi        = end_kind;
+      block_o.len        = end_len;
       block_o.crosses    = end_offset == HalfOffW'(LineHalfs - 1);
       differ_o           = |(first_end & hit_differs);
+    end else if (any_stop) begin
+      block_o.end_offset = stop_offset;
+      block_o.taken      = 1'b0;
+      block_o.cfi        = CfiCond;
+      block_o.len        = stop_len;
+      block_o.crosses    = 1'b0;
+      differ_o           = |(cond_stop & stop_differs);
     end else begin
       block_o.end_offset = HalfOffW'(LineHalfs - 1);
       block_o.taken = 1'b0;
@@ -247,6 +286,9 @@ module gz_nextpc_p2
   always_comb begin
     for (int a = 0; a < Hits; a++) kept_hit[a] = offset[a] <= block_i.end_offset;
   end
+
+  // the return on an empty stack lies inside the block as P0 sent it
+  assign underflow_kept_o = |(first_end & hit_ret & kept_hit) && ckpt_i.count == '0;
 
   always_comb begin
     step_o.cond_count      = 2'(slot[0].valid) + 2'(slot[1].valid);

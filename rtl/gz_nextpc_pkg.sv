@@ -60,6 +60,7 @@ package gz_nextpc_pkg;
   typedef struct packed {
     gz_half_off_t offset;
     gz_cfi_e      kind;
+    gz_cfi_len_e  len;
     logic         taken;
     logic         mispredict;
     gz_vaddr_t    target;
@@ -70,6 +71,7 @@ package gz_nextpc_pkg;
     gz_half_off_t end_offset;
     logic         taken;
     gz_cfi_e      cfi;
+    gz_cfi_len_e  len;
     logic         crosses;
     gz_vaddr_t    next_pc;
   } gz_ubtb_data_t;
@@ -89,13 +91,22 @@ package gz_nextpc_pkg;
     return {line_pc[VaddrW-1:LineOffW], offset, 1'b0};
   endfunction
 
-  // The link of a call is taken as the address 4 bytes on, because the
-  // predictors do not keep instruction lengths. A compressed c.jalr call
-  // gets a wrong link, which costs one return mispredict.
-  function automatic gz_vaddr_t gz_call_link(input gz_vaddr_t line_pc, input gz_vaddr_t line_next,
-                                             input gz_half_off_t offset);
+  function automatic logic [3:0] gz_len_bytes(input gz_cfi_len_e len);
+    case (len)
+      CfiLen2: return 4'd2;
+      CfiLen8: return 4'd8;
+      default: return 4'd4;
+    endcase
+  endfunction
+
+  // Address after the instruction at offset, which is the link of a call and
+  // the fall-through of a conditional. A fused pair at the end of a line
+  // reaches into the next line, whose start the caller has formed already.
+  function automatic gz_vaddr_t gz_fall_through(input gz_vaddr_t line_pc,
+                                                input gz_vaddr_t line_next,
+                                                input gz_half_off_t offset, input gz_cfi_len_e len);
     logic [LineOffW:0] sum;
-    sum = {1'b0, offset, 1'b0} + (LineOffW + 1)'(4);
+    sum = {1'b0, offset, 1'b0} + (LineOffW + 1)'(gz_len_bytes(len));
     if (sum[LineOffW]) return {line_next[VaddrW-1:LineOffW], sum[LineOffW-1:0]};
     return {line_pc[VaddrW-1:LineOffW], sum[LineOffW-1:0]};
   endfunction

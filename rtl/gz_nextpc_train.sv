@@ -92,11 +92,12 @@ module gz_nextpc_train
   // One BTB write a block at most: the branch that a decode correction found,
   // a stale entry it removed, or the mispredicted branch that ended the block
   // when the BTB did not predict it with that kind.
-  logic      btb_need;
-  logic      btb_remove;
-  gz_cfi_e   btb_kind;
-  gz_vaddr_t btb_target;
-  logic      slot_at_end;
+  logic        btb_need;
+  logic        btb_remove;
+  gz_cfi_e     btb_kind;
+  gz_cfi_len_e btb_len;
+  gz_vaddr_t   btb_target;
+  logic        slot_at_end;
 
   always_comb begin
     slot_at_end = 1'b0;
@@ -108,12 +109,14 @@ module gz_nextpc_train
     btb_need   = 1'b0;
     btb_remove = 1'b0;
     btb_kind   = block_i.cfi;
+    btb_len    = block_i.len;
     btb_target = block_i.next_pc;
     if (src_i == EndCorrected && !cut_i) begin
       btb_need   = 1'b1;
       btb_remove = block_i.cfi == CfiNone;
     end else if (src_i == EndResolved && end_record && !cut_i) begin
       btb_kind   = last.kind;
+      btb_len    = last.len;
       btb_target = last.target;
       case (last.kind)
         CfiCond:            btb_need = last.taken && !slot_at_end;
@@ -162,6 +165,7 @@ module gz_nextpc_train
     btb_train_o.valid      = pending_i && btb_wait;
     btb_train_o.pc         = end_pc;
     btb_train_o.kind       = btb_kind;
+    btb_train_o.len        = btb_len;
     btb_train_o.target     = btb_target;
     btb_train_o.priv       = block_i.priv;
     btb_train_o.domain     = meta_i.domain;
@@ -229,22 +233,29 @@ module gz_nextpc_train
   // ===========================================================================
 
   // Only a committed block that P2 overrode is written, and only in a shape P2
-  // itself predicts (taken, or run to the line end), so the entry is not
-  // overridden again on its next use. A block whose P2 difference was not
-  // acted on is written when the back end or the aligner corrected it.
+  // itself predicts (taken, not taken at its second conditional slot, or run
+  // to the line end), so the entry is not overridden again on its next use. A
+  // block whose P2 difference was not acted on is written when the back end
+  // or the aligner corrected it.
+  logic second_stop;
+
+  assign second_stop = !block_i.taken && block_i.cfi == CfiCond && pred_i.cond[1].valid &&
+      pred_i.cond[1].offset == block_i.end_offset;
+
   always_comb begin
     ubtb_write_o = fire && !cut_i && src_i != EndTrap &&
         (pred_i.overridden || (pred_i.kept && src_i != EndPredicted)) &&
-        (block_i.taken || block_i.end_offset == HalfOffW'(LineHalfs - 1)) &&
+        (block_i.taken || second_stop || block_i.end_offset == HalfOffW'(LineHalfs - 1)) &&
         !(block_i.cfi == CfiRet && pred_i.ras_underflow && src_i == EndPredicted);
     ubtb_pc_o = block_i.start_pc;
     ubtb_priv_o = block_i.priv;
     ubtb_domain_o = meta_i.domain;
     ubtb_data_o.end_offset = block_i.end_offset;
     ubtb_data_o.taken = block_i.taken;
-    ubtb_data_o.cfi = block_i.taken ? block_i.cfi : CfiNone;
+    ubtb_data_o.cfi = (block_i.taken || second_stop) ? block_i.cfi : CfiNone;
+    ubtb_data_o.len = block_i.len;
     ubtb_data_o.crosses = block_i.crosses;
-    ubtb_data_o.next_pc = block_i.taken ? block_i.next_pc : line_next;
+    ubtb_data_o.next_pc = (block_i.taken || second_stop) ? block_i.next_pc : line_next;
   end
 
   // ===========================================================================

@@ -387,8 +387,8 @@ package gz_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    logic      valid;
-    gz_pos_t   pos;
+    logic        valid;
+    gz_pos_t     pos;
     gz_cfi_e     kind;
     gz_cfi_len_e len;
     logic        taken;
@@ -526,6 +526,7 @@ package gz_pkg;
     gz_half_off_t end_offset;
     logic         taken;
     gz_cfi_e      cfi;
+    gz_cfi_len_e  len;
     logic         crosses;
     gz_vaddr_t    next_pc;
     gz_priv_e     priv;
@@ -578,12 +579,13 @@ package gz_pkg;
 
   // decode correction raised by the aligner or the micro-op cache
   typedef struct packed {
-    logic       valid;
-    gz_pos_t    pos;
-    gz_vaddr_t  next_pc;
-    gz_cfi_e    cfi;
-    gz_ras_op_e ras_op;
-    gz_vaddr_t  link;
+    logic        valid;
+    gz_pos_t     pos;
+    gz_vaddr_t   next_pc;
+    gz_cfi_e     cfi;
+    gz_cfi_len_e len;
+    gz_ras_op_e  ras_op;
+    gz_vaddr_t   link;
   } gz_dec_corr_t;
 
   // kill to the fetch pipeline: everything, or a block and all younger
@@ -630,6 +632,7 @@ package gz_pkg;
     logic         valid;
     gz_half_off_t offset;
     gz_cfi_e      kind;
+    gz_cfi_len_e  len;
     gz_vaddr_t    target;
   } gz_btb_slot_t;
 
@@ -647,6 +650,7 @@ package gz_pkg;
     logic                valid;
     gz_vaddr_t           pc;
     gz_cfi_e             kind;
+    gz_cfi_len_e         len;
     gz_vaddr_t           target;
     gz_priv_e            priv;
     gz_domain_t          domain;

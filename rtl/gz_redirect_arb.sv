@@ -38,19 +38,20 @@ module gz_redirect_arb #(
     output gz_pkg::gz_ftq_idx_t             win_idx_o,
     output gz_pkg::gz_vaddr_t               win_target_o,
 
-    output logic                          redirect_valid_o,
-    output logic                          redirect_first_o,
-    output logic                          redirect_trap_o,
-    output gz_pkg::gz_trap_e              redirect_trap_kind_o,
-    output logic                          redirect_mistaint_o,
-    output gz_pkg::gz_pos_t               redirect_pos_o,
-    output logic                          redirect_survive_o,
-    output gz_pkg::gz_vaddr_t             redirect_target_o,
-    output logic                          redirect_taken_o,
-    output gz_pkg::gz_cfi_e               redirect_cfi_o,
-    output inval_t                        inval_o,
-    output logic              [Lanes-1:0] record_valid_o,
-    output resolve_t          [Lanes-1:0] record_o
+    output logic                            redirect_valid_o,
+    output logic                            redirect_first_o,
+    output logic                            redirect_trap_o,
+    output gz_pkg::gz_trap_e                redirect_trap_kind_o,
+    output logic                            redirect_mistaint_o,
+    output gz_pkg::gz_pos_t                 redirect_pos_o,
+    output logic                            redirect_survive_o,
+    output gz_pkg::gz_vaddr_t               redirect_target_o,
+    output logic                            redirect_taken_o,
+    output gz_pkg::gz_cfi_e                 redirect_cfi_o,
+    output gz_pkg::gz_cfi_len_e             redirect_len_o,
+    output inval_t                          inval_o,
+    output logic                [Lanes-1:0] record_valid_o,
+    output resolve_t            [Lanes-1:0] record_o
 );
 
   import gz_pkg::*;
@@ -114,12 +115,13 @@ module gz_redirect_arb #(
   // Winner fields
   // ===========================================================================
 
-  gz_pos_t   win_pos;
-  logic      win_survive;
-  gz_vaddr_t win_target;
-  logic      win_taken;
-  gz_cfi_e   win_cfi;
-  inval_t    win_inval;
+  gz_pos_t     win_pos;
+  logic        win_survive;
+  gz_vaddr_t   win_target;
+  logic        win_taken;
+  gz_cfi_e     win_cfi;
+  gz_cfi_len_e win_len;
+  inval_t      win_inval;
 
   // The winner is one-hot, so its position and target are AND-OR selects.
   always_comb begin
@@ -137,6 +139,7 @@ module gz_redirect_arb #(
     win_survive = 1'b0;
     win_taken   = 1'b0;
     win_cfi     = CfiNone;
+    win_len     = CfiLen4;
     win_inval   = '0;
 
     if (win[SrcTrap]) begin
@@ -155,6 +158,7 @@ module gz_redirect_arb #(
         win_survive = 1'b1;
         win_taken   = resolve_i[lane].taken;
         win_cfi     = resolve_i[lane].kind;
+        win_len     = resolve_i[lane].len;
       end
     end
   end
@@ -207,6 +211,7 @@ module gz_redirect_arb #(
     redirect_target_o    <= win_target;
     redirect_taken_o     <= win_taken;
     redirect_cfi_o       <= win_cfi;
+    redirect_len_o       <= win_len;
     inval_o              <= win_inval;
     record_o             <= resolve_i;
   end

@@ -365,6 +365,7 @@ module tb_gz_nextpc_pred;
   gz_vaddr_t   watch_pc;
   int unsigned watch_overrides;
   int unsigned kept_blocks;
+  int unsigned cuts;
   int unsigned late_overrides;
   int unsigned underflows;
   int unsigned transfers;
@@ -428,6 +429,15 @@ module tb_gz_nextpc_pred;
       ends = 1'b1;
       if (ins.kind == InsCond) begin
         ends = (cond_rank < 2) && taken[cond_rank];
+        // a block ends after its second conditional, taken or not, unless
+        // that one sits in the last halfword of the line
+        if (cond_rank == 1 && !taken[1] && pcs[i][LineOffW-1:1] != HalfOffW'(LineHalfs - 1)) begin
+          shape.end_offset = pcs[i][LineOffW-1:1];
+          shape.taken      = 1'b0;
+          shape.cfi        = CfiCond;
+          shape.next_pc    = pcs[i] + 4;
+          return shape;
+        end
         cond_rank++;
       end
       if (ends) begin
@@ -637,6 +647,7 @@ module tb_gz_nextpc_pred;
     resolve[0].valid      = 1'b1;
     resolve[0].pos        = '{ftq_idx: blocks[at].idx, offset: offset};
     resolve[0].kind       = kind;
+    resolve[0].len        = CfiLen4;
     resolve[0].taken      = taken;
     resolve[0].target     = target;
     resolve[0].mispredict = mispredict;
@@ -665,6 +676,7 @@ module tb_gz_nextpc_pred;
     corr.pos     = '{ftq_idx: blocks[at].idx, offset: offset};
     corr.next_pc = target;
     corr.cfi     = kind;
+    corr.len     = CfiLen4;
     corr.ras_op  = (kind == CfiCall) ? RasPush : RasNone;
     corr.link    = pc + 4;
     // the aligner's and the micro-op cache's ports act alike
@@ -772,7 +784,8 @@ module tb_gz_nextpc_pred;
               return;
             end
             send_resolve(exec_at, offset, CfiCond, ins.taken, target, 1'b0);
-            if (here) begin
+            // a block may also end at a conditional it predicts not taken
+            if (here || block.end_offset == offset) begin
               arch_pc = target;
               blocks[exec_at].executed = 1'b1;
               exec_at++;
@@ -869,6 +882,27 @@ module tb_gz_nextpc_pred;
     end
   endfunction
 
+  // The block ends not taken at the second conditional of its line that the
+  // BTB holds from its start.
+  function automatic logic second_cond_end(input gz_fetch_req_t block);
+    gz_vaddr_t pcs[$];
+    gz_vaddr_t end_pc;
+    int        rank;
+    if (block.taken || block.cfi != CfiCond) return 1'b0;
+    end_pc = pos_pc(block.start_pc, block.end_offset);
+    if (btb_lines.exists(block.start_pc[VaddrW-1:LineOffW])) begin
+      pcs = btb_lines[block.start_pc[VaddrW-1:LineOffW]];
+    end
+    pcs.sort();
+    rank = 0;
+    foreach (pcs[i]) begin
+      if (pcs[i] < block.start_pc || code[pcs[i]].kind != InsCond) continue;
+      if (pcs[i] == end_pc) return rank == 1;
+      rank++;
+    end
+    return 1'b0;
+  endfunction
+
   // The training read frees the head, which the model drops. A micro-BTB
   // write must come with it and only for a block that P2 overrode.
   function automatic void check_train();
@@ -887,7 +921,8 @@ module tb_gz_nextpc_pred;
     end
     want_write = (blocks[0].overridden || (blocks[0].kept && blocks[0].fixed)) &&
         !blocks[0].trapped &&
-        (u_dut.train_block.taken || u_dut.train_block.end_offset == HalfOffW'(LineHalfs - 1));
+        (u_dut.train_block.taken || second_cond_end(u_dut.train_block) ||
+         u_dut.train_block.end_offset == HalfOffW'(LineHalfs - 1));
     if (u_dut.ubtb_write) begin
       ubtb_writes++;
       if (!blocks[0].overridden && !blocks[0].kept) begin
@@ -974,6 +1009,28 @@ module tb_gz_nextpc_pred;
         if (u_dut.p3_q.block.start_pc == watch_pc) watch_overrides++;
         overridden_idx[u_dut.p3_q.block.ftq_idx] = 1'b1;
         foreach (blocks[i]) if (blocks[i].idx == u_dut.p3_q.block.ftq_idx) blocks[i].overridden = 1'b1;
+      end
+
+      // A cut keeps the fetched block and ends it at its return on an empty
+      // stack, where the block is not fetched again.
+      if (u_dut.cut) begin
+        cuts++;
+        if (!u_dut.p3_q.block.redirect) fail("block cut that is not first after a redirect");
+        if (!(u_dut.p3_q.block.taken && u_dut.p3_q.block.cfi == CfiRet &&
+              u_dut.p3_q.ckpt.count == 0)) begin
+          fail("block cut at something other than a return on an empty stack");
+        end
+        foreach (blocks[i]) begin
+          if (blocks[i].idx == u_dut.p3_q.block.ftq_idx) begin
+            if (blocks[i].cursor > int'(u_dut.p3_q.block.end_offset)) begin
+              fail("block cut behind its own return");
+            end
+            blocks[i].end_offset = u_dut.p3_q.block.end_offset;
+            blocks[i].taken      = 1'b1;
+            blocks[i].cfi        = CfiRet;
+            blocks[i].next_pc    = u_dut.p3_q.block.next_pc;
+          end
+        end
       end
 
       // a P2 difference on a fetched first block after a restart is kept
@@ -1352,6 +1409,7 @@ module tb_gz_nextpc_pred;
     watch_pc        = '1;
     watch_overrides = 0;
     kept_blocks     = 0;
+    cuts            = 0;
     late_overrides  = 0;
     underflows      = 0;
     transfers       = 0;
@@ -1409,6 +1467,7 @@ module tb_gz_nextpc_pred;
              corrections, underflows, ubtb_writes);
     $display("FIGURE nextpc_pred %s: %0d rewinds sent, %0d acted, %0d blocks checked against P2",
              name, rewinds, rewind_kills, p2_checked);
+    $display("FIGURE nextpc_pred %s: %0d blocks cut at a return on an empty stack", name, cuts);
     $display("FIGURE nextpc_pred %s: %0d blocks trained, %0d history restores, %0d kept", name,
              trained, hist_restores, kept_blocks);
     $display("FIGURE nextpc_pred %s: %0d blocks allocated during the TAGE sweep, %0d BTB writes",

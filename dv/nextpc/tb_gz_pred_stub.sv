@@ -129,6 +129,7 @@ module tb_gz_pred_stub
                 valid: 1'b1,
                 offset: branch.offset,
                 kind: branch.kind,
+                len: CfiLen4,
                 target: branch.target
             };
             hits++;
