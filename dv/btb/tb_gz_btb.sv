@@ -62,10 +62,11 @@ module tb_gz_btb;
   // ===========================================================================
 
   typedef struct {
-    gz_cfi_e    kind;
-    gz_vaddr_t  target;
-    gz_priv_e   priv;
-    gz_domain_t domain;
+    gz_cfi_e     kind;
+    gz_cfi_len_e len;
+    gz_vaddr_t   target;
+    gz_priv_e    priv;
+    gz_domain_t  domain;
   } branch_t;
 
   // pending BTB training, applied from the first lookup that may see it
@@ -81,7 +82,7 @@ module tb_gz_btb;
     bit   [1:0]       lost;
     bit   [1:0]       port_lost;
     bit   [1:0]       exact;
-    logic [71:0]      expected[2][$];
+    logic [73:0]      expected[2][$];
     int unsigned      foreign;
     bit               ind_hit;
     gz_vaddr_t        ind_target;
@@ -210,8 +211,8 @@ module tb_gz_btb;
       if (branches.exists(key)) branches.delete(key);
       return;
     end
-    branches[key] = '{kind: item.kind, target: {item.target[VaddrW-1:1], 1'b0}, priv: item.priv,
-                      domain: item.domain};
+    branches[key] = '{kind: item.kind, len: item.len, target: {item.target[VaddrW-1:1], 1'b0},
+                      priv: item.priv, domain: item.domain};
     if (set_population(key) > Ways) overflowed[set_key(key)] = 1'b1;
   endfunction
 
@@ -228,7 +229,8 @@ module tb_gz_btb;
           if (branches.exists(pc)) begin
             if (branches[pc].priv == item.req.priv && branches[pc].domain == item.req.domain) begin
               item.expected[bank].push_back({
-                1'b0, 5'(bank * 16 + offset), branches[pc].kind, branches[pc].target[VaddrW-1:1]});
+                1'b0, 5'(bank * 16 + offset), branches[pc].kind, branches[pc].len,
+                branches[pc].target[VaddrW-1:1]});
             end else if (item.exact[bank]) begin
               item.foreign++;
             end
@@ -308,7 +310,7 @@ module tb_gz_btb;
   endfunction
 
   function automatic void check_answer(input lookup_t item);
-    logic [71:0] got[2][$];
+    logic [73:0] got[2][$];
     int unsigned foreign;
 
     if (!rsp.valid) begin
@@ -324,7 +326,8 @@ module tb_gz_btb;
     for (int slot = 0; slot < BtbHits; slot++) begin
       if (rsp.slot[slot].valid) begin
         got[rsp.slot[slot].offset[4]].push_back({
-          1'b0, rsp.slot[slot].offset, rsp.slot[slot].kind, rsp.slot[slot].target[VaddrW-1:1]});
+          1'b0, rsp.slot[slot].offset, rsp.slot[slot].kind, rsp.slot[slot].len,
+          rsp.slot[slot].target[VaddrW-1:1]});
         hits_seen++;
       end
     end
@@ -339,8 +342,8 @@ module tb_gz_btb;
                          item.req.priv, item.req.domain, got[bank][index], bank));
         end
         for (int other = 0; other < index; other++) begin
-          if (got[bank][other][70:66] == got[bank][index][70:66]) begin
-            fail($sformatf("pc %h: two hits at offset %0d", item.req.pc, got[bank][index][70:66]));
+          if (got[bank][other][72:68] == got[bank][index][72:68]) begin
+            fail($sformatf("pc %h: two hits at offset %0d", item.req.pc, got[bank][index][72:68]));
           end
         end
       end
@@ -388,6 +391,7 @@ module tb_gz_btb;
     region      = pick_line() + gz_vaddr_t'($urandom_range(1) * 32);
     item.pc     = region + gz_vaddr_t'(region_offset(region, 1'($urandom_range(1))) * 2);
     item.kind   = pick_kind();
+    item.len    = gz_cfi_len_e'($urandom_range(2));
     item.target = {$urandom(), $urandom()} & ~64'h1;
     item.priv   = pick_priv();
     item.domain = pick_domain();

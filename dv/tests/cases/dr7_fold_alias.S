@@ -2,7 +2,7 @@
 // dr7_fold_alias.S: BTB tag alias at a non-branch under Sv39
 // =============================================================================
 
-// The BTB tag folds VA[63:15] into 20 bits, so a VA with bits 15 and 35 both
+// The BTB tag folds VA[63:15] into 18 bits, so a VA with bits 15 and 33 both
 // flipped has the same set, bank and tag. code_a runs at its own address and
 // holds taken branches. code_b, mapped at that alias, has the same layout
 // with plain instructions where code_a branches. Run hot after code_a, code_b
@@ -12,7 +12,7 @@
 
 #define ALIAS_L1         0x80104000
 #define ALIAS_L0         0x80105000
-#define ALIAS_FLIP       ((1 << 35) | (1 << 15))
+#define ALIAS_FLIP       ((1 << 33) | (1 << 15))
 
         GZ_PAGE_TABLES
 
