@@ -169,9 +169,9 @@ valid bit inside its struct and a ready signal back.
    * - nextpc to ifetch
      - ``gz_fetch_req_t``
      - one fetch block: start PC, the offset at which its last instruction
-       starts (31 when it runs to the line end), predicted-taken flag and
-       kind, crossing flag, predicted next PC, privilege, replay taint flag,
-       redirect flag
+       starts (31 when it runs to the line end), predicted-taken flag, kind
+       and length of the branch that ends it, crossing flag, predicted next
+       PC, privilege, replay taint flag, redirect flag
    * - ifetch to align
      - ``gz_window_t``
      - one aligned 32-byte window with its halfword range, fault, first,
@@ -182,8 +182,8 @@ valid bit inside its struct and a ready signal back.
        fault and prediction
    * - align to nextpc
      - ``gz_dec_corr_t``
-     - a decode correction with position, next PC, kind and return-stack
-       action
+     - a decode correction with position, next PC, kind, length and
+       return-stack action
    * - nextpc to btb, tage
      - ``gz_pred_req_t``
      - P0 lookup of the block's line, answered at P2 by ``gz_btb_rsp_t`` and
@@ -317,12 +317,21 @@ keeps them.
   first cycle after reset. The architecture predicts every block sequential
   during the sweep, which left the first 2,048 cycles unpredicted. Only
   gz_tage has arrays without valid bits in flops.
-- A fetch block ends at the end of its line or at its first predicted-taken
-  branch. Only its first two conditional branches get a TAGE direction, and a
-  block does not end at its second not-taken conditional as the architecture
-  says, because a BTB entry holds no instruction length to form the
-  fall-through address. A third conditional in a block is predicted not taken
-  (known-issues list).
+- A fetch block ends at its first predicted-taken branch, right after its
+  second conditional branch, or at the end of its line. Only its first two
+  conditional branches get a TAGE direction, so a third conditional in a line
+  is predicted by the slots of the next block. BTB and micro-BTB entries, FTQ
+  records, decode corrections and resolutions carry the length of the branch
+  (``gz_cfi_len_e``), from which the fall-through address is formed.
+- A call pushes the address after it, ``pc`` plus 2, 4 or 8 for a compressed
+  call, a 32-bit call and a fused ``auipc`` and ``jalr`` pair, whether it was
+  predicted, found by a decode correction or resolved by the back end. The
+  return stack keeps its top-of-stack checkpoint and overwrite repair for
+  each fetch block, so a wrong path that pops twice and pushes once leaves
+  its link in the entry below the restored top (known-issues list).
+- A return predicted on an empty stack ends its block and holds P0 until a
+  redirect, also in the first block after a redirect, which P2 then
+  overrides.
 
 8 Unit Sections
 ===============

@@ -309,11 +309,9 @@ module gz_nextpc
   // training writes the micro-BTB entry if the block is then corrected.
   logic        correct;
   logic        override;
-  logic        cut;
   logic        p3_act;
   logic        p3_act_q;
-  logic        p3_cut;
-  logic        p3_cut_q;
+  logic        p3_kept;
   logic        restart;
   logic        restart_back;
   gz_pos_t     restart_pos;
@@ -380,11 +378,10 @@ module gz_nextpc
     end
   end
 
-  // A kept block in which P2 finds a return on an empty stack is cut at the
-  // return instead. Younger blocks are killed and P0 holds, but the block
-  // itself is not fetched again, so the restart latency stands.
-  assign p3_cut = p2_q.keepable && p2_fetched;
-  assign p3_act = p2_valid_q && !restart && p2_result.differ && (!p3_cut || p2_underflow_kept);
+  // A kept block in which P2 finds a return on an empty stack is overridden
+  // after all, because only the refetched block ends at the return.
+  assign p3_kept = p2_q.keepable && p2_fetched;
+  assign p3_act  = p2_valid_q && !restart && p2_result.differ && (!p3_kept || p2_underflow_kept);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -395,7 +392,6 @@ module gz_nextpc
       back_lookup_q     <= 1'b0;
       override_pc_sel_q <= 1'b0;
       restart_idx_q     <= '0;
-      p3_cut_q          <= 1'b0;
     end else begin
       restart_q         <= win_valid || corr_accept || p3_act;
       restart_lookup_q  <= win_valid || corr_accept || p3_act;
@@ -404,7 +400,6 @@ module gz_nextpc
       back_lookup_q     <= win_valid || corr_accept;
       override_pc_sel_q <= p3_act;
       restart_idx_q     <= next_idx;
-      p3_cut_q          <= p3_act && p3_cut;
     end
   end
 
@@ -419,7 +414,6 @@ module gz_nextpc
     restart_back    = back_q;
     correct         = corr_valid_q && !redirect_valid;
     override        = p3_act_q && !back_q;
-    cut             = override && p3_cut_q;
     restart_target  = back_q ? back_pc_q : p3_q.block.next_pc;
     restart_pos     = '{ftq_idx: restart_idx_q, offset: p3_q.block.end_offset};
     restart_survive = 1'b1;
@@ -456,7 +450,6 @@ module gz_nextpc
   logic        rewind;
   logic        rewind_keep;
   logic        refetch;
-  logic        kill_block;
   gz_ftq_idx_t refetch_idx;
   logic        mode_q;
   logic        mode;
@@ -474,17 +467,11 @@ module gz_nextpc
   end
 
   always_comb begin
-    // A cut kills only the blocks after its own, so a rewind to the cut block
-    // still acts.
-    rewind = rewind_valid_q && !restart_back && !(override && !rewind_older_q &&
-                                                  !(cut && rewind_idx_q == p3_q.block.ftq_idx));
-    refetch = (override && !cut) || rewind;
-    kill_block = refetch || cut;
-    if (rewind) refetch_idx = rewind_idx_q;
-    else if (cut) refetch_idx = gz_ftq_next(p3_q.block.ftq_idx, Cfg.FtqEntries);
-    else refetch_idx = p3_q.block.ftq_idx;
+    rewind = rewind_valid_q && !restart_back && !(override && !rewind_older_q);
+    refetch = override || rewind;
+    refetch_idx = rewind ? rewind_idx_q : p3_q.block.ftq_idx;
     rewind_keep = run_q && rewind_i.valid && !restart_back &&
-        !(kill_block && gz_ftq_at_or_after(rewind_i.ftq_idx, refetch_idx, head));
+        !(refetch && gz_ftq_at_or_after(rewind_i.ftq_idx, refetch_idx, head));
 
     if (restart_back) mode = 1'b0;
     else if (rewind_valid_q) mode = rewind_mode_q;
@@ -926,7 +913,7 @@ module gz_nextpc
       .restart_cfi_i      (restart_cfi),
       .restart_len_i      (restart_len),
       .restart_next_pc_i  (restart_target),
-      .restart_refetch_i  (override && !cut),
+      .restart_refetch_i  (override),
       .restart_src_i      (restart_src),
       .peek_idx_i         (peek_idx),
       .peek_priv_o        (peek_priv),
@@ -1015,7 +1002,7 @@ module gz_nextpc
     if (bypass) begin
       fetch_req_o       = p0_block;
       fetch_req_o.valid = alloc;
-    end else if (override && !cut && fetch_idx == p3_q.block.ftq_idx) begin
+    end else if (override && fetch_idx == p3_q.block.ftq_idx) begin
       fetch_req_o       = p3_q.block;
       fetch_req_o.valid = 1'b1;
     end else begin
@@ -1035,9 +1022,9 @@ module gz_nextpc
     flush_o = redirect_valid;
     // The micro-op cache corrects a block that only it delivers, ahead of
     // decode, so its kill spares the older blocks still on the decode path.
-    kill_o.valid = correct || kill_block;
+    kill_o.valid = correct || refetch;
     kill_o.all = correct && !corr_uopc_q;
-    kill_o.ftq_idx = (kill_block && !correct) ? refetch_idx :
+    kill_o.ftq_idx = (refetch && !correct) ? refetch_idx :
         corr_uopc_q ? gz_ftq_next(corr_pos_q.ftq_idx, Cfg.FtqEntries) : corr_pos_q.ftq_idx;
     inval_o = redirect_inval;
     inval_o.fence_i = redirect_valid && redirect_inval.fence_i;

@@ -262,6 +262,8 @@ lane of its group and is delivered.
    * - ``cfi``, ``ras_op``
      - kind and RAS action of the instruction, ``CfiNone`` for a
        non-branch
+   * - ``len``
+     - ``CfiLen2`` for a compressed instruction, ``CfiLen4`` otherwise
    * - ``link``
      - ``pc + len``
 

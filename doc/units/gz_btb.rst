@@ -19,7 +19,9 @@ entry, at more than twice the area. The valid bits are kept in 4,096 flops,
 so a flush clears them in one edge and no sweep is needed after reset or a
 flush.
 
-An entry holds the fields in the following table.
+An entry holds the fields in the following table. The length takes two bits
+of the tag, so that an entry still fits three macro columns. gz_nextpc forms
+a call's link and a conditional's fall-through address from it.
 
 .. list-table:: BTB entry.
    :header-rows: 1
@@ -29,14 +31,18 @@ An entry holds the fields in the following table.
      - Bits
      - Contents
    * - ``tag``
-     - 20
-     - VA[63:15] folded by XOR, bit i into bit i mod 20
+     - 18
+     - VA[63:15] folded by XOR, bit i into bit i mod 18
    * - ``offset``
      - 4
      - halfword of the branch in its 32-byte region
    * - ``kind``
      - 3
      - ``gz_cfi_e`` of the branch
+   * - ``len``
+     - 2
+     - ``gz_cfi_len_e`` of the branch, ``CfiLen8`` for a fused ``auipc`` and
+       ``jalr`` pair, whose offset is that of the ``auipc``
    * - ``priv``
      - 2
      - privilege that trained the entry
@@ -268,8 +274,8 @@ been written.
 ==============
 
 The testbench ``dv/btb/tb_gz_btb.sv`` drives random lookups and training
-against a reference map from branch address to kind, target, privilege and
-domain, from which every lookup's expected hits and foreign matches are
+against a reference map from branch address to kind, length, target,
+privilege and domain, from which every lookup's expected hits and foreign matches are
 derived. The lines are chosen so that a tag is exact, and several lines share
 each set. In the exact runs no set holds more than four branches and the
 answer must equal the map. With ``+overflow`` a set can hold six, and for a

@@ -176,7 +176,7 @@ The ports are listed in the following table. All types are those of
 Each cycle in which the FTQ is not full and P0 is not held, P0 builds one
 block from its PC and writes it at the tail. The micro-BTB is looked up with
 the PC, the privilege and the domain, and a hit gives the block's end offset,
-taken flag, kind, crossing flag and next PC. For a taken return the next PC is
+taken flag, kind, length, crossing flag and next PC. For a taken return the next PC is
 the top entry of the return stack of the current privilege. A miss gives the
 sequential block, which ends at offset 31 with ``next_pc`` at the next line.
 The select behind the entry compare chooses among the entry's next PC, the
@@ -184,9 +184,9 @@ stack top, the return's own PC (for an empty stack, section 5.4) and the line
 end, which keeps the P0 loop to one compare and one select.
 
 A taken call in the P0 block pushes its link, and a taken return pops. The
-link is taken as the address 4 bytes past the call, because no predictor
-keeps instruction lengths. A compressed ``c.jalr`` call therefore pushes a
-wrong link and its return is mispredicted once.
+link is the address after the call, formed from its length: ``pc`` plus 2 for
+``c.jalr``, plus 4 for a 32-bit call and plus 8 for a fused ``auipc`` and
+``jalr`` pair, whose position is that of the ``auipc``.
 
 The block is also sent to gz_btb and gz_tage (``pred_req_o``), and the
 return stack checkpoint (privilege, top pointer, count and top entry) before
@@ -204,16 +204,21 @@ reset and after every back-end redirect and decode correction.
 At P2 the BTB hits at or after the block's start offset are ordered by
 offset. The first conditional hit takes the TAGE direction of slot 0, the
 second that of slot 1, and every other kind is taken. The block ends at the
-first taken hit, or at the line end when there is none. A conditional past
-the second one is predicted not taken, and a block whose second conditional
-is not taken runs on past it, because a BTB hit carries no instruction length
-to form the fall-through address from. The next PC of the end is the BTB
-target, the indirect predictor's target for an indirect jump when it hits,
-or the checkpoint's top entry for a return.
+first taken hit, or right after its second conditional when both are not
+taken, or at the line end. The end at a not-taken second conditional is
+marked with ``taken`` clear, kind ``CfiCond`` and the conditional's own
+offset and length, and its next PC is the fall-through address, ``pc`` plus
+the length. A third conditional in a line is therefore predicted by the
+slots of the next block. A second conditional in the last halfword of the
+line does not end the block, which runs to the line end as before, because a
+32-bit instruction there takes its second half from the next block. The next
+PC of a taken end is the BTB target, the indirect predictor's target for an
+indirect jump when it hits, or the checkpoint's top entry for a return.
 
 The P2 block differs from the P0 block when the end offset, taken flag, kind
-or next PC differ. The result is registered, and the difference is acted on
-in the following cycle (P3).
+or next PC differ, or when a call's length differs, because the length set
+the link that P0 pushed. The result is registered, and the difference is
+acted on in the following cycle (P3).
 
 3.3 Override
 ------------
@@ -234,10 +239,19 @@ three cycles to the mispredict latency that the Gazipur-IFU Interface
 Specification limits in section 11. The P0 prediction stands, the history
 is updated with the P0 block, and training writes its micro-BTB entry if
 the block is then corrected. After a micro-BTB miss the kept block is
-sequential, so a taken branch or return in it is resolved as a mispredict
-until training has written the entry. The first block after a trap, an
-``xret`` or a mistaint is still overridden, because no latency limit
-applies to it.
+sequential, so a taken branch in it is resolved as a mispredict until
+training has written the entry. The first block after a trap, an ``xret``
+or a mistaint is still overridden, because no latency limit applies to it.
+
+A kept block is overridden after all when P2 finds a return on an empty
+stack inside it, at or before the end of the block as fetch has taken it.
+The refetched block ends at the return and P0 holds from the override
+cycle, so nothing past the return is fetched. The restart into such a block
+takes the three cycles of the refetch beyond the limit of the Interface
+Specification, section 11. Keeping the block and cutting it at the return
+instead would need every stage from fetch to gz_taint to drop the block's
+micro-ops past a position, which no kill does, and the known-issues list
+names the case.
 
 3.4 Histories
 -------------
@@ -284,11 +298,14 @@ The writes of a committed block are listed in the following table.
    * - micro-BTB
      - P2 overrode the block, or kept a difference and the block was then
        corrected, the block is not cut, its end was not set by a trap, and it
-       is taken or runs to the line end
+       is taken, ends not taken at its second conditional slot, or runs to
+       the line end
 
-A write that is accepted while another write of the block waits is not sent
-again. The micro-BTB is written only from this read, so a block on a path
-that is squashed later leaves no entry.
+A BTB write carries the branch's length, from the correction or the
+resolution record that set the end. A write that is accepted while another
+write of the block waits is not sent again. The micro-BTB is written only
+from this read, so a block on a path that is squashed later leaves no entry.
+Its entry keeps the block's length.
 
 3.6 Start after reset
 ---------------------
@@ -314,8 +331,8 @@ stored in the layout of ``gz_fetch_req_t``.
      - Meaning
    * - block
      - P0, restart, override
-     - start PC, end offset, taken, kind, crossing, next PC, privilege,
-       force_taint, redirect
+     - start PC, end offset, taken, kind, length of the end, crossing, next
+       PC, privilege, force_taint, redirect
    * - ``ras``
      - P0
      - stack checkpoint before the block: privilege, top (5), count (6), top
@@ -340,8 +357,8 @@ stored in the layout of ``gz_fetch_req_t``.
      - P2 overrode the block, or differed and was not acted on
    * - records
      - resolution
-     - three outcomes (offset, kind, taken, mispredict, target) with a used
-       bit each
+     - three outcomes (offset, kind, length, taken, mispredict, target) with
+       a used bit each
    * - cut, end source
      - restart
      - the instruction at ``end_offset`` is not part of the block, and which
@@ -401,11 +418,12 @@ restart position. The actions are listed in the following table.
    * - resolution of a return
      - pop
    * - resolution of an indirect call
-     - push the position's PC plus 4
+     - push the position's PC plus the length that the resolution reports
    * - decode correction
      - its ``ras_op`` with its ``link``
    * - override
-     - the action of the P2 block's end
+     - the action of the P2 block's end, a call pushing its PC plus its BTB
+       length
    * - trap, mistaint, other resolutions
      - none
 
@@ -629,7 +647,8 @@ at random, and ecall, sret and ``gzdomain`` writes are traps. Its checks are the
   override and checks each predicted return target, the empty-stack rule and
   the P0 hold;
 - each executed block equals the P2 block that the bench computes from the
-  program with the rules of section 3.2, unless P2 kept its difference;
+  program with the rules of section 3.2, unless P2 kept its difference, and
+  no difference is kept on a block that holds a return on an empty stack;
 - every micro-BTB write comes with the training read of a block that P2
   overrode or kept, and each such block is written when the rules of section
   3.5 say so;
@@ -692,9 +711,10 @@ The tests of both benches are listed in the following table and run with
        in the BTB, random TAGE directions, rewinds, landing-pad holds, slow
        commit or slow training writes, 6,000 cycles
    * - ``nextpc_p2_rules``
-     - four lines: three conditionals not taken before a jump, a taken
-       second conditional ahead of a jump, a taken first conditional, and a
-       branch below the start offset, with no redirect once learned
+     - four lines: three conditionals not taken before a jump, where the
+       block ends after the second and the next block predicts the third, a
+       taken second conditional ahead of a jump, a taken first conditional,
+       and a branch below the start offset, with no redirect once learned
 
 10.3 Proofs
 -----------
@@ -713,6 +733,9 @@ FTQ is not full and takes only an existing block.
 --------------------
 
 Not covered by these benches: TAGE training contents, the completeness of
-BTB writes (only their contents are checked), the indirect predictor, corrections on both ports in
-one cycle, the history step values, and a rewind in the same cycle as an
-override.
+BTB writes (only their contents are checked), the indirect predictor,
+corrections on both ports in one cycle, the history step values, and a
+rewind in the same cycle as an override. The prediction bench's programs hold
+32-bit instructions only, so every length it drives is ``CfiLen4``. Compressed
+and fused calls are checked at the top level (``top_weak_rvc_return``,
+``top_weak_fused_link``).

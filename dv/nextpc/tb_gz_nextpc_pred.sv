@@ -365,7 +365,7 @@ module tb_gz_nextpc_pred;
   gz_vaddr_t   watch_pc;
   int unsigned watch_overrides;
   int unsigned kept_blocks;
-  int unsigned cuts;
+  int unsigned first_underflows;
   int unsigned late_overrides;
   int unsigned underflows;
   int unsigned transfers;
@@ -1011,31 +1011,24 @@ module tb_gz_nextpc_pred;
         foreach (blocks[i]) if (blocks[i].idx == u_dut.p3_q.block.ftq_idx) blocks[i].overridden = 1'b1;
       end
 
-      // A cut keeps the fetched block and ends it at its return on an empty
-      // stack, where the block is not fetched again.
-      if (u_dut.cut) begin
-        cuts++;
-        if (!u_dut.p3_q.block.redirect) fail("block cut that is not first after a redirect");
-        if (!(u_dut.p3_q.block.taken && u_dut.p3_q.block.cfi == CfiRet &&
-              u_dut.p3_q.ckpt.count == 0)) begin
-          fail("block cut at something other than a return on an empty stack");
-        end
-        foreach (blocks[i]) begin
-          if (blocks[i].idx == u_dut.p3_q.block.ftq_idx) begin
-            if (blocks[i].cursor > int'(u_dut.p3_q.block.end_offset)) begin
-              fail("block cut behind its own return");
-            end
-            blocks[i].end_offset = u_dut.p3_q.block.end_offset;
-            blocks[i].taken      = 1'b1;
-            blocks[i].cfi        = CfiRet;
-            blocks[i].next_pc    = u_dut.p3_q.block.next_pc;
-          end
-        end
-      end
+      // A first block after a redirect in which P2 finds a return on an
+      // empty stack is overridden even when it could be kept.
+      if (u_dut.override && u_dut.p3_q.block.redirect && u_dut.p3_q.underflow) first_underflows++;
 
       // a P2 difference on a fetched first block after a restart is kept
       if (u_dut.pred_write && u_dut.p3_q.differ && !u_dut.override) begin
         kept_blocks++;
+        begin
+          shape_t want;
+          int     at;
+          at   = find_block(u_dut.p3_q.block.ftq_idx);
+          want = expect_p2(u_dut.p3_q.block.start_pc, ckpt_of[u_dut.p3_q.block.ftq_idx]);
+          if (at >= 0 && want.taken && want.cfi == CfiRet &&
+              ckpt_of[u_dut.p3_q.block.ftq_idx].count == 0 &&
+              want.end_offset <= blocks[at].end_offset) begin
+            fail("P2 difference kept on a block that holds a return on an empty stack");
+          end
+        end
         if (!u_dut.p3_q.block.redirect) begin
           fail("P2 difference kept on a block that is not first after a redirect");
         end
@@ -1409,7 +1402,7 @@ module tb_gz_nextpc_pred;
     watch_pc        = '1;
     watch_overrides = 0;
     kept_blocks     = 0;
-    cuts            = 0;
+    first_underflows = 0;
     late_overrides  = 0;
     underflows      = 0;
     transfers       = 0;
@@ -1467,7 +1460,8 @@ module tb_gz_nextpc_pred;
              corrections, underflows, ubtb_writes);
     $display("FIGURE nextpc_pred %s: %0d rewinds sent, %0d acted, %0d blocks checked against P2",
              name, rewinds, rewind_kills, p2_checked);
-    $display("FIGURE nextpc_pred %s: %0d blocks cut at a return on an empty stack", name, cuts);
+    $display("FIGURE nextpc_pred %s: %0d first blocks overridden at a return on an empty stack",
+             name, first_underflows);
     $display("FIGURE nextpc_pred %s: %0d blocks trained, %0d history restores, %0d kept", name,
              trained, hist_restores, kept_blocks);
     $display("FIGURE nextpc_pred %s: %0d blocks allocated during the TAGE sweep, %0d BTB writes",

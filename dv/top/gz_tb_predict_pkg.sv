@@ -26,6 +26,19 @@ package gz_tb_predict_pkg;
   bit              ftq_probe_bound;
   longint unsigned ftq_full_cycles;
 
+  // Positions of returns predicted on an empty return stack, by FTQ entry,
+  // and the micro-ops queued past one before the next back-end redirect.
+  bit              ret_probe_bound;
+  bit              ret_past_probe_bound;
+  gz_half_off_t    ret_marks        [gz_ftq_idx_t];
+  bit              ret_past_open;
+  longint unsigned ret_past_count;
+  longint unsigned ret_seen;
+  longint unsigned ret_marked_p0;
+  longint unsigned ret_marked_p2;
+  longint unsigned ret_first_overrides;
+  longint unsigned ret_overrides;
+
   // ===========================================================================
   // Micro-op cache writes from committed code only
   // ===========================================================================
@@ -551,6 +564,22 @@ package gz_tb_predict_pkg;
     $display("FIGURE ftq_full_stall_cycles_steady %0d", steady);
   endfunction
 
+  // Not a single micro-op may be queued past a return on an empty stack.
+  function automatic void report_ret_past();
+    if (!ret_probe_bound && !ret_past_probe_bound) return;
+    if (!ret_probe_bound || !ret_past_probe_bound) begin
+      fail("empty-stack return probe: only one of its two parts is bound");
+      return;
+    end
+    $display("probe: %0d empty-stack returns marked at P0 and %0d at P2, %0d overridden (%0d first after a redirect), %0d queued",
+             ret_marked_p0, ret_marked_p2, ret_overrides, ret_first_overrides, ret_seen);
+    $display("FIGURE ret_empty_queued_past %0d", ret_past_count);
+    if (ret_seen != 0) cover_hit("ret_empty_queued");
+    if (ret_first_overrides != 0) cover_hit("ret_empty_first_block");
+    if (ret_past_count != 0)
+      fail($sformatf("%0d micro-ops queued past a return on an empty stack", ret_past_count));
+  endfunction
+
   // called by the back end before its own report
   function automatic void report(input string figure);
     if (btb_probe_bound)
@@ -562,6 +591,7 @@ package gz_tb_predict_pkg;
     if (btb_way_hits != 0) cover_hit("btb_hit");
     if (uopc_hits != 0) cover_hit("uopc_hit_block");
     if (uopc_writes != 0) cover_hit("uopc_write");
+    report_ret_past();
 
     case (figure)
       "branch_accuracy":    report_branches();

@@ -94,3 +94,17 @@ $(foreach seed,1 2 3,$(eval $(call gz_top_test,top_uopc_rand_$(seed),rand_uopc_$
 # image returns to the unpatched code, so a micro-op cache line kept over the
 # reset would deliver the patched micro-ops.
 $(eval $(call gz_top_test,top_uopc_reset_after_patch,dr7_btb_alias,1,+reset_pc=hot_loop +reset_count=65 +require=reset_in_traffic$(comma)uopc_hit_block$(comma)fence_i))
+
+# ------------------------------------------------------------------------------
+# Returns on an empty stack
+# ------------------------------------------------------------------------------
+
+# These runs also bind the probe of micro-ops queued past a return predicted
+# on an empty stack, which must count none. Of 600 returns on an empty stack,
+# many follow an indirect mispredict in a block that the micro-BTB has lost.
+TOP_RET_TB := dv/top/tb_gz_ifu_ret.f
+
+$(eval $(call gz_sim_test,top_pred_ras_empty_restart,$(TOP_RET_TB),tb_gz_ifu,1,+seed=1 \
+  +prog=$(ROOT)/$(TOP_PROGS)/ras_empty_restart +ret_empty=gz_ret_blocks:gz_ret_blocks_end \
+  +require=ret_empty_queued$(comma)ret_empty_first_block$(comma)ret_empty_checked$(comma)mispredict_correct_path))
+$(TEST_DIR)/top_pred_ras_empty_restart/result: $(TOP_PROGS)/ras_empty_restart/trace.txt $(TOP_PROGS)/ras_empty_restart/image.hex
