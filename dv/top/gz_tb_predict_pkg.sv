@@ -39,6 +39,12 @@ package gz_tb_predict_pkg;
   longint unsigned ret_first_overrides;
   longint unsigned ret_overrides;
 
+  // blocks from the line of +block_end and how many ended at its branch
+  bit              block_probe_bound;
+  bit              block_check;
+  longint unsigned block_checked;
+  longint unsigned block_right;
+
   // ===========================================================================
   // Micro-op cache writes from committed code only
   // ===========================================================================
@@ -580,6 +586,20 @@ package gz_tb_predict_pkg;
       fail($sformatf("%0d micro-ops queued past a return on an empty stack", ret_past_count));
   endfunction
 
+  // At least +block_min blocks of the line end at the branch. Cold passes
+  // and fetches of the line on other paths, or after the program, are
+  // counted but not required.
+  function automatic void report_block_end();
+    int unsigned minimum;
+    if (!block_probe_bound || !block_check) return;
+    minimum = knob("block_min", 100);
+    $display("FIGURE block_end_right %0d of %0d", block_right, block_checked);
+    if (block_right < minimum)
+      fail($sformatf("%0d of %0d blocks of the line end at the second conditional, %0d needed",
+                     block_right, block_checked, minimum));
+    else cover_hit("block_end_checked");
+  endfunction
+
   // called by the back end before its own report
   function automatic void report(input string figure);
     if (btb_probe_bound)
@@ -592,6 +612,7 @@ package gz_tb_predict_pkg;
     if (uopc_hits != 0) cover_hit("uopc_hit_block");
     if (uopc_writes != 0) cover_hit("uopc_write");
     report_ret_past();
+    report_block_end();
 
     case (figure)
       "branch_accuracy":    report_branches();

@@ -25,7 +25,6 @@ $(foreach seed,1 2 3,$(eval $(call gz_top_test,top_pred_rand_$(seed),rand_predic
 # ------------------------------------------------------------------------------
 
 $(eval $(call gz_top_test,top_pred_dr1_line_end,dr1_line_end,1,+require=fetch_exception_12$(comma)walk_sv39$(comma)page_cross_translated$(comma)sfence_vma$(comma)btb_hit))
-$(eval $(call gz_top_test,top_pred_dr6_second_not_taken,dr6_second_not_taken,1,+require=btb_hit$(comma)branch_taken$(comma)mispredict_correct_path))
 # The 32-entry return stack of U-mode survives the ecall, so each of the four
 # recursions must predict at least 28 of its 32 innermost returns, leaving
 # room for the returns met before the BTB knows them.
@@ -96,15 +95,29 @@ $(foreach seed,1 2 3,$(eval $(call gz_top_test,top_uopc_rand_$(seed),rand_uopc_$
 $(eval $(call gz_top_test,top_uopc_reset_after_patch,dr7_btb_alias,1,+reset_pc=hot_loop +reset_count=65 +require=reset_in_traffic$(comma)uopc_hit_block$(comma)fence_i))
 
 # ------------------------------------------------------------------------------
-# Returns on an empty stack
+# Block ends and returns on an empty stack
 # ------------------------------------------------------------------------------
 
-# These runs also bind the probe of micro-ops queued past a return predicted
-# on an empty stack, which must count none. Of 600 returns on an empty stack,
-# many follow an indirect mispredict in a block that the micro-BTB has lost.
-TOP_RET_TB := dv/top/tb_gz_ifu_ret.f
+# These runs also bind the probes of the block end at a second conditional
+# and of micro-ops queued past a return predicted on an empty stack, which
+# must count none.
+TOP_PRED_TB := dv/top/tb_gz_ifu_pred.f
 
-$(eval $(call gz_sim_test,top_pred_ras_empty_restart,$(TOP_RET_TB),tb_gz_ifu,1,+seed=1 \
-  +prog=$(ROOT)/$(TOP_PROGS)/ras_empty_restart +ret_empty=gz_ret_blocks:gz_ret_blocks_end \
+# gz_pred_test: test name, program, seed, knobs
+define gz_pred_test
+$(call gz_sim_test,$(1),$(TOP_PRED_TB),tb_gz_ifu,$(3),+seed=$(3) +prog=$(ROOT)/$(TOP_PROGS)/$(2) $(4))
+$(TEST_DIR)/$(1)/result: $(TOP_PROGS)/$(2)/trace.txt $(TOP_PROGS)/$(2)/image.hex
+endef
+
+# The steady loop runs 200 passes after the one that trains the BTB, and at
+# most 20 of them may go to the cold start of TAGE.
+$(eval $(call gz_pred_test,top_pred_dr6_second_not_taken,dr6_second_not_taken,1,\
+  +block_end=gz_dr6_line:gz_dr6_second +block_next=gz_dr6_after +block_min=180 \
+  +require=btb_hit$(comma)branch_taken$(comma)mispredict_correct_path$(comma)block_end_checked))
+# Of 600 returns on an empty stack, many follow an indirect mispredict in a
+# block that the micro-BTB has lost.
+$(eval $(call gz_pred_test,top_pred_ras_empty_restart,ras_empty_restart,1,\
+  +ret_empty=gz_ret_blocks:gz_ret_blocks_end \
   +require=ret_empty_queued$(comma)ret_empty_first_block$(comma)ret_empty_checked$(comma)mispredict_correct_path))
-$(TEST_DIR)/top_pred_ras_empty_restart/result: $(TOP_PROGS)/ras_empty_restart/trace.txt $(TOP_PROGS)/ras_empty_restart/image.hex
+# Three and four conditionals in a line, with the branch accuracy as a figure.
+$(eval $(call gz_top_test,top_pred_cond_dense,cond_dense,1,+figure=branch_accuracy +require=btb_hit$(comma)branch_taken))

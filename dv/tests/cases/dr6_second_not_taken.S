@@ -2,11 +2,12 @@
 // dr6_second_not_taken.S: blocks ending at their second not-taken branch
 // =============================================================================
 
-// One line holds three conditional branches. The first two are not taken,
-// so each block ends at its second conditional branch without a taken
-// branch. The loop runs cold and then long enough for the micro-BTB to hold
-// these blocks. A second loop takes the second branch every fourth pass, so
-// the P2 override and the mispredict land on blocks already in fetch.
+// One line holds three conditional branches. Each is taken in the first pass
+// only, so the BTB learns all three, and none is taken in the 200 passes
+// that follow. Each block from the line start then ends right after its
+// second conditional branch, not taken, and the next block starts behind it.
+// A second loop takes the second branch every fourth pass, so the P2
+// override and the mispredict land on blocks already in fetch.
 
 #include "gz_test.h"
 
@@ -20,19 +21,26 @@ main:
         li      a3, 5
         li      a4, 9
 
-        // never taken
-        li      s8, 200
-        j       steady_loop
+        // taken in the first pass only
+        li      s9, 1
+        li      s8, 201
+        j       gz_dr6_line
         .balign 64
-steady_loop:
-        beq     a0, a1, fail
+gz_dr6_line:
+        beq     s9, a1, steady_1
         c.addi  a2, 1
-        bne     a3, a3, fail
+steady_1:
+gz_dr6_second:
+        beq     s9, a1, steady_2
+gz_dr6_after:
         c.addi  a2, 1
-        blt     a4, x0, fail
+steady_2:
+        beq     s9, a1, steady_3
         c.addi  a2, 1
+steady_3:
+        li      s9, 0
         addi    s8, s8, -1
-        bnez    s8, steady_loop
+        bnez    s8, gz_dr6_line
 
         // second branch taken on every fourth pass
         li      s8, 200

@@ -2,3 +2,4 @@
 -F tb_gz_ifu.f
 tb_gz_ret_probe.sv
 tb_gz_ret_past_probe.sv
+tb_gz_block_probe.sv
