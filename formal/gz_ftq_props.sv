@@ -110,6 +110,7 @@ module gz_ftq_props
       .restart_survive_i  (restart_survive_i),
       .restart_taken_i    (restart_taken_i),
       .restart_cfi_i      (restart_cfi_i),
+      .restart_len_i      (CfiLen4),
       .restart_next_pc_i  (restart_next_pc_i),
       .restart_refetch_i  (restart_refetch_i),
       .restart_src_i      (2'b00),

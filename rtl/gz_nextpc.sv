@@ -266,7 +266,7 @@ module gz_nextpc
   stage_t      p2_q;
   p3_t         p3_q;
   p3_t         p2_result;
-  logic        p2_underflow_kept;
+  logic        p2_differ_underflow;
 
   gz_nextpc_p2 #(
       .Cfg        (Cfg),
@@ -274,20 +274,20 @@ module gz_nextpc
       .btb_rsp_t  (btb_rsp_t),
       .tage_rsp_t (tage_rsp_t)
   ) u_p2 (
-      .block_i         (p2_q.block),
-      .ckpt_i          (p2_q.ckpt),
-      .line_next_i     (p2_q.line_next),
-      .btb_rsp_i       (btb_rsp_i),
-      .tage_rsp_i      (tage_rsp_i),
-      .tage_ready_i    (tage_ready_i),
-      .block_o         (p2_result.block),
-      .differ_o        (p2_result.differ),
-      .underflow_o     (p2_result.underflow),
-      .underflow_kept_o(p2_underflow_kept),
-      .step_o          (p2_result.step),
-      .kept_step_o     (p2_result.kept_step),
-      .pred_o          (p2_result.pred),
-      .ras_op_o        (p2_result.ras_op)
+      .block_i           (p2_q.block),
+      .ckpt_i            (p2_q.ckpt),
+      .line_next_i       (p2_q.line_next),
+      .btb_rsp_i         (btb_rsp_i),
+      .tage_rsp_i        (tage_rsp_i),
+      .tage_ready_i      (tage_ready_i),
+      .block_o           (p2_result.block),
+      .differ_o          (p2_result.differ),
+      .underflow_o       (p2_result.underflow),
+      .differ_underflow_o(p2_differ_underflow),
+      .step_o            (p2_result.step),
+      .kept_step_o       (p2_result.kept_step),
+      .pred_o            (p2_result.pred),
+      .ras_op_o          (p2_result.ras_op)
   );
 
   assign p2_result.ckpt = p2_q.ckpt;
@@ -381,7 +381,7 @@ module gz_nextpc
   // A kept block in which P2 finds a return on an empty stack is overridden
   // after all, because only the refetched block ends at the return.
   assign p3_kept = p2_q.keepable && p2_fetched;
-  assign p3_act  = p2_valid_q && !restart && p2_result.differ && (!p3_kept || p2_underflow_kept);
+  assign p3_act  = p2_valid_q && !restart && (p3_kept ? p2_differ_underflow : p2_result.differ);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -33,7 +33,7 @@ module gz_nextpc_p2
     output fetch_req_t    block_o,
     output logic          differ_o,
     output logic          underflow_o,
-    output logic          underflow_kept_o,
+    output logic          differ_underflow_o,
     output gz_hist_step_t step_o,
     output gz_hist_step_t kept_step_o,
     output gz_pred_meta_t pred_o,
@@ -200,43 +200,39 @@ module gz_nextpc_p2
   // Final block
   // ===========================================================================
 
+  // A taken end and a stop at the second conditional never meet in one
+  // block, so both are one AND-OR over the hits and their results are ORed.
   logic                          any_end;
   logic                          any_stop;
+  logic          [     Hits-1:0] block_end;
   gz_half_off_t                  end_offset;
   gz_cfi_e                       end_kind;
   gz_cfi_len_e                   end_len;
   gz_vaddr_t                     end_next;
   gz_ras_op_e                    end_op;
-  gz_half_off_t                  stop_offset;
-  gz_cfi_len_e                   stop_len;
-  gz_vaddr_t                     stop_pc;
   gz_cond_slot_t [CondSlots-1:0] slot;
 
   always_comb begin
-    any_end     = |first_end;
-    any_stop    = |cond_stop;
-    end_offset  = '0;
-    end_kind    = CfiNone;
-    end_len     = CfiLen2;
-    end_next    = '0;
-    end_op      = RasNone;
-    stop_offset = '0;
-    stop_len    = CfiLen2;
-    stop_pc     = '0;
-    slot        = '0;
+    any_end    = |first_end;
+    any_stop   = |cond_stop;
+    block_end  = first_end | cond_stop;
+    end_offset = '0;
+    end_kind   = CfiNone;
+    end_len    = CfiLen2;
+    end_next   = '0;
+    end_op     = RasNone;
+    slot       = '0;
     for (int a = 0; a < Hits; a++) begin
-      if (first_end[a]) begin
+      if (block_end[a]) begin
         end_offset = end_offset | offset[a];
         end_kind   = gz_cfi_e'(end_kind | btb_rsp_i.slot[a].kind);
         end_len    = gz_cfi_len_e'(end_len | btb_rsp_i.slot[a].len);
-        end_next   = end_next | hit_next[a];
-        end_op     = gz_ras_op_e'(end_op | hit_op[a]);
       end
-      if (cond_stop[a]) begin
-        stop_offset = stop_offset | offset[a];
-        stop_len    = gz_cfi_len_e'(stop_len | btb_rsp_i.slot[a].len);
-        stop_pc     = stop_pc | stop_next[a];
+      if (first_end[a]) begin
+        end_next = end_next | hit_next[a];
+        end_op   = gz_ras_op_e'(end_op | hit_op[a]);
       end
+      if (cond_stop[a]) end_next = end_next | stop_next[a];
       // conditionals after the end are not in the block
       if (first_cond[a] && in_block[a]) begin
         slot[0] = '{valid: 1'b1, offset: offset[a], taken: taken[0]};
@@ -246,25 +242,20 @@ module gz_nextpc_p2
       end
     end
 
-    underflow_o     = |(first_end & hit_ret) && ckpt_i.count == '0;
+    underflow_o = |(first_end & hit_ret) && ckpt_i.count == '0;
 
-    block_o         = block_i;
-    block_o.next_pc = any_end ? end_next : any_stop ? stop_pc : line_next_i;
-    if (any_end) begin
+    // the length of a block without an end is not used
+    block_o     = block_i;
+    block_o.len = end_len;
+    if (any_end || any_stop) begin
+      block_o.next_pc    = end_next;
       block_o.end_offset = end_offset;
-      block_o.taken      = 1'b1;
+      block_o.taken      = any_end;
       block_o.cfi        = end_kind;
-      block_o.len        = end_len;
-      block_o.crosses    = end_offset == HalfOffW'(LineHalfs - 1);
-      differ_o           = |(first_end & hit_differs);
-    end else if (any_stop) begin
-      block_o.end_offset = stop_offset;
-      block_o.taken      = 1'b0;
-      block_o.cfi        = CfiCond;
-      block_o.len        = stop_len;
-      block_o.crosses    = 1'b0;
-      differ_o           = |(cond_stop & stop_differs);
+      block_o.crosses    = any_end && end_offset == HalfOffW'(LineHalfs - 1);
+      differ_o           = |((first_end & hit_differs) | (cond_stop & stop_differs));
     end else begin
+      block_o.next_pc = line_next_i;
       block_o.end_offset = HalfOffW'(LineHalfs - 1);
       block_o.taken = 1'b0;
       block_o.cfi = CfiNone;
@@ -287,8 +278,17 @@ module gz_nextpc_p2
     for (int a = 0; a < Hits; a++) kept_hit[a] = offset[a] <= block_i.end_offset;
   end
 
-  // the return on an empty stack lies inside the block as P0 sent it
-  assign underflow_kept_o = |(first_end & hit_ret & kept_hit) && ckpt_i.count == '0;
+  // A difference at a return on an empty stack inside the block as P0 sent
+  // it, from flags formed beside the ranks, so the override of a kept block
+  // costs one select after the end.
+  logic [Hits-1:0] ret_kept_empty;
+
+  always_comb begin
+    for (int a = 0; a < Hits; a++) begin
+      ret_kept_empty[a] = hit_ret[a] && kept_hit[a] && ckpt_i.count == '0;
+    end
+    differ_underflow_o = |(first_end & hit_differs & ret_kept_empty);
+  end
 
   always_comb begin
     step_o.cond_count      = 2'(slot[0].valid) + 2'(slot[1].valid);

@@ -526,8 +526,11 @@ Each hit's next PC and its compare with the P0 block are formed beside the
 ranks, and the first end only selects among them. Each candidate target (the
 hit's target, the indirect target, the stack top and the return's own
 address) is compared with the P0 next PC on its own, and the hit's kind picks
-a result. The start of the next line is formed at P0 and carried in the stage
-registers, so P2 has no incrementer. The override decision is a single
+a result. The fall-through address of each hit is formed beside the ranks as
+well. A taken end and a stop at a second conditional never occur in one
+block, so each is selected by its own AND-OR over the hits and the two
+results are ORed. The start of the next line is formed at P0 and carried in
+the stage registers, so P2 has no incrementer. The override decision is a single
 register, and the call link of an overridden block is formed in P3. The
 history update of a restart is selected by a register set a cycle ahead,
 because the indirect predictor hashes it in the same cycle.

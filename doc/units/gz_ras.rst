@@ -12,7 +12,9 @@ copy of the top entry is kept in a register of its own, so a return target
 is read at P0 without the 32-entry select.
 
 gz_nextpc drives two operations a cycle. A repair restores one stack from an
-FTQ checkpoint and applies the cut block's own action. The P0 action then
+FTQ checkpoint and applies the cut block's own action. A push writes the
+link that gz_nextpc forms from the call's length, the address after the call
+(``pc`` plus 2, 4 or 8 for a fused ``auipc`` and ``jalr`` pair). The P0 action then
 pushes or pops the stack of the P0 privilege. When both name one stack, the
 P0 action applies to the repaired state. The outputs show the state of the
 P0 privilege's stack after the repair and before the P0 action, which is the
@@ -96,7 +98,9 @@ A repair sets the top pointer and count from the checkpoint and writes the
 checkpoint's top entry back at the top pointer. Entries below the top that a
 squashed path overwrote after a pop are not restored. A wrong path that pops
 and then pushes can therefore leave a wrong target below the top, which
-costs a return mispredict later.
+costs a return mispredict later. This top-of-stack checkpoint and overwrite
+repair for each fetch block is the scheme that the requirements name, and
+``top_weak_ras_repair`` is kept as a listed limitation of it.
 
 The entry rows that a cycle writes are kept one-hot. The checkpoint's top
 pointer is decoded once, the rows next to it are rotations of that decode,
@@ -142,7 +146,10 @@ The concurrent assertions of the unit are listed in the following table.
 gz_ras has no bench of its own. It is the real unit in the gz_nextpc
 prediction bench, whose stack model checks every predicted return target
 (``nextpc_ras_overflow_trap``, ``nextpc_underflow_stall``,
-``nextpc_domain_switch``).
+``nextpc_domain_switch``). The links of compressed and fused calls are
+checked at the top level by ``top_weak_rvc_return`` and
+``top_weak_fused_link``, and the empty-stack hold after a restart by
+``top_pred_ras_empty_restart``.
 
 ``make synth-gz_ras`` meets 400 MHz at the ASAP7 slow corner with a worst
 setup slack of +40.7 ps, on the path from ``repair_top_i`` to an entry that

@@ -581,6 +581,7 @@ module tb_gz_align;
         item.corr_value.pos     = item.inst.pos;
         item.corr_value.next_pc = cf.direct ? cf.target : pc + length;
         item.corr_value.cfi     = cf.kind;
+        item.corr_value.len     = (length == 2) ? CfiLen2 : CfiLen4;
         item.corr_value.ras_op  = cf.ras;
         item.corr_value.link    = pc + length;
       end
@@ -779,17 +780,19 @@ module tb_gz_align;
     end
     if (dec_corr != expected[found_at].corr_value) begin
       fail($sformatf(
-           "correction mismatch: got pos %0d/%0d next %h cfi %0d ras %0d link %h, exp pos %0d/%0d next %h cfi %0d ras %0d link %h",
+           "correction mismatch: got pos %0d/%0d next %h cfi %0d len %0d ras %0d link %h, exp pos %0d/%0d next %h cfi %0d len %0d ras %0d link %h",
            dec_corr.pos.ftq_idx,
            dec_corr.pos.offset,
            dec_corr.next_pc,
            dec_corr.cfi,
+           dec_corr.len,
            dec_corr.ras_op,
            dec_corr.link,
            expected[found_at].corr_value.pos.ftq_idx,
            expected[found_at].corr_value.pos.offset,
            expected[found_at].corr_value.next_pc,
            expected[found_at].corr_value.cfi,
+           expected[found_at].corr_value.len,
            expected[found_at].corr_value.ras_op,
            expected[found_at].corr_value.link
            ));

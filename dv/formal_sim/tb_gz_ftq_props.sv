@@ -99,6 +99,7 @@ module ftq_props_bench
       .restart_survive_i  (restart_survive),
       .restart_taken_i    (restart_taken),
       .restart_cfi_i      (restart_cfi),
+      .restart_len_i      (CfiLen4),
       .restart_next_pc_i  (restart_next_pc),
       .restart_refetch_i  (1'b0),
       .restart_src_i      (2'b00),

@@ -798,7 +798,9 @@ module tb_gz_uopc;
       idx = corr_q.pos.ftq_idx;
       corrections++;
       if (!ftq[idx].stale || ftq[idx].uops[$].pos.offset != corr_q.pos.offset ||
-          corr_q.next_pc != after_block(ftq[idx])) begin
+          corr_q.next_pc != after_block(ftq[idx]) ||
+          corr_q.len != ((ftq[idx].uops[$].len == 2) ? CfiLen2 :
+                         (ftq[idx].uops[$].len == 8) ? CfiLen8 : CfiLen4)) begin
         $display("ERROR cycle %0d: unexpected correction of block %0d at %0d to %h", cycle, idx,
                  corr_q.pos.offset, corr_q.next_pc);
         errors++;
