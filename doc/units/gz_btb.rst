@@ -320,9 +320,9 @@ see overflowed sets, flushes and resets.
 9 Synthesis
 ===========
 
-The unit alone was synthesized once at the slow corner by ``make
-synth-gz_btb``, with the results of the following table. Area is in um2 and
-includes the macros, and slack is in ps.
+The unit alone was synthesized at the slow corner by ``make synth-gz_btb``
+after the length field was added, with the results of the following table.
+Area is in um2 and includes the macros, and slack is in ps.
 
 .. list-table:: Synthesis of gz_btb.
    :header-rows: 1
@@ -331,21 +331,21 @@ includes the macros, and slack is in ps.
    * - Figure
      - Value
    * - Cells
-     - 43,326
+     - 43,339
    * - Registers
-     - 6,698
+     - 6,712
    * - Macros
      - 56 (48 SRAM, 8 register file)
    * - Area
-     - 24,632 (macros 18,713)
+     - 24,639 (macros 18,713)
    * - Worst slack at 400 MHz
-     - +193.1
+     - +214.3
    * - Layout estimate of the spare time
-     - +109
+     - +63
 
 The worst path runs from ``path_hist_i`` through the indirect index to the
-confidence read register. The layout estimate is limited by the valid bit
-update, from ``t1_bank_q`` to the valid flops. A first version, which drove every way's address
+confidence read register. In an earlier run the layout estimate was limited
+by the valid bit update, from ``t1_bank_q`` to the valid flops. A first version, which drove every way's address
 from one multiplexer per bank, missed by 88 ps on the unbuffered address
 nets, so each way now has its own address multiplexer with its own select
 registers.
@@ -353,7 +353,7 @@ registers.
 10 Limitations
 ==============
 
-The 20-bit tag aliases lines whose upper address bits differ in a folded
+The 18-bit tag aliases lines whose upper address bits differ in a folded
 pattern, and such a line can take another line's branches. A lookup that
 loses its bank to training predicts that region as if it held no branch.
 Training runs at one branch every three cycles.

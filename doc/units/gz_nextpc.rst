@@ -552,13 +552,14 @@ are listed in the following table.
    * - Figure
      - Value
    * - worst setup slack
-     - +8.6 ps, from a BTB answer through the P2 select into the P3 next PC
+     - +33.8 ps, from a BTB answer through the P2 compare into the restart
+       select (``restart_q``)
    * - layout estimate of the synthesis
-     - clock met with 28 ps to spare
+     - clock met with 37 ps to spare
    * - cells, of them registers
-     - 106,369, 25,811
+     - 108,252, 26,084
    * - area
-     - 15,791 um2
+     - 16,056 um2
 
 9 Assertions
 ============
