@@ -381,19 +381,19 @@ block constraints are given in the following table.
    * - clock period
      - 2,500 ps
    * - worst slack
-     - -13.2 ps
+     - -2.8 ps
    * - slack in the layout estimate
-     - 0 ps
+     - 6 ps
    * - cells
-     - 27,278, of which 3,943 are flip-flops
+     - 27,091, of which 3,944 are flip-flops
    * - area
-     - 3,789 um2
+     - 3,779 um2
 
 The worst path runs from ``live_q`` through the pick and the 21-bit target
-add to ``corr_q``, and the latest path of the layout estimate from
-``window_i`` to a buffer slot. Neither was changed when the kill compare was
-taken off ``dec_group_o``, and the same logic gave +41.1 ps before, so the
-slack of these paths moves by some 50 ps between runs. The output group now
+add to the next PC in ``corr_q``. The run before the correction carried its
+length gave -13.2 ps on the same path, and the same logic gave +41.1 ps
+before that, so the slack of this path moves by some 50 ps between runs. The
+length code is formed from the pick's own length flag and is not on it. The output group now
 has more than 1,000 ps to spare in the layout estimate.
 
 In ``make synth-gz_ifu``, where the aligner sits in the whole fetch unit, no
