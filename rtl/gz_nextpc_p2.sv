@@ -126,9 +126,9 @@ module gz_nextpc_p2
       first_end[a] = hit[a] && !blocked &&
           (!cond[a] || (no_older_cond && taken[0]) ||
            (one_older_cond && taken[1]));
-      // A second conditional in the last halfword runs to the line end as
-      // before, because a 32-bit one there takes its second half from the
-      // next block.
+      // A second conditional in the last halfword does not end the block,
+      // because a 32-bit one there takes its second half from the next
+      // block.
       cond_stop[a] = second_cond[a] && !blocked && !taken[1] &&
           offset[a] != HalfOffW'(LineHalfs - 1);
     end
