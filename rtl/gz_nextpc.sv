@@ -134,6 +134,7 @@ module gz_nextpc
   gz_vaddr_t                       redirect_target;
   logic                            redirect_taken;
   gz_cfi_e                         redirect_cfi;
+  gz_cfi_len_e                     redirect_len;
   inval_t                          redirect_inval;
   logic        [        Lanes-1:0] record_valid;
   resolve_t    [        Lanes-1:0] record_resolve;
@@ -169,6 +170,7 @@ module gz_nextpc
       .redirect_target_o   (redirect_target),
       .redirect_taken_o    (redirect_taken),
       .redirect_cfi_o      (redirect_cfi),
+      .redirect_len_o      (redirect_len),
       .inval_o             (redirect_inval),
       .record_valid_o      (record_valid),
       .record_o            (record_resolve)
@@ -281,6 +283,7 @@ module gz_nextpc
   stage_t      p2_q;
   p3_t         p3_q;
   p3_t         p2_result;
+  logic        p2_differ_underflow;
 
   gz_nextpc_p2 #(
       .Cfg        (Cfg),
@@ -288,19 +291,20 @@ module gz_nextpc
       .btb_rsp_t  (btb_rsp_t),
       .tage_rsp_t (tage_rsp_t)
   ) u_p2 (
-      .block_i     (p2_q.block),
-      .ckpt_i      (p2_q.ckpt),
-      .line_next_i (p2_q.line_next),
-      .btb_rsp_i   (btb_rsp_i),
-      .tage_rsp_i  (tage_rsp_i),
-      .tage_ready_i(tage_ready_i),
-      .block_o     (p2_result.block),
-      .differ_o    (p2_result.differ),
-      .underflow_o (p2_result.underflow),
-      .step_o      (p2_result.step),
-      .kept_step_o (p2_result.kept_step),
-      .pred_o      (p2_result.pred),
-      .ras_op_o    (p2_result.ras_op)
+      .block_i           (p2_q.block),
+      .ckpt_i            (p2_q.ckpt),
+      .line_next_i       (p2_q.line_next),
+      .btb_rsp_i         (btb_rsp_i),
+      .tage_rsp_i        (tage_rsp_i),
+      .tage_ready_i      (tage_ready_i),
+      .block_o           (p2_result.block),
+      .differ_o          (p2_result.differ),
+      .underflow_o       (p2_result.underflow),
+      .differ_underflow_o(p2_differ_underflow),
+      .step_o            (p2_result.step),
+      .kept_step_o       (p2_result.kept_step),
+      .pred_o            (p2_result.pred),
+      .ras_op_o          (p2_result.ras_op)
   );
 
   assign p2_result.ckpt = p2_q.ckpt;
@@ -324,12 +328,14 @@ module gz_nextpc
   logic        override;
   logic        p3_act;
   logic        p3_act_q;
+  logic        p3_kept;
   logic        restart;
   logic        restart_back;
   gz_pos_t     restart_pos;
   logic        restart_survive;
   logic        restart_taken;
   gz_cfi_e     restart_cfi;
+  gz_cfi_len_e restart_len;
   gz_vaddr_t   restart_target;
   gz_end_src_e restart_src;
 
@@ -389,7 +395,10 @@ module gz_nextpc
     end
   end
 
-  assign p3_act = p2_valid_q && !restart && p2_result.differ && !(p2_q.keepable && p2_fetched);
+  // A kept block in which P2 finds a return on an empty stack is overridden
+  // after all, because only the refetched block ends at the return.
+  assign p3_kept = p2_q.keepable && p2_fetched;
+  assign p3_act  = p2_valid_q && !restart && (p3_kept ? p2_differ_underflow : p2_result.differ);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -427,17 +436,20 @@ module gz_nextpc
     restart_survive = 1'b1;
     restart_taken   = p3_q.block.taken;
     restart_cfi     = p3_q.block.cfi;
+    restart_len     = p3_q.block.len;
     restart_src     = EndPredicted;
     if (redirect_valid) begin
       restart_pos.offset = redirect_pos.offset;
       restart_survive    = redirect_survive;
       restart_taken      = redirect_taken;
       restart_cfi        = redirect_cfi;
+      restart_len        = redirect_len;
       restart_src        = (redirect_trap || redirect_mistaint) ? EndTrap : EndResolved;
     end else if (corr_valid_q) begin
       restart_pos.offset = corr_pos_q.offset;
       restart_taken      = corr_q.cfi != CfiNone;
       restart_cfi        = corr_q.cfi;
+      restart_len        = corr_q.len;
       restart_src        = EndCorrected;
     end
   end
@@ -600,7 +612,7 @@ module gz_nextpc
   always_comb begin
     ubtb_use     = ubtb_hit && tage_ready_q;
     p0_underflow = ubtb_use && ubtb_data.cfi == CfiRet && ubtb_data.taken && ras_count_i == '0;
-    p0_link      = gz_call_link(p0_pc, p0_line_next, ubtb_data.end_offset);
+    p0_link      = gz_fall_through(p0_pc, p0_line_next, ubtb_data.end_offset, ubtb_data.len);
     p0_ras_op    = ubtb_use ? gz_ras_action(ubtb_data.cfi, ubtb_data.taken) : RasNone;
     if (p0_underflow) p0_ras_op = RasNone;
 
@@ -616,6 +628,7 @@ module gz_nextpc
       p0_block.end_offset = ubtb_data.end_offset;
       p0_block.taken      = ubtb_data.taken;
       p0_block.cfi        = ubtb_data.cfi;
+      p0_block.len        = ubtb_data.len;
       p0_block.crosses    = ubtb_data.crosses;
       if (ubtb_data.cfi == CfiRet && ubtb_data.taken) p0_block.next_pc = ras_value_i;
       else p0_block.next_pc = ubtb_data.next_pc;
@@ -736,8 +749,14 @@ module gz_nextpc
     if (override) begin
       repair_ckpt = p3_q.ckpt;
       repair_op = p3_q.ras_op;
-      repair_link = gz_call_link(p3_q.block.start_pc, gz_line_next(p3_q.block.start_pc),
-                                 p3_q.block.end_offset);
+      repair_link = gz_fall_through(
+        p3_q.block.start_pc,
+        gz_line_next(
+          p3_q.block.start_pc
+        ),
+        p3_q.block.end_offset,
+        p3_q.block.len
+      );
     end else begin
       repair_ckpt = restart_meta.ras;
       repair_op   = RasNone;
@@ -746,8 +765,9 @@ module gz_nextpc
         repair_op   = corr_q.ras_op;
         repair_link = corr_q.link;
       end else if (redirect_valid && !redirect_trap && !redirect_mistaint) begin
-        repair_op   = gz_ras_action(redirect_cfi, redirect_taken);
-        repair_link = gz_call_link(restart_pc, gz_line_next(restart_pc), redirect_pos.offset);
+        repair_op = gz_ras_action(redirect_cfi, redirect_taken);
+        repair_link = gz_fall_through(restart_pc, gz_line_next(restart_pc), redirect_pos.offset,
+                                      redirect_len);
       end
     end
   end
@@ -878,6 +898,7 @@ module gz_nextpc
     for (int lane = 0; lane < Lanes; lane++) begin
       record[lane].offset     = record_resolve[lane].pos.offset;
       record[lane].kind       = record_resolve[lane].kind;
+      record[lane].len        = record_resolve[lane].len;
       record[lane].taken      = record_resolve[lane].taken;
       record[lane].mispredict = record_resolve[lane].mispredict;
       record[lane].target     = record_resolve[lane].target;
@@ -907,6 +928,7 @@ module gz_nextpc
       .restart_survive_i  (restart_survive),
       .restart_taken_i    (restart_taken),
       .restart_cfi_i      (restart_cfi),
+      .restart_len_i      (restart_len),
       .restart_next_pc_i  (restart_target),
       .restart_refetch_i  (override),
       .restart_src_i      (restart_src),

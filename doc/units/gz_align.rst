@@ -264,6 +264,8 @@ lane of its group and is delivered.
    * - ``cfi``, ``ras_op``
      - kind and RAS action of the instruction, ``CfiNone`` for a
        non-branch
+   * - ``len``
+     - ``CfiLen2`` for a compressed instruction, ``CfiLen4`` otherwise
    * - ``link``
      - ``pc + len``
 
@@ -418,6 +420,10 @@ has more than 1,000 ps to spare in the layout estimate. The run before the
 handling of passed blocks gave -13.2 ps with 27,278 cells and an area of
 3,789 um2, and a layout estimate met with 0 ps. The move of the output lanes
 to lane 0 accounts for most of the added cells.
+
+These figures were taken before the correction carried its length. A run
+with the length and without the handling of passed blocks gave -2.8 ps on
+the same path, so the slack of the merged unit is not measured.
 
 In ``make synth-gz_ifu``, where the aligner sits in the whole fetch unit, no
 aligner path is among the ten worst, so every aligner path has at least

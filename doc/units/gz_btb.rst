@@ -19,7 +19,9 @@ entry, at more than twice the area. The valid bits are kept in 4,096 flops,
 so a flush clears them in one edge and no sweep is needed after reset or a
 flush.
 
-An entry holds the fields in the following table.
+An entry holds the fields in the following table. The length takes two bits
+of the tag, so that an entry still fits three macro columns. gz_nextpc forms
+a call's link and a conditional's fall-through address from it.
 
 .. list-table:: BTB entry.
    :header-rows: 1
@@ -29,14 +31,18 @@ An entry holds the fields in the following table.
      - Bits
      - Contents
    * - ``tag``
-     - 20
-     - VA[63:15] folded by XOR, bit i into bit i mod 20
+     - 18
+     - VA[63:15] folded by XOR, bit i into bit i mod 18
    * - ``offset``
      - 4
      - halfword of the branch in its 32-byte region
    * - ``kind``
      - 3
      - ``gz_cfi_e`` of the branch
+   * - ``len``
+     - 2
+     - ``gz_cfi_len_e`` of the branch, ``CfiLen8`` for a fused ``auipc`` and
+       ``jalr`` pair, whose offset is that of the ``auipc``
    * - ``priv``
      - 2
      - privilege that trained the entry
@@ -296,8 +302,8 @@ been written.
 ==============
 
 The testbench ``dv/btb/tb_gz_btb.sv`` drives random lookups and training
-against a reference map from branch address to kind, target, privilege and
-domain, from which every lookup's expected hits and foreign matches are
+against a reference map from branch address to kind, length, target,
+privilege and domain, from which every lookup's expected hits and foreign matches are
 derived. The lines are chosen so that a tag is exact, and several lines share
 each set. In the exact runs no set holds more than four branches and the
 answer must equal the map. With ``+overflow`` a set can hold six, and for a
@@ -348,9 +354,9 @@ see overflowed sets, flushes and resets.
 9 Synthesis
 ===========
 
-The unit alone was synthesized at the slow corner by ``make synth-gz_btb``,
-with the results of the following table. Area is in um2 and
-includes the macros, and slack is in ps.
+The unit alone was synthesized at the slow corner by ``make synth-gz_btb``
+after the length field was added, with the results of the following table.
+Area is in um2 and includes the macros, and slack is in ps.
 
 .. list-table:: Synthesis of gz_btb.
    :header-rows: 1
@@ -359,23 +365,22 @@ includes the macros, and slack is in ps.
    * - Figure
      - Value
    * - Cells
-     - 42,752
+     - 43,339
    * - Registers
-     - 6,723
+     - 6,712
    * - Macros
      - 56 (48 SRAM, 8 register file)
    * - Area
-     - 24,602 (macros 18,713)
+     - 24,639 (macros 18,713)
    * - Worst slack at 400 MHz
-     - +156.2
+     - +214.3
    * - Layout estimate of the spare time
-     - +33
+     - +63
 
 The worst path runs from ``path_hist_i`` through the indirect index to the
-confidence read register. The layout estimate is limited by the valid bit
-update, from ``t1_bank_q`` to the valid flops. An earlier run, before the
-write forwarding of section 5, gave +193.1 and +109 with the same two paths,
-which the forwarding does not touch. A first version, which drove every way's address
+confidence read register. In an earlier run the layout estimate was limited
+by the valid bit update, from ``t1_bank_q`` to the valid flops. Both figures were taken before the write forwarding of section 5 was merged,
+which gave +156.2 and +33 on its own. A first version, which drove every way's address
 from one multiplexer per bank, missed by 88 ps on the unbuffered address
 nets, so each way now has its own address multiplexer with its own select
 registers.
@@ -383,7 +388,7 @@ registers.
 10 Limitations
 ==============
 
-The 20-bit tag aliases lines whose upper address bits differ in a folded
+The 18-bit tag aliases lines whose upper address bits differ in a folded
 pattern, and such a line can take another line's branches. A lookup that
 loses its bank to a training read predicts that region as if it held no
 branch, and one that loses a way to a write misses the branch in that way.
