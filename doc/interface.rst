@@ -431,7 +431,8 @@ Direct jumps are never reported. The fields are listed in the following table.
    * - ``len``
      - length of the branch: ``CfiLen2`` for a compressed instruction,
        ``CfiLen4`` for a 32-bit one, ``CfiLen8`` for a fused ``auipc`` and
-       ``jalr`` pair, whose position is that of the ``auipc``
+       ``jalr`` pair and ``CfiLen6`` for a fused ``auipc`` and ``c.jalr``
+       pair, whose position is that of the ``auipc``
    * - ``taken``
      - the branch was taken (always set for a jump)
    * - ``target``
@@ -542,7 +543,8 @@ Each redirect puts the return stack of its entry's privilege back to its
 state before that entry and applies the action of the instruction at the
 position: a mispredicted return pops, and a mispredicted indirect call pushes
 the address after the call (``pc`` plus 2 for ``c.jalr``, plus 4 for
-``jalr``, and plus 8 from the ``pc`` of a fused ``auipc``/``jalr`` pair). A
+``jalr``, and plus 8 or, with ``c.jalr``, plus 6 from the ``pc`` of a fused
+``auipc``/``jalr`` pair). A
 trap also moves prediction to the stack of the new privilege.
 
 The instruction at a redirect position is kept when it survives and removed

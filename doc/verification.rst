@@ -155,7 +155,8 @@ Every conditional branch and jump through a register is resolved once, after
 a random delay, on a random lane, in any order of age. A correct-path
 outcome comes from the trace, and the length code of its report
 (Interface Specification, section 5.1) from the reference micro-op, so a
-fused ``auipc``/``jalr`` pair reports ``CfiLen8`` at the ``auipc`` and the
+fused ``auipc``/``jalr`` pair reports ``CfiLen8`` (``CfiLen6`` with
+``c.jalr``) at the ``auipc`` and the
 second half of a split pair reports its own length. A wrong-path outcome is
 drawn at random, with the length of the delivered micro-op, so
 wrong-path redirects come before older mispredicts. Micro-ops commit in

@@ -94,6 +94,7 @@ package gz_nextpc_pkg;
   function automatic logic [3:0] gz_len_bytes(input gz_cfi_len_e len);
     case (len)
       CfiLen2: return 4'd2;
+      CfiLen6: return 4'd6;
       CfiLen8: return 4'd8;
       default: return 4'd4;
     endcase

@@ -135,7 +135,8 @@ package gz_pkg;
   typedef enum logic [1:0] {
     CfiLen2 = 2'd0,
     CfiLen4 = 2'd1,
-    CfiLen8 = 2'd2
+    CfiLen8 = 2'd2,
+    CfiLen6 = 2'd3
   } gz_cfi_len_e;
 
   typedef enum logic [1:0] {

@@ -96,7 +96,8 @@ module gz_uopc_corr
         corr_o.valid <= 1'b1;
         corr_o.pos <= uop.pos;
         corr_o.cfi <= gz_uopc_cfi(uop);
-        corr_o.len <= (uop.len == LenW'(2)) ? CfiLen2 : (uop.len == LenW'(8)) ? CfiLen8 : CfiLen4;
+        corr_o.len <= (uop.len == LenW'(2)) ? CfiLen2 : (uop.len == LenW'(8)) ? CfiLen8 :
+            (uop.len == LenW'(6)) ? CfiLen6 : CfiLen4;
         corr_o.ras_op <= gz_uopc_ras(uop);
         corr_o.link <= link;
         corr_o.next_pc <= (uop.op == OpJal) ? target : link;

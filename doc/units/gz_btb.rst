@@ -42,7 +42,8 @@ a call's link and a conditional's fall-through address from it.
    * - ``len``
      - 2
      - ``gz_cfi_len_e`` of the branch, ``CfiLen8`` for a fused ``auipc`` and
-       ``jalr`` pair, whose offset is that of the ``auipc``
+       ``jalr`` pair and ``CfiLen6`` for ``auipc`` with ``c.jalr``, whose
+       offset is that of the ``auipc``
    * - ``priv``
      - 2
      - privilege that trained the entry

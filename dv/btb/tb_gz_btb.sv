@@ -475,7 +475,7 @@ module tb_gz_btb;
     region      = pick_line() + gz_vaddr_t'($urandom_range(1) * 32);
     item.pc     = region + gz_vaddr_t'(region_offset(region, 1'($urandom_range(1))) * 2);
     item.kind   = pick_kind();
-    item.len    = gz_cfi_len_e'($urandom_range(2));
+    item.len    = gz_cfi_len_e'($urandom_range(3));
     item.target = {$urandom(), $urandom()} & ~64'h1;
     item.priv   = pick_priv();
     item.domain = pick_domain();

@@ -109,9 +109,10 @@ package gz_ref_model_pkg;
   endfunction
 
   // length code of a resolved branch (interface section 5.1): a fused
-  // auipc/jalr pair is CfiLen8 at the auipc's position
+  // auipc/jalr pair is CfiLen8, or CfiLen6 with a compressed jalr, at the
+  // auipc's position
   function automatic gz_cfi_len_e cfi_len(input gz_uop_t uop);
-    if (uop.op == OpAuipcJalr) return CfiLen8;
+    if (uop.op == OpAuipcJalr) return (uop.len == 6) ? CfiLen6 : CfiLen8;
     return uop.rvc ? CfiLen2 : CfiLen4;
   endfunction
 

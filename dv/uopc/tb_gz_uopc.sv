@@ -800,7 +800,8 @@ module tb_gz_uopc;
       if (!ftq[idx].stale || ftq[idx].uops[$].pos.offset != corr_q.pos.offset ||
           corr_q.next_pc != after_block(ftq[idx]) ||
           corr_q.len != ((ftq[idx].uops[$].len == 2) ? CfiLen2 :
-                         (ftq[idx].uops[$].len == 8) ? CfiLen8 : CfiLen4)) begin
+                         (ftq[idx].uops[$].len == 8) ? CfiLen8 :
+                         (ftq[idx].uops[$].len == 6) ? CfiLen6 : CfiLen4)) begin
         $display("ERROR cycle %0d: unexpected correction of block %0d at %0d to %h", cycle, idx,
                  corr_q.pos.offset, corr_q.next_pc);
         errors++;
