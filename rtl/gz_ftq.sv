@@ -33,6 +33,7 @@ module gz_ftq #(
     input  gz_pkg::gz_vaddr_t                                       restart_next_pc_i,
     input  logic                                                    restart_refetch_i,
     input  logic                [                              1:0] restart_src_i,
+    input  gz_pkg::gz_ftq_idx_t                                     restart_ahead_idx_i,
     input  gz_pkg::gz_ftq_idx_t [                        Peeks-1:0] peek_idx_i,
     output gz_pkg::gz_priv_e    [                        Peeks-1:0] peek_priv_o,
     output logic                [gz_pkg::VaddrW-1:gz_pkg::LineOffW] restart_line_o,
@@ -162,8 +163,16 @@ module gz_ftq #(
   logic                     full_q;
   logic                     idle_q;
 
+  // The entry after the restart position and its full test are formed a
+  // cycle ahead from the position of the next cycle's restart, against the
+  // head of the next cycle, because both gate the fetch request of the
+  // restart cycle. The position is registered beside them in gz_nextpc.
+  gz_ftq_idx_t              head_after;
+  gz_ftq_idx_t              restart_next_q;
+  logic                     restart_full_q;
+
   always_comb begin
-    restart_next    = gz_ftq_next(restart_pos_i.ftq_idx, Entries);
+    restart_next    = restart_next_q;
     restart_age     = CountW'(gz_ftq_age(restart_pos_i.ftq_idx, head_q, Entries));
     fetch_age_now   = count_q - pending_q;
 
@@ -208,13 +217,25 @@ module gz_ftq #(
     free       = train_ready_i && head_ready;
   end
 
-  // Full and bypass are formed without the restart age, because they gate
-  // the fetch request of the restart cycle. A restart leaves the queue full
-  // when its entry is the youngest of a full queue. An override and a rewind
-  // always leave a block unfetched, the one they return to.
+  // Full and bypass are formed from flops, because they gate the fetch
+  // request of the restart cycle. A restart leaves the queue full when its
+  // entry is the youngest of a full queue. An override and a rewind always
+  // leave a block unfetched, the one they return to.
+  assign head_after = free ? gz_ftq_next(head_q, Entries) : head_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_next_q <= gz_ftq_idx_t'(1);
+      restart_full_q <= 1'b0;
+    end else begin
+      restart_next_q <= gz_ftq_next(restart_ahead_idx_i, Entries);
+      restart_full_q <= gz_ftq_next(restart_ahead_idx_i, Entries) == head_after;
+    end
+  end
+
   always_comb begin
     if (restart_i && restart_first_i) full_o = 1'b0;
-    else if (restart_i) full_o = restart_next == head_q;
+    else if (restart_i) full_o = restart_full_q;
     else full_o = full_q;
 
     if (restart_i) bypass_o = !restart_refetch_i && !rewind_i;
@@ -424,6 +445,13 @@ module gz_ftq #(
       head_q
   ) && head_pred_q == head_block_q && head_record_q == head_block_q)
   else $error("gz_ftq: one-hot head copies disagree with the head pointer");
+
+  a_restart_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   restart_i |-> restart_next_q == gz_ftq_next(
+      restart_pos_i.ftq_idx, Entries
+  ) && restart_full_q == (restart_next_q == head_q))
+  else $error("gz_ftq: registered restart entry or full test disagrees with the restart");
 
   a_restart_fetched :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

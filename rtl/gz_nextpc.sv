@@ -893,6 +893,7 @@ module gz_nextpc
       .restart_next_pc_i  (restart_target),
       .restart_refetch_i  (override),
       .restart_src_i      (restart_src),
+      .restart_ahead_idx_i(next_idx),
       .peek_idx_i         (peek_idx),
       .peek_priv_o        (peek_priv),
       .restart_line_o     (restart_line),

@@ -492,12 +492,14 @@ comparators, and the restart select acts on the match bits. The stack count
 arrives late from gz_ras, so the empty-stack test is the last select of the
 P0 next PC.
 
-The FTQ forms the full and bypass flags of a restart from flags kept in flops
-and one index compare (the entry after the restart position against the
-head), without the restart age. Whether fetch has taken an overridden entry
-is found by its wrap against the head and a compare with the fetch pointer,
-and whether a held rewind names an older block than the one entering P3 is
-registered a cycle ahead, because both select the fetch read. The arbiter
+The FTQ forms the full and bypass flags of a restart from flops. The entry
+after the next cycle's restart position and its compare with the head of the
+next cycle are registered beside the restart entry, so the full test, the
+allocation and the fetch request of a restart cycle start from registers.
+Whether fetch has taken an overridden entry is found by its wrap against the
+head and a compare with the fetch pointer, and whether a held rewind names an
+older block than the one entering P3 is registered a cycle ahead, because
+both select the fetch read. The arbiter
 orders FTQ entries by their wrap against the head and a plain index compare,
 without a subtract, and selects the winner's position and target by AND-OR
 on the one-hot winner.
@@ -584,6 +586,9 @@ are left out of synthesis.
        equal the registered sources
    * - ``a_full_flag``, ``a_bypass_flag``
      - the FTQ full and bypass flags equal those formed from the counts
+   * - ``a_restart_hot``
+     - the entry after the restart position and its full test, registered a
+       cycle ahead, equal those of the restart that acts
    * - ``a_head_one_hot``
      - the one-hot head copies equal the decoded head pointer
    * - ``a_rewind_order``
