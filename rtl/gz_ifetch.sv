@@ -104,6 +104,13 @@ module gz_ifetch #(
   gz_fault_e               itlb_fault;
   logic      [   PpnW-1:0] itlb_ppn;
   logic                    itlb_walking;
+  gz_vaddr_t               itlb_block_va;
+  gz_vaddr_t               itlb_cross_va;
+  gz_vaddr_t               itlb_next_va;
+  logic                    itlb_cross;
+  logic                    itlb_block_keep;
+  logic                    itlb_block_from_next;
+  logic                    itlb_next_keep;
   logic                    itlb_new_block;
   logic                    itlb_drop;
   logic                    tag_lookup;
@@ -143,6 +150,13 @@ module gz_ifetch #(
       .lookup_req_done_i (itlb_req_done),
       .lookup_fault_i    (itlb_fault),
       .walking_i         (itlb_walking),
+      .lookup_block_va_o (itlb_block_va),
+      .lookup_cross_va_o (itlb_cross_va),
+      .lookup_next_va_o  (itlb_next_va),
+      .lookup_cross_o    (itlb_cross),
+      .block_keep_o      (itlb_block_keep),
+      .block_from_next_o (itlb_block_from_next),
+      .next_keep_o       (itlb_next_keep),
       .new_block_o       (itlb_new_block),
       .drop_o            (itlb_drop),
       .tag_read_o        (tag_lookup),
@@ -176,6 +190,13 @@ module gz_ifetch #(
       .lookup_fault_o    (itlb_fault),
       .lookup_ppn_o      (itlb_ppn),
       .walking_o         (itlb_walking),
+      .lookup_block_va_i (itlb_block_va),
+      .lookup_cross_va_i (itlb_cross_va),
+      .lookup_next_va_i  (itlb_next_va),
+      .lookup_cross_i    (itlb_cross),
+      .block_keep_i      (itlb_block_keep),
+      .block_from_next_i (itlb_block_from_next),
+      .next_keep_i       (itlb_next_keep),
       .new_block_i       (itlb_new_block),
       .drop_i            (itlb_drop),
       .inval_i           (inval_i),

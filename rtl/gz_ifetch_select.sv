@@ -40,6 +40,13 @@ module gz_ifetch_select #(
     input  logic              lookup_req_done_i,
     input  gz_pkg::gz_fault_e lookup_fault_i,
     input  logic              walking_i,
+    output gz_pkg::gz_vaddr_t lookup_block_va_o,
+    output gz_pkg::gz_vaddr_t lookup_cross_va_o,
+    output gz_pkg::gz_vaddr_t lookup_next_va_o,
+    output logic              lookup_cross_o,
+    output logic              block_keep_o,
+    output logic              block_from_next_o,
+    output logic              next_keep_o,
     output logic              new_block_o,
     output logic              drop_o,
 
@@ -120,12 +127,14 @@ module gz_ifetch_select #(
   // comes from a register loaded from the block register one cycle before,
   // so a next line in the next page waits while the block's first cycle in
   // the register has not yet filled it. No adder sits before the ITLB.
+  page_t                         next_page;
   page_t                         next_page_q;
   logic                          next_page_ok_q;
   logic  [PageOffW-LineOffW-1:0] cross_set;
   logic                          cross_page;
   logic                          cross_wait;
 
+  assign next_page = block_q.req.start_pc[VaddrW-1:PageOffW] + 1'b1;
   assign cross_set = block_q.req.start_pc[PageOffW-1:LineOffW] + 1'b1;
   assign cross_page = &block_q.req.start_pc[PageOffW-1:LineOffW];
   assign cross_wait = block_q.in_cross && cross_page && !next_page_ok_q;
@@ -239,6 +248,10 @@ module gz_ifetch_select #(
   assign lookup_held_va_o = held_va;
   assign lookup_held_priv_o = block_q.req.priv;
   assign lookup_req_va_o = req_va;
+  assign lookup_block_va_o = block_q.req.start_pc;
+  assign lookup_cross_va_o = {next_page, PageOffW'(0)};
+  assign lookup_next_va_o = next_q.req.start_pc;
+  assign lookup_cross_o = block_q.in_cross && cross_page;
   assign new_block_o = issue && cand_final;
   assign drop_o = block_valid_q && (drop_all_i || cand_killed);
 
@@ -256,9 +269,14 @@ module gz_ifetch_select #(
   block_t fresh_after;
   block_t block_fresh;
 
-  assign accept      = fetch_req_i.valid && fetch_req_ready_o;
-  assign held_stays  = !cand_killed && !(held_issue && held_final);
-  assign fresh_stays = fetch_req_i.valid && !(fresh_issue && fresh_final);
+  // the ITLB keeps the page matches of both registers alongside
+  assign block_keep_o      = block_held && held_stays;
+  assign block_from_next_o = block_held && !held_stays && next_live;
+  assign next_keep_o       = next_valid_q;
+
+  assign accept            = fetch_req_i.valid && fetch_req_ready_o;
+  assign held_stays        = !cand_killed && !(held_issue && held_final);
+  assign fresh_stays       = fetch_req_i.valid && !(fresh_issue && fresh_final);
 
   always_comb begin
     block_fresh.req      = fetch_req_i;
@@ -305,7 +323,7 @@ module gz_ifetch_select #(
       next_page_q    <= '0;
       next_page_ok_q <= 1'b0;
     end else begin
-      next_page_q    <= block_q.req.start_pc[VaddrW-1:PageOffW] + 1'b1;
+      next_page_q    <= next_page;
       next_page_ok_q <= block_held && held_stays;
     end
   end

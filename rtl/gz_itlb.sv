@@ -28,6 +28,15 @@ module gz_itlb #(
     output logic              [        PpnW-1:0] lookup_ppn_o,
     output logic                                 walking_o,
 
+    // block and waiting registers, for the held block's page matches
+    input gz_pkg::gz_vaddr_t lookup_block_va_i,
+    input gz_pkg::gz_vaddr_t lookup_cross_va_i,
+    input gz_pkg::gz_vaddr_t lookup_next_va_i,
+    input logic              lookup_cross_i,
+    input logic              block_keep_i,
+    input logic              block_from_next_i,
+    input logic              next_keep_i,
+
     input logic   new_block_i,
     input logic   drop_i,
     input inval_t inval_i,
@@ -142,23 +151,32 @@ module gz_itlb #(
     end
   end
 
+  // page compares of the request
+  logic [Entries-1:0] req_cover;
+  logic [Entries-1:0] held_cover;
+
+  always_comb begin
+    for (int i = 0; i < int'(Entries); i++) begin
+      req_cover[i] = covers(entry_q[i].vpn, entry_q[i].level, lookup_req_va_i[47:12]);
+    end
+  end
+
   // The held block and the new request are translated side by side, and the
   // results are selected last, so the flush and kill inputs and the request
   // meet only that select.
   // verilator lint_off UNUSEDSIGNAL
   // the page offset is not translated
   function automatic result_t translate(
-      input gz_vaddr_t va, input gz_priv_e priv, input logic [Entries-1:0] live,
+      input gz_vaddr_t va, input gz_priv_e priv, input logic [Entries-1:0] hits,
       input entry_t entries[Entries], input logic held_valid, input vpn_t held_vpn,
       input gz_priv_e held_priv, input gz_fault_e held_fault, input gz_satp_mode_e mode);
-    result_t               result;
-    logic                  bare;
-    logic                  canonical;
-    logic    [Entries-1:0] hits;
-    logic                  user;
-    ppn_t                  frame;
-    vpn_t                  vpn;
-    vpn_t                  offset;
+    result_t result;
+    logic    bare;
+    logic    canonical;
+    logic    user;
+    ppn_t    frame;
+    vpn_t    vpn;
+    vpn_t    offset;
     vpn = va[47:12];
     bare = (priv == PrivM) || (mode != SatpSv39 && mode != SatpSv48);
     canonical           = (mode == SatpSv39) ? ((&va[63:38]) || !(|va[63:38])) :
@@ -168,8 +186,7 @@ module gz_itlb #(
     user = 1'b0;
     frame = '0;
     for (int i = 0; i < int'(Entries); i++) begin
-      offset  = vpn & low_mask(entries[i].level);
-      hits[i] = live[i] && covers(entries[i].vpn, entries[i].level, vpn);
+      offset = vpn & low_mask(entries[i].level);
       if (hits[i]) begin
         frame = frame | (entries[i].ppn & ~ppn_t'(low_mask(entries[i].level))) | ppn_t'(offset);
         user  = user | entries[i].user;
@@ -196,7 +213,7 @@ module gz_itlb #(
   assign held_result = translate(
       lookup_held_va_i,
       lookup_held_priv_i,
-      held_asid_ok,
+      held_asid_ok & held_cover,
       entry_q,
       result_valid_q,
       result_vpn_q,
@@ -207,7 +224,7 @@ module gz_itlb #(
   assign req_result = translate(
       lookup_req_va_i,
       lookup_req_priv_i,
-      asid_ok,
+      asid_ok & req_cover,
       entry_q,
       result_valid_q,
       result_vpn_q,
@@ -397,6 +414,76 @@ module gz_itlb #(
   end
 
   // ===========================================================================
+  // Page matches of the held block
+  // ===========================================================================
+
+  // The held block's entry compares come from registers, so its loop through
+  // the ITLB starts from flops and costs no cycle on a hit. The block and
+  // waiting registers each keep the compares of their block's start page,
+  // taken from the request when they load it, and the page after the held
+  // block's start is compared in every cycle for a block that crosses into
+  // it. A fill writes the new entry's compare into each of them on its own
+  // edge, so the block that asked for the walk finds the entry in the next
+  // cycle as before. Flushed and removed entries are masked by their valid
+  // bits at the lookup.
+  logic [Entries-1:0] block_match_q;
+  logic [Entries-1:0] next_match_q;
+  logic [Entries-1:0] cross_match_q;
+  logic [Entries-1:0] block_match;
+  logic [Entries-1:0] next_match;
+  logic [Entries-1:0] cross_match;
+  vpn_t               block_vpn;
+  vpn_t               next_vpn;
+  vpn_t               fill_vpn;
+
+  assign fill_vpn = walk_vpn_q & ~low_mask(leaf_level);
+
+  always_comb begin
+    if (block_keep_i) begin
+      block_match = block_match_q;
+      block_vpn   = lookup_block_va_i[47:12];
+    end else if (block_from_next_i) begin
+      block_match = next_match_q;
+      block_vpn   = lookup_next_va_i[47:12];
+    end else begin
+      block_match = req_cover;
+      block_vpn   = lookup_req_va_i[47:12];
+    end
+
+    if (next_keep_i) begin
+      next_match = next_match_q;
+      next_vpn   = lookup_next_va_i[47:12];
+    end else begin
+      next_match = req_cover;
+      next_vpn   = lookup_req_va_i[47:12];
+    end
+
+    for (int i = 0; i < int'(Entries); i++) begin
+      cross_match[i] = covers(entry_q[i].vpn, entry_q[i].level, lookup_cross_va_i[47:12]);
+    end
+
+    if (fill) begin
+      block_match[victim] = covers(fill_vpn, leaf_level, block_vpn);
+      next_match[victim]  = covers(fill_vpn, leaf_level, next_vpn);
+      cross_match[victim] = covers(fill_vpn, leaf_level, lookup_cross_va_i[47:12]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_match_q <= '0;
+      next_match_q  <= '0;
+      cross_match_q <= '0;
+    end else begin
+      block_match_q <= block_match;
+      next_match_q  <= next_match;
+      cross_match_q <= cross_match;
+    end
+  end
+
+  assign held_cover = lookup_cross_i ? cross_match_q : block_match_q;
+
+  // ===========================================================================
   // Fault result
   // ===========================================================================
 
@@ -447,6 +534,19 @@ module gz_itlb #(
   a_walk_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_rsp_i.valid |-> state_q == WalkWait)
   else $error("gz_itlb: walk response with no walk pending");
+
+  logic [Entries-1:0] held_compare;
+
+  always_comb begin
+    for (int i = 0; i < int'(Entries); i++) begin
+      held_compare[i] = covers(entry_q[i].vpn, entry_q[i].level, lookup_held_va_i[47:12]);
+    end
+  end
+
+  a_held_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lookup_i && lookup_held_i |-> (held_cover & valid_q) == (held_compare & valid_q))
+  else $error("gz_itlb: registered page match of the held block disagrees with the entries");
 
   a_one_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_i |-> $onehot0(match))

@@ -36,9 +36,10 @@ is dropped on its way into F1. The held block and a new request are
 translated side by side and meet in one mux selected by the held bit. The
 block and waiting registers are steered by the held block's own lookup, so
 the lookup of a new request reaches only the valid, window and cross bits of
-the block register and the walk state. The held block is translated with the
-satp of the previous cycle, so in the cycle of a satp change it waits a cycle
-and sends no walk. The cross window's line is added up from the block
+the block register and the walk state. The held block's page compares come
+from registers loaded with its block (section 4). The held block is
+translated with the satp of the previous cycle, so in the cycle of a satp
+change it waits a cycle and sends no walk. The cross window's line is added up from the block
 register, with its page taken from a register loaded one cycle earlier. A
 cross window in the next page therefore waits one cycle when it follows the
 block's first cycle in the block register.
@@ -250,6 +251,20 @@ page. A lookup therefore matches at most one entry, and the hit entry is taken
 with an AND-OR select. A failed walk is kept for the block that asked for it and
 is dropped when a new block is accepted, on a flush or kill of that block and
 on any ITLB flush, so faults are never cached.
+
+The entry compares of a new request are made in its own cycle. Those of the
+held block are kept in registers, one bit an entry. The block register and
+the waiting register each keep the compares of their block's start page,
+taken from the request's compares when they load it and passed on when the
+waiting block moves up. The page after the held block's start is compared in
+every cycle and registered for a block whose cross window lies in the next
+page, which uses it from the block's second cycle in the block register. A
+fill writes the compare of the new entry with each of these pages into its
+row on the fill edge, so the block that asked for the walk hits in the next
+cycle, as with a compare of its own. Entries that are flushed or removed by
+a fill are masked by their valid bits, and the ASID test uses the entries and
+the registered satp at the lookup. The held lookup therefore starts from
+flops and costs no cycle on a hit.
 
 sfence.vma flushes the entries listed in the following table in the cycle of
 the pulse. A gzflush write with the ITLB bit flushes every entry.
@@ -595,8 +610,9 @@ following table.
        held and into the waiting register whenever it is empty, so the port
        meets one mux before either register.
    * - Block register through the ITLB to itself
-     - The next page of a crossing block comes from a register, and the held
-       block's ASID compares use the satp of the previous cycle.
+     - The held block's page compares are registers (section 4), the next
+       page of a crossing block comes from a register, and the held block's
+       ASID compares use the satp of the previous cycle.
    * - Queue kill and push
      - Valid bits and a registered tail, set again in the cycle after a kill.
        The push writes the tail entry without the kill compare.
