@@ -28,7 +28,8 @@ module gz_ftq_props
     input logic               train_ready_i,
     input logic               restart_refetch_i,
     input logic               rewind_i,
-    input gz_ftq_idx_t        rewind_idx_i
+    input gz_ftq_idx_t        rewind_idx_i,
+    input gz_ftq_idx_t        restart_ahead_idx_i
 );
 
   // ===========================================================================
@@ -113,6 +114,7 @@ module gz_ftq_props
       .restart_next_pc_i  (restart_next_pc_i),
       .restart_refetch_i  (restart_refetch_i),
       .restart_src_i      (2'b00),
+      .restart_ahead_idx_i(restart_ahead_idx_i),
       .peek_idx_i         (read_idx_i),
       .peek_priv_o        (next_priv),
       .restart_line_o     (restart_line),
@@ -256,6 +258,11 @@ module gz_ftq_props
   assign commit_range = model_fetched_count;
 `endif
 
+  // the restart position is given to the FTQ a cycle ahead
+  gz_ftq_idx_t restart_ahead_q;
+
+  always_ff @(posedge clk_i) restart_ahead_q <= restart_ahead_idx_i;
+
   always_comb begin
     if (init_q) assume (!rst_ni);
 
@@ -273,6 +280,7 @@ module gz_ftq_props
       // same cycle, and comes with no other restart.
       if (restart_refetch_i) assume (restart_i && !restart_first_i);
       if (restart_i && !restart_first_i) begin
+        assume (restart_pos_i.ftq_idx == restart_ahead_q);
         assume (restart_pos_i.ftq_idx < Entries);
         if (restart_refetch_i) assume (age(restart_pos_i.ftq_idx, model_head) < wide_t'(model_count));
         else assume (age(restart_pos_i.ftq_idx, model_head) < wide_t'(restart_range));
