@@ -762,6 +762,11 @@ table.
      - a 2 MiB page written over a cached 4 KiB page, and a global page over
        a non-global entry of another ASID, both without sfence.vma; the page
        under both entries gives the code of one of the two frames
+   * - ``ifetch_cross_page_walk``, ``_sv48``
+     - 8 blocks in the last line of a page end in a taken jump that crosses
+       into the next page, which is not walked yet; both pages are walked
+       once, the cross window is served from the new entry, and the held
+       block's registered page match is checked against the entries
    * - ``ifetch_policy_change_pending``
      - model case 6.4, 6 trials: beat 1 from three cycles before to two after
        a refetch that turns deferred fill off and squashes A; the line is

@@ -426,6 +426,7 @@ module tb_ifetch;
   gz_ftq_idx_t        cmd_pos;
   bit                 cmd_policy_off;
   bit                 cmd_uopc;
+  bit                 cmd_cross;
   int unsigned        uopc_pct = 15;
   int unsigned        max_blocks = 16;
 
@@ -475,6 +476,16 @@ module tb_ifetch;
       request.crosses = request.end_offset == 31 && $urandom_range(1) == 1;
       request.next_pc = random_target(unused_priv);
       next            = request.next_pc;
+    end
+    // one taken jump in the last halfword, into the next line
+    if (cmd_cross) begin
+      cmd_cross          = 0;
+      request.taken      = 1'b1;
+      request.cfi        = CfiJump;
+      request.end_offset = 5'd31;
+      request.crosses    = 1'b1;
+      request.next_pc    = {start[63:12], 12'h0};
+      next               = request.next_pc;
     end
     return request;
   endfunction
@@ -1772,6 +1783,33 @@ module tb_ifetch;
   endtask
 
   // ===========================================================================
+  // Crossing block into a page not walked
+  // ===========================================================================
+
+  // A block in the last line of a page ends in a taken jump that crosses into
+  // the next page, which is mapped but not walked yet. Its cross window waits
+  // for the walk of that page and must then be served from the new entry.
+  task automatic test_cross_page_walk();
+    logic        [63:0] base;
+    logic        [ 9:0] flags;
+    int unsigned        data_before;
+    int unsigned        walks_before;
+    flags = PteV | PteR | PteX | PteA;
+    for (int trial = 0; trial < 8; trial++) begin
+      base = 64'h7200_0000 + 64'(trial) * 64'h2000;
+      map_both(base, 0, frame(0), flags, 10'h0);
+      map_both(base + 64'h1000, 0, frame(0), flags, 10'h0);
+      data_before  = windows_with_data;
+      walks_before = walks_seen.size();
+      cmd_cross    = 1;
+      redirect(base + 64'h0fc0 + 64'(trial % 4) * 2, PrivS, 1);
+      drain();
+      if (walks_seen.size() != walks_before + 2) fail("the two pages were not walked once each");
+      if (windows_with_data < data_before + 3) fail("the crossing block got no data in the next page");
+    end
+  endtask
+
+  // ===========================================================================
   // Deferred fill
   // ===========================================================================
 
@@ -2332,6 +2370,7 @@ module tb_ifetch;
       "ifetch_snoop_last_beat": test_snoop_last_beat();
       "ifetch_fencei_last_beat": test_fencei_last_beat();
       "ifetch_itlb_overlap": test_itlb_overlap();
+      "ifetch_cross_page_walk": test_cross_page_walk();
       "ifetch_policy_change_pending": test_policy_change_pending();
       "ifetch_commit_last_beat": test_commit_last_beat();
       "ifetch_deferred_fill": test_deferred_fill();

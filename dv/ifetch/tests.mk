@@ -46,6 +46,8 @@ $(eval $(call gz_sim_test,ifetch_soak_deferred_snoop_7,$(IFETCH_TB),tb_ifetch,7,
 $(eval $(call gz_sim_test,ifetch_soak_deferred_toggle_8,$(IFETCH_TB),tb_ifetch,8,+test=ifetch_soak +seed=8 +cycles=20000 +deferred +toggle +uopc +snoops +slow))
 $(eval $(call gz_sim_test,ifetch_itlb_overlap,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_itlb_overlap +seed=1))
 $(eval $(call gz_sim_test,ifetch_itlb_overlap_sv48,$(IFETCH_TB),tb_ifetch,2,+test=ifetch_itlb_overlap +seed=2))
+$(eval $(call gz_sim_test,ifetch_cross_page_walk,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_cross_page_walk +seed=1))
+$(eval $(call gz_sim_test,ifetch_cross_page_walk_sv48,$(IFETCH_TB),tb_ifetch,2,+test=ifetch_cross_page_walk +seed=2))
 $(eval $(call gz_sim_test,ifetch_policy_change_pending,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_policy_change_pending +seed=1 +deferred))
 $(eval $(call gz_sim_test,ifetch_commit_last_beat,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_commit_last_beat +seed=1 +deferred))
 $(eval $(call gz_sim_test,ifetch_deferred_fill,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_deferred_fill +seed=1 +deferred))
