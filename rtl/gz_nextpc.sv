@@ -331,7 +331,6 @@ module gz_nextpc
   logic        override_pc_sel_q;
   gz_ftq_idx_t restart_idx_q;
   gz_vaddr_t   back_pc_q;
-  gz_vaddr_t   restart_lookup_pc;
   gz_priv_e    restart_priv_q;
   gz_ftq_idx_t next_idx;
   gz_vaddr_t   next_target;
@@ -542,13 +541,12 @@ module gz_nextpc
     if (back_pc_sel_q) p0_pc = back_pc_q;
     else if (override_pc_sel_q) p0_pc = p3_q.block.next_pc;
     else p0_pc = pc_q;
-    p0_priv           = restart_lookup_q ? restart_priv_q : priv_q;
-    restart_lookup_pc = back_lookup_q ? back_pc_q : p3_q.block.next_pc;
-    p0_redirect       = restart_back || redirect_pending_q;
-    p0_first          = redirect_valid || (first_pending_q && !restart);
-    p0_force_taint    = redirect_valid ? redirect_mistaint : !correct && force_taint_pending_q;
-    p0_run            = run_q || redirect_valid;
-    p0_line_next      = gz_line_next(p0_pc);
+    p0_priv        = restart_lookup_q ? restart_priv_q : priv_q;
+    p0_redirect    = restart_back || redirect_pending_q;
+    p0_first       = redirect_valid || (first_pending_q && !restart);
+    p0_force_taint = redirect_valid ? redirect_mistaint : !correct && force_taint_pending_q;
+    p0_run         = run_q || redirect_valid;
+    p0_line_next   = gz_line_next(p0_pc);
 
     // first block after a mispredicted resolution
     if (redirect_valid) p0_resolved = !(redirect_trap || redirect_mistaint);
@@ -563,10 +561,12 @@ module gz_nextpc
       .rst_ni         (rst_ni),
       .flush_i        (pred_flush_o),
       .lookup_pc_i    (pc_q),
-      .restart_pc_i   (restart_lookup_pc),
+      .restart_pc_i   (back_pc_q),
+      .override_pc_i  (p3_q.block.next_pc),
       .lookup_priv_i  (priv_q),
       .restart_priv_i (restart_priv_q),
       .restart_i      (restart_lookup_q),
+      .restart_back_i (back_lookup_q),
       .lookup_domain_i(domain_q),
       .hit_o          (ubtb_hit),
       .data_o         (ubtb_data),

@@ -15,15 +15,18 @@ module gz_ubtb #(
 
     input logic flush_i,
 
-    // P0 lookup of the sequential PC, or of the restart PC when restart_i is
-    // set; bit 0 of a block start is always zero
+    // P0 lookup of the sequential PC, or when restart_i is set of the
+    // back-end or correction target (restart_back_i) or the override target;
+    // bit 0 of a block start is always zero
     /* verilator lint_off UNUSEDSIGNAL */
     input  gz_pkg::gz_vaddr_t  lookup_pc_i,
     input  gz_pkg::gz_vaddr_t  restart_pc_i,
+    input  gz_pkg::gz_vaddr_t  override_pc_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  gz_pkg::gz_priv_e   lookup_priv_i,
     input  gz_pkg::gz_priv_e   restart_priv_i,
     input  logic               restart_i,
+    input  logic               restart_back_i,
     input  gz_pkg::gz_domain_t lookup_domain_i,
     output logic               hit_o,
     output data_t              data_o,
@@ -62,22 +65,27 @@ module gz_ubtb #(
   // Lookup
   // ===========================================================================
 
-  // Both keys are compared and the restart select acts on the match bits, so
-  // it is not on the path of the key into the compare.
+  // The three keys are compared apart and the restart selects act on the
+  // match bits, so no select lies between a target register and its compare.
   key_t                lookup_key;
   key_t                restart_key;
+  key_t                override_key;
   mask_t               sequential_match;
   mask_t               restart_match;
+  mask_t               override_match;
   mask_t               lookup_match;
 
   always_comb begin
-    lookup_key  = '{pc: lookup_pc_i[VaddrW-1:1], priv: lookup_priv_i, domain: lookup_domain_i};
-    restart_key = '{pc: restart_pc_i[VaddrW-1:1], priv: restart_priv_i, domain: lookup_domain_i};
+    lookup_key   = '{pc: lookup_pc_i[VaddrW-1:1], priv: lookup_priv_i, domain: lookup_domain_i};
+    restart_key  = '{pc: restart_pc_i[VaddrW-1:1], priv: restart_priv_i, domain: lookup_domain_i};
+    override_key = '{pc: override_pc_i[VaddrW-1:1], priv: restart_priv_i, domain: lookup_domain_i};
     for (int entry = 0; entry < Entries; entry++) begin
       sequential_match[entry] = key_q[entry] == lookup_key;
       restart_match[entry]    = key_q[entry] == restart_key;
+      override_match[entry]   = key_q[entry] == override_key;
     end
-    lookup_match = valid_q & ((restart_match & {Entries{restart_i}}) |
+    lookup_match = valid_q & ((restart_match & {Entries{restart_i && restart_back_i}}) |
+                              (override_match & {Entries{restart_i && !restart_back_i}}) |
                               (sequential_match & {Entries{!restart_i}}));
   end
 

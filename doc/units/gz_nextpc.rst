@@ -482,13 +482,15 @@ following table, so that no copy drives every reader.
    * - ``back_q``
      - back-end redirect or correction acts (control)
    * - ``back_pc_sel_q``, ``back_lookup_q``
-     - back-end or correction target into the P0 PC and into the micro-BTB
-       restart key
+     - back-end or correction target into the P0 PC, and the micro-BTB match
+       of that target against the match of the override target
    * - ``override_pc_sel_q``
      - override target into the P0 PC
 
-The micro-BTB compares the sequential PC and the restart PC with two sets of
-comparators, and the restart select acts on the match bits. The stack count
+The micro-BTB compares the sequential PC, the back-end or correction target
+and the override target with three sets of comparators, and the restart
+selects act on the match bits, so each target register drives its compares
+directly. The stack count
 arrives late from gz_ras, so the empty-stack test is the last select of the
 P0 next PC.
 
