@@ -58,6 +58,7 @@ module gz_ftq #(
 
     // fetch
     output logic                bypass_o,
+    output logic                restart_own_o,
     output gz_pkg::gz_ftq_idx_t fetch_idx_o,
     output block_t              fetch_block_o,
     input  logic                take_i,
@@ -170,6 +171,10 @@ module gz_ftq #(
   gz_ftq_idx_t              head_after;
   gz_ftq_idx_t              restart_next_q;
   logic                     restart_full_q;
+  gz_ftq_idx_t              fetch_after;
+  logic                     idle_after;
+  logic                     restart_fetched_q;
+  logic                     restart_own_q;
 
   always_comb begin
     restart_next    = restart_next_q;
@@ -177,9 +182,9 @@ module gz_ftq #(
     fetch_age_now   = count_q - pending_q;
 
     // The refetched entry has been taken when it lies before the fetch
-    // pointer, or when every entry has. The wrap compare replaces the age
-    // subtract, because the fetch index selects the fetch request.
-    restart_fetched = idle_q || !gz_ftq_at_or_after(restart_pos_i.ftq_idx, fetch_q, head_q);
+    // pointer, or when every entry has. The test is registered a cycle ahead,
+    // because the fetch index selects the fetch request.
+    restart_fetched = restart_fetched_q;
     if (restart_i && restart_first_i) begin
       base_tail    = '0;
       base_fetch   = '0;
@@ -221,17 +226,33 @@ module gz_ftq #(
   // request of the restart cycle. A restart leaves the queue full when its
   // entry is the youngest of a full queue. An override and a rewind always
   // leave a block unfetched, the one they return to.
-  assign head_after = free ? gz_ftq_next(head_q, Entries) : head_q;
+  assign head_after  = free ? gz_ftq_next(head_q, Entries) : head_q;
 
+  // fetch pointer and idle flag of the next cycle
+  assign fetch_after = take_i ? gz_ftq_next(base_fetch, Entries) : base_fetch;
+  assign idle_after  = base_pending + CountW'(alloc_i) - CountW'(take_i) == '0;
+
+  // The refetched entry is the one fetch takes next when it has been taken
+  // or is the fetch pointer's own entry.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      restart_next_q <= gz_ftq_idx_t'(1);
-      restart_full_q <= 1'b0;
+      restart_next_q    <= gz_ftq_idx_t'(1);
+      restart_full_q    <= 1'b0;
+      restart_fetched_q <= 1'b1;
+      restart_own_q     <= 1'b1;
     end else begin
       restart_next_q <= gz_ftq_next(restart_ahead_idx_i, Entries);
       restart_full_q <= gz_ftq_next(restart_ahead_idx_i, Entries) == head_after;
+      restart_fetched_q <= idle_after || !gz_ftq_at_or_after(
+          restart_ahead_idx_i, fetch_after, head_after
+      );
+      restart_own_q <= idle_after || !gz_ftq_at_or_after(
+          restart_ahead_idx_i, fetch_after, head_after
+      ) || restart_ahead_idx_i == fetch_after;
     end
   end
+
+  assign restart_own_o = restart_own_q;
 
   always_comb begin
     if (restart_i && restart_first_i) full_o = 1'b0;
@@ -266,12 +287,12 @@ module gz_ftq #(
         head_pred_q   <= {head_pred_q[Entries-2:0], head_pred_q[Entries-1]};
         head_record_q <= {head_record_q[Entries-2:0], head_record_q[Entries-1]};
       end
-      fetch_q   <= take_i ? gz_ftq_next(base_fetch, Entries) : base_fetch;
+      fetch_q   <= fetch_after;
       tail_q    <= alloc_i ? gz_ftq_next(base_tail, Entries) : base_tail;
       count_q   <= base_count + CountW'(alloc_i) - CountW'(free);
       pending_q <= base_pending + CountW'(alloc_i) - CountW'(take_i);
       full_q    <= base_count + CountW'(alloc_i) - CountW'(free) == CountW'(Entries);
-      idle_q    <= base_pending + CountW'(alloc_i) - CountW'(take_i) == '0;
+      idle_q    <= idle_after;
     end
   end
 
@@ -455,7 +476,8 @@ module gz_ftq #(
 
   a_restart_fetched :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   restart_i && restart_refetch_i |-> restart_fetched == (restart_age < fetch_age_now))
+                   restart_i && restart_refetch_i |-> restart_fetched == (restart_age < fetch_age_now) &&
+                   restart_own_q == (restart_fetched || restart_pos_i.ftq_idx == fetch_q))
   else $error("gz_ftq: refetch compare disagrees with the ages");
 
   a_count_in_range :

@@ -253,6 +253,7 @@ module gz_nextpc
 
   // fetch handshake, which marks the blocks fetch has taken
   logic        bypass;
+  logic        refetch_own;
   gz_ftq_idx_t fetch_idx;
   fetch_req_t  fetch_block;
   logic        take;
@@ -760,11 +761,18 @@ module gz_nextpc
   // the histories, unless a restart kills it now.
   gz_hist_step_t restart_step;
   logic          hist_back_q;
+  logic          hist_override_q;
 
-  // a back-end redirect other than the first trap, or a correction, acts
+  // a back-end redirect other than the first trap, or a correction, acts;
+  // the override has a copy of its own for the history selects
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) hist_back_q <= 1'b0;
-    else hist_back_q <= (win_valid && run_q) || corr_accept;
+    if (!rst_ni) begin
+      hist_back_q     <= 1'b0;
+      hist_override_q <= 1'b0;
+    end else begin
+      hist_back_q     <= (win_valid && run_q) || corr_accept;
+      hist_override_q <= p3_act && !win_valid && !corr_accept;
+    end
   end
 
   always_comb begin
@@ -799,13 +807,13 @@ module gz_nextpc
     // Only the restart's own select and the FTQ read lie ahead of the
     // histories, because the indirect predictor hashes them in this cycle.
     hist_update_o = '0;
-    hist_update_o.valid = hist_back_q || override || (p3_valid_q && !restart);
-    hist_update_o.restore = hist_back_q || override;
+    hist_update_o.valid = hist_back_q || hist_override_q || (p3_valid_q && !restart);
+    hist_update_o.restore = hist_back_q || hist_override_q;
     if (hist_update_o.valid) begin
       hist_update_o.hist = hist_back_q ? restart_pred.hist : p3_q.pred.hist;
       if (hist_back_q) begin
         hist_update_o.step = restart_step;
-      end else if (override || !p3_q.differ) begin
+      end else if (hist_override_q || !p3_q.differ) begin
         hist_update_o.step        = p3_q.step;
         hist_update_o.step.target = p3_q.block.next_pc;
       end else begin
@@ -910,6 +918,7 @@ module gz_nextpc
       .pred_idx_i         (p3_q.block.ftq_idx),
       .pred_i             (pred_meta),
       .bypass_o           (bypass),
+      .restart_own_o      (refetch_own),
       .fetch_idx_o        (fetch_idx),
       .fetch_block_o      (fetch_block),
       .take_i             (take),
@@ -981,7 +990,7 @@ module gz_nextpc
     if (bypass) begin
       fetch_req_o       = p0_block;
       fetch_req_o.valid = alloc;
-    end else if (override && fetch_idx == p3_q.block.ftq_idx) begin
+    end else if (override && !rewind && refetch_own) begin
       fetch_req_o       = p3_q.block;
       fetch_req_o.valid = 1'b1;
     end else begin
@@ -1046,7 +1055,8 @@ module gz_nextpc
 
   a_hist_select :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   hist_back_q == (restart_back && !(redirect_valid && redirect_first)))
+                   hist_back_q == (restart_back && !(redirect_valid && redirect_first)) &&
+                   hist_override_q == override)
   else $error("gz_nextpc: registered history select disagrees with the restart");
 
   a_restart_entry :
@@ -1054,6 +1064,11 @@ module gz_nextpc
                    redirect_valid |-> restart_idx_q == redirect_pos.ftq_idx &&
                                       back_pc_q == redirect_target)
   else $error("gz_nextpc: registered restart entry disagrees with the redirect");
+
+  a_refetch_own :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   override |-> (!rewind && refetch_own) == (fetch_idx == p3_q.block.ftq_idx))
+  else $error("gz_nextpc: registered refetch test disagrees with the fetch index");
 
   a_one_restart_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(redirect_valid && correct))

@@ -486,6 +486,8 @@ following table, so that no copy drives every reader.
        of that target against the match of the override target
    * - ``override_pc_sel_q``
      - override target into the P0 PC
+   * - ``hist_override_q``
+     - override into the history update selects
 
 The micro-BTB compares the sequential PC, the back-end or correction target
 and the override target with three sets of comparators, and the restart
@@ -498,10 +500,12 @@ The FTQ forms the full and bypass flags of a restart from flops. The entry
 after the next cycle's restart position and its compare with the head of the
 next cycle are registered beside the restart entry, so the full test, the
 allocation and the fetch request of a restart cycle start from registers.
-Whether fetch has taken an overridden entry is found by its wrap against the
-head and a compare with the fetch pointer, and whether a held rewind names an
-older block than the one entering P3 is registered a cycle ahead, because
-both select the fetch read. The arbiter
+Whether fetch has taken the entry of the next cycle's restart, and whether
+that entry is the one fetch takes next, are registered a cycle ahead from the
+fetch pointer and idle flag of the next cycle, so an override selects its
+refetched block from flops. Whether a held rewind names an older block than
+the one entering P3 is registered a cycle ahead as well, because both select
+the fetch read. The arbiter
 orders FTQ entries by their wrap against the head and a plain index compare,
 without a subtract, and selects the winner's position and target by AND-OR
 on the one-hot winner.
@@ -600,6 +604,9 @@ are left out of synthesis.
      - the registered history select equals the restart that acts
    * - ``a_restart_fetched``
      - the fetched test of an overridden entry agrees with the ages
+   * - ``a_refetch_own``
+     - the registered test that fetch takes the overridden entry next
+       agrees with the fetch index
    * - ``a_trap_alone_first``
      - before the first trap only the trap port wins
 
