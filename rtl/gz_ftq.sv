@@ -126,11 +126,13 @@ module gz_ftq #(
   entry_mask_t             fetch_select;
   entry_mask_t             read_select;
   entry_mask_t             restart_select;
+  entry_mask_t             ahead_select;
   entry_mask_t [Peeks-1:0] peek_select;
 
   assign fetch_select   = entry_select(rewind_i ? rewind_idx_i : fetch_q);
   assign read_select    = entry_select(read_idx_i);
   assign restart_select = entry_select(restart_pos_i.ftq_idx);
+  assign ahead_select   = entry_select(restart_ahead_idx_i);
   for (genvar peek = 0; peek < Peeks; peek++) begin : g_peek
     assign peek_select[peek] = entry_select(peek_idx_i[peek]);
   end
@@ -340,12 +342,15 @@ module gz_ftq #(
   end
 
   // fetch, mistaint and restart reads
+  logic  [VaddrW-1:LineOffW] ahead_line;
+  meta_t                     ahead_meta;
+
   always_comb begin
     fetch_block_o  = '0;
     read_line_o    = '0;
     peek_priv_o    = '{default: PrivU};
-    restart_line_o = '0;
-    restart_meta_o = '0;
+    ahead_line     = '0;
+    ahead_meta     = '0;
     restart_pred_o = '0;
     for (int entry = 0; entry < Entries; entry++) begin
       fetch_block_o = fetch_block_o | (block_q[entry] & {$bits(block_t) {fetch_select[entry]}});
@@ -355,12 +360,31 @@ module gz_ftq #(
         peek_priv_o[peek] = gz_priv_e'(peek_priv_o[peek] |
                                        (block_q[entry].priv & {PrivW{peek_select[peek][entry]}}));
       end
-      restart_line_o = restart_line_o | (block_q[entry].start_pc[VaddrW-1:LineOffW] &
-                                         {(VaddrW - LineOffW){restart_select[entry]}});
-      restart_meta_o = restart_meta_o | (meta_q[entry] & {$bits(meta_t) {restart_select[entry]}});
+      ahead_line = ahead_line | (block_q[entry].start_pc[VaddrW-1:LineOffW] &
+                                 {(VaddrW - LineOffW){ahead_select[entry]}});
+      ahead_meta = ahead_meta | (meta_q[entry] & {$bits(meta_t) {ahead_select[entry]}});
       restart_pred_o = restart_pred_o | (pred_q[entry] & {$bits(pred_t) {restart_select[entry]}});
     end
   end
+
+  // The line and metadata of the restart entry are read a cycle ahead, with
+  // the allocation of that cycle passed on, because the return stack repair
+  // of the restart cycle starts from them.
+  logic  [VaddrW-1:LineOffW] restart_line_q;
+  meta_t                     restart_meta_q;
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_i && base_tail == restart_ahead_idx_i) begin
+      restart_line_q <= alloc_block_i.start_pc[VaddrW-1:LineOffW];
+      restart_meta_q <= alloc_meta_i;
+    end else begin
+      restart_line_q <= ahead_line;
+      restart_meta_q <= ahead_meta;
+    end
+  end
+
+  assign restart_line_o = restart_line_q;
+  assign restart_meta_o = restart_meta_q;
 
   // ===========================================================================
   // Outcome records
@@ -473,6 +497,13 @@ module gz_ftq #(
       restart_pos_i.ftq_idx, Entries
   ) && restart_full_q == (restart_next_q == head_q))
   else $error("gz_ftq: registered restart entry or full test disagrees with the restart");
+
+  a_restart_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   restart_i && !restart_first_i |->
+                   restart_line_q === block_q[restart_pos_i.ftq_idx].start_pc[VaddrW-1:LineOffW] &&
+                   restart_meta_q === meta_q[restart_pos_i.ftq_idx])
+  else $error("gz_ftq: restart entry read a cycle ahead disagrees with the entry");
 
   a_restart_fetched :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

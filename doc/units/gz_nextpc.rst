@@ -492,23 +492,24 @@ following table, so that no copy drives every reader.
 The micro-BTB compares the sequential PC, the back-end or correction target
 and the override target with three sets of comparators, and the restart
 selects act on the match bits, so each target register drives its compares
-directly. The stack count
-arrives late from gz_ras, so the empty-stack test is the last select of the
-P0 next PC.
+directly. The stack count arrives late from gz_ras, so the empty-stack test is
+the last select of the P0 next PC.
 
 The FTQ forms the full and bypass flags of a restart from flops. The entry
 after the next cycle's restart position and its compare with the head of the
 next cycle are registered beside the restart entry, so the full test, the
-allocation and the fetch request of a restart cycle start from registers.
-Whether fetch has taken the entry of the next cycle's restart, and whether
-that entry is the one fetch takes next, are registered a cycle ahead from the
-fetch pointer and idle flag of the next cycle, so an override selects its
-refetched block from flops. Whether a held rewind names an older block than
-the one entering P3 is registered a cycle ahead as well, because both select
-the fetch read. The arbiter
-orders FTQ entries by their wrap against the head and a plain index compare,
-without a subtract, and selects the winner's position and target by AND-OR
-on the one-hot winner.
+allocation and the fetch request of a restart cycle start from registers. The
+start line and the metadata of that entry, from which the return stack repair
+and the call link of a restart start, are read in the same cycle and
+registered, and an allocation of the entry in that cycle is passed on. Whether
+fetch has taken the entry of the next cycle's restart, and whether that entry
+is the one fetch takes next, are registered a cycle ahead from the fetch
+pointer and idle flag of the next cycle, so an override selects its refetched
+block from flops. Whether a held rewind names an older block than the one
+entering P3 is registered a cycle ahead as well, because both select the fetch
+read. The arbiter orders FTQ entries by their wrap against the head and a
+plain index compare, without a subtract, and selects the winner's position and
+target by AND-OR on the one-hot winner.
 
 The P2 compare starts from the BTB and TAGE answers, which arrive late in
 their cycle, so its result is registered before it drives the restart select.
@@ -604,6 +605,9 @@ are left out of synthesis.
      - the registered history select equals the restart that acts
    * - ``a_restart_fetched``
      - the fetched test of an overridden entry agrees with the ages
+   * - ``a_restart_read``
+     - the start line and metadata of the restart entry, read a cycle ahead,
+       equal those of the entry when the restart acts
    * - ``a_refetch_own``
      - the registered test that fetch takes the overridden entry next
        agrees with the fetch index
