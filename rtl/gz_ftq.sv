@@ -34,6 +34,7 @@ module gz_ftq #(
     input  logic                                                    restart_refetch_i,
     input  logic                [                              1:0] restart_src_i,
     input  gz_pkg::gz_ftq_idx_t                                     restart_ahead_idx_i,
+    input  logic                [                      Entries-1:0] restart_ahead_hot_i,
     input  gz_pkg::gz_ftq_idx_t [                        Peeks-1:0] peek_idx_i,
     output gz_pkg::gz_priv_e    [                        Peeks-1:0] peek_priv_o,
     output logic                [gz_pkg::VaddrW-1:gz_pkg::LineOffW] restart_line_o,
@@ -132,7 +133,7 @@ module gz_ftq #(
   assign fetch_select   = entry_select(rewind_i ? rewind_idx_i : fetch_q);
   assign read_select    = entry_select(read_idx_i);
   assign restart_select = entry_select(restart_pos_i.ftq_idx);
-  assign ahead_select   = entry_select(restart_ahead_idx_i);
+  assign ahead_select   = restart_ahead_hot_i;
   for (genvar peek = 0; peek < Peeks; peek++) begin : g_peek
     assign peek_select[peek] = entry_select(peek_idx_i[peek]);
   end
@@ -497,6 +498,12 @@ module gz_ftq #(
       restart_pos_i.ftq_idx, Entries
   ) && restart_full_q == (restart_next_q == head_q))
   else $error("gz_ftq: registered restart entry or full test disagrees with the restart");
+
+  a_ahead_select :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restart_ahead_hot_i === entry_select(
+      restart_ahead_idx_i
+  ))
+  else $error("gz_ftq: one-hot entry of the next restart disagrees with its index");
 
   a_restart_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -354,8 +354,35 @@ module gz_nextpc
     peek_idx[PeekUopc]     = uopc_corr_i.pos.ftq_idx;
   end
 
+  // The entry of the next restart is also given one-hot for the FTQ read
+  // ahead. Each source's index is decoded beside the arbitration, and the
+  // winner picks one decode.
+  typedef logic [Cfg.FtqEntries-1:0] entry_hot_t;
+
+  function automatic entry_hot_t entry_hot(input gz_ftq_idx_t idx);
+    entry_hot_t hot;
+    for (int entry = 0; entry < int'(Cfg.FtqEntries); entry++) begin
+      hot[entry] = idx == gz_ftq_idx_t'(entry);
+    end
+    return hot;
+  endfunction
+
+  entry_hot_t next_hot;
+
   always_comb begin
     next_target = win_valid ? win_target : corr_in.next_pc;
+    if (win_valid) begin
+      next_hot = (entry_hot(trap_i.pos.ftq_idx) & {Cfg.FtqEntries{win_trap}}) |
+          (entry_hot(peek_idx[PeekMistaint]) & {Cfg.FtqEntries{win_mistaint}});
+      for (int lane = 0; lane < Lanes; lane++) begin
+        next_hot = next_hot | (entry_hot(peek_idx[lane]) & {Cfg.FtqEntries{win_lane[lane]}});
+      end
+    end else if (corr_accept) begin
+      next_hot = corr_uopc ? entry_hot(peek_idx[PeekUopc]) : entry_hot(peek_idx[PeekDec]);
+    end else begin
+      next_hot = entry_hot(p2_q.block.ftq_idx);
+    end
+
     if (win_valid) begin
       next_idx = win_idx;
       next_priv = gz_priv_e'((trap_i.priv & {PrivW{win_trap}}) |
@@ -902,6 +929,7 @@ module gz_nextpc
       .restart_refetch_i  (override),
       .restart_src_i      (restart_src),
       .restart_ahead_idx_i(next_idx),
+      .restart_ahead_hot_i(next_hot),
       .peek_idx_i         (peek_idx),
       .peek_priv_o        (peek_priv),
       .restart_line_o     (restart_line),

@@ -501,15 +501,17 @@ next cycle are registered beside the restart entry, so the full test, the
 allocation and the fetch request of a restart cycle start from registers. The
 start line and the metadata of that entry, from which the return stack repair
 and the call link of a restart start, are read in the same cycle and
-registered, and an allocation of the entry in that cycle is passed on. Whether
-fetch has taken the entry of the next cycle's restart, and whether that entry
-is the one fetch takes next, are registered a cycle ahead from the fetch
-pointer and idle flag of the next cycle, so an override selects its refetched
-block from flops. Whether a held rewind names an older block than the one
-entering P3 is registered a cycle ahead as well, because both select the fetch
-read. The arbiter orders FTQ entries by their wrap against the head and a
-plain index compare, without a subtract, and selects the winner's position and
-target by AND-OR on the one-hot winner.
+registered, and an allocation of the entry in that cycle is passed on. The
+read is selected one-hot, because each source's index is decoded beside the
+arbitration and the winner picks one decode. Whether fetch has taken the entry
+of the next cycle's restart, and whether that entry is the one fetch takes
+next, are registered a cycle ahead from the fetch pointer and idle flag of the
+next cycle, so an override selects its refetched block from flops. Whether a
+held rewind names an older block than the one entering P3 is registered a
+cycle ahead as well, because both select the fetch read. The arbiter orders
+FTQ entries by their wrap against the head and a plain index compare, without
+a subtract, and selects the winner's position and target by AND-OR on the
+one-hot winner.
 
 The P2 compare starts from the BTB and TAGE answers, which arrive late in
 their cycle, so its result is registered before it drives the restart select.
@@ -540,13 +542,14 @@ are listed in the following table.
    * - Figure
      - Value
    * - worst setup slack
-     - +8.6 ps, from a BTB answer through the P2 select into the P3 next PC
+     - +10.4 ps, from ``resolve_i`` through the arbitration and the FTQ read
+       of the next restart's entry into its metadata register
    * - layout estimate of the synthesis
-     - clock met with 28 ps to spare
+     - clock met with 14 ps to spare
    * - cells, of them registers
-     - 106,369, 25,811
+     - 108,860, 25,954
    * - area
-     - 15,791 um2
+     - 16,125 um2
 
 9 Assertions
 ============
@@ -605,6 +608,8 @@ are left out of synthesis.
      - the registered history select equals the restart that acts
    * - ``a_restart_fetched``
      - the fetched test of an overridden entry agrees with the ages
+   * - ``a_ahead_select``
+     - the one-hot entry of the next restart equals its decoded index
    * - ``a_restart_read``
      - the start line and metadata of the restart entry, read a cycle ahead,
        equal those of the entry when the restart acts
@@ -724,8 +729,9 @@ overrides that fetch their own entry again, overrides of unfetched entries,
 and rewinds alone or with an override, and the cover task reaches each of
 them. A fetch of the overridden entry in the override cycle is left out of
 the fetch-order properties, because gz_nextpc presents that block from its
-stage register. A second proof shows that gz_nextpc allocates only while the
-FTQ is not full and takes only an existing block.
+stage register. The harness gives the FTQ each restart position a cycle
+ahead, as gz_nextpc does. A second proof shows that gz_nextpc allocates only
+while the FTQ is not full and takes only an existing block.
 
 10.4 Coverage limits
 --------------------
@@ -733,4 +739,6 @@ FTQ is not full and takes only an existing block.
 Not covered by these benches: TAGE training contents, the completeness of
 BTB writes (only their contents are checked), the indirect predictor, corrections on both ports in
 one cycle, the history step values, and a rewind in the same cycle as an
-override.
+override. No test allocates the entry that a restart names in the next
+cycle, so the pass-on of that allocation into the registered restart read is
+not exercised.
