@@ -653,13 +653,13 @@ following table.
      - The staged and ready lines are registers, each compared once with the
        snooped line.
 
-Measured by ``make synth-gz_ifetch``, the worst setup slack is 147.6 ps, from
-the block register through the ITLB to the F1 frame register, and the layout
-estimate meets the clock with 23 ps to spare. Its latest path runs from
-``kill_i`` to ``fetch_info_o``, port to port. A timing report of the same
-netlist by input port gives every path from ``fetch_req_i`` to a register at
-least 246 ps of slack, and every path from ``kill_i`` or ``flush_i`` at least
-183 ps, the least into the pseudo-LRU bits through the port grant.
+Measured by ``make synth-gz_ifetch``, the worst setup slack is 219.4 ps,
+from ``fetch_req_i`` through the request's translation into the register of
+the failed walk result, and the ten worst endpoints are all reached from input
+ports. The path from the block register through the ITLB to the F1 frame
+register is no longer among them. The layout estimate of the same run misses
+the clock by 15 ps, on the port-to-port path from ``ftq_head_i`` to
+``fetch_info_o``.
 
 9 Verification
 ==============
