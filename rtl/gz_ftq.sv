@@ -34,6 +34,8 @@ module gz_ftq #(
     input  gz_pkg::gz_vaddr_t                                       restart_next_pc_i,
     input  logic                                                    restart_refetch_i,
     input  logic                [                              1:0] restart_src_i,
+    input  gz_pkg::gz_ftq_idx_t                                     restart_ahead_idx_i,
+    input  logic                [                      Entries-1:0] restart_ahead_hot_i,
     input  gz_pkg::gz_ftq_idx_t [                        Peeks-1:0] peek_idx_i,
     output gz_pkg::gz_priv_e    [                        Peeks-1:0] peek_priv_o,
     output logic                [gz_pkg::VaddrW-1:gz_pkg::LineOffW] restart_line_o,
@@ -58,6 +60,7 @@ module gz_ftq #(
 
     // fetch
     output logic                bypass_o,
+    output logic                restart_own_o,
     output gz_pkg::gz_ftq_idx_t fetch_idx_o,
     output block_t              fetch_block_o,
     input  logic                take_i,
@@ -125,11 +128,13 @@ module gz_ftq #(
   entry_mask_t             fetch_select;
   entry_mask_t             read_select;
   entry_mask_t             restart_select;
+  entry_mask_t             ahead_select;
   entry_mask_t [Peeks-1:0] peek_select;
 
   assign fetch_select   = entry_select(rewind_i ? rewind_idx_i : fetch_q);
   assign read_select    = entry_select(read_idx_i);
   assign restart_select = entry_select(restart_pos_i.ftq_idx);
+  assign ahead_select   = restart_ahead_hot_i;
   for (genvar peek = 0; peek < Peeks; peek++) begin : g_peek
     assign peek_select[peek] = entry_select(peek_idx_i[peek]);
   end
@@ -163,15 +168,27 @@ module gz_ftq #(
   logic                     full_q;
   logic                     idle_q;
 
+  // The entry after the restart position and its full test are formed a
+  // cycle ahead from the position of the next cycle's restart, against the
+  // head of the next cycle, because both gate the fetch request of the
+  // restart cycle. The position is registered beside them in gz_nextpc.
+  gz_ftq_idx_t              head_after;
+  gz_ftq_idx_t              restart_next_q;
+  logic                     restart_full_q;
+  gz_ftq_idx_t              fetch_after;
+  logic                     idle_after;
+  logic                     restart_fetched_q;
+  logic                     restart_own_q;
+
   always_comb begin
-    restart_next    = gz_ftq_next(restart_pos_i.ftq_idx, Entries);
+    restart_next    = restart_next_q;
     restart_age     = CountW'(gz_ftq_age(restart_pos_i.ftq_idx, head_q, Entries));
     fetch_age_now   = count_q - pending_q;
 
     // The refetched entry has been taken when it lies before the fetch
-    // pointer, or when every entry has. The wrap compare replaces the age
-    // subtract, because the fetch index selects the fetch request.
-    restart_fetched = idle_q || !gz_ftq_at_or_after(restart_pos_i.ftq_idx, fetch_q, head_q);
+    // pointer, or when every entry has. The test is registered a cycle ahead,
+    // because the fetch index selects the fetch request.
+    restart_fetched = restart_fetched_q;
     if (restart_i && restart_first_i) begin
       base_tail    = '0;
       base_fetch   = '0;
@@ -209,13 +226,41 @@ module gz_ftq #(
     free       = train_ready_i && head_ready;
   end
 
-  // Full and bypass are formed without the restart age, because they gate
-  // the fetch request of the restart cycle. A restart leaves the queue full
-  // when its entry is the youngest of a full queue. An override and a rewind
-  // always leave a block unfetched, the one they return to.
+  // Full and bypass are formed from flops, because they gate the fetch
+  // request of the restart cycle. A restart leaves the queue full when its
+  // entry is the youngest of a full queue. An override and a rewind always
+  // leave a block unfetched, the one they return to.
+  assign head_after  = free ? gz_ftq_next(head_q, Entries) : head_q;
+
+  // fetch pointer and idle flag of the next cycle
+  assign fetch_after = take_i ? gz_ftq_next(base_fetch, Entries) : base_fetch;
+  assign idle_after  = base_pending + CountW'(alloc_i) - CountW'(take_i) == '0;
+
+  // The refetched entry is the one fetch takes next when it has been taken
+  // or is the fetch pointer's own entry.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_next_q    <= gz_ftq_idx_t'(1);
+      restart_full_q    <= 1'b0;
+      restart_fetched_q <= 1'b1;
+      restart_own_q     <= 1'b1;
+    end else begin
+      restart_next_q <= gz_ftq_next(restart_ahead_idx_i, Entries);
+      restart_full_q <= gz_ftq_next(restart_ahead_idx_i, Entries) == head_after;
+      restart_fetched_q <= idle_after || !gz_ftq_at_or_after(
+          restart_ahead_idx_i, fetch_after, head_after
+      );
+      restart_own_q <= idle_after || !gz_ftq_at_or_after(
+          restart_ahead_idx_i, fetch_after, head_after
+      ) || restart_ahead_idx_i == fetch_after;
+    end
+  end
+
+  assign restart_own_o = restart_own_q;
+
   always_comb begin
     if (restart_i && restart_first_i) full_o = 1'b0;
-    else if (restart_i) full_o = restart_next == head_q;
+    else if (restart_i) full_o = restart_full_q;
     else full_o = full_q;
 
     if (restart_i) bypass_o = !restart_refetch_i && !rewind_i;
@@ -246,12 +291,12 @@ module gz_ftq #(
         head_pred_q   <= {head_pred_q[Entries-2:0], head_pred_q[Entries-1]};
         head_record_q <= {head_record_q[Entries-2:0], head_record_q[Entries-1]};
       end
-      fetch_q   <= take_i ? gz_ftq_next(base_fetch, Entries) : base_fetch;
+      fetch_q   <= fetch_after;
       tail_q    <= alloc_i ? gz_ftq_next(base_tail, Entries) : base_tail;
       count_q   <= base_count + CountW'(alloc_i) - CountW'(free);
       pending_q <= base_pending + CountW'(alloc_i) - CountW'(take_i);
       full_q    <= base_count + CountW'(alloc_i) - CountW'(free) == CountW'(Entries);
-      idle_q    <= base_pending + CountW'(alloc_i) - CountW'(take_i) == '0;
+      idle_q    <= idle_after;
     end
   end
 
@@ -300,12 +345,15 @@ module gz_ftq #(
   end
 
   // fetch, mistaint and restart reads
+  logic  [VaddrW-1:LineOffW] ahead_line;
+  meta_t                     ahead_meta;
+
   always_comb begin
     fetch_block_o  = '0;
     read_line_o    = '0;
     peek_priv_o    = '{default: PrivU};
-    restart_line_o = '0;
-    restart_meta_o = '0;
+    ahead_line     = '0;
+    ahead_meta     = '0;
     restart_pred_o = '0;
     for (int entry = 0; entry < Entries; entry++) begin
       fetch_block_o = fetch_block_o | (block_q[entry] & {$bits(block_t) {fetch_select[entry]}});
@@ -315,12 +363,31 @@ module gz_ftq #(
         peek_priv_o[peek] = gz_priv_e'(peek_priv_o[peek] |
                                        (block_q[entry].priv & {PrivW{peek_select[peek][entry]}}));
       end
-      restart_line_o = restart_line_o | (block_q[entry].start_pc[VaddrW-1:LineOffW] &
-                                         {(VaddrW - LineOffW){restart_select[entry]}});
-      restart_meta_o = restart_meta_o | (meta_q[entry] & {$bits(meta_t) {restart_select[entry]}});
+      ahead_line = ahead_line | (block_q[entry].start_pc[VaddrW-1:LineOffW] &
+                                 {(VaddrW - LineOffW){ahead_select[entry]}});
+      ahead_meta = ahead_meta | (meta_q[entry] & {$bits(meta_t) {ahead_select[entry]}});
       restart_pred_o = restart_pred_o | (pred_q[entry] & {$bits(pred_t) {restart_select[entry]}});
     end
   end
+
+  // The line and metadata of the restart entry are read a cycle ahead, with
+  // the allocation of that cycle passed on, because the return stack repair
+  // of the restart cycle starts from them.
+  logic  [VaddrW-1:LineOffW] restart_line_q;
+  meta_t                     restart_meta_q;
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_i && base_tail == restart_ahead_idx_i) begin
+      restart_line_q <= alloc_block_i.start_pc[VaddrW-1:LineOffW];
+      restart_meta_q <= alloc_meta_i;
+    end else begin
+      restart_line_q <= ahead_line;
+      restart_meta_q <= ahead_meta;
+    end
+  end
+
+  assign restart_line_o = restart_line_q;
+  assign restart_meta_o = restart_meta_q;
 
   // ===========================================================================
   // Outcome records
@@ -427,9 +494,30 @@ module gz_ftq #(
   ) && head_pred_q == head_block_q && head_record_q == head_block_q)
   else $error("gz_ftq: one-hot head copies disagree with the head pointer");
 
+  a_restart_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   restart_i |-> restart_next_q == gz_ftq_next(
+      restart_pos_i.ftq_idx, Entries
+  ) && restart_full_q == (restart_next_q == head_q))
+  else $error("gz_ftq: registered restart entry or full test disagrees with the restart");
+
+  a_ahead_select :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restart_ahead_hot_i === entry_select(
+      restart_ahead_idx_i
+  ))
+  else $error("gz_ftq: one-hot entry of the next restart disagrees with its index");
+
+  a_restart_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   restart_i && !restart_first_i |->
+                   restart_line_q === block_q[restart_pos_i.ftq_idx].start_pc[VaddrW-1:LineOffW] &&
+                   restart_meta_q === meta_q[restart_pos_i.ftq_idx])
+  else $error("gz_ftq: restart entry read a cycle ahead disagrees with the entry");
+
   a_restart_fetched :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   restart_i && restart_refetch_i |-> restart_fetched == (restart_age < fetch_age_now))
+                   restart_i && restart_refetch_i |-> restart_fetched == (restart_age < fetch_age_now) &&
+                   restart_own_q == (restart_fetched || restart_pos_i.ftq_idx == fetch_q))
   else $error("gz_ftq: refetch compare disagrees with the ages");
 
   a_count_in_range :

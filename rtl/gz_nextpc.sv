@@ -272,6 +272,7 @@ module gz_nextpc
 
   // fetch handshake, which marks the blocks fetch has taken
   logic        bypass;
+  logic        refetch_own;
   gz_ftq_idx_t fetch_idx;
   fetch_req_t  fetch_block;
   logic        take;
@@ -354,7 +355,6 @@ module gz_nextpc
   logic        override_pc_sel_q;
   gz_ftq_idx_t restart_idx_q;
   gz_vaddr_t   back_pc_q;
-  gz_vaddr_t   restart_lookup_pc;
   gz_priv_e    restart_priv_q;
   gz_ftq_idx_t next_idx;
   gz_vaddr_t   next_target;
@@ -377,8 +377,35 @@ module gz_nextpc
     peek_idx[PeekUopc]     = uopc_corr_i.pos.ftq_idx;
   end
 
+  // The entry of the next restart is also given one-hot for the FTQ read
+  // ahead. Each source's index is decoded beside the arbitration, and the
+  // winner picks one decode.
+  typedef logic [Cfg.FtqEntries-1:0] entry_hot_t;
+
+  function automatic entry_hot_t entry_hot(input gz_ftq_idx_t idx);
+    entry_hot_t hot;
+    for (int entry = 0; entry < int'(Cfg.FtqEntries); entry++) begin
+      hot[entry] = idx == gz_ftq_idx_t'(entry);
+    end
+    return hot;
+  endfunction
+
+  entry_hot_t next_hot;
+
   always_comb begin
     next_target = win_valid ? win_target : corr_in.next_pc;
+    if (win_valid) begin
+      next_hot = (entry_hot(trap_i.pos.ftq_idx) & {Cfg.FtqEntries{win_trap}}) |
+          (entry_hot(peek_idx[PeekMistaint]) & {Cfg.FtqEntries{win_mistaint}});
+      for (int lane = 0; lane < Lanes; lane++) begin
+        next_hot = next_hot | (entry_hot(peek_idx[lane]) & {Cfg.FtqEntries{win_lane[lane]}});
+      end
+    end else if (corr_accept) begin
+      next_hot = corr_uopc ? entry_hot(peek_idx[PeekUopc]) : entry_hot(peek_idx[PeekDec]);
+    end else begin
+      next_hot = entry_hot(p2_q.block.ftq_idx);
+    end
+
     if (win_valid) begin
       next_idx = win_idx;
       next_priv = gz_priv_e'((trap_i.priv & {PrivW{win_trap}}) |
@@ -571,13 +598,12 @@ module gz_nextpc
     if (back_pc_sel_q) p0_pc = back_pc_q;
     else if (override_pc_sel_q) p0_pc = p3_q.block.next_pc;
     else p0_pc = pc_q;
-    p0_priv           = restart_lookup_q ? restart_priv_q : priv_q;
-    restart_lookup_pc = back_lookup_q ? back_pc_q : p3_q.block.next_pc;
-    p0_redirect       = restart_back || redirect_pending_q;
-    p0_first          = redirect_valid || (first_pending_q && !restart);
-    p0_force_taint    = redirect_valid ? redirect_mistaint : !correct && force_taint_pending_q;
-    p0_run            = run_q || redirect_valid;
-    p0_line_next      = gz_line_next(p0_pc);
+    p0_priv        = restart_lookup_q ? restart_priv_q : priv_q;
+    p0_redirect    = restart_back || redirect_pending_q;
+    p0_first       = redirect_valid || (first_pending_q && !restart);
+    p0_force_taint = redirect_valid ? redirect_mistaint : !correct && force_taint_pending_q;
+    p0_run         = run_q || redirect_valid;
+    p0_line_next   = gz_line_next(p0_pc);
 
     // first block after a mispredicted resolution
     if (redirect_valid) p0_resolved = !(redirect_trap || redirect_mistaint);
@@ -592,10 +618,12 @@ module gz_nextpc
       .rst_ni         (rst_ni),
       .flush_i        (pred_flush_o),
       .lookup_pc_i    (pc_q),
-      .restart_pc_i   (restart_lookup_pc),
+      .restart_pc_i   (back_pc_q),
+      .override_pc_i  (p3_q.block.next_pc),
       .lookup_priv_i  (priv_q),
       .restart_priv_i (restart_priv_q),
       .restart_i      (restart_lookup_q),
+      .restart_back_i (back_lookup_q),
       .lookup_domain_i(domain_q),
       .hit_o          (ubtb_hit),
       .data_o         (ubtb_data),
@@ -797,11 +825,18 @@ module gz_nextpc
   // the histories, unless a restart kills it now.
   gz_hist_step_t restart_step;
   logic          hist_back_q;
+  logic          hist_override_q;
 
-  // a back-end redirect other than the first trap, or a correction, acts
+  // a back-end redirect other than the first trap, or a correction, acts;
+  // the override has a copy of its own for the history selects
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) hist_back_q <= 1'b0;
-    else hist_back_q <= (win_valid && run_q) || corr_accept;
+    if (!rst_ni) begin
+      hist_back_q     <= 1'b0;
+      hist_override_q <= 1'b0;
+    end else begin
+      hist_back_q     <= (win_valid && run_q) || corr_accept;
+      hist_override_q <= p3_act && !win_valid && !corr_accept;
+    end
   end
 
   always_comb begin
@@ -836,13 +871,13 @@ module gz_nextpc
     // Only the restart's own select and the FTQ read lie ahead of the
     // histories, because the indirect predictor hashes them in this cycle.
     hist_update_o = '0;
-    hist_update_o.valid = hist_back_q || override || (p3_valid_q && !restart);
-    hist_update_o.restore = hist_back_q || override;
+    hist_update_o.valid = hist_back_q || hist_override_q || (p3_valid_q && !restart);
+    hist_update_o.restore = hist_back_q || hist_override_q;
     if (hist_update_o.valid) begin
       hist_update_o.hist = hist_back_q ? restart_pred.hist : p3_q.pred.hist;
       if (hist_back_q) begin
         hist_update_o.step = restart_step;
-      end else if (override || !p3_q.differ) begin
+      end else if (hist_override_q || !p3_q.differ) begin
         hist_update_o.step        = p3_q.step;
         hist_update_o.step.target = p3_q.block.next_pc;
       end else begin
@@ -932,6 +967,8 @@ module gz_nextpc
       .restart_next_pc_i  (restart_target),
       .restart_refetch_i  (override),
       .restart_src_i      (restart_src),
+      .restart_ahead_idx_i(next_idx),
+      .restart_ahead_hot_i(next_hot),
       .peek_idx_i         (peek_idx),
       .peek_priv_o        (peek_priv),
       .restart_line_o     (restart_line),
@@ -948,6 +985,7 @@ module gz_nextpc
       .pred_idx_i         (p3_q.block.ftq_idx),
       .pred_i             (pred_meta),
       .bypass_o           (bypass),
+      .restart_own_o      (refetch_own),
       .fetch_idx_o        (fetch_idx),
       .fetch_block_o      (fetch_block),
       .take_i             (take),
@@ -1020,7 +1058,7 @@ module gz_nextpc
     if (bypass) begin
       fetch_req_o       = p0_block;
       fetch_req_o.valid = alloc;
-    end else if (override && fetch_idx == p3_q.block.ftq_idx) begin
+    end else if (override && !rewind && refetch_own) begin
       fetch_req_o       = p3_q.block;
       fetch_req_o.valid = 1'b1;
     end else begin
@@ -1086,7 +1124,8 @@ module gz_nextpc
 
   a_hist_select :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   hist_back_q == (restart_back && !(redirect_valid && redirect_first)))
+                   hist_back_q == (restart_back && !(redirect_valid && redirect_first)) &&
+                   hist_override_q == override)
   else $error("gz_nextpc: registered history select disagrees with the restart");
 
   a_restart_entry :
@@ -1094,6 +1133,11 @@ module gz_nextpc
                    redirect_valid |-> restart_idx_q == redirect_pos.ftq_idx &&
                                       back_pc_q == redirect_target)
   else $error("gz_nextpc: registered restart entry disagrees with the redirect");
+
+  a_refetch_own :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   override |-> (!rewind && refetch_own) == (fetch_idx == p3_q.block.ftq_idx))
+  else $error("gz_nextpc: registered refetch test disagrees with the fetch index");
 
   a_one_restart_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(redirect_valid && correct))

@@ -36,9 +36,10 @@ is dropped on its way into F1. The held block and a new request are
 translated side by side and meet in one mux selected by the held bit. The
 block and waiting registers are steered by the held block's own lookup, so
 the lookup of a new request reaches only the valid, window and cross bits of
-the block register and the walk state. The held block is translated with the
-satp of the previous cycle, so in the cycle of a satp change it waits a cycle
-and sends no walk. The cross window's line is added up from the block
+the block register and the walk state. The held block's page compares come
+from registers loaded with its block (section 4). The held block is
+translated with the satp of the previous cycle, so in the cycle of a satp
+change it waits a cycle and sends no walk. The cross window's line is added up from the block
 register, with its page taken from a register loaded one cycle earlier. A
 cross window in the next page therefore waits one cycle when it follows the
 block's first cycle in the block register.
@@ -258,6 +259,20 @@ page. A lookup therefore matches at most one entry, and the hit entry is taken
 with an AND-OR select. A failed walk is kept for the block that asked for it and
 is dropped when a new block is accepted, on a flush or kill of that block and
 on any ITLB flush, so faults are never cached.
+
+The entry compares of a new request are made in its own cycle. Those of the
+held block are kept in registers, one bit an entry. The block register and
+the waiting register each keep the compares of their block's start page,
+taken from the request's compares when they load it and passed on when the
+waiting block moves up. The page after the held block's start is compared in
+every cycle and registered for a block whose cross window lies in the next
+page, which uses it from the block's second cycle in the block register. A
+fill writes the compare of the new entry with each of these pages into its
+row on the fill edge, so the block that asked for the walk hits in the next
+cycle, as with a compare of its own. Entries that are flushed or removed by
+a fill are masked by their valid bits, and the ASID test uses the entries and
+the registered satp at the lookup. The held lookup therefore starts from
+flops and costs no cycle on a hit.
 
 sfence.vma flushes the entries listed in the following table in the cycle of
 the pulse. A gzflush write with the ITLB bit flushes every entry.
@@ -615,8 +630,9 @@ following table.
        held and into the waiting register whenever it is empty, so the port
        meets one mux before either register.
    * - Block register through the ITLB to itself
-     - The next page of a crossing block comes from a register, and the held
-       block's ASID compares use the satp of the previous cycle.
+     - The held block's page compares are registers (section 4), the next
+       page of a crossing block comes from a register, and the held block's
+       ASID compares use the satp of the previous cycle.
    * - Queue kill and push
      - Valid bits and a registered tail, set again in the cycle after a kill.
        The push writes the tail entry without the kill compare.
@@ -676,6 +692,15 @@ setup slack of 193.7 ps, on the path from ``kill_i`` to ``fetch_info_o``, with
 clock with 22 ps to spare. A first form that held back the queue's window
 output at a kill put the kill compare on ``window_o`` and missed the clock by
 73 ps in the layout estimate, so the kill now holds only the pop.
+
+On the unit with the registered held-block match, before the two changes
+above were merged, measured by ``make synth-gz_ifetch``, the worst setup slack is 219.4 ps,
+from ``fetch_req_i`` through the request's translation into the register of
+the failed walk result, and the ten worst endpoints are all reached from input
+ports. The path from the block register through the ITLB to the F1 frame
+register is no longer among them. The layout estimate of the same run misses
+the clock by 15 ps, on the port-to-port path from ``ftq_head_i`` to
+``fetch_info_o``.
 
 9 Verification
 ==============
@@ -778,6 +803,11 @@ table.
      - a 2 MiB page written over a cached 4 KiB page, and a global page over
        a non-global entry of another ASID, both without sfence.vma; the page
        under both entries gives the code of one of the two frames
+   * - ``ifetch_cross_page_walk``, ``_sv48``
+     - 8 blocks in the last line of a page end in a taken jump that crosses
+       into the next page, which is not walked yet; both pages are walked
+       once, the cross window is served from the new entry, and the held
+       block's registered page match is checked against the entries
    * - ``ifetch_policy_change_pending``
      - model case 6.4, 6 trials: beat 1 from three cycles before to two after
        a refetch that turns deferred fill off and squashes A; the line is

@@ -506,25 +506,36 @@ following table, so that no copy drives every reader.
    * - ``back_q``
      - back-end redirect or correction acts (control)
    * - ``back_pc_sel_q``, ``back_lookup_q``
-     - back-end or correction target into the P0 PC and into the micro-BTB
-       restart key
+     - back-end or correction target into the P0 PC, and the micro-BTB match
+       of that target against the match of the override target
    * - ``override_pc_sel_q``
      - override target into the P0 PC
+   * - ``hist_override_q``
+     - override into the history update selects
 
-The micro-BTB compares the sequential PC and the restart PC with two sets of
-comparators, and the restart select acts on the match bits. The stack count
-arrives late from gz_ras, so the empty-stack test is the last select of the
-P0 next PC.
+The micro-BTB compares the sequential PC, the back-end or correction target
+and the override target with three sets of comparators, and the restart
+selects act on the match bits, so each target register drives its compares
+directly. The stack count arrives late from gz_ras, so the empty-stack test is
+the last select of the P0 next PC.
 
-The FTQ forms the full and bypass flags of a restart from flags kept in flops
-and one index compare (the entry after the restart position against the
-head), without the restart age. Whether fetch has taken an overridden entry
-is found by its wrap against the head and a compare with the fetch pointer,
-and whether a held rewind names an older block than the one entering P3 is
-registered a cycle ahead, because both select the fetch read. The arbiter
-orders FTQ entries by their wrap against the head and a plain index compare,
-without a subtract, and selects the winner's position and target by AND-OR
-on the one-hot winner.
+The FTQ forms the full and bypass flags of a restart from flops. The entry
+after the next cycle's restart position and its compare with the head of the
+next cycle are registered beside the restart entry, so the full test, the
+allocation and the fetch request of a restart cycle start from registers. The
+start line and the metadata of that entry, from which the return stack repair
+and the call link of a restart start, are read in the same cycle and
+registered, and an allocation of the entry in that cycle is passed on. The
+read is selected one-hot, because each source's index is decoded beside the
+arbitration and the winner picks one decode. Whether fetch has taken the entry
+of the next cycle's restart, and whether that entry is the one fetch takes
+next, are registered a cycle ahead from the fetch pointer and idle flag of the
+next cycle, so an override selects its refetched block from flops. Whether a
+held rewind names an older block than the one entering P3 is registered a
+cycle ahead as well, because both select the fetch read. The arbiter orders
+FTQ entries by their wrap against the head and a plain index compare, without
+a subtract, and selects the winner's position and target by AND-OR on the
+one-hot winner.
 
 The P2 compare starts from the BTB and TAGE answers, which arrive late in
 their cycle, so its result is registered before it drives the restart select.
@@ -558,14 +569,19 @@ are listed in the following table.
    * - Figure
      - Value
    * - worst setup slack
-     - +33.8 ps, from a BTB answer through the P2 compare into the restart
-       select (``restart_q``)
+     - +10.4 ps, from ``resolve_i`` through the arbitration and the FTQ read
+       of the next restart's entry into its metadata register
    * - layout estimate of the synthesis
-     - clock met with 37 ps to spare
+     - clock met with 14 ps to spare
    * - cells, of them registers
-     - 108,252, 26,084
+     - 108,860, 25,954
    * - area
-     - 16,056 um2
+     - 16,125 um2
+
+These figures were taken on the unit with the restart read a cycle ahead and
+without the branch length. The unit with the length and without that change
+gave +33.8 ps, from a BTB answer through the P2 compare into the restart
+select, so the merged unit has not been measured alone.
 
 9 Assertions
 ============
@@ -612,6 +628,9 @@ are left out of synthesis.
        equal the registered sources
    * - ``a_full_flag``, ``a_bypass_flag``
      - the FTQ full and bypass flags equal those formed from the counts
+   * - ``a_restart_hot``
+     - the entry after the restart position and its full test, registered a
+       cycle ahead, equal those of the restart that acts
    * - ``a_head_one_hot``
      - the one-hot head copies equal the decoded head pointer
    * - ``a_rewind_order``
@@ -621,6 +640,14 @@ are left out of synthesis.
      - the registered history select equals the restart that acts
    * - ``a_restart_fetched``
      - the fetched test of an overridden entry agrees with the ages
+   * - ``a_ahead_select``
+     - the one-hot entry of the next restart equals its decoded index
+   * - ``a_restart_read``
+     - the start line and metadata of the restart entry, read a cycle ahead,
+       equal those of the entry when the restart acts
+   * - ``a_refetch_own``
+     - the registered test that fetch takes the overridden entry next
+       agrees with the fetch index
    * - ``a_trap_alone_first``
      - before the first trap only the trap port wins
 
@@ -736,8 +763,9 @@ overrides that fetch their own entry again, overrides of unfetched entries,
 and rewinds alone or with an override, and the cover task reaches each of
 them. A fetch of the overridden entry in the override cycle is left out of
 the fetch-order properties, because gz_nextpc presents that block from its
-stage register. A second proof shows that gz_nextpc allocates only while the
-FTQ is not full and takes only an existing block.
+stage register. The harness gives the FTQ each restart position a cycle
+ahead, as gz_nextpc does. A second proof shows that gz_nextpc allocates only
+while the FTQ is not full and takes only an existing block.
 
 10.4 Coverage limits
 --------------------
@@ -748,4 +776,6 @@ corrections on both ports in one cycle, the history step values, and a
 rewind in the same cycle as an override. The prediction bench's programs hold
 32-bit instructions only, so every length it drives is ``CfiLen4``. Compressed
 and fused calls are checked at the top level (``top_weak_rvc_return``,
-``top_weak_fused_link``).
+``top_weak_fused_link``). No test allocates the entry that a restart names in
+the next cycle, so the pass-on of that allocation into the registered restart
+read is not exercised.
