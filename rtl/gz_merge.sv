@@ -124,8 +124,13 @@ module gz_merge
   assign advance = !out_valid_q || bundle_ready_i;
   assign room = pend_count_q <= PendCntW'(Lanes);
   assign head_uopc = (order_count_q != '0) && order_peek[0].from_uopc;
+  // The last packet of a block that decode delivers as well waits until the
+  // decoded copy has been dropped, so that the block cannot commit before.
+  logic copy_pending;
+
+  assign copy_pending = order_peek[0].dual && discard_q[order_peek[0].ftq_idx];
   assign take_pkt = advance && room && !halt_now && head_uopc && pkt_i.valid &&
-      (pkt_i.ftq_idx == order_peek[0].ftq_idx);
+      (pkt_i.ftq_idx == order_peek[0].ftq_idx) && !(pkt_i.last && copy_pending);
 
   // Decoded lanes are taken up to a block end whose next block is not yet
   // known to come from the decode path. Lanes of a block that the cache
@@ -228,56 +233,18 @@ module gz_merge
     end
   end
 
-  assign order_pops = take_pkt ? OrderCntW'(1) : dec_ends;
+  // a block from the cache ends with its last packet
+  assign order_pops = take_pkt ? OrderCntW'(pkt_i.last) : dec_ends;
 
   // ===========================================================================
   // Build lanes
   // ===========================================================================
 
-  // The build stage applies a kill one cycle late, after the lanes of that
-  // cycle, so it is given no lane in a kill cycle. A block whose lanes are
-  // cut this way is not built from the lanes that follow either, because a
-  // line would then start inside the block.
-  logic                       cut_valid_q;
-  gz_ftq_idx_t                cut_idx_q;
-  logic                       cut_valid_d;
-  gz_ftq_idx_t                cut_idx_d;
-  logic        [DecLanes-1:0] cut_lane;
-  logic        [DecLanes-1:0] build_take;
+  // The lanes a kill of this cycle leaves are built like any others. They
+  // are older than every killed lane, so the build sees whole blocks.
+  logic [DecLanes-1:0] build_take;
 
-  always_comb begin
-    logic open;
-    logic ended;
-    open      = 1'b0;
-    ended     = 1'b0;
-    cut_idx_d = cut_idx_q;
-    for (int lane = 0; lane < int'(DecLanes); lane++) begin
-      cut_lane[lane]   = cut_valid_q && (dec_bundle_i.uop[lane].pos.ftq_idx == cut_idx_q);
-      build_take[lane] = dec_take[lane] && !kill_i.valid && !cut_lane[lane];
-      if (dec_take[lane]) begin
-        open      = !dec_bundle_i.block_end[lane];
-        cut_idx_d = dec_bundle_i.uop[lane].pos.ftq_idx;
-      end
-      if (dec_take[lane] && cut_lane[lane] && dec_bundle_i.block_end[lane]) ended = 1'b1;
-    end
-    if (kill_i.valid && open) cut_valid_d = !killed_by(cut_idx_d, kill_i, ftq_head_i);
-    else begin
-      cut_idx_d   = cut_idx_q;
-      cut_valid_d = cut_valid_q && !ended && !killed_by(cut_idx_q, kill_i, ftq_head_i);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cut_valid_q <= 1'b0;
-      cut_idx_q   <= '0;
-    end else if (flush_i) begin
-      cut_valid_q <= 1'b0;
-    end else begin
-      cut_valid_q <= cut_valid_d;
-      cut_idx_q   <= cut_idx_d;
-    end
-  end
+  assign build_take = dec_take & ~dec_dead;
 
   always_comb begin
     build_o = '0;
@@ -386,7 +353,7 @@ module gz_merge
       if (dec_take[lane] && dec_bundle_i.block_end[lane]) ended = ended | (ended << 1);
     end
     for (int pops = 0; pops <= int'(DecLanes); pops++) begin
-      pops_hot[pops] = take_pkt ? (pops == 1) : (ended[pops] && !ended[pops+1]);
+      pops_hot[pops] = take_pkt ? (pops == int'(pkt_i.last)) : (ended[pops] && !ended[pops+1]);
     end
     for (int entry = 0; entry < int'(OrderEntries); entry++) begin
       order_dead[entry] = (OrderCntW'(entry) >= order_count_q) ||

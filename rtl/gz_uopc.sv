@@ -94,6 +94,9 @@ module gz_uopc
   // ===========================================================================
 
   logic                                          accept;
+  logic                                          read_any;
+  logic          [ SetW-1:0]                     read_set;
+  logic                                          choose_dup;
   logic                                          f1_valid_q;
   logic                                          f1_masked;
   logic          [Banks-1:0][Ways-1:0]           col_valid;
@@ -123,8 +126,8 @@ module gz_uopc
       .icache_inval_all_i  (icache_inval_all_i),
       .icache_inval_set_i  (icache_inval_set_i),
       .icache_inval_way_i  (icache_inval_way_i),
-      .read_i              (accept),
-      .read_set_i          (fetch_req_i.start_pc[6+:SetW]),
+      .read_i              (read_any),
+      .read_set_i          (read_set),
       .look_valid_i        (f1_valid_q),
       .col_valid_o         (col_valid),
       .masked_o            (f1_masked),
@@ -132,6 +135,7 @@ module gz_uopc
       .data_o              (data_rd),
       .choose_line_i       (commit_line),
       .choose_way_o        (write_way),
+      .choose_dup_o        (choose_dup),
       .write_i             (wr_go),
       .write_keep_i        (wr_keep),
       .write_bank_i        (wr_bank_q),
@@ -193,15 +197,20 @@ module gz_uopc
     logic                              covered;
     logic                              crosses;
     logic                              fix;
+    logic                              second;
+    logic                              multi;
     logic [SeqUops-1:0]                out;
+    logic [SeqUops-1:0]                final_one;
     logic [SeqUops-1:0]                pred;
     logic [SeqUops-1:0]                fix_first;
-    logic [PktLanes-1:0]               a_pick;
-    logic [PktLanes-1:0][LineUops-1:0] b_pick;
-    logic [PktLanes-1:0][LineUops-1:0] c_pick;
+    logic [LineUops-1:0]               a_pick;
+    logic [SeqUops-1:0][LineUops-1:0]  b_pick;
+    logic [SeqUops-1:0][LineUops-1:0]  c_pick;
+    logic [SeqUops-1:0][LineUops-1:0]  d_pick;
     gz_uopc_data_t                     a_data;
     gz_uopc_data_t                     b_data;
     gz_uopc_data_t                     c_data;
+    gz_uopc_data_t                     d_data;
   } look_t;
 
   stage_t f1_q;
@@ -211,40 +220,98 @@ module gz_uopc
   logic   f2_done;
   logic   f1_move;
   logic   f1_killed;
-  logic   write_go;
-  logic   slot_q;
-  logic   wr_valid_q;
+  logic   f2_phase_q;
+  logic   f2_solo_q;
+  logic   f2_next_phase;
+  logic   f2_split;
 
-  // A write first closes F0 for a cycle and then waits for F1 to empty,
-  // because the macros may change their outputs on a write. Its enable then
-  // comes from flops alone, which keeps it off the lookup handshake.
+  // ===========================================================================
+  // F0: lookup read and replays
+  // ===========================================================================
+
+  // A block in F2 that missed while a write held one of its columns is read
+  // again with every column. It goes back to F1, and the block in F1, whose
+  // read this replay overwrites, waits one cycle in the replay register and
+  // is read again in the next cycle. Neither cycle takes a new block or
+  // writes a line.
+  logic   again;
+  logic   replay_q;
+  stage_t replay_stage_q;
+
+  assign again     = f2_valid_q && !f2_phase_q && f2_q.masked && !f2_q.covered;
   assign f1_move   = f1_valid_q && (!f2_valid_q || f2_done);
   assign f1_killed = f1_valid_q && killed_by(f1_q.req.ftq_idx, kill_i, ftq_head_i);
-  assign write_go  = slot_q && !f1_valid_q && commit_valid && !clear && !flush_i;
-  // A redirect never waits for a write or a stalled F2, and a write in its
-  // cycle is dropped. A block taken in a write cycle reads every column but
-  // the one written, which F1 then ignores.
-  assign ready_o   = rst_ni && (flush_i || (!slot_q && (!f1_valid_q || f1_move || f1_killed)));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) slot_q <= 1'b0;
-    else if (write_go || !commit_valid || flush_i || clear) slot_q <= 1'b0;
-    else slot_q <= 1'b1;
-  end
+  // A redirect never waits for a replay, a write or a stalled F2.
+  assign ready_o   = rst_ni && (flush_i || (!again && !replay_q &&
+                                            (!f1_valid_q || f1_move || f1_killed)));
   // The block presented in a flush cycle belongs to the new path and is taken.
-  assign accept      = fetch_req_i.valid && fetch_req_ready_i && ready_o;
-  assign commit_take = write_go;
+  assign accept    = fetch_req_i.valid && fetch_req_ready_i && ready_o;
+  assign read_any  = accept || (!flush_i && (again || replay_q));
 
-  // The chosen line is written one cycle later from flops.
-  logic [5:0] wr_next_set;
+  always_comb begin
+    read_set = fetch_req_i.start_pc[6+:SetW];
+    if (!flush_i && again) read_set = f2_q.req.start_pc[6+:SetW];
+    else if (!flush_i && replay_q) read_set = replay_stage_q.req.start_pc[6+:SetW];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) wr_valid_q <= 1'b0;
-    else wr_valid_q <= write_go;
+    if (!rst_ni) replay_q <= 1'b0;
+    else replay_q <= !flush_i && again && f1_valid_q && !f1_killed;
   end
 
   always_ff @(posedge clk_i) begin
-    if (write_go) begin
+    if (again) replay_stage_q <= f1_q;
+  end
+
+  // ===========================================================================
+  // Line write
+  // ===========================================================================
+
+  // The committed line at the buffer head gets its way from the valid bits
+  // and signatures (W0), and is written in a later cycle from flops (W1).
+  // The write takes its column ahead of the lookup read, which then reads
+  // every other column. It waits only in a cycle whose read needs every
+  // column: the first lookup after a redirect and the two replay reads. A
+  // line already valid in its set is dropped at W0.
+  logic       wr_valid_q;
+  logic       wr_hold;
+  logic       wr_free;
+  logic       wr_same_set;
+  logic       wr_load;
+  logic       wr_drop;
+  assign wr_hold     = flush_i || again || replay_q;
+  assign wr_go       = wr_valid_q && !wr_hold;
+  assign wr_free     = !wr_valid_q || wr_go;
+  // A line of the set being written waits a cycle, so two writes never
+  // choose the same free way.
+  assign wr_same_set = wr_valid_q && commit_line.bank == wr_bank_q &&
+      commit_line.va_set[SetW-1:0] == wr_set_q;
+  assign wr_drop     = commit_valid && !wr_same_set && choose_dup && !clear;
+  assign wr_load     = commit_valid && !wr_same_set && !choose_dup && wr_free && !clear;
+  assign commit_take = wr_load || wr_drop;
+
+  // A waiting line whose I-cache line is dropped, or which a clear removes,
+  // is not written.
+  // only the set and the I-cache ways of the line are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic wr_included(input gz_uopc_line_t line);
+    logic [5:0] next_set;
+    next_set = line.va_set + 6'd1;
+    return icache_inval_valid_i && (icache_inval_all_i ||
+        (line.va_set == icache_inval_set_i && line.tag.way == icache_inval_way_i) ||
+        (line.tag.crosses && next_set == icache_inval_set_i &&
+         line.tag.next_way == icache_inval_way_i));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) wr_valid_q <= 1'b0;
+    else if (wr_load) wr_valid_q <= 1'b1;
+    else if (wr_go || clear || wr_included(wr_line_q)) wr_valid_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_load) begin
       wr_bank_q <= commit_line.bank;
       wr_set_q  <= commit_line.va_set[SetW-1:0];
       wr_way_q  <= write_way;
@@ -253,12 +320,7 @@ module gz_uopc
   end
 
   // A line whose I-cache line is dropped in the write cycle is not made valid.
-  assign wr_next_set = wr_line_q.va_set + 6'd1;
-  assign wr_go = wr_valid_q;
-  assign wr_keep = !clear && !(icache_inval_valid_i && (icache_inval_all_i ||
-      (wr_line_q.va_set == icache_inval_set_i && wr_line_q.tag.way == icache_inval_way_i) ||
-      (wr_line_q.tag.crosses && wr_next_set == icache_inval_set_i &&
-       wr_line_q.tag.next_way == icache_inval_way_i)));
+  assign wr_keep = !clear && !wr_included(wr_line_q);
 
   // ===========================================================================
   // F1: pick the lines and check the block
@@ -271,6 +333,7 @@ module gz_uopc
   gz_uopc_data_t a_data;
   gz_uopc_data_t b_data;
   gz_uopc_data_t c_data;
+  gz_uopc_data_t d_data;
 
   assign carry_guess = f2_valid_q && f2_q.crosses && !f2_q.req.taken &&
       f2_q.req.next_pc == f1_q.req.start_pc && f1_q.req.start_pc[5:0] == '0;
@@ -292,7 +355,8 @@ module gz_uopc
       .look_o        (ctl),
       .a_data_o      (a_data),
       .b_data_o      (b_data),
-      .c_data_o      (c_data)
+      .c_data_o      (c_data),
+      .d_data_o      (d_data)
   );
 
   // ===========================================================================
@@ -306,12 +370,36 @@ module gz_uopc
     end else if (flush_i) begin
       f1_valid_q <= accept;
       f2_valid_q <= 1'b0;
+    end else if (again) begin
+      f1_valid_q <= !killed_by(f2_q.req.ftq_idx, kill_i, ftq_head_i);
+      f2_valid_q <= 1'b0;
     end else begin
-      if (accept) f1_valid_q <= 1'b1;
+      if (replay_q) f1_valid_q <= !killed_by(replay_stage_q.req.ftq_idx, kill_i, ftq_head_i);
+      else if (accept) f1_valid_q <= 1'b1;
       else if (f1_move || f1_killed) f1_valid_q <= 1'b0;
       if (f1_move) f2_valid_q <= !killed_by(f1_q.req.ftq_idx, kill_i, ftq_head_i);
       else if (f2_done || (f2_valid_q && killed_by(f2_q.req.ftq_idx, kill_i, ftq_head_i)))
         f2_valid_q <= 1'b0;
+    end
+  end
+
+  // A block of more than sixteen micro-ops stays in F2 for its second
+  // packet.
+  // A block that decode builds as well sends its last micro-op in a packet
+  // of its own, which the merge stage holds until the decoded copy has been
+  // dropped. The block therefore never commits while its copy is still on
+  // the decode path, where the FTQ age compares would take it for a young
+  // block.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f2_phase_q <= 1'b0;
+      f2_solo_q  <= 1'b0;
+    end else if (flush_i || f1_move) begin
+      f2_phase_q <= 1'b0;
+      f2_solo_q  <= 1'b0;
+    end else if (f2_next_phase) begin
+      f2_phase_q <= 1'b1;
+      f2_solo_q  <= f2_split;
     end
   end
 
@@ -331,6 +419,11 @@ module gz_uopc
     if (accept) begin
       f1_q.req    <= fetch_req_i;
       f1_q.domain <= policy_i.domain;
+    end else if (again) begin
+      f1_q.req    <= f2_q.req;
+      f1_q.domain <= policy_i.domain;
+    end else if (replay_q) begin
+      f1_q <= replay_stage_q;
     end
     if (f1_move) begin
       f2_q.req           <= f1_q.req;
@@ -342,15 +435,20 @@ module gz_uopc
       f2_q.covered       <= ctl.covered;
       f2_q.crosses       <= ctl.crosses;
       f2_q.fix           <= ctl.fix;
+      f2_q.second        <= ctl.second;
+      f2_q.multi         <= ctl.multi;
       f2_q.out           <= ctl.out;
+      f2_q.final_one     <= ctl.final_one;
       f2_q.pred          <= ctl.pred;
       f2_q.fix_first     <= ctl.fix_first;
       f2_q.a_pick        <= ctl.a_pick;
       f2_q.b_pick        <= ctl.b_pick;
       f2_q.c_pick        <= ctl.c_pick;
+      f2_q.d_pick        <= ctl.d_pick;
       f2_q.a_data        <= a_data;
       f2_q.b_data        <= b_data;
       f2_q.c_data        <= c_data;
+      f2_q.d_data        <= d_data;
     end
   end
 
@@ -436,13 +534,15 @@ module gz_uopc
                            f2_q.need_next_way[block_q[f2_q.req.ftq_idx].next_way]));
   assign phys_ok = fi_fresh ? phys_fresh : phys_kept;
   assign seq_ok = (f2_q.req.start_pc[5:0] != '0 || f2_q.req.redirect) ? !f2_q.carry :
-      (prev.valid && prev.next_pc == f2_q.req.start_pc && prev.hit && prev.crosses == f2_q.carry);
+      (prev.valid && prev.next_pc == f2_q.req.start_pc &&
+       (prev.taken ? !f2_q.carry : (prev.hit && prev.crosses == f2_q.carry)));
   assign f2_hit = f2_q.covered && phys_ok && seq_ok && fi_ready;
 
   // ===========================================================================
   // F2: join and delivery
   // ===========================================================================
 
+  pkt_t                           pkt_join;
   pkt_t                           pkt_d;
   gz_cuop_t                       fix_pick;
   logic        [VaddrW-JumpW-1:0] high_up;
@@ -454,6 +554,26 @@ module gz_uopc
   logic                           fix_take;
   logic                           fix_start;
 
+  // the packet lanes of the first or the second packet
+  logic [LineUops-1:0]               join_a_pick;
+  logic [PktLanes-1:0][LineUops-1:0] join_b_pick;
+  logic [PktLanes-1:0][LineUops-1:0] join_c_pick;
+  logic [PktLanes-1:0][LineUops-1:0] join_d_pick;
+
+  // The solo packet takes no lane of the picks.
+  always_comb begin
+    join_a_pick = f2_q.a_pick;
+    join_b_pick = f2_q.b_pick[PktLanes-1:0];
+    join_c_pick = f2_q.c_pick[PktLanes-1:0];
+    join_d_pick = f2_q.d_pick[PktLanes-1:0];
+    if (f2_phase_q) begin
+      join_a_pick = '0;
+      join_b_pick = f2_solo_q ? '0 : f2_q.b_pick[SeqUops-1:PktLanes];
+      join_c_pick = f2_solo_q ? '0 : f2_q.c_pick[SeqUops-1:PktLanes];
+      join_d_pick = f2_solo_q ? '0 : f2_q.d_pick[SeqUops-1:PktLanes];
+    end
+  end
+
   gz_uopc_join #(
       .Cfg        (Cfg),
       .fetch_req_t(fetch_req_t),
@@ -463,17 +583,28 @@ module gz_uopc
       .a_data_i   (f2_q.a_data),
       .b_data_i   (f2_q.b_data),
       .c_data_i   (f2_q.c_data),
-      .a_pick_i   (f2_q.a_pick),
-      .b_pick_i   (f2_q.b_pick),
-      .c_pick_i   (f2_q.c_pick),
+      .d_data_i   (f2_q.d_data),
+      .a_pick_i   (join_a_pick),
+      .b_pick_i   (join_b_pick),
+      .c_pick_i   (join_c_pick),
+      .d_pick_i   (join_d_pick),
       .out_i      (f2_q.out),
       .pred_i     (f2_q.pred),
       .fix_first_i(f2_q.fix_first),
-      .pkt_o      (pkt_d),
+      .last_i     (f2_phase_q || !(f2_q.second || f2_split)),
+      .solo_i     (f2_solo_q),
+      .final_one_i(f2_q.final_one),
+      .pkt_o      (pkt_join),
       .fix_cuop_o (fix_pick),
       .high_up_o  (high_up),
       .high_down_o(high_down)
   );
+
+  // The first packet of a split block leaves out its last micro-op.
+  always_comb begin
+    pkt_d = pkt_join;
+    if (f2_split && !f2_phase_q) pkt_d.lane_valid = pkt_join.lane_valid & (pkt_join.lane_valid >> 1);
+  end
 
   gz_uopc_steer #(
       .Cfg        (Cfg),
@@ -489,11 +620,14 @@ module gz_uopc
       .flush_i      (flush_i),
       .kill_i       (kill_i),
       .ftq_head_i   (ftq_head_i),
-      .f2_valid_i   (f2_valid_q),
+      .f2_valid_i   (f2_valid_q && !again),
       .f2_req_i     (f2_q.req),
       .f2_hit_i     (f2_hit),
       .f2_crosses_i (f2_q.crosses),
       .f2_fix_i     (f2_q.fix),
+      .f2_second_i  (f2_q.second),
+      .f2_multi_i   (f2_q.multi),
+      .f2_phase_i   (f2_phase_q),
       .f2_result_i  (fi_ready),
       .f1_valid_i   (f1_valid_q),
       .f1_idx_i     (f1_q.req.ftq_idx),
@@ -504,6 +638,8 @@ module gz_uopc
       .complete_o   (f2_complete),
       .prev_o       (prev),
       .push_o       (pkt_push),
+      .next_phase_o (f2_next_phase),
+      .split_o      (f2_split),
       .held_o       (held),
       .held_idx_o   (held_idx),
       .fix_take_o   (fix_take),
@@ -561,21 +697,42 @@ module gz_uopc
   logic                 uopc_hit_block;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign uopc_write_valid = wr_valid_q && wr_keep;
+  assign uopc_write_valid = wr_go && wr_keep;
   assign uopc_write_bank  = wr_bank_q;
   assign uopc_write_set   = wr_set_q;
   assign uopc_write_way   = wr_way_q;
   assign uopc_write_addr  = {wr_line_q.tag.va_high, wr_set_q, wr_bank_q, wr_line_q.tag.first, 1'b0};
-  assign uopc_hit_block   = pkt_push;
+  assign uopc_hit_block   = pkt_push && !f2_phase_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_write_f1_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_go |-> !f1_valid_q)
-  else $error("gz_uopc: line written with a block in F1");
+  // The oldest committed line waits for the write stage at most four cycles
+  // that carry no redirect.
+  localparam int unsigned WriteWait = 4;
+
+  logic [3:0] commit_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) commit_wait_q <= '0;
+    else if (!commit_valid || commit_take) commit_wait_q <= '0;
+    else if (!flush_i) commit_wait_q <= commit_wait_q + 1'b1;
+  end
+
+  a_write_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_wait_q <= 4'(WriteWait))
+  else $error("gz_uopc: committed line waits %0d cycles for the write", commit_wait_q);
+
+  a_write_not_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_go |-> !read_any || !again)
+  else $error("gz_uopc: line written beside a replay read");
+
+  a_replay_f1_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   replay_q && !flush_i |-> !f1_valid_q || f1_move || f1_killed)
+  else $error("gz_uopc: replayed block finds F1 busy");
 `endif
 
 endmodule

@@ -210,8 +210,13 @@ module gz_uopc_build
   open_t              open_d;
   chain_t             chain_q;
   chain_t             chain_d;
-  line_t              emit_line;
-  logic               emit_valid;
+  // A decode group closes at most two lines: a full line 0 and the rest of
+  // its region, or the end of one region and a line of the next. A third
+  // line of one cycle is refused, as by a full buffer.
+  localparam int unsigned Emits = 2;
+
+  line_t  [Emits-1:0] emit_line;
+  logic   [Emits-1:0] emit_valid;
 
   logic   [Lanes-1:0] lane_ok;
   logic   [Lanes-1:0] lane_live;
@@ -250,11 +255,11 @@ module gz_uopc_build
     cur        = open_q;
     chain      = chain_q;
     emit_line  = '0;
-    emit_valid = 1'b0;
+    emit_valid = '0;
 
     // The kill of the open line and of the chain is applied after the lanes.
-    // The merge stage takes no lane in a kill cycle, so a cycle whose
-    // delayed kill is valid has no lanes, and the result is the same.
+    // The lanes of a kill cycle are those the kill left, which are older
+    // than every killed block, so a killed open line gets no lane.
 
     // After a flush the open line keeps the micro-ops up to the restart
     // position and is closed there, as its block now ends at that position.
@@ -270,14 +275,14 @@ module gz_uopc_build
         end
         if (kept != '0) begin
           last = cur.line.data[LaneW'(kept-1'b1)];
-          emit_line = cur.line;
-          emit_line.tag.count = kept;
-          emit_line.tag.end_off = EndW'(last.offset) +
+          emit_line[0] = cur.line;
+          emit_line[0].tag.count = kept;
+          emit_line[0].tag.end_off = EndW'(last.offset) +
               EndW'(gz_uopc_len(last.instr, last.fused, last.second_long) >> 1);
-          emit_line.tag.crosses = emit_line.tag.end_off > EndW'(32);
-          emit_line.tag.ends_block = 1'b1;
-          emit_line.last_off = last.offset;
-          emit_valid = 1'b1;
+          emit_line[0].tag.crosses = emit_line[0].tag.end_off > EndW'(32);
+          emit_line[0].tag.ends_block = 1'b1;
+          emit_line[0].last_off = last.offset;
+          emit_valid[0] = 1'b1;
         end
       end
       cur.valid   = 1'b0;
@@ -302,9 +307,14 @@ module gz_uopc_build
       if (lane_live[lane]) begin
         // a line holds one region of one block
         if (cur.valid && (cur.line.ftq_idx != uop.pos.ftq_idx || cur.region != region)) begin
-          if (cur.line.ftq_idx == uop.pos.ftq_idx && cur.good && !emit_valid) begin
-            emit_line  = cur.line;
-            emit_valid = 1'b1;
+          if (cur.line.ftq_idx == uop.pos.ftq_idx && cur.good) begin
+            if (!emit_valid[0]) begin
+              emit_line[0]  = cur.line;
+              emit_valid[0] = 1'b1;
+            end else if (!emit_valid[1]) begin
+              emit_line[1]  = cur.line;
+              emit_valid[1] = 1'b1;
+            end
           end
           cur.valid = 1'b0;
         end
@@ -345,9 +355,14 @@ module gz_uopc_build
 
         if (in_end_q[lane] || cur.line.tag.count == CountW'(LineUops)) begin
           cur.line.tag.ends_block = in_end_q[lane];
-          if (cur.good && !emit_valid) begin
-            emit_line  = cur.line;
-            emit_valid = 1'b1;
+          if (cur.good) begin
+            if (!emit_valid[0]) begin
+              emit_line[0]  = cur.line;
+              emit_valid[0] = 1'b1;
+            end else if (!emit_valid[1]) begin
+              emit_line[1]  = cur.line;
+              emit_valid[1] = 1'b1;
+            end
           end
           cur.valid  = 1'b0;
           chain.full = !in_end_q[lane];
@@ -359,7 +374,7 @@ module gz_uopc_build
     // A killed open line emits nothing, and it had no lanes to close it.
     if (killed(open_q.line.ftq_idx)) begin
       cur.valid = 1'b0;
-      if (cut_pending_q) emit_valid = 1'b0;
+      if (cut_pending_q) emit_valid = '0;
     end
     if (killed(chain_q.ftq_idx)) chain.valid = 1'b0;
 
@@ -409,36 +424,43 @@ module gz_uopc_build
   logic  [BuildEntries-1:0] done_q;
   logic  [        PtrW-1:0] head_q;
   logic  [        CntW-1:0] count_q;
-  logic                     push;
-  logic                     full;
+  logic  [       Emits-1:0] push;
+  logic  [        CntW-1:0] room;
   logic                     pop;
   logic                     head_move;
 
   // The state of a pushed line is set in the push cycle, and its data is
   // written one cycle later from flops, which keeps the line assembly off
   // the buffer write. The checks of that cycle read the line from the stage.
-  line_t                    stage_line_q;
-  logic  [        PtrW-1:0] stage_slot_q;
-  logic                     stage_valid_q;
+  line_t [       Emits-1:0] stage_line_q;
+  logic  [       Emits-1:0][PtrW-1:0] stage_slot_q;
+  logic  [       Emits-1:0] stage_valid_q;
   line_t [BuildEntries-1:0] entry_view;
 
   always_comb begin
     for (int entry = 0; entry < int'(BuildEntries); entry++) begin
-      entry_view[entry] = (stage_valid_q && stage_slot_q == PtrW'(entry)) ? stage_line_q :
-          entry_q[entry];
+      entry_view[entry] = entry_q[entry];
+      for (int emit = 0; emit < int'(Emits); emit++) begin
+        if (stage_valid_q[emit] && stage_slot_q[emit] == PtrW'(entry)) begin
+          entry_view[entry] = stage_line_q[emit];
+        end
+      end
     end
   end
 
+  // A full buffer refuses new lines and keeps the older ones, which are
+  // nearest to commit. The lines of a loop that does not fit are built over
+  // its next passes.
   assign head_move = ftq_head_i != ftq_head_q;
-  assign full = count_q == CntW'(BuildEntries);
-  assign push = emit_valid && !drop_open;
+  assign room = CntW'(BuildEntries) - count_q;
+  assign push[0] = emit_valid[0] && !drop_open && (room != '0);
+  assign push[1] = emit_valid[1] && !drop_open && (room > CntW'(1));
   assign line_o = entry_q[head_q];
   assign line_valid_o = (count_q != '0) && live_q[head_q] && done_q[head_q] && !drop_all &&
       !included_by(
       entry_q[head_q], inval_now
   );
-  assign pop          = (count_q != '0) && (!live_q[head_q] || (line_valid_o && line_ready_i) ||
-                                            (push && full));
+  assign pop = (count_q != '0) && (!live_q[head_q] || (line_valid_o && line_ready_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -471,26 +493,32 @@ module gz_uopc_build
         count_q <= '0;
       end else begin
         if (pop) head_q <= head_q + 1'b1;
-        if (push) begin
+        if (push[0]) begin
           live_q[tail] <= 1'b1;
           done_q[tail] <= 1'b0;
         end
-        count_q <= count_q + CntW'(push) - CntW'(pop);
+        if (push[1]) begin
+          live_q[PtrW'(tail+1'b1)] <= 1'b1;
+          done_q[PtrW'(tail+1'b1)] <= 1'b0;
+        end
+        count_q <= count_q + CntW'(push[0]) + CntW'(push[1]) - CntW'(pop);
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) stage_valid_q <= 1'b0;
+    if (!rst_ni) stage_valid_q <= '0;
     else stage_valid_q <= push;
   end
 
   always_ff @(posedge clk_i) begin
-    if (push) begin
-      stage_line_q <= emit_line;
-      stage_slot_q <= PtrW'(head_q + count_q[PtrW-1:0]);
+    for (int emit = 0; emit < int'(Emits); emit++) begin
+      if (push[emit]) begin
+        stage_line_q[emit] <= emit_line[emit];
+        stage_slot_q[emit] <= PtrW'(head_q + count_q[PtrW-1:0] + PtrW'(emit));
+      end
+      if (stage_valid_q[emit]) entry_q[stage_slot_q[emit]] <= stage_line_q[emit];
     end
-    if (stage_valid_q) entry_q[stage_slot_q] <= stage_line_q;
   end
 
   // ===========================================================================
@@ -502,17 +530,19 @@ module gz_uopc_build
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CntW'(BuildEntries))
   else $error("gz_uopc_build: %0d entries", count_q);
 
-  a_kill_no_lanes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) kill_q.valid |-> in_valid_q == '0)
-  else $error("gz_uopc_build: decoded lanes taken in a kill cycle");
-
   a_emit_not_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_valid |-> emit_line.tag.count != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   emit_valid[0] |-> emit_line[0].tag.count != '0)
   else $error("gz_uopc_build: empty line emitted");
+
+  a_emit_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_valid[1] |-> emit_valid[0])
+  else $error("gz_uopc_build: second line emitted alone");
 
   a_line_one_region :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   emit_valid |-> emit_line.tag.end_off > EndW'({emit_line.bank, emit_line.tag.first}))
+                   emit_valid[0] |->
+                   emit_line[0].tag.end_off > EndW'({emit_line[0].bank, emit_line[0].tag.first}))
   else $error("gz_uopc_build: line ends before it starts");
 `endif
 

@@ -15,16 +15,23 @@ module gz_uopc_join
     input fetch_req_t req_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // lines A, B and C with the picks and flags settled in F1
+    // lines A to D with the picks of the packet lanes and the flags settled
+    // in F1
     input gz_uopc_data_t                              a_data_i,
     input gz_uopc_data_t                              b_data_i,
     input gz_uopc_data_t                              c_data_i,
-    input logic          [PktLanes-1:0]               a_pick_i,
+    input gz_uopc_data_t                              d_data_i,
+    input logic          [LineUops-1:0]               a_pick_i,
     input logic          [PktLanes-1:0][LineUops-1:0] b_pick_i,
     input logic          [PktLanes-1:0][LineUops-1:0] c_pick_i,
+    input logic          [PktLanes-1:0][LineUops-1:0] d_pick_i,
     input logic          [ SeqUops-1:0]               out_i,
     input logic          [ SeqUops-1:0]               pred_i,
     input logic          [ SeqUops-1:0]               fix_first_i,
+    input logic                                       last_i,
+    // the last micro-op alone, in lane 0
+    input logic                                       solo_i,
+    input logic          [ SeqUops-1:0]               final_one_i,
 
     // packet of the block
     output pkt_t pkt_o,
@@ -47,7 +54,8 @@ module gz_uopc_join
 
   // The lines are joined without gaps into the sixteen packet lanes, and
   // the micro-ops are rebuilt. Which lanes are delivered and predicted was
-  // settled in F1.
+  // settled in F1, and the picks of a second packet are those of lanes 16
+  // to 31.
   gz_cuop_t  [     SeqUops-1:0] seq;
   gz_cuop_t  [    PktLanes-1:0] join_cuop;
   gz_uop_t   [    PktLanes-1:0] lane_uop;
@@ -58,7 +66,7 @@ module gz_uopc_join
   logic      [VaddrW-JumpW-1:0] high_up;
   logic      [VaddrW-JumpW-1:0] high_down;
 
-  assign seq       = {c_data_i, b_data_i, a_data_i};
+  assign seq       = {d_data_i, c_data_i, b_data_i, a_data_i};
   assign high_same = req_i.start_pc[VaddrW-1:JumpW];
   assign high_up   = high_same + 1'b1;
   assign high_down = high_same - 1'b1;
@@ -68,7 +76,14 @@ module gz_uopc_join
       join_cuop[lane] = '0;
       lane_out[lane]  = 1'b0;
       lane_pred[lane] = 1'b0;
-      if (lane < int'(LineUops) && a_pick_i[lane]) begin
+      if (lane == 0 && solo_i) begin
+        lane_out[lane]  = 1'b1;
+        lane_pred[lane] = (pred_i & final_one_i) != '0;
+        for (int pos = 0; pos < int'(SeqUops); pos++) begin
+          if (final_one_i[pos]) join_cuop[lane] = join_cuop[lane] | seq[pos];
+        end
+      end
+      if (lane < int'(LineUops) && a_pick_i[lane%LineUops]) begin
         join_cuop[lane] = a_data_i[lane%LineUops];
         lane_out[lane]  = out_i[lane%LineUops];
         lane_pred[lane] = pred_i[lane%LineUops];
@@ -83,6 +98,11 @@ module gz_uopc_join
           join_cuop[lane] = join_cuop[lane] | c_data_i[slot];
           lane_out[lane]  = lane_out[lane] | out_i[2*LineUops+slot];
           lane_pred[lane] = lane_pred[lane] | pred_i[2*LineUops+slot];
+        end
+        if (d_pick_i[lane][slot]) begin
+          join_cuop[lane] = join_cuop[lane] | d_data_i[slot];
+          lane_out[lane]  = lane_out[lane] | out_i[3*LineUops+slot];
+          lane_pred[lane] = lane_pred[lane] | pred_i[3*LineUops+slot];
         end
       end
     end
@@ -118,6 +138,7 @@ module gz_uopc_join
     pkt_o            = '0;
     pkt_o.valid      = 1'b1;
     pkt_o.ftq_idx    = req_i.ftq_idx;
+    pkt_o.last       = last_i;
     pkt_o.lane_valid = lane_out;
     pkt_o.uop        = lane_uop;
   end

@@ -30,11 +30,12 @@ module gz_uopc_lookup
     input gz_uopc_tag_t  [Banks-1:0][Ways-1:0] tag_i,
     input gz_uopc_data_t [Banks-1:0][Ways-1:0] data_i,
 
-    // lines A, B and C and what F2 needs of them
+    // lines A to D and what F2 needs of them
     output look_t         look_o,
     output gz_uopc_data_t a_data_o,
     output gz_uopc_data_t b_data_o,
-    output gz_uopc_data_t c_data_o
+    output gz_uopc_data_t c_data_o,
+    output gz_uopc_data_t d_data_o
 );
 
   localparam int unsigned Cols = Banks * Ways;
@@ -51,8 +52,8 @@ module gz_uopc_lookup
 
   // Each column (bank and way) is checked on its own against the block: its
   // tag, the columns it may follow, and the micro-ops the block keeps from
-  // it. Lines A, B and C are then picked by one-hot selects, so that no
-  // compare waits for the tag of the line before it.
+  // it. Lines A to D are then picked by one-hot selects, so that no compare
+  // waits for the tag of the line before it.
   //
   // The delivery of a line is worked out twice, for the case that the line
   // holds the block slot (its last kept micro-op ends a taken block) and for
@@ -68,7 +69,6 @@ module gz_uopc_lookup
     line_flags_t         at_slot;
     line_flags_t         before_slot;
     logic                any_kept;
-    logic [CountW-1:0]   kept;
     logic                split;
     logic                covers;
     logic                crosses;
@@ -195,11 +195,17 @@ module gz_uopc_lookup
       data           = col_data[col];
       col_check[col] = '0;
       for (int slot = 0; slot < int'(LineUops); slot++) begin
-        gz_cfi_e cfi;
+        gz_cfi_e      cfi;
+        gz_half_off_t slot_off;
+        // a fused auipc/jalr is predicted at its jalr
+        slot_off = data[slot].offset;
+        if (data[slot].op == OpAuipcJalr) begin
+          slot_off = data[slot].offset + ((data[slot].instr[1:0] == 2'b11) ? 5'd2 : 5'd1);
+        end
         cfi = gz_uopc_cfi_of(data[slot].op, data[slot].rd.idx, data[slot].rs1.idx);
         keep[slot] = slot < int'(count) && data[slot].offset <= req_i.end_offset;
         direct[slot] = data[slot].op == OpJal;
-        exact[slot] = data[slot].offset == req_i.end_offset && cfi == req_i.cfi;
+        exact[slot] = slot_off == req_i.end_offset && cfi == req_i.cfi;
         col_check[col].lanes[slot] = slot < int'(count);
       end
 
@@ -217,7 +223,6 @@ module gz_uopc_lookup
              {1'b0, req_i.end_offset})) begin
           col_check[col].split = 1'b1;
         end
-        col_check[col].kept = col_check[col].kept + CountW'(keep[slot]);
       end
 
       // The target is compared without its carry chain: the sum equals the
@@ -253,14 +258,17 @@ module gz_uopc_lookup
     end
   end
 
-  // Line B follows line A and line C follows B, so both are one step of
-  // precomputed relations away from A. Both starts of A are followed, and
-  // the carry guess picks one at the end.
+  // Line B follows line A, C follows B and D follows C, so each is one step
+  // of precomputed relations away from A. Both starts of A are followed,
+  // and the carry guess picks one at the end.
   logic [Cols-1:0][Cols-1:0] follows_two;
+  logic [Cols-1:0][Cols-1:0] follows_three;
   logic [Cols-1:0]           b_base;
   logic [Cols-1:0]           c_base;
+  logic [Cols-1:0]           d_base;
   logic [Cols-1:0]           b_one;
   logic [Cols-1:0]           c_one;
+  logic [Cols-1:0]           d_one;
 
   always_comb begin
     for (int prior = 0; prior < int'(Cols); prior++) begin
@@ -272,28 +280,45 @@ module gz_uopc_lookup
         end
       end
     end
+    for (int prior = 0; prior < int'(Cols); prior++) begin
+      for (int later = 0; later < int'(Cols); later++) begin
+        follows_three[prior][later] = 1'b0;
+        for (int mid = 0; mid < int'(Cols); mid++) begin
+          follows_three[prior][later] = follows_three[prior][later] ||
+              (follows[prior][mid] && high_ok[mid] && follows_two[mid][later]);
+        end
+      end
+    end
   end
 
   always_comb begin
     for (int later = 0; later < int'(Cols); later++) begin
       logic b_after_base;
       logic c_after_base;
+      logic d_after_base;
       logic b_after_one;
       logic c_after_one;
+      logic d_after_one;
       b_after_base = 1'b0;
       c_after_base = 1'b0;
+      d_after_base = 1'b0;
       b_after_one  = 1'b0;
       c_after_one  = 1'b0;
+      d_after_one  = 1'b0;
       for (int prior = 0; prior < int'(Cols); prior++) begin
         b_after_base = b_after_base || (start_base[prior] && follows[prior][later]);
         c_after_base = c_after_base || (start_base[prior] && follows_two[prior][later]);
+        d_after_base = d_after_base || (start_base[prior] && follows_three[prior][later]);
         b_after_one  = b_after_one || (start_one[prior] && follows[prior][later]);
         c_after_one  = c_after_one || (start_one[prior] && follows_two[prior][later]);
+        d_after_one  = d_after_one || (start_one[prior] && follows_three[prior][later]);
       end
       b_base[later] = high_ok[later] && b_after_base;
       c_base[later] = high_ok[later] && c_after_base;
+      d_base[later] = high_ok[later] && d_after_base;
       b_one[later]  = high_ok[later] && b_after_one;
       c_one[later]  = high_ok[later] && c_after_one;
+      d_one[later]  = high_ok[later] && d_after_one;
     end
   end
 
@@ -301,53 +326,62 @@ module gz_uopc_lookup
   // Hit conditions and corrections of the joined lines
   // ===========================================================================
 
-  // The micro-ops of A, B and C form one sequence in program order, so the
-  // block slot is the last one kept and a correction cuts at the first
-  // micro-op that needs one. B and C may not follow a line that ended its
-  // own block, because decode did not fuse across that end. A fused pair
-  // whose second instruction lies behind the block end cannot be cut, as
-  // decode would deliver its first instruction alone. A block predicted past
-  // a line that ended its own block at a direct jump is also covered. It is
+  // The micro-ops of A to D form one sequence in program order, so the block
+  // slot is the last one kept and a correction cuts at the first micro-op
+  // that needs one. A later line may not follow a line that ended its own
+  // block, because decode did not fuse across that end. A fused pair whose
+  // second instruction lies behind the block end cannot be cut, as decode
+  // would deliver its first instruction alone. A block predicted past a
+  // line that ended its own block at a direct jump is also covered. It is
   // delivered up to the jump with a correction, as decode would do, so that
   // a restart into a sequential prediction does not fall back to the decode
   // path.
   function automatic look_t look_control(
       input logic [Cols-1:0] a_cols, input logic [Cols-1:0] b_cols, input logic [Cols-1:0] c_cols,
-      input col_check_t [Cols-1:0] checks, input logic taken);
+      input logic [Cols-1:0] d_cols, input col_check_t [Cols-1:0] checks, input logic taken);
     look_t                      ctl;
     col_check_t                 a_check;
     col_check_t                 b_check;
     col_check_t                 c_check;
+    col_check_t                 d_check;
     line_flags_t                a_flags;
     line_flags_t                b_flags;
     line_flags_t                c_flags;
+    line_flags_t                d_flags;
     logic                       a_hit;
     logic                       b_hit;
     logic                       c_hit;
-    logic        [         5:0] kept_total;
+    logic                       d_hit;
     logic        [2*LineUops:0] ab_onehot;
+    logic        [3*LineUops:0] abc_onehot;
+    logic        [         5:0] out_total;
 
     // line picks
     ctl     = '0;
     a_check = '0;
     b_check = '0;
     c_check = '0;
+    d_check = '0;
     for (int col = 0; col < int'(Cols); col++) begin
       if (a_cols[col]) a_check = a_check | checks[col];
       if (b_cols[col]) b_check = b_check | checks[col];
       if (c_cols[col]) c_check = c_check | checks[col];
+      if (d_cols[col]) d_check = d_check | checks[col];
     end
     a_hit = a_cols != '0;
     b_hit = b_cols != '0;
     c_hit = c_cols != '0;
+    d_hit = d_cols != '0;
 
     // The slot is in the last line that keeps a micro-op, and a correction
     // in one line cuts every later line.
-    a_flags = (taken && !b_check.any_kept && !c_check.any_kept) ? a_check.at_slot :
-        a_check.before_slot;
-    b_flags = (taken && b_check.any_kept && !c_check.any_kept) ? b_check.at_slot :
-        b_check.before_slot;
-    c_flags = (taken && c_check.any_kept) ? c_check.at_slot : c_check.before_slot;
+    a_flags = (taken && !b_check.any_kept && !c_check.any_kept && !d_check.any_kept) ?
+        a_check.at_slot : a_check.before_slot;
+    b_flags = (taken && b_check.any_kept && !c_check.any_kept && !d_check.any_kept) ?
+        b_check.at_slot : b_check.before_slot;
+    c_flags = (taken && c_check.any_kept && !d_check.any_kept) ? c_check.at_slot :
+        c_check.before_slot;
+    d_flags = (taken && d_check.any_kept) ? d_check.at_slot : d_check.before_slot;
     if (a_flags.fix) begin
       b_flags.out       = '0;
       b_flags.fix_first = '0;
@@ -356,23 +390,39 @@ module gz_uopc_lookup
       c_flags.out       = '0;
       c_flags.fix_first = '0;
     end
-    ctl.out = {c_flags.out, b_flags.out, a_flags.out};
-    ctl.pred = {c_flags.pred, b_flags.pred, a_flags.pred};
-    ctl.fix_first = {c_flags.fix_first, b_flags.fix_first, a_flags.fix_first};
-    ctl.fix = a_flags.fix || b_flags.fix || c_flags.fix;
+    if (a_flags.fix || b_flags.fix || c_flags.fix) begin
+      d_flags.out       = '0;
+      d_flags.fix_first = '0;
+    end
+    ctl.out = {d_flags.out, c_flags.out, b_flags.out, a_flags.out};
+    ctl.pred = {d_flags.pred, c_flags.pred, b_flags.pred, a_flags.pred};
+    ctl.fix_first = {d_flags.fix_first, c_flags.fix_first, b_flags.fix_first, a_flags.fix_first};
+    ctl.fix = a_flags.fix || b_flags.fix || c_flags.fix || d_flags.fix;
+
+    // A block of more than sixteen micro-ops takes a second packet.
+    out_total = '0;
+    for (int pos = 0; pos < int'(SeqUops); pos++) out_total = out_total + 6'(ctl.out[pos]);
+    ctl.second = out_total > 6'(PktLanes);
+    ctl.multi  = out_total > 6'(1);
+
+    // the last micro-op delivered, which a block also built by decode may
+    // send on its own
+    for (int pos = 0; pos < int'(SeqUops); pos++) begin
+      ctl.final_one[pos] = ctl.out[pos] && ((ctl.out >> (pos + 1)) == '0);
+    end
 
     // cover
-    kept_total = 6'(a_check.kept) + 6'(b_check.kept) + 6'(c_check.kept);
     ctl.covered = a_hit && !a_check.split && !b_check.split && !c_check.split &&
-        (kept_total <= 6'(PktLanes)) &&
-        (a_check.covers || a_check.jump ||
-         (b_hit && !a_check.ends_block && (b_check.covers || b_check.jump)) ||
-         (c_hit && !a_check.ends_block && !b_check.ends_block &&
-          (c_check.covers || c_check.jump)));
-    ctl.crosses = a_hit && (a_check.covers ? a_check.crosses :
-                            b_check.covers ? b_check.crosses : c_check.crosses);
+        !d_check.split && (a_check.covers || a_check.jump ||
+                           (b_hit && !a_check.ends_block && (b_check.covers || b_check.jump)) ||
+                           (c_hit && !a_check.ends_block && !b_check.ends_block &&
+                            (c_check.covers || c_check.jump)) ||
+                           (d_hit && !a_check.ends_block && !b_check.ends_block &&
+                            !c_check.ends_block && (d_check.covers || d_check.jump)));
+    ctl.crosses = a_hit && (a_check.covers ? a_check.crosses : b_check.covers ? b_check.crosses :
+                            c_check.covers ? c_check.crosses : d_check.crosses);
 
-    // one-hot picks of each packet lane for the join in F2
+    // one-hot picks of each lane of the joined block for the join in F2
     for (int total = 0; total <= int'(2 * LineUops); total++) begin
       ab_onehot[total] = 1'b0;
       for (int a_count = 0; a_count <= int'(LineUops); a_count++) begin
@@ -382,13 +432,24 @@ module gz_uopc_lookup
         end
       end
     end
-    for (int lane = 0; lane < int'(PktLanes); lane++) begin
-      ctl.a_pick[lane] = lane < int'(LineUops) && a_check.lanes[lane%LineUops];
+    for (int total = 0; total <= int'(3 * LineUops); total++) begin
+      abc_onehot[total] = 1'b0;
+      for (int ab_count = 0; ab_count <= int'(2 * LineUops); ab_count++) begin
+        if (total - ab_count >= 0 && total - ab_count <= int'(LineUops)) begin
+          abc_onehot[total] = abc_onehot[total] ||
+              (ab_onehot[ab_count] && c_check.count_onehot[total-ab_count]);
+        end
+      end
+    end
+    ctl.a_pick = a_check.lanes;
+    for (int lane = 0; lane < int'(SeqUops); lane++) begin
       for (int slot = 0; slot < int'(LineUops); slot++) begin
         ctl.b_pick[lane][slot] = lane >= slot && lane - slot <= int'(LineUops) &&
             b_check.lanes[slot] && a_check.count_onehot[(lane-slot)%(LineUops+1)];
-        ctl.c_pick[lane][slot] = lane >= slot && c_check.lanes[slot] &&
-            ab_onehot[(lane-slot)%(2*LineUops+1)];
+        ctl.c_pick[lane][slot] = lane >= slot && lane - slot <= int'(2 * LineUops) &&
+            c_check.lanes[slot] && ab_onehot[(lane-slot)%(2*LineUops+1)];
+        ctl.d_pick[lane][slot] = lane >= slot && d_check.lanes[slot] &&
+            abc_onehot[(lane-slot)%(3*LineUops+1)];
       end
     end
     return ctl;
@@ -400,25 +461,30 @@ module gz_uopc_lookup
   logic          [Cols-1:0] a_match;
   logic          [Cols-1:0] b_match;
   logic          [Cols-1:0] c_match;
+  logic          [Cols-1:0] d_match;
   logic          [Ways-1:0] a_way_match;
   gz_uopc_data_t            a_data;
   gz_uopc_data_t            b_data;
   gz_uopc_data_t            c_data;
+  gz_uopc_data_t            d_data;
 
-  assign ctl_base = look_control(start_base, b_base, c_base, col_check, req_i.taken);
-  assign ctl_one  = look_control(start_one, b_one, c_one, col_check, req_i.taken);
+  assign ctl_base = look_control(start_base, b_base, c_base, d_base, col_check, req_i.taken);
+  assign ctl_one  = look_control(start_one, b_one, c_one, d_one, col_check, req_i.taken);
   assign ctl      = carry_i ? ctl_one : ctl_base;
   assign a_match  = carry_i ? start_one : start_base;
   assign b_match  = carry_i ? b_one : b_base;
   assign c_match  = carry_i ? c_one : c_base;
+  assign d_match  = carry_i ? d_one : d_base;
 
   // lines for F2
   always_comb begin
     b_data = '0;
     c_data = '0;
+    d_data = '0;
     for (int col = 0; col < int'(Cols); col++) begin
       if (b_match[col]) b_data = b_data | col_data[col];
       if (c_match[col]) c_data = c_data | col_data[col];
+      if (d_match[col]) d_data = d_data | col_data[col];
     end
   end
 
@@ -431,7 +497,7 @@ module gz_uopc_lookup
 
   always_comb begin
     logic [Cols-1:0] used;
-    used          = a_match | b_match | c_match;
+    used          = a_match | b_match | c_match | d_match;
     need_way      = '1;
     need_next     = 1'b0;
     need_next_way = '1;
@@ -465,6 +531,7 @@ module gz_uopc_lookup
   assign a_data_o = a_data;
   assign b_data_o = b_data;
   assign c_data_o = c_data;
+  assign d_data_o = d_data;
 
   // ===========================================================================
   // Assertions
@@ -482,6 +549,10 @@ module gz_uopc_lookup
   a_c_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_i |-> $onehot0(c_match))
   else $error("gz_uopc_lookup: two lines follow line B");
+
+  a_d_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_i |-> $onehot0(d_match))
+  else $error("gz_uopc_lookup: two lines follow line C");
 `endif
 
 endmodule

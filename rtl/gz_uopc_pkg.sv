@@ -22,13 +22,14 @@ package gz_uopc_pkg;
   localparam int unsigned CountW = $clog2(LineUops + 1);
   localparam int unsigned LaneW = $clog2(LineUops);
   localparam int unsigned PktLanes = 2 * LineUops;
-  localparam int unsigned SeqUops = 3 * LineUops;
+  localparam int unsigned BlockLines = 4;
+  localparam int unsigned SeqUops = BlockLines * LineUops;
   localparam int unsigned TagLsb = 6 + SetW;
   localparam int unsigned CuopW = 96;
   localparam int unsigned LineW = LineUops * CuopW;
   localparam int unsigned ImmW = 21;
   localparam int unsigned EndW = 6;
-  localparam int unsigned BuildEntries = 8;
+  localparam int unsigned BuildEntries = 16;
   localparam int unsigned OrderEntries = GzCfg.FtqEntries;
 
   /* verilator lint_on UNUSEDPARAM */
@@ -101,33 +102,41 @@ package gz_uopc_pkg;
   // Lookup result
   // ===========================================================================
 
-  // What F1 settles about a block from its lines A, B and C. The need masks
-  // hold the I-cache ways (and next-line ways) that every line used allows.
-  // Positions count the micro-ops of A, then B, then C. The picks name, for
-  // each packet lane, the micro-op of A, B or C that the join puts there.
+  // What F1 settles about a block from its lines A, B, C and D. The need
+  // masks hold the I-cache ways (and next-line ways) that every line used
+  // allows. Positions count the micro-ops of A, then B, C and D. The picks
+  // name, for each lane of the joined block, the micro-op of a line that the
+  // join puts there. Lanes 16 to 31 go out in a second packet.
   typedef struct packed {
-    logic [2**IcacheWayW-1:0]          need_way;
-    logic                              need_next;
-    logic [2**IcacheWayW-1:0]          need_next_way;
-    logic                              covered;
-    logic                              crosses;
-    logic                              fix;
-    logic [SeqUops-1:0]                out;
-    logic [SeqUops-1:0]                pred;
-    logic [SeqUops-1:0]                fix_first;
-    logic [PktLanes-1:0]               a_pick;
-    logic [PktLanes-1:0][LineUops-1:0] b_pick;
-    logic [PktLanes-1:0][LineUops-1:0] c_pick;
+    logic [2**IcacheWayW-1:0]         need_way;
+    logic                             need_next;
+    logic [2**IcacheWayW-1:0]         need_next_way;
+    logic                             covered;
+    logic                             crosses;
+    logic                             fix;
+    logic                             second;
+    logic                             multi;
+    logic [SeqUops-1:0]               out;
+    logic [SeqUops-1:0]               final_one;
+    logic [SeqUops-1:0]               pred;
+    logic [SeqUops-1:0]               fix_first;
+    logic [LineUops-1:0]              a_pick;
+    logic [SeqUops-1:0][LineUops-1:0] b_pick;
+    logic [SeqUops-1:0][LineUops-1:0] c_pick;
+    logic [SeqUops-1:0][LineUops-1:0] d_pick;
   } gz_uopc_look_t;
 
   // ===========================================================================
   // Packets to the merge stage
   // ===========================================================================
 
-  // the micro-ops of one block delivered from the cache, lanes packed low
+  // Micro-ops of one block delivered from the cache, lanes packed low. A
+  // block of more than sixteen comes in two packets, and last marks the
+  // packet that ends it.
   typedef struct packed {
     logic                   valid;
     gz_ftq_idx_t            ftq_idx;
+    logic                   last;
     logic [PktLanes-1:0]    lane_valid;
     gz_uop_t [PktLanes-1:0] uop;
   } gz_uopc_pkt_t;
@@ -149,6 +158,7 @@ package gz_uopc_pkg;
   // the end of the last block that completed F2, for the sequence check
   typedef struct packed {
     logic      valid;
+    logic      taken;
     logic      hit;
     logic      crosses;
     gz_vaddr_t next_pc;
@@ -206,7 +216,7 @@ package gz_uopc_pkg;
         (!uop.rvc && uop.imm == gz_uopc_upper(uop.instr)) ||
         (!uop.rvc && uop.fused && uop.imm[XLen-1:12] == gz_uopc_upper_add(uop.instr, uop.imm[11]));
     return rvc_ok && len_ok && rs3_ok && rm_ok && imm_ok && !uop.exc_valid &&
-        (uop.op != OpAuipcJalr) && (uop.op != OpException);
+        (uop.op != OpException);
   endfunction
 
   function automatic gz_cuop_t gz_uopc_compact(input gz_uop_t uop);
@@ -278,6 +288,7 @@ package gz_uopc_pkg;
                                              input logic [RegIdxW-1:0] rs1);
     case (op)
       OpJal:                                      return gz_uopc_is_link(rd) ? CfiCall : CfiJump;
+      OpAuipcJalr:                                return gz_uopc_is_link(rd) ? CfiIndCall : CfiInd;
       OpJalr: begin
         if (gz_uopc_is_link(rd)) return CfiIndCall;
         if (gz_uopc_is_link(rs1)) return CfiRet;
@@ -291,6 +302,7 @@ package gz_uopc_pkg;
   function automatic gz_cfi_e gz_uopc_cfi(input gz_uop_t uop);
     case (uop.op)
       OpJal: return gz_uopc_is_link(uop.rd.idx) ? CfiCall : CfiJump;
+      OpAuipcJalr: return gz_uopc_is_link(uop.rd.idx) ? CfiIndCall : CfiInd;
       OpJalr: begin
         if (gz_uopc_is_link(uop.rd.idx)) return CfiIndCall;
         if (gz_uopc_is_link(uop.rs1.idx)) return CfiRet;
@@ -308,7 +320,7 @@ package gz_uopc_pkg;
     pop  = gz_uopc_is_link(uop.rs1.idx) && (uop.rs1.idx != uop.rd.idx);
     case (uop.op)
       OpJal:   return push ? RasPush : RasNone;
-      OpJalr: begin
+      OpJalr, OpAuipcJalr: begin
         if (push && pop) return RasPopPush;
         if (push) return RasPush;
         if (pop) return RasPop;

@@ -33,7 +33,9 @@ module gz_uopc_queue
     input  logic pkt_ready_i
 );
 
-  localparam int unsigned Entries = 2;
+  // Held crossing blocks leave room for the first packet of the block that
+  // releases them.
+  localparam int unsigned Entries = 6;
 
   if (Cfg.UopcLineUops != LineUops) begin : g_bad_cfg
     $error("gz_uopc_queue: built for %0d-micro-op lines", LineUops);
@@ -48,33 +50,43 @@ module gz_uopc_queue
   // Queue
   // ===========================================================================
 
-  logic [1:0] count_q;
+  logic [2:0] count_q;
   pkt_t       entry_q [Entries];
-  logic       head_q;
+  logic [2:0] head_q;
   logic       pop;
 
-  assign room_o = count_q < 2'(Entries);
+  function automatic logic [2:0] slot_after(input logic [2:0] slot, input logic [2:0] step);
+    logic [3:0] sum;
+    sum = 4'(slot) + 4'(step);
+    return (sum >= 4'(Entries)) ? 3'(sum - 4'(Entries)) : 3'(sum);
+  endfunction
+
+  assign room_o = count_q < 3'(Entries);
   assign pop    = pkt_ready_i && (count_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
-      head_q  <= 1'b0;
+      head_q  <= '0;
     end else if (flush_i) begin
       count_q <= '0;
-      head_q  <= 1'b0;
+      head_q  <= '0;
     end else begin
-      logic [1:0] count;
-      logic       head;
+      logic [2:0] count;
+      logic [2:0] head;
       count = count_q;
       head  = head_q;
       if (pop) begin
         count = count - 1'b1;
-        head  = !head;
+        head  = slot_after(head, 3'd1);
       end
       // Queued packets of killed blocks are the younger end of the queue.
-      if (count == 2'd2 && killed_by(entry_q[!head].ftq_idx, kill_i, ftq_head_i)) count = 2'd1;
-      if (count != '0 && killed_by(entry_q[head].ftq_idx, kill_i, ftq_head_i)) count = '0;
+      for (int pos = Entries - 1; pos >= 0; pos--) begin
+        if (3'(pos) < count && killed_by(entry_q[slot_after(head, 3'(pos))].ftq_idx, kill_i,
+                                          ftq_head_i)) begin
+          count = 3'(pos);
+        end
+      end
       if (push_i) count = count + 1'b1;
       count_q <= count;
       head_q  <= head;
@@ -82,7 +94,7 @@ module gz_uopc_queue
   end
 
   always_ff @(posedge clk_i) begin
-    if (push_i) entry_q[head_q^count_q[0]] <= pkt_i;
+    if (push_i) entry_q[slot_after(head_q, count_q)] <= pkt_i;
   end
 
   // After a miss behind it, the held block stays hidden until its kill.
@@ -96,10 +108,6 @@ module gz_uopc_queue
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_pkt_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= 2'(Entries))
-  else $error("gz_uopc_queue: packet queue overflow");
-
   a_push_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> room_o)
   else $error("gz_uopc_queue: packet pushed without room");

@@ -34,6 +34,9 @@ module gz_uopc_steer
     input logic       f2_hit_i,
     input logic       f2_crosses_i,
     input logic       f2_fix_i,
+    input logic       f2_second_i,
+    input logic       f2_multi_i,
+    input logic       f2_phase_i,
     input logic       f2_result_i,
 
     // block in F1
@@ -52,6 +55,8 @@ module gz_uopc_steer
 
     // packet push and the held block that the queue hides
     output logic        push_o,
+    output logic        next_phase_o,
+    output logic        split_o,
     output logic        held_o,
     output gz_ftq_idx_t held_idx_o,
 
@@ -63,8 +68,6 @@ module gz_uopc_steer
 );
 
   localparam int unsigned FtqEntries = Cfg.FtqEntries;
-  // decode blocks that complete F2 after a return to decode
-  localparam int unsigned LegacyRun = 8;
 
   function automatic logic killed_by(input gz_ftq_idx_t idx, input kill_t kill,
                                      input gz_ftq_idx_t head);
@@ -109,44 +112,58 @@ module gz_uopc_steer
   // return to decode a few blocks must complete first, so that lines
   // missing from a loop get built and the two paths cannot trade one block
   // back and forth.
-  logic [$clog2(LegacyRun+1)-1:0] legacy_run_q;
   logic                           dual_hit;
   logic                           next_in_f1;
-  logic                           legacy_run;
 
   // A decode block whose line needs a correction is left to decode, which
   // raises it, so the cache never runs ahead of that kill.
-  assign dual_hit   = !uopc_block && f2_hit_i && !f2_fix_i;
+  // A block of two packets is left to decode as well, so that its decoded
+  // copy never lags far behind its commit.
+  logic legacy_hit;
+
+  assign legacy_hit = !uopc_block && f2_hit_i && !f2_fix_i;
+  assign dual_hit   = legacy_hit && !f2_second_i;
   assign next_in_f1 = f1_valid_i && f1_idx_i == gz_ftq_next(f2_req_i.ftq_idx, FtqEntries);
-  assign switch_ok  = Steer && dual_hit && next_in_f1 && !f2_crosses_i && !f2_fix_i && !legacy_run;
-  assign legacy_run = legacy_run_q != '0;
+  assign switch_ok  = Steer && legacy_hit && next_in_f1 && !f2_crosses_i;
 
   // F2 waits for room downstream and for the fetch result, whatever the
   // lookup found, so the handshake stays off the compares. A kill clears F2
-  // on its own.
-  assign done       = f2_valid_i && (wait_q || (order_ready_i && f2_result_i && pkt_room_i));
-  assign complete   = done && !drop;
-  assign fix_take   = complete && uopc_block && f2_fix_i;
+  // on its own. The steering, the block order and the correction are
+  // settled with the first packet, and the second one only waits for room.
+  logic step;
+  logic push_second;
+  logic held_q;
+
+  assign step        = f2_valid_i && !f2_phase_i &&
+      (wait_q || (order_ready_i && f2_result_i && (pkt_room_i || held_q)));
+  assign complete    = step && !drop;
+  assign push_second = f2_valid_i && f2_phase_i && pkt_room_i &&
+      !killed_by(f2_req_i.ftq_idx, kill_i, ftq_head_i);
+  assign fix_take    = complete && uopc_block && f2_fix_i;
 
   // A block that ends with an instruction crossing into the next line is
-  // held back until the block after it hits. When that one misses, the
-  // crossing block is sent to decode as well, because the aligner cannot
-  // join the second half of an instruction it never saw.
-  logic        held_q;
+  // held back until a block after it hits without crossing. When one of
+  // them misses, or the held packets fill the queue, fetch returns to the
+  // first held block on the decode path, because the aligner cannot join
+  // the second half of an instruction it never saw.
   gz_ftq_idx_t held_idx_q;
+  prev_t       held_prev_q;
   logic        held_miss;
   logic        held_set;
   logic        push;
 
-  // A second crossing block behind a held one also counts as a miss, since
-  // a rewind to it would leave the aligner without the carry into it.
-  assign held_miss     = held_q && complete && !(uopc_block && f2_hit_i && !f2_crosses_i);
+  assign held_miss     = held_q && complete && !(uopc_block && f2_hit_i && pkt_room_i);
   assign rewind_d      = complete && Steer && (held_miss || (uopc_block ? !f2_hit_i : switch_ok));
   assign rewind_mode_d = !uopc_block && !held_miss;
   assign rewind_idx_d  = held_miss ? held_idx_q : uopc_block ? f2_req_i.ftq_idx : f1_idx_i;
 
-  assign push          = complete && f2_hit_i && (uopc_block ? !rewind_d : dual_hit);
-  assign held_set      = push && uopc_block && f2_crosses_i && !f2_fix_i;
+  assign push          = push_second ||
+      (complete && f2_hit_i && (uopc_block ? !rewind_d : dual_hit));
+  assign held_set      = push && !f2_phase_i && uopc_block && f2_crosses_i && !f2_fix_i &&
+      !held_q;
+  assign split_o       = dual_hit && f2_multi_i;
+  assign next_phase_o  = push && !f2_phase_i && (f2_second_i || split_o);
+  assign done          = f2_phase_i ? push_second : (step && !next_phase_o);
 
   // ===========================================================================
   // Outputs and steering state
@@ -183,8 +200,11 @@ module gz_uopc_steer
           wait_q     <= 1'b1;
           wait_idx_q <= f2_req_i.ftq_idx;
         end
-        if (complete && !(rewind_d && (uopc_block || held_miss))) begin
-          prev_q.valid   <= !f2_req_i.taken && !f2_fix_i;
+        if (rewind_d && held_miss) begin
+          prev_q <= held_prev_q;
+        end else if (complete && !(rewind_d && uopc_block)) begin
+          prev_q.valid   <= !f2_fix_i;
+          prev_q.taken   <= f2_req_i.taken;
           prev_q.hit     <= f2_hit_i;
           prev_q.crosses <= f2_crosses_i;
           prev_q.next_pc <= f2_req_i.next_pc;
@@ -201,22 +221,11 @@ module gz_uopc_steer
     end else if (flush_i || (held_q && killed_by(held_idx_q, kill_i, ftq_head_i))) begin
       held_q <= 1'b0;
     end else if (held_set) begin
-      held_q     <= 1'b1;
-      held_idx_q <= f2_req_i.ftq_idx;
-    end else if (complete && !held_miss) begin
+      held_q      <= 1'b1;
+      held_idx_q  <= f2_req_i.ftq_idx;
+      held_prev_q <= prev_q;
+    end else if (complete && !held_miss && (!f2_crosses_i || f2_fix_i)) begin
       held_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      legacy_run_q <= '0;
-    end else if (flush_i) begin
-      legacy_run_q <= '0;
-    end else if (rewind_d && !rewind_mode_d) begin
-      legacy_run_q <= ($clog2(LegacyRun + 1))'(LegacyRun);
-    end else if (complete && !uopc_block && legacy_run_q != '0) begin
-      legacy_run_q <= legacy_run_q - 1'b1;
     end
   end
 

@@ -36,6 +36,7 @@ module gz_uopc_store
     /* verilator lint_off UNUSEDSIGNAL */
     input  line_t            choose_line_i,
     output logic  [WayW-1:0] choose_way_o,
+    output logic             choose_dup_o,
     input  logic             write_i,
     input  logic             write_keep_i,
     input  logic             write_bank_i,
@@ -50,8 +51,40 @@ module gz_uopc_store
 
   localparam int unsigned TagW = $bits(gz_uopc_tag_t);
   localparam int unsigned SigW = 7;
+  localparam int unsigned FoldW = 8;
 
   typedef logic [SigW-1:0] sig_t;
+
+  // What tells two lines of one signature apart, with the upper address
+  // bits folded. Two lines of one set and I-cache way that agree here were
+  // built from the same code.
+  typedef struct packed {
+    logic [FoldW-1:0]  fold;
+    gz_priv_e          priv;
+    gz_domain_t        domain;
+    logic              line_no;
+    logic [CountW-1:0] count;
+    logic [EndW-1:0]   end_off;
+    logic              ends_block;
+  } meta_t;
+
+  // the signature bits and the I-cache ways are kept apart
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic meta_t meta_of(input gz_uopc_tag_t tag);
+    meta_t meta;
+    meta.fold = '0;
+    for (int bit_idx = TagLsb + 3; bit_idx < int'(VaddrW); bit_idx++) begin
+      meta.fold[(bit_idx-TagLsb-3)%FoldW] ^= tag.va_high[bit_idx];
+    end
+    meta.priv       = tag.priv;
+    meta.domain     = tag.domain;
+    meta.line_no    = tag.line_no;
+    meta.count      = tag.count;
+    meta.end_off    = tag.end_off;
+    meta.ends_block = tag.ends_block;
+    return meta;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   if (Cfg.UopcBanks != Banks || Cfg.UopcSets != Sets || Cfg.UopcWays != Ways ||
       Cfg.LineBytes != 64) begin : g_bad_cfg
@@ -70,6 +103,7 @@ module gz_uopc_store
   gz_icache_way_t [Banks-1:0][Sets-1:0][Ways-1:0] way_q;
   logic           [Banks-1:0][Sets-1:0][Ways-1:0] crosses_q;
   gz_icache_way_t [Banks-1:0][Sets-1:0][Ways-1:0] next_way_q;
+  meta_t          [Banks-1:0][Sets-1:0][Ways-1:0] meta_q;
   logic           [Banks-1:0][Sets-1:0][WayW-1:0] victim_q;
 
   logic           [Banks-1:0][Ways-1:0]           col_write;
@@ -146,6 +180,24 @@ module gz_uopc_store
   assign choose_sig  = {choose_line_i.tag.va_high[TagLsb+2:TagLsb], choose_line_i.tag.first};
   assign write_sig   = {write_line_i.tag.va_high[TagLsb+2:TagLsb], write_line_i.tag.first};
 
+  // A line already valid in its set is not written again.
+  always_comb begin
+    meta_t choose_meta;
+    choose_meta  = meta_of(choose_line_i.tag);
+    choose_dup_o = 1'b0;
+    for (int way = 0; way < int'(Ways); way++) begin
+      if (valid_q[choose_bank][choose_set][way] &&
+          va11_q[choose_bank][choose_set][way] == choose_line_i.va_set[5] &&
+          sig_q[choose_bank][choose_set][way] == choose_sig &&
+          meta_q[choose_bank][choose_set][way] == choose_meta &&
+          way_q[choose_bank][choose_set][way] == choose_line_i.tag.way &&
+          crosses_q[choose_bank][choose_set][way] == choose_line_i.tag.crosses &&
+          next_way_q[choose_bank][choose_set][way] == choose_line_i.tag.next_way) begin
+        choose_dup_o = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     choose_way_o = victim_q[choose_bank][choose_set];
     for (int way = Ways - 1; way >= 0; way--) begin
@@ -218,6 +270,7 @@ module gz_uopc_store
       way_q[write_bank_i][write_set_i][write_way_i]      <= write_line_i.tag.way;
       crosses_q[write_bank_i][write_set_i][write_way_i]  <= write_line_i.tag.crosses;
       next_way_q[write_bank_i][write_set_i][write_way_i] <= write_line_i.tag.next_way;
+      meta_q[write_bank_i][write_set_i][write_way_i]     <= meta_of(write_line_i.tag);
     end
   end
 
