@@ -549,6 +549,7 @@ module gz_uopc
   logic        [VaddrW-JumpW-1:0] high_down;
   logic                           pkt_push;
   logic                           pkt_room;
+  logic                           pkt_stuck;
   logic                           held;
   gz_ftq_idx_t                    held_idx;
   logic                           fix_take;
@@ -633,6 +634,7 @@ module gz_uopc
       .f1_idx_i     (f1_q.req.ftq_idx),
       .order_ready_i(order_ready_i),
       .pkt_room_i   (pkt_room),
+      .pkt_stuck_i  (pkt_stuck),
       .order_o      (order_o),
       .done_o       (f2_done),
       .complete_o   (f2_complete),
@@ -680,7 +682,8 @@ module gz_uopc
       .hide_i     (held),
       .hide_idx_i (held_idx),
       .pkt_o      (pkt_o),
-      .pkt_ready_i(pkt_ready_i)
+      .pkt_ready_i(pkt_ready_i),
+      .stuck_o    (pkt_stuck)
   );
 
   // ===========================================================================

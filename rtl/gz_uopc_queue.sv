@@ -30,12 +30,16 @@ module gz_uopc_queue
     input gz_ftq_idx_t hide_idx_i,
 
     output pkt_t pkt_o,
-    input  logic pkt_ready_i
+    input  logic pkt_ready_i,
+    // full, and its head is hidden
+    output logic stuck_o
 );
 
   // Held crossing blocks leave room for the first packet of the block that
-  // releases them.
-  localparam int unsigned Entries = 6;
+  // releases them. The count must be a power of two.
+  localparam int unsigned Entries = 8;
+  localparam int unsigned PtrW = $clog2(Entries);
+  localparam int unsigned CntW = PtrW + 1;
 
   if (Cfg.UopcLineUops != LineUops) begin : g_bad_cfg
     $error("gz_uopc_queue: built for %0d-micro-op lines", LineUops);
@@ -50,18 +54,12 @@ module gz_uopc_queue
   // Queue
   // ===========================================================================
 
-  logic [2:0] count_q;
-  pkt_t       entry_q [Entries];
-  logic [2:0] head_q;
-  logic       pop;
+  logic [CntW-1:0] count_q;
+  pkt_t            entry_q [Entries];
+  logic [PtrW-1:0] head_q;
+  logic            pop;
 
-  function automatic logic [2:0] slot_after(input logic [2:0] slot, input logic [2:0] step);
-    logic [3:0] sum;
-    sum = 4'(slot) + 4'(step);
-    return (sum >= 4'(Entries)) ? 3'(sum - 4'(Entries)) : 3'(sum);
-  endfunction
-
-  assign room_o = count_q < 3'(Entries);
+  assign room_o = count_q < CntW'(Entries);
   assign pop    = pkt_ready_i && (count_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -72,19 +70,19 @@ module gz_uopc_queue
       count_q <= '0;
       head_q  <= '0;
     end else begin
-      logic [2:0] count;
-      logic [2:0] head;
+      logic [CntW-1:0] count;
+      logic [PtrW-1:0] head;
       count = count_q;
       head  = head_q;
       if (pop) begin
         count = count - 1'b1;
-        head  = slot_after(head, 3'd1);
+        head  = head + 1'b1;
       end
       // Queued packets of killed blocks are the younger end of the queue.
       for (int pos = Entries - 1; pos >= 0; pos--) begin
-        if (3'(pos) < count && killed_by(entry_q[slot_after(head, 3'(pos))].ftq_idx, kill_i,
-                                          ftq_head_i)) begin
-          count = 3'(pos);
+        if (CntW'(pos) < count && killed_by(entry_q[head+PtrW'(pos)].ftq_idx, kill_i,
+                                             ftq_head_i)) begin
+          count = CntW'(pos);
         end
       end
       if (push_i) count = count + 1'b1;
@@ -94,13 +92,18 @@ module gz_uopc_queue
   end
 
   always_ff @(posedge clk_i) begin
-    if (push_i) entry_q[slot_after(head_q, count_q)] <= pkt_i;
+    if (push_i) entry_q[head_q+count_q[PtrW-1:0]] <= pkt_i;
   end
 
   // After a miss behind it, the held block stays hidden until its kill.
+  logic hidden;
+
+  assign hidden = hide_i && entry_q[head_q].ftq_idx == hide_idx_i;
+  assign stuck_o = !room_o && hidden;
+
   always_comb begin
     pkt_o       = entry_q[head_q];
-    pkt_o.valid = (count_q != '0) && !(hide_i && entry_q[head_q].ftq_idx == hide_idx_i);
+    pkt_o.valid = (count_q != '0) && !hidden;
   end
 
   // ===========================================================================

@@ -46,6 +46,7 @@ module gz_uopc_steer
     // room downstream
     input  logic   order_ready_i,
     input  logic   pkt_room_i,
+    input  logic   pkt_stuck_i,
     output order_t order_o,
 
     // F2 handshake
@@ -135,7 +136,7 @@ module gz_uopc_steer
   logic held_q;
 
   assign step        = f2_valid_i && !f2_phase_i &&
-      (wait_q || (order_ready_i && f2_result_i && (pkt_room_i || held_q)));
+      (wait_q || (order_ready_i && f2_result_i && (pkt_room_i || pkt_stuck_i)));
   assign complete    = step && !drop;
   assign push_second = f2_valid_i && f2_phase_i && pkt_room_i &&
       !killed_by(f2_req_i.ftq_idx, kill_i, ftq_head_i);
