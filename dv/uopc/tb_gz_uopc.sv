@@ -32,6 +32,11 @@ module tb_gz_uopc;
   int unsigned reset_count;
   bit          hot_loop;
   bit          trace;
+  bit          decode_only;
+  bit          write_check;
+  bit          fast_commit;
+  bit          draining;
+  int unsigned commit_delay;
 
   // ===========================================================================
   // Devices under test
@@ -335,6 +340,21 @@ module tb_gz_uopc;
   int unsigned corrections;
   int unsigned kill_takes;
 
+  // write and kill checks
+  localparam int unsigned WriteWait = 4;
+  int unsigned lookup_cycles;
+  int unsigned pushed_lines;
+  int unsigned taken_lines;
+  int unsigned dropped_lines;
+  int unsigned refused_lines;
+  int unsigned squashed_lines;
+  int unsigned writes_beside;
+  int unsigned head_wait;
+  int unsigned copy_checks;
+  bit          kill_pending[Entries];
+  bit          hit_seen    [Entries];
+  bit          kill_seen   [Entries];
+
   function automatic int unsigned next_idx(input int unsigned idx);
     return (idx + 1) % Entries;
   endfunction
@@ -452,6 +472,7 @@ module tb_gz_uopc;
         errors++;
       end
       ftq[idx].valid = 1'b0;
+      if (!redirect) kill_pending[idx] = 1'b1;
       count--;
       idx = next_idx(idx);
     end
@@ -518,6 +539,12 @@ module tb_gz_uopc;
     rewind_q    = '0;
     corr_q      = '0;
     legacy_corr = 1'b0;
+    head_wait   = 0;
+    foreach (kill_seen[idx]) begin
+      kill_seen[idx]    = 1'b0;
+      kill_pending[idx] = 1'b0;
+      hit_seen[idx]     = 1'b0;
+    end
     shadow_clear();
   endtask
 
@@ -556,7 +583,9 @@ module tb_gz_uopc;
       errors++;
     end
     ftq[idx].delivered++;
-    if (ftq[idx].delivered == ftq[idx].uops.size()) ftq[idx].done_at = cycle + $urandom_range(1, 8);
+    if (ftq[idx].delivered == ftq[idx].uops.size()) begin
+      ftq[idx].done_at = cycle + (fast_commit ? 1 : commit_delay + $urandom_range(1, 8));
+    end
     uops_done++;
     last_progress = cycle;
     if (first_uop_cycle == 0 && blocks_done >= blocks_wanted / 2) first_uop_cycle = cycle;
@@ -669,8 +698,13 @@ module tb_gz_uopc;
     if (!$value$plusargs("fill_pct=%d", fill_pct)) fill_pct = 0;
     if (!$value$plusargs("late_pct=%d", late_pct)) late_pct = 0;
     if (!$value$plusargs("resets=%d", reset_count)) reset_count = 0;
-    hot_loop = $test$plusargs("hot_loop");
-    trace    = $test$plusargs("trace");
+    hot_loop    = $test$plusargs("hot_loop");
+    trace       = $test$plusargs("trace");
+    decode_only = $test$plusargs("decode_only");
+    write_check = $test$plusargs("write_check");
+    fast_commit = $test$plusargs("fast_commit");
+    draining    = 1'b0;
+    if (!$value$plusargs("commit_delay=%d", commit_delay)) commit_delay = 0;
     void'($urandom(seed));
     $display("tb_gz_uopc: test %s seed %0d", test, seed);
 
@@ -718,6 +752,18 @@ module tb_gz_uopc;
       cycle++;
     end
 
+    // The blocks in flight commit and the build buffer drains.
+    if (write_check) begin
+      draining = 1'b1;
+      for (int unsigned extra = 0; extra < 500 && (u_uopc.u_build.count_q != 0 ||
+                                                   u_uopc.wr_valid_q || count != 0); extra++) begin
+        drive_cycle();
+        @(posedge clk);
+        #1;
+        cycle++;
+      end
+    end
+
     if (cycle - last_progress >= Watchdog) begin
       $display("ERROR cycle %0d: no micro-op for %0d cycles", cycle, Watchdog);
       $display("  FTQ head %0d fetch %0d tail %0d count %0d, head block %h with %0d of %0d delivered",
@@ -740,6 +786,33 @@ module tb_gz_uopc;
     end
     if (test != "reset" && hits == 0) begin
       $display("ERROR: no block was delivered from the micro-op cache");
+      errors++;
+    end
+    if (write_check) begin
+      $display("tb_gz_uopc: %0d lines pushed, %0d taken for writing, %0d already valid, %0d squashed, %0d refused",
+               pushed_lines, taken_lines, dropped_lines, squashed_lines, refused_lines);
+      $display("FIGURE uopc_write_lookup_pct %0d", lookup_cycles * 100 / (cycle == 0 ? 1 : cycle));
+      $display("FIGURE uopc_write_beside_lookup %0d", writes_beside);
+      if (u_uopc.u_build.count_q != 0 || u_uopc.wr_valid_q) begin
+        $display("ERROR: %0d lines left in the build buffer after the drain", u_uopc.u_build.count_q);
+        errors++;
+      end
+      if (pushed_lines != taken_lines + dropped_lines + squashed_lines) begin
+        $display("ERROR: %0d lines pushed, but %0d written, %0d found valid and %0d squashed",
+                 pushed_lines, taken_lines, dropped_lines, squashed_lines);
+        errors++;
+      end
+      if (refused_lines == 0 || taken_lines == 0) begin
+        $display("ERROR: the buffer never refused a line or wrote none");
+        errors++;
+      end
+      if (writes_beside == 0) begin
+        $display("ERROR: no line was written in a cycle that took a new block");
+        errors++;
+      end
+    end
+    if (fast_commit && copy_checks == 0) begin
+      $display("ERROR: no block committed from the cache while decode built it too");
       errors++;
     end
     if (kill_permille != 0 && kill_takes == 0) begin
@@ -792,7 +865,7 @@ module tb_gz_uopc;
       path_pc = ftq[rewind_q.ftq_idx].start;
       drop_younger(rewind_q.ftq_idx, 1'b0);
       cut_ftq(rewind_q.ftq_idx);
-      mode = rewind_q.uopc_mode;
+      mode = rewind_q.uopc_mode && !decode_only;
     end else if (corr_q.valid) begin
       int unsigned idx;
       idx = corr_q.pos.ftq_idx;
@@ -918,7 +991,7 @@ module tb_gz_uopc;
   task automatic drive_fetch();
     // present the next block
     fetch_req = '0;
-    if (!kill.valid && rst_ni) begin
+    if (!kill.valid && rst_ni && !draining) begin
       if (fetch_ptr == tail && count < Entries) begin
         ftq[tail] = make_block(path_pc);
         ftq[tail].made_at = cycle;
@@ -1011,6 +1084,22 @@ module tb_gz_uopc;
     // The back end retires a block a few cycles after its last micro-op.
     if (count != 0 && ftq[head].fetched && ftq[head].delivered == ftq[head].uops.size()) begin
       if (cycle >= ftq[head].done_at) begin
+        // A block never commits while decode still holds a micro-op of it.
+        bit on_decode;
+        on_decode = 1'b0;
+        foreach (dec_q[i]) if (dec_q[i].uop.pos.ftq_idx == gz_ftq_idx_t'(head)) on_decode = 1'b1;
+        for (int lane = 0; lane < DecodeLanes; lane++) begin
+          if (dec_reg.valid[lane] && !u_merge.dec_used_q[lane] &&
+              dec_reg.uop[lane].pos.ftq_idx == gz_ftq_idx_t'(head)) begin
+            on_decode = 1'b1;
+          end
+        end
+        if (on_decode) begin
+          $display("ERROR cycle %0d: block %0d commits while decode still holds its micro-ops",
+                   cycle, head);
+          errors++;
+        end
+        if (ftq[head].mode == 1'b0 && hit_seen[head]) copy_checks++;
         retired[head].valid      = 1'b1;
         retired[head].fetched_at = ftq[head].fetched_at;
         retired[head].made_at    = ftq[head].made_at;
@@ -1057,6 +1146,11 @@ module tb_gz_uopc;
       if (kill.valid && !flush && (u_merge.dec_take != '0 || u_merge.take_pkt)) kill_takes++;
       if (icache_inval_valid) shadow_inval(icache_inval_set, icache_inval_way, icache_inval_all);
       if (u_uopc.uopc_write_valid) check_write();
+      if (u_uopc.uopc_hit_block) hit_seen[u_uopc.f2_q.req.ftq_idx] = 1'b1;
+      if (fetch_req.valid && fetch_ready && uopc_ready) hit_seen[fetch_req.ftq_idx] = 1'b0;
+      if (u_uopc.read_any) lookup_cycles++;
+      check_build();
+      check_kill_out();
       // a write whose line is dropped in its cycle leaves the way invalid
       if (u_uopc.wr_go && !u_uopc.wr_keep) begin
         shadow[u_uopc.uopc_write_bank][u_uopc.uopc_write_set][u_uopc.uopc_write_way].valid = 1'b0;
@@ -1071,6 +1165,68 @@ module tb_gz_uopc;
       end
     end
   end
+
+  // A line is refused only when the buffer has no room for it, and the
+  // oldest committed line is taken for writing within the stated bound.
+  task automatic check_build();
+    for (int emit = 0; emit < 2; emit++) begin
+      if (u_uopc.u_build.push[emit]) pushed_lines++;
+      if (u_uopc.u_build.emit_valid[emit] && !u_uopc.u_build.push[emit] &&
+          !u_uopc.u_build.drop_open) begin
+        refused_lines++;
+        if (u_uopc.u_build.room > emit) begin
+          $display("ERROR cycle %0d: line refused with %0d entries free", cycle, u_uopc.u_build.room);
+          errors++;
+        end
+      end
+    end
+    if (u_uopc.wr_load) taken_lines++;
+    if (u_uopc.wr_drop) dropped_lines++;
+    // lines squashed or dropped with their I-cache line before their write
+    if (u_uopc.u_build.drop_all) squashed_lines += u_uopc.u_build.count_q;
+    else if (u_uopc.u_build.pop && !u_uopc.u_build.live_q[u_uopc.u_build.head_q]) squashed_lines++;
+    if (u_uopc.wr_valid_q && !u_uopc.wr_go && !u_uopc.wr_load &&
+        (u_uopc.clear || u_uopc.wr_included(u_uopc.wr_line_q))) begin
+      squashed_lines++;
+    end
+    if (u_uopc.wr_go && u_uopc.accept) writes_beside++;
+    if (u_uopc.wr_valid_q && !u_uopc.wr_go && !flush && !u_uopc.again && !u_uopc.replay_q) begin
+      $display("ERROR cycle %0d: line write waits in a cycle without a redirect or replay", cycle);
+      errors++;
+    end
+    if (u_uopc.commit_valid && !u_uopc.commit_take && !flush) head_wait++;
+    else if (!u_uopc.commit_valid || u_uopc.commit_take) head_wait = 0;
+    if (head_wait > WriteWait) begin
+      $display("ERROR cycle %0d: committed line waits %0d cycles for the write", cycle, head_wait);
+      errors++;
+    end
+    // a lookup that missed beside a write is read again, never completed
+    if (u_uopc.f2_complete && u_uopc.f2_q.masked && !u_uopc.f2_q.covered) begin
+      $display("ERROR cycle %0d: block %0d missed beside a write and was not looked up again",
+               cycle, u_uopc.f2_q.req.ftq_idx);
+      errors++;
+    end
+  endtask
+
+  // No micro-op of a block that an earlier front-end kill removed leaves the
+  // merge stage. The mark of an index ends when a new block there is taken.
+  task automatic check_kill_out();
+    if (!flush) begin
+      for (int lane = 0; lane < BundleLanes; lane++) begin
+        if (bundle.valid[lane] && kill_seen[bundle.uop[lane].pos.ftq_idx]) begin
+          $display("ERROR cycle %0d: micro-op at %h of killed block %0d leaves the merge stage",
+                   cycle, bundle.uop[lane].pc, bundle.uop[lane].pos.ftq_idx);
+          errors++;
+        end
+      end
+    end
+    if (fetch_req.valid && fetch_ready && uopc_ready) kill_seen[fetch_req.ftq_idx] = 1'b0;
+    foreach (kill_pending[idx]) begin
+      if (kill_pending[idx]) kill_seen[idx] = 1'b1;
+      kill_pending[idx] = 1'b0;
+    end
+    if (flush) foreach (kill_seen[idx]) kill_seen[idx] = 1'b0;
+  endtask
 
   // valid bits after the edge
   always @(negedge clk) begin

@@ -10,6 +10,8 @@ UOPC_TB := dv/uopc/tb_gz_uopc.f
 
 $(eval $(call gz_sim_test,uopc_basic,$(UOPC_TB),tb_gz_uopc,1,+test=basic +seed=1 +blocks=3000))
 $(eval $(call gz_sim_test,uopc_backpressure,$(UOPC_TB),tb_gz_uopc,2,+test=backpressure +seed=2 +blocks=3000 +ready_pct=40 +fetch_ready_pct=60 +late_pct=20))
+# Lines built at the full decode rate while a lookup starts in most cycles.
+$(eval $(call gz_sim_test,uopc_write_rate,$(UOPC_TB),tb_gz_uopc,14,+test=write_rate +seed=14 +blocks=4000 +write_check +commit_delay=20 +inval_permille=30 +ready_pct=100 +fetch_ready_pct=100))
 $(eval $(call gz_sim_test,uopc_hot_loop,$(UOPC_TB),tb_gz_uopc,3,+test=hot_loop +seed=3 +blocks=600 +hot_loop +ready_pct=100 +fetch_ready_pct=100))
 
 # ------------------------------------------------------------------------------
@@ -19,6 +21,8 @@ $(eval $(call gz_sim_test,uopc_hot_loop,$(UOPC_TB),tb_gz_uopc,3,+test=hot_loop +
 $(eval $(call gz_sim_test,uopc_flush_kill,$(UOPC_TB),tb_gz_uopc,4,+test=flush_kill +seed=4 +blocks=3000 +flush_permille=10 +kill_permille=20))
 $(eval $(call gz_sim_test,uopc_truncate,$(UOPC_TB),tb_gz_uopc,5,+test=truncate +seed=5 +blocks=3000 +flush_permille=40 +clear_permille=20))
 $(eval $(call gz_sim_test,uopc_dr7_stale_slot,$(UOPC_TB),tb_gz_uopc,6,+test=dr7 +seed=6 +blocks=3000 +stale_pct=4))
+# A block also built by decode commits only after its decoded copy is dropped.
+$(eval $(call gz_sim_test,uopc_dual_commit,$(UOPC_TB),tb_gz_uopc,15,+test=dual_commit +seed=15 +blocks=3000 +fast_commit +flush_permille=20 +ready_pct=100 +fetch_ready_pct=100))
 $(eval $(call gz_sim_test,uopc_lookup_jump_target,dv/uopc/tb_gz_uopc_lookup.f,tb_gz_uopc_lookup,13,))
 
 # ------------------------------------------------------------------------------
