@@ -121,8 +121,8 @@ module gz_merge
   logic                         pkt_dead;
   logic        [ PendLanes-1:0] pend_dead;
 
-  assign advance = !out_valid_q || bundle_ready_i;
-  assign room = pend_count_q <= PendCntW'(Lanes);
+  assign advance   = !out_valid_q || bundle_ready_i;
+  assign room      = pend_count_q <= PendCntW'(Lanes);
   assign head_uopc = (order_count_q != '0) && order_peek[0].from_uopc;
   // The last packet of a block that decode delivers as well waits until the
   // decoded copy has been dropped, so that the block cannot commit before.
@@ -190,16 +190,27 @@ module gz_merge
 
   assign pkt_ready_o = take_pkt;
 
-  // Every valid lane is used, taken or dropped, written flat to keep the
-  // ready short.
+  // Every valid lane is used, taken or dropped. The drop flags come last,
+  // from the lookup by FTQ index, so the result is worked out for every
+  // pattern of dropped lanes and the flags only select it.
+  logic [2**DecLanes-1:0] consumed_if;
+
   always_comb begin
-    logic all_go;
-    all_go = 1'b1;
-    for (int lane = 0; lane < int'(DecLanes); lane++) begin
-      if (dec_avail[lane] && !dec_skip[lane] && !(intake && dec_fits[lane])) all_go = 1'b0;
+    for (int pattern = 0; pattern < 2 ** DecLanes; pattern++) begin
+      logic [DecLanes:0] ahead;
+      logic              all_go;
+      ahead  = (DecLanes + 1)'(1);
+      all_go = 1'b1;
+      for (int lane = 0; lane < int'(DecLanes); lane++) begin
+        logic counted;
+        counted = dec_avail[lane] && !pattern[lane];
+        if (counted && !(intake && ((ahead & ~legacy_run) == '0))) all_go = 1'b0;
+        if (counted && dec_bundle_i.block_end[lane]) ahead = ahead | (ahead << 1);
+      end
+      consumed_if[pattern] = all_go;
     end
-    dec_consumed = all_go;
   end
+  assign dec_consumed       = consumed_if[dec_skip];
   assign dec_bundle_ready_o = rst_ni && (dec_consumed || flush_i);
 
   // kill of each input lane, compared before the lane select
@@ -240,11 +251,12 @@ module gz_merge
   // Build lanes
   // ===========================================================================
 
-  // The lanes a kill of this cycle leaves are built like any others. They
-  // are older than every killed lane, so the build sees whole blocks.
+  // The lanes of a kill cycle go to the build as they are taken, and the
+  // build drops those the kill covers, which keeps the kill compare off
+  // this port.
   logic [DecLanes-1:0] build_take;
 
-  assign build_take = dec_take & ~dec_dead;
+  assign build_take = dec_take;
 
   always_comb begin
     build_o = '0;

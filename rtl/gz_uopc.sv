@@ -94,6 +94,7 @@ module gz_uopc
   // ===========================================================================
 
   logic                                          accept;
+  gz_uopc_prev_t                                 prev;
   logic                                          read_any;
   logic          [ SetW-1:0]                     read_set;
   logic                                          choose_dup;
@@ -188,29 +189,29 @@ module gz_uopc
   } stage_t;
 
   typedef struct packed {
-    fetch_req_t                        req;
-    logic [IcacheWays-1:0]             need_way;
-    logic                              need_next;
-    logic [IcacheWays-1:0]             need_next_way;
-    logic                              carry;
-    logic                              masked;
-    logic                              covered;
-    logic                              crosses;
-    logic                              fix;
-    logic                              second;
-    logic                              multi;
-    logic [SeqUops-1:0]                out;
-    logic [SeqUops-1:0]                final_one;
-    logic [SeqUops-1:0]                pred;
-    logic [SeqUops-1:0]                fix_first;
-    logic [LineUops-1:0]               a_pick;
-    logic [SeqUops-1:0][LineUops-1:0]  b_pick;
-    logic [SeqUops-1:0][LineUops-1:0]  c_pick;
-    logic [SeqUops-1:0][LineUops-1:0]  d_pick;
-    gz_uopc_data_t                     a_data;
-    gz_uopc_data_t                     b_data;
-    gz_uopc_data_t                     c_data;
-    gz_uopc_data_t                     d_data;
+    fetch_req_t                       req;
+    logic [IcacheWays-1:0]            need_way;
+    logic                             need_next;
+    logic [IcacheWays-1:0]            need_next_way;
+    logic                             carry;
+    logic                             masked;
+    logic                             covered;
+    logic                             crosses;
+    logic                             fix;
+    logic                             second;
+    logic                             multi;
+    logic [SeqUops-1:0]               out;
+    logic [SeqUops-1:0]               final_one;
+    logic [SeqUops-1:0]               pred;
+    logic [SeqUops-1:0]               fix_first;
+    logic [LineUops-1:0]              a_pick;
+    logic [SeqUops-1:0][LineUops-1:0] b_pick;
+    logic [SeqUops-1:0][LineUops-1:0] c_pick;
+    logic [SeqUops-1:0][LineUops-1:0] d_pick;
+    gz_uopc_data_t                    a_data;
+    gz_uopc_data_t                    b_data;
+    gz_uopc_data_t                    c_data;
+    gz_uopc_data_t                    d_data;
   } look_t;
 
   stage_t f1_q;
@@ -238,15 +239,15 @@ module gz_uopc
   logic   replay_q;
   stage_t replay_stage_q;
 
-  assign again     = f2_valid_q && !f2_phase_q && f2_q.masked && !f2_q.covered;
-  assign f1_move   = f1_valid_q && (!f2_valid_q || f2_done);
+  assign again = f2_valid_q && !f2_phase_q && f2_q.masked && !f2_q.covered;
+  assign f1_move = f1_valid_q && (!f2_valid_q || f2_done);
   assign f1_killed = f1_valid_q && killed_by(f1_q.req.ftq_idx, kill_i, ftq_head_i);
   // A redirect never waits for a replay, a write or a stalled F2.
   assign ready_o   = rst_ni && (flush_i || (!again && !replay_q &&
                                             (!f1_valid_q || f1_move || f1_killed)));
   // The block presented in a flush cycle belongs to the new path and is taken.
-  assign accept    = fetch_req_i.valid && fetch_req_ready_i && ready_o;
-  assign read_any  = accept || (!flush_i && (again || replay_q));
+  assign accept = fetch_req_i.valid && fetch_req_ready_i && ready_o;
+  assign read_any = accept || (!flush_i && (again || replay_q));
 
   always_comb begin
     read_set = fetch_req_i.start_pc[6+:SetW];
@@ -273,41 +274,38 @@ module gz_uopc
   // every other column. It waits only in a cycle whose read needs every
   // column: the first lookup after a redirect and the two replay reads. A
   // line already valid in its set is dropped at W0.
-  logic       wr_valid_q;
-  logic       wr_hold;
-  logic       wr_free;
-  logic       wr_same_set;
-  logic       wr_load;
-  logic       wr_drop;
-  assign wr_hold     = flush_i || again || replay_q;
-  assign wr_go       = wr_valid_q && !wr_hold;
-  assign wr_free     = !wr_valid_q || wr_go;
+  logic wr_valid_q;
+  logic wr_hold;
+  logic wr_free;
+  logic wr_same_set;
+  logic wr_load;
+  logic wr_drop;
+  assign wr_hold = flush_i || again || replay_q;
+  assign wr_go = wr_valid_q && !wr_hold;
+  assign wr_free = !wr_valid_q || wr_go;
   // A line of the set being written waits a cycle, so two writes never
   // choose the same free way.
   assign wr_same_set = wr_valid_q && commit_line.bank == wr_bank_q &&
       commit_line.va_set[SetW-1:0] == wr_set_q;
-  assign wr_drop     = commit_valid && !wr_same_set && choose_dup && !clear;
-  assign wr_load     = commit_valid && !wr_same_set && !choose_dup && wr_free && !clear;
+  assign wr_drop = commit_valid && !wr_same_set && choose_dup && !clear;
+  assign wr_load = commit_valid && !wr_same_set && !choose_dup && wr_free && !clear;
   assign commit_take = wr_load || wr_drop;
 
   // A waiting line whose I-cache line is dropped, or which a clear removes,
   // is not written.
-  // only the set and the I-cache ways of the line are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic wr_included(input gz_uopc_line_t line);
-    logic [5:0] next_set;
-    next_set = line.va_set + 6'd1;
-    return icache_inval_valid_i && (icache_inval_all_i ||
-        (line.va_set == icache_inval_set_i && line.tag.way == icache_inval_way_i) ||
-        (line.tag.crosses && next_set == icache_inval_set_i &&
-         line.tag.next_way == icache_inval_way_i));
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [5:0] wr_next_set;
+  logic       wr_included;
+
+  assign wr_next_set = wr_line_q.va_set + 6'd1;
+  assign wr_included = icache_inval_valid_i && (icache_inval_all_i ||
+      (wr_line_q.va_set == icache_inval_set_i && wr_line_q.tag.way == icache_inval_way_i) ||
+      (wr_line_q.tag.crosses && wr_next_set == icache_inval_set_i &&
+       wr_line_q.tag.next_way == icache_inval_way_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) wr_valid_q <= 1'b0;
     else if (wr_load) wr_valid_q <= 1'b1;
-    else if (wr_go || clear || wr_included(wr_line_q)) wr_valid_q <= 1'b0;
+    else if (wr_go || clear || wr_included) wr_valid_q <= 1'b0;
   end
 
   always_ff @(posedge clk_i) begin
@@ -320,7 +318,7 @@ module gz_uopc
   end
 
   // A line whose I-cache line is dropped in the write cycle is not made valid.
-  assign wr_keep = !clear && !wr_included(wr_line_q);
+  assign wr_keep = !clear && !wr_included;
 
   // ===========================================================================
   // F1: pick the lines and check the block
@@ -335,8 +333,10 @@ module gz_uopc
   gz_uopc_data_t c_data;
   gz_uopc_data_t d_data;
 
-  assign carry_guess = f2_valid_q && f2_q.crosses && !f2_q.req.taken &&
-      f2_q.req.next_pc == f1_q.req.start_pc && f1_q.req.start_pc[5:0] == '0;
+  // With F2 empty, the end of the last block that completed F2 is used.
+  assign carry_guess = f1_q.req.start_pc[5:0] == '0 &&
+      (f2_valid_q ? (f2_q.crosses && !f2_q.req.taken && f2_q.req.next_pc == f1_q.req.start_pc) :
+                    (prev.valid && prev.crosses && !prev.taken && prev.next_pc == f1_q.req.start_pc));
 
   gz_uopc_lookup #(
       .Cfg        (Cfg),
@@ -512,13 +512,12 @@ module gz_uopc
   // A block of any length is covered when its last instruction is in A, B
   // or C. A sequential block at a line base needs the end of the block
   // before it.
-  gz_uopc_prev_t prev;
-  logic          fi_fresh;
-  logic          fi_ready;
-  logic          phys_kept;
-  logic          phys_fresh;
-  logic          phys_ok;
-  logic          seq_ok;
+  logic fi_fresh;
+  logic fi_ready;
+  logic phys_kept;
+  logic phys_fresh;
+  logic phys_ok;
+  logic seq_ok;
 
   // A result that arrives in this cycle is checked beside the stored one,
   // which keeps the fetch port short.
@@ -542,24 +541,24 @@ module gz_uopc
   // F2: join and delivery
   // ===========================================================================
 
-  pkt_t                           pkt_join;
-  pkt_t                           pkt_d;
-  gz_cuop_t                       fix_pick;
-  logic        [VaddrW-JumpW-1:0] high_up;
-  logic        [VaddrW-JumpW-1:0] high_down;
-  logic                           pkt_push;
-  logic                           pkt_room;
-  logic                           pkt_stuck;
-  logic                           held;
-  gz_ftq_idx_t                    held_idx;
-  logic                           fix_take;
-  logic                           fix_start;
+  pkt_t                                         pkt_join;
+  pkt_t                                         pkt_d;
+  gz_cuop_t                                     fix_pick;
+  logic        [VaddrW-JumpW-1:0]               high_up;
+  logic        [VaddrW-JumpW-1:0]               high_down;
+  logic                                         pkt_push;
+  logic                                         pkt_room;
+  logic                                         pkt_stuck;
+  logic                                         held;
+  gz_ftq_idx_t                                  held_idx;
+  logic                                         fix_take;
+  logic                                         fix_start;
 
   // the packet lanes of the first or the second packet
-  logic [LineUops-1:0]               join_a_pick;
-  logic [PktLanes-1:0][LineUops-1:0] join_b_pick;
-  logic [PktLanes-1:0][LineUops-1:0] join_c_pick;
-  logic [PktLanes-1:0][LineUops-1:0] join_d_pick;
+  logic        [    LineUops-1:0]               join_a_pick;
+  logic        [    PktLanes-1:0][LineUops-1:0] join_b_pick;
+  logic        [    PktLanes-1:0][LineUops-1:0] join_c_pick;
+  logic        [    PktLanes-1:0][LineUops-1:0] join_d_pick;
 
   // The solo packet takes no lane of the picks.
   always_comb begin
@@ -604,8 +603,16 @@ module gz_uopc
   // The first packet of a split block leaves out its last micro-op.
   always_comb begin
     pkt_d = pkt_join;
-    if (f2_split && !f2_phase_q) pkt_d.lane_valid = pkt_join.lane_valid & (pkt_join.lane_valid >> 1);
+    if (f2_split && !f2_phase_q)
+      pkt_d.lane_valid = pkt_join.lane_valid & (pkt_join.lane_valid >> 1);
   end
+
+  // The fetch result of the block in F1 has arrived, so the aligner may
+  // already hold it.
+  logic f1_seen;
+
+  assign f1_seen = block_q[f1_q.req.ftq_idx].seen ||
+      (fetch_info_i.valid && fetch_info_i.ftq_idx == f1_q.req.ftq_idx);
 
   gz_uopc_steer #(
       .Cfg        (Cfg),
@@ -632,6 +639,7 @@ module gz_uopc
       .f2_result_i  (fi_ready),
       .f1_valid_i   (f1_valid_q),
       .f1_idx_i     (f1_q.req.ftq_idx),
+      .f1_seen_i    (f1_seen),
       .order_ready_i(order_ready_i),
       .pkt_room_i   (pkt_room),
       .pkt_stuck_i  (pkt_stuck),

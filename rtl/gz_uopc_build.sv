@@ -140,6 +140,7 @@ module gz_uopc_build
   localparam int unsigned Rows = 2 ** FtqIdxW;
 
   logic     [Lanes-1:0]           in_valid_q;
+  logic     [Lanes-1:0]           in_dead_q;
   logic     [Lanes-1:0]           in_end_q;
   gz_uop_t  [Lanes-1:0]           in_uop_q;
   logic     [Lanes-1:0]           in_fits_q;
@@ -156,6 +157,14 @@ module gz_uopc_build
     end else begin
       in_valid_q <= build_i.valid;
       in_end_q   <= build_i.block_end;
+    end
+  end
+
+  // The lanes taken in a kill cycle that the kill covers are not built.
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < int'(Lanes); lane++) begin
+      in_dead_q[lane] <= gz_ftq_killed(build_i.uop[lane].pos.ftq_idx, kill_i.valid, kill_i.all,
+                                       kill_i.ftq_idx, ftq_head_i);
     end
   end
 
@@ -205,21 +214,21 @@ module gz_uopc_build
     logic [EndW-1:0] next_off;
   } chain_t;
 
-  open_t              open_q;
-  logic               cut_pending_q;
-  open_t              open_d;
-  chain_t             chain_q;
-  chain_t             chain_d;
+  open_t  open_q;
+  logic   cut_pending_q;
+  open_t  open_d;
+  chain_t chain_q;
+  chain_t chain_d;
   // A decode group closes at most two lines: a full line 0 and the rest of
   // its region, or the end of one region and a line of the next. A third
   // line of one cycle is refused, as by a full buffer.
   localparam int unsigned Emits = 2;
 
-  line_t  [Emits-1:0] emit_line;
-  logic   [Emits-1:0] emit_valid;
+  line_t [Emits-1:0] emit_line;
+  logic  [Emits-1:0] emit_valid;
 
-  logic   [Lanes-1:0] lane_ok;
-  logic   [Lanes-1:0] lane_live;
+  logic  [Lanes-1:0] lane_ok;
+  logic  [Lanes-1:0] lane_live;
 
   always_comb begin
     for (int lane = 0; lane < int'(Lanes); lane++) begin
@@ -235,7 +244,7 @@ module gz_uopc_build
       info = lane_block[lane];
       end_off = EndW'(uop.pos.offset) + EndW'(uop.len >> 1);
       crosses = end_off > EndW'(32);
-      lane_live[lane] = in_valid_q[lane];
+      lane_live[lane] = in_valid_q[lane] && !in_dead_q[lane];
       lane_ok[lane]   = info.missed && info.seen && info.itlb_ok && info.hit &&
           !info.fill_buffer && in_fits_q[lane] &&
           !(crosses && (uop.pc[11:6] == 6'h3F || !info.next_hit));
@@ -419,23 +428,23 @@ module gz_uopc_build
   // Buffer
   // ===========================================================================
 
-  line_t                    entry_q       [BuildEntries];
-  logic  [BuildEntries-1:0] live_q;
-  logic  [BuildEntries-1:0] done_q;
-  logic  [        PtrW-1:0] head_q;
-  logic  [        CntW-1:0] count_q;
-  logic  [       Emits-1:0] push;
-  logic  [        CntW-1:0] room;
-  logic                     pop;
-  logic                     head_move;
+  line_t                              entry_q       [BuildEntries];
+  logic  [BuildEntries-1:0]           live_q;
+  logic  [BuildEntries-1:0]           done_q;
+  logic  [        PtrW-1:0]           head_q;
+  logic  [        CntW-1:0]           count_q;
+  logic  [       Emits-1:0]           push;
+  logic  [        CntW-1:0]           room;
+  logic                               pop;
+  logic                               head_move;
 
   // The state of a pushed line is set in the push cycle, and its data is
   // written one cycle later from flops, which keeps the line assembly off
   // the buffer write. The checks of that cycle read the line from the stage.
-  line_t [       Emits-1:0] stage_line_q;
+  line_t [       Emits-1:0]           stage_line_q;
   logic  [       Emits-1:0][PtrW-1:0] stage_slot_q;
-  logic  [       Emits-1:0] stage_valid_q;
-  line_t [BuildEntries-1:0] entry_view;
+  logic  [       Emits-1:0]           stage_valid_q;
+  line_t [BuildEntries-1:0]           entry_view;
 
   always_comb begin
     for (int entry = 0; entry < int'(BuildEntries); entry++) begin

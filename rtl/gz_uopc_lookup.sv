@@ -394,13 +394,13 @@ module gz_uopc_lookup
       d_flags.out       = '0;
       d_flags.fix_first = '0;
     end
-    ctl.out = {d_flags.out, c_flags.out, b_flags.out, a_flags.out};
-    ctl.pred = {d_flags.pred, c_flags.pred, b_flags.pred, a_flags.pred};
+    ctl.out       = {d_flags.out, c_flags.out, b_flags.out, a_flags.out};
+    ctl.pred      = {d_flags.pred, c_flags.pred, b_flags.pred, a_flags.pred};
     ctl.fix_first = {d_flags.fix_first, c_flags.fix_first, b_flags.fix_first, a_flags.fix_first};
-    ctl.fix = a_flags.fix || b_flags.fix || c_flags.fix || d_flags.fix;
+    ctl.fix       = a_flags.fix || b_flags.fix || c_flags.fix || d_flags.fix;
 
     // A block of more than sixteen micro-ops takes a second packet.
-    out_total = '0;
+    out_total     = '0;
     for (int pos = 0; pos < int'(SeqUops); pos++) out_total = out_total + 6'(ctl.out[pos]);
     ctl.second = out_total > 6'(PktLanes);
     ctl.multi  = out_total > 6'(1);

@@ -42,6 +42,7 @@ module gz_uopc_steer
     // block in F1
     input logic        f1_valid_i,
     input gz_ftq_idx_t f1_idx_i,
+    input logic        f1_seen_i,
 
     // room downstream
     input  logic   order_ready_i,
@@ -94,6 +95,9 @@ module gz_uopc_steer
   logic        complete;
   logic        fix_take;
   prev_t       prev_q;
+  prev_t       prior_q;
+  gz_ftq_idx_t owner_q;
+  gz_ftq_idx_t prior_owner_q;
 
   // The kill of a correction of this unit names the block after the
   // corrected one.
@@ -113,8 +117,8 @@ module gz_uopc_steer
   // return to decode a few blocks must complete first, so that lines
   // missing from a loop get built and the two paths cannot trade one block
   // back and forth.
-  logic                           dual_hit;
-  logic                           next_in_f1;
+  logic dual_hit;
+  logic next_in_f1;
 
   // A decode block whose line needs a correction is left to decode, which
   // raises it, so the cache never runs ahead of that kill.
@@ -125,7 +129,9 @@ module gz_uopc_steer
   assign legacy_hit = !uopc_block && f2_hit_i && !f2_fix_i;
   assign dual_hit   = legacy_hit && !f2_second_i;
   assign next_in_f1 = f1_valid_i && f1_idx_i == gz_ftq_next(f2_req_i.ftq_idx, FtqEntries);
-  assign switch_ok  = Steer && legacy_hit && next_in_f1 && !f2_crosses_i;
+  // A block whose fetch result has arrived may already be in the aligner,
+  // which could still correct it after the rewind.
+  assign switch_ok  = Steer && legacy_hit && next_in_f1 && !f1_seen_i && !f2_crosses_i;
 
   // F2 waits for room downstream and for the fetch result, whatever the
   // lookup found, so the handshake stays off the compares. A kill clears F2
@@ -137,10 +143,11 @@ module gz_uopc_steer
 
   assign step        = f2_valid_i && !f2_phase_i &&
       (wait_q || (order_ready_i && f2_result_i && (pkt_room_i || pkt_stuck_i)));
-  assign complete    = step && !drop;
-  assign push_second = f2_valid_i && f2_phase_i && pkt_room_i &&
-      !killed_by(f2_req_i.ftq_idx, kill_i, ftq_head_i);
-  assign fix_take    = complete && uopc_block && f2_fix_i;
+  assign complete = step && !drop;
+  assign push_second = f2_valid_i && f2_phase_i && pkt_room_i && !killed_by(
+      f2_req_i.ftq_idx, kill_i, ftq_head_i
+  );
+  assign fix_take = complete && uopc_block && f2_fix_i;
 
   // A block that ends with an instruction crossing into the next line is
   // held back until a block after it hits without crossing. When one of
@@ -153,18 +160,26 @@ module gz_uopc_steer
   logic        held_set;
   logic        push;
 
-  assign held_miss     = held_q && complete && !(uopc_block && f2_hit_i && pkt_room_i);
-  assign rewind_d      = complete && Steer && (held_miss || (uopc_block ? !f2_hit_i : switch_ok));
-  assign rewind_mode_d = !uopc_block && !held_miss;
-  assign rewind_idx_d  = held_miss ? held_idx_q : uopc_block ? f2_req_i.ftq_idx : f1_idx_i;
+  // A second packet that finds the queue stuck behind the held block ends
+  // the hold in the same way.
+  logic        stuck_second;
+  logic        held_back;
 
-  assign push          = push_second ||
-      (complete && f2_hit_i && (uopc_block ? !rewind_d : dual_hit));
-  assign held_set      = push && !f2_phase_i && uopc_block && f2_crosses_i && !f2_fix_i &&
-      !held_q;
-  assign split_o       = dual_hit && f2_multi_i;
-  assign next_phase_o  = push && !f2_phase_i && (f2_second_i || split_o);
-  assign done          = f2_phase_i ? push_second : (step && !next_phase_o);
+  assign held_miss = held_q && complete && !(uopc_block && f2_hit_i && pkt_room_i);
+  assign stuck_second = Steer && held_q && f2_valid_i && f2_phase_i && pkt_stuck_i && !killed_by(
+      f2_req_i.ftq_idx, kill_i, ftq_head_i
+  );
+  assign held_back = held_miss || stuck_second;
+  assign rewind_d      = stuck_second ||
+      (complete && Steer && (held_miss || (uopc_block ? !f2_hit_i : switch_ok)));
+  assign rewind_mode_d = !uopc_block && !held_back;
+  assign rewind_idx_d = held_back ? held_idx_q : uopc_block ? f2_req_i.ftq_idx : f1_idx_i;
+
+  assign push = push_second || (complete && f2_hit_i && (uopc_block ? !rewind_d : dual_hit));
+  assign held_set = push && !f2_phase_i && uopc_block && f2_crosses_i && !f2_fix_i && !held_q;
+  assign split_o = dual_hit && f2_multi_i;
+  assign next_phase_o = push && !f2_phase_i && (f2_second_i || split_o);
+  assign done = f2_phase_i ? (push_second || stuck_second) : (step && !next_phase_o);
 
   // ===========================================================================
   // Outputs and steering state
@@ -180,15 +195,19 @@ module gz_uopc_steer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_q     <= 1'b0;
-      wait_idx_q <= '0;
-      rewind_o   <= '0;
-      prev_q     <= '0;
+      wait_q        <= 1'b0;
+      wait_idx_q    <= '0;
+      rewind_o      <= '0;
+      prev_q        <= '0;
+      prior_q       <= '0;
+      owner_q       <= '0;
+      prior_owner_q <= '0;
     end else begin
       rewind_o <= '0;
       if (flush_i) begin
-        wait_q <= 1'b0;
-        prev_q <= '0;
+        wait_q  <= 1'b0;
+        prev_q  <= '0;
+        prior_q <= '0;
       end else begin
         if (wait_clear) wait_q <= 1'b0;
         if (rewind_d) begin
@@ -201,7 +220,7 @@ module gz_uopc_steer
           wait_q     <= 1'b1;
           wait_idx_q <= f2_req_i.ftq_idx;
         end
-        if (rewind_d && held_miss) begin
+        if (rewind_d && held_back) begin
           prev_q <= held_prev_q;
         end else if (complete && !(rewind_d && uopc_block)) begin
           prev_q.valid   <= !f2_fix_i;
@@ -209,24 +228,57 @@ module gz_uopc_steer
           prev_q.hit     <= f2_hit_i;
           prev_q.crosses <= f2_crosses_i;
           prev_q.next_pc <= f2_req_i.next_pc;
+          prior_q        <= prev_q;
+          owner_q        <= f2_req_i.ftq_idx;
+          prior_owner_q  <= owner_q;
+        end else if (killed_by(owner_q, kill_i, ftq_head_i)) begin
+          // A kill of the block that set the end takes it back.
+          prev_q       <= prior_q;
+          prev_q.valid <= prior_q.valid && !killed_by(prior_owner_q, kill_i, ftq_head_i);
+          owner_q      <= prior_owner_q;
         end
       end
     end
   end
 
   // After a miss behind it, the held block stays hidden until its kill.
+  // The block that ends the hold may still be killed by an override in the
+  // two cycles after F2, and its refetch may then miss. The hold therefore
+  // ends two cycles later, unless a kill or a crossing block comes first.
+  logic        release_q;
+  gz_ftq_idx_t release_idx_q;
+  logic        release_age_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q     <= 1'b0;
-      held_idx_q <= '0;
+      held_q        <= 1'b0;
+      held_idx_q    <= '0;
+      release_q     <= 1'b0;
+      release_idx_q <= '0;
+      release_age_q <= 1'b0;
     end else if (flush_i || (held_q && killed_by(held_idx_q, kill_i, ftq_head_i))) begin
-      held_q <= 1'b0;
+      held_q    <= 1'b0;
+      release_q <= 1'b0;
     end else if (held_set) begin
       held_q      <= 1'b1;
       held_idx_q  <= f2_req_i.ftq_idx;
       held_prev_q <= prev_q;
-    end else if (complete && !held_miss && (!f2_crosses_i || f2_fix_i)) begin
-      held_q <= 1'b0;
+      release_q   <= 1'b0;
+    end else if (complete && held_q && (held_miss || (f2_crosses_i && !f2_fix_i))) begin
+      release_q <= 1'b0;
+    end else if (complete && held_q && !release_q) begin
+      release_q     <= 1'b1;
+      release_idx_q <= f2_req_i.ftq_idx;
+      release_age_q <= 1'b0;
+    end else if (release_q) begin
+      if (killed_by(release_idx_q, kill_i, ftq_head_i)) begin
+        release_q <= 1'b0;
+      end else if (release_age_q) begin
+        held_q    <= 1'b0;
+        release_q <= 1'b0;
+      end else begin
+        release_age_q <= 1'b1;
+      end
     end
   end
 

@@ -1186,7 +1186,7 @@ module tb_gz_uopc;
     if (u_uopc.u_build.drop_all) squashed_lines += u_uopc.u_build.count_q;
     else if (u_uopc.u_build.pop && !u_uopc.u_build.live_q[u_uopc.u_build.head_q]) squashed_lines++;
     if (u_uopc.wr_valid_q && !u_uopc.wr_go && !u_uopc.wr_load &&
-        (u_uopc.clear || u_uopc.wr_included(u_uopc.wr_line_q))) begin
+        (u_uopc.clear || u_uopc.wr_included)) begin
       squashed_lines++;
     end
     if (u_uopc.wr_go && u_uopc.accept) writes_beside++;
