@@ -46,7 +46,8 @@ holds only instances and wires. Shared types are in gz_pkg.
      - four RV64GC decoders, RVC expansion, pair fusion, exception micro-ops
      - none
    * - gz_uopc
-     - two-bank micro-op cache, build buffer, path steering
+     - two-bank micro-op cache, whole-block lookup, 16-line build buffer,
+       path steering
      - SRAM macros, tags, valid bits and inclusion data in flops
    * - gz_merge
      - merge of the two paths in block order, 8 micro-ops a cycle
@@ -324,7 +325,32 @@ keeps them.
   fall-through address. A third conditional in a block is predicted not taken
   (known-issues list).
 
-8 Unit Sections
+8 Throughput Budget
+===================
+
+A fetch block ends at the end of its 64-byte line or at its first
+predicted-taken branch, and fetch takes one block a cycle. A hot loop of N
+micro-ops that takes one block for each of the L lines it touches can
+therefore deliver min(8, N/L) micro-ops a cycle from the micro-op cache,
+which must reach 7.2 wherever that bound is 7.2 or more. The micro-op cache
+is built for it with the following rules, which the gz_uopc section details:
+
+- One lookup serves a whole block, up to four lines and 32 micro-ops, and M
+  drains it eight a cycle while F2 holds it for its second packet.
+- A committed line reaches the array within four cycles that carry no
+  redirect, whatever the lookup traffic, because its write takes one column
+  ahead of the lookup read.
+- A full build buffer refuses new lines and keeps the older ones. The buffer
+  takes two lines a cycle and holds the lines of one commit delay at the
+  legacy rate.
+- A hot loop whose lines are all written runs from the cache from its next
+  pass, and must never run slower than on the legacy path alone.
+
+The FTQ holds a block from prediction to commit plus one training cycle, so
+8 + D + 1 <= 24 for a commit delay D of up to 15 cycles, where 8 is the
+latency from prediction to delivery on a cache hit.
+
+9 Unit Sections
 ===============
 
 The units are described in the following sections.

@@ -8,16 +8,17 @@ gz_uopc, gz_merge: Micro-op Cache and Merge
 The micro-op cache keeps decoded micro-ops of hot code, so that a block that
 hits is delivered without the aligner and the decoders. gz_uopc looks up every
 block that fetch takes from the FTQ, in stages F0 to F2 beside gz_ifetch, and
-hands the micro-ops of a hit to the merge stage. gz_merge (stage M) takes
-blocks from the cache and from legacy decode in program order and packs them
-eight micro-ops a cycle into the bundle for gz_taint.
+hands the micro-ops of a hit to the merge stage. One lookup serves a whole
+block, which is every line of its 64-byte line and up to 32 micro-ops. gz_merge
+(stage M) takes blocks from the cache and from legacy decode in program order
+and packs them eight micro-ops a cycle into the bundle for gz_taint.
 
 A line holds up to eight micro-ops of one 32-byte region of one block, and it
 ends at the region end, at the eighth micro-op or at the end of its block. Its
 tag holds the address of its first instruction, the line number, the
 privilege and the domain. A region holds at most sixteen instructions, so it
 needs at most two lines, numbered 0 and 1. Line 1 follows a full line 0 of
-the same region and block.
+the same region and block. A block therefore needs at most four lines.
 
 The unit is made of the modules in the following table.
 
@@ -28,21 +29,23 @@ The unit is made of the modules in the following table.
    * - Module
      - Contents
    * - ``gz_uopc``
-     - F0 handshake and cache write stage, F1 and F2 registers, block
-       table, physical hit check
+     - F0 handshake and replays, line write stages, F1 and F2 registers,
+       block table, physical hit check
    * - ``gz_uopc_store``
      - tag and data arrays, valid bits, write way, inclusion and the valid
        bits of the block in F1
    * - ``gz_uopc_lookup``
-     - F1 line pick, cut, cover and branch checks
+     - F1 pick of lines A to D, cut, cover and branch checks
    * - ``gz_uopc_join``
-     - F2 join of the lines into packet lanes and micro-op rebuild
+     - F2 join of the lines into the lanes of one packet and micro-op
+       rebuild
    * - ``gz_uopc_steer``
-     - F2 handshake, steering, rewinds, held crossing block and block order
+     - F2 handshake, packets of a block, steering, rewinds, held crossing
+       blocks and block order
    * - ``gz_uopc_corr``
      - correction register and ``corr_o``
    * - ``gz_uopc_queue``
-     - two-entry packet queue to the merge stage
+     - eight-entry packet queue to the merge stage
    * - ``gz_uopc_build``
      - line assembly from decoded micro-ops and the build buffer
    * - ``gz_merge``
@@ -69,11 +72,15 @@ region, selected by VA bit 5, and the set is VA bits 10 to 6.
    * - Tags
      - 2 banks x 8 ways x 32 sets x 82 bits
      - ``gz_ram_1r1w`` a way and bank, built from flops
-   * - Valid, signature, I-cache way, crossing flag, next way
+   * - Valid, signature, line identity, I-cache way, crossing flag, next
+       way
      - 2 banks x 8 ways x 32 sets
      - flops
    * - Build buffer
-     - 8 lines
+     - 16 lines
+     - flops
+   * - Packet queue
+     - 8 packets of 16 micro-ops
      - flops
 
 A micro-op is stored in 96 bits. The PC, the position and the prediction
@@ -81,9 +88,9 @@ fields follow from the block, the register 3 index and the rounding mode from
 the encoding, and the length from the encoding and a bit for the second
 instruction of a fused pair. The immediate is kept in 21 bits, rebuilt from
 the upper immediate of the encoding for ``lui`` and ``auipc``, or from the
-encoding plus a 12-bit part for a fused ``lui``/``addi`` pair. A micro-op that
-does not fit this form, an exception micro-op and a fused ``auipc``/``jalr``
-pair are never built, and neither is the rest of their block.
+encoding plus a 12-bit part for a fused ``lui``/``addi`` or ``auipc``/``jalr``
+pair. A micro-op that does not fit this form and an exception micro-op are
+never built, and neither is the rest of their block.
 
 3 Ports
 =======
@@ -135,7 +142,8 @@ the global ``flush_i``, ``kill_i`` and ``ftq_head_i`` are as in every unit.
    * - ``pkt_o``, ``pkt_ready_i``
      - out, in
      - ``gz_uopc_pkt_t``
-     - the micro-ops of one block delivered from the cache, up to sixteen
+     - up to sixteen micro-ops of one block delivered from the cache, with
+       ``last`` set on the packet that ends the block
    * - ``rewind_o``
      - out
      - ``gz_rewind_t``
@@ -190,23 +198,31 @@ registered one-hot for the read of the valid bits in F1.
 Line A must start at the block start in its bank with line number 0, and
 line B must start where A ends, in the same bank with line number 1 when A is
 full and did not end its block, and otherwise in the next bank with line
-number 0. Line C follows B by the same rule. In F1 every column (bank and way)
-is checked on its own: its tag against the block, the columns it can follow,
-and its micro-ops against the block end and the prediction. B and C are then
-one step from A, through the follow relation and its square, so no compare
-waits for the tag of the line before. Both possible starts of A (the block
-start and one halfword in, for a carry from the block in F2) are followed,
-and the carry guess picks one at the end.
+number 0. Lines C and D follow by the same rule. In F1 every column (bank and
+way) is checked on its own: its tag against the block, the columns it can
+follow, and its micro-ops against the block end and the prediction. B, C and
+D are then one step from A, through the follow relation and its second and
+third powers, so no compare waits for the tag of the line before. Both
+possible starts of A (the block start and one halfword in, for a carry into
+a line base) are followed, and the carry guess picks one at the end. The
+guess reads the block in F2, or when F2 is empty the end of the last block
+that completed F2.
 
 F1 also settles everything that depends on the lines alone and registers it
-for F2 as flags: whether A, B or C covers the block, the cut, the block slot,
-the first micro-op to correct, the predicted lanes and the one-hot pick of
-every packet lane. The block is covered when all of the following hold:
+for F2 as flags: whether a line covers the block, the cut, the block slot,
+the first micro-op to correct, the predicted lanes, whether a second packet
+is needed and the one-hot pick of each of the 32 lanes of the joined block.
+The block is covered when all of the following hold:
 
-- A, B or C holds the instruction that covers the block end offset, or ends
-  its own block with a direct jump before that offset, no line before it
-  ended its own block, and at most sixteen micro-ops are kept;
+- A, B, C or D holds the instruction that covers the block end offset, or
+  ends its own block with a direct jump before that offset, and no line
+  before it ended its own block;
 - no fused pair has its second instruction behind the block end offset.
+
+A line that ends its own block before the predicted block end (built while a
+branch in it was predicted taken) therefore makes the lookup a miss. The
+block is then decoded and built again, and its whole line replaces the short
+one, because both have the same signature.
 
 In F2 the block is a hit when it is covered and when:
 
@@ -216,7 +232,8 @@ In F2 the block is a hit when it is covered and when:
   that line;
 - a block at a line base that is entered sequentially follows a cache hit,
   and its first instruction is where that block ended (one halfword in when
-  its last instruction crossed the line end).
+  its last instruction crossed the line end). A block entered by a taken
+  branch or a redirect must start at the line base.
 
 The I-cache ways that the lines allow are registered in F1 as masks, which
 F2 indexes with the fetch result. A result that arrives in the cycle is
@@ -225,10 +242,19 @@ checked beside the stored one, and the arrival picks between the two.
 The lines are joined by the registered picks, the micro-ops are rebuilt, and
 those that start after the block end offset are cut. A line that ended its
 own block is not joined to the next one, because decode does not fuse a pair
-across a block end. A hit is registered as a packet in a two-entry queue,
-from which gz_merge takes it in M. On a hit with the FTQ index and lines
-ready in F1 and F2, the first micro-op of a block taken in c1 leaves the
-merge register at the end of c4.
+across a block end. A block of up to sixteen micro-ops leaves F2 in one
+packet. A longer one stays in F2 for a second cycle, whose packet holds lanes
+16 to 31. The merge stage drains eight micro-ops a cycle meanwhile. A hit is
+registered as a packet in the packet queue, from which gz_merge takes it in
+M. On a hit with the FTQ index and lines ready in F1 and F2, the first
+micro-op of a block taken in c1 leaves the merge register at the end of c4.
+
+A lookup that misses while a write held one of its columns (section 6) is
+read again with every column instead of completing F2. The block goes back to
+F1, and the block in F1, whose read the replay overwrites, waits one cycle in
+a replay register and is read again in the next cycle. Neither cycle takes a
+new block or writes a line, so the second lookup of both blocks is complete.
+Such a lookup is neither sent to decode nor built.
 
 5 Steering
 ==========
@@ -239,35 +265,52 @@ its tags. The rules are these:
 
 - A block in micro-op cache mode that misses is rewound with
   ``uopc_mode`` = 0, and fetch returns to it on the decode path.
-- A block on the decode path that hits is delivered from the cache as well,
-  and gz_merge drops its decoded copy. The aligner still raises any
-  correction from that copy. Because gz_nextpc fetches on the decode path
-  after every redirect, a hit right after a redirect keeps the latency of
-  the cache path.
-- Such a block also rewinds the block behind it, which is in F1 and not yet
-  decoded, with ``uopc_mode`` = 1, unless its last instruction crosses into
-  the next line, it is corrected (section 8), or fewer than eight blocks
-  have completed F2 on the decode path since the last return to it. The eight blocks let the lines missing
-  from a loop be built, so that the two paths do not trade one block back and
-  forth.
+- A block on the decode path that hits in one packet is delivered from the
+  cache as well, and gz_merge drops its decoded copy. The aligner still
+  raises any correction from that copy. Because gz_nextpc fetches on the
+  decode path after every redirect, a hit right after a redirect keeps the
+  latency of the cache path. A block of two packets is left to decode.
+- The last micro-op of such a block goes in a packet of its own, which
+  gz_merge takes only after the decoded copy has been dropped. The block
+  therefore never commits while its decoded copy is still on the decode
+  path, where the FTQ age compares would take it for a young block.
+- A block on the decode path that hits also rewinds the block behind it,
+  which is in F1, with ``uopc_mode`` = 1, unless its last instruction crosses
+  into the next line, it is corrected (section 8), or the fetch result of
+  the block in F1 has arrived, so that the aligner may already hold it.
 - A block whose last instruction crosses into the next line is held back in
-  the packet queue until the next block hits. When that block misses, or
-  crosses as well, the rewind goes to the held block instead, because the
-  aligner cannot join the second half of an instruction it never saw.
+  the packet queue with every block behind it, until a block that does not
+  cross hits and two more cycles pass without a kill of that block. When a
+  block misses, or the held packets fill the queue, the rewind goes to the
+  first held block instead, because the aligner cannot join the second half
+  of an instruction it never saw.
 - After a rewind or a correction, blocks are dropped in F2 until the kill
   that gz_nextpc sends for them, or a flush.
+
+Once the lines of a loop are all written, every block of its next pass hits.
+The pass that finds the first hit delivers it from the cache and returns to
+the cache path at the block behind it, so the loop runs from the cache from
+its next pass on. A return to the cache path costs the refetch of the block
+behind the hit (the rewind, the kill and three cycles until the block is in
+F2 again) and the wait of the hit block's last micro-op for its decoded copy.
+The two paths cannot trade a block back and forth: a switch to decode
+happens only at a block that misses, which decode then delivers and builds,
+and a switch back only at a block that hits, which the cache delivers, so
+every switch delivers the block that caused it.
 
 Every block that completes F2 enters the block order of gz_merge, also one
 that is rewound, whose entry the kill then removes. F2 waits for room in the
 block order and the packet queue, and for the fetch result of the block,
-whatever the lookup found, which keeps the compares off the handshake. The merge stage takes a block from the packet queue when the
-head of the order comes from the cache, and decoded lanes otherwise. Decoded lanes
-are taken up to and including a block end as long as the next block also
-comes from decode. Each decoded lane is decided from the number of block
-ends ahead of it in the bundle, so no lane waits for the decision of the
-lane before. A kill removes the killed blocks from the order, the
-pending micro-ops and the decode bundle that is waiting, and from the output
-register at the edge, so blocks are never lost, duplicated or reordered.
+whatever the lookup found, which keeps the compares off the handshake. The
+merge stage takes a packet from the queue when the head of the order comes
+from the cache, and decoded lanes otherwise. The block leaves the order with
+its last packet. Decoded lanes are taken up to and including a block end as
+long as the next block also comes from decode. Each decoded lane is decided
+from the number of block ends ahead of it in the bundle, so no lane waits for
+the decision of the lane before. A kill removes the killed blocks from the
+order, the pending micro-ops and the decode bundle that is waiting, and from
+the output register at the edge, so blocks are never lost, duplicated or
+reordered.
 
 A kill does not stop the intake. In the kill cycle the merge stage takes and
 drops lanes as in any other cycle, so the lanes of older blocks are delivered
@@ -282,6 +325,7 @@ The output bundle is driven from the output register alone. In the cycle of
 a kill it can therefore still hold lanes that the kill covers, and gz_taint
 drops those lanes when it takes the bundle. The receiver of ``bundle_o``
 must apply ``kill_i`` of the same cycle to it, as it applies ``flush_i``.
+From the next cycle on no micro-op of a killed block leaves the merge stage.
 
 An exception micro-op stops the intake from the cycle after it enters the
 output register until the flush, or until a kill removes the oldest
@@ -293,41 +337,59 @@ exception held.
 The decoded micro-ops that the merge stage takes are registered with their
 compact form, the check that they fit it and a one-hot FTQ index, and are
 assembled into lines in the next cycle. A line is closed at the region end,
-at the eighth micro-op or at the block end, and at most one line a cycle
-enters the build buffer. A second line closed in the same cycle is dropped. A
-line whose micro-ops do not follow each other is never written. A closed line
-takes its buffer entry in the cycle it is closed, and its data is written into
-the entry one cycle later from a stage register, which the checks of the
-buffer read in the meantime.
+at the eighth micro-op or at the block end. A decode group closes at most
+two lines, and both enter the build buffer in the cycle they are closed. A
+third line of one cycle is refused. A line whose micro-ops do not follow each
+other is never written. A closed line takes its buffer entry in the cycle it
+is closed, and its data is written into the entry one cycle later from a
+stage register, which the checks of the buffer read in the meantime.
+
+A full buffer refuses new lines and keeps the older ones, which are nearest
+to commit. The lines of a loop that does not fit are built over its next
+passes. The buffer holds the lines closed during one commit delay of 15
+cycles at the legacy rate of four micro-ops a cycle, about one line a cycle,
+and has 16 entries.
 
 A block is built only when its lookup missed with every way read, its fetch
 reported a translation and an I-cache hit, and its line did not come from
-the deferred fill buffer. An instruction that crosses into the next 64-byte line is built
-only when that line is in the same page and hit, and the line records its
-way.
+the deferred fill buffer. An instruction that crosses into the next 64-byte
+line is built only when that line is in the same page and hit, and the line
+records its way. The lanes that the merge stage takes in a kill cycle are
+those the kill leaves, which are older than every killed block, and they and
+the rest of their block are built like any others.
 
 A buffer line is written into the cache after the FTQ head passes its block.
-F0 is closed for a cycle, the way is chosen when F1 is empty, and the line is
-written in the next cycle from flops, so the write enables come from flops
-alone. A redirect opens F0 at once, even when F2 is stalled, and a kill of
-the block in F1 frees F1 in the same cycle, and a block taken in the write cycle
-ignores the column being written. A flush removes the lines of younger
-blocks and the lines of the cut block that hold a micro-op after the restart
-position (or at it, when it does not survive), and with them the claim of a
-crossing instruction on the next line. The open line of the cut block keeps
-its micro-ops up to the restart position and is closed there. Kills and
-restarts reach the buffer one cycle late from flops, which is safe because a
-squashed block cannot commit in that cycle. A kill removes the lines of the
-killed blocks, and a full buffer drops its oldest line. The kill of the open
+The committed line at the buffer head gets its way in W0 from the valid bits
+and signatures, and is written in W1 from flops, so the write enables come
+from flops and ``flush_i`` alone. The write takes its column (one way of one
+bank, three macros) ahead of the lookup read, and a lookup of the same cycle
+reads every other column. A block held in F1 counts every column written
+while it waits as unread. The write waits only in a cycle whose read needs
+every column: the first lookup after a redirect (the flush cycle) and the two
+replay reads of section 4. A line of the set that W1 holds waits one cycle,
+so that two writes never choose the same free way. A line whose tag is
+already valid in its set is taken from the buffer without a write. Because
+replays come at most in two consecutive cycles after a write, the oldest
+committed line is taken for writing within four cycles that carry no
+redirect, which an assertion of ``gz_uopc`` checks.
+
+A flush removes the lines of younger blocks and the lines of the cut block
+that hold a micro-op after the restart position (or at it, when it does not
+survive), and with them the claim of a crossing instruction on the next line.
+The open line of the cut block keeps its micro-ops up to the restart
+position and is closed there. Kills and restarts reach the buffer one cycle
+late from flops, which is safe because a squashed block cannot commit in that
+cycle. A kill removes the lines of the killed blocks. The kill of the open
 line is applied after the lanes of its cycle, which keeps the FTQ compare off
-the line assembly. This is exact because the merge stage passes no decoded
-lane in a kill cycle, which an assertion of ``gz_uopc_build`` checks. The
-lanes it takes in a kill cycle are not built, nor are the later lanes of a
-block that such a cycle leaves open, so that no line starts inside a block.
+the line assembly. This is exact because the lanes of a kill cycle belong to
+older blocks than the kill.
 
 The written way is a valid way with the same signature (tag bits 13 to 11 and
 the first halfword), a free way, or the rotating victim of the set, in this
-order, so that one tag never holds two ways.
+order, so that one tag never holds two ways. A line counts as already valid
+when a valid way of its set agrees in the signature, the I-cache ways, the
+crossing flag, the line number, count, end, privilege, domain and an 8-bit
+fold of the upper address bits.
 
 7 Invalidation
 ==============
@@ -366,11 +428,13 @@ checks every delivered micro-op against the program in block order, every
 cache write against the program, the block commit, the restart cut, the
 deferred fill buffer and the I-cache invalidations, and every valid bit
 against its own model of the cache contents. Its back end drops the lanes of
-``bundle_o`` that the kill of the same cycle covers, as gz_taint does. A
-test that drives random kills (``kill_permille`` above zero) fails when the
-merge stage takes no micro-op in any kill cycle. The
-tests are listed in the following table with their results from
-``make test-NAME``.
+``bundle_o`` that the kill of the same cycle covers, as gz_taint does, and
+every test fails when a micro-op of a block that an earlier kill removed
+leaves the merge stage, when a block commits while its model decoder still
+holds one of its micro-ops, or when a lookup that missed beside a write
+completes F2. A test that drives random kills (``kill_permille`` above zero)
+fails when the merge stage takes no micro-op in any kill cycle. The tests are
+listed in the following table with their results from ``make test-NAME``.
 
 .. list-table::
    :header-rows: 1
@@ -388,6 +452,18 @@ tests are listed in the following table with their results from
    * - ``uopc_hot_loop``
      - a 40-instruction loop, no backpressure
      - pass, 8.00 micro-ops a cycle
+   * - ``uopc_write_rate``
+     - lines built at the decode rate with a commit delay of 20 cycles and
+       I-cache invalidations, a block offered in every cycle; every line
+       pushed is written, found valid or squashed, a line is refused only
+       by a full buffer, and the oldest committed line waits at most four
+       cycles without a redirect
+     - pass
+   * - ``uopc_dual_commit``
+     - frequent redirects and a back end that commits one cycle after the
+       last micro-op, so that blocks hit on the decode path; no block
+       commits before its decoded copy is dropped
+     - pass
    * - ``uopc_flush_kill``
      - back-end redirects and front-end kills in traffic
      - pass
@@ -423,11 +499,22 @@ flush, a hit check without the recorded way, a merge stage whose output
 register keeps killed lanes, and a cache path without the predicted-slot
 check. Each made a test of
 the table fail (``uopc_truncate``, ``uopc_dr3_remap``, ``uopc_flush_kill``,
-``uopc_dr7_stale_slot``).
+``uopc_dr7_stale_slot``). A buffer that refuses a line with one entry free,
+and a block in F1 that keeps columns written while it waits, made
+``uopc_write_rate`` fail.
+
+The merge-stage assertion that a decoded block matches the block order fired
+in the following sequence. A block on the decode path hit and was delivered
+from the cache, and the back end committed it while its decoded copy was
+still in the aligner. A later kill then took the committed block for the
+youngest one: the merge stage cleared its drop flag while the copy survived
+on the way, and the copy reached the merge stage as a block of its own. The
+last micro-op of such a block now waits for its decoded copy, and
+``uopc_dual_commit`` fails when that wait is removed.
 
 The hot-loop figure is that of the testbench, whose back end is always ready
 and whose FTQ model predicts every loop branch. The figure of the whole unit
-is measured by the top-level tests.
+is measured by the top-level tests (section 11).
 
 10 Implementation
 =================
@@ -498,11 +585,24 @@ count with 57.6 ps, and in the layout estimate the latest path from
 
 The following are known limits of this build:
 
-- A lookup reads three lines and delivers sixteen micro-ops, so a longer
-  block is a miss and runs on the decode path.
-- At most one line a cycle enters the build buffer, so a decode group that
-  closes two lines builds only the first.
+- The merge stage takes one packet a cycle. A pass of a loop whose blocks
+  leave packets of fewer than eight micro-ops (a short first or last block,
+  the rest of a block of more than sixteen) delivers fewer than eight a
+  cycle in those cycles.
+- gz_ifetch reports no way of the next line across a 4 KiB page, so a block
+  whose last instruction crosses a page always misses, and the blocks at a
+  line base that follow it sequentially in the same pass miss by the
+  sequence rule of section 4.
 - A block at a line base entered sequentially hits only after a cache hit.
+- A decode group closes at most two lines into the build buffer, and a third
+  is refused.
+- A line counts as already valid when its signature, I-cache ways, length
+  and a fold of its upper address bits agree with a valid line of its set,
+  so an alias whose address differs only in bits that fold alike is not
+  written, and its block keeps missing.
+- A fused ``auipc``/``jalr`` pair that the BTB predicts at its first
+  instruction is split by decode, and the cache builds and delivers it as
+  decode does, so ``top_weak_fused_uopc`` still sees split pairs.
 - A page-crossing instruction is never built, and the testbench has no code
   that reaches one.
 - Direct jumps that the block did not predict are checked but are not in the
