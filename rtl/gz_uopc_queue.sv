@@ -168,6 +168,23 @@ module gz_uopc_queue
   assign room_o = count_q < CntW'(Entries);
   assign pop    = pkt_ready_i && (count_q != '0);
 
+  // Queued packets of killed blocks are the younger end of the queue. The
+  // count kept is worked out for both cases of the pop, which comes late.
+  logic [CntW-1:0] kept_stay;
+  logic [CntW-1:0] kept_pop;
+
+  always_comb begin
+    kept_stay = count_q;
+    for (int pos = Entries - 1; pos >= 0; pos--) begin
+      if (CntW'(pos) < count_q && killed_by(
+              entry_q[slot_after(head_q, CntW'(pos))].ftq_idx, kill_i, ftq_head_i
+          )) begin
+        kept_stay = CntW'(pos);
+      end
+    end
+    kept_pop = (kept_stay == '0) ? '0 : kept_stay - 1'b1;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
@@ -176,25 +193,8 @@ module gz_uopc_queue
       count_q <= '0;
       head_q  <= '0;
     end else begin
-      logic [CntW-1:0] count;
-      logic [PtrW-1:0] head;
-      count = count_q;
-      head  = head_q;
-      if (pop) begin
-        count = count - 1'b1;
-        head  = slot_after(head, CntW'(1));
-      end
-      // Queued packets of killed blocks are the younger end of the queue.
-      for (int pos = Entries - 1; pos >= 0; pos--) begin
-        if (CntW'(pos) < count && killed_by(
-                entry_q[slot_after(head, CntW'(pos))].ftq_idx, kill_i, ftq_head_i
-            )) begin
-          count = CntW'(pos);
-        end
-      end
-      if (push_i) count = count + 1'b1;
-      count_q <= count;
-      head_q  <= head;
+      count_q <= (pop ? kept_pop : kept_stay) + CntW'(push_i);
+      if (pop) head_q <= slot_after(head_q, CntW'(1));
     end
   end
 

@@ -80,7 +80,8 @@ region, selected by VA bit 5, and the set is VA bits 10 to 6.
      - 16 lines
      - flops
    * - Packet queue
-     - 8 packets of 16 micro-ops
+     - 8 packets of 16 micro-ops, each kept without its PC, FTQ index,
+       exception fields and predicted target, which the packet holds once
      - flops
 
 A micro-op is stored in 96 bits. The PC, the position and the prediction
@@ -529,27 +530,28 @@ clock are listed in the following table.
    * - Figure
      - Value
    * - Cells
-     - 327,615
+     - 473,324
    * - Flip-flops
-     - 72,050
+     - 108,814
    * - SRAM macros
      - 48 (64x256)
    * - Area
-     - 120,101 um2, of which 72,836 um2 macros
+     - 144,064 um2, of which 72,836 um2 macros
    * - Worst setup slack
-     - +157 ps
+     - -261.8 ps
    * - Slack in the layout estimate
-     - -10 ps
+     - +26 ps
 
-The clock is met. The worst paths run through the line assembly of the build
-to its stage register, from port to port (``kill_i`` to ``ready_o`` and
-``fetch_info_i`` to ``order_o``), and from the tag registers through the
-column checks to the F2 registers, all with at least 157 ps to spare. The
-estimate of the layout in the synthesis log misses the clock by 10 ps on the
-path from ``flush_i`` to ``ready_o``, which is a single gate from port to
-port, where the unit constraints leave a fifth of the clock. The slack of
-one path moved by up to 170 ps between synthesis runs with small changes
-elsewhere in the unit, so the margin is smaller than the table suggests.
+The clock is missed. The worst paths run from the one-hot set register and
+the tag registers through the column checks of four lines to the F2
+registers (43 gates, -261.8 ps, and about -100 ps on the other F2 bits). Two
+runs before small changes gave -360.7 ps, with the head line of the build
+buffer, the way choice and the check for a line already valid in the path
+into the buffer count, and -503.1 ps on the column checks, so the margin
+moves by more than 100 ps between runs. A register for the head line of the
+build buffer ahead of the way choice, and the packet count and last
+micro-op of a block worked out in F2 rather than F1, are the changes the
+paths point to.
 
 The figures of ``make synth-gz_merge`` at the slow corner are listed in the
 following table.
@@ -561,24 +563,24 @@ following table.
    * - Figure
      - Value
    * - Cells
-     - 62,137
+     - 62,182
    * - Flip-flops
-     - 8,736
+     - 8,762
    * - Area
-     - 8,628 um2
+     - 8,662 um2
    * - Worst setup slack
-     - +33.1 ps
+     - +79.5 ps
    * - Slack in the layout estimate
-     - -23 ps
+     - -17 ps
 
 The worst paths run from the FTQ index of a decoded lane through the discard
-lookup and the lane pick to ``build_o`` and ``dec_bundle_ready_o``. These
-paths run from port to port, where the unit constraints leave them a fifth of
-the clock, and their slack moved between +33 ps and +87 ps over small changes
-of the logic. The layout estimate misses the clock on the path to
-``dec_bundle_ready_o``. The worst path into a register ends in the block order
-count with 57.6 ps, and in the layout estimate the latest path from
-``kill_i``, also into the block order count, has 149 ps.
+lookup and the lane pick to ``build_o`` and ``dec_bundle_ready_o``. The ready
+is worked out for every pattern of dropped lanes and selected by the drop
+flags, and the kill compare of the build lanes is done in gz_uopc_build from
+a register, which took the path from ``kill_i`` to ``build_o`` (-206 ps in
+one run) off the port. The layout estimate misses the clock by 17 ps on a
+path from port to port, where the unit constraints leave a fifth of the
+clock.
 
 11 Limits
 =========
