@@ -57,6 +57,7 @@ module ftq_props_bench
   logic                              restart_taken;
   gz_cfi_e                           restart_cfi;
   gz_vaddr_t                         restart_next_pc;
+  gz_ftq_idx_t                       restart_ahead;
   logic                              full;
   gz_ftq_idx_t                       tail;
   logic                              alloc;
@@ -103,6 +104,8 @@ module ftq_props_bench
       .restart_next_pc_i  (restart_next_pc),
       .restart_refetch_i  (1'b0),
       .restart_src_i      (2'b00),
+      .restart_ahead_idx_i(restart_ahead),
+      .restart_ahead_hot_i(Entries'(1) << restart_ahead),
       .peek_idx_i         (read_idx),
       .peek_priv_o        (),
       .restart_line_o     (),
@@ -272,12 +275,14 @@ module ftq_props_bench
   int unsigned draining;
   wide_t       commit_age;
   wide_t       restart_age;
+  wide_t       ahead_age;
 
   initial begin
     rst_n           = 1'b0;
     restart         = 1'b0;
     restart_first   = 1'b0;
     restart_pos     = '0;
+    restart_ahead   = '0;
     restart_survive = 1'b0;
     restart_taken   = 1'b0;
     restart_cfi     = CfiNone;
@@ -304,9 +309,10 @@ module ftq_props_bench
       if (chance(reset_percent_i)) begin
         rst_n = 1'b0;
         @(negedge clk_i);
-        rst_n      = 1'b1;
-        commit_idx = '0;
-        draining   = 0;
+        rst_n         = 1'b1;
+        commit_idx    = '0;
+        draining      = 0;
+        restart_ahead = '0;
       end
 
       // A drain starts from a full queue: fetch catches up, then commit moves
@@ -335,16 +341,27 @@ module ftq_props_bench
       restart       = 1'b0;
       restart_first = 1'b0;
       if (!model_started) begin
-        restart       = chance(30);
-        restart_first = restart;
+        restart             = chance(30);
+        restart_first       = restart;
+        restart_pos.ftq_idx = restart_ahead;
       end else if (draining == 0 && model_fetched_count != 0 && chance(restart_percent_i)) begin
         commit_age  = age(commit_idx, model_head);
-        restart_age = wide_t'($urandom_range(int'(commit_age), int'(model_fetched_count) - 1));
-        if (chance(50)) restart_age = wide_t'(model_fetched_count) - 1'b1;
-        restart             = 1'b1;
-        restart_pos.ftq_idx = advance(model_head, restart_age);
+        restart_age = age(restart_ahead, model_head);
+        if (restart_age >= commit_age && restart_age < wide_t'(model_fetched_count)) begin
+          restart             = 1'b1;
+          restart_pos.ftq_idx = restart_ahead;
+        end
       end
       restart_pos.offset = HalfOffW'($urandom);
+
+      // The FTQ takes the restart index a cycle ahead, as gz_nextpc registers
+      // its next restart, so the index of the next cycle is drawn now.
+      if (model_fetched_count != 0) begin
+        ahead_age = wide_t'($urandom_range(int'(age(commit_idx, model_head)),
+                                           int'(model_fetched_count) - 1));
+        if (chance(50)) ahead_age = wide_t'(model_fetched_count) - 1'b1;
+        restart_ahead = advance(model_head, ahead_age);
+      end
       restart_survive    = 1'($urandom);
       restart_taken      = 1'($urandom);
       restart_cfi        = gz_cfi_e'($urandom_range(0, 6));
