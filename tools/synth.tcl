@@ -3,8 +3,8 @@
 # ==============================================================================
 
 # Words are name=value: top, list, sdc, out, libs, macro_libs, dont_use,
-# threads, memory_bits, paths.
-array set option {threads 1 memory_bits 4096 paths 10 dont_use {} macro_libs {}}
+# threads, memory_bits, paths, seed.
+array set option {threads 1 memory_bits 4096 paths 10 seed 0 dont_use {} macro_libs {}}
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> name value]} {
     error "synth.tcl: word '$word' is not name=value"
@@ -62,7 +62,7 @@ read_sdc $option(sdc)
 # ------------------------------------------------------------------------------
 
 file mkdir $option(out)
-synthesize -stages [file join $option(out) stages]
+synthesize -seed $option(seed) -stages [file join $option(out) stages]
 write_netlist [file join $option(out) $option(top).v]
 
 # ------------------------------------------------------------------------------

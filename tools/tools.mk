@@ -33,12 +33,13 @@ gz_elab_cmd = $(GATESYN) lint --top $(2) $(GATESYN_LINT_FLAGS) $(call gz_macro_b
 GATESYN_THREADS ?= $(shell nproc)
 
 # gz_synth_cmd: file list, top, constraints, output folder, libraries, macro
-# libraries, cells not to use, memory limit in bits. Reports go to report.txt
-# and messages to synth.log in the output folder.
+# libraries, cells not to use, memory limit in bits, seed. Reports go to
+# report.txt and messages to synth.log in the output folder. The netlist is
+# the same at any thread count.
 gz_synth_cmd = $(GATESYN) $(ROOT)/tools/synth.tcl \
   list=$(1) top=$(2) sdc=$(3) out=$(4) \
   libs=$(call gz_quote,$(5)) macro_libs=$(call gz_quote,$(6)) \
-  dont_use=$(call gz_quote,$(7)) memory_bits=$(8) threads=$(GATESYN_THREADS) \
+  dont_use=$(call gz_quote,$(7)) memory_bits=$(8) seed=$(9) threads=$(GATESYN_THREADS) \
   > $(4)/report.txt 2> $(4)/synth.log
 
 # gz_synth_paths: output folder; the ten worst paths as a table
@@ -46,6 +47,10 @@ gz_synth_paths = awk -f $(ROOT)/tools/synth_paths.awk $(1)/report.txt > $(1)/pat
 
 # gz_synth_estimate: output folder; the closing estimate of the layout
 gz_synth_estimate = sed -n 's/^Note: \[FLOW-040\] //p' $(1)/synth.log
+
+# gz_synth_estimate_ps: output folder; the slack of that estimate in ps, with
+# its sign, and an error where the note is missing or worded otherwise
+gz_synth_estimate_ps = awk -f $(ROOT)/tools/synth_estimate.awk $(1)/synth.log
 
 # ------------------------------------------------------------------------------
 # Place and route
