@@ -246,6 +246,11 @@ SYNTH_DONT_USE   ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # limit is raised above the usual 4,096 bits so that these arrays are built.
 SYNTH_MEMORY_MAX_BITS ?= 32768
 
+# SYNTH_SEED draws the gates anew (0 is the tool's default draw), and
+# SYNTH_OUT moves the results of one unit elsewhere.
+SYNTH_SEED ?= 0
+SYNTH_OUT  ?= $(SYNTH_DIR)/$*
+
 SYNTH_LISTS := $(filter-out $(MACRO_LIST) rtl/gz_ram_%.f,$(sort $(wildcard rtl/gz_*.f)))
 SYNTH_NAMES := $(notdir $(basename $(SYNTH_LISTS)))
 
@@ -272,16 +277,19 @@ synth-%: FORCE
 	@$(call gz_list_top,rtl/$*.f); \
 	if [ ! -d "$(ASAP7_LIB_DIR)" ]; then \
 	  echo "synth $*: no ASAP7 libraries in '$(ASAP7_LIB_DIR)' (set FLOW_HOME)" >&2; exit 1; fi; \
-	out=$(ROOT)/$(SYNTH_DIR)/$*; \
+	out=$(abspath $(SYNTH_OUT)); \
 	rm -rf $$out; \
 	mkdir -p $$out; \
-	echo "synth $*: $$top"; \
-	$(call gz_synth_cmd,$(ROOT)/rtl/$*.f,$$top,$(ROOT)/$(SYNTH_SDC),$$out,$(SYNTH_LIBS),$(SYNTH_MACRO_LIBS),$(SYNTH_DONT_USE),$(SYNTH_MEMORY_MAX_BITS)) || \
-	  { echo "synth $*: synthesis failed, log in $(SYNTH_DIR)/$*/synth.log" >&2; exit 1; }; \
+	echo "synth $*: $$top, seed $(SYNTH_SEED)"; \
+	$(call gz_synth_cmd,$(ROOT)/rtl/$*.f,$$top,$(ROOT)/$(SYNTH_SDC),$$out,$(SYNTH_LIBS),$(SYNTH_MACRO_LIBS),$(SYNTH_DONT_USE),$(SYNTH_MEMORY_MAX_BITS),$(SYNTH_SEED)) || \
+	  { echo "synth $*: synthesis failed, log in $(SYNTH_OUT)/synth.log" >&2; exit 1; }; \
 	$(call gz_synth_paths,$$out) || \
-	  { echo "synth $*: no path table from $(SYNTH_DIR)/$*/report.txt" >&2; exit 1; }; \
+	  { echo "synth $*: no path table from $(SYNTH_OUT)/report.txt" >&2; exit 1; }; \
+	estimate=$$($(call gz_synth_estimate_ps,$$out)) || \
+	  { echo "synth $*: closing estimate not parsed in $(SYNTH_OUT)/synth.log" >&2; exit 1; }; \
+	echo "estimate_ps $$estimate" >> $$out/summary.txt; \
 	sed 's/^/  /' $$out/summary.txt; \
-	echo "  estimate   $$($(call gz_synth_estimate,$$out))"; \
+	echo "  estimate    $$($(call gz_synth_estimate,$$out))"; \
 	sed 's/^/  /' $$out/paths.txt; \
 	worst=$$(awk '$$1 == "worst_ps" {print $$2}' $$out/summary.txt); \
 	if [ -z "$$worst" ]; then echo "synth $*: no worst slack in summary" >&2; exit 1; fi; \
@@ -289,31 +297,85 @@ synth-%: FORCE
 	  echo "synth $*: setup slack $$worst ps at the slow corner, clock missed" >&2; exit 1; fi
 
 # ------------------------------------------------------------------------------
+# Spread over seeds
+# ------------------------------------------------------------------------------
+
+# The same sources and settings give the same netlist, so a rerun repeats
+# every figure. The draw of the gates moves with any edit, however, so
+# synth-spread-NAME builds SPREAD_SEEDS draws in build/synth/NAME/seed_N and
+# prints the range of worst slack and layout estimate over them.
+SPREAD_SEEDS ?= 0 1 2
+
+synth-spread-%: FORCE
+	@mkdir -p $(SYNTH_DIR)/spread; \
+	for seed in $(SPREAD_SEEDS); do \
+	  $(MAKE) --no-print-directory SYNTH_SEED=$$seed SYNTH_OUT=$(SYNTH_DIR)/spread/$*/seed_$$seed synth-$* \
+	    > $(SYNTH_DIR)/spread/$*.seed_$$seed.log 2>&1 || true; \
+	done; \
+	python3 syn/synth_spread.py --unit $* $(foreach seed,$(SPREAD_SEEDS),$(SYNTH_DIR)/spread/$*/seed_$(seed))
+
+# ------------------------------------------------------------------------------
 # Layout of one unit
 # ------------------------------------------------------------------------------
 
 # Takes the netlist of synth-NAME through the stock OpenROAD flow with
 # syn/config.mk, in build/synth/NAME/pnr. Outside CI. A run that passes
-# PNR_TIMEOUT seconds is stopped and fails.
-PNR_TIMEOUT ?= 1800
+# PNR_TIMEOUT seconds is stopped and fails, and the last stage that it
+# finished is still reported.
+PNR_TIMEOUT ?= 3600
 PNR_GOAL    ?= finish
+PNR_CORES   ?= $(JOBS)
+PNR_DIR      = $(ROOT)/$(SYNTH_DIR)/$(1)/pnr
+PNR_RESULTS  = $(call PNR_DIR,$(1))/results/asap7/$(1)/base
+PNR_REPORTS  = $(call PNR_DIR,$(1))/reports/asap7/$(1)/base
+
+# stages of the stock flow, latest first
+PNR_STAGES := 6_final 5_route 5_1_grt 4_cts 3_place 2_floorplan
+
+# flow arguments of one unit; needs the shell variable top
+gz_pnr_args = GZ_ROOT=$(ROOT) GZ_UNIT=$(1) GZ_TOP=$$top GZ_NETLIST=$(ROOT)/$(SYNTH_DIR)/$(1)/$$top.v \
+  WORK_HOME=$(call PNR_DIR,$(1)) NUM_CORES=$(PNR_CORES)
+
+.PHONY: synth-spread-% pnr-% pnr-report-%
 
 pnr-%: FORCE
 	@$(call gz_list_top,rtl/$*.f); \
 	netlist=$(ROOT)/$(SYNTH_DIR)/$*/$$top.v; \
 	if [ ! -f $$netlist ]; then \
 	  echo "pnr $*: no netlist $(SYNTH_DIR)/$*/$$top.v (run make synth-$*)" >&2; exit 1; fi; \
-	work=$(ROOT)/$(SYNTH_DIR)/$*/pnr; \
+	work=$(call PNR_DIR,$*); \
 	rm -rf $$work; \
 	mkdir -p $$work; \
 	echo "pnr $*: $$top, log in $(SYNTH_DIR)/$*/pnr/flow.log"; \
-	cd $$work && rc=0 && \
-	{ timeout $(PNR_TIMEOUT) $(call gz_pnr_cmd,$(ROOT)/syn/config.mk,$(PNR_GOAL)) \
-	    GZ_ROOT=$(ROOT) GZ_UNIT=$* GZ_TOP=$$top GZ_NETLIST=$$netlist \
-	    WORK_HOME=$$work NUM_CORES=$$(nproc) > flow.log 2>&1 || rc=$$?; } && \
-	if [ $$rc -eq 124 ]; then echo "pnr $*: stopped after $(PNR_TIMEOUT) s" >&2; exit 1; fi && \
-	if [ $$rc -ne 0 ]; then echo "pnr $*: flow failed (exit $$rc)" >&2; tail -20 flow.log >&2; exit 1; fi && \
-	echo "pnr $*: flow finished, reports in $(SYNTH_DIR)/$*/pnr/reports"
+	start=$$(date +%s); \
+	status=0; \
+	rc=0; \
+	( cd $$work && timeout $(PNR_TIMEOUT) $(call gz_pnr_cmd,$(ROOT)/syn/config.mk,$(PNR_GOAL)) \
+	    $(call gz_pnr_args,$*) ) > $$work/flow.log 2>&1 || rc=$$?; \
+	echo "pnr $*: flow ran $$(( $$(date +%s) - start )) s"; \
+	if [ $$rc -eq 124 ]; then echo "pnr $*: stopped after $(PNR_TIMEOUT) s" >&2; status=1; \
+	elif [ $$rc -ne 0 ]; then echo "pnr $*: flow failed (exit $$rc)" >&2; tail -20 $$work/flow.log >&2; status=1; fi; \
+	$(MAKE) --no-print-directory pnr-report-$* || status=1; \
+	exit $$status
+
+# Times the latest finished stage at every corner and checks its figures.
+# A report that lacks a section, or a line that is not parsed, fails.
+pnr-report-%: FORCE
+	@$(call gz_list_top,rtl/$*.f); \
+	work=$(call PNR_DIR,$*); \
+	stage=""; \
+	for name in $(PNR_STAGES); do \
+	  if [ -f $(call PNR_RESULTS,$*)/$$name.odb ]; then stage=$$name; break; fi; \
+	done; \
+	if [ -z "$$stage" ]; then echo "pnr $*: no finished stage in $(SYNTH_DIR)/$*/pnr" >&2; exit 1; fi; \
+	rm -rf $$work/corners; \
+	mkdir -p $$work/corners; \
+	( cd $$work && $(call gz_pnr_cmd,$(ROOT)/syn/config.mk,run) $(call gz_pnr_args,$*) \
+	    RUN_SCRIPT=$(ROOT)/syn/pnr_report.tcl GZ_STAGE=$$stage GZ_REPORT_DIR=$$work/corners ) \
+	  > $$work/corners.log 2>&1 || \
+	  { echo "pnr $*: timing of $$stage failed, log in $(SYNTH_DIR)/$*/pnr/corners.log" >&2; exit 1; }; \
+	echo "pnr $*: $$stage"; \
+	python3 syn/pnr_summary.py --name $* --reports $$work/corners --drc $(call PNR_REPORTS,$*)/5_route_drc.rpt
 
 # ==============================================================================
 # Coverage

@@ -1,0 +1,169 @@
+#!/usr/bin/env python3
+# ==============================================================================
+# pnr_summary.py: layout figures and verdict from the stage reports
+# ==============================================================================
+
+import argparse
+import json
+import os
+import re
+import sys
+
+SUMMARY_KEYS = {
+    "stage": str,
+    "parasitics": str,
+    "corners": str,
+    "cells": int,
+    "fill_cells": int,
+    "macros": int,
+    "cell_um2": float,
+    "macro_um2": float,
+    "core_um2": float,
+    "die_um2": float,
+    "utilization_pct": float,
+    "signal_nets": int,
+    "unrouted_nets": int,
+}
+
+FINAL_STAGE = "6_final"
+
+
+class ReportError(Exception):
+    pass
+
+
+# ------------------------------------------------------------------------------
+# Inputs
+# ------------------------------------------------------------------------------
+
+def read_summary(path):
+    if not os.path.isfile(path):
+        raise ReportError(f"{path}: missing")
+    values = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.strip():
+                continue
+            match = re.match(r"^([a-z_0-9]+)\s+(\S.*?)\s*$", line)
+            if not match or match.group(1) not in SUMMARY_KEYS:
+                raise ReportError(f"{path}:{number}: line not parsed: {line.rstrip()}")
+            name, text = match.groups()
+            try:
+                values[name] = SUMMARY_KEYS[name](text)
+            except ValueError:
+                raise ReportError(f"{path}:{number}: {name} is not a number: {text}")
+    missing = [name for name in SUMMARY_KEYS if name not in values]
+    if missing:
+        raise ReportError(f"{path}: no {', '.join(missing)}")
+    return values
+
+
+# Each check carries its slack in seconds and the pins of its data path.
+def read_checks(path):
+    if not os.path.isfile(path):
+        raise ReportError(f"{path}: missing")
+    with open(path) as handle:
+        text = handle.read()
+    try:
+        checks = json.loads(text)["checks"]
+    except (ValueError, KeyError, TypeError):
+        raise ReportError(f"{path}: not a timing report in JSON")
+    if not checks:
+        raise ReportError(f"{path}: no timed path")
+    paths = []
+    for check in checks:
+        try:
+            cells = {pin["instance"] for pin in check["source_path"] if pin.get("instance")}
+            paths.append({"start": check["startpoint"], "end": check["endpoint"],
+                          "slack_ps": float(check["slack"]) * 1e12, "depth": len(cells)})
+        except (KeyError, TypeError, ValueError):
+            raise ReportError(f"{path}: a check without start, end, slack or path")
+    return paths
+
+
+# The router's report holds one block per violation, each opening with its
+# type; a report without violations is empty.
+def read_drc(path):
+    if not os.path.isfile(path):
+        raise ReportError(f"{path}: missing")
+    count = 0
+    with open(path) as handle:
+        for line in handle:
+            if re.match(r"^\s*violation type:", line):
+                count += 1
+    return count
+
+
+# ------------------------------------------------------------------------------
+# Verdict
+# ------------------------------------------------------------------------------
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--name", required=True)
+    parser.add_argument("--reports", required=True, help="folder of pnr_report.tcl")
+    parser.add_argument("--drc", required=True, help="detailed-route DRC report")
+    parser.add_argument("--paths", type=int, default=5)
+    args = parser.parse_args()
+
+    try:
+        summary = read_summary(os.path.join(args.reports, "summary.txt"))
+        corners = summary["corners"].split()
+        if len(corners) < 2:
+            raise ReportError(f"{args.reports}: corners '{summary['corners']}', a slow and a fast one needed")
+        timing = {}
+        for corner in corners:
+            for kind in ("setup", "hold"):
+                timing[kind, corner] = read_checks(os.path.join(args.reports, f"{kind}_{corner}.json"))
+        final = summary["stage"] == FINAL_STAGE
+        drc = read_drc(args.drc) if final else None
+    except ReportError as error:
+        print(f"pnr {args.name}: {error}", file=sys.stderr)
+        return 2
+
+    slow = corners[0]
+    figures = [("stage", summary["stage"]), ("parasitics", summary["parasitics"])]
+    for corner in corners:
+        figures.append((f"setup_{corner}_ps", f"{timing['setup', corner][0]['slack_ps']:+.1f}"))
+        figures.append((f"hold_{corner}_ps", f"{timing['hold', corner][0]['slack_ps']:+.1f}"))
+    figures += [
+        ("cells", f"{summary['cells']}"),
+        ("macros", f"{summary['macros']}"),
+        ("cell_um2", f"{summary['cell_um2']:.1f}"),
+        ("macro_um2", f"{summary['macro_um2']:.1f}"),
+        ("core_um2", f"{summary['core_um2']:.1f}"),
+        ("utilization_pct", f"{summary['utilization_pct']:.1f}"),
+        ("unrouted_nets", f"{summary['unrouted_nets']}"),
+        ("drc_violations", "not routed" if drc is None else f"{drc}"),
+    ]
+    for name, value in figures:
+        print(f"  {name:<16} {value}")
+
+    for kind, corner in ((("setup", slow),) + tuple(("hold", corner) for corner in corners)):
+        print(f"  worst {kind} paths, {corner}")
+        print(f"  {'rank':<4}  {'slack_ps':>9}  {'depth':>5}  {'start':<40}  end")
+        for rank, path in enumerate(timing[kind, corner][:args.paths], 1):
+            print(f"  {rank:<4}  {path['slack_ps']:>+9.1f}  {path['depth']:>5}  {path['start']:<40}  {path['end']}")
+
+    # every miss is named before the status is returned
+    missed = []
+    if not final:
+        missed.append(f"layout stopped at {summary['stage']}")
+    if timing["setup", slow][0]["slack_ps"] < 0:
+        missed.append(f"setup slack at {slow}")
+    for corner in corners:
+        if timing["hold", corner][0]["slack_ps"] < 0:
+            missed.append(f"hold slack at {corner}")
+    if final and summary["unrouted_nets"] > 0:
+        missed.append(f"{summary['unrouted_nets']} nets not routed")
+    if drc:
+        missed.append(f"{drc} DRC violations")
+    if missed:
+        print(f"pnr {args.name}: missed: {'; '.join(missed)}", file=sys.stderr)
+        return 1
+    print(f"pnr {args.name}: met")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
