@@ -58,14 +58,17 @@ def read_summary(path):
     return values
 
 
-# Each check carries its slack in seconds and the pins of its data path.
+# Each check carries its slack in seconds and the pins of its data path. The
+# timer's warnings land in the same file ahead of the JSON and are passed on.
 def read_checks(path):
     if not os.path.isfile(path):
         raise ReportError(f"{path}: missing")
     with open(path) as handle:
-        text = handle.read()
+        lines = handle.read().split("\n")
+    while lines and re.match(r"^\[(WARNING|INFO) [A-Z]+-[0-9]+\] ", lines[0]):
+        print(f"  note: {os.path.basename(path)}: {lines.pop(0)}")
     try:
-        checks = json.loads(text)["checks"]
+        checks = json.loads("\n".join(lines))["checks"]
     except (ValueError, KeyError, TypeError):
         raise ReportError(f"{path}: not a timing report in JSON")
     if not checks:
@@ -81,16 +84,18 @@ def read_checks(path):
     return paths
 
 
-# The router's report holds one block per violation, each opening with its
-# type; a report without violations is empty.
+# The router's report holds one block per violation, opening with its type
+# and followed by indented lines; a report without violations is empty.
 def read_drc(path):
     if not os.path.isfile(path):
         raise ReportError(f"{path}: missing")
     count = 0
     with open(path) as handle:
-        for line in handle:
-            if re.match(r"^\s*violation type:", line):
+        for number, line in enumerate(handle, 1):
+            if re.match(r"^violation type:", line):
                 count += 1
+            elif line.strip() and not line[0].isspace():
+                raise ReportError(f"{path}:{number}: line not parsed: {line.rstrip()}")
     return count
 
 
