@@ -13,6 +13,11 @@ POPPY_SIM_FLAGS ?=
 # gz_sim_cmd: file list, top, seed, plusargs
 gz_sim_cmd = $(POPPY) sim $(POPPY_SIM_FLAGS) -F $(1) --top $(2) --seed $(3) $(4)
 
+# gz_gate_sim_cmd: cell models and netlist, file list, top, seed, plusargs.
+# Timing blocks of the cell models are left out, so the netlist runs with
+# zero delays and every flop and macro word starts unknown.
+gz_gate_sim_cmd = $(POPPY) sim $(POPPY_SIM_FLAGS) -nospecify $(1) -F $(2) --top $(3) --seed $(4) $(5)
+
 # ------------------------------------------------------------------------------
 # Synthesis tool lint
 # ------------------------------------------------------------------------------
@@ -62,6 +67,14 @@ LAYPNR ?= laypnr
 # the router standing in for OpenROAD in the stock flow
 gz_pnr_cmd = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(1) OPENROAD_EXE=$$(command -v $(LAYPNR)) $(2)
+
+# ------------------------------------------------------------------------------
+# Equivalence
+# ------------------------------------------------------------------------------
+
+# gz_eqcheck_cmd: name=value words of eqcheck.sh; prints the verdict line and
+# exits with eqcheck's own code, of which only 0 is a proof
+gz_eqcheck_cmd = bash $(ROOT)/tools/eqcheck.sh $(1)
 
 # ------------------------------------------------------------------------------
 # Versions
