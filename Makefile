@@ -377,6 +377,84 @@ pnr-report-%: FORCE
 	echo "pnr $*: $$stage"; \
 	python3 syn/pnr_summary.py --name $* --reports $$work/corners --drc $(call PNR_REPORTS,$*)/5_route_drc.rpt
 
+# ------------------------------------------------------------------------------
+# Equivalence
+# ------------------------------------------------------------------------------
+
+# Proves the netlist of synth-NAME against its RTL, guided by the inner stages
+# of synthesis, and the routed netlist of pnr-NAME against that netlist,
+# register by register, with the macros compared at their pins. Both proofs
+# must pass; a difference, an undecided proof, a job that runs past
+# EQ_BUDGET seconds and a missing routed netlist all fail. Outside CI, in
+# build/synth/NAME/eqcheck.
+EQ_BUDGET  ?= 3600
+EQ_THREADS ?= 4
+EQ_LIBS     = $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)
+
+.PHONY: eqcheck-%
+
+eqcheck-%: FORCE
+	@$(call gz_list_top,rtl/$*.f); \
+	netlist=$(ROOT)/$(SYNTH_DIR)/$*/$$top.v; \
+	routed=$(call PNR_RESULTS,$*)/6_final.v; \
+	work=$(ROOT)/$(SYNTH_DIR)/$*/eqcheck; \
+	[ -f $$netlist ] || { echo "eqcheck $*: no netlist $(SYNTH_DIR)/$*/$$top.v (run make synth-$*)" >&2; exit 1; }; \
+	status=0; \
+	start=$$(date +%s); \
+	verdict=$$($(call gz_eqcheck_cmd,kind=rtl work=$$work/rtl top=$$top clock=clk_i netlist=$$netlist \
+	  list=$(ROOT)/rtl/$*.f macro_models='$(abspath $(MACRO_MODELS))' stages=$(ROOT)/$(SYNTH_DIR)/$*/stages \
+	  libs='$(EQ_LIBS)' budget=$(EQ_BUDGET) threads=$(EQ_THREADS))) || status=1; \
+	echo "eqcheck $*: RTL against netlist, $$(( $$(date +%s) - start )) s: $${verdict:-no verdict}"; \
+	if [ -f $$routed ]; then \
+	  start=$$(date +%s); \
+	  verdict=$$($(call gz_eqcheck_cmd,kind=layout work=$$work/layout top=$$top clock=clk_i netlist=$$netlist \
+	    layout=$$routed libs='$(EQ_LIBS)' budget=$(EQ_BUDGET) threads=$(EQ_THREADS))) || status=1; \
+	  echo "eqcheck $*: netlist against layout, $$(( $$(date +%s) - start )) s: $${verdict:-no verdict}"; \
+	else \
+	  echo "eqcheck $*: no routed netlist $(SYNTH_DIR)/$*/pnr/.../6_final.v, layout not proved" >&2; status=1; \
+	fi; \
+	exit $$status
+
+# ------------------------------------------------------------------------------
+# Gate-level run from unknown values
+# ------------------------------------------------------------------------------
+
+# Runs one top-level test on the netlist of synth-gz_ifu (or GATESIM_NETLIST,
+# such as the routed one) with the PDK's cell models, from unknown values in
+# every flop and macro word. Besides the checks of the testbench against the
+# reference model, dv/gates/tb_gz_ifu_xcheck.sv fails the run on an unknown
+# control output from the first clock edge in reset on, and on an unknown
+# payload while it is valid. Outside CI, in build/gatesim, under the pass rule
+# of a simulation test.
+GATESIM_NETLIST ?= $(SYNTH_DIR)/gz_ifu/gz_ifu.v
+GATESIM_PROG    ?= ecall_roundtrip
+GATESIM_SEED    ?= 1
+GATESIM_TIMEOUT ?= 3600
+GATESIM_DIR     := $(BUILD)/gatesim
+GATESIM_CELLS    = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_$(ASAP7_VT)_TT_*.v)) \
+                   $(ASAP7_DIR)/verilog/stdcell/empty.v
+
+.PHONY: gatesim
+
+gatesim: $(TOP_PROGS)/$(GATESIM_PROG)/trace.txt $(TOP_PROGS)/$(GATESIM_PROG)/image.hex
+	@[ -f $(GATESIM_NETLIST) ] || { echo "gatesim: no netlist $(GATESIM_NETLIST) (run make synth-gz_ifu)" >&2; exit 1; }
+	@[ -n "$(filter %.v,$(GATESIM_CELLS))" ] && [ -f $(ASAP7_DIR)/verilog/stdcell/empty.v ] || \
+	  { echo "gatesim: no ASAP7 cell models in '$(ASAP7_DIR)' (set FLOW_HOME)" >&2; exit 1; }
+	@rm -rf $(GATESIM_DIR)
+	@mkdir -p $(GATESIM_DIR)
+	@echo "gatesim: $(GATESIM_NETLIST), program $(GATESIM_PROG), log in $(GATESIM_DIR)/log"
+	@cd $(GATESIM_DIR) && rc=0 && start=$$(date +%s) && \
+	  { timeout $(GATESIM_TIMEOUT) $(call gz_gate_sim_cmd,$(GATESIM_CELLS) $(abspath $(GATESIM_NETLIST)),$(ROOT)/dv/gates/tb_gz_ifu_gates.f,tb_gz_ifu,$(GATESIM_SEED),+seed=$(GATESIM_SEED) +prog=$(ROOT)/$(TOP_PROGS)/$(GATESIM_PROG)) \
+	      > log 2>&1 || rc=$$?; } && \
+	  result=pass && \
+	  { [ $$rc -eq 0 ] || result=fail; } && \
+	  { ! grep -q '^TEST FAILED' log || result=fail; } && \
+	  { grep -q '^TEST PASSED' log || result=fail; } && \
+	  echo $$result > result && \
+	  sed -n 's/^FIGURE /FIGURE gatesim: /p' log && \
+	  echo "$$result gatesim (exit $$rc, $$(( $$(date +%s) - start )) s)" && \
+	  [ $$result = pass ]
+
 # ==============================================================================
 # Coverage
 # ==============================================================================
