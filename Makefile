@@ -186,17 +186,39 @@ test-%: $(TEST_DIR)/%/result
 # CI, models and formatting
 # ==============================================================================
 
-# Every part runs even if an earlier one fails, and all but the tests print
-# their wall time. The test count closes the output, so mutants, proofs and
-# coverage run before the tests.
+# Every part runs even if another one fails. Coverage, whose top-level build
+# is the longest step, runs beside lint, elaboration, mutants, proofs and the
+# tests, which run one after another. The test programs are built first,
+# because coverage and the tests both read them. Each part writes its output
+# to build/ci/PART.log, which is printed once both lanes are done, the tests
+# last so that their count closes the output, each with its wall time.
+CI_DIR    := $(BUILD)/ci
+CI_SERIAL := lint-elab mutants formal test
+
 ci:
-	@status=0; \
-	for part in "lint elab" mutants formal coverage; do \
-	  start=$$(date +%s); \
-	  $(MAKE) --no-print-directory $$part || status=1; \
-	  echo "ci: $$part took $$(( $$(date +%s) - start )) s"; \
+	@rm -rf $(CI_DIR); \
+	mkdir -p $(CI_DIR); \
+	part() { \
+	  local start=$$(date +%s) rc=0; \
+	  $(MAKE) --no-print-directory $$(echo $$1 | tr - ' ') > $(CI_DIR)/$$1.log 2>&1 || rc=$$?; \
+	  echo "$$rc $$(( $$(date +%s) - start ))" > $(CI_DIR)/$$1.status; \
+	}; \
+	start=$$(date +%s); \
+	part progs; \
+	part coverage & \
+	for name in $(CI_SERIAL); do part $$name; done; \
+	wait; \
+	status=0; \
+	for name in progs $(CI_SERIAL) coverage; do \
+	  read -r rc took < $(CI_DIR)/$$name.status || { rc=1; took=0; }; \
+	  [ "$$rc" -eq 0 ] || status=1; \
+	  [ $$name = test ] && continue; \
+	  cat $(CI_DIR)/$$name.log; \
+	  echo "ci: $$name took $$took s (exit $$rc)"; \
 	done; \
-	$(MAKE) --no-print-directory test || status=1; \
+	read -r rc took < $(CI_DIR)/test.status || took=0; \
+	echo "ci: test took $$took s, all parts $$(( $$(date +%s) - start )) s"; \
+	cat $(CI_DIR)/test.log; \
 	exit $$status
 
 # Deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy.
@@ -430,7 +452,7 @@ GATESIM_NETLIST ?= $(SYNTH_DIR)/gz_ifu/gz_ifu.v
 GATESIM_PROG    ?= ecall_roundtrip
 GATESIM_SEED    ?= 1
 GATESIM_TIMEOUT ?= 3600
-GATESIM_DIR     := $(BUILD)/gatesim
+GATESIM_DIR     ?= $(BUILD)/gatesim
 GATESIM_CELLS    = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_$(ASAP7_VT)_TT_*.v)) \
                    $(ASAP7_DIR)/verilog/stdcell/empty.v
 
