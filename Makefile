@@ -413,6 +413,9 @@ EQ_BUDGET  ?= 3600
 EQ_THREADS ?= 4
 EQ_LIBS     = $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)
 
+# The reference of the RTL declares the macros itself, so its proof reads the
+# standard cells alone.
+
 .PHONY: eqcheck-%
 
 eqcheck-%: FORCE
@@ -425,7 +428,7 @@ eqcheck-%: FORCE
 	start=$$(date +%s); \
 	verdict=$$($(call gz_eqcheck_cmd,kind=rtl work=$$work/rtl top=$$top clock=clk_i netlist=$$netlist \
 	  list=$(ROOT)/rtl/$*.f macro_models='$(abspath $(MACRO_MODELS))' stages=$(ROOT)/$(SYNTH_DIR)/$*/stages \
-	  libs='$(EQ_LIBS)' budget=$(EQ_BUDGET) threads=$(EQ_THREADS))) || status=1; \
+	  libs='$(SYNTH_LIBS)' budget=$(EQ_BUDGET) threads=$(EQ_THREADS))) || status=1; \
 	echo "eqcheck $*: RTL against netlist, $$(( $$(date +%s) - start )) s: $${verdict:-no verdict}"; \
 	if [ -f $$routed ]; then \
 	  start=$$(date +%s); \
