@@ -51,6 +51,9 @@ def unit_of_files(root, design_list):
     return units
 
 
+# A rule is a file glob, then optionally "point=KIND" (the kind of point as
+# the coverage data names it: if, else, case, block ..), then optionally a
+# regular expression or "region EXPR", then "#" and the reason.
 def read_exclusions(path):
     rules = []
     with open(path) as handle:
@@ -63,12 +66,19 @@ def read_exclusions(path):
             body, reason = text.split(" #", 1)
             fields = body.split(None, 1)
             expression = fields[1].strip() if len(fields) > 1 else ""
+            kind = None
+            if expression.startswith("point="):
+                words = expression.split(None, 1)
+                kind = words[0][len("point="):]
+                expression = words[1].strip() if len(words) > 1 else ""
+                if not kind:
+                    sys.exit(f"{path}:{number}: point= names no kind")
             region = expression.startswith("region ")
             if region:
                 expression = expression[len("region "):].strip()
-            rules.append({"where": f"{path}:{number}", "glob": fields[0],
+            rules.append({"where": f"{path}:{number}", "glob": fields[0], "kind": kind,
                           "pattern": re.compile(expression) if expression else None, "region": region,
-                          "reason": reason.strip(), "points": 0})
+                          "reason": reason.strip(), "points": 0, "hit": []})
     return rules
 
 
@@ -135,6 +145,7 @@ def main():
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
+    status = 0
     units = unit_of_files(root, os.path.join(root, args.design))
     rules = read_exclusions(args.exclusions)
     points = read_points(args.data, root)
@@ -159,6 +170,8 @@ def main():
         for rule in rules:
             if not fnmatch.fnmatch(source, rule["glob"]):
                 continue
+            if rule["kind"] is not None and comment != rule["kind"]:
+                continue
             if rule["region"]:
                 key = (name, rule["where"])
                 if key not in regions:
@@ -168,6 +181,8 @@ def main():
                 matched = rule["pattern"] is None or rule["pattern"].search(text)
             if matched:
                 rule["points"] += 1
+                if count > 0:
+                    rule["hit"].append(f"{source}:{line}: {comment or kind}")
                 excluded = True
                 break
         if excluded:
@@ -188,7 +203,6 @@ def main():
 
     # packages of types alone carry no points
     missing = sorted(name for name in units if name not in seen_files)
-    status = 0
 
     # per unit, then the total
     overall = [0, 0, 0, 0]
@@ -207,10 +221,14 @@ def main():
     print(f"FIGURE coverage_branch {arm_total:.1f}")
     print(f"coverage: {overall[1]} of {overall[0]} line points and {overall[3]} of {overall[2]} branch arms hit")
 
+    # Only points that cannot count are left out, so a hit one is an error.
     for rule in rules:
         print(f"coverage: {rule['points']} points excluded by {rule['where']} ({rule['reason']})")
         if rule["points"] == 0:
             print(f"coverage: {rule['where']} matches no point", file=sys.stderr)
+        for point in rule["hit"]:
+            print(f"coverage: {rule['where']} excludes a point that was hit, {point}", file=sys.stderr)
+            status = 1
 
     with open(args.uncovered, "w") as handle:
         for unit in sorted(uncovered):
