@@ -52,10 +52,12 @@ in the following table, all in ``build/synth/NAME``.
    * - ``paths.txt``
      - the ten worst paths: slack, logic depth, start and end point
 
-``make pnr-NAME`` takes the netlist of ``make synth-NAME`` through the stock
-OpenROAD-flow-scripts with ``syn/config.mk``, in ``build/synth/NAME/pnr``. It
-runs outside CI and stops a layout after ``PNR_TIMEOUT`` seconds (1,800 by
-default).
+The summary also holds ``estimate_ps``, the slack of the closing layout
+estimate with its sign, and a run whose estimate cannot be read fails.
+``SYNTH_SEED`` draws the gates anew (0 is the default draw), and
+``make synth-spread-NAME`` builds the unit with each seed of ``SPREAD_SEEDS``
+(0, 1 and 2) in ``build/synth/spread/NAME/seed_N`` and prints the range of
+worst slack, estimate and cell count over these draws (section 4.1).
 
 3 Library and corner
 ====================
@@ -105,6 +107,52 @@ nets, and it names the start and end point of each path. The layout estimate
 adds estimated wires, a clock tree and port buffers, and it is printed for
 each unit by ``make synth``. A unit passes when the worst slack is not
 negative. The logic depth of a path counts the cells that it passes.
+
+4.1 Reproducibility
+-------------------
+
+Synthesis gives the same netlist, byte for byte, from the same sources and
+settings. Two runs of ``make synth-gz_dec`` wrote netlists with the same
+SHA-256 sum, and ``make synth-gz_btb`` on the current RTL repeated the cell
+count, worst slack and estimate of section 5.1 exactly. The thread count does
+not enter the result, so runs on machines of other sizes agree.
+
+Figures still move by 100 to 170 ps between runs on small edits, for two
+reasons found here. First, the synthesis tool draws its gates in an order
+that follows the text, so any edit draws many cells anew, much as another
+seed does. Second, the worst slack of ``report.txt`` is timed with ideal
+clocks and wires by fan-out on the nets as synthesis leaves them, and
+synthesis builds no buffer trees for wide nets, which it leaves to the
+layout. The worst path of ``make synth-gz_ifu`` (section 5.2) passes six
+nets of 27 to 63 loads, each driven by a cell of size 1 or 2, which take
+917 of its 2,652 ps. Which nets are left so changes with every draw, and the
+layout buffers and resizes all of them.
+
+For that reason every synthesis figure that a claim rests on is given with
+its spread over three seeds, measured by ``make synth-spread-NAME``, and a
+timing claim is made only from the layout. The spread of gz_dec is listed in
+the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Figure of gz_dec
+     - Seed 0
+     - Seed 1
+     - Seed 2
+   * - Cells
+     - 10,471
+     - 10,544
+     - 10,507
+   * - Worst slack (ps)
+     - +29.4
+     - +74.9
+     - +59.7
+   * - Layout estimate (ps)
+     - +24
+     - +3
+     - +32
 
 5 Results
 =========

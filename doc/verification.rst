@@ -807,11 +807,24 @@ are not built for coverage, so ``icache_install``,
 12.2 Exclusions
 ---------------
 
-Points of functions evaluated only at elaboration, and arms that end in a
-return, which Verilator 5.052 does not count, are excluded with their
-reasons in ``dv/coverage/exclusions.txt``. A rule names a file glob and a
-regular expression on the source text, never a line number, so it follows
-its line when the file changes.
+The points left out of the figures are listed in
+``dv/coverage/exclusions.txt``, a rule and a reason each. A rule names a file
+glob, optionally the kind of point (``point=if``, ``point=case`` ..), and a
+regular expression on the source text, never a line number, so it follows its
+line when the file changes. A rule that matches no point is reported, and a
+rule that leaves out a point that was hit fails the target, so only points
+that cannot count are left out.
+
+Two kinds of points cannot count. The functions that size the macros from
+parameters are evaluated at elaboration only. Verilator 5.052 places the
+counter of an arm that ends in ``return`` after the return and drops it as
+dead code, so such an arm reads zero even when it runs. The arms of this
+kind were found in the model that Verilator builds of the top-level
+testbench, as the points that are registered but never incremented, and each
+is named by its own rule: 14 rules for the ``if`` and ``case`` arms of
+gz_align_pick, gz_dec_fuse, gz_guard, gz_pkg, gz_ras, gz_tage_hist and
+gz_uopc_pkg. The other arm of each such test and every line that holds a
+``return`` still count.
 
 12.3 Results
 ------------
@@ -859,3 +872,52 @@ the mutants 51 s, ``make formal`` 476 s (``taint_prove_small`` alone), and
 ``make coverage`` 1,377 s, most of it in one serial compile of the top-level
 testbench. This is over the 30 minutes aimed at, and within the limit of the
 CI.
+
+13 Gate-Level Run
+=================
+
+``make gatesim`` runs one top-level test on the gate netlist of
+``make synth-gz_ifu`` (or on ``GATESIM_NETLIST``, such as a routed netlist)
+with the ASAP7 cell models of the PDK and the macro models of
+``rtl/macros``, outside CI. The cells run without their timing blocks, and
+every flop and every macro word starts unknown. The testbench of section 1
+is used as it is, with the netlist in place of the RTL, so the micro-ops
+are checked against the reference model. The probes bound into RTL modules
+find no target in the flat netlist, so tests that need them are not run
+this way.
+
+``dv/gates/tb_gz_ifu_xcheck.sv`` adds the checks of the following table.
+Each failure is an error of the testbench, so the run fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Check
+     - Outputs
+   * - From the first clock edge in reset on, every cycle
+     - ``uop_o.valid``, ``csr_req_ready_o``, ``csr_rsp_o.valid``,
+       ``l2_req_o.valid``, ``snoop_ready_o`` and ``walk_req_o.valid`` are
+       known
+   * - While valid
+     - every bit of the micro-op of each valid lane, of ``csr_rsp_o``, of
+       ``l2_req_o`` and of ``walk_req_o`` is known
+
+The results are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Run
+     - Result
+   * - ``make gatesim`` on the netlist of ``make synth-gz_ifu``
+       (1,074,273 cells), program ``ecall_roundtrip``, seed 1
+     - passed: 151 micro-ops committed as the reference model expects,
+       959 cycles checked, no unknown output (``gates_unknown_outputs`` 0),
+       169 s
+   * - The same run on a copy of the netlist whose flops have their reset
+       pins tied inactive (a deliberate test fault)
+     - failed as it should: ``uop_o.valid``, ``csr_rsp_o.valid``,
+       ``l2_req_o.valid`` and ``walk_req_o.valid`` unknown at the first
+       edge in reset
