@@ -72,9 +72,9 @@ gz_pnr_cmd = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # Equivalence
 # ------------------------------------------------------------------------------
 
-# gz_eqcheck_cmd: name=value words of eqcheck.sh; prints the verdict line and
+# gz_equiv_cmd: name=value words of eqcheck.sh; prints the verdict line and
 # exits with eqcheck's own code, of which only 0 is a proof
-gz_eqcheck_cmd = bash $(ROOT)/tools/eqcheck.sh $(1)
+gz_equiv_cmd = bash $(ROOT)/tools/eqcheck.sh $(1)
 
 # ------------------------------------------------------------------------------
 # Versions
