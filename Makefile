@@ -408,7 +408,7 @@ pnr-report-%: FORCE
 # register by register, with the macros compared at their pins. Both proofs
 # must pass; a difference, an undecided proof, a job that runs past
 # EQ_BUDGET seconds and a missing routed netlist all fail. Outside CI, in
-# build/synth/NAME/eqcheck.
+# build/synth/NAME/equiv.
 EQ_BUDGET  ?= 3600
 EQ_THREADS ?= 4
 EQ_LIBS     = $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)
@@ -416,27 +416,27 @@ EQ_LIBS     = $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)
 # The reference of the RTL declares the macros itself, so its proof reads the
 # standard cells alone.
 
-.PHONY: eqcheck-%
+.PHONY: equiv-%
 
-eqcheck-%: FORCE
+equiv-%: FORCE
 	@$(call gz_list_top,rtl/$*.f); \
 	netlist=$(ROOT)/$(SYNTH_DIR)/$*/$$top.v; \
 	routed=$(call PNR_RESULTS,$*)/6_final.v; \
-	work=$(ROOT)/$(SYNTH_DIR)/$*/eqcheck; \
-	[ -f $$netlist ] || { echo "eqcheck $*: no netlist $(SYNTH_DIR)/$*/$$top.v (run make synth-$*)" >&2; exit 1; }; \
+	work=$(ROOT)/$(SYNTH_DIR)/$*/equiv; \
+	[ -f $$netlist ] || { echo "equiv $*: no netlist $(SYNTH_DIR)/$*/$$top.v (run make synth-$*)" >&2; exit 1; }; \
 	status=0; \
 	start=$$(date +%s); \
-	verdict=$$($(call gz_eqcheck_cmd,kind=rtl work=$$work/rtl top=$$top clock=clk_i netlist=$$netlist \
+	verdict=$$($(call gz_equiv_cmd,kind=rtl work=$$work/rtl top=$$top clock=clk_i netlist=$$netlist \
 	  list=$(ROOT)/rtl/$*.f macro_models='$(abspath $(MACRO_MODELS))' stages=$(ROOT)/$(SYNTH_DIR)/$*/stages \
 	  libs='$(SYNTH_LIBS)' budget=$(EQ_BUDGET) threads=$(EQ_THREADS))) || status=1; \
-	echo "eqcheck $*: RTL against netlist, $$(( $$(date +%s) - start )) s: $${verdict:-no verdict}"; \
+	echo "equiv $*: RTL against netlist, $$(( $$(date +%s) - start )) s: $${verdict:-no verdict}"; \
 	if [ -f $$routed ]; then \
 	  start=$$(date +%s); \
-	  verdict=$$($(call gz_eqcheck_cmd,kind=layout work=$$work/layout top=$$top clock=clk_i netlist=$$netlist \
+	  verdict=$$($(call gz_equiv_cmd,kind=layout work=$$work/layout top=$$top clock=clk_i netlist=$$netlist \
 	    layout=$$routed libs='$(EQ_LIBS)' budget=$(EQ_BUDGET) threads=$(EQ_THREADS))) || status=1; \
-	  echo "eqcheck $*: netlist against layout, $$(( $$(date +%s) - start )) s: $${verdict:-no verdict}"; \
+	  echo "equiv $*: netlist against layout, $$(( $$(date +%s) - start )) s: $${verdict:-no verdict}"; \
 	else \
-	  echo "eqcheck $*: no routed netlist $(SYNTH_DIR)/$*/pnr/.../6_final.v, layout not proved" >&2; status=1; \
+	  echo "equiv $*: no routed netlist $(SYNTH_DIR)/$*/pnr/.../6_final.v, layout not proved" >&2; status=1; \
 	fi; \
 	exit $$status
 
