@@ -343,16 +343,21 @@ synth-spread-%: FORCE
 # Takes the netlist of synth-NAME through the stock OpenROAD flow with
 # syn/config.mk, in build/synth/NAME/pnr. Outside CI. A run that passes
 # PNR_TIMEOUT seconds is stopped and fails, and the last stage that it
-# finished is still reported.
+# finished is still reported. PNR_RESUME=1 keeps the folder and goes on from
+# the last finished stage; the flow would otherwise redo every stage, as it
+# takes the copied netlist for new. PNR_FLOW_ARGS passes further settings to
+# the flow.
 PNR_TIMEOUT ?= 3600
 PNR_GOAL    ?= finish
 PNR_CORES   ?= $(JOBS)
+PNR_RESUME  ?= 0
+PNR_FLOW_ARGS ?=
 PNR_DIR      = $(ROOT)/$(SYNTH_DIR)/$(1)/pnr
 PNR_RESULTS  = $(call PNR_DIR,$(1))/results/asap7/$(1)/base
 PNR_REPORTS  = $(call PNR_DIR,$(1))/reports/asap7/$(1)/base
 
 # stages of the stock flow, latest first
-PNR_STAGES := 6_final 5_route 5_1_grt 4_cts 3_place 2_floorplan
+PNR_STAGES := 6_final 5_route 5_1_grt 4_cts 3_place 3_2_place_iop 2_floorplan
 
 # flow arguments of one unit; needs the shell variable top
 gz_pnr_args = GZ_ROOT=$(ROOT) GZ_UNIT=$(1) GZ_TOP=$$top GZ_NETLIST=$(ROOT)/$(SYNTH_DIR)/$(1)/$$top.v \
@@ -366,14 +371,20 @@ pnr-%: FORCE
 	if [ ! -f $$netlist ]; then \
 	  echo "pnr $*: no netlist $(SYNTH_DIR)/$*/$$top.v (run make synth-$*)" >&2; exit 1; fi; \
 	work=$(call PNR_DIR,$*); \
-	rm -rf $$work; \
+	keep=""; \
+	if [ "$(PNR_RESUME)" = 1 ] && [ -f $(call PNR_RESULTS,$*)/1_2_yosys.v ]; then \
+	  keep="-o $(call PNR_RESULTS,$*)/1_2_yosys.v -o $(call PNR_RESULTS,$*)/1_2_yosys.sdc"; \
+	  mv $$work/flow.log $$work/flow.$$(date +%s).log 2>/dev/null || true; \
+	else \
+	  rm -rf $$work; \
+	fi; \
 	mkdir -p $$work; \
 	echo "pnr $*: $$top, log in $(SYNTH_DIR)/$*/pnr/flow.log"; \
 	start=$$(date +%s); \
 	status=0; \
 	rc=0; \
 	( cd $$work && timeout $(PNR_TIMEOUT) $(call gz_pnr_cmd,$(ROOT)/syn/config.mk,$(PNR_GOAL)) \
-	    $(call gz_pnr_args,$*) ) > $$work/flow.log 2>&1 || rc=$$?; \
+	    $$keep $(call gz_pnr_args,$*) $(PNR_FLOW_ARGS) ) > $$work/flow.log 2>&1 || rc=$$?; \
 	echo "pnr $*: flow ran $$(( $$(date +%s) - start )) s"; \
 	if [ $$rc -eq 124 ]; then echo "pnr $*: stopped after $(PNR_TIMEOUT) s" >&2; status=1; \
 	elif [ $$rc -ne 0 ]; then echo "pnr $*: flow failed (exit $$rc)" >&2; tail -20 $$work/flow.log >&2; status=1; fi; \
