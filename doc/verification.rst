@@ -818,13 +818,17 @@ that cannot count are left out.
 Two kinds of points cannot count. The functions that size the macros from
 parameters are evaluated at elaboration only. Verilator 5.052 places the
 counter of an arm that ends in ``return`` after the return and drops it as
-dead code, so such an arm reads zero even when it runs. The arms of this
-kind were found in the model that Verilator builds of the top-level
-testbench, as the points that are registered but never incremented, and each
-is named by its own rule: 14 rules for the ``if`` and ``case`` arms of
-gz_align_pick, gz_dec_fuse, gz_guard, gz_pkg, gz_ras, gz_tage_hist and
-gz_uopc_pkg. The other arm of each such test and every line that holds a
-``return`` still count.
+dead code, so such an arm reads zero even when it runs, and so does the body
+of a function that is a single ``return``. The points of this kind were found
+in the models that Verilator builds of the coverage benches, as the points
+that a model registers but never increments, and each is named by its own
+rule: 22 rules over 31 points of gz_align_pick, gz_align_pkg, gz_dec_fuse,
+gz_guard, gz_nextpc_pkg, gz_pkg, gz_ras, gz_tage, gz_tage_hist,
+gz_uopc_build and gz_uopc_pkg. The other arm of each such test and every
+other line that holds a ``return`` still count. Three more points are never
+incremented in the model of the top-level testbench and are counted as
+missed: a ``case`` arm of gz_dec_pkg, the ``default`` of a state machine in
+gz_fill_buffer, and a conditional of gz_nextpc_p2.
 
 12.3 Results
 ------------
