@@ -855,10 +855,16 @@ misses.
 12.4 Run time
 -------------
 
-``make ci`` runs lint and elaboration, the mutants, ``make formal``,
-``make coverage`` and the tests, in that order, and prints the wall time of
-every part but the tests, whose count closes the output. The times measured
-are listed in the following table.
+``make ci`` first builds the test programs, which coverage and the tests
+both read. It then runs coverage in one lane and lint with elaboration, the
+mutants, ``make formal`` and the tests one after another in a second lane,
+both under the jobs of the calling make. Each part writes its output to
+``build/ci/PART.log``, and the logs are printed once both lanes are done,
+each with its wall time and exit code, the tests last, so that their count
+closes the output. Every part runs even if another one fails, and any
+failing part fails the target. No test, proof or cover point is left out.
+
+The times measured before this change are listed in the following table.
 
 .. csv-table::
    :header: Part, Wall time, Conditions
@@ -869,13 +875,21 @@ are listed in the following table.
    "``make coverage``", "23 min 13 s", "``JOBS=2``, ``COV_JOBS=6``, 78 tests, every bench rebuilt; the top-level build took about 20 min"
    "``make lint elab``", "1 min 35 s", "serial"
 
-All runs shared the 8-core machine with other work under a load of 10 to 50,
-so they set no bound. ``.ci/run`` on a clean clone with an empty environment
-took 42 min 42 s in all under a load of about 10: lint and elaboration 27 s,
-the mutants 51 s, ``make formal`` 476 s (``taint_prove_small`` alone), and
-``make coverage`` 1,377 s, most of it in one serial compile of the top-level
-testbench. This is over the 30 minutes aimed at, and within the limit of the
-CI.
+``.ci/run`` on a clean clone with an empty environment took 42 min 42 s in
+all under a load of about 10, with the parts one after another: lint and
+elaboration 27 s, the mutants 51 s, ``make formal`` 476 s, ``make coverage``
+1,377 s and the tests about 630 s (the rest). From these parts the two lanes
+take 1,377 s and 1,184 s, so ``make ci`` is expected to take about 25 min
+with the programs built first, and more where the lanes slow each other. The
+new ``make ci`` has not been timed as a whole.
+
+The top-level coverage build is one Verilator model whose C++ is compiled in
+``COV_JOBS`` groups. Under a load of 60 to 110 on the 8-core machine, each
+of three groups took 22 min of wall time but only 3 min of CPU time, so its
+long wall time came from the load and not from the compile itself. Splitting
+large functions (``--output-split-cfuncs``) did not shorten the longest
+function, the back end's clocked block with its tasks inlined (74,594
+lines), and was not kept.
 
 13 Gate-Level Run
 =================
