@@ -384,51 +384,180 @@ margin below that is not a result to rely on.
 6 Layout
 ========
 
-The layouts of gz_dec and gz_uq were each run once, by ``make pnr-gz_dec``
-and ``make pnr-gz_uq``, from the netlists of ``make synth-gz_dec`` and
-``make synth-gz_uq`` of the RTL before the timing rework, when both units
-missed the clock in synthesis. Their results are listed in the following
-table. The layout buffers and resizes the paths that synthesis reports before
-any repair, so both met the clock after layout. The reworked RTL has not been
-laid out.
+6.1 Flow and reports
+--------------------
+
+``make pnr-NAME`` takes the netlist of ``make synth-NAME`` through the stock
+OpenROAD-flow-scripts on the ASAP7 platform with the settings of
+``syn/config.mk`` and the constraints of ``syn/gz_ifu.sdc``, the same for
+every unit and for the whole design, in ``build/synth/NAME/pnr``. The
+fakeram7 and fakeregfile macros are placed by the flow's macro placer with
+their LEF views. Setup is timed at WC and hold at both WC and BC. The run
+stops after ``PNR_TIMEOUT`` seconds (3,600 by default) and fails.
+``PNR_RESUME=1`` goes on from the last finished stage, and
+``PNR_FLOW_ARGS`` passes further flow settings.
+
+Whether the flow finished or not, ``make pnr-report-NAME`` then times the
+latest finished stage with ``syn/pnr_report.tcl``, with extracted
+parasitics where the flow wrote them and placement estimates otherwise, and
+``syn/pnr_summary.py`` reads the result. The figures are listed in the
+following table. A missing report, a report without a timed path and a line
+that is not parsed fail the target with exit 2. A layout that stopped before
+the end, a negative setup slack at WC, a negative hold slack at either
+corner, an unrouted net or a router DRC violation fail it with exit 1.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 30 70
+
+   * - Figure
+     - Source
+   * - Stage, parasitics
+     - the latest stage of 6_final, 5_route, 5_1_grt, 4_cts, 3_place,
+       3_2_place_iop and 2_floorplan whose database exists
+   * - Setup and hold slack
+     - worst of each check at each corner, with the ten worst paths
+       (start, end, slack, cells passed)
+   * - Cells, macros, area
+     - every instance but fillers, macros apart; cell and macro area in
+       um2
+   * - Utilization
+     - cell and macro area over the core area
+   * - Unrouted nets
+     - signal nets of two or more pins without a wire
+   * - DRC violations
+     - the violations in the router's report ``5_route_drc.rpt``
+
+6.2 Results
+-----------
+
+The runs of this round are listed in the following table, each by
+``make pnr-NAME`` on the current RTL, on the shared 8-core machine under a
+load of 60 to 110. Slack is in ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
 
    * - Item
      - gz_dec
-     - gz_uq
-   * - Run time
-     - 1 min 36 s
-     - 6 min 47 s
-   * - Standard-cell area
-     - 1,370 um2
-     - 13,873 um2
+     - gz_btb
+     - gz_ifu
+   * - Cells after synthesis
+     - 10,471
+     - 43,326
+     - 1,074,273
+   * - Stage reached
+     - 6_final
+     - 6_final, final report failed
+     - @@IFU_STAGE@@
+   * - Flow time
+     - 8 min 38 s
+     - 25 min 3 s
+     - @@IFU_TIME@@
+   * - Parasitics
+     - extracted
+     - placement estimate (extraction refused the layout's shorts)
+     - @@IFU_PARA@@
+   * - Setup slack, WC
+     - +403.8
+     - +254.0
+     - @@IFU_SETUP@@
+   * - Hold slack, WC
+     - +40.2
+     - +6.8
+     - @@IFU_HOLDWC@@
+   * - Hold slack, BC
+     - +36.4
+     - +22.4
+     - @@IFU_HOLDBC@@
+   * - Cells, macros
+     - 13,906, 0
+     - 75,766, 56
+     - @@IFU_CELLS@@
+   * - Cell area, macro area (um2)
+     - 1,485, 0
+     - 8,094, 19,101
+     - @@IFU_AREA@@
    * - Utilization
-     - 35 %
-     - 33 %
-   * - Detailed-route DRC violations
-     - 0
-     - 0
-   * - Worst setup slack, WC
-     - +219.4 ps
-     - +292.9 ps
-   * - Worst hold slack, BC
-     - +36.8 ps
-     - +35.3 ps
-   * - Slew, capacitance and fan-out violations
-     - 0
-     - 0
+     - 35.8 %
+     - 32.6 %
+     - @@IFU_UTIL@@
+   * - Unrouted nets, DRC violations
+     - 0, 0
+     - 0, 1,146
+     - not routed
+   * - Result
+     - met
+     - missed: DRC
+     - @@IFU_RESULT@@
 
-7 Not run
+The worst setup path of gz_dec runs from the input ``dec_bundle_ready_i`` to
+the output ``dec_group_ready_o`` (3 cells). That of gz_btb runs from
+``req_i[70]`` to ``u_ind.p1_tag_q[5]`` (40 cells), and its worst hold path
+at WC from a read data pin of a 256x32 BTB macro into ``p2_slot_q[323]``.
+The router left 1,146 violations in gz_btb, whose 56 macros fill 70 % of
+its placed area, and the extraction of the final report refused the 104
+shorts among them, so its timing is a placement estimate.
+
+@@IFU_TEXT@@
+
+The earlier layouts of gz_dec and gz_uq, of the RTL before the timing
+rework, met the clock with +219.4 ps and +292.9 ps at WC and hold with
++36.8 ps and +35.3 ps at BC, with no DRC violation.
+
+7 Equivalence
+=============
+
+``make equiv-NAME`` proves the netlist of ``make synth-NAME`` against the
+RTL, guided by the inner stages of synthesis, with the macros compared at
+their pins, and then the routed netlist of ``make pnr-NAME`` against the
+synthesized one, register by register. Only a proof passes. A difference, a
+proof left open within ``EQ_BUDGET`` seconds (3,600 by default) and a
+missing routed netlist fail the target. The results are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Unit
+     - RTL against netlist
+     - Netlist against layout
+   * - gz_dec
+     - equivalent, 59 s
+     - equivalent, 5 s
+   * - gz_btb
+     - equivalent, 116 s, 56 macros at their pins
+     - equivalent, 22 s, registers paired, 56 macros at their pins
+   * - gz_ifu
+     - @@IFU_RTL@@
+     - not run, no routed netlist
+
+8 Gate-level run
+================
+
+``make gatesim`` runs a top-level test on the netlist of
+``make synth-gz_ifu`` from unknown values in every flop and macro word, as
+described in the Verification Plan, section 13. On the current netlist
+(1,074,273 cells) the test ``ecall_roundtrip`` passed: reset brought every
+control output to a known value at the first clock edge, no unknown value
+reached an output in 959 cycles, and the 151 micro-ops committed matched
+the reference model.
+
+9 Not run
 =========
 
 The following steps were not run, and no figure above rests on them.
 
-- An equivalence check of any netlist against its RTL, synthesized or routed.
-- Layout of gz_nextpc, gz_ifetch, gz_align and gz_ifu.
-- A second layout run of any unit, so run-to-run spread is not known.
-- Simulation of a synthesized netlist, from X or in a top-level test.
+- A layout of gz_ifu past @@IFU_STAGE@@, so the whole design has no
+  routed netlist, no layout timing and no proof of its layout.
+- A reduced-size layout of the whole design. A configuration with smaller
+  arrays, set through the ``Cfg`` parameter of gz_ifu in a wrapper of its
+  own with the same ``syn/config.mk`` and ``syn/gz_ifu.sdc``, was not
+  built.
+- Layouts of the units other than gz_dec and gz_btb on the current RTL.
+- A second layout run of any unit, so run-to-run spread of the layout is
+  not known.
 - Timing at the fast corner before layout, since synthesis times setup at
   one corner only.

@@ -884,9 +884,10 @@ with the programs built first, and more where the lanes slow each other. The
 new ``make ci`` has not been timed as a whole.
 
 The top-level coverage build is one Verilator model whose C++ is compiled in
-``COV_JOBS`` groups. Under a load of 60 to 110 on the 8-core machine, each
-of three groups took 22 min of wall time but only 3 min of CPU time, so its
-long wall time came from the load and not from the compile itself. Splitting
+``COV_JOBS`` groups. In a trial build with three groups under a load of 60
+to 110 on the 8-core machine, the two largest had run 22 min of wall time
+for about 3 min of CPU time each when the trial was stopped, so the long
+wall time came from the load and not from the compile itself. Splitting
 large functions (``--output-split-cfuncs``) did not shorten the longest
 function, the back end's clocked block with its tasks inlined (74,594
 lines), and was not kept.
