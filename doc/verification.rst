@@ -820,18 +820,24 @@ parameters are evaluated at elaboration only. Verilator 5.052 places the
 counter of an arm that ends in ``return`` after the return and drops it as
 dead code, so such an arm reads zero even when it runs, and so does the body
 of a function that is a single ``return``. The points of this kind were found
-in the models that Verilator builds of the coverage benches, as the points
-that a model registers but never increments, and each is named by its own
-rule: 22 rules over 31 points of gz_align_pick, gz_align_pkg, gz_dec_fuse,
-gz_guard, gz_nextpc_pkg, gz_pkg, gz_ras, gz_tage, gz_tage_hist,
-gz_uopc_build and gz_uopc_pkg. The other arm of each such test and every
-other line that holds a ``return`` still count. Three more points are never
-incremented in the model of the top-level testbench and are counted as
-missed: a ``case`` arm of gz_dec_pkg, the ``default`` of a state machine in
-gz_fill_buffer, and a conditional of gz_nextpc_p2.
+in the models that Verilator 5.052 builds of the 13 coverage benches, as the
+points that no model increments, and each is named by its own rule: 22
+rules over 30 points of gz_align_pick, gz_align_pkg, gz_dec_fuse, gz_guard,
+gz_nextpc_pkg, gz_pkg, gz_ras, gz_tage, gz_tage_hist, gz_uopc_build and
+gz_uopc_pkg. None of the rules matches a point that any of these models
+increments. The other arm of each such test and every other line that holds
+a ``return`` still count. Two more points are never incremented in any
+model and are counted as missed: a ``case`` arm of gz_dec_pkg and the
+``default`` of a state machine in gz_fill_buffer.
 
 12.3 Results
 ------------
+
+The figures below were measured with the earlier exclusion of every line
+that holds a ``return``. The named exclusions of section 12.2 leave out 30
+points where that rule left out 47, and three arms that it counted as
+missed are now left out. ``make coverage`` has not been run with them yet,
+so their line and branch figures are not measured.
 
 The figures of ``make coverage`` on the design as integrated for this plan
 are listed in the following table.
