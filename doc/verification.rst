@@ -835,8 +835,8 @@ model and are counted as missed: a ``case`` arm of gz_dec_pkg and the
 
 The figures below were measured with the earlier exclusion of every line
 that holds a ``return``. The named exclusions of section 12.2 leave out 30
-points where that rule left out 47, and three arms that it counted as
-missed are now left out. ``make coverage`` has not been run with them yet,
+points where that rule left out 47, and five of them (three arms and two
+single-return bodies) were counted as missed under that rule. ``make coverage`` has not been run with them yet,
 so their line and branch figures are not measured.
 
 The figures of ``make coverage`` on the design as integrated for this plan
