@@ -357,7 +357,7 @@ PNR_RESULTS  = $(call PNR_DIR,$(1))/results/asap7/$(1)/base
 PNR_REPORTS  = $(call PNR_DIR,$(1))/reports/asap7/$(1)/base
 
 # stages of the stock flow, latest first
-PNR_STAGES := 6_final 5_route 5_1_grt 4_cts 3_place 3_2_place_iop 2_floorplan
+PNR_STAGES := 6_final 5_route 5_1_grt 4_cts 3_place 3_4_place_resized 3_3_place_gp 3_2_place_iop 2_floorplan
 
 # flow arguments of one unit; needs the shell variable top
 gz_pnr_args = GZ_ROOT=$(ROOT) GZ_UNIT=$(1) GZ_TOP=$$top GZ_NETLIST=$(ROOT)/$(SYNTH_DIR)/$(1)/$$top.v \
