@@ -44,9 +44,10 @@ module tb_gz_ifu_xcheck
       check("l2_req_o.valid", $isunknown(l2_req.valid));
       check("snoop_ready_o", $isunknown(snoop_ready));
       check("walk_req_o.valid", $isunknown(walk_req.valid));
-      for (int lane = 0; lane < BundleLanes; lane++)
+      for (int lane = 0; lane < BundleLanes; lane++) begin
         if (uop.valid[lane] === 1'b1)
           check($sformatf("uop_o.uop[%0d]", lane), $isunknown(uop.uop[lane]));
+      end
       if (csr_rsp.valid === 1'b1) check("csr_rsp_o", $isunknown(csr_rsp));
       if (l2_req.valid === 1'b1) check("l2_req_o", $isunknown(l2_req));
       if (walk_req.valid === 1'b1) check("walk_req_o", $isunknown(walk_req));
