@@ -130,29 +130,42 @@ layout buffers and resizes all of them.
 
 For that reason every synthesis figure that a claim rests on is given with
 its spread over three seeds, measured by ``make synth-spread-NAME``, and a
-timing claim is made only from the layout. The spread of gz_dec is listed in
-the following table.
+timing claim is made only from the layout. The spreads measured are listed
+in the following table, with the worst slack and the layout estimate of
+seeds 0, 1 and 2 in ps.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 24 24 24
+   :widths: 14 16 26 22 22
 
-   * - Figure of gz_dec
-     - Seed 0
-     - Seed 1
-     - Seed 2
-   * - Cells
+   * - Unit
+     - Cells, seed 0
+     - Worst slack
+     - Estimate
+     - Range of worst slack
+   * - gz_dec
      - 10,471
-     - 10,544
-     - 10,507
-   * - Worst slack (ps)
-     - +29.4
-     - +74.9
-     - +59.7
-   * - Layout estimate (ps)
-     - +24
-     - +3
-     - +32
+     - +29.4, +74.9, +59.7
+     - +24, +3, +32
+     - 45.5
+   * - gz_align
+     - 27,278
+     - -13.2, -35.1, -37.0
+     - 0, +7, +3
+     - 23.8
+   * - gz_nextpc
+     - 106,556
+     - -13.3, -35.0, +23.3
+     - +45, +26, +42
+     - 58.3
+   * - gz_ifu
+     - 1,074,273
+     - @@IFU_SPREAD@@
+     - @@IFU_EST@@
+     - @@IFU_RANGE@@
+
+gz_align misses the clock by this figure in every draw, and gz_nextpc in two
+of three, while the layout estimates of both are met in every draw.
 
 5 Results
 =========
@@ -414,7 +427,8 @@ corner, an unrouted net or a router DRC violation fail it with exit 1.
      - Source
    * - Stage, parasitics
      - the latest stage of 6_final, 5_route, 5_1_grt, 4_cts, 3_place,
-       3_2_place_iop and 2_floorplan whose database exists
+       3_4_place_resized, 3_3_place_gp, 3_2_place_iop and 2_floorplan whose
+       database exists
    * - Setup and hold slack
      - worst of each check at each corner, with the ten worst paths
        (start, end, slack, cells passed)
@@ -450,39 +464,39 @@ load of 60 to 110. Slack is in ps.
    * - Stage reached
      - 6_final
      - 6_final, final report failed
-     - @@IFU_STAGE@@
+     - 3_4_place_resized
    * - Flow time
      - 8 min 38 s
      - 25 min 3 s
-     - @@IFU_TIME@@
+     - 31 min, then 34 min (two attempts, both stopped)
    * - Parasitics
      - extracted
      - placement estimate (extraction refused the layout's shorts)
-     - @@IFU_PARA@@
+     - placement estimate, ideal clocks (before the clock tree)
    * - Setup slack, WC
      - +403.8
      - +254.0
-     - @@IFU_SETUP@@
+     - -1,171.0
    * - Hold slack, WC
      - +40.2
      - +6.8
-     - @@IFU_HOLDWC@@
+     - +63.2 (ideal clocks)
    * - Hold slack, BC
      - +36.4
      - +22.4
-     - @@IFU_HOLDBC@@
+     - +25.2 (ideal clocks)
    * - Cells, macros
      - 13,906, 0
      - 75,766, 56
-     - @@IFU_CELLS@@
+     - 1,261,414, 131
    * - Cell area, macro area (um2)
      - 1,485, 0
      - 8,094, 19,101
-     - @@IFU_AREA@@
+     - 164,636, 123,056
    * - Utilization
      - 35.8 %
      - 32.6 %
-     - @@IFU_UTIL@@
+     - 31.2 %
    * - Unrouted nets, DRC violations
      - 0, 0
      - 0, 1,146
@@ -490,7 +504,7 @@ load of 60 to 110. Slack is in ps.
    * - Result
      - met
      - missed: DRC
-     - @@IFU_RESULT@@
+     - missed: stopped in placement, setup -1,171.0 ps
 
 The worst setup path of gz_dec runs from the input ``dec_bundle_ready_i`` to
 the output ``dec_group_ready_o`` (3 cells). That of gz_btb runs from
@@ -500,7 +514,23 @@ The router left 1,146 violations in gz_btb, whose 56 macros fill 70 % of
 its placed area, and the extraction of the final report refused the 104
 shorts among them, so its timing is a placement estimate.
 
-@@IFU_TEXT@@
+The whole design did not finish layout on the shared machine, whose 24 GB
+of memory other work also used. The first attempt, with the flow's
+timing- and routability-driven global placement, took 379 s for the
+floorplan and 570 s for the macro placement of the 131 macros, and was
+ended by the system's memory limit after 461 s of global placement at
+7.6 GB. The second attempt went on from the placed pins
+(``PNR_RESUME=1``) with ``GPL_TIMING_DRIVEN=0`` and
+``GPL_ROUTABILITY_DRIVEN=0`` in ``PNR_FLOW_ARGS``. Global placement took
+972 s and the repair of slew, capacitance and fan-out 728 s, and the run was
+ended by the memory limit again at the end of detailed placement, whose
+report gave a worst setup slack of -1,144.5 ps before the database was
+written. The figures of the table are those of the last stage written,
+after global placement and repair, with ideal clocks and before the flow's
+timing repair, so they are no layout result. Its worst setup path runs from
+the input ``mistaint_i[8]`` into ``u_nextpc.back_pc_q[40]`` (33 cells), and
+the next ones from the F1 register of the micro-op cache into its F2
+register (48 to 56 cells).
 
 The earlier layouts of gz_dec and gz_uq, of the RTL before the timing
 rework, met the clock with +219.4 ps and +292.9 ps at WC and hold with
@@ -531,7 +561,7 @@ following table.
      - equivalent, 116 s, 56 macros at their pins
      - equivalent, 22 s, registers paired, 56 macros at their pins
    * - gz_ifu
-     - @@IFU_RTL@@
+     - not run (section 9)
      - not run, no routed netlist
 
 8 Gate-level run
@@ -550,8 +580,12 @@ the reference model.
 
 The following steps were not run, and no figure above rests on them.
 
-- A layout of gz_ifu past @@IFU_STAGE@@, so the whole design has no
-  routed netlist, no layout timing and no proof of its layout.
+- A layout of gz_ifu past its global placement and resizing, so the whole
+  design has no clock tree, no routed netlist, no timing after repair and
+  no proof of its layout.
+- The proof of the gz_ifu netlist against its RTL. The machine's memory was
+  taken by the layout runs, and a proof of a million cells at once was not
+  tried.
 - A reduced-size layout of the whole design. A configuration with smaller
   arrays, set through the ``Cfg`` parameter of gz_ifu in a wrapper of its
   own with the same ``syn/config.mk`` and ``syn/gz_ifu.sdc``, was not
