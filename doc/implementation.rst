@@ -160,9 +160,9 @@ seeds 0, 1 and 2 in ps.
      - 58.3
    * - gz_ifu
      - 1,074,273
-     - @@IFU_SPREAD@@
-     - @@IFU_EST@@
-     - @@IFU_RANGE@@
+     - -165.6, not run, not run
+     - +23, not run, not run
+     - not measured
 
 gz_align misses the clock by this figure in every draw, and gz_nextpc in two
 of three, while the layout estimates of both are met in every draw.
