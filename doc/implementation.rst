@@ -114,8 +114,9 @@ negative. The logic depth of a path counts the cells that it passes.
 Synthesis gives the same netlist, byte for byte, from the same sources and
 settings. Two runs of ``make synth-gz_dec`` wrote netlists with the same
 SHA-256 sum, and ``make synth-gz_btb`` on the current RTL repeated the cell
-count, worst slack and estimate of section 5.1 exactly. The thread count does
-not enter the result, so runs on machines of other sizes agree.
+count, worst slack and estimate of section 5.1 exactly, as ``make
+synth-gz_align`` did for gz_align. The tool's manual states that the thread
+count does not change the result.
 
 Figures still move by 100 to 170 ps between runs on small edits, for two
 reasons found here. First, the synthesis tool draws its gates in an order
@@ -393,6 +394,30 @@ request were shortened, the merge bundle comes from registers, and the micro-op
 cache's F1 pick and F2 hit check were split. Runs of the same logic differ by
 100 to 170 ps, because high-fanout selects are timed before buffering, so a
 margin below that is not a result to rely on.
+
+5.2 Current RTL
+---------------
+
+``make synth-gz_ifu`` on the RTL of this round gave the figures of the
+following table, in 16 min 40 s of wall time under a load of 15 to 100 with
+four threads (493 s of CPU time, 6.7 GB at most).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Cells, registers, macros
+     - 1,074,273, 212,039, 131
+   * - Area, macro area (um2)
+     - 273,623, 120,096
+   * - Worst slack, total negative slack
+     - -165.6 ps, -37,843 ps
+   * - Layout estimate
+     - met with 23 ps to spare
+   * - Worst path
+     - ``u_nextpc.back_q`` to ``u_ras.value_q[179]``, 37 cells
 
 6 Layout
 ========
