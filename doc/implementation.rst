@@ -114,8 +114,8 @@ negative. The logic depth of a path counts the cells that it passes.
 Synthesis gives the same netlist, byte for byte, from the same sources and
 settings. Two runs of ``make synth-gz_dec`` wrote netlists with the same
 SHA-256 sum, and ``make synth-gz_btb`` on the current RTL repeated the cell
-count, worst slack and estimate of section 5.1 exactly, as ``make
-synth-gz_align`` did for gz_align. The tool's manual states that the thread
+count, worst slack and estimate of section 5.1 exactly, as the draw of
+seed 0 of ``make synth-spread-gz_align`` did for gz_align. The tool's manual states that the thread
 count does not change the result.
 
 Figures still move by 100 to 170 ps between runs on small edits, for two
