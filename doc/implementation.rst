@@ -161,12 +161,17 @@ seeds 0, 1 and 2 in ps.
      - 58.3
    * - gz_ifu
      - 1,074,273
-     - -165.6, not run, not run
-     - +23, not run, not run
-     - not measured
+     - -165.6, -1,052.7, -133.7
+     - +23, +30, +2
+     - 919
 
 gz_align misses the clock by this figure in every draw, and gz_nextpc in two
-of three, while the layout estimates of both are met in every draw.
+of three, while the layout estimates of both are met in every draw. Seed 0
+of gz_ifu is the run of section 5.2, taken over as the same settings give
+the same netlist. In the draw of seed 1 a single full adder of size 1
+drives a net of 10 loads and 46 fF, which takes 1,307 ps of the worst path,
+while the estimate of that draw, with the buffers that the layout adds, is
+met with 30 ps to spare.
 
 5 Results
 =========

@@ -60,8 +60,8 @@ def main():
               f"{values['tns_ps']:>11.1f} {values['estimate_ps']:>+11.0f}  {end}")
     for key in ("worst_ps", "estimate_ps", "cells"):
         numbers = [values[key] for _, values, _ in rows]
-        print(f"FIGURE spread_{args.unit}_{key} {min(numbers):g} to {max(numbers):g}, "
-              f"range {max(numbers) - min(numbers):g} over {len(numbers)} draws")
+        print(f"FIGURE spread_{args.unit}_{key} {min(numbers):.10g} to {max(numbers):.10g}, "
+              f"range {max(numbers) - min(numbers):.10g} over {len(numbers)} draws")
     return 0
 
 
