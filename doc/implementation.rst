@@ -591,8 +591,15 @@ following table.
      - equivalent, 116 s, 56 macros at their pins
      - equivalent, 22 s, registers paired, 56 macros at their pins
    * - gz_ifu
-     - not run (section 9)
+     - failed: no answer within 1,800 s (``EQ_BUDGET=1800``, exit 2)
      - not run, no routed netlist
+
+The inner stages of synthesis instantiate the macros without declaring
+them, so the checker reads none of them as hints in a unit with macros, and
+says so in its log. The proofs of gz_btb passed without them, and that of
+gz_ifu ran out of its budget without them, which counts as a failure. A
+proof of gz_ifu unit by unit, or with stages that declare the macros, was
+not tried.
 
 8 Gate-level run
 ================
@@ -613,9 +620,6 @@ The following steps were not run, and no figure above rests on them.
 - A layout of gz_ifu past its global placement and resizing, so the whole
   design has no clock tree, no routed netlist, no timing after repair and
   no proof of its layout.
-- The proof of the gz_ifu netlist against its RTL. The machine's memory was
-  taken by the layout runs, and a proof of a million cells at once was not
-  tried.
 - A reduced-size layout of the whole design. A configuration with smaller
   arrays, set through the ``Cfg`` parameter of gz_ifu in a wrapper of its
   own with the same ``syn/config.mk`` and ``syn/gz_ifu.sdc``, was not
