@@ -186,17 +186,39 @@ test-%: $(TEST_DIR)/%/result
 # CI, models and formatting
 # ==============================================================================
 
-# Every part runs even if an earlier one fails, and all but the tests print
-# their wall time. The test count closes the output, so mutants, proofs and
-# coverage run before the tests.
+# Every part runs even if another one fails. Coverage, whose top-level build
+# is the longest step, runs beside lint, elaboration, mutants, proofs and the
+# tests, which run one after another. The test programs are built first,
+# because coverage and the tests both read them. Each part writes its output
+# to build/ci/PART.log, which is printed once both lanes are done, the tests
+# last so that their count closes the output, each with its wall time.
+CI_DIR    := $(BUILD)/ci
+CI_SERIAL := lint-elab mutants formal test
+
 ci:
-	@status=0; \
-	for part in "lint elab" mutants formal coverage; do \
-	  start=$$(date +%s); \
-	  $(MAKE) --no-print-directory $$part || status=1; \
-	  echo "ci: $$part took $$(( $$(date +%s) - start )) s"; \
+	@rm -rf $(CI_DIR); \
+	mkdir -p $(CI_DIR); \
+	part() { \
+	  local start=$$(date +%s) rc=0; \
+	  $(MAKE) --no-print-directory $$(echo $$1 | tr - ' ') > $(CI_DIR)/$$1.log 2>&1 || rc=$$?; \
+	  echo "$$rc $$(( $$(date +%s) - start ))" > $(CI_DIR)/$$1.status; \
+	}; \
+	start=$$(date +%s); \
+	part progs; \
+	part coverage & \
+	for name in $(CI_SERIAL); do part $$name; done; \
+	wait; \
+	status=0; \
+	for name in progs $(CI_SERIAL) coverage; do \
+	  read -r rc took < $(CI_DIR)/$$name.status || { rc=1; took=0; }; \
+	  [ "$$rc" -eq 0 ] || status=1; \
+	  [ $$name = test ] && continue; \
+	  cat $(CI_DIR)/$$name.log; \
+	  echo "ci: $$name took $$took s (exit $$rc)"; \
 	done; \
-	$(MAKE) --no-print-directory test || status=1; \
+	read -r rc took < $(CI_DIR)/test.status || took=0; \
+	echo "ci: test took $$took s, all parts $$(( $$(date +%s) - start )) s"; \
+	cat $(CI_DIR)/test.log; \
 	exit $$status
 
 # Deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy.
@@ -246,6 +268,11 @@ SYNTH_DONT_USE   ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # limit is raised above the usual 4,096 bits so that these arrays are built.
 SYNTH_MEMORY_MAX_BITS ?= 32768
 
+# SYNTH_SEED draws the gates anew (0 is the tool's default draw), and
+# SYNTH_OUT moves the results of one unit elsewhere.
+SYNTH_SEED ?= 0
+SYNTH_OUT  ?= $(SYNTH_DIR)/$*
+
 SYNTH_LISTS := $(filter-out $(MACRO_LIST) rtl/gz_ram_%.f,$(sort $(wildcard rtl/gz_*.f)))
 SYNTH_NAMES := $(notdir $(basename $(SYNTH_LISTS)))
 
@@ -272,16 +299,19 @@ synth-%: FORCE
 	@$(call gz_list_top,rtl/$*.f); \
 	if [ ! -d "$(ASAP7_LIB_DIR)" ]; then \
 	  echo "synth $*: no ASAP7 libraries in '$(ASAP7_LIB_DIR)' (set FLOW_HOME)" >&2; exit 1; fi; \
-	out=$(ROOT)/$(SYNTH_DIR)/$*; \
+	out=$(abspath $(SYNTH_OUT)); \
 	rm -rf $$out; \
 	mkdir -p $$out; \
-	echo "synth $*: $$top"; \
-	$(call gz_synth_cmd,$(ROOT)/rtl/$*.f,$$top,$(ROOT)/$(SYNTH_SDC),$$out,$(SYNTH_LIBS),$(SYNTH_MACRO_LIBS),$(SYNTH_DONT_USE),$(SYNTH_MEMORY_MAX_BITS)) || \
-	  { echo "synth $*: synthesis failed, log in $(SYNTH_DIR)/$*/synth.log" >&2; exit 1; }; \
+	echo "synth $*: $$top, seed $(SYNTH_SEED)"; \
+	$(call gz_synth_cmd,$(ROOT)/rtl/$*.f,$$top,$(ROOT)/$(SYNTH_SDC),$$out,$(SYNTH_LIBS),$(SYNTH_MACRO_LIBS),$(SYNTH_DONT_USE),$(SYNTH_MEMORY_MAX_BITS),$(SYNTH_SEED)) || \
+	  { echo "synth $*: synthesis failed, log in $(SYNTH_OUT)/synth.log" >&2; exit 1; }; \
 	$(call gz_synth_paths,$$out) || \
-	  { echo "synth $*: no path table from $(SYNTH_DIR)/$*/report.txt" >&2; exit 1; }; \
+	  { echo "synth $*: no path table from $(SYNTH_OUT)/report.txt" >&2; exit 1; }; \
+	estimate=$$($(call gz_synth_estimate_ps,$$out)) || \
+	  { echo "synth $*: closing estimate not parsed in $(SYNTH_OUT)/synth.log" >&2; exit 1; }; \
+	echo "estimate_ps $$estimate" >> $$out/summary.txt; \
 	sed 's/^/  /' $$out/summary.txt; \
-	echo "  estimate   $$($(call gz_synth_estimate,$$out))"; \
+	echo "  estimate    $$($(call gz_synth_estimate,$$out))"; \
 	sed 's/^/  /' $$out/paths.txt; \
 	worst=$$(awk '$$1 == "worst_ps" {print $$2}' $$out/summary.txt); \
 	if [ -z "$$worst" ]; then echo "synth $*: no worst slack in summary" >&2; exit 1; fi; \
@@ -289,31 +319,177 @@ synth-%: FORCE
 	  echo "synth $*: setup slack $$worst ps at the slow corner, clock missed" >&2; exit 1; fi
 
 # ------------------------------------------------------------------------------
+# Spread over seeds
+# ------------------------------------------------------------------------------
+
+# The same sources and settings give the same netlist, so a rerun repeats
+# every figure. The draw of the gates moves with any edit, however, so
+# synth-spread-NAME builds SPREAD_SEEDS draws in build/synth/NAME/seed_N and
+# prints the range of worst slack and layout estimate over them.
+SPREAD_SEEDS ?= 0 1 2
+
+synth-spread-%: FORCE
+	@mkdir -p $(SYNTH_DIR)/spread; \
+	for seed in $(SPREAD_SEEDS); do \
+	  $(MAKE) --no-print-directory SYNTH_SEED=$$seed SYNTH_OUT=$(SYNTH_DIR)/spread/$*/seed_$$seed synth-$* \
+	    > $(SYNTH_DIR)/spread/$*.seed_$$seed.log 2>&1 || true; \
+	done; \
+	python3 syn/synth_spread.py --unit $* $(foreach seed,$(SPREAD_SEEDS),$(SYNTH_DIR)/spread/$*/seed_$(seed))
+
+# ------------------------------------------------------------------------------
 # Layout of one unit
 # ------------------------------------------------------------------------------
 
 # Takes the netlist of synth-NAME through the stock OpenROAD flow with
 # syn/config.mk, in build/synth/NAME/pnr. Outside CI. A run that passes
-# PNR_TIMEOUT seconds is stopped and fails.
-PNR_TIMEOUT ?= 1800
+# PNR_TIMEOUT seconds is stopped and fails, and the last stage that it
+# finished is still reported. PNR_RESUME=1 keeps the folder and goes on from
+# the last finished stage; the flow would otherwise redo every stage, as it
+# takes the copied netlist for new. PNR_FLOW_ARGS passes further settings to
+# the flow.
+PNR_TIMEOUT ?= 3600
 PNR_GOAL    ?= finish
+PNR_CORES   ?= $(JOBS)
+PNR_RESUME  ?= 0
+PNR_FLOW_ARGS ?=
+PNR_DIR      = $(ROOT)/$(SYNTH_DIR)/$(1)/pnr
+PNR_RESULTS  = $(call PNR_DIR,$(1))/results/asap7/$(1)/base
+PNR_REPORTS  = $(call PNR_DIR,$(1))/reports/asap7/$(1)/base
+
+# stages of the stock flow, latest first
+PNR_STAGES := 6_final 5_route 5_1_grt 4_cts 3_place 3_4_place_resized 3_3_place_gp 3_2_place_iop 2_floorplan
+
+# flow arguments of one unit; needs the shell variable top
+gz_pnr_args = GZ_ROOT=$(ROOT) GZ_UNIT=$(1) GZ_TOP=$$top GZ_NETLIST=$(ROOT)/$(SYNTH_DIR)/$(1)/$$top.v \
+  WORK_HOME=$(call PNR_DIR,$(1)) NUM_CORES=$(PNR_CORES)
+
+.PHONY: synth-spread-% pnr-% pnr-report-%
 
 pnr-%: FORCE
 	@$(call gz_list_top,rtl/$*.f); \
 	netlist=$(ROOT)/$(SYNTH_DIR)/$*/$$top.v; \
 	if [ ! -f $$netlist ]; then \
 	  echo "pnr $*: no netlist $(SYNTH_DIR)/$*/$$top.v (run make synth-$*)" >&2; exit 1; fi; \
-	work=$(ROOT)/$(SYNTH_DIR)/$*/pnr; \
-	rm -rf $$work; \
+	work=$(call PNR_DIR,$*); \
+	keep=""; \
+	if [ "$(PNR_RESUME)" = 1 ] && [ -f $(call PNR_RESULTS,$*)/1_2_yosys.v ]; then \
+	  keep="-o $(call PNR_RESULTS,$*)/1_2_yosys.v -o $(call PNR_RESULTS,$*)/1_2_yosys.sdc"; \
+	  mv $$work/flow.log $$work/flow.$$(date +%s).log 2>/dev/null || true; \
+	else \
+	  rm -rf $$work; \
+	fi; \
 	mkdir -p $$work; \
 	echo "pnr $*: $$top, log in $(SYNTH_DIR)/$*/pnr/flow.log"; \
-	cd $$work && rc=0 && \
-	{ timeout $(PNR_TIMEOUT) $(call gz_pnr_cmd,$(ROOT)/syn/config.mk,$(PNR_GOAL)) \
-	    GZ_ROOT=$(ROOT) GZ_UNIT=$* GZ_TOP=$$top GZ_NETLIST=$$netlist \
-	    WORK_HOME=$$work NUM_CORES=$$(nproc) > flow.log 2>&1 || rc=$$?; } && \
-	if [ $$rc -eq 124 ]; then echo "pnr $*: stopped after $(PNR_TIMEOUT) s" >&2; exit 1; fi && \
-	if [ $$rc -ne 0 ]; then echo "pnr $*: flow failed (exit $$rc)" >&2; tail -20 flow.log >&2; exit 1; fi && \
-	echo "pnr $*: flow finished, reports in $(SYNTH_DIR)/$*/pnr/reports"
+	start=$$(date +%s); \
+	status=0; \
+	rc=0; \
+	( cd $$work && timeout $(PNR_TIMEOUT) $(call gz_pnr_cmd,$(ROOT)/syn/config.mk,$(PNR_GOAL)) \
+	    $$keep $(call gz_pnr_args,$*) $(PNR_FLOW_ARGS) ) > $$work/flow.log 2>&1 || rc=$$?; \
+	echo "pnr $*: flow ran $$(( $$(date +%s) - start )) s"; \
+	if [ $$rc -eq 124 ]; then echo "pnr $*: stopped after $(PNR_TIMEOUT) s" >&2; status=1; \
+	elif [ $$rc -ne 0 ]; then echo "pnr $*: flow failed (exit $$rc)" >&2; tail -20 $$work/flow.log >&2; status=1; fi; \
+	$(MAKE) --no-print-directory pnr-report-$* || status=1; \
+	exit $$status
+
+# Times the latest finished stage at every corner and checks its figures.
+# A report that lacks a section, or a line that is not parsed, fails.
+pnr-report-%: FORCE
+	@$(call gz_list_top,rtl/$*.f); \
+	work=$(call PNR_DIR,$*); \
+	stage=""; \
+	for name in $(PNR_STAGES); do \
+	  if [ -f $(call PNR_RESULTS,$*)/$$name.odb ]; then stage=$$name; break; fi; \
+	done; \
+	if [ -z "$$stage" ]; then echo "pnr $*: no finished stage in $(SYNTH_DIR)/$*/pnr" >&2; exit 1; fi; \
+	rm -rf $$work/corners; \
+	mkdir -p $$work/corners; \
+	( cd $$work && $(call gz_pnr_cmd,$(ROOT)/syn/config.mk,run) $(call gz_pnr_args,$*) \
+	    RUN_SCRIPT=$(ROOT)/syn/pnr_report.tcl GZ_STAGE=$$stage GZ_REPORT_DIR=$$work/corners ) \
+	  > $$work/corners.log 2>&1 || \
+	  { echo "pnr $*: timing of $$stage failed, log in $(SYNTH_DIR)/$*/pnr/corners.log" >&2; exit 1; }; \
+	echo "pnr $*: $$stage"; \
+	python3 syn/pnr_summary.py --name $* --reports $$work/corners --drc $(call PNR_REPORTS,$*)/5_route_drc.rpt
+
+# ------------------------------------------------------------------------------
+# Equivalence
+# ------------------------------------------------------------------------------
+
+# Proves the netlist of synth-NAME against its RTL, guided by the inner stages
+# of synthesis, and the routed netlist of pnr-NAME against that netlist,
+# register by register, with the macros compared at their pins. Both proofs
+# must pass; a difference, an undecided proof, a job that runs past
+# EQ_BUDGET seconds and a missing routed netlist all fail. Outside CI, in
+# build/synth/NAME/equiv.
+EQ_BUDGET  ?= 3600
+EQ_THREADS ?= 4
+EQ_LIBS     = $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)
+
+# The reference of the RTL declares the macros itself, so its proof reads the
+# standard cells alone.
+
+.PHONY: equiv-%
+
+equiv-%: FORCE
+	@$(call gz_list_top,rtl/$*.f); \
+	netlist=$(ROOT)/$(SYNTH_DIR)/$*/$$top.v; \
+	routed=$(call PNR_RESULTS,$*)/6_final.v; \
+	work=$(ROOT)/$(SYNTH_DIR)/$*/equiv; \
+	[ -f $$netlist ] || { echo "equiv $*: no netlist $(SYNTH_DIR)/$*/$$top.v (run make synth-$*)" >&2; exit 1; }; \
+	status=0; \
+	start=$$(date +%s); \
+	verdict=$$($(call gz_equiv_cmd,kind=rtl work=$$work/rtl top=$$top clock=clk_i netlist=$$netlist \
+	  list=$(ROOT)/rtl/$*.f macro_models='$(abspath $(MACRO_MODELS))' stages=$(ROOT)/$(SYNTH_DIR)/$*/stages \
+	  libs='$(SYNTH_LIBS)' budget=$(EQ_BUDGET) threads=$(EQ_THREADS))) || status=1; \
+	echo "equiv $*: RTL against netlist, $$(( $$(date +%s) - start )) s: $${verdict:-no verdict}"; \
+	if [ -f $$routed ]; then \
+	  start=$$(date +%s); \
+	  verdict=$$($(call gz_equiv_cmd,kind=layout work=$$work/layout top=$$top clock=clk_i netlist=$$netlist \
+	    layout=$$routed libs='$(EQ_LIBS)' budget=$(EQ_BUDGET) threads=$(EQ_THREADS))) || status=1; \
+	  echo "equiv $*: netlist against layout, $$(( $$(date +%s) - start )) s: $${verdict:-no verdict}"; \
+	else \
+	  echo "equiv $*: no routed netlist $(SYNTH_DIR)/$*/pnr/.../6_final.v, layout not proved" >&2; status=1; \
+	fi; \
+	exit $$status
+
+# ------------------------------------------------------------------------------
+# Gate-level run from unknown values
+# ------------------------------------------------------------------------------
+
+# Runs one top-level test on the netlist of synth-gz_ifu (or GATESIM_NETLIST,
+# such as the routed one) with the PDK's cell models, from unknown values in
+# every flop and macro word. Besides the checks of the testbench against the
+# reference model, dv/gates/tb_gz_ifu_xcheck.sv fails the run on an unknown
+# control output from the first clock edge in reset on, and on an unknown
+# payload while it is valid. Outside CI, in build/gatesim, under the pass rule
+# of a simulation test.
+GATESIM_NETLIST ?= $(SYNTH_DIR)/gz_ifu/gz_ifu.v
+GATESIM_PROG    ?= ecall_roundtrip
+GATESIM_SEED    ?= 1
+GATESIM_TIMEOUT ?= 3600
+GATESIM_DIR     ?= $(BUILD)/gatesim
+GATESIM_CELLS    = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_$(ASAP7_VT)_TT_*.v)) \
+                   $(ASAP7_DIR)/verilog/stdcell/empty.v
+
+.PHONY: gatesim
+
+gatesim: $(TOP_PROGS)/$(GATESIM_PROG)/trace.txt $(TOP_PROGS)/$(GATESIM_PROG)/image.hex
+	@[ -f $(GATESIM_NETLIST) ] || { echo "gatesim: no netlist $(GATESIM_NETLIST) (run make synth-gz_ifu)" >&2; exit 1; }
+	@[ -n "$(filter %.v,$(GATESIM_CELLS))" ] && [ -f $(ASAP7_DIR)/verilog/stdcell/empty.v ] || \
+	  { echo "gatesim: no ASAP7 cell models in '$(ASAP7_DIR)' (set FLOW_HOME)" >&2; exit 1; }
+	@rm -rf $(GATESIM_DIR)
+	@mkdir -p $(GATESIM_DIR)
+	@echo "gatesim: $(GATESIM_NETLIST), program $(GATESIM_PROG), log in $(GATESIM_DIR)/log"
+	@cd $(GATESIM_DIR) && rc=0 && start=$$(date +%s) && \
+	  { timeout $(GATESIM_TIMEOUT) $(call gz_gate_sim_cmd,$(GATESIM_CELLS) $(abspath $(GATESIM_NETLIST)),$(ROOT)/dv/gates/tb_gz_ifu_gates.f,tb_gz_ifu,$(GATESIM_SEED),+seed=$(GATESIM_SEED) +prog=$(ROOT)/$(TOP_PROGS)/$(GATESIM_PROG)) \
+	      > log 2>&1 || rc=$$?; } && \
+	  result=pass && \
+	  { [ $$rc -eq 0 ] || result=fail; } && \
+	  { ! grep -q '^TEST FAILED' log || result=fail; } && \
+	  { grep -q '^TEST PASSED' log || result=fail; } && \
+	  echo $$result > result && \
+	  sed -n 's/^FIGURE /FIGURE gatesim: /p' log && \
+	  echo "$$result gatesim (exit $$rc, $$(( $$(date +%s) - start )) s)" && \
+	  [ $$result = pass ]
 
 # ==============================================================================
 # Coverage

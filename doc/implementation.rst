@@ -52,10 +52,12 @@ in the following table, all in ``build/synth/NAME``.
    * - ``paths.txt``
      - the ten worst paths: slack, logic depth, start and end point
 
-``make pnr-NAME`` takes the netlist of ``make synth-NAME`` through the stock
-OpenROAD-flow-scripts with ``syn/config.mk``, in ``build/synth/NAME/pnr``. It
-runs outside CI and stops a layout after ``PNR_TIMEOUT`` seconds (1,800 by
-default).
+The summary also holds ``estimate_ps``, the slack of the closing layout
+estimate with its sign, and a run whose estimate cannot be read fails.
+``SYNTH_SEED`` draws the gates anew (0 is the default draw), and
+``make synth-spread-NAME`` builds the unit with each seed of ``SPREAD_SEEDS``
+(0, 1 and 2) in ``build/synth/spread/NAME/seed_N`` and prints the range of
+worst slack, estimate and cell count over these draws (section 4.1).
 
 3 Library and corner
 ====================
@@ -105,6 +107,71 @@ nets, and it names the start and end point of each path. The layout estimate
 adds estimated wires, a clock tree and port buffers, and it is printed for
 each unit by ``make synth``. A unit passes when the worst slack is not
 negative. The logic depth of a path counts the cells that it passes.
+
+4.1 Reproducibility
+-------------------
+
+Synthesis gives the same netlist, byte for byte, from the same sources and
+settings. Two runs of ``make synth-gz_dec`` wrote netlists with the same
+SHA-256 sum, and ``make synth-gz_btb`` on the current RTL repeated the cell
+count, worst slack and estimate of section 5.1 exactly, as the draw of
+seed 0 of ``make synth-spread-gz_align`` did for gz_align. The tool's manual states that the thread
+count does not change the result.
+
+Figures still move by 100 to 170 ps between runs on small edits, for two
+reasons found here. First, the synthesis tool draws its gates in an order
+that follows the text, so any edit draws many cells anew, much as another
+seed does. Second, the worst slack of ``report.txt`` is timed with ideal
+clocks and wires by fan-out on the nets as synthesis leaves them, and
+synthesis builds no buffer trees for wide nets, which it leaves to the
+layout. The worst path of ``make synth-gz_ifu`` (section 5.2) passes six
+nets of 27 to 63 loads, each driven by a cell of size 1 or 2, which take
+917 of its 2,652 ps. Which nets are left so changes with every draw, and the
+layout buffers and resizes all of them.
+
+For that reason every synthesis figure that a claim rests on is given with
+its spread over three seeds, measured by ``make synth-spread-NAME``, and a
+timing claim is made only from the layout. The spreads measured are listed
+in the following table, with the worst slack and the layout estimate of
+seeds 0, 1 and 2 in ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 26 22 22
+
+   * - Unit
+     - Cells, seed 0
+     - Worst slack
+     - Estimate
+     - Range of worst slack
+   * - gz_dec
+     - 10,471
+     - +29.4, +74.9, +59.7
+     - +24, +3, +32
+     - 45.5
+   * - gz_align
+     - 27,278
+     - -13.2, -35.1, -37.0
+     - 0, +7, +3
+     - 23.8
+   * - gz_nextpc
+     - 106,556
+     - -13.3, -35.0, +23.3
+     - +45, +26, +42
+     - 58.3
+   * - gz_ifu
+     - 1,074,273
+     - -165.6, -1,052.7, -133.7
+     - +23, +30, +2
+     - 919
+
+gz_align misses the clock by this figure in every draw, and gz_nextpc in two
+of three, while the layout estimates of both are met in every draw. Seed 0
+of gz_ifu is the run of section 5.2, taken over as the same settings give
+the same netlist. In the draw of seed 1 a single full adder of size 1
+drives a net of 10 loads and 46 fF, which takes 1,307 ps of the worst path,
+while the estimate of that draw, with the buffers that the layout adds, is
+met with 30 ps to spare.
 
 5 Results
 =========
@@ -333,54 +400,232 @@ cache's F1 pick and F2 hit check were split. Runs of the same logic differ by
 100 to 170 ps, because high-fanout selects are timed before buffering, so a
 margin below that is not a result to rely on.
 
-6 Layout
-========
+5.2 Current RTL
+---------------
 
-The layouts of gz_dec and gz_uq were each run once, by ``make pnr-gz_dec``
-and ``make pnr-gz_uq``, from the netlists of ``make synth-gz_dec`` and
-``make synth-gz_uq`` of the RTL before the timing rework, when both units
-missed the clock in synthesis. Their results are listed in the following
-table. The layout buffers and resizes the paths that synthesis reports before
-any repair, so both met the clock after layout. The reworked RTL has not been
-laid out.
+``make synth-gz_ifu`` on the RTL of this round gave the figures of the
+following table, in 16 min 40 s of wall time under a load of 15 to 100 with
+four threads (493 s of CPU time, 6.7 GB at most).
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Cells, registers, macros
+     - 1,074,273, 212,039, 131
+   * - Area, macro area (um2)
+     - 273,623, 120,096
+   * - Worst slack, total negative slack
+     - -165.6 ps, -37,843 ps
+   * - Layout estimate
+     - met with 23 ps to spare
+   * - Worst path
+     - ``u_nextpc.back_q`` to ``u_ras.value_q[179]``, 37 cells
+
+6 Layout
+========
+
+6.1 Flow and reports
+--------------------
+
+``make pnr-NAME`` takes the netlist of ``make synth-NAME`` through the stock
+OpenROAD-flow-scripts on the ASAP7 platform with the settings of
+``syn/config.mk`` and the constraints of ``syn/gz_ifu.sdc``, the same for
+every unit and for the whole design, in ``build/synth/NAME/pnr``. The
+fakeram7 and fakeregfile macros are placed by the flow's macro placer with
+their LEF views. Setup is timed at WC and hold at both WC and BC. The run
+stops after ``PNR_TIMEOUT`` seconds (3,600 by default) and fails.
+``PNR_RESUME=1`` goes on from the last finished stage, and
+``PNR_FLOW_ARGS`` passes further flow settings.
+
+Whether the flow finished or not, ``make pnr-report-NAME`` then times the
+latest finished stage with ``syn/pnr_report.tcl``, with extracted
+parasitics where the flow wrote them and placement estimates otherwise, and
+``syn/pnr_summary.py`` reads the result. The figures are listed in the
+following table. A missing report, a report without a timed path and a line
+that is not parsed fail the target with exit 2. A layout that stopped before
+the end, a negative setup slack at WC, a negative hold slack at either
+corner, an unrouted net or a router DRC violation fail it with exit 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Figure
+     - Source
+   * - Stage, parasitics
+     - the latest stage of 6_final, 5_route, 5_1_grt, 4_cts, 3_place,
+       3_4_place_resized, 3_3_place_gp, 3_2_place_iop and 2_floorplan whose
+       database exists
+   * - Setup and hold slack
+     - worst of each check at each corner, with the ten worst paths
+       (start, end, slack, cells passed)
+   * - Cells, macros, area
+     - every instance but fillers, macros apart; cell and macro area in
+       um2
+   * - Utilization
+     - cell and macro area over the core area
+   * - Unrouted nets
+     - signal nets of two or more pins without a wire
+   * - DRC violations
+     - the violations in the router's report ``5_route_drc.rpt``
+
+6.2 Results
+-----------
+
+The runs of this round are listed in the following table, each by
+``make pnr-NAME`` on the current RTL, on the shared 8-core machine under a
+load of 60 to 110. Slack is in ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
 
    * - Item
      - gz_dec
-     - gz_uq
-   * - Run time
-     - 1 min 36 s
-     - 6 min 47 s
-   * - Standard-cell area
-     - 1,370 um2
-     - 13,873 um2
+     - gz_btb
+     - gz_ifu
+   * - Cells after synthesis
+     - 10,471
+     - 43,326
+     - 1,074,273
+   * - Stage reached
+     - 6_final
+     - 6_final, final report failed
+     - 3_4_place_resized
+   * - Flow time
+     - 8 min 38 s
+     - 25 min 3 s
+     - 31 min, then 34 min (two attempts, both stopped)
+   * - Parasitics
+     - extracted
+     - placement estimate (extraction refused the layout's shorts)
+     - placement estimate, ideal clocks (before the clock tree)
+   * - Setup slack, WC
+     - +403.8
+     - +254.0
+     - -1,171.0
+   * - Hold slack, WC
+     - +40.2
+     - +6.8
+     - +63.2 (ideal clocks)
+   * - Hold slack, BC
+     - +36.4
+     - +22.4
+     - +25.2 (ideal clocks)
+   * - Cells, macros
+     - 13,906, 0
+     - 75,766, 56
+     - 1,261,414, 131
+   * - Cell area, macro area (um2)
+     - 1,485, 0
+     - 8,094, 19,101
+     - 164,636, 123,056
    * - Utilization
-     - 35 %
-     - 33 %
-   * - Detailed-route DRC violations
-     - 0
-     - 0
-   * - Worst setup slack, WC
-     - +219.4 ps
-     - +292.9 ps
-   * - Worst hold slack, BC
-     - +36.8 ps
-     - +35.3 ps
-   * - Slew, capacitance and fan-out violations
-     - 0
-     - 0
+     - 35.8 %
+     - 32.6 %
+     - 31.2 %
+   * - Unrouted nets, DRC violations
+     - 0, 0
+     - 0, 1,146
+     - not routed
+   * - Result
+     - met
+     - missed: DRC
+     - missed: stopped in placement, setup -1,171.0 ps
 
-7 Not run
+The worst setup path of gz_dec runs from the input ``dec_bundle_ready_i`` to
+the output ``dec_group_ready_o`` (3 cells). That of gz_btb runs from
+``req_i[70]`` to ``u_ind.p1_tag_q[5]`` (40 cells), and its worst hold path
+at WC from a read data pin of a 256x32 BTB macro into ``p2_slot_q[323]``.
+The router left 1,146 violations in gz_btb, whose 56 macros fill 70 % of
+its placed area, and the extraction of the final report refused the 104
+shorts among them, so its timing is a placement estimate.
+
+The whole design did not finish layout on the shared machine, whose 24 GB
+of memory other work also used. The first attempt, with the flow's
+timing- and routability-driven global placement, took 379 s for the
+floorplan and 570 s for the macro placement of the 131 macros, and was
+ended by the system's memory limit after 461 s of global placement at
+7.6 GB. The second attempt went on from the placed pins
+(``PNR_RESUME=1``) with ``GPL_TIMING_DRIVEN=0`` and
+``GPL_ROUTABILITY_DRIVEN=0`` in ``PNR_FLOW_ARGS``. Global placement took
+972 s and the repair of slew, capacitance and fan-out 728 s, and the run was
+ended by the memory limit again at the end of detailed placement, whose
+report gave a worst setup slack of -1,144.5 ps before the database was
+written. The figures of the table are those of the last stage written,
+after global placement and repair, with ideal clocks and before the flow's
+timing repair, so they are no layout result. Its worst setup path runs from
+the input ``mistaint_i[8]`` into ``u_nextpc.back_pc_q[40]`` (33 cells), and
+the next ones from the F1 register of the micro-op cache into its F2
+register (48 to 56 cells).
+
+The earlier layouts of gz_dec and gz_uq, of the RTL before the timing
+rework, met the clock with +219.4 ps and +292.9 ps at WC and hold with
++36.8 ps and +35.3 ps at BC, with no DRC violation.
+
+7 Equivalence
+=============
+
+``make equiv-NAME`` proves the netlist of ``make synth-NAME`` against the
+RTL, guided by the inner stages of synthesis, with the macros compared at
+their pins, and then the routed netlist of ``make pnr-NAME`` against the
+synthesized one, register by register. Only a proof passes. A difference, a
+proof left open within ``EQ_BUDGET`` seconds (3,600 by default) and a
+missing routed netlist fail the target. The results are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Unit
+     - RTL against netlist
+     - Netlist against layout
+   * - gz_dec
+     - equivalent, 59 s
+     - equivalent, 5 s
+   * - gz_btb
+     - equivalent, 116 s, 56 macros at their pins
+     - equivalent, 22 s, registers paired, 56 macros at their pins
+   * - gz_ifu
+     - failed: no answer within 1,800 s (``EQ_BUDGET=1800``, exit 2)
+     - not run, no routed netlist
+
+The inner stages of synthesis instantiate the macros without declaring
+them, so the checker reads none of them as hints in a unit with macros, and
+says so in its log. The proofs of gz_btb passed without them, and that of
+gz_ifu ran out of its budget without them, which counts as a failure. A
+proof of gz_ifu unit by unit, or with stages that declare the macros, was
+not tried.
+
+8 Gate-level run
+================
+
+``make gatesim`` runs a top-level test on the netlist of
+``make synth-gz_ifu`` from unknown values in every flop and macro word, as
+described in the Verification Plan, section 13. On the current netlist
+(1,074,273 cells) the test ``ecall_roundtrip`` passed: reset brought every
+control output to a known value at the first clock edge, no unknown value
+reached an output in 959 cycles, and the 151 micro-ops committed matched
+the reference model.
+
+9 Not run
 =========
 
 The following steps were not run, and no figure above rests on them.
 
-- An equivalence check of any netlist against its RTL, synthesized or routed.
-- Layout of gz_nextpc, gz_ifetch, gz_align and gz_ifu.
-- A second layout run of any unit, so run-to-run spread is not known.
-- Simulation of a synthesized netlist, from X or in a top-level test.
+- A layout of gz_ifu past its global placement and resizing, so the whole
+  design has no clock tree, no routed netlist, no timing after repair and
+  no proof of its layout.
+- A reduced-size layout of the whole design. A configuration with smaller
+  arrays, set through the ``Cfg`` parameter of gz_ifu in a wrapper of its
+  own with the same ``syn/config.mk`` and ``syn/gz_ifu.sdc``, was not
+  built.
+- Layouts of the units other than gz_dec and gz_btb on the current RTL.
+- A second layout run of any unit, so run-to-run spread of the layout is
+  not known.
 - Timing at the fast corner before layout, since synthesis times setup at
   one corner only.

@@ -1184,14 +1184,37 @@ are not built for coverage, so ``icache_install``,
 12.2 Exclusions
 ---------------
 
-Points of functions evaluated only at elaboration, and arms that end in a
-return, which Verilator 5.052 does not count, are excluded with their
-reasons in ``dv/coverage/exclusions.txt``. A rule names a file glob and a
-regular expression on the source text, never a line number, so it follows
-its line when the file changes.
+The points left out of the figures are listed in
+``dv/coverage/exclusions.txt``, a rule and a reason each. A rule names a file
+glob, optionally the kind of point (``point=if``, ``point=case`` ..), and a
+regular expression on the source text, never a line number, so it follows its
+line when the file changes. A rule that matches no point is reported, and a
+rule that leaves out a point that was hit fails the target, so only points
+that cannot count are left out.
+
+Two kinds of points cannot count. The functions that size the macros from
+parameters are evaluated at elaboration only. Verilator 5.052 places the
+counter of an arm that ends in ``return`` after the return and drops it as
+dead code, so such an arm reads zero even when it runs, and so does the body
+of a function that is a single ``return``. The points of this kind were found
+in the models that Verilator 5.052 builds of the 13 coverage benches, as the
+points that no model increments, and each is named by its own rule: 22
+rules over 30 points of gz_align_pick, gz_align_pkg, gz_dec_fuse, gz_guard,
+gz_nextpc_pkg, gz_pkg, gz_ras, gz_tage, gz_tage_hist, gz_uopc_build and
+gz_uopc_pkg. None of the rules matches a point that any of these models
+increments. The other arm of each such test and every other line that holds
+a ``return`` still count. Two more points are never incremented in any
+model and are counted as missed: a ``case`` arm of gz_dec_pkg and the
+``default`` of a state machine in gz_fill_buffer.
 
 12.3 Results
 ------------
+
+The figures below were measured with the earlier exclusion of every line
+that holds a ``return``. The named exclusions of section 12.2 leave out 30
+points where that rule left out 47, and five of them (three arms and two
+single-return bodies) were counted as missed under that rule. ``make coverage`` has not been run with them yet,
+so their line and branch figures are not measured.
 
 The figures of ``make coverage`` on the design as integrated for this plan
 are listed in the following table.
@@ -1215,10 +1238,16 @@ misses.
 12.4 Run time
 -------------
 
-``make ci`` runs lint and elaboration, the mutants, ``make formal``,
-``make coverage`` and the tests, in that order, and prints the wall time of
-every part but the tests, whose count closes the output. The times measured
-are listed in the following table.
+``make ci`` first builds the test programs, which coverage and the tests
+both read. It then runs coverage in one lane and lint with elaboration, the
+mutants, ``make formal`` and the tests one after another in a second lane,
+both under the jobs of the calling make. Each part writes its output to
+``build/ci/PART.log``, and the logs are printed once both lanes are done,
+each with its wall time and exit code, the tests last, so that their count
+closes the output. Every part runs even if another one fails, and any
+failing part fails the target. No test, proof or cover point is left out.
+
+The times measured before this change are listed in the following table.
 
 .. csv-table::
    :header: Part, Wall time, Conditions
@@ -1229,10 +1258,68 @@ are listed in the following table.
    "``make coverage``", "23 min 13 s", "``JOBS=2``, ``COV_JOBS=6``, 78 tests, every bench rebuilt; the top-level build took about 20 min"
    "``make lint elab``", "1 min 35 s", "serial"
 
-All runs shared the 8-core machine with other work under a load of 10 to 50,
-so they set no bound. ``.ci/run`` on a clean clone with an empty environment
-took 42 min 42 s in all under a load of about 10: lint and elaboration 27 s,
-the mutants 51 s, ``make formal`` 476 s (``taint_prove_small`` alone), and
-``make coverage`` 1,377 s, most of it in one serial compile of the top-level
-testbench. This is over the 30 minutes aimed at, and within the limit of the
-CI.
+``.ci/run`` on a clean clone with an empty environment took 42 min 42 s in
+all under a load of about 10, with the parts one after another: lint and
+elaboration 27 s, the mutants 51 s, ``make formal`` 476 s, ``make coverage``
+1,377 s and the tests about 630 s (the rest). From these parts the two lanes
+take 1,377 s and 1,184 s, so ``make ci`` is expected to take about 25 min
+with the programs built first, and more where the lanes slow each other. The
+new ``make ci`` has not been timed as a whole.
+
+The top-level coverage build is one Verilator model whose C++ is compiled in
+``COV_JOBS`` groups. In a trial build with three groups under a load of 60
+to 110 on the 8-core machine, the two largest had run 22 min of wall time
+for about 3 min of CPU time each when the trial was stopped, so the long
+wall time came from the load and not from the compile itself. Splitting
+large functions (``--output-split-cfuncs``) did not shorten the longest
+function, the back end's clocked block with its tasks inlined (74,594
+lines), and was not kept.
+
+13 Gate-Level Run
+=================
+
+``make gatesim`` runs one top-level test on the gate netlist of
+``make synth-gz_ifu`` (or on ``GATESIM_NETLIST``, such as a routed netlist)
+with the ASAP7 cell models of the PDK and the macro models of
+``rtl/macros``, outside CI. The cells run without their timing blocks, and
+every flop and every macro word starts unknown. The testbench of section 1
+is used as it is, with the netlist in place of the RTL, so the micro-ops
+are checked against the reference model. The probes bound into RTL modules
+find no target in the flat netlist, so tests that need them are not run
+this way.
+
+``dv/gates/tb_gz_ifu_xcheck.sv`` adds the checks of the following table.
+Each failure is an error of the testbench, so the run fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Check
+     - Outputs
+   * - From the first clock edge in reset on, every cycle
+     - ``uop_o.valid``, ``csr_req_ready_o``, ``csr_rsp_o.valid``,
+       ``l2_req_o.valid``, ``snoop_ready_o`` and ``walk_req_o.valid`` are
+       known
+   * - While valid
+     - every bit of the micro-op of each valid lane, of ``csr_rsp_o``, of
+       ``l2_req_o`` and of ``walk_req_o`` is known
+
+The results are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Run
+     - Result
+   * - ``make gatesim`` on the netlist of ``make synth-gz_ifu``
+       (1,074,273 cells), program ``ecall_roundtrip``, seed 1
+     - passed: 151 micro-ops committed as the reference model expects,
+       959 cycles checked, no unknown output (``gates_unknown_outputs`` 0),
+       169 s
+   * - The same run on a copy of the netlist whose flops have their reset
+       pins tied inactive (a deliberate test fault)
+     - failed as it should: ``uop_o.valid``, ``csr_rsp_o.valid``,
+       ``l2_req_o.valid`` and ``walk_req_o.valid`` unknown at the first
+       edge in reset

@@ -13,6 +13,11 @@ POPPY_SIM_FLAGS ?=
 # gz_sim_cmd: file list, top, seed, plusargs
 gz_sim_cmd = $(POPPY) sim $(POPPY_SIM_FLAGS) -F $(1) --top $(2) --seed $(3) $(4)
 
+# gz_gate_sim_cmd: cell models and netlist, file list, top, seed, plusargs.
+# Timing blocks of the cell models are left out, so the netlist runs with
+# zero delays and every flop and macro word starts unknown.
+gz_gate_sim_cmd = $(POPPY) sim $(POPPY_SIM_FLAGS) -nospecify $(1) -F $(2) --top $(3) --seed $(4) $(5)
+
 # ------------------------------------------------------------------------------
 # Synthesis tool lint
 # ------------------------------------------------------------------------------
@@ -33,12 +38,13 @@ gz_elab_cmd = $(GATESYN) lint --top $(2) $(GATESYN_LINT_FLAGS) $(call gz_macro_b
 GATESYN_THREADS ?= $(shell nproc)
 
 # gz_synth_cmd: file list, top, constraints, output folder, libraries, macro
-# libraries, cells not to use, memory limit in bits. Reports go to report.txt
-# and messages to synth.log in the output folder.
+# libraries, cells not to use, memory limit in bits, seed. Reports go to
+# report.txt and messages to synth.log in the output folder. The netlist is
+# the same at any thread count.
 gz_synth_cmd = $(GATESYN) $(ROOT)/tools/synth.tcl \
   list=$(1) top=$(2) sdc=$(3) out=$(4) \
   libs=$(call gz_quote,$(5)) macro_libs=$(call gz_quote,$(6)) \
-  dont_use=$(call gz_quote,$(7)) memory_bits=$(8) threads=$(GATESYN_THREADS) \
+  dont_use=$(call gz_quote,$(7)) memory_bits=$(8) seed=$(9) threads=$(GATESYN_THREADS) \
   > $(4)/report.txt 2> $(4)/synth.log
 
 # gz_synth_paths: output folder; the ten worst paths as a table
@@ -46,6 +52,10 @@ gz_synth_paths = awk -f $(ROOT)/tools/synth_paths.awk $(1)/report.txt > $(1)/pat
 
 # gz_synth_estimate: output folder; the closing estimate of the layout
 gz_synth_estimate = sed -n 's/^Note: \[FLOW-040\] //p' $(1)/synth.log
+
+# gz_synth_estimate_ps: output folder; the slack of that estimate in ps, with
+# its sign, and an error where the note is missing or worded otherwise
+gz_synth_estimate_ps = awk -f $(ROOT)/tools/synth_estimate.awk $(1)/synth.log
 
 # ------------------------------------------------------------------------------
 # Place and route
@@ -57,6 +67,14 @@ LAYPNR ?= laypnr
 # the router standing in for OpenROAD in the stock flow
 gz_pnr_cmd = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(1) OPENROAD_EXE=$$(command -v $(LAYPNR)) $(2)
+
+# ------------------------------------------------------------------------------
+# Equivalence
+# ------------------------------------------------------------------------------
+
+# gz_equiv_cmd: name=value words of eqcheck.sh; prints the verdict line and
+# exits with eqcheck's own code, of which only 0 is a proof
+gz_equiv_cmd = bash $(ROOT)/tools/eqcheck.sh $(1)
 
 # ------------------------------------------------------------------------------
 # Versions
