@@ -252,14 +252,204 @@ The findings are listed in the following table.
        for ``c.jalr`` and for a fused ``auipc``/``jalr``, and its repair
        restores the top entry only
      - medium
-     - Not mended; listed in the known-issues list
+     - Every record carries the branch length, so a call pushes the address
+       after itself (CR-6). The repair stays the top-of-stack checkpoint and
+       overwrite that the requirements name, and its limit is listed in the
+       known-issues list
      - ``top_weak_rvc_return``, ``top_weak_fused_link``,
-       ``top_weak_ras_repair`` (failing)
+       ``top_weak_ras_repair`` (failing, the limit of the repair)
    * - RB-10
      - The TAGE reset sweep paused in every training cycle, so steady
        training held it off for good, and a free indirect-predictor entry
        answered an unknown confidence in its training record
      - medium
-     - The sweep pauses only for writes to rows it has cleared, at most two
-       cycles, and a free entry answers confidence 0
+     - The sweep holds for a transfer with an index below its row, at most
+       two cycles in a row, training waits on ``train_ready_o``, and a free
+       entry answers confidence 0
      - ``tage_sweep_busy_9``, ``btb_ind_4``, ``btb_ind_reset_5``
+   * - RB-11
+     - A block that the micro-op cache delivered commits while its decoded
+       copy is still in the fetch queue or the aligner. Every kill measures
+       age from the FTQ head, so the passed index counts as the youngest
+       block, and the aligner cut the windows behind it and lost a micro-op
+     - high
+     - A kill drops every covered window in place, a covered window ahead of
+       a kept one goes on as ``carry_only`` for its carry, and the aligner
+       holds a group that mixes passed and younger lanes; the micro-op cache
+       holds the last micro-op of such a block until its decoded copy is
+       dropped
+     - ``align_passed_blocks``, ``align_passed_blocks_stall``,
+       ``uopc_dual_commit``, ``top_uopc_ipc_fused_1``,
+       ``top_uopc_ipc_fused_2``
+   * - RB-12
+     - A fused ``auipc`` and ``c.jalr`` pair is 6 bytes long, and the
+       resolution port had no length code for it, so its call pushed
+       ``pc`` plus 8
+     - medium
+     - The length code ``CfiLen6`` in the resolution port, the records and
+       the models (Interface Specification, section 5.1)
+     - ``top_len_fused6_call``
+   * - RB-13
+     - A lookup in the cycle of a BTB training write answered no hit for
+       the whole bank
+     - medium
+     - The write takes only its own way, and a lookup of the written set
+       takes the new entry from the write register
+     - ``btb_random_1``, ``btb_overflow_flush_2``, ``btb_overflow_reset_3``
+   * - RB-14
+     - Up to one TAGE training transfer in three was dropped during the
+       reset sweep
+     - medium
+     - The sweep holds for a transfer below its row, and training waits on
+       ``train_ready_o`` for one cycle after the sweep pauses, so nothing is
+       dropped
+     - ``tage_sweep_busy_9``, ``tage_loop_3``
+   * - RB-15
+     - Indirect training after a flushed lookup hashed the P2 history, so
+       its allocation went where no lookup looks
+     - medium
+     - The lookup's index is kept in the meta of every indirect jump and
+       training always writes there
+     - ``btb_ind_4``, ``btb_ind_reset_5``
+   * - RB-16
+     - A window that joined a miss entry in the cycle the entry moved to the
+       fill buffer, or was dropped, lost its user, and a prefetch could be
+       sent for a line already in the fill buffer
+     - medium
+     - The entry is kept and moves again with the user, and the fill buffer
+       is probed for the prefetch line
+     - ``ifetch_join_at_move``, ``ifetch_join_at_drop``,
+       ``ifetch_prefetch_buffered``, ``top_fill_compare``
+   * - RB-17
+     - The FTQ property bench drove the restart in the cycle of the
+       redirect, while the FTQ now takes the restart index a cycle ahead
+     - low
+     - The bench draws the next restart a cycle ahead, as gz_nextpc does
+     - ``formal_sim_ftq_seed1``, ``formal_sim_ftq_reset``
+
+5 Review of the Integrated Build
+================================
+
+The integrated build was reviewed against the specification. The findings
+are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - CR-5
+     - Hot loops ran slower from the micro-op cache than from decode (2.6
+       micro-ops a cycle), because committed lines waited for an empty F1,
+       a full build buffer dropped its oldest line, long blocks and short
+       lines went to decode, and a fused call stopped its block from being
+       built
+     - high
+     - Writes beside the lookup, a buffer of 16 lines that refuses new lines
+       when full and takes two a cycle, one lookup for up to four lines and
+       32 micro-ops, fused pairs and kill-cycle lanes built. The target is
+       still missed (known issues, section 1.3)
+     - ``uopc_write_rate``, ``uopc_dual_commit``,
+       ``top_uopc_ipc_hot_1`` and the kernel tests (failing)
+   * - CR-6
+     - No record carried an instruction length, so calls pushed ``pc``
+       plus 4, blocks ran past their second not-taken conditional, and the
+       first block after a restart fetched past a return on an empty stack
+     - high
+     - Length in BTB and micro-BTB entries, FTQ records, corrections and
+       resolutions, links of ``pc`` plus 2, 4, 6 or 8, a block end after the
+       second conditional, and an override of a kept block at a return on
+       an empty stack
+     - ``top_weak_rvc_return``, ``top_weak_fused_link``,
+       ``nextpc_ras_overflow_trap``, ``top_len_*``,
+       ``top_pred_ras_empty_restart``, ``top_pred_dr6_second_not_taken``,
+       ``top_pred_cond_dense``
+   * - CR-7
+     - A replayed load lost its forced taint when a second redirect came
+       before it reached T
+     - high
+     - Stage T keeps the address of each mistainted load until its replay
+       commits, and a redirect that removes the replay arms it again
+     - ``taint_replay``, ``taint_replay_kill``, ``top_replay_*``
+   * - CR-8
+     - No check that a kill never covers a micro-op past T, and an aligner
+       correction one cycle after a younger micro-op cache correction was
+       dropped
+     - medium
+     - Assertion ``a_no_kill_past_taint`` at the top level and in the taint
+       bench, and the correction register of gz_nextpc takes an older
+       correction while a younger one is acted on
+     - ``top_kill_past_taint_*``, ``top_kill_stress_*``,
+       ``nextpc_corr_pair``
+   * - CR-9
+     - The whole design missed 400 MHz, and synthesis figures moved between
+       runs
+     - medium
+     - The restart index, full test, refetch test and restart read are
+       registered a cycle ahead, and the held block's ITLB page match is kept
+       in registers. Synthesis repeats exactly on the same text, and the seed
+       spread is measured. The clock is still missed (known issues, section
+       1.3)
+     - ``make synth-gz_ifu``, ``make synth-spread-gz_ifu``,
+       ``make pnr-gz_ifu``
+   * - CR-10
+     - Coverage excluded every line that holds ``return``
+     - low
+     - Named exclusions of the points that no coverage model counts, and an
+       excluded point that is hit fails the run
+     - ``make coverage``
+
+6 Review of the Revised Micro-op Cache and Prediction Plan
+==========================================================
+
+The revised plan for the micro-op cache and the prediction records was
+checked against the throughput target. The findings are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - R3-1
+     - A write that takes a lookup's column turns a hit into a miss, and
+       every rebuild causes another
+     - high
+     - A lookup that misses while a write held one of its columns is read
+       again and never built, and a line whose tag is valid is not written
+     - ``uopc_write_rate``, ``top_uopc_r3_1_second_build``
+   * - R3-2
+     - A write beats the first lookup after a redirect and sends the restart
+       block to decode
+     - high
+     - The first lookup after a redirect keeps every column, and the write
+       waits that cycle
+     - ``top_uopc_r3_2_pending_writes``, ``top_uopc_mispredict_latency``
+   * - R3-3
+     - Fusion-dense loops at late alignments cannot reach 7.2
+     - medium
+     - The bound counts bytes, and kernels below 7.2 are printed with their
+       bound
+     - ``top_uopc_ipc_fused_1``, ``top_uopc_ipc_fused_2``
+   * - R3-4
+     - A line built while its inner branch was taken ends early, and a
+       continuation lookup refetches younger blocks
+     - high
+     - One lookup serves the whole block, and a line that ends before the
+       predicted end is a miss once and is rebuilt
+     - ``top_uopc_r3_4_inner_flip`` (failing)
+   * - R3-5
+     - Cutting a restart block at a return on an empty stack costs a
+       refetch
+     - medium
+     - Not met: the block is overridden and refetched, three cycles over the
+       limit (known issues, section 1.3)
+     - ``top_pred_r3_5_empty_switch`` (failing)
