@@ -134,7 +134,7 @@ module tb_gz_backend
 
   // replay taint, held from a mistaint until the load commits
   bit              replay_sticky[int];
-  bit              replay_wrong_pc[logic [63:0]];
+  longint unsigned replay_wrong_pc[logic [63:0]];
   int unsigned     replays_after_wrong_path;
 
   // mistaint reports not yet followed by a commit of their load
@@ -669,7 +669,9 @@ module tb_gz_backend
       expect_entry = half_entry(expect_entry, 1);
     end
     // A load reported on a wrong path may be tainted when the correct path
-    // fetches it again, because the unit cannot tell the two paths apart.
+    // fetches it again, because the unit cannot tell the two paths apart
+    // (Interface Specification, section 5.2). This holds until a load at
+    // that address, accepted after the report, commits.
     replay = replay_sticky.exists(path.exp) ||
         (replay_wrong_pc.exists(expect_entry.uop.pc) && op_is_load(entry.uop.op) && entry.uop.taint);
     if (replay && !replay_sticky.exists(path.exp)) replays_after_wrong_path++;
@@ -1004,7 +1006,7 @@ module tb_gz_backend
     path.state.block_fence = FenceOff;
     path.pad_jump = 0;
     path.fence_pending = 0;
-    if (is_mistaint && !entry.correct) replay_wrong_pc[entry.uop.pc] = 1;
+    if (is_mistaint && !entry.correct) replay_wrong_pc[entry.uop.pc] = cycle;
     if (!entry.correct) return;
     path.correct = 1;
     if (is_mistaint) begin
@@ -1072,7 +1074,8 @@ module tb_gz_backend
     reported_at.delete({entry.uop.pos, entry.uop.pc});
     replay_sticky.delete(entry.exp);
     reported_exp.delete(entry.exp);
-    replay_wrong_pc.delete(entry.uop.pc);
+    if (replay_wrong_pc.exists(entry.uop.pc) && entry.accepted_at > replay_wrong_pc[entry.uop.pc])
+      replay_wrong_pc.delete(entry.uop.pc);
     mark_committed(ref_model.entries[entry.exp]);
     if (entry.half == 1) return;
     apply_stores(ref_model.entries[entry.exp]);
