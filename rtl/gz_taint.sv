@@ -10,6 +10,7 @@ module gz_taint #(
     parameter  type             kill_t    = gz_pkg::gz_kill_t,
     parameter  int unsigned     RegCount  = 32,
     parameter  int unsigned     Offsets   = gz_pkg::LineHalfs,
+    parameter  int unsigned     Replays   = 4,
     localparam int unsigned     MapW      = 2 * RegCount
 ) (
     input logic clk_i,
@@ -179,7 +180,8 @@ module gz_taint #(
   gz_taint_replay #(
       .Cfg      (Cfg),
       .bundle_t (bundle_t),
-      .restart_t(restart_t)
+      .restart_t(restart_t),
+      .Slots    (Replays)
   ) u_replay (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
