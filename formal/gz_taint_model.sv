@@ -13,6 +13,7 @@ module gz_taint_model
     parameter  int unsigned Lanes    = 2,
     parameter  int unsigned RegCount = 4,
     parameter  int unsigned Offsets  = 4,
+    parameter  int unsigned Slots    = 2,
     parameter  type         bundle_t = gz_bundle_t,
     localparam int unsigned MapW     = 2 * RegCount,
     localparam int unsigned RegW     = $clog2(RegCount),
@@ -123,15 +124,17 @@ module gz_taint_model
   logic                               carry_survive_q;
   map_t                               carry_bits_q;
 
-  // replay slots: waiting for a load at an address, or holding one
-  localparam int unsigned Slots = 2;
+  // replay slots: waiting for a load at an address, or holding one, in the
+  // program order of their loads
+  localparam int unsigned SlotW = (Slots > 1) ? $clog2(Slots) : 1;
 
   logic    [  Slots-1:0]              slot_wait_q;
+  logic    [  Slots-1:0][  Slots-1:0] slot_before_q;
   logic    [  Slots-1:0]              slot_held_q;
   logic    [  Slots-1:0]              slot_pc_q;
   idx_t    [  Slots-1:0]              slot_idx_q;
   logic    [  Slots-1:0][   OffW-1:0] slot_off_q;
-  logic                               slot_last_q;
+  logic    [  SlotW-1:0]              slot_last_q;
   logic                               moved_q;
   idx_t                               moved_idx_q;
 
@@ -214,11 +217,18 @@ module gz_taint_model
         sources = 1'b1;
       if (uop.rs3.valid && (uop.rs3.fp || uop.rs3.idx != 0) && map_run[{uop.rs3.fp, uop.rs3.idx[RegW-1:0]}])
         sources = 1'b1;
-      // the first load at a waiting slot's address is a replay
+      // a load at a waiting slot's address is the replay of the oldest one
       forced = 1'b0;
       for (int slot = 0; slot < Slots; slot++) begin
-        if (bundle_o.valid[lane] && uop.op == OpLd && slot_wait_run[slot] &&
-            slot_pc_q[slot] == pc_sel_i[lane]) begin
+        logic first;
+        first = bundle_o.valid[lane] && uop.op == OpLd && slot_wait_run[slot] &&
+            slot_pc_q[slot] == pc_sel_i[lane];
+        for (int other = 0; other < Slots; other++) begin
+          if (other != slot && slot_wait_run[other] && slot_pc_q[other] == slot_pc_q[slot] &&
+              slot_before_q[other][slot])
+            first = 1'b0;
+        end
+        if (first && !forced) begin
           forced              = 1'b1;
           slot_wait_run[slot] = 1'b0;
           slot_take[slot]     = 1'b1;
@@ -321,11 +331,12 @@ module gz_taint_model
       carry_survive_q <= 1'b0;
       carry_bits_q    <= '0;
       slot_wait_q     <= '0;
+      slot_before_q   <= '0;
       slot_held_q     <= '0;
       slot_pc_q       <= '0;
       slot_idx_q      <= '0;
       slot_off_q      <= '0;
-      slot_last_q     <= 1'b0;
+      slot_last_q     <= '0;
       moved_q         <= 1'b0;
       moved_idx_q     <= '0;
     end else begin
@@ -347,13 +358,18 @@ module gz_taint_model
       // A held load is removed by a redirect at an older position, or at its
       // own when that does not survive, and is committed in the cycle after
       // the head passes its entry, when the stage sees the new head. A
-      // mistaint takes the lowest slot not waiting, or else the slot written
-      // longest ago.
+      // mistaint takes the lowest free slot, or else the slot after the one
+      // it took last. The order after a redirect is the held loads kept, the
+      // reported load, the held loads removed, then the loads still waiting.
       if (restart) begin
-        logic [Slots-1:0] waiting;
-        logic             pick;
+        logic [Slots-1:0]       waiting;
+        logic [Slots-1:0][1:0]  group;
+        logic [Slots-1:0]       busy;
+        logic [  SlotW-1:0]     pick;
         waiting = slot_wait_q;
         for (int slot = 0; slot < Slots; slot++) begin
+          group[slot] = 2'd3;
+          busy[slot]  = slot_wait_q[slot];
           if (slot_held_q[slot] && !(moved_q && slot_idx_q[slot] == moved_idx_q) &&
               (age(slot_idx_q[slot], head_q) > age(restart_idx_i, head_q) ||
                (slot_idx_q[slot] == restart_idx_i &&
@@ -361,20 +377,34 @@ module gz_taint_model
                  (slot_off_q[slot] == restart_off_i && !restart_survive_i))))) begin
             waiting[slot]           = 1'b1;
             slot_held_q[slot]       <= 1'b0;
+            group[slot]             = 2'd2;
+            busy[slot]              = 1'b1;
           end else if (moved_q && slot_idx_q[slot] == moved_idx_q) begin
             slot_held_q[slot] <= 1'b0;
+          end else if (slot_held_q[slot]) begin
+            group[slot] = 2'd0;
+            busy[slot]  = 1'b1;
           end
         end
-        pick = !slot_last_q;
-        if (!waiting[1]) pick = 1'b1;
-        if (!waiting[0]) pick = 1'b0;
+        pick = (int'(slot_last_q) + 1 == Slots) ? '0 : slot_last_q + 1'b1;
+        for (int slot = Slots - 1; slot >= 0; slot--) if (!busy[slot]) pick = SlotW'(slot);
         if (restart_o.mistaint) begin
           waiting[pick]     = 1'b1;
+          group[pick]       = 2'd1;
           slot_held_q[pick] <= 1'b0;
           slot_pc_q[pick]   <= target_sel_i;
           slot_last_q       <= pick;
         end
         slot_wait_q <= waiting;
+        for (int slot = 0; slot < Slots; slot++) begin
+          for (int other = 0; other < Slots; other++) begin
+            if (group[slot] != group[other])
+              slot_before_q[slot][other] <= group[slot] < group[other];
+            else if (group[slot] == 2'd0 || group[slot] == 2'd2)
+              slot_before_q[slot][other] <= age(slot_idx_q[slot], head_q) < age(slot_idx_q[other], head_q) ||
+                  (slot_idx_q[slot] == slot_idx_q[other] && slot_off_q[slot] < slot_off_q[other]);
+          end
+        end
       end else begin
         for (int slot = 0; slot < Slots; slot++) begin
           if (moved_q && slot_held_q[slot] && slot_idx_q[slot] == moved_idx_q)

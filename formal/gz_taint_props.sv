@@ -96,6 +96,7 @@ module gz_taint_props
       .Lanes   (Lanes),
       .RegCount(RegCount),
       .Offsets (Offsets),
+      .Slots   (2),
       .bundle_t(bundle_t)
   ) u_model (
       .clk_i            (clk_i),
@@ -137,7 +138,8 @@ module gz_taint_props
       .Cfg     (Cfg),
       .bundle_t(bundle_t),
       .RegCount(RegCount),
-      .Offsets (Offsets)
+      .Offsets (Offsets),
+      .Replays (2)
   ) u_dut (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

@@ -14,7 +14,7 @@ module tb_gz_taint;
   localparam int unsigned Entries = GzCfg.FtqEntries;
   localparam int unsigned Window = Entries - 1;
   localparam int unsigned Watchdog = 2000;
-  localparam int unsigned ReplaySlots = 2;
+  localparam int unsigned ReplaySlots = 4;
   localparam int unsigned ReplayPool = 4;
 
   int unsigned             target_uops;
@@ -149,16 +149,19 @@ module tb_gz_taint;
   // Replay slots
   // ===========================================================================
 
-  // After a mistaint a slot waits for a load at the reported address. The
-  // first one to enter the stage is tainted and held until the FTQ head
-  // passes it, and a redirect that removes it sets the slot waiting again.
-  // The redirect kinds are counted by the index make_restart draws.
+  // After a mistaint a slot waits for a load at the reported address. A load
+  // entering the stage is taken by the oldest waiting slot at its address,
+  // tainted and held until the FTQ head passes it, and a redirect that removes
+  // it sets the slot waiting again. Slots keep the program order of their
+  // loads, so that waiting slots at one address take its loads in turn. The
+  // redirect kinds are counted by the index make_restart draws.
   typedef struct {
     bit          waiting;
     bit          held;
     logic [63:0] pc;
     gz_pos_t     pos;
     int          after;
+    int          order;
   } slot_t;
 
   localparam string KindName[5] = '{"mispredict", "mistaint", "trap", "interrupt", "xret"};
@@ -176,29 +179,50 @@ module tb_gz_taint;
   endfunction
 
   function automatic void clear_slots();
-    foreach (slots[slot]) slots[slot] = '{waiting: 0, held: 0, pc: '0, pos: '0, after: -1};
+    foreach (slots[slot]) slots[slot] = '{waiting: 0, held: 0, pc: '0, pos: '0, after: -1, order: slot};
     last_slot = 0;
     replay_pcs.delete();
   endfunction
 
-  // a redirect in the cycle it reaches the stage
+  // A redirect in the cycle it reaches the stage. The new order is the held
+  // loads it keeps, the reported load, the held loads it removes, and the
+  // loads still waiting from before.
   function automatic void slots_restart(input gz_restart_t report, input int kind);
     int unsigned pick;
+    longint      key        [ReplaySlots];
+    int          group      [ReplaySlots];
+    bit          was_waiting[ReplaySlots];
     if (!report.valid) return;
     foreach (slots[slot]) begin
+      was_waiting[slot] = slots[slot].waiting;
+      group[slot] = slots[slot].held ? 0 : 3;
       if (slots[slot].held && (position_age(report.pos) < position_age(slots[slot].pos) ||
                                (report.pos == slots[slot].pos && !report.survive))) begin
         slots[slot].held    = 0;
         slots[slot].waiting = 1;
+        group[slot]         = 2;
         replays_held_again++;
       end
       if (slots[slot].waiting) slots[slot].after = kind;
     end
-    if (!report.mistaint) return;
-    pick = (last_slot + 1) % ReplaySlots;
-    for (int slot = ReplaySlots - 1; slot >= 0; slot--) if (!slots[slot].waiting) pick = slot;
-    slots[pick] = '{waiting: 1, held: 0, pc: report.target, pos: '0, after: -1};
-    last_slot   = pick;
+    if (report.mistaint) begin
+      pick = (last_slot + 1) % ReplaySlots;
+      for (int slot = ReplaySlots - 1; slot >= 0; slot--)
+        if (!slots[slot].waiting && !slots[slot].held) pick = slot;
+      slots[pick] = '{waiting: 1, held: 0, pc: report.target, pos: '0, after: -1, order: 0};
+      group[pick] = 1;
+      last_slot   = pick;
+    end
+    foreach (slots[slot])
+      key[slot] = longint'(group[slot]) * 64'h1_0000_0000 +
+          ((group[slot] == 0 || group[slot] == 2) ? position_age(slots[slot].pos) : slots[slot].order);
+    foreach (slots[slot]) begin
+      int rank;
+      rank = 0;
+      foreach (slots[other])
+        if (other != slot && (key[other] < key[slot] || (key[other] == key[slot] && other < slot))) rank++;
+      slots[slot].order = rank;
+    end
   endfunction
 
   // the FTQ head moved from old_head, which frees the loads it passed
@@ -211,21 +235,22 @@ module tb_gz_taint;
 
   // a micro-op taken by the stage; returns whether a slot forces its taint
   function automatic bit slots_take(input gz_uop_t uop);
-    bit forced;
-    forced = 0;
+    int found;
+    found = -1;
     if (!is_load(uop.op) || uop.exc_valid) return 0;
     foreach (slots[slot]) begin
       if (!slots[slot].waiting || slots[slot].pc[63:1] != uop.pc[63:1]) continue;
-      slots[slot].waiting = 0;
-      slots[slot].held    = 1;
-      slots[slot].pos     = uop.pos;
-      forced              = 1;
-      if (!uop.taint) begin
-        replays_forced++;
-        if (slots[slot].after >= 0) replays_after[slots[slot].after]++;
-      end
+      if (found < 0 || slots[slot].order < slots[found].order) found = slot;
     end
-    return forced;
+    if (found < 0) return 0;
+    slots[found].waiting = 0;
+    slots[found].held    = 1;
+    slots[found].pos     = uop.pos;
+    if (!uop.taint) begin
+      replays_forced++;
+      if (slots[found].after >= 0) replays_after[slots[found].after]++;
+    end
+    return 1;
   endfunction
 
   // ===========================================================================

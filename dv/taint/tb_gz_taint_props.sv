@@ -81,6 +81,7 @@ module tb_gz_taint_props;
       .Lanes   (Lanes),
       .RegCount(RegCount),
       .Offsets (Offsets),
+      .Slots   (4),
       .bundle_t(bundle_t)
   ) u_model (
       .clk_i            (clk),
@@ -122,7 +123,8 @@ module tb_gz_taint_props;
       .Cfg     (Cfg),
       .bundle_t(bundle_t),
       .RegCount(RegCount),
-      .Offsets (Offsets)
+      .Offsets (Offsets),
+      .Replays (4)
   ) u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
