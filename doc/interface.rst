@@ -454,18 +454,19 @@ micro-op's ``taint`` was clear. It is a redirect. The load does not survive,
 fetch restarts at the load, and the replayed load is delivered with ``taint``
 set.
 
-The unit keeps the address of the reported load from the mistaint on. The
-first load delivered at that address (``pc`` bits 63 to 1) afterwards, on
-any path, is the replay and has ``taint`` set. The unit then keeps its
-position until the commit pointer passes its FTQ entry. A redirect at an
-older position, or at the replay itself without ``survive``, removes it, and
-the next load delivered at the address is the replay again. The replay is
-therefore tainted whatever redirects come before it, such as an interrupt, a
-trap, a mispredict of an older branch or a second mistaint. The unit keeps
-two addresses. A mistaint takes the place of one that no longer waits for its
-replay, or else of the one kept longer. An address whose load lies on a path
-that is not fetched again stays kept, and the next load fetched at it is
-tainted.
+The unit keeps the address of the reported load from the mistaint on. A load
+delivered at that address (``pc`` bits 63 to 1) afterwards, on any path, is
+the replay and has ``taint`` set. The unit then keeps its position until the
+commit pointer passes its FTQ entry. A redirect at an older position, or at
+the replay itself without ``survive``, removes it, and a later load delivered
+at the address is the replay again. The replay is therefore tainted whatever
+redirects come before it, such as an interrupt, a trap, a mispredict of an
+older branch or a second mistaint. The unit keeps four addresses in the
+program order of their loads, so that reports of several instances of one
+load are replayed on those instances in turn. A mistaint takes the place of
+a free one, or else of the one after the place taken last. An address whose
+load lies on a path that is not fetched again stays kept, and the next load
+fetched at it is tainted.
 
 5.3 Trap
 --------

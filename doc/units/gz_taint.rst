@@ -162,8 +162,11 @@ at once.
      - 1 + 10 + 1 + 32 bits
      - argument bits of the last redirect, its position and survive flag
    * - replay slots
-     - 2 x (2 + 64 + 10) bits
+     - 4 x (2 + 64 + 10) bits
      - waiting and held flags, load address and held position (section 6)
+   * - replay order
+     - 2 x 4 x 4 bits
+     - program order of the slots' loads and equal addresses (section 6)
 
 A micro-op opens an entry when its FTQ index differs from that of the micro-op
 before it, and the first micro-op after every redirect opens one, because the
@@ -231,7 +234,7 @@ path. Decode marks the first micro-op of the block after the mistaint, but
 that flag is lost when a second redirect comes before the load reaches the
 stage, for instance an interrupt, a trap or a mispredict of an older branch.
 Without it the load would be delivered untainted again and reported again.
-The stage therefore keeps the replay in one of two slots, each in one of the
+The stage therefore keeps the replay in one of four slots, each in one of the
 states listed in the following table.
 
 .. list-table:: States of a replay slot.
@@ -243,10 +246,11 @@ states listed in the following table.
    * - free
      - no replay; a mistaint may take the slot
    * - waiting
-     - holds the load address (``restart_i.target``). The first valid load
-       of a taken bundle at that address (``pc`` bits 63 to 1), outside an
-       exception micro-op and not covered by a kill, gets ``uop.taint`` set
-       as if decode had set it, and the slot holds its position
+     - holds the load address (``restart_i.target``). A valid load of a
+       taken bundle at that address (``pc`` bits 63 to 1), outside an
+       exception micro-op and not covered by a kill, is taken by the oldest
+       waiting slot at that address. It gets ``uop.taint`` set as if decode
+       had set it, and the slot holds its position
    * - held
      - holds the position of the tainted load. A redirect at an older
        position, or at the load itself without ``survive``, removes the load
@@ -254,13 +258,23 @@ states listed in the following table.
        ``ftq_head_i`` passes the load's entry, which has priority
        over a redirect in the same cycle
 
-A mistaint takes the lowest slot that is not waiting, and when both wait,
-the one written longer ago. Slots are changed only in redirect cycles, in
-which no bundle is taken, and in cycles that take a bundle. A load of a
-wrong path that is never fetched again leaves its slot waiting, so the next
-load at that address is tainted once, which is safe. Every redirect before
-the replay names a micro-op older than the load, so the flag survives every
-redirect that does not pass the load's position.
+The slots are kept in the program order of their loads, because a loop can
+run the same load several times between a redirect and a replayed instance.
+A redirect orders the slots as follows: the held loads it keeps by position,
+then the load it reports as a mistaint, then the held loads it removes by
+position, and last the slots that were already waiting, in their old order.
+A waiting load has not come back since the last redirect, so it is younger
+than every load delivered since. When several slots wait at one address, the
+n-th matching lane of a bundle goes to the slot with n older waiting slots
+at that address, so each instance is tainted once and in order.
+
+A mistaint takes the lowest free slot, and when none is free, the slot after
+the one taken last. Slots are changed only in redirect cycles, in which no
+bundle is taken, and in cycles that take a bundle. A load of a wrong path
+that is never fetched again leaves its slot waiting, so the next load at
+that address is tainted once. Every redirect before the replay names a
+micro-op older than the load, so the flag survives every redirect that does
+not pass the load's position.
 
 7 Timing
 ========
@@ -425,8 +439,8 @@ reaches no killed lane, no kill from lane 0 or no kill that covers nothing.
 ``formal/gz_taint.sby`` checks the stage at 4 FTQ entries and 2 lanes against
 ``formal/gz_taint_model.sv``, which turns free choices into a legal stream and
 stores the whole map before and after every position. Micro-ops and mistaint
-targets take one of two addresses, and the model keeps the replay slots of
-section 6, so ``p_taint_0`` and ``p_taint_1`` include the replay. The harness holds
+targets take one of two addresses, and the model keeps two replay slots in
+the order of section 6, so ``p_taint_0`` and ``p_taint_1`` include the replay. The harness holds
 ``kill_i`` low, so the kill is checked by ``taint_kill`` alone. Redirects name only
 delivered micro-ops that are still live, the FTQ never holds more than 3
 entries, and reset may come in any cycle. The properties are listed in the
