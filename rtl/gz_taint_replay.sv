@@ -76,7 +76,10 @@ module gz_taint_replay #(
   // ===========================================================================
 
   // A waiting slot takes the matching lane that has as many matching lanes
-  // ahead of it as there are older waiting slots at its address.
+  // ahead of it as there are older waiting slots at its address. The lanes
+  // are matched on their valid bits, and the kill only gates the take at the
+  // end. A kill covers the youngest lanes, so the count ahead of a live lane
+  // is the same, and the kill stays off the long count.
   count_t      [Slots-1:0]            rank;
   logic        [Slots-1:0][Lanes-1:0] hit;
   logic        [Slots-1:0][Lanes-1:0] pick;
@@ -95,7 +98,7 @@ module gz_taint_replay #(
     for (int slot = 0; slot < Slots; slot++) begin
       count_t ahead;
       for (int lane = 0; lane < Lanes; lane++) begin
-        hit[slot][lane] = wait_q[slot] && live_i[lane] && is_load(bundle_i.uop[lane].op) &&
+        hit[slot][lane] = wait_q[slot] && bundle_i.valid[lane] && is_load(bundle_i.uop[lane].op) &&
             !bundle_i.uop[lane].exc_valid &&
             bundle_i.uop[lane].pc[VaddrW-1:1] == pc_q[slot][VaddrW-1:1];
       end
@@ -107,9 +110,10 @@ module gz_taint_replay #(
         pick_pos[slot] = gz_pos_t
             '(pick_pos[slot] | (bundle_i.uop[lane].pos & {$bits(gz_pos_t) {pick[slot][lane]}}));
       end
-      taken[slot] = |pick[slot];
+      taken[slot] = |(pick[slot] & live_i);
     end
 
+    // a killed lane may be forced, since no live lane reads it
     for (int lane = 0; lane < Lanes; lane++) begin
       force_o[lane] = 1'b0;
       for (int slot = 0; slot < Slots; slot++) force_o[lane] = force_o[lane] || pick[slot][lane];
