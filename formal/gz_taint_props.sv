@@ -173,6 +173,8 @@ module gz_taint_props
       c_two_entries :
       cover (bundle_out.valid[1] && bundle_out.uop[0].pos.ftq_idx != bundle_out.uop[1].pos.ftq_idx);
       c_replay_again : cover (|u_dut.u_replay.removed);
+      c_replay_second :
+      cover (u_dut.u_replay.load_i && u_dut.u_replay.taken[1] && u_dut.u_replay.rank[1] != '0);
     end
   end
 

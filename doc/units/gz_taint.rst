@@ -483,8 +483,9 @@ results of one run of each.
      - every property proved, unbounded
    * - ``taint_cover``
      - 4 registers, 4 offsets, smtbmc yices, depth 12
-     - all 6 reach points hit, the carry by step 4 and a held replay removed
-       again (``c_replay_again``) by step 6
+     - all 7 reach points hit, the carry by step 4, a held replay removed
+       again (``c_replay_again``) by step 6, and a load taken by the second of
+       two slots waiting at one address (``c_replay_second``) by step 7
 
 The small size keeps every register class (``x0``, one integer register, two
 floating-point registers) and two offsets in each of the four entries, so the
