@@ -286,16 +286,20 @@ otherwise reach some 3,300 enables late in the cycle, and only its valid bit
 and the record flag drop a flushed bundle. The kill reaches only the valid
 bits, the record flag and the write bits of the fold. The address compare
 of the replay slots runs beside the operand compares and joins the lane
-taints as an entry taint.
+taints as an entry taint. The slots match lanes on their valid bits and count
+the matches ahead of each lane there, and the kill gates only the take of a
+slot. A kill covers the youngest lanes, so the count ahead of a live lane is
+not changed by it.
 
 The fold and the maps before each lane for the checkpoints take, for every
 register, the youngest writer among the lanes concerned, found side by side.
 A chain of one multiplexer a lane put eight loaded stages on the paths from
 the output register to ``rs1_taint_q`` and to the checkpoints. The write bits
 of the fold are registered with the bundle. The worst path measured runs from
-``ftq_head_i`` through the freed-entry compare of the carry into
-``carry_valid_q``, followed by paths from ``kill_i`` through the lane drop
-and the closure into ``rs1_taint_q``.
+the address of an input lane through the address compare of a replay slot and
+the count of matching lanes ahead into the slot's waiting flag, followed by the
+same path into its held position and by paths from ``ftq_head_i`` into the
+order of the slots.
 
 The figures of ``make synth-gz_taint`` at the slow corner are listed in the
 following table.
@@ -309,16 +313,16 @@ following table.
      - Measured
    * - Worst setup slack at 400 MHz
      - 0 ps or more
-     - 119.7 ps
+     - 11.9 ps
    * - Slack in the layout estimate
      - none
-     - 105 ps
+     - 131 ps
    * - Cells
      - none
-     - 96,171, of them 11,151 flip-flops
+     - 97,568, of them 11,320 flip-flops
    * - Area
      - none
-     - 12,435 um2
+     - 12,658 um2
 
 8 Assertions
 ============
