@@ -105,6 +105,7 @@ module tb_gz_taint;
   int unsigned        killed_uops;
   int unsigned        replays_forced;
   int unsigned        replays_held_again;
+  int unsigned        replays_in_turn;
   int unsigned        replays_after       [5];
 
   function automatic void fail(input string message);
@@ -243,6 +244,8 @@ module tb_gz_taint;
       if (found < 0 || slots[slot].order < slots[found].order) found = slot;
     end
     if (found < 0) return 0;
+    foreach (slots[slot])
+      if (slot != found && slots[slot].waiting && slots[slot].pc[63:1] == uop.pc[63:1]) replays_in_turn++;
     slots[found].waiting = 0;
     slots[found].held    = 1;
     slots[found].pos     = uop.pos;
@@ -872,16 +875,16 @@ module tb_gz_taint;
       fail("no interrupt kept the argument taint of a later trap");
     if (reset_rate != 0 && resets == 0) fail("no reset in traffic");
     if (replay_rate != 0) begin
-      $display("replayed loads tainted by a slot %0d, held loads removed again %0d", replays_forced,
-               replays_held_again);
+      $display("replayed loads tainted by a slot %0d, held loads removed again %0d, taken with a younger slot waiting at the address %0d",
+               replays_forced, replays_held_again, replays_in_turn);
       foreach (replays_after[kind]) begin
         $display("replayed loads tainted after a later redirect (%s) %0d", KindName[kind],
                  replays_after[kind]);
         if (second_rate != 0 && replays_after[kind] == 0)
           fail($sformatf("no replayed load tainted after a later redirect (%s)", KindName[kind]));
       end
-      if (replays_forced == 0 || replays_held_again == 0)
-        fail("no load tainted by a replay slot, or none held and removed again");
+      if (replays_forced == 0 || replays_held_again == 0 || replays_in_turn == 0)
+        fail("no load tainted by a replay slot, none held and removed again, or none taken in turn");
     end
     if (kill_rate != 0) $display("kills checked against taken entries %0d", kills_checked);
     if (kill_rate != 0 && (killed_uops == 0 || kills_lane0 == 0 || kills_empty == 0 || kills_checked == 0))
