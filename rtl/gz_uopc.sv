@@ -659,11 +659,14 @@ module gz_uopc
 
   gz_uopc_corr #(
       .Cfg       (Cfg),
-      .dec_corr_t(dec_corr_t)
+      .dec_corr_t(dec_corr_t),
+      .kill_t    (kill_t)
   ) u_corr (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
+      .kill_i     (kill_i),
+      .ftq_head_i (ftq_head_i),
       .take_i     (fix_take),
       .start_i    (fix_start),
       .cuop_i     (fix_pick),

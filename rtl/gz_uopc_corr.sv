@@ -7,14 +7,17 @@ module gz_uopc_corr
   import gz_uopc_pkg::*;
 #(
     parameter gz_pkg::gz_cfg_t Cfg        = gz_pkg::GzCfg,
-    parameter type             dec_corr_t = gz_pkg::gz_dec_corr_t
+    parameter type             dec_corr_t = gz_pkg::gz_dec_corr_t,
+    parameter type             kill_t     = gz_pkg::gz_kill_t
 ) (
-    input logic clk_i,
+    input logic        clk_i,
     // The reset also disables the assertions.
     /* verilator lint_off SYNCASYNCNET */
-    input logic rst_ni,
+    input logic        rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input logic flush_i,
+    input logic        flush_i,
+    input kill_t       kill_i,
+    input gz_ftq_idx_t ftq_head_i,
 
     // corrected micro-op of the block completing F2
     input logic                          take_i,
@@ -84,7 +87,13 @@ module gz_uopc_corr
   end
   assign target = {high, low_sum[JumpW-1:0]};
 
-  // the correction leaves one cycle after its micro-op is picked
+  // The correction leaves one cycle after its micro-op is picked. A kill in
+  // that cycle, such as that of an older aligner correction, drops it, since
+  // the block is then off the fetched range.
+  logic killed;
+
+  assign killed = gz_ftq_killed(ftq_idx_q, kill_i.valid, kill_i.all, kill_i.ftq_idx, ftq_head_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_q <= 1'b0;
@@ -92,7 +101,7 @@ module gz_uopc_corr
     end else begin
       start_q <= start_i;
       corr_o  <= '0;
-      if (start_q && !flush_i) begin
+      if (start_q && !flush_i && !killed) begin
         corr_o.valid <= 1'b1;
         corr_o.pos <= uop.pos;
         corr_o.cfi <= gz_uopc_cfi(uop);
