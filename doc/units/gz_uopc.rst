@@ -421,8 +421,8 @@ adds, for the target and for the address after the micro-op, each followed
 by a choice of the upper part.
 
 A kill in the cycle between F2 and ``corr_o`` that covers the corrected
-block drops the correction. Such a kill comes from an older correction,
-most often one that the aligner raised in the cycle after F2, and the
+block drops the correction. Such a kill comes from an older correction
+that gz_nextpc took in the F2 cycle, for example one of the aligner, and the
 corrected block is then no longer in the fetched range of the FTQ.
 
 9 Verification
