@@ -22,37 +22,50 @@ The tests below fail and stay in the suite.
    * - Test
      - Reason
    * - ``top_uopc_ipc_hot_1``, ``top_uopc_ipc_hot_3``,
-       ``top_uopc_ipc_small``,
-       ``top_taint_ratio_hotloop_1``
-     - the micro-op cache throughput target is missed, see section 1.3
-   * - ``nextpc_ras_overflow_trap``
-     - the first block after a mispredict is kept even when the micro-BTB
-       missed, which the mispredict latency needs, so a return in it is not
-       held on an empty stack; the test needs eight such holds and sees one
-   * - ``top_weak_rvc_return``
-     - a ``c.jalr`` call pushes its ``pc`` plus 4, two bytes past its link,
-       because no BTB entry, FTQ record or resolution carries the length of
-       the call
-   * - ``top_weak_fused_link``
-     - a mispredicted fused ``auipc``/``jalr`` call pushes the pair's ``pc``
-       plus 4 instead of plus 8
-   * - ``top_weak_ras_repair``
-     - a restart restores only the top entry of the return stack, so a wrong
-       path that pops twice and pushes once leaves its link in the entry
-       below the restored top
+       ``top_uopc_ipc_wide_1``, ``top_uopc_ipc_wide_2``,
+       ``top_uopc_ipc_rvc_1``, ``top_uopc_ipc_rvc_2``,
+       ``top_uopc_ipc_fused_1``, ``top_uopc_ipc_fused_2``
+     - the micro-op cache throughput target is missed on some kernels whose
+       bound allows it, see section 1.3
+   * - ``top_uopc_slow_*`` (eight tests),
+       ``top_uopc_r3_1_second_build``, ``top_uopc_r3_4_inner_flip``
+     - with commits 40 cycles late, most kernels do not run a whole pass from
+       the micro-op cache within ceil(24 / L) + 4 passes, or leave that path
+       again
+   * - ``top_uopc_r3_2_pending_writes``
+     - a block of one micro-op that hits on the decode path right after a
+       redirect is delivered only after its decoded copy is dropped, so that
+       restart takes 13 cycles instead of 8 (section 1.3)
    * - ``top_weak_fused_uopc``, ``top_weak_fused_uopc_rand``
-     - fused ``auipc``/``jalr`` pairs inside one line, at which no branch was
-       ever seen, are delivered split across two blocks while the micro-op
-       cache warms up (it corrects the lone ``auipc``), which the Interface
-       Specification, section 4.5, allows only after a stale prediction
-   * - ``top_weak_corr_pair_1``
-     - its program does not produce a decode correction one cycle after a
-       younger micro-op cache correction, so the case it exists for is not
-       reached and the test checks nothing beyond the other direct-jump tests
-   * - ``top_policy_rand_policy_1``
-     - passes in the simulator, and fails in the Verilator build of
-       ``make coverage``, whose random stream differs: a replayed load
-       differs from the expected micro-op (section 1.4, replay flag)
+     - the BTB trains a fused ``auipc``/``jalr`` call at the ``auipc``, so
+       decode splits the pair at the block end, and the aligner's correction
+       at the ``auipc`` removes the entry again
+   * - ``top_weak_ras_repair``
+     - a limit of the top-of-stack checkpoint and overwrite repair that the
+       requirements name: a wrong path that pops twice and pushes once leaves
+       its link in the entry below the restored top
+   * - ``top_weak_corr_pair_1``, ``top_weak_corr_pair_2``
+     - no program produces an aligner correction one cycle after a younger
+       micro-op cache correction, because the micro-op cache corrects only
+       blocks it delivers; the case is reached and checked by the unit test
+       ``nextpc_corr_pair``
+   * - ``top_empty_ret_restarts``, ``top_pred_r3_5_empty_switch``
+     - a return on an empty stack in the kept first block after a restart is
+       not cut without a refetch (section 1.2)
+   * - ``top_cond_dense``
+     - constant conditionals after two patterned ones in a line are still
+       mispredicted after eight runs
+   * - ``top_replay_interrupt``, ``top_replay_retry``,
+       ``top_replay_refetch``, ``top_replay_mistaint``,
+       ``top_replay_mispredict``, ``top_gadget_serial``,
+       ``top_gadget_off``, ``top_policy_rand_trap_1``
+     - replay slots (section 1.4): a slot left by a mistaint on a wrong path
+       taints a later load at its address, and a load on a wrong path can be
+       reported again at the same position before a commit
+   * - ``top_kill_stress_4``
+     - after a rewind to the decode path, a block starts at the line base
+       behind a 32-bit instruction that crosses into that line, and its
+       second half is decoded as an illegal instruction
 
 1.2 Features not built
 ----------------------
@@ -65,16 +78,18 @@ The features below are specified but not built.
 
    * - Feature
      - Effect
-   * - Block end at the second conditional branch
-     - a fetch block runs past its second not-taken conditional to the line
-       end or its first predicted-taken branch, because a BTB entry holds no
-       instruction length; a third conditional in a block is predicted not
-       taken, and the DR-6 test checks the override only
-   * - Continuation lookup in the micro-op cache
-     - a block that needs more than three lines or 16 micro-ops, or whose
-       line ends early, is delivered by decode
-   * - Equivalence of synthesized and routed netlists
-     - ``make pnr`` runs the layout of one unit but no equivalence check yet
+   * - Cut at a return on an empty stack without a refetch
+     - when P2 finds a return on an empty stack in the kept first block
+       after a restart, the block is overridden and refetched, three cycles
+       over the restart limit. A cut that keeps the block needs a kill by
+       position in fetch, the aligner, the micro-op cache, the merge stage
+       and taint
+   * - Equivalence of the whole design
+     - ``make equiv-gz_ifu`` gives no answer within 1,800 s, because the
+       synthesis stages do not declare the macros and guide no proof; there
+       is no routed netlist of gz_ifu to compare
+   * - Layout at reduced size
+     - no configuration of gz_cfg_t smaller than the product's is laid out
 
 1.3 Targets and checks
 ----------------------
@@ -88,48 +103,57 @@ The items below are measured or run, and miss or are only partly done.
    * - Item
      - Status
    * - Micro-op cache throughput, 7.2 micro-ops a cycle
-     - missed: ``make test`` (``top_uopc_ipc_hot_1``) gives 2.6 on the worst
-       kernel and up to 4.9 on the others. Probes of the steady kernel
-       windows found most cycles on the decode path (about 90% of blocks
-       there miss the micro-op cache), because cache writes starve: a ready
-       line waits for an empty F1 cycle and for the write slot, and the
-       build buffer is full in many cycles and drops its oldest line. The
-       packet queue is full in about half of the cycles in micro-op cache
-       mode. With a slow back end (commits 40 cycles late) a short loop is
-       hardly ever written. Taking decoded lanes in a partial-kill cycle,
-       which the decode-path latency needs, lowered the worst kernel from 2.8
-       to 2.6
+     - missed after two attempts: ``make test`` (``top_uopc_ipc_hot_1``)
+       gives 2.98 on the worst kernel (s256_a20), and 22 of the 32 kernels of
+       ``top_uopc_ipc_hot_1`` and ``top_uopc_ipc_hot_3`` reach 7.2. A block
+       whose last instruction crosses a 4 KiB page always misses, because the
+       fetch unit reports no way for the next line across a page; the merge
+       stage takes one packet a cycle, so short packets leave lanes empty;
+       and the loop branch of the smallest kernels is still mispredicted in
+       the first measured passes
    * - Mispredict latency
-     - met: ``make test`` gives 12 on the decode path
-       (``top_mispredict_latency``) and 8 on a micro-op cache hit
-       (``top_uopc_mispredict_latency``), both at their limits with no
-       margin. A restart after an L1 miss is counted apart with no limit
-       (Interface Specification, section 11) and takes up to 42
-   * - 400 MHz at the slow corner, whole design
-     - missed after two attempts: ``make synth-gz_ifu`` gives -156.9 ps
-       (1,075,134 cells, 121 failing endpoints, total -7,372 ps), from the
-       registered restart index of gz_nextpc through the FTQ full test and
-       the allocate decision into the fetch unit's F0 and F1 registers, and
-       on the held block's loop through the ITLB. The layout estimate of the
-       same run is met by 11 ps. The first run of this session gave
-       -248.7 ps over 1,720 endpoints
+     - met by ``top_mispredict_latency`` (decode path) and
+       ``top_uopc_mispredict_latency`` (8 on a micro-op cache hit). Missed in
+       two cases: a one-micro-op block that hits on the decode path right
+       after a redirect takes 13 (``top_uopc_r3_2_pending_writes``), and a
+       restart into a block holding a return on an empty stack is refetched,
+       three cycles over (R3-5). A restart after an L1 miss is counted apart
+       with no limit (Interface Specification, section 11)
+   * - 400 MHz at the slow corner, whole design, synthesis
+     - missed after two attempts: ``make synth-gz_ifu`` gave -165.6 ps
+       (1,074,273 cells) at the start of this work, and ``make
+       synth-spread-gz_ifu`` gave -165.6, -1,052.7 and -133.7 ps over seeds
+       0 to 2 on the same text. After the restart path and the held block
+       were registered a cycle ahead, five runs gave -1,238.7 to -956.3 ps,
+       all set by one unbuffered full-adder cell in the indirect predictor's
+       index hash that drives 47 fF before repair. The restart paths through
+       the FTQ full test and the held block's loop through the ITLB are no
+       longer among the ten worst. The layout estimate of every run is met
+       by 0 to 30 ps
+   * - 400 MHz at the slow corner, whole design, layout
+     - missed after two attempts: ``make pnr-gz_ifu`` was stopped by the
+       machine's memory limit in global placement (7.6 GB), then, resumed,
+       at the end of detailed placement. The best figure, after placement and
+       resizing with ideal clocks and no timing repair, is -1,171.0 ps setup
+       at WC on the path from ``mistaint_i`` to the back-end PC register of
+       gz_nextpc, with hold met at WC (+63.2 ps) and BC (+25.2 ps)
    * - 400 MHz, units alone
-     - met by gz_btb, gz_tage, gz_ras, gz_nextpc (+8.6 ps), gz_ifetch,
-       gz_uopc, gz_merge, gz_taint, gz_dec, gz_guard and gz_uq; gz_align
-       gave -13.2 ps on its last run (section 1.4, timing margins). The
-       layout estimates of gz_ras, gz_uopc and gz_merge miss by 10 to 23 ps
-       on port-to-port paths, where the unit constraints leave a fifth of
-       the clock
-   * - Run time of ``make ci``, 30 minutes aimed at
-     - missed: ``.ci/run`` on a clean clone took 42 min 42 s, of which
-       ``make coverage`` took 23 min (one serial compile of the top-level
-       testbench in Verilator) and ``make formal`` 8 min
-       (``taint_prove_small``)
-   * - Layout of the integrated RTL
-     - not run
-   * - Sv48 and walker access faults at the top level
-     - covered by the fetch unit bench only; no test program reaches them,
-       and their cover points are waived in the coverage run
+     - ``make synth-gz_uopc`` misses by 261.8 ps, from the F1 set and tag
+       registers through the four-line column checks to the F2 registers.
+       gz_nextpc gave +10.4 ps and +33.8 ps on two parts of its change, and
+       misses in two of three seeds (``make synth-spread-gz_nextpc``, -35.0
+       to +23.3 ps before this work). gz_align gave +61.1 ps with the
+       handling of passed blocks and -2.8 ps with the correction length, each
+       measured without the other. gz_taint gave +11.9 ps, gz_btb +214.3 ps,
+       gz_tage +93.0 ps, gz_ifetch +219.4 ps, gz_merge +79.5 ps, gz_dec
+       +62.3 ps and gz_guard +372.1 ps. The layout estimates of gz_ifetch
+       and gz_merge miss by 15 to 17 ps on port-to-port paths
+   * - Layout of gz_btb
+     - ``make pnr-gz_btb`` ends with 1,146 router DRC violations, and the
+       final extraction refused 104 shorts, so its timing is a placement
+       estimate
+   * - Run time of ``make ci``, 40 minutes aimed at
+     - coverage now runs beside lint, mutants, the proofs and the tests
 
 1.4 Weaknesses
 --------------
@@ -143,62 +167,75 @@ mended.
 
    * - Weakness
      - Detail
-   * - Replay flag across a second redirect
-     - a replayed load can be delivered with ``taint`` clear after a
-       mistaint and an interrupt taken before the replay; the Verilator run
-       of ``top_policy_rand_policy_1`` shows it (section 1.1)
-   * - Block order at the merge under other timing
-     - with the return stack's restarts timed differently, the merge stage's
-       assertion that a decoded block matches the block order fired in a
-       Verilator run of ``top_pred_r2_6_squashed_override``, and it fired once
-       before in a coverage run during the timing work; the design passes the
-       test in both simulators, and the case stays open
-   * - Two corrections in consecutive cycles
-     - a correction of an older block from the aligner that follows one of a
-       younger block from the micro-op cache by one cycle is dropped; the
-       test written for it does not reach the case
+   * - Replay slots
+     - gz_taint keeps four replay slots. A mistaint reported on a wrong path
+       keeps its slot waiting, so the next load fetched at that address is
+       tainted once. A redirect cannot be told apart as a mispredict, so a
+       slot passed by an older mispredict is not released. A fifth
+       outstanding mistaint replaces a slot, and that load may come back
+       with its taint clear
    * - Kill after taint
-     - gz_taint drops the lanes of its input that a kill of the same cycle
-       covers, but it cannot recall micro-ops taken in earlier cycles; the
-       steering rules keep such micro-ops from being sent, and no assertion
-       checks it. The taint proofs hold ``kill_i`` low, so the drop is
-       checked by simulation only
-   * - Micro-op cache build after a kill
-     - lanes that the merge stage takes in a kill cycle are not built into
-       the micro-op cache, nor is the rest of their block
-   * - Held block after a satp change
-     - a block held in F0 waits one cycle after a change of satp, and a
-       crossing window into the next page waits one cycle when it follows
-       the block's first held cycle; no test changes satp while a block is
-       held
-   * - Indirect predictor training
-     - training without a valid lookup record uses the P2 history rather
-       than the P0 lookup path, which misplaces such allocations
-   * - TAGE reset sweep under training
-     - while training arrives in most cycles of the sweep, up to one
-       training transfer in three is dropped
+     - gz_taint cannot recall micro-ops it has taken; ``a_no_kill_past_taint``
+       in gz_ifu and the taint bench check that no kill covers them. The
+       taint proofs hold ``kill_i`` low, so the lane drop is checked by
+       simulation only
+   * - Passed blocks in the legacy path
+     - the legacy path cannot tell a passed decoded copy from a new block
+       that reuses its FTQ index while the copy is in flight; the testbench
+       avoids the case. A passed block's window still in F2 at a kill would
+       lose its carry, which is judged unreachable and is not tested
+   * - Aligner carry after a fetch-fault stop
+     - the aligner loses the carry into a refetched block when a partial
+       kill names the faulting block after a fetch-fault stop; a unit-bench
+       run with one more random draw a cycle shows it, and no registered test
+       reaches it
+   * - Merge-stage hold of a dual block
+     - gz_align's ``a_group_order`` and the block order at the merge assume
+       that the lanes of a group are uncommitted, which only the merge
+       stage's hold of the last micro-op of a block delivered from the cache
+       keeps; blocks of more than one packet that hit on the decode path are
+       decoded
+   * - Micro-op cache line identity
+     - a line counts as already valid on an 8-bit fold of its upper address
+       bits, so an aliasing line may be skipped instead of written
+   * - Fused call in the BTB
+     - a fused call is trained at its ``auipc``, and the aligner corrects
+       that slot because ``auipc`` is not a branch, which removes the entry
    * - BTB lookup beside a write
-     - a lookup in the cycle of a BTB write answers no hit for the whole
-       bank, not only for the way written
+     - a lookup of another set in the cycle of a BTB training read loses its
+       whole bank, and one that loses a way to a write misses the branch in
+       that way; a P2 block from a lost bank can override a P0 return on an
+       empty stack to a sequential block
+   * - TAGE sweep under training
+     - the sweep hold lengthens the sweep under steady training from about
+       4,900 to 6,100 cycles, within its bound of 6,144, and holds commits one
+       cycle in three during it
+   * - Restart read pass-on
+     - no test allocates the entry that a restart names in the next cycle,
+       so the pass-on of that allocation into the registered restart read is
+       not exercised
+   * - Dead fetch-queue windows
+     - a window that a kill covers ahead of a kept one waits for its miss
+       data, because its carry needs it
    * - Mutants caught by assertions only
-     - the row on ``gz_icache_tags`` read valid bits and a row on
-       ``gz_ras`` are caught by design assertions, not by a functional check
+     - the row on ``gz_icache_tags`` read valid bits, a row on ``gz_ras`` and
+       the F1 re-read row of ``gz_uopc_store`` are caught by design
+       assertions, not by a functional check
    * - Timing margins
-     - synthesis results move by 100 to 170 ps between runs on small
-       changes, through unbuffered high-fanout selects before repair, so the
-       unit margins of gz_nextpc (+8.6 ps), gz_dec and gz_align are within
-       the noise; some register copies written for fanout are merged by
-       synthesis
-   * - Deferred fill
-     - a window that joins a miss entry in the cycle it moves to the fill
-       buffer is not added as a user, and a prefetch may be sent for a line
-       already in the fill buffer
+     - synthesis repeats exactly on the same text, but any edit reshuffles
+       the gates as another seed does, and the worst slack is timed before
+       repair, on high-fanout nets left unbuffered for the layout. The seed
+       moves the worst slack by 24 to 58 ps on gz_align, gz_dec and gz_nextpc,
+       and by 919 ps on gz_ifu
    * - Taint checkpoint proof
      - the full-size bounded proof reaches depth 8; the unbounded proof runs
-       at 2 registers and 2 offsets
+       at 2 registers, 2 offsets and 2 replay slots
    * - Next-line prefetch
      - never crosses a 4 KiB page, because the physical next line is unknown
        there
+   * - Coverage points never counted
+     - a ``case`` arm of gz_dec_pkg and a ``default`` of gz_fill_buffer are
+       counted by no Verilator coverage model and stay as missed points
    * - Coverage and simulator random streams
      - Verilator draws other random values than the simulator from the same
        seed, so a coverage run can fail a test that passes in
