@@ -126,8 +126,10 @@ module gz_uopc_join
       if (low_sum[JumpW] && !cuop.imm[JumpW-1]) lane_target[lane][VaddrW-1:JumpW] = high_up;
       if (!low_sum[JumpW] && cuop.imm[JumpW-1]) lane_target[lane][VaddrW-1:JumpW] = high_down;
       // A direct jump is predicted to its own target, which equals the next
-      // PC when the block predicted it.
-      if (lane_pred[lane]) begin
+      // PC when the block predicted it. Only a delivered lane is marked,
+      // because the lanes behind a correction keep their prediction flags
+      // and the packet queue keeps one target a packet.
+      if (lane_pred[lane] && lane_out[lane]) begin
         lane_uop[lane].pred_taken  = 1'b1;
         lane_uop[lane].pred_target = (cuop.op == OpJal) ? lane_target[lane] : req_i.next_pc;
       end

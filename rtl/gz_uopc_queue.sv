@@ -226,6 +226,16 @@ module gz_uopc_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |->
                    ((pkt_i.lane_valid + 1'b1) & pkt_i.lane_valid) == '0 && pkt_i.lane_valid != '0)
   else $error("gz_uopc_queue: packet lanes %b", pkt_i.lane_valid);
+
+  logic [PktLanes-1:0] push_pred;
+
+  always_comb begin
+    for (int lane = 0; lane < int'(PktLanes); lane++) push_pred[lane] = pkt_i.uop[lane].pred_taken;
+  end
+
+  a_one_target :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> $onehot0(push_pred))
+  else $error("gz_uopc_queue: two predicted lanes in one packet");
 `endif
 
 endmodule
