@@ -326,6 +326,23 @@ The findings are listed in the following table.
      - low
      - The bench draws the next restart a cycle ahead, as gz_nextpc does
      - ``formal_sim_ftq_seed1``, ``formal_sim_ftq_reset``
+   * - RB-18
+     - A block delivered from the micro-op cache and cut at a direct jump it
+       did not predict kept the prediction flags of the lanes behind the cut,
+       and the packet queue, which keeps one target a packet, ORed their
+       targets into the jump's predicted target
+     - high
+     - The join marks only delivered lanes as predicted, and the packet queue
+       asserts at most one predicted lane a packet
+     - ``top_pred_domain_switch``, ``top_len_corr_calls``
+   * - RB-19
+     - A micro-op cache correction of a block that an older correction killed
+       between F2 and the correction output redirected fetch to an entry
+       outside the fetched range
+     - high
+     - The correction stage drops a correction whose block the kill of that
+       cycle covers
+     - ``top_weak_corr_pair_1`` (no assertion; fails on its cover point)
 
 5 Review of the Integrated Build
 ================================

@@ -210,6 +210,11 @@ mended.
      - the sweep hold lengthens the sweep under steady training from about
        4,900 to 6,100 cycles, within its bound of 6,144, and holds commits one
        cycle in three during it
+   * - Corrections from both sources in one cycle
+     - no unit bench drives the micro-op cache and aligner correction ports
+       in one cycle with the micro-op cache one older, and no program reaches
+       it, so the mutant on that choice survives and is waived
+       (``dv/mutants/waived.tsv``)
    * - Restart read pass-on
      - no test allocates the entry that a restart names in the next cycle,
        so the pass-on of that allocation into the registered restart read is

@@ -207,6 +207,14 @@ module tb_gz_uopc;
       uop.rd  = any_reg();
       uop.rs1 = any_reg();
       uop.rs2 = any_reg();
+      // a third source, as a fused multiply-add carries it
+      if (!uop.rvc && kind >= 65) begin
+        uop.op      = OpFmaddD;
+        uop.rs3     = '{valid: 1'b1, fp: 1'b1, idx: uop.instr[31:27]};
+        uop.rd.fp   = 1'b1;
+        uop.rs1.fp  = 1'b1;
+        uop.rs2.fp  = 1'b1;
+      end
     end else begin
       logic [20:0] low;
       low     = 21'($urandom());
