@@ -27,8 +27,7 @@ The tests below fail and stay in the suite.
        ``top_uopc_ipc_fused_1``, ``top_uopc_ipc_fused_2``
      - the micro-op cache throughput target is missed on some kernels whose
        bound allows it, see section 1.3
-   * - ``top_uopc_slow_*`` (eight tests),
-       ``top_uopc_r3_1_second_build``, ``top_uopc_r3_4_inner_flip``
+   * - ``top_uopc_slow_*`` (eight tests), ``top_uopc_r3_4_inner_flip``
      - with commits 40 cycles late, most kernels do not run a whole pass from
        the micro-op cache within ceil(24 / L) + 4 passes, or leave that path
        again
@@ -103,9 +102,14 @@ The items below are measured or run, and miss or are only partly done.
    * - Item
      - Status
    * - Micro-op cache throughput, 7.2 micro-ops a cycle
-     - missed after two attempts: ``make test`` (``top_uopc_ipc_hot_1``)
-       gives 2.98 on the worst kernel (s256_a20), and 22 of the 32 kernels of
-       ``top_uopc_ipc_hot_1`` and ``top_uopc_ipc_hot_3`` reach 7.2. A block
+     - missed after two attempts: the worst kernel whose bound reaches 7.2
+       gives 1.90 (``make test``, ``top_uopc_ipc_fused_2``), and the worst
+       mixed kernel 2.98 (``top_uopc_ipc_hot_1``, s256_a20, 2.6 before this
+       work). The worst kernels of the other sets are 2.73 (``_hot_3``), 4.58
+       (``_wide_2``), 3.65 (``_rvc_1``) and 2.16 (``_fused_1``), and most
+       kernels of each set reach 7.2. The loop bodies of 8 to 23 micro-ops of
+       ``top_uopc_ipc_small``, which sets no target, go as low as 0.69, below
+       the legacy path. A block
        whose last instruction crosses a 4 KiB page always misses, because the
        fetch unit reports no way for the next line across a page; the merge
        stage takes one packet a cycle, so short packets leave lanes empty;
