@@ -424,6 +424,66 @@ four threads (493 s of CPU time, 6.7 GB at most).
    * - Worst path
      - ``u_nextpc.back_q`` to ``u_ras.value_q[179]``, 37 cells
 
+5.3 Units after the latest changes
+----------------------------------
+
+The units changed by the micro-op cache rework, the branch length, the replay
+slots, the fetch and training fixes and the restart registers were each
+synthesized alone on the RTL of their own change, before the changes were
+merged, with the results of the following table. A unit changed by two of
+them was not run again after the merge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 14 48
+
+   * - Unit
+     - Change
+     - Worst slack
+     - Note
+   * - gz_uopc
+     - micro-op cache rework
+     - -261.8
+     - 473,324 cells, estimate +26; F1 set and tag registers through the
+       four-line column checks into F2; missed
+   * - gz_merge
+     - micro-op cache rework
+     - +79.5
+     - estimate -17 on a port-to-port path
+   * - gz_nextpc
+     - restart registers
+     - +10.4
+     - estimate +14; +33.8 with the branch length instead
+   * - gz_btb
+     - branch length
+     - +214.3
+     - estimate +63; +156.2 and +33 with the per-way write instead
+   * - gz_tage
+     - training hold
+     - +93.0
+     - estimate +9
+   * - gz_ifetch
+     - held-block match
+     - +219.4
+     - estimate -15 on ``ftq_head_i`` to ``fetch_info_o``; +193.7 with the
+       dead queue windows instead
+   * - gz_align
+     - passed blocks
+     - +61.1
+     - estimate +8; -2.8 with the branch length instead
+   * - gz_dec
+     - passed blocks
+     - +62.3
+     - estimate +3
+   * - gz_taint
+     - replay slots
+     - +11.9
+     - estimate +131
+   * - gz_guard
+     - replay
+     - +372.1
+     - estimate +86
+
 6 Layout
 ========
 

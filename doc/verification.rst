@@ -583,8 +583,8 @@ privilege over the reference trace and requires every return predicted taken,
 whose stack holds its real target, to be predicted to that link (``pc`` plus
 the call's length). A split check requires a fused pair inside one line, at
 which no branch was ever seen, to arrive as one micro-op. The tests are
-listed in the following table. Each fails on the present design, and each is
-listed in ``dv/known_failing.list``.
+listed in the following table. Those that still fail are listed in
+``dv/known_failing.list``.
 
 .. list-table::
    :header-rows: 1
