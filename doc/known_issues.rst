@@ -124,16 +124,17 @@ The items below are measured or run, and miss or are only partly done.
        three cycles over (R3-5). A restart after an L1 miss is counted apart
        with no limit (Interface Specification, section 11)
    * - 400 MHz at the slow corner, whole design, synthesis
-     - missed after two attempts: ``make synth-gz_ifu`` gave -165.6 ps
-       (1,074,273 cells) at the start of this work, and ``make
-       synth-spread-gz_ifu`` gave -165.6, -1,052.7 and -133.7 ps over seeds
-       0 to 2 on the same text. After the restart path and the held block
-       were registered a cycle ahead, five runs gave -1,238.7 to -956.3 ps,
-       all set by one unbuffered full-adder cell in the indirect predictor's
-       index hash that drives 47 fF before repair. The restart paths through
-       the FTQ full test and the held block's loop through the ITLB are no
-       longer among the ten worst. The layout estimate of every run is met
-       by 0 to 30 ps
+     - missed after two attempts: ``make synth-gz_ifu`` on the merged design
+       gives -297.1 ps (1,254,923 cells, total -36,606 ps), from
+       ``trap_i`` through the redirect choice into the restart line and
+       metadata registers of the FTQ, 24 cells deep; its layout estimate is
+       met by 37 ps. At the start of this work it gave -165.6 ps (1,074,273
+       cells), and ``make synth-spread-gz_ifu`` gave -165.6, -1,052.7 and
+       -133.7 ps over seeds 0 to 2 on that text. On the restart change alone,
+       five runs gave -1,238.7 to -956.3 ps, set by one unbuffered full-adder
+       cell in the indirect predictor's index hash that drives 47 fF before
+       repair. The restart paths through the FTQ full test and the held
+       block's loop through the ITLB are no longer among the worst
    * - 400 MHz at the slow corner, whole design, layout
      - missed after two attempts: ``make pnr-gz_ifu`` was stopped by the
        machine's memory limit in global placement (7.6 GB), then, resumed,
