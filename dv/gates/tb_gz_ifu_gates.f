@@ -6,8 +6,8 @@
 ../../rtl/gz_pkg.sv
 ../ref/gz_ref_decode_pkg.sv
 ../top/gz_tb_pkg.sv
-../top/gz_tb_predict_pkg.sv
 ../ref/gz_ref_model_pkg.sv
+../top/gz_tb_predict_pkg.sv
 ../top/gz_tb_weak_pkg.sv
 ../top/tb_gz_l2.sv
 ../top/tb_gz_walker.sv
@@ -16,5 +16,6 @@
 ../top/tb_gz_btb_probe.sv
 ../top/tb_gz_uopc_probe.sv
 ../top/tb_gz_ftq_probe.sv
+../top/tb_gz_kill_probe.sv
 ../top/tb_gz_ifu.sv
 tb_gz_ifu_xcheck.sv
