@@ -61,6 +61,11 @@ The tests below fail and stay in the suite.
      - replay slots (section 1.4): a slot left by a mistaint on a wrong path
        taints a later load at its address, and a load on a wrong path can be
        reported again at the same position before a commit
+   * - ``tage_corr_reset_5``
+     - passes in the simulator, and fails in the Verilator build of
+       ``make coverage``, whose random stream differs: its accuracy over the
+       second half is 0.887 against 0.90, as the training hold lengthens the
+       reset sweep after each reset
    * - ``top_kill_stress_4``
      - after a rewind to the decode path, a block starts at the line base
        behind a 32-bit instruction that crosses into that line, and its
@@ -157,8 +162,11 @@ The items below are measured or run, and miss or are only partly done.
      - ``make pnr-gz_btb`` ends with 1,146 router DRC violations, and the
        final extraction refused 104 shorts, so its timing is a placement
        estimate
-   * - Run time of ``make ci``, 40 minutes aimed at
-     - coverage now runs beside lint, mutants, the proofs and the tests
+   * - Cover points of the prediction probe bench
+     - ``block_end_checked``, ``ret_empty_first_block`` and
+       ``ret_empty_queued`` are reached by ``make test`` on the bench of
+       ``dv/top/tb_gz_ifu_pred.f``, which ``make coverage`` does not build,
+       so they are waived in ``dv/coverage/cover_waivers.txt``
 
 1.4 Weaknesses
 --------------
