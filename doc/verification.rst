@@ -1210,30 +1210,26 @@ model and are counted as missed: a ``case`` arm of gz_dec_pkg and the
 12.3 Results
 ------------
 
-The figures below were measured with the earlier exclusion of every line
-that holds a ``return``. The named exclusions of section 12.2 leave out 30
-points where that rule left out 47, and five of them (three arms and two
-single-return bodies) were counted as missed under that rule. ``make coverage`` has not been run with them yet,
-so their line and branch figures are not measured.
-
-The figures of ``make coverage`` on the design as integrated for this plan
-are listed in the following table.
+The figures of ``make coverage`` in the ``.ci/run`` of a clean clone, on the
+merged design with the named exclusions of section 12.2, are listed in the
+following table.
 
 .. csv-table::
    :header: Figure, Target, Measured
    :widths: 40, 30, 30
 
-   "``coverage_line``", "90%", "99.1% (1,205 of 1,215)"
-   "``coverage_branch``", "90%", "98.3% (1,757 of 1,787)"
-   "``cover_points_hit``", "every point not waived", "81 of 81, 8 waived"
+   "``coverage_line``", "90%", "99.2% (1,323 of 1,334)"
+   "``coverage_branch``", "90%", "98.1% (1,934 of 1,971)"
+   "``cover_points_hit``", "every point not waived", "86 of 89, 8 waived"
 
-The lowest unit is ``ras``, with 89.2% of its line points and 77.1% of its
-branch arms. The figures leave out 2 of the 78 listed tests, which failed on
-the Verilator builds, and both are listed as known issues.
-``top_policy_rand_policy_1`` (a replayed load that differs from the expected
-one) passes in the simulator, and Verilator draws other random values from
-the same seed, so the Verilator run finds a fault that the simulator run
-misses.
+That run also showed three points of the prediction probe bench missed, as
+that bench is not built for coverage, and they are waived since. It left out
+two of the 82 listed tests, which failed on the Verilator builds and are
+listed as known issues: ``top_gadget_serial`` (replay slots) and
+``tage_corr_reset_5``, whose accuracy under the Verilator random stream is
+0.887 against 0.90. Verilator draws other random values than the simulator
+from the same seed, so a Verilator run can find a fault that the simulator
+run misses.
 
 12.4 Run time
 -------------
@@ -1262,9 +1258,10 @@ The times measured before this change are listed in the following table.
 all under a load of about 10, with the parts one after another: lint and
 elaboration 27 s, the mutants 51 s, ``make formal`` 476 s, ``make coverage``
 1,377 s and the tests about 630 s (the rest). From these parts the two lanes
-take 1,377 s and 1,184 s, so ``make ci`` is expected to take about 25 min
-with the programs built first, and more where the lanes slow each other. The
-new ``make ci`` has not been timed as a whole.
+take 1,377 s and 1,184 s. The two-lane ``make ci`` in ``.ci/run`` on a
+clean clone of the merged design took 27 min in all: the programs 7 s, lint
+and elaboration 24 s, the mutants 42 s, ``make formal`` 534 s and the tests
+599 s in one lane, and ``make coverage`` 1,608 s in the other.
 
 The top-level coverage build is one Verilator model whose C++ is compiled in
 ``COV_JOBS`` groups. In a trial build with three groups under a load of 60
