@@ -1261,7 +1261,9 @@ elaboration 27 s, the mutants 51 s, ``make formal`` 476 s, ``make coverage``
 take 1,377 s and 1,184 s. The two-lane ``make ci`` in ``.ci/run`` on a
 clean clone of the merged design took 27 min in all: the programs 7 s, lint
 and elaboration 24 s, the mutants 42 s, ``make formal`` 534 s and the tests
-599 s in one lane, and ``make coverage`` 1,608 s in the other.
+599 s in one lane, and ``make coverage`` 1,608 s in the other. A second run,
+after the waivers and the listing of section 12.3, took 30 min, with
+``make coverage`` at 1,783 s.
 
 The top-level coverage build is one Verilator model whose C++ is compiled in
 ``COV_JOBS`` groups. In a trial build with three groups under a load of 60
