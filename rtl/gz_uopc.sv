@@ -69,7 +69,6 @@ module gz_uopc
   // the block table has a row for every FTQ index value
   localparam int unsigned IdxRows = 2 ** FtqIdxW;
   localparam int unsigned JumpW = ImmW;
-  localparam int unsigned IcacheWays = 2 ** IcacheWayW;
 
   if (Cfg.UopcBanks != 2 || Cfg.UopcLineUops != 8 || Cfg.LineBytes != 64) begin : g_bad_cfg
     $error("gz_uopc: built for two banks of 8-micro-op lines in 64-byte lines");
@@ -189,29 +188,14 @@ module gz_uopc
   } stage_t;
 
   typedef struct packed {
-    fetch_req_t                       req;
-    logic [IcacheWays-1:0]            need_way;
-    logic                             need_next;
-    logic [IcacheWays-1:0]            need_next_way;
-    logic                             carry;
-    logic                             masked;
-    logic                             covered;
-    logic                             crosses;
-    logic                             fix;
-    logic                             second;
-    logic                             multi;
-    logic [SeqUops-1:0]               out;
-    logic [SeqUops-1:0]               final_one;
-    logic [SeqUops-1:0]               pred;
-    logic [SeqUops-1:0]               fix_first;
-    logic [LineUops-1:0]              a_pick;
-    logic [SeqUops-1:0][LineUops-1:0] b_pick;
-    logic [SeqUops-1:0][LineUops-1:0] c_pick;
-    logic [SeqUops-1:0][LineUops-1:0] d_pick;
-    gz_uopc_data_t                    a_data;
-    gz_uopc_data_t                    b_data;
-    gz_uopc_data_t                    c_data;
-    gz_uopc_data_t                    d_data;
+    fetch_req_t    req;
+    logic          carry;
+    logic          masked;
+    gz_uopc_look_t ctl;
+    gz_uopc_data_t a_data;
+    gz_uopc_data_t b_data;
+    gz_uopc_data_t c_data;
+    gz_uopc_data_t d_data;
   } look_t;
 
   stage_t f1_q;
@@ -239,7 +223,7 @@ module gz_uopc
   logic   replay_q;
   stage_t replay_stage_q;
 
-  assign again = f2_valid_q && !f2_phase_q && f2_q.masked && !f2_q.covered;
+  assign again = f2_valid_q && !f2_phase_q && f2_q.masked && !f2_q.ctl.covered;
   assign f1_move = f1_valid_q && (!f2_valid_q || f2_done);
   assign f1_killed = f1_valid_q && killed_by(f1_q.req.ftq_idx, kill_i, ftq_head_i);
   // A redirect never waits for a replay, a write or a stalled F2.
@@ -335,7 +319,7 @@ module gz_uopc
 
   // With F2 empty, the end of the last block that completed F2 is used.
   assign carry_guess = f1_q.req.start_pc[5:0] == '0 &&
-      (f2_valid_q ? (f2_q.crosses && !f2_q.req.taken && f2_q.req.next_pc == f1_q.req.start_pc) :
+      (f2_valid_q ? (f2_q.ctl.crosses && !f2_q.req.taken && f2_q.req.next_pc == f1_q.req.start_pc) :
                     (prev.valid && prev.crosses && !prev.taken && prev.next_pc == f1_q.req.start_pc));
 
   gz_uopc_lookup #(
@@ -426,29 +410,14 @@ module gz_uopc
       f1_q <= replay_stage_q;
     end
     if (f1_move) begin
-      f2_q.req           <= f1_q.req;
-      f2_q.need_way      <= ctl.need_way;
-      f2_q.need_next     <= ctl.need_next;
-      f2_q.need_next_way <= ctl.need_next_way;
-      f2_q.carry         <= carry_guess;
-      f2_q.masked        <= f1_masked;
-      f2_q.covered       <= ctl.covered;
-      f2_q.crosses       <= ctl.crosses;
-      f2_q.fix           <= ctl.fix;
-      f2_q.second        <= ctl.second;
-      f2_q.multi         <= ctl.multi;
-      f2_q.out           <= ctl.out;
-      f2_q.final_one     <= ctl.final_one;
-      f2_q.pred          <= ctl.pred;
-      f2_q.fix_first     <= ctl.fix_first;
-      f2_q.a_pick        <= ctl.a_pick;
-      f2_q.b_pick        <= ctl.b_pick;
-      f2_q.c_pick        <= ctl.c_pick;
-      f2_q.d_pick        <= ctl.d_pick;
-      f2_q.a_data        <= a_data;
-      f2_q.b_data        <= b_data;
-      f2_q.c_data        <= c_data;
-      f2_q.d_data        <= d_data;
+      f2_q.req    <= f1_q.req;
+      f2_q.ctl    <= ctl;
+      f2_q.carry  <= carry_guess;
+      f2_q.masked <= f1_masked;
+      f2_q.a_data <= a_data;
+      f2_q.b_data <= b_data;
+      f2_q.c_data <= c_data;
+      f2_q.d_data <= d_data;
     end
   end
 
@@ -524,18 +493,18 @@ module gz_uopc
   assign fi_fresh = fetch_info_i.valid && fetch_info_i.ftq_idx == f2_q.req.ftq_idx;
   assign fi_ready = fi_fresh || f2_seen_q;
   assign phys_fresh = fetch_info_i.itlb_ok && fetch_info_i.hit &&
-      f2_q.need_way[fetch_info_i.way] && (!f2_q.need_next ||
+      f2_q.ctl.need_way[fetch_info_i.way] && (!f2_q.ctl.need_next ||
                                           (fetch_info_i.next_hit &&
-                                           f2_q.need_next_way[fetch_info_i.next_way]));
+                                           f2_q.ctl.need_next_way[fetch_info_i.next_way]));
   assign phys_kept = block_q[f2_q.req.ftq_idx].itlb_ok && block_q[f2_q.req.ftq_idx].hit &&
-      f2_q.need_way[block_q[f2_q.req.ftq_idx].way] &&
-      (!f2_q.need_next || (block_q[f2_q.req.ftq_idx].next_hit &&
-                           f2_q.need_next_way[block_q[f2_q.req.ftq_idx].next_way]));
+      f2_q.ctl.need_way[block_q[f2_q.req.ftq_idx].way] &&
+      (!f2_q.ctl.need_next || (block_q[f2_q.req.ftq_idx].next_hit &&
+                           f2_q.ctl.need_next_way[block_q[f2_q.req.ftq_idx].next_way]));
   assign phys_ok = fi_fresh ? phys_fresh : phys_kept;
   assign seq_ok = (f2_q.req.start_pc[5:0] != '0 || f2_q.req.redirect) ? !f2_q.carry :
       (prev.valid && prev.next_pc == f2_q.req.start_pc &&
        (prev.taken ? !f2_q.carry : (prev.hit && prev.crosses == f2_q.carry)));
-  assign f2_hit = f2_q.covered && phys_ok && seq_ok && fi_ready;
+  assign f2_hit = f2_q.ctl.covered && phys_ok && seq_ok && fi_ready;
 
   // ===========================================================================
   // F2: join and delivery
@@ -562,15 +531,15 @@ module gz_uopc
 
   // The solo packet takes no lane of the picks.
   always_comb begin
-    join_a_pick = f2_q.a_pick;
-    join_b_pick = f2_q.b_pick[PktLanes-1:0];
-    join_c_pick = f2_q.c_pick[PktLanes-1:0];
-    join_d_pick = f2_q.d_pick[PktLanes-1:0];
+    join_a_pick = f2_q.ctl.a_pick;
+    join_b_pick = f2_q.ctl.b_pick[PktLanes-1:0];
+    join_c_pick = f2_q.ctl.c_pick[PktLanes-1:0];
+    join_d_pick = f2_q.ctl.d_pick[PktLanes-1:0];
     if (f2_phase_q) begin
       join_a_pick = '0;
-      join_b_pick = f2_solo_q ? '0 : f2_q.b_pick[SeqUops-1:PktLanes];
-      join_c_pick = f2_solo_q ? '0 : f2_q.c_pick[SeqUops-1:PktLanes];
-      join_d_pick = f2_solo_q ? '0 : f2_q.d_pick[SeqUops-1:PktLanes];
+      join_b_pick = f2_solo_q ? '0 : f2_q.ctl.b_pick[SeqUops-1:PktLanes];
+      join_c_pick = f2_solo_q ? '0 : f2_q.ctl.c_pick[SeqUops-1:PktLanes];
+      join_d_pick = f2_solo_q ? '0 : f2_q.ctl.d_pick[SeqUops-1:PktLanes];
     end
   end
 
@@ -588,12 +557,12 @@ module gz_uopc
       .b_pick_i   (join_b_pick),
       .c_pick_i   (join_c_pick),
       .d_pick_i   (join_d_pick),
-      .out_i      (f2_q.out),
-      .pred_i     (f2_q.pred),
-      .fix_first_i(f2_q.fix_first),
-      .last_i     (f2_phase_q || !(f2_q.second || f2_split)),
+      .out_i      (f2_q.ctl.out),
+      .pred_i     (f2_q.ctl.pred),
+      .fix_first_i(f2_q.ctl.fix_first),
+      .last_i     (f2_phase_q || !(f2_q.ctl.second || f2_split)),
       .solo_i     (f2_solo_q),
-      .final_one_i(f2_q.final_one),
+      .final_one_i(f2_q.ctl.final_one),
       .pkt_o      (pkt_join),
       .fix_cuop_o (fix_pick),
       .high_up_o  (high_up),
@@ -631,10 +600,10 @@ module gz_uopc
       .f2_valid_i   (f2_valid_q && !again),
       .f2_req_i     (f2_q.req),
       .f2_hit_i     (f2_hit),
-      .f2_crosses_i (f2_q.crosses),
-      .f2_fix_i     (f2_q.fix),
-      .f2_second_i  (f2_q.second),
-      .f2_multi_i   (f2_q.multi),
+      .f2_crosses_i (f2_q.ctl.crosses),
+      .f2_fix_i     (f2_q.ctl.fix),
+      .f2_second_i  (f2_q.ctl.second),
+      .f2_multi_i   (f2_q.ctl.multi),
       .f2_phase_i   (f2_phase_q),
       .f2_result_i  (fi_ready),
       .f1_valid_i   (f1_valid_q),

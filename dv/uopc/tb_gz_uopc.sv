@@ -1212,7 +1212,7 @@ module tb_gz_uopc;
       errors++;
     end
     // a lookup that missed beside a write is read again, never completed
-    if (u_uopc.f2_complete && u_uopc.f2_q.masked && !u_uopc.f2_q.covered) begin
+    if (u_uopc.f2_complete && u_uopc.f2_q.masked && !u_uopc.f2_q.ctl.covered) begin
       $display("ERROR cycle %0d: block %0d missed beside a write and was not looked up again",
                cycle, u_uopc.f2_q.req.ftq_idx);
       errors++;
