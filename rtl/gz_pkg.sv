@@ -354,6 +354,14 @@ package gz_pkg;
     gz_half_off_t offset;
   } gz_pos_t;
 
+  // Cut of a block at a return on an empty stack. From the cycle it is
+  // published until the next kill or flush, every micro-op whose position is
+  // after that of the last kept instruction is dropped.
+  typedef struct packed {
+    logic    valid;
+    gz_pos_t last;
+  } gz_cut_t;
+
   typedef struct packed {
     gz_pos_t           pos;
     gz_vaddr_t         pc;
