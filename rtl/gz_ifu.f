@@ -47,7 +47,6 @@ gz_uopc.sv
 gz_merge.sv
 gz_taint_lanes.sv
 gz_taint_ckpt.sv
-gz_taint_replay.sv
 gz_taint.sv
 gz_guard.sv
 gz_uq_csr.sv

@@ -2,5 +2,4 @@
 gz_pkg.sv
 gz_taint_lanes.sv
 gz_taint_ckpt.sv
-gz_taint_replay.sv
 gz_taint.sv

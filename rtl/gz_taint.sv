@@ -10,7 +10,6 @@ module gz_taint #(
     parameter  type             kill_t    = gz_pkg::gz_kill_t,
     parameter  int unsigned     RegCount  = 32,
     parameter  int unsigned     Offsets   = gz_pkg::LineHalfs,
-    parameter  int unsigned     Replays   = 4,
     localparam int unsigned     MapW      = 2 * RegCount
 ) (
     input logic clk_i,
@@ -34,6 +33,7 @@ module gz_taint #(
 );
 
   localparam int unsigned Lanes = Cfg.DeliverWidth;
+  localparam int unsigned Entries = Cfg.FtqEntries;
   localparam int unsigned RegW = $clog2(RegCount);
 
   typedef logic [MapW-1:0] map_t;
@@ -47,8 +47,7 @@ module gz_taint #(
   logic    [Lanes-1:0] lane_taint;
   logic    [Lanes-1:0] lane_rs1_taint;
   logic    [Lanes-1:0] rs1_taint_q;
-  logic    [Lanes-1:0] replay_force;
-  bundle_t             entering;
+  logic    [Lanes-1:0] lane_force;
   bundle_t             tainted;
 
   // The merge stage drives its bundle from its register and leaves a kill of
@@ -63,20 +62,13 @@ module gz_taint #(
     end
   end
 
-  // replayed loads enter with their taint set
-  always_comb begin
-    entering = bundle_i;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      entering.uop[lane].taint = bundle_i.uop[lane].taint || replay_force[lane];
-    end
-  end
-
   gz_taint_lanes #(
       .Cfg     (Cfg),
       .bundle_t(bundle_t),
       .RegCount(RegCount)
   ) u_lanes (
-      .bundle_i   (entering),
+      .bundle_i   (bundle_i),
+      .force_i    (lane_force),
       .map_i      (map_now),
       .taint_o    (lane_taint),
       .rs1_taint_o(lane_rs1_taint)
@@ -177,21 +169,42 @@ module gz_taint #(
   // Replay after a mistaint
   // ===========================================================================
 
-  gz_taint_replay #(
-      .Cfg      (Cfg),
-      .bundle_t (bundle_t),
-      .restart_t(restart_t),
-      .Slots    (Replays)
-  ) u_replay (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .restart_i (restart_i),
-      .ftq_head_i(ftq_head_i),
-      .bundle_i  (bundle_i),
-      .live_i    (live),
-      .load_i    (load),
-      .force_o   (replay_force)
-  );
+  // A mistaint removes its load and restarts fetch at it in the next entry,
+  // so the first micro-op taken in that entry is the load. Every redirect
+  // clears the flags, because it names a micro-op that the back end has
+  // received, which is older than the first micro-op of a flagged entry.
+  //
+  // Front-end kills and the head keep the flag. A kill covers a flagged entry
+  // only to refetch it from the load, and with the FTQ full the new path
+  // opens the oldest entry once the head has freed it.
+  logic [Entries-1:0] force_q;
+  logic [Entries-1:0] force_used;
+
+  always_comb begin
+    lane_force = '0;
+    force_used = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (bundle_i.uop[lane].pos.ftq_idx == gz_pkg::gz_ftq_idx_t'(entry)) begin
+          lane_force[lane] = force_q[entry];
+          if (load && live[lane]) force_used[entry] = 1'b1;
+        end
+      end
+      if (lane > 0 && bundle_i.uop[lane].pos.ftq_idx == bundle_i.uop[lane-1].pos.ftq_idx)
+        lane_force[lane] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      force_q <= '0;
+    end else if (restart_i.valid) begin
+      force_q <= '0;
+      if (restart_i.mistaint) force_q[gz_pkg::gz_ftq_next(restart_i.pos.ftq_idx, Entries)] <= 1'b1;
+    end else begin
+      force_q <= force_q & ~force_used;
+    end
+  end
 
   // ===========================================================================
   // Checkpoints
@@ -251,6 +264,10 @@ module gz_taint #(
   a_x0_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !map_now[0])
   else $error("gz_taint: x0 tainted");
+
+  a_one_forced_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(force_q))
+  else $error("gz_taint: more than one entry flagged for a replay");
 `endif
 
 endmodule

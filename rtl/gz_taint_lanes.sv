@@ -14,6 +14,7 @@ module gz_taint_lanes #(
     localparam int unsigned     MapW     = 2 * RegCount
 ) (
     input  bundle_t             bundle_i,
+    input  logic    [Lanes-1:0] force_i,
     input  logic    [ MapW-1:0] map_i,
     output logic    [Lanes-1:0] taint_o,
     output logic    [Lanes-1:0] rs1_taint_o
@@ -68,7 +69,7 @@ module gz_taint_lanes #(
       writes[lane]          = bundle_i.valid[lane] && tracked(bundle_i.uop[lane].rd);
       dest[lane]            = map_index(bundle_i.uop[lane].rd.fp, bundle_i.uop[lane].rd.idx);
       never[lane]           = never_tainted(bundle_i.uop[lane].op);
-      forced[lane]          = bundle_i.uop[lane].taint;
+      forced[lane]          = force_i[lane];
       source_valid[lane][0] = tracked(bundle_i.uop[lane].rs1);
       source_valid[lane][1] = tracked(bundle_i.uop[lane].rs2);
       source_valid[lane][2] = tracked(bundle_i.uop[lane].rs3);
