@@ -12,10 +12,7 @@ module tb_gz_taint;
 
   localparam int unsigned Lanes = GzCfg.DeliverWidth;
   localparam int unsigned Entries = GzCfg.FtqEntries;
-  localparam int unsigned Window = Entries - 1;
   localparam int unsigned Watchdog = 2000;
-  localparam int unsigned ReplaySlots = 4;
-  localparam int unsigned ReplayPool = 4;
 
   int unsigned             target_uops;
   int unsigned             valid_rate;
@@ -28,6 +25,8 @@ module tb_gz_taint;
   int unsigned             kill_rate;
   int unsigned             replay_rate;
   int unsigned             second_rate;
+  int unsigned             x0_rate;
+  int unsigned             full_rate;
 
   // ===========================================================================
   // Device under test
@@ -76,6 +75,7 @@ module tb_gz_taint;
     gz_uop_t     uop;
     logic [63:0] map_before;
     logic [63:0] map_after;
+    logic        forced;
     logic        taint;
     logic        rs1_taint;
   } record_t;
@@ -104,9 +104,12 @@ module tb_gz_taint;
   int unsigned        kills_empty;
   int unsigned        killed_uops;
   int unsigned        replays_forced;
-  int unsigned        replays_held_again;
-  int unsigned        replays_in_turn;
-  int unsigned        replays_after       [5];
+  int unsigned        replays_dropped     [5];
+  int unsigned        replays_refetched;
+  int unsigned        replays_x0;
+  int unsigned        replays_full;
+  int unsigned        full_mistaints;
+  int unsigned        entry_taint_ignored;
 
   function automatic void fail(input string message);
     errors++;
@@ -140,120 +143,69 @@ module tb_gz_taint;
     if (index >= 0 && model_map[index]) sources = 1;
     index = map_bit(item.uop.rs3);
     if (index >= 0 && model_map[index]) sources = 1;
-    item.taint = item.uop.taint || (!result_never_tainted(item.uop.op) && sources);
+    item.taint = item.forced || (!result_never_tainted(item.uop.op) && sources);
     index      = map_bit(item.uop.rd);
     if (index >= 0) model_map[index] = item.taint;
     item.map_after = model_map;
   endfunction
 
   // ===========================================================================
-  // Replay slots
+  // Replay flags
   // ===========================================================================
 
-  // After a mistaint a slot waits for a load at the reported address. A load
-  // entering the stage is taken by the oldest waiting slot at its address,
-  // tainted and held until the FTQ head passes it, and a redirect that removes
-  // it sets the slot waiting again. Slots keep the program order of their
-  // loads, so that waiting slots at one address take its loads in turn. The
-  // redirect kinds are counted by the index make_restart draws.
-  typedef struct {
-    bit          waiting;
-    bit          held;
-    logic [63:0] pc;
-    gz_pos_t     pos;
-    int          after;
-    int          order;
-  } slot_t;
-
+  // A mistaint flags the entry after its position, and the first micro-op of
+  // that entry taken live carries its taint set whatever its operation and
+  // destination. Every redirect drops the flags before it sets its own, and
+  // front-end kills and the head keep them. The kinds are those make_restart
+  // draws.
   localparam string KindName[5] = '{"mispredict", "mistaint", "trap", "interrupt", "xret"};
 
-  slot_t       slots     [ReplaySlots];
-  int unsigned last_slot;
-  logic [63:0] replay_pcs[$];
+  bit force_flag[Entries];
+  bit force_full[Entries];
+  bit ftq_full;
+  int open_hold;
 
-  function automatic int unsigned position_age(input gz_pos_t pos);
-    return int'(gz_ftq_age(pos.ftq_idx, ftq_head, Entries)) * 32 + int'(pos.offset);
+  function automatic void clear_flags();
+    foreach (force_flag[entry]) begin
+      force_flag[entry] = 0;
+      force_full[entry] = 0;
+    end
   endfunction
 
-  function automatic bit is_load(input gz_op_e op);
-    return op inside {OpLb, OpLh, OpLw, OpLd, OpLbu, OpLhu, OpLwu, OpFlw, OpFld, OpLrW, OpLrD};
-  endfunction
-
-  function automatic void clear_slots();
-    foreach (slots[slot]) slots[slot] = '{waiting: 0, held: 0, pc: '0, pos: '0, after: -1, order: slot};
-    last_slot = 0;
-    replay_pcs.delete();
-  endfunction
-
-  // A redirect in the cycle it reaches the stage. The new order is the held
-  // loads it keeps, the reported load, the held loads it removes, and the
-  // loads still waiting from before.
-  function automatic void slots_restart(input gz_restart_t report, input int kind);
-    int unsigned pick;
-    longint      key        [ReplaySlots];
-    int          group      [ReplaySlots];
-    bit          was_waiting[ReplaySlots];
+  // a redirect in the cycle it reaches the stage
+  function automatic void flags_restart(input gz_restart_t report, input int kind);
+    gz_ftq_idx_t next;
     if (!report.valid) return;
-    foreach (slots[slot]) begin
-      was_waiting[slot] = slots[slot].waiting;
-      group[slot] = slots[slot].held ? 0 : 3;
-      if (slots[slot].held && (position_age(report.pos) < position_age(slots[slot].pos) ||
-                               (report.pos == slots[slot].pos && !report.survive))) begin
-        slots[slot].held    = 0;
-        slots[slot].waiting = 1;
-        group[slot]         = 2;
-        replays_held_again++;
-      end
-      if (slots[slot].waiting) slots[slot].after = kind;
-    end
-    if (report.mistaint) begin
-      pick = (last_slot + 1) % ReplaySlots;
-      for (int slot = ReplaySlots - 1; slot >= 0; slot--)
-        if (!slots[slot].waiting && !slots[slot].held) pick = slot;
-      slots[pick] = '{waiting: 1, held: 0, pc: report.target, pos: '0, after: -1, order: 0};
-      group[pick] = 1;
-      last_slot   = pick;
-    end
-    foreach (slots[slot])
-      key[slot] = longint'(group[slot]) * 64'h1_0000_0000 +
-          ((group[slot] == 0 || group[slot] == 2) ? position_age(slots[slot].pos) : slots[slot].order);
-    foreach (slots[slot]) begin
-      int rank;
-      rank = 0;
-      foreach (slots[other])
-        if (other != slot && (key[other] < key[slot] || (key[other] == key[slot] && other < slot))) rank++;
-      slots[slot].order = rank;
-    end
+    foreach (force_flag[entry]) if (force_flag[entry]) replays_dropped[kind]++;
+    clear_flags();
+    if (!report.mistaint) return;
+    next                      = next_idx(report.pos.ftq_idx);
+    force_flag[next]          = 1;
+    // with the FTQ full, the next entry is the oldest one, still in use
+    force_full[next]          = next == ftq_head && ftq_full;
+    if (force_full[next]) full_mistaints++;
   endfunction
 
-  // the FTQ head moved from old_head, which frees the loads it passed
-  function automatic void slots_head(input gz_ftq_idx_t old_head, input gz_ftq_idx_t new_head);
-    foreach (slots[slot]) begin
-      if (slots[slot].held && !gz_ftq_at_or_after(slots[slot].pos.ftq_idx, new_head, old_head))
-        slots[slot].held = 0;
-    end
-  endfunction
-
-  // a micro-op taken by the stage; returns whether a slot forces its taint
-  function automatic bit slots_take(input gz_uop_t uop);
-    int found;
-    found = -1;
-    if (!is_load(uop.op) || uop.exc_valid) return 0;
-    foreach (slots[slot]) begin
-      if (!slots[slot].waiting || slots[slot].pc[63:1] != uop.pc[63:1]) continue;
-      if (found < 0 || slots[slot].order < slots[found].order) found = slot;
-    end
-    if (found < 0) return 0;
-    foreach (slots[slot])
-      if (slot != found && slots[slot].waiting && slots[slot].pc[63:1] == uop.pc[63:1]) replays_in_turn++;
-    slots[found].waiting = 0;
-    slots[found].held    = 1;
-    slots[found].pos     = uop.pos;
-    if (!uop.taint) begin
+  // the live lanes of one taken bundle, in order; returns the forced lanes
+  function automatic logic [Lanes-1:0] flags_take(input gz_bundle_t bundle, input int unsigned live);
+    logic [Lanes-1:0] forced;
+    forced = '0;
+    for (int lane = 0; lane < int'(live); lane++) begin
+      gz_ftq_idx_t idx;
+      idx = bundle.uop[lane].pos.ftq_idx;
+      if (lane > 0 && idx == bundle.uop[lane-1].pos.ftq_idx) continue;
+      if (!force_flag[idx]) continue;
+      forced[lane] = 1'b1;
       replays_forced++;
-      if (slots[found].after >= 0) replays_after[slots[found].after]++;
+      if (bundle.uop[lane].rd.valid && !bundle.uop[lane].rd.fp && bundle.uop[lane].rd.idx == 0)
+        replays_x0++;
+      if (force_full[idx]) replays_full++;
     end
-    return 1;
+    for (int lane = 0; lane < int'(live); lane++) begin
+      force_flag[bundle.uop[lane].pos.ftq_idx] = 0;
+      force_full[bundle.uop[lane].pos.ftq_idx] = 0;
+    end
+    return forced;
   endfunction
 
   // ===========================================================================
@@ -267,13 +219,22 @@ module tb_gz_taint;
   int unsigned block_left;
   bit          replay_pending;
   logic [63:0] replay_pc;
+  logic [63:0] replay_pcs     [$];
+  bit          replay_copy;
+  gz_uop_t     replay_uop;
+  int          replay_lane;
 
   function automatic gz_ftq_idx_t next_idx(input gz_ftq_idx_t idx);
     return (int'(idx) + 1 == Entries) ? '0 : idx + 1'b1;
   endfunction
 
   function automatic int unsigned entries_used();
+    if (ftq_full) return Entries;
     return int'(gz_ftq_age(tail, ftq_head, Entries));
+  endfunction
+
+  function automatic bit is_load(input gz_op_e op);
+    return op inside {OpLb, OpLh, OpLw, OpLd, OpLbu, OpLhu, OpLwu, OpFlw, OpFld, OpLrW, OpLrD};
   endfunction
 
   function automatic gz_reg_t pick_reg(input bit fp);
@@ -292,15 +253,22 @@ module tb_gz_taint;
     uop.pc    = {32'h8000_0000, 32'($urandom)};
     uop.instr = $urandom;
     uop.len   = 4'd4;
-    // The replayed load comes first on the new path, with the flag of
-    // decode unless that was lost to a second redirect. Loads at replayed
+    // The stage sets the taint of every micro-op itself, so the entry
+    // value is noise.
+    uop.taint = ($urandom_range(0, 7) == 0);
+    // The replayed load comes first on the new path. Loads at replayed
     // addresses come again later, as after a trap handler or a loop.
     if (replay_pending) begin
-      uop.op    = ($urandom_range(0, 1) == 0) ? OpLd : OpFld;
-      uop.pc    = replay_pc;
-      uop.rd    = pick_reg(uop.op == OpFld);
-      uop.rs1   = pick_reg(0);
-      uop.taint = (replay_rate == 0) || ($urandom_range(0, 1) == 0);
+      uop.op  = ($urandom_range(0, 1) == 0) ? OpLd : OpFld;
+      uop.pc  = replay_pc;
+      uop.rd  = pick_reg(uop.op == OpFld);
+      uop.rs1 = pick_reg(0);
+      if (uop.op == OpLd && $urandom_range(1, 100) <= x0_rate) uop.rd.idx = '0;
+      if (replay_copy) begin
+        uop.op  = replay_uop.op;
+        uop.rd  = replay_uop.rd;
+        uop.rs1 = replay_uop.rs1;
+      end
       return uop;
     end
     if (replay_pcs.size() != 0 && $urandom_range(1, 1000) <= replay_rate) begin
@@ -308,6 +276,7 @@ module tb_gz_taint;
       uop.pc  = replay_pcs[$urandom_range(0, replay_pcs.size() - 1)];
       uop.rd  = pick_reg(uop.op == OpFld);
       uop.rs1 = pick_reg(0);
+      if (uop.op == OpLd && $urandom_range(1, 100) <= x0_rate) uop.rd.idx = '0;
       return uop;
     end
     case ($urandom_range(
@@ -325,11 +294,9 @@ module tb_gz_taint;
         uop.rs1 = pick_reg(0);
       end
       4: begin
-        uop.op    = OpLd;
-        uop.rd    = pick_reg(0);
-        uop.rs1   = pick_reg(0);
-        // a load that decode already marked as replayed
-        uop.taint = ($urandom_range(0, 15) == 0);
+        uop.op  = OpLd;
+        uop.rd  = pick_reg(0);
+        uop.rs1 = pick_reg(0);
       end
       5: begin
         uop.op  = OpFld;
@@ -419,10 +386,11 @@ module tb_gz_taint;
   function automatic bit next_uop(output gz_uop_t uop);
     gz_pos_t pos;
     if (!block_open) begin
-      if (entries_used() >= Window) return 0;
+      if (open_hold != 0 || entries_used() >= ((full_rate != 0) ? Entries : Entries - 1)) return 0;
       block_open = 1'b1;
       block_idx  = tail;
       tail       = next_idx(tail);
+      ftq_full   = tail == ftq_head;
       block_off  = $urandom_range(0, 20);
       block_left = $urandom_range(1, 12);
     end
@@ -452,7 +420,10 @@ module tb_gz_taint;
       pending.valid[lane] = 1'b1;
       pending.uop[lane]   = uop;
       // only the first micro-op of the new path is the replayed load
-      if (replay_pending) replay_pending = 0;
+      if (replay_pending) begin
+        replay_pending = 0;
+        replay_lane    = lane;
+      end
     end
   endfunction
 
@@ -465,7 +436,9 @@ module tb_gz_taint;
     pending    = '0;
     block_open = 1'b0;
     tail       = next_idx(idx);
+    ftq_full   = tail == ftq_head;
     last_valid = 1'b0;
+    replay_lane = -1;
     inflight.delete();
   endfunction
 
@@ -484,8 +457,10 @@ module tb_gz_taint;
           pending.uop[index].pos.ftq_idx != pending.uop[index-1].pos.ftq_idx)
         bounds.push_back(index);
     end
+    // with the FTQ full the next free entry is the head, which no kill names
     if (bounds.size() == 0) begin
-      kill        = '{valid: 1'b1, all: 1'b0, ftq_idx: tail};
+      if (ftq_full) return;
+      kill = '{valid: 1'b1, all: 1'b0, ftq_idx: tail};
       kills_empty++;
       return;
     end
@@ -500,6 +475,12 @@ module tb_gz_taint;
     else kill = '{valid: 1'b1, all: 1'b0, ftq_idx: pending.uop[lane].pos.ftq_idx};
     block_open = 1'b0;
     tail       = pending.uop[lane].pos.ftq_idx;
+    ftq_full   = 1'b0;
+    // a refetch fetches a killed replay again from the load
+    if (replay_lane >= int'(lane)) begin
+      replay_pending = 1;
+      replays_refetched++;
+    end
   endfunction
 
   // Argument taint of the last redirect, which a surviving trap at an older
@@ -529,7 +510,8 @@ module tb_gz_taint;
   // history of maps.
   // An interrupt with nothing held names the youngest committed micro-op and
   // survives, so it can follow a trap at the micro-op after it.
-  function automatic gz_restart_t make_restart(input int index, input bit interrupt = 0);
+  function automatic gz_restart_t make_restart(input int index, input bit interrupt = 0,
+                                               input bit mistaint = 0);
     gz_restart_t        report;
     record_t            target;
     logic        [63:0] bits;
@@ -539,7 +521,7 @@ module tb_gz_taint;
     report.pos       = target.uop.pos;
     report.priv      = pick_priv();
     report.prev_priv = pick_priv();
-    case (interrupt ? 3 : $urandom_range(
+    case (interrupt ? 3 : mistaint ? 1 : $urandom_range(
         0, 4
     ))
       0: report.survive = 1'b1;
@@ -570,10 +552,12 @@ module tb_gz_taint;
     carry_limit = (bits != 0) ? delivered.size() : 0;
     new_path(report.pos.ftq_idx);
     replay_pending = report.mistaint;
+    replay_copy = mistaint;
+    replay_uop  = target.uop;
     if (report.mistaint) begin
       replay_pc = report.target;
       replay_pcs.push_back(report.target);
-      if (replay_pcs.size() > ReplayPool) void'(replay_pcs.pop_front());
+      if (replay_pcs.size() > 4) void'(replay_pcs.pop_front());
     end
     restarts++;
     if (arg_taint(report) != 0) trap_arg_restarts++;
@@ -600,6 +584,30 @@ module tb_gz_taint;
 
   gz_restart_t next_restart;
   int          last_restart_index;
+
+  // A delivered load into x0 with its taint clear, which the back end reports
+  // when it reads an untrusted address, or -1.
+  function automatic int untainted_x0_load();
+    int found[$];
+    foreach (delivered[index]) begin
+      if (delivered[index].uop.op == OpLd && !delivered[index].taint &&
+          delivered[index].uop.rd.valid && !delivered[index].uop.rd.fp &&
+          delivered[index].uop.rd.idx == 0)
+        found.push_back(index);
+    end
+    if (found.size() == 0) return -1;
+    return found[$urandom_range(0, found.size() - 1)];
+  endfunction
+
+  // a delivered micro-op in the entry before the head, so that its redirect
+  // leaves the FTQ full, or -1
+  function automatic int youngest_entry_uop();
+    int found[$];
+    foreach (delivered[index])
+      if (next_idx(delivered[index].uop.pos.ftq_idx) == ftq_head) found.push_back(index);
+    if (found.size() == 0) return -1;
+    return found[$urandom_range(0, found.size() - 1)];
+  endfunction
 
   // Cycles until a redirect's map is restored. The map of the stage is
   // compared with the model in every other cycle.
@@ -671,6 +679,12 @@ module tb_gz_taint;
 
     // accepted micro-ops enter the model in program order
     if (rst_n && !flush && bundle_in_ready && |bundle_in.valid) begin
+      logic        [Lanes-1:0] forced;
+      int unsigned             live;
+      live = 0;
+      for (int lane = 0; lane < int'(kill_from); lane++) if (bundle_in.valid[lane]) live = lane + 1;
+      forced = flags_take(bundle_in, live);
+      if (live > 0) replay_lane = -1;
       for (int lane = 0; lane < Lanes; lane++) begin
         record_t item;
         if (!bundle_in.valid[lane]) continue;
@@ -678,8 +692,9 @@ module tb_gz_taint;
           killed_uops++;
           continue;
         end
-        item.uop = bundle_in.uop[lane];
-        if (slots_take(item.uop)) item.uop.taint = 1'b1;
+        item.uop    = bundle_in.uop[lane];
+        item.forced = forced[lane];
+        if (item.uop.taint && !item.forced) entry_taint_ignored++;
         model_step(item);
         inflight.push_back(item);
         last_valid = 1'b1;
@@ -708,8 +723,13 @@ module tb_gz_taint;
       if (carry_limit > 0) carry_limit--;
     end
     if (delivered.size() != 0 && ftq_head != delivered[0].uop.pos.ftq_idx) begin
-      slots_head(ftq_head, next_idx(ftq_head));
+      // the block that waited for the free entry takes a few cycles to
+      // reach the stage
+      if (ftq_full) open_hold = $urandom_range(1, 6);
       ftq_head = next_idx(ftq_head);
+      ftq_full = 1'b0;
+    end else if (open_hold != 0) begin
+      open_hold--;
     end
 
     // redirect, sometimes a second older one in the next cycle
@@ -719,8 +739,18 @@ module tb_gz_taint;
       restart      = next_restart;
       next_restart = '0;
     end else if (delivered.size() != 0 && $urandom_range(1, 1000) <= restart_rate) begin
+      int x0_load;
+      int full_index;
+      x0_load            = (x0_rate != 0) ? untainted_x0_load() : -1;
+      full_index         = (full_rate != 0) ? youngest_entry_uop() : -1;
       last_restart_index = $urandom_range(0, delivered.size() - 1);
-      restart            = make_restart(last_restart_index);
+      if (full_index >= 0 && $urandom_range(1, 100) <= full_rate) last_restart_index = full_index;
+      if (x0_load >= 0 && $urandom_range(0, 1) == 0) begin
+        last_restart_index = x0_load;
+        restart            = make_restart(last_restart_index, 0, 1);
+      end else begin
+        restart = make_restart(last_restart_index);
+      end
       if (carry_bits != 0 && carry_limit > 0 && $urandom_range(0, 1) == 0) begin
         next_restart = make_restart(carry_limit - 1, 1);
         interrupts_after_trap++;
@@ -735,7 +765,7 @@ module tb_gz_taint;
     end
     flush = restart.valid;
     if (flush) restore_wait = 2;
-    slots_restart(restart, restart_kind(restart));
+    flags_restart(restart, restart_kind(restart));
 
     bundle_out_ready = $urandom_range(1, 100) <= ready_rate;
     if (!flush && pending.valid == '0) fill_pending();
@@ -757,8 +787,13 @@ module tb_gz_taint;
     block_open     = 1'b0;
     tail           = '0;
     ftq_head       = '0;
+    ftq_full       = 0;
+    open_hold      = 0;
     replay_pending = 0;
-    clear_slots();
+    replay_copy    = 0;
+    replay_lane    = -1;
+    replay_pcs.delete();
+    clear_flags();
     carry_bits     = '0;
     carry_limit    = 0;
     restart        = '0;
@@ -840,6 +875,8 @@ module tb_gz_taint;
     if (!$value$plusargs("kill=%d", kill_rate)) kill_rate = 0;
     if (!$value$plusargs("replay=%d", replay_rate)) replay_rate = 0;
     if (!$value$plusargs("second=%d", second_rate)) second_rate = 0;
+    if (!$value$plusargs("x0=%d", x0_rate)) x0_rate = 0;
+    if (!$value$plusargs("full=%d", full_rate)) full_rate = 0;
 
     cycle        = 0;
     errors       = 0;
@@ -874,18 +911,23 @@ module tb_gz_taint;
     if (restart_rate != 0 && carried_restarts == 0)
       fail("no interrupt kept the argument taint of a later trap");
     if (reset_rate != 0 && resets == 0) fail("no reset in traffic");
-    if (replay_rate != 0) begin
-      $display("replayed loads tainted by a slot %0d, held loads removed again %0d, taken with a younger slot waiting at the address %0d",
-               replays_forced, replays_held_again, replays_in_turn);
-      foreach (replays_after[kind]) begin
-        $display("replayed loads tainted after a later redirect (%s) %0d", KindName[kind],
-                 replays_after[kind]);
-        if (second_rate != 0 && replays_after[kind] == 0)
-          fail($sformatf("no replayed load tainted after a later redirect (%s)", KindName[kind]));
-      end
-      if (replays_forced == 0 || replays_held_again == 0 || replays_in_turn == 0)
-        fail("no load tainted by a replay slot, none held and removed again, or none taken in turn");
+    $display("replayed loads forced %0d (into x0 %0d, into a full FTQ %0d), refetched %0d, mistaints with the FTQ full %0d, entry taints ignored %0d",
+             replays_forced, replays_x0, replays_full, replays_refetched, full_mistaints,
+             entry_taint_ignored);
+    foreach (replays_dropped[kind])
+      $display("replay flags dropped by a later redirect (%s) %0d", KindName[kind], replays_dropped[kind]);
+    if (restart_rate != 0 && (replays_forced == 0 || entry_taint_ignored == 0))
+      fail("no replayed load forced, or no entry taint ignored");
+    if (second_rate != 0) begin
+      foreach (replays_dropped[kind])
+        if (replays_dropped[kind] == 0)
+          fail($sformatf("no replay flag dropped by a later redirect (%s)", KindName[kind]));
     end
+    if (replay_rate != 0 && kill_rate != 0 && replays_refetched == 0)
+      fail("no replayed load killed and fetched again");
+    if (x0_rate != 0 && replays_x0 == 0) fail("no replayed load into x0");
+    if (full_rate != 0 && (full_mistaints == 0 || replays_full == 0))
+      fail("no replayed load opened the oldest entry of a full FTQ");
     if (kill_rate != 0) $display("kills checked against taken entries %0d", kills_checked);
     if (kill_rate != 0 && (killed_uops == 0 || kills_lane0 == 0 || kills_empty == 0 || kills_checked == 0))
       fail("stimulus reached no kill of a lane, of a whole bundle or of no lane");

@@ -45,8 +45,6 @@ module tb_gz_taint_props;
   logic        [Lanes-1:0][3:0] reg_fp;
   logic        [Lanes-1:0][7:0] reg_idx;
   logic        [Lanes-1:0]      force_taint;
-  logic        [Lanes-1:0]      pc_sel;
-  logic                         target_sel;
   logic                         restart_req;
   logic        [      1:0]      restart_idx;
   logic        [      1:0]      restart_off;
@@ -81,7 +79,6 @@ module tb_gz_taint_props;
       .Lanes   (Lanes),
       .RegCount(RegCount),
       .Offsets (Offsets),
-      .Slots   (4),
       .bundle_t(bundle_t)
   ) u_model (
       .clk_i            (clk),
@@ -95,8 +92,6 @@ module tb_gz_taint_props;
       .reg_fp_i         (reg_fp),
       .reg_idx_i        (reg_idx),
       .force_i          (force_taint),
-      .pc_sel_i         (pc_sel),
-      .target_sel_i     (target_sel),
       .restart_req_i    (restart_req),
       .restart_idx_i    (restart_idx),
       .restart_off_i    (restart_off),
@@ -123,8 +118,7 @@ module tb_gz_taint_props;
       .Cfg     (Cfg),
       .bundle_t(bundle_t),
       .RegCount(RegCount),
-      .Offsets (Offsets),
-      .Replays (4)
+      .Offsets (Offsets)
   ) u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
@@ -178,7 +172,8 @@ module tb_gz_taint_props;
   int unsigned reset_rate;
   int unsigned restarts;
   int unsigned restores_nonzero;
-  int unsigned replays_removed;
+  int unsigned replays_forced;
+  int unsigned replays_dropped;
   int unsigned delivered;
   int unsigned resets;
 
@@ -192,8 +187,6 @@ module tb_gz_taint_props;
     reg_fp          = 8'($urandom);
     reg_idx         = 16'($urandom);
     force_taint     = ($urandom_range(0, 7) == 0) ? 2'($urandom) : '0;
-    pc_sel          = 2'($urandom);
-    target_sel      = 1'($urandom);
     restart_req     = $urandom_range(1, 100) <= restart_rate;
     restart_idx     = 2'($urandom);
     restart_off     = 2'($urandom);
@@ -228,7 +221,8 @@ module tb_gz_taint_props;
       if (rst_n && !flush)
         for (int lane = 0; lane < Lanes; lane++) if (exp_valid[lane] && out_ready) delivered++;
       if (rst_n && map_check && model_map != '0) restores_nonzero++;
-      if (rst_n && |u_dut.u_replay.removed) replays_removed++;
+      if (rst_n && u_dut.load && (u_dut.lane_force & u_dut.live) != '0) replays_forced++;
+      if (rst_n && restart.valid && !restart.mistaint && u_dut.force_q != '0) replays_dropped++;
       #1;
       if (reset_rate != 0 && $urandom_range(1, 10000) <= reset_rate) begin
         rst_n = 1'b0;
@@ -240,9 +234,11 @@ module tb_gz_taint_props;
 
     $display("restarts %0d, delivered %0d, resets %0d, checks with a tainted map %0d", restarts,
              delivered, resets, restores_nonzero);
-    $display("replayed loads removed by a later redirect %0d", replays_removed);
-    if (restarts == 0 || delivered == 0 || restores_nonzero == 0 || replays_removed == 0)
-      $display("TEST FAILED: the stimulus reached no redirect, no tainted map or no removed replay");
+    $display("replayed loads forced %0d, replay flags dropped by a later redirect %0d",
+             replays_forced, replays_dropped);
+    if (restarts == 0 || delivered == 0 || restores_nonzero == 0 || replays_forced == 0 ||
+        replays_dropped == 0)
+      $display("TEST FAILED: the stimulus reached no redirect, tainted map, replay or dropped replay");
     else $display("TEST PASSED");
     $finish;
   end

@@ -18,7 +18,15 @@ TAINT_PROPS_TB := dv/taint/tb_gz_taint_props.f
 $(eval $(call gz_sim_test,taint_props_seed1,$(TAINT_PROPS_TB),tb_gz_taint_props,1,+cycles=50000))
 $(eval $(call gz_sim_test,taint_props_reset,$(TAINT_PROPS_TB),tb_gz_taint_props,2,+cycles=50000 +reset=30))
 
-# loads replayed after a mistaint, with a second redirect of every kind before
-# the replayed load reaches the stage
+# loads replayed after a mistaint, and a second redirect of every kind that
+# drops the replay before the load reaches the stage
 $(eval $(call gz_sim_test,taint_replay,$(TAINT_TB),tb_gz_taint,8,+uops=20000 +restart=60 +replay=80 +second=70))
 $(eval $(call gz_sim_test,taint_replay_kill,$(TAINT_TB),tb_gz_taint,9,+uops=20000 +restart=40 +replay=80 +second=50 +kill=150 +ready=60))
+
+# the mistaint of a load into x0, whose replay keeps x0 clean and its own
+# taint set
+$(eval $(call gz_sim_test,taint_mistaint_x0,$(TAINT_TB),tb_gz_taint,10,+uops=20000 +restart=60 +replay=80 +x0=50))
+
+# a mistaint in the youngest entry of a full FTQ, whose replay opens the
+# oldest entry once the head frees it
+$(eval $(call gz_sim_test,taint_mistaint_full,$(TAINT_TB),tb_gz_taint,11,+uops=20000 +restart=40 +replay=80 +full=50 +commit=10))
