@@ -25,10 +25,10 @@ prove_small: abc pdr
 cover: smtbmc yices
 
 [script]
-bmc: read_slang -D SYNTHESIS --top gz_taint_props gz_pkg.sv gz_taint_lanes.sv gz_taint_ckpt.sv gz_taint_replay.sv gz_taint.sv gz_taint_model.sv gz_taint_props.sv
-cover: read_slang -D SYNTHESIS --top gz_taint_props gz_pkg.sv gz_taint_lanes.sv gz_taint_ckpt.sv gz_taint_replay.sv gz_taint.sv gz_taint_model.sv gz_taint_props.sv
-bmc_small: read_slang -D SYNTHESIS -D GZ_FORMAL_TAINT_SMALL --top gz_taint_props gz_pkg.sv gz_taint_lanes.sv gz_taint_ckpt.sv gz_taint_replay.sv gz_taint.sv gz_taint_model.sv gz_taint_props.sv
-prove_small: read_slang -D SYNTHESIS -D GZ_FORMAL_TAINT_SMALL --top gz_taint_props gz_pkg.sv gz_taint_lanes.sv gz_taint_ckpt.sv gz_taint_replay.sv gz_taint.sv gz_taint_model.sv gz_taint_props.sv
+bmc: read_slang -D SYNTHESIS --top gz_taint_props gz_pkg.sv gz_taint_lanes.sv gz_taint_ckpt.sv gz_taint.sv gz_taint_model.sv gz_taint_props.sv
+cover: read_slang -D SYNTHESIS --top gz_taint_props gz_pkg.sv gz_taint_lanes.sv gz_taint_ckpt.sv gz_taint.sv gz_taint_model.sv gz_taint_props.sv
+bmc_small: read_slang -D SYNTHESIS -D GZ_FORMAL_TAINT_SMALL --top gz_taint_props gz_pkg.sv gz_taint_lanes.sv gz_taint_ckpt.sv gz_taint.sv gz_taint_model.sv gz_taint_props.sv
+prove_small: read_slang -D SYNTHESIS -D GZ_FORMAL_TAINT_SMALL --top gz_taint_props gz_pkg.sv gz_taint_lanes.sv gz_taint_ckpt.sv gz_taint.sv gz_taint_model.sv gz_taint_props.sv
 prep -top gz_taint_props
 memory_map
 opt -full
@@ -38,7 +38,6 @@ opt_clean -purge
 ../rtl/gz_pkg.sv
 ../rtl/gz_taint_lanes.sv
 ../rtl/gz_taint_ckpt.sv
-../rtl/gz_taint_replay.sv
 ../rtl/gz_taint.sv
 gz_taint_model.sv
 gz_taint_props.sv

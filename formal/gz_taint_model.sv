@@ -4,8 +4,7 @@
 
 // Free choices are turned into a legal micro-op stream and legal redirects.
 // The reference keeps the whole map before and after every position, so a
-// redirect is answered by a lookup and never by a replay of a log. Micro-ops
-// sit at one of two addresses, so that loads meet the replay slots.
+// redirect is answered by a lookup and never by a replay of a log.
 module gz_taint_model
   import gz_pkg::*;
 #(
@@ -13,7 +12,6 @@ module gz_taint_model
     parameter  int unsigned Lanes    = 2,
     parameter  int unsigned RegCount = 4,
     parameter  int unsigned Offsets  = 4,
-    parameter  int unsigned Slots    = 2,
     parameter  type         bundle_t = gz_bundle_t,
     localparam int unsigned MapW     = 2 * RegCount,
     localparam int unsigned RegW     = $clog2(RegCount),
@@ -32,8 +30,6 @@ module gz_taint_model
     input logic [          Lanes-1:0][       3:0] reg_fp_i,
     input logic [          Lanes-1:0][RegW*4-1:0] reg_idx_i,
     input logic [          Lanes-1:0]             force_i,
-    input logic [          Lanes-1:0]             pc_sel_i,
-    input logic                                   target_sel_i,
     input logic                                   restart_req_i,
     input logic [$clog2(Entries)-1:0]             restart_idx_i,
     input logic [           OffW-1:0]             restart_off_i,
@@ -96,10 +92,6 @@ module gz_taint_model
     return (value == 2'd2) ? PrivM : gz_priv_e'(value);
   endfunction
 
-  function automatic gz_vaddr_t address(input logic sel);
-    return sel ? 64'h8 : 64'h4;
-  endfunction
-
   // ===========================================================================
   // State
   // ===========================================================================
@@ -124,19 +116,8 @@ module gz_taint_model
   logic                               carry_survive_q;
   map_t                               carry_bits_q;
 
-  // replay slots: waiting for a load at an address, or holding one, in the
-  // program order of their loads
-  localparam int unsigned SlotW = (Slots > 1) ? $clog2(Slots) : 1;
-
-  logic    [  Slots-1:0]              slot_wait_q;
-  logic    [  Slots-1:0][  Slots-1:0] slot_before_q;
-  logic    [  Slots-1:0]              slot_held_q;
-  logic    [  Slots-1:0]              slot_pc_q;
-  idx_t    [  Slots-1:0]              slot_idx_q;
-  logic    [  Slots-1:0][   OffW-1:0] slot_off_q;
-  logic    [  SlotW-1:0]              slot_last_q;
-  logic                               moved_q;
-  idx_t                               moved_idx_q;
+  // entry flagged by the last mistaint
+  logic    [Entries-1:0]              force_q;
 
   // ===========================================================================
   // Micro-op lanes
@@ -153,16 +134,12 @@ module gz_taint_model
   logic    [  Lanes-1:0]              lane_taint;
   map_t    [  Lanes-1:0]              lane_before;
   map_t    [  Lanes-1:0]              lane_after;
-  logic    [  Slots-1:0]              slot_wait_run;
-  logic    [  Slots-1:0]              slot_take;
-  idx_t    [  Slots-1:0]              slot_take_idx;
-  logic    [  Slots-1:0][   OffW-1:0] slot_take_off;
+  logic    [Entries-1:0]              force_run;
+  logic    [  Lanes-1:0]              lane_forced;
 
   always_comb begin
-    slot_wait_run = slot_wait_q;
-    slot_take     = '0;
-    slot_take_idx = '0;
-    slot_take_off = '0;
+    force_run   = force_q;
+    lane_forced = '0;
     bundle_o    = '0;
     open_run    = open_q;
     idx_run     = cur_idx_q;
@@ -196,7 +173,6 @@ module gz_taint_model
       uop = '0;
       uop.pos.ftq_idx = gz_ftq_idx_t'(lane_idx[lane]);
       uop.pos.offset = gz_half_off_t'(lane_off[lane]);
-      uop.pc = address(pc_sel_i[lane]);
       uop.op = pick_op(op_sel_i[lane]);
       uop.exc_valid = uop.op == OpException;
       uop.taint = force_i[lane];
@@ -217,27 +193,12 @@ module gz_taint_model
         sources = 1'b1;
       if (uop.rs3.valid && (uop.rs3.fp || uop.rs3.idx != 0) && map_run[{uop.rs3.fp, uop.rs3.idx[RegW-1:0]}])
         sources = 1'b1;
-      // a load at a waiting slot's address is the replay of the oldest one
-      forced = 1'b0;
-      for (int slot = 0; slot < Slots; slot++) begin
-        logic first;
-        first = bundle_o.valid[lane] && uop.op == OpLd && slot_wait_run[slot] &&
-            slot_pc_q[slot] == pc_sel_i[lane];
-        for (int other = 0; other < Slots; other++) begin
-          if (other != slot && slot_wait_run[other] && slot_pc_q[other] == slot_pc_q[slot] &&
-              slot_before_q[other][slot])
-            first = 1'b0;
-        end
-        if (first && !forced) begin
-          forced              = 1'b1;
-          slot_wait_run[slot] = 1'b0;
-          slot_take[slot]     = 1'b1;
-          slot_take_idx[slot] = lane_idx[lane];
-          slot_take_off[slot] = lane_off[lane];
-        end
-      end
+      // the first micro-op of the flagged entry is the replayed load
+      forced = bundle_o.valid[lane] && force_run[lane_idx[lane]];
+      if (bundle_o.valid[lane]) force_run[lane_idx[lane]] = 1'b0;
+      lane_forced[lane] = forced;
       lane_taint[lane] = bundle_o.valid[lane] &&
-          (uop.taint || forced || (!never_tainted(uop.op) && sources));
+          (forced || (!never_tainted(uop.op) && sources));
       if (bundle_o.valid[lane] && uop.rd.valid && (uop.rd.fp || uop.rd.idx != 0))
         map_run[{uop.rd.fp, uop.rd.idx[RegW-1:0]}] = lane_taint[lane];
       lane_after[lane] = map_run;
@@ -273,7 +234,7 @@ module gz_taint_model
     restart_o.mistaint = restart_kind_i == 2'd3;
     restart_o.priv = to_priv(priv_i);
     restart_o.prev_priv = to_priv(prev_priv_i);
-    restart_o.target = address(target_sel_i);
+    restart_o.target = 64'h4;
     flush_o = restart;
 
     accept = ready_i && |bundle_o.valid && !restart;
@@ -330,18 +291,8 @@ module gz_taint_model
       carry_off_q     <= '0;
       carry_survive_q <= 1'b0;
       carry_bits_q    <= '0;
-      slot_wait_q     <= '0;
-      slot_before_q   <= '0;
-      slot_held_q     <= '0;
-      slot_pc_q       <= '0;
-      slot_idx_q      <= '0;
-      slot_off_q      <= '0;
-      slot_last_q     <= '0;
-      moved_q         <= 1'b0;
-      moved_idx_q     <= '0;
+      force_q         <= '0;
     end else begin
-      moved_q     <= head_move;
-      moved_idx_q <= head_q;
       if (wait_q != '0) wait_q <= wait_q - 1'b1;
       if (head_move && head_q == carry_idx_q) carry_valid_q <= 1'b0;
 
@@ -355,71 +306,13 @@ module gz_taint_model
         delivered_q[head_q] <= '0;
       end
 
-      // A held load is removed by a redirect at an older position, or at its
-      // own when that does not survive, and is committed in the cycle after
-      // the head passes its entry, when the stage sees the new head. A
-      // mistaint takes the lowest free slot, or else the slot after the one
-      // it took last. The order after a redirect is the held loads kept, the
-      // reported load, the held loads removed, then the loads still waiting.
+      // A redirect drops the flag, and a mistaint flags the entry that the
+      // new path opens.
       if (restart) begin
-        logic [Slots-1:0]       waiting;
-        logic [Slots-1:0][1:0]  group;
-        logic [Slots-1:0]       busy;
-        logic [  SlotW-1:0]     pick;
-        waiting = slot_wait_q;
-        for (int slot = 0; slot < Slots; slot++) begin
-          group[slot] = 2'd3;
-          busy[slot]  = slot_wait_q[slot];
-          if (slot_held_q[slot] && !(moved_q && slot_idx_q[slot] == moved_idx_q) &&
-              (age(slot_idx_q[slot], head_q) > age(restart_idx_i, head_q) ||
-               (slot_idx_q[slot] == restart_idx_i &&
-                (slot_off_q[slot] > restart_off_i ||
-                 (slot_off_q[slot] == restart_off_i && !restart_survive_i))))) begin
-            waiting[slot]           = 1'b1;
-            slot_held_q[slot]       <= 1'b0;
-            group[slot]             = 2'd2;
-            busy[slot]              = 1'b1;
-          end else if (moved_q && slot_idx_q[slot] == moved_idx_q) begin
-            slot_held_q[slot] <= 1'b0;
-          end else if (slot_held_q[slot]) begin
-            group[slot] = 2'd0;
-            busy[slot]  = 1'b1;
-          end
-        end
-        pick = (int'(slot_last_q) + 1 == Slots) ? '0 : slot_last_q + 1'b1;
-        for (int slot = Slots - 1; slot >= 0; slot--) if (!busy[slot]) pick = SlotW'(slot);
-        if (restart_o.mistaint) begin
-          waiting[pick]     = 1'b1;
-          group[pick]       = 2'd1;
-          slot_held_q[pick] <= 1'b0;
-          slot_pc_q[pick]   <= target_sel_i;
-          slot_last_q       <= pick;
-        end
-        slot_wait_q <= waiting;
-        for (int slot = 0; slot < Slots; slot++) begin
-          for (int other = 0; other < Slots; other++) begin
-            if (group[slot] != group[other])
-              slot_before_q[slot][other] <= group[slot] < group[other];
-            else if (group[slot] == 2'd0 || group[slot] == 2'd2)
-              slot_before_q[slot][other] <= age(slot_idx_q[slot], head_q) < age(slot_idx_q[other], head_q) ||
-                  (slot_idx_q[slot] == slot_idx_q[other] && slot_off_q[slot] < slot_off_q[other]);
-          end
-        end
-      end else begin
-        for (int slot = 0; slot < Slots; slot++) begin
-          if (moved_q && slot_held_q[slot] && slot_idx_q[slot] == moved_idx_q)
-            slot_held_q[slot] <= 1'b0;
-        end
-        if (accept) begin
-          slot_wait_q <= slot_wait_run;
-          for (int slot = 0; slot < Slots; slot++) begin
-            if (slot_take[slot]) begin
-              slot_held_q[slot] <= 1'b1;
-              slot_idx_q[slot]  <= slot_take_idx[slot];
-              slot_off_q[slot]  <= slot_take_off[slot];
-            end
-          end
-        end
+        force_q <= '0;
+        if (restart_o.mistaint) force_q[next_idx(restart_idx_i)] <= 1'b1;
+      end else if (accept) begin
+        force_q <= force_run;
       end
 
       if (restart) begin

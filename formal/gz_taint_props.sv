@@ -28,8 +28,6 @@ module gz_taint_props
     input logic [     1:0][       3:0] reg_fp_i,
     input logic [     1:0][RegW*4-1:0] reg_idx_i,
     input logic [     1:0]             force_i,
-    input logic [     1:0]             pc_sel_i,
-    input logic                        target_sel_i,
     input logic                        restart_req_i,
     input logic [     1:0]             restart_idx_i,
     input logic [OffW-1:0]             restart_off_i,
@@ -96,7 +94,6 @@ module gz_taint_props
       .Lanes   (Lanes),
       .RegCount(RegCount),
       .Offsets (Offsets),
-      .Slots   (2),
       .bundle_t(bundle_t)
   ) u_model (
       .clk_i            (clk_i),
@@ -110,8 +107,6 @@ module gz_taint_props
       .reg_fp_i         (reg_fp_i),
       .reg_idx_i        (reg_idx_i),
       .force_i          (force_i),
-      .pc_sel_i         (pc_sel_i),
-      .target_sel_i     (target_sel_i),
       .restart_req_i    (restart_req_i),
       .restart_idx_i    (restart_idx_i),
       .restart_off_i    (restart_off_i),
@@ -138,8 +133,7 @@ module gz_taint_props
       .Cfg     (Cfg),
       .bundle_t(bundle_t),
       .RegCount(RegCount),
-      .Offsets (Offsets),
-      .Replays (2)
+      .Offsets (Offsets)
   ) u_dut (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -172,9 +166,11 @@ module gz_taint_props
       c_carry : cover (restart.valid && u_dut.u_ckpt.carry_hit && u_dut.u_ckpt.carry_bits_q != '0);
       c_two_entries :
       cover (bundle_out.valid[1] && bundle_out.uop[0].pos.ftq_idx != bundle_out.uop[1].pos.ftq_idx);
-      c_replay_again : cover (|u_dut.u_replay.removed);
-      c_replay_second :
-      cover (u_dut.u_replay.load_i && u_dut.u_replay.taken[1] && u_dut.u_replay.rank[1] != '0);
+      c_replay_forced : cover (u_dut.load && (u_dut.lane_force & u_dut.live) != '0);
+      c_replay_x0 :
+      cover (u_dut.load && u_dut.lane_force[0] && u_dut.live[0] && bundle_in.uop[0].rd.valid &&
+             !bundle_in.uop[0].rd.fp && bundle_in.uop[0].rd.idx == '0);
+      c_replay_dropped : cover (restart.valid && !restart.mistaint && u_dut.force_q != '0);
     end
   end
 
