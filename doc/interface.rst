@@ -451,23 +451,22 @@ cycle, in any order of age.
 -----------------------
 
 ``mistaint_i`` reports a load that the back end found untrusted while its
-micro-op's ``taint`` was clear. It is a redirect. The load does not survive,
-fetch restarts at the load, and the replayed load is delivered with ``taint``
-set.
+micro-op's ``taint`` was clear. It is a redirect at the load, and the load
+does not survive. Fetch restarts at the load in the next FTQ entry, and the
+first micro-op that the unit delivers in that entry is the replayed load (or
+the exception micro-op that stands for it). That micro-op is delivered with
+``taint`` set whatever its operation and destination, so a load into x0 is
+marked as well, while the taint map keeps x0 clean (section 7).
 
-The unit keeps the address of the reported load from the mistaint on. A load
-delivered at that address (``pc`` bits 63 to 1) afterwards, on any path, is
-the replay and has ``taint`` set. The unit then keeps its position until the
-commit pointer passes its FTQ entry. A redirect at an older position, or at
-the replay itself without ``survive``, removes it, and a later load delivered
-at the address is the replay again. The replay is therefore tainted whatever
-redirects come before it, such as an interrupt, a trap, a mispredict of an
-older branch or a second mistaint. The unit keeps four addresses in the
-program order of their loads, so that reports of several instances of one
-load are replayed on those instances in turn. A mistaint takes the place of
-a free one, or else of the one after the place taken last. An address whose
-load lies on a path that is not fetched again stays kept, and the next load
-fetched at it is tainted.
+The mark is kept by position only, in the entry that the redirect opens,
+and applies to one delivery. A back-end redirect of any kind before that
+delivery drops it. Such a redirect names an older micro-op, so the machine
+has made progress. A load that is fetched again after a back-end redirect,
+before or after its replay was delivered, carries the taint of its sources,
+may be reported again, and is replayed again. The unit's own corrections and
+refetches, and the wait for a free entry when the FTQ is full (section 5.5),
+keep the mark. Nothing is kept by address, so a mistaint on a path that a
+redirect later removes leaves no state behind.
 
 5.3 Trap
 --------
