@@ -107,7 +107,8 @@ its own, and every stage ends in a register of the unit that computes it.
      - merge the two paths in block order, pack 8 micro-ops
    * - T
      - gz_taint
-     - propagate taint over 8 micro-ops, log the block checkpoint
+     - propagate taint over 8 micro-ops, log the block checkpoint, mark the
+       replayed load
    * - G
      - gz_guard
      - inject fences, hold blocks at illegal landing targets

@@ -10,10 +10,9 @@ taint bit for every integer and floating-point register, computes the taint of
 each micro-op's result as a bundle of up to eight micro-ops passes, and writes
 it into ``uop.taint``. The map is restored exactly at the position of every
 back-end redirect from a checkpoint of the map at the start of each FTQ entry
-and a log of the destinations written in that entry. It also keeps the
-address of every load that the back end reported as mistainted until the
-replayed load has passed the stage and committed, and sets ``uop.taint`` on
-that load whatever redirects come between (section 6).
+and a log of the destinations written in that entry. After a mistaint it
+sets ``uop.taint`` on the first micro-op of the FTQ entry that the redirect
+opens, which is the replayed load (section 6).
 
 The stage is one register deep, like the plain stage it replaces. The taints
 are computed from the input bundle in the cycle the bundle is taken and are
@@ -107,13 +106,14 @@ are reduced only by the proof harness.
 =============
 
 A register operand is tracked when it is valid and is not ``x0``. A micro-op's
-result is tainted when ``uop.taint`` is set on entry, or when any tracked
-source is tainted and the operation is not ``lui``, ``auipc``, the fused
-``lui`` and ``addi``, ``jal``, ``jalr`` or the fused ``auipc`` and ``jalr``.
-Decode sets ``uop.taint`` on entry only for the load replayed after a mistaint,
-so that load keeps its taint and taints its destination. A tracked destination
-takes the result's taint, and ``x0`` is never tainted. Every valid lane gets
-``uop.taint`` set to its result's taint, stores and branches included.
+result is tainted when the micro-op is the replayed load of section 6, or
+when any tracked source is tainted and the operation is not ``lui``,
+``auipc``, the fused ``lui`` and ``addi``, ``jal``, ``jalr`` or the fused
+``auipc`` and ``jalr``. The value of ``uop.taint`` that arrives from the merge
+stage is ignored. A tracked destination takes the result's taint, and ``x0``
+is never tainted. Every valid lane gets ``uop.taint`` set to its result's
+taint, stores and branches included, so a replayed load into ``x0`` carries
+its mark while the map keeps ``x0`` clean.
 
 Within a bundle each lane sees the results of the older lanes. For every source
 of every lane the nearest older lane that writes the same register is found
@@ -161,12 +161,9 @@ at once.
    * - carry
      - 1 + 10 + 1 + 32 bits
      - argument bits of the last redirect, its position and survive flag
-   * - replay slots
-     - 4 x (2 + 64 + 10) bits
-     - waiting and held flags, load address and held position (section 6)
-   * - replay order
-     - 2 x 4 x 4 bits
-     - program order of the slots' loads and equal addresses (section 6)
+   * - replay flag
+     - 24 bits
+     - the entry whose first micro-op is a replayed load (section 6)
 
 A micro-op opens an entry when its FTQ index differs from that of the micro-op
 before it, and the first micro-op after every redirect opens one, because the
@@ -229,52 +226,47 @@ queue register their outputs.
 6 Replay After a Mistaint
 =========================
 
-A mistaint is a redirect at the load, which is refetched first on the new
-path. Decode marks the first micro-op of the block after the mistaint, but
-that flag is lost when a second redirect comes before the load reaches the
-stage, for instance an interrupt, a trap or a mispredict of an older branch.
-Without it the load would be delivered untainted again and reported again.
-The stage therefore keeps the replay in one of four slots, each in one of the
-states listed in the following table.
+A mistaint is a redirect at the load, which does not survive. The load's
+entry is cut before it, and the new path starts at the load in the next
+entry, so the first micro-op that the stage takes in that entry is the load.
+In the cycle of a mistaint the stage sets the replay flag of the entry after
+``restart_i.pos.ftq_idx``. The first lane of a bundle in a flagged entry gets
+``uop.taint`` set, whatever its operation and destination, and a bundle that
+takes a live lane of the entry clears the flag. A lane that a kill covers
+neither uses nor clears it.
 
-.. list-table:: States of a replay slot.
+Every redirect clears all flags before a mistaint sets its own. The back end
+names only micro-ops it has received, and these are older than the first
+micro-op of a flagged entry, so the redirect has removed that entry. A load
+fetched again after such a redirect carries the taint of its sources and may
+be reported and replayed again, because the redirect has made progress. At
+most one entry is flagged at a time. A mistaint that wins over a younger
+mispredict in the same cycle reaches the stage as one redirect with
+``restart_i.mistaint`` set and flags its entry as usual.
+
+Two events that end an entry's life elsewhere keep its flag, as the
+following table lists.
+
+.. list-table:: Events that keep the replay flag.
    :header-rows: 1
-   :widths: 16 84
+   :widths: 28 72
 
-   * - State
-     - Meaning and exit
-   * - free
-     - no replay; a mistaint may take the slot
-   * - waiting
-     - holds the load address (``restart_i.target``). A valid load of a
-       taken bundle at that address (``pc`` bits 63 to 1), outside an
-       exception micro-op and not covered by a kill, is taken by the oldest
-       waiting slot at that address. It gets ``uop.taint`` set as if decode
-       had set it, and the slot holds its position
-   * - held
-     - holds the position of the tainted load. A redirect at an older
-       position, or at the load itself without ``survive``, removes the load
-       and sets the slot waiting again. The slot is freed when
-       ``ftq_head_i`` passes the load's entry, which has priority
-       over a redirect in the same cycle
+   * - Event
+     - Reason
+   * - front-end kill of the entry
+     - after a mistaint only a refetch (an override or a rewind) covers the
+       flagged entry, and it fetches the entry again from the load. The
+       corrections of decode and the micro-op cache keep their own block
+   * - ``ftq_head_i`` passing the entry
+     - when the FTQ is full and the load lies in the youngest entry, the
+       next entry is the oldest one. The new path waits at P0 until the head
+       frees it, so the flag is set before that free
 
-The slots are kept in the program order of their loads, because a loop can
-run the same load several times between a redirect and a replayed instance.
-A redirect orders the slots as follows: the held loads it keeps by position,
-then the load it reports as a mistaint, then the held loads it removes by
-position, and last the slots that were already waiting, in their old order.
-A waiting load has not come back since the last redirect, so it is younger
-than every load delivered since. When several slots wait at one address, the
-n-th matching lane of a bundle goes to the slot with n older waiting slots
-at that address, so each instance is tainted once and in order.
-
-A mistaint takes the lowest free slot, and when none is free, the slot after
-the one taken last. Slots are changed only in redirect cycles, in which no
-bundle is taken, and in cycles that take a bundle. A load of a wrong path
-that is never fetched again leaves its slot waiting, so the next load at
-that address is tainted once. Every redirect before the replay names a
-micro-op older than the load, so the flag survives every redirect that does
-not pass the load's position.
+The flag is kept in the stage rather than in the FTQ, because the stage
+sees every redirect and every taken micro-op, and a refetch reads the block
+again from the FTQ without the flag of the first fetch. Decode still sets
+``uop.taint`` from the flag that the fetch block carries, and the stage
+ignores it (section 3).
 
 7 Timing
 ========
@@ -284,22 +276,18 @@ dependency closure into the taint bits of the output register, and ends in
 registers only. The output register's data bits ignore ``flush_i``, which would
 otherwise reach some 3,300 enables late in the cycle, and only its valid bit
 and the record flag drop a flushed bundle. The kill reaches only the valid
-bits, the record flag and the write bits of the fold. The address compare
-of the replay slots runs beside the operand compares and joins the lane
-taints as an entry taint. The slots match lanes on their valid bits and count
-the matches ahead of each lane there, and the kill gates only the take of a
-slot. A kill covers the youngest lanes, so the count ahead of a live lane is
-not changed by it.
+bits, the record flag and the write bits of the fold. The replay flag of each
+lane is selected by the lane's FTQ index beside the operand compares, and
+joins the lane taints as an entry taint.
 
 The fold and the maps before each lane for the checkpoints take, for every
 register, the youngest writer among the lanes concerned, found side by side.
 A chain of one multiplexer a lane put eight loaded stages on the paths from
 the output register to ``rs1_taint_q`` and to the checkpoints. The write bits
 of the fold are registered with the bundle. The worst path measured runs from
-the address of an input lane through the address compare of a replay slot and
-the count of matching lanes ahead into the slot's waiting flag, followed by the
-same path into its held position and by paths from ``ftq_head_i`` into the
-order of the slots.
+``ftq_head_i`` through the age compare of the carry (section 5) into its
+valid flag, followed by paths from ``ftq_head_i`` into the argument bits of
+the restore.
 
 The figures of ``make synth-gz_taint`` at the slow corner are listed in the
 following table.
@@ -313,16 +301,16 @@ following table.
      - Measured
    * - Worst setup slack at 400 MHz
      - 0 ps or more
-     - 11.9 ps
+     - 100.8 ps
    * - Slack in the layout estimate
      - none
-     - 131 ps
+     - 5 ps
    * - Cells
      - none
-     - 97,568, of them 11,320 flip-flops
+     - 95,139, of them 11,024 flip-flops
    * - Area
      - none
-     - 12,658 um2
+     - 12,299 um2
 
 8 Assertions
 ============
@@ -349,10 +337,8 @@ The assertions are listed in the following table.
      - no two lanes write the same log cell
    * - ``a_restart_names_live_entry``
      - once any entry is valid, a redirect names an entry with a checkpoint
-   * - ``a_slot_state``
-     - no replay slot both waits and holds
-   * - ``a_no_take_in_redirect``
-     - no bundle is taken in a redirect cycle
+   * - ``a_one_forced_entry``
+     - at most one entry holds the replay flag
 
 9 Verification
 ==============
@@ -401,32 +387,54 @@ following table and run with ``make test``.
    * - ``taint_replay``
      - a redirect in 6% of cycles, and after 70% of mistaints an older
        redirect of a random kind in the next cycle, before the replayed load
-       reaches the stage. Half of the replayed loads enter without the flag of
-       decode, and loads at replayed addresses recur in 8% of micro-ops
+       reaches the stage. Loads at replayed addresses recur in 8% of
+       micro-ops
    * - ``taint_replay_kill``
-     - as ``taint_replay`` with kills as in ``taint_kill``
+     - as ``taint_replay`` with kills as in ``taint_kill``, so that replayed
+       loads are killed and fetched again
+   * - ``taint_mistaint_x0``
+     - as ``taint_replay``, with half of the replayed loads and of the loads
+       at replayed addresses writing ``x0``. Half of the redirects are
+       mistaints of a delivered ``ld x0`` whose taint is clear, as the back
+       end reports one from an untrusted address, and its replay is the same
+       ``ld x0``
+   * - ``taint_mistaint_full``
+     - the FTQ may fill all 24 entries, commit is slow, and half of the
+       redirects name a micro-op in the entry before the head, so that the
+       replay opens the oldest entry. That block reaches the stage 1 to 6
+       cycles after the head frees the entry
    * - ``taint_props_seed1``, ``taint_props_reset``
      - the proof harness of section 9.2 with random choices and the
        properties as concurrent assertions, without and with reset in traffic
 
 Redirect kinds are drawn among mispredict (surviving), mistaint (followed by
-the replayed load with ``uop.taint`` set), exception, interrupt (surviving or
-not) and ``xret``, with random privileges. The policy changes every 200 cycles
-on average. A test fails when it reaches no redirect, replay, tainted result,
-tainted address register or carried argument taint.
+the replayed load), exception, interrupt (surviving or not) and ``xret``,
+with random privileges. The policy changes every 200 cycles on average. The
+bench sets ``uop.taint`` on one input micro-op in eight at random, which the
+stage must ignore. A test fails when it reaches no redirect, replayed load,
+ignored entry taint, tainted result, tainted address register or carried
+argument taint.
 
-The model keeps its own replay slots by the rule of section 6, from the
-delivered micro-ops and the redirects. The replay tests fail when no replayed
-load is tainted by a slot after a second redirect of each kind (mispredict,
-mistaint, trap, interrupt, ``xret``), or when no held load is removed again.
-In the bench's terms, a mispredict is a surviving redirect at any delivered
-micro-op.
+The model keeps its own replay flags by the rule of section 6, from the
+redirects and the micro-ops taken live. ``taint_replay`` and
+``taint_replay_kill`` fail when no flag is dropped by a later redirect of
+each kind (mispredict, mistaint, trap, interrupt, ``xret``), and
+``taint_replay_kill`` also when no killed replay is fetched again.
+``taint_mistaint_x0`` fails when no replayed load into ``x0`` is delivered,
+and ``taint_mistaint_full`` when no replayed load opens the oldest entry of a
+full FTQ. In the bench's terms, a mispredict is a surviving redirect at any
+delivered micro-op.
 
 A copy of the stage without the carry fails ``taint_random_seed1`` on the map
 compare, and a copy whose ``rs1_taint_o`` ignores older lanes fails it on the
 address-register compare. A copy that keeps the lanes a kill covers fails
-``taint_kill`` on the map compare. A copy whose replay slots never set a taint
-fails ``taint_replay`` on the taint of a replayed load.
+``taint_kill`` on the map compare. Four copies of the replay flag fail as
+follows. One that clears the flag on a kill of its entry fails
+``taint_replay_kill`` on the taint of a refetched load, and one that clears
+it when the head passes its entry fails ``taint_mistaint_full`` on the map
+compare. One that marks only loads with a tracked destination fails
+``taint_mistaint_x0`` on the taint of a replayed ``ld x0``, and one whose
+flags outlive a redirect fails ``taint_replay`` on the map compare.
 
 Every test also checks that no kill covers an FTQ entry that the stage has
 taken since the last redirect, until the FTQ head passes it. This is the
@@ -442,13 +450,14 @@ reaches no killed lane, no kill from lane 0 or no kill that covers nothing.
 
 ``formal/gz_taint.sby`` checks the stage at 4 FTQ entries and 2 lanes against
 ``formal/gz_taint_model.sv``, which turns free choices into a legal stream and
-stores the whole map before and after every position. Micro-ops and mistaint
-targets take one of two addresses, and the model keeps two replay slots in
-the order of section 6, so ``p_taint_0`` and ``p_taint_1`` include the replay. The harness holds
-``kill_i`` low, so the kill is checked by ``taint_kill`` alone. Redirects name only
-delivered micro-ops that are still live, the FTQ never holds more than 3
-entries, and reset may come in any cycle. The properties are listed in the
-following table.
+stores the whole map before and after every position. The model keeps the
+replay flag of section 6, so ``p_taint_0`` and ``p_taint_1`` include the
+replay, and ``uop.taint`` enters as a free choice. The harness holds
+``kill_i`` low, so the kill is checked by ``taint_kill`` alone. Redirects
+name only delivered micro-ops that are still live, the FTQ never holds more
+than 3 entries, so the full FTQ is checked by ``taint_mistaint_full`` alone,
+and reset may come in any cycle. The properties are listed in the following
+table.
 
 .. list-table:: Properties of the taint proof.
    :header-rows: 1
@@ -484,12 +493,14 @@ results of one run of each.
      - no counterexample
    * - ``taint_prove_small``
      - 2 registers, 2 offsets, abc pdr
-     - every property proved, unbounded
+     - every property proved, unbounded, in 1,122 s of wall-clock time
+       beside other jobs, against the limit of 1,800 s
    * - ``taint_cover``
      - 4 registers, 4 offsets, smtbmc yices, depth 12
-     - all 7 reach points hit, the carry by step 4, a held replay removed
-       again (``c_replay_again``) by step 6, and a load taken by the second of
-       two slots waiting at one address (``c_replay_second``) by step 7
+     - all 8 reach points hit, the carry and a replay flag dropped by a
+       later redirect (``c_replay_dropped``) by step 4, a replayed load
+       (``c_replay_forced``) and a replayed load into ``x0``
+       (``c_replay_x0``) by step 5
 
 The small size keeps every register class (``x0``, one integer register, two
 floating-point registers) and two offsets in each of the four entries, so the
@@ -502,7 +513,7 @@ its 50-minute limit, so it is not a job.
 A copy of the stage that drops the surviving position from the restore gives
 a counterexample on ``p_restore`` at step 5, and a copy without the dependency
 edges gives one on ``p_taint_1`` at step 2. A copy without the carry gives one
-on ``p_restore`` at step 6 in ``taint_bmc_small``. A copy whose replay slots
-never set a taint fails ``taint_props_seed1``, the simulation of the same
-properties, on ``p_taint`` and ``p_restore``. It was not run through the
-proof tools.
+on ``p_restore`` at step 6 in ``taint_bmc_small``. These three copies were
+run against the earlier stage with replay slots and not again since. A copy
+that never sets the replay flag gives counterexamples on ``p_restore``,
+``p_taint_0`` and ``p_taint_1`` at step 6 in ``taint_bmc_small``.
