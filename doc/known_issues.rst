@@ -58,9 +58,11 @@ The tests below fail and stay in the suite.
        ``top_replay_refetch``, ``top_replay_mistaint``,
        ``top_replay_mispredict``, ``top_gadget_serial``,
        ``top_gadget_off``, ``top_policy_rand_trap_1``
-     - replay slots (section 1.4): a slot left by a mistaint on a wrong path
-       taints a later load at its address, and a load on a wrong path can be
-       reported again at the same position before a commit
+     - the back-end model of the top-level testbench still follows the
+       replay by address. It expects a replayed load's taint to hold until
+       the load commits, and it fails a load reported twice at one position
+       without its commit, which the rule of the load classification port
+       allows after a redirect older than the load
    * - ``tage_corr_reset_5``
      - passes in the simulator, and fails in the Verilator build of
        ``make coverage``, whose random stream differs: its accuracy over the
@@ -180,13 +182,11 @@ mended.
 
    * - Weakness
      - Detail
-   * - Replay slots
-     - gz_taint keeps four replay slots. A mistaint reported on a wrong path
-       keeps its slot waiting, so the next load fetched at that address is
-       tainted once. A redirect cannot be told apart as a mispredict, so a
-       slot passed by an older mispredict is not released. A fifth
-       outstanding mistaint replaces a slot, and that load may come back
-       with its taint clear
+   * - Replay mark dropped by a redirect
+     - gz_taint marks a replayed load by its FTQ entry only, so any back-end
+       redirect before the load is delivered drops the mark. A load under a
+       branch that is mispredicted in every pass is reported and replayed
+       once a pass, at the cost of a refetch each time
    * - Kill after taint
      - gz_taint cannot recall micro-ops it has taken; ``a_no_kill_past_taint``
        in gz_ifu and the taint bench check that no kill covers them. The
@@ -251,7 +251,9 @@ mended.
        600 lines of logic, and is not split
    * - Taint checkpoint proof
      - the full-size bounded proof reaches depth 8; the unbounded proof runs
-       at 2 registers, 2 offsets and 2 replay slots
+       at 2 registers and 2 offsets. The proof's FTQ holds at most 3 of its
+       4 entries, so the replay into the oldest entry of a full FTQ is
+       checked by simulation only
    * - Next-line prefetch
      - never crosses a 4 KiB page, because the physical next line is unknown
        there
