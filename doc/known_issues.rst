@@ -245,10 +245,6 @@ mended.
        repair, on high-fanout nets left unbuffered for the layout. The seed
        moves the worst slack by 24 to 58 ps on gz_align, gz_dec and gz_nextpc,
        and by 919 ps on gz_ifu
-   * - File size of gz_nextpc
-     - ``gz_nextpc.sv`` holds 938 lines that are neither blank nor comments,
-       much of it the wiring of its submodules, past the house limit of about
-       600 lines of logic, and is not split
    * - Taint checkpoint proof
      - the full-size bounded proof reaches depth 8; the unbounded proof runs
        at 2 registers, 2 offsets and 2 replay slots

@@ -6,4 +6,7 @@ gz_ftq.sv
 gz_ubtb.sv
 gz_nextpc_p2.sv
 gz_nextpc_train.sv
+gz_nextpc_stage.sv
+gz_nextpc_restart.sv
+gz_nextpc_ftq.sv
 gz_nextpc.sv

@@ -98,18 +98,7 @@ module gz_nextpc
   import gz_pkg::*;
 
   // ===========================================================================
-  // Commit register
-  // ===========================================================================
-
-  gz_ftq_idx_t commit_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) commit_q <= '0;
-    else commit_q <= commit_i.ftq_idx;
-  end
-
-  // ===========================================================================
-  // Back-end redirects
+  // Back-end redirects and restart select
   // ===========================================================================
 
   logic                            run_q;
@@ -118,11 +107,6 @@ module gz_nextpc
   logic        [VaddrW-1:LineOffW] mistaint_line;
 
   logic                            win_valid;
-  logic                            win_trap;
-  logic                            win_mistaint;
-  logic        [        Lanes-1:0] win_lane;
-  gz_ftq_idx_t                     win_idx;
-  gz_vaddr_t                       win_target;
 
   logic                            redirect_valid;
   logic                            redirect_first;
@@ -139,13 +123,68 @@ module gz_nextpc
   logic        [        Lanes-1:0] record_valid;
   resolve_t    [        Lanes-1:0] record_resolve;
 
-  gz_redirect_arb #(
-      .Cfg       (Cfg),
-      .trap_t    (trap_t),
-      .resolve_t (resolve_t),
-      .mistaint_t(mistaint_t),
-      .inval_t   (inval_t)
-  ) u_redirect_arb (
+  localparam int unsigned Peeks = Lanes + 3;
+  localparam int unsigned CountW = $clog2(Cfg.FtqEntries + 1);
+
+  gz_ftq_idx_t   [         Peeks-1:0] peek_idx;
+  gz_priv_e      [         Peeks-1:0] peek_priv;
+  gz_ftq_idx_t                        next_idx;
+  logic          [Cfg.FtqEntries-1:0] next_hot;
+
+  logic                               correct;
+  logic                               override;
+  logic                               restart;
+  logic                               restart_back;
+  gz_pos_t                            restart_pos;
+  logic                               restart_survive;
+  logic                               restart_taken;
+  gz_cfi_e                            restart_cfi;
+  gz_cfi_len_e                        restart_len;
+  gz_vaddr_t                          restart_target;
+  gz_end_src_e                        restart_src;
+
+  logic                               restart_lookup_q;
+  logic                               back_lookup_q;
+  logic                               back_pc_sel_q;
+  logic                               override_pc_sel_q;
+  gz_vaddr_t                          back_pc_q;
+  gz_priv_e                           restart_priv_q;
+
+  logic                               corr_accept;
+  logic                               corr_uopc_q;
+  gz_ftq_idx_t                        corr_idx_q;
+  // only the stack action and link of the correction are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  dec_corr_t                          corr_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                               rewind;
+  gz_ftq_idx_t                        rewind_idx_q;
+  logic                               refetch;
+  gz_ftq_idx_t                        refetch_idx;
+  logic                               mode;
+
+  // prediction stages
+  fetch_req_t                         p2_block;
+  logic                               p3_act;
+  logic                               p3_valid_q;
+  fetch_req_t                         p3_block;
+  gz_ras_ckpt_t                       p3_ckpt;
+  logic                               p3_differ;
+  logic                               p3_underflow;
+  gz_pred_meta_t                      p3_pred;
+  gz_ras_op_e                         p3_ras_op;
+
+  gz_nextpc_restart #(
+      .Cfg        (Cfg),
+      .fetch_req_t(fetch_req_t),
+      .trap_t     (trap_t),
+      .resolve_t  (resolve_t),
+      .mistaint_t (mistaint_t),
+      .inval_t    (inval_t),
+      .dec_corr_t (dec_corr_t),
+      .rewind_t   (rewind_t)
+  ) u_restart (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .running_i           (run_q),
@@ -155,11 +194,6 @@ module gz_nextpc
       .mistaint_i          (mistaint_i),
       .mistaint_line_i     (mistaint_line),
       .win_valid_o         (win_valid),
-      .win_trap_o          (win_trap),
-      .win_mistaint_o      (win_mistaint),
-      .win_lane_o          (win_lane),
-      .win_idx_o           (win_idx),
-      .win_target_o        (win_target),
       .redirect_valid_o    (redirect_valid),
       .redirect_first_o    (redirect_first),
       .redirect_trap_o     (redirect_trap),
@@ -173,381 +207,64 @@ module gz_nextpc
       .redirect_len_o      (redirect_len),
       .inval_o             (redirect_inval),
       .record_valid_o      (record_valid),
-      .record_o            (record_resolve)
+      .record_o            (record_resolve),
+      .dec_corr_i          (dec_corr_i),
+      .uopc_corr_i         (uopc_corr_i),
+      .rewind_i            (rewind_i),
+      .p2_block_i          (p2_block),
+      .p3_block_i          (p3_block),
+      .p3_act_i            (p3_act),
+      .peek_idx_o          (peek_idx),
+      .peek_priv_i         (peek_priv),
+      .next_idx_o          (next_idx),
+      .next_hot_o          (next_hot),
+      .restart_o           (restart),
+      .restart_back_o      (restart_back),
+      .correct_o           (correct),
+      .override_o          (override),
+      .restart_pos_o       (restart_pos),
+      .restart_survive_o   (restart_survive),
+      .restart_taken_o     (restart_taken),
+      .restart_cfi_o       (restart_cfi),
+      .restart_len_o       (restart_len),
+      .restart_target_o    (restart_target),
+      .restart_src_o       (restart_src),
+      .restart_lookup_o    (restart_lookup_q),
+      .back_lookup_o       (back_lookup_q),
+      .back_pc_sel_o       (back_pc_sel_q),
+      .override_pc_sel_o   (override_pc_sel_q),
+      .back_pc_o           (back_pc_q),
+      .restart_priv_o      (restart_priv_q),
+      .corr_accept_o       (corr_accept),
+      .corr_uopc_q_o       (corr_uopc_q),
+      .corr_idx_o          (corr_idx_q),
+      .corr_o              (corr_q),
+      .rewind_o            (rewind),
+      .rewind_idx_o        (rewind_idx_q),
+      .refetch_o           (refetch),
+      .refetch_idx_o       (refetch_idx),
+      .mode_o              (mode)
   );
 
   // ===========================================================================
-  // Decode correction register
-  // ===========================================================================
-
-  // A correction is registered and acted on in the next cycle, with its kill,
-  // which keeps the aligner's correction out of the fetch request path. One
-  // that arrives with a redirect belongs to the killed path and is dropped,
-  // and so is one that arrives while an earlier correction is acted on,
-  // unless it names an older position. The micro-op cache corrects its
-  // blocks ahead of decode, so the aligner can correct an older block in the
-  // cycle after the cache corrected a younger one, and that kill spares it.
-  // Of the aligner's and the micro-op cache's corrections the older position
-  // is taken.
-  logic      corr_accept;
-  logic      corr_valid_q;
-  gz_pos_t   corr_pos_q;
-  dec_corr_t corr_in;
-  logic      corr_uopc;
-  logic      corr_uopc_q;
-  // the position is kept in corr_pos_q, which has a reset
-  /* verilator lint_off UNUSEDSIGNAL */
-  dec_corr_t corr_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  logic      corr_older;
-
-  always_comb begin
-    logic uopc_older;
-    logic dec_before;
-    logic uopc_before;
-    uopc_older = !gz_ftq_at_or_after(uopc_corr_i.pos.ftq_idx, dec_corr_i.pos.ftq_idx, head) ||
-        (uopc_corr_i.pos.ftq_idx == dec_corr_i.pos.ftq_idx &&
-         uopc_corr_i.pos.offset < dec_corr_i.pos.offset);
-    corr_uopc = uopc_corr_i.valid && (!dec_corr_i.valid || uopc_older);
-    corr_in = corr_uopc ? uopc_corr_i : dec_corr_i;
-
-    // both compares against the acting correction run beside the select
-    dec_before = !gz_ftq_at_or_after(dec_corr_i.pos.ftq_idx, corr_pos_q.ftq_idx, head) ||
-        (dec_corr_i.pos.ftq_idx == corr_pos_q.ftq_idx && dec_corr_i.pos.offset < corr_pos_q.offset);
-    uopc_before = !gz_ftq_at_or_after(uopc_corr_i.pos.ftq_idx, corr_pos_q.ftq_idx, head) ||
-        (uopc_corr_i.pos.ftq_idx == corr_pos_q.ftq_idx &&
-         uopc_corr_i.pos.offset < corr_pos_q.offset);
-    corr_older = corr_uopc ? uopc_before : dec_before;
-  end
-
-  assign corr_accept = run_q && corr_in.valid && !redirect_valid && (!corr_valid_q || corr_older);
-
-  // The position is reset as well, because kill_o shows it in every cycle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      corr_valid_q <= 1'b0;
-      corr_pos_q   <= '0;
-      corr_uopc_q  <= 1'b0;
-    end else begin
-      corr_valid_q <= corr_accept;
-      if (corr_accept) begin
-        corr_pos_q  <= corr_in.pos;
-        corr_uopc_q <= corr_uopc;
-      end
-    end
-  end
-
-  // payload, qualified by corr_valid_q
-  always_ff @(posedge clk_i) begin
-    if (corr_accept) corr_q <= corr_in;
-  end
-
-  // ===========================================================================
-  // Prediction stages
-  // ===========================================================================
-
-  // One register a stage from P0 to the override cycle (P3). A stage holds
-  // the block as P0 sent it to fetch, the stack checkpoint taken before it
-  // and the start of the next line, which P0 has formed already and P2 needs
-  // late in its cycle.
-  typedef struct packed {
-    fetch_req_t   block;
-    gz_ras_ckpt_t ckpt;
-    gz_vaddr_t    line_next;
-    logic         keepable;
-    logic         fetched;
-  } stage_t;
-
-  typedef struct packed {
-    fetch_req_t    block;
-    gz_ras_ckpt_t  ckpt;
-    logic          differ;
-    logic          underflow;
-    gz_hist_step_t step;
-    gz_hist_step_t kept_step;
-    gz_pred_meta_t pred;
-    gz_ras_op_e    ras_op;
-  } p3_t;
-
-  // fetch handshake, which marks the blocks fetch has taken
-  logic        bypass;
-  logic        refetch_own;
-  gz_ftq_idx_t fetch_idx;
-  fetch_req_t  fetch_block;
-  logic        take;
-
-  logic        p1_valid_q;
-  logic        p2_valid_q;
-  logic        p3_valid_q;
-  stage_t      p1_q;
-  stage_t      p2_q;
-  p3_t         p3_q;
-  p3_t         p2_result;
-  logic        p2_differ_underflow;
-
-  gz_nextpc_p2 #(
-      .Cfg        (Cfg),
-      .fetch_req_t(fetch_req_t),
-      .btb_rsp_t  (btb_rsp_t),
-      .tage_rsp_t (tage_rsp_t)
-  ) u_p2 (
-      .block_i           (p2_q.block),
-      .ckpt_i            (p2_q.ckpt),
-      .line_next_i       (p2_q.line_next),
-      .btb_rsp_i         (btb_rsp_i),
-      .tage_rsp_i        (tage_rsp_i),
-      .tage_ready_i      (tage_ready_i),
-      .block_o           (p2_result.block),
-      .differ_o          (p2_result.differ),
-      .underflow_o       (p2_result.underflow),
-      .differ_underflow_o(p2_differ_underflow),
-      .step_o            (p2_result.step),
-      .kept_step_o       (p2_result.kept_step),
-      .pred_o            (p2_result.pred),
-      .ras_op_o          (p2_result.ras_op)
-  );
-
-  assign p2_result.ckpt = p2_q.ckpt;
-  // fetch has taken the P2 block by the end of this cycle
-  logic p2_fetched;
-
-  assign p2_fetched = p2_q.fetched || (take && fetch_req_o.ftq_idx == p2_q.block.ftq_idx);
-
-  // ===========================================================================
-  // Restart select
-  // ===========================================================================
-
-  // A back-end redirect wins over a decode correction, and both over the
-  // override, which truncates its own entry and fetches it again. The first
-  // block after a back-end redirect is not overridden when the micro-BTB
-  // predicted it and fetch has taken it, because its refetch would add three
-  // cycles to the mispredict latency. After a mispredicted resolution this
-  // holds after a micro-BTB miss as well. Its P0 prediction stands, and
-  // training writes the micro-BTB entry if the block is then corrected.
-  logic        correct;
-  logic        override;
-  logic        p3_act;
-  logic        p3_act_q;
-  logic        p3_kept;
-  logic        restart;
-  logic        restart_back;
-  gz_pos_t     restart_pos;
-  logic        restart_survive;
-  logic        restart_taken;
-  gz_cfi_e     restart_cfi;
-  gz_cfi_len_e restart_len;
-  gz_vaddr_t   restart_target;
-  gz_end_src_e restart_src;
-
-  // The source that acts in a cycle is known one cycle ahead, from the
-  // arbiter's winner, the accepted correction and the P2 compare. Its select,
-  // entry, target and privilege are registered then, so the P0 select, the
-  // FTQ pointers and the fetch request of a restart cycle start from flops.
-  // The override target stays in P3, because the P2 select ends too late to
-  // pass another select. The selects are kept in copies for the control,
-  // the P0 PC and the micro-BTB lookup, so that no copy drives every reader.
-  logic        restart_q;
-  logic        restart_lookup_q;
-  logic        back_q;
-  logic        back_pc_sel_q;
-  logic        back_lookup_q;
-  logic        override_pc_sel_q;
-  gz_ftq_idx_t restart_idx_q;
-  gz_vaddr_t   back_pc_q;
-  gz_priv_e    restart_priv_q;
-  gz_ftq_idx_t next_idx;
-  gz_vaddr_t   next_target;
-  gz_priv_e    next_priv;
-
-  // The privilege of every source's entry is read beside the arbitration and
-  // the winner picks one, which keeps the FTQ read off the age compare.
-  localparam int unsigned PeekMistaint = Lanes;
-  localparam int unsigned PeekDec = Lanes + 1;
-  localparam int unsigned PeekUopc = Lanes + 2;
-  localparam int unsigned Peeks = Lanes + 3;
-
-  gz_ftq_idx_t [Peeks-1:0] peek_idx;
-  gz_priv_e    [Peeks-1:0] peek_priv;
-
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) peek_idx[lane] = resolve_i[lane].pos.ftq_idx;
-    peek_idx[PeekMistaint] = mistaint_i.pos.ftq_idx;
-    peek_idx[PeekDec]      = dec_corr_i.pos.ftq_idx;
-    peek_idx[PeekUopc]     = uopc_corr_i.pos.ftq_idx;
-  end
-
-  // The entry of the next restart is also given one-hot for the FTQ read
-  // ahead. Each source's index is decoded beside the arbitration, and the
-  // winner picks one decode.
-  typedef logic [Cfg.FtqEntries-1:0] entry_hot_t;
-
-  function automatic entry_hot_t entry_hot(input gz_ftq_idx_t idx);
-    entry_hot_t hot;
-    for (int entry = 0; entry < int'(Cfg.FtqEntries); entry++) begin
-      hot[entry] = idx == gz_ftq_idx_t'(entry);
-    end
-    return hot;
-  endfunction
-
-  entry_hot_t next_hot;
-
-  always_comb begin
-    next_target = win_valid ? win_target : corr_in.next_pc;
-    if (win_valid) begin
-      next_hot = (entry_hot(trap_i.pos.ftq_idx) & {Cfg.FtqEntries{win_trap}}) |
-          (entry_hot(peek_idx[PeekMistaint]) & {Cfg.FtqEntries{win_mistaint}});
-      for (int lane = 0; lane < Lanes; lane++) begin
-        next_hot = next_hot | (entry_hot(peek_idx[lane]) & {Cfg.FtqEntries{win_lane[lane]}});
-      end
-    end else if (corr_accept) begin
-      next_hot = corr_uopc ? entry_hot(peek_idx[PeekUopc]) : entry_hot(peek_idx[PeekDec]);
-    end else begin
-      next_hot = entry_hot(p2_q.block.ftq_idx);
-    end
-
-    if (win_valid) begin
-      next_idx = win_idx;
-      next_priv = gz_priv_e'((trap_i.priv & {PrivW{win_trap}}) |
-                               (peek_priv[PeekMistaint] & {PrivW{win_mistaint}}));
-      for (int lane = 0; lane < Lanes; lane++) begin
-        next_priv = gz_priv_e'(next_priv | (peek_priv[lane] & {PrivW{win_lane[lane]}}));
-      end
-    end else if (corr_accept) begin
-      next_idx  = corr_in.pos.ftq_idx;
-      next_priv = corr_uopc ? peek_priv[PeekUopc] : peek_priv[PeekDec];
-    end else begin
-      next_idx  = p2_q.block.ftq_idx;
-      next_priv = p2_q.block.priv;
-    end
-  end
-
-  // A kept block in which P2 finds a return on an empty stack is overridden
-  // after all, because only the refetched block ends at the return.
-  assign p3_kept = p2_q.keepable && p2_fetched;
-  assign p3_act  = p2_valid_q && !restart && (p3_kept ? p2_differ_underflow : p2_result.differ);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      restart_q         <= 1'b0;
-      restart_lookup_q  <= 1'b0;
-      back_q            <= 1'b0;
-      back_pc_sel_q     <= 1'b0;
-      back_lookup_q     <= 1'b0;
-      override_pc_sel_q <= 1'b0;
-      restart_idx_q     <= '0;
-    end else begin
-      restart_q         <= win_valid || corr_accept || p3_act;
-      restart_lookup_q  <= win_valid || corr_accept || p3_act;
-      back_q            <= win_valid || corr_accept;
-      back_pc_sel_q     <= win_valid || corr_accept;
-      back_lookup_q     <= win_valid || corr_accept;
-      override_pc_sel_q <= p3_act;
-      restart_idx_q     <= next_idx;
-    end
-  end
-
-  // a trap sets the privilege, any other restart returns to its entry's
-  always_ff @(posedge clk_i) begin
-    back_pc_q      <= next_target;
-    restart_priv_q <= next_priv;
-  end
-
-  always_comb begin
-    restart         = restart_q;
-    restart_back    = back_q;
-    correct         = corr_valid_q && !redirect_valid;
-    override        = p3_act_q && !back_q;
-    restart_target  = back_q ? back_pc_q : p3_q.block.next_pc;
-    restart_pos     = '{ftq_idx: restart_idx_q, offset: p3_q.block.end_offset};
-    restart_survive = 1'b1;
-    restart_taken   = p3_q.block.taken;
-    restart_cfi     = p3_q.block.cfi;
-    restart_len     = p3_q.block.len;
-    restart_src     = EndPredicted;
-    if (redirect_valid) begin
-      restart_pos.offset = redirect_pos.offset;
-      restart_survive    = redirect_survive;
-      restart_taken      = redirect_taken;
-      restart_cfi        = redirect_cfi;
-      restart_len        = redirect_len;
-      restart_src        = (redirect_trap || redirect_mistaint) ? EndTrap : EndResolved;
-    end else if (corr_valid_q) begin
-      restart_pos.offset = corr_pos_q.offset;
-      restart_taken      = corr_q.cfi != CfiNone;
-      restart_cfi        = corr_q.cfi;
-      restart_len        = corr_q.len;
-      restart_src        = EndCorrected;
-    end
-  end
-
-  // ===========================================================================
-  // Rewind register
-  // ===========================================================================
-
-  // A rewind is acted on in the cycle after it arrives. It is dropped when a
-  // redirect or correction acts in either cycle, and when the override or an
-  // earlier rewind acting on its arrival kills its block.
-  logic        rewind_valid_q;
-  gz_ftq_idx_t rewind_idx_q;
-  logic        rewind_mode_q;
-  logic        rewind;
-  logic        rewind_keep;
-  logic        refetch;
-  gz_ftq_idx_t refetch_idx;
-  logic        mode_q;
-  logic        mode;
-  logic        rewind_older_q;
-
-  // Whether the held rewind names a block older than the one entering P3 is
-  // compared a cycle ahead, because the rewind selects the fetch read. The
-  // order of two live entries does not change when the head moves.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) rewind_older_q <= 1'b0;
-    else
-      rewind_older_q <= !gz_ftq_at_or_after(
-          rewind_i.valid ? rewind_i.ftq_idx : rewind_idx_q, p2_q.block.ftq_idx, head
-      );
-  end
-
-  always_comb begin
-    rewind = rewind_valid_q && !restart_back && !(override && !rewind_older_q);
-    refetch = override || rewind;
-    refetch_idx = rewind ? rewind_idx_q : p3_q.block.ftq_idx;
-    rewind_keep = run_q && rewind_i.valid && !restart_back &&
-        !(refetch && gz_ftq_at_or_after(rewind_i.ftq_idx, refetch_idx, head));
-
-    if (restart_back) mode = 1'b0;
-    else if (rewind_valid_q) mode = rewind_mode_q;
-    else mode = mode_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rewind_valid_q <= 1'b0;
-      rewind_idx_q   <= '0;
-      rewind_mode_q  <= 1'b0;
-      mode_q         <= 1'b0;
-    end else begin
-      rewind_valid_q <= rewind_keep;
-      if (rewind_i.valid) begin
-        rewind_idx_q  <= rewind_i.ftq_idx;
-        rewind_mode_q <= rewind_i.uopc_mode;
-      end
-      mode_q <= mode;
-    end
-  end
-
-  // ===========================================================================
-  // FTQ restart reads
+  // FTQ reads and training
   // ===========================================================================
 
   logic          [VaddrW-1:LineOffW] restart_line;
   // A restart reads the stack checkpoint, histories and slots of its entry.
   /* verilator lint_off UNUSEDSIGNAL */
   gz_p0_meta_t                       restart_meta;
-  gz_pred_meta_t                     restart_pred;
   /* verilator lint_on UNUSEDSIGNAL */
+  gz_pred_meta_t                     restart_pred;
+
+  logic                              bypass;
+  logic                              take;
+
+  // the count is read by the testbench and the proofs
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [       CountW-1:0] count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
 
   // ===========================================================================
   // P0 next-PC select
@@ -596,7 +313,7 @@ module gz_nextpc
 
   always_comb begin
     if (back_pc_sel_q) p0_pc = back_pc_q;
-    else if (override_pc_sel_q) p0_pc = p3_q.block.next_pc;
+    else if (override_pc_sel_q) p0_pc = p3_block.next_pc;
     else p0_pc = pc_q;
     p0_priv        = restart_lookup_q ? restart_priv_q : priv_q;
     p0_redirect    = restart_back || redirect_pending_q;
@@ -619,7 +336,7 @@ module gz_nextpc
       .flush_i        (pred_flush_o),
       .lookup_pc_i    (pc_q),
       .restart_pc_i   (back_pc_q),
-      .override_pc_i  (p3_q.block.next_pc),
+      .override_pc_i  (p3_block.next_pc),
       .lookup_priv_i  (priv_q),
       .restart_priv_i (restart_priv_q),
       .restart_i      (restart_lookup_q),
@@ -679,7 +396,7 @@ module gz_nextpc
     p0_meta.ras_underflow = p0_underflow;
 
     // An override to a return on an empty stack holds P0 from its own cycle.
-    hold = lpad_stall_i || (ras_stall_q && !restart) || (override && p3_q.underflow);
+    hold = lpad_stall_i || (ras_stall_q && !restart) || (override && p3_underflow);
     alloc = p0_run && !full && !hold;
   end
 
@@ -714,7 +431,7 @@ module gz_nextpc
       force_taint_pending_q <= p0_force_taint && !alloc;
       first_pending_q       <= p0_first && !alloc;
       resolved_pending_q    <= p0_resolved && !alloc;
-      if ((override && p3_q.underflow) || (alloc && p0_underflow)) ras_stall_q <= 1'b1;
+      if ((override && p3_underflow) || (alloc && p0_underflow)) ras_stall_q <= 1'b1;
       else if (restart) ras_stall_q <= 1'b0;
       clear_pending_q <= flush_req_i.domain_switch || (clear_pending_q && !redirect_valid);
     end
@@ -727,39 +444,126 @@ module gz_nextpc
   end
 
   // ===========================================================================
-  // Prediction stage registers
+  // Prediction stages
   // ===========================================================================
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p1_valid_q <= 1'b0;
-      p2_valid_q <= 1'b0;
-      p3_valid_q <= 1'b0;
-      p3_act_q   <= 1'b0;
-    end else begin
-      p1_valid_q <= alloc;
-      p2_valid_q <= p1_valid_q && !restart;
-      p3_valid_q <= p2_valid_q && !restart;
-      p3_act_q   <= p3_act;
-    end
-  end
+  gz_nextpc_stage #(
+      .Cfg          (Cfg),
+      .fetch_req_t  (fetch_req_t),
+      .btb_rsp_t    (btb_rsp_t),
+      .tage_rsp_t   (tage_rsp_t),
+      .hist_update_t(hist_update_t)
+  ) u_stage (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .alloc_i            (alloc),
+      .p0_block_i         (p0_block),
+      .p0_ckpt_i          (p0_ckpt),
+      .p0_line_next_i     (p0_line_next),
+      .p0_keepable_i      (p0_first && (ubtb_use || p0_resolved)),
+      .p0_fetched_i       (bypass && take),
+      .take_i             (take),
+      .take_idx_i         (fetch_req_o.ftq_idx),
+      .btb_rsp_i          (btb_rsp_i),
+      .tage_rsp_i         (tage_rsp_i),
+      .tage_ready_i       (tage_ready_i),
+      .running_i          (run_q),
+      .win_valid_i        (win_valid),
+      .corr_accept_i      (corr_accept),
+      .restart_i          (restart),
+      .restart_back_i     (restart_back),
+      .override_i         (override),
+      .p2_block_o         (p2_block),
+      .p3_act_o           (p3_act),
+      .p3_valid_o         (p3_valid_q),
+      .p3_block_o         (p3_block),
+      .p3_ckpt_o          (p3_ckpt),
+      .p3_differ_o        (p3_differ),
+      .p3_underflow_o     (p3_underflow),
+      .p3_pred_o          (p3_pred),
+      .p3_ras_op_o        (p3_ras_op),
+      .redirect_valid_i   (redirect_valid),
+      .redirect_first_i   (redirect_first),
+      .redirect_trap_i    (redirect_trap),
+      .redirect_mistaint_i(redirect_mistaint),
+      .redirect_cfi_i     (redirect_cfi),
+      .restart_offset_i   (restart_pos.offset),
+      .restart_survive_i  (restart_survive),
+      .restart_taken_i    (restart_taken),
+      .back_pc_i          (back_pc_q),
+      .restart_pred_i     (restart_pred),
+      .hist_update_o      (hist_update_o)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (alloc) begin
-      p1_q <= '{
-          block: p0_block,
-          ckpt: p0_ckpt,
-          line_next: p0_line_next,
-          keepable: p0_first && (ubtb_use || p0_resolved),
-          fetched: bypass && take
-      };
-    end
-    p2_q             <= p1_q;
-    p2_q.fetched     <= p1_q.fetched || (take && fetch_req_o.ftq_idx == p1_q.block.ftq_idx);
-    p3_q             <= p2_result;
-    // the step target is the block's next PC, kept once in the block field
-    p3_q.step.target <= '0;
-  end
+
+  // ===========================================================================
+  // FTQ
+  // ===========================================================================
+
+  gz_nextpc_ftq #(
+      .Cfg         (Cfg),
+      .fetch_req_t (fetch_req_t),
+      .resolve_t   (resolve_t),
+      .btb_train_t (btb_train_t),
+      .ind_train_t (ind_train_t),
+      .tage_train_t(tage_train_t)
+  ) u_ftq_if (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .restart_i         (restart),
+      .restart_first_i   (redirect_valid && redirect_first),
+      .restart_back_i    (restart_back),
+      .override_i        (override),
+      .restart_pos_i     (restart_pos),
+      .restart_survive_i (restart_survive),
+      .restart_taken_i   (restart_taken),
+      .restart_cfi_i     (restart_cfi),
+      .restart_len_i     (restart_len),
+      .restart_target_i  (restart_target),
+      .restart_src_i     (restart_src),
+      .next_idx_i        (next_idx),
+      .next_hot_i        (next_hot),
+      .peek_idx_i        (peek_idx),
+      .peek_priv_o       (peek_priv),
+      .restart_line_o    (restart_line),
+      .restart_meta_o    (restart_meta),
+      .restart_pred_o    (restart_pred),
+      .rewind_i          (rewind),
+      .rewind_idx_i      (rewind_idx_q),
+      .full_o            (full),
+      .tail_o            (tail),
+      .alloc_i           (alloc),
+      .p0_block_i        (p0_block),
+      .p0_meta_i         (p0_meta),
+      .p3_valid_i        (p3_valid_q),
+      .p3_block_i        (p3_block),
+      .p3_differ_i       (p3_differ),
+      .p3_pred_i         (p3_pred),
+      .fetch_req_o       (fetch_req_o),
+      .fetch_req_ready_i (fetch_req_ready_i),
+      .mode_i            (mode),
+      .bypass_o          (bypass),
+      .take_o            (take),
+      .record_valid_i    (record_valid),
+      .record_i          (record_resolve),
+      .read_idx_i        (mistaint_i.pos.ftq_idx),
+      .read_line_o       (mistaint_line),
+      .commit_idx_i      (commit_i.ftq_idx),
+      .btb_train_o       (btb_train_o),
+      .btb_train_ready_i (btb_train_ready_i),
+      .ind_train_o       (ind_train_o),
+      .ind_train_ready_i (ind_train_ready_i),
+      .tage_train_o      (tage_train_o),
+      .tage_train_ready_i(tage_train_ready_i),
+      .ubtb_write_o      (ubtb_write),
+      .ubtb_pc_o         (ubtb_write_pc),
+      .ubtb_priv_o       (ubtb_write_priv),
+      .ubtb_domain_o     (ubtb_write_domain),
+      .ubtb_data_o       (ubtb_write_data),
+      .head_o            (head),
+      .count_o           (count)
+  );
+
 
   // ===========================================================================
   // Return stack
@@ -773,18 +577,14 @@ module gz_nextpc
   gz_vaddr_t    repair_link;
   gz_vaddr_t    restart_pc;
 
+  assign restart_pc = gz_pos_pc({restart_line, LineOffW'(0)}, redirect_pos.offset);
+
   always_comb begin
     if (override) begin
-      repair_ckpt = p3_q.ckpt;
-      repair_op = p3_q.ras_op;
-      repair_link = gz_fall_through(
-        p3_q.block.start_pc,
-        gz_line_next(
-          p3_q.block.start_pc
-        ),
-        p3_q.block.end_offset,
-        p3_q.block.len
-      );
+      repair_ckpt = p3_ckpt;
+      repair_op = p3_ras_op;
+      repair_link = gz_fall_through(p3_block.start_pc, gz_line_next(p3_block.start_pc),
+                                    p3_block.end_offset, p3_block.len);
     end else begin
       repair_ckpt = restart_meta.ras;
       repair_op   = RasNone;
@@ -816,77 +616,6 @@ module gz_nextpc
   end
 
   // ===========================================================================
-  // Histories
-  // ===========================================================================
-
-  // A redirect or correction restores the checkpoint of its entry and adds
-  // the conditionals of the entry up to the position. The override restores
-  // its own block. Otherwise the block leaving P2 in the last cycle updates
-  // the histories, unless a restart kills it now.
-  gz_hist_step_t restart_step;
-  logic          hist_back_q;
-  logic          hist_override_q;
-
-  // a back-end redirect other than the first trap, or a correction, acts;
-  // the override has a copy of its own for the history selects
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hist_back_q     <= 1'b0;
-      hist_override_q <= 1'b0;
-    end else begin
-      hist_back_q     <= (win_valid && run_q) || corr_accept;
-      hist_override_q <= p3_act && !win_valid && !corr_accept;
-    end
-  end
-
-  always_comb begin
-    logic [1:0] slots_before;
-    logic       lane_cond;
-    logic       slot_at;
-    logic       slot_taken;
-    slots_before = '0;
-    slot_at      = 1'b0;
-    slot_taken   = 1'b0;
-    for (int index = 0; index < CondSlots; index++) begin
-      if (restart_pred.cond[index].valid) begin
-        if (restart_pred.cond[index].offset < restart_pos.offset)
-          slots_before = slots_before + 1'b1;
-        if (restart_pred.cond[index].offset == restart_pos.offset) begin
-          slot_at    = 1'b1;
-          slot_taken = restart_pred.cond[index].taken;
-        end
-      end
-    end
-    lane_cond = redirect_valid && !redirect_trap && !redirect_mistaint && redirect_cfi == CfiCond;
-    // a surviving trap at a conditional keeps its predicted direction
-    slot_at = slot_at && redirect_valid && redirect_trap && restart_survive;
-
-    restart_step.cond_count = (slots_before + 2'(lane_cond || slot_at) > 2'd2) ? 2'd2 :
-                              slots_before + 2'(lane_cond || slot_at);
-    restart_step.last_taken = lane_cond ? restart_taken : (slot_at && slot_taken);
-    restart_step.taken = restart_taken;
-    // only a back-end restart or a correction sends this step
-    restart_step.target = back_pc_q;
-
-    // Only the restart's own select and the FTQ read lie ahead of the
-    // histories, because the indirect predictor hashes them in this cycle.
-    hist_update_o = '0;
-    hist_update_o.valid = hist_back_q || hist_override_q || (p3_valid_q && !restart);
-    hist_update_o.restore = hist_back_q || hist_override_q;
-    if (hist_update_o.valid) begin
-      hist_update_o.hist = hist_back_q ? restart_pred.hist : p3_q.pred.hist;
-      if (hist_back_q) begin
-        hist_update_o.step = restart_step;
-      end else if (hist_override_q || !p3_q.differ) begin
-        hist_update_o.step        = p3_q.step;
-        hist_update_o.step.target = p3_q.block.next_pc;
-      end else begin
-        hist_update_o.step = p3_q.kept_step;
-      end
-    end
-  end
-
-  // ===========================================================================
   // Predictor requests and flush
   // ===========================================================================
 
@@ -900,177 +629,6 @@ module gz_nextpc
   end
 
   // ===========================================================================
-  // FTQ
-  // ===========================================================================
-
-  localparam int unsigned CountW = $clog2(Cfg.FtqEntries + 1);
-
-  gz_record_t    [  Lanes-1:0] record;
-  gz_ftq_idx_t   [  Lanes-1:0] record_idx;
-  logic                        pred_write;
-  gz_pred_meta_t               pred_meta;
-
-  logic                        train_pending;
-  logic                        train_ready;
-  // the training index and the free are read by the testbench
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                        train_valid;
-  gz_ftq_idx_t                 train_idx;
-  /* verilator lint_on UNUSEDSIGNAL */
-  fetch_req_t                  train_block;
-  gz_p0_meta_t                 train_meta;
-  gz_pred_meta_t               train_pred;
-  logic          [        1:0] train_src;
-  logic                        train_cut;
-  logic          [Records-1:0] train_record_used;
-  gz_record_t    [Records-1:0] train_records;
-  // the count is read by the testbench and the proofs
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic          [ CountW-1:0] count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      record[lane].offset     = record_resolve[lane].pos.offset;
-      record[lane].kind       = record_resolve[lane].kind;
-      record[lane].len        = record_resolve[lane].len;
-      record[lane].taken      = record_resolve[lane].taken;
-      record[lane].mispredict = record_resolve[lane].mispredict;
-      record[lane].target     = record_resolve[lane].target;
-      record_idx[lane]        = record_resolve[lane].pos.ftq_idx;
-    end
-
-    pred_write           = p3_valid_q && !restart_back;
-    pred_meta            = p3_q.pred;
-    pred_meta.overridden = override;
-    pred_meta.kept       = p3_q.differ && !override;
-  end
-
-  gz_ftq #(
-      .Cfg     (Cfg),
-      .block_t (fetch_req_t),
-      .meta_t  (gz_p0_meta_t),
-      .record_t(gz_record_t),
-      .pred_t  (gz_pred_meta_t),
-      .Records (Records),
-      .Peeks   (Peeks)
-  ) u_ftq (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .restart_i          (restart),
-      .restart_first_i    (redirect_valid && redirect_first),
-      .restart_pos_i      (restart_pos),
-      .restart_survive_i  (restart_survive),
-      .restart_taken_i    (restart_taken),
-      .restart_cfi_i      (restart_cfi),
-      .restart_len_i      (restart_len),
-      .restart_next_pc_i  (restart_target),
-      .restart_refetch_i  (override),
-      .restart_src_i      (restart_src),
-      .restart_ahead_idx_i(next_idx),
-      .restart_ahead_hot_i(next_hot),
-      .peek_idx_i         (peek_idx),
-      .peek_priv_o        (peek_priv),
-      .restart_line_o     (restart_line),
-      .restart_meta_o     (restart_meta),
-      .restart_pred_o     (restart_pred),
-      .rewind_i           (rewind),
-      .rewind_idx_i       (rewind_idx_q),
-      .full_o             (full),
-      .tail_o             (tail),
-      .alloc_i            (alloc),
-      .alloc_block_i      (p0_block),
-      .alloc_meta_i       (p0_meta),
-      .pred_write_i       (pred_write),
-      .pred_idx_i         (p3_q.block.ftq_idx),
-      .pred_i             (pred_meta),
-      .bypass_o           (bypass),
-      .restart_own_o      (refetch_own),
-      .fetch_idx_o        (fetch_idx),
-      .fetch_block_o      (fetch_block),
-      .take_i             (take),
-      .read_idx_i         (mistaint_i.pos.ftq_idx),
-      .read_line_o        (mistaint_line),
-      .record_valid_i     (record_valid),
-      .record_idx_i       (record_idx),
-      .record_i           (record),
-      .commit_idx_i       (commit_q),
-      .train_ready_i      (train_ready),
-      .train_pending_o    (train_pending),
-      .train_valid_o      (train_valid),
-      .train_idx_o        (train_idx),
-      .train_block_o      (train_block),
-      .train_meta_o       (train_meta),
-      .train_pred_o       (train_pred),
-      .train_src_o        (train_src),
-      .train_cut_o        (train_cut),
-      .train_record_used_o(train_record_used),
-      .train_records_o    (train_records),
-      .head_o             (head),
-      .count_o            (count)
-  );
-
-  assign restart_pc = gz_pos_pc({restart_line, LineOffW'(0)}, redirect_pos.offset);
-
-  // ===========================================================================
-  // Training sequencer
-  // ===========================================================================
-
-  gz_nextpc_train #(
-      .Cfg         (Cfg),
-      .fetch_req_t (fetch_req_t),
-      .btb_train_t (btb_train_t),
-      .ind_train_t (ind_train_t),
-      .tage_train_t(tage_train_t)
-  ) u_train (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .pending_i         (train_pending),
-      .ready_o           (train_ready),
-      .block_i           (train_block),
-      .meta_i            (train_meta),
-      .pred_i            (train_pred),
-      .src_i             (gz_end_src_e'(train_src)),
-      .cut_i             (train_cut),
-      .record_used_i     (train_record_used),
-      .records_i         (train_records),
-      .btb_train_o       (btb_train_o),
-      .btb_train_ready_i (btb_train_ready_i),
-      .ind_train_o       (ind_train_o),
-      .ind_train_ready_i (ind_train_ready_i),
-      .tage_train_o      (tage_train_o),
-      .tage_train_ready_i(tage_train_ready_i),
-      .ubtb_write_o      (ubtb_write),
-      .ubtb_pc_o         (ubtb_write_pc),
-      .ubtb_priv_o       (ubtb_write_priv),
-      .ubtb_domain_o     (ubtb_write_domain),
-      .ubtb_data_o       (ubtb_write_data)
-  );
-
-  // ===========================================================================
-  // Fetch request
-  // ===========================================================================
-
-  // With no unfetched entry the block written at P0 goes to fetch directly.
-  // The overridden block is sent from its stage register, because its entry
-  // is rewritten on this edge.
-  always_comb begin
-    if (bypass) begin
-      fetch_req_o       = p0_block;
-      fetch_req_o.valid = alloc;
-    end else if (override && !rewind && refetch_own) begin
-      fetch_req_o       = p3_q.block;
-      fetch_req_o.valid = 1'b1;
-    end else begin
-      fetch_req_o         = fetch_block;
-      fetch_req_o.valid   = 1'b1;
-      fetch_req_o.ftq_idx = fetch_idx;
-    end
-    fetch_req_o.uopc_mode = mode;
-    take                  = fetch_req_o.valid && fetch_req_ready_i;
-  end
-
-  // ===========================================================================
   // Global outputs
   // ===========================================================================
 
@@ -1081,7 +639,7 @@ module gz_nextpc
     kill_o.valid = correct || refetch;
     kill_o.all = correct && !corr_uopc_q;
     kill_o.ftq_idx = (refetch && !correct) ? refetch_idx :
-        corr_uopc_q ? gz_ftq_next(corr_pos_q.ftq_idx, Cfg.FtqEntries) : corr_pos_q.ftq_idx;
+        corr_uopc_q ? gz_ftq_next(corr_idx_q, Cfg.FtqEntries) : corr_idx_q;
     inval_o = redirect_inval;
     inval_o.fence_i = redirect_valid && redirect_inval.fence_i;
     inval_o.sfence_vma = redirect_valid && redirect_inval.sfence_vma;
@@ -1106,47 +664,11 @@ module gz_nextpc
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_restart_registers :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   restart_q == (redirect_valid || corr_valid_q || p3_act_q) &&
-                   restart_lookup_q == restart_q && back_q == (redirect_valid || corr_valid_q) &&
-                   back_pc_sel_q == back_q && back_lookup_q == back_q &&
-                   override_pc_sel_q == p3_act_q)
-  else $error("gz_nextpc: registered restart select disagrees with its sources");
-
-  a_rewind_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rewind_valid_q && override |->
-                   rewind_older_q == !gz_ftq_at_or_after(
-      rewind_idx_q, p3_q.block.ftq_idx, head
-  ))
-  else $error("gz_nextpc: registered rewind order disagrees with the entries");
-
-  a_hist_select :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   hist_back_q == (restart_back && !(redirect_valid && redirect_first)) &&
-                   hist_override_q == override)
-  else $error("gz_nextpc: registered history select disagrees with the restart");
-
   a_restart_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   redirect_valid |-> restart_idx_q == redirect_pos.ftq_idx &&
+                   redirect_valid |-> restart_pos.ftq_idx == redirect_pos.ftq_idx &&
                                       back_pc_q == redirect_target)
   else $error("gz_nextpc: registered restart entry disagrees with the redirect");
-
-  a_refetch_own :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   override |-> (!rewind && refetch_own) == (fetch_idx == p3_q.block.ftq_idx))
-  else $error("gz_nextpc: registered refetch test disagrees with the fetch index");
-
-  a_one_restart_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(redirect_valid && correct))
-  else $error("gz_nextpc: a redirect and a decode correction acted on together");
-
-  a_correction_next_cycle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   corr_accept |=> redirect_valid || (kill_o.valid && restart))
-  else $error("gz_nextpc: decode correction not acted on in the next cycle");
 
   a_fetch_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -1164,15 +686,6 @@ module gz_nextpc
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    restart_back && alloc && bypass |-> fetch_req_o.redirect)
   else $error("gz_nextpc: first block after a redirect without its flag");
-
-  a_override_after_p2 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) override |-> $past(p2_valid_q))
-  else $error("gz_nextpc: override without a block in P2");
-
-  a_override_names_tail :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   override |-> !p2_valid_q || p2_q.block.ftq_idx != p3_q.block.ftq_idx)
-  else $error("gz_nextpc: two prediction stages hold one entry");
 
   a_stack_hold_until_restart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ras_stall_q && !restart |-> !alloc)

@@ -24,9 +24,17 @@ section 2.
    * - Module
      - Contents
    * - ``gz_nextpc``
-     - P0 select, prediction stage registers, restart select, rewind and
-       correction registers, stack and history repair, fetch request, global
-       outputs
+     - P0 select, stack repair, global outputs and the wiring of the modules
+       below
+   * - ``gz_nextpc_restart``
+     - redirect arbiter instance, correction and rewind registers, the
+       restart select and its copies registered a cycle ahead
+   * - ``gz_nextpc_stage``
+     - prediction stage registers from P1 to P3, the override decision and
+       the history update
+   * - ``gz_nextpc_ftq``
+     - FTQ instance, commit register, outcome records, fetch request and
+       training sequencer instance
    * - ``gz_ubtb``
      - 32-entry fully associative micro-BTB in flops
    * - ``gz_nextpc_p2``

@@ -317,15 +317,15 @@ module tb_gz_nextpc;
     gz_fetch_req_t      got;
     logic [Records-1:0] used;
     used = Records'((1 << block.outcome_count) - 1);
-    got  = u_dut.train_block;
-    if (u_dut.train_valid !== 1'b1) begin
+    got  = u_dut.u_ftq_if.train_block;
+    if (u_dut.u_ftq_if.train_valid !== 1'b1) begin
       fail($sformatf("entry %0d freed without a training read", block.idx));
       return;
     end
     train_reads++;
     if (block.cut) train_cut_reads++;
     if (block.outcome_count == Records) train_full_records++;
-    if (u_dut.train_idx !== block.idx || got.valid !== 1'b1 || got.ftq_idx !== block.idx ||
+    if (u_dut.u_ftq_if.train_idx !== block.idx || got.valid !== 1'b1 || got.ftq_idx !== block.idx ||
         got.start_pc !== block.start_pc || got.end_offset !== block.end_offset ||
         got.taken !== block.taken || got.cfi !== block.cfi || got.next_pc !== block.next_pc ||
         got.priv !== block.priv || got.force_taint !== block.force_taint ||
@@ -336,7 +336,7 @@ module tb_gz_nextpc;
              "redirect %b, model idx %0d pc %h end %0d taken %b cfi %0d next %h priv %0d ",
              "force %b redirect %b"
            },
-           u_dut.train_idx,
+           u_dut.u_ftq_if.train_idx,
            got.start_pc,
            got.end_offset,
            got.taken,
@@ -356,24 +356,24 @@ module tb_gz_nextpc;
            block.redirect
            ));
     end
-    if (u_dut.train_cut !== block.cut) begin
-      fail($sformatf("training read of entry %0d cut %b, model %b", block.idx, u_dut.train_cut,
+    if (u_dut.u_ftq_if.train_cut !== block.cut) begin
+      fail($sformatf("training read of entry %0d cut %b, model %b", block.idx, u_dut.u_ftq_if.train_cut,
                      block.cut));
     end
-    if (u_dut.train_record_used !== used) begin
+    if (u_dut.u_ftq_if.train_record_used !== used) begin
       fail($sformatf("training read of entry %0d records used %b, model %b", block.idx,
-                     u_dut.train_record_used, used));
+                     u_dut.u_ftq_if.train_record_used, used));
       return;
     end
     for (int slot = 0; slot < int'(block.outcome_count); slot++) begin
       outcome_t want;
       want = block.outcomes[slot];
       train_outcomes++;
-      if (u_dut.train_records[slot].offset !== want.offset ||
-          u_dut.train_records[slot].kind !== want.kind ||
-          u_dut.train_records[slot].taken !== want.taken ||
-          u_dut.train_records[slot].mispredict !== want.mispredict ||
-          u_dut.train_records[slot].target !== want.target) begin
+      if (u_dut.u_ftq_if.train_records[slot].offset !== want.offset ||
+          u_dut.u_ftq_if.train_records[slot].kind !== want.kind ||
+          u_dut.u_ftq_if.train_records[slot].taken !== want.taken ||
+          u_dut.u_ftq_if.train_records[slot].mispredict !== want.mispredict ||
+          u_dut.u_ftq_if.train_records[slot].target !== want.target) begin
         fail($sformatf(
              {
                "training read of entry %0d record %0d: offset %0d kind %0d taken %b ",
@@ -382,11 +382,11 @@ module tb_gz_nextpc;
              },
              block.idx,
              slot,
-             u_dut.train_records[slot].offset,
-             u_dut.train_records[slot].kind,
-             u_dut.train_records[slot].taken,
-             u_dut.train_records[slot].mispredict,
-             u_dut.train_records[slot].target,
+             u_dut.u_ftq_if.train_records[slot].offset,
+             u_dut.u_ftq_if.train_records[slot].kind,
+             u_dut.u_ftq_if.train_records[slot].taken,
+             u_dut.u_ftq_if.train_records[slot].mispredict,
+             u_dut.u_ftq_if.train_records[slot].target,
              want.offset,
              want.kind,
              want.taken,
@@ -573,7 +573,7 @@ module tb_gz_nextpc;
       if (blocks.size() != 0 && blocks[0].idx != commit_prev) begin
         check_train(blocks[0]);
         void'(blocks.pop_front());
-      end else if (u_dut.train_valid !== 1'b0) begin
+      end else if (u_dut.u_ftq_if.train_valid !== 1'b0) begin
         fail("training read while no entry is freed");
       end
       commit_prev = commit.ftq_idx;

@@ -600,7 +600,7 @@ module tb_gz_nextpc_pred;
     if (u_dut.override) begin
       gz_fetch_req_t block;
       ckpt_t         ckpt;
-      block = u_dut.p3_q.block;
+      block = u_dut.u_stage.p3_q.block;
       ckpt  = ckpt_of[block.ftq_idx];
       check_return(block, ckpt, "override");
       stack_restore(ckpt);
@@ -952,22 +952,22 @@ module tb_gz_nextpc_pred;
   // write must come with it and only for a block that P2 overrode.
   function automatic void check_train();
     logic want_write;
-    if (u_dut.ubtb_write && !u_dut.train_valid) fail("micro-BTB write without a training read");
-    if (!u_dut.train_valid) return;
+    if (u_dut.ubtb_write && !u_dut.u_ftq_if.train_valid) fail("micro-BTB write without a training read");
+    if (!u_dut.u_ftq_if.train_valid) return;
     if (blocks.size() == 0 || exec_at == 0) begin
       fail("training read of a block that did not execute");
       return;
     end
     trained++;
-    if (u_dut.train_block.start_pc !== blocks[0].start_pc ||
-        u_dut.train_idx !== blocks[0].idx) begin
-      fail($sformatf("training read idx %0d pc %h, model idx %0d pc %h", u_dut.train_idx,
-                     u_dut.train_block.start_pc, blocks[0].idx, blocks[0].start_pc));
+    if (u_dut.u_ftq_if.train_block.start_pc !== blocks[0].start_pc ||
+        u_dut.u_ftq_if.train_idx !== blocks[0].idx) begin
+      fail($sformatf("training read idx %0d pc %h, model idx %0d pc %h", u_dut.u_ftq_if.train_idx,
+                     u_dut.u_ftq_if.train_block.start_pc, blocks[0].idx, blocks[0].start_pc));
     end
     want_write = (blocks[0].overridden || (blocks[0].kept && blocks[0].fixed)) &&
         !blocks[0].trapped &&
-        (u_dut.train_block.taken || second_cond_end(u_dut.train_block) ||
-         u_dut.train_block.end_offset == HalfOffW'(LineHalfs - 1));
+        (u_dut.u_ftq_if.train_block.taken || second_cond_end(u_dut.u_ftq_if.train_block) ||
+         u_dut.u_ftq_if.train_block.end_offset == HalfOffW'(LineHalfs - 1));
     if (u_dut.ubtb_write) begin
       ubtb_writes++;
       if (!blocks[0].overridden && !blocks[0].kept) begin
@@ -1027,7 +1027,7 @@ module tb_gz_nextpc_pred;
                cycle, fetch_req.valid, fetch_ready, fetch_req.ftq_idx, fetch_req.start_pc,
                fetch_req.end_offset, fetch_req.taken, fetch_req.next_pc, fetch_req.redirect,
                fetch_req.uopc_mode, kill.valid, kill.all, kill.ftq_idx, flush, rewind.valid,
-               rewind.ftq_idx, commit.ftq_idx, ftq_head, u_dut.train_valid, u_dut.override);
+               rewind.ftq_idx, commit.ftq_idx, ftq_head, u_dut.u_ftq_if.train_valid, u_dut.override);
     if ($test$plusargs("trace") && started)
       $display("trace %0d: ras priv %0d top %0d count %0d value %h | op %b %0d link %h | repair %b priv %0d top %0d count %0d value %h op %0d | clear %b | alloc %b pc %h",
                cycle, ras_priv, ras_top, ras_count, ras_value, ras_op_valid, ras_op, ras_link,
@@ -1051,34 +1051,34 @@ module tb_gz_nextpc_pred;
       if (u_dut.override) begin
         overrides++;
         if (cycle > late_cycle) late_overrides++;
-        if (u_dut.p3_q.block.start_pc == watch_pc) watch_overrides++;
-        overridden_idx[u_dut.p3_q.block.ftq_idx] = 1'b1;
-        foreach (blocks[i]) if (blocks[i].idx == u_dut.p3_q.block.ftq_idx) blocks[i].overridden = 1'b1;
+        if (u_dut.u_stage.p3_q.block.start_pc == watch_pc) watch_overrides++;
+        overridden_idx[u_dut.u_stage.p3_q.block.ftq_idx] = 1'b1;
+        foreach (blocks[i]) if (blocks[i].idx == u_dut.u_stage.p3_q.block.ftq_idx) blocks[i].overridden = 1'b1;
       end
 
       // A first block after a redirect in which P2 finds a return on an
       // empty stack is overridden even when it could be kept.
-      if (u_dut.override && u_dut.p3_q.block.redirect && u_dut.p3_q.underflow) first_underflows++;
+      if (u_dut.override && u_dut.u_stage.p3_q.block.redirect && u_dut.u_stage.p3_q.underflow) first_underflows++;
 
       // a P2 difference on a fetched first block after a restart is kept
-      if (u_dut.pred_write && u_dut.p3_q.differ && !u_dut.override) begin
+      if (u_dut.u_ftq_if.pred_write && u_dut.u_stage.p3_q.differ && !u_dut.override) begin
         kept_blocks++;
         begin
           shape_t want;
           int     at;
-          at   = find_block(u_dut.p3_q.block.ftq_idx);
-          want = expect_p2(u_dut.p3_q.block.start_pc, ckpt_of[u_dut.p3_q.block.ftq_idx]);
+          at   = find_block(u_dut.u_stage.p3_q.block.ftq_idx);
+          want = expect_p2(u_dut.u_stage.p3_q.block.start_pc, ckpt_of[u_dut.u_stage.p3_q.block.ftq_idx]);
           if (at >= 0 && want.taken && want.cfi == CfiRet &&
-              ckpt_of[u_dut.p3_q.block.ftq_idx].count == 0 &&
+              ckpt_of[u_dut.u_stage.p3_q.block.ftq_idx].count == 0 &&
               want.end_offset <= blocks[at].end_offset) begin
             fail("P2 difference kept on a block that holds a return on an empty stack");
           end
         end
-        if (!u_dut.p3_q.block.redirect) begin
+        if (!u_dut.u_stage.p3_q.block.redirect) begin
           fail("P2 difference kept on a block that is not first after a redirect");
         end
-        kept_idx[u_dut.p3_q.block.ftq_idx] = 1'b1;
-        foreach (blocks[i]) if (blocks[i].idx == u_dut.p3_q.block.ftq_idx) blocks[i].kept = 1'b1;
+        kept_idx[u_dut.u_stage.p3_q.block.ftq_idx] = 1'b1;
+        foreach (blocks[i]) if (blocks[i].idx == u_dut.u_stage.p3_q.block.ftq_idx) blocks[i].kept = 1'b1;
       end
 
       // a rewind is acted on in the cycle after it is sent, with its mode
