@@ -150,45 +150,60 @@ module gz_tage #(
   // Sweep after reset
   // ===========================================================================
 
-  // The sweep clears one row a cycle. A lookup reads a row only once the
-  // sweep has passed it, and an unswept row answers as if it were cleared, so
-  // prediction and training work from the first cycle after reset. The
-  // tagged tables are cleared in the first 1,024 rows only, because a
-  // second pass would wipe what training wrote during the first.
+  // Each table has its own sweep, which clears one row a cycle. A lookup
+  // reads a row only once the sweep of its table has passed it, and an
+  // unswept row answers as if it were cleared, so prediction and training
+  // work from the first cycle after reset.
   //
   // A training write to a row that the sweep has not reached is left out,
-  // because the sweep would erase it anyway. The sweep pauses for a transfer
-  // that may write a row it has already cleared. After one paused cycle
-  // train_ready_o is low for a cycle, so the port is empty in the cycle after
-  // and the sweep steps then. Training waits and is never dropped, and
-  // training in every cycle cannot hold the sweep off.
-  logic                        sweep_q;
-  bim_index_t                  sweep_row_q;
-  logic       [SweepWaitW-1:0] sweep_wait_q;
-  logic                        sweep_conflict;
-  logic                        sweep_step;
-  logic                        sweep_tables;
-  logic                        train_ready_q;
-  logic                        train_live;
-  logic                        train_accept;
-  logic       [    Tables-1:0] train_swept_write;
-  logic                        train_bim_write;
-  logic                        train_bim_swept;
+  // because the sweep would erase it anyway. A sweep pauses for a transfer
+  // that may write a row of its table that it has already cleared. After the
+  // first paused cycle of any sweep train_ready_o is low for a cycle, so the
+  // port is empty in the cycle after and that sweep steps then. Training
+  // waits and is never dropped, and training in every cycle cannot hold a
+  // sweep off.
+  localparam int unsigned Sweeps = Tables + 1;
+  localparam int unsigned BimSweep = Tables;
+
+  logic       [Sweeps-1:0]                 sweep_q;
+  bim_index_t [Sweeps-1:0]                 sweep_row_q;
+  logic       [Sweeps-1:0][SweepWaitW-1:0] sweep_wait_q;
+  logic       [Sweeps-1:0]                 sweep_conflict;
+  logic       [Sweeps-1:0]                 sweep_step;
+  logic       [Sweeps-1:0]                 sweep_first_pause;
+  logic       [Sweeps-1:0]                 train_swept_write;
+  logic                                    train_ready_q;
+  logic                                    train_live;
+  logic                                    train_accept;
+  logic                                    train_bim_write;
+
+  function automatic bim_index_t sweep_last(input int unsigned sweep);
+    return (sweep == BimSweep) ? bim_index_t'(BimEntries - 1) : bim_index_t'(TableEntries - 1);
+  endfunction
+
+  always_comb begin
+    for (int unsigned sweep = 0; sweep < Sweeps; sweep++) begin
+      sweep_first_pause[sweep] = sweep_q[sweep] && !sweep_step[sweep] &&
+          (sweep_wait_q[sweep] == '0);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sweep_q       <= 1'b1;
+      sweep_q       <= '1;
       sweep_row_q   <= '0;
       sweep_wait_q  <= '0;
       train_ready_q <= 1'b1;
     end else begin
-      train_ready_q <= !(sweep_q && !sweep_step && sweep_wait_q == '0);
-      if (sweep_step) begin
-        sweep_row_q  <= sweep_row_q + 1'b1;
-        sweep_wait_q <= '0;
-        if (sweep_row_q == '1) sweep_q <= 1'b0;
-      end else if (sweep_q) begin
-        sweep_wait_q <= sweep_wait_q + 1'b1;
+      train_ready_q <= !(|sweep_first_pause);
+      for (int unsigned sweep = 0; sweep < Sweeps; sweep++) begin
+        if (sweep_step[sweep]) begin
+          sweep_row_q[sweep]  <= sweep_row_q[sweep] + 1'b1;
+          sweep_wait_q[sweep] <= '0;
+          if (sweep_row_q[sweep] == sweep_last(sweep)) sweep_q[sweep] <= 1'b0;
+        end else if (sweep_q[sweep]) begin
+          sweep_wait_q[sweep] <= sweep_wait_q[sweep] + 1'b1;
+        end
       end
     end
   end
@@ -197,14 +212,9 @@ module gz_tage #(
   assign train_ready_o = train_ready_q;
 
   // rows the sweep has already cleared
-  function automatic logic bim_swept(input bim_index_t row, input logic active,
+  function automatic logic row_swept(input bim_index_t row, input logic active,
                                      input bim_index_t done);
     return !active || row < done;
-  endfunction
-
-  function automatic logic table_swept(input index_t row, input logic active,
-                                       input bim_index_t done);
-    return !active || done[BimIndexW-1] || row < done[IndexW-1:0];
   endfunction
 
   // ===========================================================================
@@ -290,8 +300,8 @@ module gz_tage #(
   // ===========================================================================
 
   logic                    p1_valid_q;
-  logic                    p1_sweep_q;
-  bim_index_t              p1_sweep_row_q;
+  logic       [Sweeps-1:0] p1_sweep_q;
+  bim_index_t [Sweeps-1:0] p1_sweep_row_q;
   logic       [Tables-1:0] p1_swept;
   logic                    p1_bim_swept;
   tag_t       [Tables-1:0] p1_tag_q;
@@ -320,9 +330,9 @@ module gz_tage #(
   // The sweep row is taken with the address, because the row being cleared
   // in the read cycle returns its old contents.
   always_comb begin
-    p1_bim_swept = bim_swept(p1_bim_index_q, p1_sweep_q, p1_sweep_row_q);
+    p1_bim_swept = row_swept(p1_bim_index_q, p1_sweep_q[BimSweep], p1_sweep_row_q[BimSweep]);
     for (int unsigned t = 0; t < Tables; t++) begin
-      p1_swept[t] = table_swept(p1_index_q[t], p1_sweep_q, p1_sweep_row_q);
+      p1_swept[t] = row_swept(bim_index_t'(p1_index_q[t]), p1_sweep_q[t], p1_sweep_row_q[t]);
     end
   end
 
@@ -542,9 +552,9 @@ module gz_tage #(
       end
     end
 
-    assign table_we[t]    = sweep_tables || is_provider || is_alt || is_alloc;
-    assign table_waddr[t] = sweep_tables ? index_t'(sweep_row_q) : train_meta.index[t];
-    assign table_wdata[t] = sweep_tables ? entry_t'('0) : (is_alloc ? fresh : kept);
+    assign table_we[t]    = sweep_step[t] || is_provider || is_alt || is_alloc;
+    assign table_waddr[t] = sweep_step[t] ? index_t'(sweep_row_q[t]) : train_meta.index[t];
+    assign table_wdata[t] = sweep_step[t] ? entry_t'('0) : (is_alloc ? fresh : kept);
 
     always_comb begin
       useful_we[t]    = 1'b0;
@@ -575,48 +585,71 @@ module gz_tage #(
         bim_wdata[slot*BimCtrW+:BimCtrW] = bim_update(train_meta.bim_ctr[slot], slot_taken[slot]);
       end
     end
-    if (sweep_step) bim_wdata = {Slots{BimWeakNotTaken}};
+    if (sweep_step[BimSweep]) bim_wdata = {Slots{BimWeakNotTaken}};
   end
 
-  assign bim_we    = sweep_step || (train_accept && train_bim_write);
-  assign bim_waddr = sweep_step ? sweep_row_q : train_meta.bim_index;
+  assign bim_we    = sweep_step[BimSweep] || (train_accept && train_bim_write);
+  assign bim_waddr = sweep_step[BimSweep] ? sweep_row_q[BimSweep] : train_meta.bim_index;
 
   // ===========================================================================
   // Sweep and training on the write ports
   // ===========================================================================
 
-  // The sweep holds for a transfer with any index below its row, in a table
-  // it is still clearing, whether or not the transfer writes that table.
-  // Which tables a transfer writes is decided late, and the conflict selects
-  // every write address, so the index compares are made as the transfer
-  // arrives, against the row that the sweep will have in the write cycle.
+  // A sweep holds for a transfer that may write a row of its table that the
+  // sweep has already cleared. Which tables a transfer writes is decided too
+  // late to select the write addresses, so the hold takes a superset formed
+  // from the provider, the alternate and the usefulness as the transfer
+  // arrives: the provider, the alternate beside a provider of usefulness 0,
+  // and for a mispredict every table above the provider whose usefulness is
+  // 0. The bimodal table counts as a provider and an alternate of 0. The
+  // index is compared at arrival too, against the row that the sweep will
+  // have in the write cycle.
   // verilator lint_off UNUSEDSIGNAL
-  // only the indices of the arriving meta are compared
-  meta_t arriving_meta;
+  // only the indices, tables and usefulness of the arriving meta are used
+  meta_t                arriving_meta;
   // verilator lint_on UNUSEDSIGNAL
+  logic                 arriving_mispredict;
+  useful_t              arriving_useful;
+  logic    [Sweeps-1:0] arriving_may_write;
+  logic    [Sweeps-1:0] arriving_below;
 
-  assign arriving_meta = meta_t'(train_i.meta[$bits(meta_t)-1:0]);
+  assign arriving_meta       = meta_t'(train_i.meta[$bits(meta_t)-1:0]);
+  assign arriving_mispredict = |(train_i.slot_valid & train_i.slot_mispredict);
+
+  always_comb begin
+    arriving_useful = '0;
+    for (int unsigned t = 0; t < Tables; t++) begin
+      if (arriving_meta.provider == table_id_t'(t + 1)) arriving_useful = arriving_meta.useful[t];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned sweep = 0; sweep < Sweeps; sweep++) begin
+      table_id_t  id;
+      bim_index_t row;
+      id = (sweep == BimSweep) ? table_id_t'(0) : table_id_t'(sweep + 1);
+      row = (sweep == BimSweep) ? arriving_meta.bim_index : bim_index_t'(arriving_meta.index[sweep]);
+      arriving_may_write[sweep] = (arriving_meta.provider == id) ||
+          ((arriving_meta.alt == id) && (arriving_useful == '0));
+      if (sweep != BimSweep) begin
+        arriving_may_write[sweep] = arriving_may_write[sweep] ||
+            (arriving_mispredict && (id > arriving_meta.provider) &&
+             (arriving_meta.useful[sweep] == '0));
+      end
+      arriving_below[sweep] = sweep_step[sweep] ? row <= sweep_row_q[sweep] :
+                                                  row < sweep_row_q[sweep];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    if (train_i.valid) begin
-      for (int unsigned t = 0; t < Tables; t++) begin
-        train_swept_write[t] <= sweep_step ?
-            arriving_meta.index[t] <= sweep_row_q[IndexW-1:0] :
-            arriving_meta.index[t] < sweep_row_q[IndexW-1:0];
-      end
-      train_bim_swept <= sweep_step ? arriving_meta.bim_index <= sweep_row_q :
-                                      arriving_meta.bim_index < sweep_row_q;
-    end
+    if (train_i.valid) train_swept_write <= arriving_may_write & arriving_below;
   end
 
   assign train_bim_write = train_live &&
       (train_meta.provider == '0 || (train_meta.alt == '0 && (|alt_update)));
 
-  assign sweep_conflict = sweep_q && train_live &&
-      (train_bim_swept || (!sweep_row_q[BimIndexW-1] && (|train_swept_write)));
-
-  assign sweep_step = sweep_q && !sweep_conflict;
-  assign sweep_tables = sweep_step && !sweep_row_q[BimIndexW-1];
+  assign sweep_conflict = sweep_q & {Sweeps{train_live}} & train_swept_write;
+  assign sweep_step = sweep_q & ~sweep_conflict;
 
   // ===========================================================================
   // Usefulness reset
@@ -650,10 +683,19 @@ module gz_tage #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_sweep_owns_cleared_rows :
+  for (genvar t = 0; t < Tables; t++) begin : g_sweep_check
+    a_table_write_swept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        table_we[t] && !sweep_step[t] && sweep_q[t] |->
+        (table_waddr[t] < index_t'(sweep_row_q[t])) && train_swept_write[t])
+    else $error("gz_tage: training write to table %0d outside the rows its hold covers", t + 1);
+  end
+
+  a_bim_write_swept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sweep_step && train_accept |-> !sweep_conflict)
-  else $error("gz_tage: sweep and a training write to a cleared row in one cycle");
+      bim_we && !sweep_step[BimSweep] && sweep_q[BimSweep] |->
+      (bim_waddr < sweep_row_q[BimSweep]) && train_swept_write[BimSweep])
+  else $error("gz_tage: bimodal training write outside the rows its hold covers");
 
   a_train_waits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) train_i.valid |-> train_ready_o)
@@ -665,15 +707,19 @@ module gz_tage #(
                        (train_meta.provider == '0 || train_meta.alt < train_meta.provider))
   else $error("gz_tage: training meta names no table");
 
-  a_sweep_wait_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sweep_q && sweep_wait_q == SweepWaitW'(SweepWaitMax) |-> sweep_step)
-  else $error("gz_tage: sweep paused more than %0d cycles in a row", SweepWaitMax);
+  for (genvar sweep = 0; sweep < Sweeps; sweep++) begin : g_sweep_bound
+    a_sweep_wait_bounded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sweep_q[sweep] && sweep_wait_q[sweep] == SweepWaitW'(SweepWaitMax) |-> sweep_step[sweep])
+    else $error("gz_tage: sweep %0d paused more than %0d cycles in a row", sweep, SweepWaitMax);
 
-  a_sweep_ends :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sweep_q && sweep_row_q == '1 && sweep_step |=> !sweep_q)
-  else $error("gz_tage: sweep did not end after its last row");
+    a_sweep_ends :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sweep_q[sweep] && sweep_row_q[sweep] == sweep_last(
+        sweep
+    ) && sweep_step[sweep] |=> !sweep_q[sweep])
+    else $error("gz_tage: sweep %0d did not end after its last row", sweep);
+  end
 
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

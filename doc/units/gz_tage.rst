@@ -13,8 +13,8 @@ so one lookup answers both branches of a block.
 
 The tables are listed in the following table. The bimodal and tagged tables
 sit in ``gz_ram_1r1w``, whose read port serves prediction and whose write
-port serves training and the sweep after reset, so training never blocks a
-lookup. The usefulness counters are flops in ``gz_tage_useful``, because the
+port serves training and the table's sweep after reset, so training never
+blocks a lookup. The usefulness counters are flops in ``gz_tage_useful``, because the
 usefulness reset clears one bit of every counter in a single cycle.
 
 .. list-table:: Tables of gz_tage.
@@ -246,42 +246,66 @@ from its own meta.
 6 Sweep
 =======
 
-After reset the write ports walk the rows in order, one row a cycle,
-writing bimodal counters of 1 to rows 0 to 2,047 and invalid tagged entries
-to rows 0 to 1,023. The tagged tables are not written in the second half,
-because that would erase entries trained in the first half. Every usefulness
-counter is cleared on the first clock edge after reset.
+After reset each table is cleared by a sweep of its own, which walks the
+rows of its write port in order, one row a cycle. The bimodal sweep writes
+counters of 1 to rows 0 to 2,047, and each tagged sweep writes invalid
+entries to rows 0 to 1,023. Every usefulness counter is cleared on the first
+clock edge after reset.
 
 Prediction and training work from the first cycle after reset. A lookup is
-compared with the sweep row of its P0 cycle. A bimodal row at or above that
-row answers counters of 1, and a tagged row at or above it answers no hit.
-The meta holds these values, and training then works as in section 5.
+compared with the sweep rows of its P0 cycle. A bimodal row at or above the
+bimodal sweep row answers counters of 1, and a tagged row at or above the
+row of its table's sweep answers no hit. The meta holds these values, and
+training then works as in section 5.
 
-The sweep shares the write ports with training, which writes in the cycle
-after a transfer arrives. A transfer whose bimodal index, or whose index in
-a tagged table while the tagged tables are being cleared, is below the sweep
-row of its write cycle holds the sweep for that cycle, whether or not it
-writes that table, and all writes of the transfer are made. A write that
-lands on an unswept row in such a cycle is erased when the sweep reaches it.
-The indices are compared as the transfer arrives, against the row that the
-sweep will have in the write cycle, because which tables a transfer writes
-is decided in the write cycle and the hold selects every write address. A
-transfer that does not hold the sweep writes only rows that the sweep has
-not yet cleared, so its table writes are left out, because the sweep would
-erase them. The usefulness writes of that transfer still take place.
+A sweep shares its table's write port with training, which writes in the
+cycle after a transfer arrives. A sweep holds for a transfer that may write
+its table at an index below the sweep row of the write cycle, and all writes
+of that transfer are made. The transfers that may write a table are listed
+in the following table. The list is a superset of the writes of section 5,
+because the writes themselves are decided in the write cycle, too late to
+select the write address.
 
-Training is never dropped for the sweep. It waits instead, as follows. After
-the first cycle in which the sweep holds, ``train_ready_o`` is low for one
+.. list-table:: Transfers that hold a sweep.
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Sweep
+     - Transfer
+   * - bimodal
+     - the provider is the bimodal table, or the alternate is the bimodal
+       table and the provider's usefulness is 0
+   * - tagged table t
+     - the provider is t, or the alternate is t and the provider's
+       usefulness is 0, or a valid slot was mispredicted, t is above the
+       provider and the usefulness of t is 0
+
+The indices and tables are compared as the transfer arrives, against the row
+that each sweep will have in the write cycle. A transfer that does not hold
+a sweep writes only rows of that table that the sweep has not yet cleared,
+so its writes to that table are left out, because the sweep would erase
+them. Its writes to the other tables and its usefulness writes still take
+place.
+
+Training is never dropped for a sweep. It waits instead, as follows. After
+the first cycle in which any sweep holds, ``train_ready_o`` is low for one
 cycle, so no transfer is taken in that cycle and the write ports are free of
-training in the cycle after it, in which the sweep clears its row. The
+training in the cycle after it, in which that sweep clears its row. The
 transfer already taken is written in the cycle in which ``train_ready_o`` is
-low, and may hold the sweep once more. The sweep therefore waits at most two
-cycles in a row and ends within 6,144 cycles of reset even when training
-arrives in every cycle. The cost is that training is taken in at most two
-cycles of three while its indices keep falling below the sweep row, which is
-most of the time late in the sweep, and at full rate otherwise. ``train_ready_o`` is high after reset
-and outside the sweep. While it is low, the training sequencer of gz_nextpc
-keeps the block at the head of the FTQ, and its micro-BTB write, waiting.
+low, and may hold the sweep once more. A sweep therefore waits at most two
+cycles in a row, and the bimodal sweep, the longest, ends within 6,144
+cycles of reset even when training arrives in every cycle.
+``train_ready_o`` is high after reset and once every sweep has ended. While
+it is low, the training sequencer of gz_nextpc keeps the block at the head of
+the FTQ, and its micro-BTB write, waiting.
+
+The tagged sweeps are short and are held only by the transfers that may
+write their own table, so a reset in traffic leaves the tagged tables
+without history for little more than 1,024 cycles. In ``tage_corr_reset_5``
+(``make test-tage_corr_reset_5``) four of twelve sweeps end before the next
+reset and the longest takes 3,667 cycles. With one sweep for every table,
+held by any index of a transfer below its row, one sweep of sixteen ended,
+after 5,611 cycles.
 
 ``ready_o`` is high in every cycle and only remains as a port for the units
 that still read it. The histories work during the sweep.
@@ -312,9 +336,9 @@ sections 4 to 6, with its own hashes, provider choice and training rules,
 fed with its own record of each lookup. Every answer after the reset must
 equal the model's in its directions and in every field of its meta,
 including the answers made during the sweep. The model plans the writes of
-each training when the transfer is taken, walks its own sweep row, and
-applies the pause and the left-out writes of section 6. The model also
-predicts ``train_ready_o`` in every cycle, fails a sweep
+each training when the transfer is taken, walks its own row for each
+table's sweep, and applies the holds and the left-out writes of section 6.
+The model also predicts ``train_ready_o`` in every cycle, fails a sweep
 that would need a third paused cycle, and sends a transfer only while
 ``train_ready_o`` is high. A transfer that the unit dropped would leave the
 tables different from the model's, which every later answer is compared
@@ -409,5 +433,5 @@ block's start address and path history. The path from ``hist_update_i``
 to ``rsp_o.hist`` and ``path_hist_o`` has no register and has only been
 timed with the unit's port budgets. The usefulness counters are
 8,192 flops with a 1,024-to-1 read multiplexer for each table. While
-training arrives in most cycles during the sweep, commits can be held for
+training arrives in most cycles during the sweeps, commits can be held for
 one cycle in three.

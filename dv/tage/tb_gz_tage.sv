@@ -132,9 +132,10 @@ module tb_gz_tage;
   int unsigned m_tick;
   bit          m_clear_high;
   int unsigned m_useful_resets;
-  int unsigned m_sweep_row;
-  bit          m_sweeping;
-  int unsigned m_sweep_wait;
+  // one sweep for each tagged table, then the bimodal sweep
+  int unsigned m_sweep_row [Tables+1];
+  bit          m_sweeping  [Tables+1];
+  int unsigned m_sweep_wait[Tables+1];
   int unsigned m_sweep_stalls;
   int unsigned m_sweep_holds;
   bit          m_train_ready;
@@ -160,14 +161,14 @@ module tb_gz_tage;
     bit [1:0]    bim_ctr[2];
     bit          alloc;
     bit          fail;
+    bit          may_write[Tables+1];
   } plan_t;
 
   // trainings taken by the unit and not yet seen by lookups
   typedef struct {
     longint visible;
     plan_t  plan;
-    bit     keep_tables;
-    bit     keep_bim;
+    bit     keep[Tables+1];
   } pending_t;
 
   pending_t    pending[$];
@@ -180,66 +181,70 @@ module tb_gz_tage;
     foreach (m_bim[e]) m_bim[e] = '{2'd1, 2'd1};
     m_tick       = 0;
     m_clear_high = 1'b1;
-    m_sweep_row   = 0;
-    m_sweeping    = 1'b1;
-    m_sweep_wait  = 0;
+    foreach (m_sweep_row[sweep]) begin
+      m_sweep_row[sweep]  = 0;
+      m_sweeping[sweep]   = 1'b1;
+      m_sweep_wait[sweep] = 0;
+    end
     m_train_ready = 1'b1;
   endfunction
 
-  // One clock edge of the sweep, in which the unit writes the training
-  // taken in the previous cycle. The sweep waits for a training with an
-  // index below its row, in the bimodal table or in a tagged table while
-  // those are cleared. The first paused edge holds train_ready low for the
-  // next cycle, so the sweep never needs more than SweepWaitMax edges in a
-  // row, and no training is dropped. Otherwise the training's writes to the
-  // tables being cleared land on rows the sweep has not reached, and are
-  // left out. The tagged tables are cleared on the first 1,024 rows only.
+  function automatic int unsigned sweep_rows(input int sweep);
+    return (sweep == Tables) ? BimEntries : TableEntries;
+  endfunction
+
+  function automatic bit any_sweeping();
+    foreach (m_sweeping[sweep]) if (m_sweeping[sweep]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // One clock edge of the sweeps, in which the unit writes the training
+  // taken in the previous cycle. Each table has its own sweep, which waits
+  // for a training that may write that table at an index below its row. The
+  // first paused edge of any sweep holds train_ready low for the next cycle,
+  // so no sweep needs more than SweepWaitMax edges in a row, and no training
+  // is dropped. Otherwise the training's writes to that table land on a row
+  // the sweep has not reached, and are left out.
   function automatic void model_sweep_edge();
     int  slot;
-    bit  tables_cleared;
-    bit  conflict;
+    bit  was_sweeping;
     m_train_ready = 1'b1;
-    if (!m_sweeping) return;
-    slot           = -1;
-    tables_cleared = m_sweep_row < TableEntries;
-    conflict       = 1'b0;
+    was_sweeping  = any_sweeping();
+    if (!was_sweeping) return;
+    slot = -1;
     foreach (pending[index]) if (pending[index].visible == cycle + 1) slot = index;
-    // any index below the row holds the sweep, written or not
-    if (slot >= 0 && pending[slot].plan.valid) begin
-      conflict = pending[slot].plan.bim_index < m_sweep_row;
-      for (int t = 0; t < Tables; t++) begin
-        if (tables_cleared && pending[slot].plan.tab_index[t] < m_sweep_row) conflict = 1'b1;
+    for (int sweep = 0; sweep <= Tables; sweep++) begin
+      bit          conflict;
+      int unsigned row;
+      if (!m_sweeping[sweep]) continue;
+      conflict = 1'b0;
+      if (slot >= 0 && pending[slot].plan.valid) begin
+        row = (sweep == Tables) ? pending[slot].plan.bim_index : pending[slot].plan.tab_index[sweep];
+        conflict = pending[slot].plan.may_write[sweep] && row < m_sweep_row[sweep];
       end
+      if (conflict) begin
+        if (m_sweep_wait[sweep] >= SweepWaitMax) fail($sformatf("sweep %0d paused past its bound", sweep));
+        if (m_sweep_wait[sweep] == 0) m_train_ready = 1'b0;
+        m_sweep_stalls++;
+        m_sweep_wait[sweep]++;
+        continue;
+      end
+      if (slot >= 0) pending[slot].keep[sweep] = 1'b0;
+      if (sweep == Tables) m_bim[m_sweep_row[sweep]] = '{2'd1, 2'd1};
+      else m_valid[sweep][m_sweep_row[sweep]] = 1'b0;
+      m_sweep_row[sweep]++;
+      m_sweep_wait[sweep] = 0;
+      if (m_sweep_row[sweep] == sweep_rows(sweep)) m_sweeping[sweep] = 1'b0;
     end
-    if (conflict) begin
-      if (m_sweep_wait >= SweepWaitMax) fail("sweep paused past its bound");
-      m_train_ready = m_sweep_wait != 0;
-      if (!m_train_ready) m_sweep_holds++;
-      m_sweep_stalls++;
-      m_sweep_wait++;
-      return;
-    end
-    if (slot >= 0) begin
-      pending[slot].keep_bim = 1'b0;
-      if (tables_cleared) pending[slot].keep_tables = 1'b0;
-    end
-    if (tables_cleared) begin
-      for (int t = 0; t < Tables; t++) m_valid[t][m_sweep_row] = 1'b0;
-    end
-    m_bim[m_sweep_row] = '{2'd1, 2'd1};
-    m_sweep_row++;
-    m_sweep_wait = 0;
-    if (m_sweep_row == SweepRows) begin
-      m_sweeping = 1'b0;
+    if (!m_train_ready) m_sweep_holds++;
+    if (!any_sweeping()) begin
       m_sweeps_done++;
       if (cycle + 1 - m_sweep_start > m_sweep_longest) m_sweep_longest = cycle + 1 - m_sweep_start;
     end
   endfunction
 
-  function automatic bit model_swept(input int unsigned row, input bit table_row);
-    if (!m_sweeping) return 1'b1;
-    if (table_row) return m_sweep_row >= TableEntries || row < m_sweep_row;
-    return row < m_sweep_row;
+  function automatic bit model_swept(input int unsigned row, input int sweep);
+    return !m_sweeping[sweep] || row < m_sweep_row[sweep];
   endfunction
 
   function automatic int unsigned fold_hist(input gz_hist_t hist, input bit path,
@@ -269,7 +274,7 @@ module tb_gz_tage;
     record_t item;
     item.valid     = ready_now;
     item.bim_index = int'(pc[11:1] ^ pc[22:12]);
-    item.bim       = model_swept(item.bim_index, 1'b0) ? m_bim[item.bim_index] : '{2'd1, 2'd1};
+    item.bim       = model_swept(item.bim_index, Tables) ? m_bim[item.bim_index] : '{2'd1, 2'd1};
     item.provider  = 0;
     item.alt       = 0;
     for (int t = 0; t < Tables; t++) begin
@@ -279,7 +284,7 @@ module tb_gz_tage;
           fold_hist(hist, 1'b1, path_len, 10);
       item.tag[t] = 9'(int'(pc[9:1] ^ pc[29:21]) ^ fold_hist(hist, 1'b0, HistLen[t], 9) ^
                        (fold_hist(hist, 1'b0, HistLen[t], 8) << 1));
-      item.hit[t] = model_swept(item.index[t], 1'b1) && m_valid[t][item.index[t]] &&
+      item.hit[t] = model_swept(item.index[t], t) && m_valid[t][item.index[t]] &&
           m_tag[t][item.index[t]] == item.tag[t];
       item.ctr[t] = m_ctr[t][item.index[t]];
       item.useful[t] = m_useful[t][item.index[t]];
@@ -322,6 +327,17 @@ module tb_gz_tage;
       plan.tab_tag[t]   = rec.tag[t];
     end
     plan.bim_index = rec.bim_index;
+
+    // tables whose sweep holds for this training, written or not
+    for (int slot = 0; slot < 2; slot++) begin
+      wrong |= item.slot_valid[slot] && item.slot_mispredict[slot];
+    end
+    for (int sweep = 0; sweep <= Tables; sweep++) begin
+      int unsigned id;
+      id = (sweep == Tables) ? 0 : sweep + 1;
+      plan.may_write[sweep] = p == id || (a == id && (p == 0 || rec.useful[p-1] == 0)) ||
+          (sweep < Tables && wrong && id > p && rec.useful[sweep] == 0);
+    end
 
     // counters
     if (p != 0) begin
@@ -386,9 +402,6 @@ module tb_gz_tage;
     end
 
     // allocation
-    for (int slot = 0; slot < 2; slot++) begin
-      wrong |= item.slot_valid[slot] && item.slot_mispredict[slot];
-    end
     if (wrong && p < Tables) begin
       chosen = -1;
       for (int t = Tables - 1; t >= int'(p); t--) if (rec.useful[t] == 0) chosen = t;
@@ -416,14 +429,14 @@ module tb_gz_tage;
 
   function automatic void model_apply(input pending_t item);
     for (int t = 0; t < Tables; t++) begin
-      if (item.plan.tab_we[t] && item.keep_tables) begin
+      if (item.plan.tab_we[t] && item.keep[t]) begin
         m_valid[t][item.plan.tab_index[t]] = 1'b1;
         m_tag[t][item.plan.tab_index[t]]   = item.plan.tab_tag[t];
         m_ctr[t][item.plan.tab_index[t]]   = item.plan.tab_ctr[t];
       end
       if (item.plan.use_we[t]) m_useful[t][item.plan.tab_index[t]] = item.plan.use_val[t];
     end
-    if (item.plan.bim_we && item.keep_bim) m_bim[item.plan.bim_index] = item.plan.bim_ctr;
+    if (item.plan.bim_we && item.keep[Tables]) m_bim[item.plan.bim_index] = item.plan.bim_ctr;
     if (item.plan.alloc) m_allocs++;
     if (item.plan.fail) begin
       m_alloc_fails++;
@@ -877,7 +890,7 @@ module tb_gz_tage;
       train = job.train;
       if (ready && train.meta[MetaValidBit]) begin
         pending.push_back('{visible: cycle + 2, plan: model_plan(job.train, job.rec),
-                            keep_tables: 1'b1, keep_bim: 1'b1});
+                            keep: '{default: 1'b1}});
       end
     end
 
