@@ -544,11 +544,15 @@ module gz_tage #(
       end
     end
 
+    // A slot without an outcome keeps the provider's direction, so that an
+    // entry allocated for one branch of the block does not turn the other.
     always_comb begin
       fresh.valid = 1'b1;
       fresh.tag   = train_meta.tag[t];
       for (int unsigned slot = 0; slot < Slots; slot++) begin
-        fresh.ctr[slot] = (slot_valid[slot] && slot_taken[slot]) ? CtrWeakTaken : CtrWeakNotTaken;
+        logic fresh_taken;
+        fresh_taken     = slot_valid[slot] ? slot_taken[slot] : provider_pred[slot];
+        fresh.ctr[slot] = fresh_taken ? CtrWeakTaken : CtrWeakNotTaken;
       end
     end
 

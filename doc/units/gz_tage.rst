@@ -230,8 +230,9 @@ meta, so no table is read for training. The slots with ``slot_valid`` set are up
   was wrong, and a fall wins over a rise between the two slots;
 - when a valid slot has ``slot_mispredict`` set and the provider is not T4,
   the lowest table above the provider whose usefulness is 0 receives a new
-  entry with the lookup tag, counters of 4 for slots that were taken and 3
-  for the others, and usefulness 0;
+  entry with the lookup tag and usefulness 0. A valid slot's counter is 4
+  when it was taken and 3 when it was not, and the counter of a slot without
+  an outcome is 4 or 3 as the provider predicted it;
 - when no such table exists, the usefulness of every table above the
   provider that is not 0 falls by one, and the allocation failure is counted.
 

@@ -407,9 +407,12 @@ module tb_gz_tage;
       for (int t = Tables - 1; t >= int'(p); t--) if (rec.useful[t] == 0) chosen = t;
       if (chosen >= 0) begin
         plan.tab_we[chosen] = 1'b1;
+        // a slot without an outcome starts in the provider's direction
         for (int slot = 0; slot < 2; slot++) begin
-          plan.tab_ctr[chosen][slot] =
-              (item.slot_valid[slot] && item.slot_taken[slot]) ? 3'd4 : 3'd3;
+          bit fresh_taken;
+          fresh_taken = item.slot_valid[slot] ? item.slot_taken[slot] :
+              (p != 0) ? rec.ctr[p-1][slot][2] : rec.bim[slot][1];
+          plan.tab_ctr[chosen][slot] = fresh_taken ? 3'd4 : 3'd3;
         end
         plan.use_we[chosen]  = 1'b1;
         plan.use_val[chosen] = 2'd0;
