@@ -86,6 +86,29 @@ module gz_nextpc_train
     end_pc    = gz_pos_pc(block_i.start_pc, block_i.end_offset);
   end
 
+  // Fused call position
+  // The back end reports a fused auipc and jalr at its auipc, but its block is
+  // predicted to end at the jalr, two halfwords on, with the jalr's own length.
+  // Decode and the micro-op cache check the block end there, and a pair whose
+  // jalr lies in the next line is never fused.
+  function automatic logic fused_len(input gz_cfi_len_e len);
+    return len inside {CfiLen6, CfiLen8};
+  endfunction
+
+  function automatic gz_cfi_len_e jalr_len(input gz_cfi_len_e len);
+    case (len)
+      CfiLen6: return CfiLen2;
+      CfiLen8: return CfiLen4;
+      default: return len;
+    endcase
+  endfunction
+
+  logic         end_room;
+  gz_half_off_t jalr_offset;
+
+  assign end_room    = block_i.end_offset < HalfOffW'(LineHalfs - 2);
+  assign jalr_offset = block_i.end_offset + HalfOffW'(2);
+
   // ===========================================================================
   // BTB write
   // ===========================================================================
@@ -184,6 +207,12 @@ module gz_nextpc_train
     ind_train_o.path_hist  = pred_i.hist.path_hist;
     ind_train_o.mispredict = ind.mispredict;
     ind_train_o.meta       = pred_i.ind;
+
+    // fused pair at its jalr
+    if (fused_len(btb_len) && end_room) begin
+      btb_train_o.pc  = gz_pos_pc(block_i.start_pc, jalr_offset);
+      btb_train_o.len = jalr_len(btb_len);
+    end
   end
 
   // Each conditional slot trains with the outcome recorded at its offset. A
@@ -259,6 +288,13 @@ module gz_nextpc_train
     ubtb_data_o.len = block_i.len;
     ubtb_data_o.crosses = block_i.crosses;
     ubtb_data_o.next_pc = (block_i.taken || second_stop) ? block_i.next_pc : line_next;
+
+    // fused pair at its jalr
+    if (block_i.taken && fused_len(block_i.len) && end_room) begin
+      ubtb_data_o.end_offset = jalr_offset;
+      ubtb_data_o.len        = jalr_len(block_i.len);
+      ubtb_data_o.crosses    = jalr_offset == HalfOffW'(LineHalfs - 1);
+    end
   end
 
   // ===========================================================================

@@ -21,7 +21,12 @@ flush.
 
 An entry holds the fields in the following table. The length takes two bits
 of the tag, so that an entry still fits three macro columns. gz_nextpc forms
-a call's link and a conditional's fall-through address from it.
+a call's link and a conditional's fall-through address from it. A fused
+``auipc`` and ``jalr`` pair is trained at its ``jalr``, two halfwords after
+the ``auipc``, with the length of the ``jalr`` alone (``CfiLen4``, or
+``CfiLen2`` for ``c.jalr``). Its block then ends at the ``jalr``, where the
+aligner and the micro-op cache check the predicted slot, and the link is
+still the address after the pair.
 
 .. list-table:: BTB entry.
    :header-rows: 1
@@ -41,9 +46,7 @@ a call's link and a conditional's fall-through address from it.
      - ``gz_cfi_e`` of the branch
    * - ``len``
      - 2
-     - ``gz_cfi_len_e`` of the branch, ``CfiLen8`` for a fused ``auipc`` and
-       ``jalr`` pair and ``CfiLen6`` for ``auipc`` with ``c.jalr``, whose
-       offset is that of the ``auipc``
+     - ``gz_cfi_len_e`` of the branch
    * - ``priv``
      - 2
      - privilege that trained the entry
