@@ -76,8 +76,11 @@ module gz_nextpc_train
         last       = records_i[index];
       end
     end
+    // A block cut by a redirect can still hold the records of wrong-path
+    // branches behind its end, which train nothing.
     for (int index = Records - 1; index >= 0; index--) begin
-      if (record_used_i[index] && records_i[index].kind inside {CfiInd, CfiIndCall}) begin
+      if (record_used_i[index] && records_i[index].kind inside {CfiInd, CfiIndCall} &&
+          records_i[index].offset <= block_i.end_offset) begin
         ind_record = 1'b1;
         ind        = records_i[index];
       end
@@ -248,8 +251,8 @@ module gz_nextpc_train
         tage_train_o.slot_mispredict[index] = 1'b1;
       end
       for (int record = 0; record < Records; record++) begin
-        if (pred_i.cond[index].valid && record_used_i[record] &&
-            records_i[record].kind == CfiCond &&
+        if (pred_i.cond[index].valid && pred_i.cond[index].offset <= block_i.end_offset &&
+            record_used_i[record] && records_i[record].kind == CfiCond &&
             records_i[record].offset == pred_i.cond[index].offset) begin
           tage_train_o.slot_valid[index]      = 1'b1;
           tage_train_o.slot_taken[index]      = records_i[record].taken;
