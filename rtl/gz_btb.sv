@@ -2,9 +2,9 @@
 // gz_btb.sv: main BTB and indirect predictor
 // =============================================================================
 
-// A training read takes the ways of its bank that are valid in its set, and
-// a lookup of another set answers no hit in those ways. A lookup of the set
-// being read shares the read, because a loop's closing branch is often trained in the cycle its own
+// A training read takes every way of its bank, and a lookup of another set
+// answers no hit for that bank. A lookup of the set being read shares the
+// read, because a loop's closing branch is often trained in the cycle its own
 // line is looked up again, and the clash would then repeat on every
 // iteration. A training write takes only the way it writes. A lookup of the
 // set being written takes that way's new entry from the write register, and a
@@ -139,24 +139,11 @@ module gz_btb #(
   // ===========================================================================
 
   entry_t [Banks-1:0] bank_rdata    [ Ways];
-  logic   [ Ways-1:0] accept_ways;
+  logic   [Banks-1:0] read_busy_q;
 
   assign train_ready_o = !t0_valid_q && !t1_valid_q;
   assign accept        = train_i.valid && train_ready_o;
 
-  // The T1 compare ignores a way whose valid bit is clear, so the training
-  // read leaves such ways to the lookup. The valid bits of T1 are those of
-  // the accept cycle plus the write of the transfer in T2 at that edge,
-  // because no other valid bit of the set changes in between.
-  always_comb begin
-    accept_ways = valid_q[train_i.pc[SetLsb-1]][train_i.pc[SetLsb+:SetW]];
-    if (t2_valid_q && (t2_bank_q == train_i.pc[SetLsb-1]) &&
-        (t2_set_q == train_i.pc[SetLsb+:SetW])) begin
-      accept_ways[t2_way_q] = 1'b1;
-    end
-  end
-
-  logic [Ways-1:0][Banks-1:0] read_busy;
   logic [Ways-1:0][Banks-1:0] write_busy;
   logic [Ways-1:0][Banks-1:0] lookup_read;
   logic [Ways-1:0][Banks-1:0] lookup_forward;
@@ -173,11 +160,10 @@ module gz_btb #(
       logic [EntryW-1:0] rdata;
 
       // lookup port of this way
-      assign read_busy[w][b] = read_sel_q;
       assign write_busy[w][b] = write_sel_q;
       assign lookup_forward[w][b] = req_i.valid && write_sel_q &&
           req_i.pc[SetLsb+:SetW] == t2_set_q;
-      assign lookup_read[w][b] = req_i.valid && (read_sel_q ?
+      assign lookup_read[w][b] = req_i.valid && (read_busy_q[b] ?
           req_i.pc[SetLsb+:SetW] == t0_set_q : !write_sel_q || lookup_forward[w][b]);
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -186,10 +172,10 @@ module gz_btb #(
           write_sel_q <= 1'b0;
           idle_q      <= 1'b1;
         end else begin
-          read_sel_q <= accept && !flush_i && (train_i.pc[SetLsb-1] == b[0]) && accept_ways[w];
+          read_sel_q <= accept && !flush_i && (train_i.pc[SetLsb-1] == b[0]);
           write_sel_q <= t1_valid_q && !t1_remove_q && !flush_i && (t1_bank_q == b[0]) &&
               (t1_way == w[WayW-1:0]);
-          idle_q <= !(accept && !flush_i && (train_i.pc[SetLsb-1] == b[0]) && accept_ways[w]) &&
+          idle_q <= !(accept && !flush_i && (train_i.pc[SetLsb-1] == b[0])) &&
               !(t1_valid_q && !t1_remove_q && !flush_i && (t1_bank_q == b[0]) &&
                 (t1_way == w[WayW-1:0]));
         end
@@ -212,6 +198,16 @@ module gz_btb #(
       );
 
       assign bank_rdata[w][b] = entry_t'(rdata);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_busy_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        read_busy_q[bank] <= accept && !flush_i && (train_i.pc[SetLsb-1] == bank[0]);
+      end
     end
   end
 
@@ -489,21 +485,9 @@ module gz_btb #(
 
   for (genvar w = 0; w < Ways; w++) begin : g_port_check
     a_one_port_user :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) (read_busy[w] & write_busy[w]) == '0)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (read_busy_q & write_busy[w]) == '0)
     else $error("gz_btb: training read and write meet on way %0d", w);
   end
-
-  // every way that T1 compares was read in T0
-  logic [Ways-1:0] read_ways_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned way = 0; way < Ways; way++) read_ways_q[way] <= |read_busy[way];
-  end
-
-  a_compared_ways_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      t1_valid_q |-> (t1_valid_ways & ~read_ways_q) == '0)
-  else $error("gz_btb: T1 compares a way that T0 did not read");
 
   a_one_way_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(write_busy))

@@ -148,13 +148,9 @@ back-pressure holds it at the port.
 5 Training and Lookups on One Port
 ==================================
 
-Each way macro has one port. A training read takes the ways of its bank whose
-valid bits are set in its set, because T1 compares only those, and a
-training write takes only the way it writes. The valid bits that T1
-compares are those of the accept cycle with the way that the transfer in T2
-writes at that edge, because no other valid bit of the set changes in
-between, so the read mask is formed from them when the transfer is
-accepted. A lookup in the same cycle is served as listed in the following table
+Each way macro has one port. A training read takes all four ways of its bank,
+because T1 compares them all, and a training write takes only the way it
+writes. A lookup in the same cycle is served as listed in the following table
 for a transfer accepted in cycle a, and the other bank always answers
 normally.
 
@@ -165,9 +161,8 @@ normally.
    * - Lookup issued in
      - Answer for the bank of the branch
    * - a + 1
-     - no hit in the ways that are valid in the set being read (T0 read),
-       unless the lookup is of that set, and the normal answer in the other
-       ways
+     - no hit in any way (T0 read), unless the lookup is of the set being
+       read
    * - a + 2
      - the state before the transfer, or after it for a removal
    * - a + 3
@@ -190,13 +185,12 @@ compares with is already set. The written branch is therefore predicted from
 the cycle of its write, which keeps the loop case above from returning at
 a + 3. A lookup of another set loses only that way of its own set, and a
 branch held there is predicted as absent. A lost way is reported in
-``rsp_o.meta`` (bit ``8 + 4b + w``), and a bank lost to a full set sets all
-four bits of its bank.
+``rsp_o.meta`` (bit ``8 + 4b + w``), and a lost bank sets all four bits of
+its bank.
 
-The cost is that each trained branch takes at most the occupied ways of its
-set from one lookup in T0 and one way of one lookup in T2, and each removal
-at most the occupied ways of its set from one lookup. A lookup loses its
-whole bank only when the training set is full. The forwarding needs a 2-to-1 multiplexer on the entry of each way
+The cost is that each trained branch takes at most one bank of one lookup in
+T0 and one way of one lookup in T2, and each removal at most one bank of one
+lookup. The forwarding needs a 2-to-1 multiplexer on the entry of each way
 at P1 and two flags per way. The other choice, a lookup that wins and a
 write that waits, would need a queue and could hold training off while
 prediction runs every cycle.
@@ -320,10 +314,8 @@ answer must equal the map. With ``+overflow`` a set can hold six, and for a
 set that has overflowed since the last flush every hit must still be in the
 map and unique. The bench also keeps the way that each branch takes, from the way choice
 of section 4 with its own replacement counter, so the port collisions of
-section 5 are applied way by way: the ways of a training read, which are
-the ways the bench holds valid in the training set when the transfer is
-accepted, the shared T0 read, the way lost to a write and the written entry
-answered to a lookup of its set. The flush rule
+section 5 are applied way by way: the shared T0 read, the way lost to a
+write and the written entry answered to a lookup of its set. The flush rule
 of section 6 is applied to the expected answers, and a flush also cancels
 the reads and writes of the transfers it drops. Every answer's
 ``rsp_o.meta`` must hold the expected lost ways and the answered hits. ``train_ready_o`` is checked in every cycle against sections
@@ -357,9 +349,8 @@ BUILD=build/NAME test-TEST``.
      - indirect training, flushes and resets in traffic
 
 Each BTB run fails unless it saw hits, foreign matches, lookups that lost
-their port, a hit in a bank that lost one way to a write, a hit in a bank
-beside the ways that a training read took, a hit on the entry being written
-and training held off by ``train_ready_o``. Each indirect run
+their port, a hit in a bank that lost one way to a write, a hit on the entry
+being written and training held off by ``train_ready_o``. Each indirect run
 fails unless it saw 100 indirect hits, and with flushes unless it saw an
 allocation after a lookup that a flush cut short. With the matching options a run must also
 see overflowed sets, flushes and resets.
@@ -403,7 +394,6 @@ registers.
 
 The 18-bit tag aliases lines whose upper address bits differ in a folded
 pattern, and such a line can take another line's branches. A lookup that
-loses ways to a training read predicts the branches of those ways as
-absent, and loses the whole region when the training set is full. One that
-loses a way to a write misses the branch in that way.
+loses its bank to a training read predicts that region as if it held no
+branch, and one that loses a way to a write misses the branch in that way.
 Training runs at one branch every three cycles.

@@ -81,8 +81,6 @@ module tb_gz_btb;
     logic [PathHistW-1:0] path;
     bit   [1:0]       lost;
     bit   [7:0]       port_lost;
-    bit   [7:0]       read_lost;
-    bit   [7:0]       write_lost;
     bit               forwarded;
     gz_vaddr_t        written_pc;
     bit   [1:0]       exact;
@@ -129,7 +127,6 @@ module tb_gz_btb;
     bit        compare;
     bit        bank;
     int        way;
-    bit [3:0]  read_ways;
     gz_btb_train_t train;
   } accept_t;
   accept_t      accepts    [$];
@@ -144,7 +141,6 @@ module tb_gz_btb;
   int unsigned  lost_seen;
   int unsigned  write_lost_seen;
   int unsigned  write_lost_hits;
-  int unsigned  read_lost_hits;
   int unsigned  forward_seen;
   int unsigned  forward_hits;
   int unsigned  overflow_seen;
@@ -263,13 +259,6 @@ module tb_gz_btb;
     way_valid[key][free_way] = 1'b1;
     way_key[key][free_way]   = pc;
     return free_way;
-  endfunction
-
-  // ways of a branch's set that hold a branch
-  function automatic bit [3:0] valid_ways_of(input gz_vaddr_t pc);
-    bit [3:0] ways;
-    for (int way = 0; way < int'(Ways); way++) ways[way] = way_valid[set_key(pc)][way];
-    return ways;
   endfunction
 
   // the way that holds a branch, or -1
@@ -415,15 +404,9 @@ module tb_gz_btb;
       end
     end
     if (item.port_lost != '0) lost_seen++;
-    if ($countones(item.write_lost) == 1) begin
+    if ($countones(item.port_lost) == 1) begin
       write_lost_seen++;
-      if (got[item.write_lost[7:4] != '0].size() != 0) write_lost_hits++;
-    end
-    for (int bank = 0; bank < 2; bank++) begin
-      if (item.read_lost[bank*Ways+:Ways] != '0 && !item.lost[bank] &&
-          got[bank].size() != 0) begin
-        read_lost_hits++;
-      end
+      if (got[item.port_lost[7:4] != '0].size() != 0) write_lost_hits++;
     end
     // the branch being written, answered from the write register
     if (item.forwarded) begin
@@ -622,8 +605,7 @@ module tb_gz_btb;
       // a write is seen from its own cycle by a lookup of its set
       events.push_back('{visible: cycle + (train.remove ? 2 : 3), train: train});
       accepts.push_back('{cycle: cycle, read: 1'b1, write: !train.remove, compare: 1'b1,
-                          bank: train.pc[5], way: -1, read_ways: valid_ways_of(train.pc),
-                          train: train});
+                          bank: train.pc[5], way: -1, train: train});
       if (accepts.size() > 4) void'(accepts.pop_front());
       train_pending     = 1'b0;
       trains_done++;
@@ -661,8 +643,6 @@ module tb_gz_btb;
       item.path    = path_hist;
       item.lost         = '0;
       item.port_lost    = '0;
-      item.read_lost    = '0;
-      item.write_lost   = '0;
       item.forwarded    = 1'b0;
       item.exact        = '0;
       item.foreign      = 0;
@@ -674,24 +654,22 @@ module tb_gz_btb;
       item.ind_conf     = '0;
       item.ind_index    = ind_index(req.pc, path_hist);
       foreach (accepts[index]) begin
-        // a training read takes the valid ways of its set, and one of the
-        // lookup's own set serves both
+        // a training read of the lookup's own set serves both
         if (accepts[index].read && accepts[index].cycle == cycle - 1 &&
             accepts[index].train.pc[14:6] != req.pc[14:6]) begin
-          item.read_lost[accepts[index].bank*Ways+:Ways] = accepts[index].read_ways;
+          item.port_lost[accepts[index].bank*Ways+:Ways] = '1;
         end
         // a write costs a lookup of another set the written way alone
         if (accepts[index].write && accepts[index].cycle == cycle - 3) begin
           if (accepts[index].way < 0) fail("write without a way");
           else if (accepts[index].train.pc[14:6] != req.pc[14:6]) begin
-            item.write_lost[accepts[index].bank*Ways+accepts[index].way] = 1'b1;
+            item.port_lost[accepts[index].bank*Ways+accepts[index].way] = 1'b1;
           end else begin
             item.forwarded  = 1'b1;
             item.written_pc = accepts[index].train.pc;
           end
         end
       end
-      item.port_lost = item.read_lost | item.write_lost;
       for (int bank = 0; bank < 2; bank++) item.lost[bank] = &item.port_lost[bank*Ways+:Ways];
       if (do_flush) begin
         item.exact = 2'b11;
@@ -795,7 +773,6 @@ module tb_gz_btb;
              lookups_checked, hits_seen, foreign_seen, lost_seen, overflow_seen);
     $display("one way lost to a write %0d (%0d with hits), written set forwarded %0d (%0d with hits)",
              write_lost_seen, write_lost_hits, forward_seen, forward_hits);
-    $display("hits beside ways a training read took %0d", read_lost_hits);
     $display("trains %0d, flushes %0d, resets %0d, indirect hits %0d, indirect trains %0d",
              trains_done, flushes_done, resets_done, ind_hits_seen, ind_trains_done);
     $display("indirect allocations after a lookup cut by a flush %0d", ind_cut_allocs);
@@ -810,7 +787,6 @@ module tb_gz_btb;
       if (foreign_seen == 0) fail("no foreign match seen");
       if (lost_seen == 0) fail("no lookup met a training write");
       if (write_lost_hits == 0) fail("no lookup hit beside the way a write took");
-      if (read_lost_hits == 0) fail("no lookup hit beside the ways a training read took");
       if (forward_hits == 0) fail("no lookup hit in the set being written");
       if (ready_low_seen == 0) fail("training never waited");
       if (overflow_sets && overflow_seen == 0) fail("no set overflowed");
