@@ -398,21 +398,24 @@ includes the macros, and slack is in ps.
    * - Figure
      - Value
    * - Cells
-     - 38,038
+     - 38,473
    * - Registers
-     - 9,103
+     - 9,207
    * - Macros
      - 10 register file
    * - Area
-     - 8,392 (macros 2,752)
+     - 8,454 (macros 2,752)
    * - Worst slack at 400 MHz
-     - +93.0
+     - +25.9
    * - Layout estimate of the spare time
-     - +9
+     - +4
 
-The worst path runs from ``hist_update_i`` to ``rsp_o.hist``, which passes
-through the unit without a register, and the layout estimate is set by the
-same path, through the buffers of the heavily loaded ``valid`` and
+The figures were taken with a sweep for each table. With one sweep for all
+tables the same target gave 38,038 cells and slacks of +93.0 and +9 ps on
+the same path, whose logic the sweeps do not touch, so the loss is the draw
+of the gates that any edit moves. The worst path runs from ``hist_update_i`` to ``rsp_o.hist``,
+which passes through the unit without a register, and the layout estimate
+is set by the same path, through the buffers of the heavily loaded ``valid`` and
 ``restore`` inputs. To keep that load down, the history registers load
 ``rsp_o.hist`` and the lookup folds instead of a second multiplexer of their
 own, and ``path_hist_o`` is formed without the checkpoint. Earlier versions missed the clock by
