@@ -35,10 +35,6 @@ The tests below fail and stay in the suite.
      - a block of one micro-op that hits on the decode path right after a
        redirect is delivered only after its decoded copy is dropped, so that
        restart takes 13 cycles instead of 8 (section 1.3)
-   * - ``top_weak_fused_uopc``, ``top_weak_fused_uopc_rand``
-     - the BTB trains a fused ``auipc``/``jalr`` call at the ``auipc``, so
-       decode splits the pair at the block end, and the aligner's correction
-       at the ``auipc`` removes the entry again
    * - ``top_weak_ras_repair``
      - a limit of the top-of-stack checkpoint and overwrite repair that the
        requirements name: a wrong path that pops twice and pushes once leaves
@@ -52,8 +48,9 @@ The tests below fail and stay in the suite.
      - a return on an empty stack in the kept first block after a restart is
        not cut without a refetch (section 1.2)
    * - ``top_cond_dense``
-     - constant conditionals after two patterned ones in a line are still
-       mispredicted after eight runs
+     - a constant conditional met in a block context not seen before is
+       mispredicted on its first use there, four times up to its fourteenth
+       run (section 1.4, TAGE directions by block)
    * - ``top_replay_interrupt``, ``top_replay_retry``,
        ``top_replay_refetch``, ``top_replay_mistaint``,
        ``top_replay_mispredict``, ``top_gadget_serial``,
@@ -61,11 +58,6 @@ The tests below fail and stay in the suite.
      - replay slots (section 1.4): a slot left by a mistaint on a wrong path
        taints a later load at its address, and a load on a wrong path can be
        reported again at the same position before a commit
-   * - ``tage_corr_reset_5``
-     - passes in the simulator, and fails in the Verilator build of
-       ``make coverage``, whose random stream differs: its accuracy over the
-       second half is 0.887 against 0.90, as the training hold lengthens the
-       reset sweep after each reset
    * - ``top_kill_stress_4``
      - after a rewind to the decode path, a block starts at the line base
        behind a 32-bit instruction that crosses into that line, and its
@@ -211,18 +203,29 @@ mended.
    * - Micro-op cache line identity
      - a line counts as already valid on an 8-bit fold of its upper address
        bits, so an aliasing line may be skipped instead of written
-   * - Fused call in the BTB
-     - a fused call is trained at its ``auipc``, and the aligner corrects
-       that slot because ``auipc`` is not a branch, which removes the entry
    * - BTB lookup beside a write
      - a lookup of another set in the cycle of a BTB training read loses its
        whole bank, and one that loses a way to a write misses the branch in
        that way; a P2 block from a lost bank can override a P0 return on an
        empty stack to a sequential block
+   * - Return stack clear after a domain switch
+     - the clear of every stack is applied in the cycle of the first
+       redirect after the switch, but that redirect repairs the stack one
+       cycle later from a checkpoint taken before the switch, which restores
+       the old count. With fused calls predicted, ``top_pred_r2_4_domain_ras``
+       meets this and predicts returns on a stack that must be empty
+   * - TAGE directions by block
+     - TAGE keeps two directions for each block start and history, not one
+       for each branch. A block that starts only after a mispredict (in
+       ``cond_dense``, the block behind a mispredicted first branch of a
+       line) or that meets a new history starts from the bimodal counters of
+       1 or from the provider's direction, so a conditional that always goes
+       one way can be mispredicted on its first use in that block after many
+       runs elsewhere
    * - TAGE sweep under training
-     - the sweep hold lengthens the sweep under steady training from about
-       4,900 to 6,100 cycles, within its bound of 6,144, and holds commits one
-       cycle in three during it
+     - the sweep holds lengthen the bimodal sweep under training in every
+       cycle to 3,799 cycles (``tage_sweep_busy_9``), within its bound of
+       6,144, and hold commits in one cycle of three during it
    * - Corrections from both sources in one cycle
      - no unit bench drives the micro-op cache and aligner correction ports
        in one cycle with the micro-op cache one older, and no program reaches
