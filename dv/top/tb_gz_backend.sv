@@ -84,6 +84,7 @@ module tb_gz_backend
     bit              no_alloc;
     bit              steered;
     bit              slow;
+    bit              replayed;
     longint unsigned resolved_at;
     path_t           path_before;
     path_t           path_after;
@@ -132,14 +133,20 @@ module tb_gz_backend
 
   gz_csr_req_t     csr_queue[$];
 
-  // replay taint, held from a mistaint until the load commits
-  bit              replay_sticky[int];
-  longint unsigned replay_wrong_pc[logic [63:0]];
-  int unsigned     replays_after_wrong_path;
+  // replay of the last mistaint, due as the first micro-op of the entry
+  // that its redirect opened
+  bit              replay_due;
+  logic [63:0]     replay_pc;
+  gz_ftq_idx_t     replay_ftq;
+  bit              replay_correct;
+  int unsigned     replays_delivered;
+  int unsigned     replays_removed;
+  int unsigned     reports_again;
+  int unsigned     replays_x0;
+  int unsigned     replay_x0_min;
 
-  // mistaint reports not yet followed by a commit of their load
+  // correct-path loads reported and not yet committed
   bit              reported_exp[int];
-  bit              reported_at[logic [73:0]];
 
   // second redirect after a mistaint
   string           second_kind;
@@ -268,6 +275,7 @@ module tb_gz_backend
     if (!$value$plusargs("replay_redirect=%s", second_kind)) second_kind = "";
     second_gap     = knob("replay_gap", 6);
     second_min     = knob("replay_min", 1);
+    replay_x0_min  = knob("replay_x0_min", 0);
     satp_lead      = knob("satp_lead", 0);
     satp_walk_min  = knob("satp_walk_min", 0);
     if (second_kind != "" && second_kind != "interrupt" && second_kind != "retry" && second_kind != "refetch" &&
@@ -413,10 +421,8 @@ module tb_gz_backend
     last_valid = 0;
     interrupt_commits = -1;
     mistaint_valid = 0;
-    replay_sticky.delete();
-    replay_wrong_pc.delete();
+    replay_due = 0;
     reported_exp.delete();
-    reported_at.delete();
     second_due = 0;
     trap_is_retry = 0;
     satp_wait = 0;
@@ -668,13 +674,7 @@ module tb_gz_backend
       half = 1;
       expect_entry = half_entry(expect_entry, 1);
     end
-    // A load reported on a wrong path may be tainted when the correct path
-    // fetches it again, because the unit cannot tell the two paths apart
-    // (Interface Specification, section 5.2). This holds until a load at
-    // that address, accepted after the report, commits.
-    replay = replay_sticky.exists(path.exp) ||
-        (replay_wrong_pc.exists(expect_entry.uop.pc) && op_is_load(entry.uop.op) && entry.uop.taint);
-    if (replay && !replay_sticky.exists(path.exp)) replays_after_wrong_path++;
+    replay = entry.replayed && half == 0;
     state = path.state;
     ref_model.step(expect_entry.uop, expect_entry.priv, policy, replay, state, fence, taint);
     entry.exp = path.exp;
@@ -733,7 +733,7 @@ module tb_gz_backend
     check_rvc = !(wanted.exc_valid && wanted.exc_cause inside {CauseFetchAccess, CauseFetchPage});
     check_taint = !wanted.exc_valid;
     if (!same_fields(entry.uop, wanted, check_rvc, check_taint)) begin
-      mismatch(entry.uop, wanted, replay ? "replayed load differs (its taint holds until it commits)" :
+      mismatch(entry.uop, wanted, replay ? "replayed load differs" :
                half == 1 ? "micro-op differs (fused pair expected, or its first half)" :
                half == 2 ? "second half of a split pair differs" : "micro-op differs", path.exp);
       return;
@@ -780,7 +780,6 @@ module tb_gz_backend
         return;
       end
     end
-    if (replay && second_due && path.exp == second_exp) second_replayed = 1;
     path.state = state;
     if (half == 1) begin
       path.split = 1;
@@ -857,7 +856,12 @@ module tb_gz_backend
               resolve_taken: 0, resolve_target: 0, resolve_mispredict: 0, mistaint_plan: 0,
               mistaint_presented: 0, mistaint_at: 0, commit_at: cycle + range(commit_min, commit_max),
               accepted_at: cycle, csr_sent: 0, refetch_checked: 0, refetch_injected: 0, half: 0,
-              no_alloc: 0, steered: 0, slow: 0, resolved_at: 0, path_before: path, path_after: path};
+              no_alloc: 0, steered: 0, slow: 0, replayed: 0, resolved_at: 0, path_before: path,
+              path_after: path};
+    if (replay_due && !(uop.op inside {OpFenceNoAlloc, OpFenceSerial})) begin
+      check_replay(uop);
+      entry.replayed = !uop.exc_valid;
+    end
 
     // Landing pads: a block entered through a predicted jump that needs a
     // pad, and that does not start with one or with a fetch fault, waits for
@@ -1006,12 +1010,10 @@ module tb_gz_backend
     path.state.block_fence = FenceOff;
     path.pad_jump = 0;
     path.fence_pending = 0;
-    if (is_mistaint && !entry.correct) replay_wrong_pc[entry.uop.pc] = cycle;
     if (!entry.correct) return;
     path.correct = 1;
     if (is_mistaint) begin
       path.exp = entry.exp;
-      replay_sticky[entry.exp] = 1;
     end else if (entry.special == RetryFault || is_interrupt) begin
       path.exp = entry.exp;
     end else begin
@@ -1050,18 +1052,7 @@ module tb_gz_backend
       committed_lines[expect_entry.paddr_second[55:6]] = 1;
   endfunction
 
-  // Reports at the entries that the commit pointer leaves or passes over are
-  // closed, because those entries are retired and their positions reused.
   function automatic void move_commit_ptr(input gz_ftq_idx_t ftq_idx);
-    logic [73:0] closed[$];
-    int passed;
-    if (ftq_idx != commit_ptr) begin
-      passed = (int'(ftq_idx) + GzCfg.FtqEntries - int'(commit_ptr)) % GzCfg.FtqEntries;
-      foreach (reported_at[key])
-        if ((int'(key[73:69]) + GzCfg.FtqEntries - int'(commit_ptr)) % GzCfg.FtqEntries < passed)
-          closed.push_back(key);
-      foreach (closed[index]) reported_at.delete(closed[index]);
-    end
     commit_ptr = ftq_idx;
   endfunction
 
@@ -1071,11 +1062,7 @@ module tb_gz_backend
     last_pos = entry.uop.pos;
     last_progress = cycle;
     if (entry.is_fence) return;
-    reported_at.delete({entry.uop.pos, entry.uop.pc});
-    replay_sticky.delete(entry.exp);
     reported_exp.delete(entry.exp);
-    if (replay_wrong_pc.exists(entry.uop.pc) && entry.accepted_at > replay_wrong_pc[entry.uop.pc])
-      replay_wrong_pc.delete(entry.uop.pc);
     mark_committed(ref_model.entries[entry.exp]);
     if (entry.half == 1) return;
     apply_stores(ref_model.entries[entry.exp]);
@@ -1309,9 +1296,12 @@ module tb_gz_backend
     // a line that only squashed micro-ops used
     if (watch_valid && request_time.exists(watch_addr[55:6])) cover_hit("watched_line_requested");
 
+    $display("back end: %0d replayed loads delivered, %0d of them into x0, %0d removed before delivery, %0d loads reported again",
+             replays_delivered, replays_x0, replays_removed, reports_again);
+    if (replays_x0 < replay_x0_min)
+      fail($sformatf("%0d replayed loads into x0 delivered, %0d needed", replays_x0, replay_x0_min));
     foreach (covers[key]) $display("COVER %s %0d", key, covers[key]);
     $display("back end: %0d mispredicts, %0d resets", mispredicts, resets_done);
-    $display("back end: %0d loads tainted at a PC reported on a wrong path", replays_after_wrong_path);
     if (satp_lead != 0) begin
       $display("back end: %0d satp writes ahead of their refetch with the next page walked", satp_early_walks);
       if (satp_early_walks < satp_walk_min)
@@ -1470,6 +1460,13 @@ module tb_gz_backend
     if (mistaint_valid && redirect_mistaint)
       for (int lane = 0; lane < ResolveW; lane++)
         if (resolve_valid[lane] && resolve_o[lane].mispredict) cover_hit("mistaint_with_younger_mispredict");
+    // Everything held is older than a replay still to come, so any redirect
+    // removes it.
+    if (any_redirect && replay_due) begin
+      replay_due = 0;
+      replays_removed++;
+      if (verbose) $display("cycle %0d: replay of the load at %h removed before delivery", cycle, replay_pc);
+    end
     if (any_redirect && l2_outstanding != 0 && snoop_waiting) cover_hit("redirect_fills_snoops");
     if (any_redirect && l2_outstanding != 0) cover_hit("redirect_fills");
     if (any_redirect) last_redirect = cycle;
@@ -1530,7 +1527,13 @@ module tb_gz_backend
         latency_open = 1;
         gz_tb_predict_pkg::restart_opened(entry.uop.pc);
       end
-      if (redirect_mistaint) plan_second(entry);
+      if (redirect_mistaint) begin
+        replay_due = 1;
+        replay_pc = entry.uop.pc;
+        replay_ftq = gz_ftq_idx_t'((int'(entry.uop.pos.ftq_idx) + 1) % GzCfg.FtqEntries);
+        replay_correct = entry.correct;
+        plan_second(entry);
+      end
     end
     trap_pending = 0;
     trap_reg = '0;
@@ -1628,22 +1631,39 @@ module tb_gz_backend
   // Second redirect after a mistaint
   // ===========================================================================
 
-  // A load reported twice without a commit of it in between came back from
-  // its replay with a clear taint, so the replay made no progress.
+  // A load comes back tainted from its replay, so a second report of it
+  // needs a redirect that removed the replay first (check_replay).
   function automatic void check_report(input rob_entry_t entry);
-    logic [73:0] key;
-    key = {entry.uop.pos, entry.uop.pc};
-    if (entry.correct && reported_exp.exists(entry.exp))
-      fail($sformatf("load at %h (expected micro-op %0d) reported untrusted twice without its commit",
-                     entry.uop.pc, entry.exp));
-    else if (reported_at.exists(key))
-      fail($sformatf("load at %h reported untrusted twice at position %0d/%0d without its commit",
-                     entry.uop.pc, entry.uop.pos.ftq_idx, entry.uop.pos.offset));
+    if (entry.replayed)
+      fail($sformatf("replayed load at %h reported untrusted at position %0d/%0d", entry.uop.pc,
+                     entry.uop.pos.ftq_idx, entry.uop.pos.offset));
+    if (entry.correct && reported_exp.exists(entry.exp)) begin
+      reports_again++;
+    end
     if (entry.correct) reported_exp[entry.exp] = 1;
-    reported_at[key] = 1;
     if (verbose)
       $display("cycle %0d: mistaint report of the load at %h, position %0d/%0d, commit pointer %0d", cycle,
                entry.uop.pc, entry.uop.pos.ftq_idx, entry.uop.pos.offset, commit_ptr);
+  endfunction
+
+  // The redirect of a mistaint opens the entry after the load's own, and its
+  // first micro-op is the load again, tainted whatever its destination.
+  function automatic void check_replay(input gz_uop_t uop);
+    replay_due = 0;
+    if (uop.pc != replay_pc || uop.pos.ftq_idx != replay_ftq) begin
+      fail($sformatf("first micro-op after the mistaint of the load at %h is at %h, position %0d/%0d, expected entry %0d",
+                     replay_pc, uop.pc, uop.pos.ftq_idx, uop.pos.offset, replay_ftq));
+      return;
+    end
+    if (uop.exc_valid) return;
+    if (!op_is_load(uop.op) || !uop.taint) begin
+      fail($sformatf("replayed load at %h, position %0d/%0d, delivered with its taint clear (%s path)", uop.pc,
+                     uop.pos.ftq_idx, uop.pos.offset, replay_correct ? string'("correct") : string'("wrong")));
+      return;
+    end
+    replays_delivered++;
+    if (second_due) second_replayed = 1;
+    if (!uop.rd.valid || uop.rd.idx == 0) replays_x0++;
   endfunction
 
   // Times the redirect of +replay_redirect between a mistaint and the

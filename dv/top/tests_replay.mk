@@ -32,3 +32,14 @@ $(eval $(call gz_top_test,top_replay_mispredict,replay_redirect,4,$(REPLAY_KNOBS
 # 1 to 6 cycles later.
 $(eval $(call gz_top_test,top_replay_mistaint,replay_redirect,5,$(REPLAY_KNOBS) +replay_redirect=mistaint \
   +commit_min=20 +commit_max=60 +require=replayed_load$(comma)fence_serial_m))
+
+# ------------------------------------------------------------------------------
+# Loads into x0
+# ------------------------------------------------------------------------------
+
+# Both loads of each pass read the untrusted word into x0. Their replays must
+# be tainted, or the loads are reported again on every fetch and never commit.
+$(eval $(call gz_top_test,top_mistaint_x0,mistaint_x0,1,+untrusted=gz_x0_secret:gz_x0_secret_end \
+  +replay_x0_min=8 +require=replayed_load))
+$(eval $(call gz_top_test,top_mistaint_x0_interrupt,mistaint_x0,2,+untrusted=gz_x0_secret:gz_x0_secret_end \
+  +interrupt_rate=20 +replay_x0_min=8 +require=replayed_load$(comma)interrupt_at_head))
