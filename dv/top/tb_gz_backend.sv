@@ -144,9 +144,14 @@ module tb_gz_backend
   int unsigned     reports_again;
   int unsigned     replays_x0;
   int unsigned     replay_x0_min;
+  int unsigned     trap_with_bundle;
 
   // correct-path loads reported and not yet committed
   bit              reported_exp[int];
+
+  // trap sent in the previous cycle, and whether a full bundle met it
+  bit              trap_last_cycle;
+  bit              trap_met_bundle;
 
   // second redirect after a mistaint
   string           second_kind;
@@ -423,6 +428,8 @@ module tb_gz_backend
     mistaint_valid = 0;
     replay_due = 0;
     reported_exp.delete();
+    trap_last_cycle = 0;
+    trap_met_bundle = 0;
     second_due = 0;
     trap_is_retry = 0;
     satp_wait = 0;
@@ -1300,6 +1307,8 @@ module tb_gz_backend
              replays_delivered, replays_x0, replays_removed, reports_again);
     if (replays_x0 < replay_x0_min)
       fail($sformatf("%0d replayed loads into x0 delivered, %0d needed", replays_x0, replay_x0_min));
+    $display("back end: %0d traps met a full bundle with the back end ready in both cycles", trap_with_bundle);
+    if (trap_with_bundle != 0) cover_hit("trap_with_full_bundle");
     foreach (covers[key]) $display("COVER %s %0d", key, covers[key]);
     $display("back end: %0d mispredicts, %0d resets", mispredicts, resets_done);
     if (satp_lead != 0) begin
@@ -1382,6 +1391,17 @@ module tb_gz_backend
       if (cycle == start_cycle) cover_hit("csr_first_cycle");
       cover_hit(csr_req_o.write ? "csr_write" : "csr_read");
     end
+
+    // The unit may take a trap a cycle late, and the micro-ops it presents
+    // then would look like the first ones of the new path.
+    if (trap_last_cycle && uop_i.valid != 0) begin
+      fail($sformatf("micro-ops presented in the cycle after a trap: valid %b, lane 0 at %h pos %0d/%0d",
+                     uop_i.valid, uop_i.uop[0].pc, uop_i.uop[0].pos.ftq_idx, uop_i.uop[0].pos.offset));
+    end else if (trap_last_cycle && trap_met_bundle && uop_ready_o) begin
+      trap_with_bundle++;
+    end
+    trap_last_cycle = trap_pending;
+    trap_met_bundle = trap_pending && uop_ready_o && uop_i.valid == '1;
 
     // redirects presented at this edge, oldest first
     any_redirect = 0;

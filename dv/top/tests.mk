@@ -45,6 +45,11 @@ $(eval $(call gz_top_test,top_dr11_fills_at_redirect,redirect_fills,1,+snoop_ran
 $(eval $(call gz_top_test,top_two_lanes,rand_branch_1,1,+pair_resolve=1 +require=two_lanes$(comma)two_lanes_mispredict))
 $(eval $(call gz_top_test,top_mistaint_mispredict,rand_mixed_1,1,+untrusted_lo=80000000 +untrusted_hi=90000000 +pair_mistaint=1 +require=mistaint_with_younger_mispredict$(comma)replayed_load))
 $(eval $(call gz_top_test,top_mistaint_interrupt,ecall_roundtrip,92,+untrusted_lo=80000000 +untrusted_hi=90000000 +interrupt_rate=5 +require=replayed_load$(comma)interrupt_at_head))
+# Interrupts come while hot loops stream from the micro-op cache into a back
+# end that is always ready, so traps meet a full bundle on the port, and the
+# cycle after each trap must present none.
+$(eval $(call gz_top_test,top_trap_full_bundle,rand_hotloop_1,1,$(TOP_FIGURE) +interrupt_rate=20 \
+  +require=trap_with_full_bundle$(comma)interrupt_at_head$(comma)uopc_hit_block))
 $(eval $(call gz_top_test,top_reset_mid_traffic,rand_mixed_2,1,+reset_at=800 +require=reset_in_traffic))
 $(eval $(call gz_top_test,top_first_cycle,ecall_roundtrip,1,+first_cycle=1 +reset_at=300 +require=start_trap_first_cycle$(comma)csr_first_cycle$(comma)snoop_first_cycle))
 
