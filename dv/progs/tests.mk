@@ -38,6 +38,20 @@ $(PROG_BUILD)/rand_%/prog.S: dv/progs/gen_prog.py
 $(PROG_BUILD)/rand_%/prog.elf: $(PROG_BUILD)/rand_%/prog.S $(PROG_COMMON) dv/progs/link.ld
 	$(PROG_CC) $(PROG_CFLAGS) dv/tests/cases/common/start.S $< -o $@
 
+# Second builds of kernel programs that flush the micro-op cache in every
+# pass, named flush_PROFILE_SEED
+$(PROG_BUILD)/flush_%/prog.S: dv/progs/gen_prog.py
+	@mkdir -p $(@D)
+	python3 dv/progs/gen_prog.py --profile $(word 1,$(subst _, ,$*)) --seed $(word 2,$(subst _, ,$*)) \
+	  --flush-every-pass -o $@
+
+$(PROG_BUILD)/flush_%/prog.elf: $(PROG_BUILD)/flush_%/prog.S $(PROG_COMMON) dv/progs/link.ld
+	$(PROG_CC) $(PROG_CFLAGS) dv/tests/cases/common/start.S $< -o $@
+
+# The ISA simulator's step count runs out at the default limit before these
+# programs end.
+$(PROG_BUILD)/flush_%/spike.log: SPIKE_LIMIT := 20000000
+
 # bytes from 0x80000000, one address a byte, with @ jumps over gaps
 $(PROG_BUILD)/%/image.hex: $(PROG_BUILD)/%/prog.elf
 	$(RISCV_PREFIX)objcopy -O verilog --verilog-data-width=1 --change-addresses=-0x80000000 $< $@

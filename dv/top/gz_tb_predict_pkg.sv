@@ -42,6 +42,18 @@ package gz_tb_predict_pkg;
   longint unsigned ret_first_overrides;
   longint unsigned ret_overrides;
 
+  // cycles of P0 returns on an empty stack and of BTB training transfers
+  bit              btb_train_probe_bound;
+  bit              ret_p0_at        [longint unsigned];
+  bit              btb_train_at     [longint unsigned];
+
+  // FTQ indices taken by fetch, delivered from the micro-op cache, and
+  // allocated again soon after the fetch of their last block
+  bit              reuse_probe_bound;
+  longint unsigned reuse_taken_at   [gz_ftq_idx_t];
+  longint unsigned reuse_uopc_at    [gz_ftq_idx_t];
+  longint unsigned reuse_in_flight;
+
   // blocks from the line of +block_end and how many ended at its branch
   bit              block_probe_bound;
   bit              block_check;
@@ -242,6 +254,7 @@ package gz_tb_predict_pkg;
     int unsigned     reached;
     int unsigned     fallbacks;
     int unsigned     passes;
+    int unsigned     cached_uops;
   } kernel_t;
 
   localparam int unsigned CacheDelayMax = 64;
@@ -267,6 +280,15 @@ package gz_tb_predict_pkg;
   longint unsigned closed_writes;
   longint unsigned closed_full;
   int unsigned     closed_iterations;
+
+  // Second builds that flush the micro-op cache every pass take each pass
+  // from its head to its last micro-op, so the refetch between passes is
+  // left out.
+  bit              flush_build;
+  longint unsigned pass_first_at;
+  longint unsigned pass_last_at;
+  longint unsigned window_span;
+  longint unsigned closed_span;
 
   function automatic void bind_model(input gz_ref_model handle);
     model = handle;
@@ -328,6 +350,7 @@ package gz_tb_predict_pkg;
     kernels_loaded = 1;
     active = -1;
     warm = knob("uopc_warm", 4);
+    flush_build = knob("uopc_flush_build", 0) != 0;
     load_symbols();
     foreach (symbols[name]) begin
       if (name.len() <= 9 || name.substr(0, 8) != "gz_khead_") continue;
@@ -338,7 +361,7 @@ package gz_tb_predict_pkg;
       end
       kernel = '{name: name.substr(9, name.len() - 1), head: symbols[name], tail: symbols[tail_name],
                  done: 0, ipc: 0.0, hits: 0, misses: 0, writes: 0, ftq_full: 0, iterations: 0, uops: 0, blocks: 0,
-                 bound: 0.0, reached: 0, fallbacks: 0, passes: 0};
+                 bound: 0.0, reached: 0, fallbacks: 0, passes: 0, cached_uops: 0};
       kernel_shape(kernel);
       kernels.push_back(kernel);
     end
@@ -363,7 +386,7 @@ package gz_tb_predict_pkg;
     if (active < 0) return;
     if (closed_iterations >= 2 && closed_last > window_first) begin
       kernels[active].done = 1;
-      kernels[active].ipc = real'(closed_uops) / real'(closed_last - window_first + 1);
+      kernels[active].ipc = real'(closed_uops) / real'(flush_build ? closed_span : closed_last - window_first + 1);
       kernels[active].hits = closed_hits;
       kernels[active].misses = closed_misses;
       kernels[active].writes = closed_writes;
@@ -376,6 +399,8 @@ package gz_tb_predict_pkg;
   function automatic void kernel_uop(input gz_uop_t uop);
     int found;
 
+    // the flush stub after the tail belongs to the pass
+    if (active >= 0 && flush_build && uop.pc > kernels[active].tail) return;
     if (active >= 0 && (uop.pc < kernels[active].head || uop.pc >= kernels[active].tail))
       close_kernel();
 
@@ -383,7 +408,10 @@ package gz_tb_predict_pkg;
       iteration++;
       close_pass();
       pass_cached = 1;
+      if (iteration > warm) window_span += pass_last_at - pass_first_at + 1;
+      pass_first_at = cycle;
       if (iteration == warm) begin
+        window_span = 0;
         window_first = cycle;
         window_uops = 0;
         window_hits = uopc_hits;
@@ -399,6 +427,7 @@ package gz_tb_predict_pkg;
         closed_writes = uopc_writes - window_writes;
         closed_full = ftq_full_cycles - window_full;
         closed_iterations = iteration - warm;
+        closed_span = window_span;
       end
     end
 
@@ -408,6 +437,7 @@ package gz_tb_predict_pkg;
       if (found < 0) return;
       active = found;
       iteration = 0;
+      pass_first_at = cycle;
       pass_cached = 1;
       closed_iterations = 0;
       closed_uops = 0;
@@ -415,6 +445,8 @@ package gz_tb_predict_pkg;
     end
 
     if (!served_from_cache(uop)) pass_cached = 0;
+    else if (iteration >= warm) kernels[active].cached_uops++;
+    pass_last_at = cycle;
     if (iteration >= warm) begin
       window_uops++;
       window_last = cycle;
@@ -556,6 +588,7 @@ package gz_tb_predict_pkg;
 
   function automatic void uopc_delivered(input gz_uop_t uop);
     uopc_taken[{uop.pos, uop.pc}] = cycle;
+    reuse_uopc_at[uop.pos.ftq_idx] = cycle;
   endfunction
 
   // whether gz_merge took an accepted micro-op from a cache packet, shortly
@@ -673,6 +706,40 @@ package gz_tb_predict_pkg;
     return real'(part) / real'(whole);
   endfunction
 
+  // Figures of the same kernels from a second build that flushes the
+  // micro-op cache every pass, read from the log of its passing run
+  // (+uopc_floor=LOG). Every kernel must do at least as well from the cache.
+  real floors[string];
+  bit  floors_loaded;
+
+  function automatic void load_floors();
+    string path;
+    string text;
+    string name;
+    int    file;
+    int    count;
+    bit    passed;
+    real   value;
+
+    if (!$value$plusargs("uopc_floor=%s", path)) return;
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      fail($sformatf("uopc_floor: cannot read %s", path));
+      return;
+    end
+    passed = 0;
+    while ($fgets(text, file) > 0) begin
+      if (text.len() >= 11 && text.substr(0, 10) == "TEST PASSED") passed = 1;
+      if ($sscanf(text, "FIGURE uopc_ipc_%s %f", name, value) == 2 && name.substr(0, 2) != "min")
+        floors[name] = value;
+    end
+    $fclose(file);
+    count = floors.size();
+    if (!passed) fail($sformatf("uopc_floor: %s is not the log of a passing run", path));
+    else if (count == 0) fail($sformatf("uopc_floor: %s holds no kernel figure", path));
+    else floors_loaded = 1;
+  endfunction
+
   // Kernel figures. With a target, every kernel whose bound reaches it must
   // reach it too, and a kernel with a lower bound is printed only. A target
   // of zero prints the figures without a limit. With reach set, every kernel
@@ -689,6 +756,7 @@ package gz_tb_predict_pkg;
     kernel_t kernel;
 
     close_kernel();
+    load_floors();
     lowest = 1.0e9;
     lowest_bounded = 1.0e9;
     measured = 0;
@@ -709,8 +777,21 @@ package gz_tb_predict_pkg;
                kernel.reached, kernel.passes, kernel.fallbacks);
       $display("FIGURE uopc_ipc_%s %0.2f", kernel.name, kernel.ipc);
       $display("FIGURE uopc_bound_%s %0.2f", kernel.name, kernel.bound);
-      if (kernel.hits == 0)
+      if (flush_build && kernel.cached_uops != 0)
+        fail($sformatf("uopc_ipc: kernel %s took %0d micro-ops from the micro-op cache with the cache flushed every pass",
+                       kernel.name, kernel.cached_uops));
+      else if (!flush_build && kernel.hits == 0)
         fail($sformatf("uopc_ipc: kernel %s saw no micro-op cache hit in its steady iterations", kernel.name));
+      if (floors_loaded) begin
+        if (!floors.exists(kernel.name)) begin
+          fail($sformatf("uopc_ipc: kernel %s has no figure in the flushed build", kernel.name));
+        end else begin
+          $display("FIGURE uopc_ipc_flushed_%s %0.2f", kernel.name, floors[kernel.name]);
+          if (kernel.ipc < floors[kernel.name])
+            fail($sformatf("uopc_ipc: kernel %s gives %0.2f, below %0.2f with the micro-op cache flushed every pass",
+                           kernel.name, kernel.ipc, floors[kernel.name]));
+        end
+      end
       if (kernel.ipc < lowest) lowest = kernel.ipc;
       if (target != 0 && kernel.bound * 100.0 >= real'(target)) begin
         bounded++;
@@ -887,6 +968,17 @@ package gz_tb_predict_pkg;
     if (uopc_writes != 0) cover_hit("uopc_write");
     report_ret_past();
     report_block_end();
+    if (btb_train_probe_bound && ret_probe_bound) begin
+      int unsigned beside;
+      beside = 0;
+      foreach (ret_p0_at[at]) if (btb_train_at.exists(at)) beside++;
+      $display("FIGURE ret_empty_beside_training %0d", beside);
+      if (beside != 0) cover_hit("ret_empty_beside_training");
+    end
+    if (reuse_probe_bound) begin
+      $display("FIGURE ftq_index_reused_in_flight %0d", reuse_in_flight);
+      if (reuse_in_flight != 0) cover_hit("ftq_index_reused_in_flight");
+    end
 
     case (figure)
       "branch_accuracy":    report_branches();

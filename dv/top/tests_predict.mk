@@ -5,7 +5,7 @@
 PREDICT_RANDOM := $(foreach profile,predict uopc hotloop,$(foreach seed,1 2 3,rand_$(profile)_$(seed)))
 
 # kernel and marker symbols are read by the testbench
-.SECONDARY: $(foreach name,$(PREDICT_RANDOM),$(addprefix $(TOP_PROGS)/$(name)/,prog.S prog.elf spike.log symbols.txt))
+.SECONDARY: $(foreach name,$(PREDICT_RANDOM) flush_hotloop_2,$(addprefix $(TOP_PROGS)/$(name)/,prog.S prog.elf spike.log symbols.txt))
 
 # ------------------------------------------------------------------------------
 # Branch-dense random programs
@@ -44,7 +44,14 @@ $(eval $(call gz_top_test,top_pred_domain_switch,domain_switch_flush,1,+figure=f
 # micro-ops are reported only.
 $(eval $(call gz_top_test,top_uopc_ipc_hot_1,rand_hotloop_1,1,$(TOP_FIGURE) +figure=uopc_ipc +require=uopc_kernels_measured))
 $(eval $(call gz_top_test,top_uopc_ipc_hot_3,rand_hotloop_3,3,$(TOP_FIGURE) +figure=uopc_ipc +require=uopc_kernels_measured))
-$(eval $(call gz_top_test,top_uopc_ipc_small,rand_hotloop_2,2,$(TOP_FIGURE) +figure=uopc_ipc_figures +require=uopc_kernels_measured))
+# Small kernels carry no bound target, but none may run slower from the cache
+# than the same kernel of a second build that flushes the micro-op cache in
+# every pass, whose run gives the floor.
+$(eval $(call gz_top_test,top_uopc_ipc_small_flushed,flush_hotloop_2,2,$(TOP_FIGURE) +figure=uopc_ipc_figures \
+  +uopc_flush_build=1 +require=uopc_kernels_measured))
+$(eval $(call gz_top_test,top_uopc_ipc_small,rand_hotloop_2,2,$(TOP_FIGURE) +figure=uopc_ipc_figures \
+  +uopc_floor=$(ROOT)/$(TEST_DIR)/top_uopc_ipc_small_flushed/log +require=uopc_kernels_measured))
+$(TEST_DIR)/top_uopc_ipc_small/result: $(TEST_DIR)/top_uopc_ipc_small_flushed/result
 # Cycles in which the FTQ inside gz_nextpc is full, with the fast-committing
 # back end of the throughput runs.
 $(eval $(call gz_top_test,top_uopc_ftq_full_stall,rand_hotloop_1,1,$(TOP_FIGURE) +figure=ftq_full_stall +require=uopc_hit_block))
