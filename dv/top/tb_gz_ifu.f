@@ -14,4 +14,8 @@ tb_gz_btb_probe.sv
 tb_gz_uopc_probe.sv
 tb_gz_ftq_probe.sv
 tb_gz_kill_probe.sv
+tb_gz_ret_probe.sv
+tb_gz_ret_past_probe.sv
+tb_gz_reuse_probe.sv
+tb_gz_btb_train_probe.sv
 tb_gz_ifu.sv

@@ -1,5 +1,3 @@
 // top: tb_gz_ifu
 -F tb_gz_ifu.f
-tb_gz_ret_probe.sv
-tb_gz_ret_past_probe.sv
 tb_gz_block_probe.sv

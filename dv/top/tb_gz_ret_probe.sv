@@ -47,7 +47,10 @@ module tb_gz_ret_probe
         if (alloc_underflow) ret_marks[alloc_idx] = alloc_offset;
         else if (ret_marks.exists(alloc_idx)) ret_marks.delete(alloc_idx);
       end
-      if (alloc && alloc_underflow) ret_marked_p0++;
+      if (alloc && alloc_underflow) begin
+        ret_marked_p0++;
+        ret_p0_at[cycle] = 1;
+      end
       if (pred_write && pred_underflow) ret_marked_p2++;
       if (override && first && pred_underflow) ret_first_overrides++;
       if (verbose && fetch_req.valid && fetch_ready)

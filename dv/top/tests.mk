@@ -85,3 +85,4 @@ include $(ROOT)/dv/top/tests_length.mk
 include $(ROOT)/dv/top/tests_replay.mk
 include $(ROOT)/dv/top/tests_xlate.mk
 include $(ROOT)/dv/top/tests_kill.mk
+include $(ROOT)/dv/top/tests_review.mk
