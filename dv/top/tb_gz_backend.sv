@@ -144,6 +144,8 @@ module tb_gz_backend
   int unsigned     reports_again;
   int unsigned     replays_x0;
   int unsigned     replay_x0_min;
+  int unsigned     mistaint_pairs;
+  int unsigned     mistaint_pairs_min;
   int unsigned     trap_with_bundle;
 
   // correct-path loads reported and not yet committed
@@ -281,6 +283,7 @@ module tb_gz_backend
     second_gap     = knob("replay_gap", 6);
     second_min     = knob("replay_min", 1);
     replay_x0_min  = knob("replay_x0_min", 0);
+    mistaint_pairs_min = knob("pair_mistaint_min", 0);
     satp_lead      = knob("satp_lead", 0);
     satp_walk_min  = knob("satp_walk_min", 0);
     if (second_kind != "" && second_kind != "interrupt" && second_kind != "retry" && second_kind != "refetch" &&
@@ -1305,6 +1308,10 @@ module tb_gz_backend
 
     $display("back end: %0d replayed loads delivered, %0d of them into x0, %0d removed before delivery, %0d loads reported again",
              replays_delivered, replays_x0, replays_removed, reports_again);
+    if (pair_mistaint) $display("back end: %0d mistaints with a younger mispredict in the same cycle", mistaint_pairs);
+    if (mistaint_pairs < mistaint_pairs_min)
+      fail($sformatf("%0d mistaints with a younger mispredict in the same cycle, %0d needed", mistaint_pairs,
+                     mistaint_pairs_min));
     if (replays_x0 < replay_x0_min)
       fail($sformatf("%0d replayed loads into x0 delivered, %0d needed", replays_x0, replay_x0_min));
     $display("back end: %0d traps met a full bundle with the back end ready in both cycles", trap_with_bundle);
@@ -1479,7 +1486,10 @@ module tb_gz_backend
     end
     if (mistaint_valid && redirect_mistaint)
       for (int lane = 0; lane < ResolveW; lane++)
-        if (resolve_valid[lane] && resolve_o[lane].mispredict) cover_hit("mistaint_with_younger_mispredict");
+        if (resolve_valid[lane] && resolve_o[lane].mispredict) begin
+          cover_hit("mistaint_with_younger_mispredict");
+          mistaint_pairs++;
+        end
     // Everything held is older than a replay still to come, so any redirect
     // removes it.
     if (any_redirect && replay_due) begin

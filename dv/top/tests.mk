@@ -43,7 +43,9 @@ $(eval $(call gz_top_test,top_dr2_full_ftq,ftq_full,1,+stall_at=chain +stall_len
 # when a mispredicted branch is accepted still wait at its redirect.
 $(eval $(call gz_top_test,top_dr11_fills_at_redirect,redirect_fills,1,+snoop_range=gz_snoop_start:gz_snoop_end +l2_lat_max=120 +resolve_max=1 +require=redirect_fills_snoops$(comma)snoop_pending_miss))
 $(eval $(call gz_top_test,top_two_lanes,rand_branch_1,1,+pair_resolve=1 +require=two_lanes$(comma)two_lanes_mispredict))
-$(eval $(call gz_top_test,top_mistaint_mispredict,rand_mixed_1,1,+untrusted_lo=80000000 +untrusted_hi=90000000 +pair_mistaint=1 +require=mistaint_with_younger_mispredict$(comma)replayed_load))
+# Every mistaint comes with a younger mispredict on lane 1 where a wrong-path
+# branch is held, and at least four such pairs must reach the ports.
+$(eval $(call gz_top_test,top_mistaint_mispredict,rand_mixed_1,1,+untrusted_lo=80000000 +untrusted_hi=90000000 +pair_mistaint=1 +pair_mistaint_min=4 +require=mistaint_with_younger_mispredict$(comma)replayed_load))
 $(eval $(call gz_top_test,top_mistaint_interrupt,ecall_roundtrip,92,+untrusted_lo=80000000 +untrusted_hi=90000000 +interrupt_rate=5 +require=replayed_load$(comma)interrupt_at_head))
 # Interrupts come while hot loops stream from the micro-op cache into a back
 # end that is always ready, so traps meet a full bundle on the port, and the
