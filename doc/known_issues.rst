@@ -57,10 +57,28 @@ The tests below fail and stay in the suite.
    * - ``top_replay_interrupt``, ``top_replay_retry``,
        ``top_replay_refetch``, ``top_replay_mistaint``,
        ``top_replay_mispredict``, ``top_gadget_serial``,
-       ``top_gadget_off``, ``top_policy_rand_trap_1``
-     - replay slots (section 1.4): a slot left by a mistaint on a wrong path
-       taints a later load at its address, and a load on a wrong path can be
-       reported again at the same position before a commit
+       ``top_gadget_off``, ``top_gadget_mixed``, ``top_gadget_noalloc``,
+       ``top_policy_rand_trap_1``, ``top_policy_rand_trap_3``,
+       ``top_policy_rand_mixed_2``, ``top_policy_rand_policy_1``,
+       ``top_policy_rand_policy_2``, ``top_mistaint_mispredict``,
+       ``top_mistaint_interrupt``, ``top_kill_stress_1`` to ``_3``
+     - replay slots (section 1.4): the testbench expects the replay only as
+       the first micro-op of the entry that its mistaint opens, and gz_taint
+       still taints a later load at the address of a mistaint, also of one
+       reported on a wrong path
+   * - ``top_mistaint_x0``, ``top_mistaint_x0_interrupt``
+     - as the replay-slot tests; the replay of a load into x0 must also be
+       marked, which the force-taint flag of the position rule gives
+   * - ``top_uopc_ipc_small``
+     - kernel s012_a36 gives 0.69 micro-ops a cycle from the micro-op cache
+       against 2.40 in the build that flushes the cache every pass
+   * - ``top_xpage_hot_loop``, ``top_xpage_restart_latency``
+     - a block whose last instruction crosses a page always misses in the
+       micro-op cache (section 1.3): the kernel gives 3.08 against 7.2, and
+       no restart into such a block is served from the cache
+   * - ``top_empty_ret_cross_restart``, ``top_empty_ret_cross_restart_fast``
+     - fetch hangs when P0 predicts a 4-byte return on an empty stack that
+       crosses the line end, because no entry fetches its tail
    * - ``tage_corr_reset_5``
      - passes in the simulator, and fails in the Verilator build of
        ``make coverage``, whose random stream differs: its accuracy over the
@@ -194,9 +212,12 @@ mended.
        simulation only
    * - Passed blocks in the legacy path
      - the legacy path cannot tell a passed decoded copy from a new block
-       that reuses its FTQ index while the copy is in flight; the testbench
-       avoids the case. A passed block's window still in F2 at a kill would
-       lose its carry, which is judged unreachable and is not tested
+       that reuses its FTQ index while the copy is in flight. The aligner
+       unit bench keeps passed blocks counted against the FTQ, so no index
+       is used twice there. ``top_reuse_passed_copy`` drives the case at the
+       top level and passes, but its count of the case is an estimate from
+       the fetch handshake. A passed block's window still in F2 at a kill
+       would lose its carry, which is judged unreachable and is not tested
    * - Aligner carry after a fetch-fault stop
      - the aligner loses the carry into a refetched block when a partial
        kill names the faulting block after a fetch-fault stop; a unit-bench

@@ -36,6 +36,10 @@ The parts are listed in the following table.
      - page walker model for Sv39 and Sv48
    * - ``top/tb_gz_ifu_checker.sv``
      - concurrent assertions on the port protocol
+   * - ``top/tb_gz_*_probe.sv``
+     - probes bound into the design: BTB hits, micro-op cache hits and
+       writes, FTQ full, kills, returns on an empty stack and micro-ops
+       queued past them, BTB training cycles and FTQ index reuse
    * - ``top/gz_tb_pkg.sv``
      - shared memory, page walk, program symbols, cover counts, knobs
    * - ``ref/gz_ref_model_pkg.sv``
@@ -123,15 +127,19 @@ it left it.
 --------------------
 
 The model keeps a taint bit for each integer and floating-point register as
-the Interface Specification, section 7, gives it. A replayed load is tainted,
-and a trap into a higher privilege taints the registers of ``gztaintarg``
-when ``TAINT_TRAP_ARGS`` is set. A correct-path load keeps its replay taint
-from its mistaint until it commits, so every delivery of it in between,
-after any number of older redirects, is expected tainted. A load whose PC
-was reported on a wrong path may come tainted when the correct path fetches
-it again, because the unit cannot tell the paths apart, and the model then
-follows the delivered taint. The state is kept with every micro-op in the
-back end and restored at each redirect. Before a load whose ``rs1`` is
+the Interface Specification, section 7, gives it. A trap into a higher
+privilege taints the registers of ``gztaintarg`` when ``TAINT_TRAP_ARGS`` is
+set. The state is kept with every micro-op in the back end and restored at
+each redirect.
+
+A replay is found by its position. The redirect of a mistaint opens the FTQ
+entry after the load's own, and the first micro-op of that entry, after any
+fence placed before it, is the replayed load. It must carry ``taint``
+whatever its destination, so a load into x0 is marked while the map keeps x0
+clean. Every other instance of the load is expected with the taint of its
+sources alone, on either path. A redirect before the replay is delivered is
+older than the load, so it removes the replayed block, and the load fetched
+later may be reported and replayed again. Before a load whose ``rs1`` is
 tainted, or a ``jalr`` through a tainted register, the model expects a fence
 micro-op of the kind that the policy gives for the privilege, unless a fence
 at least as strong stands earlier in the basic block. With the reset policy
@@ -317,6 +325,9 @@ The knobs are plusargs, listed in the following table with their defaults.
    * - ``pair_mistaint``
      - 0
      - send a younger mispredict with every mistaint
+   * - ``pair_mistaint_min``
+     - 0
+     - such pairs that must be sent
    * - ``replay_redirect``
      - none
      - second redirect after a mistaint (section 3.1)
@@ -363,6 +374,15 @@ The knobs are plusargs, listed in the following table with their defaults.
    * - ``uopc_warm``
      - 4
      - kernel passes left out before the throughput window
+   * - ``replay_x0_min``
+     - 0
+     - replayed loads into x0 that must be delivered
+   * - ``uopc_flush_build``
+     - 0
+     - the program flushes the micro-op cache every pass (section 5.1)
+   * - ``uopc_floor``
+     - none
+     - log of the flushed build whose kernel figures are the floor
    * - ``uopc_reach_extra``, ``uopc_fallback_max``
      - 4, 0
      - passes added to the reach limit of a kernel, and passes that may
@@ -446,10 +466,17 @@ the seen micro-op and ends the run.
    * - Fence invariant
      - every load with a tainted address under an active policy has a fence
        between it and each older unresolved branch
-   * - Replay progress
-     - no load is reported on the load classification port twice without a
-       commit of it in between: not a correct-path load, and not a load at
-       the same position and PC before the commit pointer leaves that entry
+   * - Replay
+     - the first micro-op accepted after a mistaint redirect, fences aside,
+       is the load at its PC in the next FTQ entry, delivered with ``taint``
+       set, or a fetch fault there. A load reported again is counted, and is
+       reachable only after a redirect removed its replay
+   * - Trap
+     - no micro-op is presented in the cycle after a trap
+   * - Past-return probe
+     - no micro-op enters gz_uq past a return predicted on an empty stack
+       before the next back-end redirect (``tb_gz_ret_past_probe``, in every
+       top-level test)
    * - Watchdog
      - commit progresses at least every ``watchdog`` cycles
    * - Cover points
@@ -536,12 +563,17 @@ otherwise. The directed tests are listed in the following table.
        ``two_lanes_mispredict``)
    * - ``top_mistaint_mispredict``
      - ``rand_mixed_1``
-     - a mistaint and a younger mispredict in one cycle
-       (``mistaint_with_younger_mispredict``, ``replayed_load``)
+     - a mistaint and a younger mispredict in one cycle, at least four
+       times (``mistaint_with_younger_mispredict``, ``replayed_load``)
    * - ``top_mistaint_interrupt``
      - ``ecall_roundtrip``
      - mistaints of consecutive loads with interrupts at the head (seed 92,
        ``replayed_load``, ``interrupt_at_head``)
+   * - ``top_trap_full_bundle``
+     - ``rand_hotloop_1``
+     - interrupts while hot loops stream from the micro-op cache into a
+       back end that is always ready, so traps meet a full bundle
+       (``trap_with_full_bundle``, ``interrupt_at_head``)
    * - ``top_reset_mid_traffic``
      - ``rand_mixed_2``
      - reset in mid-traffic, then the program from the start
@@ -688,7 +720,11 @@ The tests are listed in the following table.
      - every kernel at 7.2 where its bound allows
    * - ``top_uopc_ipc_small``
      - ``rand_hotloop_2``
-     - figures and bounds only
+     - every kernel at least at its figure from ``flush_hotloop_2``
+   * - ``top_uopc_ipc_small_flushed``
+     - ``flush_hotloop_2``
+     - figures of the kernels with the micro-op cache flushed every pass,
+       none of whose micro-ops may come from the cache
    * - ``top_uopc_ipc_KIND_SEED``
      - ``rand_hotKIND_SEED``
      - as ``top_uopc_ipc_hot_1``, for ``wide``, ``rvc`` and ``fused`` and
@@ -709,6 +745,15 @@ The tests are listed in the following table.
      - restarts from the micro-op cache within 8 cycles while committed
        lines of a walk through one overflowing set wait to be written; 16 of
        them must see a line written before their first micro-op
+
+A second build of a kernel program (``flush_PROFILE_SEED``, made by
+``gen_prog.py --flush-every-pass``) branches from each loop's end to a stub
+that writes ``gzflush`` bit 0 twice and jumps back, so every pass is fetched
+with the micro-op cache empty. With ``+uopc_flush_build`` its figure is taken
+from each pass's first micro-op to its last, leaving out the refetches in
+between. ``top_uopc_ipc_small`` reads these figures from the log of the
+passing run of ``top_uopc_ipc_small_flushed`` and fails every kernel that
+does worse from the cache.
 
 5.2 Call links, empty stacks and dense conditionals
 ---------------------------------------------------
@@ -804,7 +849,8 @@ cycle before explains as an override kill (``p2_override_kill``).
    * - ``top_replay_interrupt``
      - ``replay_redirect``
      - an interrupt 1 to 6 cycles after the mistaint of a correct-path
-       load, which must still come tainted when it is fetched again
+       load; a replay removed before delivery is not expected tainted again,
+       and the load may be reported again
    * - ``top_replay_retry``
      - ``replay_redirect``
      - as ``top_replay_interrupt``, with an exception that retries the head
@@ -820,6 +866,11 @@ cycle before explains as an override kill (``p2_override_kill``).
      - the late branch whose taken path held a reported load resolves 1 to
        6 cycles after the mistaint, and the correct path fetches the load
        into the same position again
+   * - ``top_mistaint_x0``, ``_interrupt``
+     - ``mistaint_x0``
+     - mistaints of loads into x0, at least 8 of whose replays must be
+       delivered marked (``replay_x0_min``), the second with interrupts at
+       the head
    * - ``top_sv48_fetch``
      - ``sv48_fetch``
      - four-level walks to 4 KiB leaves and to a 512 GiB leaf, code at
@@ -848,6 +899,52 @@ cycle before explains as an override kill (``p2_override_kill``).
        after 0 to 15 instructions of its line; the ladder lines are built
        again on most calls, and the micro-op cache corrects one block in the
        whole run, outside the chunks, so the pair is not reached
+
+5.4 Review cases
+----------------
+
+The tests of ``dv/top/tests_review.mk`` are listed in the following table.
+The probes they need are bound in every top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Test
+     - Program
+     - Check
+   * - ``top_xpage_hot_loop``
+     - ``xpage_loop``
+     - a kernel with a 32-bit instruction across a page, held to 7.2
+       (``uopc_ipc_xpage``, bound 8)
+   * - ``top_xpage_remap``, ``_fast``
+     - ``xpage_loop``
+     - the same loop under a second ASID that maps the second page to other
+       code, without ``sfence.vma``; the delivered bytes must be the new
+       page's
+   * - ``top_xpage_restart_latency``
+     - ``xpage_restart``
+     - mispredicts into a block that ends in an instruction across a page,
+       8 cycles from the micro-op cache (``mispredict_latency_uopc``)
+   * - ``top_empty_ret_btb_train``, ``_2``
+     - ``btb_train_empty``
+     - returns on an empty stack among branch-dense blocks, whose training
+       meets P0 lookups (``ret_empty_beside_training``); nothing queued past
+       such a return
+   * - ``top_empty_ret_cross_restart``, ``_fast``
+     - ``ret_cross_restart``
+     - restarts into a block whose 4-byte return on an empty stack crosses
+       the line end; the run must end
+   * - ``top_reuse_passed_copy``
+     - ``reuse_chain``
+     - a mispredict into one-micro-op blocks that hit in the micro-op cache,
+       commits one cycle after acceptance, and FTQ indices allocated again
+       within 12 cycles of the fetch of their cached block
+       (``ftq_index_reused_in_flight``)
+
+``ftq_index_reused_in_flight`` is counted from the fetch handshake of
+gz_nextpc and the packets of gz_uopc, and no probe shows when the decode
+path drops its copy of a block, so the count is an estimate of the case.
 
 6 Cover Points
 ==============
@@ -1119,8 +1216,6 @@ The following are not checked by the top-level tests yet:
   in ``dr7_btb_alias``, ``uopc_mispredict``, ``rand_stale_1`` and
   ``kill_stress``, and one in ``corr_pair``, so neither a correction pair
   nor a kill after a cache-path correction is reached;
-- the taint of a replayed wrong-path load, which the model cannot check;
-  only a second report at the same position and PC fails;
 - a block that needs a landing pad and starts with a fetch fault
   (``lpad_fetch_fault``), which no program reaches;
 - wrong-path load addresses, which the trace does not hold, so a wrong-path
