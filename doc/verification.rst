@@ -220,7 +220,9 @@ address.
 With ``+replay_redirect`` the back end follows a mistaint, 1 to
 ``replay_gap`` cycles later, with a second redirect of the kind listed in
 the following table, and fails the run unless at least ``replay_min`` of
-them come before the replayed load is delivered.
+them come before the replayed load is delivered. A load gets one such
+redirect until it commits, because a redirect older than the load drops its
+replay and one after every report would keep it from committing.
 
 .. list-table::
    :header-rows: 1

@@ -166,6 +166,7 @@ module tb_gz_backend
   logic [63:0]     second_pc;
   longint unsigned second_load_id;
   bit              second_replayed;
+  bit              second_sent[int];
   longint unsigned second_marked_id;
   int unsigned     seconds_early;
   int unsigned     seconds_late;
@@ -431,6 +432,7 @@ module tb_gz_backend
     mistaint_valid = 0;
     replay_due = 0;
     reported_exp.delete();
+    second_sent.delete();
     trap_last_cycle = 0;
     trap_met_bundle = 0;
     second_due = 0;
@@ -1073,6 +1075,7 @@ module tb_gz_backend
     last_progress = cycle;
     if (entry.is_fence) return;
     reported_exp.delete(entry.exp);
+    second_sent.delete(entry.exp);
     mark_committed(ref_model.entries[entry.exp]);
     if (entry.half == 1) return;
     apply_stores(ref_model.entries[entry.exp]);
@@ -1698,10 +1701,13 @@ module tb_gz_backend
 
   // Times the redirect of +replay_redirect between a mistaint and the
   // delivery of its replayed load. A mispredict follows a wrong-path
-  // mistaint, every other kind a correct-path one.
+  // mistaint, every other kind a correct-path one. A load gets one such
+  // redirect until it commits, because a redirect older than the load drops
+  // its replay, and one after every report would never let it commit.
   function automatic void plan_second(input rob_entry_t load);
     if (second_kind == "" || second_due || (second_kind == "mistaint" && load.id == second_marked_id)) return;
     if ((second_kind == "mispredict") == load.correct) return;
+    if (load.correct && second_sent.exists(load.exp)) return;
     second_due = 1;
     second_at = cycle + range(1, second_gap);
     second_until = cycle + 200;
@@ -1728,6 +1734,7 @@ module tb_gz_backend
     endcase
     if (!sent) return;
     second_due = 0;
+    if (second_exp >= 0) second_sent[second_exp] = 1;
     if (second_replayed) seconds_late++;
     else seconds_early++;
     if (verbose)
