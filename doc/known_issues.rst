@@ -197,11 +197,6 @@ mended.
        that reuses its FTQ index while the copy is in flight; the testbench
        avoids the case. A passed block's window still in F2 at a kill would
        lose its carry, which is judged unreachable and is not tested
-   * - Aligner carry after a fetch-fault stop
-     - the aligner loses the carry into a refetched block when a partial
-       kill names the faulting block after a fetch-fault stop; a unit-bench
-       run with one more random draw a cycle shows it, and no registered test
-       reaches it
    * - Merge-stage hold of a dual block
      - gz_align's ``a_group_order`` and the block order at the merge assume
        that the lanes of a group are uncommitted, which only the merge

@@ -212,9 +212,9 @@ module gz_align
 
   // A partial kill restarts the carry from the first window of the killed
   // block. That window may already be gone, because an older crossing
-  // instruction can take its first halfword and let it pop. The seen bits are
-  // cleared by every kill, so a stale record is never used. This relies on
-  // successive partial kills naming the same or younger blocks, as P2 does.
+  // instruction can take its first halfword and let it pop. A kill drops the
+  // records of the blocks it removes, and an older block keeps its record
+  // across kills and stops, so a later kill may name it.
   assign kept_carry = block_seen_q[kill_i.ftq_idx] ? block_carry_q[kill_i.ftq_idx] : carry_q;
 
   assign pop_two    = can_pick && next_done;
@@ -277,9 +277,13 @@ module gz_align
     else head_q <= ftq_head_i;
   end
 
+  logic [2**FtqIdxW-1:0] record_killed;
+
   always_comb begin
     for (int idx = 0; idx < 2 ** FtqIdxW; idx++) begin
       freed[idx] = !gz_ftq_at_or_after(gz_ftq_idx_t'(idx), ftq_head_i, head_q);
+      record_killed[idx] =
+          gz_ftq_killed(gz_ftq_idx_t'(idx), kill_i.valid, kill_i.all, kill_i.ftq_idx, ftq_head_i);
     end
   end
 
@@ -289,8 +293,8 @@ module gz_align
       block_carry_q <= '0;
       block_seen_q  <= '0;
     end else begin
-      if (flush_i || kill_all || pick_stop || kill_part) block_seen_q <= '0;
-      else block_seen_q <= block_seen_q & ~freed;
+      if (flush_i) block_seen_q <= '0;
+      else block_seen_q <= block_seen_q & ~freed & ~record_killed;
       if (accept && window_i.block_first) begin
         block_seen_q[window_i.ftq_idx]  <= 1'b1;
         block_carry_q[window_i.ftq_idx] <= kill_part ? kept_carry : carry_q;

@@ -338,10 +338,10 @@ that kill to its own register. The kept lanes then need not start at lane 0
 of the register.
 
 The restore of the carry uses the carry recorded for the first window of
-each block since the last kill.
-It therefore assumes that successive partial kills name the same block or
-younger ones, as P2 overrides do, and that no partial kill names a block that
-raised a correction.
+each block. A kill drops the records of the blocks it removes, and a flush
+drops them all. A block older than the kill keeps its record, also across a
+correction or a fault stop, so a later kill may name it. The restore assumes
+that no partial kill names a block that raised a correction.
 
 4 Timing and Size
 =================
@@ -483,6 +483,12 @@ no index is used twice. A run with ``+pass`` fails when fewer than 100 of
 these instructions were dropped or fewer than ten kills met an output group
 with their lanes ahead of younger ones.
 
+With ``+stop_kill`` a partial kill may name the block of a delivered fetch
+fault, or an older block, while the redirect of the fault is still pending.
+The model expects the named block again from its start, with the carry into
+it. Such a run fails when fewer than 100 of these kills were made or fewer
+than five named a block that starts behind a crossing instruction.
+
 The tests are listed in the following table and run with ``make test``.
 
 .. list-table::
@@ -513,6 +519,10 @@ The tests are listed in the following table and run with ``make test``.
    * - ``align_passed_blocks_stall``
      - the same with decoders ready 30 percent of cycles and windows missing
        40 percent of the time
+   * - ``align_fault_stop_kill``
+     - random code with access faults in 6 % of windows, and partial kills
+       that name the block of a delivered fetch fault, or an older one,
+       before the redirect (``+stop_kill``)
 
 The throughput figures measured by ``make test`` over 2,000 cycles are given in
 the following table.

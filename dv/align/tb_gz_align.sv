@@ -26,6 +26,7 @@ module tb_gz_align;
   int unsigned          fault_pages;
   int unsigned          access_permille;
   int unsigned          pass_permille;
+  int unsigned          stop_kill_permille;
   logic          [63:0] base;
   bit                   trace;
 
@@ -494,6 +495,9 @@ module tb_gz_align;
   int                 flush_countdown;
   int                 corr_seq;
   int                 idle_cycles;
+  int                 fault_seq;
+  longint             stop_kills;
+  longint             stop_kills_carry;
 
   function automatic void fail(input string text);
     errors++;
@@ -897,6 +901,7 @@ module tb_gz_align;
         // nothing younger comes until the redirect
         expected.delete();
         head_held = 1;
+        fault_seq = item.seq;
         if (flush_countdown < 0) flush_countdown = $urandom_range(0, 6);
       end
       if (lane == lanes - 1 && expected.size() > 0 && expected[0].seq == item.seq &&
@@ -1016,6 +1021,7 @@ module tb_gz_align;
     clear_fetch();
     flush_countdown = -1;
     head_held       = 0;
+    fault_seq       = -1;
     corr_pending    = '0;
   endfunction
 
@@ -1038,6 +1044,7 @@ module tb_gz_align;
     bit           do_flush;
     bit           do_corr_kill;
     bit           do_part_kill;
+    bit           do_stop_kill;
     bit           hold_window;
     int           victim;
     gz_dec_corr_t corr_now;
@@ -1045,6 +1052,7 @@ module tb_gz_align;
     do_flush     = 0;
     do_corr_kill = 0;
     do_part_kill = 0;
+    do_stop_kill = 0;
     victim       = -1;
     corr_now     = dec_corr;
 
@@ -1073,6 +1081,29 @@ module tb_gz_align;
         else break;
       end
       if (victim >= 0) do_part_kill = 1;
+    end
+
+    // With +stop_kill a partial kill may also name the block of a delivered
+    // fetch fault, or an older one, while the back end has not yet trapped.
+    if (!do_flush && !corr_pending.valid && !drain && !do_part_kill && head_held &&
+        fault_seq >= 0 && $urandom_range(0, 999) < stop_kill_permille) begin
+      for (int index = 0; index < blocks.size(); index++) begin
+        if (blocks[index].seq == fault_seq) victim = index;
+      end
+      if (victim > 0 && $urandom_range(0, 3) == 0) victim = $urandom_range(0, victim - 1);
+      // prefer a block whose first halfword ends a crossing instruction
+      for (int index = victim; index >= 0 && $urandom_range(0, 1) == 0; index--) begin
+        if (blocks[index].walk_start != blocks[index].start_pc) begin
+          victim = index;
+          break;
+        end
+      end
+      if (victim >= 0 && blocks[victim].seq > corr_seq) begin
+        do_part_kill = 1;
+        do_stop_kill = 1;
+      end else begin
+        victim = -1;
+      end
     end
 
     // inputs of this cycle
@@ -1131,6 +1162,15 @@ module tb_gz_align;
       block_t victim_block;
       victim_block = blocks[victim];
       partial_kills++;
+      if (do_stop_kill) begin
+        if (trace) $display("TRACE %0t kill names block seq %0d after the fault of seq %0d", $time,
+                            victim_block.seq, fault_seq);
+        stop_kills++;
+        if (victim_block.walk_start != victim_block.start_pc) stop_kills_carry++;
+        head_held       = 0;
+        fault_seq       = -1;
+        flush_countdown = -1;
+      end
       while (blocks.size() > victim) void'(blocks.pop_back());
       while (expected.size() > 0 && expected[$].seq >= victim_block.seq) void'(expected.pop_back());
       while (win_queue.size() > 0 && win_seq[$] >= victim_block.seq) begin
@@ -1199,6 +1239,7 @@ module tb_gz_align;
     if (!$value$plusargs("fault_pages=%d", fault_pages)) fault_pages = 2;
     if (!$value$plusargs("access=%d", access_permille)) access_permille = 10;
     if (!$value$plusargs("pass=%d", pass_permille)) pass_permille = 0;
+    if (!$value$plusargs("stop_kill=%d", stop_kill_permille)) stop_kill_permille = 0;
     if (!$value$plusargs("base=%d", base_sel)) base_sel = 0;
     trace = $test$plusargs("trace");
     base  = (base_sel == 1) ? 64'h0000_7FFF_FFFF_8000 : 64'h0000_0000_8000_0000;
@@ -1214,6 +1255,7 @@ module tb_gz_align;
 
     errors          = 0;
     corr_seq        = -1;
+    fault_seq       = -1;
     next_seq        = 0;
     next_idx        = '0;
     flush_countdown = -1;
@@ -1265,6 +1307,10 @@ module tb_gz_align;
       $display("STATS passed blocks %0d, their instructions dropped by a kill %0d, kills of a group with their lanes ahead of younger ones %0d",
                passed_blocks, passed_dropped, passed_groups_held);
     end
+    if (stop_kill_permille != 0) begin
+      $display("STATS kills after a fault stop %0d, of them naming a block that starts behind a crossing instruction %0d",
+               stop_kills, stop_kills_carry);
+    end
     if (measure_cycles > 0) begin
       $display("FIGURE align_ipc %0.3f", real'(measure_count) / real'(measure_cycles));
     end
@@ -1279,6 +1325,9 @@ module tb_gz_align;
     end
     if (pass_permille != 0 && (passed_dropped < 100 || passed_groups_held < 10)) begin
       fail("run with passed blocks dropped too few of their instructions at a kill");
+    end
+    if (stop_kill_permille != 0 && (stop_kills < 100 || stop_kills_carry < 5)) begin
+      fail("run saw too few kills after a fault stop, or too few that need the carry");
     end
     if (mode == "pagecross" && (second_half_faults < 3 || first_half_faults < 3)) begin
       fail("page crossing run saw too few faults on either half");

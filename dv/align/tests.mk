@@ -24,3 +24,6 @@ $(eval $(call gz_sim_test,align_ipc_rvc,$(ALIGN_TB_F),tb_gz_align,10,+mode=ipcrv
 # micro-op cache delivery, and later kills cover them by age
 $(eval $(call gz_sim_test,align_passed_blocks,$(ALIGN_TB_F),tb_gz_align,16,+mode=random +pass=100 +kill=30))
 $(eval $(call gz_sim_test,align_passed_blocks_stall,$(ALIGN_TB_F),tb_gz_align,17,+mode=random +pass=100 +kill=30 +ready=30 +gap=40))
+
+# partial kills that name the block of a fetch fault after the aligner stops
+$(eval $(call gz_sim_test,align_fault_stop_kill,$(ALIGN_TB_F),tb_gz_align,18,+mode=random +stop_kill=200 +access=60 +cycles=60000))
