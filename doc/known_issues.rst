@@ -67,9 +67,9 @@ The tests below fail and stay in the suite.
        second half is 0.887 against 0.90, as the training hold lengthens the
        reset sweep after each reset
    * - ``top_kill_stress_4``
-     - after a rewind to the decode path, a block starts at the line base
-       behind a 32-bit instruction that crosses into that line, and its
-       second half is decoded as an illegal instruction
+     - replay slots (section 1.4): the load at ``gz_kill_pass`` + 12, reported
+       untrusted on a wrong path, is delivered tainted after a later load at
+       that address has committed
 
 1.2 Features not built
 ----------------------
