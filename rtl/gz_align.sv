@@ -11,7 +11,8 @@ module gz_align
     parameter type             inst_t      = gz_pkg::gz_inst_t,
     parameter type             dec_group_t = gz_pkg::gz_dec_group_t,
     parameter type             dec_corr_t  = gz_pkg::gz_dec_corr_t,
-    parameter type             kill_t      = gz_pkg::gz_kill_t
+    parameter type             kill_t      = gz_pkg::gz_kill_t,
+    parameter type             cut_t       = gz_pkg::gz_cut_t
 ) (
     input  logic        clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -20,6 +21,7 @@ module gz_align
     // verilator lint_on SYNCASYNCNET
     input  logic        flush_i,
     input  kill_t       kill_i,
+    input  cut_t        cut_i,
     input  gz_ftq_idx_t ftq_head_i,
     input  window_t     window_i,
     output logic        window_ready_o,
@@ -62,10 +64,52 @@ module gz_align
   assign window_killed = gz_ftq_at_or_after(window_i.ftq_idx, kill_i.ftq_idx, ftq_head_i);
 
   // ===========================================================================
+  // Cut at a return on an empty stack
+  // ===========================================================================
+
+  // The cut holds until the next kill or flush, but not a kill of its own
+  // cycle. Starts after its position are removed from every window written
+  // while it holds. The windows already in the buffer when it arrives are
+  // masked in the next cycle, which takes no pick.
+  logic    cut_valid_q;
+  logic    cut_fresh_q;
+  gz_pos_t cut_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_valid_q <= 1'b0;
+      cut_fresh_q <= 1'b0;
+      cut_last_q  <= '0;
+    end else begin
+      cut_fresh_q <= cut_i.valid && !flush_i;
+      if (flush_i) cut_valid_q <= 1'b0;
+      else if (cut_i.valid) cut_valid_q <= 1'b1;
+      else if (kill_i.valid) cut_valid_q <= 1'b0;
+      if (cut_i.valid) cut_last_q <= cut_i.last;
+    end
+  end
+
+  // halfwords of a window whose instructions lie after the cut
+  function automatic logic [WindowHalfs-1:0] cut_mask(input gz_ftq_idx_t ftq_idx,
+                                                      input logic upper_half);
+    logic                   same_block;
+    logic                   younger;
+    logic [WindowHalfs-1:0] mask;
+    same_block = ftq_idx == cut_last_q.ftq_idx;
+    younger    = !same_block && gz_ftq_at_or_after(ftq_idx, cut_last_q.ftq_idx, ftq_head_i);
+    for (int unsigned half = 0; half < WindowHalfs; half++) begin
+      mask[half] = cut_valid_q &&
+          (younger || (same_block && {upper_half, 4'(half)} > cut_last_q.offset));
+    end
+    return mask;
+  endfunction
+
+  // ===========================================================================
   // A0: boundaries of the incoming window
   // ===========================================================================
 
   logic                             drop_mode;
+  logic                             pick_held;
   logic                             window_fire;
   logic           [WindowHalfs-1:0] new_starts;
   gz_align_half_t [WindowHalfs-1:0] new_half;
@@ -83,6 +127,7 @@ module gz_align
   end
 
   assign drop_mode      = corr_wait_q || fault_stop_q;
+  assign pick_held      = drop_mode || cut_fresh_q;
   assign window_ready_o = rst_ni && (drop_mode || !live_q[BufWindows-1]);
   assign window_fire    = window_i.valid && window_ready_o;
 
@@ -98,6 +143,10 @@ module gz_align
       .keep_o  (new_keep)
   );
 
+  logic [WindowHalfs-1:0] new_cut;
+
+  assign new_cut = cut_mask(window_i.ftq_idx, window_i.pc[5]);
+
   // A window with carry_only belongs to a block that a kill dropped after
   // the FTQ head had passed it. It is written without starts, so that only
   // its carry into the next window is used.
@@ -106,7 +155,7 @@ module gz_align
     new_entry.ftq_idx     = window_i.ftq_idx;
     new_entry.pc          = window_i.pc;
     new_entry.data        = window_clean.data;
-    new_entry.starts      = window_i.carry_only ? '0 : new_starts;
+    new_entry.starts      = window_i.carry_only ? '0 : new_starts & ~new_cut;
     new_entry.half        = new_half;
     new_entry.fault       = window_i.fault;
     new_entry.start_off   = window_i.start_pc[5:1];
@@ -166,7 +215,7 @@ module gz_align
   );
 
   assign out_free  = !out_valid_q || dec_group_ready_i;
-  assign can_pick  = out_free && !drop_mode && !flush_i && !kill_i.valid && head_valid;
+  assign can_pick  = out_free && !pick_held && !flush_i && !kill_i.valid && head_valid;
   assign pick_fire = can_pick && (|pick_valid);
   assign pick_stop = pick_fire && (pick_corr.valid || pick_fault);
 
@@ -346,6 +395,10 @@ module gz_align
     source_pop_one[0].starts = slot_q[1].starts & ~next_used;
     for (int unsigned slot = 0; slot < BufWindows; slot++) begin
       if (kill_part && entry_stale[slot]) source_stay[slot].starts = '0;
+      if (cut_fresh_q) begin
+        source_stay[slot].starts =
+            source_stay[slot].starts & ~cut_mask(slot_q[slot].ftq_idx, slot_q[slot].pc[5]);
+      end
     end
   end
 
@@ -450,10 +503,28 @@ module gz_align
     end
   end
 
+  // The return at the cut ends its block and, as on an empty stack, is
+  // predicted taken to its own address.
+  inst_t [DecodeLanes-1:0] pick_out;
+  logic  [DecodeLanes-1:0] pick_out_end;
+
+  always_comb begin
+    pick_out     = pick_lane;
+    pick_out_end = pick_end;
+    for (int unsigned lane = 0; lane < DecodeLanes; lane++) begin
+      if (cut_valid_q && pick_lane[lane].pos == cut_last_q &&
+          pick_lane[lane].fault == FaultNone) begin
+        pick_out[lane].pred_taken  = 1'b1;
+        pick_out[lane].pred_target = pick_lane[lane].pc;
+        pick_out_end[lane]         = pick_valid[lane];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (can_pick) begin
-      out_lane_q     <= pick_lane;
-      out_lane_end_q <= pick_end;
+      out_lane_q     <= pick_out;
+      out_lane_end_q <= pick_out_end;
     end
   end
 

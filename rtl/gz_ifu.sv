@@ -345,6 +345,7 @@ module gz_ifu #(
       .rst_ni           (rst_ni),
       .flush_i          (flush),
       .kill_i           (kill),
+      .cut_i            ('0),
       .ftq_head_i       (ftq_head),
       .window_i         (window),
       .window_ready_o   (window_ready),

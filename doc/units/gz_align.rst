@@ -55,7 +55,8 @@ The unit is made of four files, listed in the following table.
 
 The ports of ``gz_align`` are listed in the following table. The module takes
 the configuration ``Cfg`` and its port structs as type parameters
-(``window_t``, ``inst_t``, ``dec_group_t``, ``dec_corr_t``, ``kill_t``).
+(``window_t``, ``inst_t``, ``dec_group_t``, ``dec_corr_t``, ``kill_t``,
+``cut_t``).
 
 .. list-table::
    :header-rows: 1
@@ -77,6 +78,10 @@ the configuration ``Cfg`` and its port structs as type parameters
      - in
      - ``gz_kill_t``
      - front-end kill, all or a block and every younger one
+   * - ``cut_i``
+     - in
+     - ``gz_cut_t``
+     - cut of a block after a return on an empty stack (section 3.6)
    * - ``ftq_head_i``
      - in
      - ``gz_ftq_idx_t``
@@ -343,6 +348,27 @@ drops them all. A block older than the kill keeps its record, also across a
 correction or a fault stop, so a later kill may name it. The restore assumes
 that no partial kill names a block that raised a correction.
 
+3.6 Cut at a return
+-------------------
+
+When P2 finds a return on an empty stack in a block that fetch has already
+taken, the block is kept and cut after the return instead of refetched.
+``cut_i.last`` gives the position of the return. From the cycle ``cut_i`` is
+valid until the next kill or flush, every start after that position is
+removed: a start of the same FTQ index at a larger offset, or of a younger
+index. A kill in the cycle of the cut does not end it.
+
+The cut arrives no later than the cycle in which the first window of the
+block enters A0. Windows written while the cut holds are masked at A0. The
+windows already in the buffer when it arrives are masked in the next cycle,
+in which no group is picked. The carry out of a masked window is kept, so a
+return that crosses the line end is completed by the first window of the
+next FTQ entry, none of whose instructions is delivered.
+
+The return at the cut is delivered as the last instruction of its block,
+with ``pred_taken`` set and ``pred_target`` equal to its own ``pc``, as a
+return predicted on an empty stack.
+
 4 Timing and Size
 =================
 
@@ -489,6 +515,16 @@ The model expects the named block again from its start, with the carry into
 it. Such a run fails when fewer than 100 of these kills were made or fewer
 than five named a block that starts behind a crossing instruction.
 
+With ``+cut`` the model takes a return in the block whose first window is
+next at A0 as a return on an empty stack, in the cycle of its A0 transfer or
+earlier. It drives ``cut_i`` with a partial kill of the younger blocks, keeps
+the next sequential block for its first window when the return crosses the
+line end, and stops fetch until the flush that the return's mispredict
+causes. The return must end its block, and nothing after it may be
+delivered. Such a run fails when fewer than 50 cuts inside a line, ten
+across the line end into the next block or 50 delivered returns at a cut
+were seen.
+
 The tests are listed in the following table and run with ``make test``.
 
 .. list-table::
@@ -523,6 +559,10 @@ The tests are listed in the following table and run with ``make test``.
      - random code with access faults in 6 % of windows, and partial kills
        that name the block of a delivered fetch fault, or an older one,
        before the redirect (``+stop_kill``)
+   * - ``align_cut``, ``align_cut_stall``
+     - random code with returns, some of them 32 bits long at the line end,
+       and cuts at a return in the block whose first window is next at A0
+       (``+cut``), the second with backpressure and gaps
 
 The throughput figures measured by ``make test`` over 2,000 cycles are given in
 the following table.

@@ -27,6 +27,7 @@ module tb_gz_align;
   int unsigned          access_permille;
   int unsigned          pass_permille;
   int unsigned          stop_kill_permille;
+  int unsigned          cut_permille;
   logic          [63:0] base;
   bit                   trace;
 
@@ -38,6 +39,7 @@ module tb_gz_align;
   logic                 rst_ni;
   logic                 flush;
   gz_kill_t             kill;
+  gz_cut_t              cut;
   gz_ftq_idx_t          ftq_head;
   gz_window_t           window;
   logic                 window_ready;
@@ -50,6 +52,7 @@ module tb_gz_align;
       .rst_ni           (rst_ni),
       .flush_i          (flush),
       .kill_i           (kill),
+      .cut_i            (cut),
       .ftq_head_i       (ftq_head),
       .window_i         (window),
       .window_ready_o   (window_ready),
@@ -411,6 +414,10 @@ module tb_gz_align;
         end else begin
           put16(plain16(0));
         end
+      end else if (cut_permille != 0 && (pc % 64) == 62 && roll < 40) begin
+        put32(32'h0000_8067);
+      end else if (cut_permille != 0 && roll < 4) begin
+        put16(16'h8082);
       end else if (roll < 33) put16(plain16(0));
       else if (roll < 70) put32(plain32(0));
       else if (roll < 80) put_control(pc);
@@ -467,6 +474,7 @@ module tb_gz_align;
     bit           corr;
     gz_dec_corr_t corr_value;
     bit           corr_seen;
+    bit           cut_return;
   } item_t;
 
   block_t             blocks             [$];
@@ -496,6 +504,11 @@ module tb_gz_align;
   int                 corr_seq;
   int                 idle_cycles;
   int                 fault_seq;
+  bit                 cut_stop;
+  longint             cuts_inside;
+  longint             cuts_cross_next;
+  longint             cuts_cross_extra;
+  longint             cut_returns_seen;
   longint             stop_kills;
   longint             stop_kills_carry;
 
@@ -892,6 +905,12 @@ module tb_gz_align;
       end
       if (item.corr && !item.corr_seen)
         fail($sformatf("correction missing at pc %h", item.inst.pc));
+      if (item.cut_return) begin
+        if (!dec_group.block_end[first_kept+lane])
+          fail($sformatf("return at the cut, pc %h, does not end its block", item.inst.pc));
+        cut_returns_seen++;
+        if (flush_countdown < 0) flush_countdown = $urandom_range(0, 6);
+      end
       delivered++;
       foreach (blocks[index]) if (blocks[index].seq == item.seq) blocks[index].started = 1;
       if (item.inst.fault != FaultNone) begin
@@ -1022,6 +1041,7 @@ module tb_gz_align;
     flush_countdown = -1;
     head_held       = 0;
     fault_seq       = -1;
+    cut_stop        = 0;
     corr_pending    = '0;
   endfunction
 
@@ -1035,16 +1055,117 @@ module tb_gz_align;
   task automatic drive_idle();
     flush     = 0;
     kill      = '0;
+    cut       = '0;
     window    = '0;
     dec_ready = 0;
     ftq_head  = '0;
   endtask
+
+  // With +cut a return in the block whose first window is next at A0 is
+  // taken as a return on an empty stack. The cut drops everything after the
+  // return, and a kill in the same cycle removes the younger blocks. When
+  // the return crosses the line end of a sequential block, the next block is
+  // kept for its first window, which completes the return. Fetch then stops
+  // until the return's mispredict flushes.
+  typedef struct {
+    bit      valid;
+    int      block;
+    int      item;
+    int      keep_seq;
+    bit      kill_valid;
+    int      kill_block;
+    bit      cross_next;
+    bit      cross_extra;
+    gz_pos_t last;
+  } cut_plan_t;
+
+  function automatic cut_plan_t plan_cut();
+    cut_plan_t  plan;
+    gz_window_t next_window;
+    int         next_seq_shown;
+    int         block;
+    plan = '{valid: 0, block: -1, item: -1, keep_seq: 0, kill_valid: 0, kill_block: -1,
+             cross_next: 0, cross_extra: 0, last: '0};
+    if (shown_valid) begin
+      next_window    = shown;
+      next_seq_shown = shown_seq;
+    end else if (win_queue.size() > 0) begin
+      next_window    = win_queue[0];
+      next_seq_shown = win_seq[0];
+    end else begin
+      return plan;
+    end
+    if (!next_window.block_first) return plan;
+    block = -1;
+    foreach (blocks[index]) if (blocks[index].seq == next_seq_shown) block = index;
+    if (block < 0 || blocks[block].started) return plan;
+    foreach (expected[index]) begin
+      if (expected[index].seq != next_seq_shown) continue;
+      if (expected[index].corr || expected[index].inst.fault != FaultNone) break;
+      if (classify(expected[index].inst.instr, expected[index].inst.pc).kind == CfiRet) begin
+        plan.item = index;
+        if ($urandom_range(0, 1) == 0 || expected[index].inst.pos.offset == 5'd31) break;
+      end
+    end
+    if (plan.item < 0) return plan;
+    plan.valid    = 1;
+    plan.block    = block;
+    plan.last     = expected[plan.item].inst.pos;
+    plan.keep_seq = blocks[block].seq;
+    if (plan.last.offset == 5'd31 && !expected[plan.item].inst.rvc) begin
+      if (blocks[block].taken && blocks[block].crosses) begin
+        plan.cross_extra = 1;
+      end else begin
+        plan.cross_next = 1;
+        plan.keep_seq   = blocks[block].seq + 1;
+        // the next block is fetched for the tail
+        if (block == blocks.size() - 1) issue_block(next_idx);
+      end
+    end
+    foreach (blocks[index]) begin
+      if (blocks[index].seq > plan.keep_seq && !plan.kill_valid) begin
+        plan.kill_valid = 1;
+        plan.kill_block = index;
+      end
+    end
+    return plan;
+  endfunction
+
+  function automatic void apply_cut(input cut_plan_t plan);
+    if (trace) $display("TRACE %0t cut after %0d/%0d, kept up to seq %0d", $time,
+                        plan.last.ftq_idx, plan.last.offset, plan.keep_seq);
+    // the items before the return may have gone out at this edge
+    foreach (expected[index]) begin
+      if (expected[index].seq == blocks[plan.block].seq && expected[index].inst.pos == plan.last) begin
+        expected[index].inst.pred_taken  = 1;
+        expected[index].inst.pred_target = expected[index].inst.pc;
+        expected[index].cut_return       = 1;
+        while (expected.size() > index + 1) void'(expected.pop_back());
+        break;
+      end
+    end
+    while (blocks.size() > 0 && blocks[$].seq > plan.keep_seq) void'(blocks.pop_back());
+    for (int index = win_queue.size() - 1; index >= 0; index--) begin
+      if (win_seq[index] > plan.keep_seq ||
+          (plan.cross_next && win_seq[index] == plan.keep_seq && !win_queue[index].block_first)) begin
+        win_queue.delete(index);
+        win_seq.delete(index);
+      end
+    end
+    if (shown_valid && shown_seq > plan.keep_seq) shown_valid = 0;
+    cut_stop = 1;
+    if (plan.cross_next) cuts_cross_next++;
+    else if (plan.cross_extra) cuts_cross_extra++;
+    else cuts_inside++;
+  endfunction
 
   task automatic step();
     bit           do_flush;
     bit           do_corr_kill;
     bit           do_part_kill;
     bit           do_stop_kill;
+    bit           do_cut;
+    cut_plan_t    cut_plan;
     bit           hold_window;
     int           victim;
     gz_dec_corr_t corr_now;
@@ -1053,6 +1174,7 @@ module tb_gz_align;
     do_corr_kill = 0;
     do_part_kill = 0;
     do_stop_kill = 0;
+    do_cut       = 0;
     victim       = -1;
     corr_now     = dec_corr;
 
@@ -1073,7 +1195,8 @@ module tb_gz_align;
       if (kill_delay == 0) do_corr_kill = 1;
       else kill_delay--;
     end
-    if (!do_flush && !corr_pending.valid && !drain && $urandom_range(0, 999) < kill_permille) begin
+    if (!do_flush && !corr_pending.valid && !drain && !cut_stop &&
+        $urandom_range(0, 999) < kill_permille) begin
       // The youngest blocks that have not delivered anything yet. A block that
       // raised a correction has passed P2 long ago, so it is never named.
       for (int index = blocks.size() - 1; index >= 0; index--) begin
@@ -1106,9 +1229,24 @@ module tb_gz_align;
       end
     end
 
+    if (!do_flush && !corr_pending.valid && !drain && !do_part_kill && !cut_stop &&
+        !head_held && $urandom_range(0, 999) < cut_permille) begin
+      cut_plan = plan_cut();
+      do_cut   = cut_plan.valid;
+    end
+
     // inputs of this cycle
     flush = do_flush;
     kill  = '0;
+    cut   = '0;
+    if (do_cut) begin
+      cut.valid = 1;
+      cut.last  = cut_plan.last;
+      if (cut_plan.kill_valid) begin
+        kill.valid   = 1;
+        kill.ftq_idx = blocks[cut_plan.kill_block].idx;
+      end
+    end
     if (do_corr_kill) begin
       kill.valid   = 1;
       kill.all     = 1;
@@ -1149,6 +1287,11 @@ module tb_gz_align;
       $display("TRACE %0t redirect flush %0d corr %0d part %0d", $time, do_flush, do_corr_kill,
                do_part_kill);
     end
+    if (do_cut) begin
+      apply_cut(cut_plan);
+    end else if (cut_stop && kill.valid) begin
+      cut_stop = 0;
+    end
     if (do_flush) begin
       flushes++;
       reset_models();
@@ -1184,7 +1327,7 @@ module tb_gz_align;
     end
 
     // keep fetch ahead, but not down a path that is about to be killed
-    if (corr_pending.valid) begin
+    if (corr_pending.valid || cut_stop) begin
     end else if (!drain || (blocks.size() > 0 && fetch_walk != fetch_pc)) begin
       while (win_queue.size() < 6 && blocks.size() + passed.size() < MaxBlocks) begin
         issue_block(next_idx);
@@ -1240,6 +1383,7 @@ module tb_gz_align;
     if (!$value$plusargs("access=%d", access_permille)) access_permille = 10;
     if (!$value$plusargs("pass=%d", pass_permille)) pass_permille = 0;
     if (!$value$plusargs("stop_kill=%d", stop_kill_permille)) stop_kill_permille = 0;
+    if (!$value$plusargs("cut=%d", cut_permille)) cut_permille = 0;
     if (!$value$plusargs("base=%d", base_sel)) base_sel = 0;
     trace = $test$plusargs("trace");
     base  = (base_sel == 1) ? 64'h0000_7FFF_FFFF_8000 : 64'h0000_0000_8000_0000;
@@ -1307,6 +1451,10 @@ module tb_gz_align;
       $display("STATS passed blocks %0d, their instructions dropped by a kill %0d, kills of a group with their lanes ahead of younger ones %0d",
                passed_blocks, passed_dropped, passed_groups_held);
     end
+    if (cut_permille != 0) begin
+      $display("STATS cuts inside a line %0d, across the line end into the next block %0d, into the extra window %0d, returns delivered at a cut %0d",
+               cuts_inside, cuts_cross_next, cuts_cross_extra, cut_returns_seen);
+    end
     if (stop_kill_permille != 0) begin
       $display("STATS kills after a fault stop %0d, of them naming a block that starts behind a crossing instruction %0d",
                stop_kills, stop_kills_carry);
@@ -1325,6 +1473,9 @@ module tb_gz_align;
     end
     if (pass_permille != 0 && (passed_dropped < 100 || passed_groups_held < 10)) begin
       fail("run with passed blocks dropped too few of their instructions at a kill");
+    end
+    if (cut_permille != 0 && (cuts_inside < 50 || cuts_cross_next < 10 || cut_returns_seen < 50)) begin
+      fail("run saw too few cuts inside a line or across its end");
     end
     if (stop_kill_permille != 0 && (stop_kills < 100 || stop_kills_carry < 5)) begin
       fail("run saw too few kills after a fault stop, or too few that need the carry");

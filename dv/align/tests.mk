@@ -27,3 +27,7 @@ $(eval $(call gz_sim_test,align_passed_blocks_stall,$(ALIGN_TB_F),tb_gz_align,17
 
 # partial kills that name the block of a fetch fault after the aligner stops
 $(eval $(call gz_sim_test,align_fault_stop_kill,$(ALIGN_TB_F),tb_gz_align,18,+mode=random +stop_kill=200 +access=60 +cycles=60000))
+
+# cuts after a return on an empty stack, inside a line and across its end
+$(eval $(call gz_sim_test,align_cut,$(ALIGN_TB_F),tb_gz_align,21,+mode=random +cut=300))
+$(eval $(call gz_sim_test,align_cut_stall,$(ALIGN_TB_F),tb_gz_align,22,+mode=random +cut=300 +ready=30 +gap=40))
