@@ -1021,8 +1021,10 @@ module tb_gz_align;
     end
   endfunction
 
+  // The corrected block commits only after its kill, and the blocks behind
+  // it never do, so the head stays at it until the kill.
   function automatic void retire_blocks();
-    while (blocks.size() > 0 && !head_held) begin
+    while (blocks.size() > 0 && !head_held && !(corr_pending.valid && blocks[0].seq >= corr_seq)) begin
       bit busy;
       busy = 0;
       foreach (expected[index]) if (expected[index].seq == blocks[0].seq) busy = 1;
@@ -1399,6 +1401,7 @@ module tb_gz_align;
 
     errors          = 0;
     corr_seq        = -1;
+    corr_pending    = '0;
     fault_seq       = -1;
     next_seq        = 0;
     next_idx        = '0;
