@@ -164,6 +164,10 @@ The fields of ``gz_uop_t`` are listed in the following table.
      - 10
      - position (FTQ index, halfword offset) of the instruction, or of the
        first instruction of a fused pair
+   * - ``lap``
+     - 1
+     - lap of the FTQ index in ``pos`` on the decode path, used inside the
+       unit only; the back end need not read it
    * - ``pc``
      - 64
      - address of that instruction

@@ -364,6 +364,7 @@ package gz_pkg;
 
   typedef struct packed {
     gz_pos_t           pos;
+    logic              lap;
     gz_vaddr_t         pc;
     logic [InstrW-1:0] instr;
     logic              rvc;
@@ -548,6 +549,7 @@ package gz_pkg;
   typedef struct packed {
     logic                  valid;
     gz_ftq_idx_t           ftq_idx;
+    logic                  lap;
     gz_vaddr_t             pc;
     logic [3:0]            first_half;
     logic [3:0]            last_half;
@@ -571,6 +573,7 @@ package gz_pkg;
   typedef struct packed {
     logic              valid;
     gz_pos_t           pos;
+    logic              lap;
     gz_vaddr_t         pc;
     logic [InstrW-1:0] instr;
     logic              rvc;
@@ -800,6 +803,33 @@ package gz_pkg;
 
   function automatic gz_ftq_idx_t gz_ftq_next(input gz_ftq_idx_t idx, input int unsigned entries);
     return (int'(idx) + 1 == entries) ? '0 : idx + 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Laps
+  // ===========================================================================
+
+  // The lap bit of an entry flips each time allocation wraps to index 0, and
+  // that of the head each time the head wraps. An index that the FTQ holds
+  // takes the head's lap from the head on and the other one below it.
+  function automatic logic gz_ftq_lap_of(input gz_ftq_idx_t idx, input gz_ftq_idx_t head,
+                                         input logic head_lap);
+    return (idx >= head) ? head_lap : !head_lap;
+  endfunction
+
+  // The entry has been freed, so its index reads as older than the head. This
+  // holds for up to one lap behind the head.
+  function automatic logic gz_ftq_passed(input gz_ftq_idx_t idx, input logic lap,
+                                         input gz_ftq_idx_t head, input logic head_lap);
+    return (lap == head_lap) ? (idx < head) : (idx >= head);
+  endfunction
+
+  // a kill by age that spares an entry the head has passed
+  function automatic logic gz_ftq_killed_lap(
+      input gz_ftq_idx_t idx, input logic lap, input logic kill_valid, input logic kill_all,
+      input gz_ftq_idx_t kill_idx, input gz_ftq_idx_t head, input logic head_lap);
+    return !gz_ftq_passed(idx, lap, head, head_lap) &&
+        gz_ftq_killed(idx, kill_valid, kill_all, kill_idx, head);
   endfunction
 
 endpackage
