@@ -85,17 +85,41 @@ module gz_ifetch_queue #(
   assign count_o = count_q;
 
   // ===========================================================================
+  // Laps
+  // ===========================================================================
+
+  // The head moves by at most one entry a cycle, so its lap flips when its
+  // index falls. A pushed window belongs to an entry the FTQ still holds,
+  // and its lap follows from the head.
+  gz_ftq_idx_t head_last_q;
+  logic        head_lap_q;
+  logic        head_lap;
+  logic        push_lap;
+
+  assign head_lap = head_lap_q ^ (ftq_head_i < head_last_q);
+  assign push_lap = gz_ftq_lap_of(push_window_i.ftq_idx, ftq_head_i, head_lap);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_last_q <= '0;
+      head_lap_q  <= 1'b0;
+    end else begin
+      head_last_q <= ftq_head_i;
+      head_lap_q  <= head_lap;
+    end
+  end
+
+  // ===========================================================================
   // Kills
   // ===========================================================================
 
   // Windows sit in FTQ order, so the killed ones are a tail, and a window in
   // F2 survives only when no entry is killed. The decoded copy of a block
   // that the micro-op cache delivered can still wait here after the FTQ head
-  // has passed it, and its index then compares as younger than the kill.
-  // Such a window ahead of one that survives is marked dead rather than cut.
-  // gz_merge drops the block's record at the kill, so the window goes on
-  // with carry_only set, and the aligner takes from it only the boundary
-  // into the next window.
+  // has passed it. Its lap then reads as older than the head, so no kill
+  // covers it, and the aligner takes from it only the boundary into the next
+  // window. A covered window ahead of one that survives is still marked dead
+  // rather than cut, and goes on with carry_only set.
   mask_t covered;
   mask_t wrapped;
   mask_t later_kept;
@@ -107,8 +131,8 @@ module gz_ifetch_queue #(
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
-      covered[i] = kill_i && valid_q[i] &&
-          gz_ftq_at_or_after(window_q[i].ftq_idx, kill_idx_i, ftq_head_i);
+      covered[i] = kill_i && valid_q[i] && gz_ftq_killed_lap(
+          window_q[i].ftq_idx, window_q[i].lap, 1'b1, 1'b0, kill_idx_i, ftq_head_i, head_lap);
       wrapped[i] = ptr_t'(i) < head_q;
     end
   end
@@ -357,8 +381,9 @@ module gz_ifetch_queue #(
       window_q[pick_q].fault <= lookup_error_i ? FaultAccess : FaultNone;
     end
     if (push_valid_i) begin
-      window_q[tail_q] <= push_window_i;
-      line_q[tail_q]   <= push_line_i;
+      window_q[tail_q]     <= push_window_i;
+      window_q[tail_q].lap <= push_lap;
+      line_q[tail_q]       <= push_line_i;
     end
   end
 
@@ -420,8 +445,8 @@ module gz_ifetch_queue #(
   else $error("gz_ifetch_queue: windows wait for a lookup with no pick");
 
   a_covered_window_stays :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop && kill_i |-> !gz_ftq_at_or_after(
-      window_o.ftq_idx, kill_idx_i, ftq_head_i
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop && kill_i |-> !gz_ftq_killed_lap(
+      window_o.ftq_idx, window_o.lap, 1'b1, 1'b0, kill_idx_i, ftq_head_i, head_lap
   ))
   else $error("gz_ifetch_queue: window taken in the cycle of its kill");
 

@@ -314,6 +314,8 @@ module tb_ifetch;
     masked       = got;
     masked.data  = '0;
     masked.fault = FaultNone;
+    // the lap is set by the queue from the head, which this bench does not model
+    masked.lap   = 1'b0;
     windows_checked++;
     if (masked != item.window) begin
       fail($sformatf(
