@@ -55,13 +55,37 @@ module gz_align
   // Kill by age
   // ===========================================================================
 
-  logic                          kill_all;
-  logic                          kill_part;
-  logic                          window_killed;
+  // The head moves by at most one entry a cycle, so its lap flips when its
+  // index falls. The decoded copy of a block that the micro-op cache
+  // delivered may still be here after the head has passed it. Its lap then
+  // reads as older than the head, so no kill covers it.
+  gz_ftq_idx_t                   head_q;
+  logic                          head_lap_q;
+  logic                          head_lap;
+
+  assign head_lap = head_lap_q ^ (ftq_head_i < head_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q     <= '0;
+      head_lap_q <= 1'b0;
+    end else begin
+      head_q     <= ftq_head_i;
+      head_lap_q <= head_lap;
+    end
+  end
+
+  logic kill_all;
+  logic kill_part;
+  logic window_after;
+  logic window_passed;
+  logic window_killed;
 
   assign kill_all      = kill_i.valid && kill_i.all;
   assign kill_part     = kill_i.valid && !kill_i.all;
-  assign window_killed = gz_ftq_at_or_after(window_i.ftq_idx, kill_i.ftq_idx, ftq_head_i);
+  assign window_after  = gz_ftq_at_or_after(window_i.ftq_idx, kill_i.ftq_idx, ftq_head_i);
+  assign window_passed = gz_ftq_passed(window_i.ftq_idx, window_i.lap, ftq_head_i, head_lap);
+  assign window_killed = !window_passed && window_after;
 
   // ===========================================================================
   // Cut at a return on an empty stack
@@ -147,15 +171,16 @@ module gz_align
 
   assign new_cut = cut_mask(window_i.ftq_idx, window_i.pc[5]);
 
-  // A window with carry_only belongs to a block that a kill dropped after
-  // the FTQ head had passed it. It is written without starts, so that only
-  // its carry into the next window is used.
+  // A window of a block that the FTQ head has passed is written without
+  // starts, so that only its carry into the next window is used. The fetch
+  // queue marks such a window with carry_only when a kill dropped its block.
   always_comb begin
     new_entry             = '0;
     new_entry.ftq_idx     = window_i.ftq_idx;
+    new_entry.lap         = window_i.lap;
     new_entry.pc          = window_i.pc;
     new_entry.data        = window_clean.data;
-    new_entry.starts      = window_i.carry_only ? '0 : new_starts & ~new_cut;
+    new_entry.starts      = (window_i.carry_only || window_passed) ? '0 : new_starts & ~new_cut;
     new_entry.half        = new_half;
     new_entry.fault       = window_i.fault;
     new_entry.start_off   = window_i.start_pc[5:1];
@@ -250,8 +275,8 @@ module gz_align
     entry_stale  = '0;
     kept_count   = '0;
     for (int unsigned slot = 0; slot < BufWindows; slot++) begin
-      entry_killed[slot] = live_q[slot] &&
-          gz_ftq_at_or_after(slot_q[slot].ftq_idx, kill_i.ftq_idx, ftq_head_i);
+      entry_killed[slot] = live_q[slot] && gz_ftq_killed_lap(
+          slot_q[slot].ftq_idx, slot_q[slot].lap, 1'b1, 1'b0, kill_i.ftq_idx, ftq_head_i, head_lap);
       if (live_q[slot] && !entry_killed[slot]) kept_count = BufCntW'(slot + 1);
     end
     for (int unsigned slot = 0; slot < BufWindows; slot++) begin
@@ -317,14 +342,9 @@ module gz_align
   end
 
   // An FTQ index is used again once the head has passed it, so its record is
-  // dropped when the head moves past.
-  gz_ftq_idx_t                  head_q;
-  logic        [2**FtqIdxW-1:0] freed;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) head_q <= '0;
-    else head_q <= ftq_head_i;
-  end
+  // dropped when the head moves past. A window of a passed block leaves no
+  // record.
+  logic [2**FtqIdxW-1:0] freed;
 
   logic [2**FtqIdxW-1:0] record_killed;
 
@@ -344,7 +364,7 @@ module gz_align
     end else begin
       if (flush_i) block_seen_q <= '0;
       else block_seen_q <= block_seen_q & ~freed & ~record_killed;
-      if (accept && window_i.block_first) begin
+      if (accept && window_i.block_first && !window_passed) begin
         block_seen_q[window_i.ftq_idx]  <= 1'b1;
         block_carry_q[window_i.ftq_idx] <= kill_part ? kept_carry : carry_q;
       end
@@ -373,6 +393,18 @@ module gz_align
   logic   [BufWindows-1:0] take_pop_two;
   entry_t                  source_stay   [BufWindows];
   entry_t                  source_pop_one[BufWindows];
+  entry_t                  source_pop_two[BufWindows];
+
+  // A window whose block the head passes while it waits here loses its
+  // starts at the next edge.
+  logic   [BufWindows-1:0] slot_passed;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < BufWindows; slot++) begin
+      slot_passed[slot] =
+          gz_ftq_passed(slot_q[slot].ftq_idx, slot_q[slot].lap, ftq_head_i, head_lap);
+    end
+  end
 
   always_comb begin
     for (int unsigned slot = 0; slot < BufWindows; slot++) begin
@@ -390,11 +422,15 @@ module gz_align
     for (int unsigned slot = 0; slot < BufWindows; slot++) begin
       source_stay[slot]    = slot_q[slot];
       source_pop_one[slot] = slot_q[(slot+1)%BufWindows];
+      source_pop_two[slot] = slot_q[(slot+2)%BufWindows];
+      if (slot_passed[(slot+2)%BufWindows]) source_pop_two[slot].starts = '0;
     end
     if (can_pick) source_stay[0].starts = slot_q[0].starts & ~head_used;
     source_pop_one[0].starts = slot_q[1].starts & ~next_used;
     for (int unsigned slot = 0; slot < BufWindows; slot++) begin
       if (kill_part && entry_stale[slot]) source_stay[slot].starts = '0;
+      if (slot_passed[slot]) source_stay[slot].starts = '0;
+      if (slot_passed[(slot+1)%BufWindows]) source_pop_one[slot].starts = '0;
       if (cut_fresh_q) begin
         source_stay[slot].starts =
             source_stay[slot].starts & ~cut_mask(slot_q[slot].ftq_idx, slot_q[slot].pc[5]);
@@ -407,7 +443,7 @@ module gz_align
       slot_d[slot] = take_new[slot] ? new_entry : entry_t'(
           ({EntryW{take_stay[slot]}} & source_stay[slot]) |
           ({EntryW{take_pop_one[slot]}} & source_pop_one[slot]) |
-          ({EntryW{take_pop_two[slot]}} & slot_q[(slot+2)%BufWindows]));
+          ({EntryW{take_pop_two[slot]}} & source_pop_two[slot]));
     end
   end
 
@@ -448,39 +484,24 @@ module gz_align
   // Output registers
   // ===========================================================================
 
-  // A kill can drop the lanes of a block that the FTQ head has passed ahead
-  // of lanes it keeps, so the kept lanes are a run that need not start at
+  // A kill drops the younger end of the group, so the kept lanes start at
   // lane 0.
   logic [DecodeLanes-1:0] out_lane_kept;
-
-  // Such lanes compare as younger than the lanes behind them, which is
-  // found from the registers and the head alone. The group is then not
-  // handed on in a kill cycle, and the kill is applied here, so that the
-  // lanes decode takes with a kill always keep their prefix.
-  logic                   out_split;
-  logic                   out_hold;
   logic                   out_taken;
 
-  always_comb begin
-    out_split = 1'b0;
-    for (int unsigned lane = 1; lane < DecodeLanes; lane++) begin
-      if (out_lane_valid_q[lane] && out_lane_valid_q[lane-1] &&
-          (out_lane_q[lane].pos.ftq_idx != out_lane_q[lane-1].pos.ftq_idx) &&
-          gz_ftq_at_or_after(
-              out_lane_q[lane-1].pos.ftq_idx, out_lane_q[lane].pos.ftq_idx, ftq_head_i
-          )) begin
-        out_split = 1'b1;
-      end
-    end
-  end
-
-  assign out_hold  = kill_i.valid && out_split;
-  assign out_taken = out_valid_q && dec_group_ready_i && !out_hold;
+  assign out_taken = out_valid_q && dec_group_ready_i;
 
   always_comb begin
     for (int unsigned lane = 0; lane < DecodeLanes; lane++) begin
-      out_lane_kept[lane] = out_lane_valid_q[lane] && !gz_ftq_killed(
-          out_lane_q[lane].pos.ftq_idx, kill_i.valid, kill_i.all, kill_i.ftq_idx, ftq_head_i);
+      out_lane_kept[lane] = out_lane_valid_q[lane] && !gz_ftq_killed_lap(
+        out_lane_q[lane].pos.ftq_idx,
+        out_lane_q[lane].lap,
+        kill_i.valid,
+        kill_i.all,
+        kill_i.ftq_idx,
+        ftq_head_i,
+        head_lap
+      );
     end
   end
 
@@ -537,33 +558,15 @@ module gz_align
     end
   end
 
-  // The group leaves from the registers alone, moved down to lane 0. A kill
-  // of this cycle is applied to it by gz_dec as it takes the group, which
-  // keeps the FTQ compare off the ports. Only the hold above meets the kill
-  // there.
-  localparam int unsigned LaneIdxW = $clog2(DecodeLanes);
-
-  logic [LaneIdxW-1:0] out_first;
-
+  // The group leaves from the registers alone. A kill of this cycle is
+  // applied to it by gz_dec as it takes the group, which keeps the FTQ
+  // compare off the ports.
   always_comb begin
-    out_first = '0;
-    for (int lane = DecodeLanes - 1; lane >= 0; lane--) begin
-      if (out_lane_valid_q[lane]) out_first = LaneIdxW'(lane);
-    end
-  end
-
-  always_comb begin
-    dec_group_o = '0;
     for (int unsigned lane = 0; lane < DecodeLanes; lane++) begin
-      for (int unsigned source = lane; source < DecodeLanes; source++) begin
-        if (int'(out_first) == int'(source - lane)) begin
-          dec_group_o.valid[lane] = out_valid_q && !out_hold && out_lane_valid_q[source];
-          dec_group_o.block_end[lane] = out_valid_q && !out_hold && out_lane_valid_q[source] &&
-              out_lane_end_q[source];
-          dec_group_o.inst[lane] = out_lane_q[source];
-          dec_group_o.inst[lane].valid = out_valid_q && !out_hold && out_lane_valid_q[source];
-        end
-      end
+      dec_group_o.valid[lane]      = out_valid_q && out_lane_valid_q[lane];
+      dec_group_o.block_end[lane]  = out_valid_q && out_lane_valid_q[lane] && out_lane_end_q[lane];
+      dec_group_o.inst[lane]       = out_lane_q[lane];
+      dec_group_o.inst[lane].valid = out_valid_q && out_lane_valid_q[lane];
     end
   end
 
@@ -671,8 +674,15 @@ module gz_align
 
   always_comb begin
     for (int unsigned lane = 0; lane < DecodeLanes; lane++) begin
-      handed_killed[lane] = dec_group_o.valid[lane] && gz_ftq_killed(
-          dec_group_o.inst[lane].pos.ftq_idx, kill_i.valid, kill_i.all, kill_i.ftq_idx, ftq_head_i);
+      handed_killed[lane] = dec_group_o.valid[lane] && gz_ftq_killed_lap(
+        dec_group_o.inst[lane].pos.ftq_idx,
+        dec_group_o.inst[lane].lap,
+        kill_i.valid,
+        kill_i.all,
+        kill_i.ftq_idx,
+        ftq_head_i,
+        head_lap
+      );
     end
   end
 

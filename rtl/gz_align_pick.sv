@@ -366,6 +366,7 @@ module gz_align_pick
       cand[lane]       = '0;
       cand[lane].valid = complete[lane];
       cand[lane].pos   = '{ftq_idx: owner[lane].ftq_idx, offset: line_off};
+      cand[lane].lap   = owner[lane].lap;
       cand[lane].pc    = {owner[lane].pc[VaddrW-1:5], index[lane][3:0], 1'b0};
       if (own_fault) begin
         cand[lane].fault      = owner[lane].fault;

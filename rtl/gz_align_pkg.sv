@@ -64,6 +64,7 @@ package gz_align_pkg;
   // have not been picked yet.
   typedef struct packed {
     gz_ftq_idx_t                      ftq_idx;
+    logic                             lap;
     gz_vaddr_t                        pc;
     logic [WindowBits-1:0]            data;
     logic [WindowHalfs-1:0]           starts;

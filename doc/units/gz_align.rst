@@ -119,8 +119,8 @@ second halfword of a 32-bit instruction that starts one halfword earlier, and
 the walk begins with the carry of the previous window. Starts at a line offset
 beyond ``end_offset`` are dropped, because the block ends at the instruction
 that covers ``end_offset``. A window flagged ``cross_extra`` has no starts.
-Nor has a window flagged ``carry_only`` (section 3.5), whose carry out is
-still found by the walk.
+Nor has a window flagged ``carry_only`` or a window of a block that the FTQ
+head has passed (section 3.5), whose carry out is still found by the walk.
 The carry out of a window is set when its last halfword starts a 32-bit
 instruction of the block. The walk is computed as a parallel prefix over the
 16 halfwords.
@@ -167,6 +167,8 @@ given in the following table.
    * - ``pos``
      - FTQ index of the window that holds the first halfword, and the line
        offset of that halfword
+   * - ``lap``
+     - lap of that FTQ index, from the window
    * - ``pc``
      - address of the first halfword
    * - ``instr``
@@ -311,8 +313,7 @@ The unit reacts to the redirect inputs as listed in the following table.
        dropped until ``kill_i`` with ``all`` set, or ``flush_i``
    * - ``kill_i``, ``all`` set
      - buffer and carry are cleared and the window of the cycle is dropped.
-       The output group, which is older, is kept, except lanes of a passed
-       block
+       The output group, which is older, is kept
    * - ``kill_i``, ``all`` clear
      - buffer windows, output lanes and the window of the cycle whose FTQ
        index is the named one or younger are dropped. No group is picked in
@@ -320,27 +321,29 @@ The unit reacts to the redirect inputs as listed in the following table.
        the named block
 
 A block that the micro-op cache delivered is also decoded, and the FTQ head
-can pass it while its windows are still in the fetch queue or the aligner.
-Its index then compares as younger than any kill, so every kill covers it,
-and gz_merge drops the block's record at that kill. The aligner drops the
-block as well, even where it is older than blocks the kill leaves in place.
-A buffer window of such a block ahead of a kept one keeps its slot without
-starts and leaves at the next pick, and the buffer is cut behind the
-youngest kept window. The fetch queue marks the block's windows that it
-still holds and sends them on with ``carry_only`` set. Such a window is
-written without starts, so that only its carry reaches the next block.
+can pass it while its windows are still in the fetch queue or the aligner,
+after which a new block may take its FTQ index. Every window therefore
+carries the lap of its index, which the fetch queue sets from the head when
+the window is pushed. The lap flips each time the index wraps to 0. The
+aligner keeps the lap of the head from the head's own wraps, since the head
+moves by at most one entry a cycle. A window whose index and lap read as
+older than the head belongs to a block that the head has passed. No kill
+covers such a window. It is written without starts, so that only its carry
+reaches the next block, and a buffer window whose block the head passes
+loses its starts at the next edge. Its lanes already picked go on, and
+gz_merge drops them. A window of such a block leaves no carry record.
 
-The group on ``dec_group_o`` is driven from the output registers, with the
-valid lanes moved down to lane 0. In the cycle of a kill it can still hold
-lanes that the kill covers, and gz_dec drops those lanes when it takes the
-group, so a killed instruction is never decoded. The receiver of
-``dec_group_o`` must therefore apply ``kill_i`` of the same cycle to it, as
-it applies ``flush_i``. Those lanes are always the younger end of the group.
-Lanes of a passed block compare as younger than the lanes behind them, which
-is found from the registers and ``ftq_head_i``. When a group holds such lanes
-ahead of others, it is not offered in a kill cycle, and the aligner applies
-that kill to its own register. The kept lanes then need not start at lane 0
-of the register.
+The lap tells a passed block apart from a new block at its index for as long
+as the passed block is less than one lap behind the head, that is, until the
+head passes the new block.
+
+The group on ``dec_group_o`` is driven from the output registers. In the
+cycle of a kill it can still hold lanes that the kill covers, and gz_dec drops
+those lanes when it takes the group, so a killed instruction is never
+decoded. The receiver of ``dec_group_o`` must therefore apply ``kill_i`` of
+the same cycle to it, as it applies ``flush_i``. Those lanes are always the
+younger end of the group, because the lanes of a passed block are older and
+are never killed.
 
 The restore of the carry uses the carry recorded for the first window of
 each block. A kill drops the records of the blocks it removes, and a flush
@@ -500,14 +503,17 @@ cycle of their kill.
 With ``+pass`` the FTQ head of the model may pass the oldest block while its
 windows and instructions are still on their way, as after a delivery from
 the micro-op cache. Only blocks without a correction or a fault are passed.
-The instructions of such a block are still expected, until a kill covers
-its index by age from the head. They are then dropped, and its windows still
-to come are sent with ``carry_only`` set. A window that the kill of the
-cycle covers is dropped by the aligner and shown again in the next cycle, as
-the fetch queue does. Passed blocks in flight still count against the FTQ, so
-no index is used twice. A run with ``+pass`` fails when fewer than 100 of
-these instructions were dropped or fewer than ten kills met an output group
-with their lanes ahead of younger ones.
+The instructions of such a block may be delivered or dropped, in order, and
+no kill covers them. A window that the kill of the cycle covers is dropped by
+the aligner and shown again in the next cycle, as the fetch queue does. A
+passed block leaves the FTQ, so a new block may take its index while the
+passed block is on its way. The head does not pass that new block before the
+passed one is gone. A run with ``+pass`` fails when fewer than 100
+instructions of passed blocks were dropped or fewer than 100 were delivered.
+``+ahead`` sets how many windows fetch may run ahead (6 unless given), and
+``+reuses`` the number of blocks issued at the index of a passed block still
+on its way below which the run fails. ``+mode=straight`` runs straight-line
+32-bit code with the random stimulus, which lets fetch run far ahead.
 
 With ``+stop_kill`` a partial kill may name the block of a delivered fetch
 fault, or an older block, while the redirect of the fault is still pending.
@@ -555,6 +561,11 @@ The tests are listed in the following table and run with ``make test``.
    * - ``align_passed_blocks_stall``
      - the same with decoders ready 30 percent of cycles and windows missing
        40 percent of the time
+   * - ``align_passed_index_reuse``
+     - straight-line code with fetch up to 40 windows ahead, the head passing
+       a block in flight in 30 % of cycles and decoders ready 30 percent of
+       cycles, so that new blocks take the index of passed blocks on their
+       way; at least 100 such blocks
    * - ``align_fault_stop_kill``
      - random code with access faults in 6 % of windows, and partial kills
        that name the block of a delivered fetch fault, or an older one,

@@ -28,6 +28,8 @@ module tb_gz_align;
   int unsigned          pass_permille;
   int unsigned          stop_kill_permille;
   int unsigned          cut_permille;
+  int unsigned          ahead_windows;
+  int unsigned          reuse_min;
   logic          [63:0] base;
   bit                   trace;
 
@@ -41,6 +43,7 @@ module tb_gz_align;
   gz_kill_t             kill;
   gz_cut_t              cut;
   gz_ftq_idx_t          ftq_head;
+  bit                   ftq_head_lap;
   gz_window_t           window;
   logic                 window_ready;
   gz_dec_group_t        dec_group;
@@ -404,7 +407,7 @@ module tb_gz_align;
       pc = base + 64'(2 * fill_half);
       starts_list.push_back(pc);
       roll = $urandom_range(0, 99);
-      if (mode == "ipc32") put32(plain32(1));
+      if (mode == "ipc32" || mode == "straight") put32(plain32(1));
       else if (mode == "ipcrvc") put16(plain16(1));
       else if (mode == "pagecross" && (pc % PageBytes) >= PageBytes - 16) begin
         // pad with compressed code up to a 32-bit instruction at the page end
@@ -457,6 +460,7 @@ module tb_gz_align;
   typedef struct {
     int          seq;
     gz_ftq_idx_t idx;
+    bit          lap;
     logic [63:0] start_pc;
     logic [63:0] walk_start;
     logic [4:0]  end_offset;
@@ -486,6 +490,7 @@ module tb_gz_align;
   bit                 shown_valid;
   int                 next_seq;
   gz_ftq_idx_t        next_idx;
+  bit                 next_lap;
   logic        [63:0] fetch_pc;
   logic        [63:0] fetch_walk;
 
@@ -502,6 +507,7 @@ module tb_gz_align;
   longint             pair_edges;
   int                 flush_countdown;
   int                 corr_seq;
+  bit                 corr_lap;
   int                 idle_cycles;
   int                 fault_seq;
   bit                 cut_stop;
@@ -519,6 +525,11 @@ module tb_gz_align;
 
   function automatic gz_ftq_idx_t idx_next(input gz_ftq_idx_t idx);
     return (idx == gz_ftq_idx_t'(GzCfg.FtqEntries - 1)) ? '0 : idx + 1'b1;
+  endfunction
+
+  // the lap flips where the index wraps
+  function automatic bit lap_next(input gz_ftq_idx_t idx, input bit lap);
+    return (idx_next(idx) == '0) ? !lap : lap;
   endfunction
 
   function automatic int unsigned ilen(input logic [63:0] pc);
@@ -560,6 +571,7 @@ module tb_gz_align;
       item.inst.valid       = 1;
       item.inst.pos.ftq_idx = block.idx;
       item.inst.pos.offset  = offset;
+      item.inst.lap         = block.lap;
       item.inst.pc          = pc;
       item.inst.force_taint = block.force_taint && pc == block.start_pc;
       is_long               = ilen(pc) == 4;
@@ -621,6 +633,7 @@ module tb_gz_align;
       win            = '0;
       win.valid      = 1;
       win.ftq_idx    = block.idx;
+      win.lap        = block.lap;
       win.pc         = line + 64'(32 * region);
       win.first_half = (region == start_half / 16) ? 4'(start_half % 16) : 4'd0;
       win.last_half  = (region == last_half / 16) ? 4'(last_half % 16) : 4'd15;
@@ -644,6 +657,7 @@ module tb_gz_align;
       win         = '0;
       win.valid   = 1;
       win.ftq_idx = block.idx;
+      win.lap     = block.lap;
       win.pc      = line + 64;
       for (int unsigned half = 0; half < 16; half++)
       win.data[16*half+:16] = mem16(win.pc + 2 * half);
@@ -721,10 +735,11 @@ module tb_gz_align;
     end
   endfunction
 
-  function automatic void issue_block(input gz_ftq_idx_t idx);
+  function automatic void issue_block(input gz_ftq_idx_t idx, input bit lap);
     block_t        block;
     logic   [63:0] line;
-    block            = '{seq: next_seq++, idx: idx, cfi: CfiNone, default: '0};
+    block            = '{seq: next_seq++, idx: idx, lap: lap, cfi: CfiNone, default: '0};
+    foreach (passed[index]) if (passed[index].idx == idx && block_busy(passed[index].seq)) reuses++;
     block.start_pc   = fetch_pc;
     block.walk_start = fetch_walk;
     predict(block);
@@ -738,6 +753,7 @@ module tb_gz_align;
     model_block(block);
     push_windows(block);
     next_idx = idx_next(idx);
+    next_lap = lap_next(idx, lap);
     line     = block.start_pc & ~64'h3F;
     if (block.taken) begin
       fetch_pc   = block.next_pc;
@@ -758,10 +774,10 @@ module tb_gz_align;
     shown_valid = 0;
   endfunction
 
-  function automatic void new_path(input logic [63:0] pc, input gz_ftq_idx_t idx);
+  function automatic void new_path(input logic [63:0] pc, input gz_ftq_idx_t idx, input bit lap);
     fetch_pc   = pc;
     fetch_walk = pc;
-    issue_block(idx);
+    issue_block(idx, lap);
   endfunction
 
   function automatic logic [63:0] flush_target();
@@ -781,7 +797,9 @@ module tb_gz_align;
   function automatic void check_corr();
     int found_at;
     found_at = -1;
-    for (int index = 0; index < expected.size() && index < DecodeLanes; index++) begin
+    for (int index = 0, live = 0; index < expected.size() && live < DecodeLanes; index++) begin
+      if (passed_seq.exists(expected[index].seq)) continue;
+      live++;
       if (expected[index].corr) begin
         found_at = index;
         break;
@@ -817,6 +835,7 @@ module tb_gz_align;
     end
     expected[found_at].corr_seen = 1;
     corr_seq                     = expected[found_at].seq;
+    corr_lap                     = expected[found_at].inst.lap;
     while (expected.size() > found_at + 1) void'(expected.pop_back());
     corrections++;
   endfunction
@@ -824,12 +843,12 @@ module tb_gz_align;
   // A kill of this cycle covers its block and every younger one, counted
   // from the FTQ head. A kill after a correction spares its own block. The
   // decode stage drops the lanes a kill covers as it takes the group. A
-  // block that the head has passed counts as the youngest, as it does for
-  // the merge stage, and its lanes may sit ahead of kept ones.
-  function automatic bit part_killed(input gz_ftq_idx_t idx);
+  // block that the head has passed is never covered.
+  function automatic bit part_killed(input gz_ftq_idx_t idx, input bit lap);
     int unsigned age;
     int unsigned kill_age;
     if (!kill.valid) return 0;
+    if (gz_ftq_passed(idx, lap, ftq_head, ftq_head_lap)) return 0;
     if (kill.all && idx == kill.ftq_idx) return 0;
     age      = (int'(idx) + GzCfg.FtqEntries - int'(ftq_head)) % GzCfg.FtqEntries;
     kill_age = (int'(kill.ftq_idx) + GzCfg.FtqEntries - int'(ftq_head)) % GzCfg.FtqEntries;
@@ -847,7 +866,7 @@ module tb_gz_align;
       if (dec_group.valid[lane]) begin
         if (lane != shown) fail("gap in decode group");
         shown++;
-        if (part_killed(dec_group.inst[lane].pos.ftq_idx)) begin
+        if (part_killed(dec_group.inst[lane].pos.ftq_idx, dec_group.inst[lane].lap)) begin
           if (trace) $display("TRACE %0t lane %0d dropped by the kill", $time, lane);
           part_dropped++;
         end else begin
@@ -866,7 +885,14 @@ module tb_gz_align;
         fail($sformatf("unexpected instruction pc %h", got.pc));
         continue;
       end
+      // The decoded copy of a passed block may be dropped on its way.
+      while (expected.size() > 1 && passed_seq.exists(expected[0].seq) &&
+             (got.pos != expected[0].inst.pos || got.lap != expected[0].inst.lap)) begin
+        void'(expected.pop_front());
+        passed_dropped++;
+      end
       item = expected.pop_front();
+      if (passed_seq.exists(item.seq)) passed_delivered++;
       if (trace)
         $display(
             "TRACE %0t lane %0d pos %0d/%0d pc %h instr %h",
@@ -945,33 +971,22 @@ module tb_gz_align;
 
   // With +pass the head may also pass the oldest block while its windows
   // and instructions are still on their way, as when the micro-op cache
-  // delivered the block as well. Its decoded copy is still expected, until
-  // a kill covers its index by age from the head. Then the copy is dropped
-  // everywhere on the decode path, as the merge stage drops its record, and
-  // its windows still to come carry only the boundary into the next one, as
-  // the fetch queue marks them. The fetch queue keeps a window that a
-  // partial kill of the same cycle covers, while the aligner drops it. Only
-  // blocks without a correction or a fault are passed, and passed blocks in
-  // flight still count against the FTQ, so no index is used twice.
-  block_t passed[$];
+  // delivered the block as well. The copy reads as older than the head, so
+  // no kill covers it, and its windows still carry the boundary into the
+  // next one. Its instructions may be delivered or dropped, in order. The
+  // passed block leaves the FTQ, so a new block may take its index. The head
+  // does not pass that new block while the copy is still on its way, which
+  // keeps the copy within one lap of the head. Only blocks without a
+  // correction or a fault are passed.
+  block_t passed      [$];
+  bit     passed_seq  [int];
   longint passed_blocks;
   longint passed_dropped;
-  longint passed_groups_held;
+  longint passed_delivered;
+  longint reuses;
 
-  // The output group holds lanes of a passed block ahead of younger ones,
-  // which compare as older from the head.
-  function automatic bit group_split();
-    for (int lane = 1; lane < DecodeLanes; lane++) begin
-      gz_ftq_idx_t older;
-      gz_ftq_idx_t younger;
-      older   = u_dut.out_lane_q[lane-1].pos.ftq_idx;
-      younger = u_dut.out_lane_q[lane].pos.ftq_idx;
-      if (u_dut.out_lane_valid_q[lane] && u_dut.out_lane_valid_q[lane-1] && older != younger &&
-          (int'(older) + GzCfg.FtqEntries - int'(ftq_head)) % GzCfg.FtqEntries >
-          (int'(younger) + GzCfg.FtqEntries - int'(ftq_head)) % GzCfg.FtqEntries) begin
-        return 1;
-      end
-    end
+  function automatic bit passed_busy(input gz_ftq_idx_t idx);
+    foreach (passed[index]) if (passed[index].idx == idx && block_busy(passed[index].seq)) return 1;
     return 0;
   endfunction
 
@@ -992,26 +1007,25 @@ module tb_gz_align;
     end
     if (trace) $display("TRACE %0t head passes block seq %0d idx %0d", $time, blocks[0].seq,
                         blocks[0].idx);
+    passed_seq[blocks[0].seq] = 1;
     passed.push_back(blocks.pop_front());
     passed_blocks++;
   endfunction
 
-  // drops the copies of passed blocks that the kill of this cycle covers
-  function automatic void drop_passed();
-    for (int index = passed.size() - 1; index >= 0; index--) begin
-      int seq;
-      if (!part_killed(passed[index].idx)) continue;
-      seq = passed[index].seq;
-      if (trace) $display("TRACE %0t kill drops passed block seq %0d idx %0d", $time, seq,
-                          passed[index].idx);
-      for (int item = expected.size() - 1; item >= 0; item--) begin
-        if (expected[item].seq == seq) begin
-          expected.delete(item);
-          passed_dropped++;
-        end
+  // items still expected, not counting those of passed blocks
+  function automatic int live_expected();
+    int count;
+    count = 0;
+    foreach (expected[index]) if (!passed_seq.exists(expected[index].seq)) count++;
+    return count;
+  endfunction
+
+  function automatic void drop_passed_items();
+    for (int index = expected.size() - 1; index >= 0; index--) begin
+      if (passed_seq.exists(expected[index].seq)) begin
+        expected.delete(index);
+        passed_dropped++;
       end
-      foreach (win_queue[win]) if (win_seq[win] == seq) win_queue[win].carry_only = 1;
-      if (shown_valid && shown_seq == seq) shown.carry_only = 1;
     end
   endfunction
 
@@ -1024,7 +1038,8 @@ module tb_gz_align;
   // The corrected block commits only after its kill, and the blocks behind
   // it never do, so the head stays at it until the kill.
   function automatic void retire_blocks();
-    while (blocks.size() > 0 && !head_held && !(corr_pending.valid && blocks[0].seq >= corr_seq)) begin
+    while (blocks.size() > 0 && !head_held && !passed_busy(blocks[0].idx) &&
+           !(corr_pending.valid && blocks[0].seq >= corr_seq)) begin
       bit busy;
       busy = 0;
       foreach (expected[index]) if (expected[index].seq == blocks[0].seq) busy = 1;
@@ -1038,6 +1053,7 @@ module tb_gz_align;
   function automatic void reset_models();
     blocks.delete();
     passed.delete();
+    passed_seq.delete();
     expected.delete();
     clear_fetch();
     flush_countdown = -1;
@@ -1121,7 +1137,7 @@ module tb_gz_align;
         plan.cross_next = 1;
         plan.keep_seq   = blocks[block].seq + 1;
         // the next block is fetched for the tail
-        if (block == blocks.size() - 1) issue_block(next_idx);
+        if (block == blocks.size() - 1) issue_block(next_idx, next_lap);
       end
     end
     foreach (blocks[index]) begin
@@ -1258,18 +1274,18 @@ module tb_gz_align;
       kill.valid   = 1;
       kill.ftq_idx = blocks[victim].idx;
     end
-    ftq_head  = blocks.size() > 0 ? blocks[0].idx : next_idx;
+    ftq_head     = blocks.size() > 0 ? blocks[0].idx : next_idx;
+    ftq_head_lap = blocks.size() > 0 ? blocks[0].lap : next_lap;
     dec_ready = $urandom_range(0, 99) < ready_pct;
     if (!shown_valid && win_queue.size() > 0 && $urandom_range(0, 99) >= gap_pct) begin
       shown       = win_queue.pop_front();
       shown_seq   = win_seq.pop_front();
       shown_valid = 1;
     end
-    hold_window = pass_permille != 0 && shown_valid && !kill.all && part_killed(shown.ftq_idx);
+    hold_window = pass_permille != 0 && shown_valid && !kill.all &&
+        part_killed(shown.ftq_idx, shown.lap);
     window      = shown_valid ? shown : '0;
     #1;
-    if (!do_flush && kill.valid) drop_passed();
-    if (!do_flush && kill.valid && group_split()) passed_groups_held++;
 
     // transfers at the coming edge
     if (!do_flush && dec_ready && dec_group.valid != 0) begin
@@ -1278,7 +1294,7 @@ module tb_gz_align;
       if (measuring) begin
         for (int lane = 0; lane < DecodeLanes; lane++) measure_count += dec_group.valid[lane];
       end
-    end else if (expected.size() > 0) begin
+    end else if (live_expected() > 0) begin
       idle_cycles++;
     end
     if (measuring) measure_cycles++;
@@ -1297,11 +1313,12 @@ module tb_gz_align;
     if (do_flush) begin
       flushes++;
       reset_models();
-      new_path(flush_target(), next_idx);
+      new_path(flush_target(), next_idx, next_lap);
     end else if (do_corr_kill) begin
       clear_fetch();
       while (blocks.size() > 0 && blocks[$].seq > corr_seq) void'(blocks.pop_back());
-      new_path(corr_pending.next_pc, idx_next(corr_pending.pos.ftq_idx));
+      new_path(corr_pending.next_pc, idx_next(corr_pending.pos.ftq_idx),
+               lap_next(corr_pending.pos.ftq_idx, corr_lap));
       corr_pending = '0;
     end else if (do_part_kill) begin
       block_t victim_block;
@@ -1325,14 +1342,14 @@ module tb_gz_align;
       if (shown_valid && shown_seq >= victim_block.seq) shown_valid = 0;
       fetch_pc   = victim_block.start_pc;
       fetch_walk = victim_block.walk_start;
-      issue_block(victim_block.idx);
+      issue_block(victim_block.idx, victim_block.lap);
     end
 
     // keep fetch ahead, but not down a path that is about to be killed
     if (corr_pending.valid || cut_stop) begin
     end else if (!drain || (blocks.size() > 0 && fetch_walk != fetch_pc)) begin
-      while (win_queue.size() < 6 && blocks.size() + passed.size() < MaxBlocks) begin
-        issue_block(next_idx);
+      while (win_queue.size() < ahead_windows && blocks.size() < MaxBlocks) begin
+        issue_block(next_idx, next_lap);
       end
     end
     retire_blocks();
@@ -1347,7 +1364,7 @@ module tb_gz_align;
     resets_done++;
     rst_ni = 1;
     // the first window is shown in the first cycle out of reset
-    new_path(flush_target(), '0);
+    new_path(flush_target(), '0, 0);
   endtask
 
   always @(posedge clk) begin
@@ -1386,6 +1403,8 @@ module tb_gz_align;
     if (!$value$plusargs("pass=%d", pass_permille)) pass_permille = 0;
     if (!$value$plusargs("stop_kill=%d", stop_kill_permille)) stop_kill_permille = 0;
     if (!$value$plusargs("cut=%d", cut_permille)) cut_permille = 0;
+    if (!$value$plusargs("ahead=%d", ahead_windows)) ahead_windows = 6;
+    if (!$value$plusargs("reuses=%d", reuse_min)) reuse_min = 0;
     if (!$value$plusargs("base=%d", base_sel)) base_sel = 0;
     trace = $test$plusargs("trace");
     base  = (base_sel == 1) ? 64'h0000_7FFF_FFFF_8000 : 64'h0000_0000_8000_0000;
@@ -1413,8 +1432,8 @@ module tb_gz_align;
     drive_idle();
     repeat (3) @(negedge clk);
     rst_ni = 1;
-    if (mode == "ipc32" || mode == "ipcrvc") new_path(base, '0);
-    else new_path(flush_target(), '0);
+    if (mode == "ipc32" || mode == "ipcrvc") new_path(base, '0, 0);
+    else new_path(flush_target(), '0, 0);
 
     for (int unsigned cycle = 0; cycle < run_cycles; cycle++) begin
       @(negedge clk);
@@ -1434,10 +1453,11 @@ module tb_gz_align;
 
     // drain without new redirects
     drain = 1;
-    for (int unsigned cycle = 0; cycle < 4000 && expected.size() > 0; cycle++) begin
+    for (int unsigned cycle = 0; cycle < 4000 && live_expected() > 0; cycle++) begin
       @(negedge clk);
       step();
     end
+    drop_passed_items();
     if (expected.size() != 0) begin
       fail($sformatf(
            "%0d expected instructions never delivered, first pc %h",
@@ -1451,8 +1471,8 @@ module tb_gz_align;
         delivered, corrections, faults_seen, second_half_faults, first_half_faults, flushes,
         partial_kills, part_dropped, resets_done, pair_edges);
     if (pass_permille != 0) begin
-      $display("STATS passed blocks %0d, their instructions dropped by a kill %0d, kills of a group with their lanes ahead of younger ones %0d",
-               passed_blocks, passed_dropped, passed_groups_held);
+      $display("STATS passed blocks %0d, their instructions delivered %0d and dropped %0d, blocks issued at the index of a passed block on its way %0d",
+               passed_blocks, passed_delivered, passed_dropped, reuses);
     end
     if (cut_permille != 0) begin
       $display("STATS cuts inside a line %0d, across the line end into the next block %0d, into the extra window %0d, returns delivered at a cut %0d",
@@ -1474,9 +1494,10 @@ module tb_gz_align;
     if (mode == "random" && kill_permille != 0 && part_dropped < 10) begin
       fail("random run handed on too few lanes in the cycle of their kill");
     end
-    if (pass_permille != 0 && (passed_dropped < 100 || passed_groups_held < 10)) begin
-      fail("run with passed blocks dropped too few of their instructions at a kill");
+    if (pass_permille != 0 && (passed_dropped < 100 || passed_delivered < 100)) begin
+      fail("run with passed blocks saw too few of their instructions dropped or delivered");
     end
+    if (reuses < reuse_min) fail("too few blocks were issued at the index of a passed block");
     if (cut_permille != 0 && (cuts_inside < 50 || cuts_cross_next < 10 || cut_returns_seen < 50)) begin
       fail("run saw too few cuts inside a line or across its end");
     end

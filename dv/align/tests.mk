@@ -25,6 +25,10 @@ $(eval $(call gz_sim_test,align_ipc_rvc,$(ALIGN_TB_F),tb_gz_align,10,+mode=ipcrv
 $(eval $(call gz_sim_test,align_passed_blocks,$(ALIGN_TB_F),tb_gz_align,16,+mode=random +pass=100 +kill=30))
 $(eval $(call gz_sim_test,align_passed_blocks_stall,$(ALIGN_TB_F),tb_gz_align,17,+mode=random +pass=100 +kill=30 +ready=30 +gap=40))
 
+# a new block takes the FTQ index of a passed block whose copy is still on its
+# way, with fetch up to 40 windows ahead of straight-line code
+$(eval $(call gz_sim_test,align_passed_index_reuse,$(ALIGN_TB_F),tb_gz_align,19,+mode=straight +pass=300 +kill=20 +ready=30 +gap=0 +flush=1 +fault_pages=0 +access=0 +ahead=40 +reuses=100))
+
 # partial kills that name the block of a fetch fault after the aligner stops
 $(eval $(call gz_sim_test,align_fault_stop_kill,$(ALIGN_TB_F),tb_gz_align,18,+mode=random +stop_kill=200 +access=60 +cycles=60000))
 
