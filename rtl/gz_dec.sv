@@ -75,9 +75,33 @@ module gz_dec #(
   gz_pkg::gz_ftq_idx_t             exception_idx;
   logic                            exception_killed;
 
+  // The head moves by at most one entry a cycle, so its lap flips when its
+  // index falls.
+  gz_pkg::gz_ftq_idx_t             head_last_q;
+  logic                            head_lap_q;
+  logic                            head_lap;
+
+  assign head_lap = head_lap_q ^ (ftq_head_i < head_last_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_last_q <= '0;
+      head_lap_q  <= 1'b0;
+    end else begin
+      head_last_q <= ftq_head_i;
+      head_lap_q  <= head_lap;
+    end
+  end
+
   // A front-end kill of the block that holds the exception ends the halt.
   function automatic logic killed(input gz_pkg::gz_ftq_idx_t idx);
     return gz_pkg::gz_ftq_killed(idx, kill_i.valid, kill_i.all, kill_i.ftq_idx, ftq_head_i);
+  endfunction
+
+  // A block that the head has passed is never killed.
+  function automatic logic lap_killed(input gz_pkg::gz_ftq_idx_t idx, input logic lap);
+    return gz_pkg::gz_ftq_killed_lap(idx, lap, kill_i.valid, kill_i.all, kill_i.ftq_idx, ftq_head_i,
+                                     head_lap);
   endfunction
 
   // The kill is checked on every lane beside the decoders, and the first
@@ -93,7 +117,7 @@ module gz_dec #(
       lane_live[i] = lane_valid[i] && !seen;
       if (lane_valid[i] && lane_uop[i].exc_valid && !seen) begin
         exception_idx     = lane_uop[i].pos.ftq_idx;
-        exception_killed  = killed(dec_group_i.inst[i].pos.ftq_idx);
+        exception_killed  = lap_killed(dec_group_i.inst[i].pos.ftq_idx, dec_group_i.inst[i].lap);
         exception_dropped = lane_killed[i];
       end
       seen = seen || (lane_valid[i] && lane_uop[i].exc_valid);
@@ -103,13 +127,11 @@ module gz_dec #(
 
   // The aligner hands on its group without the kill of this cycle. The lanes
   // that a kill covers are dropped here, as the aligner drops them from its
-  // own register, and they reach only the valid bits. A kill after a
-  // correction spares the corrected block and every older one, so it drops
-  // only lanes of a block that the FTQ head has already passed. The aligner
-  // holds back a group in which such lanes sit ahead of kept ones.
+  // own register, and they reach only the valid bits. They are always the
+  // younger end of the group.
   always_comb begin
     for (int i = 0; i < Lanes; i++) begin
-      lane_killed[i] = killed(dec_group_i.inst[i].pos.ftq_idx);
+      lane_killed[i] = lap_killed(dec_group_i.inst[i].pos.ftq_idx, dec_group_i.inst[i].lap);
     end
     lane_kept = lane_live & ~lane_killed;
   end

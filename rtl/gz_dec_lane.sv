@@ -464,6 +464,7 @@ module gz_dec_lane #(
   always_comb begin
     uop_o             = '0;
     uop_o.pos         = inst_i.pos;
+    uop_o.lap         = inst_i.lap;
     uop_o.pc          = inst_i.pc;
     uop_o.pred_taken  = inst_i.pred_taken;
     uop_o.pred_target = inst_i.pred_taken ? inst_i.pred_target : '0;

@@ -280,11 +280,11 @@ enters the compaction as not live, so the kill reaches the valid bits of the
 output register and none of the payload selects. A kill with ``all`` set
 spares the corrected block and every older one. The FTQ head can pass a
 block that the micro-op cache delivered while its decoded copy is still on
-the decode path. Its index then compares as the youngest, so every kill drops
-its lanes, as gz_merge drops the block's record. The aligner does not hand on
-a group in a kill cycle when such lanes sit ahead of lanes the kill keeps, so
-killed lanes always form the younger end of the group. A pair never spans
-two blocks, so no pair is split by a kill.
+the decode path. The lap of its index then reads as older than the head, and
+no kill covers its lanes, which gz_merge drops. gz_dec keeps the lap of the
+head from the head's own wraps. Killed lanes therefore always form the
+younger end of the group. A pair never spans two blocks, so no pair is split
+by a kill.
 
 4 Timing
 ========

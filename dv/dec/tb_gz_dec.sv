@@ -320,6 +320,7 @@ module tb_gz_dec;
 
   gz_vaddr_t   next_pc;
   gz_ftq_idx_t block_idx;
+  logic        block_lap;
   int unsigned sweep_next;
   word_t       pending_second;
   bit          pending_valid;
@@ -333,6 +334,7 @@ module tb_gz_dec;
   endfunction
 
   task automatic new_block(input bit jump);
+    if (gz_ftq_next(block_idx, GzCfg.FtqEntries) == '0) block_lap = !block_lap;
     block_idx = gz_ftq_next(block_idx, GzCfg.FtqEntries);
     if (jump) next_pc = random_pc();
   endtask
@@ -398,6 +400,7 @@ module tb_gz_dec;
       g.inst[i].pc          = pc;
       g.inst[i].pos.ftq_idx = block_idx;
       g.inst[i].pos.offset  = pc[5:1];
+      g.inst[i].lap         = block_lap;
       g.inst[i].instr       = w;
       g.inst[i].rvc         = (w[1:0] != 2'b11);
       g.inst[i].force_taint = chance(5);
@@ -461,6 +464,7 @@ module tb_gz_dec;
       u = gz_ref_decode(inst.instr, inst.pc);
     end
     u.pos         = inst.pos;
+    u.lap         = inst.lap;
     u.pred_taken  = inst.pred_taken;
     u.pred_target = inst.pred_taken ? inst.pred_target : '0;
     u.taint       = inst.force_taint;
@@ -497,6 +501,7 @@ module tb_gz_dec;
               lane[i], lane[i+1], fused
           )) begin
         fused.pos         = lane[i].pos;
+        fused.lap         = lane[i].lap;
         fused.pred_taken  = lane[i+1].pred_taken;
         fused.pred_target = lane[i+1].pred_target;
         fused.taint       = lane[i].taint || lane[i+1].taint;
@@ -665,6 +670,7 @@ module tb_gz_dec;
     bundle_ready    = 1'b0;
     next_pc         = random_pc();
     block_idx       = '0;
+    block_lap       = 1'b0;
     sweep_next      = 0;
     pending_valid   = 1'b0;
     stream_done     = 1'b0;
@@ -751,11 +757,13 @@ module tb_gz_dec;
 
       // A partial kill names a block of the group, never while halted,
       // because the model does not follow a kill of the halted block.
+      // The head follows the oldest block in the group, so its lap
+      // follows every wrap.
       kill = '0;
+      if (group.valid != '0) ftq_head = group.inst[0].pos.ftq_idx;
       if (!halted && group.valid != '0 && chance(kill_pct)) begin
         int unsigned lane;
         lane          = $urandom_range(0, $countones(group.valid) - 1);
-        ftq_head      = group.inst[0].pos.ftq_idx;
         kill.valid    = 1'b1;
         kill.ftq_idx  = group.inst[lane].pos.ftq_idx;
       end
