@@ -121,16 +121,38 @@ module gz_merge
   logic                         pkt_dead;
   logic        [ PendLanes-1:0] pend_dead;
 
-  assign advance   = !out_valid_q || bundle_ready_i;
-  assign room      = pend_count_q <= PendCntW'(Lanes);
+  assign advance = !out_valid_q || bundle_ready_i;
+  assign room = pend_count_q <= PendCntW'(Lanes);
   assign head_uopc = (order_count_q != '0) && order_peek[0].from_uopc;
-  // The last packet of a block that decode delivers as well waits until the
-  // decoded copy has been dropped, so that the block cannot commit before.
-  logic copy_pending;
 
-  assign copy_pending = order_peek[0].dual && discard_q[order_peek[0].ftq_idx];
   assign take_pkt = advance && room && !halt_now && head_uopc && pkt_i.valid &&
-      (pkt_i.ftq_idx == order_peek[0].ftq_idx) && !(pkt_i.last && copy_pending);
+      (pkt_i.ftq_idx == order_peek[0].ftq_idx);
+
+  // The decoded copy of a block that the cache delivered may come after the
+  // block has committed and its index has been given to a new block. Its
+  // lap then reads as older than the head, and a copy is dropped only at the
+  // lap it was recorded with.
+  gz_ftq_idx_t                  head_last_q;
+  logic                         head_lap_q;
+  logic                         head_lap;
+  logic        [2**FtqIdxW-1:0] discard_lap_q;
+
+  assign head_lap = head_lap_q ^ (ftq_head_i < head_last_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_last_q <= '0;
+      head_lap_q  <= 1'b0;
+    end else begin
+      head_last_q <= ftq_head_i;
+      head_lap_q  <= head_lap;
+    end
+  end
+
+  function automatic logic is_copy(input gz_ftq_idx_t idx, input logic lap);
+    return gz_ftq_passed(idx, lap, ftq_head_i, head_lap) ||
+        (discard_q[idx] && discard_lap_q[idx] == lap);
+  endfunction
 
   // Decoded lanes are taken up to a block end whose next block is not yet
   // known to come from the decode path. Lanes of a block that the cache
@@ -169,7 +191,7 @@ module gz_merge
     clear = 1'b1;
     for (int lane = 0; lane < int'(DecLanes); lane++) begin
       dec_avail[lane] = dec_bundle_i.valid[lane] && !dec_used_q[lane];
-      dec_skip[lane]  = discard_q[dec_bundle_i.uop[lane].pos.ftq_idx];
+      dec_skip[lane]  = is_copy(dec_bundle_i.uop[lane].pos.ftq_idx, dec_bundle_i.uop[lane].lap);
       dec_fits[lane]  = ((ahead & ~legacy_run) == '0);
       dec_clear[lane] = clear;
       if (dec_avail[lane] && !dec_skip[lane] && dec_bundle_i.block_end[lane]) begin
@@ -431,7 +453,8 @@ module gz_merge
     end
   end
 
-  // blocks whose decoded copy is dropped
+  // Blocks whose decoded copy is dropped. Once the head has passed a block,
+  // its copy reads as passed, so the entry is no longer needed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       discard_q <= '0;
@@ -441,6 +464,8 @@ module gz_merge
       for (int idx = 0; idx < 2 ** FtqIdxW; idx++) begin
         if (kill_i.valid && killed_by(gz_ftq_idx_t'(idx), kill_i, ftq_head_i))
           discard_q[idx] <= 1'b0;
+        if (gz_ftq_passed(gz_ftq_idx_t'(idx), discard_lap_q[idx], ftq_head_i, head_lap))
+          discard_q[idx] <= 1'b0;
       end
       for (int lane = 0; lane < int'(DecLanes); lane++) begin
         if (dec_drop[lane] && dec_bundle_i.block_end[lane]) begin
@@ -448,6 +473,12 @@ module gz_merge
         end
       end
       if (order_push && order_i.dual) discard_q[order_i.ftq_idx] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (order_push && order_i.dual) begin
+      discard_lap_q[order_i.ftq_idx] <= gz_ftq_lap_of(order_i.ftq_idx, ftq_head_i, head_lap);
     end
   end
 

@@ -271,10 +271,10 @@ its tags. The rules are these:
   raises any correction from that copy. Because gz_nextpc fetches on the
   decode path after every redirect, a hit right after a redirect keeps the
   latency of the cache path. A block of two packets is left to decode.
-- The last micro-op of such a block goes in a packet of its own, which
-  gz_merge takes only after the decoded copy has been dropped. The block
-  therefore never commits while its decoded copy is still on the decode
-  path, where the FTQ age compares would take it for a young block.
+- The last micro-op of such a block goes in a packet of its own. The block
+  may commit while its decoded copy is still on the decode path. The copy
+  carries the lap of its FTQ index, reads as older than the head once the
+  head has passed it, and gz_merge drops it at that lap.
 - A block on the decode path that hits also rewinds the block behind it,
   which is in F1, with ``uopc_mode`` = 1, unless its last instruction crosses
   into the next line, it is corrected (section 8), or the fetch result of
@@ -293,7 +293,7 @@ The pass that finds the first hit delivers it from the cache and returns to
 the cache path at the block behind it, so the loop runs from the cache from
 its next pass on. A return to the cache path costs the refetch of the block
 behind the hit (the rewind, the kill and three cycles until the block is in
-F2 again) and the wait of the hit block's last micro-op for its decoded copy.
+F2 again).
 The two paths cannot trade a block back and forth: a switch to decode
 happens only at a block that misses, which decode then delivers and builds,
 and a switch back only at a block that hits, which the cache delivers, so
@@ -467,8 +467,8 @@ listed in the following table with their results from ``make test-NAME``.
      - pass
    * - ``uopc_dual_commit``
      - frequent redirects and a back end that commits one cycle after the
-       last micro-op, so that blocks hit on the decode path; no block
-       commits before its decoded copy is dropped
+       last micro-op, so that blocks hit on the decode path and commit while
+       their decoded copy is still on its way; at least one such commit
      - pass
    * - ``uopc_flush_kill``
      - back-end redirects and front-end kills in traffic
@@ -515,8 +515,8 @@ from the cache, and the back end committed it while its decoded copy was
 still in the aligner. A later kill then took the committed block for the
 youngest one: the merge stage cleared its drop flag while the copy survived
 on the way, and the copy reached the merge stage as a block of its own. The
-last micro-op of such a block now waits for its decoded copy, and
-``uopc_dual_commit`` fails when that wait is removed.
+copy now carries the lap of its index, so no kill covers it after the block
+has committed, and the merge stage drops it at that lap.
 
 The hot-loop figure is that of the testbench, whose back end is always ready
 and whose FTQ model predicts every loop branch. The figure of the whole unit

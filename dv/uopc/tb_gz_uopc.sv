@@ -47,6 +47,9 @@ module tb_gz_uopc;
   logic           flush;
   gz_kill_t       kill;
   gz_ftq_idx_t    ftq_head;
+  // lap of the head, as the units track it from the head's wraps
+  gz_ftq_idx_t    head_last;
+  logic           head_lap;
   gz_restart_t    restart;
   gz_inval_t      inval;
   gz_policy_t     policy;
@@ -359,6 +362,7 @@ module tb_gz_uopc;
   int unsigned writes_beside;
   int unsigned head_wait;
   int unsigned copy_checks;
+  int unsigned copy_commits;
   bit          kill_pending[Entries];
   bit          hit_seen    [Entries];
   bit          kill_seen   [Entries];
@@ -749,6 +753,8 @@ module tb_gz_uopc;
     icache_inval_set   = '0;
     icache_inval_way   = '0;
     ftq_head     = '0;
+    head_last    = '0;
+    head_lap     = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_ni = 1'b1;
     last_progress = 0;
@@ -823,6 +829,11 @@ module tb_gz_uopc;
       $display("ERROR: no block committed from the cache while decode built it too");
       errors++;
     end
+    $display("tb_gz_uopc: %0d blocks committed while decode still held their copy", copy_commits);
+    if (fast_commit && copy_commits == 0) begin
+      $display("ERROR: no block committed while decode still held its copy");
+      errors++;
+    end
     if (kill_permille != 0 && kill_takes == 0) begin
       $display("ERROR: the merge stage took no micro-op in a kill cycle");
       errors++;
@@ -850,6 +861,8 @@ module tb_gz_uopc;
     bundle_ready = $urandom_range(0, 99) < ready_pct;
     fetch_ready  = $urandom_range(0, 99) < fetch_ready_pct;
     ftq_head     = gz_ftq_idx_t'(head);
+    if (ftq_head < head_last) head_lap = !head_lap;
+    head_last = ftq_head;
 
     // reset in traffic
     if (resets_left != 0 && cycle > 500 && $urandom_range(0, 999) < 2) begin
@@ -861,7 +874,9 @@ module tb_gz_uopc;
       dec_out = '0;
       repeat (2) @(posedge clk);
       #1 rst_ni = 1'b1;
-      ftq_head = '0;
+      ftq_head  = '0;
+      head_last = '0;
+      head_lap  = 1'b0;
     end
 
     // Rewind and correction requests of the last cycle. One whose block a
@@ -1056,6 +1071,7 @@ module tb_gz_uopc;
           dec_t item;
           item.uop             = block.uops[i];
           item.uop.pos.ftq_idx = gz_ftq_idx_t'(info.idx);
+          item.uop.lap         = gz_ftq_lap_of(gz_ftq_idx_t'(info.idx), ftq_head, head_lap);
           item.last            = i == block.uops.size() - 1;
           item.due             = cycle + DecodeDelay;
           dec_q.push_back(item);
@@ -1095,7 +1111,9 @@ module tb_gz_uopc;
     // The back end retires a block a few cycles after its last micro-op.
     if (count != 0 && ftq[head].fetched && ftq[head].delivered == ftq[head].uops.size()) begin
       if (cycle >= ftq[head].done_at) begin
-        // A block never commits while decode still holds a micro-op of it.
+        // A block may commit while decode still holds its copy, which the
+        // merge stage then drops by its lap. The stream check finds a copy
+        // that is delivered.
         bit on_decode;
         on_decode = 1'b0;
         foreach (dec_q[i]) if (dec_q[i].uop.pos.ftq_idx == gz_ftq_idx_t'(head)) on_decode = 1'b1;
@@ -1105,11 +1123,7 @@ module tb_gz_uopc;
             on_decode = 1'b1;
           end
         end
-        if (on_decode) begin
-          $display("ERROR cycle %0d: block %0d commits while decode still holds its micro-ops",
-                   cycle, head);
-          errors++;
-        end
+        if (on_decode) copy_commits++;
         if (ftq[head].mode == 1'b0 && hit_seen[head]) copy_checks++;
         retired[head].valid      = 1'b1;
         retired[head].fetched_at = ftq[head].fetched_at;
