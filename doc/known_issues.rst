@@ -31,10 +31,6 @@ The tests below fail and stay in the suite.
      - with commits 40 cycles late, most kernels do not run a whole pass from
        the micro-op cache within ceil(24 / L) + 4 passes, or leave that path
        again
-   * - ``top_uopc_r3_2_pending_writes``
-     - a block of one micro-op that hits on the decode path right after a
-       redirect is delivered only after its decoded copy is dropped, so that
-       restart takes 13 cycles instead of 8 (section 1.3)
    * - ``top_weak_fused_uopc``, ``top_weak_fused_uopc_rand``
      - the BTB trains a fused ``auipc``/``jalr`` call at the ``auipc``, so
        decode splits the pair at the block end, and the aligner's correction
@@ -122,12 +118,11 @@ The items below are measured or run, and miss or are only partly done.
        the first measured passes
    * - Mispredict latency
      - met by ``top_mispredict_latency`` (decode path) and
-       ``top_uopc_mispredict_latency`` (8 on a micro-op cache hit). Missed in
-       two cases: a one-micro-op block that hits on the decode path right
-       after a redirect takes 13 (``top_uopc_r3_2_pending_writes``), and a
-       restart into a block holding a return on an empty stack is refetched,
-       three cycles over (R3-5). A restart after an L1 miss is counted apart
-       with no limit (Interface Specification, section 11)
+       ``top_uopc_mispredict_latency`` and ``top_uopc_r3_2_pending_writes``
+       (8 on a micro-op cache hit). Missed in one case: a restart into a
+       block holding a return on an empty stack is refetched, three cycles
+       over. A restart after an L1 miss is counted apart with no limit
+       (Interface Specification, section 11)
    * - 400 MHz at the slow corner, whole design, synthesis
      - missed after two attempts: ``make synth-gz_ifu`` on the merged design
        gives -297.1 ps (1,254,923 cells, total -36,606 ps), from
@@ -192,17 +187,21 @@ mended.
        in gz_ifu and the taint bench check that no kill covers them. The
        taint proofs hold ``kill_i`` low, so the lane drop is checked by
        simulation only
-   * - Passed blocks in the legacy path
-     - the legacy path cannot tell a passed decoded copy from a new block
-       that reuses its FTQ index while the copy is in flight; the testbench
-       avoids the case. A passed block's window still in F2 at a kill would
-       lose its carry, which is judged unreachable and is not tested
-   * - Merge-stage hold of a dual block
-     - gz_align's ``a_group_order`` and the block order at the merge assume
-       that the lanes of a group are uncommitted, which only the merge
-       stage's hold of the last micro-op of a block delivered from the cache
-       keeps; blocks of more than one packet that hit on the decode path are
-       decoded
+   * - Lap of a passed decoded copy
+     - the lap bit tells a decoded copy whose block has committed apart from
+       a new block at its FTQ index only while the copy is less than one lap
+       (24 entries) behind the FTQ head; nothing bounds that lag, and a
+       window of the copy still in F2 when the head passes its block takes
+       its lap from the head and reads as in flight. The lap of the head is
+       kept in each of gz_ifetch_queue, gz_align, gz_dec and gz_merge from
+       the head's wraps
+   * - Correction from a passed copy
+     - a decoded copy picked by the aligner in the cycle the FTQ head passes
+       its block can still raise a correction of that block; no bench
+       passes a block that needs a correction
+   * - Blocks of two packets on the decode path
+     - a block of more than one packet that hits on the decode path is
+       decoded, not delivered from the cache
    * - Micro-op cache line identity
      - a line counts as already valid on an 8-bit fold of its upper address
        bits, so an aliasing line may be skipped instead of written
