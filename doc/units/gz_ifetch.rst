@@ -208,12 +208,14 @@ A window that is both first and last carries both flags. The cross window has
 its own translation and may fault on its own.
 
 A block that the micro-op cache delivered is also fetched on the decode path,
-and the FTQ head can pass it while its windows wait in the queue. Its index
-then compares as younger than any kill. At a kill, such a window ahead of a
-window that the kill keeps is marked dead instead of being dropped, because
-the aligner still needs its carry into the next block, and it is sent on
-with ``carry_only`` set. A head window that the kill of the cycle covers
-stays in the queue, while the aligner drops it.
+and the FTQ head can pass it while its windows wait in the queue. Every
+window therefore takes the lap of its FTQ index when it is pushed, found
+from the head, whose lap the queue keeps from the head's wraps. A window
+whose index and lap read as older than the head is covered by no kill and
+goes on to the aligner, which uses only its carry into the next block. A
+covered window ahead of a window that the kill keeps would be marked dead
+and sent on with ``carry_only`` set. A head window that the kill of the
+cycle covers stays in the queue, while the aligner drops it.
 
 4 Translation
 =============
