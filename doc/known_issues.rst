@@ -147,9 +147,8 @@ The items below are measured or run, and miss or are only partly done.
        registers through the four-line column checks to the F2 registers.
        gz_nextpc gave +10.4 ps and +33.8 ps on two parts of its change, and
        misses in two of three seeds (``make synth-spread-gz_nextpc``, -35.0
-       to +23.3 ps before this work). gz_align gave +61.1 ps with the
-       handling of passed blocks and -2.8 ps with the correction length, each
-       measured without the other. gz_taint gave +11.9 ps, gz_btb +214.3 ps,
+       to +23.3 ps before this work). gz_align gave +37.1 ps in one run
+       with the carry records, the cut and the lap. gz_taint gave +11.9 ps, gz_btb +214.3 ps,
        gz_tage +93.0 ps, gz_ifetch +219.4 ps, gz_merge +79.5 ps, gz_dec
        +62.3 ps and gz_guard +372.1 ps. The layout estimates of gz_ifetch
        and gz_merge miss by 15 to 17 ps on port-to-port paths

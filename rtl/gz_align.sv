@@ -659,10 +659,12 @@ module gz_align
     ));
   end
 
+  // A block may also start just behind a 32-bit instruction that crosses
+  // into its line, as after a second conditional at the line end.
   a_carry_joins_line_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       window_fire && carry_q && !drop_mode && !flush_i && !kill_i.valid |->
-      window_i.first_half == '0);
+      window_i.first_half == '0 || (window_i.block_first && window_i.first_half == 4'd1));
 
   // groups
   a_group_no_gap :

@@ -432,31 +432,25 @@ block constraints are given in the following table.
    * - clock period
      - 2,500 ps
    * - worst slack
-     - +61.1 ps
+     - +37.1 ps
    * - slack in the layout estimate
-     - 8 ps
+     - 14 ps
    * - cells
-     - 28,231, of which 3,943 are flip-flops
+     - 28,620, of which 3,965 are flip-flops
    * - area
-     - 3,940 um2
+     - 3,925 um2
 
-The worst path runs from ``live_q`` through the pick and the 21-bit target
-add to ``corr_q``, and the latest path of the layout estimate from
-``window_i`` to a buffer slot. Neither was changed when the kill compare was
-taken off ``dec_group_o``, and the same logic gave +41.1 ps before, so the
-slack of these paths moves by some 50 ps between runs. The output group now
-has more than 1,000 ps to spare in the layout estimate. The run before the
-handling of passed blocks gave -13.2 ps with 27,278 cells and an area of
-3,789 um2, and a layout estimate met with 0 ps. The move of the output lanes
-to lane 0 accounts for most of the added cells.
-
-These figures were taken before the correction carried its length. A run
-with the length and without the handling of passed blocks gave -2.8 ps on
-the same path, so the slack of the merged unit is not measured.
+These figures are of one run (seed 0) on the unit with the carry records,
+the cut and the lap. The worst path runs from ``window_i`` through the start
+walk to the start mask of a buffer slot. The pick no longer moves the output
+lanes down, because killed lanes are always the younger end of the group, and
+the lap compares sit beside the start walk and the kill compares. Earlier
+runs of this unit moved by some 50 ps between logically equal texts, so the
+margin is small.
 
 In ``make synth-gz_ifu``, where the aligner sits in the whole fetch unit, no
-aligner path is among the ten worst, so every aligner path has at least
-104 ps of slack.
+aligner path was among the ten worst before these changes, so every aligner
+path had at least 104 ps of slack. That run has not been repeated.
 
 The storage is listed in the following table.
 
