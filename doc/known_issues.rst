@@ -148,10 +148,13 @@ The items below are measured or run, and miss or are only partly done.
        gz_nextpc gave +10.4 ps and +33.8 ps on two parts of its change, and
        misses in two of three seeds (``make synth-spread-gz_nextpc``, -35.0
        to +23.3 ps before this work). gz_align gave +37.1 ps in one run
-       with the carry records, the cut and the lap. gz_taint gave +11.9 ps, gz_btb +214.3 ps,
-       gz_tage +93.0 ps, gz_ifetch +219.4 ps, gz_merge +79.5 ps, gz_dec
-       +62.3 ps and gz_guard +372.1 ps. The layout estimates of gz_ifetch
-       and gz_merge miss by 15 to 17 ps on port-to-port paths
+       with the carry records, the cut and the lap. gz_merge misses by
+       10.9 ps (49 ps in its layout estimate) in one run with the lap
+       compare of decoded lanes on its path from ``dec_bundle_i`` to
+       ``dec_bundle_ready_o``, against +79.5 ps before it. gz_taint gave
+       +11.9 ps, gz_btb +214.3 ps, gz_tage +93.0 ps, gz_ifetch +219.4 ps,
+       gz_dec +62.3 ps and gz_guard +372.1 ps, gz_dec before the lap. The
+       layout estimate of gz_ifetch misses by 15 ps on a port-to-port path
    * - Layout of gz_btb
      - ``make pnr-gz_btb`` ends with 1,146 router DRC violations, and the
        final extraction refused 104 shorts, so its timing is a placement

@@ -568,24 +568,27 @@ following table.
    * - Figure
      - Value
    * - Cells
-     - 62,182
+     - 67,035
    * - Flip-flops
-     - 8,762
+     - 8,792
    * - Area
-     - 8,662 um2
+     - 9,034 um2
    * - Worst setup slack
-     - +79.5 ps
+     - -10.9 ps
    * - Slack in the layout estimate
-     - -17 ps
+     - -49 ps
 
 The worst paths run from the FTQ index of a decoded lane through the discard
 lookup and the lane pick to ``build_o`` and ``dec_bundle_ready_o``. The ready
 is worked out for every pattern of dropped lanes and selected by the drop
 flags, and the kill compare of the build lanes is done in gz_uopc_build from
 a register, which took the path from ``kill_i`` to ``build_o`` (-206 ps in
-one run) off the port. The layout estimate misses the clock by 17 ps on a
+one run) off the port. The layout estimate misses the clock by 49 ps on a
 path from port to port, where the unit constraints leave a fifth of the
-clock.
+clock. These figures are of one run with the lap of decoded lanes, whose
+passed and discard compare now lies on that path; before it the unit gave
++79.5 ps, and -17 ps in the layout estimate, with 62,182 cells. Two runs with
+the drop flags of every index found from registers gave -128.0 and -69.8 ps.
 
 11 Limits
 =========
