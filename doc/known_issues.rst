@@ -153,8 +153,9 @@ The items below are measured or run, and miss or are only partly done.
        compare of decoded lanes on its path from ``dec_bundle_i`` to
        ``dec_bundle_ready_o``, against +79.5 ps before it. gz_taint gave
        +11.9 ps, gz_btb +214.3 ps, gz_tage +93.0 ps, gz_ifetch +219.4 ps,
-       gz_dec +62.3 ps and gz_guard +372.1 ps, gz_dec before the lap. The
-       layout estimate of gz_ifetch misses by 15 ps on a port-to-port path
+       gz_dec +62.3 ps before the lap and -9.4 ps in one run after it (its
+       layout estimate met by 35 ps), and gz_guard +372.1 ps. The layout
+       estimate of gz_ifetch misses by 15 ps on a port-to-port path
    * - Layout of gz_btb
      - ``make pnr-gz_btb`` ends with 1,146 router DRC violations, and the
        final extraction refused 104 shorts, so its timing is a placement

@@ -307,7 +307,13 @@ meets the clock by 19 ps on the path into ``valid_q``. The payload paths of
 the pair select, which the change did not touch, now have 43.8 ps. With
 every kill applied, the latest run gives +62.3 ps on the path from the
 encoding of a lane to the payload, with 10,480 cells, 1,301 registers and an
-area of 1,251.9 um², and the layout estimate meets the clock by 3 ps.
+area of 1,251.9 um², and the layout estimate meets the clock by 3 ps. With
+the lap on every lane, one run gives -9.4 ps on the path from the encoding of
+a lane to the payload, with 10,438 cells, 1,311 registers and an area of
+1,255.1 um², and the layout estimate meets the clock by 35 ps. The lap adds a
+compare beside the kill compare and one bit to each lane, so that path is not
+changed by it, and the 72 ps between the two runs lie within the spread of
+this unit between texts.
 
 The gain comes from three changes. The immediate and register fields of a
 compressed encoding no longer pass through the expansion, the 32-bit decode no
