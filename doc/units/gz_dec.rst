@@ -311,9 +311,9 @@ area of 1,251.9 um², and the layout estimate meets the clock by 3 ps. With
 the lap on every lane, one run gives -9.4 ps on the path from the encoding of
 a lane to the payload, with 10,438 cells, 1,311 registers and an area of
 1,255.1 um², and the layout estimate meets the clock by 35 ps. The lap adds a
-compare beside the kill compare and one bit to each lane, so that path is not
-changed by it, and the 72 ps between the two runs lie within the spread of
-this unit between texts.
+compare beside the kill compare and one bit to each lane. The 72 ps between
+the two runs is more than the spread of 24 to 58 ps that seeds gave this
+unit, and its cause has not been found.
 
 The gain comes from three changes. The immediate and register fields of a
 compressed encoding no longer pass through the expansion, the 32-bit decode no
