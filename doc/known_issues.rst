@@ -35,6 +35,10 @@ The tests below fail and stay in the suite.
      - a block of one micro-op that hits on the decode path right after a
        redirect is delivered only after its decoded copy is dropped, so that
        restart takes 13 cycles instead of 8 (section 1.3)
+   * - ``top_weak_fused_uopc``, ``top_weak_fused_uopc_rand``
+     - the BTB trains a fused ``auipc``/``jalr`` call at the ``auipc``, so
+       decode splits the pair at the block end, and the aligner's correction
+       at the ``auipc`` removes the entry again
    * - ``top_weak_ras_repair``
      - a limit of the top-of-stack checkpoint and overwrite repair that the
        requirements name: a wrong path that pops twice and pushes once leaves
@@ -91,9 +95,9 @@ The tests below fail and stay in the suite.
        taints a later load at its address, and a load on a wrong path can be
        reported again at the same position before a commit
    * - ``top_kill_stress_4``
-     - after a rewind to the decode path, a block starts at the line base
-       behind a 32-bit instruction that crosses into that line, and its
-       second half is decoded as an illegal instruction
+     - replay slots (section 1.4): the load at ``gz_kill_pass`` + 12, reported
+       untrusted on a wrong path, is delivered tainted after a later load at
+       that address has committed
 
 1.2 Features not built
 ----------------------
@@ -146,12 +150,11 @@ The items below are measured or run, and miss or are only partly done.
        the first measured passes
    * - Mispredict latency
      - met by ``top_mispredict_latency`` (decode path) and
-       ``top_uopc_mispredict_latency`` (8 on a micro-op cache hit). Missed in
-       two cases: a one-micro-op block that hits on the decode path right
-       after a redirect takes 13 (``top_uopc_r3_2_pending_writes``), and a
-       restart into a block holding a return on an empty stack is refetched,
-       three cycles over (R3-5). A restart after an L1 miss is counted apart
-       with no limit (Interface Specification, section 11)
+       ``top_uopc_mispredict_latency`` and ``top_uopc_r3_2_pending_writes``
+       (8 on a micro-op cache hit). Missed in one case: a restart into a
+       block holding a return on an empty stack is refetched, three cycles
+       over. A restart after an L1 miss is counted apart with no limit
+       (Interface Specification, section 11)
    * - 400 MHz at the slow corner, whole design, synthesis
      - missed after two attempts: ``make synth-gz_ifu`` on the merged design
        gives -297.1 ps (1,254,923 cells, total -36,606 ps), from
@@ -176,12 +179,15 @@ The items below are measured or run, and miss or are only partly done.
        registers through the four-line column checks to the F2 registers.
        gz_nextpc gave +10.4 ps and +33.8 ps on two parts of its change, and
        misses in two of three seeds (``make synth-spread-gz_nextpc``, -35.0
-       to +23.3 ps before this work). gz_align gave +61.1 ps with the
-       handling of passed blocks and -2.8 ps with the correction length, each
-       measured without the other. gz_taint gave +11.9 ps, gz_btb +214.3 ps,
-       gz_tage +93.0 ps, gz_ifetch +219.4 ps, gz_merge +79.5 ps, gz_dec
-       +62.3 ps and gz_guard +372.1 ps. The layout estimates of gz_ifetch
-       and gz_merge miss by 15 to 17 ps on port-to-port paths
+       to +23.3 ps before this work). gz_align gave +37.1 ps in one run
+       with the carry records, the cut and the lap. gz_merge misses by
+       10.9 ps (49 ps in its layout estimate) in one run with the lap
+       compare of decoded lanes on its path from ``dec_bundle_i`` to
+       ``dec_bundle_ready_o``, against +79.5 ps before it. gz_taint gave
+       +11.9 ps, gz_btb +214.3 ps, gz_tage +93.0 ps, gz_ifetch +219.4 ps,
+       gz_dec +62.3 ps before the lap and -9.4 ps in one run after it (its
+       layout estimate met by 35 ps), and gz_guard +372.1 ps. The layout
+       estimate of gz_ifetch misses by 15 ps on a port-to-port path
    * - Layout of gz_btb
      - ``make pnr-gz_btb`` ends with 1,146 router DRC violations, and the
        final extraction refused 104 shorts, so its timing is a placement
@@ -233,6 +239,21 @@ mended.
        stage's hold of the last micro-op of a block delivered from the cache
        keeps; blocks of more than one packet that hit on the decode path are
        decoded
+   * - Lap of a passed decoded copy
+     - the lap bit tells a decoded copy whose block has committed apart from
+       a new block at its FTQ index only while the copy is less than one lap
+       (24 entries) behind the FTQ head; nothing bounds that lag, and a
+       window of the copy still in F2 when the head passes its block takes
+       its lap from the head and reads as in flight. The lap of the head is
+       kept in each of gz_ifetch_queue, gz_align, gz_dec and gz_merge from
+       the head's wraps
+   * - Correction from a passed copy
+     - a decoded copy picked by the aligner in the cycle the FTQ head passes
+       its block can still raise a correction of that block; no bench
+       passes a block that needs a correction
+   * - Blocks of two packets on the decode path
+     - a block of more than one packet that hits on the decode path is
+       decoded, not delivered from the cache
    * - Micro-op cache line identity
      - a line counts as already valid on an 8-bit fold of its upper address
        bits, so an aliasing line may be skipped instead of written

@@ -280,11 +280,11 @@ enters the compaction as not live, so the kill reaches the valid bits of the
 output register and none of the payload selects. A kill with ``all`` set
 spares the corrected block and every older one. The FTQ head can pass a
 block that the micro-op cache delivered while its decoded copy is still on
-the decode path. Its index then compares as the youngest, so every kill drops
-its lanes, as gz_merge drops the block's record. The aligner does not hand on
-a group in a kill cycle when such lanes sit ahead of lanes the kill keeps, so
-killed lanes always form the younger end of the group. A pair never spans
-two blocks, so no pair is split by a kill.
+the decode path. The lap of its index then reads as older than the head, and
+no kill covers its lanes, which gz_merge drops. gz_dec keeps the lap of the
+head from the head's own wraps. Killed lanes therefore always form the
+younger end of the group. A pair never spans two blocks, so no pair is split
+by a kill.
 
 4 Timing
 ========
@@ -307,7 +307,13 @@ meets the clock by 19 ps on the path into ``valid_q``. The payload paths of
 the pair select, which the change did not touch, now have 43.8 ps. With
 every kill applied, the latest run gives +62.3 ps on the path from the
 encoding of a lane to the payload, with 10,480 cells, 1,301 registers and an
-area of 1,251.9 um², and the layout estimate meets the clock by 3 ps.
+area of 1,251.9 um², and the layout estimate meets the clock by 3 ps. With
+the lap on every lane, one run gives -9.4 ps on the path from the encoding of
+a lane to the payload, with 10,438 cells, 1,311 registers and an area of
+1,255.1 um², and the layout estimate meets the clock by 35 ps. The lap adds a
+compare beside the kill compare and one bit to each lane. The 72 ps between
+the two runs is more than the spread of 24 to 58 ps that seeds gave this
+unit, and its cause has not been found.
 
 The gain comes from three changes. The immediate and register fields of a
 compressed encoding no longer pass through the expansion, the 32-bit decode no

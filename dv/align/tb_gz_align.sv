@@ -26,6 +26,10 @@ module tb_gz_align;
   int unsigned          fault_pages;
   int unsigned          access_permille;
   int unsigned          pass_permille;
+  int unsigned          stop_kill_permille;
+  int unsigned          cut_permille;
+  int unsigned          ahead_windows;
+  int unsigned          reuse_min;
   logic          [63:0] base;
   bit                   trace;
 
@@ -37,7 +41,9 @@ module tb_gz_align;
   logic                 rst_ni;
   logic                 flush;
   gz_kill_t             kill;
+  gz_cut_t              cut;
   gz_ftq_idx_t          ftq_head;
+  bit                   ftq_head_lap;
   gz_window_t           window;
   logic                 window_ready;
   gz_dec_group_t        dec_group;
@@ -49,6 +55,7 @@ module tb_gz_align;
       .rst_ni           (rst_ni),
       .flush_i          (flush),
       .kill_i           (kill),
+      .cut_i            (cut),
       .ftq_head_i       (ftq_head),
       .window_i         (window),
       .window_ready_o   (window_ready),
@@ -400,7 +407,7 @@ module tb_gz_align;
       pc = base + 64'(2 * fill_half);
       starts_list.push_back(pc);
       roll = $urandom_range(0, 99);
-      if (mode == "ipc32") put32(plain32(1));
+      if (mode == "ipc32" || mode == "straight") put32(plain32(1));
       else if (mode == "ipcrvc") put16(plain16(1));
       else if (mode == "pagecross" && (pc % PageBytes) >= PageBytes - 16) begin
         // pad with compressed code up to a 32-bit instruction at the page end
@@ -410,6 +417,10 @@ module tb_gz_align;
         end else begin
           put16(plain16(0));
         end
+      end else if (cut_permille != 0 && (pc % 64) == 62 && roll < 40) begin
+        put32(32'h0000_8067);
+      end else if (cut_permille != 0 && roll < 4) begin
+        put16(16'h8082);
       end else if (roll < 33) put16(plain16(0));
       else if (roll < 70) put32(plain32(0));
       else if (roll < 80) put_control(pc);
@@ -449,6 +460,7 @@ module tb_gz_align;
   typedef struct {
     int          seq;
     gz_ftq_idx_t idx;
+    bit          lap;
     logic [63:0] start_pc;
     logic [63:0] walk_start;
     logic [4:0]  end_offset;
@@ -466,6 +478,7 @@ module tb_gz_align;
     bit           corr;
     gz_dec_corr_t corr_value;
     bit           corr_seen;
+    bit           cut_return;
   } item_t;
 
   block_t             blocks             [$];
@@ -477,6 +490,7 @@ module tb_gz_align;
   bit                 shown_valid;
   int                 next_seq;
   gz_ftq_idx_t        next_idx;
+  bit                 next_lap;
   logic        [63:0] fetch_pc;
   logic        [63:0] fetch_walk;
 
@@ -493,7 +507,16 @@ module tb_gz_align;
   longint             pair_edges;
   int                 flush_countdown;
   int                 corr_seq;
+  bit                 corr_lap;
   int                 idle_cycles;
+  int                 fault_seq;
+  bit                 cut_stop;
+  longint             cuts_inside;
+  longint             cuts_cross_next;
+  longint             cuts_cross_extra;
+  longint             cut_returns_seen;
+  longint             stop_kills;
+  longint             stop_kills_carry;
 
   function automatic void fail(input string text);
     errors++;
@@ -502,6 +525,11 @@ module tb_gz_align;
 
   function automatic gz_ftq_idx_t idx_next(input gz_ftq_idx_t idx);
     return (idx == gz_ftq_idx_t'(GzCfg.FtqEntries - 1)) ? '0 : idx + 1'b1;
+  endfunction
+
+  // the lap flips where the index wraps
+  function automatic bit lap_next(input gz_ftq_idx_t idx, input bit lap);
+    return (idx_next(idx) == '0) ? !lap : lap;
   endfunction
 
   function automatic int unsigned ilen(input logic [63:0] pc);
@@ -543,6 +571,7 @@ module tb_gz_align;
       item.inst.valid       = 1;
       item.inst.pos.ftq_idx = block.idx;
       item.inst.pos.offset  = offset;
+      item.inst.lap         = block.lap;
       item.inst.pc          = pc;
       item.inst.force_taint = block.force_taint && pc == block.start_pc;
       is_long               = ilen(pc) == 4;
@@ -604,6 +633,7 @@ module tb_gz_align;
       win            = '0;
       win.valid      = 1;
       win.ftq_idx    = block.idx;
+      win.lap        = block.lap;
       win.pc         = line + 64'(32 * region);
       win.first_half = (region == start_half / 16) ? 4'(start_half % 16) : 4'd0;
       win.last_half  = (region == last_half / 16) ? 4'(last_half % 16) : 4'd15;
@@ -627,6 +657,7 @@ module tb_gz_align;
       win         = '0;
       win.valid   = 1;
       win.ftq_idx = block.idx;
+      win.lap     = block.lap;
       win.pc      = line + 64;
       for (int unsigned half = 0; half < 16; half++)
       win.data[16*half+:16] = mem16(win.pc + 2 * half);
@@ -704,10 +735,11 @@ module tb_gz_align;
     end
   endfunction
 
-  function automatic void issue_block(input gz_ftq_idx_t idx);
+  function automatic void issue_block(input gz_ftq_idx_t idx, input bit lap);
     block_t        block;
     logic   [63:0] line;
-    block            = '{seq: next_seq++, idx: idx, cfi: CfiNone, default: '0};
+    block            = '{seq: next_seq++, idx: idx, lap: lap, cfi: CfiNone, default: '0};
+    foreach (passed[index]) if (passed[index].idx == idx && block_busy(passed[index].seq)) reuses++;
     block.start_pc   = fetch_pc;
     block.walk_start = fetch_walk;
     predict(block);
@@ -721,6 +753,7 @@ module tb_gz_align;
     model_block(block);
     push_windows(block);
     next_idx = idx_next(idx);
+    next_lap = lap_next(idx, lap);
     line     = block.start_pc & ~64'h3F;
     if (block.taken) begin
       fetch_pc   = block.next_pc;
@@ -741,10 +774,10 @@ module tb_gz_align;
     shown_valid = 0;
   endfunction
 
-  function automatic void new_path(input logic [63:0] pc, input gz_ftq_idx_t idx);
+  function automatic void new_path(input logic [63:0] pc, input gz_ftq_idx_t idx, input bit lap);
     fetch_pc   = pc;
     fetch_walk = pc;
-    issue_block(idx);
+    issue_block(idx, lap);
   endfunction
 
   function automatic logic [63:0] flush_target();
@@ -764,7 +797,9 @@ module tb_gz_align;
   function automatic void check_corr();
     int found_at;
     found_at = -1;
-    for (int index = 0; index < expected.size() && index < DecodeLanes; index++) begin
+    for (int index = 0, live = 0; index < expected.size() && live < DecodeLanes; index++) begin
+      if (passed_seq.exists(expected[index].seq)) continue;
+      live++;
       if (expected[index].corr) begin
         found_at = index;
         break;
@@ -800,6 +835,7 @@ module tb_gz_align;
     end
     expected[found_at].corr_seen = 1;
     corr_seq                     = expected[found_at].seq;
+    corr_lap                     = expected[found_at].inst.lap;
     while (expected.size() > found_at + 1) void'(expected.pop_back());
     corrections++;
   endfunction
@@ -807,12 +843,12 @@ module tb_gz_align;
   // A kill of this cycle covers its block and every younger one, counted
   // from the FTQ head. A kill after a correction spares its own block. The
   // decode stage drops the lanes a kill covers as it takes the group. A
-  // block that the head has passed counts as the youngest, as it does for
-  // the merge stage, and its lanes may sit ahead of kept ones.
-  function automatic bit part_killed(input gz_ftq_idx_t idx);
+  // block that the head has passed is never covered.
+  function automatic bit part_killed(input gz_ftq_idx_t idx, input bit lap);
     int unsigned age;
     int unsigned kill_age;
     if (!kill.valid) return 0;
+    if (gz_ftq_passed(idx, lap, ftq_head, ftq_head_lap)) return 0;
     if (kill.all && idx == kill.ftq_idx) return 0;
     age      = (int'(idx) + GzCfg.FtqEntries - int'(ftq_head)) % GzCfg.FtqEntries;
     kill_age = (int'(kill.ftq_idx) + GzCfg.FtqEntries - int'(ftq_head)) % GzCfg.FtqEntries;
@@ -830,7 +866,7 @@ module tb_gz_align;
       if (dec_group.valid[lane]) begin
         if (lane != shown) fail("gap in decode group");
         shown++;
-        if (part_killed(dec_group.inst[lane].pos.ftq_idx)) begin
+        if (part_killed(dec_group.inst[lane].pos.ftq_idx, dec_group.inst[lane].lap)) begin
           if (trace) $display("TRACE %0t lane %0d dropped by the kill", $time, lane);
           part_dropped++;
         end else begin
@@ -849,7 +885,14 @@ module tb_gz_align;
         fail($sformatf("unexpected instruction pc %h", got.pc));
         continue;
       end
+      // The decoded copy of a passed block may be dropped on its way.
+      while (expected.size() > 1 && passed_seq.exists(expected[0].seq) &&
+             (got.pos != expected[0].inst.pos || got.lap != expected[0].inst.lap)) begin
+        void'(expected.pop_front());
+        passed_dropped++;
+      end
       item = expected.pop_front();
+      if (passed_seq.exists(item.seq)) passed_delivered++;
       if (trace)
         $display(
             "TRACE %0t lane %0d pos %0d/%0d pc %h instr %h",
@@ -888,6 +931,12 @@ module tb_gz_align;
       end
       if (item.corr && !item.corr_seen)
         fail($sformatf("correction missing at pc %h", item.inst.pc));
+      if (item.cut_return) begin
+        if (!dec_group.block_end[first_kept+lane])
+          fail($sformatf("return at the cut, pc %h, does not end its block", item.inst.pc));
+        cut_returns_seen++;
+        if (flush_countdown < 0) flush_countdown = $urandom_range(0, 6);
+      end
       delivered++;
       foreach (blocks[index]) if (blocks[index].seq == item.seq) blocks[index].started = 1;
       if (item.inst.fault != FaultNone) begin
@@ -897,6 +946,7 @@ module tb_gz_align;
         // nothing younger comes until the redirect
         expected.delete();
         head_held = 1;
+        fault_seq = item.seq;
         if (flush_countdown < 0) flush_countdown = $urandom_range(0, 6);
       end
       if (lane == lanes - 1 && expected.size() > 0 && expected[0].seq == item.seq &&
@@ -921,33 +971,22 @@ module tb_gz_align;
 
   // With +pass the head may also pass the oldest block while its windows
   // and instructions are still on their way, as when the micro-op cache
-  // delivered the block as well. Its decoded copy is still expected, until
-  // a kill covers its index by age from the head. Then the copy is dropped
-  // everywhere on the decode path, as the merge stage drops its record, and
-  // its windows still to come carry only the boundary into the next one, as
-  // the fetch queue marks them. The fetch queue keeps a window that a
-  // partial kill of the same cycle covers, while the aligner drops it. Only
-  // blocks without a correction or a fault are passed, and passed blocks in
-  // flight still count against the FTQ, so no index is used twice.
-  block_t passed[$];
+  // delivered the block as well. The copy reads as older than the head, so
+  // no kill covers it, and its windows still carry the boundary into the
+  // next one. Its instructions may be delivered or dropped, in order. The
+  // passed block leaves the FTQ, so a new block may take its index. The head
+  // does not pass that new block while the copy is still on its way, which
+  // keeps the copy within one lap of the head. Only blocks without a
+  // correction or a fault are passed.
+  block_t passed      [$];
+  bit     passed_seq  [int];
   longint passed_blocks;
   longint passed_dropped;
-  longint passed_groups_held;
+  longint passed_delivered;
+  longint reuses;
 
-  // The output group holds lanes of a passed block ahead of younger ones,
-  // which compare as older from the head.
-  function automatic bit group_split();
-    for (int lane = 1; lane < DecodeLanes; lane++) begin
-      gz_ftq_idx_t older;
-      gz_ftq_idx_t younger;
-      older   = u_dut.out_lane_q[lane-1].pos.ftq_idx;
-      younger = u_dut.out_lane_q[lane].pos.ftq_idx;
-      if (u_dut.out_lane_valid_q[lane] && u_dut.out_lane_valid_q[lane-1] && older != younger &&
-          (int'(older) + GzCfg.FtqEntries - int'(ftq_head)) % GzCfg.FtqEntries >
-          (int'(younger) + GzCfg.FtqEntries - int'(ftq_head)) % GzCfg.FtqEntries) begin
-        return 1;
-      end
-    end
+  function automatic bit passed_busy(input gz_ftq_idx_t idx);
+    foreach (passed[index]) if (passed[index].idx == idx && block_busy(passed[index].seq)) return 1;
     return 0;
   endfunction
 
@@ -968,26 +1007,25 @@ module tb_gz_align;
     end
     if (trace) $display("TRACE %0t head passes block seq %0d idx %0d", $time, blocks[0].seq,
                         blocks[0].idx);
+    passed_seq[blocks[0].seq] = 1;
     passed.push_back(blocks.pop_front());
     passed_blocks++;
   endfunction
 
-  // drops the copies of passed blocks that the kill of this cycle covers
-  function automatic void drop_passed();
-    for (int index = passed.size() - 1; index >= 0; index--) begin
-      int seq;
-      if (!part_killed(passed[index].idx)) continue;
-      seq = passed[index].seq;
-      if (trace) $display("TRACE %0t kill drops passed block seq %0d idx %0d", $time, seq,
-                          passed[index].idx);
-      for (int item = expected.size() - 1; item >= 0; item--) begin
-        if (expected[item].seq == seq) begin
-          expected.delete(item);
-          passed_dropped++;
-        end
+  // items still expected, not counting those of passed blocks
+  function automatic int live_expected();
+    int count;
+    count = 0;
+    foreach (expected[index]) if (!passed_seq.exists(expected[index].seq)) count++;
+    return count;
+  endfunction
+
+  function automatic void drop_passed_items();
+    for (int index = expected.size() - 1; index >= 0; index--) begin
+      if (passed_seq.exists(expected[index].seq)) begin
+        expected.delete(index);
+        passed_dropped++;
       end
-      foreach (win_queue[win]) if (win_seq[win] == seq) win_queue[win].carry_only = 1;
-      if (shown_valid && shown_seq == seq) shown.carry_only = 1;
     end
   endfunction
 
@@ -997,8 +1035,11 @@ module tb_gz_align;
     end
   endfunction
 
+  // The corrected block commits only after its kill, and the blocks behind
+  // it never do, so the head stays at it until the kill.
   function automatic void retire_blocks();
-    while (blocks.size() > 0 && !head_held) begin
+    while (blocks.size() > 0 && !head_held && !passed_busy(blocks[0].idx) &&
+           !(corr_pending.valid && blocks[0].seq >= corr_seq)) begin
       bit busy;
       busy = 0;
       foreach (expected[index]) if (expected[index].seq == blocks[0].seq) busy = 1;
@@ -1012,10 +1053,13 @@ module tb_gz_align;
   function automatic void reset_models();
     blocks.delete();
     passed.delete();
+    passed_seq.delete();
     expected.delete();
     clear_fetch();
     flush_countdown = -1;
     head_held       = 0;
+    fault_seq       = -1;
+    cut_stop        = 0;
     corr_pending    = '0;
   endfunction
 
@@ -1029,15 +1073,117 @@ module tb_gz_align;
   task automatic drive_idle();
     flush     = 0;
     kill      = '0;
+    cut       = '0;
     window    = '0;
     dec_ready = 0;
     ftq_head  = '0;
   endtask
 
+  // With +cut a return in the block whose first window is next at A0 is
+  // taken as a return on an empty stack. The cut drops everything after the
+  // return, and a kill in the same cycle removes the younger blocks. When
+  // the return crosses the line end of a sequential block, the next block is
+  // kept for its first window, which completes the return. Fetch then stops
+  // until the return's mispredict flushes.
+  typedef struct {
+    bit      valid;
+    int      block;
+    int      item;
+    int      keep_seq;
+    bit      kill_valid;
+    int      kill_block;
+    bit      cross_next;
+    bit      cross_extra;
+    gz_pos_t last;
+  } cut_plan_t;
+
+  function automatic cut_plan_t plan_cut();
+    cut_plan_t  plan;
+    gz_window_t next_window;
+    int         next_seq_shown;
+    int         block;
+    plan = '{valid: 0, block: -1, item: -1, keep_seq: 0, kill_valid: 0, kill_block: -1,
+             cross_next: 0, cross_extra: 0, last: '0};
+    if (shown_valid) begin
+      next_window    = shown;
+      next_seq_shown = shown_seq;
+    end else if (win_queue.size() > 0) begin
+      next_window    = win_queue[0];
+      next_seq_shown = win_seq[0];
+    end else begin
+      return plan;
+    end
+    if (!next_window.block_first) return plan;
+    block = -1;
+    foreach (blocks[index]) if (blocks[index].seq == next_seq_shown) block = index;
+    if (block < 0 || blocks[block].started) return plan;
+    foreach (expected[index]) begin
+      if (expected[index].seq != next_seq_shown) continue;
+      if (expected[index].corr || expected[index].inst.fault != FaultNone) break;
+      if (classify(expected[index].inst.instr, expected[index].inst.pc).kind == CfiRet) begin
+        plan.item = index;
+        if ($urandom_range(0, 1) == 0 || expected[index].inst.pos.offset == 5'd31) break;
+      end
+    end
+    if (plan.item < 0) return plan;
+    plan.valid    = 1;
+    plan.block    = block;
+    plan.last     = expected[plan.item].inst.pos;
+    plan.keep_seq = blocks[block].seq;
+    if (plan.last.offset == 5'd31 && !expected[plan.item].inst.rvc) begin
+      if (blocks[block].taken && blocks[block].crosses) begin
+        plan.cross_extra = 1;
+      end else begin
+        plan.cross_next = 1;
+        plan.keep_seq   = blocks[block].seq + 1;
+        // the next block is fetched for the tail
+        if (block == blocks.size() - 1) issue_block(next_idx, next_lap);
+      end
+    end
+    foreach (blocks[index]) begin
+      if (blocks[index].seq > plan.keep_seq && !plan.kill_valid) begin
+        plan.kill_valid = 1;
+        plan.kill_block = index;
+      end
+    end
+    return plan;
+  endfunction
+
+  function automatic void apply_cut(input cut_plan_t plan);
+    if (trace) $display("TRACE %0t cut after %0d/%0d, kept up to seq %0d", $time,
+                        plan.last.ftq_idx, plan.last.offset, plan.keep_seq);
+    // the items before the return may have gone out at this edge
+    foreach (expected[index]) begin
+      if (expected[index].seq == blocks[plan.block].seq && expected[index].inst.pos == plan.last) begin
+        expected[index].inst.pred_taken  = 1;
+        expected[index].inst.pred_target = expected[index].inst.pc;
+        expected[index].cut_return       = 1;
+        while (expected.size() > index + 1) void'(expected.pop_back());
+        break;
+      end
+    end
+    while (blocks.size() > 0 && blocks[$].seq > plan.keep_seq) void'(blocks.pop_back());
+    for (int index = win_queue.size() - 1; index >= 0; index--) begin
+      if (win_seq[index] > plan.keep_seq ||
+          (plan.cross_next && win_seq[index] == plan.keep_seq && !win_queue[index].block_first)) begin
+        win_queue.delete(index);
+        win_seq.delete(index);
+      end
+    end
+    if (shown_valid && shown_seq > plan.keep_seq) shown_valid = 0;
+    cut_stop = 1;
+    if (plan.cross_next) cuts_cross_next++;
+    else if (plan.cross_extra) cuts_cross_extra++;
+    else cuts_inside++;
+  endfunction
+
   task automatic step();
     bit           do_flush;
     bit           do_corr_kill;
     bit           do_part_kill;
+    bit           do_stop_kill;
+    bit           do_cut;
+    cut_plan_t    cut_plan;
     bit           hold_window;
     int           victim;
     gz_dec_corr_t corr_now;
@@ -1045,6 +1191,8 @@ module tb_gz_align;
     do_flush     = 0;
     do_corr_kill = 0;
     do_part_kill = 0;
+    do_stop_kill = 0;
+    do_cut       = 0;
     victim       = -1;
     corr_now     = dec_corr;
 
@@ -1065,7 +1213,8 @@ module tb_gz_align;
       if (kill_delay == 0) do_corr_kill = 1;
       else kill_delay--;
     end
-    if (!do_flush && !corr_pending.valid && !drain && $urandom_range(0, 999) < kill_permille) begin
+    if (!do_flush && !corr_pending.valid && !drain && !cut_stop &&
+        $urandom_range(0, 999) < kill_permille) begin
       // The youngest blocks that have not delivered anything yet. A block that
       // raised a correction has passed P2 long ago, so it is never named.
       for (int index = blocks.size() - 1; index >= 0; index--) begin
@@ -1075,9 +1224,47 @@ module tb_gz_align;
       if (victim >= 0) do_part_kill = 1;
     end
 
+    // With +stop_kill a partial kill may also name the block of a delivered
+    // fetch fault, or an older one, while the back end has not yet trapped.
+    if (!do_flush && !corr_pending.valid && !drain && !do_part_kill && head_held &&
+        fault_seq >= 0 && $urandom_range(0, 999) < stop_kill_permille) begin
+      for (int index = 0; index < blocks.size(); index++) begin
+        if (blocks[index].seq == fault_seq) victim = index;
+      end
+      if (victim > 0 && $urandom_range(0, 3) == 0) victim = $urandom_range(0, victim - 1);
+      // prefer a block whose first halfword ends a crossing instruction
+      for (int index = victim; index >= 0 && $urandom_range(0, 1) == 0; index--) begin
+        if (blocks[index].walk_start != blocks[index].start_pc) begin
+          victim = index;
+          break;
+        end
+      end
+      if (victim >= 0 && blocks[victim].seq > corr_seq) begin
+        do_part_kill = 1;
+        do_stop_kill = 1;
+      end else begin
+        victim = -1;
+      end
+    end
+
+    if (!do_flush && !corr_pending.valid && !drain && !do_part_kill && !cut_stop &&
+        !head_held && $urandom_range(0, 999) < cut_permille) begin
+      cut_plan = plan_cut();
+      do_cut   = cut_plan.valid;
+    end
+
     // inputs of this cycle
     flush = do_flush;
     kill  = '0;
+    cut   = '0;
+    if (do_cut) begin
+      cut.valid = 1;
+      cut.last  = cut_plan.last;
+      if (cut_plan.kill_valid) begin
+        kill.valid   = 1;
+        kill.ftq_idx = blocks[cut_plan.kill_block].idx;
+      end
+    end
     if (do_corr_kill) begin
       kill.valid   = 1;
       kill.all     = 1;
@@ -1087,18 +1274,18 @@ module tb_gz_align;
       kill.valid   = 1;
       kill.ftq_idx = blocks[victim].idx;
     end
-    ftq_head  = blocks.size() > 0 ? blocks[0].idx : next_idx;
+    ftq_head     = blocks.size() > 0 ? blocks[0].idx : next_idx;
+    ftq_head_lap = blocks.size() > 0 ? blocks[0].lap : next_lap;
     dec_ready = $urandom_range(0, 99) < ready_pct;
     if (!shown_valid && win_queue.size() > 0 && $urandom_range(0, 99) >= gap_pct) begin
       shown       = win_queue.pop_front();
       shown_seq   = win_seq.pop_front();
       shown_valid = 1;
     end
-    hold_window = pass_permille != 0 && shown_valid && !kill.all && part_killed(shown.ftq_idx);
+    hold_window = pass_permille != 0 && shown_valid && !kill.all &&
+        part_killed(shown.ftq_idx, shown.lap);
     window      = shown_valid ? shown : '0;
     #1;
-    if (!do_flush && kill.valid) drop_passed();
-    if (!do_flush && kill.valid && group_split()) passed_groups_held++;
 
     // transfers at the coming edge
     if (!do_flush && dec_ready && dec_group.valid != 0) begin
@@ -1107,7 +1294,7 @@ module tb_gz_align;
       if (measuring) begin
         for (int lane = 0; lane < DecodeLanes; lane++) measure_count += dec_group.valid[lane];
       end
-    end else if (expected.size() > 0) begin
+    end else if (live_expected() > 0) begin
       idle_cycles++;
     end
     if (measuring) measure_cycles++;
@@ -1118,19 +1305,34 @@ module tb_gz_align;
       $display("TRACE %0t redirect flush %0d corr %0d part %0d", $time, do_flush, do_corr_kill,
                do_part_kill);
     end
+    if (do_cut) begin
+      apply_cut(cut_plan);
+    end else if (cut_stop && kill.valid) begin
+      cut_stop = 0;
+    end
     if (do_flush) begin
       flushes++;
       reset_models();
-      new_path(flush_target(), next_idx);
+      new_path(flush_target(), next_idx, next_lap);
     end else if (do_corr_kill) begin
       clear_fetch();
       while (blocks.size() > 0 && blocks[$].seq > corr_seq) void'(blocks.pop_back());
-      new_path(corr_pending.next_pc, idx_next(corr_pending.pos.ftq_idx));
+      new_path(corr_pending.next_pc, idx_next(corr_pending.pos.ftq_idx),
+               lap_next(corr_pending.pos.ftq_idx, corr_lap));
       corr_pending = '0;
     end else if (do_part_kill) begin
       block_t victim_block;
       victim_block = blocks[victim];
       partial_kills++;
+      if (do_stop_kill) begin
+        if (trace) $display("TRACE %0t kill names block seq %0d after the fault of seq %0d", $time,
+                            victim_block.seq, fault_seq);
+        stop_kills++;
+        if (victim_block.walk_start != victim_block.start_pc) stop_kills_carry++;
+        head_held       = 0;
+        fault_seq       = -1;
+        flush_countdown = -1;
+      end
       while (blocks.size() > victim) void'(blocks.pop_back());
       while (expected.size() > 0 && expected[$].seq >= victim_block.seq) void'(expected.pop_back());
       while (win_queue.size() > 0 && win_seq[$] >= victim_block.seq) begin
@@ -1140,14 +1342,14 @@ module tb_gz_align;
       if (shown_valid && shown_seq >= victim_block.seq) shown_valid = 0;
       fetch_pc   = victim_block.start_pc;
       fetch_walk = victim_block.walk_start;
-      issue_block(victim_block.idx);
+      issue_block(victim_block.idx, victim_block.lap);
     end
 
     // keep fetch ahead, but not down a path that is about to be killed
-    if (corr_pending.valid) begin
+    if (corr_pending.valid || cut_stop) begin
     end else if (!drain || (blocks.size() > 0 && fetch_walk != fetch_pc)) begin
-      while (win_queue.size() < 6 && blocks.size() + passed.size() < MaxBlocks) begin
-        issue_block(next_idx);
+      while (win_queue.size() < ahead_windows && blocks.size() < MaxBlocks) begin
+        issue_block(next_idx, next_lap);
       end
     end
     retire_blocks();
@@ -1162,7 +1364,7 @@ module tb_gz_align;
     resets_done++;
     rst_ni = 1;
     // the first window is shown in the first cycle out of reset
-    new_path(flush_target(), '0);
+    new_path(flush_target(), '0, 0);
   endtask
 
   always @(posedge clk) begin
@@ -1199,6 +1401,10 @@ module tb_gz_align;
     if (!$value$plusargs("fault_pages=%d", fault_pages)) fault_pages = 2;
     if (!$value$plusargs("access=%d", access_permille)) access_permille = 10;
     if (!$value$plusargs("pass=%d", pass_permille)) pass_permille = 0;
+    if (!$value$plusargs("stop_kill=%d", stop_kill_permille)) stop_kill_permille = 0;
+    if (!$value$plusargs("cut=%d", cut_permille)) cut_permille = 0;
+    if (!$value$plusargs("ahead=%d", ahead_windows)) ahead_windows = 6;
+    if (!$value$plusargs("reuses=%d", reuse_min)) reuse_min = 0;
     if (!$value$plusargs("base=%d", base_sel)) base_sel = 0;
     trace = $test$plusargs("trace");
     base  = (base_sel == 1) ? 64'h0000_7FFF_FFFF_8000 : 64'h0000_0000_8000_0000;
@@ -1214,6 +1420,8 @@ module tb_gz_align;
 
     errors          = 0;
     corr_seq        = -1;
+    corr_pending    = '0;
+    fault_seq       = -1;
     next_seq        = 0;
     next_idx        = '0;
     flush_countdown = -1;
@@ -1224,8 +1432,8 @@ module tb_gz_align;
     drive_idle();
     repeat (3) @(negedge clk);
     rst_ni = 1;
-    if (mode == "ipc32" || mode == "ipcrvc") new_path(base, '0);
-    else new_path(flush_target(), '0);
+    if (mode == "ipc32" || mode == "ipcrvc") new_path(base, '0, 0);
+    else new_path(flush_target(), '0, 0);
 
     for (int unsigned cycle = 0; cycle < run_cycles; cycle++) begin
       @(negedge clk);
@@ -1245,10 +1453,11 @@ module tb_gz_align;
 
     // drain without new redirects
     drain = 1;
-    for (int unsigned cycle = 0; cycle < 4000 && expected.size() > 0; cycle++) begin
+    for (int unsigned cycle = 0; cycle < 4000 && live_expected() > 0; cycle++) begin
       @(negedge clk);
       step();
     end
+    drop_passed_items();
     if (expected.size() != 0) begin
       fail($sformatf(
            "%0d expected instructions never delivered, first pc %h",
@@ -1262,8 +1471,16 @@ module tb_gz_align;
         delivered, corrections, faults_seen, second_half_faults, first_half_faults, flushes,
         partial_kills, part_dropped, resets_done, pair_edges);
     if (pass_permille != 0) begin
-      $display("STATS passed blocks %0d, their instructions dropped by a kill %0d, kills of a group with their lanes ahead of younger ones %0d",
-               passed_blocks, passed_dropped, passed_groups_held);
+      $display("STATS passed blocks %0d, their instructions delivered %0d and dropped %0d, blocks issued at the index of a passed block on its way %0d",
+               passed_blocks, passed_delivered, passed_dropped, reuses);
+    end
+    if (cut_permille != 0) begin
+      $display("STATS cuts inside a line %0d, across the line end into the next block %0d, into the extra window %0d, returns delivered at a cut %0d",
+               cuts_inside, cuts_cross_next, cuts_cross_extra, cut_returns_seen);
+    end
+    if (stop_kill_permille != 0) begin
+      $display("STATS kills after a fault stop %0d, of them naming a block that starts behind a crossing instruction %0d",
+               stop_kills, stop_kills_carry);
     end
     if (measure_cycles > 0) begin
       $display("FIGURE align_ipc %0.3f", real'(measure_count) / real'(measure_cycles));
@@ -1277,8 +1494,15 @@ module tb_gz_align;
     if (mode == "random" && kill_permille != 0 && part_dropped < 10) begin
       fail("random run handed on too few lanes in the cycle of their kill");
     end
-    if (pass_permille != 0 && (passed_dropped < 100 || passed_groups_held < 10)) begin
-      fail("run with passed blocks dropped too few of their instructions at a kill");
+    if (pass_permille != 0 && (passed_dropped < 100 || passed_delivered < 100)) begin
+      fail("run with passed blocks saw too few of their instructions dropped or delivered");
+    end
+    if (reuses < reuse_min) fail("too few blocks were issued at the index of a passed block");
+    if (cut_permille != 0 && (cuts_inside < 50 || cuts_cross_next < 10 || cut_returns_seen < 50)) begin
+      fail("run saw too few cuts inside a line or across its end");
+    end
+    if (stop_kill_permille != 0 && (stop_kills < 100 || stop_kills_carry < 5)) begin
+      fail("run saw too few kills after a fault stop, or too few that need the carry");
     end
     if (mode == "pagecross" && (second_half_faults < 3 || first_half_faults < 3)) begin
       fail("page crossing run saw too few faults on either half");
