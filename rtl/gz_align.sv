@@ -114,16 +114,17 @@ module gz_align
   end
 
   // halfwords of a window whose instructions lie after the cut
-  function automatic logic [WindowHalfs-1:0] cut_mask(input gz_ftq_idx_t ftq_idx,
-                                                      input logic upper_half);
+  function automatic logic [WindowHalfs-1:0] cut_mask(
+      input gz_ftq_idx_t ftq_idx, input logic upper_half, input logic cut_valid,
+      input gz_pos_t cut_last, input gz_ftq_idx_t head);
     logic                   same_block;
     logic                   younger;
     logic [WindowHalfs-1:0] mask;
-    same_block = ftq_idx == cut_last_q.ftq_idx;
-    younger    = !same_block && gz_ftq_at_or_after(ftq_idx, cut_last_q.ftq_idx, ftq_head_i);
+    same_block = ftq_idx == cut_last.ftq_idx;
+    younger    = !same_block && gz_ftq_at_or_after(ftq_idx, cut_last.ftq_idx, head);
     for (int unsigned half = 0; half < WindowHalfs; half++) begin
-      mask[half] = cut_valid_q &&
-          (younger || (same_block && {upper_half, 4'(half)} > cut_last_q.offset));
+      mask[half] = cut_valid &&
+          (younger || (same_block && {upper_half, 4'(half)} > cut_last.offset));
     end
     return mask;
   endfunction
@@ -169,7 +170,7 @@ module gz_align
 
   logic [WindowHalfs-1:0] new_cut;
 
-  assign new_cut = cut_mask(window_i.ftq_idx, window_i.pc[5]);
+  assign new_cut = cut_mask(window_i.ftq_idx, window_i.pc[5], cut_valid_q, cut_last_q, ftq_head_i);
 
   // A window of a block that the FTQ head has passed is written without
   // starts, so that only its carry into the next window is used. The fetch
@@ -432,8 +433,8 @@ module gz_align
       if (slot_passed[slot]) source_stay[slot].starts = '0;
       if (slot_passed[(slot+1)%BufWindows]) source_pop_one[slot].starts = '0;
       if (cut_fresh_q) begin
-        source_stay[slot].starts =
-            source_stay[slot].starts & ~cut_mask(slot_q[slot].ftq_idx, slot_q[slot].pc[5]);
+        source_stay[slot].starts = source_stay[slot].starts & ~cut_mask(
+            slot_q[slot].ftq_idx, slot_q[slot].pc[5], cut_valid_q, cut_last_q, ftq_head_i);
       end
     end
   end
