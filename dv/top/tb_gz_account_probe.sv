@@ -1,0 +1,391 @@
+// =============================================================================
+// tb_gz_account_probe.sv: cycle account of hot-loop kernels
+// =============================================================================
+
+module tb_gz_account_probe (
+    input logic clk_i,
+    input logic rst_ni
+);
+
+  import gz_pkg::*;
+  import gz_uopc_pkg::*;
+  import gz_tb_pkg::*;
+
+  // ===========================================================================
+  // Causes
+  // ===========================================================================
+
+  typedef enum int {
+    CauseFull,
+    CauseNoBlock,
+    CauseSwitch,
+    CauseMiss,
+    CauseMispredict,
+    CauseMergeHold,
+    CauseOverride,
+    CauseDownstream,
+    CauseBackEnd,
+    CauseUnknown,
+    CauseCount
+  } cause_e;
+
+  typedef enum int {
+    MissNotBuilt,
+    MissRefused,
+    MissShortLine,
+    MissPageCross,
+    MissWriteConflict,
+    MissInclusion,
+    MissSequence,
+    MissWay,
+    MissCount
+  } miss_e;
+
+  // one cause a cycle, with the miss reason of a miss cycle
+  typedef struct packed {
+    cause_e cause;
+    miss_e  miss;
+  } slot_t;
+
+  localparam slot_t SlotFull = '{cause: CauseFull, miss: MissNotBuilt};
+
+  function automatic string cause_name(input cause_e cause);
+    case (cause)
+      CauseFull:       return "deliver 8";
+      CauseNoBlock:    return "no block supplied";
+      CauseSwitch:     return "path switch";
+      CauseMiss:       return "cache miss";
+      CauseMispredict: return "mispredict or correction";
+      CauseMergeHold:  return "merge-stage hold";
+      CauseOverride:   return "prediction override";
+      CauseDownstream: return "held after the merge stage";
+      CauseBackEnd:    return "back end not ready";
+      default:         return "unexplained";
+    endcase
+  endfunction
+
+  function automatic string miss_name(input miss_e miss);
+    case (miss)
+      MissNotBuilt:      return "not built";
+      MissRefused:       return "refused by the build buffer";
+      MissShortLine:     return "short line";
+      MissPageCross:     return "page crossing";
+      MissWriteConflict: return "write conflict";
+      MissInclusion:     return "inclusion drop";
+      MissSequence:      return "sequence rule";
+      default:           return "I-cache way";
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Line and block history
+  // ===========================================================================
+
+  // What last happened to the lines of a block, by its start address. A
+  // lookup that misses reads it and starts the next build attempt.
+  typedef enum int {
+    FateNone,
+    FateRefused,
+    FatePageCross,
+    FateEvicted,
+    FateInclusion
+  } fate_e;
+
+  fate_e       fate         [logic [63:0]];
+  logic [63:0] start_of     [2**FtqIdxW];
+  miss_e       reason_of    [2**FtqIdxW];
+  logic [63:0] line_block   [logic [64:0]];
+  logic [64:0] occupant     [Banks][Sets][Ways];
+  logic        occupied     [Banks][Sets][Ways];
+
+  bit trace;
+
+  initial trace = knob("account_trace", 0) != 0;
+
+  function automatic logic [64:0] line_key(input gz_uopc_line_t line);
+    return {line.tag.line_no, 64'({line.tag.va_high, line.va_set[SetW-1:0], line.bank, line.tag.first, 1'b0})};
+  endfunction
+
+  function automatic void set_fate(input logic [63:0] start, input fate_e value);
+    fate[start] = value;
+  endfunction
+
+  function automatic miss_e classify_miss();
+    logic [63:0] start;
+    start = u_uopc.f2_q.req.start_pc;
+    if (u_uopc.f2_q.ctl.covered && !u_uopc.seq_ok) return MissSequence;
+    if (u_uopc.f2_q.ctl.covered) return MissWay;
+    if (u_uopc.f2_q.masked) return MissWriteConflict;
+    if (fate.exists(start)) begin
+      case (fate[start])
+        FateRefused:   return MissRefused;
+        FatePageCross: return MissPageCross;
+        FateEvicted:   return MissWriteConflict;
+        FateInclusion: return MissInclusion;
+        default:       ;
+      endcase
+    end
+    if (u_uopc.f2_q.ctl.need_way != '1) return MissShortLine;
+    return MissNotBuilt;
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (u_uopc.f2_complete) begin
+        start_of[u_uopc.f2_q.req.ftq_idx] = u_uopc.f2_q.req.start_pc;
+        if (trace)
+          $display("cycle %0d: lookup %h idx %0d mode %0d hit %0d covered %0d masked %0d seq %0d phys %0d ways %h fate %0d",
+                   gz_tb_pkg::cycle, u_uopc.f2_q.req.start_pc, u_uopc.f2_q.req.ftq_idx, u_uopc.f2_q.req.uopc_mode,
+                   u_uopc.f2_hit, u_uopc.f2_q.ctl.covered, u_uopc.f2_q.masked, u_uopc.seq_ok, u_uopc.phys_ok,
+                   u_uopc.f2_q.ctl.need_way, fate.exists(u_uopc.f2_q.req.start_pc) ? fate[u_uopc.f2_q.req.start_pc] : FateNone);
+        if (!u_uopc.f2_hit) begin
+          reason_of[u_uopc.f2_q.req.ftq_idx] = classify_miss();
+          fate[u_uopc.f2_q.req.start_pc] = FateNone;
+        end
+      end
+
+      // builds
+      for (int emit = 0; emit < 2; emit++) begin
+        if (u_uopc.u_build.emit_valid[emit] && !u_uopc.u_build.drop_open) begin
+          if (u_uopc.u_build.push[emit])
+            line_block[line_key(u_uopc.u_build.emit_line[emit])] = start_of[u_uopc.u_build.emit_line[emit].ftq_idx];
+          else set_fate(start_of[u_uopc.u_build.emit_line[emit].ftq_idx], FateRefused);
+        end
+      end
+      for (int lane = 0; lane < DecodeLanes; lane++) begin
+        gz_uop_t uop;
+        uop = u_uopc.u_build.in_uop_q[lane];
+        if (trace && u_uopc.u_build.lane_live[lane] && !u_uopc.u_build.lane_ok[lane])
+          $display("cycle %0d: not built %h missed %0d seen %0d itlb %0d hit %0d fill %0d fits %0d next_hit %0d",
+                   gz_tb_pkg::cycle, uop.pc, u_uopc.u_build.lane_block[lane].missed, u_uopc.u_build.lane_block[lane].seen,
+                   u_uopc.u_build.lane_block[lane].itlb_ok, u_uopc.u_build.lane_block[lane].hit,
+                   u_uopc.u_build.lane_block[lane].fill_buffer, u_uopc.u_build.in_fits_q[lane],
+                   u_uopc.u_build.lane_block[lane].next_hit);
+        if (u_uopc.u_build.lane_live[lane] && !u_uopc.u_build.lane_ok[lane] && uop.pc[11:6] == 6'h3F &&
+            {1'b0, uop.pos.offset} + 6'(uop.len >> 1) > 6'd32)
+          set_fate(start_of[uop.pos.ftq_idx], FatePageCross);
+      end
+
+      // writes and invalidations of the store
+      for (int bank = 0; bank < Banks; bank++)
+        for (int set = 0; set < Sets; set++)
+          for (int way = 0; way < Ways; way++) begin
+            logic written;
+            written = u_uopc.wr_go && u_uopc.wr_keep && bank == int'(u_uopc.wr_bank_q) && set == int'(u_uopc.wr_set_q) &&
+                way == int'(u_uopc.wr_way_q);
+            if (written) begin
+              if (occupied[bank][set][way] && occupant[bank][set][way] != line_key(u_uopc.wr_line_q) &&
+                  line_block.exists(occupant[bank][set][way]))
+                set_fate(line_block[occupant[bank][set][way]], FateEvicted);
+              if (trace) $display("cycle %0d: write %h line %0d count %0d end %0d in %0d/%0d/%0d", gz_tb_pkg::cycle,
+                                  line_key(u_uopc.wr_line_q) & 65'hFFFF_FFFF_FFFF_FFFF, u_uopc.wr_line_q.tag.line_no,
+                                  u_uopc.wr_line_q.tag.count, u_uopc.wr_line_q.tag.end_off, bank, set, way);
+              occupant[bank][set][way] = line_key(u_uopc.wr_line_q);
+              occupied[bank][set][way] = 1;
+            end else if (occupied[bank][set][way] && !u_uopc.valid_q[bank][set][way]) begin
+              if (line_block.exists(occupant[bank][set][way]))
+                set_fate(line_block[occupant[bank][set][way]], FateInclusion);
+              occupied[bank][set][way] = 0;
+            end
+          end
+    end
+  end
+
+  // ===========================================================================
+  // Merge-stage intake
+  // ===========================================================================
+
+  // The output register of the merge stage holds in cycle m + 1 what it took
+  // in cycle m, so the cause of a short output is read from the intake one
+  // cycle earlier. A redirect leaves its cause until the merge stage takes a
+  // micro-op of the block it restarts at.
+  slot_t       recovery;
+  bit          recovering;
+  bit          recover_all;
+  gz_ftq_idx_t recover_idx;
+  int unsigned corr_age;
+  int unsigned rewind_age;
+  bit          rewind_to_uopc;
+  gz_ftq_idx_t rewind_idx;
+
+  slot_t       merge_slot   [longint unsigned];
+  longint unsigned merge_seen [logic [63:0]];
+
+  function automatic slot_t intake_slot();
+    slot_t slot;
+    gz_ftq_idx_t head_idx;
+    slot = '{cause: CauseNoBlock, miss: MissNotBuilt};
+    head_idx = u_merge.order_peek[0].ftq_idx;
+    if (!u_merge.advance) return '{cause: CauseDownstream, miss: MissNotBuilt};
+    if (u_merge.halt_now) return '{cause: CauseMergeHold, miss: MissNotBuilt};
+    if (u_merge.head_uopc && u_merge.pkt_i.valid && u_merge.pkt_i.ftq_idx == head_idx &&
+        u_merge.pkt_i.last && u_merge.copy_pending)
+      return '{cause: CauseMergeHold, miss: MissNotBuilt};
+    if (u_merge.order_count_q == '0 || (u_merge.head_uopc && !u_merge.take_pkt))
+      return recovering ? recovery : slot;
+    if (u_merge.head_uopc) return slot;
+    return '{cause: CauseMiss, miss: reason_of[head_idx]};
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      recovering = 0;
+      corr_age   = 100;
+      rewind_age = 100;
+    end else begin
+      slot_t      out_slot;
+      int unsigned out_count;
+
+      // the output register of the next cycle
+      out_count = 0;
+      for (int lane = 0; lane < BundleLanes; lane++) if (u_merge.out_lane_d[lane]) out_count++;
+      out_slot = (out_count >= 8) ? SlotFull : intake_slot();
+      merge_slot[gz_tb_pkg::cycle+1] = out_slot;
+      if (merge_slot.exists(gz_tb_pkg::cycle - 4096)) merge_slot.delete(gz_tb_pkg::cycle - 4096);
+      if (u_merge.out_valid_q && u_merge.bundle_ready_i)
+        for (int lane = 0; lane < BundleLanes; lane++)
+          if (u_merge.out_lane_q[lane]) merge_seen[u_merge.out_uop_q[lane].pc] = gz_tb_pkg::cycle;
+
+      // a take of the restart block ends the recovery
+      if (recovering)
+        for (int lane = 0; lane < PktLanes; lane++)
+          if (u_merge.in_live[lane] && (recover_all || u_merge.in_uop[lane].pos.ftq_idx == recover_idx))
+            recovering = 0;
+
+      // redirects
+      if (u_uopc.corr_o.valid || u_align.dec_corr_o.valid) corr_age = 0;
+      else if (corr_age < 100) corr_age++;
+      if (u_uopc.rewind_o.valid) begin
+        rewind_age     = 0;
+        rewind_to_uopc = u_uopc.rewind_o.uopc_mode;
+        rewind_idx     = u_uopc.rewind_o.ftq_idx;
+      end else if (rewind_age < 100) rewind_age++;
+      if (u_uopc.flush_i) begin
+        recovering  = 1;
+        recover_all = 1;
+        recovery    = '{cause: CauseMispredict, miss: MissNotBuilt};
+      end else if (u_uopc.kill_i.valid) begin
+        recovering  = 1;
+        recover_all = u_uopc.kill_i.all;
+        recover_idx = u_uopc.kill_i.ftq_idx;
+        if (rewind_age <= 4 && rewind_idx == u_uopc.kill_i.ftq_idx)
+          recovery = rewind_to_uopc ? '{cause: CauseSwitch, miss: MissNotBuilt} :
+              '{cause: CauseMiss, miss: reason_of[rewind_idx]};
+        else if (corr_age <= 4) recovery = '{cause: CauseMispredict, miss: MissNotBuilt};
+        else recovery = '{cause: CauseOverride, miss: MissNotBuilt};
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Back-end cycles
+  // ===========================================================================
+
+  // Each cycle at the back end takes the cause of the merge-stage output it
+  // follows, found by the lag of its micro-ops behind that output.
+  slot_t           account    [longint unsigned];
+  longint unsigned lag;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      int unsigned taken;
+      slot_t       slot;
+      taken = 0;
+      if (u_uq.uop_ready_i)
+        for (int lane = 0; lane < BundleLanes; lane++) if (u_uq.uop_o.valid[lane]) taken++;
+      for (int lane = 0; lane < BundleLanes; lane++)
+        if (u_uq.uop_o.valid[lane] && merge_seen.exists(u_uq.uop_o.uop[lane].pc)) begin
+          lag = gz_tb_pkg::cycle - merge_seen[u_uq.uop_o.uop[lane].pc];
+          break;
+        end
+      if (taken >= 8) slot = SlotFull;
+      else if (!u_uq.uop_ready_i) slot = '{cause: CauseBackEnd, miss: MissNotBuilt};
+      else if (!merge_slot.exists(gz_tb_pkg::cycle - lag)) slot = '{cause: CauseUnknown, miss: MissNotBuilt};
+      else begin
+        slot = merge_slot[gz_tb_pkg::cycle-lag];
+        if (slot.cause == CauseFull) slot.cause = CauseDownstream;
+      end
+      account[gz_tb_pkg::cycle] = slot;
+    end
+  end
+
+  // ===========================================================================
+  // Kernel windows
+  // ===========================================================================
+
+  longint unsigned first_of[int];
+  longint unsigned last_of [int];
+
+  always @(negedge clk_i) begin
+    int index;
+    index = gz_tb_predict_pkg::active;
+    if (index >= 0 && gz_tb_predict_pkg::iteration >= gz_tb_predict_pkg::warm)
+      first_of[index] = gz_tb_predict_pkg::window_first;
+    if (index >= 0 && gz_tb_predict_pkg::iteration > gz_tb_predict_pkg::warm)
+      last_of[index] = gz_tb_predict_pkg::closed_last;
+  end
+
+  // ===========================================================================
+  // Report
+  // ===========================================================================
+
+  // The back end prints its verdict before the final blocks run, so a
+  // failed account adds a failing verdict line of its own.
+  final begin
+    int unsigned bad;
+    bad = 0;
+    foreach (gz_tb_predict_pkg::kernels[index]) begin
+      gz_tb_predict_pkg::kernel_t kernel;
+      longint unsigned            counts   [CauseCount];
+      longint unsigned            misses   [MissCount];
+      longint unsigned            cycles;
+      longint unsigned            sum;
+      string                      text;
+      kernel = gz_tb_predict_pkg::kernels[index];
+      if (!kernel.done) continue;
+      if (!first_of.exists(index) || !last_of.exists(index)) begin
+        $display("ERROR account: kernel %s has no window", kernel.name);
+        bad++;
+        continue;
+      end
+      foreach (counts[cause]) counts[cause] = 0;
+      foreach (misses[miss]) misses[miss] = 0;
+      cycles = last_of[index] - first_of[index] + 1;
+      for (longint unsigned at = first_of[index]; at <= last_of[index]; at++) begin
+        if (!account.exists(at)) counts[CauseUnknown]++;
+        else begin
+          counts[account[at].cause]++;
+          if (account[at].cause == CauseMiss) misses[account[at].miss]++;
+        end
+      end
+      sum = 0;
+      foreach (counts[cause]) sum += counts[cause];
+      text = $sformatf("ACCOUNT kernel %s: bound %0.2f, figure %0.2f, %0d cycles:", kernel.name,
+                       kernel.bound, kernel.ipc, cycles);
+      for (int cause = 0; cause < CauseCount; cause++) begin
+        if (cause == CauseUnknown && counts[cause] == 0) continue;
+        text = {text, $sformatf(" %s %0d", cause_name(cause_e'(cause)), counts[cause])};
+        if (cause == CauseMiss && counts[cause] != 0) begin
+          text = {text, " ("};
+          for (int miss = 0; miss < MissCount; miss++)
+            if (misses[miss] != 0) text = {text, $sformatf("%s %0d, ", miss_name(miss_e'(miss)), misses[miss])};
+          text = {text.substr(0, text.len() - 3), ")"};
+        end
+        text = {text, ","};
+      end
+      $display("%s", text.substr(0, text.len() - 2));
+      if (sum != cycles || counts[CauseUnknown] != 0) begin
+        $display("ERROR account: kernel %s has %0d cycles, the causes give %0d, %0d unexplained", kernel.name,
+                 cycles, sum, counts[CauseUnknown]);
+        bad++;
+      end
+    end
+    if (bad != 0) $display("TEST FAILED (cycle account of %0d kernels)", bad);
+  end
+
+endmodule
+
+bind gz_uopc tb_gz_account_probe u_account_probe (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+);
