@@ -51,31 +51,28 @@ module gz_uopc_store
 
   localparam int unsigned TagW = $bits(gz_uopc_tag_t);
   localparam int unsigned SigW = 7;
-  localparam int unsigned FoldW = 8;
+  localparam int unsigned UpperLsb = TagLsb + 3;
 
   typedef logic [SigW-1:0] sig_t;
 
-  // What tells two lines of one signature apart, with the upper address
-  // bits folded. Two lines of one set and I-cache way that agree here were
-  // built from the same code.
+  // What tells two lines of one signature apart. The address bits above the
+  // signature are kept whole, because two lines that differ in any of them
+  // are different code.
   typedef struct packed {
-    logic [FoldW-1:0]  fold;
-    gz_priv_e          priv;
-    gz_domain_t        domain;
-    logic              line_no;
-    logic [CountW-1:0] count;
-    logic [EndW-1:0]   end_off;
-    logic              ends_block;
+    logic [VaddrW-1:UpperLsb] upper;
+    gz_priv_e                 priv;
+    gz_domain_t               domain;
+    logic                     line_no;
+    logic [CountW-1:0]        count;
+    logic [EndW-1:0]          end_off;
+    logic                     ends_block;
   } meta_t;
 
   // the signature bits and the I-cache ways are kept apart
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic meta_t meta_of(input gz_uopc_tag_t tag);
     meta_t meta;
-    meta.fold = '0;
-    for (int bit_idx = TagLsb + 3; bit_idx < int'(VaddrW); bit_idx++) begin
-      meta.fold[(bit_idx-TagLsb-3)%FoldW] ^= tag.va_high[bit_idx];
-    end
+    meta.upper      = tag.va_high[VaddrW-1:UpperLsb];
     meta.priv       = tag.priv;
     meta.domain     = tag.domain;
     meta.line_no    = tag.line_no;

@@ -24,6 +24,8 @@ $(eval $(call gz_sim_test,uopc_dr7_stale_slot,$(UOPC_TB),tb_gz_uopc,6,+test=dr7 
 # A block also built by decode commits only after its decoded copy is dropped.
 $(eval $(call gz_sim_test,uopc_dual_commit,$(UOPC_TB),tb_gz_uopc,15,+test=dual_commit +seed=15 +blocks=3000 +fast_commit +flush_permille=20 +ready_pct=100 +fetch_ready_pct=100))
 $(eval $(call gz_sim_test,uopc_lookup_jump_target,dv/uopc/tb_gz_uopc_lookup.f,tb_gz_uopc_lookup,13,))
+# Lines whose upper addresses differ only in bits that fold alike.
+$(eval $(call gz_sim_test,uopc_store_identity,dv/uopc/tb_gz_uopc_store.f,tb_gz_uopc_store,16,))
 
 # ------------------------------------------------------------------------------
 # Inclusion, flushes and reset
