@@ -120,6 +120,12 @@ module gz_uopc_steer
   logic dual_hit;
   logic next_in_f1;
 
+  // Only a block that falls through from a crossing instruction needs its
+  // first half. The target of a taken crossing branch starts afresh.
+  logic carried;
+
+  assign carried = f2_crosses_i && !f2_req_i.taken;
+
   // A decode block whose line needs a correction is left to decode, which
   // raises it, so the cache never runs ahead of that kill.
   // A block of two packets is left to decode as well, so that its decoded
@@ -131,7 +137,7 @@ module gz_uopc_steer
   assign next_in_f1 = f1_valid_i && f1_idx_i == gz_ftq_next(f2_req_i.ftq_idx, FtqEntries);
   // A block whose fetch result has arrived may already be in the aligner,
   // which could still correct it after the rewind.
-  assign switch_ok  = Steer && legacy_hit && next_in_f1 && !f1_seen_i && !f2_crosses_i;
+  assign switch_ok  = Steer && legacy_hit && next_in_f1 && !f1_seen_i && !carried;
 
   // F2 waits for room downstream and for the fetch result, whatever the
   // lookup found, so the handshake stays off the compares. A kill clears F2
@@ -176,7 +182,7 @@ module gz_uopc_steer
   assign rewind_idx_d = held_back ? held_idx_q : uopc_block ? f2_req_i.ftq_idx : f1_idx_i;
 
   assign push = push_second || (complete && f2_hit_i && (uopc_block ? !rewind_d : dual_hit));
-  assign held_set = push && !f2_phase_i && uopc_block && f2_crosses_i && !f2_fix_i && !held_q;
+  assign held_set = push && !f2_phase_i && uopc_block && carried && !f2_fix_i && !held_q;
   assign split_o = dual_hit && f2_multi_i;
   assign next_phase_o = push && !f2_phase_i && (f2_second_i || split_o);
   assign done = f2_phase_i ? (push_second || stuck_second) : (step && !next_phase_o);
@@ -264,7 +270,7 @@ module gz_uopc_steer
       held_idx_q  <= f2_req_i.ftq_idx;
       held_prev_q <= prev_q;
       release_q   <= 1'b0;
-    end else if (complete && held_q && (held_miss || (f2_crosses_i && !f2_fix_i))) begin
+    end else if (complete && held_q && (held_miss || (carried && !f2_fix_i))) begin
       release_q <= 1'b0;
     end else if (complete && held_q && !release_q) begin
       release_q     <= 1'b1;
