@@ -450,6 +450,7 @@ module gz_uopc
       if (accept) begin
         block_q[fetch_req_i.ftq_idx].seen   <= 1'b0;
         block_q[fetch_req_i.ftq_idx].missed <= 1'b0;
+        block_q[fetch_req_i.ftq_idx].found  <= '0;
         block_q[fetch_req_i.ftq_idx].priv   <= fetch_req_i.priv;
         block_q[fetch_req_i.ftq_idx].va_set <= fetch_req_i.start_pc[11:6];
       end
@@ -468,8 +469,11 @@ module gz_uopc
       end
       // A lookup that could not read every way does not start a build, which
       // would write the same lines again into the ways it could not read.
+      // Lines found with the right ways are not built again, so that they
+      // take no room in the build buffer.
       if (f2_complete && !f2_q.req.uopc_mode) begin
         block_q[f2_q.req.ftq_idx].missed <= !f2_hit && !f2_q.masked;
+        block_q[f2_q.req.ftq_idx].found  <= phys_ok ? f2_q.ctl.found : '0;
       end
     end
   end

@@ -198,11 +198,15 @@ module gz_uopc_build
   // The open line, with the position its next micro-op must start at. A
   // lane that does not follow on marks the line bad, so a line never holds
   // a gap.
+  // A line that the lookup of its block found unchanged is assembled as any
+  // other but not pushed.
   typedef struct packed {
-    logic  valid;
-    logic  good;
-    line_t line;
-    logic  region;
+    logic       valid;
+    logic       good;
+    logic       found;
+    logic [1:0] index;
+    line_t      line;
+    logic       region;
   } open_t;
 
   typedef struct packed {
@@ -211,6 +215,7 @@ module gz_uopc_build
     logic            region;
     logic            full;
     logic            bad;
+    logic [1:0]      index;
     logic [EndW-1:0] next_off;
   } chain_t;
 
@@ -316,7 +321,7 @@ module gz_uopc_build
       if (lane_live[lane]) begin
         // a line holds one region of one block
         if (cur.valid && (cur.line.ftq_idx != uop.pos.ftq_idx || cur.region != region)) begin
-          if (cur.line.ftq_idx == uop.pos.ftq_idx && cur.good) begin
+          if (cur.line.ftq_idx == uop.pos.ftq_idx && cur.good && !cur.found) begin
             if (!emit_valid[0]) begin
               emit_line[0]  = cur.line;
               emit_valid[0] = 1'b1;
@@ -334,6 +339,8 @@ module gz_uopc_build
           cur.valid = 1'b1;
           cur.good = !(follows && (chain.bad || chain.next_off != EndW'(uop.pos.offset)));
           cur.region = region;
+          cur.index = (follows && chain.index != 2'd3) ? chain.index + 2'd1 : follows ? 2'd3 : 2'd0;
+          cur.found = info.found[cur.index];
           cur.line.ftq_idx = uop.pos.ftq_idx;
           cur.line.bank = region;
           cur.line.va_set = uop.pc[11:6];
@@ -358,13 +365,14 @@ module gz_uopc_build
         chain.valid                                  = 1'b1;
         chain.ftq_idx                                = uop.pos.ftq_idx;
         chain.region                                 = region;
+        chain.index                                  = cur.index;
         chain.next_off                               = end_off;
         chain.full                                   = 1'b0;
         chain.bad                                    = chain.bad && follows || !cur.good;
 
         if (in_end_q[lane] || cur.line.tag.count == CountW'(LineUops)) begin
           cur.line.tag.ends_block = in_end_q[lane];
-          if (cur.good) begin
+          if (cur.good && (!cur.found || in_end_q[lane])) begin
             if (!emit_valid[0]) begin
               emit_line[0]  = cur.line;
               emit_valid[0] = 1'b1;

@@ -419,6 +419,12 @@ module gz_uopc_lookup
                             (c_check.covers || c_check.jump)) ||
                            (d_hit && !a_check.ends_block && !b_check.ends_block &&
                             !c_check.ends_block && (d_check.covers || d_check.jump)));
+    // A line that neither ends its block nor covers the block end is built
+    // again exactly as it is, so long as every line before it was found.
+    ctl.found[0] = a_hit && !a_check.ends_block && !a_check.covers;
+    ctl.found[1] = ctl.found[0] && b_hit && !b_check.ends_block && !b_check.covers;
+    ctl.found[2] = ctl.found[1] && c_hit && !c_check.ends_block && !c_check.covers;
+    ctl.found[3] = ctl.found[2] && d_hit && !d_check.ends_block && !d_check.covers;
     ctl.crosses = a_hit && (a_check.covers ? a_check.crosses : b_check.covers ? b_check.crosses :
                             c_check.covers ? c_check.crosses : d_check.crosses);
 

@@ -106,12 +106,15 @@ package gz_uopc_pkg;
   // masks hold the I-cache ways (and next-line ways) that every line used
   // allows. Positions count the micro-ops of A, then B, C and D. The picks
   // name, for each lane of the joined block, the micro-op of a line that the
-  // join puts there. Lanes 16 to 31 go out in a second packet.
+  // join puts there. Lanes 16 to 31 go out in a second packet. Found marks
+  // the lines, from A on, that a new build of a missed block would write
+  // again unchanged.
   typedef struct packed {
     logic [2**IcacheWayW-1:0]         need_way;
     logic                             need_next;
     logic [2**IcacheWayW-1:0]         need_next_way;
     logic                             covered;
+    logic [BlockLines-1:0]            found;
     logic                             crosses;
     logic                             fix;
     logic                             second;
@@ -151,6 +154,7 @@ package gz_uopc_pkg;
     logic           next_hit;
     gz_icache_way_t next_way;
     logic           fill_buffer;
+    logic [3:0]     found;
     gz_priv_e       priv;
     logic [5:0]     va_set;
   } gz_uopc_block_t;
