@@ -155,11 +155,11 @@ module gz_uopc_steer
   );
   assign fix_take = complete && uopc_block && f2_fix_i;
 
-  // A block that falls through from an instruction crossing into the next
-  // line is held back until the block after it hits. When that block misses,
-  // or the held packets fill the queue, fetch returns to the held block on
-  // the decode path, because the aligner cannot join the second half of an
-  // instruction it never saw.
+  // A block that ends with an instruction crossing into the next line is
+  // held back until a block after it hits without crossing. When one of
+  // them misses, or the held packets fill the queue, fetch returns to the
+  // first held block on the decode path, because the aligner cannot join
+  // the second half of an instruction it never saw.
   gz_ftq_idx_t held_idx_q;
   prev_t       held_prev_q;
   logic        held_miss;
@@ -248,54 +248,42 @@ module gz_uopc_steer
   end
 
   // After a miss behind it, the held block stays hidden until its kill.
-  // The block that follows it may still be killed by an override in the two
-  // cycles after F2, and its refetch may then miss. Each block that completes
-  // behind the held one is therefore kept for two cycles, and if no kill
-  // took it, the hold moves on to it when it crosses as well, or ends.
-  typedef struct packed {
-    logic        valid;
-    gz_ftq_idx_t idx;
-    logic        carried;
-    prev_t       prev;
-  } behind_t;
-
-  behind_t [1:0] behind_q;
-  logic          behind_take;
-
-  assign behind_take = complete && held_q && !held_miss && !held_set;
+  // The block that ends the hold may still be killed by an override in the
+  // two cycles after F2, and its refetch may then miss. The hold therefore
+  // ends two cycles later, unless a kill or a crossing block comes first.
+  logic        release_q;
+  gz_ftq_idx_t release_idx_q;
+  logic        release_age_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q     <= 1'b0;
-      held_idx_q <= '0;
-      behind_q   <= '0;
+      held_q        <= 1'b0;
+      held_idx_q    <= '0;
+      release_q     <= 1'b0;
+      release_idx_q <= '0;
+      release_age_q <= 1'b0;
     end else if (flush_i || (held_q && killed_by(held_idx_q, kill_i, ftq_head_i))) begin
-      held_q   <= 1'b0;
-      behind_q <= '0;
-    end else if (held_back) begin
-      behind_q <= '0;
+      held_q    <= 1'b0;
+      release_q <= 1'b0;
     end else if (held_set) begin
       held_q      <= 1'b1;
       held_idx_q  <= f2_req_i.ftq_idx;
       held_prev_q <= prev_q;
-      behind_q    <= '0;
-    end else begin
-      behind_q[0] <= '{
-          valid: behind_take,
-          idx: f2_req_i.ftq_idx,
-          carried: carried && !f2_fix_i,
-          prev: prev_q
-      };
-      behind_q[1] <= behind_q[0];
-      behind_q[1].valid <= behind_q[0].valid && !killed_by(behind_q[0].idx, kill_i, ftq_head_i);
-      if (behind_q[1].valid && !killed_by(behind_q[1].idx, kill_i, ftq_head_i)) begin
-        if (behind_q[1].carried) begin
-          held_idx_q  <= behind_q[1].idx;
-          held_prev_q <= behind_q[1].prev;
-        end else begin
-          held_q   <= 1'b0;
-          behind_q <= '0;
-        end
+      release_q   <= 1'b0;
+    end else if (complete && held_q && (held_miss || (carried && !f2_fix_i))) begin
+      release_q <= 1'b0;
+    end else if (complete && held_q && !release_q) begin
+      release_q     <= 1'b1;
+      release_idx_q <= f2_req_i.ftq_idx;
+      release_age_q <= 1'b0;
+    end else if (release_q) begin
+      if (killed_by(release_idx_q, kill_i, ftq_head_i)) begin
+        release_q <= 1'b0;
+      end else if (release_age_q) begin
+        held_q    <= 1'b0;
+        release_q <= 1'b0;
+      end else begin
+        release_age_q <= 1'b1;
       end
     end
   end
