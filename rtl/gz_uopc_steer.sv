@@ -171,6 +171,9 @@ module gz_uopc_steer
   logic        stuck_second;
   logic        held_back;
 
+  gz_ftq_idx_t held_before;
+
+  assign held_before = (held_idx_q == '0) ? gz_ftq_idx_t'(FtqEntries - 1) : held_idx_q - 1'b1;
   assign held_miss = held_q && complete && !(uopc_block && f2_hit_i && pkt_room_i);
   assign stuck_second = Steer && held_q && f2_valid_i && f2_phase_i && pkt_stuck_i && !killed_by(
       f2_req_i.ftq_idx, kill_i, ftq_head_i
@@ -226,8 +229,13 @@ module gz_uopc_steer
           wait_q     <= 1'b1;
           wait_idx_q <= f2_req_i.ftq_idx;
         end
+        // The end before the held block is owned by the block before it, so
+        // the kill of the rewind does not take it back.
         if (rewind_d && held_back) begin
-          prev_q <= held_prev_q;
+          prev_q        <= held_prev_q;
+          prior_q       <= held_prev_q;
+          owner_q       <= held_before;
+          prior_owner_q <= held_before;
         end else if (complete && !(rewind_d && uopc_block)) begin
           prev_q.valid   <= !f2_fix_i;
           prev_q.taken   <= f2_req_i.taken;
