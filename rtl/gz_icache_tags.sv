@@ -136,15 +136,16 @@ module gz_icache_tags #(
   logic [Ways-1:0] snoop_clear;
   logic [Ways-1:0] snoop_clear_next;
 
-  // The next line of the same page, for an instruction that crosses it. The
-  // next set's state is wired to the index of the set, so the read select
-  // carries no increment. The last set has no next line in its page.
+  // The next line, for an instruction that crosses it. The next set's state
+  // is wired to the index of the set, so the read select carries no
+  // increment. The last set reads set 0, which fetch compares against the
+  // next page.
   logic [Ways-1:0] valid_next       [Sets];
   tag_t            tag_next         [Sets] [Ways];
 
   always_comb begin
     for (int s = 0; s < int'(Sets); s++) begin
-      valid_next[s] = (s == int'(Sets) - 1) ? '0 : valid_q[(s+1)%int'(Sets)];
+      valid_next[s] = valid_q[(s+1)%int'(Sets)];
       for (int w = 0; w < int'(Ways); w++) begin
         tag_next[s][w] = tag_q[(s+1)%int'(Sets)][w];
       end

@@ -103,6 +103,8 @@ module gz_ifetch #(
   logic                    itlb_req_done;
   gz_fault_e               itlb_fault;
   logic      [   PpnW-1:0] itlb_ppn;
+  logic                    itlb_next_ok;
+  logic      [   PpnW-1:0] itlb_next_ppn;
   logic                    itlb_walking;
   gz_vaddr_t               itlb_block_va;
   gz_vaddr_t               itlb_cross_va;
@@ -189,6 +191,8 @@ module gz_ifetch #(
       .lookup_req_done_o (itlb_req_done),
       .lookup_fault_o    (itlb_fault),
       .lookup_ppn_o      (itlb_ppn),
+      .lookup_next_ok_o  (itlb_next_ok),
+      .lookup_next_ppn_o (itlb_next_ppn),
       .walking_o         (itlb_walking),
       .lookup_block_va_i (itlb_block_va),
       .lookup_cross_va_i (itlb_cross_va),
@@ -247,6 +251,8 @@ module gz_ifetch #(
       .f1_issue_i      (f1_issue),
       .f1_window_i     (f1_window),
       .f1_ppn_i        (itlb_ppn),
+      .f1_next_ok_i    (itlb_next_ok),
+      .f1_next_ppn_i   (itlb_next_ppn),
       .f1_uopc_i       (f1_uopc),
       .f1_valid_o      (f1_valid),
       .tag_read_i      (tag_read),

@@ -26,6 +26,8 @@ module gz_itlb #(
     output logic                                 lookup_req_done_o,
     output gz_pkg::gz_fault_e                    lookup_fault_o,
     output logic              [        PpnW-1:0] lookup_ppn_o,
+    output logic                                 lookup_next_ok_o,
+    output logic              [        PpnW-1:0] lookup_next_ppn_o,
     output logic                                 walking_o,
 
     // block and waiting registers, for the held block's page matches
@@ -237,6 +239,61 @@ module gz_itlb #(
     lookup_result = lookup_held_i ? held_result : req_result;
     if (lookup_held_i && satp_changed) lookup_result.done = 1'b0;
   end
+  // ===========================================================================
+  // Next page
+  // ===========================================================================
+
+  // The page after the looked-up one is matched through a second port, for
+  // a block whose line is the last of its page. A miss there starts no walk
+  // and only makes the micro-op cache miss.
+  gz_vaddr_t               held_next_va;
+  gz_vaddr_t               req_next_va;
+  logic      [Entries-1:0] held_next_cover;
+  logic      [Entries-1:0] req_next_cover;
+  result_t                 held_next_result;
+  result_t                 req_next_result;
+  result_t                 next_result;
+
+  assign held_next_va = {lookup_held_va_i[VaddrW-1:PageOffW] + 1'b1, PageOffW'(0)};
+  assign req_next_va  = {lookup_req_va_i[VaddrW-1:PageOffW] + 1'b1, PageOffW'(0)};
+
+  always_comb begin
+    for (int i = 0; i < int'(Entries); i++) begin
+      held_next_cover[i] = covers(entry_q[i].vpn, entry_q[i].level, held_next_va[47:12]);
+      req_next_cover[i]  = covers(entry_q[i].vpn, entry_q[i].level, req_next_va[47:12]);
+    end
+  end
+
+  assign held_next_result = translate(
+      held_next_va,
+      lookup_held_priv_i,
+      held_asid_ok & held_next_cover,
+      entry_q,
+      1'b0,
+      '0,
+      lookup_held_priv_i,
+      FaultNone,
+      held_mode
+  );
+  assign req_next_result = translate(
+      req_next_va,
+      lookup_req_priv_i,
+      asid_ok & req_next_cover,
+      entry_q,
+      1'b0,
+      '0,
+      lookup_req_priv_i,
+      FaultNone,
+      satp_mode
+  );
+
+  always_comb begin
+    next_result = lookup_held_i ? held_next_result : req_next_result;
+    if (lookup_held_i && satp_changed) next_result.done = 1'b0;
+  end
+  assign lookup_next_ok_o   = next_result.done && next_result.fault == FaultNone;
+  assign lookup_next_ppn_o  = next_result.ppn;
+
   assign lookup_held_done_o = held_result.done && !satp_changed;
   assign lookup_req_done_o  = req_result.done;
   assign lookup_fault_o     = lookup_result.fault;

@@ -217,6 +217,10 @@ module tb_ifetch;
     gz_pline_t   line;
     bit          has_alt;
     gz_pline_t   alt_line;
+    bit          next_valid;
+    gz_pline_t   next_line;
+    bit          next_has_alt;
+    gz_pline_t   next_alt_line;
   } info_expect_t;
 
   info_expect_t info_expected[$];
@@ -234,6 +238,30 @@ module tb_ifetch;
 
   function automatic int unsigned age(input gz_ftq_idx_t idx, input gz_ftq_idx_t head);
     return (int'(idx) >= int'(head)) ? int'(idx) - int'(head) : FtqEntries - int'(head) + int'(idx);
+  endfunction
+
+  // The line after the last of a page lies in the next page, which the unit
+  // translates without a walk, so only a page the ITLB model holds can hit.
+  function automatic void next_page_info(inout info_expect_t info, input logic [63:0] va,
+                                         input gz_priv_e priv, input logic [63:0] satp);
+    logic         [63:0] next_va;
+    translation_t        next;
+    next_va = {va[63:12] + 52'd1, 12'h0};
+    next = translate(next_va, priv, satp);
+    info.next_valid = next.fault == FaultNone;
+    info.next_line = next.pa[55:6];
+    if (itlb_model_on && priv != PrivM && info.next_valid) begin
+      info.next_valid = 0;
+      foreach (itlb_model[i]) begin
+        if (itlb_model[i].vpn == next_va[47:12] &&
+            (itlb_model[i].global_page || itlb_model[i].asid == satp[59:44])) begin
+          info.next_valid = 1;
+          info.next_line  = {itlb_model[i].ppn, next_va[11:6]};
+        end
+      end
+    end
+    info.next_has_alt = alt_frame.exists(next_va[63:12]);
+    info.next_alt_line = info.next_has_alt ? {alt_frame[next_va[63:12]], next_va[11:6]} : '0;
   endfunction
 
   // windows of a block, worked out from the block alone
@@ -286,9 +314,12 @@ module tb_ifetch;
       item.version_low = version_of(item.line);
       item.accepted = cycle;
       if (k == 0) begin
-        info_expected.push_back('{ftq_idx: request.ftq_idx, uopc: request.uopc_mode,
-                                  fault: item.fault, line: item.line, has_alt: item.has_alt,
-                                  alt_line: item.alt_line});
+        info_expect_t info;
+        info = '{ftq_idx: request.ftq_idx, uopc: request.uopc_mode, fault: item.fault,
+                 line: item.line, has_alt: item.has_alt, alt_line: item.alt_line, next_valid: 0,
+                 next_line: '0, next_has_alt: 0, next_alt_line: '0};
+        if (item.window.pc[11:6] == 6'h3f) next_page_info(info, item.window.pc, request.priv, satp);
+        info_expected.push_back(info);
       end
       if (!request.uopc_mode) expected.push_back(item);
       if (!request.uopc_mode && item.fault == FaultNone) begin
@@ -830,6 +861,7 @@ module tb_ifetch;
   int unsigned infos_checked;
   int unsigned info_hits;
   int unsigned info_next_hits;
+  int unsigned info_next_pages;
   int unsigned info_uopc;
   int unsigned info_fill_buffer;
 
@@ -871,9 +903,17 @@ module tb_ifetch;
       fail($sformatf("block %0d reports a miss on line %h held in way %0d", got.ftq_idx, line,
                      held_way(line)));
     end
-    if (got.next_hit) begin
+    if (got.next_hit && !same_page) begin
       info_next_hits++;
-      if (!same_page || !holds(line + 1, got.next_way)) begin
+      info_next_pages++;
+      if (!item.next_valid || !(holds(item.next_line, got.next_way) ||
+                                (item.next_has_alt && holds(item.next_alt_line, got.next_way)))) begin
+        fail($sformatf("block %0d reports the line after its page, %h, in way %0d, which does not hold it",
+                       got.ftq_idx, item.next_line, got.next_way));
+      end
+    end else if (got.next_hit) begin
+      info_next_hits++;
+      if (!holds(line + 1, got.next_way)) begin
         fail($sformatf("block %0d reports next line %h in way %0d, which does not hold it",
                        got.ftq_idx, line + 1, got.next_way));
       end
@@ -2367,6 +2407,58 @@ module tb_ifetch;
     $display("FIGURE inval_at_commit_trials %0d", trial);
   endtask
 
+  // Blocks for the micro-op cache on the last line of a page report the
+  // first line of the next page, found through that page's own translation.
+  // Two neighbouring 4 KiB pages of one privilege are used, whose frames are
+  // apart, so the physically next line is not the one reported.
+  task automatic test_uopc_page_cross();
+    int unsigned first;
+    gz_priv_e    level;
+    logic [63:0] last_line;
+    logic [63:0] next_line;
+    int unsigned reported;
+    logic [55:0] table_addr;
+    logic [63:0] pte;
+    first = 0;
+    while (first < 9 && regions[first].user != regions[first+1].user) first++;
+    level     = regions[first].user ? PrivU : PrivS;
+    last_line = regions[first].va + 64'hfc0;
+    next_line = regions[first+1].va;
+    block_end = 31;
+
+    // The next page gets a fresh frame, apart from the frame of the first.
+    table_addr = leaf_table(satp[63:60] == 4'd9 ? root_sv48 : root_sv39,
+                            satp[63:60] == 4'd9 ? 4 : 3, next_line, 0);
+    table_addr = table_addr + 56'(next_line[20:12]) * 8;
+    pte = read_word(table_addr);
+    words[table_addr] = {pte[63:54], frame(0), pte[9:0]};
+    cmd_sfence = 1;
+    cmd_sfence_addr_valid = 0;
+    if (translate(last_line, level, satp).pa[55:12] + 1 == translate(next_line, level, satp).pa[55:12])
+      fail("the two pages have neighbouring frames");
+
+    // warm both lines and their pages
+    for (int pass = 0; pass < 2; pass++) begin
+      redirect(last_line, level, 1);
+      drain();
+      redirect(next_line, level, 1);
+      drain();
+    end
+    idle(60);
+
+    reported = info_next_pages;
+    cmd_uopc = 1;
+    for (int k = 0; k < 4; k++) begin
+      redirect(last_line, level, 1);
+      drain();
+    end
+    cmd_uopc = 0;
+    idle(10);
+    $display("FIGURE uopc_next_page_hits %0d", info_next_pages - reported);
+    if (info_next_pages - reported < 4) fail("the line after the page was not reported in every block");
+
+  endtask
+
   // blocks for the micro-op cache: tags only, one a cycle, no request
   task automatic test_uopc_mode();
     longint info_cycles[$];
@@ -2523,6 +2615,7 @@ module tb_ifetch;
       "ifetch_inval_after_hit": test_inval_after_hit();
       "ifetch_inval_at_commit": test_inval_at_commit();
       "ifetch_uopc_mode": test_uopc_mode();
+      "ifetch_uopc_page_cross": test_uopc_page_cross();
       "ifetch_fill_restart": test_fill_restart();
       "ifetch_join_at_move": test_join_at_move();
       "ifetch_join_at_drop": test_join_at_drop();

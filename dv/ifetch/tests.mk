@@ -54,6 +54,8 @@ $(eval $(call gz_sim_test,ifetch_deferred_fill,$(IFETCH_TB),tb_ifetch,1,+test=if
 $(eval $(call gz_sim_test,ifetch_inval_after_hit,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_inval_after_hit +seed=1))
 $(eval $(call gz_sim_test,ifetch_inval_at_commit,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_inval_at_commit +seed=1))
 $(eval $(call gz_sim_test,ifetch_uopc_mode,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_uopc_mode +seed=1))
+$(eval $(call gz_sim_test,ifetch_uopc_page_cross,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_uopc_page_cross +seed=1))
+$(eval $(call gz_sim_test,ifetch_uopc_page_cross_sv48,$(IFETCH_TB),tb_ifetch,2,+test=ifetch_uopc_page_cross +seed=2))
 $(eval $(call gz_sim_test,ifetch_snoop_last_beat_deferred,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_snoop_last_beat +seed=1 +deferred))
 $(eval $(call gz_sim_test,ifetch_fill_restart,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_fill_restart +seed=1 +deferred))
 $(eval $(call gz_sim_test,ifetch_join_at_move,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_join_at_move +seed=1 +deferred))
