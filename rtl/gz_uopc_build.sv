@@ -252,7 +252,7 @@ module gz_uopc_build
       lane_live[lane] = in_valid_q[lane] && !in_dead_q[lane];
       lane_ok[lane]   = info.missed && info.seen && info.itlb_ok && info.hit &&
           !info.fill_buffer && in_fits_q[lane] &&
-          !(crosses && (uop.pc[11:6] == 6'h3F || !info.next_hit));
+          !(crosses && !info.next_hit);
     end
   end
 

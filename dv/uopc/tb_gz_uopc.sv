@@ -35,6 +35,8 @@ module tb_gz_uopc;
   bit          decode_only;
   bit          write_check;
   bit          fast_commit;
+  bit          page_cross;
+  int unsigned cross_hits;
   bit          draining;
   int unsigned commit_delay;
 
@@ -172,7 +174,9 @@ module tb_gz_uopc;
       uop.instr = {30'($urandom()), 2'b11};
       uop.len   = 4'd4;
     end
-    if (pc[11:0] == 12'hFFE) begin
+    // The last instruction of the page is compressed unless it is to cross
+    // into the next page.
+    if (pc[11:0] == 12'hFFE && !page_cross) begin
       uop.instr = {16'b0, 14'($urandom()), 2'b01};
       uop.rvc   = 1'b1;
       uop.len   = 4'd2;
@@ -182,7 +186,7 @@ module tb_gz_uopc;
       uop.rs1 = any_reg();
       uop.rs2 = any_reg();
       uop.imm = sext12(12'($urandom()));
-    end else if (kind < 7) begin
+    end else if (kind < 7 && !(page_cross && pc[11:6] == 6'h3F)) begin
       uop.op  = OpAddi;
       uop.rd  = any_reg();
       uop.rs1 = any_reg();
@@ -241,6 +245,7 @@ module tb_gz_uopc;
       bit branch;
       branch = hot_loop ? (pc == Base + 64'h9C) : ($urandom_range(0, 99) < 12);
       if (pc == Base + PageBytes - 2) branch = 1'b1;
+      if (page_cross && pc == Base) branch = 1'b1;
       prog[pc] = make_uop(pc, branch);
       starts.push_back(pc);
       pc += 64'(prog[pc].len);
@@ -260,6 +265,14 @@ module tb_gz_uopc;
         end
         if (hot_loop) goal = Base;
         if (goal == start) goal = Base;
+        // With page_cross the first instruction jumps near the end of the
+        // page, so the path reaches the crossing instruction often.
+        if (page_cross && start == Base) begin
+          foreach (starts[k]) begin
+            if (goal == Base && starts[k] >= Base + PageBytes - 256) goal = starts[k];
+          end
+          backward = 1'b0;
+        end
         target[start]    = goal;
         loop_len[start]  = backward ? $urandom_range(2, 9) : 0;
         loop_left[start] = loop_len[start];
@@ -270,6 +283,7 @@ module tb_gz_uopc;
   function automatic bit decide_taken(input logic [63:0] pc);
     if (hot_loop) return 1'b1;
     if (pc == Base + PageBytes - 2) return 1'b1;
+    if (page_cross && pc == Base) return 1'b1;
     if (loop_len[pc] == 0) return $urandom_range(0, 99) < 30;
     if (loop_left[pc] == 0) begin
       loop_left[pc] = loop_len[pc];
@@ -711,6 +725,7 @@ module tb_gz_uopc;
     decode_only = $test$plusargs("decode_only");
     write_check = $test$plusargs("write_check");
     fast_commit = $test$plusargs("fast_commit");
+    page_cross  = $test$plusargs("page_cross");
     draining    = 1'b0;
     if (!$value$plusargs("commit_delay=%d", commit_delay)) commit_delay = 0;
     void'($urandom(seed));
@@ -830,6 +845,13 @@ module tb_gz_uopc;
     if (stale_pct != 0 && corrections == 0) begin
       $display("ERROR: no correction was raised by the micro-op cache");
       errors++;
+    end
+    if (page_cross) begin
+      $display("FIGURE uopc_page_cross_hits %0d", cross_hits);
+      if (cross_hits == 0) begin
+        $display("ERROR: the instruction that crosses the page never came from the cache");
+        errors++;
+      end
     end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
@@ -1153,6 +1175,14 @@ module tb_gz_uopc;
         end
       end
       if (u_uopc.uopc_hit_block) hits++;
+      if (u_uopc.pkt_o.valid && pkt_ready) begin
+        for (int lane = 0; lane < PktLanes; lane++) begin
+          if (u_uopc.pkt_o.lane_valid[lane] && u_uopc.pkt_o.uop[lane].pc == Base + PageBytes - 2 &&
+              u_uopc.pkt_o.uop[lane].len == 4'd4) begin
+            cross_hits++;
+          end
+        end
+      end
       // the merge stage keeps taking micro-ops in a kill cycle
       if (kill.valid && !flush && (u_merge.dec_take != '0 || u_merge.take_pkt)) kill_takes++;
       if (icache_inval_valid) shadow_inval(icache_inval_set, icache_inval_way, icache_inval_all);
