@@ -429,6 +429,8 @@ module gz_uopc
   // may be long after F2, and a slow fetch may report a block after F2.
   logic f2_complete;
   logic f2_hit;
+  logic phys_ok;
+  logic seq_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -469,11 +471,11 @@ module gz_uopc
       end
       // A lookup that could not read every way does not start a build, which
       // would write the same lines again into the ways it could not read.
-      // Lines found with the right ways are not built again, so that they
-      // take no room in the build buffer.
+      // Lines found from the right start and with the right ways are not
+      // built again, so that they take no room in the build buffer.
       if (f2_complete && !f2_q.req.uopc_mode) begin
         block_q[f2_q.req.ftq_idx].missed <= !f2_hit && !f2_q.masked;
-        block_q[f2_q.req.ftq_idx].found  <= phys_ok ? f2_q.ctl.found : '0;
+        block_q[f2_q.req.ftq_idx].found  <= (phys_ok && seq_ok) ? f2_q.ctl.found : '0;
       end
     end
   end
@@ -489,8 +491,6 @@ module gz_uopc
   logic fi_ready;
   logic phys_kept;
   logic phys_fresh;
-  logic phys_ok;
-  logic seq_ok;
 
   // A result that arrives in this cycle is checked beside the stored one,
   // which keeps the fetch port short.
