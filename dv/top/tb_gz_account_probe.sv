@@ -144,6 +144,11 @@ module tb_gz_account_probe (
         end
       end
 
+      if (trace && !u_uopc.accept)
+        $display("cycle %0d: no take, request %0d %h, fetch ready %0d, cache ready %0d, again %0d, replay %0d, f1 %0d, f2 %0d done %0d",
+                 gz_tb_pkg::cycle, u_uopc.fetch_req_i.valid, u_uopc.fetch_req_i.start_pc, u_uopc.fetch_req_ready_i,
+                 u_uopc.ready_o, u_uopc.again, u_uopc.replay_q, u_uopc.f1_valid_q, u_uopc.f2_valid_q, u_uopc.f2_done);
+
       // builds
       for (int emit = 0; emit < 2; emit++) begin
         if (u_uopc.u_build.emit_valid[emit] && !u_uopc.u_build.drop_open) begin
