@@ -155,11 +155,11 @@ module gz_uopc_steer
   );
   assign fix_take = complete && uopc_block && f2_fix_i;
 
-  // A block that ends with an instruction crossing into the next line is
-  // held back until a block after it hits without crossing. When one of
-  // them misses, or the held packets fill the queue, fetch returns to the
-  // first held block on the decode path, because the aligner cannot join
-  // the second half of an instruction it never saw.
+  // A block that falls through from an instruction crossing into the next
+  // line is held back with the blocks behind it until a block after it hits
+  // without crossing. When one of them misses, or the held packets fill the
+  // queue, fetch returns to the held block on the decode path, because the
+  // aligner cannot join the second half of an instruction it never saw.
   gz_ftq_idx_t held_idx_q;
   prev_t       held_prev_q;
   logic        held_miss;
@@ -258,10 +258,25 @@ module gz_uopc_steer
   // After a miss behind it, the held block stays hidden until its kill.
   // The block that ends the hold may still be killed by an override in the
   // two cycles after F2, and its refetch may then miss. The hold therefore
-  // ends two cycles later, unless a kill or a crossing block comes first.
+  // ends two cycles later, unless a kill comes first. A block that falls
+  // through from a crossing instruction after that block starts a hold of
+  // its own when the first one ends, because the blocks before it no longer
+  // need the aligner.
   logic        release_q;
   gz_ftq_idx_t release_idx_q;
   logic        release_age_q;
+  logic        next_q;
+  gz_ftq_idx_t next_idx_q;
+  prev_t       next_prev_q;
+  logic        behind_carried;
+  logic        behind_plain;
+  logic        release_live;
+  logic        next_live;
+
+  assign behind_carried = complete && held_q && !held_miss && carried && !f2_fix_i;
+  assign behind_plain   = complete && held_q && !held_miss && !(carried && !f2_fix_i);
+  assign release_live   = release_q && !killed_by(release_idx_q, kill_i, ftq_head_i);
+  assign next_live      = next_q && !killed_by(next_idx_q, kill_i, ftq_head_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -270,28 +285,54 @@ module gz_uopc_steer
       release_q     <= 1'b0;
       release_idx_q <= '0;
       release_age_q <= 1'b0;
+      next_q        <= 1'b0;
+      next_idx_q    <= '0;
     end else if (flush_i || (held_q && killed_by(held_idx_q, kill_i, ftq_head_i))) begin
       held_q    <= 1'b0;
       release_q <= 1'b0;
+      next_q    <= 1'b0;
     end else if (held_set) begin
       held_q      <= 1'b1;
       held_idx_q  <= f2_req_i.ftq_idx;
       held_prev_q <= prev_q;
       release_q   <= 1'b0;
-    end else if (complete && held_q && (held_miss || (carried && !f2_fix_i))) begin
+      next_q      <= 1'b0;
+    end else if (complete && held_q && held_miss) begin
       release_q <= 1'b0;
-    end else if (complete && held_q && !release_q) begin
-      release_q     <= 1'b1;
-      release_idx_q <= f2_req_i.ftq_idx;
-      release_age_q <= 1'b0;
-    end else if (release_q) begin
-      if (killed_by(release_idx_q, kill_i, ftq_head_i)) begin
-        release_q <= 1'b0;
-      end else if (release_age_q) begin
-        held_q    <= 1'b0;
-        release_q <= 1'b0;
+      next_q    <= 1'b0;
+    end else if (release_live && release_age_q) begin
+      // the hold ends, or moves on to the next crossing block
+      release_q <= 1'b0;
+      next_q    <= 1'b0;
+      if (next_live) begin
+        held_idx_q    <= next_idx_q;
+        held_prev_q   <= next_prev_q;
+        release_q     <= behind_plain;
+        release_idx_q <= f2_req_i.ftq_idx;
+        release_age_q <= 1'b0;
+      end else if (behind_carried) begin
+        held_idx_q  <= f2_req_i.ftq_idx;
+        held_prev_q <= prev_q;
       end else begin
+        held_q <= 1'b0;
+      end
+    end else begin
+      if (!release_q && behind_plain) begin
+        release_q     <= 1'b1;
+        release_idx_q <= f2_req_i.ftq_idx;
+        release_age_q <= 1'b0;
+      end else if (release_q && !release_live) begin
+        release_q <= 1'b0;
+        next_q    <= 1'b0;
+      end else if (release_q) begin
         release_age_q <= 1'b1;
+      end
+      if (release_live && behind_carried && !next_q) begin
+        next_q      <= 1'b1;
+        next_idx_q  <= f2_req_i.ftq_idx;
+        next_prev_q <= prev_q;
+      end else if (next_q && !next_live) begin
+        next_q <= 1'b0;
       end
     end
   end
