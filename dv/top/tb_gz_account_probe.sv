@@ -151,6 +151,11 @@ module tb_gz_account_probe (
 
       // builds
       for (int emit = 0; emit < 2; emit++) begin
+        if (trace && u_uopc.u_build.emit_valid[emit])
+          $display("cycle %0d: line %h of block %0d closed, %s", gz_tb_pkg::cycle,
+                   line_key(u_uopc.u_build.emit_line[emit]) & 65'hFFFF_FFFF_FFFF_FFFF,
+                   u_uopc.u_build.emit_line[emit].ftq_idx, u_uopc.u_build.drop_open ? "dropped" :
+                   u_uopc.u_build.push[emit] ? "pushed" : "refused");
         if (u_uopc.u_build.emit_valid[emit] && !u_uopc.u_build.drop_open) begin
           if (u_uopc.u_build.push[emit])
             line_block[line_key(u_uopc.u_build.emit_line[emit])] = start_of[u_uopc.u_build.emit_line[emit].ftq_idx];
