@@ -121,10 +121,14 @@ module gz_uopc_steer
   logic next_in_f1;
 
   // Only a block that falls through from a crossing instruction needs its
-  // first half. The target of a taken crossing branch starts afresh.
+  // first half. The target of a taken crossing branch starts afresh. On the
+  // decode path the aligner must also have been sent the crossing half, so
+  // a switch there needs the block to be marked as crossing as well.
   logic carried;
+  logic switch_carried;
 
-  assign carried = f2_crosses_i && !f2_req_i.taken;
+  assign carried        = f2_crosses_i && !f2_req_i.taken;
+  assign switch_carried = f2_crosses_i && !(f2_req_i.taken && f2_req_i.crosses);
 
   // A decode block whose line needs a correction is left to decode, which
   // raises it, so the cache never runs ahead of that kill.
@@ -137,7 +141,7 @@ module gz_uopc_steer
   assign next_in_f1 = f1_valid_i && f1_idx_i == gz_ftq_next(f2_req_i.ftq_idx, FtqEntries);
   // A block whose fetch result has arrived may already be in the aligner,
   // which could still correct it after the rewind.
-  assign switch_ok  = Steer && legacy_hit && next_in_f1 && !f1_seen_i && !carried;
+  assign switch_ok  = Steer && legacy_hit && next_in_f1 && !f1_seen_i && !switch_carried;
 
   // F2 waits for room downstream and for the fetch result, whatever the
   // lookup found, so the handshake stays off the compares. A kill clears F2
