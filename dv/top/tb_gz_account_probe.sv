@@ -263,6 +263,10 @@ module tb_gz_account_probe (
             recovering = 0;
 
       // redirects
+      if (trace && (u_uopc.rewind_o.valid || u_uopc.kill_i.valid || u_uopc.flush_i))
+        $display("cycle %0d: rewind %0d idx %0d to the cache %0d, kill %0d idx %0d all %0d, flush %0d",
+                 gz_tb_pkg::cycle, u_uopc.rewind_o.valid, u_uopc.rewind_o.ftq_idx, u_uopc.rewind_o.uopc_mode,
+                 u_uopc.kill_i.valid, u_uopc.kill_i.ftq_idx, u_uopc.kill_i.all, u_uopc.flush_i);
       if (u_uopc.corr_o.valid || u_align.dec_corr_o.valid) corr_age = 0;
       else if (corr_age < 100) corr_age++;
       if (u_uopc.rewind_o.valid) begin
