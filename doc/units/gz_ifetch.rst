@@ -274,6 +274,12 @@ a fill are masked by their valid bits, and the ASID test uses the entries and
 the registered satp at the lookup. The held lookup therefore starts from
 flops and costs no cycle on a hit.
 
+A second match port compares every entry with the page after the one looked
+up, with the privilege, satp and ASID of the lookup. It starts no walk and
+keeps no fault, and its frame is used only for the next line of set 63
+(section 5). A miss on it makes the micro-op cache miss that block, and the
+decode path then translates the cross window in the usual way.
+
 sfence.vma flushes the entries listed in the following table in the cycle of
 the pulse. A gzflush write with the ITLB bit flushes every entry.
 
@@ -336,8 +342,10 @@ eviction in the cycle of a fence.i or sfence.vma is covered by the ``all``
 report, and its install is abandoned.
 
 Each read also fetches the tags and valid bits of the next set, and F1
-compares them with the same physical page. They give the next line of a
-block's line when that line lies in the same page (set 63 has none).
+compares them with the physical page of that line. Within a page this is the
+page of the window. The next set of set 63 is set 0 of the following page,
+whose frame F0 finds through a second match port of the ITLB (section 4).
+When that page misses in the ITLB or faults, no next line is reported.
 
 The report on ``fetch_info_o`` is made at F2 of the first window of every
 block, and of the single step of a block with ``uopc_mode`` set, in block
@@ -355,7 +363,7 @@ cycle. Its fields are listed in the following table.
    * - ``hit``, ``way``
      - the block's line is valid in that way
    * - ``next_hit``, ``next_way``
-     - the next line, in the same page, is valid in that way
+     - the next 64-byte line, also across a page, is valid in that way
    * - ``fill_buffer``
      - the line missed in the cache and was found in the fill buffer
 
@@ -738,7 +746,10 @@ A line may enter the fill buffer only while a live block uses it or after a
 user has committed since its miss entry was allocated. With deferred fill on
 and the setting fixed, a line may enter the cache only after a user has
 committed since then. Every report on ``fetch_info_o`` is checked in block
-order against the bench's translation and its copy of the cache contents.
+order against the bench's translation and its copy of the cache contents. The
+line after the last line of a page is checked against the bench's
+translation of the following page, and with the ITLB model on, only a page
+that the model holds may report it.
 
 The tests are registered in dv/ifetch/tests.mk and listed in the following
 table.
@@ -855,3 +866,7 @@ table.
      - eight blocks for the micro-op cache back to back, one report a cycle,
        with hits, next-line hits, a snooped next line and cold lines that
        send no request; a faulting page and a walk; legacy blocks
+   * - ``ifetch_uopc_page_cross``, ``_sv48``
+     - four blocks for the micro-op cache on the last line of a page, whose
+       next page is remapped to a frame apart from the first; each reports
+       the first line of the next page in the way that holds it
