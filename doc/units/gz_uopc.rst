@@ -238,7 +238,15 @@ In F2 the block is a hit when it is covered and when:
 
 The I-cache ways that the lines allow are registered in F1 as masks, which
 F2 indexes with the fetch result. A result that arrives in the cycle is
-checked beside the stored one, and the arrival picks between the two.
+checked beside the stored one, and the arrival picks between the two. For a
+line that crosses a 4 KiB page, the fetch result names the way of the first
+line of the next page under that page's own translation, so the block is
+checked in its own lookup and no hold waits for the block behind it.
+
+F1 also marks the lines, from A on, that were found with every line before
+them and that neither end their block nor cover the block end offset. When
+the physical check of such a block passes but the lookup misses, these lines
+are known to be built again unchanged, and the build skips them (section 6).
 
 The lines are joined by the registered picks, the micro-ops are rebuilt, and
 those that start after the block end offset are cut. A line that ended its
@@ -276,15 +284,25 @@ its tags. The rules are these:
   therefore never commits while its decoded copy is still on the decode
   path, where the FTQ age compares would take it for a young block.
 - A block on the decode path that hits also rewinds the block behind it,
-  which is in F1, with ``uopc_mode`` = 1, unless its last instruction crosses
-  into the next line, it is corrected (section 8), or the fetch result of
-  the block in F1 has arrived, so that the aligner may already hold it.
-- A block whose last instruction crosses into the next line is held back in
-  the packet queue with every block behind it, until a block that does not
-  cross hits and two more cycles pass without a kill of that block. When a
-  block misses, or the held packets fill the queue, the rewind goes to the
-  first held block instead, because the aligner cannot join the second half
-  of an instruction it never saw.
+  which is in F1, with ``uopc_mode`` = 1, unless its last instruction
+  crosses into the next line (a block predicted taken at a crossing branch
+  that fetch also marks as crossing excepted, since fetch then sends the
+  crossing half to the aligner with the block itself), it is corrected
+  (section 8), or the fetch result of the block in F1 has arrived, so that
+  the aligner may already hold it.
+- A block that falls through from an instruction crossing into the next
+  line is held back in the packet queue with every block behind it, until a
+  block that does not fall through from a crossing instruction hits and two
+  more cycles pass without a kill of that block. The first block behind that
+  one that falls through from a crossing instruction then starts a hold of
+  its own, since the blocks released before it end at an instruction
+  boundary. When a block misses, or the
+  held packets fill the queue, the rewind goes to the first held block
+  instead, because the aligner cannot join the second half of an
+  instruction it never saw. A block predicted taken at its crossing
+  instruction is not held, since the block behind it starts at the target.
+  The end of the block before the held one is kept across the kill that
+  follows the rewind, so the refetched block is checked against it.
 - After a rewind or a correction, blocks are dropped in F2 until the kill
   that gz_nextpc sends for them, or a flush.
 
@@ -354,8 +372,12 @@ and has 16 entries.
 A block is built only when its lookup missed with every way read, its fetch
 reported a translation and an I-cache hit, and its line did not come from
 the deferred fill buffer. An instruction that crosses into the next 64-byte
-line is built only when that line is in the same page and hit, and the line
-records its way. The lanes that the merge stage takes in a kill cycle are
+line is built only when fetch reported a hit on that line, in the same page
+or in the next, and the line records its way. The lines that the lookup
+found unchanged (section 4) are assembled as any other, so that the lines
+behind them follow on, but take no buffer entry. A loop larger than the
+buffer therefore fills it only with lines still missing, and is built over
+its next passes. The lanes that the merge stage takes in a kill cycle are
 those the kill leaves, which are older than every killed block, and they and
 the rest of their block are built like any others.
 
@@ -388,9 +410,9 @@ older blocks than the kill.
 The written way is a valid way with the same signature (tag bits 13 to 11 and
 the first halfword), a free way, or the rotating victim of the set, in this
 order, so that one tag never holds two ways. A line counts as already valid
-when a valid way of its set agrees in the signature, the I-cache ways, the
-crossing flag, the line number, count, end, privilege, domain and an 8-bit
-fold of the upper address bits.
+when a valid way of its set agrees in the whole tag: the signature, the
+address bits above it, the I-cache ways, the crossing flag, the line number,
+count, end, privilege and domain.
 
 7 Invalidation
 ==============
@@ -479,6 +501,14 @@ listed in the following table with their results from ``make test-NAME``.
    * - ``uopc_dr7_stale_slot``
      - predicted-taken ends at non-branches
      - pass
+   * - ``uopc_store_identity``
+     - ``gz_uopc_store`` alone, lines whose upper addresses differ only in
+       bits that an 8-bit fold maps alike, against a model of whole tags
+     - pass
+   * - ``uopc_page_cross``
+     - the last instruction of the page is 32 bits long and crosses into the
+       next, and the path reaches it often; it must come from the cache
+     - pass
    * - ``uopc_lookup_jump_target``
      - ``gz_uopc_lookup`` alone, a jal at the predicted end with its own
        target or a wrong one, against a 64-bit add
@@ -517,6 +547,17 @@ youngest one: the merge stage cleared its drop flag while the copy survived
 on the way, and the copy reached the merge stage as a block of its own. The
 last micro-op of such a block now waits for its decoded copy, and
 ``uopc_dual_commit`` fails when that wait is removed.
+
+The top-level testbench binds a cycle-account probe
+(``dv/top/tb_gz_account_probe.sv``) into gz_uopc. For every hot-loop kernel it
+prints one ``ACCOUNT`` line with the bound, the figure and the steady cycles by
+cause: cycles that deliver eight micro-ops, cycles short for want of a block,
+path switches, cache misses by reason (not built, refused by the build buffer,
+short line, page crossing, write conflict, inclusion drop, sequence rule,
+I-cache way), mispredicts and corrections, merge-stage holds, prediction
+overrides, holds after the merge stage and a back end that is not ready. A
+short cycle takes the cause of the merge-stage output that it follows. A test
+whose account leaves a cycle without a cause fails.
 
 The hot-loop figure is that of the testbench, whose back end is always ready
 and whose FTQ model predicts every loop branch. The figure of the whole unit
@@ -596,22 +637,16 @@ The following are known limits of this build:
   leave packets of fewer than eight micro-ops (a short first or last block,
   the rest of a block of more than sixteen) delivers fewer than eight a
   cycle in those cycles.
-- gz_ifetch reports no way of the next line across a 4 KiB page, so a block
-  whose last instruction crosses a page always misses, and the blocks at a
-  line base that follow it sequentially in the same pass miss by the
-  sequence rule of section 4.
+- A run of blocks that each fall through from a crossing instruction stays
+  held until a block that does not cross hits. When the held packets fill
+  the queue first, fetch returns to the first held block on the decode
+  path, from which it cannot switch back before the run ends.
 - A block at a line base entered sequentially hits only after a cache hit.
 - A decode group closes at most two lines into the build buffer, and a third
   is refused.
-- A line counts as already valid when its signature, I-cache ways, length
-  and a fold of its upper address bits agree with a valid line of its set,
-  so an alias whose address differs only in bits that fold alike is not
-  written, and its block keeps missing.
 - A fused ``auipc``/``jalr`` pair that the BTB predicts at its first
   instruction is split by decode, and the cache builds and delivers it as
   decode does, so ``top_weak_fused_uopc`` still sees split pairs.
-- A page-crossing instruction is never built, and the testbench has no code
-  that reaches one.
 - Direct jumps that the block did not predict are checked but are not in the
   testbench program. The hit of a block predicted past a line that ended at
   a direct jump is therefore exercised only by the top-level tests.
