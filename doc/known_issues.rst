@@ -28,9 +28,14 @@ The tests below fail and stay in the suite.
      - the micro-op cache throughput target is missed on some kernels whose
        bound allows it, see section 1.3
    * - ``top_uopc_slow_*`` (eight tests), ``top_uopc_r3_4_inner_flip``
-     - with commits 40 cycles late, most kernels do not run a whole pass from
-       the micro-op cache within ceil(24 / L) + 4 passes, or leave that path
-       again
+     - with commits 40 cycles late, 40 kernels of the eight programs run their
+       first whole pass from the micro-op cache one to nine passes after
+       ceil(24 / L) + 4 (s170_a44 of ``top_uopc_slow_hotloop_3`` never),
+       because the first passes of a kernel miss in the
+       I-cache or come from the fill buffer and are not built, and the lines
+       then wait for a commit that the full FTQ keeps far behind the
+       lookups; one kernel leaves that path in three later passes, and the
+       kernel of ``top_uopc_r3_4_inner_flip`` in 11 against 8 (section 1.3)
    * - ``top_uopc_r3_2_pending_writes``
      - a block of one micro-op that hits on the decode path right after a
        redirect is delivered only after its decoded copy is dropped, so that
@@ -107,19 +112,18 @@ The items below are measured or run, and miss or are only partly done.
    * - Item
      - Status
    * - Micro-op cache throughput, 7.2 micro-ops a cycle
-     - missed after two attempts: the worst kernel whose bound reaches 7.2
-       gives 1.90 (``make test``, ``top_uopc_ipc_fused_2``), and the worst
-       mixed kernel 2.98 (``top_uopc_ipc_hot_1``, s256_a20, 2.6 before this
-       work). The worst kernels of the other sets are 2.73 (``_hot_3``), 4.58
-       (``_wide_2``), 3.65 (``_rvc_1``) and 2.16 (``_fused_1``), and most
-       kernels of each set reach 7.2. The loop bodies of 8 to 23 micro-ops of
-       ``top_uopc_ipc_small``, which sets no target, go as low as 0.69, below
-       the legacy path. A block
-       whose last instruction crosses a 4 KiB page always misses, because the
-       fetch unit reports no way for the next line across a page; the merge
-       stage takes one packet a cycle, so short packets leave lanes empty;
-       and the loop branch of the smallest kernels is still mispredicted in
-       the first measured passes
+     - missed after three attempts: 34 kernels of the eight throughput tests
+       whose bound reaches 7.2 miss it, against 45 before the third. The
+       worst are 4.70 (``make test``, ``top_uopc_ipc_hot_1``, s024_a24), 2.65
+       (``_hot_3``, s170_a44), 4.72 (``_wide_1``), 4.58 (``_wide_2``), 4.83
+       (``_rvc_1``), 5.95 (``_rvc_2``), 5.88 (``_fused_1``) and 6.24
+       (``_fused_2``). The cycle account of these tests gives the causes: the
+       passes before the lines are written (lines not built, short lines built
+       while the loop branch was still mispredicted), the merge-stage hold of
+       blocks that hit on the decode path, and cycles without a block from the
+       next-PC unit after a taken branch. The loop bodies of
+       ``top_uopc_ipc_small`` give 2.41 and more (s008_a52, 2.47 with the cache
+       unused in a scratch run)
    * - Mispredict latency
      - met by ``top_mispredict_latency`` (decode path) and
        ``top_uopc_mispredict_latency`` (8 on a micro-op cache hit). Missed in
@@ -208,9 +212,6 @@ mended.
        stage's hold of the last micro-op of a block delivered from the cache
        keeps; blocks of more than one packet that hit on the decode path are
        decoded
-   * - Micro-op cache line identity
-     - a line counts as already valid on an 8-bit fold of its upper address
-       bits, so an aliasing line may be skipped instead of written
    * - Fused call in the BTB
      - a fused call is trained at its ``auipc``, and the aligner corrects
        that slot because ``auipc`` is not a branch, which removes the entry
@@ -253,8 +254,24 @@ mended.
      - the full-size bounded proof reaches depth 8; the unbounded proof runs
        at 2 registers, 2 offsets and 2 replay slots
    * - Next-line prefetch
-     - never crosses a 4 KiB page, because the physical next line is unknown
-       there
+     - never crosses a 4 KiB page, although F0 now translates the next page
+       for the micro-op cache report
+   * - Runs of crossing blocks
+     - a block that falls through from a crossing instruction is held until a
+       block behind it hits without crossing; when a run of such blocks fills
+       the packet queue first, fetch returns to the decode path, which cannot
+       switch back before the run ends, because the aligner is sent no
+       crossing half of a block the cache delivered
+   * - Lines of a cut block
+     - a closed line of the block cut by a flush that holds a micro-op after
+       the restart position is dropped rather than shortened, so a loop whose
+       branch is mispredicted in its first passes builds that line only once
+       the branch is predicted
+   * - Hot-loop taint ratio
+     - ``top_taint_ratio_hotloop_1`` compares the worst kernel figure of two
+       runs, which the timing of each run moves by several per cent (4.70
+       without the policy and 5.16 with it); the test checks only that the
+       run with the policy is not slower
    * - Coverage points never counted
      - a ``case`` arm of gz_dec_pkg and a ``default`` of gz_fill_buffer are
        counted by no Verilator coverage model and stay as missed points
