@@ -613,6 +613,8 @@ one or none, so the tail is set again in that cycle from the valid bits.
 
 The unit is synthesized on its own at the slow corner of ASAP7 against a
 2,500 ps clock, with 40 % of the period given to the logic outside every port.
+The second match port of the ITLB, which adds 96 page compares in F0, was not
+part of the synthesized design, and the unit has not been synthesized since.
 The structures that keep its paths inside the period are listed in the
 following table.
 

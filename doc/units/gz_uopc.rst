@@ -567,7 +567,10 @@ is measured by the top-level tests (section 11).
 =================
 
 The results of ``make synth-gz_uopc`` at the slow corner with a 2,500 ps
-clock are listed in the following table.
+clock are listed in the following table. They were taken before the whole-tag
+identity check, which keeps 42 more address bits for each of the 512 lines in
+flops, and before the found-line marks of F1, and the unit has not been
+synthesized since.
 
 .. list-table::
    :header-rows: 1
