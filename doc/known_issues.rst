@@ -62,7 +62,8 @@ The tests below fail and stay in the suite.
    * - ``top_replay_interrupt``, ``top_replay_retry``,
        ``top_replay_refetch``, ``top_replay_mistaint``,
        ``top_replay_mispredict``, ``top_gadget_serial``,
-       ``top_gadget_off``, ``top_policy_rand_trap_1``
+       ``top_gadget_off``, ``top_policy_rand_trap_1``,
+       ``top_kill_stress_3``
      - replay slots (section 1.4): a slot left by a mistaint on a wrong path
        taints a later load at its address, and a load on a wrong path can be
        reported again at the same position before a commit
