@@ -120,6 +120,16 @@ module gz_uopc_steer
   logic dual_hit;
   logic next_in_f1;
 
+  // Only a block that falls through from a crossing instruction needs its
+  // first half. The target of a taken crossing branch starts afresh. On the
+  // decode path the aligner must also have been sent the crossing half, so
+  // a switch there needs the block to be marked as crossing as well.
+  logic carried;
+  logic switch_carried;
+
+  assign carried        = f2_crosses_i && !f2_req_i.taken;
+  assign switch_carried = f2_crosses_i && !(f2_req_i.taken && f2_req_i.crosses);
+
   // A decode block whose line needs a correction is left to decode, which
   // raises it, so the cache never runs ahead of that kill.
   // A block of two packets is left to decode as well, so that its decoded
@@ -131,7 +141,7 @@ module gz_uopc_steer
   assign next_in_f1 = f1_valid_i && f1_idx_i == gz_ftq_next(f2_req_i.ftq_idx, FtqEntries);
   // A block whose fetch result has arrived may already be in the aligner,
   // which could still correct it after the rewind.
-  assign switch_ok  = Steer && legacy_hit && next_in_f1 && !f1_seen_i && !f2_crosses_i;
+  assign switch_ok  = Steer && legacy_hit && next_in_f1 && !f1_seen_i && !switch_carried;
 
   // F2 waits for room downstream and for the fetch result, whatever the
   // lookup found, so the handshake stays off the compares. A kill clears F2
@@ -149,11 +159,11 @@ module gz_uopc_steer
   );
   assign fix_take = complete && uopc_block && f2_fix_i;
 
-  // A block that ends with an instruction crossing into the next line is
-  // held back until a block after it hits without crossing. When one of
-  // them misses, or the held packets fill the queue, fetch returns to the
-  // first held block on the decode path, because the aligner cannot join
-  // the second half of an instruction it never saw.
+  // A block that falls through from an instruction crossing into the next
+  // line is held back with the blocks behind it until a block after it hits
+  // without crossing. When one of them misses, or the held packets fill the
+  // queue, fetch returns to the held block on the decode path, because the
+  // aligner cannot join the second half of an instruction it never saw.
   gz_ftq_idx_t held_idx_q;
   prev_t       held_prev_q;
   logic        held_miss;
@@ -165,6 +175,9 @@ module gz_uopc_steer
   logic        stuck_second;
   logic        held_back;
 
+  gz_ftq_idx_t held_before;
+
+  assign held_before = (held_idx_q == '0) ? gz_ftq_idx_t'(FtqEntries - 1) : held_idx_q - 1'b1;
   assign held_miss = held_q && complete && !(uopc_block && f2_hit_i && pkt_room_i);
   assign stuck_second = Steer && held_q && f2_valid_i && f2_phase_i && pkt_stuck_i && !killed_by(
       f2_req_i.ftq_idx, kill_i, ftq_head_i
@@ -176,7 +189,7 @@ module gz_uopc_steer
   assign rewind_idx_d = held_back ? held_idx_q : uopc_block ? f2_req_i.ftq_idx : f1_idx_i;
 
   assign push = push_second || (complete && f2_hit_i && (uopc_block ? !rewind_d : dual_hit));
-  assign held_set = push && !f2_phase_i && uopc_block && f2_crosses_i && !f2_fix_i && !held_q;
+  assign held_set = push && !f2_phase_i && uopc_block && carried && !f2_fix_i && !held_q;
   assign split_o = dual_hit && f2_multi_i;
   assign next_phase_o = push && !f2_phase_i && (f2_second_i || split_o);
   assign done = f2_phase_i ? (push_second || stuck_second) : (step && !next_phase_o);
@@ -220,8 +233,13 @@ module gz_uopc_steer
           wait_q     <= 1'b1;
           wait_idx_q <= f2_req_i.ftq_idx;
         end
+        // The end before the held block is owned by the block before it, so
+        // the kill of the rewind does not take it back.
         if (rewind_d && held_back) begin
-          prev_q <= held_prev_q;
+          prev_q        <= held_prev_q;
+          prior_q       <= held_prev_q;
+          owner_q       <= held_before;
+          prior_owner_q <= held_before;
         end else if (complete && !(rewind_d && uopc_block)) begin
           prev_q.valid   <= !f2_fix_i;
           prev_q.taken   <= f2_req_i.taken;
@@ -244,10 +262,25 @@ module gz_uopc_steer
   // After a miss behind it, the held block stays hidden until its kill.
   // The block that ends the hold may still be killed by an override in the
   // two cycles after F2, and its refetch may then miss. The hold therefore
-  // ends two cycles later, unless a kill or a crossing block comes first.
+  // ends two cycles later, unless a kill comes first. A block that falls
+  // through from a crossing instruction after that block starts a hold of
+  // its own when the first one ends, because the blocks before it no longer
+  // need the aligner.
   logic        release_q;
   gz_ftq_idx_t release_idx_q;
   logic        release_age_q;
+  logic        next_q;
+  gz_ftq_idx_t next_idx_q;
+  prev_t       next_prev_q;
+  logic        behind_carried;
+  logic        behind_plain;
+  logic        release_live;
+  logic        next_live;
+
+  assign behind_carried = complete && held_q && !held_miss && carried && !f2_fix_i;
+  assign behind_plain   = complete && held_q && !held_miss && !(carried && !f2_fix_i);
+  assign release_live   = release_q && !killed_by(release_idx_q, kill_i, ftq_head_i);
+  assign next_live      = next_q && !killed_by(next_idx_q, kill_i, ftq_head_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -256,28 +289,54 @@ module gz_uopc_steer
       release_q     <= 1'b0;
       release_idx_q <= '0;
       release_age_q <= 1'b0;
+      next_q        <= 1'b0;
+      next_idx_q    <= '0;
     end else if (flush_i || (held_q && killed_by(held_idx_q, kill_i, ftq_head_i))) begin
       held_q    <= 1'b0;
       release_q <= 1'b0;
+      next_q    <= 1'b0;
     end else if (held_set) begin
       held_q      <= 1'b1;
       held_idx_q  <= f2_req_i.ftq_idx;
       held_prev_q <= prev_q;
       release_q   <= 1'b0;
-    end else if (complete && held_q && (held_miss || (f2_crosses_i && !f2_fix_i))) begin
+      next_q      <= 1'b0;
+    end else if (complete && held_q && held_miss) begin
       release_q <= 1'b0;
-    end else if (complete && held_q && !release_q) begin
-      release_q     <= 1'b1;
-      release_idx_q <= f2_req_i.ftq_idx;
-      release_age_q <= 1'b0;
-    end else if (release_q) begin
-      if (killed_by(release_idx_q, kill_i, ftq_head_i)) begin
-        release_q <= 1'b0;
-      end else if (release_age_q) begin
-        held_q    <= 1'b0;
-        release_q <= 1'b0;
+      next_q    <= 1'b0;
+    end else if (release_live && release_age_q) begin
+      // the hold ends, or moves on to the next crossing block
+      release_q <= 1'b0;
+      next_q    <= 1'b0;
+      if (next_live) begin
+        held_idx_q    <= next_idx_q;
+        held_prev_q   <= next_prev_q;
+        release_q     <= behind_plain;
+        release_idx_q <= f2_req_i.ftq_idx;
+        release_age_q <= 1'b0;
+      end else if (behind_carried) begin
+        held_idx_q  <= f2_req_i.ftq_idx;
+        held_prev_q <= prev_q;
       end else begin
+        held_q <= 1'b0;
+      end
+    end else begin
+      if (!release_q && behind_plain) begin
+        release_q     <= 1'b1;
+        release_idx_q <= f2_req_i.ftq_idx;
+        release_age_q <= 1'b0;
+      end else if (release_q && !release_live) begin
+        release_q <= 1'b0;
+        next_q    <= 1'b0;
+      end else if (release_q) begin
         release_age_q <= 1'b1;
+      end
+      if (release_live && behind_carried && !next_q) begin
+        next_q      <= 1'b1;
+        next_idx_q  <= f2_req_i.ftq_idx;
+        next_prev_q <= prev_q;
+      end else if (next_q && !next_live) begin
+        next_q <= 1'b0;
       end
     end
   end
