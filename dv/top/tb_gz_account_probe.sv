@@ -228,9 +228,6 @@ module tb_gz_account_probe (
     head_idx = u_merge.order_peek[0].ftq_idx;
     if (!u_merge.advance) return '{cause: CauseDownstream, miss: MissNotBuilt};
     if (u_merge.halt_now) return '{cause: CauseMergeHold, miss: MissNotBuilt};
-    if (u_merge.head_uopc && u_merge.pkt_i.valid && u_merge.pkt_i.ftq_idx == head_idx &&
-        u_merge.pkt_i.last && u_merge.copy_pending)
-      return '{cause: CauseMergeHold, miss: MissNotBuilt};
     if (u_merge.order_count_q == '0 || (u_merge.head_uopc && !u_merge.take_pkt))
       return recovering ? recovery : slot;
     if (u_merge.head_uopc) return slot;
