@@ -3,8 +3,8 @@
 # ==============================================================================
 
 # Words are name=value: top, list, sdc, out, libs, macro_libs, dont_use,
-# threads, memory_bits, paths, seed.
-array set option {threads 1 memory_bits 4096 paths 10 seed 0 dont_use {} macro_libs {}}
+# threads, memory_bits, paths, seed, hier.
+array set option {threads 1 memory_bits 4096 paths 10 seed 0 dont_use {} macro_libs {} hier 0}
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> name value]} {
     error "synth.tcl: word '$word' is not name=value"
@@ -53,6 +53,13 @@ if {$option(macro_libs) ne ""} {
 
 set_design_rules -same_polarity
 set_memory_limit $option(memory_bits)
+
+# With hier=1 every module is kept with its borders, so the cell usage is
+# reported by submodule. Logic is not optimised across the borders, so the
+# totals differ a little from those of the flat build.
+if {$option(hier)} {
+  set_keep_hierarchy -all
+}
 
 read_rtl -top $option(top) [list_files $option(list)]
 read_sdc $option(sdc)
