@@ -510,8 +510,6 @@ module gz_uopc
   // F2: join and delivery
   // ===========================================================================
 
-  pkt_t                                         pkt_join;
-  pkt_t                                         pkt_d;
   gz_cuop_t                                     fix_pick;
   logic        [VaddrW-JumpW-1:0]               high_up;
   logic        [VaddrW-JumpW-1:0]               high_down;
@@ -543,10 +541,14 @@ module gz_uopc
     end
   end
 
+  // packet of the block in F2, in the stored form
+  gz_uopc_cpkt_t pkt_join;
+  gz_uopc_cpkt_t pkt_d;
+
   gz_uopc_join #(
       .Cfg        (Cfg),
       .fetch_req_t(fetch_req_t),
-      .pkt_t      (pkt_t)
+      .pkt_t      (gz_uopc_cpkt_t)
   ) u_join (
       .req_i      (f2_q.req),
       .a_data_i   (f2_q.a_data),
@@ -649,6 +651,7 @@ module gz_uopc
   gz_uopc_queue #(
       .Cfg   (Cfg),
       .kill_t(kill_t),
+      .cpkt_t(gz_uopc_cpkt_t),
       .pkt_t (pkt_t)
   ) u_queue (
       .clk_i      (clk_i),

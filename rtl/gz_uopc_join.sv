@@ -1,5 +1,5 @@
 // =============================================================================
-// gz_uopc_join.sv: micro-op cache line join and micro-op rebuild in F2
+// gz_uopc_join.sv: micro-op cache line join into a packet in F2
 // =============================================================================
 
 module gz_uopc_join
@@ -8,7 +8,7 @@ module gz_uopc_join
 #(
     parameter gz_pkg::gz_cfg_t Cfg         = gz_pkg::GzCfg,
     parameter type             fetch_req_t = gz_pkg::gz_fetch_req_t,
-    parameter type             pkt_t       = gz_uopc_pkg::gz_uopc_pkt_t
+    parameter type             pkt_t       = gz_uopc_pkg::gz_uopc_cpkt_t
 ) (
     // Only the start, index, taint and next PC of the block are read.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -52,19 +52,18 @@ module gz_uopc_join
   // Join
   // ===========================================================================
 
-  // The lines are joined without gaps into the sixteen packet lanes, and
-  // the micro-ops are rebuilt. Which lanes are delivered and predicted was
+  // The lines are joined without gaps into the sixteen packet lanes, which
+  // keep the stored form. Which lanes are delivered and predicted was
   // settled in F1, and the picks of a second packet are those of lanes 16
   // to 31.
-  gz_cuop_t  [     SeqUops-1:0] seq;
-  gz_cuop_t  [    PktLanes-1:0] join_cuop;
-  gz_uop_t   [    PktLanes-1:0] lane_uop;
-  gz_vaddr_t [    PktLanes-1:0] lane_target;
-  logic      [    PktLanes-1:0] lane_out;
-  logic      [    PktLanes-1:0] lane_pred;
-  logic      [VaddrW-JumpW-1:0] high_same;
-  logic      [VaddrW-JumpW-1:0] high_up;
-  logic      [VaddrW-JumpW-1:0] high_down;
+  gz_cuop_t [     SeqUops-1:0] seq;
+  gz_cuop_t [    PktLanes-1:0] join_cuop;
+  logic     [    PktLanes-1:0] lane_out;
+  logic     [    PktLanes-1:0] lane_pred;
+  logic     [    PktLanes-1:0] lane_taint;
+  logic     [VaddrW-JumpW-1:0] high_same;
+  logic     [VaddrW-JumpW-1:0] high_up;
+  logic     [VaddrW-JumpW-1:0] high_down;
 
   assign seq       = {d_data_i, c_data_i, b_data_i, a_data_i};
   assign high_same = req_i.start_pc[VaddrW-1:JumpW];
@@ -105,35 +104,40 @@ module gz_uopc_join
           lane_pred[lane] = lane_pred[lane] | pred_i[3*LineUops+slot];
         end
       end
+      lane_taint[lane] = req_i.force_taint && join_cuop[lane].offset == req_i.start_pc[5:1];
     end
   end
 
   // ===========================================================================
-  // Rebuild
+  // Predicted target
   // ===========================================================================
 
+  // Only a delivered lane is marked, because the lanes behind a correction
+  // keep their prediction flags. At most one lane of a packet is marked, so
+  // its micro-op is picked first and a single add gives the target. A direct
+  // jump is predicted to its own target, which equals the next PC when the
+  // block predicted it.
+  logic      [PktLanes-1:0] lane_mark;
+  gz_cuop_t                 mark_cuop;
+  logic      [   JumpW-1:0] low_pc;
+  logic      [     JumpW:0] low_sum;
+  gz_vaddr_t                jump_target;
+
+  assign lane_mark = lane_pred & lane_out;
+
   always_comb begin
+    mark_cuop = '0;
     for (int lane = 0; lane < int'(PktLanes); lane++) begin
-      gz_cuop_t             cuop;
-      logic     [JumpW-1:0] low_pc;
-      logic     [  JumpW:0] low_sum;
-      cuop                 = join_cuop[lane];
-      lane_uop[lane]       = gz_uopc_expand(cuop, req_i.start_pc, req_i.ftq_idx);
-      lane_uop[lane].taint = req_i.force_taint && cuop.offset == req_i.start_pc[5:1];
-      low_pc               = {req_i.start_pc[JumpW-1:6], cuop.offset, 1'b0};
-      low_sum              = {1'b0, low_pc} + {1'b0, cuop.imm};
-      lane_target[lane]    = {high_same, low_sum[JumpW-1:0]};
-      if (low_sum[JumpW] && !cuop.imm[JumpW-1]) lane_target[lane][VaddrW-1:JumpW] = high_up;
-      if (!low_sum[JumpW] && cuop.imm[JumpW-1]) lane_target[lane][VaddrW-1:JumpW] = high_down;
-      // A direct jump is predicted to its own target, which equals the next
-      // PC when the block predicted it. Only a delivered lane is marked,
-      // because the lanes behind a correction keep their prediction flags
-      // and the packet queue keeps one target a packet.
-      if (lane_pred[lane] && lane_out[lane]) begin
-        lane_uop[lane].pred_taken  = 1'b1;
-        lane_uop[lane].pred_target = (cuop.op == OpJal) ? lane_target[lane] : req_i.next_pc;
-      end
+      if (lane_mark[lane]) mark_cuop = mark_cuop | join_cuop[lane];
     end
+  end
+
+  always_comb begin
+    low_pc      = {req_i.start_pc[JumpW-1:6], mark_cuop.offset, 1'b0};
+    low_sum     = {1'b0, low_pc} + {1'b0, mark_cuop.imm};
+    jump_target = {high_same, low_sum[JumpW-1:0]};
+    if (low_sum[JumpW] && !mark_cuop.imm[JumpW-1]) jump_target[VaddrW-1:JumpW] = high_up;
+    if (!low_sum[JumpW] && mark_cuop.imm[JumpW-1]) jump_target[VaddrW-1:JumpW] = high_down;
   end
 
   always_comb begin
@@ -142,7 +146,13 @@ module gz_uopc_join
     pkt_o.ftq_idx    = req_i.ftq_idx;
     pkt_o.last       = last_i;
     pkt_o.lane_valid = lane_out;
-    pkt_o.uop        = lane_uop;
+    pkt_o.line       = req_i.start_pc[VaddrW-1:6];
+    pkt_o.target     = (mark_cuop.op == OpJal) ? jump_target : req_i.next_pc;
+    for (int lane = 0; lane < int'(PktLanes); lane++) begin
+      pkt_o.lane[lane].pred_taken = lane_mark[lane];
+      pkt_o.lane[lane].taint      = lane_taint[lane];
+      pkt_o.lane[lane].cuop       = join_cuop[lane];
+    end
   end
 
   // ===========================================================================

@@ -141,6 +141,27 @@ package gz_uopc_pkg;
     gz_uop_t [PktLanes-1:0] uop;
   } gz_uopc_pkt_t;
 
+  // A lane of a packet in the stored form, with the two flags that the block
+  // adds to it.
+  typedef struct packed {
+    logic     pred_taken;
+    logic     taint;
+    gz_cuop_t cuop;
+  } gz_uopc_lane_t;
+
+  // A packet as the join builds it and the packet queue keeps it. The fields
+  // that every lane shares are held once: the FTQ index, the PC bits above
+  // the 64-byte line and the one predicted target.
+  typedef struct packed {
+    logic                         valid;
+    gz_ftq_idx_t                  ftq_idx;
+    logic                         last;
+    logic [PktLanes-1:0]          lane_valid;
+    logic [VaddrW-1:6]            line;
+    gz_vaddr_t                    target;
+    gz_uopc_lane_t [PktLanes-1:0] lane;
+  } gz_uopc_cpkt_t;
+
   // what the build needs to know of a block, kept by FTQ index
   typedef struct packed {
     logic           missed;

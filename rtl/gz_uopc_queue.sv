@@ -8,6 +8,7 @@ module gz_uopc_queue
 #(
     parameter gz_pkg::gz_cfg_t Cfg    = gz_pkg::GzCfg,
     parameter type             kill_t = gz_pkg::gz_kill_t,
+    parameter type             cpkt_t = gz_uopc_pkg::gz_uopc_cpkt_t,
     parameter type             pkt_t  = gz_uopc_pkg::gz_uopc_pkt_t
 ) (
     input logic clk_i,
@@ -20,10 +21,10 @@ module gz_uopc_queue
     input kill_t       kill_i,
     input gz_ftq_idx_t ftq_head_i,
 
-    // packet of the block completing F2
-    input  logic push_i,
-    input  pkt_t pkt_i,
-    output logic room_o,
+    // packet of the block completing F2, in the stored form
+    input  logic  push_i,
+    input  cpkt_t pkt_i,
+    output logic  room_o,
 
     // a crossing block held back until the block after it hits
     input logic        hide_i,
@@ -54,97 +55,43 @@ module gz_uopc_queue
   // Stored form
   // ===========================================================================
 
-  // Every micro-op of a packet shares the FTQ index and the PC bits above
-  // the 64-byte line, holds no exception and at most one predicted target,
-  // so those fields are kept once for the packet.
+  // The body of a packet goes to the array. The FTQ indices stay in flops
+  // because the kill compares every entry.
   typedef struct packed {
-    gz_half_off_t      offset;
-    logic [InstrW-1:0] instr;
-    logic              rvc;
-    logic              fused;
-    logic [LenW-1:0]   len;
-    gz_op_e            op;
-    gz_reg_t           rd;
-    gz_reg_t           rs1;
-    gz_reg_t           rs2;
-    gz_reg_t           rs3;
-    logic [XLen-1:0]   imm;
-    logic [2:0]        rm;
-    logic              aq;
-    logic              rl;
-    logic              pred_taken;
-    logic              taint;
-  } lane_t;
+    logic                         last;
+    logic [PktLanes-1:0]          lane_valid;
+    logic [VaddrW-1:6]            line;
+    gz_vaddr_t                    target;
+    gz_uopc_lane_t [PktLanes-1:0] lane;
+  } body_t;
 
-  typedef struct packed {
-    gz_ftq_idx_t          ftq_idx;
-    logic                 last;
-    logic [PktLanes-1:0]  lane_valid;
-    logic [VaddrW-1:6]    line;
-    gz_vaddr_t            target;
-    lane_t [PktLanes-1:0] lane;
-  } entry_t;
+  localparam int unsigned BodyW = $bits(body_t);
 
-  // Only the fields that the stored form keeps are read.
+  // The valid bit and the FTQ index are not part of the body.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic entry_t pack(input pkt_t pkt);
-    entry_t entry;
-    entry.ftq_idx    = pkt.ftq_idx;
-    entry.last       = pkt.last;
-    entry.lane_valid = pkt.lane_valid;
-    entry.line       = pkt.uop[0].pc[VaddrW-1:6];
-    entry.target     = '0;
-    for (int lane = 0; lane < int'(PktLanes); lane++) begin
-      if (pkt.uop[lane].pred_taken) entry.target = entry.target | pkt.uop[lane].pred_target;
-      entry.lane[lane] = '{
-          offset: pkt.uop[lane].pos.offset,
-          instr: pkt.uop[lane].instr,
-          rvc: pkt.uop[lane].rvc,
-          fused: pkt.uop[lane].fused,
-          len: pkt.uop[lane].len,
-          op: pkt.uop[lane].op,
-          rd: pkt.uop[lane].rd,
-          rs1: pkt.uop[lane].rs1,
-          rs2: pkt.uop[lane].rs2,
-          rs3: pkt.uop[lane].rs3,
-          imm: pkt.uop[lane].imm,
-          rm: pkt.uop[lane].rm,
-          aq: pkt.uop[lane].aq,
-          rl: pkt.uop[lane].rl,
-          pred_taken: pkt.uop[lane].pred_taken,
-          taint: pkt.uop[lane].taint
-      };
-    end
-    return entry;
+  function automatic body_t body_of(input cpkt_t pkt);
+    body_t body;
+    body.last       = pkt.last;
+    body.lane_valid = pkt.lane_valid;
+    body.line       = pkt.line;
+    body.target     = pkt.target;
+    body.lane       = pkt.lane;
+    return body;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic pkt_t unpack(input entry_t entry);
+  // micro-ops rebuilt at the output
+  function automatic pkt_t unpack(input body_t body, input gz_ftq_idx_t ftq_idx);
     pkt_t pkt;
     pkt            = '0;
-    pkt.ftq_idx    = entry.ftq_idx;
-    pkt.last       = entry.last;
-    pkt.lane_valid = entry.lane_valid;
+    pkt.ftq_idx    = ftq_idx;
+    pkt.last       = body.last;
+    pkt.lane_valid = body.lane_valid;
     for (int lane = 0; lane < int'(PktLanes); lane++) begin
-      pkt.uop[lane].pos.ftq_idx = entry.ftq_idx;
-      pkt.uop[lane].pos.offset  = entry.lane[lane].offset;
-      pkt.uop[lane].pc          = {entry.line, entry.lane[lane].offset, 1'b0};
-      pkt.uop[lane].instr       = entry.lane[lane].instr;
-      pkt.uop[lane].rvc         = entry.lane[lane].rvc;
-      pkt.uop[lane].fused       = entry.lane[lane].fused;
-      pkt.uop[lane].len         = entry.lane[lane].len;
-      pkt.uop[lane].op          = entry.lane[lane].op;
-      pkt.uop[lane].rd          = entry.lane[lane].rd;
-      pkt.uop[lane].rs1         = entry.lane[lane].rs1;
-      pkt.uop[lane].rs2         = entry.lane[lane].rs2;
-      pkt.uop[lane].rs3         = entry.lane[lane].rs3;
-      pkt.uop[lane].imm         = entry.lane[lane].imm;
-      pkt.uop[lane].rm          = entry.lane[lane].rm;
-      pkt.uop[lane].aq          = entry.lane[lane].aq;
-      pkt.uop[lane].rl          = entry.lane[lane].rl;
-      pkt.uop[lane].pred_taken  = entry.lane[lane].pred_taken;
-      pkt.uop[lane].pred_target = entry.lane[lane].pred_taken ? entry.target : '0;
-      pkt.uop[lane].taint       = entry.lane[lane].taint;
+      pkt.uop[lane]             = gz_uopc_expand(body.lane[lane].cuop, {body.line, 6'b0}, ftq_idx);
+      pkt.uop[lane].pred_taken  = body.lane[lane].pred_taken;
+      pkt.uop[lane].pred_target = body.lane[lane].pred_taken ? body.target : '0;
+      pkt.uop[lane].taint       = body.lane[lane].taint;
     end
     return pkt;
   endfunction
@@ -153,10 +100,12 @@ module gz_uopc_queue
   // Queue
   // ===========================================================================
 
-  logic   [CntW-1:0] count_q;
-  entry_t            entry_q [Entries];
-  logic   [PtrW-1:0] head_q;
-  logic              pop;
+  logic        [CntW-1:0] count_q;
+  gz_ftq_idx_t            idx_q   [Entries];
+  logic        [PtrW-1:0] head_q;
+  logic        [PtrW-1:0] head_d;
+  logic        [PtrW-1:0] tail;
+  logic                   pop;
 
   function automatic logic [PtrW-1:0] slot_after(input logic [PtrW-1:0] slot,
                                                  input logic [CntW-1:0] step);
@@ -167,6 +116,13 @@ module gz_uopc_queue
 
   assign room_o = count_q < CntW'(Entries);
   assign pop    = pkt_ready_i && (count_q != '0);
+  assign tail   = slot_after(head_q, count_q);
+
+  always_comb begin
+    head_d = head_q;
+    if (flush_i) head_d = '0;
+    else if (pop) head_d = slot_after(head_q, CntW'(1));
+  end
 
   // Queued packets of killed blocks are the younger end of the queue. The
   // count kept is worked out for both cases of the pop, which comes late.
@@ -177,7 +133,7 @@ module gz_uopc_queue
     kept_stay = count_q;
     for (int pos = Entries - 1; pos >= 0; pos--) begin
       if (CntW'(pos) < count_q && killed_by(
-              entry_q[slot_after(head_q, CntW'(pos))].ftq_idx, kill_i, ftq_head_i
+              idx_q[slot_after(head_q, CntW'(pos))], kill_i, ftq_head_i
           )) begin
         kept_stay = CntW'(pos);
       end
@@ -194,22 +150,62 @@ module gz_uopc_queue
       head_q  <= '0;
     end else begin
       count_q <= (pop ? kept_pop : kept_stay) + CntW'(push_i);
-      if (pop) head_q <= slot_after(head_q, CntW'(1));
+      head_q  <= head_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (push_i) entry_q[slot_after(head_q, count_q)] <= pack(pkt_i);
+    if (push_i) idx_q[tail] <= pkt_i.ftq_idx;
   end
+
+  // ===========================================================================
+  // Body array
+  // ===========================================================================
+
+  // The array is read every cycle at the head of the next cycle. A packet
+  // written to that slot in the same cycle would be read old, so a copy of
+  // it is kept beside the array and given out instead.
+  body_t body_rd;
+  body_t bypass_q;
+  logic  bypass_sel_q;
+  logic  bypass_hit;
+
+  gz_ram_1r1w #(
+      .Depth(Entries),
+      .Width(BodyW)
+  ) u_body (
+      .clk_i  (clk_i),
+      .re_i   (1'b1),
+      .raddr_i(head_d),
+      .rdata_o(body_rd),
+      .we_i   (push_i),
+      .waddr_i(tail),
+      .wdata_i(body_of(pkt_i))
+  );
+
+  assign bypass_hit = push_i && !flush_i && (tail == head_d);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) bypass_sel_q <= 1'b0;
+    else bypass_sel_q <= bypass_hit;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bypass_hit) bypass_q <= body_of(pkt_i);
+  end
+
+  // ===========================================================================
+  // Output
+  // ===========================================================================
 
   // After a miss behind it, the held block stays hidden until its kill.
   logic hidden;
 
-  assign hidden  = hide_i && entry_q[head_q].ftq_idx == hide_idx_i;
+  assign hidden  = hide_i && idx_q[head_q] == hide_idx_i;
   assign stuck_o = !room_o && hidden;
 
   always_comb begin
-    pkt_o       = unpack(entry_q[head_q]);
+    pkt_o       = unpack(bypass_sel_q ? bypass_q : body_rd, idx_q[head_q]);
     pkt_o.valid = (count_q != '0) && !hidden;
   end
 
@@ -230,12 +226,19 @@ module gz_uopc_queue
   logic [PktLanes-1:0] push_pred;
 
   always_comb begin
-    for (int lane = 0; lane < int'(PktLanes); lane++) push_pred[lane] = pkt_i.uop[lane].pred_taken;
+    for (int lane = 0; lane < int'(PktLanes); lane++) push_pred[lane] = pkt_i.lane[lane].pred_taken;
   end
 
   a_one_target :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> $onehot0(push_pred))
   else $error("gz_uopc_queue: two predicted lanes in one packet");
+
+  // A hidden head is not taken, so the output is known whenever it is valid.
+  a_head_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pkt_o.valid |-> !$isunknown(
+      {pkt_o.last, pkt_o.lane_valid}
+  ))
+  else $error("gz_uopc_queue: head packet unknown");
 `endif
 
 endmodule
