@@ -371,6 +371,11 @@ module gz_ifu #(
   // Merge, taint and guard
   // ===========================================================================
 
+  // gz_nextpc does not publish its cut yet, so the cut is held off.
+  gz_cut_t merge_cut;
+
+  assign merge_cut = '0;
+
   gz_merge #(
       .Cfg     (Cfg),
       .bundle_t(bundle_t)
@@ -380,6 +385,7 @@ module gz_ifu #(
       .flush_i           (flush),
       .kill_i            (kill),
       .ftq_head_i        (ftq_head),
+      .cut_i             (merge_cut),
       .order_i           (uopc_order),
       .order_ready_o     (uopc_order_ready),
       .dec_bundle_i      (dec_bundle),

@@ -11,7 +11,8 @@ module gz_merge
     parameter type             pkt_t    = gz_uopc_pkg::gz_uopc_pkt_t,
     parameter type             order_t  = gz_uopc_pkg::gz_uopc_order_t,
     parameter type             bundle_t = gz_pkg::gz_bundle_t,
-    parameter type             kill_t   = gz_pkg::gz_kill_t
+    parameter type             kill_t   = gz_pkg::gz_kill_t,
+    parameter type             cut_t    = gz_pkg::gz_cut_t
 ) (
     input logic clk_i,
     // The reset also disables the assertions.
@@ -22,6 +23,9 @@ module gz_merge
     input logic        flush_i,
     input kill_t       kill_i,
     input gz_ftq_idx_t ftq_head_i,
+
+    // cut of a block at a return on an empty stack
+    input cut_t cut_i,
 
     // block order from the micro-op cache
     input  order_t order_i,
@@ -60,6 +64,47 @@ module gz_merge
   function automatic logic killed_by(input gz_ftq_idx_t idx, input kill_t kill,
                                      input gz_ftq_idx_t head);
     return gz_ftq_killed(idx, kill.valid, kill.all, kill.ftq_idx, head);
+  endfunction
+
+  // ===========================================================================
+  // Block cut
+  // ===========================================================================
+
+  // A cut holds from its cycle until the next kill or flush. A kill in the
+  // cycle of the cut comes with it and leaves it in place. The cut is still
+  // applied in the cycle of the kill that ends it, which costs nothing
+  // because that kill covers the cut block or is younger than it.
+  logic    cut_valid_q;
+  gz_pos_t cut_last_q;
+  logic    cut_on;
+  gz_pos_t cut_last;
+
+  assign cut_on   = cut_i.valid || cut_valid_q;
+  assign cut_last = cut_i.valid ? cut_i.last : cut_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      cut_valid_q <= 1'b0;
+    end else if (cut_i.valid) begin
+      cut_valid_q <= 1'b1;
+    end else if (kill_i.valid) begin
+      cut_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cut_i.valid) cut_last_q <= cut_i.last;
+  end
+
+  // A younger block is behind the cut as a whole, and the cut block from
+  // the halfword after its last kept instruction.
+  function automatic logic past_cut(input gz_pos_t pos, input logic on, input gz_pos_t last,
+                                    input gz_ftq_idx_t head);
+    if (!on) return 1'b0;
+    if (pos.ftq_idx == last.ftq_idx) return pos.offset > last.offset;
+    return gz_ftq_at_or_after(pos.ftq_idx, last.ftq_idx, head);
   endfunction
 
   // ===========================================================================
@@ -118,7 +163,9 @@ module gz_merge
   gz_uop_t     [  PktLanes-1:0] in_uop;
   logic        [  PktLanes-1:0] in_live;
   logic        [  DecLanes-1:0] dec_dead;
+  logic        [  DecLanes-1:0] dec_cut;
   logic                         pkt_dead;
+  logic        [  PktLanes-1:0] pkt_cut;
   logic        [ PendLanes-1:0] pend_dead;
 
   assign advance   = !out_valid_q || bundle_ready_i;
@@ -213,12 +260,21 @@ module gz_merge
   assign dec_consumed       = consumed_if[dec_skip];
   assign dec_bundle_ready_o = rst_ni && (dec_consumed || flush_i);
 
-  // kill of each input lane, compared before the lane select
+  // kill and cut of each input lane, compared before the lane select
   always_comb begin
     for (int lane = 0; lane < int'(DecLanes); lane++) begin
       dec_dead[lane] = killed_by(dec_bundle_i.uop[lane].pos.ftq_idx, kill_i, ftq_head_i);
+      dec_cut[lane]  = past_cut(dec_bundle_i.uop[lane].pos, cut_on, cut_last, ftq_head_i);
     end
     pkt_dead = killed_by(pkt_i.ftq_idx, kill_i, ftq_head_i);
+    for (int lane = 0; lane < int'(PktLanes); lane++) begin
+      pkt_cut[lane] = past_cut(
+        '{ftq_idx: pkt_i.ftq_idx, offset: pkt_i.uop[lane].pos.offset},
+        cut_on,
+        cut_last,
+        ftq_head_i
+      );
+    end
   end
 
   // Taken lanes are a contiguous run, so they move down by the index of the
@@ -234,12 +290,13 @@ module gz_merge
     if (head_uopc) begin
       in_uop = pkt_i.uop;
       for (int lane = 0; lane < int'(PktLanes); lane++) begin
-        in_live[lane] = take_pkt && pkt_i.lane_valid[lane] && !pkt_dead;
+        in_live[lane] = take_pkt && pkt_i.lane_valid[lane] && !pkt_dead && !pkt_cut[lane];
       end
     end else begin
       for (int lane = 0; lane < int'(DecLanes); lane++) begin
-        in_uop[lane]  = dec_bundle_i.uop[(lane+used)%DecLanes];
-        in_live[lane] = dec_take[(lane+used)%DecLanes] && !dec_dead[(lane+used)%DecLanes];
+        in_uop[lane] = dec_bundle_i.uop[(lane+used)%DecLanes];
+        in_live[lane] = dec_take[(lane+used)%DecLanes] && !dec_dead[(lane+used)%DecLanes] &&
+            !dec_cut[(lane+used)%DecLanes];
       end
     end
   end
@@ -550,6 +607,27 @@ module gz_merge
   a_one_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) head_uopc |-> (dec_take == '0))
   else $error("gz_merge: decoded lanes taken while the cache block is due");
+
+  // Every micro-op that enters the registers while a cut holds is at or
+  // before it, pending ones included.
+  logic [JoinLanes-1:0] join_past;
+
+  always_comb begin
+    for (int lane = 0; lane < int'(JoinLanes); lane++) begin
+      join_past[lane] = past_cut(join_uop[lane].pos, cut_on, cut_last, ftq_head_i);
+    end
+  end
+
+  a_cut_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   advance && !flush_i |-> (join_live & join_past) == '0)
+  else
+    $error(
+        "gz_merge: micro-ops %b past the cut at %0d.%0d",
+        join_live & join_past,
+        cut_last.ftq_idx,
+        cut_last.offset
+    );
 
   a_out_no_gaps :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ((out_lane_q + 1'b1) & out_lane_q) == '0)

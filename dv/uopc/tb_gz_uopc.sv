@@ -17,59 +17,59 @@ module tb_gz_uopc;
   localparam int unsigned Watchdog = 3000;
   localparam int unsigned DecodeDelay = 3;
 
-  string       test;
-  int unsigned blocks_wanted;
-  int unsigned ready_pct;
-  int unsigned fetch_ready_pct;
-  int unsigned flush_permille;
-  int unsigned kill_permille;
-  int unsigned inval_permille;
-  int unsigned remap_permille;
-  int unsigned clear_permille;
-  int unsigned stale_pct;
-  int unsigned fill_pct;
-  int unsigned late_pct;
-  int unsigned reset_count;
-  bit          hot_loop;
-  bit          trace;
-  bit          decode_only;
-  bit          write_check;
-  bit          fast_commit;
-  bit          draining;
-  int unsigned commit_delay;
+  string                test;
+  int unsigned          blocks_wanted;
+  int unsigned          ready_pct;
+  int unsigned          fetch_ready_pct;
+  int unsigned          flush_permille;
+  int unsigned          kill_permille;
+  int unsigned          inval_permille;
+  int unsigned          remap_permille;
+  int unsigned          clear_permille;
+  int unsigned          stale_pct;
+  int unsigned          fill_pct;
+  int unsigned          late_pct;
+  int unsigned          reset_count;
+  bit                   hot_loop;
+  bit                   trace;
+  bit                   decode_only;
+  bit                   write_check;
+  bit                   fast_commit;
+  bit                   draining;
+  int unsigned          commit_delay;
 
   // ===========================================================================
   // Devices under test
   // ===========================================================================
 
-  logic           clk;
-  logic           rst_ni;
-  logic           flush;
-  gz_kill_t       kill;
-  gz_ftq_idx_t    ftq_head;
-  gz_restart_t    restart;
-  gz_inval_t      inval;
-  gz_policy_t     policy;
-  gz_flush_req_t  flush_req;
-  gz_fetch_req_t  fetch_req;
-  logic           fetch_ready;
-  logic           uopc_ready;
-  gz_fetch_info_t fetch_info;
-  logic           icache_inval_valid;
-  logic           icache_inval_all;
-  logic [5:0]     icache_inval_set;
-  logic [2:0]     icache_inval_way;
-  gz_dec_out_t    dec_out;
-  logic           dec_ready;
-  gz_dec_out_t    build;
-  gz_uopc_order_t order;
-  logic           order_ready;
-  gz_uopc_pkt_t   pkt;
-  logic           pkt_ready;
-  gz_rewind_t     rewind;
-  gz_dec_corr_t   corr;
-  gz_bundle_t     bundle;
-  logic           bundle_ready;
+  logic                 clk;
+  logic                 rst_ni;
+  logic                 flush;
+  gz_kill_t             kill;
+  gz_ftq_idx_t          ftq_head;
+  gz_restart_t          restart;
+  gz_inval_t            inval;
+  gz_policy_t           policy;
+  gz_flush_req_t        flush_req;
+  gz_fetch_req_t        fetch_req;
+  logic                 fetch_ready;
+  logic                 uopc_ready;
+  gz_fetch_info_t       fetch_info;
+  logic                 icache_inval_valid;
+  logic                 icache_inval_all;
+  logic           [5:0] icache_inval_set;
+  logic           [2:0] icache_inval_way;
+  gz_dec_out_t          dec_out;
+  logic                 dec_ready;
+  gz_dec_out_t          build;
+  gz_uopc_order_t       order;
+  logic                 order_ready;
+  gz_uopc_pkt_t         pkt;
+  logic                 pkt_ready;
+  gz_rewind_t           rewind;
+  gz_dec_corr_t         corr;
+  gz_bundle_t           bundle;
+  logic                 bundle_ready;
 
   gz_uopc u_uopc (
       .clk_i               (clk),
@@ -104,6 +104,7 @@ module tb_gz_uopc;
       .flush_i           (flush),
       .kill_i            (kill),
       .ftq_head_i        (ftq_head),
+      .cut_i             ('0),
       .order_i           (order),
       .order_ready_o     (order_ready),
       .dec_bundle_i      (dec_out),
@@ -124,12 +125,12 @@ module tb_gz_uopc;
 
   // One page of code. Each instruction start holds the micro-op that decode
   // would give, and branches have a fixed target and a loop count.
-  gz_uop_t     prog      [logic [63:0]];
-  logic [63:0] target    [logic [63:0]];
-  int unsigned loop_len  [logic [63:0]];
-  int unsigned loop_left [logic [63:0]];
-  int unsigned errors;
-  int unsigned cycle;
+  gz_uop_t            prog     [logic [63:0]];
+  logic        [63:0] target   [logic [63:0]];
+  int unsigned        loop_len [logic [63:0]];
+  int unsigned        loop_left[logic [63:0]];
+  int unsigned        errors;
+  int unsigned        cycle;
 
   function automatic logic [63:0] sext12(input logic [11:0] value);
     return {{52{value[11]}}, value};
@@ -147,21 +148,21 @@ module tb_gz_uopc;
     gz_uop_t     uop;
     int unsigned kind;
     bit          rvc;
-    uop = '0;
-    uop.pc = pc;
+    uop            = '0;
+    uop.pc         = pc;
     uop.pos.offset = pc[5:1];
-    kind = $urandom_range(0, 99);
-    rvc = !hot_loop && $urandom_range(0, 99) < 35;
+    kind           = $urandom_range(0, 99);
+    rvc            = !hot_loop && $urandom_range(0, 99) < 35;
     // fused pairs stay inside one 64-byte line
     if (!hot_loop && !branch && kind < 4 && pc[5:0] <= 6'd56) begin
-      uop.instr = {$urandom(), 2'b11};
+      uop.instr      = {$urandom(), 2'b11};
       uop.instr[6:0] = 7'b0110111;
-      uop.fused = 1'b1;
-      uop.len = $urandom_range(0, 1) ? 4'd8 : 4'd6;
-      uop.op = OpLuiAddi;
-      uop.rd = any_reg();
-      uop.rs1 = uop.rd;
-      uop.imm = {{32{uop.instr[31]}}, uop.instr[31:12], 12'b0} + sext12(12'($urandom()));
+      uop.fused      = 1'b1;
+      uop.len        = $urandom_range(0, 1) ? 4'd8 : 4'd6;
+      uop.op         = OpLuiAddi;
+      uop.rd         = any_reg();
+      uop.rs1        = uop.rd;
+      uop.imm        = {{32{uop.instr[31]}}, uop.instr[31:12], 12'b0} + sext12(12'($urandom()));
       return uop;
     end
     if (rvc && pc[11:0] != 12'hFFE) begin
@@ -209,11 +210,11 @@ module tb_gz_uopc;
       uop.rs2 = any_reg();
       // a third source, as a fused multiply-add carries it
       if (!uop.rvc && kind >= 65) begin
-        uop.op      = OpFmaddD;
-        uop.rs3     = '{valid: 1'b1, fp: 1'b1, idx: uop.instr[31:27]};
-        uop.rd.fp   = 1'b1;
-        uop.rs1.fp  = 1'b1;
-        uop.rs2.fp  = 1'b1;
+        uop.op     = OpFmaddD;
+        uop.rs3    = '{valid: 1'b1, fp: 1'b1, idx: uop.instr[31:27]};
+        uop.rd.fp  = 1'b1;
+        uop.rs1.fp = 1'b1;
+        uop.rs2.fp = 1'b1;
       end
     end else begin
       logic [20:0] low;
@@ -250,10 +251,10 @@ module tb_gz_uopc;
         logic [63:0] goal;
         bit          backward;
         backward = hot_loop || start == Base + PageBytes - 2 || $urandom_range(0, 99) < 70;
-        goal = start;
+        goal     = start;
         for (int tries = 0; tries < 50 && goal == start; tries++) begin
           logic [63:0] pick;
-          pick = starts[$urandom_range(0, starts.size() - 1)];
+          pick = starts[$urandom_range(0, starts.size()-1)];
           if (backward ? (pick < start && start - pick < 320) : (pick > start && pick - start < 400)) begin
             goal = pick;
           end
@@ -284,10 +285,10 @@ module tb_gz_uopc;
   // ===========================================================================
 
   // The way each 64-byte line sits in, and when the I-cache last dropped it.
-  logic [2:0]  line_way       [logic [63:0]];
-  int unsigned line_inval_at  [logic [66:0]];
-  int unsigned all_inval_at;
-  int unsigned line_remap_at  [logic [63:0]];
+  logic        [2:0] line_way     [logic [63:0]];
+  int unsigned       line_inval_at[logic [66:0]];
+  int unsigned       all_inval_at;
+  int unsigned       line_remap_at[logic [63:0]];
 
   function automatic logic [2:0] way_of(input logic [63:0] pc);
     logic [63:0] line;
@@ -331,22 +332,22 @@ module tb_gz_uopc;
     int          cut_off;
   } done_t;
 
-  entry_t      ftq       [Entries];
-  done_t       retired   [Entries];
-  bit          retired_pc[Entries][logic [63:0]];
-  int unsigned head;
-  int unsigned tail;
-  int unsigned fetch_ptr;
-  int unsigned count;
-  logic [63:0] path_pc;
-  bit          mode;
-  int unsigned blocks_done;
-  int unsigned uops_done;
-  int unsigned last_progress;
-  int unsigned hits;
-  int unsigned writes;
-  int unsigned corrections;
-  int unsigned kill_takes;
+  entry_t             ftq           [Entries];
+  done_t              retired       [Entries];
+  bit                 retired_pc    [Entries] [logic [63:0]];
+  int unsigned        head;
+  int unsigned        tail;
+  int unsigned        fetch_ptr;
+  int unsigned        count;
+  logic        [63:0] path_pc;
+  bit                 mode;
+  int unsigned        blocks_done;
+  int unsigned        uops_done;
+  int unsigned        last_progress;
+  int unsigned        hits;
+  int unsigned        writes;
+  int unsigned        corrections;
+  int unsigned        kill_takes;
 
   // write and kill checks
   localparam int unsigned WriteWait = 4;
@@ -359,9 +360,9 @@ module tb_gz_uopc;
   int unsigned writes_beside;
   int unsigned head_wait;
   int unsigned copy_checks;
-  bit          kill_pending[Entries];
-  bit          hit_seen    [Entries];
-  bit          kill_seen   [Entries];
+  bit          kill_pending   [Entries];
+  bit          hit_seen       [Entries];
+  bit          kill_seen      [Entries];
 
   function automatic int unsigned next_idx(input int unsigned idx);
     return (idx + 1) % Entries;
@@ -384,9 +385,9 @@ module tb_gz_uopc;
   // Builds the block that starts at start. A stale block predicts a taken
   // branch at an instruction that is not a branch, as a stale BTB entry would.
   function automatic entry_t make_block(input logic [63:0] start);
-    entry_t      block;
-    logic [63:0] line;
-    logic [63:0] pc;
+    entry_t        block;
+    logic   [63:0] line;
+    logic   [63:0] pc;
 `ifdef VERILATOR
     // The queue member takes no default here, so it is named.
     block = '{uops: block.uops, default: '0};
@@ -397,14 +398,16 @@ module tb_gz_uopc;
     block.start   = start;
     block.end_off = 5'd31;
     block.cut_off = -1;
-    line = {start[63:6], 6'b0};
-    block.next = line + 64;
-    pc = start;
+    line          = {start[63:6], 6'b0};
+    block.next    = line + 64;
+    pc            = start;
     while (!prog.exists(pc) && pc < line + 64) pc += 2;
     while (pc < line + 64) begin
       gz_uop_t uop;
       uop = prog[pc];
-      if (!hot_loop && uop.op != OpBeq && !uop.fused && $urandom_range(0, 999) < stale_pct * 10 / 4) begin
+      if (!hot_loop && uop.op != OpBeq && !uop.fused && $urandom_range(
+              0, 999
+          ) < stale_pct * 10 / 4) begin
         block.stale   = 1'b1;
         block.taken   = 1'b1;
         block.end_off = pc[5:1];
@@ -449,8 +452,8 @@ module tb_gz_uopc;
     int unsigned due;
   } dec_t;
 
-  info_t       info_q[$];
-  dec_t        dec_q [$];
+  info_t       info_q    [$];
+  dec_t        dec_q     [$];
   int unsigned info_hold;
   gz_dec_out_t dec_reg;
 
@@ -458,7 +461,8 @@ module tb_gz_uopc;
     info_t infos[$];
     dec_t  decs [$];
     foreach (info_q[i]) begin
-      if (age(info_q[i].idx) < age(idx) || (keep_idx && info_q[i].idx == idx)) infos.push_back(info_q[i]);
+      if (age(info_q[i].idx) < age(idx) || (keep_idx && info_q[i].idx == idx))
+        infos.push_back(info_q[i]);
     end
     foreach (dec_q[i]) begin
       int unsigned owner;
@@ -522,15 +526,15 @@ module tb_gz_uopc;
   // Stimulus and checks
   // ===========================================================================
 
-  gz_rewind_t   rewind_q;
-  gz_dec_corr_t corr_q;
-  int unsigned  legacy_corr_idx;
-  bit           legacy_corr;
-  logic [63:0]  legacy_corr_next;
-  int unsigned  resets_left;
-  int unsigned  first_uop_cycle;
-  int unsigned  last_uop_cycle;
-  int unsigned  measured_uops;
+  gz_rewind_t          rewind_q;
+  gz_dec_corr_t        corr_q;
+  int unsigned         legacy_corr_idx;
+  bit                  legacy_corr;
+  logic         [63:0] legacy_corr_next;
+  int unsigned         resets_left;
+  int unsigned         first_uop_cycle;
+  int unsigned         last_uop_cycle;
+  int unsigned         measured_uops;
 
   task automatic reset_models();
     foreach (ftq[i]) ftq[i].valid = 1'b0;
@@ -606,14 +610,14 @@ module tb_gz_uopc;
   // Checks a line written into the cache against the program and the
   // history of its block.
   task automatic check_write();
-    gz_uopc_line_t line;
-    logic [63:0]   addr;
-    logic [63:0]   pc;
-    done_t         block;
-    shadow_t       entry;
-    bit            stale;
-    line = u_uopc.wr_line_q;
-    addr = u_uopc.uopc_write_addr;
+    gz_uopc_line_t        line;
+    logic          [63:0] addr;
+    logic          [63:0] pc;
+    done_t                block;
+    shadow_t              entry;
+    bit                   stale;
+    line  = u_uopc.wr_line_q;
+    addr  = u_uopc.uopc_write_addr;
     block = retired[line.ftq_idx];
     writes++;
     // The index may be in use again, so the line must start at an
@@ -633,9 +637,10 @@ module tb_gz_uopc;
                block.cut_off);
       errors++;
     end
-    if ((line_inval_at.exists({addr[63:6], 6'b0, block.way}) &&
-         line_inval_at[{addr[63:6], 6'b0, block.way}] > block.fetched_at) ||
-        all_inval_at > block.fetched_at) begin
+    if ((line_inval_at.exists(
+            {addr[63:6], 6'b0, block.way}
+        ) && line_inval_at[{addr[63:6], 6'b0, block.way}] > block.fetched_at) ||
+            all_inval_at > block.fetched_at) begin
       $display("ERROR cycle %0d: line %h written after the I-cache dropped its line", cycle, addr);
       errors++;
     end
@@ -652,10 +657,11 @@ module tb_gz_uopc;
     for (int unsigned lane = 0; lane < line.tag.count; lane++) begin
       gz_cuop_t cuop;
       cuop = line.data[lane];
-      if (!prog.exists(pc) || pc[63:5] != addr[63:5] || cuop.offset != pc[5:1] ||
-          (!stale && (cuop.instr != prog[pc].instr || cuop.op != prog[pc].op ||
-                      cuop.rd != prog[pc].rd || cuop.rs1 != prog[pc].rs1 ||
-                      cuop.rs2 != prog[pc].rs2))) begin
+      if (!prog.exists(
+              pc
+          ) || pc[63:5] != addr[63:5] || cuop.offset != pc[5:1] ||
+              (!stale && (cuop.instr != prog[pc].instr || cuop.op != prog[pc].op || cuop.rd != prog[
+                          pc].rd || cuop.rs1 != prog[pc].rs1 || cuop.rs2 != prog[pc].rs2))) begin
         $display("ERROR cycle %0d: line %h micro-op %0d does not match the program at %h", cycle,
                  addr, lane, pc);
         errors++;
@@ -664,10 +670,10 @@ module tb_gz_uopc;
       entry.crosses = int'(pc[5:0]) + int'(prog[pc].len) > 64;
       pc += 64'(prog[pc].len);
     end
-    entry.valid    = 1'b1;
-    entry.addr     = addr;
-    entry.way      = block.way;
-    entry.next_way = block.next_way;
+    entry.valid                                                                  = 1'b1;
+    entry.addr                                                                   = addr;
+    entry.way                                                                    = block.way;
+    entry.next_way                                                               = block.next_way;
     shadow[u_uopc.uopc_write_bank][u_uopc.uopc_write_set][u_uopc.uopc_write_way] = entry;
   endtask
 
@@ -677,8 +683,8 @@ module tb_gz_uopc;
         for (int way = 0; way < 8; way++) begin
           if (u_uopc.valid_q[bank][set][way] !== shadow[bank][set][way].valid) begin
             $display("ERROR cycle %0d: line valid %0d expected %0d at bank %0d set %0d way %0d",
-                     cycle, u_uopc.valid_q[bank][set][way], shadow[bank][set][way].valid, bank, set,
-                     way);
+                     cycle, u_uopc.valid_q[bank][set][way], shadow[bank][set][way].valid, bank,
+                     set, way);
             errors++;
           end
         end
@@ -717,38 +723,38 @@ module tb_gz_uopc;
     $display("tb_gz_uopc: test %s seed %0d", test, seed);
 
     make_program();
-    errors        = 0;
-    cycle         = 0;
-    blocks_done   = 0;
-    uops_done     = 0;
-    hits          = 0;
-    writes        = 0;
-    corrections   = 0;
-    kill_takes    = 0;
-    resets_left   = reset_count;
-    path_pc       = Base;
+    errors          = 0;
+    cycle           = 0;
+    blocks_done     = 0;
+    uops_done       = 0;
+    hits            = 0;
+    writes          = 0;
+    corrections     = 0;
+    kill_takes      = 0;
+    resets_left     = reset_count;
+    path_pc         = Base;
     first_uop_cycle = 0;
-    measured_uops = 0;
-    all_inval_at  = 0;
+    measured_uops   = 0;
+    all_inval_at    = 0;
     reset_models();
 
-    rst_ni       = 1'b0;
-    flush        = 1'b0;
-    kill         = '0;
-    restart      = '0;
-    inval        = '0;
-    policy       = '0;
-    flush_req    = '0;
-    fetch_req    = '0;
-    fetch_ready  = 1'b0;
-    fetch_info   = '0;
-    dec_out      = '0;
-    bundle_ready = 1'b0;
+    rst_ni             = 1'b0;
+    flush              = 1'b0;
+    kill               = '0;
+    restart            = '0;
+    inval              = '0;
+    policy             = '0;
+    flush_req          = '0;
+    fetch_req          = '0;
+    fetch_ready        = 1'b0;
+    fetch_info         = '0;
+    dec_out            = '0;
+    bundle_ready       = 1'b0;
     icache_inval_valid = 1'b0;
     icache_inval_all   = 1'b0;
     icache_inval_set   = '0;
     icache_inval_way   = '0;
-    ftq_head     = '0;
+    ftq_head           = '0;
     repeat (3) @(posedge clk);
     #1 rst_ni = 1'b1;
     last_progress = 0;
@@ -763,8 +769,11 @@ module tb_gz_uopc;
     // The blocks in flight commit and the build buffer drains.
     if (write_check) begin
       draining = 1'b1;
-      for (int unsigned extra = 0; extra < 500 && (u_uopc.u_build.count_q != 0 ||
-                                                   u_uopc.wr_valid_q || count != 0); extra++) begin
+      for (
+          int unsigned extra = 0;
+          extra < 500 && (u_uopc.u_build.count_q != 0 || u_uopc.wr_valid_q || count != 0);
+          extra++
+      ) begin
         drive_cycle();
         @(posedge clk);
         #1;
@@ -774,13 +783,15 @@ module tb_gz_uopc;
 
     if (cycle - last_progress >= Watchdog) begin
       $display("ERROR cycle %0d: no micro-op for %0d cycles", cycle, Watchdog);
-      $display("  FTQ head %0d fetch %0d tail %0d count %0d, head block %h with %0d of %0d delivered",
-               head, fetch_ptr, tail, count, ftq[head].start, ftq[head].delivered,
-               ftq[head].uops.size());
+      $display(
+          "  FTQ head %0d fetch %0d tail %0d count %0d, head block %h with %0d of %0d delivered",
+          head, fetch_ptr, tail, count, ftq[head].start, ftq[head].delivered,
+          ftq[head].uops.size());
       errors++;
     end
-    $display("tb_gz_uopc: %0d blocks, %0d micro-ops, %0d cache blocks, %0d line writes, %0d corrections",
-             blocks_done, uops_done, hits, writes, corrections);
+    $display(
+        "tb_gz_uopc: %0d blocks, %0d micro-ops, %0d cache blocks, %0d line writes, %0d corrections",
+        blocks_done, uops_done, hits, writes, corrections);
     $display("tb_gz_uopc: %0d kill cycles with micro-ops taken by the merge stage", kill_takes);
     if (hot_loop) begin
       real rate;
@@ -797,12 +808,14 @@ module tb_gz_uopc;
       errors++;
     end
     if (write_check) begin
-      $display("tb_gz_uopc: %0d lines pushed, %0d taken for writing, %0d already valid, %0d squashed, %0d refused",
-               pushed_lines, taken_lines, dropped_lines, squashed_lines, refused_lines);
+      $display(
+          "tb_gz_uopc: %0d lines pushed, %0d taken for writing, %0d already valid, %0d squashed, %0d refused",
+          pushed_lines, taken_lines, dropped_lines, squashed_lines, refused_lines);
       $display("FIGURE uopc_write_lookup_pct %0d", lookup_cycles * 100 / (cycle == 0 ? 1 : cycle));
       $display("FIGURE uopc_write_beside_lookup %0d", writes_beside);
       if (u_uopc.u_build.count_q != 0 || u_uopc.wr_valid_q) begin
-        $display("ERROR: %0d lines left in the build buffer after the drain", u_uopc.u_build.count_q);
+        $display("ERROR: %0d lines left in the build buffer after the drain",
+                 u_uopc.u_build.count_q);
         errors++;
       end
       if (pushed_lines != taken_lines + dropped_lines + squashed_lines) begin
@@ -839,26 +852,26 @@ module tb_gz_uopc;
   // Drives the inputs of one cycle, after the edge, from the state that
   // edge left.
   task automatic drive_cycle();
-    flush        = 1'b0;
-    kill         = '0;
-    restart      = '0;
-    inval        = '0;
-    flush_req    = '0;
-    fetch_info   = '0;
+    flush              = 1'b0;
+    kill               = '0;
+    restart            = '0;
+    inval              = '0;
+    flush_req          = '0;
+    fetch_info         = '0;
     icache_inval_valid = 1'b0;
     icache_inval_all   = 1'b0;
-    bundle_ready = $urandom_range(0, 99) < ready_pct;
-    fetch_ready  = $urandom_range(0, 99) < fetch_ready_pct;
-    ftq_head     = gz_ftq_idx_t'(head);
+    bundle_ready       = $urandom_range(0, 99) < ready_pct;
+    fetch_ready        = $urandom_range(0, 99) < fetch_ready_pct;
+    ftq_head           = gz_ftq_idx_t'(head);
 
     // reset in traffic
     if (resets_left != 0 && cycle > 500 && $urandom_range(0, 999) < 2) begin
       resets_left--;
       rst_ni = 1'b0;
       reset_models();
-      path_pc = Base + 64'($urandom_range(0, 63) * 64);
+      path_pc   = Base + 64'($urandom_range(0, 63) * 64);
       fetch_req = '0;
-      dec_out = '0;
+      dec_out   = '0;
       repeat (2) @(posedge clk);
       #1 rst_ni = 1'b1;
       ftq_head = '0;
@@ -869,7 +882,7 @@ module tb_gz_uopc;
     if (rewind_q.valid && !ftq[rewind_q.ftq_idx].valid) rewind_q = '0;
     if (corr_q.valid && !ftq[corr_q.pos.ftq_idx].valid) corr_q = '0;
     if (rewind_q.valid) begin
-      kill = '{valid: 1'b1, all: 1'b0, ftq_idx: rewind_q.ftq_idx};
+      kill    = '{valid: 1'b1, all: 1'b0, ftq_idx: rewind_q.ftq_idx};
       path_pc = ftq[rewind_q.ftq_idx].start;
       drop_younger(rewind_q.ftq_idx, 1'b0);
       cut_ftq(rewind_q.ftq_idx);
@@ -879,10 +892,10 @@ module tb_gz_uopc;
       idx = corr_q.pos.ftq_idx;
       corrections++;
       if (!ftq[idx].stale || ftq[idx].uops[$].pos.offset != corr_q.pos.offset ||
-          corr_q.next_pc != after_block(ftq[idx]) ||
-          corr_q.len != ((ftq[idx].uops[$].len == 2) ? CfiLen2 :
-                         (ftq[idx].uops[$].len == 8) ? CfiLen8 :
-                         (ftq[idx].uops[$].len == 6) ? CfiLen6 : CfiLen4)) begin
+          corr_q.next_pc != after_block(
+              ftq[idx]
+          ) || corr_q.len != ((ftq[idx].uops[$].len == 2) ? CfiLen2 : (ftq[idx].uops[$].len == 8) ?
+                              CfiLen8 : (ftq[idx].uops[$].len == 6) ? CfiLen6 : CfiLen4)) begin
         $display("ERROR cycle %0d: unexpected correction of block %0d at %0d to %h", cycle, idx,
                  corr_q.pos.offset, corr_q.next_pc);
         errors++;
@@ -908,7 +921,7 @@ module tb_gz_uopc;
         if (idx == fetch_ptr) idx = head;
       end
       if (ftq[idx].delivered == 0 && idx != head) begin
-        kill = '{valid: 1'b1, all: 1'b0, ftq_idx: gz_ftq_idx_t'(idx)};
+        kill    = '{valid: 1'b1, all: 1'b0, ftq_idx: gz_ftq_idx_t'(idx)};
         path_pc = ftq[idx].start;
         drop_younger(idx, 1'b0);
         cut_ftq(idx);
@@ -924,18 +937,19 @@ module tb_gz_uopc;
       logic [63:0] line;
       line = Base + 64'($urandom_range(0, 63) * 64);
       void'(way_of(line));
-      icache_inval_valid = 1'b1;
-      icache_inval_all   = $urandom_range(0, 99) < 3;
-      icache_inval_set   = line[11:6];
-      icache_inval_way   = way_of(line);
+      icache_inval_valid                      = 1'b1;
+      icache_inval_all                        = $urandom_range(0, 99) < 3;
+      icache_inval_set                        = line[11:6];
+      icache_inval_way                        = way_of(line);
       line_inval_at[{line, icache_inval_way}] = cycle + 1;
       if (icache_inval_all) all_inval_at = cycle + 1;
       line_way[line] = line_way[line] + 3'd1;
     end
     // A remap changes the code under a virtual address, which software
     // follows with a redirect, so it comes with a flush here.
-    if ($urandom_range(0, 999) < remap_permille && count != 0 && !flush && !kill.valid &&
-        !icache_inval_valid) begin
+    if ($urandom_range(
+            0, 999
+        ) < remap_permille && count != 0 && !flush && !kill.valid && !icache_inval_valid) begin
       do_flush();
       if (flush) remap_line({path_pc[63:6], 6'b0});
     end
@@ -955,18 +969,18 @@ module tb_gz_uopc;
       if (step + 1 < count) idx = next_idx(idx);
     end
     if (ftq[idx].delivered == 0) return;
-    keep = $urandom_range(1, ftq[idx].delivered);
-    flush = 1'b1;
-    restart.valid   = 1'b1;
-    restart.pos     = ftq[idx].uops[keep-1].pos;
+    keep                = $urandom_range(1, ftq[idx].delivered);
+    flush               = 1'b1;
+    restart.valid       = 1'b1;
+    restart.pos         = ftq[idx].uops[keep-1].pos;
     restart.pos.ftq_idx = gz_ftq_idx_t'(idx);
-    restart.survive = 1'b1;
-    inval.fence_i   = $urandom_range(0, 99) < 5;
+    restart.survive     = 1'b1;
+    inval.fence_i       = $urandom_range(0, 99) < 5;
     if (keep < ftq[idx].uops.size()) ftq[idx].cut_off = ftq[idx].uops[keep-1].pos.offset;
     ftq[idx].delivered = keep;
-    ftq[idx].done_at = cycle + 1;
-    ftq[idx].stale = 1'b0;
-    ftq[idx].next = ftq[idx].uops[keep-1].pc + 64'(ftq[idx].uops[keep-1].len);
+    ftq[idx].done_at   = cycle + 1;
+    ftq[idx].stale     = 1'b0;
+    ftq[idx].next      = ftq[idx].uops[keep-1].pc + 64'(ftq[idx].uops[keep-1].len);
     while (ftq[idx].uops.size() > keep) void'(ftq[idx].uops.pop_back());
     path_pc = ftq[idx].next;
     info_q.delete();
@@ -990,12 +1004,12 @@ module tb_gz_uopc;
     end
     // The new code is installed in another way, whose old line is evicted.
     void'(way_of(line));
-    line_way[line] = line_way[line] + 3'd3;
-    line_remap_at[line] = cycle + 1;
-    icache_inval_valid = 1'b1;
-    icache_inval_all   = 1'b0;
-    icache_inval_set   = line[11:6];
-    icache_inval_way   = line_way[line];
+    line_way[line]                        = line_way[line] + 3'd3;
+    line_remap_at[line]                   = cycle + 1;
+    icache_inval_valid                    = 1'b1;
+    icache_inval_all                      = 1'b0;
+    icache_inval_set                      = line[11:6];
+    icache_inval_way                      = line_way[line];
     line_inval_at[{line, line_way[line]}] = cycle + 1;
   endtask
 
@@ -1004,11 +1018,11 @@ module tb_gz_uopc;
     fetch_req = '0;
     if (!kill.valid && rst_ni && !draining) begin
       if (fetch_ptr == tail && count < Entries) begin
-        ftq[tail] = make_block(path_pc);
+        ftq[tail]         = make_block(path_pc);
         ftq[tail].made_at = cycle;
-        ftq[tail].mode = mode;
-        path_pc = after_block(ftq[tail]);
-        tail = next_idx(tail);
+        ftq[tail].mode    = mode;
+        path_pc           = after_block(ftq[tail]);
+        tail              = next_idx(tail);
         count++;
       end
       if (fetch_ptr != tail) begin
@@ -1037,16 +1051,16 @@ module tb_gz_uopc;
     else if (info_q.size() != 0 && info_q[0].due <= cycle) begin
       info_t  info;
       entry_t block;
-      info = info_q.pop_front();
-      block = ftq[info.idx];
-      fetch_info.valid       = 1'b1;
-      fetch_info.ftq_idx     = gz_ftq_idx_t'(info.idx);
-      fetch_info.itlb_ok     = 1'b1;
-      fetch_info.hit         = 1'b1;
-      fetch_info.way         = way_of(block.start);
-      fetch_info.next_hit    = 1'b1;
-      fetch_info.next_way    = way_of(block.start + 64);
-      fetch_info.fill_buffer = !block.mode && $urandom_range(0, 99) < fill_pct;
+      info                     = info_q.pop_front();
+      block                    = ftq[info.idx];
+      fetch_info.valid         = 1'b1;
+      fetch_info.ftq_idx       = gz_ftq_idx_t'(info.idx);
+      fetch_info.itlb_ok       = 1'b1;
+      fetch_info.hit           = 1'b1;
+      fetch_info.way           = way_of(block.start);
+      fetch_info.next_hit      = 1'b1;
+      fetch_info.next_way      = way_of(block.start + 64);
+      fetch_info.fill_buffer   = !block.mode && $urandom_range(0, 99) < fill_pct;
       ftq[info.idx].fetched_at = cycle;
       ftq[info.idx].way        = fetch_info.way;
       ftq[info.idx].next_way   = fetch_info.next_way;
@@ -1082,7 +1096,7 @@ module tb_gz_uopc;
     lane = 0;
     while (lane < DecodeLanes && dec_q.size() != 0 && dec_q[0].due <= cycle) begin
       dec_t item;
-      item = dec_q.pop_front();
+      item                    = dec_q.pop_front();
       dec_out.valid[lane]     = 1'b1;
       dec_out.block_end[lane] = item.last;
       dec_out.uop[lane]       = item.uop;
@@ -1121,7 +1135,7 @@ module tb_gz_uopc;
         retired_pc[head].delete();
         foreach (ftq[head].uops[i]) retired_pc[head][ftq[head].uops[i].pc] = 1'b1;
         ftq[head].valid = 1'b0;
-        head = next_idx(head);
+        head            = next_idx(head);
         count--;
         blocks_done++;
       end
@@ -1138,7 +1152,7 @@ module tb_gz_uopc;
       if (fetch_req.valid && fetch_ready && uopc_ready) begin
         info_q.push_back('{idx: fetch_req.ftq_idx, due: cycle + 2});
         ftq[fetch_req.ftq_idx].fetched = 1'b1;
-        fetch_ptr = next_idx(fetch_ptr);
+        fetch_ptr                      = next_idx(fetch_ptr);
         if (flush) begin
           info_q.delete();
           info_q.push_back('{idx: fetch_req.ftq_idx, due: cycle + 2});
@@ -1186,7 +1200,8 @@ module tb_gz_uopc;
           !u_uopc.u_build.drop_open) begin
         refused_lines++;
         if (u_uopc.u_build.room > emit) begin
-          $display("ERROR cycle %0d: line refused with %0d entries free", cycle, u_uopc.u_build.room);
+          $display("ERROR cycle %0d: line refused with %0d entries free", cycle,
+                   u_uopc.u_build.room);
           errors++;
         end
       end
