@@ -35,3 +35,11 @@ $(eval $(call gz_sim_test,uopc_clear,$(UOPC_TB),tb_gz_uopc,8,+test=clear +seed=8
 $(eval $(call gz_sim_test,uopc_reset,$(UOPC_TB),tb_gz_uopc,9,+test=reset +seed=9 +blocks=3000 +resets=3 +flush_permille=5))
 $(eval $(call gz_sim_test,uopc_random_s1,$(UOPC_TB),tb_gz_uopc,11,+test=random +seed=11 +blocks=4000 +ready_pct=70 +flush_permille=8 +kill_permille=10 +inval_permille=8 +remap_permille=2 +clear_permille=1 +stale_pct=2 +fill_pct=3 +late_pct=10))
 $(eval $(call gz_sim_test,uopc_random_s2,$(UOPC_TB),tb_gz_uopc,12,+test=random +seed=12 +blocks=4000 +ready_pct=70 +flush_permille=8 +kill_permille=10 +inval_permille=8 +remap_permille=2 +clear_permille=1 +stale_pct=2 +fill_pct=3 +late_pct=10))
+
+# ------------------------------------------------------------------------------
+# Merge stage
+# ------------------------------------------------------------------------------
+
+# Cuts at a return on an empty stack, from the block order push to the cycle
+# the first packet or lane of the block is taken.
+$(eval $(call gz_sim_test,uopc_merge_cut,dv/uopc/tb_gz_merge.f,tb_gz_merge,16,+seed=16 +cycles=20000 +cut_permille=40))
