@@ -55,10 +55,10 @@ module gz_uopc_queue
   // Stored form
   // ===========================================================================
 
-  // The body of a packet goes to the array. The FTQ indices stay in flops
-  // because the kill compares every entry.
+  // The body of a packet goes to the array. The FTQ index and the last flag
+  // stay in flops, because the kill compares every entry and the merge stage
+  // decides its ready on the last flag.
   typedef struct packed {
-    logic                         last;
     logic [PktLanes-1:0]          lane_valid;
     logic [VaddrW-1:6]            line;
     gz_vaddr_t                    target;
@@ -67,11 +67,10 @@ module gz_uopc_queue
 
   localparam int unsigned BodyW = $bits(body_t);
 
-  // The valid bit and the FTQ index are not part of the body.
+  // The valid bit, the FTQ index and the last flag are not part of the body.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic body_t body_of(input cpkt_t pkt);
     body_t body;
-    body.last       = pkt.last;
     body.lane_valid = pkt.lane_valid;
     body.line       = pkt.line;
     body.target     = pkt.target;
@@ -81,11 +80,11 @@ module gz_uopc_queue
   /* verilator lint_on UNUSEDSIGNAL */
 
   // micro-ops rebuilt at the output
-  function automatic pkt_t unpack(input body_t body, input gz_ftq_idx_t ftq_idx);
+  function automatic pkt_t unpack(input body_t body, input gz_ftq_idx_t ftq_idx, input logic last);
     pkt_t pkt;
     pkt            = '0;
     pkt.ftq_idx    = ftq_idx;
-    pkt.last       = body.last;
+    pkt.last       = last;
     pkt.lane_valid = body.lane_valid;
     for (int lane = 0; lane < int'(PktLanes); lane++) begin
       pkt.uop[lane]             = gz_uopc_expand(body.lane[lane].cuop, {body.line, 6'b0}, ftq_idx);
@@ -102,6 +101,7 @@ module gz_uopc_queue
 
   logic        [CntW-1:0] count_q;
   gz_ftq_idx_t            idx_q   [Entries];
+  logic                   last_q  [Entries];
   logic        [PtrW-1:0] head_q;
   logic        [PtrW-1:0] head_d;
   logic        [PtrW-1:0] tail;
@@ -155,7 +155,10 @@ module gz_uopc_queue
   end
 
   always_ff @(posedge clk_i) begin
-    if (push_i) idx_q[tail] <= pkt_i.ftq_idx;
+    if (push_i) begin
+      idx_q[tail]  <= pkt_i.ftq_idx;
+      last_q[tail] <= pkt_i.last;
+    end
   end
 
   // ===========================================================================
@@ -205,7 +208,7 @@ module gz_uopc_queue
   assign stuck_o = !room_o && hidden;
 
   always_comb begin
-    pkt_o       = unpack(bypass_sel_q ? bypass_q : body_rd, idx_q[head_q]);
+    pkt_o       = unpack(bypass_sel_q ? bypass_q : body_rd, idx_q[head_q], last_q[head_q]);
     pkt_o.valid = (count_q != '0) && !hidden;
   end
 
