@@ -104,7 +104,8 @@ module gz_uopc_queue
   logic                   last_q  [Entries];
   logic        [PtrW-1:0] head_q;
   logic        [PtrW-1:0] head_d;
-  logic        [PtrW-1:0] tail;
+  logic        [CntW-1:0] count_d;
+  logic        [PtrW-1:0] tail_q;
   logic                   pop;
 
   function automatic logic [PtrW-1:0] slot_after(input logic [PtrW-1:0] slot,
@@ -116,7 +117,6 @@ module gz_uopc_queue
 
   assign room_o = count_q < CntW'(Entries);
   assign pop    = pkt_ready_i && (count_q != '0);
-  assign tail   = slot_after(head_q, count_q);
 
   always_comb begin
     head_d = head_q;
@@ -141,23 +141,25 @@ module gz_uopc_queue
     kept_pop = (kept_stay == '0) ? '0 : kept_stay - 1'b1;
   end
 
+  assign count_d = flush_i ? '0 : (pop ? kept_pop : kept_stay) + CntW'(push_i);
+
+  // The tail is registered, because it addresses every macro of the array.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
       head_q  <= '0;
-    end else if (flush_i) begin
-      count_q <= '0;
-      head_q  <= '0;
+      tail_q  <= '0;
     end else begin
-      count_q <= (pop ? kept_pop : kept_stay) + CntW'(push_i);
+      count_q <= count_d;
       head_q  <= head_d;
+      tail_q  <= slot_after(head_d, count_d);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (push_i) begin
-      idx_q[tail]  <= pkt_i.ftq_idx;
-      last_q[tail] <= pkt_i.last;
+      idx_q[tail_q]  <= pkt_i.ftq_idx;
+      last_q[tail_q] <= pkt_i.last;
     end
   end
 
@@ -182,11 +184,11 @@ module gz_uopc_queue
       .raddr_i(head_d),
       .rdata_o(body_rd),
       .we_i   (push_i),
-      .waddr_i(tail),
+      .waddr_i(tail_q),
       .wdata_i(body_of(pkt_i))
   );
 
-  assign bypass_hit = push_i && !flush_i && (tail == head_d);
+  assign bypass_hit = push_i && !flush_i && (tail_q == head_d);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) bypass_sel_q <= 1'b0;
@@ -217,6 +219,10 @@ module gz_uopc_queue
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_tail :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tail_q == slot_after(head_q, count_q))
+  else $error("gz_uopc_queue: tail %0d, head %0d and count %0d", tail_q, head_q, count_q);
+
   a_push_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> room_o)
   else $error("gz_uopc_queue: packet pushed without room");
