@@ -167,13 +167,33 @@ module gz_uopc_queue
   // Body array
   // ===========================================================================
 
-  // The array is read every cycle at the head of the next cycle. A packet
-  // written to that slot in the same cycle would be read old, so a copy of
-  // it is kept beside the array and given out instead.
-  body_t body_rd;
-  body_t bypass_q;
-  logic  bypass_sel_q;
-  logic  bypass_hit;
+  // A pushed packet waits one cycle in a write register, so that the
+  // macro pins are driven from flops, and is written from there. It is given
+  // out from that register when it is the head in that cycle. The array is
+  // read in every cycle at the head of the next cycle, and a packet written
+  // to that slot in the same cycle would be read old, so a copy of it is
+  // kept beside the array and given out instead.
+  body_t            write_q;
+  logic             write_valid_q;
+  logic  [PtrW-1:0] write_slot_q;
+  body_t            body_rd;
+  body_t            bypass_q;
+  logic             bypass_sel_q;
+  logic             bypass_hit;
+  logic             write_head;
+  body_t            head_body;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) write_valid_q <= 1'b0;
+    else write_valid_q <= push_i && !flush_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_i) begin
+      write_q      <= body_of(pkt_i);
+      write_slot_q <= tail_q;
+    end
+  end
 
   gz_ram_1r1w #(
       .Depth(Entries),
@@ -183,12 +203,13 @@ module gz_uopc_queue
       .re_i   (1'b1),
       .raddr_i(head_d),
       .rdata_o(body_rd),
-      .we_i   (push_i),
-      .waddr_i(tail_q),
-      .wdata_i(body_of(pkt_i))
+      .we_i   (write_valid_q),
+      .waddr_i(write_slot_q),
+      .wdata_i(write_q)
   );
 
-  assign bypass_hit = push_i && !flush_i && (tail_q == head_d);
+  assign bypass_hit = write_valid_q && !flush_i && (write_slot_q == head_d);
+  assign write_head = write_valid_q && (write_slot_q == head_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) bypass_sel_q <= 1'b0;
@@ -196,7 +217,13 @@ module gz_uopc_queue
   end
 
   always_ff @(posedge clk_i) begin
-    if (bypass_hit) bypass_q <= body_of(pkt_i);
+    if (bypass_hit) bypass_q <= write_q;
+  end
+
+  always_comb begin
+    head_body = body_rd;
+    if (write_head) head_body = write_q;
+    else if (bypass_sel_q) head_body = bypass_q;
   end
 
   // ===========================================================================
@@ -210,7 +237,7 @@ module gz_uopc_queue
   assign stuck_o = !room_o && hidden;
 
   always_comb begin
-    pkt_o       = unpack(bypass_sel_q ? bypass_q : body_rd, idx_q[head_q], last_q[head_q]);
+    pkt_o       = unpack(head_body, idx_q[head_q], last_q[head_q]);
     pkt_o.valid = (count_q != '0) && !hidden;
   end
 
