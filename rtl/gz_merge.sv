@@ -260,11 +260,14 @@ module gz_merge
   assign dec_consumed       = consumed_if[dec_skip];
   assign dec_bundle_ready_o = rst_ni && (dec_consumed || flush_i);
 
-  // kill and cut of each input lane, compared before the lane select
+  // Kill and cut of each input lane, compared before the lane select. A
+  // decoded lane reaches this stage three stages after F2 of its block
+  // (A0, A1, D0), so it is compared with the registered cut only, which
+  // keeps cut_i off the decode lanes.
   always_comb begin
     for (int lane = 0; lane < int'(DecLanes); lane++) begin
       dec_dead[lane] = killed_by(dec_bundle_i.uop[lane].pos.ftq_idx, kill_i, ftq_head_i);
-      dec_cut[lane]  = past_cut(dec_bundle_i.uop[lane].pos, cut_on, cut_last, ftq_head_i);
+      dec_cut[lane]  = past_cut(dec_bundle_i.uop[lane].pos, cut_valid_q, cut_last_q, ftq_head_i);
     end
     pkt_dead = killed_by(pkt_i.ftq_idx, kill_i, ftq_head_i);
     for (int lane = 0; lane < int'(PktLanes); lane++) begin

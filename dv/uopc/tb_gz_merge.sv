@@ -265,13 +265,17 @@ module tb_gz_merge;
       end
 
       // A cut names a block whose first micro-op has not been taken, and
-      // kills the blocks behind it.
+      // kills the blocks behind it. It comes at F2 of the block, before any
+      // lane of a decoded block reaches the merge stage.
       cut  = '0;
       kill = '0;
       if (!cut_held && !flush && $urandom_range(0, 999) < cut_permille) begin
         cut_block = null;
         foreach (blocks[i]) begin
-          if (!blocks[i].started && blocks[i].ordered && $urandom_range(0, 2) == 0) begin
+          if (!blocks[i].started && blocks[i].ordered && (blocks[i].uopc || blocks[i].dec_shown == 0) &&
+              $urandom_range(
+                  0, 2
+              ) == 0) begin
             cut_block = blocks[i];
             break;
           end
@@ -365,15 +369,6 @@ module tb_gz_merge;
           end
         end
         shown.delete();
-      end
-      // The merge stage may take a part of a bundle in a cycle, which starts
-      // its blocks as well.
-      foreach (shown[lane]) begin
-        if (u_merge.dec_take[lane]) begin
-          block_c block;
-          block = find(shown[lane].ftq);
-          if (block != null) block.started = 1'b1;
-        end
       end
       if (flush) shown.delete();
 
