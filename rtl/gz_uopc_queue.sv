@@ -208,8 +208,15 @@ module gz_uopc_queue
       .wdata_i(write_q)
   );
 
-  assign bypass_hit = write_valid_q && !flush_i && (write_slot_q == head_d);
-  assign write_head = write_valid_q && (write_slot_q == head_q);
+  // Both cases of the pop are compared ahead, which keeps the late pop and
+  // the loaded read address off the copy enable.
+  logic bypass_at_head;
+  logic bypass_at_next;
+
+  assign bypass_at_head = write_slot_q == head_q;
+  assign bypass_at_next = write_slot_q == slot_after(head_q, CntW'(1));
+  assign bypass_hit     = write_valid_q && !flush_i && (pop ? bypass_at_next : bypass_at_head);
+  assign write_head     = write_valid_q && bypass_at_head;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) bypass_sel_q <= 1'b0;
