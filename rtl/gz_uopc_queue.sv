@@ -208,15 +208,26 @@ module gz_uopc_queue
       .wdata_i(write_q)
   );
 
-  // Both cases of the pop are compared ahead, which keeps the late pop and
-  // the loaded read address off the copy enable.
-  logic bypass_at_head;
-  logic bypass_at_next;
+  // The slot of the write register is compared with the head and the slot
+  // after it when the packet is pushed, and the results are registered. The
+  // select of the head and the copy enable then start from flops, apart from
+  // the late pop, which the write register slot would otherwise reach
+  // through the loaded macro address.
+  logic write_at_head_q;
+  logic write_at_next_q;
 
-  assign bypass_at_head = write_slot_q == head_q;
-  assign bypass_at_next = write_slot_q == slot_after(head_q, CntW'(1));
-  assign bypass_hit     = write_valid_q && !flush_i && (pop ? bypass_at_next : bypass_at_head);
-  assign write_head     = write_valid_q && bypass_at_head;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_at_head_q <= 1'b0;
+      write_at_next_q <= 1'b0;
+    end else begin
+      write_at_head_q <= push_i && !flush_i && (tail_q == head_d);
+      write_at_next_q <= push_i && !flush_i && (tail_q == slot_after(head_d, CntW'(1)));
+    end
+  end
+
+  assign bypass_hit = !flush_i && (pop ? write_at_next_q : write_at_head_q);
+  assign write_head = write_at_head_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) bypass_sel_q <= 1'b0;
@@ -253,6 +264,14 @@ module gz_uopc_queue
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_write_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_valid_q |->
+                   write_at_head_q == (write_slot_q == head_q) &&
+                   write_at_next_q == (write_slot_q == slot_after(
+      head_q, CntW'(1)
+  )))
+  else $error("gz_uopc_queue: write slot flags do not match slot %0d", write_slot_q);
+
   a_tail :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tail_q == slot_after(head_q, count_q))
   else $error("gz_uopc_queue: tail %0d, head %0d and count %0d", tail_q, head_q, count_q);
