@@ -37,19 +37,21 @@ The unit is made of the modules in the following table.
    * - ``gz_uopc_lookup``
      - F1 pick of lines A to D, cut, cover and branch checks
    * - ``gz_uopc_join``
-     - F2 join of the lines into the lanes of one packet and micro-op
-       rebuild
+     - F2 join of the lines into the lanes of one packet in the stored form,
+       and its predicted target
    * - ``gz_uopc_steer``
      - F2 handshake, packets of a block, steering, rewinds, held crossing
        blocks and block order
    * - ``gz_uopc_corr``
      - correction register and ``corr_o``
    * - ``gz_uopc_queue``
-     - eight-entry packet queue to the merge stage
+     - eight-entry packet queue to the merge stage and micro-op rebuild at
+       its output
    * - ``gz_uopc_build``
      - line assembly from decoded micro-ops and the build buffer
    * - ``gz_merge``
-     - block order, decode lane pick, packing and the output register
+     - block order, decode lane pick, block cut, packing and the output
+       register
    * - ``gz_uopc_pkg``
      - compact micro-op, tag, line and packet types and their conversions
 
@@ -80,9 +82,10 @@ region, selected by VA bit 5, and the set is VA bits 10 to 6.
      - 16 lines
      - flops
    * - Packet queue
-     - 8 packets of 16 micro-ops, each kept without its PC, FTQ index,
-       exception fields and predicted target, which the packet holds once
-     - flops
+     - 8 packets of 16 compact micro-ops, with the 64-byte line, the
+       predicted target and the lane flags once a packet (1,706 bits)
+     - ``gz_ram_1r1w`` (27 register-file macros 64x64), FTQ index and last
+       flag in flops
 
 A micro-op is stored in 96 bits. The PC, the position and the prediction
 fields follow from the block, the register 3 index and the rounding mode from
@@ -91,7 +94,8 @@ instruction of a fused pair. The immediate is kept in 21 bits, rebuilt from
 the upper immediate of the encoding for ``lui`` and ``auipc``, or from the
 encoding plus a 12-bit part for a fused ``lui``/``addi`` or ``auipc``/``jalr``
 pair. A micro-op that does not fit this form and an exception micro-op are
-never built, and neither is the rest of their block.
+never built, and neither is the rest of their block. Micro-ops keep this form
+through the join and the packet queue and are rebuilt at the queue output.
 
 3 Ports
 =======
@@ -164,6 +168,10 @@ The ports of ``gz_merge`` are listed in the following table.
      - Dir
      - Type
      - Meaning
+   * - ``cut_i``
+     - in
+     - ``gz_cut_t``
+     - cut of a block after the position ``last``
    * - ``order_i``, ``order_ready_o``
      - in, out
      - ``gz_uopc_order_t``
@@ -240,15 +248,30 @@ The I-cache ways that the lines allow are registered in F1 as masks, which
 F2 indexes with the fetch result. A result that arrives in the cycle is
 checked beside the stored one, and the arrival picks between the two.
 
-The lines are joined by the registered picks, the micro-ops are rebuilt, and
-those that start after the block end offset are cut. A line that ended its
-own block is not joined to the next one, because decode does not fuse a pair
-across a block end. A block of up to sixteen micro-ops leaves F2 in one
-packet. A longer one stays in F2 for a second cycle, whose packet holds lanes
-16 to 31. The merge stage drains eight micro-ops a cycle meanwhile. A hit is
-registered as a packet in the packet queue, from which gz_merge takes it in
-M. On a hit with the FTQ index and lines ready in F1 and F2, the first
-micro-op of a block taken in c1 leaves the merge register at the end of c4.
+The lines are joined by the registered picks in the stored form, and the
+micro-ops that start after the block end offset are cut. At most one
+delivered lane of a packet is predicted taken, so its micro-op is picked
+first and a single add gives its target, which the packet holds once. A line
+that ended its own block is not joined to the next one, because decode does
+not fuse a pair across a block end. A block of up to sixteen micro-ops leaves
+F2 in one packet. A longer one stays in F2 for a second cycle, whose packet
+holds lanes 16 to 31. The merge stage drains eight micro-ops a cycle
+meanwhile. A hit is registered as a packet in the packet queue, from which
+gz_merge takes it in M. On a hit with the FTQ index and lines ready in F1 and
+F2, the first micro-op of a block taken in c1 leaves the merge register at
+the end of c4.
+
+The packet queue holds the packet bodies in a register file. A pushed packet
+waits one cycle in a write register and is written from there, so that every
+macro pin is driven from flops. The array is read in every cycle at the slot
+that will be the head in the next cycle. The head is taken from the write
+register when the packet pushed in the cycle before is the head, and from a
+copy registered beside the array when the array is read at the slot that it
+writes in the same cycle, whose read returns the old contents. The FTQ index
+and the last flag of each packet stay in flops, for the kill compares and for
+the ready of the merge stage. The micro-ops of the head packet are rebuilt at
+the queue output, and a hit reaches the merge register in the same cycle as
+with a queue of flops.
 
 A lookup that misses while a write held one of its columns (section 6) is
 read again with every column instead of completing F2. The block goes back to
@@ -331,6 +354,20 @@ From the next cycle on no micro-op of a killed block leaves the merge stage.
 An exception micro-op stops the intake from the cycle after it enters the
 output register until the flush, or until a kill removes the oldest
 exception held.
+
+When P2 finds a return on an empty stack in a block that fetch has already
+taken, gz_nextpc publishes a cut (``cut_i``) with the position of the
+return, together with a kill of the younger blocks. From the cycle of the cut
+until the next kill or flush, the merge stage drops every micro-op that it
+takes after that position: those of the cut block at a larger offset and
+those of younger blocks. The kill that comes with the cut does not end it. A
+cut arrives no later than the cycle in which the first packet of its block
+is taken, so it is compared with the input lanes beside the kill, and the
+pending lanes and the output register never hold a micro-op that it covers.
+The dropped lanes are taken as usual, so the block order stays exact. A
+decoded lane reaches M three stages after F2 of its block, so decoded lanes
+are compared with the registered cut only. The decoded lanes past a cut still
+reach ``build_o``.
 
 6 Build
 =======
@@ -498,6 +535,12 @@ listed in the following table with their results from ``make test-NAME``.
    * - ``uopc_random_s1``, ``uopc_random_s2``
      - all of the above at lower rates
      - pass
+   * - ``uopc_merge_cut``
+     - ``gz_merge`` alone: blocks from both paths, cuts of cache blocks
+       from the block order push to the cycle their first packet is taken,
+       and of decoded blocks before their first lane arrives, each with the
+       kill of the younger blocks and a flush once drained
+     - pass
 
 The testbench was checked against deliberate bugs on scratch copies of the
 design: a build buffer without the restart cut, an open line kept whole at a
@@ -508,6 +551,16 @@ the table fail (``uopc_truncate``, ``uopc_dr3_remap``, ``uopc_flush_kill``,
 ``uopc_dr7_stale_slot``). A buffer that refuses a line with one entry free,
 and a block in F1 that keeps columns written while it waits, made
 ``uopc_write_rate`` fail.
+
+The bench of ``uopc_merge_cut`` checks every delivered micro-op against a
+model that removes the cut tail and the younger blocks, and fails unless cuts
+of both paths, cuts that drop micro-ops and cuts in the cycle the first
+packet is taken were reached. Three deliberate bugs on scratch copies of
+``gz_merge`` each made it fail: a merge stage that ignores the cut, one whose
+cut is cleared by the kill that comes with it, and one that applies the cut
+only from the cycle after it arrives. The assertion ``a_cut_kept`` of
+``gz_merge`` fails when a micro-op past the cut enters the pending lanes or
+the output register, including one that was taken before the cut arrived.
 
 The merge-stage assertion that a decoded block matches the block order fired
 in the following sequence. A block on the decode path hit and was delivered
@@ -535,28 +588,30 @@ clock are listed in the following table.
    * - Figure
      - Value
    * - Cells
-     - 473,324
+     - 424,615
    * - Flip-flops
-     - 108,814
-   * - SRAM macros
-     - 48 (64x256)
+     - 92,092
+   * - Macros
+     - 48 SRAM (64x256) and 27 register files (64x64)
    * - Area
-     - 144,064 um2, of which 72,836 um2 macros
+     - 141,206 um2, of which 79,027 um2 macros
    * - Worst setup slack
-     - -261.8 ps
+     - -260.3 ps
    * - Slack in the layout estimate
-     - +26 ps
+     - +11 ps
 
-The clock is missed. The worst paths run from the one-hot set register and
-the tag registers through the column checks of four lines to the F2
-registers (43 gates, -261.8 ps, and about -100 ps on the other F2 bits). Two
-runs before small changes gave -360.7 ps, with the head line of the build
-buffer, the way choice and the check for a line already valid in the path
-into the buffer count, and -503.1 ps on the column checks, so the margin
-moves by more than 100 ps between runs. A register for the head line of the
-build buffer ahead of the way choice, and the packet count and last
-micro-op of a block worked out in F2 rather than F1, are the changes the
-paths point to.
+The clock is missed. The worst paths run from the tag registers of the store
+through the column checks of four lines to the F2 registers (41 cells,
+-260.3 ps, and about -100 ps on the other F2 bits). Two runs before earlier
+changes gave -360.7 ps, with the head line of the build buffer, the way
+choice and the check for a line already valid in the path into the buffer
+count, and -503.1 ps on the column checks, so the margin moves by more than
+100 ps between runs. A register for the head line of the build buffer ahead
+of the way choice, and the packet count and last micro-op of a block worked
+out in F2 rather than F1, are the changes the paths point to. No path of the
+join or the packet queue is among the ten worst. The cells of each submodule before
+and after the packet queue moved to macros are given in Gazipur-IFU
+Implementation, section 5.4.
 
 The figures of ``make synth-gz_merge`` at the slow corner are listed in the
 following table.
@@ -568,24 +623,26 @@ following table.
    * - Figure
      - Value
    * - Cells
-     - 62,182
+     - 62,368
    * - Flip-flops
-     - 8,762
+     - 8,773
    * - Area
-     - 8,662 um2
+     - 8,688 um2
    * - Worst setup slack
-     - +79.5 ps
+     - +44.8 ps
    * - Slack in the layout estimate
-     - -17 ps
+     - -29 ps
 
 The worst paths run from the FTQ index of a decoded lane through the discard
-lookup and the lane pick to ``build_o`` and ``dec_bundle_ready_o``. The ready
+lookup and the lane pick to ``dec_bundle_ready_o`` and ``build_o``. The ready
 is worked out for every pattern of dropped lanes and selected by the drop
 flags, and the kill compare of the build lanes is done in gz_uopc_build from
 a register, which took the path from ``kill_i`` to ``build_o`` (-206 ps in
-one run) off the port. The layout estimate misses the clock by 17 ps on a
+one run) off the port. The layout estimate misses the clock by 29 ps on a
 path from port to port, where the unit constraints leave a fifth of the
-clock.
+clock. A cut compare of the decoded lanes against ``cut_i`` in the same
+cycle gave -11.7 ps and -40 ps on the same path, so decoded lanes are
+compared with the registered cut.
 
 11 Limits
 =========
@@ -615,6 +672,9 @@ The following are known limits of this build:
 - Direct jumps that the block did not predict are checked but are not in the
   testbench program. The hit of a block predicted past a line that ended at
   a direct jump is therefore exercised only by the top-level tests.
+- gz_ifu holds ``cut_i`` of the merge stage low, because gz_nextpc does not
+  publish the cut yet.
+- The decoded lanes past a cut reach the build port.
 - The merge stage does not drop a bundle that gz_taint has already taken when
   a kill names it. The kills of this design reach a block before it leaves
   decode, which the steering rules above keep.
