@@ -484,6 +484,122 @@ them was not run again after the merge.
      - +372.1
      - estimate +86
 
+5.4 Micro-op cache path
+-----------------------
+
+The micro-op cache path is made of gz_uopc and gz_merge. The F2 join keeps
+the stored form of the micro-ops (``gz_cuop_t``), and the packet queue holds
+it with the FTQ index, the 64-byte line, the predicted target and the lane
+flags once a packet. The micro-ops are rebuilt at the queue output. The queue
+body of 8 x 1,706 bits needs one read and one write a cycle, so it goes
+through ``gz_ram_1r1w`` into 27 register-file macros (fakeregfile 64x64),
+with a write register and a copy of one packet in flops. gz_merge still joins
+full micro-ops, because the decode path delivers them in that form.
+
+The cells of each submodule were read from the cell usage of ``make
+synth-gz_uopc SYNTH_HIER=1``, which keeps every module with its borders, so
+its total is 1 to 4 % above that of the flat build. A submodule includes its
+RAM wrappers and macros, and gz_uopc stands for the logic of the top module
+alone. Both builds were run at seed 0, on the tree before the change and on
+this build, with the results of the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Submodule
+     - Before
+     - After
+     - Change
+   * - gz_uopc_store
+     - 239,771
+     - 238,693
+     - -1,078
+   * - gz_uopc_build
+     - 75,788
+     - 75,046
+     - -742
+   * - gz_uopc_queue
+     - 73,038
+     - 16,427
+     - -56,611
+   * - gz_uopc_lookup
+     - 55,206
+     - 55,716
+     - +510
+   * - gz_uopc_join
+     - 22,575
+     - 18,638
+     - -3,937
+   * - gz_uopc
+     - 21,985
+     - 22,496
+     - +511
+   * - gz_uopc_corr
+     - 1,199
+     - 1,201
+     - +2
+   * - gz_uopc_steer
+     - 1,076
+     - 1,069
+     - -7
+   * - Total, hierarchy kept
+     - 490,638
+     - 429,286
+     - -61,352
+
+The figures of the flat builds (``make synth-gz_uopc``, ``make
+synth-gz_merge``) are listed in the following table. gz_merge has no
+submodules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Before
+     - After
+   * - gz_uopc cells, flip-flops
+     - 470,335, 108,847
+     - 424,615, 92,092
+   * - gz_uopc area, macro area (um2)
+     - 143,878, 72,836
+     - 141,206, 79,027
+   * - gz_uopc worst slack, total negative slack
+     - -290.3 ps, -57,140 ps
+     - -260.3 ps, -2,465 ps
+   * - gz_uopc layout estimate
+     - -65 ps
+     - +11 ps
+   * - gz_merge cells, flip-flops
+     - 62,182, 8,762
+     - 62,368, 8,773
+   * - gz_merge worst slack
+     - +79.5 ps
+     - +44.8 ps
+   * - gz_merge layout estimate
+     - -17 ps
+     - -29 ps
+
+The worst path of gz_uopc runs, before and after, from a tag register of the
+store through the column checks of the lookup to the F2 register (41 cells
+after). gz_uopc therefore still misses the clock in synthesis, while its
+layout estimate is met. The worst path of gz_merge runs from the FTQ index of
+a decoded lane at ``dec_bundle_i`` to ``dec_bundle_ready_o``, and its layout
+estimate misses the clock by 29 ps on that port-to-port path. The area of
+gz_uopc falls less than its cells, because the 27 macros take 6,192 um2.
+
+The first queue with macros wrote the array from the packet of F2 and
+compared its slots behind the late pop. Synthesis leaves the nets that drive
+the 27 macro pins unbuffered, and those builds gave -3,977 ps, -1,160 ps,
+-449 ps and -612 ps on paths through those nets. The write register, the
+registered tail and the slot compares registered at the push removed every
+queue path from the ten worst.
+
+The throughput figures of ``top_uopc_ipc_*`` (336 figures over all kernels)
+and the restart of ``top_uopc_mispredict_latency`` (8 cycles) are equal
+before and after the change, kernel by kernel.
+
 6 Layout
 ========
 
