@@ -109,6 +109,7 @@ module tb_gz_uopc;
       .flush_i           (flush),
       .kill_i            (kill),
       .ftq_head_i        (ftq_head),
+      .cut_i             ('0),
       .order_i           (order),
       .order_ready_o     (order_ready),
       .dec_bundle_i      (dec_out),
