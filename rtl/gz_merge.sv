@@ -316,6 +316,11 @@ module gz_merge
       in_uop = pkt_i.uop;
       for (int lane = 0; lane < int'(PktLanes); lane++) begin
         in_live[lane] = take_pkt && pkt_i.lane_valid[lane] && !pkt_dead && !pkt_cut[lane];
+        // the return of a cut ends its block, predicted to itself as P0 stops
+        if (cut_on && pkt_i.uop[lane].pos == cut_last) begin
+          in_uop[lane].pred_taken  = 1'b1;
+          in_uop[lane].pred_target = pkt_i.uop[lane].pc;
+        end
       end
     end else begin
       for (int lane = 0; lane < int'(DecLanes); lane++) begin

@@ -18,8 +18,8 @@ endef
 TOP_FIGURE := +uop_ready=100 +commit_max=4 +resolve_max=4
 
 $(eval $(call gz_top_test,top_legacy_ipc,straight_line,1,$(TOP_FIGURE) +figure=legacy_ipc))
-# Every restart inside the loop of mispredict_decode lands on a block that the
-# micro-op cache never builds, so the decode path is measured.
+# The loop of mispredict_decode flushes the micro-op cache ahead of its back
+# branch, so its restarts are served by the decode path.
 $(eval $(call gz_top_test,top_mispredict_latency,mispredict_decode,1,$(TOP_FIGURE) +figure=mispredict_latency))
 
 # ------------------------------------------------------------------------------

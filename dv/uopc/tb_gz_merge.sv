@@ -14,6 +14,9 @@ module tb_gz_merge;
   logic           flush;
   gz_kill_t       kill;
   gz_ftq_idx_t    ftq_head;
+  // lap of the head, tracked from its wraps as the merge stage tracks it
+  logic           head_lap;
+  gz_ftq_idx_t    head_last;
   gz_cut_t        cut;
   gz_uopc_order_t order;
   logic           order_ready;
@@ -170,6 +173,8 @@ module tb_gz_merge;
     bundle_ready = 1'b0;
     next_ftq     = $urandom_range(0, Entries - 1);
     ftq_head     = gz_ftq_idx_t'(next_ftq);
+    head_lap     = 1'b0;
+    head_last    = ftq_head;
     stopped      = 1'b0;
     cut_held     = 1'b0;
     drain        = 0;
@@ -200,6 +205,8 @@ module tb_gz_merge;
       end
 
       ftq_head = gz_ftq_idx_t'((blocks.size() != 0) ? blocks[0].ftq : next_ftq);
+      if (ftq_head < head_last) head_lap = !head_lap;
+      head_last = ftq_head;
 
       // block order
       order    = '0;
@@ -262,6 +269,8 @@ module tb_gz_merge;
         dec_bundle.valid[lane]     = 1'b1;
         dec_bundle.block_end[lane] = shown[lane].block_end;
         dec_bundle.uop[lane]       = uop_of(shown[lane].ftq, shown[lane].off);
+        dec_bundle.uop[lane].lap   = gz_ftq_lap_of(gz_ftq_idx_t'(shown[lane].ftq), ftq_head,
+                                                    head_lap);
       end
 
       // A cut names a block whose first micro-op has not been taken, and

@@ -4,9 +4,12 @@
 
 // The loop of mispredict_loop.S, with a fused auipc and jalr at both places
 // where a restart lands: the loop head and the fall-through of the back
-// branch. The micro-op cache never builds a block that holds that pair, so
-// every restart inside the loop is served by legacy decode from a line in
-// the L1. The pairs link into t1, which holds nothing live there.
+// branch. The pairs link into t1, which holds nothing live there. Each pass
+// flushes the micro-op cache just ahead of the back branch, so the blocks
+// where its mispredicts restart are not in the micro-op cache and every such
+// restart is served by legacy decode from a line in the L1. The flush is
+// written twice, because a line of the pass that commits behind the first
+// write can still reach the cache.
 
 #include "gz_test.h"
 
@@ -30,6 +33,8 @@ loop:
         xor     s1, s1, t0
         addi    s2, s2, -1
         beqz    s2, done
+        GZ_POLICY_WRITEI GZ_FLUSH, 1
+        GZ_POLICY_WRITEI GZ_FLUSH, 1
         andi    t1, s1, 1
         bnez    t1, loop
 2:      auipc   t1, %pcrel_hi(loop)
