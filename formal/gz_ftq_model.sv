@@ -19,6 +19,7 @@ module gz_ftq_model #(
     input gz_pkg::gz_pos_t      restart_pos_i,
     input logic                 restart_survive_i,
     input logic                 restart_refetch_i,
+    input logic                 restart_keep_i,
     input logic                 rewind_i,
     input gz_pkg::gz_ftq_idx_t  rewind_idx_i,
     input logic                 alloc_i,
@@ -92,8 +93,9 @@ module gz_ftq_model #(
   // ===========================================================================
 
   // An override fetches its own entry again and a rewind every entry from
-  // its own on, so the fetched set stays a run from the head. The next block
-  // taken is the oldest unfetched entry, or the one allocated now.
+  // its own on, so the fetched set stays a run from the head. A cut that
+  // keeps the next entry frees from the one after it. The next block taken is
+  // the oldest unfetched entry, or the one allocated now.
 
   logic         [Entries-1:0]           view_valid;
   logic         [Entries-1:0]           view_fetched;
@@ -108,7 +110,8 @@ module gz_ftq_model #(
       view_fetched = '0;
     end else if (restart_i) begin
       for (int entry = 0; entry < Entries; entry++) begin
-        if (age(gz_ftq_idx_t'(entry), head_q) > age(restart_pos_i.ftq_idx, head_q)) begin
+        if (age(gz_ftq_idx_t'(entry), head_q) >
+            age(restart_pos_i.ftq_idx, head_q) + wide_t'(restart_keep_i)) begin
           view_valid[entry]   = 1'b0;
           view_fetched[entry] = 1'b0;
         end
@@ -189,6 +192,7 @@ module gz_ftq_model #(
       end_q[restart_pos_i.ftq_idx] <= restart_pos_i.offset;
       cut_q[restart_pos_i.ftq_idx] <= !restart_survive_i;
     end
+    if (restart_i && restart_keep_i) end_q[advance(restart_pos_i.ftq_idx, CountW'(1))] <= '0;
     if (alloc_i) begin
       tag_q[view_tail_o] <= next_tag_q;
       end_q[view_tail_o] <= alloc_end_i;

@@ -27,6 +27,8 @@ module gz_ftq_props
     input gz_ftq_idx_t        commit_idx_i,
     input logic               train_ready_i,
     input logic               restart_refetch_i,
+    input logic               restart_cut_i,
+    input logic               restart_keep_i,
     input logic               rewind_i,
     input gz_ftq_idx_t        rewind_idx_i,
     input gz_ftq_idx_t        restart_ahead_idx_i
@@ -114,6 +116,8 @@ module gz_ftq_props
       .restart_len_i      (CfiLen4),
       .restart_next_pc_i  (restart_next_pc_i),
       .restart_refetch_i  (restart_refetch_i),
+      .restart_cut_i      (restart_cut_i),
+      .restart_keep_i     (restart_keep_i),
       .restart_src_i      (2'b00),
       .restart_ahead_idx_i(restart_ahead_idx_i),
       .restart_ahead_hot_i(Entries'(1) << restart_ahead_idx_i),
@@ -191,6 +195,7 @@ module gz_ftq_props
       .restart_pos_i       (restart_pos_i),
       .restart_survive_i   (restart_survive_i),
       .restart_refetch_i   (restart_refetch_i),
+      .restart_keep_i      (restart_keep_i),
       .rewind_i            (rewind_i),
       .rewind_idx_i        (rewind_idx_i),
       .alloc_i             (alloc_i),
@@ -277,14 +282,21 @@ module gz_ftq_props
       if (alloc_i) assume (!full && (model_started || restart_first_i));
       if (take_i) assume (!bypass || alloc_i);
 
-      // Redirect positions name fetched entries, and an override an allocated
-      // one. A rewind names a fetched entry, older than an override of the
-      // same cycle, and comes with no other restart.
-      if (restart_refetch_i) assume (restart_i && !restart_first_i);
+      // Redirect positions name fetched entries, and an override or a cut an
+      // allocated one. A cut may keep the next entry when it is allocated. A
+      // rewind names a fetched entry, older than an override of the same
+      // cycle or kept by a cut, and comes with no other restart.
+      if (restart_refetch_i) assume (restart_i && !restart_first_i && !restart_cut_i);
+      if (restart_cut_i) assume (restart_i && !restart_first_i);
+      if (restart_keep_i) begin
+        assume (restart_cut_i);
+        assume (age(restart_pos_i.ftq_idx, model_head) + 1'b1 < wide_t'(model_count));
+      end
       if (restart_i && !restart_first_i) begin
         assume (restart_pos_i.ftq_idx == restart_ahead_q);
         assume (restart_pos_i.ftq_idx < Entries);
-        if (restart_refetch_i) assume (age(restart_pos_i.ftq_idx, model_head) < wide_t'(model_count));
+        if (restart_refetch_i || restart_cut_i)
+          assume (age(restart_pos_i.ftq_idx, model_head) < wide_t'(model_count));
         else assume (age(restart_pos_i.ftq_idx, model_head) < wide_t'(restart_range));
         assume (age(commit_idx_i, model_head) <= age(restart_pos_i.ftq_idx, model_head));
       end
@@ -293,8 +305,12 @@ module gz_ftq_props
         assume (age(rewind_idx_i, model_head) < wide_t'(model_fetched_count));
         assume (age(commit_idx_i, model_head) <= age(rewind_idx_i, model_head));
         if (restart_i) begin
-          assume (restart_refetch_i);
-          assume (age(rewind_idx_i, model_head) < age(restart_pos_i.ftq_idx, model_head));
+          assume (restart_refetch_i || restart_cut_i);
+          if (restart_refetch_i)
+            assume (age(rewind_idx_i, model_head) < age(restart_pos_i.ftq_idx, model_head));
+          else
+            assume (age(rewind_idx_i, model_head) <=
+                    age(restart_pos_i.ftq_idx, model_head) + wide_t'(restart_keep_i));
         end
       end
 
@@ -348,13 +364,15 @@ module gz_ftq_props
 
       // restart
       if (restart_i && !restart_first_i) begin
-        p_restart_tail : assert (tail == advance(restart_pos_i.ftq_idx, CountW'(1)));
-        if (!restart_refetch_i && !rewind_i) begin
+        p_restart_tail :
+        assert (tail == advance(restart_pos_i.ftq_idx, CountW'(1) + CountW'(restart_keep_i)));
+        if (!restart_refetch_i && !restart_cut_i && !rewind_i) begin
           p_restart_fetch :
           assert (fetch_idx == advance(restart_pos_i.ftq_idx, CountW'(1)) && bypass);
         end
         p_restart_full :
-        assert (full == (age(restart_pos_i.ftq_idx, head) + 1'b1 == wide_t'(Entries)));
+        assert (full == (age(restart_pos_i.ftq_idx, head) + 1'b1 + wide_t'(restart_keep_i) ==
+                         wide_t'(Entries)));
       end
 
       // freeing and the training read
@@ -407,6 +425,8 @@ module gz_ftq_props
       c_refetch_unfetched : cover (restart_i && restart_refetch_i && !refetch_own && !bypass);
       c_rewind : cover (rewind_i && take_i);
       c_rewind_override : cover (rewind_i && restart_i);
+      c_cut_unfetched : cover (restart_i && restart_cut_i && !bypass);
+      c_cut_keep : cover (restart_i && restart_keep_i && take_i);
     end
   end
 

@@ -33,6 +33,8 @@ module gz_ftq #(
     input  gz_pkg::gz_cfi_len_e                                     restart_len_i,
     input  gz_pkg::gz_vaddr_t                                       restart_next_pc_i,
     input  logic                                                    restart_refetch_i,
+    input  logic                                                    restart_cut_i,
+    input  logic                                                    restart_keep_i,
     input  logic                [                              1:0] restart_src_i,
     input  gz_pkg::gz_ftq_idx_t                                     restart_ahead_idx_i,
     input  logic                [                      Entries-1:0] restart_ahead_hot_i,
@@ -153,8 +155,10 @@ module gz_ftq #(
   // A restart keeps the entry at its position, frees every younger one and
   // leaves nothing unfetched, so the new block is bypassed to fetch. A
   // refetching restart (P2 override) fetches its own entry again when fetch
-  // has already taken it, and otherwise leaves the fetch pointer alone. A
-  // rewind moves the fetch pointer back to an entry that fetch has taken.
+  // has already taken it, and otherwise leaves the fetch pointer alone. A cut
+  // keeps its entry, and the next one as well when that holds the second half
+  // of the return, and fetches what is left of them. A rewind moves the fetch
+  // pointer back to an entry that fetch has taken.
   gz_ftq_idx_t              restart_next;
   logic        [CountW-1:0] restart_age;
   logic        [CountW-1:0] fetch_age_now;
@@ -174,7 +178,10 @@ module gz_ftq #(
   // restart cycle. The position is registered beside them in gz_nextpc.
   gz_ftq_idx_t              head_after;
   gz_ftq_idx_t              restart_next_q;
+  gz_ftq_idx_t              restart_after_q;
   logic                     restart_full_q;
+  logic                     restart_after_full_q;
+  logic                     restart_next_fetched_q;
   gz_ftq_idx_t              fetch_after;
   logic                     idle_after;
   logic                     restart_fetched_q;
@@ -194,6 +201,16 @@ module gz_ftq #(
       base_fetch   = '0;
       base_count   = '0;
       base_pending = '0;
+    end else if (restart_i && restart_cut_i) begin
+      base_tail  = restart_keep_i ? restart_after_q : restart_next;
+      base_count = restart_age + 1'b1 + CountW'(restart_keep_i);
+      if (restart_keep_i ? restart_next_fetched_q : restart_fetched) begin
+        base_fetch   = base_tail;
+        base_pending = '0;
+      end else begin
+        base_fetch   = fetch_q;
+        base_pending = base_count - fetch_age_now;
+      end
     end else if (restart_i && restart_refetch_i) begin
       base_tail  = restart_next;
       base_count = restart_age + 1'b1;
@@ -240,13 +257,25 @@ module gz_ftq #(
   // or is the fetch pointer's own entry.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      restart_next_q    <= gz_ftq_idx_t'(1);
-      restart_full_q    <= 1'b0;
-      restart_fetched_q <= 1'b1;
-      restart_own_q     <= 1'b1;
+      restart_next_q         <= gz_ftq_idx_t'(1);
+      restart_after_q        <= gz_ftq_idx_t'(2);
+      restart_full_q         <= 1'b0;
+      restart_after_full_q   <= 1'b0;
+      restart_fetched_q      <= 1'b1;
+      restart_next_fetched_q <= 1'b1;
+      restart_own_q          <= 1'b1;
     end else begin
-      restart_next_q <= gz_ftq_next(restart_ahead_idx_i, Entries);
-      restart_full_q <= gz_ftq_next(restart_ahead_idx_i, Entries) == head_after;
+      gz_ftq_idx_t ahead_next;
+      gz_ftq_idx_t ahead_after;
+      ahead_next  = gz_ftq_next(restart_ahead_idx_i, Entries);
+      ahead_after = gz_ftq_next(ahead_next, Entries);
+      restart_next_q <= ahead_next;
+      restart_after_q <= ahead_after;
+      restart_full_q <= ahead_next == head_after;
+      restart_after_full_q <= ahead_after == head_after;
+      restart_next_fetched_q <= idle_after || !gz_ftq_at_or_after(
+          ahead_next, fetch_after, head_after
+      );
       restart_fetched_q <= idle_after || !gz_ftq_at_or_after(
           restart_ahead_idx_i, fetch_after, head_after
       );
@@ -260,10 +289,13 @@ module gz_ftq #(
 
   always_comb begin
     if (restart_i && restart_first_i) full_o = 1'b0;
+    else if (restart_i && restart_keep_i) full_o = restart_after_full_q;
     else if (restart_i) full_o = restart_full_q;
     else full_o = full_q;
 
-    if (restart_i) bypass_o = !restart_refetch_i && !rewind_i;
+    if (restart_i && restart_cut_i)
+      bypass_o = !rewind_i && (restart_keep_i ? restart_next_fetched_q : restart_fetched);
+    else if (restart_i) bypass_o = !restart_refetch_i && !rewind_i;
     else bypass_o = !rewind_i && idle_q;
   end
 
@@ -319,8 +351,16 @@ module gz_ftq #(
       block_q[restart_pos_i.ftq_idx].cfi <= restart_cfi_i;
       block_q[restart_pos_i.ftq_idx].len <= restart_len_i;
       block_q[restart_pos_i.ftq_idx].crosses    <=
-          restart_taken_i && (restart_pos_i.offset == HalfOffW'(LineHalfs - 1));
+          restart_taken_i && (restart_pos_i.offset == HalfOffW'(LineHalfs - 1)) && !restart_keep_i;
       block_q[restart_pos_i.ftq_idx].next_pc <= restart_next_pc_i;
+    end
+
+    // the kept next entry ends after the second half of the return
+    if (restart_i && restart_keep_i) begin
+      block_q[restart_next].end_offset <= '0;
+      block_q[restart_next].taken      <= 1'b0;
+      block_q[restart_next].cfi        <= CfiNone;
+      block_q[restart_next].crosses    <= 1'b0;
     end
   end
 
@@ -498,7 +538,9 @@ module gz_ftq #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    restart_i |-> restart_next_q == gz_ftq_next(
       restart_pos_i.ftq_idx, Entries
-  ) && restart_full_q == (restart_next_q == head_q))
+  ) && restart_full_q == (restart_next_q == head_q) && restart_after_q == gz_ftq_next(
+      restart_next_q, Entries
+  ) && restart_after_full_q == (restart_after_q == head_q))
   else $error("gz_ftq: registered restart entry or full test disagrees with the restart");
 
   a_ahead_select :
@@ -519,6 +561,12 @@ module gz_ftq #(
                    restart_i && restart_refetch_i |-> restart_fetched == (restart_age < fetch_age_now) &&
                    restart_own_q == (restart_fetched || restart_pos_i.ftq_idx == fetch_q))
   else $error("gz_ftq: refetch compare disagrees with the ages");
+
+  a_cut_fetched :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   restart_i && restart_keep_i |-> restart_cut_i &&
+                   restart_next_fetched_q == (restart_age + 1'b1 < fetch_age_now))
+  else $error("gz_ftq: fetched test of the kept next entry disagrees with the ages");
 
   a_count_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -553,17 +601,18 @@ module gz_ftq #(
                    take_i |-> (base_pending != '0 || alloc_i))
   else $error("gz_ftq: fetch took a block that does not exist");
 
-  // A redirect names an instruction that was fetched, and an override an
-  // allocated block.
+  // A redirect names an instruction that was fetched, and an override or a
+  // cut an allocated block.
   a_restart_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   restart_i && !restart_first_i && !restart_refetch_i |->
+                   restart_i && !restart_first_i && !restart_refetch_i && !restart_cut_i |->
                    restart_age < count_q - pending_q)
   else $error("gz_ftq: redirect at entry %0d outside the fetched range", restart_pos_i.ftq_idx);
 
   a_override_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   restart_i && restart_refetch_i |-> !restart_first_i && restart_age < count_q)
+                   restart_i && (restart_refetch_i || restart_cut_i) |->
+                   !restart_first_i && restart_age + CountW'(restart_keep_i) < count_q)
   else $error("gz_ftq: override at entry %0d outside the allocated range", restart_pos_i.ftq_idx);
 
   a_rewind_in_range :

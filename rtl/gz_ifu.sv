@@ -64,6 +64,11 @@ module gz_ifu #(
 
   logic                              flush;
   gz_kill_t                          kill;
+  // The cut is published for the aligner and the merge stage, which do not
+  // take it in this build.
+  /* verilator lint_off UNUSEDSIGNAL */
+  gz_cut_t                           cut;
+  /* verilator lint_on UNUSEDSIGNAL */
   gz_ftq_idx_t                       ftq_head;
   gz_inval_t                         inval;
   gz_priv_e                          priv;
@@ -183,6 +188,7 @@ module gz_ifu #(
       .ras_value_i       (ras_value),
       .flush_o           (flush),
       .kill_o            (kill),
+      .cut_o             (cut),
       .ftq_head_o        (ftq_head),
       .inval_o           (inval),
       .priv_o            (priv),

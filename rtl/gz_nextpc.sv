@@ -25,6 +25,7 @@ module gz_nextpc
     parameter  type             btb_train_t   = gz_pkg::gz_btb_train_t,
     parameter  type             ind_train_t   = gz_pkg::gz_ind_train_t,
     parameter  type             tage_train_t  = gz_pkg::gz_tage_train_t,
+    parameter  type             cut_t         = gz_pkg::gz_cut_t,
     localparam int unsigned     Lanes         = Cfg.ResolveLanes
 ) (
     input logic clk_i,
@@ -89,6 +90,7 @@ module gz_nextpc
     // global
     output logic                flush_o,
     output kill_t               kill_o,
+    output cut_t                cut_o,
     output gz_pkg::gz_ftq_idx_t ftq_head_o,
     output inval_t              inval_o,
     output gz_pkg::gz_priv_e    priv_o,
@@ -133,6 +135,9 @@ module gz_nextpc
 
   logic                               correct;
   logic                               override;
+  logic                               cut;
+  logic                               keep;
+  gz_ftq_idx_t                        cut_kill_idx;
   logic                               restart;
   logic                               restart_back;
   gz_pos_t                            restart_pos;
@@ -167,6 +172,8 @@ module gz_nextpc
   // prediction stages
   fetch_req_t                         p2_block;
   logic                               p3_act;
+  logic                               p3_cut;
+  logic                               p3_keep;
   logic                               p3_valid_q;
   fetch_req_t                         p3_block;
   gz_ras_ckpt_t                       p3_ckpt;
@@ -214,6 +221,8 @@ module gz_nextpc
       .p2_block_i          (p2_block),
       .p3_block_i          (p3_block),
       .p3_act_i            (p3_act),
+      .p3_cut_i            (p3_cut),
+      .p3_keep_i           (p3_keep),
       .peek_idx_o          (peek_idx),
       .peek_priv_i         (peek_priv),
       .next_idx_o          (next_idx),
@@ -222,6 +231,9 @@ module gz_nextpc
       .restart_back_o      (restart_back),
       .correct_o           (correct),
       .override_o          (override),
+      .cut_o               (cut),
+      .keep_o              (keep),
+      .cut_kill_idx_o      (cut_kill_idx),
       .restart_pos_o       (restart_pos),
       .restart_survive_o   (restart_survive),
       .restart_taken_o     (restart_taken),
@@ -395,8 +407,9 @@ module gz_nextpc
     p0_meta.ubtb_hit = ubtb_use;
     p0_meta.ras_underflow = p0_underflow;
 
-    // An override to a return on an empty stack holds P0 from its own cycle.
-    hold = lpad_stall_i || (ras_stall_q && !restart) || (override && p3_underflow);
+    // An override or cut at a return on an empty stack holds P0 from its own
+    // cycle.
+    hold = lpad_stall_i || (ras_stall_q && !restart) || ((override || cut) && p3_underflow);
     alloc = p0_run && !full && !hold;
   end
 
@@ -431,7 +444,7 @@ module gz_nextpc
       force_taint_pending_q <= p0_force_taint && !alloc;
       first_pending_q       <= p0_first && !alloc;
       resolved_pending_q    <= p0_resolved && !alloc;
-      if ((override && p3_underflow) || (alloc && p0_underflow)) ras_stall_q <= 1'b1;
+      if (((override || cut) && p3_underflow) || (alloc && p0_underflow)) ras_stall_q <= 1'b1;
       else if (restart) ras_stall_q <= 1'b0;
       clear_pending_q <= flush_req_i.domain_switch || (clear_pending_q && !redirect_valid);
     end
@@ -473,8 +486,11 @@ module gz_nextpc
       .restart_i          (restart),
       .restart_back_i     (restart_back),
       .override_i         (override),
+      .cut_i              (cut),
       .p2_block_o         (p2_block),
       .p3_act_o           (p3_act),
+      .p3_cut_o           (p3_cut),
+      .p3_keep_o          (p3_keep),
       .p3_valid_o         (p3_valid_q),
       .p3_block_o         (p3_block),
       .p3_ckpt_o          (p3_ckpt),
@@ -514,6 +530,8 @@ module gz_nextpc
       .restart_first_i   (redirect_valid && redirect_first),
       .restart_back_i    (restart_back),
       .override_i        (override),
+      .cut_i             (cut),
+      .keep_i            (cut && keep),
       .restart_pos_i     (restart_pos),
       .restart_survive_i (restart_survive),
       .restart_taken_i   (restart_taken),
@@ -580,7 +598,7 @@ module gz_nextpc
   assign restart_pc = gz_pos_pc({restart_line, LineOffW'(0)}, redirect_pos.offset);
 
   always_comb begin
-    if (override) begin
+    if (override || cut) begin
       repair_ckpt = p3_ckpt;
       repair_op = p3_ras_op;
       repair_link = gz_fall_through(p3_block.start_pc, gz_line_next(p3_block.start_pc),
@@ -633,13 +651,21 @@ module gz_nextpc
   // ===========================================================================
 
   always_comb begin
-    flush_o = redirect_valid;
+    flush_o      = redirect_valid;
     // The micro-op cache corrects a block that only it delivers, ahead of
     // decode, so its kill spares the older blocks still on the decode path.
-    kill_o.valid = correct || refetch;
-    kill_o.all = correct && !corr_uopc_q;
-    kill_o.ftq_idx = (refetch && !correct) ? refetch_idx :
-        corr_uopc_q ? gz_ftq_next(corr_idx_q, Cfg.FtqEntries) : corr_idx_q;
+    // A cut keeps its own block, and the next one when that holds the second
+    // half of the return.
+    kill_o.valid = correct || refetch || cut;
+    kill_o.all   = correct && !corr_uopc_q;
+    if (refetch && !correct) kill_o.ftq_idx = refetch_idx;
+    else if (cut) kill_o.ftq_idx = cut_kill_idx;
+    else if (corr_uopc_q) kill_o.ftq_idx = gz_ftq_next(corr_idx_q, Cfg.FtqEntries);
+    else kill_o.ftq_idx = corr_idx_q;
+
+    cut_o = '0;
+    cut_o.valid = cut;
+    cut_o.last = '{ftq_idx: p3_block.ftq_idx, offset: p3_block.end_offset};
     inval_o = redirect_inval;
     inval_o.fence_i = redirect_valid && redirect_inval.fence_i;
     inval_o.sfence_vma = redirect_valid && redirect_inval.sfence_vma;

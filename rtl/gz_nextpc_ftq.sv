@@ -27,6 +27,8 @@ module gz_nextpc_ftq
     input  logic                               restart_first_i,
     input  logic                               restart_back_i,
     input  logic                               override_i,
+    input  logic                               cut_i,
+    input  logic                               keep_i,
     input  gz_pos_t                            restart_pos_i,
     input  logic                               restart_survive_i,
     input  logic                               restart_taken_i,
@@ -121,8 +123,8 @@ module gz_nextpc_ftq
 
     pred_write           = p3_valid_i && !restart_back_i;
     pred_meta            = p3_pred_i;
-    pred_meta.overridden = override_i;
-    pred_meta.kept       = p3_differ_i && !override_i;
+    pred_meta.overridden = override_i || cut_i;
+    pred_meta.kept       = p3_differ_i && !override_i && !cut_i;
   end
 
   // ===========================================================================
@@ -170,6 +172,8 @@ module gz_nextpc_ftq
       .restart_len_i      (restart_len_i),
       .restart_next_pc_i  (restart_target_i),
       .restart_refetch_i  (override_i),
+      .restart_cut_i      (cut_i),
+      .restart_keep_i     (keep_i),
       .restart_src_i      (restart_src_i),
       .restart_ahead_idx_i(next_idx_i),
       .restart_ahead_hot_i(next_hot_i),

@@ -6,10 +6,7 @@ module gz_nextpc_p2
   import gz_pkg::*;
   import gz_nextpc_pkg::*;
 #(
-    // the configuration is taken for the house interface only
-    /* verilator lint_off UNUSEDPARAM */
     parameter gz_pkg::gz_cfg_t Cfg         = gz_pkg::GzCfg,
-    /* verilator lint_on UNUSEDPARAM */
     parameter type             fetch_req_t = gz_pkg::gz_fetch_req_t,
     parameter type             btb_rsp_t   = gz_pkg::gz_btb_rsp_t,
     parameter type             tage_rsp_t  = gz_pkg::gz_tage_rsp_t
@@ -37,10 +34,19 @@ module gz_nextpc_p2
     output gz_hist_step_t step_o,
     output gz_hist_step_t kept_step_o,
     output gz_pred_meta_t pred_o,
-    output gz_ras_op_e    ras_op_o
+    output gz_ras_op_e    ras_op_o,
+
+    // a lost BTB way could hold a branch of the block
+    output logic lost_o,
+
+    // first return on an empty stack up to the end of the P0 block
+    output logic          stop_o,
+    output fetch_req_t    stop_block_o,
+    output gz_hist_step_t stop_step_o
 );
 
   localparam int unsigned Hits = BtbHits;
+  localparam int unsigned BankHalfs = LineHalfs / Cfg.BtbBanks;
 
   // ===========================================================================
   // Hits in the block
@@ -268,6 +274,25 @@ module gz_nextpc_p2
   end
 
   // ===========================================================================
+  // Lost ways
+  // ===========================================================================
+
+  // The BTB reports the ways that a training access took from this lookup in
+  // bits 15:8 of its metadata. Such a way may hold a branch of the block, so
+  // the answer says nothing about the block and P2 must not override P0.
+  // Only a bank that reaches the start offset counts.
+  logic [Hits-1:0] lost;
+  logic [Hits-1:0] reach;
+
+  always_comb begin
+    lost = btb_rsp_i.meta[Hits+:Hits];
+    for (int index = 0; index < Hits; index++) begin
+      reach[index] = HalfOffW'((index / Cfg.BtbWays + 1) * BankHalfs - 1) >= start_offset;
+    end
+    lost_o = btb_rsp_i.valid && |(lost & reach);
+  end
+
+  // ===========================================================================
   // History step and FTQ record
   // ===========================================================================
 
@@ -288,6 +313,54 @@ module gz_nextpc_p2
       ret_kept_empty[a] = hit_ret[a] && kept_hit[a] && ckpt_i.count == '0;
     end
     differ_underflow_o = |(first_end & hit_differs & ret_kept_empty);
+  end
+
+  // ===========================================================================
+  // Stop at a return on an empty stack
+  // ===========================================================================
+
+  // Fetch follows the P0 block whenever P2 does not replace it, so the first
+  // return on an empty stack up to the P0 end stops the block there, whatever
+  // P2 predicts for the branches before it. Its block is the P0 block cut
+  // after the return, with the conditionals before it not taken.
+  logic         [Hits-1:0] stop_hit;
+  logic         [Hits-1:0] first_stop;
+  logic         [Hits-1:0] before_stop;
+  gz_half_off_t            stop_offset;
+  gz_cfi_len_e             stop_len;
+  logic                    stop_same;
+
+  always_comb begin
+    for (int a = 0; a < Hits; a++) stop_hit[a] = hit[a] && ret_kept_empty[a];
+    for (int a = 0; a < Hits; a++) first_stop[a] = stop_hit[a] && !(|(stop_hit & older[a]));
+
+    stop_offset = '0;
+    stop_len    = CfiLen2;
+    before_stop = '0;
+    for (int a = 0; a < Hits; a++) begin
+      if (first_stop[a]) begin
+        stop_offset = stop_offset | offset[a];
+        stop_len    = gz_cfi_len_e'(stop_len | btb_rsp_i.slot[a].len);
+        before_stop = before_stop | older[a];
+      end
+    end
+
+    // P0 ended at the same return on the same empty stack and holds already
+    stop_same = block_i.taken && block_i.cfi == CfiRet && block_i.end_offset == stop_offset;
+    stop_o = |stop_hit && !stop_same;
+
+    stop_block_o = block_i;
+    stop_block_o.end_offset = stop_offset;
+    stop_block_o.taken = 1'b1;
+    stop_block_o.cfi = CfiRet;
+    stop_block_o.len = stop_len;
+    stop_block_o.crosses = stop_offset == HalfOffW'(LineHalfs - 1);
+    stop_block_o.next_pc = gz_pos_pc(block_i.start_pc, stop_offset);
+
+    stop_step_o.cond_count = 2'(|(first_cond & before_stop)) + 2'(|(second_cond & before_stop));
+    stop_step_o.last_taken = 1'b0;
+    stop_step_o.taken = 1'b1;
+    stop_step_o.target = stop_block_o.next_pc;
   end
 
   always_comb begin

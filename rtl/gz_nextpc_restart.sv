@@ -64,6 +64,8 @@ module gz_nextpc_restart
     input fetch_req_t p3_block_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       p3_act_i,
+    input logic       p3_cut_i,
+    input logic       p3_keep_i,
 
     // FTQ reads
     output gz_ftq_idx_t [         Peeks-1:0] peek_idx_o,
@@ -76,6 +78,9 @@ module gz_nextpc_restart
     output logic        restart_back_o,
     output logic        correct_o,
     output logic        override_o,
+    output logic        cut_o,
+    output logic        keep_o,
+    output gz_ftq_idx_t cut_kill_idx_o,
     output gz_pos_t     restart_pos_o,
     output logic        restart_survive_o,
     output logic        restart_taken_o,
@@ -335,6 +340,8 @@ module gz_nextpc_restart
   logic        back_lookup_q;
   logic        override_pc_sel_q;
   logic        p3_act_q;
+  logic        cut_q;
+  logic        keep_q;
   gz_ftq_idx_t restart_idx_q;
   gz_vaddr_t   back_pc_q;
   gz_priv_e    restart_priv_q;
@@ -348,6 +355,8 @@ module gz_nextpc_restart
       back_lookup_q     <= 1'b0;
       override_pc_sel_q <= 1'b0;
       p3_act_q          <= 1'b0;
+      cut_q             <= 1'b0;
+      keep_q            <= 1'b0;
       restart_idx_q     <= '0;
     end else begin
       restart_q         <= win_valid || corr_accept || p3_act_i;
@@ -357,6 +366,8 @@ module gz_nextpc_restart
       back_lookup_q     <= win_valid || corr_accept;
       override_pc_sel_q <= p3_act_i;
       p3_act_q          <= p3_act_i;
+      cut_q             <= p3_cut_i;
+      keep_q            <= p3_keep_i;
       restart_idx_q     <= next_idx;
     end
   end
@@ -379,15 +390,18 @@ module gz_nextpc_restart
   // ===========================================================================
 
   // A back-end redirect wins over a decode correction, and both over the
-  // override, which truncates its own entry and fetches it again.
+  // override, which truncates its own entry and fetches it again, and the
+  // cut, which truncates it and kills the younger entries only.
   logic override;
+  logic cut;
   logic restart_back;
 
   always_comb begin
     restart_o         = restart_q;
     restart_back      = back_q;
     correct_o         = corr_valid_q && !redirect_valid;
-    override          = p3_act_q && !back_q;
+    override          = p3_act_q && !cut_q && !back_q;
+    cut               = p3_act_q && cut_q && !back_q;
     restart_target_o  = back_q ? back_pc_q : p3_block_i.next_pc;
     restart_pos_o     = '{ftq_idx: restart_idx_q, offset: p3_block_i.end_offset};
     restart_survive_o = 1'b1;
@@ -411,8 +425,20 @@ module gz_nextpc_restart
     end
   end
 
+  // the first entry the cut kills
+  gz_ftq_idx_t cut_kill_idx;
+
+  assign cut_kill_idx = keep_q ? gz_ftq_next(
+      gz_ftq_next(p3_block_i.ftq_idx, Cfg.FtqEntries), Cfg.FtqEntries
+  ) : gz_ftq_next(
+      p3_block_i.ftq_idx, Cfg.FtqEntries
+  );
+
   assign restart_back_o = restart_back;
-  assign override_o     = override;
+  assign override_o = override;
+  assign cut_o = cut;
+  assign keep_o = keep_q;
+  assign cut_kill_idx_o = cut_kill_idx;
 
   // ===========================================================================
   // Rewind register
@@ -431,24 +457,35 @@ module gz_nextpc_restart
   logic        mode_q;
   logic        mode;
   logic        rewind_older_q;
+  logic        rewind_kept_q;
 
-  // Whether the held rewind names a block older than the one entering P3 is
-  // compared a cycle ahead, because the rewind selects the fetch read. The
-  // order of two live entries does not change when the head moves.
+  // Whether the held rewind names a block older than the one entering P3, and
+  // one that a cut of that block keeps, is compared a cycle ahead, because
+  // the rewind selects the fetch read. The order of two live entries does not
+  // change when the head moves.
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) rewind_older_q <= 1'b0;
-    else
-      rewind_older_q <= !gz_ftq_at_or_after(
-          rewind_i.valid ? rewind_i.ftq_idx : rewind_idx_q, p2_block_i.ftq_idx, head
-      );
+    if (!rst_ni) begin
+      rewind_older_q <= 1'b0;
+      rewind_kept_q  <= 1'b0;
+    end else begin
+      gz_ftq_idx_t rewind_next;
+      gz_ftq_idx_t cut_next;
+      rewind_next = rewind_i.valid ? rewind_i.ftq_idx : rewind_idx_q;
+      cut_next    = gz_ftq_next(p2_block_i.ftq_idx, Cfg.FtqEntries);
+      if (p3_keep_i) cut_next = gz_ftq_next(cut_next, Cfg.FtqEntries);
+      rewind_older_q <= !gz_ftq_at_or_after(rewind_next, p2_block_i.ftq_idx, head);
+      rewind_kept_q  <= !gz_ftq_at_or_after(rewind_next, cut_next, head);
+    end
   end
 
   always_comb begin
-    rewind = rewind_valid_q && !restart_back && !(override && !rewind_older_q);
+    rewind = rewind_valid_q && !restart_back && !(override && !rewind_older_q) &&
+        !(cut && !rewind_kept_q);
     refetch = override || rewind;
     refetch_idx = rewind ? rewind_idx_q : p3_block_i.ftq_idx;
     rewind_keep = running_i && rewind_i.valid && !restart_back &&
-        !(refetch && gz_ftq_at_or_after(rewind_i.ftq_idx, refetch_idx, head));
+        !(refetch && gz_ftq_at_or_after(rewind_i.ftq_idx, refetch_idx, head)) &&
+        !(cut && gz_ftq_at_or_after(rewind_i.ftq_idx, cut_kill_idx, head));
 
     if (restart_back) mode = 1'b0;
     else if (rewind_valid_q) mode = rewind_mode_q;
@@ -487,7 +524,7 @@ module gz_nextpc_restart
                    restart_q == (redirect_valid || corr_valid_q || p3_act_q) &&
                    restart_lookup_q == restart_q && back_q == (redirect_valid || corr_valid_q) &&
                    back_pc_sel_q == back_q && back_lookup_q == back_q &&
-                   override_pc_sel_q == p3_act_q)
+                   override_pc_sel_q == p3_act_q && (!cut_q || p3_act_q))
   else $error("gz_nextpc: registered restart select disagrees with its sources");
 
   a_rewind_order :

@@ -42,10 +42,13 @@ module gz_nextpc_stage
     input logic restart_i,
     input logic restart_back_i,
     input logic override_i,
+    input logic cut_i,
 
     // P2 and P3 blocks
     output fetch_req_t    p2_block_o,
     output logic          p3_act_o,
+    output logic          p3_cut_o,
+    output logic          p3_keep_o,
     output logic          p3_valid_o,
     output fetch_req_t    p3_block_o,
     output gz_ras_ckpt_t  p3_ckpt_o,
@@ -99,14 +102,21 @@ module gz_nextpc_stage
     gz_ras_op_e    ras_op;
   } p3_t;
 
-  logic   p1_valid_q;
-  logic   p2_valid_q;
-  logic   p3_valid_q;
-  stage_t p1_q;
-  stage_t p2_q;
-  p3_t    p3_q;
-  p3_t    p2_result;
-  logic   p2_differ_underflow;
+  logic          p1_valid_q;
+  logic          p2_valid_q;
+  logic          p3_valid_q;
+  stage_t        p1_q;
+  stage_t        p2_q;
+  p3_t           p3_q;
+  p3_t           p2_result;
+  logic          p2_differ_underflow;
+
+  gz_pred_meta_t p2_pred;
+  gz_pred_meta_t p2_stop_pred;
+  logic          p2_lost;
+  logic          p2_stop;
+  fetch_req_t    p2_stop_block;
+  gz_hist_step_t p2_stop_step;
 
   gz_nextpc_p2 #(
       .Cfg        (Cfg),
@@ -126,30 +136,79 @@ module gz_nextpc_stage
       .differ_underflow_o(p2_differ_underflow),
       .step_o            (p2_result.step),
       .kept_step_o       (p2_result.kept_step),
-      .pred_o            (p2_result.pred),
-      .ras_op_o          (p2_result.ras_op)
+      .pred_o            (p2_pred),
+      .ras_op_o          (p2_result.ras_op),
+      .lost_o            (p2_lost),
+      .stop_o            (p2_stop),
+      .stop_block_o      (p2_stop_block),
+      .stop_step_o       (p2_stop_step)
   );
 
   assign p2_result.ckpt = p2_q.ckpt;
 
+  always_comb begin
+    p2_result.pred             = p2_pred;
+    p2_stop_pred               = p2_pred;
+    p2_stop_pred.end_hit       = 1'b1;
+    p2_stop_pred.end_kind      = CfiRet;
+    p2_stop_pred.ras_underflow = 1'b1;
+  end
+
   // ===========================================================================
-  // Override
+  // Override and cut
   // ===========================================================================
 
-  // The first block after a back-end redirect is not overridden when the
-  // micro-BTB predicted it and fetch has taken it, because its refetch would
-  // add three cycles to the mispredict latency. After a mispredicted
-  // resolution this holds after a micro-BTB miss as well. Its P0 prediction
-  // stands, and training writes the micro-BTB entry if the block is then
-  // corrected. A kept block in which P2 finds a return on an empty stack is
-  // overridden after all, because only the refetched block ends at the
-  // return.
+  // P2 replaces the P0 block when the two differ, except in three cases where
+  // the P0 prediction stands: the first block after a back-end redirect that
+  // the micro-BTB predicted (or any block after a mispredicted resolution)
+  // once fetch has taken it, because its refetch would add three cycles to
+  // the mispredict latency, a BTB answer with a lost way, which says nothing
+  // about the block, and a P0 block that ends at a return on an empty stack,
+  // which must stop fetch whatever P2 predicts.
+  //
+  // A return on an empty stack inside the block that fetch follows cuts the
+  // block after the return without a refetch. When the return sits in the
+  // last halfword of a block that did not fetch its own crossing window, its
+  // second half comes from the next entry, which the cut keeps. Without that
+  // entry the block is overridden and refetched instead, with its crossing
+  // window.
   logic p2_fetched;
   logic p3_kept;
+  logic p0_stop;
+  logic replace;
+  logic stop_sel;
+  logic tail_next;
+  logic keep_next;
+  logic act_ok;
 
-  assign p2_fetched = p2_q.fetched || (take_i && take_idx_i == p2_q.block.ftq_idx);
-  assign p3_kept = p2_q.keepable && p2_fetched;
-  assign p3_act_o = p2_valid_q && !restart_i && (p3_kept ? p2_differ_underflow : p2_result.differ);
+  always_comb begin
+    p2_fetched = p2_q.fetched || (take_i && take_idx_i == p2_q.block.ftq_idx);
+    p3_kept    = p2_q.keepable && p2_fetched;
+    p0_stop    = p2_q.block.taken && p2_q.block.cfi == CfiRet && p2_q.ckpt.count == '0;
+    act_ok     = p2_valid_q && !restart_i;
+    replace    = p2_result.differ && !p3_kept && !p2_lost && !p0_stop;
+    stop_sel   = p2_stop && (!replace || p2_differ_underflow);
+    tail_next  = p2_stop_block.end_offset == HalfOffW'(LineHalfs - 1) && !p2_q.block.crosses;
+    keep_next  = tail_next && !p2_q.block.taken && (p1_valid_q || alloc_i);
+
+    p3_act_o   = act_ok && (stop_sel || replace);
+    p3_cut_o   = act_ok && stop_sel && !(tail_next && !keep_next);
+    p3_keep_o  = keep_next;
+  end
+
+  // P3 register input, the stop block when the cut or its refetch acts
+  p3_t p3_next;
+
+  always_comb begin
+    p3_next = p2_result;
+    if (stop_sel) begin
+      p3_next.block     = p2_stop_block;
+      p3_next.underflow = 1'b1;
+      p3_next.step      = p2_stop_step;
+      p3_next.pred      = p2_stop_pred;
+      p3_next.ras_op    = RasPop;
+    end
+  end
 
   // ===========================================================================
   // Stage registers
@@ -179,7 +238,7 @@ module gz_nextpc_stage
     end
     p2_q             <= p1_q;
     p2_q.fetched     <= p1_q.fetched || (take_i && take_idx_i == p1_q.block.ftq_idx);
-    p3_q             <= p2_result;
+    p3_q             <= p3_next;
     // the step target is the block's next PC, kept once in the block field
     p3_q.step.target <= '0;
   end
@@ -273,16 +332,16 @@ module gz_nextpc_stage
   a_hist_select :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    hist_back_q == (restart_back_i && !(redirect_valid_i && redirect_first_i)) &&
-                   hist_override_q == override_i)
+                   hist_override_q == (override_i || cut_i))
   else $error("gz_nextpc: registered history select disagrees with the restart");
 
   a_override_after_p2 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) override_i |-> $past(p2_valid_q))
-  else $error("gz_nextpc: override without a block in P2");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) override_i || cut_i |-> $past(p2_valid_q))
+  else $error("gz_nextpc: override or cut without a block in P2");
 
   a_override_names_tail :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   override_i |-> !p2_valid_q || p2_q.block.ftq_idx != p3_q.block.ftq_idx)
+                   override_i || cut_i |-> !p2_valid_q || p2_q.block.ftq_idx != p3_q.block.ftq_idx)
   else $error("gz_nextpc: two prediction stages hold one entry");
 `endif
 

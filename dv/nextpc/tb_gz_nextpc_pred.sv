@@ -328,6 +328,7 @@ module tb_gz_nextpc_pred;
     shape_t       want;
     logic         overridden;
     logic         kept;
+    logic         unchecked;
     logic         fixed;
     logic         executed;
     logic         trapped;
@@ -338,6 +339,12 @@ module tb_gz_nextpc_pred;
   block_t      blocks[$];
   logic        overridden_idx[Entries];
   logic        kept_idx[Entries];
+  // a BTB answer that lost a bank reaching the block, and a P0 block ending
+  // at a return on an empty stack, where the P0 prediction stands
+  logic        lost_idx[Entries];
+  logic        stop_idx[Entries];
+  // blocks that the P2 model does not describe: a lost bank or a cut
+  logic        unchecked_idx[Entries];
   ckpt_t       ckpt_of[Entries];
 
   // architectural state
@@ -369,6 +376,8 @@ module tb_gz_nextpc_pred;
   int unsigned watch_overrides;
   int unsigned kept_blocks;
   int unsigned first_underflows;
+  int unsigned cuts;
+  int unsigned lost_blocks;
   int unsigned late_overrides;
   int unsigned underflows;
   int unsigned transfers;
@@ -478,6 +487,10 @@ module tb_gz_nextpc_pred;
     end
     foreach (overridden_idx[index]) overridden_idx[index] = 1'b0;
     foreach (kept_idx[index]) kept_idx[index] = 1'b0;
+    foreach (lost_idx[index]) lost_idx[index] = 1'b0;
+    foreach (stop_idx[index]) stop_idx[index] = 1'b0;
+    foreach (unchecked_idx[index]) unchecked_idx[index] = 1'b0;
+    answer_queue.delete();
     repair          = '{valid: 1'b0, act: 0, idx: '0, op: RasNone, link: '0, clear: 1'b0};
     expect_redirect = 1'b0;
     expect_stall    = 1'b0;
@@ -501,7 +514,41 @@ module tb_gz_nextpc_pred;
       if (blocks[at].executed) fail($sformatf("kill of entry %0d, which executed", kill.ftq_idx));
       while (blocks.size() > at) void'(blocks.pop_back());
     end
-    expect_stall = 1'b0;
+    // a cut holds P0 behind its return
+    if (!u_dut.cut) expect_stall = 1'b0;
+  endfunction
+
+  // A cut ends a block at a return that the program holds, on an empty stack
+  // of the model, no later than the block fetch took. It keeps the block and
+  // kills the younger ones.
+  function automatic void on_cut();
+    gz_fetch_req_t block;
+    gz_vaddr_t     own;
+    int            at;
+    block = u_dut.u_stage.p3_q.block;
+    own   = pos_pc(block.start_pc, block.end_offset);
+    cuts++;
+    if (!code.exists(own) || code[own].kind != InsRet) fail($sformatf("cut at %h, not a return", own));
+    if (!(block.taken && block.cfi == CfiRet) || block.next_pc !== own) begin
+      fail($sformatf("cut block at %h does not end at its return", block.start_pc));
+    end
+    if (ckpt_of[block.ftq_idx].count != 0) fail($sformatf("cut at %h on a stack that is not empty", own));
+    if (!kill.valid || kill.all || kill.ftq_idx !== idx_next(block.ftq_idx)) begin
+      fail($sformatf("cut of entry %0d kills from %0d", block.ftq_idx, kill.ftq_idx));
+    end
+    at = find_block(block.ftq_idx);
+    if (at >= 0) begin
+      if (blocks[at].end_offset < block.end_offset) fail("cut past the end of the fetched block");
+      blocks[at].end_offset = block.end_offset;
+      blocks[at].taken      = 1'b1;
+      blocks[at].cfi        = CfiRet;
+      blocks[at].next_pc    = own;
+      // the P0 path stands up to the return, whatever P2 predicted for it
+      blocks[at].overridden = 1'b1;
+      blocks[at].unchecked  = 1'b1;
+    end
+    overridden_idx[block.ftq_idx] = 1'b1;
+    unchecked_idx[block.ftq_idx]  = 1'b1;
   endfunction
 
   function automatic void on_fetch();
@@ -520,6 +567,7 @@ module tb_gz_nextpc_pred;
     block.fetched_at = cycle;
     block.overridden = 1'b0;
     block.kept       = 1'b0;
+    block.unchecked  = 1'b0;
     block.fixed      = 1'b0;
     block.executed   = 1'b0;
     block.trapped    = 1'b0;
@@ -552,6 +600,7 @@ module tb_gz_nextpc_pred;
     block.want = expect_p2(block.start_pc, block.ckpt);
     block.overridden = overridden_idx[block.idx];
     block.kept       = kept_idx[block.idx];
+    block.unchecked  = unchecked_idx[block.idx];
     blocks.push_back(block);
   endfunction
 
@@ -584,6 +633,39 @@ module tb_gz_nextpc_pred;
     return RasNone;
   endfunction
 
+  // The stand-in BTB answers every lookup two cycles later, in order, and may
+  // lose a bank. A lost bank that reaches the block's start offset leaves
+  // the P0 prediction standing.
+  typedef struct {
+    gz_ftq_idx_t  idx;
+    gz_half_off_t start;
+  } lookup_t;
+
+  lookup_t answer_queue[$];
+
+  function automatic void track_lost();
+    if (btb_rsp.valid && answer_queue.size() != 0) begin
+      lookup_t lookup;
+      logic    lost;
+      lookup = answer_queue.pop_front();
+      lost   = 1'b0;
+      for (int bank = 0; bank < 2; bank++) begin
+        if (btb_rsp.meta[BtbHits+4*bank+:4] != '0 && (bank + 1) * 16 - 1 >= int'(lookup.start))
+          lost = 1'b1;
+      end
+      if (lost) begin
+        lost_blocks++;
+        lost_idx[lookup.idx]      = 1'b1;
+        unchecked_idx[lookup.idx] = 1'b1;
+        foreach (blocks[i]) if (blocks[i].idx == lookup.idx) blocks[i].unchecked = 1'b1;
+      end
+    end
+    if (u_dut.alloc) begin
+      answer_queue.push_back('{idx: u_dut.p0_block.ftq_idx,
+                               start: u_dut.p0_block.start_pc[LineOffW-1:1]});
+    end
+  endfunction
+
   function automatic void track_stacks();
     // a back-end repair acts one cycle after it was sent
     if (repair.valid && repair.act == cycle) begin
@@ -596,8 +678,8 @@ module tb_gz_nextpc_pred;
       expect_stall = 1'b0;
     end
 
-    // the override repairs from its own block with the corrected action
-    if (u_dut.override) begin
+    // the override and the cut repair from their own block with its action
+    if (u_dut.override || u_dut.cut) begin
       gz_fetch_req_t block;
       ckpt_t         ckpt;
       block = u_dut.u_stage.p3_q.block;
@@ -630,6 +712,9 @@ module tb_gz_nextpc_pred;
       ckpt_of[block.ftq_idx]        = ckpt;
       overridden_idx[block.ftq_idx] = 1'b0;
       kept_idx[block.ftq_idx]       = 1'b0;
+      lost_idx[block.ftq_idx]       = 1'b0;
+      stop_idx[block.ftq_idx]       = block.taken && block.cfi == CfiRet && ckpt.count == 0;
+      unchecked_idx[block.ftq_idx]  = 1'b0;
       check_return(block, ckpt, "P0");
       // a return on an empty stack does not pop at P0
       if (block.taken && block.cfi == CfiRet && ckpt.count == 0) begin
@@ -780,7 +865,7 @@ module tb_gz_nextpc_pred;
       if (block.priv !== arch_priv) fail("block privilege differs from the program's");
       // A block predicted around a change of the TAGE directions, or before
       // the end of the sweep, is not checked against P2.
-      if (!block.kept && block.fetched_at > direction_change + 4 &&
+      if (!block.kept && !block.unchecked && block.fetched_at > direction_change + 4 &&
           ready_seen && block.fetched_at > ready_cycle + 4) begin
         want = block.want;
         p2_checked++;
@@ -1041,14 +1126,21 @@ module tb_gz_nextpc_pred;
       check_btb_train();
       check_train();
 
+      track_lost();
       track_stacks();
       if (u_pred.tage_ready_o) begin
         if (!ready_seen) ready_cycle = cycle;
         ready_seen = 1'b1;
       end
 
+      if (u_dut.cut) on_cut();
+
       // The override is an event of the design, which the model follows.
       if (u_dut.override) begin
+        if (lost_idx[u_dut.u_stage.p3_q.block.ftq_idx] && !u_dut.u_stage.p3_q.underflow)
+          fail("override from a BTB answer that lost a bank");
+        if (stop_idx[u_dut.u_stage.p3_q.block.ftq_idx])
+          fail("override of a P0 block that ends at a return on an empty stack");
         overrides++;
         if (cycle > late_cycle) late_overrides++;
         if (u_dut.u_stage.p3_q.block.start_pc == watch_pc) watch_overrides++;
@@ -1061,7 +1153,8 @@ module tb_gz_nextpc_pred;
       if (u_dut.override && u_dut.u_stage.p3_q.block.redirect && u_dut.u_stage.p3_q.underflow) first_underflows++;
 
       // a P2 difference on a fetched first block after a restart is kept
-      if (u_dut.u_ftq_if.pred_write && u_dut.u_stage.p3_q.differ && !u_dut.override) begin
+      if (u_dut.u_ftq_if.pred_write && u_dut.u_stage.p3_q.differ && !u_dut.override &&
+          !u_dut.cut) begin
         kept_blocks++;
         begin
           shape_t want;
@@ -1069,12 +1162,14 @@ module tb_gz_nextpc_pred;
           at   = find_block(u_dut.u_stage.p3_q.block.ftq_idx);
           want = expect_p2(u_dut.u_stage.p3_q.block.start_pc, ckpt_of[u_dut.u_stage.p3_q.block.ftq_idx]);
           if (at >= 0 && want.taken && want.cfi == CfiRet &&
+              !lost_idx[u_dut.u_stage.p3_q.block.ftq_idx] &&
               ckpt_of[u_dut.u_stage.p3_q.block.ftq_idx].count == 0 &&
               want.end_offset <= blocks[at].end_offset) begin
             fail("P2 difference kept on a block that holds a return on an empty stack");
           end
         end
-        if (!u_dut.u_stage.p3_q.block.redirect) begin
+        if (!u_dut.u_stage.p3_q.block.redirect && !lost_idx[u_dut.u_stage.p3_q.block.ftq_idx] &&
+            !stop_idx[u_dut.u_stage.p3_q.block.ftq_idx]) begin
           fail("P2 difference kept on a block that is not first after a redirect");
         end
         kept_idx[u_dut.u_stage.p3_q.block.ftq_idx] = 1'b1;
@@ -1470,6 +1565,8 @@ module tb_gz_nextpc_pred;
     watch_overrides = 0;
     kept_blocks     = 0;
     first_underflows = 0;
+    cuts            = 0;
+    lost_blocks     = 0;
     late_overrides  = 0;
     underflows      = 0;
     transfers       = 0;
@@ -1533,6 +1630,8 @@ module tb_gz_nextpc_pred;
              name, rewinds, rewind_kills, p2_checked);
     $display("FIGURE nextpc_pred %s: %0d first blocks overridden at a return on an empty stack",
              name, first_underflows);
+    $display("FIGURE nextpc_pred %s: %0d cuts at a return on an empty stack, %0d lookups with a lost bank",
+             name, cuts, lost_blocks);
     $display("FIGURE nextpc_pred %s: %0d blocks trained, %0d history restores, %0d kept", name,
              trained, hist_restores, kept_blocks);
     $display("FIGURE nextpc_pred %s: %0d blocks allocated during the TAGE sweep, %0d BTB writes",

@@ -40,6 +40,7 @@ module tb_gz_pred_stub
 
   int unsigned ready_delay;
   int unsigned train_ready_percent;
+  int unsigned lost_percent;
   int unsigned serial;
   int unsigned flushes;
   int unsigned btb_writes;
@@ -81,6 +82,7 @@ module tb_gz_pred_stub
   initial begin
     if (!$value$plusargs("ready_delay=%d", ready_delay)) ready_delay = 0;
     train_ready_percent = $test$plusargs("slow_train") ? 40 : 100;
+    if (!$value$plusargs("lost=%d", lost_percent)) lost_percent = 0;
   end
 
   // ===========================================================================
@@ -93,6 +95,11 @@ module tb_gz_pred_stub
   int unsigned  p2_serial;
   int unsigned  ready_count;
 
+  // A bank lost to a training access hides its branches and sets the four
+  // lost-way bits of its bank, as the BTB does. One draw a lookup.
+  logic         p2_lost;
+  logic         p2_lost_bank;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p1_q        <= '0;
@@ -104,6 +111,8 @@ module tb_gz_pred_stub
       p2_q <= p1_q;
       p1_serial <= serial;
       p2_serial <= p1_serial;
+      p2_lost <= p1_q.valid && ($urandom_range(99) < lost_percent);
+      p2_lost_bank <= 1'($urandom_range(1));
       if (req_i.valid) serial <= serial + 1;
       if (ready_count < ready_delay) ready_count <= ready_count + 1;
     end
@@ -121,14 +130,15 @@ module tb_gz_pred_stub
       int hits;
       hits = 0;
       btb_rsp_o.valid = 1'b1;
-      btb_rsp_o.meta  = BtbMetaW'(p2_serial);
+      btb_rsp_o.meta  = BtbMetaW'(p2_serial[7:0]);
+      if (p2_lost) btb_rsp_o.meta[BtbHits+4*p2_lost_bank+:4] = 4'hF;
       if (lines.exists(p2_q.pc[VaddrW-1:LineOffW])) begin
         branch_t line_branches[$];
         line_branches = lines[p2_q.pc[VaddrW-1:LineOffW]];
         foreach (line_branches[index]) begin
           branch_t branch;
           branch = line_branches[index];
-          if (hits < BtbHits) begin
+          if (hits < BtbHits && !(p2_lost && branch.offset[HalfOffW-1] == p2_lost_bank)) begin
             btb_rsp_o.slot[BtbHits-1-hits] = '{
                 valid: 1'b1,
                 offset: branch.offset,
