@@ -63,6 +63,8 @@ module gz_ftq #(
     // fetch
     output logic                bypass_o,
     output logic                restart_own_o,
+    output logic                cut_own_o,
+    output logic                cut_next_own_o,
     output gz_pkg::gz_ftq_idx_t fetch_idx_o,
     output block_t              fetch_block_o,
     input  logic                take_i,
@@ -285,7 +287,11 @@ module gz_ftq #(
     end
   end
 
-  assign restart_own_o = restart_own_q;
+  assign restart_own_o  = restart_own_q;
+
+  // the fetch pointer stands at the cut entry, or at the kept next entry
+  assign cut_own_o      = restart_own_q && !restart_fetched_q;
+  assign cut_next_own_o = restart_fetched_q && !restart_next_fetched_q;
 
   always_comb begin
     if (restart_i && restart_first_i) full_o = 1'b0;

@@ -148,6 +148,8 @@ module gz_nextpc_ftq
 
   logic                        bypass;
   logic                        refetch_own;
+  logic                        cut_own;
+  logic                        cut_next_own;
   gz_ftq_idx_t                 fetch_idx;
   fetch_req_t                  fetch_block;
   logic                        take;
@@ -194,6 +196,8 @@ module gz_nextpc_ftq
       .pred_i             (pred_meta),
       .bypass_o           (bypass),
       .restart_own_o      (refetch_own),
+      .cut_own_o          (cut_own),
+      .cut_next_own_o     (cut_next_own),
       .fetch_idx_o        (fetch_idx),
       .fetch_block_o      (fetch_block),
       .take_i             (take),
@@ -258,19 +262,26 @@ module gz_nextpc_ftq
   // ===========================================================================
 
   // With no unfetched entry the block written at P0 goes to fetch directly.
-  // The overridden block is sent from its stage register, because its entry
-  // is rewritten on this edge.
+  // The overridden or cut block is sent from its stage register, and the
+  // kept next entry of a cut with its new end, because both entries are
+  // rewritten on this edge.
   always_comb begin
     if (bypass) begin
       fetch_req_o       = p0_block_i;
       fetch_req_o.valid = alloc_i;
-    end else if (override_i && !rewind_i && refetch_own) begin
+    end else if ((override_i && !rewind_i && refetch_own) || (cut_i && cut_own)) begin
       fetch_req_o       = p3_block_i;
       fetch_req_o.valid = 1'b1;
     end else begin
       fetch_req_o         = fetch_block;
       fetch_req_o.valid   = 1'b1;
       fetch_req_o.ftq_idx = fetch_idx;
+      if (keep_i && cut_next_own) begin
+        fetch_req_o.end_offset = '0;
+        fetch_req_o.taken      = 1'b0;
+        fetch_req_o.cfi        = CfiNone;
+        fetch_req_o.crosses    = 1'b0;
+      end
     end
     fetch_req_o.uopc_mode = mode_i;
     take                  = fetch_req_o.valid && fetch_req_ready_i;

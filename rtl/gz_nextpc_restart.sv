@@ -445,13 +445,16 @@ module gz_nextpc_restart
   // ===========================================================================
 
   // A rewind is acted on in the cycle after it arrives. It is dropped when a
-  // redirect or correction acts in either cycle, and when the override or an
-  // earlier rewind acting on its arrival kills its block.
+  // redirect or correction acts in either cycle, and when the override, the
+  // cut or an earlier rewind acting on its arrival kills its block. A held
+  // rewind of a block that a cut keeps waits one more cycle, so that it reads
+  // the entry as the cut leaves it.
   logic        rewind_valid_q;
   gz_ftq_idx_t rewind_idx_q;
   logic        rewind_mode_q;
   logic        rewind;
   logic        rewind_keep;
+  logic        rewind_defer;
   logic        refetch;
   gz_ftq_idx_t refetch_idx;
   logic        mode_q;
@@ -479,8 +482,8 @@ module gz_nextpc_restart
   end
 
   always_comb begin
-    rewind = rewind_valid_q && !restart_back && !(override && !rewind_older_q) &&
-        !(cut && !rewind_kept_q);
+    rewind = rewind_valid_q && !restart_back && !(override && !rewind_older_q) && !cut;
+    rewind_defer = rewind_valid_q && cut && rewind_kept_q;
     refetch = override || rewind;
     refetch_idx = rewind ? rewind_idx_q : p3_block_i.ftq_idx;
     rewind_keep = running_i && rewind_i.valid && !restart_back &&
@@ -488,7 +491,7 @@ module gz_nextpc_restart
         !(cut && gz_ftq_at_or_after(rewind_i.ftq_idx, cut_kill_idx, head));
 
     if (restart_back) mode = 1'b0;
-    else if (rewind_valid_q) mode = rewind_mode_q;
+    else if (rewind_valid_q && !rewind_defer) mode = rewind_mode_q;
     else mode = mode_q;
   end
 
@@ -499,8 +502,8 @@ module gz_nextpc_restart
       rewind_mode_q  <= 1'b0;
       mode_q         <= 1'b0;
     end else begin
-      rewind_valid_q <= rewind_keep;
-      if (rewind_i.valid) begin
+      rewind_valid_q <= rewind_keep || (rewind_defer && !rewind_i.valid);
+      if (rewind_i.valid && !(rewind_defer && !rewind_keep)) begin
         rewind_idx_q  <= rewind_i.ftq_idx;
         rewind_mode_q <= rewind_i.uopc_mode;
       end

@@ -80,7 +80,7 @@ bind gz_nextpc tb_gz_ret_probe u_ret_probe (
     .pred_underflow (u_stage.p3_q.underflow),
     .pred_offset    (u_stage.p3_q.block.end_offset),
     .first          (u_stage.p3_q.block.redirect),
-    .override       (override),
+    .override       (override || cut),
     .fetch_req      (fetch_req_o),
     .fetch_ready    (fetch_req_ready_i),
     .kill           (kill_o)
