@@ -511,6 +511,13 @@ the following table.
        policy CSR and after any instruction whose effect on fetch the back end
        cannot order otherwise
 
+The unit registers ``trap_i`` where it enters and acts on a trap one cycle
+later than on a resolution or mistaint. A trap therefore costs one cycle more
+before the first micro-op of its target, which neither limit of section 11
+covers. In the cycle after a trap the micro-op port presents nothing,
+whatever ``uop_ready_i`` says, and the bundle held then is flushed with the
+trap in the following cycle.
+
 5.4 Commit pointer
 ------------------
 
@@ -530,7 +537,9 @@ resolution lanes with ``mispredict`` set and the load classification port is
 taken. At equal positions the trap wins, then the load classification, then
 lane 0, then lane 1. A mistaint and a younger mispredict in the same cycle
 therefore resolve as the mistaint, and the branch is reported again after the
-replay. Redirects from the back end always win over the unit's own decode
+replay. Because the trap acts a cycle late, a resolution or mistaint of the
+trap's cycle at the same or a younger position is acted on first and the trap
+then replaces its path, and one at an older position removes the trap. Redirects from the back end always win over the unit's own decode
 corrections.
 
 The back end presents a redirect once. From the cycle after a redirect it

@@ -105,6 +105,7 @@ module gz_nextpc_props
       .ras_value_i      (ras_value_i),
       .flush_o          (flush),
       .kill_o           (kill),
+      .trap_hold_o      (),
       .cut_o            (),
       .ftq_head_o       (ftq_head),
       .inval_o          (inval),

@@ -64,6 +64,7 @@ module gz_ifu #(
 
   logic                              flush;
   gz_kill_t                          kill;
+  logic                              trap_hold;
   // The cut is published for the aligner and the merge stage, which do not
   // take it in this build.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -188,6 +189,7 @@ module gz_ifu #(
       .ras_value_i       (ras_value),
       .flush_o           (flush),
       .kill_o            (kill),
+      .trap_hold_o       (trap_hold),
       .cut_o             (cut),
       .ftq_head_o        (ftq_head),
       .inval_o           (inval),
@@ -454,6 +456,7 @@ module gz_ifu #(
       .dec_bundle_ready_o(guard_bundle_ready),
       .uop_o             (uop_o),
       .uop_ready_i       (uop_ready_i),
+      .trap_hold_i       (trap_hold),
       .csr_req_i         (csr_req_i),
       .csr_req_ready_o   (csr_req_ready_o),
       .csr_rsp_o         (csr_rsp_o),

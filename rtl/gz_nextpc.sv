@@ -90,6 +90,7 @@ module gz_nextpc
     // global
     output logic                flush_o,
     output kill_t               kill_o,
+    output logic                trap_hold_o,
     output cut_t                cut_o,
     output gz_pkg::gz_ftq_idx_t ftq_head_o,
     output inval_t              inval_o,
@@ -200,6 +201,7 @@ module gz_nextpc
       .resolve_i           (resolve_i),
       .mistaint_i          (mistaint_i),
       .mistaint_line_i     (mistaint_line),
+      .trap_hold_o         (trap_hold_o),
       .win_valid_o         (win_valid),
       .redirect_valid_o    (redirect_valid),
       .redirect_first_o    (redirect_first),

@@ -32,6 +32,9 @@ module gz_nextpc_restart
     input mistaint_t                     mistaint_i,
     input logic      [VaddrW-1:LineOffW] mistaint_line_i,
 
+    // registered trap, during which the back-end port presents nothing
+    output logic trap_hold_o,
+
     // arbiter winner, one cycle ahead of the redirect
     output logic win_valid_o,
 
@@ -112,6 +115,51 @@ module gz_nextpc_restart
 );
 
   // ===========================================================================
+  // Trap register
+  // ===========================================================================
+
+  // The trap port is registered where it enters, which keeps it off the
+  // arbitration and the restart reads behind it, so a trap acts a cycle
+  // late. A resolution or mistaint at an older position in the cycle of the
+  // trap removes the trapping micro-op, and the trap is dropped.
+  logic  trap_valid_q;
+  trap_t trap_data_q;
+  trap_t trap_q;
+  logic  trap_beaten;
+
+  function automatic logic older(input gz_pos_t pos, input gz_pos_t than, input gz_ftq_idx_t head);
+    return !gz_ftq_at_or_after(pos.ftq_idx, than.ftq_idx, head) ||
+        (pos.ftq_idx == than.ftq_idx && pos.offset < than.offset);
+  endfunction
+
+  always_comb begin
+    trap_beaten = running_i && mistaint_i.valid && older(mistaint_i.pos, trap_i.pos, head_i);
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (running_i && resolve_i[lane].valid && resolve_i[lane].mispredict && older(
+              resolve_i[lane].pos, trap_i.pos, head_i
+          ))
+        trap_beaten = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) trap_valid_q <= 1'b0;
+    else trap_valid_q <= trap_i.valid && !trap_beaten;
+  end
+
+  // payload, qualified by trap_valid_q
+  always_ff @(posedge clk_i) begin
+    if (trap_i.valid) trap_data_q <= trap_i;
+  end
+
+  always_comb begin
+    trap_q       = trap_data_q;
+    trap_q.valid = trap_valid_q;
+  end
+
+  assign trap_hold_o = trap_q.valid;
+
+  // ===========================================================================
   // Back-end redirects
   // ===========================================================================
 
@@ -142,7 +190,7 @@ module gz_nextpc_restart
       .rst_ni              (rst_ni),
       .running_i           (running_i),
       .head_i              (head_i),
-      .trap_i              (trap_i),
+      .trap_i              (trap_q),
       .resolve_i           (resolve_i),
       .mistaint_i          (mistaint_i),
       .mistaint_line_i     (mistaint_line_i),
@@ -292,7 +340,7 @@ module gz_nextpc_restart
   always_comb begin
     next_target = win_valid ? win_target : corr_in.next_pc;
     if (win_valid) begin
-      next_hot = (entry_hot(trap_i.pos.ftq_idx) & {Cfg.FtqEntries{win_trap}}) |
+      next_hot = (entry_hot(trap_q.pos.ftq_idx) & {Cfg.FtqEntries{win_trap}}) |
           (entry_hot(peek_idx[PeekMistaint]) & {Cfg.FtqEntries{win_mistaint}});
       for (int lane = 0; lane < Lanes; lane++) begin
         next_hot = next_hot | (entry_hot(peek_idx[lane]) & {Cfg.FtqEntries{win_lane[lane]}});
@@ -305,7 +353,7 @@ module gz_nextpc_restart
 
     if (win_valid) begin
       next_idx = win_idx;
-      next_priv = gz_priv_e'((trap_i.priv & {PrivW{win_trap}}) |
+      next_priv = gz_priv_e'((trap_q.priv & {PrivW{win_trap}}) |
                                (peek_priv_i[PeekMistaint] & {PrivW{win_mistaint}}));
       for (int lane = 0; lane < Lanes; lane++) begin
         next_priv = gz_priv_e'(next_priv | (peek_priv_i[lane] & {PrivW{win_lane[lane]}}));

@@ -29,9 +29,10 @@ module gz_uq #(
     input  bundle_t dec_bundle_i,
     output logic    dec_bundle_ready_o,
 
-    // back end
+    // back end, with nothing presented while a registered trap waits
     output bundle_t uop_o,
     input  logic    uop_ready_i,
+    input  logic    trap_hold_i,
 
     // policy CSRs
     input  csr_req_t   csr_req_i,
@@ -146,7 +147,7 @@ module gz_uq #(
   bundle_t                  out_next;
 
   always_comb begin
-    out_free      = !out_valid_q[0] || uop_ready_i;
+    out_free      = !out_valid_q[0] || (uop_ready_i && !trap_hold_i);
     stored_bundle = count_q >= CountW'(Lanes);
     short_avail   = LaneCountW'(count_q[BankW-1:0]) + in_count;
     if (!out_free) out_count = '0;
@@ -188,7 +189,7 @@ module gz_uq #(
 
   always_comb begin
     uop_o.uop   = out_uop_q;
-    uop_o.valid = flush_i ? '0 : out_valid_q;
+    uop_o.valid = (flush_i || trap_hold_i) ? '0 : out_valid_q;
   end
 
   // ===========================================================================

@@ -55,6 +55,10 @@ The ports are listed in the following table. All types are those of
      - in
      - logic
      - the back end takes the whole bundle
+   * - ``trap_hold_i``
+     - in
+     - logic
+     - a registered trap waits in gz_nextpc, nothing is presented
    * - ``csr_req_i``, ``csr_req_ready_o``
      - in, out
      - ``gz_csr_req_t``
@@ -88,6 +92,12 @@ its slot, which is freed at once. A micro-op taken from decode on one edge can
 therefore be presented to the back end in the next cycle, and an empty queue
 adds no cycle beyond the output register. A presented bundle stays unchanged
 until it is taken.
+
+In a cycle with ``trap_hold_i`` the output valid bits are forced to zero and
+the output register keeps its bundle whatever ``uop_ready_i`` says. The back
+end flushed when it sent the trap, so it would take a bundle presented then
+as the handler's first micro-ops. The flush of the trap follows in the next
+cycle.
 
 In a cycle with ``flush_i`` the output valid bits are forced to zero, any
 input transfer in that cycle is dropped, and the queue and the output register
@@ -242,7 +252,8 @@ The concurrent assertions of the unit are listed in the following table.
 ==============
 
 The testbench ``dv/uq`` drives gz_uq with random input bundles of 1 to 4 or 1
-to 8 lanes, random back-end readiness, random flushes and random CSR accesses
+to 8 lanes, random back-end readiness, random flushes, random trap holds and random CSR
+accesses
 (every field, the reserved fence value 3, unchanged and changed domains,
 neighbouring and random unknown addresses). Its queue model checks every
 presented lane, the number of valid lanes after each load of the output
@@ -270,3 +281,7 @@ The tests are listed in the following table and run with ``make test``.
    * - ``uq_reset``
      - reset under traffic, then a CSR access and a bundle in the first cycle
        after reset and a read of every register
+   * - ``uq_trap_hold``
+     - full input bundles and the back end always ready, with ``trap_hold_i``
+       high in 15% of cycles: nothing is presented and nothing is taken
+       while it is high, checked on at least 100 held full bundles

@@ -32,6 +32,7 @@ module tb_gz_nextpc;
   logic                      fetch_ready;
   logic                      flush;
   gz_kill_t                  kill;
+  logic                      trap_hold;
   gz_ftq_idx_t               ftq_head;
   gz_inval_t                 inval;
   gz_priv_e                  priv;
@@ -118,6 +119,8 @@ module tb_gz_nextpc;
       .ras_value_i       (ras_value),
       .flush_o           (flush),
       .kill_o            (kill),
+      .cut_o             (),
+      .trap_hold_o       (trap_hold),
       .ftq_head_o        (ftq_head),
       .inval_o           (inval),
       .priv_o            (priv),
@@ -211,6 +214,9 @@ module tb_gz_nextpc;
   expect_t     next_block;
   logic        running;
   logic        flush_expected;
+  // the trap port's register: a trap competes on the edge after it arrives,
+  // unless an older resolution or mistaint arrived with it
+  gz_trap_t    trap_m;
   gz_dec_corr_t corr_pending;
   gz_inval_t   inval_expected;
   gz_ftq_idx_t commit_prev;
@@ -229,6 +235,7 @@ module tb_gz_nextpc;
   int unsigned transfers;
   int unsigned full_stalls;
   int unsigned mistaint_wins;
+  int unsigned traps_dropped;
   int unsigned redirect_blocks;
   int unsigned last_redirect_fetch_cycle;
   gz_ftq_idx_t last_redirect_idx;
@@ -401,6 +408,7 @@ module tb_gz_nextpc;
     blocks.delete();
     running        = 1'b0;
     flush_expected = 1'b0;
+    trap_m         = '0;
     corr_pending   = '0;
     inval_expected = '0;
     commit_prev    = '0;
@@ -419,6 +427,7 @@ module tb_gz_nextpc;
     transfers                 = 0;
     full_stalls               = 0;
     mistaint_wins             = 0;
+    traps_dropped             = 0;
     redirect_blocks           = 0;
     last_redirect_fetch_cycle = 0;
     train_reads               = 0;
@@ -586,11 +595,30 @@ module tb_gz_nextpc;
         logic      src_valid  [2+Lanes];
         gz_vaddr_t src_target [2+Lanes];
         logic      src_survive[2+Lanes];
+        logic      beaten;
+        int        trap_key;
 
-        src_valid[0]   = trap.valid;
-        src_pos[0]     = trap.pos;
-        src_target[0]  = trap.target;
-        src_survive[0] = trap.survive;
+        if (trap_hold !== trap_m.valid) begin
+          fail($sformatf("trap hold %b, model %b", trap_hold, trap_m.valid));
+        end
+
+        // an older resolution or mistaint drops the trap that arrives with it
+        beaten   = 1'b0;
+        trap_key = age_key(trap.pos);
+        if (running && trap.valid && trap_key >= 0) begin
+          if (mistaint.valid && age_key(mistaint.pos) >= 0 && age_key(mistaint.pos) < trap_key)
+            beaten = 1'b1;
+          for (int lane = 0; lane < Lanes; lane++) begin
+            if (resolve[lane].valid && resolve[lane].mispredict &&
+                age_key(resolve[lane].pos) >= 0 && age_key(resolve[lane].pos) < trap_key)
+              beaten = 1'b1;
+          end
+        end
+
+        src_valid[0]   = trap_m.valid;
+        src_pos[0]     = trap_m.pos;
+        src_target[0]  = trap_m.target;
+        src_survive[0] = trap_m.survive;
         src_valid[1]   = running && mistaint.valid;
         src_pos[1]     = mistaint.pos;
         src_survive[1] = 1'b0;
@@ -612,7 +640,7 @@ module tb_gz_nextpc;
         best     = -1;
         best_key = 0;
         if (!running) begin
-          if (trap.valid) best = 0;
+          if (trap_m.valid) best = 0;
         end else begin
           for (int src = 0; src < 2 + Lanes; src++) begin
             int key;
@@ -648,12 +676,12 @@ module tb_gz_nextpc;
         flush_expected = best >= 0;
         inval_expected = '0;
         if (best == 0) begin
-          inval_expected.fence_i    = trap.kind == TrapFenceI;
-          inval_expected.sfence_vma = trap.kind == TrapSfenceVma;
-          inval_expected.addr_valid = trap.sfence_addr_valid;
-          inval_expected.addr       = trap.sfence_addr;
-          inval_expected.asid_valid = trap.sfence_asid_valid;
-          inval_expected.asid       = trap.sfence_asid;
+          inval_expected.fence_i    = trap_m.kind == TrapFenceI;
+          inval_expected.sfence_vma = trap_m.kind == TrapSfenceVma;
+          inval_expected.addr_valid = trap_m.sfence_addr_valid;
+          inval_expected.addr       = trap_m.sfence_addr;
+          inval_expected.asid_valid = trap_m.sfence_asid_valid;
+          inval_expected.asid       = trap_m.sfence_asid;
         end
 
         if (best >= 0 && !running) begin
@@ -661,8 +689,8 @@ module tb_gz_nextpc;
           running = 1'b1;
           next_block = '{
               idx: '0,
-              start_pc: trap.target,
-              priv: trap.priv,
+              start_pc: trap_m.target,
+              priv: trap_m.priv,
               force_taint: 1'b0,
               redirect: 1'b1
           };
@@ -673,7 +701,7 @@ module tb_gz_nextpc;
           next_block = '{
               idx: idx_next(src_pos[best].ftq_idx),
               start_pc: src_target[best],
-              priv: (best == 0) ? trap.priv : blocks[at].priv,
+              priv: (best == 0) ? trap_m.priv : blocks[at].priv,
               force_taint: best == 1,
               redirect: 1'b1
           };
@@ -685,6 +713,10 @@ module tb_gz_nextpc;
                      src_target[best]);
           endcase
         end
+
+        if (trap.valid && beaten) traps_dropped++;
+        trap_m       = trap;
+        trap_m.valid = trap.valid && !beaten;
       end
     end
   end
@@ -751,6 +783,14 @@ module tb_gz_nextpc;
     return candidates[$urandom_range(0, candidates.size()-1)];
   endfunction
 
+  // While a trap waits in its register, the back end reports nothing younger
+  // than it and no second trap at its position.
+  function automatic bit report_ok(input gz_pos_t pos, input bit is_trap);
+    if (!trap_m.valid) return 1'b1;
+    if (is_trap) return age_key(pos) < age_key(trap_m.pos);
+    return age_key(pos) <= age_key(trap_m.pos);
+  endfunction
+
   function automatic gz_pos_t pos_in(input int at);
     gz_pos_t pos;
     pos.ftq_idx = blocks[at].idx;
@@ -797,13 +837,17 @@ module tb_gz_nextpc;
     dec_corr.link    = '0;
   endfunction
 
-  // the back end moves its commit block forward over received blocks
+  // The back end moves its commit block forward over received blocks, and
+  // not past the block of a trap that waits in its register.
   function automatic void advance_commit(input int steps);
     int at;
+    int limit;
     at = commit_at();
     if (at < 0) return;
+    limit = blocks.size() - 1;
+    if (trap_m.valid && find_block(trap_m.pos.ftq_idx) >= 0) limit = find_block(trap_m.pos.ftq_idx);
     for (int i = 0; i < steps; i++) begin
-      if (at + 1 < blocks.size() && blocks[at+1].fetched_at + DeliverDelay <= cycle) at++;
+      if (at + 1 <= limit && blocks[at+1].fetched_at + DeliverDelay <= cycle) at++;
     end
     commit_idx     = blocks[at].idx;
     commit.ftq_idx = commit_idx;
@@ -849,7 +893,7 @@ module tb_gz_nextpc;
   task automatic random_traffic(input int unsigned cycles, input int unsigned redirect_percent);
     repeat (cycles) begin
       next_cycle();
-      if (!running && !flush_expected) begin
+      if (!running && !flush_expected && !trap_m.valid) begin
         drive_first_trap();
         continue;
       end
@@ -860,6 +904,7 @@ module tb_gz_nextpc;
           int at;
           at = pick_delivered();
           if (at >= 0) drive_resolve(lane, at, $urandom_range(0, 99) < redirect_percent);
+          if (resolve[lane].valid && !report_ok(resolve[lane].pos, 1'b0)) resolve[lane] = '0;
         end
       end
       if ($urandom_range(0, 99) < redirect_percent / 3) begin
@@ -868,12 +913,14 @@ module tb_gz_nextpc;
         if (at >= 0) begin
           mistaint.valid = 1'b1;
           mistaint.pos   = pos_in(at);
+          if (!report_ok(mistaint.pos, 1'b0)) mistaint = '0;
         end
       end
       if ($urandom_range(0, 99) < redirect_percent / 4) begin
         int at;
         at = pick_delivered();
         if (at >= 0) drive_trap(at);
+        if (trap.valid && !report_ok(trap.pos, 1'b1)) trap = '0;
       end
       if ($urandom_range(0, 99) < redirect_percent) begin
         int at;
@@ -1024,7 +1071,8 @@ module tb_gz_nextpc;
     drive_first_trap();
     next_cycle();
     if (cycle != 1) fail("trap not in the first cycle after reset");
-    next_cycle();
+    // the trap acts from its register, a cycle later
+    repeat (2) next_cycle();
     if (redirect_blocks != 1) fail("first block not fetched in the flush cycle");
     ready_percent = 80;
     random_traffic(1000, 5);
@@ -1084,6 +1132,8 @@ module tb_gz_nextpc;
 
     $display("FIGURE nextpc %s: %0d transfers, %0d flushes, %0d kills, %0d full-stall cycles",
              name, transfers, flushes, kills, full_stalls);
+    $display("FIGURE nextpc %s: %0d traps dropped behind an older redirect of their cycle", name,
+             traps_dropped);
     $display("FIGURE nextpc %s: %0d training reads, %0d cut, %0d outcomes, %0d with every record",
              name, train_reads, train_cut_reads, train_outcomes, train_full_records);
     $display("tb_gz_nextpc %s: %0d corrections overtaken by a redirect, %0d dropped on arrival, %0d older ones taken while one acted",

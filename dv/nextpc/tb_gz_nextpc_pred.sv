@@ -36,6 +36,7 @@ module tb_gz_nextpc_pred;
   logic                               fetch_ready;
   logic                               flush;
   gz_kill_t                           kill;
+  logic                               trap_hold;
   gz_ftq_idx_t                        ftq_head;
   gz_inval_t                          inval;
   gz_priv_e                           priv;
@@ -111,6 +112,8 @@ module tb_gz_nextpc_pred;
       .ras_value_i       (ras_value),
       .flush_o           (flush),
       .kill_o            (kill),
+      .cut_o             (),
+      .trap_hold_o       (trap_hold),
       .ftq_head_o        (ftq_head),
       .inval_o           (inval),
       .priv_o            (priv),
@@ -365,6 +368,9 @@ module tb_gz_nextpc_pred;
   int unsigned errors;
   int unsigned last_event;
   int unsigned restart_sent;
+  // cycles from sending a restart to the cycle it acts in, one more for a
+  // trap, which waits in its register
+  int unsigned restart_lag;
   int unsigned mispredicts;
   int unsigned ret_mispredicts;
   int unsigned corrections;
@@ -574,7 +580,7 @@ module tb_gz_nextpc_pred;
     block.cursor     = -1;
 
     // A block taken in the cycle the back end sent a restart lies behind it.
-    if (restart_sent + 1 == cycle) return;
+    if (cycle > restart_sent && cycle <= restart_sent + restart_lag) return;
 
     // chain: each block follows the youngest held one, or the redirect
     if (fetch_req.uopc_mode !== expect_mode) begin
@@ -759,6 +765,7 @@ module tb_gz_nextpc_pred;
                  link: pos_pc(blocks[at].start_pc, offset) + 4, clear: 1'b0};
       cut_at(at, target);
       restart_sent    = cycle;
+      restart_lag     = 1;
       expect_redirect = 1'b1;
       expect_pc       = target;
       expect_mode     = 1'b0;
@@ -789,6 +796,7 @@ module tb_gz_nextpc_pred;
     pair_kind    = kind;
     pair_target  = target;
     restart_sent = cycle;
+    restart_lag  = 1;
     last_event   = cycle;
     blocks[at].fixed = 1'b1;
     pairs++;
@@ -819,6 +827,7 @@ module tb_gz_nextpc_pred;
                op: (kind == CfiCall) ? RasPush : RasNone, link: pc + 4, clear: 1'b0};
     cut_at(at, target);
     restart_sent    = cycle;
+    restart_lag     = 1;
     expect_redirect = 1'b1;
     expect_pc       = target;
     expect_mode     = 1'b0;
@@ -834,11 +843,12 @@ module tb_gz_nextpc_pred;
     trap.target  = target;
     trap.priv    = level;
     last_event   = cycle;
-    repair = '{valid: 1'b1, act: cycle + 2, idx: blocks[at].idx, op: RasNone, link: '0,
+    repair = '{valid: 1'b1, act: cycle + 3, idx: blocks[at].idx, op: RasNone, link: '0,
                clear: flush_req.domain_switch};
     blocks[at].trapped = 1'b1;
     cut_at(at, target);
     restart_sent    = cycle;
+    restart_lag     = 2;
     expect_redirect = 1'b1;
     expect_pc       = target;
     expect_mode     = 1'b0;
@@ -1178,7 +1188,8 @@ module tb_gz_nextpc_pred;
 
       // a rewind is acted on in the cycle after it is sent, with its mode
       // a restart sent in the acting cycle clears the mode from the next cycle
-      if (rewind_acting && !flush && !(kill.valid && kill.all) && restart_sent + 1 != cycle) begin
+      if (rewind_acting && !flush && !(kill.valid && kill.all) &&
+          !(cycle > restart_sent && cycle <= restart_sent + restart_lag)) begin
         expect_mode = rewind_acting_mode;
       end
       if (kill.valid && !kill.all) on_kill();
@@ -1244,6 +1255,7 @@ module tb_gz_nextpc_pred;
     expect_pc       = pc;
     last_event      = 0;
     restart_sent    = 0;
+    restart_lag     = 1;
   endtask
 
   task automatic run_until_halt(input int unsigned limit);

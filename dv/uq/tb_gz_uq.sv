@@ -26,6 +26,7 @@ module tb_gz_uq;
   logic          dec_ready;
   gz_bundle_t    uop;
   logic          uop_ready;
+  logic          trap_hold;
   gz_csr_req_t   csr_req;
   logic          csr_ready;
   gz_csr_rsp_t   csr_rsp;
@@ -41,6 +42,7 @@ module tb_gz_uq;
       .dec_bundle_ready_o(dec_ready),
       .uop_o             (uop),
       .uop_ready_i       (uop_ready),
+      .trap_hold_i       (trap_hold),
       .csr_req_i         (csr_req),
       .csr_req_ready_o   (csr_ready),
       .csr_rsp_o         (csr_rsp),
@@ -74,6 +76,7 @@ module tb_gz_uq;
   int unsigned csr_accesses;
   int unsigned csr_errors;
   int unsigned keep_writes;
+  int unsigned held_full;
 
   function automatic void fail(input string message);
     errors++;
@@ -230,6 +233,7 @@ module tb_gz_uq;
     csr_accesses = 0;
     csr_errors   = 0;
     keep_writes  = 0;
+    held_full    = 0;
     presented    = 0;
     expect_count = 0;
     expect_known = 1'b1;
@@ -270,10 +274,14 @@ module tb_gz_uq;
       if (csr_ready !== 1'b1) fail("CSR port not ready out of reset");
       if (csr_req.valid) csr_access(csr_req);
 
-      // output bundle against the model
+      // output bundle against the model; a held trap shows nothing and the
+      // bundle stays in the output register
       shown = count_valid(uop.valid);
       if (flush) begin
         if (uop.valid !== '0) fail("output valid in a flush cycle");
+      end else if (trap_hold) begin
+        if (uop.valid !== '0) fail("output valid while a trap is held");
+        if (uop_ready && expect_count == Lanes) held_full++;
       end else begin
         if (((uop.valid + 1'b1) & uop.valid) != '0) fail("output lanes with a gap");
         if (expect_known && shown != expect_count) begin
@@ -291,6 +299,7 @@ module tb_gz_uq;
       end
 
       // input ready: room for a whole bundle outside the output register
+      if (trap_hold) shown = expect_count;
       if (!flush && dec_ready !== (queue.size() - shown <= Depth - Lanes)) begin
         fail($sformatf("input ready %b with %0d stored", dec_ready, queue.size() - shown));
       end
@@ -304,8 +313,10 @@ module tb_gz_uq;
         oldest_seq   = next_seq;
       end else begin
         logic load;
-        load = (shown == 0) || uop_ready;
-        if (shown != 0 && uop_ready) begin
+        logic taken;
+        taken = shown != 0 && uop_ready && !trap_hold;
+        load  = (shown == 0) || taken;
+        if (taken) begin
           uops_out += shown;
           if (shown == Lanes) full_bundles++;
           repeat (shown) void'(queue.pop_front());
@@ -334,6 +345,7 @@ module tb_gz_uq;
   int unsigned out_percent;
   int unsigned flush_percent;
   int unsigned csr_percent;
+  int unsigned hold_percent;
 
   function automatic gz_csr_req_t random_csr();
     gz_csr_req_t req;
@@ -375,6 +387,7 @@ module tb_gz_uq;
     end
     uop_ready = $urandom_range(0, 99) < out_percent;
     flush     = $urandom_range(0, 999) < flush_percent * 10;
+    trap_hold = $urandom_range(0, 99) < hold_percent;
     csr_req   = ($urandom_range(0, 99) < csr_percent) ? random_csr() : '0;
     ftq_head  = seq_pos(oldest_seq).ftq_idx;
   endtask
@@ -417,6 +430,7 @@ module tb_gz_uq;
     flush      = 1'b0;
     dec_bundle = '0;
     uop_ready  = 1'b0;
+    trap_hold  = 1'b0;
     csr_req    = '0;
     ftq_head   = '0;
     if (!$value$plusargs("test=%s", name)) name = "random";
@@ -431,6 +445,7 @@ module tb_gz_uq;
     out_percent   = 60;
     flush_percent = 1;
     csr_percent   = 10;
+    hold_percent  = 0;
     case (name)
       "random": run(cycles);
       "stream": begin
@@ -439,6 +454,13 @@ module tb_gz_uq;
         out_percent   = 100;
         flush_percent = 0;
         csr_percent   = 0;
+        run(cycles);
+      end
+      "trap_hold": begin
+        // the back end ready and full bundles, with random trap holds
+        in_percent   = 100;
+        out_percent  = 100;
+        hold_percent = 15;
         run(cycles);
       end
       "backpressure": begin
@@ -466,6 +488,7 @@ module tb_gz_uq;
     in_percent    = 0;
     out_percent   = 100;
     csr_percent   = 0;
+    hold_percent  = 0;
     run(20);
 
     $display("FIGURE uq %s: %0d in, %0d out, %0d full bundles, %0d flushes, %0d ready-low cycles",
@@ -477,6 +500,9 @@ module tb_gz_uq;
       fail("stream did not run at the input rate");
     end
     if (name == "backpressure" && ready_low == 0) fail("queue never filled");
+    $display("FIGURE uq %s: %0d cycles held by a trap with a full bundle and the back end ready",
+             name, held_full);
+    if (name == "trap_hold" && held_full < 100) fail("too few held full bundles");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
