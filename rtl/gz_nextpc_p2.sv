@@ -383,6 +383,7 @@ module gz_nextpc_p2
     pred_o.hist            = tage_rsp_i.hist;
     pred_o.end_hit         = any_end;
     pred_o.end_kind        = end_kind;
+    pred_o.end_offset      = end_offset;
     pred_o.ind_hit         = btb_rsp_i.ind_hit;
     pred_o.ras_underflow   = underflow_o;
   end

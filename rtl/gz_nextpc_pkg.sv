@@ -50,6 +50,7 @@ package gz_nextpc_pkg;
     gz_hist_t                      hist;
     logic                          end_hit;
     gz_cfi_e                       end_kind;
+    gz_half_off_t                  end_offset;
     logic                          ind_hit;
     logic                          ras_underflow;
     logic                          overridden;

@@ -151,6 +151,7 @@ module gz_nextpc_stage
     p2_stop_pred               = p2_pred;
     p2_stop_pred.end_hit       = 1'b1;
     p2_stop_pred.end_kind      = CfiRet;
+    p2_stop_pred.end_offset    = p2_stop_block.end_offset;
     p2_stop_pred.ras_underflow = 1'b1;
   end
 

@@ -92,13 +92,14 @@ module gz_nextpc_train
 
   // One BTB write a block at most: the branch that a decode correction found,
   // a stale entry it removed, or the mispredicted branch that ended the block
-  // when the BTB did not predict it with that kind.
+  // when the BTB did not predict it with that kind at that offset.
   logic        btb_need;
   logic        btb_remove;
   gz_cfi_e     btb_kind;
   gz_cfi_len_e btb_len;
   gz_vaddr_t   btb_target;
   logic        slot_at_end;
+  logic        ret_given;
 
   always_comb begin
     slot_at_end = 1'b0;
@@ -106,6 +107,8 @@ module gz_nextpc_train
       if (pred_i.cond[index].valid && pred_i.cond[index].offset == block_i.end_offset)
         slot_at_end = 1'b1;
     end
+
+    ret_given  = pred_i.end_hit && pred_i.end_kind == CfiRet && pred_i.end_offset == last.offset;
 
     btb_need   = 1'b0;
     btb_remove = 1'b0;
@@ -122,7 +125,7 @@ module gz_nextpc_train
       case (last.kind)
         CfiCond:            btb_need = last.taken && !slot_at_end;
         CfiInd, CfiIndCall: btb_need = 1'b1;
-        CfiRet:             btb_need = !(pred_i.end_hit && pred_i.end_kind == CfiRet);
+        CfiRet:             btb_need = !ret_given;
         default:            btb_need = 1'b0;
       endcase
     end

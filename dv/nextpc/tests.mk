@@ -35,5 +35,5 @@ $(eval $(call gz_sim_test,nextpc_pred_soak_seed2,$(NEXTPC_PRED_TB),tb_gz_nextpc_
 $(eval $(call gz_sim_test,nextpc_corr_pair,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,14,+test=corr_pair +pair=50))
 
 # BTB answers that lose a bank to training, which must never override
-$(eval $(call gz_sim_test,nextpc_lost_bank_seed1,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,17,+test=soak +lost=10))
+$(eval $(call gz_sim_test,nextpc_lost_bank_seed1,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,18,+test=soak +lost=10))
 $(eval $(call gz_sim_test,nextpc_lost_bank_seed2,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,16,+test=soak +lost=20 +slow_train))
