@@ -65,6 +65,7 @@ module gz_ftq #(
     output logic                restart_own_o,
     output logic                cut_own_o,
     output logic                cut_next_own_o,
+    output logic                cut_younger_o,
     output gz_pkg::gz_ftq_idx_t fetch_idx_o,
     output block_t              fetch_block_o,
     input  logic                take_i,
@@ -292,6 +293,9 @@ module gz_ftq #(
   // the fetch pointer stands at the cut entry, or at the kept next entry
   assign cut_own_o      = restart_own_q && !restart_fetched_q;
   assign cut_next_own_o = restart_fetched_q && !restart_next_fetched_q;
+
+  // an entry lies behind those the cut keeps, so its kill has work to do
+  assign cut_younger_o  = (restart_keep_i ? restart_after_q : restart_next_q) != tail_q;
 
   always_comb begin
     if (restart_i && restart_first_i) full_o = 1'b0;

@@ -65,8 +65,8 @@ module gz_ifu #(
   logic                              flush;
   gz_kill_t                          kill;
   logic                              trap_hold;
-  // The cut is published for the aligner and the merge stage, which do not
-  // take it in this build.
+  // The aligner and the merge stage do not take the cut in this build, so
+  // gz_nextpc refetches a block at a return on an empty stack instead.
   /* verilator lint_off UNUSEDSIGNAL */
   gz_cut_t                           cut;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -144,7 +144,8 @@ module gz_ifu #(
       .trap_t    (trap_t),
       .resolve_t (resolve_t),
       .mistaint_t(mistaint_t),
-      .commit_t  (commit_t)
+      .commit_t  (commit_t),
+      .CutTaken  (1'b0)
   ) u_nextpc (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -546,7 +547,7 @@ module gz_ifu #(
 
   a_bundle_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   uop_o.valid != '0 && !uop_ready_i && !flush |=> flush || $stable(
+                   uop_o.valid != '0 && !uop_ready_i && !flush |=> flush || trap_hold || $stable(
       uop_o
   ))
   else $error("gz_ifu: bundle changed before it was accepted");

@@ -26,6 +26,7 @@ module gz_nextpc
     parameter  type             ind_train_t   = gz_pkg::gz_ind_train_t,
     parameter  type             tage_train_t  = gz_pkg::gz_tage_train_t,
     parameter  type             cut_t         = gz_pkg::gz_cut_t,
+    parameter  bit              CutTaken      = 1'b1,
     localparam int unsigned     Lanes         = Cfg.ResolveLanes
 ) (
     input logic clk_i,
@@ -139,6 +140,7 @@ module gz_nextpc
   logic                               cut;
   logic                               keep;
   gz_ftq_idx_t                        cut_kill_idx;
+  logic                               cut_younger;
   logic                               restart;
   logic                               restart_back;
   gz_pos_t                            restart_pos;
@@ -467,7 +469,8 @@ module gz_nextpc
       .fetch_req_t  (fetch_req_t),
       .btb_rsp_t    (btb_rsp_t),
       .tage_rsp_t   (tage_rsp_t),
-      .hist_update_t(hist_update_t)
+      .hist_update_t(hist_update_t),
+      .CutTaken     (CutTaken)
   ) u_stage (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -564,6 +567,7 @@ module gz_nextpc
       .mode_i            (mode),
       .bypass_o          (bypass),
       .take_o            (take),
+      .cut_younger_o     (cut_younger),
       .record_valid_i    (record_valid),
       .record_i          (record_resolve),
       .read_idx_i        (mistaint_i.pos.ftq_idx),
@@ -657,8 +661,9 @@ module gz_nextpc
     // The micro-op cache corrects a block that only it delivers, ahead of
     // decode, so its kill spares the older blocks still on the decode path.
     // A cut keeps its own block, and the next one when that holds the second
-    // half of the return.
-    kill_o.valid = correct || refetch || cut;
+    // half of the return. It kills only when a younger entry is allocated,
+    // because the entry after a full queue's youngest is its head.
+    kill_o.valid = correct || refetch || (cut && cut_younger);
     kill_o.all   = correct && !corr_uopc_q;
     if (refetch && !correct) kill_o.ftq_idx = refetch_idx;
     else if (cut) kill_o.ftq_idx = cut_kill_idx;

@@ -65,6 +65,7 @@ module gz_nextpc_ftq
     input  logic       mode_i,
     output logic       bypass_o,
     output logic       take_o,
+    output logic       cut_younger_o,
 
     // back end
     input  logic        [        Lanes-1:0] record_valid_i,
@@ -198,6 +199,7 @@ module gz_nextpc_ftq
       .restart_own_o      (refetch_own),
       .cut_own_o          (cut_own),
       .cut_next_own_o     (cut_next_own),
+      .cut_younger_o      (cut_younger_o),
       .fetch_idx_o        (fetch_idx),
       .fetch_block_o      (fetch_block),
       .take_i             (take),

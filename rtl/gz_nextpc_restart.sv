@@ -169,6 +169,7 @@ module gz_nextpc_restart
   logic        [Lanes-1:0] win_lane;
   gz_ftq_idx_t             win_idx;
   gz_vaddr_t               win_target;
+  gz_vaddr_t               win_mistaint_target;
 
   logic                    redirect_valid;
   logic                    redirect_trap;
@@ -186,34 +187,35 @@ module gz_nextpc_restart
       .mistaint_t(mistaint_t),
       .inval_t   (inval_t)
   ) u_redirect_arb (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .running_i           (running_i),
-      .head_i              (head_i),
-      .trap_i              (trap_q),
-      .resolve_i           (resolve_i),
-      .mistaint_i          (mistaint_i),
-      .mistaint_line_i     (mistaint_line_i),
-      .win_valid_o         (win_valid),
-      .win_trap_o          (win_trap),
-      .win_mistaint_o      (win_mistaint),
-      .win_lane_o          (win_lane),
-      .win_idx_o           (win_idx),
-      .win_target_o        (win_target),
-      .redirect_valid_o    (redirect_valid),
-      .redirect_first_o    (redirect_first_o),
-      .redirect_trap_o     (redirect_trap),
-      .redirect_trap_kind_o(redirect_trap_kind_o),
-      .redirect_mistaint_o (redirect_mistaint),
-      .redirect_pos_o      (redirect_pos),
-      .redirect_survive_o  (redirect_survive),
-      .redirect_target_o   (redirect_target_o),
-      .redirect_taken_o    (redirect_taken),
-      .redirect_cfi_o      (redirect_cfi),
-      .redirect_len_o      (redirect_len),
-      .inval_o             (inval_o),
-      .record_valid_o      (record_valid_o),
-      .record_o            (record_o)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .running_i            (running_i),
+      .head_i               (head_i),
+      .trap_i               (trap_q),
+      .resolve_i            (resolve_i),
+      .mistaint_i           (mistaint_i),
+      .mistaint_line_i      (mistaint_line_i),
+      .win_valid_o          (win_valid),
+      .win_trap_o           (win_trap),
+      .win_mistaint_o       (win_mistaint),
+      .win_lane_o           (win_lane),
+      .win_idx_o            (win_idx),
+      .win_target_o         (win_target),
+      .win_mistaint_target_o(win_mistaint_target),
+      .redirect_valid_o     (redirect_valid),
+      .redirect_first_o     (redirect_first_o),
+      .redirect_trap_o      (redirect_trap),
+      .redirect_trap_kind_o (redirect_trap_kind_o),
+      .redirect_mistaint_o  (redirect_mistaint),
+      .redirect_pos_o       (redirect_pos),
+      .redirect_survive_o   (redirect_survive),
+      .redirect_target_o    (redirect_target_o),
+      .redirect_taken_o     (redirect_taken),
+      .redirect_cfi_o       (redirect_cfi),
+      .redirect_len_o       (redirect_len),
+      .inval_o              (inval_o),
+      .record_valid_o       (record_valid_o),
+      .record_o             (record_o)
   );
 
   assign win_valid_o         = win_valid;
@@ -338,7 +340,9 @@ module gz_nextpc_restart
   gz_priv_e    next_priv;
 
   always_comb begin
+    // the mistaint target comes from an FTQ read and is selected last
     next_target = win_valid ? win_target : corr_in.next_pc;
+    if (win_mistaint) next_target = win_mistaint_target;
     if (win_valid) begin
       next_hot = (entry_hot(trap_q.pos.ftq_idx) & {Cfg.FtqEntries{win_trap}}) |
           (entry_hot(peek_idx[PeekMistaint]) & {Cfg.FtqEntries{win_mistaint}});
@@ -473,14 +477,15 @@ module gz_nextpc_restart
     end
   end
 
-  // the first entry the cut kills
+  // the last entry the cut keeps and the first one it kills
+  gz_ftq_idx_t cut_last_idx;
   gz_ftq_idx_t cut_kill_idx;
 
-  assign cut_kill_idx = keep_q ? gz_ftq_next(
-      gz_ftq_next(p3_block_i.ftq_idx, Cfg.FtqEntries), Cfg.FtqEntries
-  ) : gz_ftq_next(
+  assign cut_last_idx = keep_q ? gz_ftq_next(
       p3_block_i.ftq_idx, Cfg.FtqEntries
-  );
+  ) : p3_block_i.ftq_idx;
+
+  assign cut_kill_idx = gz_ftq_next(cut_last_idx, Cfg.FtqEntries);
 
   assign restart_back_o = restart_back;
   assign override_o = override;
@@ -520,12 +525,12 @@ module gz_nextpc_restart
       rewind_kept_q  <= 1'b0;
     end else begin
       gz_ftq_idx_t rewind_next;
-      gz_ftq_idx_t cut_next;
+      gz_ftq_idx_t cut_last;
       rewind_next = rewind_i.valid ? rewind_i.ftq_idx : rewind_idx_q;
-      cut_next    = gz_ftq_next(p2_block_i.ftq_idx, Cfg.FtqEntries);
-      if (p3_keep_i) cut_next = gz_ftq_next(cut_next, Cfg.FtqEntries);
+      cut_last    = p2_block_i.ftq_idx;
+      if (p3_keep_i) cut_last = gz_ftq_next(cut_last, Cfg.FtqEntries);
       rewind_older_q <= !gz_ftq_at_or_after(rewind_next, p2_block_i.ftq_idx, head);
-      rewind_kept_q  <= !gz_ftq_at_or_after(rewind_next, cut_next, head);
+      rewind_kept_q  <= gz_ftq_at_or_after(cut_last, rewind_next, head);
     end
   end
 
@@ -536,7 +541,7 @@ module gz_nextpc_restart
     refetch_idx = rewind ? rewind_idx_q : p3_block_i.ftq_idx;
     rewind_keep = running_i && rewind_i.valid && !restart_back &&
         !(refetch && gz_ftq_at_or_after(rewind_i.ftq_idx, refetch_idx, head)) &&
-        !(cut && gz_ftq_at_or_after(rewind_i.ftq_idx, cut_kill_idx, head));
+        !(cut && !gz_ftq_at_or_after(cut_last_idx, rewind_i.ftq_idx, head));
 
     if (restart_back) mode = 1'b0;
     else if (rewind_valid_q && !rewind_defer) mode = rewind_mode_q;

@@ -10,7 +10,8 @@ module gz_nextpc_stage
     parameter type             fetch_req_t   = gz_pkg::gz_fetch_req_t,
     parameter type             btb_rsp_t     = gz_pkg::gz_btb_rsp_t,
     parameter type             tage_rsp_t    = gz_pkg::gz_tage_rsp_t,
-    parameter type             hist_update_t = gz_pkg::gz_hist_update_t
+    parameter type             hist_update_t = gz_pkg::gz_hist_update_t,
+    parameter bit              CutTaken      = 1'b1
 ) (
     input logic clk_i,
     // The reset also disables the assertions.
@@ -171,8 +172,8 @@ module gz_nextpc_stage
   // block after the return without a refetch. When the return sits in the
   // last halfword of a block that did not fetch its own crossing window, its
   // second half comes from the next entry, which the cut keeps. Without that
-  // entry the block is overridden and refetched instead, with its crossing
-  // window.
+  // entry, or when nothing takes the cut, the block is overridden and
+  // refetched instead, with its crossing window.
   logic p2_fetched;
   logic p3_kept;
   logic p0_stop;
@@ -193,8 +194,8 @@ module gz_nextpc_stage
     keep_next  = tail_next && !p2_q.block.taken && (p1_valid_q || alloc_i);
 
     p3_act_o   = act_ok && (stop_sel || replace);
-    p3_cut_o   = act_ok && stop_sel && !(tail_next && !keep_next);
-    p3_keep_o  = keep_next;
+    p3_cut_o   = act_ok && stop_sel && !(tail_next && !keep_next) && CutTaken;
+    p3_keep_o  = keep_next && CutTaken;
   end
 
   // P3 register input, the stop block when the cut or its refetch acts

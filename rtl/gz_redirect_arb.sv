@@ -37,6 +37,7 @@ module gz_redirect_arb #(
     output logic                [Lanes-1:0] win_lane_o,
     output gz_pkg::gz_ftq_idx_t             win_idx_o,
     output gz_pkg::gz_vaddr_t               win_target_o,
+    output gz_pkg::gz_vaddr_t               win_mistaint_target_o,
 
     output logic                            redirect_valid_o,
     output logic                            redirect_first_o,
@@ -118,21 +119,26 @@ module gz_redirect_arb #(
   gz_pos_t     win_pos;
   logic        win_survive;
   gz_vaddr_t   win_target;
+  gz_vaddr_t   other_target;
+  gz_vaddr_t   mistaint_target;
   logic        win_taken;
   gz_cfi_e     win_cfi;
   gz_cfi_len_e win_len;
   inval_t      win_inval;
 
   // The winner is one-hot, so its position and target are AND-OR selects.
+  // The mistaint target needs the FTQ read of its line, so it is selected
+  // last, after the others are ORed, which keeps the read off the OR tree.
   always_comb begin
     win_pos = gz_pos_t'((trap_i.pos & {$bits(gz_pos_t) {win[SrcTrap]}}) |
                         (mistaint_i.pos & {$bits(gz_pos_t) {win[SrcMistaint]}}));
-    win_target = (trap_i.target & {VaddrW{win[SrcTrap]}}) |
-        ({mistaint_line_i, mistaint_i.pos.offset, 1'b0} & {VaddrW{win[SrcMistaint]}});
+    mistaint_target = {mistaint_line_i, mistaint_i.pos.offset, 1'b0};
+    other_target = trap_i.target & {VaddrW{win[SrcTrap]}};
     for (int lane = 0; lane < Lanes; lane++) begin
       win_pos = gz_pos_t'(win_pos | (resolve_i[lane].pos & {$bits(gz_pos_t) {win[SrcLane+lane]}}));
-      win_target = win_target | (resolve_i[lane].target & {VaddrW{win[SrcLane+lane]}});
+      other_target = other_target | (resolve_i[lane].target & {VaddrW{win[SrcLane+lane]}});
     end
+    win_target = win[SrcMistaint] ? mistaint_target : other_target;
   end
 
   always_comb begin
@@ -163,12 +169,13 @@ module gz_redirect_arb #(
     end
   end
 
-  assign win_valid_o    = any_win;
-  assign win_trap_o     = win[SrcTrap];
-  assign win_mistaint_o = win[SrcMistaint];
-  assign win_lane_o     = win[SrcLane+:Lanes];
-  assign win_idx_o      = win_pos.ftq_idx;
-  assign win_target_o   = win_target;
+  assign win_valid_o           = any_win;
+  assign win_trap_o            = win[SrcTrap];
+  assign win_mistaint_o        = win[SrcMistaint];
+  assign win_lane_o            = win[SrcLane+:Lanes];
+  assign win_idx_o             = win_pos.ftq_idx;
+  assign win_target_o          = other_target;
+  assign win_mistaint_target_o = mistaint_target;
 
   // ===========================================================================
   // Outcome records

@@ -539,7 +539,8 @@ module tb_gz_nextpc_pred;
       fail($sformatf("cut block at %h does not end at its return", block.start_pc));
     end
     if (ckpt_of[block.ftq_idx].count != 0) fail($sformatf("cut at %h on a stack that is not empty", own));
-    if (!kill.valid || kill.all || kill.ftq_idx !== idx_next(block.ftq_idx)) begin
+    // no kill when no younger entry is allocated
+    if (kill.valid && (kill.all || kill.ftq_idx !== idx_next(block.ftq_idx))) begin
       fail($sformatf("cut of entry %0d kills from %0d", block.ftq_idx, kill.ftq_idx));
     end
     at = find_block(block.ftq_idx);
