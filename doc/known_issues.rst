@@ -49,8 +49,12 @@ The tests below fail and stay in the suite.
        blocks it delivers; the case is reached and checked by the unit test
        ``nextpc_corr_pair``
    * - ``top_empty_ret_restarts``, ``top_pred_r3_5_empty_switch``
-     - a return on an empty stack in the kept first block after a restart is
-       not cut without a refetch (section 1.2)
+     - the returns still delivered without ``pred_taken`` (41 of 909 and
+       185 of 185) are, in every case printed, ones that no predictor holds:
+       the BTB keeps one owner for each branch and replaces it on a write
+       from the other domain, so a return run in both domains of a switch
+       misses every time. ``top_pred_r3_5_empty_switch`` switches the domain
+       on every pass and also measures no micro-op cache restart
    * - ``top_cond_dense``
      - constant conditionals after two patterned ones in a line are still
        mispredicted after eight runs
@@ -83,11 +87,12 @@ The features below are specified but not built.
    * - Feature
      - Effect
    * - Cut at a return on an empty stack without a refetch
-     - when P2 finds a return on an empty stack in the kept first block
-       after a restart, the block is overridden and refetched, three cycles
-       over the restart limit. A cut that keeps the block needs a kill by
-       position in fetch, the aligner, the micro-op cache, the merge stage
-       and taint
+     - gz_nextpc publishes the cut on ``cut_o``, but the aligner and the
+       merge stage do not take it in this build, so gz_ifu sets ``CutTaken``
+       to 0 and the block is overridden and refetched, three cycles over the
+       restart limit. Each receiver must also deliver the micro-op at
+       ``cut_o.last`` with ``pred_taken`` set and its own PC as
+       ``pred_target``
    * - Equivalence of the whole design
      - ``make equiv-gz_ifu`` gives no answer within 1,800 s, because the
        synthesis stages do not declare the macros and guide no proof; there
@@ -217,8 +222,7 @@ mended.
    * - BTB lookup beside a write
      - a lookup of another set in the cycle of a BTB training read loses its
        whole bank, and one that loses a way to a write misses the branch in
-       that way; a P2 block from a lost bank can override a P0 return on an
-       empty stack to a sequential block
+       that way
    * - TAGE sweep under training
      - the sweep hold lengthens the sweep under steady training from about
        4,900 to 6,100 cycles, within its bound of 6,144, and holds commits one

@@ -68,7 +68,8 @@ The ports are listed in the following table. All types are those of
    * - ``trap_i``
      - in
      - ``gz_trap_t``
-     - trap redirect, accepted in every cycle out of reset
+     - trap redirect, accepted in every cycle out of reset and registered
+       where it enters (section 5.1)
    * - ``resolve_i[1:0]``
      - in
      - ``gz_resolve_t``
@@ -157,7 +158,16 @@ The ports are listed in the following table. All types are those of
    * - ``kill_o``
      - out
      - ``gz_kill_t``
-     - ``all`` set for a decode correction, clear for an override or rewind
+     - ``all`` set for a decode correction, clear for an override, cut or
+       rewind
+   * - ``cut_o``
+     - out
+     - ``gz_cut_t``
+     - block cut at a return on an empty stack (section 3.4)
+   * - ``trap_hold_o``
+     - out
+     - logic
+     - a registered trap waits, so gz_uq presents no micro-op
    * - ``ftq_head_o``
      - out
      - ``gz_ftq_idx_t``
@@ -240,28 +250,72 @@ register in that cycle. When fetch has not taken it yet, the pointer stays.
 The next block after an overridden one is allocated two cycles later than
 the micro-BTB would have allocated it.
 
-The first block after a back-end redirect is not overridden when the
-micro-BTB predicted it and fetch has taken it. After a mispredicted
-resolution the same holds when the micro-BTB missed. The refetch would add
-three cycles to the mispredict latency that the Gazipur-IFU Interface
-Specification limits in section 11. The P0 prediction stands, the history
-is updated with the P0 block, and training writes its micro-BTB entry if
-the block is then corrected. After a micro-BTB miss the kept block is
-sequential, so a taken branch in it is resolved as a mispredict until
-training has written the entry. The first block after a trap, an ``xret``
-or a mistaint is still overridden, because no latency limit applies to it.
+The P0 prediction stands, and the P2 difference is recorded as kept, in
+three cases:
 
-A kept block is overridden after all when P2 finds a return on an empty
-stack inside it, at or before the end of the block as fetch has taken it.
-The refetched block ends at the return and P0 holds from the override
-cycle, so nothing past the return is fetched. The restart into such a block
-takes the three cycles of the refetch beyond the limit of the Interface
-Specification, section 11. Keeping the block and cutting it at the return
-instead would need every stage from fetch to gz_taint to drop the block's
-micro-ops past a position, which no kill does, and the known-issues list
-names the case.
+- the first block after a back-end redirect, when the micro-BTB predicted it
+  and fetch has taken it, and after a mispredicted resolution also when the
+  micro-BTB missed. The refetch would add three cycles to the mispredict
+  latency that the Gazipur-IFU Interface Specification limits in section 11.
+  The first block after a trap, an ``xret`` or a mistaint is still
+  overridden, because no latency limit applies to it;
+- a BTB answer in which a way was lost to a training access, when the lost
+  way's bank reaches the block's start offset. Such an answer says nothing
+  about the block. The lost ways are bits 15:8 of the BTB metadata;
+- a P0 block that ends at a return on an empty stack, which must stop fetch
+  whatever P2 predicts.
 
-3.4 Histories
+The history is then updated with the P0 block, and training writes its
+micro-BTB entry if the block is corrected. After a micro-BTB miss the kept
+block is sequential, so a taken branch in it is resolved as a mispredict
+until training has written the entry.
+
+3.4 Cut at a return on an empty stack
+-------------------------------------
+
+P2 finds the first return of the block, up to the end of the block as P0
+sent it, whose checkpoint shows an empty stack. When P0 did not already end
+the block there, the block is cut after the return in P3, whether or not P2
+replaces the P0 block, unless P2 replaces it with a block that ends earlier.
+The cut block is the P0 block ending at the return, taken, with the return's
+own address as its next PC. The cut acts as a restart at the block's entry
+without a refetch:
+
+- the entry is truncated and marked as the override marks it, and its P2
+  record is written with the return as a BTB end;
+- ``kill_o`` names the next entry with ``all`` clear;
+- P0 holds from the cut cycle until a restart, and the stack is repaired as
+  for an override;
+- ``cut_o`` is valid for the cut cycle only, with ``last`` the position of
+  the return.
+
+``cut_o`` is formed from P3 registers and is valid for one cycle, the P3
+cycle of the block, with the kill. That is three cycles after the block was
+allocated at P0, which is the earliest cycle in which fetch can have taken
+it, so the block's first window and its first packet have at least the
+three fetch stages F0 to F2 to pass before they reach the aligner's A0 or the
+merge stage. A receiver keeps the cut from that cycle until the next kill or flush, a kill
+in the same cycle leaving it in place, drops every micro-op after
+``cut_o.last``, and delivers the micro-op at ``cut_o.last`` with
+``pred_taken`` set and ``pred_target`` equal to its own PC, as the Interface
+Specification requires of a return on an empty stack (section 4.7).
+
+When the return is in the last halfword and the P0 block did not fetch its
+crossing window, the second half of a 4-byte return is in the next entry.
+The cut then keeps that entry, truncated after halfword 0, with fetch going
+on to its first window, and ``kill_o`` names the entry after it. When that
+entry was not allocated by the end of the P2 cycle, or does not follow the
+block in sequence, the block is overridden and refetched instead, with its
+crossing window. A held rewind of a kept entry acts one cycle after the cut,
+so that it reads the truncated entry. The kill is left out when no entry is
+allocated behind those the cut keeps.
+
+The parameter ``CutTaken`` says whether the aligner and the merge stage take
+``cut_o``. When it is 0, as gz_ifu sets it in this build, every cut is made
+as an override of the block ending at the return, which refetches it and
+costs three cycles over the restart limit.
+
+3.5 Histories
 -------------
 
 A block that leaves P3 without being killed updates the TAGE histories with
@@ -274,7 +328,7 @@ position. For a resolution the step counts the conditional slots before the
 position and the resolved branch when it is conditional. An override sends
 its own block's step.
 
-3.5 Commit and training
+3.6 Commit and training
 -----------------------
 
 ``commit_i`` is registered on every edge. When the head entry is strictly
@@ -295,7 +349,7 @@ The writes of a committed block are listed in the following table.
        remove the entry when the correction kind is ``CfiNone``), or by a
        mispredicted resolution at its end of a taken conditional that was
        not a slot, an indirect jump or call, or a return that the BTB did
-       not give
+       not give as the P2 end at that offset
    * - indirect predictor
      - the block holds a resolution of an indirect jump or call
    * - TAGE
@@ -317,7 +371,7 @@ during its sweep after reset, whether or not the block trains TAGE. The
 micro-BTB is written only from this read, so a block on a path that is
 squashed later leaves no entry. Its entry keeps the block's length.
 
-3.6 Start after reset
+3.7 Start after reset
 ---------------------
 
 After reset nothing is fetched until the first trap-port transfer. Its block
@@ -359,9 +413,10 @@ stored in the layout of ``gz_fetch_req_t``.
    * - ``hist``
      - P3
      - global (128) and path (16) histories before the block
-   * - ``end_hit``, ``end_kind``, ``ind_hit``
+   * - ``end_hit``, ``end_kind``, ``end_offset``, ``ind_hit``
      - P3
-     - the P2 end came from a BTB hit of that kind, indirect hit
+     - the P2 end came from a BTB hit of that kind at that offset, indirect
+       hit
    * - ``overridden``, ``kept``
      - P3
      - P2 overrode the block, or differed and was not acted on
@@ -381,10 +436,17 @@ stored in the layout of ``gz_fetch_req_t``.
 ------------------
 
 In one cycle the unit acts on one of a back-end redirect, a decode
-correction and an override, in that order of priority. A rewind may act in
-the same cycle as an override. The back-end sources are arbitrated as before:
-the oldest position wins, and at one position the trap wins, then the
+correction and an override or cut, in that order of priority. A rewind may
+act in the same cycle as an override. The back-end sources are arbitrated as
+before: the oldest position wins, and at one position the trap wins, then the
 mistaint, then resolution lane 0, then lane 1.
+
+``trap_i`` is registered where it enters and competes in the next cycle, so
+a trap is acted on two cycles after it is presented, one later than a
+resolution or mistaint. A resolution or mistaint at an older position in the
+cycle of the trap removes the trapping micro-op, and the trap is dropped.
+While the registered trap is valid, ``trap_hold_o`` keeps gz_uq from
+presenting micro-ops, because the back end flushed when it sent the trap.
 
 A restart cuts the entry at its position, frees every younger entry and
 writes the new block into the next entry, which is presented in the same
@@ -412,9 +474,9 @@ rewound block with ``all`` clear, the fetch pointer returns to that block,
 and it is presented from the FTQ in the same cycle. No prediction changes, so
 the histories and the return stack are not repaired. A rewind is dropped
 when a back-end redirect or correction acts in its arrival cycle or the next,
-and when an override or rewind acting in its arrival cycle kills its block.
-When an override acts with a rewind, the kill and the fetch pointer take the
-older of the two blocks.
+and when an override, cut or rewind acting in its arrival cycle kills its
+block. When an override acts with a rewind, the kill and the fetch pointer
+take the older of the two blocks.
 
 5.4 Return stack repair
 -----------------------
@@ -438,6 +500,8 @@ restart position. The actions are listed in the following table.
    * - override
      - the action of the P2 block's end, a call pushing its PC plus its BTB
        length
+   * - cut
+     - none, a pop of the empty stack
    * - trap, mistaint, other resolutions
      - none
 
@@ -622,7 +686,8 @@ are left out of synthesis.
      - a fetch request is held until taken unless a restart, override or
        rewind acts
    * - ``a_override_after_p2``, ``a_override_names_tail``
-     - an override follows a block in P2, and two stages never hold one entry
+     - an override or cut follows a block in P2, and two stages never hold
+       one entry
    * - ``a_stack_hold_until_restart``, ``a_lpad_hold``
      - nothing is allocated during a stack or landing-pad hold
    * - ``a_btb_held``, ``a_ind_held``
@@ -656,6 +721,9 @@ are left out of synthesis.
    * - ``a_refetch_own``
      - the registered test that fetch takes the overridden entry next
        agrees with the fetch index
+   * - ``a_cut_fetched``
+     - a cut that keeps the next entry is a cut, and its registered fetched
+       test of that entry agrees with the ages
    * - ``a_trap_alone_first``
      - before the first trap only the trap port wins
 
@@ -667,7 +735,7 @@ are left out of synthesis.
 
 ``dv/nextpc/tb_gz_nextpc.sv`` drives gz_nextpc with predictors that hold no
 branch, so every block is sequential. Its FTQ model picks the expected
-redirect winner, frees entries on the commit timing of section 3.5 and checks
+redirect winner, frees entries on the commit timing of section 3.6 and checks
 every fetch request, ``flush_o``, ``kill_o``, ``inval_o``, ``ftq_head_o`` and
 every training read. The back-end model reports only on blocks fetched at
 least 6 cycles earlier, raises corrections on blocks fetched 2 to 4 cycles
@@ -696,10 +764,22 @@ at random, and ecall, sret and ``gzdomain`` writes are traps. Its checks are the
   no difference is kept on a block that holds a return on an empty stack;
 - every micro-BTB write comes with the training read of a block that P2
   overrode or kept, and each such block is written when the rules of section
-  3.5 say so;
+  3.6 say so;
 - every history repair carries histories that the stand-in TAGE returned;
 - every BTB write names a program branch with its kind and, for a direct
-  branch, its target, and every removal names an address without a branch.
+  branch, its target, and every removal names an address without a branch;
+- every cut ends its block at a return of the program on an empty stack of
+  the model, no later than the block fetch took, and kills from the next
+  entry when it kills;
+- no block is overridden from a BTB answer that lost a bank reaching it, or
+  when P0 ended it at a return on an empty stack. The stand-in BTB loses a
+  bank at random with ``+lost``, hiding its branches and setting its lost
+  bits, and the bench finds those answers from the lookups it saw.
+
+The FTQ and redirect bench takes each trap from the cycle after it is
+presented, drops it when an older resolution or mistaint came with it, and
+checks ``trap_hold_o`` in every cycle. While a trap waits, its back end
+reports nothing younger and does not move the commit pointer past it.
 
 The tests of both benches are listed in the following table and run with
 ``make test``.
@@ -760,6 +840,9 @@ The tests of both benches are listed in the following table and run with
        block ends after the second and the next block predicts the third, a
        taken second conditional ahead of a jump, a taken first conditional,
        and a branch below the start offset, with no redirect once learned
+   * - ``nextpc_lost_bank_seed1``, ``seed2``
+     - the random soak with a lost BTB bank in 10% and 20% of lookups, the
+       second with slow training writes
 
 10.3 Proofs
 -----------
@@ -772,13 +855,19 @@ and rewinds alone or with an override, and the cover task reaches each of
 them. A fetch of the overridden entry in the override cycle is left out of
 the fetch-order properties, because gz_nextpc presents that block from its
 stage register. The harness gives the FTQ each restart position a cycle
-ahead, as gz_nextpc does. A second proof shows that gz_nextpc allocates only
+ahead, as gz_nextpc does. Cuts of allocated entries, with and without the
+kept next entry and with a rewind of a kept entry, are in the free
+environment, and the cover task reaches a cut of an unfetched entry and a
+fetch in the cycle of a cut that keeps the next entry. A second proof shows that gz_nextpc allocates only
 while the FTQ is not full and takes only an existing block.
 
 10.4 Coverage limits
 --------------------
 
-Not covered by these benches: TAGE training contents, the completeness of
+The prediction bench runs 4-byte instructions at even offsets only, so no
+return sits in the last halfword and no cut keeps the next entry there. That
+case is covered by the FTQ proofs alone. Not covered by these benches: TAGE
+training contents, the completeness of
 BTB writes (only their contents are checked), the indirect predictor,
 corrections on both ports in one cycle, the history step values, and a
 rewind in the same cycle as an override. The prediction bench's programs hold
