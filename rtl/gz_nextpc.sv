@@ -1,5 +1,5 @@
 // =============================================================================
-// gz_nextpc.sv: next-PC select, FTQ, overrides and redirects
+// gz_nextpc.sv: P0 next-PC select, stack repair and unit wiring
 // =============================================================================
 
 module gz_nextpc

@@ -1,5 +1,5 @@
 // =============================================================================
-// gz_nextpc_restart.sv: restart select, corrections and rewinds
+// gz_nextpc_restart.sv: redirects, corrections, rewinds and the restart select
 // =============================================================================
 
 module gz_nextpc_restart

@@ -560,7 +560,10 @@ P2 difference. The select of the restart, its FTQ entry, the back-end or
 correction target and the privilege of the new block are registered then, so
 a restart cycle starts from these flops and not from the redirect register.
 The privilege of each source's entry is read from the FTQ beside the
-arbitration, and the winner picks one. The override target is not registered
+arbitration, and the winner picks one. The trap port is registered before the
+arbitration, which takes it off the path into the restart read. The mistaint
+target, whose line comes from an FTQ read, is selected after the other
+targets have been ORed. The override target is not registered
 again, because the P2 select ends too late for another select, and P0 takes
 it from the P3 register. The select is kept in the copies listed in the
 following table, so that no copy drives every reader.

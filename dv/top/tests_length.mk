@@ -42,6 +42,12 @@ $(eval $(call gz_top_test,top_len_corr_calls,len_corr_calls,1,$(LINK_KNOBS) +lin
 $(eval $(call gz_top_test,top_empty_ret_restarts,empty_stack_restarts,1,+empty_check=1 +empty_warm=3 +empty_min=400 \
   +require=csr_write$(comma)mispredict_correct_path$(comma)direct_jump_checked))
 
+# Both restart targets of a mispredicted branch open a block whose return on
+# an empty stack is a 32-bit jr in the last halfword of its line, so its
+# second half is fetched with the next entry. The run must not hang.
+$(eval $(call gz_top_test,top_empty_ret_cross,empty_ret_cross,1,+empty_check=1 +empty_warm=3 +empty_min=100 \
+  +require=mispredict_correct_path))
+
 # ------------------------------------------------------------------------------
 # Dense conditionals
 # ------------------------------------------------------------------------------
