@@ -285,8 +285,13 @@ module gz_nextpc_ftq
         fetch_req_o.crosses    = 1'b0;
       end
     end
-    fetch_req_o.uopc_mode = mode_i;
-    take                  = fetch_req_o.valid && fetch_req_ready_i;
+    // A block that ends at a return in the last halfword goes to decode. The
+    // micro-op cache holds a block whose last instruction crosses the line
+    // until a block after it hits, and none follows a return on an empty
+    // stack, because P0 holds.
+    fetch_req_o.uopc_mode = mode_i && !(fetch_req_o.taken && fetch_req_o.cfi == CfiRet &&
+                                        fetch_req_o.end_offset == HalfOffW'(LineHalfs - 1));
+    take = fetch_req_o.valid && fetch_req_ready_i;
   end
 
   assign bypass_o = bypass;

@@ -5,7 +5,8 @@
 // No call is made, so every return meets an empty return stack. A branch
 // steered by a xorshift is mispredicted about half the time, and both of its
 // restart targets open a block whose return is a 32-bit jr in the last
-// halfword of its line. The return's second half lies in the next line.
+// halfword of its line. The return's second half lies in the next line, and
+// its target is in another line.
 
 #include "gz_test.h"
 
@@ -36,6 +37,9 @@ cross_loop:
         .option norvc
         jr      t0
         .option pop
+        j       cross_fail
+
+        .balign 64
 1:
         addi    s8, s8, -1
         bnez    s8, cross_loop
@@ -53,6 +57,9 @@ cross_b:
         .option norvc
         jr      t0
         .option pop
+        j       cross_fail
+
+        .balign 64
 2:
         addi    s8, s8, -1
         bnez    s8, cross_loop
