@@ -249,6 +249,7 @@ module gz_nextpc_restart
   logic        corr_uopc_q;
   dec_corr_t   corr_q;
   logic        corr_older;
+  logic        corr_past_cut;
   gz_ftq_idx_t head;
 
   assign head = head_i;
@@ -272,7 +273,7 @@ module gz_nextpc_restart
     corr_older = corr_uopc ? uopc_before : dec_before;
   end
 
-  assign corr_accept = running_i && corr_in.valid && !redirect_valid &&
+  assign corr_accept = running_i && corr_in.valid && !redirect_valid && !corr_past_cut &&
       (!corr_valid_q || corr_older);
 
   // The position is reset as well, because the kill shows it in every cycle.
@@ -492,6 +493,35 @@ module gz_nextpc_restart
   assign cut_o = cut;
   assign keep_o = keep_q;
   assign cut_kill_idx_o = cut_kill_idx;
+
+  // ===========================================================================
+  // Cut hold
+  // ===========================================================================
+
+  // Until the next restart, a correction behind the return of a cut comes
+  // from an instruction that the cut drops, and it is ignored.
+  logic    cut_held_q;
+  gz_pos_t cut_pos_q;
+  gz_pos_t cut_pos;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cut_held_q <= 1'b0;
+    else if (cut) cut_held_q <= 1'b1;
+    else if (restart_q) cut_held_q <= 1'b0;
+  end
+
+  // qualified by cut_held_q
+  always_ff @(posedge clk_i) begin
+    if (cut) cut_pos_q <= cut_pos;
+  end
+
+  always_comb begin
+    cut_pos = cut ? '{ftq_idx: p3_block_i.ftq_idx, offset: p3_block_i.end_offset} : cut_pos_q;
+    corr_past_cut = (cut || cut_held_q) &&
+        ((corr_in.pos.ftq_idx == cut_pos.ftq_idx) ? corr_in.pos.offset > cut_pos.offset :
+                                                     gz_ftq_at_or_after(corr_in.pos.ftq_idx,
+                                                                        cut_pos.ftq_idx, head));
+  end
 
   // ===========================================================================
   // Rewind register

@@ -214,7 +214,11 @@ Fetch reads the oldest unfetched entry. When no entry is unfetched, the block
 of P0 is presented on ``fetch_req_o`` in the same cycle. A presented block
 stays unchanged until it is taken, unless a restart, override or rewind acts.
 ``fetch_req_o.uopc_mode`` is the mode of the latest rewind, and is 0 after
-reset and after every back-end redirect and decode correction.
+reset and after every back-end redirect and decode correction. A block that
+ends at a taken return in its last halfword is always presented with
+``uopc_mode`` clear. The micro-op cache holds a block whose last instruction
+crosses the line until a block after it hits, and P0 allocates nothing
+behind a return on an empty stack, so such a block would wait for ever.
 
 3.2 P2 block
 ------------
@@ -308,7 +312,9 @@ entry was not allocated by the end of the P2 cycle, or does not follow the
 block in sequence, the block is overridden and refetched instead, with its
 crossing window. A held rewind of a kept entry acts one cycle after the cut,
 so that it reads the truncated entry. The kill is left out when no entry is
-allocated behind those the cut keeps.
+allocated behind those the cut keeps. Until the next restart, a decode
+correction at a position behind the return is ignored, because it comes from
+an instruction that the cut drops, such as a jump in the kept next entry.
 
 The parameter ``CutTaken`` says whether the aligner and the merge stage take
 ``cut_o``. When it is 0, as gz_ifu sets it in this build, every cut is made
