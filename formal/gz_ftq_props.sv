@@ -121,6 +121,7 @@ module gz_ftq_props
       .restart_src_i      (2'b00),
       .restart_ahead_idx_i(restart_ahead_idx_i),
       .restart_ahead_hot_i(Entries'(1) << restart_ahead_idx_i),
+      .restart_ahead_read_i(1'b0),
       .peek_idx_i         (read_idx_i),
       .peek_priv_o        (next_priv),
       .restart_line_o     (restart_line),

@@ -38,6 +38,7 @@ module gz_ftq #(
     input  logic                [                              1:0] restart_src_i,
     input  gz_pkg::gz_ftq_idx_t                                     restart_ahead_idx_i,
     input  logic                [                      Entries-1:0] restart_ahead_hot_i,
+    input  logic                                                    restart_ahead_read_i,
     input  gz_pkg::gz_ftq_idx_t [                        Peeks-1:0] peek_idx_i,
     output gz_pkg::gz_priv_e    [                        Peeks-1:0] peek_priv_o,
     output logic                [gz_pkg::VaddrW-1:gz_pkg::LineOffW] restart_line_o,
@@ -184,11 +185,16 @@ module gz_ftq #(
   gz_ftq_idx_t              restart_after_q;
   logic                     restart_full_q;
   logic                     restart_after_full_q;
-  logic                     restart_next_fetched_q;
+  logic                     restart_next_fetched;
   gz_ftq_idx_t              fetch_after;
   logic                     idle_after;
   logic                     restart_fetched_q;
   logic                     restart_own_q;
+
+  // With the cut entry fetched, the fetch pointer stands at the next entry
+  // exactly when that one is still unfetched, because the fetched entries
+  // are a run from the head and a kept next entry is allocated.
+  assign restart_next_fetched = restart_fetched_q && restart_next_q != fetch_q;
 
   always_comb begin
     restart_next    = restart_next_q;
@@ -207,7 +213,7 @@ module gz_ftq #(
     end else if (restart_i && restart_cut_i) begin
       base_tail  = restart_keep_i ? restart_after_q : restart_next;
       base_count = restart_age + 1'b1 + CountW'(restart_keep_i);
-      if (restart_keep_i ? restart_next_fetched_q : restart_fetched) begin
+      if (restart_keep_i ? restart_next_fetched : restart_fetched) begin
         base_fetch   = base_tail;
         base_pending = '0;
       end else begin
@@ -260,13 +266,12 @@ module gz_ftq #(
   // or is the fetch pointer's own entry.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      restart_next_q         <= gz_ftq_idx_t'(1);
-      restart_after_q        <= gz_ftq_idx_t'(2);
-      restart_full_q         <= 1'b0;
-      restart_after_full_q   <= 1'b0;
-      restart_fetched_q      <= 1'b1;
-      restart_next_fetched_q <= 1'b1;
-      restart_own_q          <= 1'b1;
+      restart_next_q       <= gz_ftq_idx_t'(1);
+      restart_after_q      <= gz_ftq_idx_t'(2);
+      restart_full_q       <= 1'b0;
+      restart_after_full_q <= 1'b0;
+      restart_fetched_q    <= 1'b1;
+      restart_own_q        <= 1'b1;
     end else begin
       gz_ftq_idx_t ahead_next;
       gz_ftq_idx_t ahead_after;
@@ -276,9 +281,7 @@ module gz_ftq #(
       restart_after_q <= ahead_after;
       restart_full_q <= ahead_next == head_after;
       restart_after_full_q <= ahead_after == head_after;
-      restart_next_fetched_q <= idle_after || !gz_ftq_at_or_after(
-          ahead_next, fetch_after, head_after
-      );
+
       restart_fetched_q <= idle_after || !gz_ftq_at_or_after(
           restart_ahead_idx_i, fetch_after, head_after
       );
@@ -292,7 +295,7 @@ module gz_ftq #(
 
   // the fetch pointer stands at the cut entry, or at the kept next entry
   assign cut_own_o      = restart_own_q && !restart_fetched_q;
-  assign cut_next_own_o = restart_fetched_q && !restart_next_fetched_q;
+  assign cut_next_own_o = restart_fetched_q && !restart_next_fetched;
 
   // an entry lies behind those the cut keeps, so its kill has work to do
   assign cut_younger_o  = (restart_keep_i ? restart_after_q : restart_next_q) != tail_q;
@@ -304,7 +307,7 @@ module gz_ftq #(
     else full_o = full_q;
 
     if (restart_i && restart_cut_i)
-      bypass_o = !rewind_i && (restart_keep_i ? restart_next_fetched_q : restart_fetched);
+      bypass_o = !rewind_i && (restart_keep_i ? restart_next_fetched : restart_fetched);
     else if (restart_i) bypass_o = !restart_refetch_i && !rewind_i;
     else bypass_o = !rewind_i && idle_q;
   end
@@ -397,6 +400,7 @@ module gz_ftq #(
   // fetch, mistaint and restart reads
   logic  [VaddrW-1:LineOffW] ahead_line;
   meta_t                     ahead_meta;
+  meta_t                     read_meta;
 
   always_comb begin
     fetch_block_o  = '0;
@@ -404,6 +408,7 @@ module gz_ftq #(
     peek_priv_o    = '{default: PrivU};
     ahead_line     = '0;
     ahead_meta     = '0;
+    read_meta      = '0;
     restart_pred_o = '0;
     for (int entry = 0; entry < Entries; entry++) begin
       fetch_block_o = fetch_block_o | (block_q[entry] & {$bits(block_t) {fetch_select[entry]}});
@@ -416,13 +421,16 @@ module gz_ftq #(
       ahead_line = ahead_line | (block_q[entry].start_pc[VaddrW-1:LineOffW] &
                                  {(VaddrW - LineOffW){ahead_select[entry]}});
       ahead_meta = ahead_meta | (meta_q[entry] & {$bits(meta_t) {ahead_select[entry]}});
+      read_meta = read_meta | (meta_q[entry] & {$bits(meta_t) {read_select[entry]}});
       restart_pred_o = restart_pred_o | (pred_q[entry] & {$bits(pred_t) {restart_select[entry]}});
     end
   end
 
   // The line and metadata of the restart entry are read a cycle ahead, with
   // the allocation of that cycle passed on, because the return stack repair
-  // of the restart cycle starts from them.
+  // of the restart cycle starts from them. The entry of a mistaint comes from
+  // the read at its own index, which keeps the age compare that picks the
+  // winner off the read select.
   logic  [VaddrW-1:LineOffW] restart_line_q;
   meta_t                     restart_meta_q;
 
@@ -430,6 +438,9 @@ module gz_ftq #(
     if (alloc_i && base_tail == restart_ahead_idx_i) begin
       restart_line_q <= alloc_block_i.start_pc[VaddrW-1:LineOffW];
       restart_meta_q <= alloc_meta_i;
+    end else if (restart_ahead_read_i) begin
+      restart_line_q <= read_line_o;
+      restart_meta_q <= read_meta;
     end else begin
       restart_line_q <= ahead_line;
       restart_meta_q <= ahead_meta;
@@ -554,9 +565,10 @@ module gz_ftq #(
   else $error("gz_ftq: registered restart entry or full test disagrees with the restart");
 
   a_ahead_select :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) restart_ahead_hot_i === entry_select(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   restart_ahead_hot_i === (restart_ahead_read_i ? '0 : entry_select(
       restart_ahead_idx_i
-  ))
+  )) && (!restart_ahead_read_i || read_idx_i == restart_ahead_idx_i))
   else $error("gz_ftq: one-hot entry of the next restart disagrees with its index");
 
   a_restart_read :
@@ -575,7 +587,7 @@ module gz_ftq #(
   a_cut_fetched :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    restart_i && restart_keep_i |-> restart_cut_i &&
-                   restart_next_fetched_q == (restart_age + 1'b1 < fetch_age_now))
+                   restart_next_fetched == (restart_age + 1'b1 < fetch_age_now))
   else $error("gz_ftq: fetched test of the kept next entry disagrees with the ages");
 
   a_count_in_range :

@@ -134,6 +134,7 @@ module gz_nextpc
   gz_priv_e      [         Peeks-1:0] peek_priv;
   gz_ftq_idx_t                        next_idx;
   logic          [Cfg.FtqEntries-1:0] next_hot;
+  logic                               next_read;
 
   logic                               correct;
   logic                               override;
@@ -231,6 +232,7 @@ module gz_nextpc
       .peek_priv_i         (peek_priv),
       .next_idx_o          (next_idx),
       .next_hot_o          (next_hot),
+      .next_read_o         (next_read),
       .restart_o           (restart),
       .restart_back_o      (restart_back),
       .correct_o           (correct),
@@ -546,6 +548,7 @@ module gz_nextpc
       .restart_src_i     (restart_src),
       .next_idx_i        (next_idx),
       .next_hot_i        (next_hot),
+      .next_read_i       (next_read),
       .peek_idx_i        (peek_idx),
       .peek_priv_o       (peek_priv),
       .restart_line_o    (restart_line),

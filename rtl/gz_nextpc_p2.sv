@@ -41,6 +41,7 @@ module gz_nextpc_p2
 
     // first return on an empty stack up to the end of the P0 block
     output logic          stop_o,
+    output logic          stop_any_o,
     output fetch_req_t    stop_block_o,
     output gz_hist_step_t stop_step_o
 );
@@ -347,7 +348,8 @@ module gz_nextpc_p2
 
     // P0 ended at the same return on the same empty stack and holds already
     stop_same = block_i.taken && block_i.cfi == CfiRet && block_i.end_offset == stop_offset;
-    stop_o = |stop_hit && !stop_same;
+    stop_any_o = |stop_hit;
+    stop_o = stop_any_o && !stop_same;
 
     stop_block_o = block_i;
     stop_block_o.end_offset = stop_offset;

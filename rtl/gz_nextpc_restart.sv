@@ -75,6 +75,7 @@ module gz_nextpc_restart
     input  gz_priv_e    [         Peeks-1:0] peek_priv_i,
     output gz_ftq_idx_t                      next_idx_o,
     output logic        [Cfg.FtqEntries-1:0] next_hot_o,
+    output logic                             next_read_o,
 
     // acting restart
     output logic        restart_o,
@@ -250,6 +251,7 @@ module gz_nextpc_restart
   dec_corr_t   corr_q;
   logic        corr_older;
   logic        corr_past_cut;
+  logic        corr_take;
   gz_ftq_idx_t head;
 
   assign head = head_i;
@@ -273,8 +275,10 @@ module gz_nextpc_restart
     corr_older = corr_uopc ? uopc_before : dec_before;
   end
 
-  assign corr_accept = running_i && corr_in.valid && !redirect_valid && !corr_past_cut &&
-      (!corr_valid_q || corr_older);
+  // A correction behind a cut is left out of the restart, but not out of the
+  // selects of the FTQ read ahead, which no other restart needs then.
+  assign corr_take = running_i && corr_in.valid && !redirect_valid && (!corr_valid_q || corr_older);
+  assign corr_accept = corr_take && !corr_past_cut;
 
   // The position is reset as well, because the kill shows it in every cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -345,12 +349,11 @@ module gz_nextpc_restart
     next_target = win_valid ? win_target : corr_in.next_pc;
     if (win_mistaint) next_target = win_mistaint_target;
     if (win_valid) begin
-      next_hot = (entry_hot(trap_q.pos.ftq_idx) & {Cfg.FtqEntries{win_trap}}) |
-          (entry_hot(peek_idx[PeekMistaint]) & {Cfg.FtqEntries{win_mistaint}});
+      next_hot = entry_hot(trap_q.pos.ftq_idx) & {Cfg.FtqEntries{win_trap}};
       for (int lane = 0; lane < Lanes; lane++) begin
         next_hot = next_hot | (entry_hot(peek_idx[lane]) & {Cfg.FtqEntries{win_lane[lane]}});
       end
-    end else if (corr_accept) begin
+    end else if (corr_take) begin
       next_hot = corr_uopc ? entry_hot(peek_idx[PeekUopc]) : entry_hot(peek_idx[PeekDec]);
     end else begin
       next_hot = entry_hot(p2_block_i.ftq_idx);
@@ -363,7 +366,7 @@ module gz_nextpc_restart
       for (int lane = 0; lane < Lanes; lane++) begin
         next_priv = gz_priv_e'(next_priv | (peek_priv_i[lane] & {PrivW{win_lane[lane]}}));
       end
-    end else if (corr_accept) begin
+    end else if (corr_take) begin
       next_idx  = corr_in.pos.ftq_idx;
       next_priv = corr_uopc ? peek_priv_i[PeekUopc] : peek_priv_i[PeekDec];
     end else begin
@@ -372,8 +375,10 @@ module gz_nextpc_restart
     end
   end
 
-  assign next_idx_o = next_idx;
-  assign next_hot_o = next_hot;
+  // a mistaint's entry is read at its own index in the FTQ
+  assign next_read_o = win_valid && win_mistaint;
+  assign next_idx_o  = next_idx;
+  assign next_hot_o  = next_hot;
 
   // ===========================================================================
   // Restart registers

@@ -116,6 +116,7 @@ module gz_nextpc_stage
   gz_pred_meta_t p2_stop_pred;
   logic          p2_lost;
   logic          p2_stop;
+  logic          p2_stop_any;
   fetch_req_t    p2_stop_block;
   gz_hist_step_t p2_stop_step;
 
@@ -141,6 +142,7 @@ module gz_nextpc_stage
       .ras_op_o          (p2_result.ras_op),
       .lost_o            (p2_lost),
       .stop_o            (p2_stop),
+      .stop_any_o        (p2_stop_any),
       .stop_block_o      (p2_stop_block),
       .stop_step_o       (p2_stop_step)
   );
@@ -179,6 +181,7 @@ module gz_nextpc_stage
   logic p0_stop;
   logic replace;
   logic stop_sel;
+  logic stop_fill;
   logic tail_next;
   logic keep_next;
   logic act_ok;
@@ -190,6 +193,7 @@ module gz_nextpc_stage
     act_ok     = p2_valid_q && !restart_i;
     replace    = p2_result.differ && !p3_kept && !p2_lost && !p0_stop;
     stop_sel   = p2_stop && (!replace || p2_differ_underflow);
+    stop_fill  = p2_stop_any && (p3_kept || p2_lost || p0_stop);
     tail_next  = p2_stop_block.end_offset == HalfOffW'(LineHalfs - 1) && !p2_q.block.crosses;
     keep_next  = tail_next && !p2_q.block.taken && (p1_valid_q || alloc_i);
 
@@ -198,12 +202,16 @@ module gz_nextpc_stage
     p3_keep_o  = keep_next && CutTaken;
   end
 
-  // P3 register input, the stop block when the cut or its refetch acts
+  // The P3 register takes the stop block when the P0 block stands, which is
+  // the P0 block itself when P0 ended at the same return. When P2 replaces
+  // the P0 block, the P2 block ends earlier than the stop, which makes the
+  // two differ, or it ends at the return and equals the stop block. The
+  // select so stays off the P2 compare.
   p3_t p3_next;
 
   always_comb begin
     p3_next = p2_result;
-    if (stop_sel) begin
+    if (stop_fill) begin
       p3_next.block     = p2_stop_block;
       p3_next.underflow = 1'b1;
       p3_next.step      = p2_stop_step;

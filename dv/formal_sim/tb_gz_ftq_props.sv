@@ -108,6 +108,7 @@ module ftq_props_bench
       .restart_src_i      (2'b00),
       .restart_ahead_idx_i(restart_ahead),
       .restart_ahead_hot_i(Entries'(1) << restart_ahead),
+      .restart_ahead_read_i(1'b0),
       .peek_idx_i         (read_idx),
       .peek_priv_o        (),
       .restart_line_o     (),
