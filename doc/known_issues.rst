@@ -155,9 +155,9 @@ The items below are measured or run, and miss or are only partly done.
    * - 400 MHz, units alone
      - ``make synth-gz_uopc`` misses by 261.8 ps, from the F1 set and tag
        registers through the four-line column checks to the F2 registers.
-       gz_nextpc gave +10.4 ps and +33.8 ps on two parts of its change, and
-       misses in two of three seeds (``make synth-spread-gz_nextpc``, -35.0
-       to +23.3 ps before this work). gz_align gave +61.1 ps with the
+       gz_nextpc gives +20.9 ps (``make synth-gz_nextpc``), and its four
+       runs during this work gave -44.8 to +47.1 ps, as the draw of the
+       gates moves with each edit. gz_align gave +61.1 ps with the
        handling of passed blocks and -2.8 ps with the correction length, each
        measured without the other. gz_taint gave +11.9 ps, gz_btb +214.3 ps,
        gz_tage +93.0 ps, gz_ifetch +219.4 ps, gz_merge +79.5 ps, gz_dec

@@ -650,19 +650,19 @@ are listed in the following table.
    * - Figure
      - Value
    * - worst setup slack
-     - +10.4 ps, from ``resolve_i`` through the arbitration and the FTQ read
-       of the next restart's entry into its metadata register
+     - +20.9 ps, from a BTB answer through the stop test of P2 into the P3
+       register
    * - layout estimate of the synthesis
-     - clock met with 14 ps to spare
+     - clock met with 48 ps to spare
    * - cells, of them registers
-     - 108,860, 25,954
+     - 113,236, 26,600
    * - area
-     - 16,125 um2
+     - 16,739 um2
 
-These figures were taken on the unit with the restart read a cycle ahead and
-without the branch length. The unit with the length and without that change
-gave +33.8 ps, from a BTB answer through the P2 compare into the restart
-select, so the merged unit has not been measured alone.
+The same run without the last changes to the P3 select, the cut's fetched
+test and the mistaint read gave -44.8 ps, from ``mistaint_i`` into the
+restart read registers of the FTQ, and two earlier texts gave +47.1 and
+-19.8 ps, so the draw moves the figure by several tens of picoseconds.
 
 9 Assertions
 ============
