@@ -183,7 +183,6 @@ module ftq_props_bench
       .restart_pos_i       (restart_pos),
       .restart_survive_i   (restart_survive),
       .restart_refetch_i   (1'b0),
-      .restart_cut_i       (1'b0),
       .restart_keep_i      (1'b0),
       .rewind_i            (1'b0),
       .rewind_idx_i        ('0),
