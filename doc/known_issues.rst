@@ -134,11 +134,16 @@ The items below are measured or run, and miss or are only partly done.
        three cycles over (R3-5). A restart after an L1 miss is counted apart
        with no limit (Interface Specification, section 11)
    * - 400 MHz at the slow corner, whole design, synthesis
-     - missed after two attempts: ``make synth-gz_ifu`` on the merged design
-       gives -297.1 ps (1,254,923 cells, total -36,606 ps), from
+     - missed after two attempts: ``make synth-gz_ifu`` with the trap port
+       registered gives -865.3 ps (1,252,320 cells, total -5,640.9 ps), from
+       the redirect register of gz_nextpc through the history restore into
+       the indirect predictor's occupancy register, 25 cells deep; its
+       layout estimate is met by 8 ps. ``trap_i`` and ``mistaint_i`` are no
+       longer among the ten worst paths, and ``resolve_i`` into the restart
+       read of the FTQ is at -47.5 ps. Before the trap register the merged
+       design gave -297.1 ps (1,254,923 cells, total -36,606 ps), from
        ``trap_i`` through the redirect choice into the restart line and
-       metadata registers of the FTQ, 24 cells deep; its layout estimate is
-       met by 37 ps. At the start of this work it gave -165.6 ps (1,074,273
+       metadata registers of the FTQ, 24 cells deep. At the start of this work it gave -165.6 ps (1,074,273
        cells), and ``make synth-spread-gz_ifu`` gave -165.6, -1,052.7 and
        -133.7 ps over seeds 0 to 2 on that text. On the restart change alone,
        five runs gave -1,238.7 to -956.3 ps, set by one unbuffered full-adder
