@@ -54,8 +54,12 @@ The tests below fail and stay in the suite.
        blocks it delivers; the case is reached and checked by the unit test
        ``nextpc_corr_pair``
    * - ``top_empty_ret_restarts``, ``top_pred_r3_5_empty_switch``
-     - a return on an empty stack in the kept first block after a restart is
-       not cut without a refetch (section 1.2)
+     - the returns still delivered without ``pred_taken`` (41 of 909 and
+       185 of 185) are, in every case printed, ones that no predictor holds:
+       the BTB keeps one owner for each branch and replaces it on a write
+       from the other domain, so a return run in both domains of a switch
+       misses every time. ``top_pred_r3_5_empty_switch`` switches the domain
+       on every pass and also measures no micro-op cache restart
    * - ``top_cond_dense``
      - a constant conditional met in a block context not seen before is
        mispredicted on its first use there, four times up to its fourteenth
@@ -121,11 +125,12 @@ The features below are specified but not built.
    * - Feature
      - Effect
    * - Cut at a return on an empty stack without a refetch
-     - when P2 finds a return on an empty stack in the kept first block
-       after a restart, the block is overridden and refetched, three cycles
-       over the restart limit. A cut that keeps the block needs a kill by
-       position in fetch, the aligner, the micro-op cache, the merge stage
-       and taint
+     - gz_nextpc publishes the cut on ``cut_o``, but the aligner and the
+       merge stage do not take it in this build, so gz_ifu sets ``CutTaken``
+       to 0 and the block is overridden and refetched, three cycles over the
+       restart limit. Each receiver must also deliver the micro-op at
+       ``cut_o.last`` with ``pred_taken`` set and its own PC as
+       ``pred_target``
    * - Equivalence of the whole design
      - ``make equiv-gz_ifu`` gives no answer within 1,800 s, because the
        synthesis stages do not declare the macros and guide no proof; there
@@ -165,11 +170,16 @@ The items below are measured or run, and miss or are only partly done.
        over. A restart after an L1 miss is counted apart with no limit
        (Interface Specification, section 11)
    * - 400 MHz at the slow corner, whole design, synthesis
-     - missed after two attempts: ``make synth-gz_ifu`` on the merged design
-       gives -297.1 ps (1,254,923 cells, total -36,606 ps), from
+     - missed after two attempts: ``make synth-gz_ifu`` with the trap port
+       registered gives -865.3 ps (1,252,320 cells, total -5,640.9 ps), from
+       the redirect register of gz_nextpc through the history restore into
+       the indirect predictor's occupancy register, 25 cells deep; its
+       layout estimate is met by 8 ps. ``trap_i`` and ``mistaint_i`` are no
+       longer among the ten worst paths, and ``resolve_i`` into the restart
+       read of the FTQ is at -47.5 ps. Before the trap register the merged
+       design gave -297.1 ps (1,254,923 cells, total -36,606 ps), from
        ``trap_i`` through the redirect choice into the restart line and
-       metadata registers of the FTQ, 24 cells deep; its layout estimate is
-       met by 37 ps. At the start of this work it gave -165.6 ps (1,074,273
+       metadata registers of the FTQ, 24 cells deep. At the start of this work it gave -165.6 ps (1,074,273
        cells), and ``make synth-spread-gz_ifu`` gave -165.6, -1,052.7 and
        -133.7 ps over seeds 0 to 2 on that text. On the restart change alone,
        five runs gave -1,238.7 to -956.3 ps, set by one unbuffered full-adder
@@ -197,6 +207,14 @@ The items below are measured or run, and miss or are only partly done.
        gz_dec +62.3 ps before the lap and -9.4 ps in one run after it (its
        layout estimate met by 35 ps), and gz_guard +372.1 ps. The layout
        estimate of gz_ifetch misses by 15 ps on a port-to-port path
+       gz_nextpc gives +20.9 ps (``make synth-gz_nextpc``), and its four
+       runs during this work gave -44.8 to +47.1 ps, as the draw of the
+       gates moves with each edit. gz_align gave +61.1 ps with the
+       handling of passed blocks and -2.8 ps with the correction length, each
+       measured without the other. gz_taint gave +11.9 ps, gz_btb +214.3 ps,
+       gz_tage +93.0 ps, gz_ifetch +219.4 ps, gz_merge +79.5 ps, gz_dec
+       +62.3 ps and gz_guard +372.1 ps. The layout estimates of gz_ifetch
+       and gz_merge miss by 15 to 17 ps on port-to-port paths
    * - Layout of gz_btb
      - ``make pnr-gz_btb`` ends with 1,146 router DRC violations, and the
        final extraction refused 104 shorts, so its timing is a placement
@@ -288,6 +306,7 @@ mended.
        1 or from the provider's direction, so a conditional that always goes
        one way can be mispredicted on its first use in that block after many
        runs elsewhere
+       that way
    * - TAGE sweep under training
      - the sweep holds lengthen the bimodal sweep under training in every
        cycle to 3,799 cycles (``tage_sweep_busy_9``), within its bound of

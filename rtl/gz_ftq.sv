@@ -33,9 +33,12 @@ module gz_ftq #(
     input  gz_pkg::gz_cfi_len_e                                     restart_len_i,
     input  gz_pkg::gz_vaddr_t                                       restart_next_pc_i,
     input  logic                                                    restart_refetch_i,
+    input  logic                                                    restart_cut_i,
+    input  logic                                                    restart_keep_i,
     input  logic                [                              1:0] restart_src_i,
     input  gz_pkg::gz_ftq_idx_t                                     restart_ahead_idx_i,
     input  logic                [                      Entries-1:0] restart_ahead_hot_i,
+    input  logic                                                    restart_ahead_read_i,
     input  gz_pkg::gz_ftq_idx_t [                        Peeks-1:0] peek_idx_i,
     output gz_pkg::gz_priv_e    [                        Peeks-1:0] peek_priv_o,
     output logic                [gz_pkg::VaddrW-1:gz_pkg::LineOffW] restart_line_o,
@@ -61,6 +64,9 @@ module gz_ftq #(
     // fetch
     output logic                bypass_o,
     output logic                restart_own_o,
+    output logic                cut_own_o,
+    output logic                cut_next_own_o,
+    output logic                cut_younger_o,
     output gz_pkg::gz_ftq_idx_t fetch_idx_o,
     output block_t              fetch_block_o,
     input  logic                take_i,
@@ -153,8 +159,10 @@ module gz_ftq #(
   // A restart keeps the entry at its position, frees every younger one and
   // leaves nothing unfetched, so the new block is bypassed to fetch. A
   // refetching restart (P2 override) fetches its own entry again when fetch
-  // has already taken it, and otherwise leaves the fetch pointer alone. A
-  // rewind moves the fetch pointer back to an entry that fetch has taken.
+  // has already taken it, and otherwise leaves the fetch pointer alone. A cut
+  // keeps its entry, and the next one as well when that holds the second half
+  // of the return, and fetches what is left of them. A rewind moves the fetch
+  // pointer back to an entry that fetch has taken.
   gz_ftq_idx_t              restart_next;
   logic        [CountW-1:0] restart_age;
   logic        [CountW-1:0] fetch_age_now;
@@ -174,11 +182,19 @@ module gz_ftq #(
   // restart cycle. The position is registered beside them in gz_nextpc.
   gz_ftq_idx_t              head_after;
   gz_ftq_idx_t              restart_next_q;
+  gz_ftq_idx_t              restart_after_q;
   logic                     restart_full_q;
+  logic                     restart_after_full_q;
+  logic                     restart_next_fetched;
   gz_ftq_idx_t              fetch_after;
   logic                     idle_after;
   logic                     restart_fetched_q;
   logic                     restart_own_q;
+
+  // With the cut entry fetched, the fetch pointer stands at the next entry
+  // exactly when that one is still unfetched, because the fetched entries
+  // are a run from the head and a kept next entry is allocated.
+  assign restart_next_fetched = restart_fetched_q && restart_next_q != fetch_q;
 
   always_comb begin
     restart_next    = restart_next_q;
@@ -194,6 +210,16 @@ module gz_ftq #(
       base_fetch   = '0;
       base_count   = '0;
       base_pending = '0;
+    end else if (restart_i && restart_cut_i) begin
+      base_tail  = restart_keep_i ? restart_after_q : restart_next;
+      base_count = restart_age + 1'b1 + CountW'(restart_keep_i);
+      if (restart_keep_i ? restart_next_fetched : restart_fetched) begin
+        base_fetch   = base_tail;
+        base_pending = '0;
+      end else begin
+        base_fetch   = fetch_q;
+        base_pending = base_count - fetch_age_now;
+      end
     end else if (restart_i && restart_refetch_i) begin
       base_tail  = restart_next;
       base_count = restart_age + 1'b1;
@@ -240,13 +266,22 @@ module gz_ftq #(
   // or is the fetch pointer's own entry.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      restart_next_q    <= gz_ftq_idx_t'(1);
-      restart_full_q    <= 1'b0;
-      restart_fetched_q <= 1'b1;
-      restart_own_q     <= 1'b1;
+      restart_next_q       <= gz_ftq_idx_t'(1);
+      restart_after_q      <= gz_ftq_idx_t'(2);
+      restart_full_q       <= 1'b0;
+      restart_after_full_q <= 1'b0;
+      restart_fetched_q    <= 1'b1;
+      restart_own_q        <= 1'b1;
     end else begin
-      restart_next_q <= gz_ftq_next(restart_ahead_idx_i, Entries);
-      restart_full_q <= gz_ftq_next(restart_ahead_idx_i, Entries) == head_after;
+      gz_ftq_idx_t ahead_next;
+      gz_ftq_idx_t ahead_after;
+      ahead_next  = gz_ftq_next(restart_ahead_idx_i, Entries);
+      ahead_after = gz_ftq_next(ahead_next, Entries);
+      restart_next_q <= ahead_next;
+      restart_after_q <= ahead_after;
+      restart_full_q <= ahead_next == head_after;
+      restart_after_full_q <= ahead_after == head_after;
+
       restart_fetched_q <= idle_after || !gz_ftq_at_or_after(
           restart_ahead_idx_i, fetch_after, head_after
       );
@@ -256,14 +291,24 @@ module gz_ftq #(
     end
   end
 
-  assign restart_own_o = restart_own_q;
+  assign restart_own_o  = restart_own_q;
+
+  // the fetch pointer stands at the cut entry, or at the kept next entry
+  assign cut_own_o      = restart_own_q && !restart_fetched_q;
+  assign cut_next_own_o = restart_fetched_q && !restart_next_fetched;
+
+  // an entry lies behind those the cut keeps, so its kill has work to do
+  assign cut_younger_o  = (restart_keep_i ? restart_after_q : restart_next_q) != tail_q;
 
   always_comb begin
     if (restart_i && restart_first_i) full_o = 1'b0;
+    else if (restart_i && restart_keep_i) full_o = restart_after_full_q;
     else if (restart_i) full_o = restart_full_q;
     else full_o = full_q;
 
-    if (restart_i) bypass_o = !restart_refetch_i && !rewind_i;
+    if (restart_i && restart_cut_i)
+      bypass_o = !rewind_i && (restart_keep_i ? restart_next_fetched : restart_fetched);
+    else if (restart_i) bypass_o = !restart_refetch_i && !rewind_i;
     else bypass_o = !rewind_i && idle_q;
   end
 
@@ -319,8 +364,16 @@ module gz_ftq #(
       block_q[restart_pos_i.ftq_idx].cfi <= restart_cfi_i;
       block_q[restart_pos_i.ftq_idx].len <= restart_len_i;
       block_q[restart_pos_i.ftq_idx].crosses    <=
-          restart_taken_i && (restart_pos_i.offset == HalfOffW'(LineHalfs - 1));
+          restart_taken_i && (restart_pos_i.offset == HalfOffW'(LineHalfs - 1)) && !restart_keep_i;
       block_q[restart_pos_i.ftq_idx].next_pc <= restart_next_pc_i;
+    end
+
+    // the kept next entry ends after the second half of the return
+    if (restart_i && restart_keep_i) begin
+      block_q[restart_next].end_offset <= '0;
+      block_q[restart_next].taken      <= 1'b0;
+      block_q[restart_next].cfi        <= CfiNone;
+      block_q[restart_next].crosses    <= 1'b0;
     end
   end
 
@@ -347,6 +400,7 @@ module gz_ftq #(
   // fetch, mistaint and restart reads
   logic  [VaddrW-1:LineOffW] ahead_line;
   meta_t                     ahead_meta;
+  meta_t                     read_meta;
 
   always_comb begin
     fetch_block_o  = '0;
@@ -354,6 +408,7 @@ module gz_ftq #(
     peek_priv_o    = '{default: PrivU};
     ahead_line     = '0;
     ahead_meta     = '0;
+    read_meta      = '0;
     restart_pred_o = '0;
     for (int entry = 0; entry < Entries; entry++) begin
       fetch_block_o = fetch_block_o | (block_q[entry] & {$bits(block_t) {fetch_select[entry]}});
@@ -366,13 +421,16 @@ module gz_ftq #(
       ahead_line = ahead_line | (block_q[entry].start_pc[VaddrW-1:LineOffW] &
                                  {(VaddrW - LineOffW){ahead_select[entry]}});
       ahead_meta = ahead_meta | (meta_q[entry] & {$bits(meta_t) {ahead_select[entry]}});
+      read_meta = read_meta | (meta_q[entry] & {$bits(meta_t) {read_select[entry]}});
       restart_pred_o = restart_pred_o | (pred_q[entry] & {$bits(pred_t) {restart_select[entry]}});
     end
   end
 
   // The line and metadata of the restart entry are read a cycle ahead, with
   // the allocation of that cycle passed on, because the return stack repair
-  // of the restart cycle starts from them.
+  // of the restart cycle starts from them. The entry of a mistaint comes from
+  // the read at its own index, which keeps the age compare that picks the
+  // winner off the read select.
   logic  [VaddrW-1:LineOffW] restart_line_q;
   meta_t                     restart_meta_q;
 
@@ -380,6 +438,9 @@ module gz_ftq #(
     if (alloc_i && base_tail == restart_ahead_idx_i) begin
       restart_line_q <= alloc_block_i.start_pc[VaddrW-1:LineOffW];
       restart_meta_q <= alloc_meta_i;
+    end else if (restart_ahead_read_i) begin
+      restart_line_q <= read_line_o;
+      restart_meta_q <= read_meta;
     end else begin
       restart_line_q <= ahead_line;
       restart_meta_q <= ahead_meta;
@@ -498,13 +559,16 @@ module gz_ftq #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    restart_i |-> restart_next_q == gz_ftq_next(
       restart_pos_i.ftq_idx, Entries
-  ) && restart_full_q == (restart_next_q == head_q))
+  ) && restart_full_q == (restart_next_q == head_q) && restart_after_q == gz_ftq_next(
+      restart_next_q, Entries
+  ) && restart_after_full_q == (restart_after_q == head_q))
   else $error("gz_ftq: registered restart entry or full test disagrees with the restart");
 
   a_ahead_select :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) restart_ahead_hot_i === entry_select(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   restart_ahead_hot_i === (restart_ahead_read_i ? '0 : entry_select(
       restart_ahead_idx_i
-  ))
+  )) && (!restart_ahead_read_i || read_idx_i == restart_ahead_idx_i))
   else $error("gz_ftq: one-hot entry of the next restart disagrees with its index");
 
   a_restart_read :
@@ -519,6 +583,12 @@ module gz_ftq #(
                    restart_i && restart_refetch_i |-> restart_fetched == (restart_age < fetch_age_now) &&
                    restart_own_q == (restart_fetched || restart_pos_i.ftq_idx == fetch_q))
   else $error("gz_ftq: refetch compare disagrees with the ages");
+
+  a_cut_fetched :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   restart_i && restart_keep_i |-> restart_cut_i &&
+                   restart_next_fetched == (restart_age + 1'b1 < fetch_age_now))
+  else $error("gz_ftq: fetched test of the kept next entry disagrees with the ages");
 
   a_count_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -553,17 +623,18 @@ module gz_ftq #(
                    take_i |-> (base_pending != '0 || alloc_i))
   else $error("gz_ftq: fetch took a block that does not exist");
 
-  // A redirect names an instruction that was fetched, and an override an
-  // allocated block.
+  // A redirect names an instruction that was fetched, and an override or a
+  // cut an allocated block.
   a_restart_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   restart_i && !restart_first_i && !restart_refetch_i |->
+                   restart_i && !restart_first_i && !restart_refetch_i && !restart_cut_i |->
                    restart_age < count_q - pending_q)
   else $error("gz_ftq: redirect at entry %0d outside the fetched range", restart_pos_i.ftq_idx);
 
   a_override_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   restart_i && restart_refetch_i |-> !restart_first_i && restart_age < count_q)
+                   restart_i && (restart_refetch_i || restart_cut_i) |->
+                   !restart_first_i && restart_age + CountW'(restart_keep_i) < count_q)
   else $error("gz_ftq: override at entry %0d outside the allocated range", restart_pos_i.ftq_idx);
 
   a_rewind_in_range :

@@ -64,6 +64,12 @@ module gz_ifu #(
 
   logic                              flush;
   gz_kill_t                          kill;
+  logic                              trap_hold;
+  // The aligner and the merge stage do not take the cut in this build, so
+  // gz_nextpc refetches a block at a return on an empty stack instead.
+  /* verilator lint_off UNUSEDSIGNAL */
+  gz_cut_t                           cut;
+  /* verilator lint_on UNUSEDSIGNAL */
   gz_ftq_idx_t                       ftq_head;
   gz_inval_t                         inval;
   gz_priv_e                          priv;
@@ -138,7 +144,8 @@ module gz_ifu #(
       .trap_t    (trap_t),
       .resolve_t (resolve_t),
       .mistaint_t(mistaint_t),
-      .commit_t  (commit_t)
+      .commit_t  (commit_t),
+      .CutTaken  (1'b0)
   ) u_nextpc (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -183,6 +190,8 @@ module gz_ifu #(
       .ras_value_i       (ras_value),
       .flush_o           (flush),
       .kill_o            (kill),
+      .trap_hold_o       (trap_hold),
+      .cut_o             (cut),
       .ftq_head_o        (ftq_head),
       .inval_o           (inval),
       .priv_o            (priv),
@@ -455,6 +464,7 @@ module gz_ifu #(
       .dec_bundle_ready_o(guard_bundle_ready),
       .uop_o             (uop_o),
       .uop_ready_i       (uop_ready_i),
+      .trap_hold_i       (trap_hold),
       .csr_req_i         (csr_req_i),
       .csr_req_ready_o   (csr_req_ready_o),
       .csr_rsp_o         (csr_rsp_o),
@@ -544,7 +554,7 @@ module gz_ifu #(
 
   a_bundle_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   uop_o.valid != '0 && !uop_ready_i && !flush |=> flush || $stable(
+                   uop_o.valid != '0 && !uop_ready_i && !flush |=> flush || trap_hold || $stable(
       uop_o
   ))
   else $error("gz_ifu: bundle changed before it was accepted");

@@ -27,6 +27,8 @@ module gz_nextpc_ftq
     input  logic                               restart_first_i,
     input  logic                               restart_back_i,
     input  logic                               override_i,
+    input  logic                               cut_i,
+    input  logic                               keep_i,
     input  gz_pos_t                            restart_pos_i,
     input  logic                               restart_survive_i,
     input  logic                               restart_taken_i,
@@ -36,6 +38,7 @@ module gz_nextpc_ftq
     input  gz_end_src_e                        restart_src_i,
     input  gz_ftq_idx_t                        next_idx_i,
     input  logic          [Cfg.FtqEntries-1:0] next_hot_i,
+    input  logic                               next_read_i,
     input  gz_ftq_idx_t   [         Peeks-1:0] peek_idx_i,
     output gz_priv_e      [         Peeks-1:0] peek_priv_o,
     output logic          [ VaddrW-1:LineOffW] restart_line_o,
@@ -63,6 +66,7 @@ module gz_nextpc_ftq
     input  logic       mode_i,
     output logic       bypass_o,
     output logic       take_o,
+    output logic       cut_younger_o,
 
     // back end
     input  logic        [        Lanes-1:0] record_valid_i,
@@ -121,8 +125,8 @@ module gz_nextpc_ftq
 
     pred_write           = p3_valid_i && !restart_back_i;
     pred_meta            = p3_pred_i;
-    pred_meta.overridden = override_i;
-    pred_meta.kept       = p3_differ_i && !override_i;
+    pred_meta.overridden = override_i || cut_i;
+    pred_meta.kept       = p3_differ_i && !override_i && !cut_i;
   end
 
   // ===========================================================================
@@ -146,6 +150,8 @@ module gz_nextpc_ftq
 
   logic                        bypass;
   logic                        refetch_own;
+  logic                        cut_own;
+  logic                        cut_next_own;
   gz_ftq_idx_t                 fetch_idx;
   fetch_req_t                  fetch_block;
   logic                        take;
@@ -159,59 +165,65 @@ module gz_nextpc_ftq
       .Records (Records),
       .Peeks   (Peeks)
   ) u_ftq (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .restart_i          (restart_i),
-      .restart_first_i    (restart_first_i),
-      .restart_pos_i      (restart_pos_i),
-      .restart_survive_i  (restart_survive_i),
-      .restart_taken_i    (restart_taken_i),
-      .restart_cfi_i      (restart_cfi_i),
-      .restart_len_i      (restart_len_i),
-      .restart_next_pc_i  (restart_target_i),
-      .restart_refetch_i  (override_i),
-      .restart_src_i      (restart_src_i),
-      .restart_ahead_idx_i(next_idx_i),
-      .restart_ahead_hot_i(next_hot_i),
-      .peek_idx_i         (peek_idx_i),
-      .peek_priv_o        (peek_priv_o),
-      .restart_line_o     (restart_line_o),
-      .restart_meta_o     (restart_meta_o),
-      .restart_pred_o     (restart_pred_o),
-      .rewind_i           (rewind_i),
-      .rewind_idx_i       (rewind_idx_i),
-      .full_o             (full_o),
-      .tail_o             (tail_o),
-      .alloc_i            (alloc_i),
-      .alloc_block_i      (p0_block_i),
-      .alloc_meta_i       (p0_meta_i),
-      .pred_write_i       (pred_write),
-      .pred_idx_i         (p3_block_i.ftq_idx),
-      .pred_i             (pred_meta),
-      .bypass_o           (bypass),
-      .restart_own_o      (refetch_own),
-      .fetch_idx_o        (fetch_idx),
-      .fetch_block_o      (fetch_block),
-      .take_i             (take),
-      .read_idx_i         (read_idx_i),
-      .read_line_o        (read_line_o),
-      .record_valid_i     (record_valid_i),
-      .record_idx_i       (record_idx),
-      .record_i           (record),
-      .commit_idx_i       (commit_q),
-      .train_ready_i      (train_ready),
-      .train_pending_o    (train_pending),
-      .train_valid_o      (train_valid),
-      .train_idx_o        (train_idx),
-      .train_block_o      (train_block),
-      .train_meta_o       (train_meta),
-      .train_pred_o       (train_pred),
-      .train_src_o        (train_src),
-      .train_cut_o        (train_cut),
-      .train_record_used_o(train_record_used),
-      .train_records_o    (train_records),
-      .head_o             (head_o),
-      .count_o            (count_o)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .restart_i           (restart_i),
+      .restart_first_i     (restart_first_i),
+      .restart_pos_i       (restart_pos_i),
+      .restart_survive_i   (restart_survive_i),
+      .restart_taken_i     (restart_taken_i),
+      .restart_cfi_i       (restart_cfi_i),
+      .restart_len_i       (restart_len_i),
+      .restart_next_pc_i   (restart_target_i),
+      .restart_refetch_i   (override_i),
+      .restart_cut_i       (cut_i),
+      .restart_keep_i      (keep_i),
+      .restart_src_i       (restart_src_i),
+      .restart_ahead_idx_i (next_idx_i),
+      .restart_ahead_hot_i (next_hot_i),
+      .restart_ahead_read_i(next_read_i),
+      .peek_idx_i          (peek_idx_i),
+      .peek_priv_o         (peek_priv_o),
+      .restart_line_o      (restart_line_o),
+      .restart_meta_o      (restart_meta_o),
+      .restart_pred_o      (restart_pred_o),
+      .rewind_i            (rewind_i),
+      .rewind_idx_i        (rewind_idx_i),
+      .full_o              (full_o),
+      .tail_o              (tail_o),
+      .alloc_i             (alloc_i),
+      .alloc_block_i       (p0_block_i),
+      .alloc_meta_i        (p0_meta_i),
+      .pred_write_i        (pred_write),
+      .pred_idx_i          (p3_block_i.ftq_idx),
+      .pred_i              (pred_meta),
+      .bypass_o            (bypass),
+      .restart_own_o       (refetch_own),
+      .cut_own_o           (cut_own),
+      .cut_next_own_o      (cut_next_own),
+      .cut_younger_o       (cut_younger_o),
+      .fetch_idx_o         (fetch_idx),
+      .fetch_block_o       (fetch_block),
+      .take_i              (take),
+      .read_idx_i          (read_idx_i),
+      .read_line_o         (read_line_o),
+      .record_valid_i      (record_valid_i),
+      .record_idx_i        (record_idx),
+      .record_i            (record),
+      .commit_idx_i        (commit_q),
+      .train_ready_i       (train_ready),
+      .train_pending_o     (train_pending),
+      .train_valid_o       (train_valid),
+      .train_idx_o         (train_idx),
+      .train_block_o       (train_block),
+      .train_meta_o        (train_meta),
+      .train_pred_o        (train_pred),
+      .train_src_o         (train_src),
+      .train_cut_o         (train_cut),
+      .train_record_used_o (train_record_used),
+      .train_records_o     (train_records),
+      .head_o              (head_o),
+      .count_o             (count_o)
   );
 
   // ===========================================================================
@@ -254,22 +266,34 @@ module gz_nextpc_ftq
   // ===========================================================================
 
   // With no unfetched entry the block written at P0 goes to fetch directly.
-  // The overridden block is sent from its stage register, because its entry
-  // is rewritten on this edge.
+  // The overridden or cut block is sent from its stage register, and the
+  // kept next entry of a cut with its new end, because both entries are
+  // rewritten on this edge.
   always_comb begin
     if (bypass) begin
       fetch_req_o       = p0_block_i;
       fetch_req_o.valid = alloc_i;
-    end else if (override_i && !rewind_i && refetch_own) begin
+    end else if ((override_i && !rewind_i && refetch_own) || (cut_i && cut_own)) begin
       fetch_req_o       = p3_block_i;
       fetch_req_o.valid = 1'b1;
     end else begin
       fetch_req_o         = fetch_block;
       fetch_req_o.valid   = 1'b1;
       fetch_req_o.ftq_idx = fetch_idx;
+      if (keep_i && cut_next_own) begin
+        fetch_req_o.end_offset = '0;
+        fetch_req_o.taken      = 1'b0;
+        fetch_req_o.cfi        = CfiNone;
+        fetch_req_o.crosses    = 1'b0;
+      end
     end
-    fetch_req_o.uopc_mode = mode_i;
-    take                  = fetch_req_o.valid && fetch_req_ready_i;
+    // A block that ends at a return in the last halfword goes to decode. The
+    // micro-op cache holds a block whose last instruction crosses the line
+    // until a block after it hits, and none follows a return on an empty
+    // stack, because P0 holds.
+    fetch_req_o.uopc_mode = mode_i && !(fetch_req_o.taken && fetch_req_o.cfi == CfiRet &&
+                                        fetch_req_o.end_offset == HalfOffW'(LineHalfs - 1));
+    take = fetch_req_o.valid && fetch_req_ready_i;
   end
 
   assign bypass_o = bypass;

@@ -1,5 +1,5 @@
 // =============================================================================
-// gz_nextpc_restart.sv: restart select, corrections and rewinds
+// gz_nextpc_restart.sv: redirects, corrections, rewinds and the restart select
 // =============================================================================
 
 module gz_nextpc_restart
@@ -31,6 +31,9 @@ module gz_nextpc_restart
     input resolve_t  [        Lanes-1:0] resolve_i,
     input mistaint_t                     mistaint_i,
     input logic      [VaddrW-1:LineOffW] mistaint_line_i,
+
+    // registered trap, during which the back-end port presents nothing
+    output logic trap_hold_o,
 
     // arbiter winner, one cycle ahead of the redirect
     output logic win_valid_o,
@@ -64,18 +67,24 @@ module gz_nextpc_restart
     input fetch_req_t p3_block_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       p3_act_i,
+    input logic       p3_cut_i,
+    input logic       p3_keep_i,
 
     // FTQ reads
     output gz_ftq_idx_t [         Peeks-1:0] peek_idx_o,
     input  gz_priv_e    [         Peeks-1:0] peek_priv_i,
     output gz_ftq_idx_t                      next_idx_o,
     output logic        [Cfg.FtqEntries-1:0] next_hot_o,
+    output logic                             next_read_o,
 
     // acting restart
     output logic        restart_o,
     output logic        restart_back_o,
     output logic        correct_o,
     output logic        override_o,
+    output logic        cut_o,
+    output logic        keep_o,
+    output gz_ftq_idx_t cut_kill_idx_o,
     output gz_pos_t     restart_pos_o,
     output logic        restart_survive_o,
     output logic        restart_taken_o,
@@ -107,6 +116,51 @@ module gz_nextpc_restart
 );
 
   // ===========================================================================
+  // Trap register
+  // ===========================================================================
+
+  // The trap port is registered where it enters, which keeps it off the
+  // arbitration and the restart reads behind it, so a trap acts a cycle
+  // late. A resolution or mistaint at an older position in the cycle of the
+  // trap removes the trapping micro-op, and the trap is dropped.
+  logic  trap_valid_q;
+  trap_t trap_data_q;
+  trap_t trap_q;
+  logic  trap_beaten;
+
+  function automatic logic older(input gz_pos_t pos, input gz_pos_t than, input gz_ftq_idx_t head);
+    return !gz_ftq_at_or_after(pos.ftq_idx, than.ftq_idx, head) ||
+        (pos.ftq_idx == than.ftq_idx && pos.offset < than.offset);
+  endfunction
+
+  always_comb begin
+    trap_beaten = running_i && mistaint_i.valid && older(mistaint_i.pos, trap_i.pos, head_i);
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (running_i && resolve_i[lane].valid && resolve_i[lane].mispredict && older(
+              resolve_i[lane].pos, trap_i.pos, head_i
+          ))
+        trap_beaten = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) trap_valid_q <= 1'b0;
+    else trap_valid_q <= trap_i.valid && !trap_beaten;
+  end
+
+  // payload, qualified by trap_valid_q
+  always_ff @(posedge clk_i) begin
+    if (trap_i.valid) trap_data_q <= trap_i;
+  end
+
+  always_comb begin
+    trap_q       = trap_data_q;
+    trap_q.valid = trap_valid_q;
+  end
+
+  assign trap_hold_o = trap_q.valid;
+
+  // ===========================================================================
   // Back-end redirects
   // ===========================================================================
 
@@ -116,6 +170,7 @@ module gz_nextpc_restart
   logic        [Lanes-1:0] win_lane;
   gz_ftq_idx_t             win_idx;
   gz_vaddr_t               win_target;
+  gz_vaddr_t               win_mistaint_target;
 
   logic                    redirect_valid;
   logic                    redirect_trap;
@@ -133,34 +188,35 @@ module gz_nextpc_restart
       .mistaint_t(mistaint_t),
       .inval_t   (inval_t)
   ) u_redirect_arb (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .running_i           (running_i),
-      .head_i              (head_i),
-      .trap_i              (trap_i),
-      .resolve_i           (resolve_i),
-      .mistaint_i          (mistaint_i),
-      .mistaint_line_i     (mistaint_line_i),
-      .win_valid_o         (win_valid),
-      .win_trap_o          (win_trap),
-      .win_mistaint_o      (win_mistaint),
-      .win_lane_o          (win_lane),
-      .win_idx_o           (win_idx),
-      .win_target_o        (win_target),
-      .redirect_valid_o    (redirect_valid),
-      .redirect_first_o    (redirect_first_o),
-      .redirect_trap_o     (redirect_trap),
-      .redirect_trap_kind_o(redirect_trap_kind_o),
-      .redirect_mistaint_o (redirect_mistaint),
-      .redirect_pos_o      (redirect_pos),
-      .redirect_survive_o  (redirect_survive),
-      .redirect_target_o   (redirect_target_o),
-      .redirect_taken_o    (redirect_taken),
-      .redirect_cfi_o      (redirect_cfi),
-      .redirect_len_o      (redirect_len),
-      .inval_o             (inval_o),
-      .record_valid_o      (record_valid_o),
-      .record_o            (record_o)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .running_i            (running_i),
+      .head_i               (head_i),
+      .trap_i               (trap_q),
+      .resolve_i            (resolve_i),
+      .mistaint_i           (mistaint_i),
+      .mistaint_line_i      (mistaint_line_i),
+      .win_valid_o          (win_valid),
+      .win_trap_o           (win_trap),
+      .win_mistaint_o       (win_mistaint),
+      .win_lane_o           (win_lane),
+      .win_idx_o            (win_idx),
+      .win_target_o         (win_target),
+      .win_mistaint_target_o(win_mistaint_target),
+      .redirect_valid_o     (redirect_valid),
+      .redirect_first_o     (redirect_first_o),
+      .redirect_trap_o      (redirect_trap),
+      .redirect_trap_kind_o (redirect_trap_kind_o),
+      .redirect_mistaint_o  (redirect_mistaint),
+      .redirect_pos_o       (redirect_pos),
+      .redirect_survive_o   (redirect_survive),
+      .redirect_target_o    (redirect_target_o),
+      .redirect_taken_o     (redirect_taken),
+      .redirect_cfi_o       (redirect_cfi),
+      .redirect_len_o       (redirect_len),
+      .inval_o              (inval_o),
+      .record_valid_o       (record_valid_o),
+      .record_o             (record_o)
   );
 
   assign win_valid_o         = win_valid;
@@ -194,6 +250,8 @@ module gz_nextpc_restart
   logic        corr_uopc_q;
   dec_corr_t   corr_q;
   logic        corr_older;
+  logic        corr_past_cut;
+  logic        corr_take;
   gz_ftq_idx_t head;
 
   assign head = head_i;
@@ -217,8 +275,10 @@ module gz_nextpc_restart
     corr_older = corr_uopc ? uopc_before : dec_before;
   end
 
-  assign corr_accept = running_i && corr_in.valid && !redirect_valid &&
-      (!corr_valid_q || corr_older);
+  // A correction behind a cut is left out of the restart, but not out of the
+  // selects of the FTQ read ahead, which no other restart needs then.
+  assign corr_take = running_i && corr_in.valid && !redirect_valid && (!corr_valid_q || corr_older);
+  assign corr_accept = corr_take && !corr_past_cut;
 
   // The position is reset as well, because the kill shows it in every cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -285,14 +345,15 @@ module gz_nextpc_restart
   gz_priv_e    next_priv;
 
   always_comb begin
+    // the mistaint target comes from an FTQ read and is selected last
     next_target = win_valid ? win_target : corr_in.next_pc;
+    if (win_mistaint) next_target = win_mistaint_target;
     if (win_valid) begin
-      next_hot = (entry_hot(trap_i.pos.ftq_idx) & {Cfg.FtqEntries{win_trap}}) |
-          (entry_hot(peek_idx[PeekMistaint]) & {Cfg.FtqEntries{win_mistaint}});
+      next_hot = entry_hot(trap_q.pos.ftq_idx) & {Cfg.FtqEntries{win_trap}};
       for (int lane = 0; lane < Lanes; lane++) begin
         next_hot = next_hot | (entry_hot(peek_idx[lane]) & {Cfg.FtqEntries{win_lane[lane]}});
       end
-    end else if (corr_accept) begin
+    end else if (corr_take) begin
       next_hot = corr_uopc ? entry_hot(peek_idx[PeekUopc]) : entry_hot(peek_idx[PeekDec]);
     end else begin
       next_hot = entry_hot(p2_block_i.ftq_idx);
@@ -300,12 +361,12 @@ module gz_nextpc_restart
 
     if (win_valid) begin
       next_idx = win_idx;
-      next_priv = gz_priv_e'((trap_i.priv & {PrivW{win_trap}}) |
+      next_priv = gz_priv_e'((trap_q.priv & {PrivW{win_trap}}) |
                                (peek_priv_i[PeekMistaint] & {PrivW{win_mistaint}}));
       for (int lane = 0; lane < Lanes; lane++) begin
         next_priv = gz_priv_e'(next_priv | (peek_priv_i[lane] & {PrivW{win_lane[lane]}}));
       end
-    end else if (corr_accept) begin
+    end else if (corr_take) begin
       next_idx  = corr_in.pos.ftq_idx;
       next_priv = corr_uopc ? peek_priv_i[PeekUopc] : peek_priv_i[PeekDec];
     end else begin
@@ -314,8 +375,10 @@ module gz_nextpc_restart
     end
   end
 
-  assign next_idx_o = next_idx;
-  assign next_hot_o = next_hot;
+  // a mistaint's entry is read at its own index in the FTQ
+  assign next_read_o = win_valid && win_mistaint;
+  assign next_idx_o  = next_idx;
+  assign next_hot_o  = next_hot;
 
   // ===========================================================================
   // Restart registers
@@ -335,6 +398,8 @@ module gz_nextpc_restart
   logic        back_lookup_q;
   logic        override_pc_sel_q;
   logic        p3_act_q;
+  logic        cut_q;
+  logic        keep_q;
   gz_ftq_idx_t restart_idx_q;
   gz_vaddr_t   back_pc_q;
   gz_priv_e    restart_priv_q;
@@ -348,6 +413,8 @@ module gz_nextpc_restart
       back_lookup_q     <= 1'b0;
       override_pc_sel_q <= 1'b0;
       p3_act_q          <= 1'b0;
+      cut_q             <= 1'b0;
+      keep_q            <= 1'b0;
       restart_idx_q     <= '0;
     end else begin
       restart_q         <= win_valid || corr_accept || p3_act_i;
@@ -357,6 +424,8 @@ module gz_nextpc_restart
       back_lookup_q     <= win_valid || corr_accept;
       override_pc_sel_q <= p3_act_i;
       p3_act_q          <= p3_act_i;
+      cut_q             <= p3_cut_i;
+      keep_q            <= p3_keep_i;
       restart_idx_q     <= next_idx;
     end
   end
@@ -379,15 +448,18 @@ module gz_nextpc_restart
   // ===========================================================================
 
   // A back-end redirect wins over a decode correction, and both over the
-  // override, which truncates its own entry and fetches it again.
+  // override, which truncates its own entry and fetches it again, and the
+  // cut, which truncates it and kills the younger entries only.
   logic override;
+  logic cut;
   logic restart_back;
 
   always_comb begin
     restart_o         = restart_q;
     restart_back      = back_q;
     correct_o         = corr_valid_q && !redirect_valid;
-    override          = p3_act_q && !back_q;
+    override          = p3_act_q && !cut_q && !back_q;
+    cut               = p3_act_q && cut_q && !back_q;
     restart_target_o  = back_q ? back_pc_q : p3_block_i.next_pc;
     restart_pos_o     = '{ftq_idx: restart_idx_q, offset: p3_block_i.end_offset};
     restart_survive_o = 1'b1;
@@ -411,47 +483,103 @@ module gz_nextpc_restart
     end
   end
 
+  // the last entry the cut keeps and the first one it kills
+  gz_ftq_idx_t cut_last_idx;
+  gz_ftq_idx_t cut_kill_idx;
+
+  assign cut_last_idx = keep_q ? gz_ftq_next(
+      p3_block_i.ftq_idx, Cfg.FtqEntries
+  ) : p3_block_i.ftq_idx;
+
+  assign cut_kill_idx = gz_ftq_next(cut_last_idx, Cfg.FtqEntries);
+
   assign restart_back_o = restart_back;
-  assign override_o     = override;
+  assign override_o = override;
+  assign cut_o = cut;
+  assign keep_o = keep_q;
+  assign cut_kill_idx_o = cut_kill_idx;
+
+  // ===========================================================================
+  // Cut hold
+  // ===========================================================================
+
+  // Until the next restart, a correction behind the return of a cut comes
+  // from an instruction that the cut drops, and it is ignored.
+  logic    cut_held_q;
+  gz_pos_t cut_pos_q;
+  gz_pos_t cut_pos;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cut_held_q <= 1'b0;
+    else if (cut) cut_held_q <= 1'b1;
+    else if (restart_q) cut_held_q <= 1'b0;
+  end
+
+  // qualified by cut_held_q
+  always_ff @(posedge clk_i) begin
+    if (cut) cut_pos_q <= cut_pos;
+  end
+
+  always_comb begin
+    cut_pos = cut ? '{ftq_idx: p3_block_i.ftq_idx, offset: p3_block_i.end_offset} : cut_pos_q;
+    corr_past_cut = (cut || cut_held_q) &&
+        ((corr_in.pos.ftq_idx == cut_pos.ftq_idx) ? corr_in.pos.offset > cut_pos.offset :
+                                                     gz_ftq_at_or_after(corr_in.pos.ftq_idx,
+                                                                        cut_pos.ftq_idx, head));
+  end
 
   // ===========================================================================
   // Rewind register
   // ===========================================================================
 
   // A rewind is acted on in the cycle after it arrives. It is dropped when a
-  // redirect or correction acts in either cycle, and when the override or an
-  // earlier rewind acting on its arrival kills its block.
+  // redirect or correction acts in either cycle, and when the override, the
+  // cut or an earlier rewind acting on its arrival kills its block. A held
+  // rewind of a block that a cut keeps waits one more cycle, so that it reads
+  // the entry as the cut leaves it.
   logic        rewind_valid_q;
   gz_ftq_idx_t rewind_idx_q;
   logic        rewind_mode_q;
   logic        rewind;
   logic        rewind_keep;
+  logic        rewind_defer;
   logic        refetch;
   gz_ftq_idx_t refetch_idx;
   logic        mode_q;
   logic        mode;
   logic        rewind_older_q;
+  logic        rewind_kept_q;
 
-  // Whether the held rewind names a block older than the one entering P3 is
-  // compared a cycle ahead, because the rewind selects the fetch read. The
-  // order of two live entries does not change when the head moves.
+  // Whether the held rewind names a block older than the one entering P3, and
+  // one that a cut of that block keeps, is compared a cycle ahead, because
+  // the rewind selects the fetch read. The order of two live entries does not
+  // change when the head moves.
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) rewind_older_q <= 1'b0;
-    else
-      rewind_older_q <= !gz_ftq_at_or_after(
-          rewind_i.valid ? rewind_i.ftq_idx : rewind_idx_q, p2_block_i.ftq_idx, head
-      );
+    if (!rst_ni) begin
+      rewind_older_q <= 1'b0;
+      rewind_kept_q  <= 1'b0;
+    end else begin
+      gz_ftq_idx_t rewind_next;
+      gz_ftq_idx_t cut_last;
+      rewind_next = rewind_i.valid ? rewind_i.ftq_idx : rewind_idx_q;
+      cut_last    = p2_block_i.ftq_idx;
+      if (p3_keep_i) cut_last = gz_ftq_next(cut_last, Cfg.FtqEntries);
+      rewind_older_q <= !gz_ftq_at_or_after(rewind_next, p2_block_i.ftq_idx, head);
+      rewind_kept_q  <= gz_ftq_at_or_after(cut_last, rewind_next, head);
+    end
   end
 
   always_comb begin
-    rewind = rewind_valid_q && !restart_back && !(override && !rewind_older_q);
+    rewind = rewind_valid_q && !restart_back && !(override && !rewind_older_q) && !cut;
+    rewind_defer = rewind_valid_q && cut && rewind_kept_q;
     refetch = override || rewind;
     refetch_idx = rewind ? rewind_idx_q : p3_block_i.ftq_idx;
     rewind_keep = running_i && rewind_i.valid && !restart_back &&
-        !(refetch && gz_ftq_at_or_after(rewind_i.ftq_idx, refetch_idx, head));
+        !(refetch && gz_ftq_at_or_after(rewind_i.ftq_idx, refetch_idx, head)) &&
+        !(cut && !gz_ftq_at_or_after(cut_last_idx, rewind_i.ftq_idx, head));
 
     if (restart_back) mode = 1'b0;
-    else if (rewind_valid_q) mode = rewind_mode_q;
+    else if (rewind_valid_q && !rewind_defer) mode = rewind_mode_q;
     else mode = mode_q;
   end
 
@@ -462,8 +590,8 @@ module gz_nextpc_restart
       rewind_mode_q  <= 1'b0;
       mode_q         <= 1'b0;
     end else begin
-      rewind_valid_q <= rewind_keep;
-      if (rewind_i.valid) begin
+      rewind_valid_q <= rewind_keep || (rewind_defer && !rewind_i.valid);
+      if (rewind_i.valid && !(rewind_defer && !rewind_keep)) begin
         rewind_idx_q  <= rewind_i.ftq_idx;
         rewind_mode_q <= rewind_i.uopc_mode;
       end
@@ -487,7 +615,7 @@ module gz_nextpc_restart
                    restart_q == (redirect_valid || corr_valid_q || p3_act_q) &&
                    restart_lookup_q == restart_q && back_q == (redirect_valid || corr_valid_q) &&
                    back_pc_sel_q == back_q && back_lookup_q == back_q &&
-                   override_pc_sel_q == p3_act_q)
+                   override_pc_sel_q == p3_act_q && (!cut_q || p3_act_q))
   else $error("gz_nextpc: registered restart select disagrees with its sources");
 
   a_rewind_order :
