@@ -65,11 +65,7 @@ module gz_ifu #(
   logic                              flush;
   gz_kill_t                          kill;
   logic                              trap_hold;
-  // The aligner and the merge stage do not take the cut in this build, so
-  // gz_nextpc refetches a block at a return on an empty stack instead.
-  /* verilator lint_off UNUSEDSIGNAL */
   gz_cut_t                           cut;
-  /* verilator lint_on UNUSEDSIGNAL */
   gz_ftq_idx_t                       ftq_head;
   gz_inval_t                         inval;
   gz_priv_e                          priv;
@@ -144,8 +140,7 @@ module gz_ifu #(
       .trap_t    (trap_t),
       .resolve_t (resolve_t),
       .mistaint_t(mistaint_t),
-      .commit_t  (commit_t),
-      .CutTaken  (1'b0)
+      .commit_t  (commit_t)
   ) u_nextpc (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -354,7 +349,7 @@ module gz_ifu #(
       .rst_ni           (rst_ni),
       .flush_i          (flush),
       .kill_i           (kill),
-      .cut_i            ('0),
+      .cut_i            (cut),
       .ftq_head_i       (ftq_head),
       .window_i         (window),
       .window_ready_o   (window_ready),
@@ -381,11 +376,6 @@ module gz_ifu #(
   // Merge, taint and guard
   // ===========================================================================
 
-  // gz_nextpc does not publish its cut yet, so the cut is held off.
-  gz_cut_t merge_cut;
-
-  assign merge_cut = '0;
-
   gz_merge #(
       .Cfg     (Cfg),
       .bundle_t(bundle_t)
@@ -395,7 +385,7 @@ module gz_ifu #(
       .flush_i           (flush),
       .kill_i            (kill),
       .ftq_head_i        (ftq_head),
-      .cut_i             (merge_cut),
+      .cut_i             (cut),
       .order_i           (uopc_order),
       .order_ready_o     (uopc_order_ready),
       .dec_bundle_i      (dec_bundle),

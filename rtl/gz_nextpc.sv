@@ -26,7 +26,6 @@ module gz_nextpc
     parameter  type             ind_train_t   = gz_pkg::gz_ind_train_t,
     parameter  type             tage_train_t  = gz_pkg::gz_tage_train_t,
     parameter  type             cut_t         = gz_pkg::gz_cut_t,
-    parameter  bit              CutTaken      = 1'b1,
     localparam int unsigned     Lanes         = Cfg.ResolveLanes
 ) (
     input logic clk_i,
@@ -471,8 +470,7 @@ module gz_nextpc
       .fetch_req_t  (fetch_req_t),
       .btb_rsp_t    (btb_rsp_t),
       .tage_rsp_t   (tage_rsp_t),
-      .hist_update_t(hist_update_t),
-      .CutTaken     (CutTaken)
+      .hist_update_t(hist_update_t)
   ) u_stage (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),

@@ -10,8 +10,7 @@ module gz_nextpc_stage
     parameter type             fetch_req_t   = gz_pkg::gz_fetch_req_t,
     parameter type             btb_rsp_t     = gz_pkg::gz_btb_rsp_t,
     parameter type             tage_rsp_t    = gz_pkg::gz_tage_rsp_t,
-    parameter type             hist_update_t = gz_pkg::gz_hist_update_t,
-    parameter bit              CutTaken      = 1'b1
+    parameter type             hist_update_t = gz_pkg::gz_hist_update_t
 ) (
     input logic clk_i,
     // The reset also disables the assertions.
@@ -198,8 +197,8 @@ module gz_nextpc_stage
     keep_next  = tail_next && !p2_q.block.taken && (p1_valid_q || alloc_i);
 
     p3_act_o   = act_ok && (stop_sel || replace);
-    p3_cut_o   = act_ok && stop_sel && !(tail_next && !keep_next) && CutTaken;
-    p3_keep_o  = keep_next && CutTaken;
+    p3_cut_o   = act_ok && stop_sel && !(tail_next && !keep_next);
+    p3_keep_o  = keep_next;
   end
 
   // The P3 register takes the stop block when the P0 block stands, which is
