@@ -316,10 +316,9 @@ allocated behind those the cut keeps. Until the next restart, a decode
 correction at a position behind the return is ignored, because it comes from
 an instruction that the cut drops, such as a jump in the kept next entry.
 
-The parameter ``CutTaken`` says whether the aligner and the merge stage take
-``cut_o``. When it is 0, as gz_ifu sets it in this build, every cut is made
-as an override of the block ending at the return, which refetches it and
-costs three cycles over the restart limit.
+The aligner and the merge stage keep the cut until the next kill or flush,
+drop every micro-op after ``cut_o.last``, and deliver the micro-op at
+``cut_o.last`` with ``pred_taken`` set and its own PC as ``pred_target``.
 
 3.5 Histories
 -------------
