@@ -35,7 +35,7 @@ package gz_pkg;
   } gz_cfg_t;
 
   // verilog_format: off
-  localparam gz_cfg_t GzCfg = '{
+  localparam gz_cfg_t GzCfgFull = '{
       FtqEntries:   24,
       UqEntries:    48,
       ItlbEntries:  48,
@@ -60,7 +60,42 @@ package gz_pkg;
       DeliverWidth: 8,
       ResolveLanes: 2
   };
+
+  // Layout size of the units past 40,000 cells. It keeps every port, width
+  // and lane count of the product and has fewer sets, ways and entries only.
+  localparam gz_cfg_t GzCfgReduced = '{
+      FtqEntries:   8,
+      UqEntries:    16,
+      ItlbEntries:  8,
+      IcacheSets:   64,
+      IcacheWays:   2,
+      LineBytes:    64,
+      MissEntries:  8,
+      FillBufLines: 4,
+      UopcBanks:    2,
+      UopcSets:     32,
+      UopcWays:     2,
+      UopcLineUops: 8,
+      BtbBanks:     2,
+      BtbSets:      128,
+      BtbWays:      4,
+      IndEntries:   128,
+      TageTables:   4,
+      TageMaxHist:  128,
+      RasDepth:     8,
+      UbtbEntries:  8,
+      DecodeWidth:  4,
+      DeliverWidth: 8,
+      ResolveLanes: 2
+  };
   // verilog_format: on
+
+  // The reduced size is chosen by defining GZ_CFG_REDUCED for every tool.
+`ifdef GZ_CFG_REDUCED
+  localparam gz_cfg_t GzCfg = GzCfgReduced;
+`else
+  localparam gz_cfg_t GzCfg = GzCfgFull;
+`endif
 
   // ===========================================================================
   // Widths
