@@ -7,9 +7,10 @@ set -euo pipefail
 # Words are name=value. kind=rtl proves netlist= against the sources of
 # list= (macros of macro_models= as black boxes), guided by stages=.
 # kind=layout proves the routed netlist layout= against netlist=, register by
-# register. Both take work=, top=, clock=, libs=, budget= (seconds) and
-# threads=. Only exit 0 is a proof; eqcheck's own exit code is passed on.
-declare -A option=([budget]=7200 [threads]=1 [macro_models]="" [stages]="" [layout]="" [list]="")
+# register. Both take work=, top=, clock=, libs=, budget= (seconds),
+# threads= and defines= (macros for the sources). Only exit 0 is a proof;
+# eqcheck's own exit code is passed on.
+declare -A option=([budget]=7200 [threads]=1 [macro_models]="" [stages]="" [layout]="" [list]="" [defines]="")
 for word in "$@"; do
   [[ $word =~ ^([a-z_]+)=(.*)$ ]] || { echo "eqcheck.sh: word '$word' is not name=value" >&2; exit 5; }
   option[${BASH_REMATCH[1]}]=${BASH_REMATCH[2]}
@@ -55,7 +56,12 @@ case ${option[kind]} in
     for model in "${models[@]}"; do
       boxes+=(--blackbox "$(basename "${model%.*}")" "$model")
     done
-    gatesyn ref --top "${option[top]}" "${boxes[@]}" -F "${option[list]}" \
+    read -r -a names <<< "${option[defines]}"
+    defines=()
+    for name in "${names[@]}"; do
+      defines+=(-D "$name")
+    done
+    gatesyn ref --top "${option[top]}" "${defines[@]}" "${boxes[@]}" -F "${option[list]}" \
       -o in/ref.v --findings in/ref.findings > ref.log 2>&1 || \
       { echo "eqcheck.sh: reference not written, log in $work/ref.log" >&2; exit 4; }
     cp -al "${option[stages]}" in/stages

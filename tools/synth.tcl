@@ -3,8 +3,8 @@
 # ==============================================================================
 
 # Words are name=value: top, list, sdc, out, libs, macro_libs, dont_use,
-# threads, memory_bits, paths, seed.
-array set option {threads 1 memory_bits 4096 paths 10 seed 0 dont_use {} macro_libs {}}
+# threads, memory_bits, paths, seed, defines.
+array set option {threads 1 memory_bits 4096 paths 10 seed 0 dont_use {} macro_libs {} defines {}}
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> name value]} {
     error "synth.tcl: word '$word' is not name=value"
@@ -54,7 +54,11 @@ if {$option(macro_libs) ne ""} {
 set_design_rules -same_polarity
 set_memory_limit $option(memory_bits)
 
-read_rtl -top $option(top) [list_files $option(list)]
+set defines {}
+foreach define $option(defines) {
+  lappend defines -define $define
+}
+read_rtl {*}$defines -top $option(top) [list_files $option(list)]
 read_sdc $option(sdc)
 
 # ------------------------------------------------------------------------------

@@ -38,13 +38,14 @@ gz_elab_cmd = $(GATESYN) lint --top $(2) $(GATESYN_LINT_FLAGS) $(call gz_macro_b
 GATESYN_THREADS ?= $(shell nproc)
 
 # gz_synth_cmd: file list, top, constraints, output folder, libraries, macro
-# libraries, cells not to use, memory limit in bits, seed. Reports go to
-# report.txt and messages to synth.log in the output folder. The netlist is
-# the same at any thread count.
+# libraries, cells not to use, memory limit in bits, seed, macros to define.
+# Reports go to report.txt and messages to synth.log in the output folder.
+# The netlist is the same at any thread count.
 gz_synth_cmd = $(GATESYN) $(ROOT)/tools/synth.tcl \
   list=$(1) top=$(2) sdc=$(3) out=$(4) \
   libs=$(call gz_quote,$(5)) macro_libs=$(call gz_quote,$(6)) \
-  dont_use=$(call gz_quote,$(7)) memory_bits=$(8) seed=$(9) threads=$(GATESYN_THREADS) \
+  dont_use=$(call gz_quote,$(7)) memory_bits=$(8) seed=$(9) defines=$(call gz_quote,$(10)) \
+  threads=$(GATESYN_THREADS) \
   > $(4)/report.txt 2> $(4)/synth.log
 
 # gz_synth_paths: output folder; the ten worst paths as a table
