@@ -61,23 +61,25 @@ package gz_pkg;
       ResolveLanes: 2
   };
 
-  // Layout size of the units past 40,000 cells. It keeps every port, width
-  // and lane count of the product and has fewer sets, ways and entries only.
+  // Layout size of the units past 40,000 cells. It keeps every port, lane
+  // count and address mapping of the product and has fewer entries only. The
+  // BTB sets and the I-cache and micro-op cache ways stay, because the unit
+  // benches model them at the product size.
   localparam gz_cfg_t GzCfgReduced = '{
-      FtqEntries:   8,
+      FtqEntries:   16,
       UqEntries:    16,
       ItlbEntries:  8,
       IcacheSets:   64,
-      IcacheWays:   2,
+      IcacheWays:   8,
       LineBytes:    64,
       MissEntries:  8,
       FillBufLines: 4,
       UopcBanks:    2,
       UopcSets:     32,
-      UopcWays:     2,
+      UopcWays:     8,
       UopcLineUops: 8,
       BtbBanks:     2,
-      BtbSets:      128,
+      BtbSets:      512,
       BtbWays:      4,
       IndEntries:   128,
       TageTables:   4,
