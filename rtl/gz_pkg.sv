@@ -63,10 +63,10 @@ package gz_pkg;
 
   // Layout size of the units past 40,000 cells. It keeps every port, lane
   // count and address mapping of the product and has fewer entries only. The
-  // BTB sets and the I-cache and micro-op cache ways stay, because the unit
-  // benches model them at the product size.
+  // FTQ, the BTB sets and the I-cache and micro-op cache ways stay, because
+  // the unit benches model them at the product size.
   localparam gz_cfg_t GzCfgReduced = '{
-      FtqEntries:   16,
+      FtqEntries:   24,
       UqEntries:    16,
       ItlbEntries:  8,
       IcacheSets:   64,
