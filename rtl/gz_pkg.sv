@@ -64,7 +64,8 @@ package gz_pkg;
   // Layout size of the units past 40,000 cells. It keeps every port, lane
   // count and address mapping of the product and has fewer entries only. The
   // FTQ, the BTB sets and the I-cache and micro-op cache ways stay, because
-  // the unit benches model them at the product size.
+  // the unit benches model them at the product size. With 64 indirect entries
+  // the target array is built from flops instead of a register file macro.
   localparam gz_cfg_t GzCfgReduced = '{
       FtqEntries:   24,
       UqEntries:    16,
@@ -81,7 +82,7 @@ package gz_pkg;
       BtbBanks:     2,
       BtbSets:      512,
       BtbWays:      4,
-      IndEntries:   128,
+      IndEntries:   64,
       TageTables:   4,
       TageMaxHist:  128,
       RasDepth:     8,
