@@ -251,7 +251,6 @@ ASAP7_DIR     ?= $(FLOW_HOME)/platforms/asap7
 ASAP7_LIB_DIR ?= $(ASAP7_DIR)/lib/NLDM
 ASAP7_VT      ?= RVT
 
-SYNTH_DIR  := $(BUILD)/synth
 SYNTH_SDC  ?= syn/gz_ifu.sdc
 SYNTH_LIBS ?= $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
                 AO_$(ASAP7_VT)_SS_nldm_211120.lib.gz \
@@ -267,6 +266,17 @@ SYNTH_DONT_USE   ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # I-cache tags are eight 2,816-bit way arrays that the tool sees as one. The
 # limit is raised above the usual 4,096 bits so that these arrays are built.
 SYNTH_MEMORY_MAX_BITS ?= 32768
+
+# SIZE=reduced builds the reduced configuration of rtl/gz_pkg.sv, with fewer
+# sets, ways and entries and the same ports and logic, in build/synth_reduced.
+SIZE ?= full
+SIZE_DEFINES_full    :=
+SIZE_DEFINES_reduced := GZ_CFG_REDUCED
+ifeq ($(filter full reduced,$(SIZE)),)
+$(error SIZE must be full or reduced, not '$(SIZE)')
+endif
+SYNTH_DEFINES := $(SIZE_DEFINES_$(SIZE))
+SYNTH_DIR     := $(BUILD)/synth$(if $(filter reduced,$(SIZE)),_reduced)
 
 # SYNTH_SEED draws the gates anew (0 is the tool's default draw), and
 # SYNTH_OUT moves the results of one unit elsewhere.
@@ -302,8 +312,8 @@ synth-%: FORCE
 	out=$(abspath $(SYNTH_OUT)); \
 	rm -rf $$out; \
 	mkdir -p $$out; \
-	echo "synth $*: $$top, seed $(SYNTH_SEED)"; \
-	$(call gz_synth_cmd,$(ROOT)/rtl/$*.f,$$top,$(ROOT)/$(SYNTH_SDC),$$out,$(SYNTH_LIBS),$(SYNTH_MACRO_LIBS),$(SYNTH_DONT_USE),$(SYNTH_MEMORY_MAX_BITS),$(SYNTH_SEED)) || \
+	echo "synth $*: $$top, $(SIZE) size, seed $(SYNTH_SEED)"; \
+	$(call gz_synth_cmd,$(ROOT)/rtl/$*.f,$$top,$(ROOT)/$(SYNTH_SDC),$$out,$(SYNTH_LIBS),$(SYNTH_MACRO_LIBS),$(SYNTH_DONT_USE),$(SYNTH_MEMORY_MAX_BITS),$(SYNTH_SEED),$(SYNTH_DEFINES)) || \
 	  { echo "synth $*: synthesis failed, log in $(SYNTH_OUT)/synth.log" >&2; exit 1; }; \
 	$(call gz_synth_paths,$$out) || \
 	  { echo "synth $*: no path table from $(SYNTH_OUT)/report.txt" >&2; exit 1; }; \
@@ -340,19 +350,31 @@ synth-spread-%: FORCE
 # Layout of one unit
 # ------------------------------------------------------------------------------
 
-# Takes the netlist of synth-NAME through the stock OpenROAD flow with
-# syn/config.mk, in build/synth/NAME/pnr. Outside CI. A run that passes
-# PNR_TIMEOUT seconds is stopped and fails, and the last stage that it
-# finished is still reported. PNR_RESUME=1 keeps the folder and goes on from
-# the last finished stage; the flow would otherwise redo every stage, as it
-# takes the copied netlist for new. PNR_FLOW_ARGS passes further settings to
-# the flow.
+# A unit of up to 40,000 cells at full size is laid out whole. The units of
+# LAYOUT_REDUCED pass that size and are synthesized, laid out and proved at
+# the reduced configuration (SIZE=reduced), and PNR_SIZE=full or reduced
+# sets one size for every unit. The whole design is laid out by its units.
+LAYOUT_REDUCED ?= gz_btb gz_ifetch gz_ifu gz_merge gz_nextpc gz_taint gz_uopc gz_uq
+LAYOUT_UNITS   := $(filter-out gz_ifu,$(SYNTH_NAMES))
+PNR_SIZE       ?=
+
+layout_size    = $(or $(PNR_SIZE),$(if $(filter $(1),$(LAYOUT_REDUCED)),reduced,full))
+layout_synth   = $(BUILD)/synth$(if $(filter reduced,$(call layout_size,$(1))),_reduced)/$(1)
+layout_defines = $(SIZE_DEFINES_$(call layout_size,$(1)))
+
+# Takes the netlist of synth-NAME at the unit's layout size through the stock
+# OpenROAD flow with syn/config.mk, in build/synth[_reduced]/NAME/pnr. Outside
+# CI. A run that passes PNR_TIMEOUT seconds is stopped and fails, and the last
+# stage that it finished is still reported. PNR_RESUME=1 keeps the folder and
+# goes on from the last finished stage; the flow would otherwise redo every
+# stage, as it takes the copied netlist for new. PNR_FLOW_ARGS passes further
+# settings to the flow.
 PNR_TIMEOUT ?= 3600
 PNR_GOAL    ?= finish
-PNR_CORES   ?= $(JOBS)
+PNR_CORES   ?= 4
 PNR_RESUME  ?= 0
 PNR_FLOW_ARGS ?=
-PNR_DIR      = $(ROOT)/$(SYNTH_DIR)/$(1)/pnr
+PNR_DIR      = $(ROOT)/$(call layout_synth,$(1))/pnr
 PNR_RESULTS  = $(call PNR_DIR,$(1))/results/asap7/$(1)/base
 PNR_REPORTS  = $(call PNR_DIR,$(1))/reports/asap7/$(1)/base
 
@@ -360,16 +382,41 @@ PNR_REPORTS  = $(call PNR_DIR,$(1))/reports/asap7/$(1)/base
 PNR_STAGES := 6_final 5_route 5_1_grt 4_cts 3_place 3_4_place_resized 3_3_place_gp 3_2_place_iop 2_floorplan
 
 # flow arguments of one unit; needs the shell variable top
-gz_pnr_args = GZ_ROOT=$(ROOT) GZ_UNIT=$(1) GZ_TOP=$$top GZ_NETLIST=$(ROOT)/$(SYNTH_DIR)/$(1)/$$top.v \
+gz_pnr_args = GZ_ROOT=$(ROOT) GZ_UNIT=$(1) GZ_TOP=$$top GZ_NETLIST=$(ROOT)/$(call layout_synth,$(1))/$$top.v \
   WORK_HOME=$(call PNR_DIR,$(1)) NUM_CORES=$(PNR_CORES)
 
-.PHONY: synth-spread-% pnr-% pnr-report-%
+.PHONY: synth-spread-% pnr pnr-% pnr-report-%
+
+# Every unit is synthesized at its layout size and laid out, one after
+# another, even if one fails, and the table closes the output. A unit that
+# misses the clock in synthesis is still laid out.
+pnr:
+	@status=0; \
+	for name in $(LAYOUT_UNITS); do \
+	  case " $(LAYOUT_REDUCED) " in *" $$name "*) size=reduced;; *) size=full;; esac; \
+	  [ -z "$(PNR_SIZE)" ] || size=$(PNR_SIZE); \
+	  $(MAKE) --no-print-directory SIZE=$$size synth-$$name || \
+	    echo "pnr $$name: synthesis failed or missed the clock" >&2; \
+	  $(MAKE) --no-print-directory pnr-$$name || status=1; \
+	done; \
+	echo; \
+	printf '%-10s %-8s %-8s %8s %9s %9s %9s %6s  %s\n' unit size stage cells setup_WC hold_WC hold_BC drc result; \
+	for name in $(LAYOUT_UNITS); do \
+	  case " $(LAYOUT_REDUCED) " in *" $$name "*) dir=synth_reduced;; *) dir=synth;; esac; \
+	  [ -z "$(PNR_SIZE)" ] || dir=synth$$([ $(PNR_SIZE) = reduced ] && echo _reduced); \
+	  figures=$(BUILD)/$$dir/$$name/pnr/figures.txt; \
+	  if [ -f $$figures ]; then \
+	    awk -v name=$$name '{value[$$1] = $$2} END {printf "%-10s %-8s %-8s %8s %9s %9s %9s %6s  %s\n", name, value["size"], value["stage"], value["cells"], value["setup_WC_ps"], value["hold_WC_ps"], value["hold_BC_ps"], value["drc_violations"], value["result"]}' $$figures; \
+	  else printf '%-10s %s\n' $$name "no result"; fi; \
+	done; \
+	exit $$status
 
 pnr-%: FORCE
 	@$(call gz_list_top,rtl/$*.f); \
-	netlist=$(ROOT)/$(SYNTH_DIR)/$*/$$top.v; \
+	size=$(call layout_size,$*); \
+	netlist=$(ROOT)/$(call layout_synth,$*)/$$top.v; \
 	if [ ! -f $$netlist ]; then \
-	  echo "pnr $*: no netlist $(SYNTH_DIR)/$*/$$top.v (run make synth-$*)" >&2; exit 1; fi; \
+	  echo "pnr $*: no netlist $(call layout_synth,$*)/$$top.v (run make SIZE=$$size synth-$*)" >&2; exit 1; fi; \
 	work=$(call PNR_DIR,$*); \
 	keep=""; \
 	if [ "$(PNR_RESUME)" = 1 ] && [ -f $(call PNR_RESULTS,$*)/1_2_yosys.v ]; then \
@@ -379,7 +426,7 @@ pnr-%: FORCE
 	  rm -rf $$work; \
 	fi; \
 	mkdir -p $$work; \
-	echo "pnr $*: $$top, log in $(SYNTH_DIR)/$*/pnr/flow.log"; \
+	echo "pnr $*: $$top, $$size size, log in $(call layout_synth,$*)/pnr/flow.log"; \
 	start=$$(date +%s); \
 	status=0; \
 	rc=0; \
@@ -400,26 +447,27 @@ pnr-report-%: FORCE
 	for name in $(PNR_STAGES); do \
 	  if [ -f $(call PNR_RESULTS,$*)/$$name.odb ]; then stage=$$name; break; fi; \
 	done; \
-	if [ -z "$$stage" ]; then echo "pnr $*: no finished stage in $(SYNTH_DIR)/$*/pnr" >&2; exit 1; fi; \
-	rm -rf $$work/corners; \
+	if [ -z "$$stage" ]; then echo "pnr $*: no finished stage in $(call layout_synth,$*)/pnr" >&2; exit 1; fi; \
+	rm -rf $$work/corners $$work/figures.txt; \
 	mkdir -p $$work/corners; \
 	( cd $$work && $(call gz_pnr_cmd,$(ROOT)/syn/config.mk,run) $(call gz_pnr_args,$*) \
 	    RUN_SCRIPT=$(ROOT)/syn/pnr_report.tcl GZ_STAGE=$$stage GZ_REPORT_DIR=$$work/corners ) \
 	  > $$work/corners.log 2>&1 || \
-	  { echo "pnr $*: timing of $$stage failed, log in $(SYNTH_DIR)/$*/pnr/corners.log" >&2; exit 1; }; \
+	  { echo "pnr $*: timing of $$stage failed, log in $(call layout_synth,$*)/pnr/corners.log" >&2; exit 1; }; \
 	echo "pnr $*: $$stage"; \
-	python3 syn/pnr_summary.py --name $* --reports $$work/corners --drc $(call PNR_REPORTS,$*)/5_route_drc.rpt
+	python3 syn/pnr_summary.py --name $* --size $(call layout_size,$*) --reports $$work/corners \
+	  --drc $(call PNR_REPORTS,$*)/5_route_drc.rpt --figures $$work/figures.txt
 
 # ------------------------------------------------------------------------------
 # Equivalence
 # ------------------------------------------------------------------------------
 
-# Proves the netlist of synth-NAME against its RTL, guided by the inner stages
-# of synthesis, and the routed netlist of pnr-NAME against that netlist,
-# register by register, with the macros compared at their pins. Both proofs
-# must pass; a difference, an undecided proof, a job that runs past
-# EQ_BUDGET seconds and a missing routed netlist all fail. Outside CI, in
-# build/synth/NAME/equiv.
+# Proves the netlist of synth-NAME at the unit's layout size against its RTL
+# at that size, guided by the inner stages of synthesis, and the routed
+# netlist of pnr-NAME against that netlist, register by register, with the
+# macros compared at their pins. Both proofs must pass; a difference, an
+# undecided proof, a job that runs past EQ_BUDGET seconds and a missing routed
+# netlist all fail. Outside CI, in build/synth[_reduced]/NAME/equiv.
 EQ_BUDGET  ?= 3600
 EQ_THREADS ?= 4
 EQ_LIBS     = $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)
@@ -431,15 +479,16 @@ EQ_LIBS     = $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)
 
 equiv-%: FORCE
 	@$(call gz_list_top,rtl/$*.f); \
-	netlist=$(ROOT)/$(SYNTH_DIR)/$*/$$top.v; \
+	netlist=$(ROOT)/$(call layout_synth,$*)/$$top.v; \
 	routed=$(call PNR_RESULTS,$*)/6_final.v; \
-	work=$(ROOT)/$(SYNTH_DIR)/$*/equiv; \
-	[ -f $$netlist ] || { echo "equiv $*: no netlist $(SYNTH_DIR)/$*/$$top.v (run make synth-$*)" >&2; exit 1; }; \
+	work=$(ROOT)/$(call layout_synth,$*)/equiv; \
+	[ -f $$netlist ] || { echo "equiv $*: no netlist $(call layout_synth,$*)/$$top.v (run make SIZE=$(call layout_size,$*) synth-$*)" >&2; exit 1; }; \
+	echo "equiv $*: $(call layout_size,$*) size"; \
 	status=0; \
 	start=$$(date +%s); \
 	verdict=$$($(call gz_equiv_cmd,kind=rtl work=$$work/rtl top=$$top clock=clk_i netlist=$$netlist \
-	  list=$(ROOT)/rtl/$*.f macro_models='$(abspath $(MACRO_MODELS))' stages=$(ROOT)/$(SYNTH_DIR)/$*/stages \
-	  libs='$(SYNTH_LIBS)' budget=$(EQ_BUDGET) threads=$(EQ_THREADS))) || status=1; \
+	  list=$(ROOT)/rtl/$*.f macro_models='$(abspath $(MACRO_MODELS))' stages=$(ROOT)/$(call layout_synth,$*)/stages \
+	  libs='$(SYNTH_LIBS)' defines='$(call layout_defines,$*)' budget=$(EQ_BUDGET) threads=$(EQ_THREADS))) || status=1; \
 	echo "equiv $*: RTL against netlist, $$(( $$(date +%s) - start )) s: $${verdict:-no verdict}"; \
 	if [ -f $$routed ]; then \
 	  start=$$(date +%s); \
@@ -447,7 +496,7 @@ equiv-%: FORCE
 	    layout=$$routed libs='$(EQ_LIBS)' budget=$(EQ_BUDGET) threads=$(EQ_THREADS))) || status=1; \
 	  echo "equiv $*: netlist against layout, $$(( $$(date +%s) - start )) s: $${verdict:-no verdict}"; \
 	else \
-	  echo "equiv $*: no routed netlist $(SYNTH_DIR)/$*/pnr/.../6_final.v, layout not proved" >&2; status=1; \
+	  echo "equiv $*: no routed netlist $(call layout_synth,$*)/pnr/.../6_final.v, layout not proved" >&2; status=1; \
 	fi; \
 	exit $$status
 
@@ -462,7 +511,7 @@ equiv-%: FORCE
 # control output from the first clock edge in reset on, and on an unknown
 # payload while it is valid. Outside CI, in build/gatesim, under the pass rule
 # of a simulation test.
-GATESIM_NETLIST ?= $(SYNTH_DIR)/gz_ifu/gz_ifu.v
+GATESIM_NETLIST ?= $(BUILD)/synth/gz_ifu/gz_ifu.v
 GATESIM_PROG    ?= ecall_roundtrip
 GATESIM_SEED    ?= 1
 GATESIM_TIMEOUT ?= 3600

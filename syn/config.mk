@@ -36,8 +36,13 @@ GZ_MACROS := $(notdir $(basename $(wildcard $(GZ_ROOT)/rtl/macros/*.sv)))
 
 export ADDITIONAL_LEFS  = $(foreach macro,$(GZ_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(GZ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
+
+# The fakeram7 macros have all their pins on M4 along one long edge, and a
+# 2 um halo left too few tracks to reach them where macros stand in
+# columns. A 5 um halo keeps a channel of 10 um between neighbours for pin
+# access and the macro power straps.
+export MACRO_PLACE_HALO = 5 5
 
 # ------------------------------------------------------------------------------
 # Floorplan and placement

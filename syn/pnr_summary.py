@@ -108,6 +108,8 @@ def main():
     parser.add_argument("--name", required=True)
     parser.add_argument("--reports", required=True, help="folder of pnr_report.tcl")
     parser.add_argument("--drc", required=True, help="detailed-route DRC report")
+    parser.add_argument("--size", required=True, help="configuration laid out")
+    parser.add_argument("--figures", required=True, help="file of figures to write")
     parser.add_argument("--paths", type=int, default=5)
     args = parser.parse_args()
 
@@ -127,7 +129,7 @@ def main():
         return 2
 
     slow = corners[0]
-    figures = [("stage", summary["stage"]), ("parasitics", summary["parasitics"])]
+    figures = [("size", args.size), ("stage", summary["stage"]), ("parasitics", summary["parasitics"])]
     for corner in corners:
         figures.append((f"setup_{corner}_ps", f"{timing['setup', corner][0]['slack_ps']:+.1f}"))
         figures.append((f"hold_{corner}_ps", f"{timing['hold', corner][0]['slack_ps']:+.1f}"))
@@ -163,6 +165,10 @@ def main():
         missed.append(f"{summary['unrouted_nets']} nets not routed")
     if drc:
         missed.append(f"{drc} DRC violations")
+    result = "missed" if missed else "met"
+    with open(args.figures, "w") as handle:
+        for name, value in figures + [("result", result)]:
+            handle.write(f"{name:<16} {value.replace(' ', '_')}\n")
     if missed:
         print(f"pnr {args.name}: missed: {'; '.join(missed)}", file=sys.stderr)
         return 1
