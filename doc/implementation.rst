@@ -52,6 +52,11 @@ in the following table, all in ``build/synth/NAME``.
    * - ``paths.txt``
      - the ten worst paths: slack, logic depth, start and end point
 
+``SIZE=reduced`` builds the reduced configuration of section 6.1 instead of
+the product (``make SIZE=reduced synth-gz_btb``), with its results in
+``build/synth_reduced/NAME``. The define ``GZ_CFG_REDUCED`` selects it in
+``rtl/gz_pkg.sv``, so no unit is edited.
+
 The summary also holds ``estimate_ps``, the slack of the closing layout
 estimate with its sign, and a run whose estimate cannot be read fails.
 ``SYNTH_SEED`` draws the gates anew (0 is the default draw), and
@@ -173,18 +178,25 @@ drives a net of 10 loads and 46 fF, which takes 1,307 ps of the worst path,
 while the estimate of that draw, with the buffers that the layout adds, is
 met with 30 ps to spare.
 
-5 Results
-=========
+5 Synthesis results
+===================
 
-The results of each unit are listed in the following table. Every figure was
-measured by ``make synth``. Area is the cell area in um2 and includes the
-macros, slack is the setup slack at the slow corner in ps with ideal clocks
-and fan-out wires, and the estimate is the tool's own layout estimate (wires,
-clock tree, buffers at the ports) of the spare time at the worst path.
+5.1 Product size
+----------------
+
+The units at the product configuration gave the figures of the following
+table, each by ``make synth-NAME`` with four threads. gz_dec, gz_guard,
+gz_align, gz_ras, gz_tage, gz_btb and gz_merge were built on commit
+634bcf5 and the other units on commit 73935e8, which differ only in the
+reduced configuration and the flow scripts. gz_ifu was built on commit 14a6840 in 10 min 23 s of wall time, with 7.7 GB at most. Area is the cell
+area in um2 and includes the macros, slack is the setup slack at the slow
+corner in ps with ideal clocks and fan-out wires, and the estimate is the
+synthesis tool's own layout estimate (wires, clock tree, buffers at the
+ports) of the spare time at the worst path.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 11 11 8 11 11 11 11 12
+   :widths: 14 12 12 8 11 11 11 10 11
 
    * - Unit
      - Cells
@@ -195,41 +207,68 @@ clock tree, buffers at the ports) of the spare time at the worst path.
      - Worst slack
      - Estimate
      - Result
-   * - gz_nextpc
-     - 14,515
-     - 3,753
+   * - gz_dec
+     - 10,480
+     - 1,301
      - 0
-     - 2,182
+     - 1,252
      - 0
-     - +241.5
-     - +22
+     - +62.3
+     - +3
      - met
-   * - gz_ifetch
-     - 213,574
-     - 43,051
-     - 16
-     - 55,382
-     - 24,279
-     - +170.1
-     - +5
+   * - gz_guard
+     - 26,440
+     - 5,720
+     - 0
+     - 3,854
+     - 0
+     - +372.1
+     - +86
      - met
    * - gz_align
-     - 27,307
-     - 3,934
+     - 28,729
+     - 3,944
      - 0
-     - 3,780
+     - 3,950
      - 0
-     - +11.0
-     - -3
+     - -60.2
+     - -25
+     - missed
+   * - gz_ras
+     - 28,605
+     - 6,369
+     - 0
+     - 4,424
+     - 0
+     - +40.7
+     - -16
      - met
-   * - gz_dec
-     - 11,571
-     - 1,277
+   * - gz_tage
+     - 38,038
+     - 9,103
+     - 10
+     - 8,392
+     - 2,752
+     - +93.0
+     - +9
+     - met
+   * - gz_btb
+     - 44,155
+     - 6,737
+     - 56
+     - 24,722
+     - 18,713
+     - +171.6
+     - +77
+     - met
+   * - gz_merge
+     - 62,182
+     - 8,762
      - 0
-     - 1,320
+     - 8,662
      - 0
-     - +20.7
-     - +60
+     - +79.5
+     - -17
      - met
    * - gz_uq
      - 89,141
@@ -240,18 +279,54 @@ clock tree, buffers at the ports) of the spare time at the worst path.
      - +286.6
      - +113
      - met
+   * - gz_taint
+     - 97,568
+     - 11,320
+     - 0
+     - 12,658
+     - 0
+     - +11.9
+     - +131
+     - met
+   * - gz_nextpc
+     - 111,275
+     - 26,291
+     - 0
+     - 16,413
+     - 0
+     - -128.2
+     - +7
+     - missed
+   * - gz_ifetch
+     - 253,315
+     - 46,613
+     - 17
+     - 62,458
+     - 25,796
+     - -3.8
+     - -5
+     - missed
+   * - gz_uopc
+     - 470,335
+     - 108,847
+     - 48
+     - 143,878
+     - 72,836
+     - -290.3
+     - -65
+     - missed
    * - gz_ifu
-     - 332,978
-     - 68,240
-     - 16
-     - 72,924
-     - 24,279
-     - -68.5
-     - +22
+     - 1,253,111
+     - 250,776
+     - 131
+     - 300,524
+     - 120,096
+     - -236.8
+     - +1
      - missed
 
-The worst path of each unit is listed in the following table, as measured by
-``make synth``. Depth is in cells.
+The units that miss the clock in synthesis have the worst paths of the
+following table, as measured by the same runs. Depth is in cells.
 
 .. list-table::
    :header-rows: 1
@@ -262,252 +337,270 @@ The worst path of each unit is listed in the following table, as measured by
      - End point
      - Depth
      - Slack
-   * - gz_nextpc
-     - ``u_redirect_arb.redirect_valid_o``
-     - ``u_ftq.block_q``
-     - 19
-     - +241.5
-   * - gz_ifetch
-     - ``fetch_req_i`` (input)
-     - ``next_q``
-     - 24
-     - +170.1
    * - gz_align
-     - ``flush_i`` (input)
-     - ``corr_q``
-     - 14
-     - +11.0
-   * - gz_dec
-     - ``dec_group_i`` (input)
-     - ``uop_q``
-     - 20
-     - +20.7
-   * - gz_uq
-     - ``flush_i`` (input)
-     - ``uop_o`` (output)
-     - 2
-     - +286.6
+     - ``window_i[146]`` (input)
+     - ``slot_q[2][165]``
+     - 21
+     - -60.2
+   * - gz_nextpc
+     - ``uopc_corr_i[140]`` (input)
+     - ``u_ftq.restart_meta_q[71]``
+     - 23
+     - -128.2
+   * - gz_ifetch
+     - ``u_select.block_q[0]``
+     - ``u_itlb.block_match_q[33]``
+     - 28
+     - -3.8
+   * - gz_uopc
+     - ``u_store.g_bank[1].g_way[4].u_tag`` read data
+     - ``f2_q[3977]``
+     - 36
+     - -290.3
    * - gz_ifu
-     - ``u_ifetch.u_miss.install_id_q``
-     - ``u_ifetch.u_miss.probe_hit_q``
-     - 35
-     - -68.5
+     - ``u_uopc.u_store.g_bank[0].g_way[5].u_tag`` read data
+     - ``u_uopc.f2_q[3976]``
+     - 43
+     - -236.8
 
-The whole design misses the clock on exactly one endpoint (total negative
-slack equal to the worst slack), a path from the fill-install register to the
-probe-hit register of the miss entries. The same path meets the clock when
-the fetch unit is built alone, and its slack moved by about 130 ps between
-runs with unrelated changes elsewhere, so it is sensitive to the tool's
-choices. The first synthesis of the units, before the timing rework, missed
-the clock by up to 1,746 ps (gz_ifu) in the aligner and the fetch queue. The
-aligner has only 11 ps of margin alone, and its layout estimate misses by
-3 ps.
+gz_align met the clock after layout (section 6.4), as the worst slack of
+synthesis is taken before the layout buffers its wide nets (section 4.1).
 
-5.1 Integrated design
----------------------
+5.2 Reduced size
+----------------
 
-The table above was measured before the predictors, the micro-op cache, the
-taint map and the guard were added. The later runs of ``make synth-NAME`` are
-listed in the following table, each on the RTL of its unit after the timing
-work on the integrated design. The layout estimate is the closing line of
-``synth.log``.
+The units that are laid out at the reduced configuration of section 6.1
+gave the figures of the following table, each by
+``make SIZE=reduced synth-NAME`` with four threads on commit a8b8827
+(gz_btb on commit 73935e8). gz_merge and gz_taint use no field that the
+reduced configuration changes, so their netlists equal those of the product.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 14 14 14 42
+   :widths: 14 12 12 8 11 11 11 10 11
 
    * - Unit
      - Cells
+     - Registers
+     - Macros
+     - Area
+     - Macro area
      - Worst slack
      - Estimate
-     - Note
-   * - gz_ifu
-     - 1,075,134
-     - -156.9
-     - +11
-     - 131 macros, 273,438 um2; 121 failing endpoints, total -7,372 ps;
-       from the registered restart index of gz_nextpc through the FTQ full
-       test and the allocate decision into the F0 and F1 registers of the
-       fetch unit, and on the held block's loop through the ITLB; missed
+     - Result
    * - gz_btb
-     - 43,326
-     - +193.1
-     - +109
-     - 56 macros
-   * - gz_tage
-     - 38,035
-     - +103.9
-     - +1
-     - port-to-port path from the history update to the answer
-   * - gz_ras
-     - 28,605
-     - +40.7
-     - -16
-     - port-to-port path from the repair top to the top value
-   * - gz_nextpc
-     - 106,369
-     - +8.6
-     - +28
-     - BTB answer through the P2 select into the P3 next PC
-   * - gz_ifetch
-     - 251,619
-     - +147.6
-     - +23
-     - held block into the F1 page number
-   * - gz_uopc
-     - 327,615
-     - +157.3
-     - -10
-     - port-to-port path from the flush to the ready
+     - 37,767
+     - 5,387
+     - 50
+     - 22,088
+     - 16,970
+     - +527.5
+     - +67
+     - met
    * - gz_merge
-     - 62,137
-     - +33.1
-     - -23
-     - port-to-port path from the decode input to its ready
-   * - gz_taint
-     - 93,877
-     - +149.8
-     - +176
-     -
-   * - gz_dec
-     - 10,431
-     - +18.4
-     - +19
-     -
-   * - gz_align
-     - 27,278
-     - -13.2
+     - 62,182
+     - 8,762
      - 0
-     - carry record into the correction register; missed
-   * - gz_guard
-     - 26,502
-     - +214.0
-     - +83
-     -
-   * - gz_uq
-     - 89,141
-     - +286.6
-     - +113
-     -
-
-The first run of the whole design in this round gave -248.7 ps over 1,720
-endpoints (total -70,382 ps), from the redirect register of gz_nextpc into
-the F0 block register, the ITLB and the tag read address of the fetch unit,
-and from the taint record into its checkpoints. The next restart is now
-worked out a cycle ahead and registered, the fetch unit's paths from the
-request were shortened, the merge bundle comes from registers, and the micro-op
-cache's F1 pick and F2 hit check were split. Runs of the same logic differ by
-100 to 170 ps, because high-fanout selects are timed before buffering, so a
-margin below that is not a result to rely on.
-
-5.2 Current RTL
----------------
-
-``make synth-gz_ifu`` on the RTL of this round gave the figures of the
-following table, in 16 min 40 s of wall time under a load of 15 to 100 with
-four threads (493 s of CPU time, 6.7 GB at most).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Figure
-     - Value
-   * - Cells, registers, macros
-     - 1,074,273, 212,039, 131
-   * - Area, macro area (um2)
-     - 273,623, 120,096
-   * - Worst slack, total negative slack
-     - -165.6 ps, -37,843 ps
-   * - Layout estimate
-     - met with 23 ps to spare
-   * - Worst path
-     - ``u_nextpc.back_q`` to ``u_ras.value_q[179]``, 37 cells
-
-5.3 Units after the latest changes
-----------------------------------
-
-The units changed by the micro-op cache rework, the branch length, the replay
-slots, the fetch and training fixes and the restart registers were each
-synthesized alone on the RTL of their own change, before the changes were
-merged, with the results of the following table. A unit changed by two of
-them was not run again after the merge.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 22 14 48
-
-   * - Unit
-     - Change
-     - Worst slack
-     - Note
-   * - gz_uopc
-     - micro-op cache rework
-     - -261.8
-     - 473,324 cells, estimate +26; F1 set and tag registers through the
-       four-line column checks into F2; missed
-   * - gz_merge
-     - micro-op cache rework
+     - 8,662
+     - 0
      - +79.5
-     - estimate -17 on a port-to-port path
-   * - gz_nextpc
-     - restart registers
-     - +10.4
-     - estimate +14; +33.8 with the branch length instead
-   * - gz_btb
-     - branch length
-     - +214.3
-     - estimate +63; +156.2 and +33 with the per-way write instead
-   * - gz_tage
-     - training hold
-     - +93.0
-     - estimate +9
-   * - gz_ifetch
-     - held-block match
-     - +219.4
-     - estimate -15 on ``ftq_head_i`` to ``fetch_info_o``; +193.7 with the
-       dead queue windows instead
-   * - gz_align
-     - passed blocks
-     - +61.1
-     - estimate +8; -2.8 with the branch length instead
-   * - gz_dec
-     - passed blocks
-     - +62.3
-     - estimate +3
+     - -17
+     - met
+   * - gz_uq
+     - 48,921
+     - 8,577
+     - 0
+     - 6,486
+     - 0
+     - +423.2
+     - +165
+     - met
    * - gz_taint
-     - replay slots
+     - 97,568
+     - 11,320
+     - 0
+     - 12,658
+     - 0
      - +11.9
-     - estimate +131
-   * - gz_guard
-     - replay
-     - +372.1
-     - estimate +86
+     - +131
+     - met
+   * - gz_nextpc
+     - 90,799
+     - 22,650
+     - 0
+     - 13,582
+     - 0
+     - -29.4
+     - +59
+     - missed
+   * - gz_ifetch
+     - 217,998
+     - 41,304
+     - 17
+     - 57,508
+     - 25,796
+     - +65.1
+     - +33
+     - met
+   * - gz_uopc
+     - 470,335
+     - 108,847
+     - 48
+     - 143,878
+     - 72,836
+     - -290.3
+     - -65
+     - missed
 
 6 Layout
 ========
 
-6.1 Flow and reports
+6.1 Layout size
+---------------
+
+A unit of up to 40,000 cells at the product size is laid out whole. A unit
+past that size is synthesized, laid out and proved at the reduced
+configuration ``GzCfgReduced`` of ``rtl/gz_pkg.sv``, listed in
+``LAYOUT_REDUCED`` of the Makefile, and every run uses the same
+``syn/config.mk`` and ``syn/gz_ifu.sdc``. The whole design is laid out by
+its units, and ``make pnr`` lays out every unit in turn. The reduced
+configuration differs from the product in the fields of the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Field
+     - Product
+     - Reduced
+     - Units changed
+   * - ``UqEntries``
+     - 48
+     - 16
+     - gz_uq
+   * - ``ItlbEntries``
+     - 48
+     - 8
+     - gz_ifetch
+   * - ``FillBufLines``
+     - 16
+     - 4
+     - gz_ifetch
+   * - ``IndEntries``
+     - 512
+     - 64
+     - gz_btb
+   * - ``RasDepth``
+     - 32
+     - 8
+     - gz_ras (laid out at product size)
+   * - ``UbtbEntries``
+     - 32
+     - 8
+     - gz_nextpc
+
+Every port, lane count and width of the product stays. The I-cache and
+micro-op cache sets stay because the I-cache index must lie within the page
+offset and the micro-op cache takes its invalidations by I-cache set, so
+fewer sets would change the logic. The FTQ, the BTB sets and the I-cache
+and micro-op cache ways stay because the unit benches model them at the
+product size. With 16 FTQ entries ``ifetch_deferred_fill`` and
+``ifetch_soak_deferred_6`` fail (section 9), with two I-cache ways five
+micro-op cache tests fail, and with fewer BTB sets or micro-op cache ways
+the benches of those units fail. With 64 indirect entries the indirect
+predictor keeps its targets in flops instead of register file macros
+(section 6.3).
+
+With ``GZ_CFG_REDUCED`` defined, ``make lint`` and the elaboration check of
+every unit file list are clean, and the 105 unit tests of gz_btb,
+gz_ifetch, gz_nextpc, gz_tage, gz_taint, gz_uopc and gz_uq pass in the
+simulator on commit 73935e8 (gz_btb) and a8b8827 (the others). The
+cells of each unit at both sizes are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 25 25 30
+
+   * - Unit
+     - Cells, product
+     - Cells, reduced
+     - Layout size
+   * - gz_dec
+     - 10,480
+     - not built
+     - product
+   * - gz_guard
+     - 26,440
+     - not built
+     - product
+   * - gz_align
+     - 28,729
+     - not built
+     - product
+   * - gz_ras
+     - 28,605
+     - not built
+     - product
+   * - gz_tage
+     - 38,038
+     - not built
+     - product
+   * - gz_btb
+     - 44,155
+     - 37,767
+     - reduced
+   * - gz_merge
+     - 62,182
+     - 62,182
+     - reduced
+   * - gz_uq
+     - 89,141
+     - 48,921
+     - reduced
+   * - gz_taint
+     - 97,568
+     - 97,568
+     - reduced
+   * - gz_nextpc
+     - 111,275
+     - 90,799
+     - reduced
+   * - gz_ifetch
+     - 253,315
+     - 217,998
+     - reduced
+   * - gz_uopc
+     - 470,335
+     - 470,335
+     - reduced
+
+6.2 Flow and reports
 --------------------
 
-``make pnr-NAME`` takes the netlist of ``make synth-NAME`` through the stock
-OpenROAD-flow-scripts on the ASAP7 platform with the settings of
-``syn/config.mk`` and the constraints of ``syn/gz_ifu.sdc``, the same for
-every unit and for the whole design, in ``build/synth/NAME/pnr``. The
-fakeram7 and fakeregfile macros are placed by the flow's macro placer with
-their LEF views. Setup is timed at WC and hold at both WC and BC. The run
-stops after ``PNR_TIMEOUT`` seconds (3,600 by default) and fails.
-``PNR_RESUME=1`` goes on from the last finished stage, and
-``PNR_FLOW_ARGS`` passes further flow settings.
+``make pnr-NAME`` takes the netlist of ``make synth-NAME`` at the unit's
+layout size through the stock OpenROAD-flow-scripts on the ASAP7 platform
+with the settings of ``syn/config.mk`` and the constraints of
+``syn/gz_ifu.sdc``, in ``build/synth/NAME/pnr`` or
+``build/synth_reduced/NAME/pnr``. ``PNR_SIZE=full`` or ``reduced`` sets one
+size for every unit. The fakeram7 and fakeregfile macros are placed by the
+flow's macro placer with their LEF views. Setup and hold are timed at WC
+and BC, with the maximum and minimum port delays of section 1 on every
+port. The run uses ``PNR_CORES`` cores (4 by default), stops after
+``PNR_TIMEOUT`` seconds (3,600 by default) and fails. ``PNR_RESUME=1`` goes
+on from the last finished stage, and ``PNR_FLOW_ARGS`` passes further flow
+settings.
 
 Whether the flow finished or not, ``make pnr-report-NAME`` then times the
 latest finished stage with ``syn/pnr_report.tcl``, with extracted
 parasitics where the flow wrote them and placement estimates otherwise, and
-``syn/pnr_summary.py`` reads the result. The figures are listed in the
-following table. A missing report, a report without a timed path and a line
-that is not parsed fail the target with exit 2. A layout that stopped before
-the end, a negative setup slack at WC, a negative hold slack at either
-corner, an unrouted net or a router DRC violation fail it with exit 1.
+``syn/pnr_summary.py`` reads the result and writes ``figures.txt`` beside
+it. The figures are listed in the following table. A missing report, a
+report without a timed path and a line that is not parsed fail the target
+with exit 2. A layout that stopped before the end, a negative setup or hold
+slack at either corner, an unrouted net or a router DRC violation fail it
+with exit 1. ``make pnr`` closes with a table of every unit read from
+these files.
 
 .. list-table::
    :header-rows: 1
@@ -532,159 +625,306 @@ corner, an unrouted net or a router DRC violation fail it with exit 1.
    * - DRC violations
      - the violations in the router's report ``5_route_drc.rpt``
 
-6.2 Results
+6.3 Macros
+----------
+
+The macro halo is 5 um on each side, so that neighbouring macros keep a
+channel of about 10 um for the wires to their pins and for their power
+straps. The earlier setting of 2 um let macro columns stand 2 to 3 um
+apart.
+
+The router violations of gz_btb at the product size come from the
+fakeregfile_128x64 macro. Its 210 signal pins lie on M4 at a pitch of
+0.144 um along one edge, and its M4 power rails begin 0.024 um inside that
+edge, so a wire that lands on a pin next to a rail breaks the end-of-line,
+corner and metal spacing rules of M4 against VDD or VSS. A layout of gz_btb
+with 128 indirect entries (two of these macros, 48 fakeram7_256x32 and a
+5 um halo, netlist of commit e266538) ended with 602 violations, 599 of them
+on M4 between a signal net and VDD or VSS along the pin edge of the two
+register files. No die, halo or pin setting moves a pin away from a rail of
+its own macro. The reduced configuration keeps 64 indirect entries, which
+the RAM wrapper builds from flops and two fakeregfile_64x64 macros, whose
+rails begin 0.096 um inside the pin edge. gz_tage keeps ten
+fakeregfile_128x64 macros at the product size (section 6.4).
+
+6.4 Results
 -----------
 
-The runs of this round are listed in the following table, each by
-``make pnr-NAME`` on the current RTL, on the shared 8-core machine under a
-load of 60 to 110. Slack is in ps.
+The layouts of this round are listed in the following table, each by
+``make pnr-NAME`` at the size given, with 4 cores on the shared 8-core
+machine under a load of 40 to 100. Slack is in ps, cells are counted after
+layout (with buffers, tie and tap cells), and the flow time is that of the
+flow before the corner report.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 24 24 24
+   :widths: 11 9 9 8 8 8 8 8 7 11 13
 
-   * - Item
-     - gz_dec
-     - gz_btb
-     - gz_ifu
-   * - Cells after synthesis
-     - 10,471
-     - 43,326
-     - 1,074,273
-   * - Stage reached
-     - 6_final
-     - 6_final, final report failed
-     - 3_4_place_resized
-   * - Flow time
-     - 8 min 38 s
-     - 25 min 3 s
-     - 31 min, then 34 min (two attempts, both stopped)
-   * - Parasitics
-     - extracted
-     - placement estimate (extraction refused the layout's shorts)
-     - placement estimate, ideal clocks (before the clock tree)
-   * - Setup slack, WC
-     - +403.8
-     - +254.0
-     - -1,171.0
-   * - Hold slack, WC
-     - +40.2
-     - +6.8
-     - +63.2 (ideal clocks)
-   * - Hold slack, BC
-     - +36.4
-     - +22.4
-     - +25.2 (ideal clocks)
-   * - Cells, macros
-     - 13,906, 0
-     - 75,766, 56
-     - 1,261,414, 131
-   * - Cell area, macro area (um2)
-     - 1,485, 0
-     - 8,094, 19,101
-     - 164,636, 123,056
-   * - Utilization
-     - 35.8 %
-     - 32.6 %
-     - 31.2 %
-   * - Unrouted nets, DRC violations
-     - 0, 0
-     - 0, 1,146
-     - not routed
-   * - Result
+   * - Unit
+     - Size
+     - Cells
+     - Util.
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - DRC
+     - Result
+     - Flow time
+   * - gz_dec
+     - product
+     - 13,893
+     - 35.7 %
+     - +407.5
+     - +457.0
+     - +41.7
+     - +36.5
+     - 0
      - met
-     - missed: DRC
-     - missed: stopped in placement, setup -1,171.0 ps
+     - 4 min 18 s
+   * - gz_guard
+     - product
+     - 45,091
+     - 41.8 %
+     - +350.5
+     - +429.6
+     - +36.3
+     - +40.3
+     - 0
+     - met
+     - 7 min 24 s
+   * - gz_align
+     - product
+     - 34,484
+     - 33.1 %
+     - +58.3
+     - +290.7
+     - +34.8
+     - +36.8
+     - 0
+     - met
+     - 8 min 15 s
+   * - gz_ras
+     - product
+     - 34,964
+     - 33.4 %
+     - +3.6
+     - +242.5
+     - +49.5
+     - +43.1
+     - 0
+     - met
+     - 12 min 33 s
+   * - gz_tage
+     - product
+     - 47,645
+     - 32.3 %
+     - +67.4
+     - +287.1
+     - +32.5
+     - +37.1
+     - 712
+     - missed
+     - 1 min 41 s
+   * - gz_btb
+     - reduced
+     - 65,835
+     - 31.8 %
+     - +551.9
+     - +1050.0
+     - +55.7
+     - +25.6
+     - 0
+     - met
+     - 5 min 24 s
+   * - gz_merge
+     - reduced
+     - 95,338
+     - 38.6 %
+     - +62.2
+     - +283.1
+     - +32.6
+     - +33.1
+     - 0
+     - met
+     - 10 min 47 s
+   * - gz_uq
+     - reduced
+     - 60,822
+     - 33.7 %
+     - +211.8
+     - +363.1
+     - +46.4
+     - +39.0
+     - 0
+     - met
+     - 6 min 56 s
+   * - gz_taint
+     - reduced
+     - 134,969
+     - 36.7 %
+     - +349.0
+     - +424.4
+     - +50.6
+     - +35.8
+     - 0
+     - met
+     - 4 min 44 s
+   * - gz_nextpc
+     - reduced
+     - 114,533
+     - 34.0 %
+     - +78.3
+     - +307.9
+     - +44.8
+     - +19.3
+     - 0
+     - met
+     - 4 min 26 s
+   * - gz_ifetch
+     - reduced
+     - 288,278
+     - 32.6 %
+     - +64.0
+     - +289.1
+     - +56.5
+     - +14.2
+     - 0
+     - met
+     - 20 min 10 s
+   * - gz_uopc
+     - reduced
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run
+     -
 
-The worst setup path of gz_dec runs from the input ``dec_bundle_ready_i`` to
-the output ``dec_group_ready_o`` (3 cells). That of gz_btb runs from
-``req_i[70]`` to ``u_ind.p1_tag_q[5]`` (40 cells), and its worst hold path
-at WC from a read data pin of a 256x32 BTB macro into ``p2_slot_q[323]``.
-The router left 1,146 violations in gz_btb, whose 56 macros fill 70 % of
-its placed area, and the extraction of the final report refused the 104
-shorts among them, so its timing is a placement estimate.
+Every layout that finished routes every net. gz_dec, gz_guard, gz_align,
+gz_ras, gz_btb, gz_uq, gz_merge, gz_nextpc, gz_taint and gz_ifetch meet
+setup and hold at both corners with no router violation. The smallest setup
+margin is that of gz_ras, +3.6 ps at WC from ``repair_top_i[3]`` to
+``value_o[12]`` (14 cells), followed by gz_align, +58.3 ps from
+``ftq_head_i[0]`` to ``dec_group_o[961]`` (12 cells), and gz_merge, +62.2 ps
+from ``dec_bundle_i[704]`` to ``dec_bundle_ready_o`` (14 cells). gz_nextpc,
+which misses the clock in synthesis, meets it after layout by 78.3 ps, from
+``dec_corr_i[143]`` into ``u_ftq.restart_meta_q[21]`` (43 cells). gz_ifetch,
+with 17 fakeram7_64x256 macros at the reduced size, meets setup by 64.0 ps
+at WC from ``kill_i[5]`` to ``fetch_info_o[15]`` (13 cells), and has the
+smallest hold margin, +14.2 ps at BC.
 
-The whole design did not finish layout on the shared machine, whose 24 GB
-of memory other work also used. The first attempt, with the flow's
-timing- and routability-driven global placement, took 379 s for the
-floorplan and 570 s for the macro placement of the 131 macros, and was
-ended by the system's memory limit after 461 s of global placement at
-7.6 GB. The second attempt went on from the placed pins
-(``PNR_RESUME=1``) with ``GPL_TIMING_DRIVEN=0`` and
-``GPL_ROUTABILITY_DRIVEN=0`` in ``PNR_FLOW_ARGS``. Global placement took
-972 s and the repair of slew, capacitance and fan-out 728 s, and the run was
-ended by the memory limit again at the end of detailed placement, whose
-report gave a worst setup slack of -1,144.5 ps before the database was
-written. The figures of the table are those of the last stage written,
-after global placement and repair, with ideal clocks and before the flow's
-timing repair, so they are no layout result. Its worst setup path runs from
-the input ``mistaint_i[8]`` into ``u_nextpc.back_pc_q[40]`` (33 cells), and
-the next ones from the F1 register of the micro-op cache into its F2
-register (48 to 56 cells).
-
-The earlier layouts of gz_dec and gz_uq, of the RTL before the timing
-rework, met the clock with +219.4 ps and +292.9 ps at WC and hold with
-+36.8 ps and +35.3 ps at BC, with no DRC violation.
+gz_tage ends with 712 router violations, all on M4, M5, M6 and their vias
+along the pin edges of its ten fakeregfile_128x64 macros (section 6.3), 455
+of them against VDD or VSS and 72 of them shorts. The final extraction
+found 58 nets touching the metal of another net and kept no parasitics,
+so its timing is a placement estimate, with setup +67.4 ps at WC from
+``hist_update_i[93]`` to ``rsp_o[27]`` (13 cells) and hold +32.5 ps (WC)
+and +37.1 ps (BC).
 
 7 Equivalence
 =============
 
-``make equiv-NAME`` proves the netlist of ``make synth-NAME`` against the
-RTL, guided by the inner stages of synthesis, with the macros compared at
-their pins, and then the routed netlist of ``make pnr-NAME`` against the
-synthesized one, register by register. Only a proof passes. A difference, a
-proof left open within ``EQ_BUDGET`` seconds (3,600 by default) and a
-missing routed netlist fail the target. The results are listed in the
-following table.
+``make equiv-NAME`` proves the netlist of ``make synth-NAME`` at the unit's
+layout size against the RTL at that size, guided by the inner stages of
+synthesis, with the macros compared at their pins, and then the routed
+netlist of ``make pnr-NAME`` against the synthesized one, register by
+register. Only a proof passes. A difference, a proof left open within
+``EQ_BUDGET`` seconds (3,600 by default) and a missing routed netlist fail
+the target. The results of this round are listed in the following table,
+each with ``EQ_BUDGET=1800`` and four threads.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 42 42
+   :widths: 16 12 36 36
 
    * - Unit
+     - Size
      - RTL against netlist
      - Netlist against layout
    * - gz_dec
-     - equivalent, 59 s
+     - product
+     - equivalent, 35 s
      - equivalent, 5 s
+   * - gz_guard
+     - product
+     - equivalent, 73 s
+     - equivalent, 9 s
+   * - gz_align
+     - product
+     - equivalent, 116 s
+     - equivalent, 18 s
+   * - gz_ras
+     - product
+     - equivalent, 65 s
+     - equivalent, 12 s
+   * - gz_tage
+     - product
+     - equivalent, 9 s
+     - equivalent, 2 s
    * - gz_btb
-     - equivalent, 116 s, 56 macros at their pins
-     - equivalent, 22 s, registers paired, 56 macros at their pins
-   * - gz_ifu
-     - failed: no answer within 1,800 s (``EQ_BUDGET=1800``, exit 2)
-     - not run, no routed netlist
+     - reduced
+     - equivalent, 43 s
+     - equivalent, 11 s
+   * - gz_merge
+     - reduced
+     - equivalent, 92 s
+     - equivalent, 7 s
+   * - gz_uq
+     - reduced
+     - equivalent, 448 s
+     - equivalent, 15 s
+   * - gz_taint
+     - reduced
+     - equivalent, 22 s
+     - equivalent, 5 s
+   * - gz_nextpc
+     - reduced
+     - equivalent, 45 s
+     - equivalent, 13 s
+   * - gz_ifetch
+     - reduced
+     - not finished
+     - not finished
+   * - gz_uopc
+     - reduced
+     - not run
+     - not run
 
 The inner stages of synthesis instantiate the macros without declaring
 them, so the checker reads none of them as hints in a unit with macros, and
-says so in its log. The proofs of gz_btb passed without them, and that of
-gz_ifu ran out of its budget without them, which counts as a failure. A
-proof of gz_ifu unit by unit, or with stages that declare the macros, was
-not tried.
+says so in its log.
 
 8 Gate-level run
 ================
 
 ``make gatesim`` runs a top-level test on the netlist of
-``make synth-gz_ifu`` from unknown values in every flop and macro word, as
-described in the Verification Plan, section 13. On the current netlist
-(1,074,273 cells) the test ``ecall_roundtrip`` passed: reset brought every
-control output to a known value at the first clock edge, no unknown value
-reached an output in 959 cycles, and the 151 micro-ops committed matched
-the reference model.
+``make synth-gz_ifu`` at the product size from unknown values in every flop
+and macro word, as described in the Verification Plan, section 13.
+On the netlist of commit 14a6840 (1,253,111 cells) the test
+``ecall_roundtrip`` passed in 116 s. Reset brought every control output to
+a known value at the first clock edge, no unknown value reached an output in
+938 checked cycles, and the 151 micro-ops committed matched the reference
+model.
 
 9 Not run
 =========
 
 The following steps were not run, and no figure above rests on them.
 
-- A layout of gz_ifu past its global placement and resizing, so the whole
-  design has no clock tree, no routed netlist, no timing after repair and
-  no proof of its layout.
-- A reduced-size layout of the whole design. A configuration with smaller
-  arrays, set through the ``Cfg`` parameter of gz_ifu in a wrapper of its
-  own with the same ``syn/config.mk`` and ``syn/gz_ifu.sdc``, was not
-  built.
-- Layouts of the units other than gz_dec and gz_btb on the current RTL.
+- A layout of gz_uopc (470,335 cells at both sizes, as the reduced
+  configuration changes none of its fields), whole or by its submodules,
+  for lack of time in this round.
+- A layout of gz_ifu. The whole design is laid out by its units, and its
+  product-size layout was stopped twice by the machine's memory in an
+  earlier round.
+- ``make equiv-gz_ifu``, which gave no answer within 1,800 s in an earlier
+  round.
+- ``make pnr`` as one command. Its units were laid out one by one with
+  ``make pnr-NAME``, which is the step that it repeats for each unit.
 - A second layout run of any unit, so run-to-run spread of the layout is
   not known.
 - Timing at the fast corner before layout, since synthesis times setup at

@@ -89,11 +89,11 @@ The features below are specified but not built.
        position in fetch, the aligner, the micro-op cache, the merge stage
        and taint
    * - Equivalence of the whole design
-     - ``make equiv-gz_ifu`` gives no answer within 1,800 s, because the
-       synthesis stages do not declare the macros and guide no proof; there
-       is no routed netlist of gz_ifu to compare
-   * - Layout at reduced size
-     - no configuration of gz_cfg_t smaller than the product's is laid out
+     - ``make equiv-gz_ifu`` gave no answer within 1,800 s, because the
+       synthesis stages do not declare the macros and guide no proof, and was
+       not run again. The whole design is laid out by its units, so there is
+       no routed netlist of gz_ifu, and the units are proved one by one at
+       their layout sizes (Implementation, section 7)
 
 1.3 Targets and checks
 ----------------------
@@ -129,39 +129,57 @@ The items below are measured or run, and miss or are only partly done.
        three cycles over (R3-5). A restart after an L1 miss is counted apart
        with no limit (Interface Specification, section 11)
    * - 400 MHz at the slow corner, whole design, synthesis
-     - missed after two attempts: ``make synth-gz_ifu`` on the merged design
-       gives -297.1 ps (1,254,923 cells, total -36,606 ps), from
-       ``trap_i`` through the redirect choice into the restart line and
-       metadata registers of the FTQ, 24 cells deep; its layout estimate is
-       met by 37 ps. At the start of this work it gave -165.6 ps (1,074,273
-       cells), and ``make synth-spread-gz_ifu`` gave -165.6, -1,052.7 and
-       -133.7 ps over seeds 0 to 2 on that text. On the restart change alone,
-       five runs gave -1,238.7 to -956.3 ps, set by one unbuffered full-adder
-       cell in the indirect predictor's index hash that drives 47 fF before
-       repair. The restart paths through the FTQ full test and the held
-       block's loop through the ITLB are no longer among the worst
+     - missed: ``make synth-gz_ifu`` on commit 14a6840 gives -236.8 ps
+       (1,253,111 cells, total -4,482 ps), from the tag read register
+       ``u_uopc.u_store.g_bank[0].g_way[5].u_tag.g_flops.rdata_q[8]``
+       through the micro-op cache's F1 hit check into ``u_uopc.f2_q[3976]``,
+       43 cells deep, and its layout estimate is met by 1 ps. The merged
+       design of the round before gave -297.1 ps (1,254,923 cells), from
+       ``trap_i`` into the FTQ restart registers, and
+       ``make synth-spread-gz_ifu`` gave -165.6, -1,052.7 and -133.7 ps over
+       seeds 0 to 2 on an earlier text
    * - 400 MHz at the slow corner, whole design, layout
-     - missed after two attempts: ``make pnr-gz_ifu`` was stopped by the
-       machine's memory limit in global placement (7.6 GB), then, resumed,
-       at the end of detailed placement. The best figure, after placement and
-       resizing with ideal clocks and no timing repair, is -1,171.0 ps setup
-       at WC on the path from ``mistaint_i`` to the back-end PC register of
-       gz_nextpc, with hold met at WC (+63.2 ps) and BC (+25.2 ps)
+     - the whole design is laid out by its units at their layout sizes
+       (Implementation, section 6), because ``make pnr-gz_ifu`` at the product
+       size was stopped twice by the machine's memory in placement. The best
+       figure of that attempt, after placement with ideal clocks and no timing
+       repair, is -1,171.0 ps setup at WC from ``mistaint_i`` to the back-end
+       PC register of gz_nextpc. Every unit but gz_uopc is laid out
+       (Implementation, section 6.4). gz_uopc has 470,335 cells at both sizes,
+       as the reduced configuration changes none of its fields, and was not
+       laid out, whole or by its submodules, in this round
    * - 400 MHz, units alone
-     - ``make synth-gz_uopc`` misses by 261.8 ps, from the F1 set and tag
-       registers through the four-line column checks to the F2 registers.
-       gz_nextpc gave +10.4 ps and +33.8 ps on two parts of its change, and
-       misses in two of three seeds (``make synth-spread-gz_nextpc``, -35.0
-       to +23.3 ps before this work). gz_align gave +61.1 ps with the
-       handling of passed blocks and -2.8 ps with the correction length, each
-       measured without the other. gz_taint gave +11.9 ps, gz_btb +214.3 ps,
-       gz_tage +93.0 ps, gz_ifetch +219.4 ps, gz_merge +79.5 ps, gz_dec
-       +62.3 ps and gz_guard +372.1 ps. The layout estimates of gz_ifetch
-       and gz_merge miss by 15 to 17 ps on port-to-port paths
-   * - Layout of gz_btb
-     - ``make pnr-gz_btb`` ends with 1,146 router DRC violations, and the
-       final extraction refused 104 shorts, so its timing is a placement
-       estimate
+     - ``make synth-NAME`` on commit 73935e8 misses on gz_uopc by 290.3 ps
+       (470,335 cells, from the tag read register of way 4 of bank 1 through
+       the F1 hit check into ``f2_q[3977]``, 36 cells), on gz_nextpc by
+       128.2 ps (from ``uopc_corr_i[140]`` into
+       ``u_ftq.restart_meta_q[71]``, 23 cells, and by 29.4 ps at the reduced
+       size) and on gz_ifetch by 3.8 ps (from ``u_select.block_q[0]`` into
+       ``u_itlb.block_match_q[33]``, 28 cells). ``make synth-gz_align`` on
+       commit 634bcf5 misses by 60.2 ps (from ``window_i[146]`` into
+       ``slot_q[2][165]``, 21 cells), and its layout meets the clock by
+       58.3 ps. The layout estimates of gz_uopc, gz_align, gz_merge, gz_ras
+       and gz_ifetch miss by 65, 25, 17, 16 and 5 ps
+   * - Register file macros in layout
+     - the fakeregfile_128x64 macro has its M4 pins 0.024 um from its own M4
+       power rails, so a layout that holds it ends with router violations on M4
+       against VDD and VSS. gz_btb at the product size (eight of them) gave
+       1,146 violations in the round before, gz_btb with 128 indirect entries
+       (two) gave 602, and gz_tage (ten) gave 712, of which the final
+       extraction refused 58 touching nets, so its timing is a placement
+       estimate (+67.4 ps setup at WC from ``hist_update_i[93]`` to
+       ``rsp_o[27]``). gz_btb is laid out at the reduced size, whose 64
+       indirect entries need no such macro, and routes with no violation.
+       Mapping 128 x 64 register files to flops or to another macro in the RAM
+       wrapper would clear gz_tage and the product-size gz_btb
+   * - Reduced FTQ in the fetch bench
+     - with 16 FTQ entries, ``ifetch_deferred_fill`` reports a line installed
+       with no user committed since its request (cycle 1,717) and
+       ``ifetch_soak_deferred_6`` a line written into the fill buffer with no
+       live or committed user (seed 6, cycle 2,014), so the reduced
+       configuration keeps 24 entries. The bench keeps up to 16 blocks in
+       flight, as many as such an FTQ holds, and whether the bench or the
+       fill buffer is at fault was not found
    * - Cover points of the prediction probe bench
      - ``block_end_checked``, ``ret_empty_first_block`` and
        ``ret_empty_queued`` are reached by ``make test`` on the bench of
