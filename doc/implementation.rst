@@ -186,13 +186,14 @@ met with 30 ps to spare.
 
 The units at the product configuration gave the figures of the following
 table, each by ``make synth-NAME`` with four threads. gz_dec, gz_guard,
-gz_align, gz_ras, gz_tage, gz_btb and gz_merge were built on commit
-634bcf5 and the other units on commit 73935e8, which differ only in the
-reduced configuration and the flow scripts. gz_ifu was built on commit 14a6840 in 10 min 23 s of wall time, with 7.7 GB at most. Area is the cell
-area in um2 and includes the macros, slack is the setup slack at the slow
-corner in ps with ideal clocks and fan-out wires, and the estimate is the
-synthesis tool's own layout estimate (wires, clock tree, buffers at the
-ports) of the spare time at the worst path.
+gz_align, gz_ras, gz_tage, gz_btb and gz_merge were built on commit 634bcf5
+and the other units on commit 73935e8, which differ only in the reduced
+configuration and the flow scripts. gz_ifu was built on commit 14a6840 in 10
+min 23 s of wall time, with 7.7 GB at most. Area is the cell area in um2 and
+includes the macros, slack is the setup slack at the slow corner in ps with
+ideal clocks and fan-out wires, and the estimate is the synthesis tool's own
+layout estimate (wires, clock tree, buffers at the ports) of the spare time
+at the worst path.
 
 .. list-table::
    :header-rows: 1
@@ -503,20 +504,21 @@ table.
 Every port, lane count and width of the product stays. The I-cache and
 micro-op cache sets stay because the I-cache index must lie within the page
 offset and the micro-op cache takes its invalidations by I-cache set, so
-fewer sets would change the logic. The FTQ, the BTB sets and the I-cache
-and micro-op cache ways stay because the unit benches model them at the
-product size. With 16 FTQ entries ``ifetch_deferred_fill`` and
-``ifetch_soak_deferred_6`` fail (section 9), with two I-cache ways five
-micro-op cache tests fail, and with fewer BTB sets or micro-op cache ways
-the benches of those units fail. With 64 indirect entries the indirect
-predictor keeps its targets in flops instead of register file macros
-(section 6.3).
+fewer sets would change the logic. The FTQ, the BTB sets and the I-cache and
+micro-op cache ways stay because the unit benches model them at the product
+size. With 16 FTQ entries ``ifetch_deferred_fill`` and
+``ifetch_soak_deferred_6`` fail (Known Issues, section 1.3), with two
+I-cache ways five micro-op cache tests fail, and with fewer BTB sets or
+micro-op cache ways the benches of those units fail. With 64 indirect
+entries the indirect predictor keeps its targets in flops instead of
+register file macros (section 6.3).
 
 With ``GZ_CFG_REDUCED`` defined, ``make lint`` and the elaboration check of
-every unit file list are clean, and the 105 unit tests of gz_btb,
-gz_ifetch, gz_nextpc, gz_tage, gz_taint, gz_uopc and gz_uq pass in the
-simulator on commit 73935e8 (gz_btb) and a8b8827 (the others). The
-cells of each unit at both sizes are listed in the following table.
+every unit file list are clean, and the 105 unit tests of gz_btb, gz_ifetch,
+gz_nextpc, gz_tage, gz_taint, gz_uopc and gz_uq pass in the simulator on
+commit 73935e8 (gz_btb) and a8b8827 (the others), the last commit that
+changed their configuration. The cells of each unit at both sizes are listed
+in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -630,22 +632,22 @@ these files.
 
 The macro halo is 5 um on each side, so that neighbouring macros keep a
 channel of about 10 um for the wires to their pins and for their power
-straps. The earlier setting of 2 um let macro columns stand 2 to 3 um
-apart.
+straps.
 
-The router violations of gz_btb at the product size come from the
-fakeregfile_128x64 macro. Its 210 signal pins lie on M4 at a pitch of
-0.144 um along one edge, and its M4 power rails begin 0.024 um inside that
-edge, so a wire that lands on a pin next to a rail breaks the end-of-line,
-corner and metal spacing rules of M4 against VDD or VSS. A layout of gz_btb
-with 128 indirect entries (two of these macros, 48 fakeram7_256x32 and a
-5 um halo, netlist of commit e266538) ended with 602 violations, 599 of them
-on M4 between a signal net and VDD or VSS along the pin edge of the two
-register files. No die, halo or pin setting moves a pin away from a rail of
-its own macro. The reduced configuration keeps 64 indirect entries, which
-the RAM wrapper builds from flops and two fakeregfile_64x64 macros, whose
-rails begin 0.096 um inside the pin edge. gz_tage keeps ten
-fakeregfile_128x64 macros at the product size (section 6.4).
+The router violations of gz_btb and gz_tage come from the fakeregfile_128x64
+macro, of which gz_btb holds eight at the product size and gz_tage ten. Its
+210 signal pins lie on M4 at a pitch of 0.144 um along one edge, and its M4
+power rails begin 0.024 um inside that edge, so a wire that lands on a pin
+next to a rail breaks the end-of-line, corner and metal spacing rules of M4
+against VDD or VSS. A layout of gz_btb with 128 indirect entries (two of
+these macros, 48 fakeram7_256x32 and a 5 um halo, netlist of commit e266538)
+ended with 602 violations, 599 of them on M4 between a signal net and VDD or
+VSS along the pin edge of the two register files. No die, halo or pin
+setting moves a pin away from a rail of its own macro. The reduced
+configuration keeps 64 indirect entries, which the RAM wrapper builds from
+flops and two fakeregfile_64x64 macros, whose rails begin 0.096 um inside
+the pin edge, and routes with no violation (section 6.4). gz_btb at the
+product size was not laid out again in this round.
 
 6.4 Results
 -----------
