@@ -889,8 +889,8 @@ each with ``EQ_BUDGET=1800`` and four threads.
      - equivalent, 13 s
    * - gz_ifetch
      - reduced
-     - not finished
-     - not finished
+     - equivalent, 180 s
+     - equivalent, 15 s
    * - gz_uopc
      - reduced
      - not run
