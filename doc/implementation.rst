@@ -796,8 +796,15 @@ flow before the corner report.
      - 20 min 10 s
    * - gz_uopc
      - reduced
-     - not run
-     -
+     - 654,091
+     - 32.8 %
+     - -525.3
+     - -90.2
+     - +28.2
+     - +30.7
+     - 1
+     - missed
+     - 18 min 1 s
      -
      -
      -
@@ -826,6 +833,12 @@ found 58 nets touching the metal of another net and kept no parasitics,
 so its timing is a placement estimate, with setup +67.4 ps at WC from
 ``hist_update_i[93]`` to ``rsp_o[27]`` (13 cells) and hold +32.5 ps (WC)
 and +37.1 ps (BC).
+
+gz_uopc, with 48 fakeram7_64x256 macros, routes every net and ends with one
+router violation, a short on M4 between two signal nets. The final
+extraction found the two nets touching and kept no parasitics, so its timing
+is a placement estimate. Its worst setup path at WC runs from
+``f2_q[4148]`` to ``ready_o`` (38 cells, -525.3 ps).
 
 7 Equivalence
 =============
@@ -917,9 +930,8 @@ model.
 
 The following steps were not run, and no figure above rests on them.
 
-- A layout of gz_uopc (470,335 cells at both sizes, as the reduced
-  configuration changes none of its fields), whole or by its submodules,
-  for lack of time in this round.
+- A second layout of gz_uopc to clear its router violation, and its
+  equivalence check, for lack of time in this round.
 - A layout of gz_ifu. The whole design is laid out by its units, and its
   product-size layout was stopped twice by the machine's memory in an
   earlier round.

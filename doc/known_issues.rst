@@ -144,10 +144,14 @@ The items below are measured or run, and miss or are only partly done.
        size was stopped twice by the machine's memory in placement. The best
        figure of that attempt, after placement with ideal clocks and no timing
        repair, is -1,171.0 ps setup at WC from ``mistaint_i`` to the back-end
-       PC register of gz_nextpc. Every unit but gz_uopc is laid out
-       (Implementation, section 6.4). gz_uopc has 470,335 cells at both sizes,
-       as the reduced configuration changes none of its fields, and was not
-       laid out, whole or by its submodules, in this round
+       PC register of gz_nextpc. Every unit is laid out (Implementation,
+       section 6.4). gz_uopc has 470,335 cells at both sizes, as the reduced
+       configuration changes none of its fields, and ``make pnr-gz_uopc``
+       routes it with one router violation (a short on M4 between two signal
+       nets) in one attempt. With placement parasitics its setup slack is
+       -525.3 ps at WC from ``f2_q[4148]`` to ``ready_o`` (38
+       cells), and hold +28.2 ps (WC) and +30.7 ps (BC). Its equivalence check
+       was not run
    * - 400 MHz, units alone
      - ``make synth-NAME`` on commit 73935e8 misses on gz_uopc by 290.3 ps
        (470,335 cells, from the tag read register of way 4 of bank 1 through
