@@ -906,8 +906,8 @@ each with ``EQ_BUDGET=1800`` and four threads.
      - equivalent, 15 s
    * - gz_uopc
      - reduced
-     - not run
-     - not run
+     - failed: no answer within 480 s (``EQ_BUDGET=480``, exit 2)
+     - equivalent, 49 s
 
 The inner stages of synthesis instantiate the macros without declaring
 them, so the checker reads none of them as hints in a unit with macros, and
@@ -930,8 +930,9 @@ model.
 
 The following steps were not run, and no figure above rests on them.
 
-- A second layout of gz_uopc to clear its router violation, and its
-  equivalence check, for lack of time in this round.
+- A second layout of gz_uopc to clear its router violation, and a proof of
+  gz_uopc against its RTL with the full budget, for lack of time in this
+  round.
 - A layout of gz_ifu. The whole design is laid out by its units, and its
   product-size layout was stopped twice by the machine's memory in an
   earlier round.

@@ -150,8 +150,8 @@ The items below are measured or run, and miss or are only partly done.
        routes it with one router violation (a short on M4 between two signal
        nets) in one attempt. With placement parasitics its setup slack is
        -525.3 ps at WC from ``f2_q[4148]`` to ``ready_o`` (38
-       cells), and hold +28.2 ps (WC) and +30.7 ps (BC). Its equivalence check
-       was not run
+       cells), and hold +28.2 ps (WC) and +30.7 ps (BC). ``make equiv-gz_uopc``
+       gave no answer within 480 s (exit 2), which is a failure
    * - 400 MHz, units alone
      - ``make synth-NAME`` on commit 73935e8 misses on gz_uopc by 290.3 ps
        (470,335 cells, from the tag read register of way 4 of bank 1 through
