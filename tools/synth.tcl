@@ -3,8 +3,8 @@
 # ==============================================================================
 
 # Words are name=value: top, list, sdc, out, libs, macro_libs, dont_use,
-# threads, memory_bits, paths, seed, hier.
-array set option {threads 1 memory_bits 4096 paths 10 seed 0 dont_use {} macro_libs {} hier 0}
+# threads, memory_bits, paths, seed, defines, hier.
+array set option {threads 1 memory_bits 4096 paths 10 seed 0 dont_use {} macro_libs {} defines {} hier 0}
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> name value]} {
     error "synth.tcl: word '$word' is not name=value"
@@ -61,7 +61,11 @@ if {$option(hier)} {
   set_keep_hierarchy -all
 }
 
-read_rtl -top $option(top) [list_files $option(list)]
+set defines {}
+foreach define $option(defines) {
+  lappend defines -define $define
+}
+read_rtl {*}$defines -top $option(top) [list_files $option(list)]
 read_sdc $option(sdc)
 
 # ------------------------------------------------------------------------------
