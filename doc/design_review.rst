@@ -470,3 +470,147 @@ following table.
      - Not met: the block is overridden and refetched, three cycles over the
        limit (known issues, section 1.3)
      - ``top_pred_r3_5_empty_switch`` (failing)
+
+7 Code Review after the Micro-op Cache Rework
+=============================================
+
+The merge stage, the micro-op cache's F2 and packet queue, the replay unit,
+the load classification rule, the known-issues list and the test lists of
+the build after the micro-op cache rework were read with the make ci run of
+that build. The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - CR-11
+     - A one-micro-op block that hits on the decode path right after a
+       redirect waits in the merge stage for its decoded copy (13 cycles),
+       because a committed block's FTQ index reads as the youngest once the
+       head has passed it
+     - high
+     - A lap bit travels beside the FTQ index of windows, instructions and
+       micro-ops. A copy whose block has been freed reads as older than the
+       head, no kill covers it, and the merge stage drops it by its lap.
+       The merge hold is removed
+     - ``top_uopc_r3_2_pending_writes``, ``top_uopc_mispredict_latency``,
+       ``align_passed_index_reuse``, ``top_reuse_passed_copy``
+   * - CR-12
+     - A fused ``auipc``/``jalr`` call trained at its ``auipc`` is corrected
+       away by the aligner and the micro-op cache on every pass
+     - high
+     - The pair is trained at its ``jalr`` with the length of the ``jalr``,
+       so the block ends on the ``jalr`` and keeps the whole pair, which both
+       checks accept. The link is still the address after the pair
+     - ``top_weak_fused_uopc``, ``top_weak_fused_uopc_rand``
+   * - CR-13
+     - A block ending in a page-crossing instruction always misses in the
+       micro-op cache
+     - medium
+     - The ITLB has a second match port for the next page, the fetch unit
+       reports the way of the next page's first line, and the line records
+       it (see R4-3)
+     - ``uopc_page_cross``, ``ifetch_uopc_page_cross``,
+       ``ifetch_uopc_page_cross_sv48``, ``top_xpage_hot_loop``,
+       ``top_xpage_remap``, ``top_xpage_remap_fast``
+   * - CR-14
+     - Replay taint kept by address leaks to later loads and can be lost
+     - high
+     - The mistaint redirect flags the FTQ entry it opens, and gz_taint sets
+       the taint mark of that entry's first micro-op. Every back-end
+       redirect drops the flag, and nothing is kept by address
+     - ``taint_replay``, ``taint_replay_kill``, ``taint_mistaint_full``,
+       ``top_replay_*``, ``top_gadget_*``, ``top_policy_rand_*``,
+       ``top_mistaint_*``
+   * - CR-15
+     - Instruction bytes lost after kills: a crossing second half decoded as
+       illegal after a rewind, and the carry lost after a fetch-fault stop
+     - high
+     - A crossing block is held for the rewind, and the aligner's carry
+       records survive kills that do not remove their block, corrections
+       and fault stops
+     - ``top_kill_stress_4``, ``align_fault_stop_kill``
+   * - CR-16
+     - Fetch runs past a return on an empty stack: some such returns are
+       delivered without ``pred_taken``, and a BTB answer from a lost bank
+       overrides a P0 stop
+     - high
+     - An answer that lost a way reaching the block never overrides, a P0
+       block that ends at an empty-stack return is never overridden, and P2
+       stops at the first such return on the P0 path
+     - ``nextpc_lost_bank_seed1``, ``nextpc_lost_bank_seed2``, the
+       past-return probe in every top-level test,
+       ``top_empty_ret_btb_train``, ``top_empty_ret_btb_train_2``
+   * - CR-17
+     - The empty-stack cut of R3-5 was built as an override and refetch
+     - medium
+     - gz_nextpc publishes the cut (``cut_o``) with the kill of the younger
+       blocks, and the aligner and the merge stage drop every micro-op after
+       its position until the next kill or flush
+     - ``align_cut``, ``align_cut_stall``, ``uopc_merge_cut``,
+       ``top_empty_ret_restarts``, ``top_pred_r3_5_empty_switch``
+   * - CR-18
+     - The micro-op cache path is too large to lay out and misses the clock
+     - medium
+     - The stored form is kept through the join and the packet queue, whose
+       body is in register-file macros, and expanded at the queue output.
+       Units are laid out one by one, those past 40,000 cells at the reduced
+       configuration. The clock is still missed (known issues, section 1.3)
+     - ``make synth-gz_uopc``, ``make pnr-NAME``, ``make equiv-NAME``
+
+8 Review of the Revised Plan after the Micro-op Cache Rework
+============================================================
+
+The changes above were checked against the requirements. The findings are
+listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - R4-1
+     - A cut at a return that crosses the line end kills the only entry that
+       fetches its tail, and fetch hangs
+     - high
+     - The cut keeps the next entry, truncated after the tail, with its first
+       window fetched; where that entry cannot be kept, the block is
+       overridden and refetched with its crossing window
+     - ``top_empty_ret_cross``, ``top_empty_ret_cross_restart``,
+       ``top_empty_ret_cross_restart_fast``, ``align_cut``
+   * - R4-2
+     - An override refetch of the first block after a restart costs 10
+       cycles
+     - none
+     - No change: the first block's P0 prediction stands, and the
+       empty-stack cut is the one exception
+     - ``top_uopc_mispredict_latency``
+   * - R4-3
+     - A hit held for the next block's translation check misses the limit
+       of 8
+     - medium
+     - The block's own lookup translates the next page through the second
+       ITLB match port and checks the next set's tag, so no hold waits
+     - ``top_xpage_restart_latency``, ``uopc_page_cross``
+   * - R4-4
+     - A registered trap lets one squashed bundle through
+     - high
+     - The trap is registered where it enters gz_nextpc, and the micro-op
+       port presents nothing while it waits
+     - ``uq_trap_hold``, ``top_trap_full_bundle``
+   * - R4-5
+     - A mistaint of a load into x0 replays without end
+     - medium
+     - The replay flag sets the micro-op's mark whatever its destination,
+       and the map keeps x0 clean
+     - ``taint_mistaint_x0``, ``top_mistaint_x0``,
+       ``top_mistaint_x0_interrupt``

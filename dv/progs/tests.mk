@@ -51,6 +51,7 @@ $(PROG_BUILD)/flush_%/prog.elf: $(PROG_BUILD)/flush_%/prog.S $(PROG_COMMON) dv/p
 # The ISA simulator's step count runs out at the default limit before these
 # programs end.
 $(PROG_BUILD)/flush_%/spike.log: SPIKE_LIMIT := 20000000
+$(PROG_BUILD)/mispredict_decode/spike.log: SPIKE_LIMIT := 20000000
 
 # bytes from 0x80000000, one address a byte, with @ jumps over gaps
 $(PROG_BUILD)/%/image.hex: $(PROG_BUILD)/%/prog.elf
