@@ -4,6 +4,9 @@
 
 // An always-taken branch that fetch predicts not taken is resolved late by
 // the testbench, so the fall-through runs 24 cold lines on the wrong path.
+// The branch's own line is committed and installed before the branch runs,
+// so the wrong path starts within a few cycles of the branch reaching the
+// back end and more than 16 of its lines are requested after that.
 // A second always-taken branch sits in the middle of a line whose last
 // instruction crosses into the next line, so the cut block's squashed tail
 // claims a line that no committed block uses. Neither kind of line may be
@@ -14,9 +17,12 @@
         .option norelax
         .text
         .globl  main
+        .balign 64
 main:
         li      a0, 0
         li      a1, 0
+        j       gz_warm
+
         .globl  gz_wrong_branch
 gz_wrong_branch:
         beq     x0, x0, gz_after_wrong
@@ -69,3 +75,18 @@ gz_cut_target:
 1:      bnez    a0, 2f
         GZ_PASS
 2:      GZ_FAIL 2
+
+// -----------------------------------------------------------------------------
+// Warm-up
+// -----------------------------------------------------------------------------
+
+// Every squashed pass through the branch before the loop is trained sends
+// requests into the wrong-path lines. The loop outlasts them, so none is
+// still pending when the late branch runs and its wrong path requests each
+// line again.
+        .balign 64
+gz_warm:
+        li      t1, 100
+1:      addi    t1, t1, -1
+        bnez    t1, 1b
+        j       gz_wrong_branch
