@@ -346,6 +346,13 @@ The knobs are plusargs, listed in the following table with their defaults.
    * - ``stall_at``, ``stall_len``
      - none
      - hold commit for a number of cycles at a PC
+   * - ``slow_resolve``, ``slow_len``
+     - none, 200
+     - resolve mispredicted branches in a PC range that many cycles after
+       they are accepted
+   * - ``watch_line``
+     - none
+     - a line whose L2 request hits ``watched_line_requested``
    * - ``interrupt_rate``
      - 0
      - interrupts per thousand cycles, at most one per commit
@@ -608,6 +615,21 @@ following table.
        ``switch_rate=10``
 
 The 37 tests take about 7 seconds of wall time on 8 cores.
+
+The deferred-fill tests of ``dv/top/tests_policy.mk`` run the bench of
+``dv/top/tb_gz_ifu_fill.f``, which binds a probe to the I-cache install port
+of gz_ifetch. While ``DEFERRED_FILL`` is set, every installed line must hold
+a micro-op that has already committed. In ``top_fill_wrong_path`` the
+always-taken branch at ``gz_wrong_branch`` is predicted not taken and
+resolved 300 cycles after it is accepted, and ``wrong_path_over_fill_buffer``
+is hit when more than 16 lines, the size of the fill buffer, are requested
+from the L2 between its acceptance and its resolution. The wrong path can
+hold no more blocks than the FTQ has free entries, so every line requested
+before the branch is accepted is lost to that count. The program therefore
+commits the branch's line in a warm-up loop first, and the wrong path
+starts within a few cycles of the branch reaching the back end.
+``top_fill_compare`` runs the same program with and without the late
+resolution, and the forced run may install no line that the other does not.
 
 The tests of ``dv/top/tests_weak.mk`` check weaknesses that were first found
 by reasoning. They run the bench of ``dv/top/tb_gz_ifu_weak.f``, which adds a
