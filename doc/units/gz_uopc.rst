@@ -667,23 +667,26 @@ following table.
    * - Figure
      - Value
    * - Cells
-     - XXFIG_CELLS
+     - 70,646
    * - Flip-flops
-     - XXFIG_FF
+     - 8,803
    * - Area
-     - XXFIG_AREA um2
+     - 9,328 um2
    * - Worst setup slack
-     - XXFIG_WNS ps
+     - -12.1 ps
    * - Slack in the layout estimate
-     - XXFIG_EST ps
+     - -89 ps
 
 The worst paths run from the FTQ index of a decoded lane through the discard
 lookup and the lane pick to ``dec_bundle_ready_o`` and ``build_o``. The ready
 is worked out for every pattern of dropped lanes and selected by the drop
 flags, and the kill compare of the build lanes is done in gz_uopc_build from
 a register, which took the path from ``kill_i`` to ``build_o`` (-206 ps in
-one run) off the port. XXFIG_TEXT The lap of decoded lanes puts its passed
-and discard compare on that path. Before it the unit gave +79.5 ps, and
+one run) off the port. The unit misses the clock by 12.1 ps from
+``dec_bundle_i`` to ``dec_bundle_ready_o`` (13 cells), and its layout
+estimate by 89 ps on the same path from port to port, where the unit
+constraints leave a fifth of the clock. The lap of decoded lanes puts its
+passed and discard compare on that path. Before it the unit gave +79.5 ps, and
 -17 ps in the layout estimate, with 62,182 cells. Two runs with the drop
 flags of every index found from registers gave -128.0 and -69.8 ps. A cut
 compare of the decoded lanes against ``cut_i`` in the same cycle gave
