@@ -268,7 +268,9 @@ module gz_nextpc_ftq
   // With no unfetched entry the block written at P0 goes to fetch directly.
   // The overridden or cut block is sent from its stage register, and the
   // kept next entry of a cut with its new end, because both entries are
-  // rewritten on this edge.
+  // rewritten on this edge. A cut block whose next entry is kept is sent
+  // without its crossing window, as the entry is written, so that the
+  // request stays the same until fetch takes it.
   always_comb begin
     if (bypass) begin
       fetch_req_o       = p0_block_i;
@@ -276,6 +278,7 @@ module gz_nextpc_ftq
     end else if ((override_i && !rewind_i && refetch_own) || (cut_i && cut_own)) begin
       fetch_req_o       = p3_block_i;
       fetch_req_o.valid = 1'b1;
+      if (keep_i) fetch_req_o.crosses = 1'b0;
     end else begin
       fetch_req_o         = fetch_block;
       fetch_req_o.valid   = 1'b1;

@@ -170,17 +170,20 @@ module gz_nextpc_stage
   // which must stop fetch whatever P2 predicts.
   //
   // A return on an empty stack inside the block that fetch follows cuts the
-  // block after the return without a refetch. When the return sits in the
-  // last halfword of a block that did not fetch its own crossing window, its
-  // second half comes from the next entry, which the cut keeps. Without that
-  // entry, or when nothing takes the cut, the block is overridden and
-  // refetched instead, with its crossing window.
+  // block after the return without a refetch. When a 4-byte return sits in
+  // the last halfword of a block that did not fetch its own crossing window,
+  // its second half comes from the next entry, which the cut keeps. Without
+  // that entry, or when nothing takes the cut, the block is overridden and
+  // refetched instead, with its crossing window. A 2-byte return there never
+  // keeps the next entry, because its halfword 0 starts an instruction that
+  // a later kill would let through once the receivers drop the cut.
   logic p2_fetched;
   logic p3_kept;
   logic p0_stop;
   logic replace;
   logic stop_sel;
   logic stop_fill;
+  logic stop_last;
   logic tail_next;
   logic keep_next;
   logic act_ok;
@@ -193,7 +196,8 @@ module gz_nextpc_stage
     replace    = p2_result.differ && !p3_kept && !p2_lost && !p0_stop;
     stop_sel   = p2_stop && (!replace || p2_differ_underflow);
     stop_fill  = p2_stop_any && (p3_kept || p2_lost || p0_stop);
-    tail_next  = p2_stop_block.end_offset == HalfOffW'(LineHalfs - 1) && !p2_q.block.crosses;
+    stop_last  = p2_stop_block.end_offset == HalfOffW'(LineHalfs - 1);
+    tail_next  = stop_last && p2_stop_block.len != CfiLen2 && !p2_q.block.crosses;
     keep_next  = tail_next && !p2_q.block.taken && (p1_valid_q || alloc_i);
 
     p3_act_o   = act_ok && (stop_sel || replace);

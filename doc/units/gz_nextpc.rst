@@ -304,17 +304,24 @@ in the same cycle leaving it in place, drops every micro-op after
 ``pred_taken`` set and ``pred_target`` equal to its own PC, as the Interface
 Specification requires of a return on an empty stack (section 4.7).
 
-When the return is in the last halfword and the P0 block did not fetch its
-crossing window, the second half of a 4-byte return is in the next entry.
+When a 4-byte return is in the last halfword and the P0 block did not fetch
+its crossing window, the second half of the return is in the next entry.
 The cut then keeps that entry, truncated after halfword 0, with fetch going
-on to its first window, and ``kill_o`` names the entry after it. When that
-entry was not allocated by the end of the P2 cycle, or does not follow the
-block in sequence, the block is overridden and refetched instead, with its
-crossing window. A held rewind of a kept entry acts one cycle after the cut,
-so that it reads the truncated entry. The kill is left out when no entry is
-allocated behind those the cut keeps. Until the next restart, a decode
-correction at a position behind the return is ignored, because it comes from
-an instruction that the cut drops, such as a jump in the kept next entry.
+on to its first window, and ``kill_o`` names the entry after it. The cut
+block is presented to fetch without its crossing window, as its entry is
+written. When that entry was not allocated by the end of the P2 cycle, or
+does not follow the block in sequence, the block is overridden and refetched
+instead, with its crossing window. A held rewind of a kept entry acts one
+cycle after the cut, so that it reads the truncated entry. The kill is left
+out when no entry is allocated behind those the cut keeps. Until the next
+restart, a decode correction at a position behind the return is ignored,
+because it comes from an instruction that the cut drops, such as a jump in
+the kept next entry.
+
+A 2-byte return in the last halfword is cut without keeping the next entry.
+An instruction starts at halfword 0 of that entry, and a later kill that
+refetches it, such as a rewind of an older block, ends the receivers' cut
+and would let that instruction through.
 
 The aligner and the merge stage keep the cut until the next kill or flush,
 drop every micro-op after ``cut_o.last``, and deliver the micro-op at
@@ -874,7 +881,8 @@ while the FTQ is not full and takes only an existing block.
 
 The prediction bench runs 4-byte instructions at even offsets only, so no
 return sits in the last halfword and no cut keeps the next entry there. That
-case is covered by the FTQ proofs alone. Not covered by these benches: TAGE
+case is covered by the FTQ proofs alone, and the cut of a 2-byte return in the
+last halfword is met only at the top level (``top_uopc_rand_2``). Not covered by these benches: TAGE
 training contents, the completeness of
 BTB writes (only their contents are checked), the indirect predictor,
 corrections on both ports in one cycle, the history step values, and a
