@@ -654,6 +654,36 @@ module gz_nextpc
   end
 
   // ===========================================================================
+  // Deferred kill
+  // ===========================================================================
+
+  // A micro-op cache correction of a full queue's youngest entry holds its
+  // kill until commit frees the head, because the entry after it is the head
+  // and the kill would cover blocks past stage T. Nothing is allocated in the
+  // meantime, and any other restart or kill drops the held one.
+  logic        corr_full;
+  logic        late_kill;
+  logic        late_kill_q;
+  gz_ftq_idx_t late_kill_idx_q;
+
+  assign corr_full = correct && corr_uopc_q && gz_ftq_next(corr_idx_q, Cfg.FtqEntries) == head;
+  assign late_kill = late_kill_q && !restart && !refetch && head != late_kill_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_kill_q     <= 1'b0;
+      late_kill_idx_q <= '0;
+    end else begin
+      if (corr_full) begin
+        late_kill_q     <= 1'b1;
+        late_kill_idx_q <= head;
+      end else if (restart || refetch || late_kill) begin
+        late_kill_q <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Global outputs
   // ===========================================================================
 
@@ -664,9 +694,10 @@ module gz_nextpc
     // A cut keeps its own block, and the next one when that holds the second
     // half of the return. It kills only when a younger entry is allocated,
     // because the entry after a full queue's youngest is its head.
-    kill_o.valid = correct || refetch || (cut && cut_younger);
+    kill_o.valid = (correct && !corr_full) || refetch || (cut && cut_younger) || late_kill;
     kill_o.all   = correct && !corr_uopc_q;
-    if (refetch && !correct) kill_o.ftq_idx = refetch_idx;
+    if (late_kill) kill_o.ftq_idx = late_kill_idx_q;
+    else if (refetch && !correct) kill_o.ftq_idx = refetch_idx;
     else if (cut) kill_o.ftq_idx = cut_kill_idx;
     else if (corr_uopc_q) kill_o.ftq_idx = gz_ftq_next(corr_idx_q, Cfg.FtqEntries);
     else kill_o.ftq_idx = corr_idx_q;

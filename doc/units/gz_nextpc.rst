@@ -471,6 +471,15 @@ cycle, because the micro-op cache corrects its blocks ahead of decode and the
 aligner can correct an older block one cycle after the cache corrected a
 younger one, whose kill spares the older block.
 
+A correction from the micro-op cache sends ``kill_o`` with ``all`` clear,
+naming the entry after the corrected one. When the corrected entry is the
+youngest of a full FTQ, that entry is the head, and the kill would cover
+every entry, blocks past stage T included. The kill is then held and sent in
+the first cycle after commit has freed the head, and a restart or rewind
+acting before then drops it. No entry is allocated while it is held, because
+the new block waits at P0 for a free entry. Only the micro-op cache, which
+drops its blocks until the kill arrives, waits on it.
+
 5.3 Rewind
 ----------
 
