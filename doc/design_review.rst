@@ -467,9 +467,10 @@ following table.
      - Cutting a restart block at a return on an empty stack costs a
        refetch
      - medium
-     - Not met: the block is overridden and refetched, three cycles over the
-       limit (known issues, section 1.3)
-     - ``top_pred_r3_5_empty_switch`` (failing)
+     - P2 cuts the block at the return without a refetch (CR-17)
+     - ``align_cut``, ``uopc_merge_cut``, ``top_empty_ret_cross``,
+       ``top_pred_r3_5_empty_switch`` (failing, as its returns are never
+       predicted across the domain switch)
 
 7 Code Review after the Micro-op Cache Rework
 =============================================
