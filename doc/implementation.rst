@@ -569,6 +569,97 @@ The throughput figures of ``top_uopc_ipc_*`` (336 figures over all kernels)
 and the restart of ``top_uopc_mispredict_latency`` (8 cycles) are equal
 before and after the change, kernel by kernel.
 
+5.5 Merged design
+-----------------
+
+After the design changes of this round were merged, and before the last two
+fixes of gz_nextpc (the kept entry of a cut and the held kill of a full
+queue), ``make synth`` built every unit and the whole design at the product
+size once more, with the figures of the following table. Columns are as in
+section 5.1. The layouts of section 6 and the proofs of section 7 were made
+on the RTL before these changes and were not run again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Unit
+     - Cells
+     - Area
+     - Slack
+     - Estimate
+   * - gz_align
+     - 28,620
+     - 3,925
+     - +37.1
+     - +14
+   * - gz_btb
+     - 44,155
+     - 24,722
+     - +171.6
+     - +77
+   * - gz_dec
+     - 10,438
+     - 1,255
+     - -9.4
+     - +35
+   * - gz_guard
+     - 26,452
+     - 3,865
+     - +143.6
+     - +91
+   * - gz_ifetch
+     - 264,293
+     - 63,759
+     - -146.8
+     - +5
+   * - gz_merge
+     - 70,646
+     - 9,328
+     - -12.1
+     - -89
+   * - gz_nextpc
+     - 113,388
+     - 16,746
+     - -31.1
+     - +50
+   * - gz_ras
+     - 28,605
+     - 4,424
+     - +40.7
+     - -16
+   * - gz_tage
+     - 38,473
+     - 8,454
+     - +25.9
+     - +4
+   * - gz_taint
+     - 95,446
+     - 12,308
+     - +62.3
+     - +107
+   * - gz_uopc
+     - 499,762
+     - 153,316
+     - -372.5
+     - -229
+   * - gz_uq
+     - 89,429
+     - 12,522
+     - +358.0
+     - +65
+   * - gz_ifu
+     - 1,278,906
+     - 309,948
+     - -1,219.8
+     - +22
+
+The worst paths of the units that miss the clock are given in the
+known-issues list, section 1.3. The micro-op cache grew by the whole-tag
+compare of its already-valid check and the next-page hit check, gz_ifetch
+by the second match port of the ITLB, and the path from the restart select
+into that port's registers is the second worst of gz_ifu.
+
 6 Layout
 ========
 
@@ -921,13 +1012,17 @@ flow before the corner report.
      - 1
      - missed
      - 18 min 1 s
+   * - gz_ifu
+     - product
      -
      -
      -
      -
      -
+     -
+     -
+     - laid out by its units
      - not run
-     -
 
 Every layout that finished routes every net. gz_dec, gz_guard, gz_align,
 gz_ras, gz_btb, gz_uq, gz_merge, gz_nextpc, gz_taint and gz_ifetch meet

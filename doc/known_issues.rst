@@ -126,7 +126,20 @@ The items below are measured or run, and miss or are only partly done.
        port is registered. The merged design of the round before gave
        -297.1 ps
    * - 400 MHz at the slow corner, units alone
-     - UNITS_SYNTH
+     - missed after two attempts in this round. ``make synth`` on the merged
+       design, before the last two fixes of gz_nextpc, misses on gz_uopc by
+       372.5 ps (499,762 cells, from a tag read register of the store through
+       the F1 hit check into ``f2_q``, 43 cells, layout estimate -229 ps), on
+       gz_ifetch by 146.8 ps (from ``fetch_req_i`` into the next-page
+       translation registers ``u_hit.f1_next_ppn_q``, 23 cells, estimate
+       +5 ps), on gz_nextpc by 31.1 ps (from ``dec_corr_i`` into the FTQ
+       restart line register, 26 cells, estimate +50 ps), on gz_merge by
+       12.1 ps (from ``dec_bundle_i`` to ``dec_bundle_ready_o``, 13 cells,
+       estimate -89 ps) and on gz_dec by 9.4 ps (from ``dec_group_i`` into
+       ``uop_q``, 18 cells, estimate +35 ps). gz_align (+37.1 ps), gz_btb
+       (+171.6 ps), gz_guard (+143.6 ps), gz_ras (+40.7 ps, estimate -16 ps),
+       gz_tage (+25.9 ps), gz_taint (+62.3 ps) and gz_uq (+358.0 ps) meet the
+       clock
    * - Layout of the units
      - every unit is laid out by ``make pnr-NAME`` at its layout size
        (Implementation, section 6.4), on the RTL before this round's design
