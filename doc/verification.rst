@@ -1337,18 +1337,19 @@ following table.
    :header: Figure, Target, Measured
    :widths: 40, 30, 30
 
-   "``coverage_line``", "90%", "99.2% (1,323 of 1,334)"
-   "``coverage_branch``", "90%", "98.1% (1,934 of 1,971)"
-   "``cover_points_hit``", "every point not waived", "86 of 89, 8 waived"
+   "``coverage_line``", "90%", "98.9% (1,366 of 1,381)"
+   "``coverage_branch``", "90%", "97.7% (2,032 of 2,079)"
+   "``cover_points_hit``", "every point not waived", "91 of 91, 6 waived"
 
-That run also showed three points of the prediction probe bench missed, as
-that bench is not built for coverage, and they are waived since. It left out
-two of the 82 listed tests, which failed on the Verilator builds and are
-listed as known issues: ``top_gadget_serial`` (replay slots) and
-``tage_corr_reset_5``, whose accuracy under the Verilator random stream is
-0.887 against 0.90. Verilator draws other random values than the simulator
-from the same seed, so a Verilator run can find a fault that the simulator
-run misses.
+That run passed all 85 listed tests and missed ``pair_split_at_block``,
+which the fused-call training at the ``jalr`` no longer gives in the random
+programs, and it found two waived points of the prediction probe bench hit.
+``top_pair_split_stale``, which reaches the point, was then added to the
+list and run alone in the same coverage build, and the two waivers were
+removed; the cover-point figure is that of the 85 logs and the added one.
+The line and branch figures are those of the 85 tests. Verilator draws other
+random values than the simulator from the same seed, so a Verilator run can
+find a fault that the simulator run misses.
 
 12.4 Run time
 -------------
@@ -1382,7 +1383,10 @@ clean clone of the merged design took 27 min in all: the programs 7 s, lint
 and elaboration 24 s, the mutants 42 s, ``make formal`` 534 s and the tests
 599 s in one lane, and ``make coverage`` 1,608 s in the other. A second run,
 after the waivers and the listing of section 12.3, took 30 min, with
-``make coverage`` at 1,783 s.
+``make coverage`` at 1,783 s. On the design of section 12.3 it took 29 min
+23 s: the programs 6 s, lint and elaboration 24 s, the mutants 49 s,
+``make formal`` 310 s and the tests 591 s in one lane, and ``make coverage``
+1,755 s in the other.
 
 The top-level coverage build is one Verilator model whose C++ is compiled in
 ``COV_JOBS`` groups. In a trial build with three groups under a load of 60
