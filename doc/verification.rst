@@ -1384,7 +1384,7 @@ and elaboration 24 s, the mutants 42 s, ``make formal`` 534 s and the tests
 599 s in one lane, and ``make coverage`` 1,608 s in the other. A second run,
 after the waivers and the listing of section 12.3, took 30 min, with
 ``make coverage`` at 1,783 s. On the design of section 12.3 it took 29 min
-23 s: the programs 6 s, lint and elaboration 24 s, the mutants 49 s,
+21 s: the programs 6 s, lint and elaboration 24 s, the mutants 49 s,
 ``make formal`` 310 s and the tests 591 s in one lane, and ``make coverage``
 1,755 s in the other.
 
