@@ -213,6 +213,7 @@ module tb_gz_backend
   int unsigned     csr_rate;
   int unsigned     switch_rate;
   bit              switch_keep_taint;
+  bit              switch_mispredict;
   bit              verbose;
   longint unsigned last_redirect;
   longint unsigned last_flush;
@@ -299,6 +300,7 @@ module tb_gz_backend
     csr_rate       = knob("csr_rate", 0);
     switch_rate    = knob("switch_rate", 0);
     switch_keep_taint = knob("switch_keep_taint", 0) != 0;
+    switch_mispredict = knob("switch_mispredict", 0) != 0;
     verbose        = knob("verbose", 0) != 0;
     sfence_addr_known = knob_address("sfence_addr", sfence_addr);
     sfence_asid    = knob("sfence_asid", 0);
@@ -337,6 +339,7 @@ module tb_gz_backend
       run_loaded = ref_model.load(trace_path);
       gz_tb_weak_pkg::bind_model(ref_model);
       gz_tb_predict_pkg::bind_model(ref_model);
+      gz_tb_review_pkg::bind_model(ref_model);
       if (run_loaded && ref_model.entries.size() == 0) begin
         fail("trace holds no instruction");
         run_loaded = 0;
@@ -931,6 +934,8 @@ module tb_gz_backend
         measure(entry.uop);
         gz_tb_predict_pkg::uop_accepted(entry.uop, entry.id);
         gz_tb_weak_pkg::correct_uop(entry.uop, entry.exp, entry.half);
+        if (entry.half != 1 && gz_tb_review_pkg::is_return(entry.uop))
+          gz_tb_review_pkg::check_switch_return(entry.uop, entry.exp);
       end
     end else begin
       accept_wrong(entry);
@@ -1306,6 +1311,7 @@ module tb_gz_backend
 
     gz_tb_predict_pkg::report(figure);
     gz_tb_weak_pkg::report();
+    gz_tb_review_pkg::report();
     // a line that only squashed micro-ops used
     if (watch_valid && request_time.exists(watch_addr[55:6])) cover_hit("watched_line_requested");
 
@@ -1394,6 +1400,8 @@ module tb_gz_backend
       if (csr_req_o.write) begin
         csr_rsp_due.check_data = 0;
         if (csr_req_o.addr == CsrDomain && l2_outstanding != 0) cover_hit("domain_switch_fills_pending");
+        if (csr_req_o.addr == CsrDomain && csr_req_o.wdata[3:0] != domain[3:0] && switch_mispredict)
+          mispredict_at_switch();
         if (!csr_rsp_due.error) policy_write(csr_req_o.addr, csr_req_o.wdata);
       end
       csr_outstanding++;
@@ -1470,6 +1478,7 @@ module tb_gz_backend
                                          resolve_o[lane].mispredict);
       gz_tb_weak_pkg::branch_resolved(rob[index].correct, rob[index].uop, resolve_o[lane].mispredict,
                                       rob[index].exp, rob[index].half);
+      gz_tb_review_pkg::branch_resolved(rob[index].correct, rob[index].uop, resolve_o[lane].mispredict);
       if (!resolve_o[lane].mispredict) continue;
       any_redirect = 1;
       if (redirect_index < 0 || index < redirect_index) begin
@@ -1601,6 +1610,31 @@ module tb_gz_backend
 
   function automatic void commit_ptr_from_head();
     move_commit_ptr(rob[0].uop.pos.ftq_idx);
+  endfunction
+
+  // With +switch_mispredict, the oldest open branch behind a write that
+  // changes gzdomain resolves as a mispredict in the cycle after the unit
+  // takes the write, ahead of the write's refetch. The branch was predicted
+  // before the switch, so its redirect repairs from an older checkpoint.
+  // Such branches are on the squashed path, so any outcome is theirs.
+  function automatic void mispredict_at_switch();
+    for (int index = 1; index < rob.size(); index++) begin
+      if (rob[index].correct || !rob[index].branch || rob[index].resolve_presented) continue;
+      if (!rob[index].resolve_mispredict) begin
+        if (rob[index].resolve_kind == CfiCond) begin
+          rob[index].resolve_taken = !rob[index].uop.pred_taken;
+          rob[index].resolve_target = rob[index].uop.pred_taken ? rob[index].uop.pc + 64'(rob[index].uop.len) :
+              rob[index].uop.pc + rob[index].uop.imm;
+        end else begin
+          rob[index].resolve_target = predicted_next(rob[index].uop) + 64'd64;
+        end
+        rob[index].resolve_mispredict = 1;
+      end
+      rob[index].resolve_at = cycle;
+      rob[index].slow = 0;
+      cover_hit("switch_mispredict_before_refetch");
+      return;
+    end
   endfunction
 
   // the FTQ is taken as full when the micro-ops held span all its entries

@@ -6,6 +6,7 @@ gz_tb_pkg.sv
 ../ref/gz_ref_model_pkg.sv
 gz_tb_predict_pkg.sv
 gz_tb_weak_pkg.sv
+gz_tb_review_pkg.sv
 tb_gz_l2.sv
 tb_gz_walker.sv
 tb_gz_backend.sv
@@ -19,4 +20,5 @@ tb_gz_ret_probe.sv
 tb_gz_ret_past_probe.sv
 tb_gz_reuse_probe.sv
 tb_gz_btb_train_probe.sv
+tb_gz_review_probe.sv
 tb_gz_ifu.sv

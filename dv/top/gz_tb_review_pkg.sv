@@ -1,0 +1,393 @@
+// =============================================================================
+// gz_tb_review_pkg.sv: checks of the release-blocker review cases
+// =============================================================================
+
+package gz_tb_review_pkg;
+
+  import gz_pkg::*;
+  import gz_tb_pkg::*;
+  import gz_ref_model_pkg::*;
+
+  localparam int unsigned ShowCases = 8;
+
+  gz_ref_model model;
+  bit          verbose;
+  bit          knobs_read;
+
+  function automatic void bind_model(input gz_ref_model handle);
+    model = handle;
+  endfunction
+
+  function automatic bit link_reg(input gz_reg_t register);
+    return register.valid && !register.fp && register.idx inside {5'd1, 5'd5};
+  endfunction
+
+  function automatic bit is_call(input gz_uop_t uop);
+    return uop.op inside {OpJal, OpJalr, OpAuipcJalr} && link_reg(uop.rd) && !uop.exc_valid;
+  endfunction
+
+  function automatic bit is_return(input gz_uop_t uop);
+    return uop.op == OpJalr && uop.rd.idx == 0 && link_reg(uop.rs1) && !uop.exc_valid;
+  endfunction
+
+  // ===========================================================================
+  // Returns after a domain switch
+  // ===========================================================================
+
+  // A write of gzdomain that changes the domain empties every return stack,
+  // so a return on the correct path after it may only be predicted to a
+  // link that a call after the switch pushed. Links pushed before the switch
+  // and not pushed again since are taken from the trace.
+  bit              switches_prepared;
+  int              switch_at[$];
+  bit              pushed_before[int][logic [63:0]];
+  longint unsigned switch_returns;
+  longint unsigned switch_returns_empty;
+  longint unsigned switch_returns_checked;
+  longint unsigned switch_returns_foreign;
+
+  function automatic void prepare_switches();
+    logic [3:0] current;
+    bit pushed[logic [63:0]];
+    switches_prepared = 1;
+    if (model == null) return;
+    current = '0;
+    foreach (model.entries[index]) begin
+      gz_ref_entry_t entry;
+      entry = model.entries[index];
+      for (int c = entry.csr_first; c < entry.csr_first + entry.csr_count; c++)
+        if (model.csr_writes[c].csr == CsrDomain && model.csr_writes[c].value[3:0] != current) begin
+          current = model.csr_writes[c].value[3:0];
+          pushed_before[switch_at.size()] = pushed;
+          switch_at.push_back(index);
+        end
+      if (is_call(entry.uop)) pushed[entry.uop.pc+64'(entry.uop.len)] = 1;
+    end
+  endfunction
+
+  function automatic bit pushed_between(input int first, input int last, input logic [63:0] link);
+    for (int index = first; index < last; index++)
+      if (is_call(model.entries[index].uop) &&
+          model.entries[index].uop.pc + 64'(model.entries[index].uop.len) == link)
+        return 1;
+    return 0;
+  endfunction
+
+  function automatic void check_switch_return(input gz_uop_t uop, input int exp);
+    int last;
+    if (!switches_prepared) prepare_switches();
+    last = -1;
+    foreach (switch_at[index]) if (switch_at[index] < exp) last = index;
+    if (last < 0) return;
+    switch_returns++;
+    cover_hit("ret_after_switch");
+    if (!uop.pred_taken) return;
+    if (uop.pred_target == uop.pc) begin
+      switch_returns_empty++;
+      cover_hit("ret_after_switch_empty");
+      return;
+    end
+    switch_returns_checked++;
+    cover_hit("ret_after_switch_checked");
+    if (pushed_before[last].exists(uop.pred_target) &&
+        !pushed_between(switch_at[last] + 1, exp, uop.pred_target)) begin
+      switch_returns_foreign++;
+      if (switch_returns_foreign <= ShowCases)
+        fail($sformatf("return at %h after the domain switch at trace line %0d predicted to %h, pushed before the switch",
+                       uop.pc, model.entries[switch_at[last]].line, uop.pred_target));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Constant conditionals of one region
+  // ===========================================================================
+
+  // +learn=FIRST:SECOND names two conditionals that always go one way. After
+  // +learn_warm runs (8 unless set) neither may be mispredicted, and each
+  // must run at least +learn_runs times (32 unless set).
+  bit              learn_valid;
+  logic [63:0]     learn_pc      [2];
+  int unsigned     learn_runs    [2];
+  int unsigned     learn_wrong   [2];
+  int unsigned     learn_warm;
+
+  function automatic void read_knobs();
+    logic [63:0] first;
+    logic [63:0] second;
+    knobs_read = 1;
+    verbose = knob("verbose", 0) != 0;
+    learn_valid = knob_range("learn", first, second);
+    learn_pc[0] = first;
+    learn_pc[1] = second;
+    learn_warm = knob("learn_warm", 8);
+  endfunction
+
+  function automatic void branch_resolved(input bit correct, input gz_uop_t uop, input bit mispredict);
+    if (!knobs_read) read_knobs();
+    if (!correct || !learn_valid) return;
+    for (int which = 0; which < 2; which++) begin
+      if (uop.pc != learn_pc[which]) continue;
+      learn_runs[which]++;
+      if (mispredict && learn_runs[which] > learn_warm) begin
+        learn_wrong[which]++;
+        if (learn_wrong[which] <= ShowCases)
+          fail($sformatf("constant conditional at %h mispredicted on run %0d, after its warm-up of %0d",
+                         uop.pc, learn_runs[which], learn_warm));
+      end
+    end
+  endfunction
+
+  function automatic void report_learn();
+    if (!learn_valid) return;
+    for (int which = 0; which < 2; which++) begin
+      $display("FIGURE learn_runs_%0d %0d", which, learn_runs[which]);
+      $display("FIGURE learn_mispredicts_%0d %0d", which, learn_wrong[which]);
+      if (learn_runs[which] < knob("learn_runs", 32))
+        fail($sformatf("conditional at %h resolved %0d times on the correct path, %0d needed", learn_pc[which],
+                       learn_runs[which], knob("learn_runs", 32)));
+    end
+    if (learn_runs[0] > learn_warm && learn_runs[1] > learn_warm && learn_wrong[0] == 0 && learn_wrong[1] == 0)
+      cover_hit("region_pair_learned");
+  endfunction
+
+  // ===========================================================================
+  // Blocks taken by fetch, and their decoded copies
+  // ===========================================================================
+
+  // Every block that fetch takes, or that a redirect or correction opens,
+  // is recorded by FTQ index with the commit count at that time. A copy on
+  // the decode path names its block by index and PC, so a copy whose PC lies
+  // only in an older block of that index belongs to a passed block.
+  typedef struct {
+    logic [63:0]     start_pc;
+    longint unsigned cycle;
+    longint unsigned commits;
+    bit              cached;
+  } take_t;
+
+  localparam int unsigned TakesKept = 4;
+
+  bit              takes_bound;
+  take_t           takes         [gz_ftq_idx_t][$];
+  longint unsigned commits;
+  gz_ftq_idx_t     commit_last;
+  bit              commit_seen;
+
+  function automatic bit in_block(input take_t take, input logic [63:0] pc);
+    return pc[63:6] == take.start_pc[63:6] && pc >= take.start_pc;
+  endfunction
+
+  function automatic void block_taken(input gz_ftq_idx_t index, input logic [63:0] start_pc);
+    take_t take;
+    take = '{start_pc: start_pc, cycle: cycle, commits: commits, cached: 0};
+    takes[index].push_back(take);
+    while (takes[index].size() > TakesKept) void'(takes[index].pop_front());
+  endfunction
+
+  function automatic void commit_moved(input gz_ftq_idx_t index);
+    if (commit_seen) commits += longint'((int'(index) + GzCfg.FtqEntries - int'(commit_last)) % GzCfg.FtqEntries);
+    commit_seen = 1;
+    commit_last = index;
+  endfunction
+
+  // index of the latest take of the entry that holds pc, -1 for none
+  function automatic int take_of(input gz_ftq_idx_t index, input logic [63:0] pc);
+    if (!takes.exists(index)) return -1;
+    for (int which = takes[index].size() - 1; which >= 0; which--)
+      if (in_block(takes[index][which], pc)) return which;
+    return -1;
+  endfunction
+
+  // a copy whose PC is not in the latest block of its index but in an older
+  // one that the micro-op cache delivered, more than a lap of commits ago
+  function automatic bit passed_copy(input gz_ftq_idx_t index, input logic [63:0] pc);
+    int which;
+    which = take_of(index, pc);
+    if (which < 0 || which == takes[index].size() - 1) return 0;
+    return takes[index][which].cached && commits - takes[index][which].commits > GzCfg.FtqEntries;
+  endfunction
+
+  function automatic void cache_delivered(input gz_uop_t uop);
+    int which;
+    which = take_of(uop.pos.ftq_idx, uop.pc);
+    if (which >= 0 && which == takes[uop.pos.ftq_idx].size() - 1) takes[uop.pos.ftq_idx][which].cached = 1;
+  endfunction
+
+  // ===========================================================================
+  // Decode path held behind an L2 miss
+  // ===========================================================================
+
+  // A demand request for the line of a block that the micro-op cache has
+  // delivered can only serve that block's decoded copy, or a later block.
+  // When more than a lap of blocks commits before its answer, the copy was
+  // held over a lap. The count is an estimate, because no probe shows the
+  // copy itself.
+  typedef struct {
+    bit              valid;
+    gz_ftq_idx_t     index;
+    int              which;
+    logic [63:0]     start_pc;
+    longint unsigned commits;
+  } held_t;
+
+  held_t           held          [int];
+  longint unsigned held_over_lap;
+  longint unsigned held_commits_max;
+
+  function automatic void l2_request(input int id, input gz_pline_t line, input bit prefetch);
+    held_t found;
+    found = '{valid: 0, index: '0, which: -1, start_pc: '0, commits: 0};
+    if (!prefetch)
+      foreach (takes[index])
+        for (int which = 0; which < takes[index].size(); which++)
+          if (takes[index][which].start_pc[55:6] == line &&
+              (!found.valid || takes[index][which].cycle > takes[found.index][found.which].cycle))
+            found = '{valid: 1, index: index, which: which, start_pc: takes[index][which].start_pc,
+                      commits: takes[index][which].commits};
+    held[id] = found;
+  endfunction
+
+  function automatic void l2_answered(input int id);
+    held_t request;
+    bit cached;
+    if (!held.exists(id) || !held[id].valid) return;
+    request = held[id];
+    held.delete(id);
+    cached = 0;
+    if (takes.exists(request.index))
+      for (int which = 0; which < takes[request.index].size(); which++)
+        if (takes[request.index][which].start_pc == request.start_pc &&
+            takes[request.index][which].commits == request.commits)
+          cached = takes[request.index][which].cached;
+    if (!cached) return;
+    if (commits - request.commits > held_commits_max) held_commits_max = commits - request.commits;
+    if (commits - request.commits > GzCfg.FtqEntries) begin
+      held_over_lap++;
+      cover_hit("decode_held_over_lap");
+      if (verbose)
+        $display("cycle %0d: line of the cached block at %h answered %0d commits after fetch took it", cycle,
+                 request.start_pc, commits - request.commits);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Passed copies at the aligner and the build port
+  // ===========================================================================
+
+  longint unsigned passed_windows;
+  longint unsigned passed_corrections;
+  longint unsigned passed_built;
+  longint unsigned cut_built;
+  longint unsigned past_cut_built;
+  gz_ftq_idx_t     last_window_index;
+  bit              last_window_passed [gz_ftq_idx_t];
+
+  longint unsigned cached_windows;
+  longint unsigned cached_window_lag_max;
+
+  function automatic void window_taken(input gz_ftq_idx_t index, input logic [63:0] pc);
+    int which;
+    which = take_of(index, pc);
+    if (which >= 0 && takes[index][which].cached) begin
+      cached_windows++;
+      if (commits - takes[index][which].commits > cached_window_lag_max)
+        cached_window_lag_max = commits - takes[index][which].commits;
+    end
+    last_window_passed[index] = passed_copy(index, pc);
+    if (last_window_passed[index]) begin
+      passed_windows++;
+      cover_hit("passed_copy_window");
+    end
+  endfunction
+
+  // An aligner correction for an entry whose last window came from a passed
+  // copy must not act. Whether it did shows in the delivered micro-ops.
+  function automatic void align_corrected(input gz_pos_t pos);
+    if (last_window_passed.exists(pos.ftq_idx) && last_window_passed[pos.ftq_idx]) begin
+      passed_corrections++;
+      cover_hit("correction_from_passed_copy");
+    end
+  endfunction
+
+  // decoded micro-ops that the merge stage hands to the build buffer
+  function automatic void built(input gz_uop_t uop, input bit marked, input gz_half_off_t mark);
+    if (passed_copy(uop.pos.ftq_idx, uop.pc)) begin
+      passed_built++;
+      if (passed_built <= ShowCases)
+        fail($sformatf("micro-op at %h of a passed copy at %0d/%0d reached the build port", uop.pc,
+                       uop.pos.ftq_idx, uop.pos.offset));
+    end
+    if (!marked) return;
+    if (uop.pos.offset > mark) begin
+      past_cut_built++;
+      if (past_cut_built <= ShowCases)
+        fail($sformatf("micro-op at %h (%0d/%0d) past the return on an empty stack at offset %0d reached the build port",
+                       uop.pc, uop.pos.ftq_idx, uop.pos.offset, mark));
+    end else begin
+      cut_built++;
+      cover_hit("cut_block_built");
+    end
+  endfunction
+
+  // ===========================================================================
+  // Cut corners at gz_nextpc
+  // ===========================================================================
+
+  longint unsigned cut_rewinds;
+  longint unsigned cut_rewind_pairs;
+  longint unsigned cut_corrections;
+  longint unsigned cut_redirects;
+  longint unsigned stale_slots;
+
+  // ===========================================================================
+  // Fill-buffer pressure
+  // ===========================================================================
+
+  // Lines requested from the L2 that no committed micro-op has used yet can
+  // only wait in the fill buffer with deferred fill on. More of them than
+  // the buffer holds means that it dropped its oldest entry.
+  bit              pending_lines [gz_pline_t];
+  longint unsigned pending_max;
+
+  function automatic void line_requested(input gz_pline_t line);
+    gz_pline_t done[$];
+    if (!deferred_fill_held || committed_lines.exists(line)) return;
+    pending_lines[line] = 1;
+    foreach (pending_lines[other]) if (committed_lines.exists(other)) done.push_back(other);
+    foreach (done[index]) pending_lines.delete(done[index]);
+    if (pending_lines.size() > pending_max) pending_max = pending_lines.size();
+    if (pending_lines.size() > GzCfg.FillBufLines) cover_hit("fill_lines_over_buffer");
+  endfunction
+
+  function automatic void redirected();
+    pending_lines.delete();
+  endfunction
+
+  // ===========================================================================
+  // Report
+  // ===========================================================================
+
+  function automatic void report();
+    if (!knobs_read) read_knobs();
+    if (switches_prepared)
+      $display("review: %0d returns after a domain switch, %0d on the empty stack, %0d predicted and checked, %0d to a link from before",
+               switch_returns, switch_returns_empty, switch_returns_checked, switch_returns_foreign);
+    if (takes_bound) begin
+      $display("FIGURE decode_held_over_lap %0d", held_over_lap);
+      $display("FIGURE decode_held_commits_max %0d", held_commits_max);
+      $display("review: %0d windows of blocks already delivered from the micro-op cache taken by the aligner, at most %0d commits after fetch took the block",
+               cached_windows, cached_window_lag_max);
+      $display("review: %0d passed-copy windows taken by the aligner, %0d corrections from them, %0d micro-ops built from them",
+               passed_windows, passed_corrections, passed_built);
+      $display("review: %0d built micro-ops of blocks cut at a return, %0d past the return", cut_built,
+               past_cut_built);
+      $display("review: cuts with a rewind %0d (then another rewind %0d), with a correction %0d, with a back-end redirect %0d",
+               cut_rewinds, cut_rewind_pairs, cut_corrections, cut_redirects);
+      $display("review: %0d blocks ending at a return whose BTB length is 4 over a compressed instruction", stale_slots);
+      $display("FIGURE fill_lines_pending_max %0d", pending_max);
+    end
+    if (gz_tb_predict_pkg::ftq_full_cycles != 0) cover_hit("ftq_full");
+    report_learn();
+  endfunction
+
+endpackage
