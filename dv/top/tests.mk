@@ -88,3 +88,4 @@ include $(ROOT)/dv/top/tests_replay.mk
 include $(ROOT)/dv/top/tests_xlate.mk
 include $(ROOT)/dv/top/tests_kill.mk
 include $(ROOT)/dv/top/tests_review.mk
+include $(ROOT)/dv/top/tests_release.mk
