@@ -615,3 +615,107 @@ listed in the following table.
        and the map keeps x0 clean
      - ``taint_mistaint_x0``, ``top_mistaint_x0``,
        ``top_mistaint_x0_interrupt``
+
+9 Code Review after the Release-Blocker Round
+=============================================
+
+The findings of the code review after the release-blocker round that have
+directed top-level tests are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - CR-22
+     - Blocks from the deferred fill buffer are never built, so with late
+       commits a kernel reaches the micro-op cache after about twice
+       ceil(24/L) passes
+     - medium
+     - Such blocks are built, and their lines are written at commit once the
+       source line is installed, or discarded if it is dropped or
+       invalidated first
+     - ``top_uopcb_fill_strand``, ``top_uopcb_fill_cross``, the
+       ``top_uopc_slow_*`` tests
+   * - CR-23
+     - The return-stack clear of a domain switch acts at the first redirect
+       after the switch, and that redirect's repair restores a count from a
+       checkpoint taken before it
+     - high
+     - A repair from a checkpoint older than the last clear restores an
+       empty stack
+     - ``top_ras_clear_repair``, ``top_ras_clear_repair_2``
+   * - CR-24
+     - The deferred fill buffer fails its bench at 16 FTQ entries
+     - high
+     - The bench or the buffer is mended
+     - the fetch bench at 16 entries
+   * - CR-25
+     - A decoded copy still in F2 when the head passes its block takes its
+       lap from the head, and nothing bounds its lag
+     - high
+     - The lap is given at allocation and carried, and the lag is bounded
+       below one lap
+     - ``top_lap_held_copy``, ``top_lap_cross_hold``,
+       ``top_lap_passed_correction``, ``top_reuse_passed_copy``
+   * - CR-26
+     - Open corners of the empty-stack cut: a stale 4-byte slot over a
+       2-byte return, a rewind held by a cut and a new rewind, a cut in the
+       cycle of a correction or redirect, decoded lanes past a cut at the
+       build port, and the held kill of a full FTQ's youngest entry
+     - medium
+     - Each corner is fixed or shown by a directed test to deliver, build
+       and lose nothing it must not
+     - ``top_cut_stale_ret_len``, ``top_cut_rewind``, ``top_cut_redirect``,
+       ``top_cut_correction``, ``top_cut_build_port``,
+       ``top_kill_stress_5``, ``top_kill_stress_9``
+   * - CR-27
+     - The bimodal base is kept per block start, so a constant conditional
+       in a block entered elsewhere after a mispredict has no counter
+     - medium
+     - The base is indexed by the 32-byte region with a counter for each
+       halfword
+     - ``top_cond_dense``, ``top_tage_region_pair``,
+       ``top_tage_region_pair_fast``
+
+10 Review of the Revised Plan after the Release-Blocker Round
+=============================================================
+
+The findings of the review of the revised plan that have directed
+top-level tests are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - R5-1
+     - Build entries of a block read from the fill buffer are stranded when
+       the entry installs its line first, or is dropped or snooped between
+       F1 and D0
+     - high
+     - Inclusion is checked when the entry is written, against the I-cache
+       tags in flops, and an entry is discarded a bounded time after its
+       commit
+     - ``top_uopcb_fill_strand``
+   * - R5-2
+     - A crossing line from the fill buffer records no way for its next line
+       and is never replaced
+     - high
+     - A crossing line's write checks both lines and takes both ways, and a
+       line whose way check failed is replaced by its rebuild
+     - ``top_uopcb_fill_cross``
+   * - R5-4
+     - Training one halfword counter of a region row overwrites the others
+       with the values saved at prediction
+     - medium
+     - Training leaves the other counters at their latest values
+     - ``top_tage_region_pair``, ``top_tage_region_pair_fast``

@@ -54,6 +54,15 @@ The tests below fail and stay in the suite.
      - a limit of the top-of-stack checkpoint and overwrite repair that the
        requirements name: a wrong path that pops twice and pushes once leaves
        its link in the entry below the restored top
+   * - ``top_ras_clear_repair``, ``top_ras_clear_repair_2``
+     - a branch predicted before a ``gzdomain`` write resolves as a
+       mispredict between the write and its refetch, and the return stacks
+       are not empty afterwards: returns after the switch are predicted to
+       links pushed before it (Design Review, CR-23)
+   * - ``top_lap_passed_correction``
+     - the case is not reached. No window of a block that the micro-op cache
+       delivered more than 24 commits earlier reaches the aligner in any
+       program run so far, so no correction comes from a passed copy
    * - ``top_weak_corr_pair_2``
      - the program does not produce an aligner correction one cycle after a
        younger micro-op cache correction, because the micro-op cache corrects

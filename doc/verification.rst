@@ -970,6 +970,108 @@ The probes they need are bound in every top-level test.
 gz_nextpc and the packets of gz_uopc, and no probe shows when the decode
 path drops its copy of a block, so the count is an estimate of the case.
 
+5.5 Release-blocker review cases
+--------------------------------
+
+The tests of ``dv/top/tests_release.mk`` are listed in the following table.
+Their checks live in ``gz_tb_review_pkg.sv`` and the probes of
+``tb_gz_review_probe.sv``, which read the ports of gz_nextpc, gz_align and
+gz_merge and the L2 port of gz_ifu, and are bound in every top-level test.
+Every test names its cover points in ``+require``, so it fails where its
+case is not reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - Test
+     - Program
+     - Check
+   * - ``top_ras_clear_repair``, ``_2``
+     - ``domain_clear_repair``
+     - with ``+switch_mispredict`` the oldest open branch behind each
+       ``gzdomain`` write resolves as a mispredict in the cycle after the
+       unit takes the write, one cycle before the refetch
+       (``switch_mispredict_before_refetch``); no correct-path return after
+       a switch may be predicted to a link that a call pushed before it and
+       no call pushed since, taken from the trace
+       (``ret_after_switch_checked``, ``ret_after_switch_empty``)
+   * - ``top_lap_held_copy``
+     - ``lap_hold``
+     - a 40-line loop whose lines are snooped one every 613 cycles, with an
+       L2 latency of 400, so fetch returns to the decode path and then to
+       the micro-op cache; the decode path must sit on a copy of a block
+       that the cache delivered while more than 24 blocks commit
+       (``decode_idle_over_lap``), and no micro-op of a passed copy may
+       reach the build port
+   * - ``top_lap_cross_hold``
+     - ``lap_cross``
+     - the same loop with line 20 ending in a 32-bit instruction across the
+       line end and line 19 snooped, so the copy of line 20 waits for a
+       window of line 21 that the cache path never fetches
+       (``decode_idle_over_lap``, ``line_cross``)
+   * - ``top_lap_passed_correction``
+     - ``lap_passed_corr``
+     - the loop of ``top_lap_held_copy`` with the predictors flushed every
+       fourth pass, so that the aligner corrects a passed copy
+       (``correction_from_passed_copy``), which must not act
+   * - ``top_cut_stale_ret_len``
+     - ``stale_ret_len``
+     - a 4-byte return rewritten as ``c.jr ra`` and ``c.addi`` behind
+       ``fence.i``, so the BTB gives the compressed return a length of 4
+       (``ret_slot_len_stale``); the ``c.addi`` must not be queued or built
+   * - ``top_cut_correction``
+     - ``stale_ret_len``
+     - the same program with seed 2, where a decode correction meets the
+       cut of the stale return block (``cut_with_correction``)
+   * - ``top_cut_rewind``
+     - ``cut_corners``
+     - 24 sites of three lines in a loop, the last cut by P2 at a return on
+       the empty stack after two lines that the micro-op cache serves, with
+       a rewind in the cycle of a cut (``cut_with_rewind``)
+   * - ``top_cut_redirect``
+     - ``cut_corners``
+     - a back-end redirect at the ports of gz_nextpc in the cycle in which
+       P2 cuts (``cut_with_redirect``)
+   * - ``top_cut_build_port``
+     - ``cut_corners``
+     - decoded micro-ops of cut blocks at the build port of gz_merge
+       (``cut_block_built``), none past the return
+   * - ``top_kill_stress_5``, ``_9``
+     - ``kill_stress``
+     - the held kill of the youngest entry of a full FTQ, which these seeds
+       send; no cover point shows that kill, so only the covers of the other
+       kill tests are required
+   * - ``top_tage_region_pair``, ``_fast``
+     - ``region_pair``
+     - two blocks entered in one 32-byte region, a never-taken and an
+       always-taken conditional, neither mispredicted after 8 runs by the
+       back end's count (``region_pair_learned``, ``+learn``)
+   * - ``top_uopcb_fill_strand``
+     - ``fill_strand``
+     - a cold 20-line kernel with commits 40 cycles late, a full FTQ
+       (``ftq_full``), more uncommitted lines requested than the fill buffer
+       holds (``fill_lines_over_buffer``) and stores into two code lines in
+       the first two passes; the kernel must run from the micro-op cache
+       within ceil(24 / L) + 4 passes and stay there (``uopc_reach``)
+   * - ``top_uopcb_fill_cross``
+     - ``fill_cross``
+     - a cold kernel whose second line ends in a 32-bit instruction across
+       the line end, held to the same reach limit
+
+Several of the cover points are estimates, because no probe shows the state
+behind them. ``fill_lines_over_buffer`` counts lines requested since the
+last back-end redirect that no committed micro-op has used, not the fill
+buffer itself. ``decode_idle_over_lap`` is hit when the aligner takes a
+window more than 24 commits after its previous one, and that previous
+window's block has since come from the micro-op cache. It shows that the
+decode path held nothing newer for a lap, not where the copy was dropped.
+Copies are named by FTQ index and PC against the last blocks that fetch
+took at that index, since the lap bit of a window has no meaning at the
+ports. The cut covers count both the published cut and P2 finding a return
+on an empty stack, because a cut that meets a redirect may never be
+published.
+
 6 Cover Points
 ==============
 

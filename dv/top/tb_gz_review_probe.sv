@@ -18,7 +18,10 @@ module tb_gz_review_nextpc_probe
     input gz_dec_corr_t  dec_corr,
     input gz_dec_corr_t  uopc_corr,
     input gz_rewind_t    rewind,
-    input gz_cut_t       cut
+    input gz_cut_t       cut,
+    input logic          p2_write,
+    input logic          p2_underflow,
+    input logic          backend_redirect
 );
 
   import gz_tb_pkg::*;
@@ -35,7 +38,7 @@ module tb_gz_review_nextpc_probe
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       takes.delete();
-      commit_seen = 0;
+      commit_seen     = 0;
       cut_rewind_last = 0;
     end else begin
       if (!commit_seen || commit.ftq_idx != commit_last) commit_moved(commit.ftq_idx);
@@ -47,18 +50,22 @@ module tb_gz_review_nextpc_probe
       else if (uopc_corr.valid) block_taken(next_index(uopc_corr.pos.ftq_idx), uopc_corr.next_pc);
       if (fetch_req.valid && fetch_ready) begin
         logic [63:0] end_pc;
+        logic [ 7:0] end_byte;
         block_taken(fetch_req.ftq_idx, fetch_req.start_pc);
 
         // a BTB slot that gives a 4-byte return over a compressed instruction
-        end_pc = {fetch_req.start_pc[63:LineOffW], fetch_req.end_offset, 1'b0};
-        if (fetch_req.cfi == CfiRet && fetch_req.len == CfiLen4 && mem_read8(end_pc) [1:0] != 2'b11) begin
+        end_pc   = {fetch_req.start_pc[63:LineOffW], fetch_req.end_offset, 1'b0};
+        end_byte = mem_read8(end_pc);
+        if (fetch_req.cfi == CfiRet && fetch_req.len == CfiLen4 && end_byte[1:0] != 2'b11) begin
           stale_slots++;
           cover_hit("ret_slot_len_stale");
         end
       end
 
-      // cut corners
-      if (cut.valid && rewind.valid) begin
+      // Cut corners. P2 finding a return on an empty stack is counted as well
+      // as the published cut, because a cut that meets a redirect may be
+      // dropped before it is published.
+      if ((cut.valid || (p2_write && p2_underflow)) && rewind.valid) begin
         cut_rewinds++;
         cover_hit("cut_with_rewind");
       end
@@ -66,12 +73,12 @@ module tb_gz_review_nextpc_probe
         cut_rewind_pairs++;
         cover_hit("cut_rewind_then_rewind");
       end
-      cut_rewind_last = cut.valid && rewind.valid;
-      if (cut.valid && (dec_corr.valid || uopc_corr.valid)) begin
+      cut_rewind_last = (cut.valid || (p2_write && p2_underflow)) && rewind.valid;
+      if ((cut.valid || (p2_write && p2_underflow)) && (dec_corr.valid || uopc_corr.valid)) begin
         cut_corrections++;
         cover_hit("cut_with_correction");
       end
-      if (cut.valid && restart.valid) begin
+      if ((cut.valid || (p2_write && p2_underflow)) && (restart.valid || backend_redirect)) begin
         cut_redirects++;
         cover_hit("cut_with_redirect");
       end
@@ -81,16 +88,22 @@ module tb_gz_review_nextpc_probe
 endmodule
 
 bind gz_nextpc tb_gz_review_nextpc_probe u_review_probe (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .fetch_req  (fetch_req_o),
-    .fetch_ready(fetch_req_ready_i),
-    .commit     (commit_i),
-    .restart    (restart_o),
-    .dec_corr   (dec_corr_i),
-    .uopc_corr  (uopc_corr_i),
-    .rewind     (rewind_i),
-    .cut        (cut_o)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .fetch_req   (fetch_req_o),
+    .fetch_ready (fetch_req_ready_i),
+    .commit      (commit_i),
+    .restart     (restart_o),
+    .dec_corr    (dec_corr_i),
+    .uopc_corr   (uopc_corr_i),
+    .rewind      (rewind_i),
+    .cut         (cut_o),
+    .p2_write    (u_ftq_if.pred_write),
+    .p2_underflow(u_stage.p3_q.underflow),
+
+    // a back-end redirect presented at the ports in this cycle
+    .backend_redirect(trap_i.valid || mistaint_i.valid || (resolve_i[0].valid && resolve_i[0].mispredict) ||
+                      (resolve_i[1].valid && resolve_i[1].mispredict))
 );
 
 // ==============================================================================
@@ -112,7 +125,7 @@ module tb_gz_review_align_probe
 
   always @(posedge clk_i) begin
     if (rst_ni && !flush) begin
-      if (window.valid && window_ready) window_taken(window.ftq_idx, window.pc);
+      if (window.valid && window_ready) window_taken(window.ftq_idx, window.start_pc);
       if (dec_corr.valid) align_corrected(dec_corr.pos);
     end
   end
@@ -149,19 +162,25 @@ module tb_gz_review_merge_probe
   always @(posedge clk_i) begin
     if (rst_ni && !flush) begin
       for (int lane = 0; lane < DecodeLanes; lane++)
-        if (build.valid[lane]) begin
-          gz_pos_t pos;
-          pos = build.uop[lane].pos;
-          built(build.uop[lane], ret_marks.exists(pos.ftq_idx),
-                ret_marks.exists(pos.ftq_idx) ? ret_marks[pos.ftq_idx] : '0);
-        end
+      if (build.valid[lane]) begin
+        gz_pos_t pos;
+        pos = build.uop[lane].pos;
+        built(build.uop[lane], ret_marks.exists(pos.ftq_idx), ret_marks.exists(pos.ftq_idx
+              ) ? ret_marks[pos.ftq_idx] : '0);
+      end
     end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && !flush && gz_merge.dec_bundle_ready_o)
+      for (int lane = 0; lane < DecodeLanes; lane++)
+      if (gz_merge.dec_bundle_i.valid[lane]) decoded_taken(gz_merge.dec_bundle_i.uop[lane]);
   end
 
   always @(posedge clk_i) begin
     if (rst_ni && gz_merge.pkt_i.valid && gz_merge.pkt_ready_o)
       for (int lane = 0; lane < $bits(gz_merge.pkt_i.lane_valid); lane++)
-        if (gz_merge.pkt_i.lane_valid[lane]) cache_delivered(gz_merge.pkt_i.uop[lane]);
+      if (gz_merge.pkt_i.lane_valid[lane]) cache_delivered(gz_merge.pkt_i.uop[lane]);
   end
 
 endmodule
@@ -184,21 +203,15 @@ module tb_gz_review_port_probe
     input logic       rst_ni,
     input gz_l2_req_t l2_req,
     input logic       l2_req_ready,
-    input gz_l2_rsp_t l2_rsp,
     input logic       flush
 );
 
   import gz_tb_review_pkg::*;
 
-  // The last beat of a response closes its request.
   always @(posedge clk_i) begin
     if (rst_ni) begin
       if (flush) redirected();
-      if (l2_rsp.valid && l2_rsp.beat) l2_answered(int'(l2_rsp.id));
-      if (l2_req.valid && l2_req_ready) begin
-        l2_request(int'(l2_req.id), l2_req.line, l2_req.prefetch);
-        line_requested(l2_req.line);
-      end
+      if (l2_req.valid && l2_req_ready) line_requested(l2_req.line);
     end
   end
 
@@ -209,6 +222,5 @@ bind gz_ifu tb_gz_review_port_probe u_review_probe (
     .rst_ni      (rst_ni),
     .l2_req      (l2_req_o),
     .l2_req_ready(l2_req_ready_i),
-    .l2_rsp      (l2_rsp_i),
     .flush       (flush)
 );

@@ -24,19 +24,24 @@ $(eval $(call gz_top_test,top_ras_clear_repair_2,domain_clear_repair,2,+switch_m
 
 # The back end is always ready and commits within 2 cycles, the L2 answers
 # after 400, and one line of the 40-line loop is snooped every 613 cycles.
-# A decoded copy held behind the miss of its snooped line then waits while
-# more than 24 blocks commit on the cache path, and must be dropped. The
-# probe also counts L2 answers for the line of a cached block that came
-# more than 24 commits after fetch took it (decode_held_over_lap).
+# Fetch returns to the decode path at the snooped line and to the micro-op
+# cache soon after, and the decode path then sits on a copy of a block that
+# the cache delivered while more than 24 blocks commit. The copy must be
+# dropped, with nothing lost or duplicated.
 LAP_KNOBS := +uop_ready=100 +commit_min=1 +commit_max=2 +resolve_max=2 +l2_lat_min=400 +l2_lat_max=400 \
   +snoop_lines=gz_lap_start:gz_lap_end +snoop_every=613
 
 $(eval $(call gz_top_test,top_lap_held_copy,lap_hold,1,$(LAP_KNOBS) \
-  +require=passed_copy_window$(comma)uopc_hit_block$(comma)periodic_snoop))
+  +require=decode_idle_over_lap$(comma)uopc_hit_block$(comma)periodic_snoop))
+# Line 19 of the loop is snooped, so fetch returns to the micro-op cache at
+# line 20, whose decoded copy ends in an instruction across the line end.
+$(eval $(call gz_top_test,top_lap_cross_hold,lap_cross,1,+uop_ready=100 +commit_min=1 +commit_max=2 +resolve_max=2 \
+  +snoop_lines=gz_lap_before:gz_lap_before+4 +snoop_every=613 \
+  +require=decode_idle_over_lap$(comma)uopc_hit_block$(comma)line_cross))
 # The same loop with the predictors flushed every fourth pass, so that a
 # held copy of a corrected block reaches the aligner after its block passed.
 $(eval $(call gz_top_test,top_lap_passed_correction,lap_passed_corr,1,$(LAP_KNOBS) \
-  +require=correction_from_passed_copy$(comma)passed_copy_window$(comma)uopc_hit_block))
+  +require=correction_from_passed_copy$(comma)decode_idle_over_lap$(comma)uopc_hit_block))
 
 # ------------------------------------------------------------------------------
 # Corners of the empty-stack cut
@@ -48,14 +53,16 @@ $(eval $(call gz_top_test,top_lap_passed_correction,lap_passed_corr,1,$(LAP_KNOB
 # compressed, a length of 4.
 $(eval $(call gz_top_test,top_cut_stale_ret_len,stale_ret_len,1,+ret_empty=gz_ret_site:gz_ret_end \
   +require=ret_slot_len_stale$(comma)ret_empty_checked$(comma)fence_i))
-# Path switches of the micro-op cache and back-end redirects of the
-# xorshift conditionals fall in the cycles of cuts.
-$(eval $(call gz_top_test,top_cut_rewind,cut_corners,1,+uop_ready=100 +commit_max=4 +resolve_max=4 \
+# The return block after fence.i is corrected at decode, since its slot no
+# longer matches, and the correction can meet the cut.
+$(eval $(call gz_top_test,top_cut_correction,stale_ret_len,2,+ret_empty=gz_ret_site:gz_ret_end \
+  +require=cut_with_correction$(comma)ret_slot_len_stale$(comma)ret_empty_checked))
+# Path switches of the micro-op cache at the return blocks and back-end
+# redirects of the xorshift conditionals fall in the cycles of cuts.
+$(eval $(call gz_top_test,top_cut_rewind,cut_corners,2,+resolve_max=12 +pair_resolve=1 \
   +require=cut_with_rewind$(comma)uopc_hit_block$(comma)ret_empty_queued))
-$(eval $(call gz_top_test,top_cut_redirect,cut_corners,2,+resolve_max=6 +pair_resolve=1 \
+$(eval $(call gz_top_test,top_cut_redirect,cut_corners,1,+resolve_max=12 +pair_resolve=1 \
   +require=cut_with_redirect$(comma)ret_empty_queued$(comma)mispredict_correct_path))
-$(eval $(call gz_top_test,top_cut_correction,cut_patch,1,+uop_ready=100 +commit_max=4 +resolve_max=4 \
-  +require=cut_with_correction$(comma)fence_i$(comma)ret_empty_queued))
 $(eval $(call gz_top_test,top_cut_build_port,cut_corners,3,+uop_ready=40 +commit_max=20 \
   +require=cut_block_built$(comma)uopc_write$(comma)ret_empty_queued))
 
