@@ -11,8 +11,8 @@ package gz_tb_review_pkg;
   localparam int unsigned ShowCases = 8;
 
   gz_ref_model model;
-  bit verbose;
-  bit knobs_read;
+  bit          verbose;
+  bit          knobs_read;
 
   function automatic void bind_model(input gz_ref_model handle);
     model = handle;
@@ -38,9 +38,9 @@ package gz_tb_review_pkg;
   // so a return on the correct path after it may only be predicted to a
   // link that a call after the switch pushed. Links pushed before the switch
   // and not pushed again since are taken from the trace.
-  bit switches_prepared;
-  int switch_at[$];
-  bit pushed_before[int][logic [63:0]];
+  bit              switches_prepared;
+  int              switch_at[$];
+  bit              pushed_before[int][logic [63:0]];
   longint unsigned switch_returns;
   longint unsigned switch_returns_empty;
   longint unsigned switch_returns_checked;
@@ -48,7 +48,7 @@ package gz_tb_review_pkg;
 
   function automatic void prepare_switches();
     logic [3:0] current;
-    bit         pushed  [logic [63:0]];
+    bit pushed[logic [63:0]];
     switches_prepared = 1;
     if (model == null) return;
     current = '0;
@@ -56,21 +56,20 @@ package gz_tb_review_pkg;
       gz_ref_entry_t entry;
       entry = model.entries[index];
       for (int c = entry.csr_first; c < entry.csr_first + entry.csr_count; c++)
-      if (model.csr_writes[c].csr == CsrDomain && model.csr_writes[c].value[3:0] != current) begin
-        current                         = model.csr_writes[c].value[3:0];
-        pushed_before[switch_at.size()] = pushed;
-        switch_at.push_back(index);
-      end
+        if (model.csr_writes[c].csr == CsrDomain && model.csr_writes[c].value[3:0] != current) begin
+          current = model.csr_writes[c].value[3:0];
+          pushed_before[switch_at.size()] = pushed;
+          switch_at.push_back(index);
+        end
       if (is_call(entry.uop)) pushed[entry.uop.pc+64'(entry.uop.len)] = 1;
     end
   endfunction
 
   function automatic bit pushed_between(input int first, input int last, input logic [63:0] link);
     for (int index = first; index < last; index++)
-    if (is_call(
-            model.entries[index].uop
-        ) && model.entries[index].uop.pc + 64'(model.entries[index].uop.len) == link)
-      return 1;
+      if (is_call(model.entries[index].uop) &&
+          model.entries[index].uop.pc + 64'(model.entries[index].uop.len) == link)
+        return 1;
     return 0;
   endfunction
 
@@ -90,19 +89,12 @@ package gz_tb_review_pkg;
     end
     switch_returns_checked++;
     cover_hit("ret_after_switch_checked");
-    if (pushed_before[last].exists(
-            uop.pred_target
-        ) && !pushed_between(
-            switch_at[last] + 1, exp, uop.pred_target
-        )) begin
+    if (pushed_before[last].exists(uop.pred_target) &&
+        !pushed_between(switch_at[last] + 1, exp, uop.pred_target)) begin
       switch_returns_foreign++;
       if (switch_returns_foreign <= ShowCases)
-        fail($sformatf(
-             "return at %h after the domain switch at trace line %0d predicted to %h, pushed before the switch",
-             uop.pc,
-             model.entries[switch_at[last]].line,
-             uop.pred_target
-             ));
+        fail($sformatf("return at %h after the domain switch at trace line %0d predicted to %h, pushed before the switch",
+                       uop.pc, model.entries[switch_at[last]].line, uop.pred_target));
     end
   endfunction
 
@@ -113,25 +105,24 @@ package gz_tb_review_pkg;
   // +learn=FIRST:SECOND names two conditionals that always go one way. After
   // +learn_warm runs (8 unless set) neither may be mispredicted, and each
   // must run at least +learn_runs times (32 unless set).
-  bit learn_valid;
-  logic [63:0] learn_pc[2];
-  int unsigned learn_runs[2];
-  int unsigned learn_wrong[2];
-  int unsigned learn_warm;
+  bit              learn_valid;
+  logic [63:0]     learn_pc      [2];
+  int unsigned     learn_runs    [2];
+  int unsigned     learn_wrong   [2];
+  int unsigned     learn_warm;
 
   function automatic void read_knobs();
     logic [63:0] first;
     logic [63:0] second;
-    knobs_read  = 1;
-    verbose     = knob("verbose", 0) != 0;
+    knobs_read = 1;
+    verbose = knob("verbose", 0) != 0;
     learn_valid = knob_range("learn", first, second);
     learn_pc[0] = first;
     learn_pc[1] = second;
-    learn_warm  = knob("learn_warm", 8);
+    learn_warm = knob("learn_warm", 8);
   endfunction
 
-  function automatic void branch_resolved(input bit correct, input gz_uop_t uop,
-                                          input bit mispredict);
+  function automatic void branch_resolved(input bit correct, input gz_uop_t uop, input bit mispredict);
     if (!knobs_read) read_knobs();
     if (!correct || !learn_valid) return;
     for (int which = 0; which < 2; which++) begin
@@ -140,12 +131,8 @@ package gz_tb_review_pkg;
       if (mispredict && learn_runs[which] > learn_warm) begin
         learn_wrong[which]++;
         if (learn_wrong[which] <= ShowCases)
-          fail($sformatf(
-               "constant conditional at %h mispredicted on run %0d, after its warm-up of %0d",
-               uop.pc,
-               learn_runs[which],
-               learn_warm
-               ));
+          fail($sformatf("constant conditional at %h mispredicted on run %0d, after its warm-up of %0d",
+                         uop.pc, learn_runs[which], learn_warm));
       end
     end
   endfunction
@@ -156,14 +143,8 @@ package gz_tb_review_pkg;
       $display("FIGURE learn_runs_%0d %0d", which, learn_runs[which]);
       $display("FIGURE learn_mispredicts_%0d %0d", which, learn_wrong[which]);
       if (learn_runs[which] < knob("learn_runs", 32))
-        fail($sformatf(
-             "conditional at %h resolved %0d times on the correct path, %0d needed",
-             learn_pc[which],
-             learn_runs[which],
-             knob(
-                 "learn_runs", 32
-             )
-             ));
+        fail($sformatf("conditional at %h resolved %0d times on the correct path, %0d needed", learn_pc[which],
+                       learn_runs[which], knob("learn_runs", 32)));
     end
     if (learn_runs[0] > learn_warm && learn_runs[1] > learn_warm && learn_wrong[0] == 0 && learn_wrong[1] == 0)
       cover_hit("region_pair_learned");
@@ -186,11 +167,11 @@ package gz_tb_review_pkg;
 
   localparam int unsigned TakesKept = 4;
 
-  bit takes_bound;
-  take_t takes[gz_ftq_idx_t][$];
+  bit              takes_bound;
+  take_t           takes         [gz_ftq_idx_t][$];
   longint unsigned commits;
-  gz_ftq_idx_t commit_last;
-  bit commit_seen;
+  gz_ftq_idx_t     commit_last;
+  bit              commit_seen;
 
   function automatic bit in_block(input take_t take, input logic [63:0] pc);
     return pc[63:6] == take.start_pc[63:6] && pc >= take.start_pc;
@@ -204,8 +185,7 @@ package gz_tb_review_pkg;
   endfunction
 
   function automatic void commit_moved(input gz_ftq_idx_t index);
-    if (commit_seen)
-      commits += longint'((int'(index) + GzCfg.FtqEntries - int'(commit_last)) % GzCfg.FtqEntries);
+    if (commit_seen) commits += longint'((int'(index) + GzCfg.FtqEntries - int'(commit_last)) % GzCfg.FtqEntries);
     commit_seen = 1;
     commit_last = index;
   endfunction
@@ -214,7 +194,7 @@ package gz_tb_review_pkg;
   function automatic int take_of(input gz_ftq_idx_t index, input logic [63:0] pc);
     if (!takes.exists(index)) return -1;
     for (int which = takes[index].size() - 1; which >= 0; which--)
-    if (in_block(takes[index][which], pc)) return which;
+      if (in_block(takes[index][which], pc)) return which;
     return -1;
   endfunction
 
@@ -230,8 +210,7 @@ package gz_tb_review_pkg;
   function automatic void cache_delivered(input gz_uop_t uop);
     int which;
     which = take_of(uop.pos.ftq_idx, uop.pc);
-    if (which >= 0 && which == takes[uop.pos.ftq_idx].size() - 1)
-      takes[uop.pos.ftq_idx][which].cached = 1;
+    if (which >= 0 && which == takes[uop.pos.ftq_idx].size() - 1) takes[uop.pos.ftq_idx][which].cached = 1;
   endfunction
 
   // ===========================================================================
@@ -243,18 +222,16 @@ package gz_tb_review_pkg;
   longint unsigned passed_built;
   longint unsigned cut_built;
   longint unsigned past_cut_built;
-  gz_ftq_idx_t last_window_index;
-  bit last_window_passed[gz_ftq_idx_t];
-
+  bit              last_window_passed [gz_ftq_idx_t];
   longint unsigned cached_windows;
   longint unsigned cached_window_lag_max;
 
   // The last window that the aligner took, whose block may since have come
   // from the micro-op cache. When the next window comes more than a lap of
   // commits later, the decode path sat on a copy of a passed block.
-  bit window_seen;
-  gz_ftq_idx_t window_index;
-  logic [63:0] window_pc;
+  bit              window_seen;
+  gz_ftq_idx_t     window_index;
+  logic [63:0]     window_pc;
   longint unsigned window_commits;
   longint unsigned idle_over_lap;
   longint unsigned idle_commits_max;
@@ -266,8 +243,7 @@ package gz_tb_review_pkg;
     if (window_seen) begin
       which = take_of(window_index, window_pc);
       if (which >= 0 && takes[window_index][which].cached) begin
-        if (commits - window_commits > idle_commits_max)
-          idle_commits_max = commits - window_commits;
+        if (commits - window_commits > idle_commits_max) idle_commits_max = commits - window_commits;
         if (commits - window_commits > GzCfg.FtqEntries) begin
           idle_over_lap++;
           cover_hit("decode_idle_over_lap");
@@ -278,7 +254,8 @@ package gz_tb_review_pkg;
     window_index   = index;
     window_pc      = pc;
     window_commits = commits;
-    which          = take_of(index, pc);
+
+    which = take_of(index, pc);
     if (which >= 0 && takes[index][which].cached) begin
       cached_windows++;
       if (commits - takes[index][which].commits > cached_window_lag_max)
@@ -287,15 +264,10 @@ package gz_tb_review_pkg;
     last_window_passed[index] = passed_copy(index, pc);
     if (last_window_passed[index]) begin
       passed_windows++;
-      if (verbose)
-        $display(
-            "cycle %0d: window at %h of entry %0d taken by the aligner, its block passed %0d commits ago",
-            cycle,
-            pc,
-            index,
-            commits - takes[index][which].commits
-        );
       cover_hit("passed_copy_window");
+      if (verbose)
+        $display("cycle %0d: window of the block at %h in entry %0d taken by the aligner, %0d commits after its take",
+                 cycle, pc, index, commits - takes[index][which].commits);
     end
   endfunction
 
@@ -332,24 +304,15 @@ package gz_tb_review_pkg;
     if (passed_copy(uop.pos.ftq_idx, uop.pc)) begin
       passed_built++;
       if (passed_built <= ShowCases)
-        fail($sformatf(
-             "micro-op at %h of a passed copy at %0d/%0d reached the build port",
-             uop.pc,
-             uop.pos.ftq_idx,
-             uop.pos.offset
-             ));
+        fail($sformatf("micro-op at %h of a passed copy at %0d/%0d reached the build port", uop.pc,
+                       uop.pos.ftq_idx, uop.pos.offset));
     end
     if (!marked) return;
     if (uop.pos.offset > mark) begin
       past_cut_built++;
       if (past_cut_built <= ShowCases)
-        fail($sformatf(
-             "micro-op at %h (%0d/%0d) past the return on an empty stack at offset %0d reached the build port",
-             uop.pc,
-             uop.pos.ftq_idx,
-             uop.pos.offset,
-             mark
-             ));
+        fail($sformatf("micro-op at %h (%0d/%0d) past the return on an empty stack at offset %0d reached the build port",
+                       uop.pc, uop.pos.ftq_idx, uop.pos.offset, mark));
     end else begin
       cut_built++;
       cover_hit("cut_block_built");
@@ -373,7 +336,7 @@ package gz_tb_review_pkg;
   // Lines requested from the L2 that no committed micro-op has used yet can
   // only wait in the fill buffer with deferred fill on. More of them than
   // the buffer holds means that it dropped its oldest entry.
-  bit pending_lines[gz_pline_t];
+  bit              pending_lines [gz_pline_t];
   longint unsigned pending_max;
 
   function automatic void line_requested(input gz_pline_t line);
@@ -397,33 +360,22 @@ package gz_tb_review_pkg;
   function automatic void report();
     if (!knobs_read) read_knobs();
     if (switches_prepared)
-      $display(
-          "review: %0d returns after a domain switch, %0d on the empty stack, %0d predicted and checked, %0d to a link from before",
-          switch_returns,
-          switch_returns_empty,
-          switch_returns_checked,
-          switch_returns_foreign
-      );
+      $display("review: %0d returns after a domain switch, %0d on the empty stack, %0d predicted and checked, %0d to a link from before",
+               switch_returns, switch_returns_empty, switch_returns_checked, switch_returns_foreign);
     if (takes_bound) begin
       $display("FIGURE decode_idle_over_lap %0d", idle_over_lap);
       $display("FIGURE decode_idle_commits_max %0d", idle_commits_max);
-      $display(
-          "review: %0d windows of blocks already delivered from the micro-op cache taken by the aligner, at most %0d commits after fetch took the block",
-          cached_windows, cached_window_lag_max);
-      $display(
-          "review: %0d decoded micro-ops of blocks already delivered from the micro-op cache taken by the merge stage, at most %0d commits after fetch took the block, %0d of passed copies",
-          cached_decoded, cached_decoded_lag_max, passed_decoded);
-      $display(
-          "review: %0d passed-copy windows taken by the aligner, %0d corrections from them, %0d micro-ops built from them",
-          passed_windows, passed_corrections, passed_built);
-      $display("review: %0d built micro-ops of blocks cut at a return, %0d past the return",
-               cut_built, past_cut_built);
-      $display(
-          "review: cuts with a rewind %0d (then another rewind %0d), with a correction %0d, with a back-end redirect %0d",
-          cut_rewinds, cut_rewind_pairs, cut_corrections, cut_redirects);
-      $display(
-          "review: %0d blocks ending at a return whose BTB length is 4 over a compressed instruction",
-          stale_slots);
+      $display("review: %0d windows of blocks already delivered from the micro-op cache taken by the aligner, at most %0d commits after fetch took the block",
+               cached_windows, cached_window_lag_max);
+      $display("review: %0d decoded micro-ops of blocks already delivered from the micro-op cache taken by the merge stage, at most %0d commits after fetch took the block, %0d of passed copies",
+               cached_decoded, cached_decoded_lag_max, passed_decoded);
+      $display("review: %0d passed-copy windows taken by the aligner, %0d corrections from them, %0d micro-ops built from them",
+               passed_windows, passed_corrections, passed_built);
+      $display("review: %0d built micro-ops of blocks cut at a return, %0d past the return", cut_built,
+               past_cut_built);
+      $display("review: cuts with a rewind %0d (then another rewind %0d), with a correction %0d, with a back-end redirect %0d",
+               cut_rewinds, cut_rewind_pairs, cut_corrections, cut_redirects);
+      $display("review: %0d blocks ending at a return whose BTB length is 4 over a compressed instruction", stale_slots);
       $display("FIGURE fill_lines_pending_max %0d", pending_max);
     end
     if (gz_tb_predict_pkg::ftq_full_cycles != 0) cover_hit("ftq_full");

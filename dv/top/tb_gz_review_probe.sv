@@ -161,12 +161,13 @@ module tb_gz_review_merge_probe
   // Lanes of the flush cycle are dropped by the stage.
   always @(posedge clk_i) begin
     if (rst_ni && !flush) begin
-      for (int lane = 0; lane < DecodeLanes; lane++)
-      if (build.valid[lane]) begin
+      for (int lane = 0; lane < DecodeLanes; lane++) begin
         gz_pos_t pos;
+        bit      marked;
+        if (!build.valid[lane]) continue;
         pos = build.uop[lane].pos;
-        built(build.uop[lane], ret_marks.exists(pos.ftq_idx), ret_marks.exists(pos.ftq_idx
-              ) ? ret_marks[pos.ftq_idx] : '0);
+        marked = ret_marks.exists(pos.ftq_idx);
+        built(build.uop[lane], marked, marked ? ret_marks[pos.ftq_idx] : '0);
       end
     end
   end
@@ -174,13 +175,13 @@ module tb_gz_review_merge_probe
   always @(posedge clk_i) begin
     if (rst_ni && !flush && gz_merge.dec_bundle_ready_o)
       for (int lane = 0; lane < DecodeLanes; lane++)
-      if (gz_merge.dec_bundle_i.valid[lane]) decoded_taken(gz_merge.dec_bundle_i.uop[lane]);
+        if (gz_merge.dec_bundle_i.valid[lane]) decoded_taken(gz_merge.dec_bundle_i.uop[lane]);
   end
 
   always @(posedge clk_i) begin
     if (rst_ni && gz_merge.pkt_i.valid && gz_merge.pkt_ready_o)
       for (int lane = 0; lane < $bits(gz_merge.pkt_i.lane_valid); lane++)
-      if (gz_merge.pkt_i.lane_valid[lane]) cache_delivered(gz_merge.pkt_i.uop[lane]);
+        if (gz_merge.pkt_i.lane_valid[lane]) cache_delivered(gz_merge.pkt_i.uop[lane]);
   end
 
 endmodule
