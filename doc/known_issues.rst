@@ -60,9 +60,10 @@ The tests below fail and stay in the suite.
        are not empty afterwards: returns after the switch are predicted to
        links pushed before it (Design Review, CR-23)
    * - ``top_lap_passed_correction``
-     - the case is not reached. No window of a block that the micro-op cache
-       delivered more than 24 commits earlier reaches the aligner in any
-       program run so far, so no correction comes from a passed copy
+     - the case is not reached. No aligner correction names an entry whose
+       last window belongs to a block that the micro-op cache delivered more
+       than 24 commits earlier, though the decode path sits on such a copy
+       for up to 62 commits in this program
    * - ``top_weak_corr_pair_2``
      - the program does not produce an aligner correction one cycle after a
        younger micro-op cache correction, because the micro-op cache corrects

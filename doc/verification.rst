@@ -1011,10 +1011,11 @@ case is not reached.
        window of line 21 that the cache path never fetches
        (``decode_idle_over_lap``, ``line_cross``)
    * - ``top_lap_passed_correction``
-     - ``lap_passed_corr``
-     - the loop of ``top_lap_held_copy`` with the predictors flushed every
-       fourth pass, so that the aligner corrects a passed copy
-       (``correction_from_passed_copy``), which must not act
+     - ``lap_cross_corr``
+     - the loop of ``top_lap_cross_hold`` with a jump as the crossing
+       instruction and the predictors flushed every fourth pass, so that the
+       aligner corrects a passed copy (``correction_from_passed_copy``),
+       which must not act
    * - ``top_cut_stale_ret_len``
      - ``stale_ret_len``
      - a 4-byte return rewritten as ``c.jr ra`` and ``c.addi`` behind

@@ -222,7 +222,7 @@ package gz_tb_review_pkg;
   longint unsigned passed_built;
   longint unsigned cut_built;
   longint unsigned past_cut_built;
-  bit              last_window_passed [gz_ftq_idx_t];
+  logic [63:0]     last_window_start  [gz_ftq_idx_t];
   longint unsigned cached_windows;
   longint unsigned cached_window_lag_max;
 
@@ -261,8 +261,8 @@ package gz_tb_review_pkg;
       if (commits - takes[index][which].commits > cached_window_lag_max)
         cached_window_lag_max = commits - takes[index][which].commits;
     end
-    last_window_passed[index] = passed_copy(index, pc);
-    if (last_window_passed[index]) begin
+    last_window_start[index] = pc;
+    if (passed_copy(index, pc)) begin
       passed_windows++;
       cover_hit("passed_copy_window");
       if (verbose)
@@ -290,10 +290,11 @@ package gz_tb_review_pkg;
     end
   endfunction
 
-  // An aligner correction for an entry whose last window came from a passed
-  // copy must not act. Whether it did shows in the delivered micro-ops.
+  // An aligner correction for an entry whose last window belongs to a block
+  // that has since passed must not act. Whether it did shows in the
+  // delivered micro-ops.
   function automatic void align_corrected(input gz_pos_t pos);
-    if (last_window_passed.exists(pos.ftq_idx) && last_window_passed[pos.ftq_idx]) begin
+    if (last_window_start.exists(pos.ftq_idx) && passed_copy(pos.ftq_idx, last_window_start[pos.ftq_idx])) begin
       passed_corrections++;
       cover_hit("correction_from_passed_copy");
     end

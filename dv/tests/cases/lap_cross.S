@@ -7,7 +7,9 @@
 // 62 that crosses into line 21. The testbench snoops line 19 every few
 // hundred cycles, so fetch returns to the decode path there and then to the
 // micro-op cache at line 20, whose decoded copy waits for the first window
-// of line 21 while the cache path runs on.
+// of line 21 while the cache path runs on. With GZ_LAP_FLUSH the crossing
+// instruction is a jump to line 21 and the predictors are flushed every
+// fourth pass, so the held copy ends in a jump that decode corrects.
 
 #include "gz_test.h"
 
@@ -43,12 +45,20 @@ gz_lap_cross_line:
         c.addi  a4, 1
         .option norvc
 gz_lap_cross:
+#ifdef GZ_LAP_FLUSH
+        jal     x0, 2f
+        .option pop
+        .balign 64
+2:
+        addi    s2, s2, 1
+#else
         addi    a5, a5, 1
         .option pop
         addi    s2, s2, 1
         j       2f
         .balign 64
 2:
+#endif
         .rept   19
         addi    s2, s2, 1
         addi    a1, a1, 3
@@ -57,6 +67,12 @@ gz_lap_cross:
         .balign 64
 1:
         .endr
+#ifdef GZ_LAP_FLUSH
+        andi    t0, s8, 3
+        bnez    t0, 3f
+        GZ_POLICY_WRITEI GZ_FLUSH, 2
+3:
+#endif
         addi    s8, s8, -1
         bnez    s8, gz_lap_start
 

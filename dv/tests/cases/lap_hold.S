@@ -7,9 +7,7 @@
 // one every few hundred cycles, at phases that move from pass to pass. A
 // snoop that lands after the micro-op cache has delivered a block and before
 // its decoded copy reads the line holds that copy behind an L2 miss while
-// the cache path commits the blocks that follow. With GZ_LAP_FLUSH the
-// predictors are flushed every fourth pass, so the jumps of the next pass
-// are corrected at decode and a held copy carries a correction.
+// the cache path commits the blocks that follow.
 
 #include "gz_test.h"
 
@@ -32,12 +30,6 @@ gz_lap_start:
 1:
         .endr
 gz_lap_end:
-#ifdef GZ_LAP_FLUSH
-        andi    t0, s8, 3
-        bnez    t0, 2f
-        GZ_POLICY_WRITEI GZ_FLUSH, 2
-2:
-#endif
         addi    s8, s8, -1
         bnez    s8, gz_lap_start
 

@@ -1,6 +1,6 @@
 // =============================================================================
-// lap_passed_corr.S: lap_hold with the predictors flushed every fourth pass
+// lap_cross_corr.S: lap_cross with a crossing jump and predictor flushes
 // =============================================================================
 
 #define GZ_LAP_FLUSH 1
-#include "lap_hold.S"
+#include "lap_cross.S"
