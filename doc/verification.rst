@@ -992,7 +992,7 @@ case is not reached.
      - with ``+switch_mispredict`` the oldest open branch behind each
        ``gzdomain`` write resolves as a mispredict in the cycle after the
        unit takes the write, one cycle before the refetch
-       (``switch_mispredict_before_refetch``); no correct-path return after
+       (``switch_mispredict_before_refetch``), and no correct-path return after
        a switch may be predicted to a link that a call pushed before it and
        no call pushed since, taken from the trace
        (``ret_after_switch_checked``, ``ret_after_switch_empty``)
@@ -1000,7 +1000,7 @@ case is not reached.
      - ``lap_hold``
      - a 40-line loop whose lines are snooped one every 613 cycles, with an
        L2 latency of 400, so fetch returns to the decode path and then to
-       the micro-op cache; the decode path must sit on a copy of a block
+       the micro-op cache, and the decode path must sit on a copy of a block
        that the cache delivered while more than 24 blocks commit
        (``decode_idle_over_lap``), and no micro-op of a passed copy may
        reach the build port
@@ -1020,7 +1020,7 @@ case is not reached.
      - ``stale_ret_len``
      - a 4-byte return rewritten as ``c.jr ra`` and ``c.addi`` behind
        ``fence.i``, so the BTB gives the compressed return a length of 4
-       (``ret_slot_len_stale``); the ``c.addi`` must not be queued or built
+       (``ret_slot_len_stale``), and the ``c.addi`` must not be queued or built
    * - ``top_cut_correction``
      - ``stale_ret_len``
      - the same program with seed 2, where a decode correction meets the
@@ -1041,7 +1041,7 @@ case is not reached.
    * - ``top_kill_stress_5``, ``_9``
      - ``kill_stress``
      - the held kill of the youngest entry of a full FTQ, which these seeds
-       send; no cover point shows that kill, so only the covers of the other
+       send. No cover point shows that kill, so only the covers of the other
        kill tests are required
    * - ``top_tage_region_pair``, ``_fast``
      - ``region_pair``
@@ -1053,7 +1053,7 @@ case is not reached.
      - a cold 20-line kernel with commits 40 cycles late, a full FTQ
        (``ftq_full``), more uncommitted lines requested than the fill buffer
        holds (``fill_lines_over_buffer``) and stores into two code lines in
-       the first two passes; the kernel must run from the micro-op cache
+       the first two passes, and the kernel must run from the micro-op cache
        within ceil(24 / L) + 4 passes and stay there (``uopc_reach``)
    * - ``top_uopcb_fill_cross``
      - ``fill_cross``
