@@ -1346,7 +1346,15 @@ The following are not checked by the top-level tests yet:
 - a block that needs a landing pad and starts with a fetch fault
   (``lpad_fetch_fault``), which no program reaches;
 - wrong-path load addresses, which the trace does not hold, so a wrong-path
-  load with clear taint is treated as untrusted while a range is set.
+  load with clear taint is treated as untrusted while a range is set;
+- a rewind held back by a cut and followed by a new rewind, which no port
+  shows. ``top_cut_rewind`` reaches a rewind in the cycle of a cut once, and
+  no rewind follows in the next cycle;
+- the held kill of the youngest entry of a full FTQ, which no cover point
+  shows. ``top_kill_stress_5`` and ``top_kill_stress_9`` run the seeds that
+  send it, with the covers of the other kill tests only;
+- a decode correction from a passed copy, which ``top_lap_passed_correction``
+  requires and does not reach.
 
 12 Coverage
 ===========
