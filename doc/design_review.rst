@@ -615,3 +615,37 @@ listed in the following table.
        and the map keeps x0 clean
      - ``taint_mistaint_x0``, ``top_mistaint_x0``,
        ``top_mistaint_x0_interrupt``
+
+9 Code Review of the Merged Design
+==================================
+
+The make ci run of the merged build, its known-issues list, the fill
+buffer's user tracking and the test lists were read. The findings are listed
+in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - CR-24
+     - With 16 FTQ entries the fetch testbench reports a line installed with
+       no user committed since its request and a line written into the fill
+       buffer with no live or committed user
+     - high
+     - The testbench was at fault. It counted its blocks in flight as the
+       distance from the head to the next index, which reads as zero when 16
+       blocks fill a 16-entry FTQ, so it gave a new block the index of the
+       live head block. The full-buffer step of ``ifetch_deferred_fill`` also
+       kept 20 blocks behind a held head. The testbench now never allocates
+       an entry that the head has not passed and fails when a block arrives
+       for such an entry, and the full-buffer step uses 10 blocks of two
+       lines each where the FTQ cannot hold 20. The fill buffer was not
+       changed. The failures need two live blocks on one index, which the FTQ
+       never presents at any size
+     - every ``ifetch_*_ftq16`` test, with the unchanged ``ifetch_*`` tests
+       at 24 entries

@@ -711,12 +711,13 @@ table.
 Every port, lane count and width of the product stays. The I-cache and
 micro-op cache sets stay because the I-cache index must lie within the page
 offset and the micro-op cache takes its invalidations by I-cache set, so
-fewer sets would change the logic. The FTQ, the BTB sets and the I-cache and
+fewer sets would change the logic. The BTB sets and the I-cache and
 micro-op cache ways stay because the unit benches model them at the product
-size. With 16 FTQ entries ``ifetch_deferred_fill`` and
-``ifetch_soak_deferred_6`` fail (Known Issues, section 1.3), with two
-I-cache ways five micro-op cache tests fail, and with fewer BTB sets or
-micro-op cache ways the benches of those units fail. With 64 indirect
+size. With two I-cache ways five micro-op cache tests fail, and with fewer
+BTB sets or micro-op cache ways the benches of those units fail. The FTQ
+keeps its 24 entries, because gz_nextpc, gz_taint and gz_ifetch, which hold
+state for each entry, route and meet the clock with them (section 6.4). The fetch testbench also runs every test with 16 entries
+(``ifetch_*_ftq16``), and those pass. With 64 indirect
 entries the indirect predictor keeps its targets in flops instead of
 register file macros (section 6.3).
 

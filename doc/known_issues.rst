@@ -157,14 +157,6 @@ The items below are measured or run, and miss or are only partly done.
        because ``make pnr-gz_ifu`` at the product size was stopped twice by
        the machine's memory in placement in an earlier round (-1,171.0 ps
        setup at WC there, after placement with ideal clocks)
-   * - Reduced FTQ in the fetch bench
-     - with 16 FTQ entries, ``ifetch_deferred_fill`` reports a line installed
-       with no user committed since its request (cycle 1,717) and
-       ``ifetch_soak_deferred_6`` a line written into the fill buffer with no
-       live or committed user (seed 6, cycle 2,014), so the reduced
-       configuration keeps 24 entries. The bench keeps up to 16 blocks in
-       flight, as many as such an FTQ holds, and whether the bench or the
-       fill buffer is at fault was not found
    * - Cover points of the prediction probe bench
      - ``block_end_checked``, ``ret_empty_first_block`` and
        ``ret_empty_queued`` are reached by ``make test`` on the bench of

@@ -2,12 +2,22 @@
 // tb_ifetch.sv: gz_ifetch unit testbench
 // =============================================================================
 
-module tb_ifetch;
+module tb_ifetch #(
+    parameter int unsigned FtqSize = gz_pkg::GzCfg.FtqEntries
+);
 
   import gz_pkg::*;
   import ifetch_mem_pkg::*;
 
-  localparam gz_cfg_t Cfg = GzCfg;
+  // the unit at the product size, or with fewer FTQ entries
+  function automatic gz_cfg_t bench_cfg();
+    gz_cfg_t cfg;
+    cfg            = GzCfg;
+    cfg.FtqEntries = FtqSize;
+    return cfg;
+  endfunction
+
+  localparam gz_cfg_t Cfg = bench_cfg();
   localparam int unsigned FtqEntries = Cfg.FtqEntries;
   localparam int unsigned Watchdog = 4000;
   localparam int unsigned Sets = Cfg.IcacheSets;
@@ -227,6 +237,7 @@ module tb_ifetch;
 
   // blocks in flight and the lines they use, for the deferred fill checks
   bit          block_live [FtqEntries];
+  bit          block_open [FtqEntries];
   gz_pline_t   block_lines[FtqEntries][$];
   longint      line_committed[gz_pline_t];
   longint      line_requested[gz_pline_t];
@@ -276,7 +287,11 @@ module tb_ifetch;
     count        = last_window - first_window + 1 + (request.crosses ? 1 : 0);
     // a block for the micro-op cache is only translated and its tags checked
     if (request.uopc_mode) count = 1;
+    if (block_open[request.ftq_idx]) begin
+      fail($sformatf("block %0d accepted before the head passed its entry", request.ftq_idx));
+    end
     block_live[request.ftq_idx] = !request.uopc_mode;
+    block_open[request.ftq_idx] = 1;
     block_lines[request.ftq_idx].delete();
     for (int k = 0; k < int'(count); k++) begin
       expect_t      item;
@@ -460,6 +475,7 @@ module tb_ifetch;
   bit                 cmd_policy_off;
   bit                 cmd_uopc;
   bit                 cmd_cross;
+  bit                 cross_each;
   int unsigned        uopc_pct = 15;
   int unsigned        max_blocks = 16;
 
@@ -509,6 +525,15 @@ module tb_ifetch;
       request.crosses = request.end_offset == 31 && $urandom_range(1) == 1;
       request.next_pc = random_target(unused_priv);
       next            = request.next_pc;
+    end
+    // every block crosses into the next line and jumps past it
+    if (cross_each) begin
+      request.taken      = 1'b1;
+      request.cfi        = CfiJump;
+      request.end_offset = 5'd31;
+      request.crosses    = 1'b1;
+      request.next_pc    = {start[63:6], 6'h0} + 64'd128;
+      next               = request.next_pc;
     end
     // one taken jump in the last halfword, into the next line
     if (cmd_cross) begin
@@ -766,7 +791,9 @@ module tb_ifetch;
       if (event_kill_part) kill <= '{valid: 1'b1, all: 1'b0, ftq_idx: kill_idx};
 
       // next request: a new path after a redirect, else the held or next one
-      in_flight = age(next_idx, ftq_head);
+      // An entry that the head has not passed is never allocated again, so
+      // a full FTQ, whose next index equals the head, reads as full.
+      in_flight = block_open[next_idx] ? FtqEntries : age(next_idx, ftq_head);
       if (event_flush || event_kill_all || event_kill_part) begin
         if (event_kill_part) begin
           next_idx = kill_idx;
@@ -780,7 +807,7 @@ module tb_ifetch;
         pc = next;
       end else if (fetch_req.valid && !fetch_req_ready) begin
         fetch_req <= fetch_req;
-      end else if (fetching && in_flight < max_blocks) begin
+      end else if (fetching && in_flight < max_blocks && in_flight < FtqEntries) begin
         if (script.size() != 0) begin
           script_t step;
           step = script.pop_front();
@@ -1055,6 +1082,7 @@ module tb_ifetch;
     if (trace && block_live[b]) $display("trace %0d: tb squash %0d", cycle, b);
     if (block_live[b]) blocks_squashed++;
     block_live[b] = 0;
+    block_open[b] = 0;
     block_lines[b].delete();
   endfunction
 
@@ -1101,6 +1129,7 @@ module tb_ifetch;
         foreach (block_lines[idx][k]) line_committed[block_lines[idx][k]] = cycle;
       end
       block_live[idx] = 0;
+      block_open[idx] = 0;
       block_lines[idx].delete();
     end
     for (int b = 0; b < int'(FtqEntries); b++) begin
@@ -2085,11 +2114,13 @@ module tb_ifetch;
       idle(30);
     end
 
-    // a full buffer drops its oldest line
+    // A full buffer drops its oldest line. An FTQ too small to hold 20
+    // blocks of one line each gets 10 blocks of two lines each.
     max_blocks = 22;
     block_end  = 31;
+    cross_each = FtqEntries < 22;
     hold_head();
-    redirect(trial_va(10, 8) & ~64'h3f, PrivM, 20);
+    redirect(trial_va(10, 8) & ~64'h3f, PrivM, cross_each ? 10 : 20);
     waited = 0;
     while (waited < 400) begin
       @(negedge clk);
@@ -2113,6 +2144,7 @@ module tb_ifetch;
       end
     end
     max_blocks = 16;
+    cross_each = 0;
 
     // an errored line is never buffered
     va   = trial_va(10, 9);
