@@ -660,6 +660,14 @@ compare of its already-valid check and the next-page hit check, gz_ifetch
 by the second match port of the ITLB, and the path from the restart select
 into that port's registers is the second worst of gz_ifu.
 
+The next-page match was then moved from F0 to F1, where it starts from a
+register of the looked-up page, and the ITLB's frame select became a
+balanced tree. On that RTL ``make synth-gz_ifetch`` gives 258,970 cells, an
+area of 63,071 um² and a worst slack of +146.0 ps (from ``kill_i`` to
+``fetch_info_o``), and the layout estimate meets the clock by 2 ps. The
+figures of a second seed are given in gz_ifetch: Instruction Fetch, section 8.
+``make synth-gz_ifu`` was not run on it.
+
 6 Layout
 ========
 

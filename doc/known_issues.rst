@@ -121,7 +121,9 @@ The items below are measured or run, and miss or are only partly done.
        before repair; its layout estimate is met by 22 ps. The next worst
        path is -289.8 ps, from ``u_nextpc.u_restart.back_q`` through the
        restart select into the next-page translation registers of the fetch
-       unit (``u_ifetch.u_hit.f1_next_ppn_q``), 42 cells. ``trap_i`` and
+       unit (``u_ifetch.u_hit.f1_next_ppn_q``), 42 cells. That register is
+       gone since the next-page match moved to F1, and ``make synth-gz_ifu``
+       was not run on the changed fetch unit. ``trap_i`` and
        ``mistaint_i`` are no longer among the ten worst paths since the trap
        port is registered. The merged design of the round before gave
        -297.1 ps
@@ -132,7 +134,8 @@ The items below are measured or run, and miss or are only partly done.
        the F1 hit check into ``f2_q``, 43 cells, layout estimate -229 ps), on
        gz_ifetch by 146.8 ps (from ``fetch_req_i`` into the next-page
        translation registers ``u_hit.f1_next_ppn_q``, 23 cells, estimate
-       +5 ps), on gz_nextpc by 31.1 ps (from ``dec_corr_i`` into the FTQ
+       +5 ps, met since by +146.0 ps in ``make synth-gz_ifetch`` with the
+       match in F1), on gz_nextpc by 31.1 ps (from ``dec_corr_i`` into the FTQ
        restart line register, 26 cells, estimate +50 ps), on gz_merge by
        12.1 ps (from ``dec_bundle_i`` to ``dec_bundle_ready_o``, 13 cells,
        estimate -89 ps) and on gz_dec by 9.4 ps (from ``dec_group_i`` into

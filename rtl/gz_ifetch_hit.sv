@@ -81,30 +81,24 @@ module gz_ifetch_hit #(
   logic               f1_valid_q;
   window_t            f1_window_q;
   logic    [PpnW-1:0] f1_ppn_q;
-  logic               f1_next_ok_q;
-  logic    [PpnW-1:0] f1_next_ppn_q;
   logic    [SetW-1:0] f1_set_q;
   logic               f1_uopc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      f1_valid_q    <= 1'b0;
-      f1_window_q   <= '0;
-      f1_ppn_q      <= '0;
-      f1_next_ok_q  <= 1'b0;
-      f1_next_ppn_q <= '0;
-      f1_set_q      <= '0;
-      f1_uopc_q     <= 1'b0;
+      f1_valid_q  <= 1'b0;
+      f1_window_q <= '0;
+      f1_ppn_q    <= '0;
+      f1_set_q    <= '0;
+      f1_uopc_q   <= 1'b0;
     end else begin
       // loaded without the port grant, which waits on the snoop compare
       f1_valid_q <= f1_issue_i;
       if (f1_load_i) begin
-        f1_window_q   <= f1_window_i;
-        f1_ppn_q      <= f1_ppn_i;
-        f1_next_ok_q  <= f1_next_ok_i;
-        f1_next_ppn_q <= f1_next_ppn_i;
-        f1_set_q      <= f1_window_i.pc[LineOffW+SetW-1:LineOffW];
-        f1_uopc_q     <= f1_uopc_i;
+        f1_window_q <= f1_window_i;
+        f1_ppn_q    <= f1_ppn_i;
+        f1_set_q    <= f1_window_i.pc[LineOffW+SetW-1:LineOffW];
+        f1_uopc_q   <= f1_uopc_i;
       end
     end
   end
@@ -112,27 +106,31 @@ module gz_ifetch_hit #(
   assign f1_valid_o = f1_valid_q;
 
   logic [ Ways-1:0] next_hit_way;
+  logic [ Ways-1:0] next_same_page;
+  logic [ Ways-1:0] next_next_page;
   logic             f1_next_hit;
   logic             f1_last_set;
-  logic [ PpnW-1:0] f1_next_ppn;
   logic [ WayW-1:0] f1_next_way;
   logic [ Ways-1:0] hit_way;
   logic             f1_hit;
   logic [DataW-1:0] f1_data;
   logic [ WayW-1:0] f1_way;
 
-  // The line after the last of a page is in the next page, which F0
-  // translated on its own.
+  // The line after the last of a page is in the next page, which the ITLB
+  // translates in this cycle from the page that F0 registered. The next
+  // tags are compared with both frames and the result is selected, so the
+  // late frame meets no mux before its compare.
   assign f1_last_set = f1_set_q == '1;
-  assign f1_next_ppn = f1_last_set ? f1_next_ppn_q : f1_ppn_q;
 
   always_comb begin
     f1_data     = '0;
     f1_way      = '0;
     f1_next_way = '0;
     for (int w = 0; w < int'(Ways); w++) begin
-      hit_way[w]      = tag_valid_i[w] && tag_read_i[w] == f1_ppn_q;
-      next_hit_way[w] = next_tag_valid_i[w] && next_tag_read_i[w] == f1_next_ppn;
+      hit_way[w] = tag_valid_i[w] && tag_read_i[w] == f1_ppn_q;
+      next_same_page[w] = next_tag_read_i[w] == f1_ppn_q;
+      next_next_page[w] = next_tag_read_i[w] == f1_next_ppn_i;
+      next_hit_way[w] = next_tag_valid_i[w] && (f1_last_set ? next_next_page[w] : next_same_page[w]);
       if (hit_way[w]) begin
         f1_data = f1_data | data_read_i[w];
         f1_way  = f1_way | WayW'(w);
@@ -143,7 +141,7 @@ module gz_ifetch_hit #(
 
   assign f1_hit = f1_window_q.fault == FaultNone && hit_way != '0;
   assign f1_next_hit = f1_window_q.fault == FaultNone && next_hit_way != '0 &&
-      (!f1_last_set || f1_next_ok_q);
+      (!f1_last_set || f1_next_ok_i);
 
   // A way invalidated after the tags were read still serves this window,
   // whose lookup began first, but is not reported to the micro-op cache.

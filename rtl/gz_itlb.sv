@@ -177,6 +177,8 @@ module gz_itlb #(
     logic    canonical;
     logic    user;
     ppn_t    frame;
+    ppn_t    frames    [Entries];
+    logic    users     [Entries];
     vpn_t    vpn;
     vpn_t    offset;
     vpn = va[47:12];
@@ -185,15 +187,22 @@ module gz_itlb #(
         ((&va[63:47]) || !(|va[63:47]));
     // Each entry's frame is merged with the page offset before the select,
     // and the frame is taken whatever the fault, which only F1 looks at.
-    user = 1'b0;
-    frame = '0;
+    // The hit frames are ORed in a balanced tree, because synthesis built a
+    // running OR as one long chain.
     for (int i = 0; i < int'(Entries); i++) begin
       offset = vpn & low_mask(entries[i].level);
-      if (hits[i]) begin
-        frame = frame | (entries[i].ppn & ~ppn_t'(low_mask(entries[i].level))) | ppn_t'(offset);
-        user  = user | entries[i].user;
+      frames[i] = hits[i] ?
+          (entries[i].ppn & ~ppn_t'(low_mask(entries[i].level))) | ppn_t'(offset) : '0;
+      users[i] = hits[i] && entries[i].user;
+    end
+    for (int span = 1; span < int'(Entries); span = span * 2) begin
+      for (int i = 0; i + span < int'(Entries); i = i + 2 * span) begin
+        frames[i] = frames[i] | frames[i+span];
+        users[i]  = users[i] | users[i+span];
       end
     end
+    frame        = frames[0];
+    user         = users[0];
     result.done  = 1'b1;
     result.fault = FaultNone;
     result.ppn   = bare ? va[PaddrW-1:PageOffW] : frame;
@@ -245,61 +254,69 @@ module gz_itlb #(
 
   // The page after the looked-up one is matched through a second port, for
   // a block whose line is the last of its page. A miss there starts no walk
-  // and only makes the micro-op cache miss.
-  gz_vaddr_t               held_next_va;
-  gz_vaddr_t               req_next_va;
-  logic      [Entries-1:0] held_next_cover;
-  logic      [Entries-1:0] req_next_cover;
-  result_t                 held_next_result;
-  result_t                 req_next_result;
+  // and only makes the micro-op cache miss. F0 only registers the page, and
+  // F1 adds one to it and matches it with the satp that F0 used, so the
+  // request port and the flush select reach no adder and no entry compare.
+  localparam int unsigned PageW = VaddrW - PageOffW;
+
+  typedef logic [PageW-1:0] page_t;
+
+  // The increment is a prefix AND of log depth, because synthesis built a
+  // plain adder here as a ripple chain.
+  function automatic page_t page_after(input page_t page);
+    page_t ones;
+    ones = page;
+    for (int span = 1; span < int'(PageW); span = span * 2) begin
+      for (int i = int'(PageW) - 1; i >= span; i--) ones[i] = ones[i] & ones[i-span];
+    end
+    return page ^ {ones[PageW-2:0], 1'b1};
+  endfunction
+
+  page_t                   page_q;
+  gz_priv_e                page_priv_q;
+  gz_vaddr_t               next_va;
+  logic      [Entries-1:0] next_cover;
   result_t                 next_result;
 
-  assign held_next_va = {lookup_held_va_i[VaddrW-1:PageOffW] + 1'b1, PageOffW'(0)};
-  assign req_next_va  = {lookup_req_va_i[VaddrW-1:PageOffW] + 1'b1, PageOffW'(0)};
-
-  always_comb begin
-    for (int i = 0; i < int'(Entries); i++) begin
-      held_next_cover[i] = covers(entry_q[i].vpn, entry_q[i].level, held_next_va[47:12]);
-      req_next_cover[i]  = covers(entry_q[i].vpn, entry_q[i].level, req_next_va[47:12]);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_q      <= '0;
+      page_priv_q <= PrivM;
+    end else begin
+      page_q      <= lookup_held_i ? lookup_held_va_i[VaddrW-1:PageOffW] :
+          lookup_req_va_i[VaddrW-1:PageOffW];
+      page_priv_q <= lookup_priv;
     end
   end
 
-  assign held_next_result = translate(
-      held_next_va,
-      lookup_held_priv_i,
-      held_asid_ok & held_next_cover,
+  assign next_va = {page_after(page_q), PageOffW'(0)};
+
+  always_comb begin
+    for (int i = 0; i < int'(Entries); i++) begin
+      next_cover[i] = covers(entry_q[i].vpn, entry_q[i].level, next_va[47:12]);
+    end
+  end
+
+  assign next_result = translate(
+      next_va,
+      page_priv_q,
+      held_asid_ok & next_cover,
       entry_q,
       1'b0,
       '0,
-      lookup_held_priv_i,
+      page_priv_q,
       FaultNone,
       held_mode
   );
-  assign req_next_result = translate(
-      req_next_va,
-      lookup_req_priv_i,
-      asid_ok & req_next_cover,
-      entry_q,
-      1'b0,
-      '0,
-      lookup_req_priv_i,
-      FaultNone,
-      satp_mode
-  );
 
-  always_comb begin
-    next_result = lookup_held_i ? held_next_result : req_next_result;
-    if (lookup_held_i && satp_changed) next_result.done = 1'b0;
-  end
-  assign lookup_next_ok_o   = next_result.done && next_result.fault == FaultNone;
-  assign lookup_next_ppn_o  = next_result.ppn;
-
+  assign lookup_next_ok_o = next_result.done && next_result.fault == FaultNone;
+  assign lookup_next_ppn_o = next_result.ppn;
   assign lookup_held_done_o = held_result.done && !satp_changed;
-  assign lookup_req_done_o  = req_result.done;
-  assign lookup_fault_o     = lookup_result.fault;
-  assign lookup_ppn_o       = lookup_result.ppn;
-  assign lookup_vpn         = lookup_held_i ? lookup_held_va_i[47:12] : lookup_req_va_i[47:12];
-  assign lookup_priv        = lookup_held_i ? lookup_held_priv_i : lookup_req_priv_i;
+  assign lookup_req_done_o = req_result.done;
+  assign lookup_fault_o = lookup_result.fault;
+  assign lookup_ppn_o = lookup_result.ppn;
+  assign lookup_vpn = lookup_held_i ? lookup_held_va_i[47:12] : lookup_req_va_i[47:12];
+  assign lookup_priv = lookup_held_i ? lookup_held_priv_i : lookup_req_priv_i;
 
   // ===========================================================================
   // Walk
@@ -489,41 +506,36 @@ module gz_itlb #(
   logic [Entries-1:0] block_match;
   logic [Entries-1:0] next_match;
   logic [Entries-1:0] cross_match;
-  vpn_t               block_vpn;
-  vpn_t               next_vpn;
+  logic [Entries-1:0] kept_match;
+  logic [Entries-1:0] moved_match;
+  logic [Entries-1:0] req_match;
   vpn_t               fill_vpn;
 
   assign fill_vpn = walk_vpn_q & ~low_mask(leaf_level);
 
+  // The fill is written into each candidate before the selects, so the
+  // kill, which reaches the block register's select, meets only the last
+  // mux and no page compare.
   always_comb begin
-    if (block_keep_i) begin
-      block_match = block_match_q;
-      block_vpn   = lookup_block_va_i[47:12];
-    end else if (block_from_next_i) begin
-      block_match = next_match_q;
-      block_vpn   = lookup_next_va_i[47:12];
-    end else begin
-      block_match = req_cover;
-      block_vpn   = lookup_req_va_i[47:12];
-    end
-
-    if (next_keep_i) begin
-      next_match = next_match_q;
-      next_vpn   = lookup_next_va_i[47:12];
-    end else begin
-      next_match = req_cover;
-      next_vpn   = lookup_req_va_i[47:12];
-    end
-
+    kept_match  = block_match_q;
+    moved_match = next_match_q;
+    req_match   = req_cover;
     for (int i = 0; i < int'(Entries); i++) begin
       cross_match[i] = covers(entry_q[i].vpn, entry_q[i].level, lookup_cross_va_i[47:12]);
     end
 
     if (fill) begin
-      block_match[victim] = covers(fill_vpn, leaf_level, block_vpn);
-      next_match[victim]  = covers(fill_vpn, leaf_level, next_vpn);
+      kept_match[victim]  = covers(fill_vpn, leaf_level, lookup_block_va_i[47:12]);
+      moved_match[victim] = covers(fill_vpn, leaf_level, lookup_next_va_i[47:12]);
+      req_match[victim]   = covers(fill_vpn, leaf_level, lookup_req_va_i[47:12]);
       cross_match[victim] = covers(fill_vpn, leaf_level, lookup_cross_va_i[47:12]);
     end
+
+    if (block_keep_i) block_match = kept_match;
+    else if (block_from_next_i) block_match = moved_match;
+    else block_match = req_match;
+
+    next_match = next_keep_i ? moved_match : req_match;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

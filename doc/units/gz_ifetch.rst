@@ -277,9 +277,11 @@ the registered satp at the lookup. The held lookup therefore starts from
 flops and costs no cycle on a hit.
 
 A second match port compares every entry with the page after the one looked
-up, with the privilege, satp and ASID of the lookup. It starts no walk and
-keeps no fault, and its frame is used only for the next line of set 63
-(section 5). A miss on it makes the micro-op cache miss that block, and the
+up, with the privilege, satp and ASID of the lookup. F0 registers the looked-up
+page and the privilege, and F1 adds one to the page and compares it with the
+registered satp, which is the satp that F0 used for any window that issued.
+It starts no walk and keeps no fault, and its frame is used only for the
+next line of set 63 (section 5). A miss on it makes the micro-op cache miss that block, and the
 decode path then translates the cross window in the usual way.
 
 sfence.vma flushes the entries listed in the following table in the cycle of
@@ -346,7 +348,7 @@ report, and its install is abandoned.
 Each read also fetches the tags and valid bits of the next set, and F1
 compares them with the physical page of that line. Within a page this is the
 page of the window. The next set of set 63 is set 0 of the following page,
-whose frame F0 finds through a second match port of the ITLB (section 4).
+whose frame F1 finds through a second match port of the ITLB (section 4).
 When that page misses in the ITLB or faults, no next line is reported.
 
 The report on ``fetch_info_o`` is made at F2 of the first window of every
@@ -615,8 +617,6 @@ one or none, so the tail is set again in that cycle from the valid bits.
 
 The unit is synthesized on its own at the slow corner of ASAP7 against a
 2,500 ps clock, with 40 % of the period given to the logic outside every port.
-The second match port of the ITLB, which adds 96 page compares in F0, was not
-part of the synthesized design, and the unit has not been synthesized since.
 The structures that keep its paths inside the period are listed in the
 following table.
 
@@ -641,6 +641,15 @@ following table.
      - A new request is written into the block register when nothing is
        held and into the waiting register whenever it is empty, so the port
        meets one mux before either register.
+   * - Request and flush to the next-page frame
+     - F0 registers the looked-up page. F1 adds one to it through a prefix
+       AND, matches it against the entries, and compares the frame and the
+       window's own frame with the next set's tags before it selects one.
+   * - ITLB frame select
+     - The frames of the hit entries are ORed in a balanced tree.
+   * - Kill to the held block's page matches
+     - A fill is written into the kept, moved and new match vectors before
+       the select, so the kill meets only the last mux.
    * - Block register through the ITLB to itself
      - The held block's page compares are registers (section 4), the next
        page of a crossing block comes from a register, and the held block's
@@ -685,34 +694,40 @@ following table.
      - The staged and ready lines are registers, each compared once with the
        snooped line.
 
-Measured by ``make synth-gz_ifetch``, the worst setup slack is 130.5 ps, from
-``kill_i`` to ``fetch_info_o``, port to port, and the layout estimate misses
-the clock by 16 ps. Its latest path runs from ``ftq_head_i`` to
-``fetch_info_o``, also port to port. The same target run on the unit without
-the late-join rule and the prefetch check of section 6 gives 147.6 ps, from
-the block register through the ITLB to the F1 frame register, and an
-estimate met with 23 ps to spare, on the path from ``kill_i`` to
-``fetch_info_o``. None of these paths passes through the miss entries or the
-fill buffer. A timing report of that earlier netlist by input port gave every
-path from ``fetch_req_i`` to a register at least 246 ps of slack, and every
-path from ``kill_i`` or ``flush_i`` at least 183 ps, the least into the
-pseudo-LRU bits through the port grant.
+With the second match port in F0, ``make synth-gz_ifetch`` missed the clock
+by 146.8 ps, from ``fetch_req_i`` through the page increment, the entry
+compares and the frame select into the F1 next-page frame register. With the
+match in F1, the balanced frame select and the kill on the last mux of the
+held block's matches, the same target gives the figures of the following
+table. The second row is the same run with ``SYNTH_SEED=1``, and the paths
+named below were taken from each netlist with the timer of the synthesis
+tool.
 
-With the dead windows of the queue, ``make synth-gz_ifetch`` gives a worst
-setup slack of 193.7 ps, on the path from ``kill_i`` to ``fetch_info_o``, with
-252,550 cells and an area of 62,267 um², and the layout estimate meets the
-clock with 22 ps to spare. A first form that held back the queue's window
-output at a kill put the kill compare on ``window_o`` and missed the clock by
-73 ps in the layout estimate, so the kill now holds only the pop.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 28 28
 
-On the unit with the registered held-block match, before the two changes
-above were merged, measured by ``make synth-gz_ifetch``, the worst setup slack is 219.4 ps,
-from ``fetch_req_i`` through the request's translation into the register of
-the failed walk result, and the ten worst endpoints are all reached from input
-ports. The path from the block register through the ITLB to the F1 frame
-register is no longer among them. The layout estimate of the same run misses
-the clock by 15 ps, on the port-to-port path from ``ftq_head_i`` to
-``fetch_info_o``.
+   * - Seed
+     - Cells
+     - Worst slack
+     - Worst path
+     - Fetch paths
+   * - 0
+     - 258,970
+     - +146.0 ps
+     - ``kill_i`` to ``fetch_info_o``, port to port
+     - F1 next page +241.9 ps, ``fetch_req_i`` +127.1 ps (tag read), into
+       ``u_hit.f1_ppn_q`` +356.7 ps
+   * - 1
+     - 258,045
+     - +51.7 ps
+     - ``ftq_head_i`` into the window queue's count
+     - F1 next page +275.8 ps, ``fetch_req_i`` +286.2 ps, into
+       ``u_hit.f1_ppn_q`` +407.4 ps
+
+The layout estimate meets the clock by 2 ps and 5 ps. The worst path of the
+second draw ends in the window queue's count, whose logic these changes did
+not touch, and the count has +161.5 ps in the first draw.
 
 9 Verification
 ==============
@@ -745,7 +760,13 @@ The bench's next-PC model keeps the head at the oldest block with a window
 still to deliver, and a block counts as committed when the head passes it. A
 flush keeps the head block, as the FTQ does, and the new path takes the entry
 after it. A directed test can hold the head to keep a block from committing.
-The bench keeps its own user sets from the translated lines of every block.
+The bench holds at most as many blocks as the FTQ has entries and never
+allocates an entry that the head has not passed, and it fails when a block
+arrives for such an entry. The FTQ size is a parameter of the testbench
+(``FtqSize``), and every test also runs with 16 entries under the name
+``NAME_ftq16``. Where the FTQ cannot hold the 20 blocks of the full-buffer
+step of ``ifetch_deferred_fill``, the step uses 10 blocks that each cross
+into a second line. The bench keeps its own user sets from the translated lines of every block.
 A line may enter the fill buffer only while a live block uses it or after a
 user has committed since its miss entry was allocated. With deferred fill on
 and the setting fixed, a line may enter the cache only after a user has
