@@ -617,11 +617,7 @@ listed in the following table.
        ``top_mistaint_x0_interrupt``
 
 9 Code Review after the Release-Blocker Round
-=============================================
-
-The findings of the code review after the release-blocker round that have
-directed top-level tests are listed in the following table.
-
+======================================
 .. list-table::
    :header-rows: 1
    :widths: 6 30 8 30 26
@@ -650,10 +646,22 @@ directed top-level tests are listed in the following table.
        empty stack
      - ``top_ras_clear_repair``, ``top_ras_clear_repair_2``
    * - CR-24
-     - The deferred fill buffer fails its bench at 16 FTQ entries
+     - With 16 FTQ entries the fetch testbench reports a line installed with
+       no user committed since its request and a line written into the fill
+       buffer with no live or committed user
      - high
-     - The bench or the buffer is mended
-     - the fetch bench at 16 entries
+     - The testbench was at fault. It counted its blocks in flight as the
+       distance from the head to the next index, which reads as zero when 16
+       blocks fill a 16-entry FTQ, so it gave a new block the index of the
+       live head block. The full-buffer step of ``ifetch_deferred_fill`` also
+       kept 20 blocks behind a held head. The testbench now never allocates
+       an entry that the head has not passed and fails when a block arrives
+       for such an entry, and the full-buffer step uses 10 blocks of two
+       lines each where the FTQ cannot hold 20. The fill buffer was not
+       changed. The failures need two live blocks on one index, which the FTQ
+       never presents at any size
+     - every ``ifetch_*_ftq16`` test, with the unchanged ``ifetch_*`` tests
+       at 24 entries
    * - CR-25
      - A decoded copy still in F2 when the head passes its block takes its
        lap from the head, and nothing bounds its lag
@@ -683,39 +691,4 @@ directed top-level tests are listed in the following table.
        ``top_tage_region_pair_fast``
 
 10 Review of the Revised Plan after the Release-Blocker Round
-=============================================================
-
-The findings of the review of the revised plan that have directed
-top-level tests are listed in the following table.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 6 30 8 30 26
-
-   * - ID
-     - Failing case
-     - Severity
-     - Fix
-     - Covering test or run
-   * - R5-1
-     - Build entries of a block read from the fill buffer are stranded when
-       the entry installs its line first, or is dropped or snooped between
-       F1 and D0
-     - high
-     - Inclusion is checked when the entry is written, against the I-cache
-       tags in flops, and an entry is discarded a bounded time after its
-       commit
-     - ``top_uopcb_fill_strand``
-   * - R5-2
-     - A crossing line from the fill buffer records no way for its next line
-       and is never replaced
-     - high
-     - A crossing line's write checks both lines and takes both ways, and a
-       line whose way check failed is replaced by its rebuild
-     - ``top_uopcb_fill_cross``
-   * - R5-4
-     - Training one halfword counter of a region row overwrites the others
-       with the values saved at prediction
-     - medium
-     - Training leaves the other counters at their latest values
-     - ``top_tage_region_pair``, ``top_tage_region_pair_fast``
+======================================================

@@ -131,7 +131,9 @@ The items below are measured or run, and miss or are only partly done.
        before repair; its layout estimate is met by 22 ps. The next worst
        path is -289.8 ps, from ``u_nextpc.u_restart.back_q`` through the
        restart select into the next-page translation registers of the fetch
-       unit (``u_ifetch.u_hit.f1_next_ppn_q``), 42 cells. ``trap_i`` and
+       unit (``u_ifetch.u_hit.f1_next_ppn_q``), 42 cells. That register is
+       gone since the next-page match moved to F1, and ``make synth-gz_ifu``
+       was not run on the changed fetch unit. ``trap_i`` and
        ``mistaint_i`` are no longer among the ten worst paths since the trap
        port is registered. The merged design of the round before gave
        -297.1 ps
@@ -142,7 +144,8 @@ The items below are measured or run, and miss or are only partly done.
        the F1 hit check into ``f2_q``, 43 cells, layout estimate -229 ps), on
        gz_ifetch by 146.8 ps (from ``fetch_req_i`` into the next-page
        translation registers ``u_hit.f1_next_ppn_q``, 23 cells, estimate
-       +5 ps), on gz_nextpc by 31.1 ps (from ``dec_corr_i`` into the FTQ
+       +5 ps, met since by +146.0 ps in ``make synth-gz_ifetch`` with the
+       match in F1), on gz_nextpc by 31.1 ps (from ``dec_corr_i`` into the FTQ
        restart line register, 26 cells, estimate +50 ps), on gz_merge by
        12.1 ps (from ``dec_bundle_i`` to ``dec_bundle_ready_o``, 13 cells,
        estimate -89 ps) and on gz_dec by 9.4 ps (from ``dec_group_i`` into
@@ -167,14 +170,6 @@ The items below are measured or run, and miss or are only partly done.
        because ``make pnr-gz_ifu`` at the product size was stopped twice by
        the machine's memory in placement in an earlier round (-1,171.0 ps
        setup at WC there, after placement with ideal clocks)
-   * - Reduced FTQ in the fetch bench
-     - with 16 FTQ entries, ``ifetch_deferred_fill`` reports a line installed
-       with no user committed since its request (cycle 1,717) and
-       ``ifetch_soak_deferred_6`` a line written into the fill buffer with no
-       live or committed user (seed 6, cycle 2,014), so the reduced
-       configuration keeps 24 entries. The bench keeps up to 16 blocks in
-       flight, as many as such an FTQ holds, and whether the bench or the
-       fill buffer is at fault was not found
    * - Cover points of the prediction probe bench
      - ``block_end_checked``, ``ret_empty_first_block`` and
        ``ret_empty_queued`` are reached by ``make test`` on the bench of
