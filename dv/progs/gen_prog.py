@@ -81,6 +81,12 @@ KERNEL_STEADY_UOPS = 1500
 KERNEL_KINDS = {"hotwide": "wide", "hotrvc": "rvc", "hotfused": "fused"}
 KERNEL_PASSES_MIN = 40
 
+# The throughput window opens at pass ceil(FTQ_ENTRIES / L) + WINDOW_LEAD of a
+# loop of L blocks and spans at least WINDOW_PASSES passes before the exit pass.
+FTQ_ENTRIES = 24
+WINDOW_LEAD = 4
+WINDOW_PASSES = 32
+
 # single micro-ops that never fuse with a neighbour
 KERNEL_RVC = ["c.add", "c.xor", "c.or", "c.and", "c.sub", "c.mv", "c.addi", "c.li"]
 
@@ -591,14 +597,26 @@ class Generator:
             passes = KERNEL_WARM + steady + 1
             if kind != "mixed":
                 passes = max(passes, KERNEL_PASSES_MIN)
-            self.emit(f"li s8, {passes}")
+            count_at = len(self.lines)
+            self.emit("li s8, 0")
             self.emit(f"j gz_khead_{name}")
             self.emit(".balign 64")
             if alignment:
                 self.emit(f".skip {alignment}")
             self.place(f"gz_khead_{name}")
             # the loop counter and branch are two of the micro-ops
+            body_at = len(self.lines)
             body(size - 2)
+
+            # The assembler may compress an instruction written in full, so
+            # the lines are counted from 2 bytes an instruction, which gives
+            # the fewest blocks and the latest window.
+            instructions = sum(1 for line in self.lines[body_at:] if not line.strip().startswith("."))
+            least_bytes = (4 if kind == "wide" else 2) * instructions + 4
+            least_blocks = -(-(alignment + least_bytes) // 64)
+            window_first = -(-FTQ_ENTRIES // least_blocks) + WINDOW_LEAD
+            passes = max(passes, window_first + WINDOW_PASSES)
+            self.lines[count_at] = f"        li s8, {passes}"
             if kind == "wide":
                 self.emit(".option push")
                 self.emit(".option norvc")

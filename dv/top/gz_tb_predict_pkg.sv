@@ -23,6 +23,8 @@ package gz_tb_predict_pkg;
   longint unsigned uopc_hits;
   longint unsigned uopc_lookups;
   longint unsigned uopc_writes;
+  // lookups that left F2 without a hit, counted by the cycle account probe
+  longint unsigned uopc_misses;
   longint unsigned uopc_last_hit;
   longint unsigned uopc_last_write;
 
@@ -258,6 +260,8 @@ package gz_tb_predict_pkg;
   } kernel_t;
 
   localparam int unsigned CacheDelayMax = 64;
+  localparam int unsigned WindowLead = 4;
+  localparam real         BoundShare = 0.95;
 
   gz_ref_model     model;
   kernel_t         kernels[$];
@@ -349,7 +353,6 @@ package gz_tb_predict_pkg;
     if (kernels_loaded) return;
     kernels_loaded = 1;
     active = -1;
-    warm = knob("uopc_warm", 4);
     flush_build = knob("uopc_flush_build", 0) != 0;
     load_symbols();
     foreach (symbols[name]) begin
@@ -415,7 +418,7 @@ package gz_tb_predict_pkg;
         window_first = cycle;
         window_uops = 0;
         window_hits = uopc_hits;
-        window_misses = uopc_lookups - uopc_hits;
+        window_misses = uopc_misses;
         window_writes = uopc_writes;
         window_full = ftq_full_cycles;
       end
@@ -423,7 +426,7 @@ package gz_tb_predict_pkg;
         closed_last = window_last;
         closed_uops = window_uops;
         closed_hits = uopc_hits - window_hits;
-        closed_misses = uopc_lookups - uopc_hits - window_misses;
+        closed_misses = uopc_misses - window_misses;
         closed_writes = uopc_writes - window_writes;
         closed_full = ftq_full_cycles - window_full;
         closed_iterations = iteration - warm;
@@ -436,6 +439,7 @@ package gz_tb_predict_pkg;
       foreach (kernels[index]) if (kernels[index].head == uop.pc && !kernels[index].done) found = index;
       if (found < 0) return;
       active = found;
+      warm = window_start(kernels[found]) - 1;
       iteration = 0;
       pass_first_at = cycle;
       pass_cached = 1;
@@ -741,12 +745,14 @@ package gz_tb_predict_pkg;
   endfunction
 
   // Kernel figures. With a target, every kernel whose bound reaches it must
-  // reach it too, and a kernel with a lower bound is printed only. A target
-  // of zero prints the figures without a limit. With reach set, every kernel
-  // must run a whole pass from the micro-op cache by the pass given by
-  // reach_limit, and after that pass at most +uopc_fallback_max passes may
-  // leave the cache path.
-  function automatic void report_kernels(input int unsigned target, input bit reach);
+  // reach it too, and a kernel with a lower bound must reach 95 per cent of
+  // its bound. A target of zero prints the figures without a limit. With
+  // reach set, every kernel must run a whole pass from the micro-op cache by
+  // the pass given by reach_limit, and after that pass at most
+  // +uopc_fallback_max passes may leave the cache path. Every kernel must
+  // have at least passes_min passes in its window.
+  function automatic void report_kernels(input int unsigned target, input bit reach,
+                                         input int unsigned passes_min);
     real lowest;
     real lowest_bounded;
     int measured;
@@ -772,9 +778,12 @@ package gz_tb_predict_pkg;
         continue;
       end
       measured++;
-      $display("kernel %s: %0d micro-ops in %0d blocks a pass, %0d steady passes, %0d micro-op cache hits, %0d misses, %0d line writes, first whole pass from the cache %0d of %0d, %0d passes off it after that",
-               kernel.name, kernel.uops, kernel.blocks, kernel.iterations, kernel.hits, kernel.misses, kernel.writes,
-               kernel.reached, kernel.passes, kernel.fallbacks);
+      if (kernel.iterations < passes_min)
+        fail($sformatf("uopc_ipc: kernel %s has %0d passes in its window from pass %0d, fewer than %0d",
+                       kernel.name, kernel.iterations, window_start(kernel), passes_min));
+      $display("kernel %s: %0d micro-ops in %0d blocks a pass, %0d passes measured from pass %0d, %0d micro-op cache hits, %0d misses, %0d line writes, first whole pass from the cache %0d of %0d, %0d passes off it after that",
+               kernel.name, kernel.uops, kernel.blocks, kernel.iterations, window_start(kernel), kernel.hits,
+               kernel.misses, kernel.writes, kernel.reached, kernel.passes, kernel.fallbacks);
       $display("FIGURE uopc_ipc_%s %0.2f", kernel.name, kernel.ipc);
       $display("FIGURE uopc_bound_%s %0.2f", kernel.name, kernel.bound);
       if (flush_build && kernel.cached_uops != 0)
@@ -801,8 +810,11 @@ package gz_tb_predict_pkg;
                          kernel.name, kernel.ipc, real'(target) / 100.0, kernel.bound));
       end else if (target != 0) begin
         below++;
-        $display("kernel %s: bound %0.2f below the target %0.2f, figure %0.2f, not held to the target",
-                 kernel.name, kernel.bound, real'(target) / 100.0, kernel.ipc);
+        $display("kernel %s: bound %0.2f below the target %0.2f, figure %0.2f, held to %0.2f",
+                 kernel.name, kernel.bound, real'(target) / 100.0, kernel.ipc, BoundShare * kernel.bound);
+        if (kernel.ipc < BoundShare * kernel.bound)
+          fail($sformatf("uopc_ipc: kernel %s gives %0.2f against %0.2f, 95 per cent of its bound of %0.2f",
+                         kernel.name, kernel.ipc, BoundShare * kernel.bound, kernel.bound));
       end
       if (reach) begin
         limit = reach_limit(kernel);
@@ -835,6 +847,13 @@ package gz_tb_predict_pkg;
     int unsigned blocks;
     blocks = kernel.blocks == 0 ? 1 : kernel.blocks;
     return (GzCfg.FtqEntries + blocks - 1) / blocks + knob("uopc_reach_extra", 4);
+  endfunction
+
+  // first pass of the throughput window, counted from 1
+  function automatic int unsigned window_start(input kernel_t kernel);
+    int unsigned blocks;
+    blocks = kernel.blocks == 0 ? 1 : kernel.blocks;
+    return (GzCfg.FtqEntries + blocks - 1) / blocks + WindowLead;
   endfunction
 
   function automatic void report_served(input served_e served);
@@ -983,9 +1002,9 @@ package gz_tb_predict_pkg;
     case (figure)
       "branch_accuracy":    report_branches();
       "ret_predicted":      report_returns();
-      "uopc_ipc":           report_kernels(knob("ipc_target", 720), 0);
-      "uopc_ipc_figures":   report_kernels(0, 0);
-      "uopc_reach":         report_kernels(0, 1);
+      "uopc_ipc":           report_kernels(knob("ipc_target", 720), 1, knob("uopc_passes_min", 32));
+      "uopc_ipc_figures":   report_kernels(0, knob("uopc_reach_check", 0) != 0, knob("uopc_passes_min", 2));
+      "uopc_reach":         report_kernels(0, 1, knob("uopc_passes_min", 2));
       "mispredict_latency": report_restarts(ServedDecode);
       "uopc_latency":       report_restarts(ServedUopc);
       "restart_latency":    report_restarts_both();

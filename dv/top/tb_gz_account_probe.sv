@@ -17,7 +17,10 @@ module tb_gz_account_probe (
 
   typedef enum int {
     CauseFull,
-    CauseNoBlock,
+    CauseFtqEmpty,
+    CauseF0Stall,
+    CauseQueued,
+    CauseShortPacket,
     CauseSwitch,
     CauseMiss,
     CauseMispredict,
@@ -29,6 +32,9 @@ module tb_gz_account_probe (
     CauseCount
   } cause_e;
 
+  // Details of a cause: the miss reason of a miss cycle, what kept P0 from
+  // supplying a block to an empty FTQ, what stalled F0, and where a block
+  // taken by F0 still waits.
   typedef enum int {
     MissNotBuilt,
     MissRefused,
@@ -38,21 +44,35 @@ module tb_gz_account_probe (
     MissInclusion,
     MissSequence,
     MissWay,
-    MissCount
+    P0UbtbMiss,
+    P0Override,
+    P0Redirect,
+    P0FtqFull,
+    P0BlockEnd,
+    F0FetchBusy,
+    F0CacheReplay,
+    F0CacheBusy,
+    QueuedLookup,
+    QueuedPacket,
+    DetailNone,
+    DetailCount
   } miss_e;
 
-  // one cause a cycle, with the miss reason of a miss cycle
+  // one cause a cycle, with its detail
   typedef struct packed {
     cause_e cause;
     miss_e  miss;
   } slot_t;
 
-  localparam slot_t SlotFull = '{cause: CauseFull, miss: MissNotBuilt};
+  localparam slot_t SlotFull = '{cause: CauseFull, miss: DetailNone};
 
   function automatic string cause_name(input cause_e cause);
     case (cause)
-      CauseFull:       return "deliver 8";
-      CauseNoBlock:    return "no block supplied";
+      CauseFull:        return "deliver 8";
+      CauseFtqEmpty:    return "FTQ empty";
+      CauseF0Stall:     return "F0 stalled";
+      CauseQueued:      return "packet still in the queue";
+      CauseShortPacket: return "short packet at a block end";
       CauseSwitch:     return "path switch";
       CauseMiss:       return "cache miss";
       CauseMispredict: return "mispredict or correction";
@@ -73,7 +93,18 @@ module tb_gz_account_probe (
       MissWriteConflict: return "write conflict";
       MissInclusion:     return "inclusion drop";
       MissSequence:      return "sequence rule";
-      default:           return "I-cache way";
+      MissWay:           return "I-cache way";
+      P0UbtbMiss:        return "micro-BTB miss";
+      P0Override:        return "override";
+      P0Redirect:        return "redirect";
+      P0FtqFull:         return "FTQ full";
+      P0BlockEnd:        return "block-end rule";
+      F0FetchBusy:       return "by fetch";
+      F0CacheReplay:     return "by a cache replay";
+      F0CacheBusy:       return "by the cache lookup";
+      QueuedLookup:      return "in the lookup";
+      QueuedPacket:      return "presented, not taken";
+      default:           return "none";
     endcase
   endfunction
 
@@ -202,6 +233,73 @@ module tb_gz_account_probe (
   end
 
   // ===========================================================================
+  // F0 and P0
+  // ===========================================================================
+
+  // What F0 did in each cycle, as the cause of a missing block at the merge
+  // stage. An empty FTQ is charged to the last P0 event of the cycles before
+  // it: an override (a micro-BTB miss when the overridden lookup missed the
+  // micro-BTB), a redirect or a full FTQ. Without such an event P0 supplied
+  // a block a cycle and the blocks ran out at their ends.
+  localparam int unsigned FetchLag   = 3;
+  localparam int unsigned P0Lookback = 4;
+  localparam int unsigned P2Lag      = 2;
+
+  slot_t           f0_slot     [longint unsigned];
+  bit              ubtb_hit_at [longint unsigned];
+  miss_e           p0_event_at [longint unsigned];
+  logic [FtqIdxW+63:0] counted_miss;
+  longint unsigned counted_at;
+
+  function automatic miss_e p0_reason();
+    for (int back = 0; back <= P0Lookback; back++) begin
+      longint unsigned at;
+      if (gz_tb_pkg::cycle < back) break;
+      at = gz_tb_pkg::cycle - back;
+      if (p0_event_at.exists(at)) return p0_event_at[at];
+    end
+    return P0BlockEnd;
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      longint unsigned now;
+      now = gz_tb_pkg::cycle;
+
+      // P0 events
+      ubtb_hit_at[now] = u_nextpc.u_ubtb.hit_o;
+      if (u_nextpc.u_ftq_if.override_i)
+        p0_event_at[now] = (now >= P2Lag && ubtb_hit_at.exists(now - P2Lag) && !ubtb_hit_at[now-P2Lag]) ?
+            P0UbtbMiss : P0Override;
+      else if (u_nextpc.u_ftq_if.restart_i) p0_event_at[now] = P0Redirect;
+      else if (u_nextpc.u_ftq_if.full_o) p0_event_at[now] = P0FtqFull;
+
+      // F0
+      if (!u_nextpc.fetch_req_o.valid) f0_slot[now] = '{cause: CauseFtqEmpty, miss: p0_reason()};
+      else if (!u_uopc.ready_o)
+        f0_slot[now] = '{cause: CauseF0Stall, miss: (u_uopc.again || u_uopc.replay_q) ? F0CacheReplay : F0CacheBusy};
+      else if (!u_ifetch.fetch_req_ready_o) f0_slot[now] = '{cause: CauseF0Stall, miss: F0FetchBusy};
+      else f0_slot[now] = '{cause: CauseQueued, miss: QueuedLookup};
+
+      if (now >= 64) begin
+        if (f0_slot.exists(now - 64)) f0_slot.delete(now - 64);
+        if (ubtb_hit_at.exists(now - 64)) ubtb_hit_at.delete(now - 64);
+        if (p0_event_at.exists(now - 64)) p0_event_at.delete(now - 64);
+      end
+
+      // A lookup that left F2 without a hit is a miss, once, and a lookup
+      // read again after a write conflict is counted only on its second read.
+      if (u_uopc.f2_complete && !u_uopc.f2_hit && !u_uopc.again) begin
+        logic [FtqIdxW+63:0] lookup;
+        lookup = {u_uopc.f2_q.req.ftq_idx, u_uopc.f2_q.req.start_pc};
+        if (!(counted_at + 1 == now && counted_miss == lookup)) gz_tb_predict_pkg::uopc_misses++;
+        counted_miss = lookup;
+        counted_at   = now;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Merge-stage intake
   // ===========================================================================
 
@@ -221,16 +319,23 @@ module tb_gz_account_probe (
   slot_t       merge_slot   [longint unsigned];
   longint unsigned merge_seen [logic [63:0]];
 
+  // With no block or packet at the merge stage, the cause is what F0 did
+  // FetchLag cycles earlier, when it would have taken the missing block.
   function automatic slot_t intake_slot();
-    slot_t slot;
     gz_ftq_idx_t head_idx;
-    slot = '{cause: CauseNoBlock, miss: MissNotBuilt};
+    longint unsigned looked;
     head_idx = u_merge.order_peek[0].ftq_idx;
-    if (!u_merge.advance) return '{cause: CauseDownstream, miss: MissNotBuilt};
-    if (u_merge.halt_now) return '{cause: CauseMergeHold, miss: MissNotBuilt};
-    if (u_merge.order_count_q == '0 || (u_merge.head_uopc && !u_merge.take_pkt))
-      return recovering ? recovery : slot;
-    if (u_merge.head_uopc) return slot;
+    looked = gz_tb_pkg::cycle > FetchLag ? gz_tb_pkg::cycle - FetchLag : 0;
+    if (!u_merge.advance) return '{cause: CauseDownstream, miss: DetailNone};
+    if (u_merge.halt_now) return '{cause: CauseMergeHold, miss: DetailNone};
+    if (u_merge.order_count_q == '0 || (u_merge.head_uopc && !u_merge.take_pkt && !u_uopc.pkt_o.valid)) begin
+      if (recovering) return recovery;
+      if (f0_slot.exists(looked)) return f0_slot[looked];
+      return '{cause: CauseQueued, miss: QueuedLookup};
+    end
+    if (u_merge.head_uopc && !u_merge.take_pkt)
+      return recovering ? recovery : '{cause: CauseQueued, miss: QueuedPacket};
+    if (u_merge.head_uopc) return '{cause: CauseShortPacket, miss: DetailNone};
     return '{cause: CauseMiss, miss: reason_of[head_idx]};
   endfunction
 
@@ -274,16 +379,16 @@ module tb_gz_account_probe (
       if (u_uopc.flush_i) begin
         recovering  = 1;
         recover_all = 1;
-        recovery    = '{cause: CauseMispredict, miss: MissNotBuilt};
+        recovery    = '{cause: CauseMispredict, miss: DetailNone};
       end else if (u_uopc.kill_i.valid) begin
         recovering  = 1;
         recover_all = u_uopc.kill_i.all;
         recover_idx = u_uopc.kill_i.ftq_idx;
         if (rewind_age <= 4 && rewind_idx == u_uopc.kill_i.ftq_idx)
-          recovery = rewind_to_uopc ? '{cause: CauseSwitch, miss: MissNotBuilt} :
+          recovery = rewind_to_uopc ? '{cause: CauseSwitch, miss: DetailNone} :
               '{cause: CauseMiss, miss: reason_of[rewind_idx]};
-        else if (corr_age <= 4) recovery = '{cause: CauseMispredict, miss: MissNotBuilt};
-        else recovery = '{cause: CauseOverride, miss: MissNotBuilt};
+        else if (corr_age <= 4) recovery = '{cause: CauseMispredict, miss: DetailNone};
+        else recovery = '{cause: CauseOverride, miss: DetailNone};
       end
     end
   end
@@ -310,8 +415,8 @@ module tb_gz_account_probe (
           break;
         end
       if (taken >= 8) slot = SlotFull;
-      else if (!u_uq.uop_ready_i) slot = '{cause: CauseBackEnd, miss: MissNotBuilt};
-      else if (!merge_slot.exists(gz_tb_pkg::cycle - lag)) slot = '{cause: CauseUnknown, miss: MissNotBuilt};
+      else if (!u_uq.uop_ready_i) slot = '{cause: CauseBackEnd, miss: DetailNone};
+      else if (!merge_slot.exists(gz_tb_pkg::cycle - lag)) slot = '{cause: CauseUnknown, miss: DetailNone};
       else begin
         slot = merge_slot[gz_tb_pkg::cycle-lag];
         if (slot.cause == CauseFull) slot.cause = CauseDownstream;
@@ -348,7 +453,7 @@ module tb_gz_account_probe (
     foreach (gz_tb_predict_pkg::kernels[index]) begin
       gz_tb_predict_pkg::kernel_t kernel;
       longint unsigned            counts   [CauseCount];
-      longint unsigned            misses   [MissCount];
+      longint unsigned            details  [CauseCount][DetailCount];
       longint unsigned            cycles;
       longint unsigned            sum;
       string                      text;
@@ -360,13 +465,13 @@ module tb_gz_account_probe (
         continue;
       end
       foreach (counts[cause]) counts[cause] = 0;
-      foreach (misses[miss]) misses[miss] = 0;
+      foreach (details[cause, detail]) details[cause][detail] = 0;
       cycles = last_of[index] - first_of[index] + 1;
       for (longint unsigned at = first_of[index]; at <= last_of[index]; at++) begin
         if (!account.exists(at)) counts[CauseUnknown]++;
         else begin
           counts[account[at].cause]++;
-          if (account[at].cause == CauseMiss) misses[account[at].miss]++;
+          details[account[at].cause][account[at].miss]++;
         end
       end
       sum = 0;
@@ -376,10 +481,11 @@ module tb_gz_account_probe (
       for (int cause = 0; cause < CauseCount; cause++) begin
         if (cause == CauseUnknown && counts[cause] == 0) continue;
         text = {text, $sformatf(" %s %0d", cause_name(cause_e'(cause)), counts[cause])};
-        if (cause == CauseMiss && counts[cause] != 0) begin
+        if (counts[cause] != 0 && details[cause][DetailNone] != counts[cause]) begin
           text = {text, " ("};
-          for (int miss = 0; miss < MissCount; miss++)
-            if (misses[miss] != 0) text = {text, $sformatf("%s %0d, ", miss_name(miss_e'(miss)), misses[miss])};
+          for (int detail = 0; detail < DetailCount; detail++)
+            if (details[cause][detail] != 0)
+              text = {text, $sformatf("%s %0d, ", miss_name(miss_e'(detail)), details[cause][detail])};
           text = {text.substr(0, text.len() - 3), ")"};
         end
         text = {text, ","};
