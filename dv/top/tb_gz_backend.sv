@@ -76,6 +76,7 @@ module tb_gz_backend
     bit              mistaint_presented;
     longint unsigned mistaint_at;
     longint unsigned commit_at;
+    longint unsigned draw_key;
     longint unsigned accepted_at;
     bit              csr_sent;
     bit              refetch_checked;
@@ -194,6 +195,26 @@ module tb_gz_backend
   csr_expect_t     csr_rsp_due;
   int              csr_outstanding;
 
+  // Keyed draws. With +keyed_draws set, every delay and choice of a micro-op
+  // comes from a hash of the seed and the micro-op's key, and every choice of
+  // a cycle from a hash of the cycle, so a run with extra fences sees the
+  // timing of a run without them. A correct-path key is its commit-order
+  // index, a fence's that of the micro-op it stands before, and a wrong-path
+  // key counts from the correct-path index where that path began.
+  localparam int unsigned DrawCommit      = 1;
+  localparam int unsigned DrawResolve     = 2;
+  localparam int unsigned DrawMistaint    = 3;
+  localparam int unsigned DrawWrongTaken  = 4;
+  localparam int unsigned DrawWrongTarget = 5;
+  localparam int unsigned DrawWrongJump   = 6;
+  localparam int unsigned DrawPick        = 7;
+  localparam int unsigned DrawSwap        = 8;
+  localparam int unsigned DrawReady       = 9;
+
+  bit              keyed_draws;
+  longint unsigned draw_seed;
+  longint unsigned wrong_serial;
+
   // knobs
   int unsigned     ready_percent;
   int unsigned     resolve_max;
@@ -269,7 +290,10 @@ module tb_gz_backend
     logic [63:0] range_low;
     logic [63:0] range_high;
 
+    seed = 0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    keyed_draws    = knob("keyed_draws", 0) != 0;
+    draw_seed      = 64'(seed);
     ready_percent  = knob("uop_ready", 80);
     resolve_max    = knob("resolve_max", 30);
     commit_min     = knob("commit_min", 2);
@@ -523,6 +547,33 @@ module tb_gz_backend
     return last_flush != 0 && (!request_time.exists(line) || request_time[line] <= last_flush);
   endfunction
 
+  function automatic longint unsigned draw_mix(input longint unsigned value);
+    value = (value ^ (value >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    value = (value ^ (value >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return value ^ (value >> 31);
+  endfunction
+
+  function automatic int unsigned keyed_range(input int unsigned low, input int unsigned high,
+                                              input int unsigned salt, input longint unsigned key);
+    longint unsigned value;
+    if (high <= low) return low;
+    value = draw_mix(draw_mix(draw_seed + 64'(salt) * 64'h9E37_79B9_7F4A_7C15) ^ key);
+    return low + int'(value % 64'(high - low + 1));
+  endfunction
+
+  // a delay or choice of one micro-op, from the shared stream unless keyed
+  function automatic int unsigned entry_range(input rob_entry_t entry, input int unsigned low,
+                                              input int unsigned high, input int unsigned salt);
+    if (!keyed_draws) return range(low, high);
+    return keyed_range(low, high, salt, entry.draw_key);
+  endfunction
+
+  function automatic bit entry_chance(input rob_entry_t entry, input int unsigned percent,
+                                      input int unsigned salt);
+    if (!keyed_draws) return chance(percent);
+    return keyed_range(0, 99, salt, entry.draw_key) < percent;
+  endfunction
+
   // The length of a correct-path branch comes from the reference model, and
   // that of a wrong-path one from the delivered micro-op.
   function automatic void schedule_resolve(inout rob_entry_t entry, input bit taken,
@@ -534,7 +585,7 @@ module tb_gz_backend
     entry.resolve_taken = taken;
     entry.resolve_target = target;
     entry.resolve_mispredict = target != predicted_next(entry.uop);
-    entry.resolve_at = cycle + range(1, resolve_max);
+    entry.resolve_at = cycle + entry_range(entry, 1, resolve_max, DrawResolve);
     if (slow_valid && entry.resolve_mispredict && entry.uop.pc >= slow_low && entry.uop.pc < slow_high) begin
       entry.resolve_at = cycle + slow_length;
       entry.slow = 1;
@@ -636,6 +687,8 @@ module tb_gz_backend
     uop = entry.uop;
     entry.correct = 0;
     entry.exp = -1;
+    entry.draw_key = {1'b1, 31'(path.exp), 32'(wrong_serial)};
+    wrong_serial++;
     if (uop.exc_valid) begin
       path.after_exception = 1;
       return;
@@ -644,16 +697,16 @@ module tb_gz_backend
     // clear taint is taken as untrusted while a range is set.
     if (op_is_load(uop.op) && !uop.taint && untrusted_high > untrusted_low) begin
       entry.mistaint_plan = 1;
-      entry.mistaint_at = cycle + range(1, resolve_max);
+      entry.mistaint_at = cycle + entry_range(entry, 1, resolve_max, DrawMistaint);
     end
     if (op_is_cond(uop.op)) begin
       bit taken;
-      taken = chance(50);
+      taken = entry_chance(entry, 50, DrawWrongTaken);
       schedule_resolve(entry, taken, taken ? uop.pc + uop.imm : uop.pc + 64'(uop.len), CfiCond, cfi_len(uop));
     end else if (op_is_reg_jump(uop.op)) begin
       logic [63:0] target;
-      target = chance(50) ? predicted_next(uop) :
-          {uop.pc[63:7], 7'd0} + 64'(2 * ($urandom % 64));
+      target = entry_chance(entry, 50, DrawWrongJump) ? predicted_next(uop) :
+          {uop.pc[63:7], 7'd0} + 64'(2 * entry_range(entry, 0, 63, DrawWrongTarget));
       if (steer_valid && uop.op == OpJalr && uop.pc >= steer_low && uop.pc < steer_high) begin
         target = secret_target;
         entry.steered = 1;
@@ -692,6 +745,7 @@ module tb_gz_backend
     entry.exp = path.exp;
     entry.correct = 1;
     entry.half = half;
+    entry.draw_key = {30'd0, 32'(path.exp), 2'(half)};
 
     // fence before a tainted load or jump
     if (fence != FenceOff) begin
@@ -704,6 +758,7 @@ module tb_gz_backend
       end
       entry.is_fence = 1;
       entry.half = 0;
+      entry.draw_key = {30'd0, 32'(path.exp), 2'd0};
       path.state.block_fence = fence;
       path.fence_pending = 1;
       path.fence_pos = entry.uop.pos;
@@ -828,7 +883,7 @@ module tb_gz_backend
     if (expect_entry.is_load && !entry.uop.taint &&
         untrusted(expect_entry.load_addr_valid ? expect_entry.load_addr : entry.uop.pc)) begin
       entry.mistaint_plan = 1;
-      entry.mistaint_at = cycle + range(1, resolve_max);
+      entry.mistaint_at = cycle + entry_range(entry, 1, resolve_max, DrawMistaint);
       path.correct = 0;
     end
     if (replay) begin
@@ -866,7 +921,8 @@ module tb_gz_backend
               branch: 0, resolved: 0, resolve_presented: 0, resolve_at: 0, resolve_kind: CfiNone,
               resolve_len: CfiLen4,
               resolve_taken: 0, resolve_target: 0, resolve_mispredict: 0, mistaint_plan: 0,
-              mistaint_presented: 0, mistaint_at: 0, commit_at: cycle + range(commit_min, commit_max),
+              mistaint_presented: 0, mistaint_at: 0,
+              commit_at: keyed_draws ? 0 : cycle + range(commit_min, commit_max), draw_key: 0,
               accepted_at: cycle, csr_sent: 0, refetch_checked: 0, refetch_injected: 0, half: 0,
               no_alloc: 0, steered: 0, slow: 0, replayed: 0, resolved_at: 0, path_before: path,
               path_after: path};
@@ -945,6 +1001,8 @@ module tb_gz_backend
       path.pad_jump = 1;
       path.pad_jump_id = entry.id;
     end
+    if (keyed_draws) entry.commit_at = cycle + entry_range(entry, commit_min, commit_max, DrawCommit);
+    if (entry.correct && !entry.is_fence) wrong_serial = 0;
     entry.path_after = path;
     if (entry.correct && !entry.is_fence && entry.special == RetireTrace) begin
       entry.path_after.correct = 1;
@@ -1592,7 +1650,7 @@ module tb_gz_backend
 
     present_reports();
     present_csr();
-    ready_reg = chance(ready_percent);
+    ready_reg = keyed_draws ? keyed_range(0, 99, DrawReady, cycle) < ready_percent : chance(ready_percent);
 
     if (started && cycle - last_progress > watchdog)
       finish_run($sformatf("watchdog: no commit for %0d cycles", watchdog));
@@ -1849,7 +1907,8 @@ module tb_gz_backend
     if (!hold) begin
       for (int lane = 0; lane < ResolveW && due.size() > 0; lane++) begin
         int index;
-        pick = $urandom % due.size();
+        pick = keyed_draws ? int'(keyed_range(0, due.size() - 1, DrawPick, {cycle[60:0], 3'(lane)})) :
+            $urandom % due.size();
         index = due[pick];
         due.delete(pick);
         lanes[lane] = '{valid: 1, pos: rob[index].uop.pos, kind: rob[index].resolve_kind,
@@ -1862,7 +1921,8 @@ module tb_gz_backend
         rob[index].resolve_presented = 1;
       end
       // any order of age across the lanes
-      if (resolve_valid[0] && resolve_valid[1] && chance(50)) begin
+      if (resolve_valid[0] && resolve_valid[1] &&
+          (keyed_draws ? keyed_range(0, 1, DrawSwap, cycle) == 1 : chance(50))) begin
         gz_resolve_t swap_lane;
         longint unsigned swap_id;
         swap_lane = lanes[0];

@@ -8,16 +8,37 @@ HOT_PROGRAMS := $(foreach kind,$(HOT_KINDS),$(foreach seed,1 2,rand_hot$(kind)_$
 .SECONDARY: $(foreach name,$(HOT_PROGRAMS),$(addprefix $(TOP_PROGS)/$(name)/,prog.S prog.elf spike.log symbols.txt))
 
 # ------------------------------------------------------------------------------
-# Throughput against the bound (back end always ready, commits within 15)
+# Throughput against the bound (back end always ready, commits within 14)
 # ------------------------------------------------------------------------------
 
 # Kernels of 24 to 256 micro-ops at every 4-byte alignment, in 32-bit,
 # compressed and fusion-dense code. Seed 1 pairs sizes and alignments at
 # random, seed 2 puts the smallest bodies at the latest alignments.
-HOT_FAST := +uop_ready=100 +commit_max=15 +resolve_max=12
+HOT_FAST := +uop_ready=100 +commit_max=14 +resolve_max=12 +keyed_draws=1
 
 $(foreach kind,$(HOT_KINDS),$(foreach seed,1 2,$(eval $(call gz_top_test,top_uopc_ipc_$(kind)_$(seed),rand_hot$(kind)_$(seed),$(seed),\
   $(HOT_FAST) +figure=uopc_ipc +require=uopc_kernels_measured))))
+
+# ------------------------------------------------------------------------------
+# Taint policy on against off
+# ------------------------------------------------------------------------------
+
+# Every kernel of every throughput program, each within 3% of its figure
+# without the policy. Both runs draw each micro-op's delays from its
+# commit-order index, so a fence of the policy shifts no later delay.
+# gz_taint_ratio_kernels: program, seed, back-end knobs
+define gz_taint_ratio_kernels
+$(call gz_cmd_test,top_taint_ratio_$(1:rand_%=%),\
+  $(call gz_sim_cmd,$(ROOT)/$(TOP_TB),tb_gz_ifu,$(2),+seed=$(2) +prog=$(ROOT)/$(TOP_PROGS)/$(1) $(3) \
+    +keyed_draws=1 +figure=uopc_ipc_figures) > off.log 2>&1 ; \
+  $(call gz_sim_cmd,$(ROOT)/$(TOP_TB),tb_gz_ifu,$(2),+seed=$(2) +prog=$(ROOT)/$(TOP_PROGS)/$(1) $(3) \
+    +keyed_draws=1 +figure=uopc_ipc_figures $(POLICY_TAINT)) > on.log 2>&1 ; \
+  bash $(ROOT)/dv/top/taint_ratio.sh $(1:rand_%=%) off.log on.log kernels)
+$(TEST_DIR)/top_taint_ratio_$(1:rand_%=%)/result: $(TOP_PROGS)/$(1)/trace.txt $(TOP_PROGS)/$(1)/image.hex
+endef
+
+$(foreach seed,1 3,$(eval $(call gz_taint_ratio_kernels,rand_hotloop_$(seed),$(seed),$(TOP_FIGURE))))
+$(foreach name,$(HOT_PROGRAMS),$(eval $(call gz_taint_ratio_kernels,$(name),$(lastword $(subst _, ,$(name))),$(HOT_FAST))))
 
 # ------------------------------------------------------------------------------
 # Slow back end (commits 40 cycles late)

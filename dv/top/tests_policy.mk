@@ -100,7 +100,6 @@ endef
 
 $(eval $(call gz_taint_ratio,straight_line,straight_line,+figure=legacy_ipc +ipc_target=0,))
 $(eval $(call gz_taint_ratio,taint_loop,taint_loop,+figure=legacy_ipc +ipc_target=0,))
-$(eval $(call gz_taint_ratio,hotloop_1,rand_hotloop_1,+figure=uopc_ipc_figures,uopc_ipc_min))
 
 # ------------------------------------------------------------------------------
 # Deferred fill
