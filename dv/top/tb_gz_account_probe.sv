@@ -246,6 +246,8 @@ module tb_gz_account_probe (
   localparam int unsigned P2Lag      = 2;
 
   slot_t           f0_slot     [longint unsigned];
+  longint unsigned f0_taken_at [gz_ftq_idx_t];
+  longint unsigned lag_seen    [int unsigned];
   bit              ubtb_hit_at [longint unsigned];
   miss_e           p0_event_at [longint unsigned];
   logic [FtqIdxW+63:0] counted_miss;
@@ -274,7 +276,18 @@ module tb_gz_account_probe (
       else if (u_nextpc.u_ftq_if.restart_i) p0_event_at[now] = P0Redirect;
       else if (u_nextpc.u_ftq_if.full_o) p0_event_at[now] = P0FtqFull;
 
-      // F0
+      // F0, and the lag of the merge stage's first take of each block, which
+      // checks FetchLag
+      if (u_nextpc.fetch_req_o.valid && u_nextpc.fetch_req_ready_i)
+        f0_taken_at[u_nextpc.fetch_req_o.ftq_idx] = now;
+      for (int lane = 0; lane < PktLanes; lane++)
+        if (u_merge.in_live[lane] && f0_taken_at.exists(u_merge.in_uop[lane].pos.ftq_idx)) begin
+          int unsigned taken_lag;
+          taken_lag = int'(now - f0_taken_at[u_merge.in_uop[lane].pos.ftq_idx]);
+          if (lag_seen.exists(taken_lag)) lag_seen[taken_lag]++;
+          else lag_seen[taken_lag] = 1;
+          f0_taken_at.delete(u_merge.in_uop[lane].pos.ftq_idx);
+        end
       if (!u_nextpc.fetch_req_o.valid) f0_slot[now] = '{cause: CauseFtqEmpty, miss: p0_reason()};
       else if (!u_uopc.ready_o)
         f0_slot[now] = '{cause: CauseF0Stall, miss: (u_uopc.again || u_uopc.replay_q) ? F0CacheReplay : F0CacheBusy};
@@ -496,6 +509,14 @@ module tb_gz_account_probe (
                  cycles, sum, counts[CauseUnknown]);
         bad++;
       end
+    end
+    begin
+      string text;
+      text = "";
+      foreach (lag_seen[taken_lag])
+        if (taken_lag <= 2 * FetchLag) text = {text, $sformatf(" %0d:%0d", taken_lag, lag_seen[taken_lag])};
+      $display("ACCOUNT blocks by cycles from F0 to their first take at the merge stage, up to %0d:%s (FetchLag %0d)",
+               2 * FetchLag, text, FetchLag);
     end
     if (bad != 0) $display("TEST FAILED (cycle account of %0d kernels)", bad);
   end

@@ -25,12 +25,14 @@ $(foreach kind,$(HOT_KINDS),$(foreach seed,1 2,$(eval $(call gz_top_test,top_uop
 
 # Every kernel of every throughput program, each within 3% of its figure
 # without the policy. Both runs draw each micro-op's delays from its
-# commit-order index, so a fence of the policy shifts no later delay.
+# commit-order index, so a fence of the policy shifts no later delay, and
+# both write gzpolicy before the start trap, the first with its reset value,
+# so the program starts in the same cycle.
 # gz_taint_ratio_kernels: program, seed, back-end knobs
 define gz_taint_ratio_kernels
 $(call gz_cmd_test,top_taint_ratio_$(1:rand_%=%),\
   $(call gz_sim_cmd,$(ROOT)/$(TOP_TB),tb_gz_ifu,$(2),+seed=$(2) +prog=$(ROOT)/$(TOP_PROGS)/$(1) $(3) \
-    +keyed_draws=1 +figure=uopc_ipc_figures) > off.log 2>&1 ; \
+    +keyed_draws=1 +figure=uopc_ipc_figures $(POLICY_OFF)) > off.log 2>&1 ; \
   $(call gz_sim_cmd,$(ROOT)/$(TOP_TB),tb_gz_ifu,$(2),+seed=$(2) +prog=$(ROOT)/$(TOP_PROGS)/$(1) $(3) \
     +keyed_draws=1 +figure=uopc_ipc_figures $(POLICY_TAINT)) > on.log 2>&1 ; \
   bash $(ROOT)/dv/top/taint_ratio.sh $(1:rand_%=%) off.log on.log kernels)

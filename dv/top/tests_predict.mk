@@ -48,10 +48,14 @@ $(eval $(call gz_top_test,top_uopc_ipc_hot_3,rand_hotloop_3,3,$(TOP_FIGURE) +fig
 # than the same kernel of a second build that flushes the micro-op cache in
 # every pass, whose run gives the floor.
 $(eval $(call gz_top_test,top_uopc_ipc_small_flushed,flush_hotloop_2,2,$(TOP_FIGURE) +figure=uopc_ipc_figures \
-  +uopc_flush_build=1 +require=uopc_kernels_measured))
+  +uopc_flush_build=1 +uopc_passes_min=32 +require=uopc_kernels_measured))
 $(eval $(call gz_top_test,top_uopc_ipc_small,rand_hotloop_2,2,$(TOP_FIGURE) +figure=uopc_ipc_figures \
-  +uopc_floor=$(ROOT)/$(TEST_DIR)/top_uopc_ipc_small_flushed/log +require=uopc_kernels_measured))
+  +uopc_passes_min=32 +uopc_floor=$(ROOT)/$(TEST_DIR)/top_uopc_ipc_small_flushed/log +require=uopc_kernels_measured))
 $(TEST_DIR)/top_uopc_ipc_small/result: $(TEST_DIR)/top_uopc_ipc_small_flushed/result
+# The same small kernels must each run a whole pass from the cache by pass
+# ceil(24 / L) + 4 and stay on the cache path.
+$(eval $(call gz_top_test,top_uopc_ipc_small_reach,rand_hotloop_2,2,$(TOP_FIGURE) +figure=uopc_ipc_figures \
+  +uopc_reach_check=1 +uopc_passes_min=32 +require=uopc_kernels_measured))
 # Cycles in which the FTQ inside gz_nextpc is full, with the fast-committing
 # back end of the throughput runs.
 $(eval $(call gz_top_test,top_uopc_ftq_full_stall,rand_hotloop_1,1,$(TOP_FIGURE) +figure=ftq_full_stall +require=uopc_hit_block))
