@@ -615,3 +615,86 @@ listed in the following table.
        and the map keeps x0 clean
      - ``taint_mistaint_x0``, ``top_mistaint_x0``,
        ``top_mistaint_x0_interrupt``
+
+9 Code Review after the Release-Blocker Round
+=============================================
+
+The throughput logs and cycle accounts of a make ci run, the known-issues
+list, the taint ratio script and the throughput tests were read. The rows of
+the findings on the throughput window, the cycle account and the taint ratio
+are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - CR-19
+     - The throughput window opened after pass four, while the blocks of a
+       full FTQ, about ceil(24 / L) passes, are still served by decode, so a
+       two-block kernel was measured over its warm-up
+     - medium
+     - The figure is taken from pass ceil(24 / L) + 4 over at least 32
+       passes, and the program generator runs each kernel long enough. Every
+       kernel of a ``+figure=uopc_ipc`` run must also run a whole pass from
+       the micro-op cache by that pass and stay on the cache path. The 7.2
+       target is unchanged.
+     - every ``top_uopc_ipc_*`` test
+   * - CR-21
+     - The cycle account filed cycles with nothing to deliver under one
+       cause, and the kernel miss count underflowed at the window edges
+     - medium
+     - The account splits the cause into an empty FTQ (with the P0 event
+       behind it), a stalled F0 (with what stalled it), a packet still in the
+       queue and a short packet at a block end. A miss is now counted when a
+       lookup leaves F2 without a hit. The sources are open in the design
+       (Known Issues, section 1.3).
+     - ``top_uopc_ipc_fused_1``, ``top_uopc_ipc_fused_2`` and the other
+       throughput tests
+   * - CR-28
+     - The hot-loop taint ratio compared the worst kernels of two runs whose
+       back-end timing differed
+     - medium
+     - With ``+keyed_draws`` the back-end model draws every delay of a
+       micro-op from a hash of the seed and its commit-order index, so the
+       fences of the policy shift no later delay. Every kernel of every
+       throughput program is compared on its own, within 3%.
+     - ``top_taint_ratio_hotloop_1``, ``_hotloop_3``, ``_hotwide_1``,
+       ``_hotwide_2``, ``_hotrvc_1``, ``_hotrvc_2``, ``_hotfused_1``,
+       ``_hotfused_2``
+
+10 Review of the Revised Plan after the Release-Blocker Round
+=============================================================
+
+The changes above were checked against the requirements. The rows of the
+findings on the FTQ budget and the kernels below 7.2 are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - R5-3
+     - A block is accepted from the queue's output register in its ninth
+       cycle, so with a commit delay of 15 and one training cycle an entry
+       lives 25 cycles and 24 entries carry 0.96 block a cycle
+     - high
+     - The budget is 9 + D + 1 <= 24, and the fast throughput runs commit
+       each block within 14 cycles of receiving it
+     - ``top_uopc_ipc_wide_*``, ``_rvc_*``, ``_fused_*``
+   * - R5-5
+     - A kernel with a bound below 7.2 was held to nothing
+     - medium
+     - Every such kernel of a ``+figure=uopc_ipc`` run must reach 95 per
+       cent of its bound, and the cycle account names the cause of every
+       cycle below 8 on every kernel
+     - every ``top_uopc_ipc_*`` test with a target

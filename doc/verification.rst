@@ -169,7 +169,18 @@ second half of a split pair reports its own length. A wrong-path outcome is
 drawn at random, with the length of the delivered micro-op, so
 wrong-path redirects come before older mispredicts. Micro-ops commit in
 order after a random delay, a branch only once it is resolved, and the
-commit pointer follows the Interface Specification, section 5.4. At the head
+commit pointer follows the Interface Specification, section 5.4.
+
+By default every delay is drawn from the simulator's one random stream. With
+``+keyed_draws`` each micro-op's commit, resolution and mistaint delays and
+its wrong-path outcome are drawn from a hash of the seed and the micro-op's
+key, and the lane order and the backpressure from a hash of the seed and the
+cycle. The key of a correct-path micro-op is its index in the expected
+micro-ops (with the half of a split pair), a fence takes the key of the
+micro-op it stands before, and a wrong-path micro-op counts from the index
+where its path began. A fence that the policy places therefore shifts no
+delay of the micro-ops behind it, and two runs that differ only in the
+policy see the same timing, micro-op by micro-op. At the head
 the back end sends the trap that the trace gives, listed in the following
 table.
 
@@ -300,6 +311,9 @@ The knobs are plusargs, listed in the following table with their defaults.
    * - ``commit_min``, ``commit_max``
      - 2, 40
      - delay from acceptance to commit
+   * - ``keyed_draws``
+     - 0
+     - 1 draws the delays of each micro-op from its key (section 3.1)
    * - ``l2_err_rate``
      - 0
      - failed L2 responses per thousand
@@ -703,7 +717,11 @@ profiles are listed in the following table.
 
 Seed 1 pairs sizes and alignments at random, and seed 2 of the last three
 profiles puts the smallest bodies at the latest alignments. A kernel of
-those profiles runs at least 40 passes.
+those profiles runs at least 40 passes, and every kernel runs at least
+ceil(24 / L) + 36 passes. The generator takes L from the kernel's bytes at
+2 bytes an instruction (4 for unfused 32-bit code), which gives the fewest
+lines and the most passes, because the assembler may compress an instruction
+written in full.
 
 The bound of a kernel is the budget of the architecture, min(8, N/L)
 micro-ops a cycle. The testbench takes N, the micro-ops of one pass, from
@@ -711,10 +729,37 @@ the reference model, and L from the program's addresses: the 64-byte lines
 that the bytes from ``gz_khead_NAME`` to ``gz_ktail_NAME`` touch, plus every
 further block that a line of the pass needs because a block ends at its
 second conditional branch or at a taken branch. The design plays no part in
-the bound. The figure is taken over the passes after the first four, as
-section 7 says. With ``+figure=uopc_ipc`` every kernel whose bound is at
-least 7.2 must reach 7.2, and a kernel with a lower bound is printed with its
-bound and figure and does not fail the test.
+the bound.
+
+Before the first pass of a kernel commits, fetch has already looked up the
+blocks of a full FTQ, about ceil(24 / L) passes, and those blocks can only
+come from decode, because no line of the kernel is written before its block
+commits. The figure is therefore taken from pass ceil(24 / L) + 4 on, over
+at least 32 passes, as section 7 says. The 4 further passes leave room for
+the line writes and the return to the cache path. With ``+figure=uopc_ipc``
+the following rules hold for every kernel, and a kernel that breaks one fails
+the test:
+
+- a kernel whose bound is at least 7.2 must reach 7.2;
+- a kernel whose bound is below 7.2 must reach 95 per cent of its bound;
+- a kernel must run a whole pass from the micro-op cache by pass
+  ceil(24 / L) + 4, and no later pass but the last may leave the cache path;
+- the window must hold at least 32 passes (``+uopc_passes_min``).
+
+The target of 7.2 is that of the requirements and is not eased for any
+kernel. The small kernels carry no throughput target.
+``top_uopc_ipc_small_reach`` holds them to the pass rule and the window
+length (``+uopc_reach_check``, ``+uopc_passes_min=32``),
+``top_uopc_ipc_small`` to the window length and the floor of the flushed
+build, and ``top_uopc_ipc_small_flushed`` to the window length alone, as its
+cache is flushed in every pass.
+
+A block spends 9 cycles from P0 to its acceptance from the queue's output
+register, so the FTQ sustains one block a cycle only while 9 + D + 1 <= 24,
+where D is the back end's commit delay after acceptance and the last cycle
+is the training read. The fast runs (``HOT_FAST``) therefore commit each
+micro-op within 14 cycles of accepting it (``+commit_max=14``), and draw
+their delays with ``+keyed_draws`` (section 3.1).
 
 A pass is on the cache path when gz_merge took every one of its micro-ops
 from a micro-op cache packet, which the probe of ``pkt_o`` shows. Every
@@ -726,9 +771,45 @@ the last may leave the cache path. The 24 FTQ entries let at most
 ceil(24 / L) passes be fetched before the first one commits, and the 4
 further passes leave room for the writes and the return to the cache path.
 The throughput, the pass reached and the misses of each kernel are printed
-as figures. A miss is a block that the micro-op cache looked up (the joint
-handshake of ``fetch_req_i``) without a hit (``uopc_hit_block``), counted over
-the passes of the throughput window.
+as figures. A miss is a lookup that leaves F2 of the micro-op cache without a
+hit, counted once and not for a read that is repeated after a write
+conflict, over the passes of the throughput window.
+
+The cycle account (``tb_gz_account_probe``) gives every cycle of a kernel's
+window one cause, and the causes must add up to the cycles with none
+unexplained. A cycle at the back end takes the cause of the merge-stage
+output it follows. The causes of a merge-stage output short of 8 micro-ops
+are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cause
+     - Condition, and its detail
+   * - FTQ empty
+     - no block was at the merge stage, and three cycles earlier the FTQ held
+       no unfetched block. The detail is the last P0 event of the four cycles
+       before: an override whose P0 lookup missed the micro-BTB
+       (micro-BTB miss), any other override, a redirect, or a full FTQ. With
+       no such event P0 supplied a block a cycle and the blocks ran out at
+       their ends (block-end rule).
+   * - F0 stalled
+     - as above, but F0 held a block it could not take: by fetch, by a cache
+       replay after a write conflict, or by the cache lookup
+   * - packet still in the queue
+     - the block was taken by F0 but its packet has not reached the merge
+       stage (in the lookup), or the packet is presented and not taken
+   * - short packet at a block end
+     - the merge stage took a packet, and the block behind it was not there
+       to fill the output
+   * - cache miss
+     - the head block is served by decode, with the miss reason
+   * - path switch, mispredict or correction, prediction override
+     - the recovery after a rewind, a flush or kill, until the merge stage
+       takes a micro-op of the restart block
+   * - merge-stage hold, held after the merge stage, back end not ready
+     - the merge stage or the stages behind it held the micro-ops
 
 The tests are listed in the following table.
 
@@ -745,6 +826,9 @@ The tests are listed in the following table.
    * - ``top_uopc_ipc_small``
      - ``rand_hotloop_2``
      - every kernel at least at its figure from ``flush_hotloop_2``
+   * - ``top_uopc_ipc_small_reach``
+     - ``rand_hotloop_2``
+     - every kernel on the cache path by pass ceil(24 / L) + 4
    * - ``top_uopc_ipc_small_flushed``
      - ``flush_hotloop_2``
      - figures of the kernels with the micro-op cache flushed every pass,
@@ -752,7 +836,11 @@ The tests are listed in the following table.
    * - ``top_uopc_ipc_KIND_SEED``
      - ``rand_hotKIND_SEED``
      - as ``top_uopc_ipc_hot_1``, for ``wide``, ``rvc`` and ``fused`` and
-       seeds 1 and 2, with commits within 15 cycles
+       seeds 1 and 2, with commits within 14 cycles
+   * - ``top_taint_ratio_PROGRAM``
+     - every program above but ``rand_hotloop_2``
+     - every kernel with the taint policy on within 3% of its figure with
+       the policy off
    * - ``top_uopc_slow_PROGRAM``
      - every program above but ``rand_hotloop_2``
      - reach limit and no fall back, commits 40 cycles late
@@ -769,6 +857,16 @@ The tests are listed in the following table.
      - restarts from the micro-op cache within 8 cycles while committed
        lines of a walk through one overflowing set wait to be written; 16 of
        them must see a line written before their first micro-op
+
+Each ``top_taint_ratio_PROGRAM`` test runs a kernel program twice with
+``+keyed_draws`` and the back-end knobs of its throughput test, without and
+with the taint policy (``gzpolicy`` 0x1_0000, its reset value, and
+0x1_032A). Both runs write ``gzpolicy`` before the start trap, so the program
+starts in the same cycle and the cycle-keyed draws of the back end and the
+per-cycle draws of the L2 model fall alike. ``dv/top/taint_ratio.sh``
+compares every kernel figure of the second run with the same kernel of the
+first. Each ratio must lie within 3% of 1, and the smallest is printed as
+``taint_ratio_PROGRAM_min``.
 
 A second build of a kernel program (``flush_PROFILE_SEED``, made by
 ``gen_prog.py --flush-every-pass``) branches from each loop's end to a stub
@@ -1039,9 +1137,10 @@ held to their limits. Each class also prints how many of its restarts saw a
 micro-op cache line written between the redirect and their first micro-op
 (``_with_cache_writes``).
 
-The micro-op cache figure of a kernel counts its micro-ops from the start
-of its fifth pass to the end of its next-to-last pass, whose successor holds
-the exit mispredict, over the cycles between the first and the last of them.
+The micro-op cache figure of a kernel of L blocks a pass counts its
+micro-ops from the start of pass ceil(24 / L) + 4 to the end of its
+next-to-last pass, whose successor holds the exit mispredict, over the
+cycles between the first and the last of them.
 Each kernel is printed with its bound (section 5.1), ``uopc_ipc_min`` is the
 smallest figure of a program, and ``uopc_ipc_min_held`` the smallest of the
 kernels whose bound reaches 7.2. The values in the following table were
