@@ -651,7 +651,7 @@ are listed in the following table.
      - The account splits the cause into an empty FTQ (with the P0 event
        behind it), a stalled F0 (with what stalled it), a packet still in the
        queue and a short packet at a block end. A miss is now counted when a
-       lookup leaves F2 without a hit. The sources are open in the design
+       block leaves F2 without a cache packet, so no count can underflow. The sources are open in the design
        (Known Issues, section 1.3).
      - ``top_uopc_ipc_fused_1``, ``top_uopc_ipc_fused_2`` and the other
        throughput tests

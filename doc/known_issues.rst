@@ -22,12 +22,16 @@ The tests below fail and stay in the suite.
    * - Test
      - Reason
    * - ``top_uopc_ipc_hot_1``, ``top_uopc_ipc_hot_3``,
-       ``top_uopc_ipc_wide_1``, ``top_uopc_ipc_wide_2``,
-       ``top_uopc_ipc_rvc_1``, ``top_uopc_ipc_rvc_2``,
-       ``top_uopc_ipc_fused_1``, ``top_uopc_ipc_fused_2``,
-       ``top_xpage_hot_loop``
+       ``top_uopc_ipc_wide_2``, ``top_uopc_ipc_rvc_1``,
+       ``top_uopc_ipc_rvc_2``, ``top_uopc_ipc_fused_1``,
+       ``top_uopc_ipc_fused_2``
      - the micro-op cache throughput target is missed on some kernels whose
-       bound allows it (section 1.3)
+       bound allows it, a kernel with a lower bound misses 95 per cent of
+       it, or a kernel reaches the cache path after pass ceil(24 / L) + 4
+       (section 1.3)
+   * - ``top_uopc_ipc_small_reach``
+     - kernel s008_a52 of ``rand_hotloop_2`` runs its first whole pass from
+       the micro-op cache in pass 17 against 16
    * - ``top_uopc_slow_*`` (eight tests), ``top_uopc_r3_4_inner_flip``
      - with commits 40 cycles late, some kernels run their first whole pass
        from the micro-op cache one to nine passes after ceil(24 / L) + 4
@@ -94,24 +98,27 @@ The items below are measured or run, and miss or are only partly done.
    * - Item
      - Status
    * - Micro-op cache throughput, 7.2 micro-ops a cycle
-     - missed after four attempts. On the merged design 32 kernels of the
-       eight throughput tests whose bound reaches 7.2 miss it (45 before this
-       round). The worst are 4.72 (``make test``, ``top_uopc_ipc_hot_1``,
-       s024_a24), 2.73 (``_hot_3``, s170_a44), 4.80 (``_wide_1``, s024_a20),
-       3.72 (``_wide_2``, s024_a60), 4.80 (``_rvc_1``, s024_a52), 4.24
-       (``_rvc_2``, s024_a60), 5.99 (``_fused_1``, s032_a16) and 6.13
-       (``_fused_2``, s040_a52). The loop across a page of
-       ``top_xpage_hot_loop`` gives 7.14. The cycle account of these tests
-       gives the causes: the passes before the lines are written (lines not
-       built, short lines built while the loop branch was still
-       mispredicted), the hold of a block behind a crossing instruction, and
-       cycles without a block from the next-PC unit after a taken branch
+     - missed. Measured from pass ceil(24 / L) + 4 over at least 32 passes,
+       13 of the 125 kernels of the eight throughput tests whose bound
+       reaches 7.2 miss it (32 with the earlier window). The worst are 5.71
+       (``make test``, ``top_uopc_ipc_hot_1``, s096_a16), 2.73 (``_hot_3``,
+       s170_a44), 6.17 (``_wide_2``, s024_a60), 6.92 (``_rvc_1``, s064_a00),
+       6.80 (``_fused_1``, s032_a16) and 6.88 (``_fused_2``, s048_a48), and
+       ``_wide_1`` and ``_rvc_2`` reach it on every kernel. All three kernels
+       with a lower bound miss 95 per cent of it: s024_a56 of ``_fused_1``
+       (4.85 against 6.17), s024_a60 (5.04 against 6.41) and s032_a56 (5.31
+       against 6.08) of ``_fused_2``. Eight kernels reach the cache path
+       after pass ceil(24 / L) + 4 or never (s096_a16, s128_a56, s170_a44
+       and s220_a08). The cycle account gives the causes: lines never built,
+       one to six short packets at block ends in every pass of kernels that
+       run wholly from the cache, packets that have not left the lookup, and
+       a full FTQ with no block left to fetch on small kernels whose back end
+       commits within 14 cycles
    * - Taint policy on against off, hot loop
-     - not shown. ``top_taint_ratio_hotloop_1`` compares the worst kernel
-       figure of two runs, which the timing of each run moves by several per
-       cent, and gives 1.2034 on the merged design (the run with the policy
-       faster); the test checks only that the run with the policy is not
-       slower
+     - met. Every kernel of the eight throughput programs gives the same
+       figure with the policy on as with it off (``top_taint_ratio_hotloop_1``
+       and the seven other ``top_taint_ratio_*`` tests of the throughput
+       programs)
    * - 400 MHz at the slow corner, whole design, synthesis
      - missed after two attempts in this round. ``make synth-gz_ifu`` on the
        merged design gives -1,219.8 ps (1,278,906 cells, total -33,484 ps),

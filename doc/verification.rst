@@ -771,9 +771,11 @@ the last may leave the cache path. The 24 FTQ entries let at most
 ceil(24 / L) passes be fetched before the first one commits, and the 4
 further passes leave room for the writes and the return to the cache path.
 The throughput, the pass reached and the misses of each kernel are printed
-as figures. A miss is a lookup that leaves F2 of the micro-op cache without a
-hit, counted once and not for a read that is repeated after a write
-conflict, over the passes of the throughput window.
+as figures. A miss is a block that leaves F2 of the micro-op cache without
+sending a packet (``uopc_hit_block``), counted once when it leaves, over the
+passes of the throughput window. A read repeated after a write conflict
+counts only on its second pass through F2, and a tag hit that sends no packet
+counts as a miss.
 
 The cycle account (``tb_gz_account_probe``) gives every cycle of a kernel's
 window one cause, and the causes must add up to the cycles with none
@@ -1167,18 +1169,23 @@ written.
      - 8
      - 8
      - ``top_uopc_mispredict_latency``
-   * - ``uopc_ipc_min``
-     - 7.2
-     - 2.6
-     - ``top_uopc_ipc_hot_1``
    * - ``uopc_ipc_min_held``
      - 7.2
-     - 2.85, 3.88, 3.82
-     - ``top_uopc_ipc_hot_3``, ``top_uopc_ipc_wide_1``, ``_wide_2``
+     - 5.71, 2.73
+     - ``top_uopc_ipc_hot_1``, ``_hot_3``
    * - ``uopc_ipc_min_held``
      - 7.2
-     - 3.00, 3.05, 2.10, 1.94
-     - ``top_uopc_ipc_rvc_1``, ``_rvc_2``, ``_fused_1``, ``_fused_2``
+     - 7.95, 6.17, 6.92, 7.73
+     - ``top_uopc_ipc_wide_1``, ``_wide_2``, ``_rvc_1``, ``_rvc_2``
+   * - ``uopc_ipc_min_held``
+     - 7.2
+     - 6.80, 6.88
+     - ``top_uopc_ipc_fused_1``, ``_fused_2``
+   * - ``uopc_ipc_NAME`` of a kernel with a bound below 7.2
+     - 95% of the bound
+     - 4.85 of 6.50, 5.04 of 6.75, 5.31 of 6.40
+     - ``top_uopc_ipc_fused_1`` (s024_a56), ``_fused_2`` (s024_a60,
+       s032_a56)
    * - ``uopc_reach_NAME``
      - ceil(24 / L) + 4
      - 0 to 1 of 16 kernels reached
@@ -1215,7 +1222,9 @@ written.
 
 The kernels of ``top_uopc_ipc_fused_1`` (``s024_a56``, 6.50) and
 ``top_uopc_ipc_fused_2`` (``s024_a60``, 6.75, and ``s032_a56``, 6.40) have
-bounds below 7.2 and are printed only. The prediction accuracy of the
+bounds below 7.2 and are held to 95 per cent of them. The throughput figures
+of this table were measured with the single tests named, on the design of
+this plan's throughput window. The prediction accuracy of the
 branch-dense kernels (``top_pred_rand_*``,
 ``cond_mispredict_rate``, ``ind_mispredict_rate``, ``ret_mispredict_rate``)
 and the FTQ-full stall cycles (``top_uopc_ftq_full_stall``) are printed as
