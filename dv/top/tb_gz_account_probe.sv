@@ -250,8 +250,10 @@ module tb_gz_account_probe (
   longint unsigned lag_seen    [int unsigned];
   bit              ubtb_hit_at [longint unsigned];
   miss_e           p0_event_at [longint unsigned];
-  logic [FtqIdxW+63:0] counted_miss;
-  longint unsigned counted_at;
+  logic [FtqIdxW+63:0] open_lookup;
+  bit              open_valid;
+  bit              open_hit;
+  bit              open_complete;
 
   function automatic miss_e p0_reason();
     for (int back = 0; back <= P0Lookback; back++) begin
@@ -300,14 +302,29 @@ module tb_gz_account_probe (
         if (p0_event_at.exists(now - 64)) p0_event_at.delete(now - 64);
       end
 
-      // A lookup that left F2 without a hit is a miss, once, and a lookup
-      // read again after a write conflict is counted only on its second read.
-      if (u_uopc.f2_complete && !u_uopc.f2_hit && !u_uopc.again) begin
+      // A block that completed F2 without a cache packet (uopc_hit_block)
+      // is a miss, counted once when it leaves F2. A read repeated after a
+      // write conflict counts only on its second pass through F2, and a tag
+      // hit that sends no packet is a miss.
+      begin
         logic [FtqIdxW+63:0] lookup;
-        lookup = {u_uopc.f2_q.req.ftq_idx, u_uopc.f2_q.req.start_pc};
-        if (!(counted_at + 1 == now && counted_miss == lookup)) gz_tb_predict_pkg::uopc_misses++;
-        counted_miss = lookup;
-        counted_at   = now;
+        bit                  present;
+        lookup  = {u_uopc.f2_q.req.ftq_idx, u_uopc.f2_q.req.start_pc};
+        present = u_uopc.f2_valid_q && !u_uopc.again;
+        if (open_valid && !(present && lookup == open_lookup)) begin
+          if (open_complete && !open_hit) gz_tb_predict_pkg::uopc_misses++;
+          open_valid = 0;
+        end
+        if (present) begin
+          if (!open_valid) begin
+            open_valid    = 1;
+            open_lookup   = lookup;
+            open_hit      = 0;
+            open_complete = 0;
+          end
+          if (u_uopc.uopc_hit_block) open_hit = 1;
+          if (u_uopc.f2_complete) open_complete = 1;
+        end
       end
     end
   end
