@@ -869,9 +869,8 @@ per-cycle draws of the L2 model fall alike. ``dv/top/taint_ratio.sh``
 compares every kernel figure of the second run with the same kernel of the
 first. Each ratio must lie within 3% of 1, and the smallest is printed as
 ``taint_ratio_PROGRAM_min``. The tests of a measured region
-(``top_taint_ratio_straight_line``, ``_taint_loop``) draw from the shared
-stream, so their timing differs between the runs, and they fail only a run
-with the policy that is more than 3% slower.
+(``top_taint_ratio_straight_line``, ``_taint_loop``) run the same way and
+compare the instructions a cycle of the region, within 3% of 1.
 
 A second build of a kernel program (``flush_PROFILE_SEED``, made by
 ``gen_prog.py --flush-every-pass``) branches from each loop's end to a stub
@@ -1220,7 +1219,7 @@ written.
      - ``top_taint_ratio_straight_line``
    * - ``taint_ratio_taint_loop``
      - within 3%
-     - 1.0327 (the run with the policy faster)
+     - 1.0000
      - ``top_taint_ratio_taint_loop``
    * - ``taint_ratio_PROGRAM_min``, ``_max``
      - within 3%

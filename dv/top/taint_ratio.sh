@@ -78,14 +78,12 @@ if [ -z "$off" ] || [ -z "$on" ]; then
   exit 1
 fi
 
-# These runs draw from the shared stream, so only a slower run with the
-# policy fails.
-awk -v name="$name" -v off="$off" -v on="$on" -v low="$low" 'BEGIN {
+awk -v name="$name" -v off="$off" -v on="$on" -v low="$low" -v high="$high" 'BEGIN {
   if (off <= 0) { print "TEST FAILED: zero throughput without the policy"; exit 1 }
   ratio = on / off;
   printf "FIGURE taint_off_%s %.4f\n", name, off;
   printf "FIGURE taint_on_%s %.4f\n", name, on;
   printf "FIGURE taint_ratio_%s %.4f\n", name, ratio;
-  if (ratio < low) { printf "TEST FAILED: ratio %.4f below %.2f\n", ratio, low; exit 1 }
+  if (ratio < low || ratio > high) { printf "TEST FAILED: ratio %.4f outside %.2f to %.2f\n", ratio, low, high; exit 1 }
   print "TEST PASSED";
 }'

@@ -88,18 +88,19 @@ $(foreach seed,1 2,$(eval $(call gz_top_test,top_policy_rand_policy_$(seed),rand
 # ------------------------------------------------------------------------------
 
 # gz_taint_ratio: test name, program, figure knobs, and the figure to compare,
-# or none for the marked region. Both runs use the figure back end, and the
-# second writes gzpolicy before the start trap.
+# or none for the marked region. Both runs use the figure back end with keyed
+# draws and write gzpolicy before the start trap, the first with its reset
+# value, so they see the same timing.
 define gz_taint_ratio
 $(call gz_cmd_test,top_taint_ratio_$(1),\
-  $(call gz_sim_cmd,$(ROOT)/$(TOP_TB),tb_gz_ifu,1,+seed=1 +prog=$(ROOT)/$(TOP_PROGS)/$(2) $(TOP_FIGURE) $(3)) > off.log 2>&1 ; \
+  $(call gz_sim_cmd,$(ROOT)/$(TOP_TB),tb_gz_ifu,1,+seed=1 +prog=$(ROOT)/$(TOP_PROGS)/$(2) $(TOP_FIGURE) $(3) $(POLICY_OFF)) > off.log 2>&1 ; \
   $(call gz_sim_cmd,$(ROOT)/$(TOP_TB),tb_gz_ifu,1,+seed=1 +prog=$(ROOT)/$(TOP_PROGS)/$(2) $(TOP_FIGURE) $(3) $(POLICY_TAINT)) > on.log 2>&1 ; \
   bash $(ROOT)/dv/top/taint_ratio.sh $(1) off.log on.log $(4))
 $(TEST_DIR)/top_taint_ratio_$(1)/result: $(TOP_PROGS)/$(2)/trace.txt $(TOP_PROGS)/$(2)/image.hex
 endef
 
-$(eval $(call gz_taint_ratio,straight_line,straight_line,+figure=legacy_ipc +ipc_target=0,))
-$(eval $(call gz_taint_ratio,taint_loop,taint_loop,+figure=legacy_ipc +ipc_target=0,))
+$(eval $(call gz_taint_ratio,straight_line,straight_line,+figure=legacy_ipc +ipc_target=0 +keyed_draws=1,))
+$(eval $(call gz_taint_ratio,taint_loop,taint_loop,+figure=legacy_ipc +ipc_target=0 +keyed_draws=1,))
 
 # ------------------------------------------------------------------------------
 # Deferred fill
