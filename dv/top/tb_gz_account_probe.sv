@@ -56,15 +56,15 @@ module tb_gz_account_probe (
     QueuedPacket,
     DetailNone,
     DetailCount
-  } miss_e;
+  } detail_e;
 
   // one cause a cycle, with its detail
   typedef struct packed {
-    cause_e cause;
-    miss_e  miss;
+    cause_e  cause;
+    detail_e detail;
   } slot_t;
 
-  localparam slot_t SlotFull = '{cause: CauseFull, miss: DetailNone};
+  localparam slot_t SlotFull = '{cause: CauseFull, detail: DetailNone};
 
   function automatic string cause_name(input cause_e cause);
     case (cause)
@@ -73,19 +73,19 @@ module tb_gz_account_probe (
       CauseF0Stall:     return "F0 stalled";
       CauseQueued:      return "packet still in the queue";
       CauseShortPacket: return "short packet at a block end";
-      CauseSwitch:     return "path switch";
-      CauseMiss:       return "cache miss";
-      CauseMispredict: return "mispredict or correction";
-      CauseMergeHold:  return "merge-stage hold";
-      CauseOverride:   return "prediction override";
-      CauseDownstream: return "held after the merge stage";
-      CauseBackEnd:    return "back end not ready";
-      default:         return "unexplained";
+      CauseSwitch:      return "path switch";
+      CauseMiss:        return "cache miss";
+      CauseMispredict:  return "mispredict or correction";
+      CauseMergeHold:   return "merge-stage hold";
+      CauseOverride:    return "prediction override";
+      CauseDownstream:  return "held after the merge stage";
+      CauseBackEnd:     return "back end not ready";
+      default:          return "unexplained";
     endcase
   endfunction
 
-  function automatic string miss_name(input miss_e miss);
-    case (miss)
+  function automatic string detail_name(input detail_e detail);
+    case (detail)
       MissNotBuilt:      return "not built";
       MissRefused:       return "refused by the build buffer";
       MissShortLine:     return "short line";
@@ -124,7 +124,7 @@ module tb_gz_account_probe (
 
   fate_e       fate         [logic [63:0]];
   logic [63:0] start_of     [2**FtqIdxW];
-  miss_e       reason_of    [2**FtqIdxW];
+  detail_e     reason_of    [2**FtqIdxW];
   logic [63:0] line_block   [logic [64:0]];
   logic [64:0] occupant     [Banks][Sets][Ways];
   logic        occupied     [Banks][Sets][Ways];
@@ -141,7 +141,7 @@ module tb_gz_account_probe (
     fate[start] = value;
   endfunction
 
-  function automatic miss_e classify_miss();
+  function automatic detail_e classify_miss();
     logic [63:0] start;
     start = u_uopc.f2_q.req.start_pc;
     if (u_uopc.f2_q.ctl.covered && !u_uopc.seq_ok) return MissSequence;
@@ -249,13 +249,15 @@ module tb_gz_account_probe (
   longint unsigned f0_taken_at [gz_ftq_idx_t];
   longint unsigned lag_seen    [int unsigned];
   bit              ubtb_hit_at [longint unsigned];
-  miss_e           p0_event_at [longint unsigned];
-  logic [FtqIdxW+63:0] open_lookup;
-  bit              open_valid;
-  bit              open_hit;
-  bit              open_complete;
+  detail_e         p0_event_at [longint unsigned];
 
-  function automatic miss_e p0_reason();
+  // the block in F2, for the miss count
+  logic [FtqIdxW+63:0] open_lookup;
+  bit                  open_valid;
+  bit                  open_hit;
+  bit                  open_complete;
+
+  function automatic detail_e p0_reason();
     for (int back = 0; back <= P0Lookback; back++) begin
       longint unsigned at;
       if (gz_tb_pkg::cycle < back) break;
@@ -290,11 +292,11 @@ module tb_gz_account_probe (
           else lag_seen[taken_lag] = 1;
           f0_taken_at.delete(u_merge.in_uop[lane].pos.ftq_idx);
         end
-      if (!u_nextpc.fetch_req_o.valid) f0_slot[now] = '{cause: CauseFtqEmpty, miss: p0_reason()};
+      if (!u_nextpc.fetch_req_o.valid) f0_slot[now] = '{cause: CauseFtqEmpty, detail: p0_reason()};
       else if (!u_uopc.ready_o)
-        f0_slot[now] = '{cause: CauseF0Stall, miss: (u_uopc.again || u_uopc.replay_q) ? F0CacheReplay : F0CacheBusy};
-      else if (!u_ifetch.fetch_req_ready_o) f0_slot[now] = '{cause: CauseF0Stall, miss: F0FetchBusy};
-      else f0_slot[now] = '{cause: CauseQueued, miss: QueuedLookup};
+        f0_slot[now] = '{cause: CauseF0Stall, detail: (u_uopc.again || u_uopc.replay_q) ? F0CacheReplay : F0CacheBusy};
+      else if (!u_ifetch.fetch_req_ready_o) f0_slot[now] = '{cause: CauseF0Stall, detail: F0FetchBusy};
+      else f0_slot[now] = '{cause: CauseQueued, detail: QueuedLookup};
 
       if (now >= 64) begin
         if (f0_slot.exists(now - 64)) f0_slot.delete(now - 64);
@@ -356,17 +358,17 @@ module tb_gz_account_probe (
     longint unsigned looked;
     head_idx = u_merge.order_peek[0].ftq_idx;
     looked = gz_tb_pkg::cycle > FetchLag ? gz_tb_pkg::cycle - FetchLag : 0;
-    if (!u_merge.advance) return '{cause: CauseDownstream, miss: DetailNone};
-    if (u_merge.halt_now) return '{cause: CauseMergeHold, miss: DetailNone};
+    if (!u_merge.advance) return '{cause: CauseDownstream, detail: DetailNone};
+    if (u_merge.halt_now) return '{cause: CauseMergeHold, detail: DetailNone};
     if (u_merge.order_count_q == '0 || (u_merge.head_uopc && !u_merge.take_pkt && !u_uopc.pkt_o.valid)) begin
       if (recovering) return recovery;
       if (f0_slot.exists(looked)) return f0_slot[looked];
-      return '{cause: CauseQueued, miss: QueuedLookup};
+      return '{cause: CauseQueued, detail: QueuedLookup};
     end
     if (u_merge.head_uopc && !u_merge.take_pkt)
-      return recovering ? recovery : '{cause: CauseQueued, miss: QueuedPacket};
-    if (u_merge.head_uopc) return '{cause: CauseShortPacket, miss: DetailNone};
-    return '{cause: CauseMiss, miss: reason_of[head_idx]};
+      return recovering ? recovery : '{cause: CauseQueued, detail: QueuedPacket};
+    if (u_merge.head_uopc) return '{cause: CauseShortPacket, detail: DetailNone};
+    return '{cause: CauseMiss, detail: reason_of[head_idx]};
   endfunction
 
   always @(posedge clk_i) begin
@@ -409,16 +411,16 @@ module tb_gz_account_probe (
       if (u_uopc.flush_i) begin
         recovering  = 1;
         recover_all = 1;
-        recovery    = '{cause: CauseMispredict, miss: DetailNone};
+        recovery    = '{cause: CauseMispredict, detail: DetailNone};
       end else if (u_uopc.kill_i.valid) begin
         recovering  = 1;
         recover_all = u_uopc.kill_i.all;
         recover_idx = u_uopc.kill_i.ftq_idx;
         if (rewind_age <= 4 && rewind_idx == u_uopc.kill_i.ftq_idx)
-          recovery = rewind_to_uopc ? '{cause: CauseSwitch, miss: DetailNone} :
-              '{cause: CauseMiss, miss: reason_of[rewind_idx]};
-        else if (corr_age <= 4) recovery = '{cause: CauseMispredict, miss: DetailNone};
-        else recovery = '{cause: CauseOverride, miss: DetailNone};
+          recovery = rewind_to_uopc ? '{cause: CauseSwitch, detail: DetailNone} :
+              '{cause: CauseMiss, detail: reason_of[rewind_idx]};
+        else if (corr_age <= 4) recovery = '{cause: CauseMispredict, detail: DetailNone};
+        else recovery = '{cause: CauseOverride, detail: DetailNone};
       end
     end
   end
@@ -445,8 +447,8 @@ module tb_gz_account_probe (
           break;
         end
       if (taken >= 8) slot = SlotFull;
-      else if (!u_uq.uop_ready_i) slot = '{cause: CauseBackEnd, miss: DetailNone};
-      else if (!merge_slot.exists(gz_tb_pkg::cycle - lag)) slot = '{cause: CauseUnknown, miss: DetailNone};
+      else if (!u_uq.uop_ready_i) slot = '{cause: CauseBackEnd, detail: DetailNone};
+      else if (!merge_slot.exists(gz_tb_pkg::cycle - lag)) slot = '{cause: CauseUnknown, detail: DetailNone};
       else begin
         slot = merge_slot[gz_tb_pkg::cycle-lag];
         if (slot.cause == CauseFull) slot.cause = CauseDownstream;
@@ -501,7 +503,7 @@ module tb_gz_account_probe (
         if (!account.exists(at)) counts[CauseUnknown]++;
         else begin
           counts[account[at].cause]++;
-          details[account[at].cause][account[at].miss]++;
+          details[account[at].cause][account[at].detail]++;
         end
       end
       sum = 0;
@@ -515,7 +517,7 @@ module tb_gz_account_probe (
           text = {text, " ("};
           for (int detail = 0; detail < DetailCount; detail++)
             if (details[cause][detail] != 0)
-              text = {text, $sformatf("%s %0d, ", miss_name(miss_e'(detail)), details[cause][detail])};
+              text = {text, $sformatf("%s %0d, ", detail_name(detail_e'(detail)), details[cause][detail])};
           text = {text.substr(0, text.len() - 3), ")"};
         end
         text = {text, ","};
