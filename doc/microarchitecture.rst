@@ -357,8 +357,9 @@ is built for it with the following rules, which the gz_uopc section details:
   pass, and must never run slower than on the legacy path alone.
 
 The FTQ holds a block from prediction to commit plus one training cycle, so
-8 + D + 1 <= 24 for a commit delay D of up to 15 cycles, where 8 is the
-latency from prediction to delivery on a cache hit.
+one block a cycle is sustained while 9 + D + 1 <= 24, where 9 is the number
+of cycles from P0 to acceptance from the queue's output register on a cache
+hit and D is the back end's commit delay after acceptance, at most 14 cycles.
 
 9 Unit Sections
 ===============

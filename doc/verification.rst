@@ -394,9 +394,13 @@ The knobs are plusargs, listed in the following table with their defaults.
    * - ``figure``
      - none
      - the figure to measure and check, section 7
-   * - ``uopc_warm``
-     - 4
-     - kernel passes left out before the throughput window
+   * - ``uopc_passes_min``
+     - 32 with ``+figure=uopc_ipc``, 2 otherwise
+     - fewest kernel passes in the throughput window
+   * - ``uopc_reach_check``
+     - 0
+     - 1 holds the kernels of ``+figure=uopc_ipc_figures`` to the cache
+       path by pass ceil(24 / L) + 4
    * - ``replay_x0_min``
      - 0
      - replayed loads into x0 that must be delivered
