@@ -808,7 +808,9 @@ are listed in the following table.
        stage (in the lookup), or the packet is presented and not taken
    * - short packet at a block end
      - the merge stage took a packet, and the block behind it was not there
-       to fill the output
+       to fill the output. The detail says whether a micro-op of the packet
+       is a predicted-taken branch (after a taken branch) or not (at a line
+       end).
    * - cache miss
      - the head block is served by decode, with the miss reason
    * - path switch, mispredict or correction, prediction override

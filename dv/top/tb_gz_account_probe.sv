@@ -54,6 +54,8 @@ module tb_gz_account_probe (
     F0CacheBusy,
     QueuedLookup,
     QueuedPacket,
+    ShortTaken,
+    ShortLineEnd,
     DetailNone,
     DetailCount
   } detail_e;
@@ -104,6 +106,8 @@ module tb_gz_account_probe (
       F0CacheBusy:       return "by the cache lookup";
       QueuedLookup:      return "in the lookup";
       QueuedPacket:      return "presented, not taken";
+      ShortTaken:        return "after a taken branch";
+      ShortLineEnd:      return "at a line end";
       default:           return "none";
     endcase
   endfunction
@@ -367,7 +371,12 @@ module tb_gz_account_probe (
     end
     if (u_merge.head_uopc && !u_merge.take_pkt)
       return recovering ? recovery : '{cause: CauseQueued, detail: QueuedPacket};
-    if (u_merge.head_uopc) return '{cause: CauseShortPacket, detail: DetailNone};
+    if (u_merge.head_uopc) begin
+      for (int lane = 0; lane < PktLanes; lane++)
+        if (u_merge.in_live[lane] && u_merge.in_uop[lane].pred_taken)
+          return '{cause: CauseShortPacket, detail: ShortTaken};
+      return '{cause: CauseShortPacket, detail: ShortLineEnd};
+    end
     return '{cause: CauseMiss, detail: reason_of[head_idx]};
   endfunction
 
