@@ -9,4 +9,5 @@ gz_nextpc_train.sv
 gz_nextpc_stage.sv
 gz_nextpc_restart.sv
 gz_nextpc_ftq.sv
+gz_nextpc_p0.sv
 gz_nextpc.sv

@@ -287,36 +287,19 @@ module gz_nextpc
   // P0 next-PC select
   // ===========================================================================
 
-  // After a restart that found the FTQ full, or while P0 is held, the new
-  // block waits here with its flags until it can be allocated.
-  gz_vaddr_t                         pc_q;
-  logic                              redirect_pending_q;
-  logic                              force_taint_pending_q;
-  logic                              ras_stall_q;
   logic                              clear_pending_q;
-  logic                              first_pending_q;
-  logic                              resolved_pending_q;
-  logic                              p0_first;
-  logic                              p0_resolved;
-  gz_domain_t                        domain_q;
-  logic                              tage_ready_q;
-
+  gz_domain_t                        domain;
   gz_vaddr_t                         p0_pc;
   gz_priv_e                          p0_priv;
-  logic                              p0_redirect;
-  logic                              p0_force_taint;
-  logic                              p0_run;
+  logic                              p0_first;
+  logic                              p0_keepable;
   gz_vaddr_t                         p0_line_next;
   fetch_req_t                        p0_block;
   gz_p0_meta_t                       p0_meta;
   gz_ras_ckpt_t                      p0_ckpt;
-  logic                              p0_underflow;
   gz_ras_op_e                        p0_ras_op;
   gz_vaddr_t                         p0_link;
 
-  logic                              ubtb_hit;
-  gz_ubtb_data_t                     ubtb_data;
-  logic                              ubtb_use;
   logic                              ubtb_write;
   gz_vaddr_t                         ubtb_write_pc;
   gz_priv_e                          ubtb_write_priv;
@@ -326,139 +309,62 @@ module gz_nextpc
   logic                              full;
   gz_ftq_idx_t                       tail;
   logic                              alloc;
-  logic                              hold;
 
-  always_comb begin
-    if (back_pc_sel_q) p0_pc = back_pc_q;
-    else if (override_pc_sel_q) p0_pc = p3_block.next_pc;
-    else p0_pc = pc_q;
-    p0_priv        = restart_lookup_q ? restart_priv_q : priv_q;
-    p0_redirect    = restart_back || redirect_pending_q;
-    p0_first       = redirect_valid || (first_pending_q && !restart);
-    p0_force_taint = redirect_valid ? redirect_mistaint : !correct && force_taint_pending_q;
-    p0_run         = run_q || redirect_valid;
-    p0_line_next   = gz_line_next(p0_pc);
-
-    // first block after a mispredicted resolution
-    if (redirect_valid) p0_resolved = !(redirect_trap || redirect_mistaint);
-    else p0_resolved = resolved_pending_q && !restart;
-  end
-
-  gz_ubtb #(
-      .Cfg   (Cfg),
-      .data_t(gz_ubtb_data_t)
-  ) u_ubtb (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .flush_i        (pred_flush_o),
-      .lookup_pc_i    (pc_q),
-      .restart_pc_i   (back_pc_q),
-      .override_pc_i  (p3_block.next_pc),
-      .lookup_priv_i  (priv_q),
-      .restart_priv_i (restart_priv_q),
-      .restart_i      (restart_lookup_q),
-      .restart_back_i (back_lookup_q),
-      .lookup_domain_i(domain_q),
-      .hit_o          (ubtb_hit),
-      .data_o         (ubtb_data),
-      .write_i        (ubtb_write),
-      .write_pc_i     (ubtb_write_pc),
-      .write_priv_i   (ubtb_write_priv),
-      .write_domain_i (ubtb_write_domain),
-      .write_data_i   (ubtb_write_data)
+  gz_nextpc_p0 #(
+      .Cfg        (Cfg),
+      .fetch_req_t(fetch_req_t)
+  ) u_p0 (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .redirect_valid_i   (redirect_valid),
+      .redirect_trap_i    (redirect_trap),
+      .redirect_mistaint_i(redirect_mistaint),
+      .restart_i          (restart),
+      .restart_back_i     (restart_back),
+      .correct_i          (correct),
+      .restart_lookup_i   (restart_lookup_q),
+      .back_lookup_i      (back_lookup_q),
+      .back_pc_sel_i      (back_pc_sel_q),
+      .override_pc_sel_i  (override_pc_sel_q),
+      .back_pc_i          (back_pc_q),
+      .restart_priv_i     (restart_priv_q),
+      .mode_i             (mode),
+      .override_pc_i      (p3_block.next_pc),
+      .p3_stall_i         ((override || cut) && p3_underflow),
+      .lpad_stall_i       (lpad_stall_i),
+      .domain_i           (policy_i.domain),
+      .tage_ready_i       (tage_ready_i),
+      .tail_i             (tail),
+      .full_i             (full),
+      .ubtb_flush_i       (pred_flush_o),
+      .ubtb_write_i       (ubtb_write),
+      .ubtb_write_pc_i    (ubtb_write_pc),
+      .ubtb_write_priv_i  (ubtb_write_priv),
+      .ubtb_write_domain_i(ubtb_write_domain),
+      .ubtb_write_data_i  (ubtb_write_data),
+      .ras_top_i          (ras_top_i),
+      .ras_count_i        (ras_count_i),
+      .ras_value_i        (ras_value_i),
+      .running_o          (run_q),
+      .priv_o             (priv_q),
+      .domain_o           (domain),
+      .alloc_o            (alloc),
+      .pc_o               (p0_pc),
+      .p0_priv_o          (p0_priv),
+      .first_o            (p0_first),
+      .keepable_o         (p0_keepable),
+      .line_next_o        (p0_line_next),
+      .block_o            (p0_block),
+      .meta_o             (p0_meta),
+      .ckpt_o             (p0_ckpt),
+      .ras_op_o           (p0_ras_op),
+      .link_o             (p0_link)
   );
 
-  // One select follows the entry compare: the entry's next PC, the stack top,
-  // the line end, or for a return on an empty stack its own address, which
-  // ends the block at itself and holds P0 until a restart.
-  always_comb begin
-    ubtb_use     = ubtb_hit && tage_ready_q;
-    p0_underflow = ubtb_use && ubtb_data.cfi == CfiRet && ubtb_data.taken && ras_count_i == '0;
-    p0_link      = gz_fall_through(p0_pc, p0_line_next, ubtb_data.end_offset, ubtb_data.len);
-    p0_ras_op    = ubtb_use ? gz_ras_action(ubtb_data.cfi, ubtb_data.taken) : RasNone;
-    if (p0_underflow) p0_ras_op = RasNone;
-
-    p0_block             = '0;
-    p0_block.valid       = 1'b1;
-    p0_block.ftq_idx     = tail;
-    p0_block.start_pc    = p0_pc;
-    p0_block.priv        = p0_priv;
-    p0_block.force_taint = p0_force_taint;
-    p0_block.redirect    = p0_redirect;
-    p0_block.uopc_mode   = mode;
-    if (ubtb_use) begin
-      p0_block.end_offset = ubtb_data.end_offset;
-      p0_block.taken      = ubtb_data.taken;
-      p0_block.cfi        = ubtb_data.cfi;
-      p0_block.len        = ubtb_data.len;
-      p0_block.crosses    = ubtb_data.crosses;
-      if (ubtb_data.cfi == CfiRet && ubtb_data.taken) p0_block.next_pc = ras_value_i;
-      else p0_block.next_pc = ubtb_data.next_pc;
-    end else begin
-      p0_block.end_offset = HalfOffW'(LineHalfs - 1);
-      p0_block.taken      = 1'b0;
-      p0_block.cfi        = CfiNone;
-      p0_block.crosses    = 1'b0;
-      p0_block.next_pc    = p0_line_next;
-    end
-    // the stack count comes late from gz_ras, so the empty test selects last
-    if (p0_underflow) p0_block.next_pc = gz_pos_pc(p0_pc, ubtb_data.end_offset);
-
-    p0_ckpt = '{priv: p0_priv, top: ras_top_i, count: ras_count_i, value: ras_value_i};
-
-    p0_meta = '0;
-    p0_meta.ras = p0_ckpt;
-    p0_meta.domain = domain_q;
-    p0_meta.ubtb_hit = ubtb_use;
-    p0_meta.ras_underflow = p0_underflow;
-
-    // An override or cut at a return on an empty stack holds P0 from its own
-    // cycle.
-    hold = lpad_stall_i || (ras_stall_q && !restart) || ((override || cut) && p3_underflow);
-    alloc = p0_run && !full && !hold;
-  end
-
-  // The domain is taken one cycle late, which is before the first prediction
-  // in a new domain, because that comes from the refetch that follows the
-  // domain write on the trap port. The end of the TAGE sweep is also taken
-  // one cycle late, which only delays the first micro-BTB use.
+  // A domain switch clears the stacks again with the first redirect after it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      domain_q     <= '0;
-      tage_ready_q <= 1'b0;
-    end else begin
-      domain_q     <= policy_i.domain;
-      tage_ready_q <= tage_ready_i;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      run_q                 <= 1'b0;
-      priv_q                <= PrivM;
-      redirect_pending_q    <= 1'b0;
-      force_taint_pending_q <= 1'b0;
-      ras_stall_q           <= 1'b0;
-      clear_pending_q       <= 1'b0;
-      first_pending_q       <= 1'b0;
-      resolved_pending_q    <= 1'b0;
-    end else begin
-      if (redirect_valid) run_q <= 1'b1;
-      priv_q                <= p0_priv;
-      redirect_pending_q    <= p0_redirect && !alloc;
-      force_taint_pending_q <= p0_force_taint && !alloc;
-      first_pending_q       <= p0_first && !alloc;
-      resolved_pending_q    <= p0_resolved && !alloc;
-      if (((override || cut) && p3_underflow) || (alloc && p0_underflow)) ras_stall_q <= 1'b1;
-      else if (restart) ras_stall_q <= 1'b0;
-      clear_pending_q <= flush_req_i.domain_switch || (clear_pending_q && !redirect_valid);
-    end
-  end
-
-  // An underflowed return leaves pc_q unused until the restart that ends the
-  // hold.
-  always_ff @(posedge clk_i) begin
-    pc_q <= alloc ? p0_block.next_pc : p0_pc;
+    if (!rst_ni) clear_pending_q <= 1'b0;
+    else clear_pending_q <= flush_req_i.domain_switch || (clear_pending_q && !redirect_valid);
   end
 
   // ===========================================================================
@@ -478,7 +384,7 @@ module gz_nextpc
       .p0_block_i         (p0_block),
       .p0_ckpt_i          (p0_ckpt),
       .p0_line_next_i     (p0_line_next),
-      .p0_keepable_i      (p0_first && (ubtb_use || p0_resolved)),
+      .p0_keepable_i      (p0_keepable),
       .p0_fetched_i       (bypass && take),
       .take_i             (take),
       .take_idx_i         (fetch_req_o.ftq_idx),
@@ -649,7 +555,7 @@ module gz_nextpc
     pred_req_o.valid = alloc;
     pred_req_o.pc = p0_pc;
     pred_req_o.priv = p0_priv;
-    pred_req_o.domain = domain_q;
+    pred_req_o.domain = domain;
     pred_flush_o = flush_req_i.pred || (flush_req_i.domain_switch && policy_i.flush_pred_on_switch);
   end
 
@@ -744,21 +650,13 @@ module gz_nextpc
   else $error("gz_nextpc: fetch request changed before it was taken");
 
   a_no_fetch_before_start :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !p0_run |-> !fetch_req_o.valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(run_q || redirect_valid) |-> !fetch_req_o.valid)
   else $error("gz_nextpc: fetch before the first trap");
 
   a_first_redirect_flag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    restart_back && alloc && bypass |-> fetch_req_o.redirect)
   else $error("gz_nextpc: first block after a redirect without its flag");
-
-  a_stack_hold_until_restart :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ras_stall_q && !restart |-> !alloc)
-  else $error("gz_nextpc: P0 allocated while held by an empty return stack");
-
-  a_lpad_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lpad_stall_i |-> !alloc)
-  else $error("gz_nextpc: P0 allocated during a landing-pad hold");
 
   a_outputs_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

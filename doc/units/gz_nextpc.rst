@@ -24,8 +24,11 @@ section 2.
    * - Module
      - Contents
    * - ``gz_nextpc``
-     - P0 select, stack repair, global outputs and the wiring of the modules
-       below
+     - stack repair, the held kill, global outputs and the wiring of the
+       modules below
+   * - ``gz_nextpc_p0``
+     - P0 PC select, micro-BTB instance, block end and stack action of the
+       P0 block, the pending restart flags and the allocation hold
    * - ``gz_nextpc_restart``
      - redirect arbiter instance, correction and rewind registers, the
        restart select and its copies registered a cycle ahead

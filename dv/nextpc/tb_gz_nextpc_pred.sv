@@ -1403,7 +1403,7 @@ module tb_gz_nextpc_pred;
     run_until_halt(4000);
     if (watch_overrides == 0) fail("the wrong-path block was not overridden");
     for (int entry = 0; entry < GzCfg.UbtbEntries; entry++) begin
-      if (u_dut.u_ubtb.valid_q[entry] && u_dut.u_ubtb.key_q[entry].pc == wrong[VaddrW-1:1]) begin
+      if (u_dut.u_p0.u_ubtb.valid_q[entry] && u_dut.u_p0.u_ubtb.key_q[entry].pc == wrong[VaddrW-1:1]) begin
         fail("micro-BTB holds a block of the squashed path");
       end
     end
