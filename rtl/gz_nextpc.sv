@@ -291,7 +291,6 @@ module gz_nextpc
   gz_domain_t                        domain;
   gz_vaddr_t                         p0_pc;
   gz_priv_e                          p0_priv;
-  logic                              p0_first;
   logic                              p0_keepable;
   gz_vaddr_t                         p0_line_next;
   fetch_req_t                        p0_block;
@@ -351,7 +350,6 @@ module gz_nextpc
       .alloc_o            (alloc),
       .pc_o               (p0_pc),
       .p0_priv_o          (p0_priv),
-      .first_o            (p0_first),
       .keepable_o         (p0_keepable),
       .line_next_o        (p0_line_next),
       .block_o            (p0_block),

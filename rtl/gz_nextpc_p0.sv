@@ -59,7 +59,6 @@ module gz_nextpc_p0
     output logic         alloc_o,
     output gz_vaddr_t    pc_o,
     output gz_priv_e     p0_priv_o,
-    output logic         first_o,
     output logic         keepable_o,
     output gz_vaddr_t    line_next_o,
     output fetch_req_t   block_o,
@@ -253,7 +252,6 @@ module gz_nextpc_p0
     alloc_o     = alloc;
     pc_o        = p0_pc;
     p0_priv_o   = p0_priv;
-    first_o     = p0_first;
     keepable_o  = p0_first && (ubtb_use || p0_resolved);
     line_next_o = p0_line_next;
     block_o     = block;
