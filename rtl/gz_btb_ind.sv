@@ -95,15 +95,30 @@ module gz_btb_ind #(
   // Arrays
   // ===========================================================================
 
-  index_t               lookup_index;
-  logic   [ EntryW-1:0] entry_rdata;
-  conf_t                conf_rdata;
-  logic                 entry_we;
-  logic                 conf_we;
-  index_t               write_index;
-  entry_t               write_entry;
-  conf_t                write_conf;
-  logic   [Entries-1:0] valid_q;
+  index_t                 lookup_index;
+  logic   [   EntryW-1:0] entry_rdata;
+  conf_t                  conf_rdata;
+  logic                   entry_we;
+  logic                   conf_we;
+  index_t                 write_index;
+  entry_t                 write_entry;
+  conf_t                  write_conf;
+  logic   [  Entries-1:0] valid_q;
+
+  // The counter and valid bit are read at P1 from the registered index,
+  // which keeps the late path history off their 512-way read. Their writes
+  // land one cycle late to match, so a lookup still sees every training
+  // issued before its P0 cycle and none issued in it.
+  logic                   conf_we_q;
+  index_t                 conf_index_q;
+  conf_t                  conf_wdata_q;
+  logic                   set_valid_q;
+  index_t                 set_index_q;
+
+  logic                   p1_valid_q;
+  index_t                 p1_pc_q;
+  logic   [PathHistW-1:0] p1_path_q;
+  index_t                 p1_index;
 
   assign lookup_index = index_of(req_i.pc[1+:IndexW], path_hist_i);
 
@@ -125,50 +140,47 @@ module gz_btb_ind #(
       .Width(ConfW)
   ) u_conf (
       .clk_i  (clk_i),
-      .re_i   (req_i.valid),
-      .raddr_i(lookup_index),
+      .re_i   (p1_valid_q),
+      .raddr_i(p1_index),
       .rdata_o(conf_rdata),
-      .we_i   (conf_we),
-      .waddr_i(write_index),
-      .wdata_i(write_conf)
+      .we_i   (conf_we_q),
+      .waddr_i(conf_index_q),
+      .wdata_i(conf_wdata_q)
   );
 
   // ===========================================================================
   // P1: compare
   // ===========================================================================
 
-  logic       p1_valid_q;
-  index_t     p1_index_q;
   tag_t       p1_tag_q;
   gz_priv_e   p1_priv_q;
   gz_domain_t p1_domain_q;
   entry_t     p1_entry;
-  logic       p1_occupied_q;
+  logic       p1_occupied;
   logic       p1_hit;
 
-  // The valid bit is read with the entry at P0. Read at P1 it could already
-  // show an allocation whose data the entry read missed.
+  // A flush in the P0 cycle has already cleared the valid bits that P1 reads.
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p1_valid_q    <= 1'b0;
-      p1_occupied_q <= 1'b0;
-    end else begin
-      p1_valid_q    <= req_i.valid;
-      p1_occupied_q <= req_i.valid && valid_q[lookup_index] && !flush_i;
-    end
+    if (!rst_ni) p1_valid_q <= 1'b0;
+    else p1_valid_q <= req_i.valid;
   end
 
   always_ff @(posedge clk_i) begin
     if (req_i.valid) begin
-      p1_index_q  <= lookup_index;
+      p1_pc_q     <= req_i.pc[1+:IndexW];
+      p1_path_q   <= path_hist_i;
       p1_tag_q    <= tag_of(req_i.pc[VaddrW-1:IndexW+1]);
       p1_priv_q   <= req_i.priv;
       p1_domain_q <= req_i.domain;
     end
   end
 
+  // The hash is formed again from its inputs, so that the one of P0 drives
+  // only the macro addresses.
+  assign p1_index = index_of(p1_pc_q, p1_path_q);
   assign p1_entry = entry_t'(entry_rdata);
-  assign p1_hit = p1_valid_q && p1_occupied_q && (p1_entry.tag == p1_tag_q) &&
+  assign p1_occupied = p1_valid_q && valid_q[p1_index];
+  assign p1_hit = p1_occupied && (p1_entry.tag == p1_tag_q) &&
       (p1_entry.priv == p1_priv_q) && (p1_entry.domain == p1_domain_q);
 
   // ===========================================================================
@@ -178,9 +190,8 @@ module gz_btb_ind #(
   logic               p2_hit_q;
   logic  [VaddrW-2:0] p2_target_q;
   meta_t              p2_meta_q;
+  meta_t              p2_meta;
 
-  // A free entry answers confidence 0, because its counter may never have
-  // been written and would put an unknown value into the meta.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p2_hit_q  <= 1'b0;
@@ -190,10 +201,17 @@ module gz_btb_ind #(
       p2_meta_q.indexed  <= p1_valid_q;
       p2_meta_q.valid    <= p1_valid_q && !flush_i;
       p2_meta_q.hit      <= p1_hit && !flush_i;
-      p2_meta_q.occupied <= p1_occupied_q && !flush_i;
-      p2_meta_q.conf     <= (p1_occupied_q && !flush_i) ? conf_rdata : '0;
-      p2_meta_q.index    <= p1_index_q;
+      p2_meta_q.occupied <= p1_occupied && !flush_i;
+      p2_meta_q.conf     <= '0;
+      p2_meta_q.index    <= p1_index;
     end
+  end
+
+  // A free entry answers confidence 0, because its counter may never have
+  // been written and would put an unknown value into the meta.
+  always_comb begin
+    p2_meta      = p2_meta_q;
+    p2_meta.conf = p2_meta_q.occupied ? conf_rdata : '0;
   end
 
   always_ff @(posedge clk_i) begin
@@ -202,7 +220,7 @@ module gz_btb_ind #(
 
   assign hit_o    = p2_hit_q;
   assign target_o = p2_hit_q ? {p2_target_q, 1'b0} : '0;
-  assign meta_o   = IndMetaW'(p2_meta_q);
+  assign meta_o   = IndMetaW'(p2_meta);
 
   // ===========================================================================
   // Training
@@ -271,13 +289,32 @@ module gz_btb_ind #(
   // Valid bits
   // ===========================================================================
 
+  // An allocation dropped by a flush of its own cycle never sets its bit.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_valid_q <= 1'b0;
+      conf_we_q   <= 1'b0;
+    end else begin
+      set_valid_q <= train_allocate && !flush_i;
+      conf_we_q   <= conf_we;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (train_allocate) set_index_q <= write_index;
+    if (conf_we) begin
+      conf_index_q <= write_index;
+      conf_wdata_q <= write_conf;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
     end else if (flush_i) begin
       valid_q <= '0;
-    end else if (train_allocate) begin
-      valid_q[write_index] <= 1'b1;
+    end else if (set_valid_q) begin
+      valid_q[set_index_q] <= 1'b1;
     end
   end
 
@@ -304,6 +341,16 @@ module gz_btb_ind #(
   a_meta_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) p2_meta_q.valid |-> !$isunknown(meta_o))
   else $error("gz_btb_ind: meta of an answered lookup unknown");
+
+  a_late_writes_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {set_valid_q, conf_we_q, set_valid_q ? set_index_q : '0, conf_we_q ? conf_index_q : '0}
+  ))
+  else $error("gz_btb_ind: late counter or valid write unknown");
+
+  a_set_valid_flushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |=> !set_valid_q)
+  else $error("gz_btb_ind: allocation of a flushed cycle sets its valid bit");
 `endif
 
 endmodule

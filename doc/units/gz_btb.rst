@@ -217,9 +217,12 @@ way. An entry holds the tag, ``priv``, ``domain`` and the target VA[63:1] in a
 ``gz_ram_1r1w`` of 512 x 79 bits (8 register-file macros), a 2-bit confidence
 counter in a second ``gz_ram_1r1w`` of flops, and a valid bit in flops.
 
-The entry, counter and valid bit are read at P0. The valid bit is read with
-the entry because a valid bit read at P1 could show an allocation whose data
-the entry read missed. At P2 ``ind_hit`` is set when the entry is valid and
+The entry is read at P0. The counter and valid bit are read at P1, at an
+index hashed again from the registered PC bits and path history, so the late
+P0 path history reaches only the macro addresses. Their writes land one cycle
+after the training transfer, so a lookup sees exactly the counter and valid
+bit of the cycle in which its entry was read. An allocation in the cycle of a
+flush sets no valid bit. At P2 ``ind_hit`` is set when the entry is valid and
 its tag, privilege and domain equal those of the request, and ``ind_target``
 is its target (zero without a hit). gz_nextpc uses the answer for indirect
 jumps that are not returns.
