@@ -258,11 +258,11 @@ module gz_uopc_lookup
     end
   end
 
-  // Line B follows line A, C follows B and D follows C, so each is one step
-  // of precomputed relations away from A. Both starts of A are followed,
-  // and the carry guess picks one at the end.
+  // Line B follows line A, C follows B and D follows C. C is two steps from
+  // A and D two steps from B, so one two-step relation serves both and D
+  // waits for no third step. Both starts of A are followed, and the carry
+  // guess picks one at the end.
   logic [Cols-1:0][Cols-1:0] follows_two;
-  logic [Cols-1:0][Cols-1:0] follows_three;
   logic [Cols-1:0]           b_base;
   logic [Cols-1:0]           c_base;
   logic [Cols-1:0]           d_base;
@@ -280,44 +280,42 @@ module gz_uopc_lookup
         end
       end
     end
-    for (int prior = 0; prior < int'(Cols); prior++) begin
-      for (int later = 0; later < int'(Cols); later++) begin
-        follows_three[prior][later] = 1'b0;
-        for (int mid = 0; mid < int'(Cols); mid++) begin
-          follows_three[prior][later] = follows_three[prior][later] ||
-              (follows[prior][mid] && high_ok[mid] && follows_two[mid][later]);
-        end
-      end
-    end
   end
 
   always_comb begin
     for (int later = 0; later < int'(Cols); later++) begin
       logic b_after_base;
       logic c_after_base;
-      logic d_after_base;
       logic b_after_one;
       logic c_after_one;
-      logic d_after_one;
       b_after_base = 1'b0;
       c_after_base = 1'b0;
-      d_after_base = 1'b0;
       b_after_one  = 1'b0;
       c_after_one  = 1'b0;
-      d_after_one  = 1'b0;
       for (int prior = 0; prior < int'(Cols); prior++) begin
         b_after_base = b_after_base || (start_base[prior] && follows[prior][later]);
         c_after_base = c_after_base || (start_base[prior] && follows_two[prior][later]);
-        d_after_base = d_after_base || (start_base[prior] && follows_three[prior][later]);
         b_after_one  = b_after_one || (start_one[prior] && follows[prior][later]);
         c_after_one  = c_after_one || (start_one[prior] && follows_two[prior][later]);
-        d_after_one  = d_after_one || (start_one[prior] && follows_three[prior][later]);
       end
       b_base[later] = high_ok[later] && b_after_base;
       c_base[later] = high_ok[later] && c_after_base;
-      d_base[later] = high_ok[later] && d_after_base;
       b_one[later]  = high_ok[later] && b_after_one;
       c_one[later]  = high_ok[later] && c_after_one;
+    end
+  end
+
+  always_comb begin
+    for (int later = 0; later < int'(Cols); later++) begin
+      logic d_after_base;
+      logic d_after_one;
+      d_after_base = 1'b0;
+      d_after_one  = 1'b0;
+      for (int mid = 0; mid < int'(Cols); mid++) begin
+        d_after_base = d_after_base || (b_base[mid] && follows_two[mid][later]);
+        d_after_one  = d_after_one || (b_one[mid] && follows_two[mid][later]);
+      end
+      d_base[later] = high_ok[later] && d_after_base;
       d_one[later]  = high_ok[later] && d_after_one;
     end
   end
@@ -354,7 +352,8 @@ module gz_uopc_lookup
     logic                       d_hit;
     logic        [2*LineUops:0] ab_onehot;
     logic        [3*LineUops:0] abc_onehot;
-    logic        [         5:0] out_total;
+    logic        [2*LineUops:0] ab_at_least;
+    logic        [2*LineUops:0] cd_at_least;
 
     // line picks
     ctl     = '0;
@@ -399,16 +398,46 @@ module gz_uopc_lookup
     ctl.fix_first = {d_flags.fix_first, c_flags.fix_first, b_flags.fix_first, a_flags.fix_first};
     ctl.fix       = a_flags.fix || b_flags.fix || c_flags.fix || d_flags.fix;
 
-    // A block of more than sixteen micro-ops takes a second packet.
-    out_total     = '0;
-    for (int pos = 0; pos < int'(SeqUops); pos++) out_total = out_total + 6'(ctl.out[pos]);
-    ctl.second = out_total > 6'(PktLanes);
-    ctl.multi  = out_total > 6'(1);
+    // A block of more than sixteen micro-ops takes a second packet. The
+    // delivered micro-ops of each line are a run from its first slot, so
+    // slot k of a line says that it delivers more than k, and the totals
+    // are threshold sums of these flags instead of an adder tree.
+    ab_at_least   = '0;
+    cd_at_least   = '0;
+    for (int total = 0; total <= int'(2 * LineUops); total++) begin
+      for (int first = 0; first <= int'(LineUops); first++) begin
+        if (total - first >= 0 && total - first <= int'(LineUops)) begin
+          ab_at_least[total] = ab_at_least[total] ||
+              ((first == 0 || a_flags.out[(first+LineUops-1)%LineUops]) &&
+               (total == first || b_flags.out[(total-first+LineUops-1)%LineUops]));
+          cd_at_least[total] = cd_at_least[total] ||
+              ((first == 0 || c_flags.out[(first+LineUops-1)%LineUops]) &&
+               (total == first || d_flags.out[(total-first+LineUops-1)%LineUops]));
+        end
+      end
+    end
+    ctl.second = 1'b0;
+    for (int first = 1; first <= int'(2 * LineUops); first++) begin
+      if (int'(PktLanes) + 1 - first <= int'(2 * LineUops)) begin
+        ctl.second = ctl.second ||
+            (ab_at_least[first] && cd_at_least[(int'(PktLanes)+1-first)%(2*LineUops+1)]);
+      end
+    end
+    ctl.multi = a_flags.out[1] || b_flags.out[1] || c_flags.out[1] || d_flags.out[1] ||
+        (a_flags.out[0] && (b_flags.out[0] || c_flags.out[0] || d_flags.out[0])) ||
+        (b_flags.out[0] && (c_flags.out[0] || d_flags.out[0])) ||
+        (c_flags.out[0] && d_flags.out[0]);
 
     // the last micro-op delivered, which a block also built by decode may
     // send on its own
     for (int pos = 0; pos < int'(SeqUops); pos++) begin
-      ctl.final_one[pos] = ctl.out[pos] && ((ctl.out >> (pos + 1)) == '0);
+      logic later_line;
+      later_line = 1'b0;
+      for (int line = pos / int'(LineUops) + 1; line < int'(BlockLines); line++) begin
+        later_line = later_line || ctl.out[line*LineUops];
+      end
+      ctl.final_one[pos] = ctl.out[pos] && !later_line &&
+          (pos % int'(LineUops) == int'(LineUops) - 1 || !ctl.out[(pos+1)%SeqUops]);
     end
 
     // cover
@@ -544,6 +573,34 @@ module gz_uopc_lookup
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_out_runs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_i |-> (
+      ctl.out[0+:LineUops] & (ctl.out[0+:LineUops] + 1'b1)) == '0 &&
+      (ctl.out[LineUops+:LineUops] & (ctl.out[LineUops+:LineUops] + 1'b1)) == '0 &&
+      (ctl.out[2*LineUops+:LineUops] & (ctl.out[2*LineUops+:LineUops] + 1'b1)) == '0 &&
+      (ctl.out[3*LineUops+:LineUops] & (ctl.out[3*LineUops+:LineUops] + 1'b1)) == '0)
+  else $error("gz_uopc_lookup: delivered micro-ops of a line are not a run from its first slot");
+
+  function automatic logic [SeqUops-1:0] highest_of(input logic [SeqUops-1:0] bits);
+    logic [SeqUops-1:0] highest;
+    highest = '0;
+    for (int pos = 0; pos < int'(SeqUops); pos++) begin
+      if (bits[pos]) highest = SeqUops'(1) << pos;
+    end
+    return highest;
+  endfunction
+
+  a_totals :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_i |->
+      ctl.second == ($countones(
+      ctl.out
+  ) > PktLanes) && ctl.multi == ($countones(
+      ctl.out
+  ) > 1) && ctl.final_one == highest_of(
+      ctl.out
+  ))
+  else $error("gz_uopc_lookup: packet count or last micro-op disagrees with the delivered lanes");
+
   a_a_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_i |-> $onehot0(a_match))
   else $error("gz_uopc_lookup: two lines match the block start");
