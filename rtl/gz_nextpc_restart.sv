@@ -249,9 +249,10 @@ module gz_nextpc_restart
   logic        corr_uopc;
   logic        corr_uopc_q;
   dec_corr_t   corr_q;
-  logic        corr_older;
   logic        corr_past_cut;
   logic        corr_take;
+  logic        take_uopc;
+  logic        take_dec;
   gz_ftq_idx_t head;
 
   assign head = head_i;
@@ -272,12 +273,17 @@ module gz_nextpc_restart
     uopc_before = !gz_ftq_at_or_after(uopc_corr_i.pos.ftq_idx, corr_pos_q.ftq_idx, head) ||
         (uopc_corr_i.pos.ftq_idx == corr_pos_q.ftq_idx &&
          uopc_corr_i.pos.offset < corr_pos_q.offset);
-    corr_older = corr_uopc ? uopc_before : dec_before;
+
+    // Each source is taken by its own product of the compares, so the
+    // selects of the read ahead wait for no choice between them.
+    take_uopc = running_i && !redirect_valid && corr_uopc && (!corr_valid_q || uopc_before);
+    take_dec = running_i && !redirect_valid && dec_corr_i.valid && !corr_uopc &&
+        (!corr_valid_q || dec_before);
   end
 
   // A correction behind a cut is left out of the restart, but not out of the
   // selects of the FTQ read ahead, which no other restart needs then.
-  assign corr_take = running_i && corr_in.valid && !redirect_valid && (!corr_valid_q || corr_older);
+  assign corr_take   = take_uopc || take_dec;
   assign corr_accept = corr_take && !corr_past_cut;
 
   // The position is reset as well, because the kill shows it in every cycle.
@@ -354,7 +360,8 @@ module gz_nextpc_restart
         next_hot = next_hot | (entry_hot(peek_idx[lane]) & {Cfg.FtqEntries{win_lane[lane]}});
       end
     end else if (corr_take) begin
-      next_hot = corr_uopc ? entry_hot(peek_idx[PeekUopc]) : entry_hot(peek_idx[PeekDec]);
+      next_hot = (entry_hot(peek_idx[PeekUopc]) & {Cfg.FtqEntries{take_uopc}}) |
+          (entry_hot(peek_idx[PeekDec]) & {Cfg.FtqEntries{take_dec}});
     end else begin
       next_hot = entry_hot(p2_block_i.ftq_idx);
     end
@@ -367,8 +374,10 @@ module gz_nextpc_restart
         next_priv = gz_priv_e'(next_priv | (peek_priv_i[lane] & {PrivW{win_lane[lane]}}));
       end
     end else if (corr_take) begin
-      next_idx  = corr_in.pos.ftq_idx;
-      next_priv = corr_uopc ? peek_priv_i[PeekUopc] : peek_priv_i[PeekDec];
+      next_idx = (uopc_corr_i.pos.ftq_idx & {$bits(gz_ftq_idx_t) {take_uopc}}) |
+          (dec_corr_i.pos.ftq_idx & {$bits(gz_ftq_idx_t) {take_dec}});
+      next_priv = gz_priv_e'((peek_priv_i[PeekUopc] & {PrivW{take_uopc}}) |
+                             (peek_priv_i[PeekDec] & {PrivW{take_dec}}));
     end else begin
       next_idx  = p2_block_i.ftq_idx;
       next_priv = p2_block_i.priv;
