@@ -120,7 +120,9 @@ module gz_btb_ind #(
   logic   [PathHistW-1:0] p1_path_q;
   index_t                 p1_index;
 
-  assign lookup_index = index_of(req_i.pc[1+:IndexW], path_hist_i);
+  // The address is held at zero between lookups. The gate also drives the
+  // eight macro address pins, which the hash gate alone drove too weakly.
+  assign lookup_index = index_of(req_i.pc[1+:IndexW], path_hist_i) & {IndexW{req_i.valid}};
 
   gz_ram_1r1w #(
       .Depth(Entries),

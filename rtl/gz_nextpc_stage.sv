@@ -275,17 +275,25 @@ module gz_nextpc_stage
   // the histories, unless a restart kills it now.
   gz_hist_step_t restart_step;
   logic          hist_back_q;
+  logic          hist_back_sel_q;
   logic          hist_override_q;
+  logic          hist_override_sel_q;
 
-  // a back-end redirect other than the first trap, or a correction, acts;
-  // the override has a copy of its own for the history selects
+  // A back-end redirect other than the first trap, or a correction, acts.
+  // The valid and restore flags and the history and step selects each have
+  // a copy of the flags, because one copy loaded with every select bit of
+  // the history update made the slowest path into the indirect index.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hist_back_q     <= 1'b0;
-      hist_override_q <= 1'b0;
+      hist_back_q         <= 1'b0;
+      hist_back_sel_q     <= 1'b0;
+      hist_override_q     <= 1'b0;
+      hist_override_sel_q <= 1'b0;
     end else begin
-      hist_back_q     <= (win_valid_i && running_i) || corr_accept_i;
-      hist_override_q <= p3_act_o && !win_valid_i && !corr_accept_i;
+      hist_back_q         <= (win_valid_i && running_i) || corr_accept_i;
+      hist_back_sel_q     <= (win_valid_i && running_i) || corr_accept_i;
+      hist_override_q     <= p3_act_o && !win_valid_i && !corr_accept_i;
+      hist_override_sel_q <= p3_act_o && !win_valid_i && !corr_accept_i;
     end
   end
 
@@ -321,19 +329,19 @@ module gz_nextpc_stage
 
     // Only the restart's own select and the FTQ read lie ahead of the
     // histories, because the indirect predictor hashes them in this cycle.
+    // The history and step are not gated by the valid flag, which the
+    // receiver applies.
     hist_update_o = '0;
     hist_update_o.valid = hist_back_q || hist_override_q || (p3_valid_q && !restart_i);
     hist_update_o.restore = hist_back_q || hist_override_q;
-    if (hist_update_o.valid) begin
-      hist_update_o.hist = hist_back_q ? restart_pred_i.hist : p3_q.pred.hist;
-      if (hist_back_q) begin
-        hist_update_o.step = restart_step;
-      end else if (hist_override_q || !p3_q.differ) begin
-        hist_update_o.step        = p3_q.step;
-        hist_update_o.step.target = p3_q.block.next_pc;
-      end else begin
-        hist_update_o.step = p3_q.kept_step;
-      end
+    hist_update_o.hist = hist_back_sel_q ? restart_pred_i.hist : p3_q.pred.hist;
+    if (hist_back_sel_q) begin
+      hist_update_o.step = restart_step;
+    end else if (hist_override_sel_q || !p3_q.differ) begin
+      hist_update_o.step        = p3_q.step;
+      hist_update_o.step.target = p3_q.block.next_pc;
+    end else begin
+      hist_update_o.step = p3_q.kept_step;
     end
   end
 
@@ -345,7 +353,8 @@ module gz_nextpc_stage
   a_hist_select :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    hist_back_q == (restart_back_i && !(redirect_valid_i && redirect_first_i)) &&
-                   hist_override_q == (override_i || cut_i))
+                   hist_override_q == (override_i || cut_i) && hist_back_sel_q == hist_back_q &&
+                   hist_override_sel_q == hist_override_q)
   else $error("gz_nextpc: registered history select disagrees with the restart");
 
   a_override_after_p2 :

@@ -219,7 +219,8 @@ counter in a second ``gz_ram_1r1w`` of flops, and a valid bit in flops.
 
 The entry is read at P0. The counter and valid bit are read at P1, at an
 index hashed again from the registered PC bits and path history, so the late
-P0 path history reaches only the macro addresses. Their writes land one cycle
+P0 path history reaches only the macro addresses, which are held at zero
+between lookups. Their writes land one cycle
 after the training transfer, so a lookup sees exactly the counter and valid
 bit of the cycle in which its entry was read. An allocation in the cycle of a
 flush sets no valid bit. At P2 ``ind_hit`` is set when the entry is valid and
