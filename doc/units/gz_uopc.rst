@@ -209,9 +209,10 @@ line B must start where A ends, in the same bank with line number 1 when A is
 full and did not end its block, and otherwise in the next bank with line
 number 0. Lines C and D follow by the same rule. In F1 every column (bank and
 way) is checked on its own: its tag against the block, the columns it can
-follow, and its micro-ops against the block end and the prediction. B, C and
-D are then one step from A, through the follow relation and its second and
-third powers, so no compare waits for the tag of the line before. Both
+follow, and its micro-ops against the block end and the prediction. B is
+then one step from A through the follow relation, and C and D are two steps
+from A and from B through its square, so no compare waits for the tag of the
+line before. Both
 possible starts of A (the block start and one halfword in, for a carry into
 a line base) are followed, and the carry guess picks one at the end. The
 guess reads the block in F2, or when F2 is empty the end of the last block
@@ -221,6 +222,9 @@ F1 also settles everything that depends on the lines alone and registers it
 for F2 as flags: whether a line covers the block, the cut, the block slot,
 the first micro-op to correct, the predicted lanes, whether a second packet
 is needed and the one-hot pick of each of the 32 lanes of the joined block.
+The delivered micro-ops of each line are a run from its first slot, so the
+packet count is found by threshold sums of the slot flags and not by an
+adder.
 The block is covered when all of the following hold:
 
 - A, B, C or D holds the instruction that covers the block end offset, or
