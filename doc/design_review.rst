@@ -615,3 +615,35 @@ listed in the following table.
        and the map keeps x0 clean
      - ``taint_mistaint_x0``, ``top_mistaint_x0``,
        ``top_mistaint_x0_interrupt``
+
+9 Code Review of the Merged Design
+==================================
+
+The build after the replay, cut, page-crossing and layout round was
+reviewed from its make ci run, and the findings are named CR-19 to CR-30.
+The synthesis part of the timing finding is listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - CR-30
+     - ``make synth-gz_ifu`` misses by 1,219.8 ps from the history restore
+       into the indirect predictor's counters and valid bits, and gz_uopc
+       (F1 column checks), gz_nextpc, gz_merge and gz_dec miss on their own
+     - high
+     - The indirect counters and valid bits are read at P1 with their writes
+       a cycle late, the entry address is gated by the lookup, and the
+       history selects have their own flag copies. Line D of the micro-op
+       cache is two steps from line B and the packet count uses thresholds.
+       Each correction source has its own take term. gz_uopc (steering),
+       gz_nextpc (restart read ahead in the FTQ), gz_merge, gz_dec and
+       gz_ifu still miss (known issues, section 1.3)
+     - ``make synth-gz_ifu``, ``make synth-gz_btb``,
+       ``make synth-gz_uopc``, ``make synth-spread-gz_nextpc``,
+       ``btb_ind_4``, ``uopc_random_s1``, ``top_uopc_mispredict_latency``

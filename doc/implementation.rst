@@ -660,6 +660,91 @@ compare of its already-valid check and the next-page hit check, gz_ifetch
 by the second match port of the ITLB, and the path from the restart select
 into that port's registers is the second worst of gz_ifu.
 
+5.6 Timing changes after the merge
+----------------------------------
+
+The paths of section 5.5 were cut in the RTL as follows, without a change of
+the clock or the constraints, and with the mispredict latencies of 8 and 11
+cycles kept (``top_uopc_mispredict_latency``, ``top_mispredict_latency``).
+
+- The indirect predictor reads its confidence counters and valid bits at
+  P1, at an index hashed again from the registered PC bits and path
+  history, and delays their writes by one cycle, so a lookup sees the same
+  state as before. The P0 hash drives only the entry macro addresses,
+  through a gate with the lookup valid.
+- The history update of gz_nextpc takes its history and step selects from
+  copies of the restart flags, apart from the copies behind its valid and
+  restore flags, and no longer gates those fields by the valid flag.
+- The micro-op cache lookup takes line D two steps from line B, which drops
+  the third power of the follow relation, and finds the packet count and the
+  last delivered micro-op from the runs of delivered slots of each line
+  instead of an adder.
+- The correction register of gz_nextpc takes each source by its own product
+  of the age compares, so the selects of the FTQ read ahead do not wait for
+  a choice between the sources.
+
+The units built again gave the figures of the following table, each at seed
+0, with the slack of section 5.5 for comparison. Slack and estimate are in
+ps, and the commit is the one the figure was taken on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 10 12 11 11 22
+
+   * - Unit
+     - Run
+     - Commit
+     - Cells
+     - Slack before
+     - Slack
+     - Worst path now
+   * - gz_btb
+     - ``make synth-gz_btb``
+     - 2d42e54
+     - 43,779
+     - +171.6
+     - +496.9
+     - ``t1_set_q`` to the valid bits of the main BTB, estimate +5
+   * - gz_nextpc
+     - ``make synth-gz_nextpc``
+     - 2d42e54
+     - 113,690
+     - -31.1
+     - -55.3
+     - ``dec_corr_i`` to ``u_ftq.restart_line_q``, 25 cells, estimate +50
+   * - gz_uopc
+     - ``make synth-gz_uopc``
+     - a1d7a69
+     - 493,806
+     - -372.5
+     - -296.5
+     - ``kill_i`` to ``u_steer.held_prev_q``, 25 cells, estimate +1
+   * - gz_ifu
+     - ``make synth-gz_ifu``
+     - 2d42e54
+     - 1,282,918
+     - -1,219.8
+     - -564.3
+     - ``u_merge.order_head_q`` to ``u_uopc.u_queue.tail_q``, 17 cells,
+       estimate +39
+
+The F1 column checks of gz_uopc, which set its figure of section 5.5, end
+with +331.1 ps at ``f2_q[3977]`` in ``make synth-gz_uopc`` and with
++310.7 ps in ``make synth-gz_ifu``. The path from
+``u_nextpc.u_stage.hist_back_q`` into the indirect predictor is no longer
+among the worst paths of gz_ifu. A build of gz_ifu on commit 489e099, with
+the counter and valid reads at P1 but before the address gate and the flag
+copies, gave -300.5 ps, with that path at -149.7 ps into the entry macro
+addresses through a full adder of size 1 that drove all eight of them.
+``make synth-spread-gz_nextpc`` gave -55.3, -54.0 and -71.9 ps over seeds
+0 to 2, each ending at ``u_ftq.restart_line_q``, so the miss of gz_nextpc
+is not a draw of the seed. The restart read ahead selects its line and
+metadata in gz_ftq by the compare of the restart index with the tail, which
+drives about 140 select bits. gz_dec and gz_merge were not changed and keep
+the figures of section 5.5. The gz_uopc steering path of the table was not
+among the ten worst paths before the change, and its logic is unchanged.
+The layouts, the equivalence runs and the gate-level run were not repeated.
+
 6 Layout
 ========
 

@@ -113,31 +113,31 @@ The items below are measured or run, and miss or are only partly done.
        faster); the test checks only that the run with the policy is not
        slower
    * - 400 MHz at the slow corner, whole design, synthesis
-     - missed after two attempts in this round. ``make synth-gz_ifu`` on the
-       merged design gives -1,219.8 ps (1,278,906 cells, total -33,484 ps),
-       from ``u_nextpc.u_stage.hist_back_q`` through the history restore into
-       the indirect predictor's confidence and occupancy registers, 25 cells
-       deep, a path that earlier rounds showed set by unbuffered nets timed
-       before repair; its layout estimate is met by 22 ps. The next worst
-       path is -289.8 ps, from ``u_nextpc.u_restart.back_q`` through the
-       restart select into the next-page translation registers of the fetch
-       unit (``u_ifetch.u_hit.f1_next_ppn_q``), 42 cells. ``trap_i`` and
-       ``mistaint_i`` are no longer among the ten worst paths since the trap
-       port is registered. The merged design of the round before gave
-       -297.1 ps
+     - missed. ``make synth-gz_ifu`` gives -564.3 ps (1,282,918 cells, total
+       -26,174 ps, layout estimate +39 ps), from ``u_merge.order_head_q``
+       into the packet queue pointers of the micro-op cache
+       (``u_uopc.u_queue.tail_q``), 17 cells, and -209.8 ps from the P0 PC
+       (``u_nextpc.u_p0.pc_q``) through the micro-BTB match into the return
+       stack values (``u_ras.value_q``), 37 cells (Implementation, section
+       5.6). The history restore into the indirect predictor (-1,219.8 ps on
+       the merged design) and the micro-op cache F1 column checks are no
+       longer among the failing paths
    * - 400 MHz at the slow corner, units alone
-     - missed after two attempts in this round. ``make synth`` on the merged
-       design, before the last two fixes of gz_nextpc, misses on gz_uopc by
-       372.5 ps (499,762 cells, from a tag read register of the store through
-       the F1 hit check into ``f2_q``, 43 cells, layout estimate -229 ps), on
+     - missed. ``make synth-gz_uopc`` misses by 296.5 ps (493,806 cells, from
+       ``kill_i`` into the held previous block of the steering unit
+       ``u_steer.held_prev_q``, 25 cells, layout estimate +1 ps), while its F1
+       column checks, -372.5 ps on the merged design, now meet the clock with
+       331.1 ps to spare. ``make synth-gz_nextpc`` misses by 55.3 ps (from
+       ``dec_corr_i`` into the FTQ restart line register, 25 cells, estimate
+       +50 ps, and -54.0 and -71.9 ps at seeds 1 and 2), where the read ahead
+       selects the restart line by the compare of the restart index with the
+       tail. ``make synth-gz_btb`` meets the clock with 496.9 ps to spare.
+       On the merged design ``make synth`` also misses on
        gz_ifetch by 146.8 ps (from ``fetch_req_i`` into the next-page
        translation registers ``u_hit.f1_next_ppn_q``, 23 cells, estimate
-       +5 ps), on gz_nextpc by 31.1 ps (from ``dec_corr_i`` into the FTQ
-       restart line register, 26 cells, estimate +50 ps), on gz_merge by
-       12.1 ps (from ``dec_bundle_i`` to ``dec_bundle_ready_o``, 13 cells,
+       +5 ps), on gz_merge by 12.1 ps (from ``dec_bundle_i`` to ``dec_bundle_ready_o``, 13 cells,
        estimate -89 ps) and on gz_dec by 9.4 ps (from ``dec_group_i`` into
-       ``uop_q``, 18 cells, estimate +35 ps). gz_align (+37.1 ps), gz_btb
-       (+171.6 ps), gz_guard (+143.6 ps), gz_ras (+40.7 ps, estimate -16 ps),
+       ``uop_q``, 18 cells, estimate +35 ps). gz_align (+37.1 ps), gz_guard (+143.6 ps), gz_ras (+40.7 ps, estimate -16 ps),
        gz_tage (+25.9 ps), gz_taint (+62.3 ps) and gz_uq (+358.0 ps) meet the
        clock
    * - Layout of the units
@@ -304,11 +304,9 @@ mended.
        the gates as another seed does, and the worst slack is timed before
        repair, on high-fanout nets left unbuffered for the layout. The seed
        moves the worst slack by 24 to 58 ps on gz_align, gz_dec and gz_nextpc,
-       and by 919 ps on gz_ifu
-   * - File size of gz_nextpc
-     - ``gz_nextpc.sv`` holds 616 lines that are neither blank nor comments
-       after its split into restart select, prediction stages and FTQ
-       interface, slightly past the house limit of about 600
+       and by 919 ps on gz_ifu. An edit elsewhere moves it as much: an edit
+       of the history update alone moved the restart read ahead of gz_nextpc
+       from -10.2 to -55.3 ps
    * - Taint checkpoint proof
      - the full-size bounded proof reaches depth 8; the unbounded proof runs
        at 2 registers and 2 offsets. The proof's FTQ holds at most 3 of its
