@@ -609,8 +609,10 @@ following table, so that no copy drives every reader.
        of that target against the match of the override target
    * - ``override_pc_sel_q``
      - override target into the P0 PC
-   * - ``hist_override_q``
-     - override into the history update selects
+   * - ``hist_back_q``, ``hist_override_q``
+     - valid and restore flags of the history update
+   * - ``hist_back_sel_q``, ``hist_override_sel_q``
+     - history and step selects of the history update
 
 The micro-BTB compares the sequential PC, the back-end or correction target
 and the override target with three sets of comparators, and the restart
