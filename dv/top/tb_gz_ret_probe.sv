@@ -76,7 +76,7 @@ bind gz_nextpc tb_gz_ret_probe u_ret_probe (
     .rst_ni         (rst_ni),
     .alloc          (alloc),
     .alloc_idx      (p0_block.ftq_idx),
-    .alloc_underflow(p0_underflow),
+    .alloc_underflow(p0_meta.ras_underflow),
     .alloc_offset   (p0_block.end_offset),
     .pred_write     (u_ftq_if.pred_write),
     .pred_idx       (u_stage.p3_q.block.ftq_idx),
