@@ -319,3 +319,10 @@ mended.
      - Verilator draws other random values than the simulator from the same
        seed, so a coverage run can fail a test that passes in
        ``make test`` and miss a cover point that the simulator reaches
+   * - Probe binds to internal signals
+     - the probes of ``dv/top`` are bound into the units and connect to
+       internal signals by name. A name that an edit removes becomes an
+       undriven implicit net with a simulator warning only, and the probe
+       then checks nothing through it. The return probe lost its P0 marks in
+       this way when the P0 select left gz_nextpc and was mended, but no
+       check catches the next such loss
