@@ -304,7 +304,10 @@ mended.
        the gates as another seed does, and the worst slack is timed before
        repair, on high-fanout nets left unbuffered for the layout. The seed
        moves the worst slack by 24 to 58 ps on gz_align, gz_dec and gz_nextpc,
-       and by 919 ps on gz_ifu. An edit elsewhere moves it as much: an edit
+       and by 919 ps on gz_ifu. ``make synth-spread-gz_merge`` on the merged
+       design gives -12.1, -160.9 and -8.1 ps over seeds 0 to 2, so gz_merge
+       misses by more than its seed-0 figure. An edit elsewhere moves the
+       worst slack as much as a seed: an edit
        of the history update alone moved the restart read ahead of gz_nextpc
        from -10.2 to -55.3 ps
    * - Taint checkpoint proof
