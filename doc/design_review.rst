@@ -617,14 +617,7 @@ listed in the following table.
        ``top_mistaint_x0_interrupt``
 
 9 Code Review after the Release-Blocker Round
-=============================================
-
-The make ci run of the build after the replay, cut, page-crossing and layout
-round was read, with every throughput log and cycle account, the known-issues
-list, the taint ratio script, the fill buffer's user tracking, the return
-stack's repair and clear, the merge stage's intake and cut and the micro-op
-cache column checks. The findings are listed in the following table.
-
+======================================
 .. list-table::
    :header-rows: 1
    :widths: 6 30 8 30 26
@@ -729,56 +722,21 @@ cache column checks. The findings are listed in the following table.
      - ``top_taint_ratio_hotloop_1``, ``_hotloop_3``, ``_hotwide_1``,
        ``_hotwide_2``, ``_hotrvc_1``, ``_hotrvc_2``, ``_hotfused_1``,
        ``_hotfused_2``
+   * - CR-30
+     - ``make synth-gz_ifu`` misses by 1,219.8 ps from the history restore
+       into the indirect predictor's counters and valid bits, and gz_uopc
+       (F1 column checks), gz_nextpc, gz_merge and gz_dec miss on their own
+     - high
+     - The indirect counters and valid bits are read at P1 with their writes
+       a cycle late, the entry address is gated by the lookup, and the
+       history selects have their own flag copies. Line D of the micro-op
+       cache is two steps from line B and the packet count uses thresholds.
+       Each correction source has its own take term. gz_uopc (steering),
+       gz_nextpc (restart read ahead in the FTQ), gz_merge, gz_dec and
+       gz_ifu still miss (known issues, section 1.3)
+     - ``make synth-gz_ifu``, ``make synth-gz_btb``,
+       ``make synth-gz_uopc``, ``make synth-spread-gz_nextpc``,
+       ``btb_ind_4``, ``uopc_random_s1``, ``top_uopc_mispredict_latency``
 
 10 Review of the Revised Plan after the Release-Blocker Round
-=============================================================
-
-The changes above were checked against the requirements. The findings are
-listed in the following table.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 6 30 8 30 26
-
-   * - ID
-     - Failing case
-     - Severity
-     - Fix
-     - Covering test or run
-   * - R5-1
-     - Build entries of a block read from the fill buffer are stranded when
-       the entry installs its line first, or is dropped or snooped between
-       F1 and D0
-     - high
-     - Inclusion is checked when the entry is written, against the I-cache
-       tags in flops, and an entry is discarded a bounded time after its
-       commit
-     - ``top_uopcb_fill_strand``
-   * - R5-2
-     - A crossing line from the fill buffer records no way for its next line
-       and is never replaced
-     - high
-     - A crossing line's write checks both lines and takes both ways, and a
-       line whose way check failed is replaced by its rebuild
-     - ``top_uopcb_fill_cross``
-   * - R5-3
-     - A block is accepted from the queue's output register in its ninth
-       cycle, so with a commit delay of 15 and one training cycle an entry
-       lives 25 cycles and 24 entries carry 0.96 block a cycle
-     - high
-     - The budget is 9 + D + 1 <= 24, and the fast throughput runs commit
-       each block within 14 cycles of receiving it
-     - ``top_uopc_ipc_wide_*``, ``_rvc_*``, ``_fused_*``
-   * - R5-4
-     - Training one halfword counter of a region row overwrites the others
-       with the values saved at prediction
-     - medium
-     - Training leaves the other counters at their latest values
-     - ``top_tage_region_pair``, ``top_tage_region_pair_fast``
-   * - R5-5
-     - A kernel with a bound below 7.2 was held to nothing
-     - medium
-     - Every such kernel of a ``+figure=uopc_ipc`` run must reach 95 per
-       cent of its bound, and the cycle account names the cause of every
-       cycle below 8 on every kernel
-     - every ``top_uopc_ipc_*`` test with a target
+======================================================
