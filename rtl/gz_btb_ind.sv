@@ -117,7 +117,8 @@ module gz_btb_ind #(
       .rdata_o(entry_rdata),
       .we_i   (entry_we),
       .waddr_i(write_index),
-      .wdata_i(write_entry)
+      .wdata_i(write_entry),
+      .wmask_i('1)
   );
 
   gz_ram_1r1w #(
@@ -130,7 +131,8 @@ module gz_btb_ind #(
       .rdata_o(conf_rdata),
       .we_i   (conf_we),
       .waddr_i(write_index),
-      .wdata_i(write_conf)
+      .wdata_i(write_conf),
+      .wmask_i('1)
   );
 
   // ===========================================================================

@@ -8,6 +8,5 @@ macros/fakeram7_64x21.sv
 macros/fakeram7_64x25.sv
 macros/fakeram7_64x256.sv
 macros/fakeram7_64x28.sv
-macros/fakeregfile_128x64.sv
 macros/fakeregfile_32x46.sv
 macros/fakeregfile_64x64.sv

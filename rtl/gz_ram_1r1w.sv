@@ -3,7 +3,8 @@
 // =============================================================================
 
 // Read data appears the cycle after a read and holds until the next read. A
-// read and a write of the same address in one cycle return the old data.
+// read and a write of the same address in one cycle return the old data. A
+// write changes only the bits set in its mask.
 module gz_ram_1r1w #(
     parameter  int unsigned Depth = 1024,
     parameter  int unsigned Width = 12,
@@ -15,7 +16,8 @@ module gz_ram_1r1w #(
     output logic [Width-1:0] rdata_o,
     input  logic             we_i,
     input  logic [AddrW-1:0] waddr_i,
-    input  logic [Width-1:0] wdata_i
+    input  logic [Width-1:0] wdata_i,
+    input  logic [Width-1:0] wmask_i
 );
 
   // ===========================================================================
@@ -39,10 +41,12 @@ module gz_ram_1r1w #(
   localparam int unsigned Lines = (Depth + Fold - 1) / Fold;
   localparam int unsigned WordW = Fold * Width;
 
+  // The 128-deep register file is not used. Its M4 power rails start 0.024 um
+  // from its pin edge, and the router cannot reach those pins without
+  // breaking the M4 spacing rules, so deep tables take 64-deep macros.
   function automatic int unsigned macro_depth(input int unsigned lines, input int unsigned word_w);
     if (lines <= 32 && word_w <= 46) return 32;
-    if (lines <= 64) return 64;
-    return 128;
+    return 64;
   endfunction
 
   localparam int unsigned MacroDepth = macro_depth(Lines, WordW);
@@ -72,7 +76,9 @@ module gz_ram_1r1w #(
     end
 
     always_ff @(posedge clk_i) begin
-      if (we_i) mem[waddr_i] <= wdata_i;
+      for (int unsigned bit_index = 0; bit_index < Width; bit_index++) begin
+        if (we_i && wmask_i[bit_index]) mem[waddr_i][bit_index] <= wdata_i[bit_index];
+      end
     end
 
     assign rdata_o = rdata_q;
@@ -110,7 +116,7 @@ module gz_ram_1r1w #(
 
       always_comb begin
         wmask_word        = '0;
-        wmask_word[wslot] = '1;
+        wmask_word[wslot] = wmask_i;
       end
 
       always_ff @(posedge clk_i) begin
@@ -121,7 +127,7 @@ module gz_ram_1r1w #(
     end else begin : g_no_fold
       assign rline      = raddr_i;
       assign wline      = waddr_i;
-      assign wmask_word = '1;
+      assign wmask_word = wmask_i;
       assign rdata_o    = rdata_word[0];
     end
 
@@ -143,11 +149,21 @@ module gz_ram_1r1w #(
     end
 
     for (genvar r = 0; r < Rows; r++) begin : g_row
-      logic row_re;
-      logic row_we;
+      logic             row_re;
+      logic             row_we;
+      logic [LineW-1:0] row_wmask;
 
       assign row_re = re_i && (rrow == RowW'(r));
       assign row_we = we_i && (wrow == RowW'(r));
+
+      // A folded mask reaches only the row that is written. Each fold slot
+      // then drives the pins of one row, where a shared mask would load
+      // every row's pins with one net.
+      if (Fold > 1) begin : g_row_mask
+        assign row_wmask = row_we ? wmask_line : '0;
+      end else begin : g_line_mask
+        assign row_wmask = wmask_line;
+      end
 
       for (genvar c = 0; c < Cols; c++) begin : g_col
         gz_ram_1r1w_macro #(
@@ -161,7 +177,7 @@ module gz_ram_1r1w #(
             .we_i   (row_we),
             .waddr_i(waddr_macro),
             .wdata_i(wdata_line[c*MacroWidth+:MacroWidth]),
-            .wmask_i(wmask_line[c*MacroWidth+:MacroWidth])
+            .wmask_i(row_wmask[c*MacroWidth+:MacroWidth])
         );
       end
     end

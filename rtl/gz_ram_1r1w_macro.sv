@@ -21,19 +21,7 @@ module gz_ram_1r1w_macro #(
   // Macro by shape
   // ===========================================================================
 
-  if (Depth == 128 && Width == 64) begin : g_128x64
-    fakeregfile_128x64 u_macro (
-        .rclk     (clk_i),
-        .ren_in   (re_i),
-        .raddr_in (raddr_i),
-        .rdata_out(rdata_o),
-        .wclk     (clk_i),
-        .wen_in   (we_i),
-        .waddr_in (waddr_i),
-        .wdata_in (wdata_i),
-        .wmask_in (wmask_i)
-    );
-  end else if (Depth == 64 && Width == 64) begin : g_64x64
+  if (Depth == 64 && Width == 64) begin : g_64x64
     fakeregfile_64x64 u_macro (
         .rclk     (clk_i),
         .ren_in   (re_i),

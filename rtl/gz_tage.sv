@@ -264,7 +264,8 @@ module gz_tage #(
         .rdata_o(table_rdata[t]),
         .we_i   (table_we[t]),
         .waddr_i(table_waddr[t]),
-        .wdata_i(table_wdata[t])
+        .wdata_i(table_wdata[t]),
+        .wmask_i('1)
     );
 
     gz_tage_useful #(
@@ -292,7 +293,8 @@ module gz_tage #(
       .rdata_o(bim_rdata),
       .we_i   (bim_we),
       .waddr_i(bim_waddr),
-      .wdata_i(bim_wdata)
+      .wdata_i(bim_wdata),
+      .wmask_i('1)
   );
 
   // ===========================================================================

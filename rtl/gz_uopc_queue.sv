@@ -205,7 +205,8 @@ module gz_uopc_queue
       .rdata_o(body_rd),
       .we_i   (write_valid_q),
       .waddr_i(write_slot_q),
-      .wdata_i(write_q)
+      .wdata_i(write_q),
+      .wmask_i('1)
   );
 
   // The slot of the write register is compared with the head and the slot

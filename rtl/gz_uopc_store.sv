@@ -125,7 +125,8 @@ module gz_uopc_store
           .rdata_o(tag_raw),
           .we_i   (col_we[bank][way]),
           .waddr_i(write_set_i),
-          .wdata_i(write_line_i.tag)
+          .wdata_i(write_line_i.tag),
+          .wmask_i('1)
       );
 
       gz_ram_sp #(
