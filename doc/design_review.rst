@@ -615,3 +615,38 @@ listed in the following table.
        and the map keeps x0 clean
      - ``taint_mistaint_x0``, ``top_mistaint_x0``,
        ``top_mistaint_x0_interrupt``
+
+9 Code Review of the Merged Design
+==================================
+
+The findings of the review of the merged design, and those of the review of
+the plan's answers to it, are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - CR-27
+     - A constant conditional met in a block that starts elsewhere after a
+       mispredict has no base counter of its own, so ``top_cond_dense``
+       mispredicts it after many runs
+     - medium
+     - The TAGE base is indexed by the line and holds a counter for each
+       halfword, read for both regions at P1 and picked at P2 by the offset
+       of each slot's conditional in the BTB answer. The tagged tables stay
+       by block start and history
+     - ``top_cond_dense``, ``tage_region_10``, ``tage_region_reset_11``
+   * - R5-4
+     - With no write mask, training one counter of a base row from the row
+       saved at prediction rewrites the other counters with old values, so
+       two blocks that share a region undo each other's training
+     - medium
+     - A training writes only the counters it moves, through the bit mask of
+       the register file, so the rest of the row keeps its latest values
+       (Microarchitecture, gz_tage, section 5.1)
+     - ``tage_region_10``, ``tage_region_reset_11``

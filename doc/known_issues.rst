@@ -45,11 +45,6 @@ The tests below fail and stay in the suite.
        time. ``top_pred_r3_5_empty_switch`` switches the domain on every
        pass, so all its returns miss and it measures no micro-op cache
        restart
-   * - ``top_cond_dense``
-     - TAGE keeps a direction for each block start and slot, so a constant
-       conditional met in a block that only starts after a mispredict, or
-       under a new history, is mispredicted on its first use there (section
-       1.4)
    * - ``top_weak_ras_repair``
      - a limit of the top-of-stack checkpoint and overwrite repair that the
        requirements name: a wrong path that pops twice and pushes once leaves
@@ -253,14 +248,15 @@ mended.
        cycle later from a checkpoint taken before the switch, which can
        restore the old count. ``top_pred_r2_4_domain_ras`` met this on one
        branch of this round's work and passes on the merged design
-   * - TAGE directions by block
-     - TAGE keeps two directions for each block start and history, not one
-       for each branch. A block that starts only after a mispredict (in
-       ``cond_dense``, the block behind a mispredicted first branch of a
-       line) or that meets a new history starts from the bimodal counters or
-       from the provider's direction, so a conditional that always goes one
-       way can be mispredicted on its first use in that block after many
-       runs elsewhere
+   * - TAGE tagged directions by block
+     - the tagged tables keep two directions for each block start and
+       history, and only the base keeps one counter for each branch, so a
+       conditional that depends on the history is learned anew in every
+       block that it is met in. Lines whose hashes agree share a base row
+   * - TAGE base pick after the BTB
+     - the base counters of a block are picked by the conditional hits of
+       the BTB answer in the same P2 cycle, a path through gz_tage without a
+       register that has only been timed with the unit's port budgets
    * - TAGE sweep under training
      - each table has its own reset sweep, paused only by a transfer that may
        write that table; the tagged tables clear in about 1,100 to 1,250

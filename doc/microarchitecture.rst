@@ -250,9 +250,12 @@ work below it.
 ======
 
 The single-port SRAM macros of the platform have no write mask, and its
-register files have one read and one write port. They are reached only
-through gz_ram_sp and gz_ram_1r1w. Arrays of 4,096 bits or fewer are built
-from flops inside the wrappers. The arrays of this build are listed in the
+register files have one read and one write port and a write mask for each
+bit. They are reached only through gz_ram_sp and gz_ram_1r1w, whose mask
+input (``wmask_i``) limits a write to the bits it sets. Arrays of 4,096 bits
+or fewer are built from flops inside the wrappers. gz_ram_1r1w builds deeper
+tables from 64-deep register files, because the router cannot reach the
+pins of the 128-deep one (Implementation, section 6.3). The arrays of this build are listed in the
 following table.
 
 .. list-table::
@@ -281,8 +284,8 @@ following table.
      - 512 entries
      - see the gz_btb section
    * - TAGE
-     - 2,048-entry base, four 1,024-entry tagged tables
-     - 1R1W register files
+     - base of 256 lines x 32 counters, four 1,024-entry tagged tables
+     - 20 64x64 register files
    * - Micro-op cache data
      - 2 banks x 8 ways x 32 sets x 8 micro-ops
      - 96-bit compact micro-ops in 48 64x256 macros
@@ -319,6 +322,16 @@ keeps them.
   first cycle after reset. The architecture predicts every block sequential
   during the sweep, which left the first 2,048 cycles unpredicted. Only
   gz_tage has arrays without valid bits in flops.
+- The TAGE base is indexed by the line and holds a 2-bit counter for each
+  halfword, so a branch has one base counter whatever block it is met in.
+  Both regions of the line are read at P1, and at P2 each slot takes the
+  counter at the offset of its conditional in the BTB answer. A training
+  writes only the counters it moves, through the bit mask of the register
+  file, so the other counters of the row keep their latest values and blocks
+  that share a line do not undo each other's training. The mask was chosen
+  over a merge buffer, which would have to cover the rows trained while an
+  FTQ of blocks waits, and over a read at training, which needs a second
+  read port or a second copy of the base.
 - A fetch block ends at its first predicted-taken branch, right after its
   second conditional branch, or at the end of its line. Only its first two
   conditional branches get a TAGE direction, so a third conditional in a line

@@ -6,6 +6,7 @@ gz_ram_1r1w_macro.sv
 gz_ram_1r1w.sv
 gz_btb_ind.sv
 gz_btb.sv
+gz_tage_base.sv
 gz_tage_hist.sv
 gz_tage_useful.sv
 gz_tage.sv

@@ -214,6 +214,7 @@ module gz_ifu #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (pred_req),
+      .btb_rsp_i    (btb_rsp),
       .rsp_o        (tage_rsp),
       .hist_update_i(hist_update),
       .path_hist_o  (path_hist),

@@ -248,6 +248,8 @@ module gz_nextpc_train
     tage_train_o.pc   = block_i.start_pc;
     tage_train_o.meta = pred_i.tage;
     for (int index = 0; index < CondSlots; index++) begin
+      tage_train_o.slot_offset[index] = new_slot[index] ? block_i.end_offset :
+          pred_i.cond[index].offset;
       if (new_slot[index]) begin
         tage_train_o.slot_valid[index]      = 1'b1;
         tage_train_o.slot_taken[index]      = 1'b1;

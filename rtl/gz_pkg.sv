@@ -749,12 +749,13 @@ package gz_pkg;
   } gz_hist_update_t;
 
   typedef struct packed {
-    logic                 valid;
-    gz_vaddr_t            pc;
-    logic [CondSlots-1:0] slot_valid;
-    logic [CondSlots-1:0] slot_taken;
-    logic [CondSlots-1:0] slot_mispredict;
-    logic [TageMetaW-1:0] meta;
+    logic                         valid;
+    gz_vaddr_t                    pc;
+    logic [CondSlots-1:0]         slot_valid;
+    logic [CondSlots-1:0]         slot_taken;
+    logic [CondSlots-1:0]         slot_mispredict;
+    gz_half_off_t [CondSlots-1:0] slot_offset;
+    logic [TageMetaW-1:0]         meta;
   } gz_tage_train_t;
 
   // ===========================================================================

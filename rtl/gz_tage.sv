@@ -2,13 +2,15 @@
 // gz_tage.sv: TAGE conditional predictor and speculative histories
 // =============================================================================
 
-// Training rewrites an entry from the counters saved in the meta of its
+// Training rewrites a tagged entry from the counters saved in the meta of its
 // prediction, so the write port never needs a second read. Two trainings of
-// one entry in flight together keep only the later update.
+// one entry in flight together keep only the later update. The base writes
+// only the counters it trains.
 module gz_tage #(
     parameter gz_pkg::gz_cfg_t Cfg           = gz_pkg::GzCfg,
     parameter type             req_t         = gz_pkg::gz_pred_req_t,
     parameter type             rsp_t         = gz_pkg::gz_tage_rsp_t,
+    parameter type             btb_rsp_t     = gz_pkg::gz_btb_rsp_t,
     parameter type             hist_t        = gz_pkg::gz_hist_t,
     parameter type             hist_update_t = gz_pkg::gz_hist_update_t,
     parameter type             train_t       = gz_pkg::gz_tage_train_t
@@ -22,9 +24,11 @@ module gz_tage #(
     // P0 lookup, answered at P2
     // verilator lint_off UNUSEDSIGNAL
     // the tables are shared by every privilege and domain
-    input  req_t req_i,
+    input  req_t     req_i,
     // verilator lint_on UNUSEDSIGNAL
-    output rsp_t rsp_o,
+    // BTB answer to the same lookup, for the base counters of its conditionals
+    input  btb_rsp_t btb_rsp_i,
+    output rsp_t     rsp_o,
 
     // histories
     input  hist_update_t                         hist_update_i,
@@ -52,9 +56,9 @@ module gz_tage #(
   localparam int unsigned TagW = 9;
   localparam int unsigned CtrW = 3;
   localparam int unsigned UsefulW = 2;
-  localparam int unsigned BimEntries = 2048;
-  localparam int unsigned BimIndexW = $clog2(BimEntries);
-  localparam int unsigned BimCtrW = 2;
+  localparam int unsigned BaseLines = 256;
+  localparam int unsigned BaseLineW = $clog2(BaseLines);
+  localparam int unsigned BaseCtrW = 2;
   localparam int unsigned TableIdW = $clog2(Tables + 1);
   localparam int unsigned TickW = 8;
   localparam int unsigned SweepWaitMax = 2;
@@ -68,8 +72,8 @@ module gz_tage #(
   typedef logic [TagW-1:0] tag_t;
   typedef logic [CtrW-1:0] ctr_t;
   typedef logic [UsefulW-1:0] useful_t;
-  typedef logic [BimIndexW-1:0] bim_index_t;
-  typedef logic [BimCtrW-1:0] bim_ctr_t;
+  typedef logic [BaseLineW-1:0] base_line_t;
+  typedef logic [BaseCtrW-1:0] base_ctr_t;
   typedef logic [TableIdW-1:0] table_id_t;
 
   typedef struct packed {
@@ -78,25 +82,27 @@ module gz_tage #(
     ctr_t [CondSlots-1:0] ctr;
   } entry_t;
 
-  // provider and alt 0 name the bimodal table, 1 to 4 the tagged tables
+  // Provider and alt 0 name the base, 1 to 4 the tagged tables. A slot whose
+  // rank held no conditional records a weak not-taken counter at offset 0.
   typedef struct packed {
-    logic                     valid;
-    table_id_t                provider;
-    table_id_t                alt;
-    ctr_t [CondSlots-1:0]     provider_ctr;
-    ctr_t [CondSlots-1:0]     alt_ctr;
-    bim_ctr_t [CondSlots-1:0] bim_ctr;
-    useful_t [Tables-1:0]     useful;
-    tag_t [Tables-1:0]        tag;
-    index_t [Tables-1:0]      index;
-    bim_index_t               bim_index;
+    logic                         valid;
+    table_id_t                    provider;
+    table_id_t                    alt;
+    ctr_t [CondSlots-1:0]         provider_ctr;
+    ctr_t [CondSlots-1:0]         alt_ctr;
+    base_ctr_t [CondSlots-1:0]    base_ctr;
+    useful_t [Tables-1:0]         useful;
+    tag_t [Tables-1:0]            tag;
+    index_t [Tables-1:0]          index;
+    logic [CondSlots-1:0]         base_seen;
+    gz_half_off_t [CondSlots-1:0] base_offset;
+    base_line_t                   base_line;
   } meta_t;
 
   localparam int unsigned EntryW = $bits(entry_t);
-  localparam int unsigned BimEntryW = Slots * BimCtrW;
   localparam ctr_t CtrWeakTaken = ctr_t'(4);
   localparam ctr_t CtrWeakNotTaken = ctr_t'(3);
-  localparam bim_ctr_t BimWeakNotTaken = bim_ctr_t'(1);
+  localparam base_ctr_t BaseWeakNotTaken = base_ctr_t'(1);
 
   if ($bits(meta_t) > TageMetaW) begin : g_bad_meta
     $error("gz_tage: meta needs %0d bits", $bits(meta_t));
@@ -112,7 +118,7 @@ module gz_tage #(
     return ctr;
   endfunction
 
-  function automatic bim_ctr_t bim_update(input bim_ctr_t ctr, input logic taken);
+  function automatic base_ctr_t base_update(input base_ctr_t ctr, input logic taken);
     if (taken && ctr != '1) return ctr + 1'b1;
     if (!taken && ctr != '0) return ctr - 1'b1;
     return ctr;
@@ -163,22 +169,21 @@ module gz_tage #(
   // waits and is never dropped, and training in every cycle cannot hold a
   // sweep off.
   localparam int unsigned Sweeps = Tables + 1;
-  localparam int unsigned BimSweep = Tables;
+  localparam int unsigned BaseSweep = Tables;
 
-  logic       [Sweeps-1:0]                 sweep_q;
-  bim_index_t [Sweeps-1:0]                 sweep_row_q;
-  logic       [Sweeps-1:0][SweepWaitW-1:0] sweep_wait_q;
-  logic       [Sweeps-1:0]                 sweep_conflict;
-  logic       [Sweeps-1:0]                 sweep_step;
-  logic       [Sweeps-1:0]                 sweep_first_pause;
-  logic       [Sweeps-1:0]                 train_swept_write;
-  logic                                    train_ready_q;
-  logic                                    train_live;
-  logic                                    train_accept;
-  logic                                    train_bim_write;
+  logic   [Sweeps-1:0]                 sweep_q;
+  index_t [Sweeps-1:0]                 sweep_row_q;
+  logic   [Sweeps-1:0][SweepWaitW-1:0] sweep_wait_q;
+  logic   [Sweeps-1:0]                 sweep_conflict;
+  logic   [Sweeps-1:0]                 sweep_step;
+  logic   [Sweeps-1:0]                 sweep_first_pause;
+  logic   [Sweeps-1:0]                 train_swept_write;
+  logic                                train_ready_q;
+  logic                                train_live;
+  logic                                train_accept;
 
-  function automatic bim_index_t sweep_last(input int unsigned sweep);
-    return (sweep == BimSweep) ? bim_index_t'(BimEntries - 1) : bim_index_t'(TableEntries - 1);
+  function automatic index_t sweep_last(input int unsigned sweep);
+    return (sweep == BaseSweep) ? index_t'(BaseLines - 1) : index_t'(TableEntries - 1);
   endfunction
 
   always_comb begin
@@ -212,8 +217,7 @@ module gz_tage #(
   assign train_ready_o = train_ready_q;
 
   // rows the sweep has already cleared
-  function automatic logic row_swept(input bim_index_t row, input logic active,
-                                     input bim_index_t done);
+  function automatic logic row_swept(input index_t row, input logic active, input index_t done);
     return !active || row < done;
   endfunction
 
@@ -223,7 +227,7 @@ module gz_tage #(
 
   index_t     [Tables-1:0] lookup_index;
   tag_t       [Tables-1:0] lookup_tag;
-  bim_index_t              lookup_bim_index;
+  base_line_t              lookup_line;
 
   for (genvar t = 0; t < Tables; t++) begin : g_hash
     assign lookup_index[t] = req_i.pc[1+:IndexW] ^ req_i.pc[1+IndexW+:IndexW] ^ fold_index[t] ^
@@ -232,26 +236,22 @@ module gz_tage #(
         {fold_tag_short[t], 1'b0};
   end
 
-  assign lookup_bim_index = req_i.pc[1+:BimIndexW] ^ req_i.pc[1+BimIndexW+:BimIndexW];
+  assign lookup_line = req_i.pc[LineOffW+:BaseLineW] ^ req_i.pc[LineOffW+BaseLineW+:BaseLineW];
 
   // ===========================================================================
   // Tables
   // ===========================================================================
 
-  logic       [   Tables-1:0][EntryW-1:0] table_rdata;
-  logic       [   Tables-1:0]             table_we;
-  index_t     [   Tables-1:0]             table_waddr;
-  entry_t     [   Tables-1:0]             table_wdata;
-  logic       [   Tables-1:0]             useful_we;
-  useful_t    [   Tables-1:0]             useful_wdata;
-  useful_t    [   Tables-1:0]             useful_rdata;
-  useful_t                                useful_clear;
-  logic       [BimEntryW-1:0]             bim_rdata;
-  logic                                   bim_we;
-  bim_index_t                             bim_waddr;
-  logic       [BimEntryW-1:0]             bim_wdata;
-  index_t     [   Tables-1:0]             p1_index_q;
-  meta_t                                  train_meta;
+  logic    [Tables-1:0][EntryW-1:0] table_rdata;
+  logic    [Tables-1:0]             table_we;
+  index_t  [Tables-1:0]             table_waddr;
+  entry_t  [Tables-1:0]             table_wdata;
+  logic    [Tables-1:0]             useful_we;
+  useful_t [Tables-1:0]             useful_wdata;
+  useful_t [Tables-1:0]             useful_rdata;
+  useful_t                          useful_clear;
+  index_t  [Tables-1:0]             p1_index_q;
+  meta_t                            train_meta;
 
   for (genvar t = 0; t < Tables; t++) begin : g_table
     gz_ram_1r1w #(
@@ -283,33 +283,53 @@ module gz_tage #(
     );
   end
 
-  gz_ram_1r1w #(
-      .Depth(BimEntries),
-      .Width(BimEntryW)
-  ) u_bim (
-      .clk_i  (clk_i),
-      .re_i   (req_i.valid),
-      .raddr_i(lookup_bim_index),
-      .rdata_o(bim_rdata),
-      .we_i   (bim_we),
-      .waddr_i(bim_waddr),
-      .wdata_i(bim_wdata),
-      .wmask_i('1)
+  // base read at P0 and picked by slot at P2
+  logic                         p1_valid_q;
+  logic                         p1_base_swept;
+  logic         [CondSlots-1:0] p2_base_seen;
+  gz_half_off_t [CondSlots-1:0] p2_base_offset;
+  base_ctr_t    [CondSlots-1:0] p2_base_ctr;
+  gz_half_off_t                 p2_start_offset_q;
+  logic                         base_sweep;
+  base_line_t                   base_waddr;
+  logic         [CondSlots-1:0] base_wslot;
+  gz_half_off_t [CondSlots-1:0] base_woffset;
+  base_ctr_t    [CondSlots-1:0] base_wctr;
+
+  gz_tage_base #(
+      .btb_rsp_t(btb_rsp_t),
+      .Lines    (BaseLines)
+  ) u_base (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .re_i          (req_i.valid),
+      .raddr_i       (lookup_line),
+      .p1_valid_i    (p1_valid_q),
+      .p1_swept_i    (p1_base_swept),
+      .start_offset_i(p2_start_offset_q),
+      .btb_rsp_i     (btb_rsp_i),
+      .seen_o        (p2_base_seen),
+      .offset_o      (p2_base_offset),
+      .ctr_o         (p2_base_ctr),
+      .sweep_i       (base_sweep),
+      .waddr_i       (base_waddr),
+      .wslot_i       (base_wslot),
+      .woffset_i     (base_woffset),
+      .wctr_i        (base_wctr)
   );
 
   // ===========================================================================
   // P1: tag compare
   // ===========================================================================
 
-  logic                    p1_valid_q;
-  logic       [Sweeps-1:0] p1_sweep_q;
-  bim_index_t [Sweeps-1:0] p1_sweep_row_q;
-  logic       [Tables-1:0] p1_swept;
-  logic                    p1_bim_swept;
-  tag_t       [Tables-1:0] p1_tag_q;
-  bim_index_t              p1_bim_index_q;
-  logic       [Tables-1:0] p1_hit;
-  entry_t     [Tables-1:0] p1_entry;
+  logic         [Sweeps-1:0] p1_sweep_q;
+  index_t       [Sweeps-1:0] p1_sweep_row_q;
+  logic         [Tables-1:0] p1_swept;
+  tag_t         [Tables-1:0] p1_tag_q;
+  base_line_t                p1_line_q;
+  gz_half_off_t              p1_start_offset_q;
+  logic         [Tables-1:0] p1_hit;
+  entry_t       [Tables-1:0] p1_entry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -321,20 +341,22 @@ module gz_tage #(
 
   always_ff @(posedge clk_i) begin
     if (req_i.valid) begin
-      p1_index_q     <= lookup_index;
-      p1_tag_q       <= lookup_tag;
-      p1_bim_index_q <= lookup_bim_index;
-      p1_sweep_q     <= sweep_q;
-      p1_sweep_row_q <= sweep_row_q;
+      p1_index_q        <= lookup_index;
+      p1_tag_q          <= lookup_tag;
+      p1_line_q         <= lookup_line;
+      p1_start_offset_q <= req_i.pc[LineOffW-1:1];
+      p1_sweep_q        <= sweep_q;
+      p1_sweep_row_q    <= sweep_row_q;
     end
   end
 
   // The sweep row is taken with the address, because the row being cleared
   // in the read cycle returns its old contents.
   always_comb begin
-    p1_bim_swept = row_swept(p1_bim_index_q, p1_sweep_q[BimSweep], p1_sweep_row_q[BimSweep]);
+    p1_base_swept =
+        row_swept(index_t'(p1_line_q), p1_sweep_q[BaseSweep], p1_sweep_row_q[BaseSweep]);
     for (int unsigned t = 0; t < Tables; t++) begin
-      p1_swept[t] = row_swept(bim_index_t'(p1_index_q[t]), p1_sweep_q[t], p1_sweep_row_q[t]);
+      p1_swept[t] = row_swept(p1_index_q[t], p1_sweep_q[t], p1_sweep_row_q[t]);
     end
   end
 
@@ -347,15 +369,13 @@ module gz_tage #(
   // P2: provider and alternate
   // ===========================================================================
 
-  logic                       p2_valid_q;
-  logic       [   Tables-1:0] p2_hit_q;
-  entry_t     [   Tables-1:0] p2_entry_q;
-  useful_t    [   Tables-1:0] p2_useful_q;
-  index_t     [   Tables-1:0] p2_index_q;
-  tag_t       [   Tables-1:0] p2_tag_q;
-  bim_index_t                 p2_bim_index_q;
-  logic       [BimEntryW-1:0] p2_bim_q;
-  logic                       p2_bim_swept_q;
+  logic                    p2_valid_q;
+  logic       [Tables-1:0] p2_hit_q;
+  entry_t     [Tables-1:0] p2_entry_q;
+  useful_t    [Tables-1:0] p2_useful_q;
+  index_t     [Tables-1:0] p2_index_q;
+  tag_t       [Tables-1:0] p2_tag_q;
+  base_line_t              p2_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -367,14 +387,13 @@ module gz_tage #(
 
   always_ff @(posedge clk_i) begin
     if (p1_valid_q) begin
-      p2_hit_q       <= p1_hit;
-      p2_entry_q     <= p1_entry;
-      p2_useful_q    <= useful_rdata;
-      p2_index_q     <= p1_index_q;
-      p2_tag_q       <= p1_tag_q;
-      p2_bim_index_q <= p1_bim_index_q;
-      p2_bim_q       <= bim_rdata;
-      p2_bim_swept_q <= p1_bim_swept;
+      p2_hit_q          <= p1_hit;
+      p2_entry_q        <= p1_entry;
+      p2_useful_q       <= useful_rdata;
+      p2_index_q        <= p1_index_q;
+      p2_tag_q          <= p1_tag_q;
+      p2_line_q         <= p1_line_q;
+      p2_start_offset_q <= p1_start_offset_q;
     end
   end
 
@@ -382,12 +401,11 @@ module gz_tage #(
   table_id_t                 alt;
   ctr_t      [CondSlots-1:0] provider_ctr;
   ctr_t      [CondSlots-1:0] alt_ctr;
-  bim_ctr_t  [CondSlots-1:0] p2_bim_ctr;
   logic      [CondSlots-1:0] p2_taken;
   meta_t                     p2_meta;
 
-  assign p2_bim_ctr = p2_bim_swept_q ? p2_bim_q : {Slots{BimWeakNotTaken}};
-
+  // The provider is known from flops, so the late base counters pass one
+  // select only.
   always_comb begin
     provider     = '0;
     alt          = '0;
@@ -402,7 +420,8 @@ module gz_tage #(
       end
     end
     for (int unsigned slot = 0; slot < Slots; slot++) begin
-      p2_taken[slot] = (provider != '0) ? provider_ctr[slot][CtrW-1] : p2_bim_ctr[slot][BimCtrW-1];
+      p2_taken[slot] = (provider != '0) ? provider_ctr[slot][CtrW-1] :
+          p2_base_ctr[slot][BaseCtrW-1];
     end
   end
 
@@ -413,11 +432,13 @@ module gz_tage #(
     p2_meta.alt          = alt;
     p2_meta.provider_ctr = provider_ctr;
     p2_meta.alt_ctr      = alt_ctr;
-    p2_meta.bim_ctr      = p2_bim_ctr;
+    p2_meta.base_ctr     = p2_base_ctr;
     p2_meta.useful       = p2_useful_q;
     p2_meta.tag          = p2_tag_q;
     p2_meta.index        = p2_index_q;
-    p2_meta.bim_index    = p2_bim_index_q;
+    p2_meta.base_seen    = p2_base_seen;
+    p2_meta.base_offset  = p2_base_offset;
+    p2_meta.base_line    = p2_line_q;
   end
 
   always_comb begin
@@ -486,9 +507,9 @@ module gz_tage #(
     useful_down = 1'b0;
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       provider_pred[slot] = (train_meta.provider != '0) ?
-          train_meta.provider_ctr[slot][CtrW-1] : train_meta.bim_ctr[slot][BimCtrW-1];
+          train_meta.provider_ctr[slot][CtrW-1] : train_meta.base_ctr[slot][BaseCtrW-1];
       alt_pred[slot] = (train_meta.alt != '0) ?
-          train_meta.alt_ctr[slot][CtrW-1] : train_meta.bim_ctr[slot][BimCtrW-1];
+          train_meta.alt_ctr[slot][CtrW-1] : train_meta.base_ctr[slot][BaseCtrW-1];
       alt_update[slot] = slot_valid[slot] && provider_new &&
           (train_meta.provider_ctr[slot] == CtrWeakTaken ||
            train_meta.provider_ctr[slot] == CtrWeakNotTaken);
@@ -583,19 +604,27 @@ module gz_tage #(
     end
   end
 
+  // A counter is moved from its value at prediction when the meta recorded
+  // the same conditional, and from the swept value when the branch is new to
+  // the BTB.
+  logic [CondSlots-1:0] base_slot_write;
+
   always_comb begin
-    bim_wdata = train_meta.bim_ctr;
     for (int unsigned slot = 0; slot < Slots; slot++) begin
-      if ((train_meta.provider == '0 && slot_valid[slot]) ||
-          (train_meta.alt == '0 && alt_update[slot])) begin
-        bim_wdata[slot*BimCtrW+:BimCtrW] = bim_update(train_meta.bim_ctr[slot], slot_taken[slot]);
-      end
+      base_ctr_t start;
+      start = (train_meta.base_seen[slot] &&
+               train_meta.base_offset[slot] == train_q.slot_offset[slot]) ?
+          train_meta.base_ctr[slot] : BaseWeakNotTaken;
+      base_wctr[slot] = base_update(start, slot_taken[slot]);
+      base_slot_write[slot] = (train_meta.provider == '0 && slot_valid[slot]) ||
+          (train_meta.alt == '0 && alt_update[slot]);
     end
-    if (sweep_step[BimSweep]) bim_wdata = {Slots{BimWeakNotTaken}};
   end
 
-  assign bim_we    = sweep_step[BimSweep] || (train_accept && train_bim_write);
-  assign bim_waddr = sweep_step[BimSweep] ? sweep_row_q[BimSweep] : train_meta.bim_index;
+  assign base_sweep   = sweep_step[BaseSweep];
+  assign base_waddr   = base_sweep ? base_line_t'(sweep_row_q[BaseSweep]) : train_meta.base_line;
+  assign base_wslot   = (train_accept && !base_sweep) ? base_slot_write : '0;
+  assign base_woffset = train_q.slot_offset;
 
   // ===========================================================================
   // Sweep and training on the write ports
@@ -607,7 +636,7 @@ module gz_tage #(
   // from the provider, the alternate and the usefulness as the transfer
   // arrives: the provider, the alternate beside a provider of usefulness 0,
   // and for a mispredict every table above the provider whose usefulness is
-  // 0. The bimodal table counts as a provider and an alternate of 0. The
+  // 0. The base counts as a provider and an alternate of 0. The
   // index is compared at arrival too, against the row that the sweep will
   // have in the write cycle.
   // verilator lint_off UNUSEDSIGNAL
@@ -631,13 +660,13 @@ module gz_tage #(
 
   always_comb begin
     for (int unsigned sweep = 0; sweep < Sweeps; sweep++) begin
-      table_id_t  id;
-      bim_index_t row;
-      id = (sweep == BimSweep) ? table_id_t'(0) : table_id_t'(sweep + 1);
-      row = (sweep == BimSweep) ? arriving_meta.bim_index : bim_index_t'(arriving_meta.index[sweep]);
+      table_id_t id;
+      index_t    row;
+      id = (sweep == BaseSweep) ? table_id_t'(0) : table_id_t'(sweep + 1);
+      row = (sweep == BaseSweep) ? index_t'(arriving_meta.base_line) : arriving_meta.index[sweep];
       arriving_may_write[sweep] = (arriving_meta.provider == id) ||
           ((arriving_meta.alt == id) && (arriving_useful == '0));
-      if (sweep != BimSweep) begin
+      if (sweep != BaseSweep) begin
         arriving_may_write[sweep] = arriving_may_write[sweep] ||
             (arriving_mispredict && (id > arriving_meta.provider) &&
              (arriving_meta.useful[sweep] == '0));
@@ -651,11 +680,8 @@ module gz_tage #(
     if (train_i.valid) train_swept_write <= arriving_may_write & arriving_below;
   end
 
-  assign train_bim_write = train_live &&
-      (train_meta.provider == '0 || (train_meta.alt == '0 && (|alt_update)));
-
   assign sweep_conflict = sweep_q & {Sweeps{train_live}} & train_swept_write;
-  assign sweep_step = sweep_q & ~sweep_conflict;
+  assign sweep_step     = sweep_q & ~sweep_conflict;
 
   // ===========================================================================
   // Usefulness reset
@@ -697,11 +723,11 @@ module gz_tage #(
     else $error("gz_tage: training write to table %0d outside the rows its hold covers", t + 1);
   end
 
-  a_bim_write_swept :
+  a_base_write_swept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bim_we && !sweep_step[BimSweep] && sweep_q[BimSweep] |->
-      (bim_waddr < sweep_row_q[BimSweep]) && train_swept_write[BimSweep])
-  else $error("gz_tage: bimodal training write outside the rows its hold covers");
+      (|base_wslot) && sweep_q[BaseSweep] |->
+      (index_t'(base_waddr) < sweep_row_q[BaseSweep]) && train_swept_write[BaseSweep])
+  else $error("gz_tage: base training write outside the rows its hold covers");
 
   a_train_waits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) train_i.valid |-> train_ready_o)

@@ -7,11 +7,14 @@ gz_tage: TAGE Conditional Predictor and Histories
 
 gz_tage predicts the directions of the first and second conditional branch of
 each fetch block and keeps the speculative global and path histories. It is a
-TAGE predictor with a bimodal base table and four tagged tables whose history
-lengths grow roughly geometrically. Every entry covers two conditional slots,
-so one lookup answers both branches of a block.
+TAGE predictor with a bimodal base and four tagged tables whose history
+lengths grow roughly geometrically. A tagged entry covers the two conditional
+slots of a block, by block start and history, so one lookup answers both
+branches of a block. The base (``gz_tage_base``) is indexed by the line and
+holds a counter for every halfword of its two 32-byte regions, so a branch
+has one base counter whatever block it is met in.
 
-The tables are listed in the following table. The bimodal and tagged tables
+The tables are listed in the following table. The base and the tagged tables
 sit in ``gz_ram_1r1w``, whose read port serves prediction and whose write
 port serves training and the table's sweep after reset, so training never
 blocks a lookup. The usefulness counters are flops in ``gz_tage_useful``, because the
@@ -26,39 +29,40 @@ usefulness reset clears one bit of every counter in a single cycle.
      - History
      - Entry
      - Storage
-   * - bimodal
-     - 2,048
+   * - base
+     - 256 lines
      - none
-     - two 2-bit counters
-     - 2 register-file macros
+     - 32 2-bit counters, one for each halfword of the line
+     - 4 register-file macros
    * - T1
      - 1,024
      - 8
      - valid, 9-bit tag, two 3-bit counters
-     - 2 register-file macros
+     - 4 register-file macros
    * - T2
      - 1,024
      - 20
      - as T1
-     - 2 register-file macros
+     - 4 register-file macros
    * - T3
      - 1,024
      - 51
      - as T1
-     - 2 register-file macros
+     - 4 register-file macros
    * - T4
      - 1,024
      - 128
      - as T1
-     - 2 register-file macros
+     - 4 register-file macros
    * - usefulness
      - 4 x 1,024
      - none
      - 2-bit counter
      - 8,192 flops
 
-A counter predicts taken when its upper bit is set (a 3-bit counter from 4
-up, a 2-bit counter from 2 up). A 3-bit counter of 3 or 4 is weak.
+The macros are 64x64 register files (Implementation, section 6.3). A
+counter predicts taken when its upper bit is set (a 3-bit counter from 4 up,
+a 2-bit counter from 2 up). A 3-bit counter of 3 or 4 is weak.
 
 2 Ports
 =======
@@ -78,6 +82,11 @@ The ports are listed in the following table. All types are those of
      - in
      - ``gz_pred_req_t``
      - P0 lookup of the block that starts at ``pc``
+   * - ``btb_rsp_i``
+     - in
+     - ``gz_btb_rsp_t``
+     - P2 answer of gz_btb to the same lookup, whose conditional hits pick
+       the base counters (section 4)
    * - ``rsp_o``
      - out
      - ``gz_tage_rsp_t``
@@ -154,8 +163,8 @@ the following table.
 
    * - Value
      - Hash
-   * - bimodal index
-     - VA[11:1] XOR VA[22:12]
+   * - base line
+     - VA[13:6] XOR VA[21:14]
    * - index of table t
      - VA[10:1] XOR VA[20:11] XOR f(G, L(t), 10) XOR f(P, min(L(t), 16), 10)
    * - tag of table t
@@ -163,15 +172,23 @@ the following table.
        by one)
 
 At P1 each tagged entry hits when it is valid and its tag equals the lookup
-tag, and the usefulness counters are read from the registered indices. At
-P2 the provider is the
+tag, the usefulness counters are read from the registered indices, and the
+base row of the line is registered whole. At P2 the provider is the
 highest-numbered table that hits and the alternate is the next lower one that
-hits, or the bimodal table. Each slot is predicted by the provider's counter,
-or by the bimodal counter when no table hits. ``rsp_o.valid`` is set two
-cycles after every valid request.
+hits, or the base. The base counter of slot 0 is that of the first
+conditional hit of ``btb_rsp_i`` at or after the start offset of the block,
+and that of slot 1 the counter of the second, the lower hit index first
+where two hits share an offset. These are the ranks by which gz_nextpc gives
+a slot its direction. A slot without such a hit takes a counter of 1. gz_btb
+answers bank b in hits 4b to 4b + 3, each at an offset in region b, and the
+ranks rely on it, which an assertion checks. Each slot is predicted by the
+provider's counter, or by its base counter when no table hits.
+``rsp_o.valid`` is set two cycles after every valid request. The path from
+``btb_rsp_i`` to ``rsp_o`` has no register, as both answer the same P2
+cycle.
 
 The meta records everything that training needs, as listed in the following
-table. Bits above 117 are zero.
+table. Bits above 126 are zero.
 
 .. list-table:: Meta of gz_tage.
    :header-rows: 1
@@ -180,36 +197,42 @@ table. Bits above 117 are zero.
    * - Bits
      - Field
      - Meaning
-   * - 117
+   * - 126
      - ``valid``
      - set on every answered lookup
-   * - 116:114
+   * - 125:123
      - ``provider``
-     - provider table (0 bimodal, 1 to 4 T1 to T4)
-   * - 113:111
+     - provider table (0 base, 1 to 4 T1 to T4)
+   * - 122:120
      - ``alt``
      - alternate table, below the provider
-   * - 110:105
+   * - 119:114
      - ``provider_ctr``
      - the provider's counters, slot 1 above slot 0
-   * - 104:99
+   * - 113:108
      - ``alt_ctr``
      - the alternate's counters when it is a tagged table
-   * - 98:95
-     - ``bim_ctr``
-     - the bimodal counters
-   * - 94:87
+   * - 107:104
+     - ``base_ctr``
+     - the base counter of each slot
+   * - 103:96
      - ``useful``
      - usefulness of the indexed entry of each table, T4 highest
-   * - 86:51
+   * - 95:60
      - ``tag``
      - lookup tag of each table, T4 highest
-   * - 50:11
+   * - 59:20
      - ``index``
      - index of each table, T4 highest
-   * - 10:0
-     - ``bim_index``
-     - bimodal index
+   * - 19:18
+     - ``base_seen``
+     - the slot's rank held a conditional hit
+   * - 17:8
+     - ``base_offset``
+     - halfword offset in the line of that hit, 0 without one
+   * - 7:0
+     - ``base_line``
+     - base line
 
 5 Training
 ==========
@@ -221,7 +244,9 @@ later. Every table is written at the index of the meta from counters of the
 meta, so no table is read for training. The slots with ``slot_valid`` set are updated as follows:
 
 - the provider's counter moves toward ``slot_taken`` (saturating), and the
-  other slot's counter is kept;
+  other slot's counter is kept. A base counter is written alone, at the
+  offset ``slot_offset`` of the transfer in the line of the meta, and every
+  other counter of the row keeps its latest value (section 5.1);
 - when the provider is a tagged table whose usefulness is 0 and whose counter
   for the slot is weak, the alternate's counter moves toward ``slot_taken``
   as well;
@@ -244,18 +269,37 @@ A transfer whose meta is not valid is dropped. Two trainings of one entry in
 flight together keep only the later update, because each rewrites the entry
 from its own meta.
 
+5.1 Base counters
+-----------------
+
+A base counter moves from the value in the meta when the meta recorded a
+hit at the same offset for that slot (``base_seen`` set and ``base_offset``
+equal to ``slot_offset``). Otherwise the branch was not in the BTB answer of
+the lookup (a conditional that the back end found), and the counter moves
+from 1. The write sets the register file's bit mask over the two bits of
+each trained counter, so a transfer writes at most two counters of its row
+and no counter from a copy. Blocks that share a line therefore never undo
+each other's training, whatever their order of commit.
+
+Two other ways were weighed. A merge buffer of recently trained rows would
+have to hold every row written between a block's lookup and its training,
+up to an FTQ of blocks, and compare each transfer with all of them. A read
+of the row at training needs a second read port, which the 1R1W register
+file does not have, or a second copy of the base. The bit mask costs no
+storage and no cycle.
+
 6 Sweep
 =======
 
 After reset each table is cleared by a sweep of its own, which walks the
-rows of its write port in order, one row a cycle. The bimodal sweep writes
-counters of 1 to rows 0 to 2,047, and each tagged sweep writes invalid
+rows of its write port in order, one row a cycle. The base sweep writes
+counters of 1 to lines 0 to 255, and each tagged sweep writes invalid
 entries to rows 0 to 1,023. Every usefulness counter is cleared on the first
 clock edge after reset.
 
 Prediction and training work from the first cycle after reset. A lookup is
-compared with the sweep rows of its P0 cycle. A bimodal row at or above the
-bimodal sweep row answers counters of 1, and a tagged row at or above the
+compared with the sweep rows of its P0 cycle. A base line at or above the
+base sweep row answers counters of 1, and a tagged row at or above the
 row of its table's sweep answers no hit. The meta holds these values, and
 training then works as in section 5.
 
@@ -273,9 +317,9 @@ select the write address.
 
    * - Sweep
      - Transfer
-   * - bimodal
-     - the provider is the bimodal table, or the alternate is the bimodal
-       table and the provider's usefulness is 0
+   * - base
+     - the provider is the base, or the alternate is the base and the
+       provider's usefulness is 0
    * - tagged table t
      - the provider is t, or the alternate is t and the provider's
        usefulness is 0, or a valid slot was mispredicted, t is above the
@@ -294,19 +338,18 @@ cycle, so no transfer is taken in that cycle and the write ports are free of
 training in the cycle after it, in which that sweep clears its row. The
 transfer already taken is written in the cycle in which ``train_ready_o`` is
 low, and may hold the sweep once more. A sweep therefore waits at most two
-cycles in a row, and the bimodal sweep, the longest, ends within 6,144
+cycles in a row, and the tagged sweeps, the longest, end within 3,072
 cycles of reset even when training arrives in every cycle.
 ``train_ready_o`` is high after reset and once every sweep has ended. While
 it is low, the training sequencer of gz_nextpc keeps the block at the head of
 the FTQ, and its micro-BTB write, waiting.
 
-The tagged sweeps are short and are held only by the transfers that may
-write their own table, so a reset in traffic leaves the tagged tables
-without history for little more than 1,024 cycles. In ``tage_corr_reset_5``
-(``make test-tage_corr_reset_5``) four of twelve sweeps end before the next
-reset and the longest takes 3,667 cycles. With one sweep for every table,
-held by any index of a transfer below its row, one sweep of sixteen ended,
-after 5,611 cycles.
+The sweeps are held only by the transfers that may write their own table,
+so a reset in traffic leaves the tagged tables without history for little
+more than 1,024 cycles. In ``tage_corr_reset_5`` (``make
+test-tage_corr_reset_5``) seven of fourteen sweeps end before the next reset
+and the longest takes 1,379 cycles. With the 2,048-row base of the earlier
+design, four of the same fourteen ended and the longest took 3,684 cycles.
 
 ``ready_o`` is high in every cycle and only remains as a port for the units
 that still read it. The histories work during the sweep.
@@ -330,11 +373,27 @@ second half. The noise test mixes loops of 2 to 9 iterations at 32 addresses
 with blocks of random branches and has no accuracy target. The usefulness
 test runs eight blocks that differ only in VA[25:23], under a history that
 never moves, so they compete for one entry of each table. Allocation then
-fails often, and the test must see at least two usefulness resets.
+fails often, and the test must see at least two usefulness resets. The
+region test runs three blocks of one line, two of them entered in its first
+region (at halfwords 0 and 6) and one in its second (at 18), with constant
+conditionals at halfwords 3, 9, 13 and 20, and then a block elsewhere with a
+random branch. From the middle of the run on, and 500 cycles after any
+reset, the base counter in the meta of every valid slot of the three blocks
+must point the way its branch goes.
+
+Each lookup gets a BTB answer at P2 that holds the conditionals of its line,
+each in a way of the bank of its region, and branches of other kinds in the
+ways left, so a block also sees conditionals before its start and after its
+slots. In the noise tests the first conditional of a block is left out of 5
+% of the answers, as after a BTB eviction, so a slot trains a counter that
+its lookup did not read. The BTB answers and the resets in traffic draw from
+random streams of their own, so the resets of a seed fall in the same cycles
+whatever the unit predicts.
 
 The learning and noise tests also keep a model of the tables written from
 sections 4 to 6, with its own hashes, provider choice and training rules,
-fed with its own record of each lookup. Every answer after the reset must
+fed with its own record of each lookup, and ranks the conditional hits of
+each BTB answer itself. Every answer after the reset must
 equal the model's in its directions and in every field of its meta,
 including the answers made during the sweep. The model plans the writes of
 each training when the transfer is taken, walks its own row for each
@@ -346,7 +405,7 @@ tables different from the model's, which every later answer is compared
 with. Lookups start in the first cycle after reset. After a reset in traffic,
 the trainings of blocks answered before it follow one a cycle from the first
 cycle on, with the meta of their lookups. In the loop test, every taken
-iteration of the loop branch issued from cycle 256 to cycle 2,047 after the
+iteration of the loop branch issued from cycle 256 to cycle 1,023 after the
 first reset is scored, and at least 90 % must be predicted taken. A unit
 that predicted not taken during the sweep fails this check. Every learning
 run must see the sweep pause for training at least once, and no sweep may
@@ -374,7 +433,8 @@ The tests are listed in the following table.
    * - ``tage_corr_reset_5``
      - correlated learning check with resets in traffic
    * - ``tage_noise_6``
-     - loops of 2 to 9 iterations at 32 addresses between random branches
+     - loops of 2 to 9 iterations at 32 addresses between random branches,
+       with conditionals missing from 5 % of the BTB answers
    * - ``tage_noise_reset_7``
      - the same with resets in traffic
    * - ``tage_useful_8``
@@ -383,6 +443,11 @@ The tests are listed in the following table.
    * - ``tage_sweep_busy_9``
      - the blocks of ``tage_useful_8`` with a training due in every cycle;
        transfers are held back by ``train_ready_o`` and none is dropped
+   * - ``tage_region_10``
+     - region test, three blocks of one line whose constant conditionals
+       must all be learned in the base
+   * - ``tage_region_reset_11``
+     - the same with resets in traffic
 
 8 Synthesis
 ===========
@@ -398,27 +463,35 @@ includes the macros, and slack is in ps.
    * - Figure
      - Value
    * - Cells
-     - 38,473
+     - 39,643
    * - Registers
-     - 9,207
+     - 9,276
    * - Macros
-     - 10 register file
+     - 20 register file (64x64)
    * - Area
-     - 8,454 (macros 2,752)
+     - 10,499 (macros 4,586)
    * - Worst slack at 400 MHz
-     - +25.9
+     - +75.3
    * - Layout estimate of the spare time
-     - +4
+     - +14
 
-The figures were taken with a sweep for each table. With one sweep for all
-tables the same target gave 38,038 cells and slacks of +93.0 and +9 ps on
-the same path, whose logic the sweeps do not touch, so the loss is the draw
-of the gates that any edit moves. The worst path runs from ``hist_update_i`` to ``rsp_o.hist``,
-which passes through the unit without a register, and the layout estimate
-is set by the same path, through the buffers of the heavily loaded ``valid`` and
-``restore`` inputs. To keep that load down, the history registers load
-``rsp_o.hist`` and the lookup folds instead of a second multiplexer of their
-own, and ``path_hist_o`` is formed without the checkpoint. Earlier versions missed the clock by
+The worst path runs from the offset of a BTB hit at ``btb_rsp_i`` through
+the ranks of the base to ``rsp_o``, in the 500 ps that the port budgets
+leave to a path through the unit. The hits of one bank are ranked among
+themselves only, and each hit picks its counter from the 16 of its region
+beside the rank compares. The base uses one register file row for both
+regions of a line, so its write mask is one net a bit, and the RAM wrapper
+gives each macro row of a folded table a mask of its own. With a mask shared
+by the four rows of a tagged table, each fold slot drove 64 mask pins from
+one gate, and synthesis missed the clock by 902.3 ps on that net; with all
+hits compared with each other and a 32-to-1 select for each hit, the unit
+had 40,405 cells.
+
+The path from ``hist_update_i`` to ``rsp_o.hist`` also passes through the
+unit without a register. To keep the load of the ``valid`` and ``restore``
+inputs down, the history registers load ``rsp_o.hist`` and the lookup folds
+instead of a second multiplexer of their own, and ``path_hist_o`` is formed
+without the checkpoint. Earlier versions missed the clock by
 2,740 ps on the write decode of the usefulness counters and by 520 ps on a
 full fold of the history on the way to the table address, which led to the
 registered training, the split write decode and the folded history
@@ -433,9 +506,13 @@ by 8.3 ps only, so the compares are now registered with the transfer.
 
 The lookup history lacks the two youngest blocks, so a branch that depends
 on a branch of one of the two preceding blocks is predicted only through its
-block's start address and path history. The path from ``hist_update_i``
-to ``rsp_o.hist`` and ``path_hist_o`` has no register and has only been
-timed with the unit's port budgets. The usefulness counters are
+block's start address and path history. The tagged tables keep their
+directions by block start and history, so a conditional that depends on the
+history is learned anew in every block that it is met in, and only the base
+is shared. Lines whose hashes agree share a base row. The paths from
+``hist_update_i`` to ``rsp_o.hist`` and ``path_hist_o``, and from
+``btb_rsp_i`` to ``rsp_o``, have no register and have only been timed with
+the unit's port budgets. The usefulness counters are
 8,192 flops with a 1,024-to-1 read multiplexer for each table. While
 training arrives in most cycles during the sweeps, commits can be held for
 one cycle in three.

@@ -10,11 +10,12 @@ module tb_gz_tage;
   // Settings
   // ===========================================================================
 
-  localparam int unsigned SweepRows = 2048;
+  // rows of the longest sweep, that of a tagged table
+  localparam int unsigned SweepRows = 1024;
   // paused cycles in a row that the sweep may need
   localparam int unsigned SweepWaitMax = 2;
   // position of the valid flag in the meta blob, the top of its packed record
-  localparam int unsigned MetaValidBit = 117;
+  localparam int unsigned MetaValidBit = 126;
   localparam int unsigned TrainDelay = 8;
   localparam real MinAccuracy = 0.90;
   // the loop branch is scored from this cycle of the first sweep on
@@ -39,11 +40,13 @@ module tb_gz_tage;
   gz_tage_train_t       train;
   logic                 train_ready;
   logic                 ready;
+  gz_btb_rsp_t          btb_rsp;
 
   gz_tage u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .req_i        (req),
+      .btb_rsp_i    (btb_rsp),
       .rsp_o        (rsp),
       .hist_update_i(hist_update),
       .path_hist_o  (path_hist),
@@ -107,8 +110,21 @@ module tb_gz_tage;
   // training transfer taken in cycle a is seen by lookups from a + 2 on.
   localparam int unsigned Tables = 4;
   localparam int unsigned TableEntries = 1024;
-  localparam int unsigned BimEntries = 2048;
+  localparam int unsigned BaseLines = 256;
   localparam int unsigned HistLen[Tables] = '{8, 20, 51, 128};
+
+  // A lookup's BTB answer, as hits placed in the ways of the bank that holds
+  // each offset.
+  localparam int unsigned Hits = BtbHits;
+  localparam int unsigned BankWays = GzCfg.BtbWays;
+
+  typedef struct {
+    bit          valid;
+    bit          cond;
+    int unsigned offset;
+  } hit_t;
+
+  typedef hit_t hits_t[Hits];
 
   typedef struct {
     bit          valid;
@@ -120,19 +136,22 @@ module tb_gz_tage;
     bit [1:0]    useful[Tables];
     bit [8:0]    tag[Tables];
     int unsigned index[Tables];
-    bit [1:0]    bim[2];
-    int unsigned bim_index;
+    hits_t       hits;
+    bit          seen[2];
+    int unsigned base_offset[2];
+    bit [1:0]    base[2];
+    int unsigned base_line;
   } record_t;
 
   bit          m_valid [Tables][TableEntries];
   bit [8:0]    m_tag   [Tables][TableEntries];
   bit [2:0]    m_ctr   [Tables][TableEntries][2];
   bit [1:0]    m_useful[Tables][TableEntries];
-  bit [1:0]    m_bim   [BimEntries][2];
+  bit [1:0]    m_base  [BaseLines][LineHalfs];
   int unsigned m_tick;
   bit          m_clear_high;
   int unsigned m_useful_resets;
-  // one sweep for each tagged table, then the bimodal sweep
+  // one sweep for each tagged table, then the base sweep
   int unsigned m_sweep_row [Tables+1];
   bit          m_sweeping  [Tables+1];
   int unsigned m_sweep_wait[Tables+1];
@@ -156,9 +175,10 @@ module tb_gz_tage;
     bit [2:0]    tab_ctr[Tables][2];
     bit          use_we[Tables];
     bit [1:0]    use_val[Tables];
-    bit          bim_we;
-    int unsigned bim_index;
-    bit [1:0]    bim_ctr[2];
+    bit          base_we[2];
+    int unsigned base_line;
+    int unsigned base_offset[2];
+    bit [1:0]    base_ctr[2];
     bit          alloc;
     bit          fail;
     bit          may_write[Tables+1];
@@ -178,7 +198,7 @@ module tb_gz_tage;
       m_valid[t][e]  = 1'b0;
       m_useful[t][e] = 2'd0;
     end
-    foreach (m_bim[e]) m_bim[e] = '{2'd1, 2'd1};
+    foreach (m_base[line, half]) m_base[line][half] = 2'd1;
     m_tick       = 0;
     m_clear_high = 1'b1;
     foreach (m_sweep_row[sweep]) begin
@@ -190,7 +210,7 @@ module tb_gz_tage;
   endfunction
 
   function automatic int unsigned sweep_rows(input int sweep);
-    return (sweep == Tables) ? BimEntries : TableEntries;
+    return (sweep == Tables) ? BaseLines : TableEntries;
   endfunction
 
   function automatic bit any_sweeping();
@@ -219,7 +239,7 @@ module tb_gz_tage;
       if (!m_sweeping[sweep]) continue;
       conflict = 1'b0;
       if (slot >= 0 && pending[slot].plan.valid) begin
-        row = (sweep == Tables) ? pending[slot].plan.bim_index : pending[slot].plan.tab_index[sweep];
+        row = (sweep == Tables) ? pending[slot].plan.base_line : pending[slot].plan.tab_index[sweep];
         conflict = pending[slot].plan.may_write[sweep] && row < m_sweep_row[sweep];
       end
       if (conflict) begin
@@ -230,7 +250,9 @@ module tb_gz_tage;
         continue;
       end
       if (slot >= 0) pending[slot].keep[sweep] = 1'b0;
-      if (sweep == Tables) m_bim[m_sweep_row[sweep]] = '{2'd1, 2'd1};
+      if (sweep == Tables) begin
+        for (int half = 0; half < LineHalfs; half++) m_base[m_sweep_row[sweep]][half] = 2'd1;
+      end
       else m_valid[sweep][m_sweep_row[sweep]] = 1'b0;
       m_sweep_row[sweep]++;
       m_sweep_wait[sweep] = 0;
@@ -269,12 +291,31 @@ module tb_gz_tage;
     return (ctr == 2'd0) ? ctr : ctr - 2'd1;
   endfunction
 
+  // The base row is that of the line, and the slots take the counters of the
+  // first two conditionals of the BTB answer at or after the start.
   function automatic record_t model_lookup(input gz_vaddr_t pc, input gz_hist_t hist,
-                                           input bit ready_now);
-    record_t item;
+                                           input bit ready_now, input hits_t hits);
+    record_t     item;
+    int unsigned start;
+    int unsigned rank;
     item.valid     = ready_now;
-    item.bim_index = int'(pc[11:1] ^ pc[22:12]);
-    item.bim       = model_swept(item.bim_index, Tables) ? m_bim[item.bim_index] : '{2'd1, 2'd1};
+    item.hits      = hits;
+    item.base_line = int'(pc[13:6] ^ pc[21:14]);
+    start          = int'(pc[5:1]);
+    rank           = 0;
+    item.seen      = '{1'b0, 1'b0};
+    item.base_offset = '{0, 0};
+    item.base      = '{2'd1, 2'd1};
+    for (int unsigned half = start; half < LineHalfs && rank < 2; half++) begin
+      for (int unsigned way = 0; way < Hits && rank < 2; way++) begin
+        if (hits[way].valid && hits[way].cond && hits[way].offset == half) begin
+          item.seen[rank]        = 1'b1;
+          item.base_offset[rank] = half;
+          if (model_swept(item.base_line, Tables)) item.base[rank] = m_base[item.base_line][half];
+          rank++;
+        end
+      end
+    end
     item.provider  = 0;
     item.alt       = 0;
     for (int t = 0; t < Tables; t++) begin
@@ -295,7 +336,7 @@ module tb_gz_tage;
     end
     for (int slot = 0; slot < 2; slot++) begin
       item.taken[slot] = (item.provider != 0) ? item.ctr[item.provider-1][slot][2] :
-          item.bim[slot][1];
+          item.base[slot][1];
     end
     if (!ready_now) item.taken = 2'b00;
     return item;
@@ -326,7 +367,15 @@ module tb_gz_tage;
       plan.tab_index[t] = rec.index[t];
       plan.tab_tag[t]   = rec.tag[t];
     end
-    plan.bim_index = rec.bim_index;
+    plan.base_line = rec.base_line;
+    for (int slot = 0; slot < 2; slot++) begin
+      bit [1:0] start;
+      start = (rec.seen[slot] && rec.base_offset[slot] == item.slot_offset[slot]) ?
+          rec.base[slot] : 2'd1;
+      plan.base_offset[slot] = item.slot_offset[slot];
+      plan.base_ctr[slot]    = bim_move(start, item.slot_taken[slot]);
+      alt_moves[slot]        = 1'b0;
+    end
 
     // tables whose sweep holds for this training, written or not
     for (int slot = 0; slot < 2; slot++) begin
@@ -360,23 +409,11 @@ module tb_gz_tage;
             end
           end
         end else begin
-          plan.bim_we  = 1'b1;
-          plan.bim_ctr = rec.bim;
-          for (int slot = 0; slot < 2; slot++) begin
-            if (alt_moves[slot]) begin
-              plan.bim_ctr[slot] = bim_move(rec.bim[slot], item.slot_taken[slot]);
-            end
-          end
+          plan.base_we = alt_moves;
         end
       end
     end else begin
-      plan.bim_we  = 1'b1;
-      plan.bim_ctr = rec.bim;
-      for (int slot = 0; slot < 2; slot++) begin
-        if (item.slot_valid[slot]) begin
-          plan.bim_ctr[slot] = bim_move(rec.bim[slot], item.slot_taken[slot]);
-        end
-      end
+      plan.base_we = '{item.slot_valid[0], item.slot_valid[1]};
     end
 
     // usefulness of the provider
@@ -385,7 +422,7 @@ module tb_gz_tage;
       bit alt_pred;
       if (p == 0 || !item.slot_valid[slot]) continue;
       provider_pred = rec.ctr[p-1][slot][2];
-      alt_pred      = (a != 0) ? rec.ctr[a-1][slot][2] : rec.bim[slot][1];
+      alt_pred      = (a != 0) ? rec.ctr[a-1][slot][2] : rec.base[slot][1];
       if (provider_pred != alt_pred) begin
         if (provider_pred == item.slot_taken[slot]) up = 1'b1;
         else down = 1'b1;
@@ -411,7 +448,7 @@ module tb_gz_tage;
         for (int slot = 0; slot < 2; slot++) begin
           bit fresh_taken;
           fresh_taken = item.slot_valid[slot] ? item.slot_taken[slot] :
-              (p != 0) ? rec.ctr[p-1][slot][2] : rec.bim[slot][1];
+              (p != 0) ? rec.ctr[p-1][slot][2] : rec.base[slot][1];
           plan.tab_ctr[chosen][slot] = fresh_taken ? 3'd4 : 3'd3;
         end
         plan.use_we[chosen]  = 1'b1;
@@ -439,7 +476,11 @@ module tb_gz_tage;
       end
       if (item.plan.use_we[t]) m_useful[t][item.plan.tab_index[t]] = item.plan.use_val[t];
     end
-    if (item.plan.bim_we && item.keep[Tables]) m_bim[item.plan.bim_index] = item.plan.bim_ctr;
+    for (int slot = 0; slot < 2; slot++) begin
+      if (item.plan.base_we[slot] && item.keep[Tables]) begin
+        m_base[item.plan.base_line][item.plan.base_offset[slot]] = item.plan.base_ctr[slot];
+      end
+    end
     if (item.plan.alloc) m_allocs++;
     if (item.plan.fail) begin
       m_alloc_fails++;
@@ -457,18 +498,20 @@ module tb_gz_tage;
   function automatic logic [TageMetaW-1:0] model_meta(input record_t rec);
     logic [TageMetaW-1:0] meta;
     meta             = '0;
-    meta[117]        = 1'b1;
-    meta[116:114]    = 3'(rec.provider);
-    meta[113:111]    = 3'(rec.alt);
-    if (rec.provider != 0) meta[110:105] = {rec.ctr[rec.provider-1][1], rec.ctr[rec.provider-1][0]};
-    if (rec.alt != 0) meta[104:99] = {rec.ctr[rec.alt-1][1], rec.ctr[rec.alt-1][0]};
-    meta[98:95]      = {rec.bim[1], rec.bim[0]};
+    meta[126]        = 1'b1;
+    meta[125:123]    = 3'(rec.provider);
+    meta[122:120]    = 3'(rec.alt);
+    if (rec.provider != 0) meta[119:114] = {rec.ctr[rec.provider-1][1], rec.ctr[rec.provider-1][0]};
+    if (rec.alt != 0) meta[113:108] = {rec.ctr[rec.alt-1][1], rec.ctr[rec.alt-1][0]};
+    meta[107:104]    = {rec.base[1], rec.base[0]};
     for (int t = 0; t < Tables; t++) begin
-      meta[87+2*t+:2]   = rec.useful[t];
-      meta[51+9*t+:9]   = rec.tag[t];
-      meta[11+10*t+:10] = 10'(rec.index[t]);
+      meta[96+2*t+:2]   = rec.useful[t];
+      meta[60+9*t+:9]   = rec.tag[t];
+      meta[20+10*t+:10] = 10'(rec.index[t]);
     end
-    meta[10:0]       = 11'(rec.bim_index);
+    meta[19:18]      = {rec.seen[1], rec.seen[0]};
+    meta[17:8]       = {5'(rec.base_offset[1]), 5'(rec.base_offset[0])};
+    meta[7:0]        = 8'(rec.base_line);
     return meta;
   endfunction
 
@@ -487,6 +530,11 @@ module tb_gz_tage;
   int unsigned sweep_taken_seen;
   int unsigned sweep_taken_right;
   int unsigned trains_held;
+  int unsigned region_checked;
+  int unsigned region_wrong;
+  longint      last_reset;
+  // cycles after a reset in which the line's counters may still be learned
+  localparam int unsigned RegionRelearn = 500;
 
   function automatic void fail(input string message);
     errors++;
@@ -497,13 +545,16 @@ module tb_gz_tage;
   // Block stream for the learning checks
   // ===========================================================================
 
+  // The line's conditionals are known to the BTB and include the block's own.
   typedef struct {
-    gz_vaddr_t  pc;
-    logic [1:0] slot_valid;
-    logic [1:0] slot_taken;
-    logic       taken;
-    gz_vaddr_t  target;
-    bit         scored;
+    gz_vaddr_t   pc;
+    logic [1:0]  slot_valid;
+    logic [1:0]  slot_taken;
+    int unsigned slot_offset[2];
+    logic        taken;
+    gz_vaddr_t   target;
+    bit          scored;
+    bit [31:0]   line_conds;
   } block_t;
 
   block_t      stream[$];
@@ -511,18 +562,109 @@ module tb_gz_tage;
   bit          alternate;
   bit          corr_bit;
   int unsigned corr_phase;
+  // share of lookups whose BTB answer lacks a conditional of the block, in
+  // per cent
+  int unsigned btb_miss_rate;
 
+  // The slots sit 2 and 7 halfwords past the start, and the line holds a
+  // conditional before the start and, behind two slots, one after them.
   function automatic block_t make_block(input gz_vaddr_t pc, input logic [1:0] valid,
                                         input logic [1:0] taken, input bit ends_taken,
                                         input gz_vaddr_t target, input bit is_scored);
-    block_t block;
-    block.pc         = pc;
-    block.slot_valid = valid;
-    block.slot_taken = taken & valid;
-    block.taken      = ends_taken;
-    block.target     = ends_taken ? target : '0;
-    block.scored     = is_scored;
+    block_t      block;
+    int unsigned start;
+    start             = int'(pc[5:1]);
+    block.pc          = pc;
+    block.slot_valid  = valid;
+    block.slot_taken  = taken & valid;
+    block.slot_offset = '{start + 2, start + 7};
+    block.taken       = ends_taken;
+    block.target      = ends_taken ? target : '0;
+    block.scored      = is_scored;
+    block.line_conds  = '0;
+    for (int slot = 0; slot < 2; slot++) begin
+      if (valid[slot]) block.line_conds[block.slot_offset[slot]] = 1'b1;
+    end
+    if (start > 0) block.line_conds[start-1] = 1'b1;
+    if (valid == 2'b11 && start + 9 < LineHalfs) block.line_conds[start+9] = 1'b1;
     return block;
+  endfunction
+
+  function automatic block_t make_region_block(input gz_vaddr_t pc, input int unsigned offset_0,
+                                               input int unsigned offset_1,
+                                               input logic [1:0] valid, input logic [1:0] taken,
+                                               input gz_vaddr_t target, input bit [31:0] line);
+    block_t block;
+    block             = make_block(pc, valid, taken, |(taken & valid), target, 1'b1);
+    block.slot_offset = '{offset_0, offset_1};
+    block.line_conds  = line;
+    return block;
+  endfunction
+
+  // The BTB answers draw from a stream of their own, so the blocks, lookups
+  // and resets of a seed are those of the benches without them.
+  int hits_seed;
+
+  function automatic int unsigned hits_draw(input int unsigned high, input int unsigned low = 0);
+    int unsigned value;
+    value = $unsigned($random(hits_seed));
+    return low + value % (high - low + 1);
+  endfunction
+
+  // Hits of one lookup: the line's conditionals, each in a free way of its
+  // bank, and other branches in the ways left. With btb_miss_rate a
+  // conditional of the block may be missing, as after a BTB eviction.
+  function automatic hits_t block_hits(input block_t block);
+    hits_t       hits;
+    int unsigned used[2];
+    bit          drop;
+    used = '{0, 0};
+    foreach (hits[way]) hits[way] = '{valid: 1'b0, cond: 1'b0, offset: 0};
+    drop = hits_draw(99) < btb_miss_rate;
+    for (int unsigned half = 0; half < LineHalfs; half++) begin
+      int unsigned bank;
+      if (!block.line_conds[half]) continue;
+      if (drop && block.slot_valid[0] && half == block.slot_offset[0]) continue;
+      bank = half / (LineHalfs / 2);
+      if (used[bank] == BankWays) continue;
+      hits[bank*BankWays+used[bank]] = '{valid: 1'b1, cond: 1'b1, offset: half};
+      used[bank]++;
+    end
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      while (used[bank] < BankWays) begin
+        int unsigned half;
+        half = bank * (LineHalfs / 2) + hits_draw(LineHalfs / 2 - 1);
+        if (!block.line_conds[half]) begin
+          hits[bank*BankWays+used[bank]] = '{valid: 1'(hits_draw(1)), cond: 1'b0,
+                                             offset: half};
+        end
+        used[bank]++;
+      end
+    end
+    return hits;
+  endfunction
+
+  function automatic hits_t random_hits();
+    hits_t hits;
+    foreach (hits[way]) begin
+      hits[way] = '{valid: 1'(hits_draw(1)), cond: 1'(hits_draw(1)),
+                    offset: (way / BankWays) * (LineHalfs / 2) + hits_draw(LineHalfs / 2 - 1)};
+    end
+    return hits;
+  endfunction
+
+  // One lookup's hits as the BTB answers them, the kinds other than
+  // conditional drawn at random.
+  function automatic gz_btb_rsp_t btb_answer(input hits_t hits);
+    gz_btb_rsp_t answer;
+    answer       = '0;
+    answer.valid = 1'b1;
+    foreach (hits[way]) begin
+      answer.slot[way].valid  = hits[way].valid;
+      answer.slot[way].offset = gz_half_off_t'(hits[way].offset);
+      answer.slot[way].kind   = hits[way].cond ? CfiCond : gz_cfi_e'(hits_draw(6, 2));
+    end
+    return answer;
   endfunction
 
   // A loop of eight iterations closed by a block with a never-taken and an
@@ -589,6 +731,32 @@ module tb_gz_tage;
     taken = pick[0] ^ ($urandom_range(19) == 0);
     stream.push_back(make_block(64'hA000 + (gz_vaddr_t'(pick) << 23), 2'b01, {1'b0, taken}, 1'b0,
                                 '0, 1'b0));
+  endfunction
+
+  // Three blocks of one line, two of them entered in its first region, with
+  // constant conditionals at halfwords 3, 9, 13 and 20, then a block with a
+  // random branch elsewhere.
+  localparam gz_vaddr_t RegionLine = 64'h6000;
+  localparam bit [31:0] RegionConds = 32'h0010_2208;
+
+  function automatic void grow_region();
+    bit random_taken;
+    stream.push_back(make_region_block(RegionLine, 3, 9, 2'b01, 2'b01, RegionLine + 12,
+                                       RegionConds));
+    stream.push_back(make_region_block(RegionLine + 12, 9, 13, 2'b11, 2'b10, RegionLine + 36,
+                                       RegionConds));
+    stream.push_back(make_region_block(RegionLine + 36, 20, 25, 2'b01, 2'b01, 64'h7000,
+                                       RegionConds));
+    random_taken = 1'($urandom_range(1));
+    stream.push_back(make_block(64'h7000, 2'b01, {1'b0, random_taken}, random_taken, RegionLine,
+                                1'b0));
+    if (!random_taken) begin
+      stream.push_back(make_block(64'h7040, 2'b00, 2'b00, 1'b1, RegionLine, 1'b0));
+    end
+  endfunction
+
+  function automatic logic [1:0][HalfOffW-1:0] train_offsets(input block_t block);
+    return {HalfOffW'(block.slot_offset[1]), HalfOffW'(block.slot_offset[0])};
   endfunction
 
   function automatic gz_hist_step_t block_step(input block_t block);
@@ -691,6 +859,15 @@ module tb_gz_tage;
     train       = '0;
   endtask
 
+  // The BTB answer of the lookup that reaches P2 at the next edge is driven
+  // before that edge.
+  task automatic drive_btb();
+    btb_rsp = '0;
+    foreach (inflight[index]) begin
+      if (inflight[index].issued == cycle - 1) btb_rsp = btb_answer(inflight[index].rec.hits);
+    end
+  endtask
+
   // history that indexes the lookup of this cycle
   gz_hist_t lookup_hist;
 
@@ -738,6 +915,7 @@ module tb_gz_tage;
     pending.delete();
     inflight.delete();
     p3_valid = 1'b0;
+    btb_rsp  = '0;
     checkpoints.delete();
     repeat (length) next_edge();
     tables_clear();
@@ -772,6 +950,7 @@ module tb_gz_tage;
       req.valid = 1'b1;
       req.pc    = {$urandom(), $urandom()} & ~64'h1;
       inflight.push_back('{issued: cycle, index: 0, live: 1'b1, rec: '{default: 0}});
+      inflight[$].rec.hits = random_hits();
     end
     case ($urandom_range(9))
       0, 1, 2, 3, 4, 5: begin
@@ -797,6 +976,7 @@ module tb_gz_tage;
       checkpoints.push_back(rsp.hist);
       if (checkpoints.size() > GzCfg.FtqEntries) void'(checkpoints.pop_front());
     end
+    drive_btb();
     next_edge();
   endtask
 
@@ -810,6 +990,7 @@ module tb_gz_tage;
         "corr":  grow_corr();
         "noise": grow_noise();
         "useful": grow_useful();
+        "region": grow_region();
         default: grow_loop();
       endcase
     end
@@ -818,7 +999,8 @@ module tb_gz_tage;
     if (p3_valid && pattern == "useful") begin
       train_jobs.push_back('{due: cycle + TrainDelay, train: '{
           valid: 1'b1, pc: p3_block.pc, slot_valid: p3_block.slot_valid,
-          slot_taken: p3_block.slot_taken, slot_mispredict: p3_wrong, meta: p3_meta},
+          slot_taken: p3_block.slot_taken, slot_mispredict: p3_wrong,
+          slot_offset: train_offsets(p3_block), meta: p3_meta},
           rec: p3_rec});
     end else if (p3_valid) begin
       hist_update.valid = 1'b1;
@@ -831,7 +1013,8 @@ module tb_gz_tage;
       end
       train_jobs.push_back('{due: cycle + TrainDelay, train: '{
           valid: 1'b1, pc: p3_block.pc, slot_valid: p3_block.slot_valid,
-          slot_taken: p3_block.slot_taken, slot_mispredict: p3_wrong, meta: p3_meta},
+          slot_taken: p3_block.slot_taken, slot_mispredict: p3_wrong,
+          slot_offset: train_offsets(p3_block), meta: p3_meta},
           rec: p3_rec});
     end
     p3_valid = 1'b0;
@@ -863,6 +1046,15 @@ module tb_gz_tage;
             p3_block.slot_taken[0] && cycle >= SweepWarmCycles && cycle < SweepRows) begin
           sweep_taken_seen++;
           if (!p3_wrong[0]) sweep_taken_right++;
+        end
+        if (pattern == "region" && p3_block.scored && cycle > longint'(cycles / 2) &&
+            cycle > last_reset + RegionRelearn) begin
+          for (int slot = 0; slot < 2; slot++) begin
+            if (p3_block.slot_valid[slot]) begin
+              region_checked++;
+              if (rsp.meta[105+2*slot] != p3_block.slot_taken[slot]) region_wrong++;
+            end
+          end
         end
         if (p3_block.scored && cycle > longint'(cycles / 2)) begin
           for (int slot = 0; slot < 2; slot++) begin
@@ -904,9 +1096,20 @@ module tb_gz_tage;
     while (pending.size() > 0 && pending[0].visible <= cycle) begin
       model_apply(pending.pop_front());
     end
-    if (req.valid) inflight[$].rec = model_lookup(req.pc, lookup_hist, ready);
+    if (req.valid) begin
+      inflight[$].rec = model_lookup(req.pc, lookup_hist, ready, block_hits(stream[next_block-1]));
+    end
+    drive_btb();
     next_edge();
   endtask
+
+  // Resets in traffic draw from a stream of their own, so that they fall in
+  // the same cycles whatever the unit predicts.
+  int reset_seed;
+
+  function automatic int unsigned reset_draw(input int unsigned high);
+    return $unsigned($random(reset_seed)) % (high + 1);
+  endfunction
 
   // ===========================================================================
   // Main
@@ -920,9 +1123,16 @@ module tb_gz_tage;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     use_resets = $test$plusargs("resets");
     busy       = $test$plusargs("busy");
+    if (!$value$plusargs("btb_miss=%d", btb_miss_rate)) btb_miss_rate = 0;
+    hits_seed = int'(seed) * 7919 + 1;
     void'($urandom(seed));
+    reset_seed = int'(seed) * 104729 + 3;
 
     errors     = 0;
+    btb_rsp    = '0;
+    last_reset = 0;
+    region_checked = 0;
+    region_wrong   = 0;
     cycle      = 0;
     next_block = 0;
     p3_valid   = 1'b0;
@@ -947,12 +1157,13 @@ module tb_gz_tage;
 
     for (int unsigned step = 0; step < cycles; step++) begin
       case (test_name)
-        "loop", "corr", "noise", "useful": run_learn_cycle(test_name);
+        "loop", "corr", "noise", "useful", "region": run_learn_cycle(test_name);
         default: run_hist_cycle();
       endcase
-      if (use_resets && $urandom_range(2999) == 0) begin
-        do_reset($urandom_range(1, 4));
+      if (use_resets && reset_draw(2999) == 0) begin
+        do_reset(1 + reset_draw(3));
         resets_done++;
+        last_reset = cycle;
       end
     end
 
@@ -994,6 +1205,12 @@ module tb_gz_tage;
           fail($sformatf("loop branch accuracy %0.4f during the sweep, below %0.2f",
                          sweep_accuracy, MinAccuracy));
         end
+      end
+      if (test_name == "region") begin
+        $display("region: %0d base counters of the line checked, %0d against their branch",
+                 region_checked, region_wrong);
+        if (region_checked < cycles / 8) fail("too few base counters of the line checked");
+        if (region_wrong != 0) fail("a base counter of the line lost its training");
       end
       if (test_name == "useful") begin
         if (m_useful_resets < 2) fail("fewer than two usefulness resets");
