@@ -58,6 +58,7 @@ module gz_ram_1r1w #(
   localparam int unsigned LineW = Cols * MacroWidth;
   localparam int unsigned LineAddrW = (Lines > 1) ? $clog2(Lines) : 1;
   localparam int unsigned MaxMacros = 64;
+  localparam int unsigned SharedMacros = 8;
 
   if (Depth < 2 || Width < 1) begin : g_bad_shape
     $error("gz_ram_1r1w: unsupported shape %0d x %0d", Depth, Width);
@@ -67,17 +68,20 @@ module gz_ram_1r1w #(
   // Flop array
   // ===========================================================================
 
+  // Each bit is an array of its own with one write port, because a bit
+  // written under its own enable in one array reads as a write port a bit.
   if (UseFlops) begin : g_flops
-    logic [Width-1:0] mem     [Depth];
     logic [Width-1:0] rdata_q;
 
-    always_ff @(posedge clk_i) begin
-      if (re_i) rdata_q <= mem[raddr_i];
-    end
+    for (genvar b = 0; b < Width; b++) begin : g_bit
+      logic mem[Depth];
 
-    always_ff @(posedge clk_i) begin
-      for (int unsigned bit_index = 0; bit_index < Width; bit_index++) begin
-        if (we_i && wmask_i[bit_index]) mem[waddr_i][bit_index] <= wdata_i[bit_index];
+      always_ff @(posedge clk_i) begin
+        if (re_i) rdata_q[b] <= mem[raddr_i];
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (we_i && wmask_i[b]) mem[waddr_i] <= wdata_i[b];
       end
     end
 
@@ -149,16 +153,27 @@ module gz_ram_1r1w #(
     end
 
     for (genvar r = 0; r < Rows; r++) begin : g_row
-      logic             row_re;
-      logic             row_we;
-      logic [LineW-1:0] row_wmask;
+      logic                  row_re;
+      logic                  row_we;
+      logic [MacroAddrW-1:0] row_raddr;
+      logic [MacroAddrW-1:0] row_waddr;
+      logic [     LineW-1:0] row_wmask;
 
       assign row_re = re_i && (rrow == RowW'(r));
       assign row_we = we_i && (wrow == RowW'(r));
 
-      // A folded mask reaches only the row that is written. Each fold slot
-      // then drives the pins of one row, where a shared mask would load
-      // every row's pins with one net.
+      // The addresses of a table of more than SharedMacros macros, and a
+      // folded mask, reach only the row that is read or written, so each of
+      // their nets drives the pins of one row. Shared by all rows, one gate
+      // would drive the pins of every macro of the table.
+      if (Rows > 1 && Rows * Cols > SharedMacros) begin : g_row_addr
+        assign row_raddr = row_re ? raddr_macro : '0;
+        assign row_waddr = row_we ? waddr_macro : '0;
+      end else begin : g_line_addr
+        assign row_raddr = raddr_macro;
+        assign row_waddr = waddr_macro;
+      end
+
       if (Fold > 1) begin : g_row_mask
         assign row_wmask = row_we ? wmask_line : '0;
       end else begin : g_line_mask
@@ -172,10 +187,10 @@ module gz_ram_1r1w #(
         ) u_macro (
             .clk_i  (clk_i),
             .re_i   (row_re),
-            .raddr_i(raddr_macro),
+            .raddr_i(row_raddr),
             .rdata_o(rdata_line[r][c*MacroWidth+:MacroWidth]),
             .we_i   (row_we),
-            .waddr_i(waddr_macro),
+            .waddr_i(row_waddr),
             .wdata_i(wdata_line[c*MacroWidth+:MacroWidth]),
             .wmask_i(row_wmask[c*MacroWidth+:MacroWidth])
         );

@@ -22,6 +22,7 @@ module tb_gz_ram_1r1w_check #(
   logic             we;
   logic [AddrW-1:0] waddr;
   logic [Width-1:0] wdata;
+  logic [Width-1:0] wmask;
 
   gz_ram_1r1w #(
       .Depth(Depth),
@@ -33,15 +34,19 @@ module tb_gz_ram_1r1w_check #(
       .rdata_o(rdata),
       .we_i   (we),
       .waddr_i(waddr),
-      .wdata_i(wdata)
+      .wdata_i(wdata),
+      .wmask_i(wmask)
   );
 
   // ===========================================================================
   // Reference
   // ===========================================================================
 
+  // bits of each address written so far, and their values
   logic [Width-1:0] model        [int unsigned];
+  logic [Width-1:0] known        [int unsigned];
   logic [Width-1:0] expected;
+  logic [Width-1:0] expect_known;
   logic             expect_valid;
 
   function automatic logic [Width-1:0] random_word();
@@ -57,6 +62,12 @@ module tb_gz_ram_1r1w_check #(
     return AddrW'($urandom_range(Depth - 1));
   endfunction
 
+  // Half the writes change every bit and the others the bits of a random mask.
+  function automatic logic [Width-1:0] random_mask();
+    if ($urandom_range(1) == 0) return '1;
+    return random_word();
+  endfunction
+
   // Inputs change and outputs are checked on the falling edge. A read takes
   // the model before a write in the same cycle, which often hits its address.
   initial begin
@@ -69,10 +80,12 @@ module tb_gz_ram_1r1w_check #(
     raddr        = '0;
     waddr        = '0;
     wdata        = '0;
+    wmask        = '0;
+    expect_known = '0;
 
     repeat (Ops) begin
       @(negedge clk_i);
-      if (expect_valid && rdata !== expected) begin
+      if (expect_valid && (rdata & expect_known) !== (expected & expect_known)) begin
         errors_o++;
         $display("gz_ram_1r1w %0dx%0d: read %h, expected %h at %0t", Depth, Width, rdata, expected,
                  $time);
@@ -83,13 +96,24 @@ module tb_gz_ram_1r1w_check #(
       raddr = random_addr();
       waddr = ($urandom_range(3) == 0) ? raddr : random_addr();
       wdata = random_word();
+      wmask = random_mask();
 
       if (re) begin
         expect_valid = model.exists(32'(raddr));
-        if (expect_valid) expected = model[32'(raddr)];
+        if (expect_valid) begin
+          expected     = model[32'(raddr)];
+          expect_known = known[32'(raddr)];
+        end
         reads_o += expect_valid;
       end
-      if (we) model[32'(waddr)] = wdata;
+      if (we) begin
+        if (!model.exists(32'(waddr))) begin
+          model[32'(waddr)] = '0;
+          known[32'(waddr)] = '0;
+        end
+        model[32'(waddr)] = (model[32'(waddr)] & ~wmask) | (wdata & wmask);
+        known[32'(waddr)] = known[32'(waddr)] | wmask;
+      end
     end
 
     @(negedge clk_i);
