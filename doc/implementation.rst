@@ -725,7 +725,8 @@ every unit file list are clean, and the 105 unit tests of gz_btb, gz_ifetch,
 gz_nextpc, gz_tage, gz_taint, gz_uopc and gz_uq pass in the simulator on
 commit 73935e8 (gz_btb) and a8b8827 (the others), the last commit that
 changed their configuration. The cells of each unit at both sizes are listed
-in the following table.
+in the following table. The figure of gz_tage is that of ``make
+synth-gz_tage`` after its base was indexed by line (section 6.4).
 
 .. list-table::
    :header-rows: 1
@@ -752,7 +753,7 @@ in the following table.
      - not built
      - product
    * - gz_tage
-     - 38,038
+     - 39,643
      - not built
      - product
    * - gz_btb
@@ -841,20 +842,27 @@ The macro halo is 5 um on each side, so that neighbouring macros keep a
 channel of about 10 um for the wires to their pins and for their power
 straps.
 
-The router violations of gz_btb and gz_tage come from the fakeregfile_128x64
-macro, of which gz_btb holds eight at the product size and gz_tage ten. Its
-210 signal pins lie on M4 at a pitch of 0.144 um along one edge, and its M4
-power rails begin 0.024 um inside that edge, so a wire that lands on a pin
-next to a rail breaks the end-of-line, corner and metal spacing rules of M4
-against VDD or VSS. A layout of gz_btb with 128 indirect entries (two of
-these macros, 48 fakeram7_256x32 and a 5 um halo, netlist of commit e266538)
-ended with 602 violations, 599 of them on M4 between a signal net and VDD or
-VSS along the pin edge of the two register files. No die, halo or pin
-setting moves a pin away from a rail of its own macro. The reduced
-configuration keeps 64 indirect entries, which the RAM wrapper builds from
-flops and two fakeregfile_64x64 macros, whose rails begin 0.096 um inside
-the pin edge, and routes with no violation (section 6.4). gz_btb at the
-product size was not laid out again in this round.
+The register files are 64x64 and 32x46 macros. gz_ram_1r1w builds a table
+of more than 64 words from rows of 64-deep macros and never uses the
+fakeregfile_128x64, whose 210 signal pins lie on M4 at a pitch of 0.144 um
+along one edge with its M4 power rails beginning 0.024 um inside that edge.
+A wire that lands on such a pin breaks the end-of-line, corner and metal
+spacing rules of M4 against VDD or VSS of the same macro, and no die, halo
+or pin setting moves a pin away from a rail of its own macro. gz_tage with
+ten of them ended with 712 router violations, 455 of them against VDD or
+VSS, and a layout of gz_btb with two of them with 602, 599 of them on M4
+along their pin edges. The rails of the fakeregfile_64x64 begin 0.096 um
+inside its pin edge, and its pins route clean. The 64-deep macro holds half
+the words in 83 % of the area of the 128-deep one, so gz_tage holds 20 of
+them and gz_btb at the product size 16. The wrapper gives each macro row of
+a folded table a write mask of its own, and each row of a table of more than
+eight macros its own read and write address, gated by the row's enable, so
+that one net drives the pins of one row only. Without them, one fold slot of
+the mask of a tagged TAGE table drove 64 macro pins and missed the clock in
+synthesis by 902.3 ps, and one bit of the write address of the indirect
+targets of gz_btb drove 16 macros and missed it by 212.4 ps, and one of the
+read address by 104.1 ps once the write address was gated (``make
+synth-gz_tage``, ``make synth-gz_btb``).
 
 6.4 Results
 -----------
@@ -926,15 +934,15 @@ flow before the corner report.
      - 12 min 33 s
    * - gz_tage
      - product
-     - 47,645
-     - 32.3 %
-     - +67.4
-     - +287.1
-     - +32.5
-     - +37.1
-     - 712
-     - missed
-     - 1 min 41 s
+     - 50,751
+     - 31.9 %
+     - +56.0
+     - +281.8
+     - +78.5
+     - +40.8
+     - 0
+     - met
+     - 4 min 47 s
    * - gz_btb
      - reduced
      - 65,835
@@ -946,6 +954,17 @@ flow before the corner report.
      - 0
      - met
      - 5 min 24 s
+   * - gz_btb
+     - product
+     - 87,875
+     - 32.9 %
+     - +372.9
+     - +927.5
+     - +50.6
+     - +16.5
+     - 0
+     - met
+     - 7 min 51 s
    * - gz_merge
      - reduced
      - 95,338
@@ -1037,13 +1056,23 @@ with 17 fakeram7_64x256 macros at the reduced size, meets setup by 64.0 ps
 at WC from ``kill_i[5]`` to ``fetch_info_o[15]`` (13 cells), and has the
 smallest hold margin, +14.2 ps at BC.
 
-gz_tage ends with 712 router violations, all on M4, M5, M6 and their vias
-along the pin edges of its ten fakeregfile_128x64 macros (section 6.3), 455
-of them against VDD or VSS and 72 of them shorts. The final extraction
-found 58 nets touching the metal of another net and kept no parasitics,
-so its timing is a placement estimate, with setup +67.4 ps at WC from
-``hist_update_i[93]`` to ``rsp_o[27]`` (13 cells) and hold +32.5 ps (WC)
-and +37.1 ps (BC).
+gz_tage was laid out again on the RTL whose base is indexed by line, with
+its 20 fakeregfile_64x64 macros (section 6.3). It routes every net with no router violation, its timing is
+taken from extracted parasitics, and it meets setup by 56.0 ps at WC from
+``btb_rsp_i[168]`` to ``rsp_o[248]`` (12 cells), the path from the BTB
+answer through the ranks of the base to the meta, and hold by 78.5 ps (WC)
+and 40.8 ps (BC). The earlier layout with ten fakeregfile_128x64 macros
+ended with 712 router violations, all on M4, M5, M6 and their vias along
+the macro pin edges, and its timing was a placement estimate.
+
+gz_btb was also laid out at the product size (``make pnr-gz_btb
+PNR_SIZE=full`` on the netlist of ``make synth-gz_btb``), which is past
+40,000 cells and outside ``make pnr``, to route the 16 fakeregfile_64x64
+macros of its 512 indirect targets beside its 48 fakeram7_256x32 macros. It
+routes every net with no router violation and meets setup by 372.9 ps at WC
+from ``req_i[14]`` to the confidence read register (41 cells), and hold by
+50.6 ps (WC) and 16.5 ps (BC). Its synthesis at the product size gave
+43,914 cells, 64 macros and +14.0 ps, with a layout estimate of +25 ps.
 
 gz_uopc, with 48 fakeram7_64x256 macros, routes every net and ends with one
 router violation, a short on M4 between two signal nets. The final
@@ -1089,8 +1118,8 @@ each with ``EQ_BUDGET=1800`` and four threads.
      - equivalent, 12 s
    * - gz_tage
      - product
-     - equivalent, 9 s
-     - equivalent, 2 s
+     - equivalent, 23 s
+     - equivalent, 6 s
    * - gz_btb
      - reduced
      - equivalent, 43 s
@@ -1120,7 +1149,9 @@ each with ``EQ_BUDGET=1800`` and four threads.
      - failed: no answer within 480 s (``EQ_BUDGET=480``, exit 2)
      - equivalent, 49 s
 
-The inner stages of synthesis instantiate the macros without declaring
+The row of gz_tage was proved again by ``make equiv-gz_tage`` on the RTL
+whose base is indexed by line and on its layout of section 6.4. The inner
+stages of synthesis instantiate the macros without declaring
 them, so the checker reads none of them as hints in a unit with macros, and
 says so in its log.
 
