@@ -601,8 +601,8 @@ module tb_gz_tage;
     return block;
   endfunction
 
-  // The BTB answers draw from a stream of their own, so the blocks, lookups
-  // and resets of a seed are those of the benches without them.
+  // The BTB answers draw from a random stream of their own, apart from that
+  // of the blocks and lookups.
   int hits_seed;
 
   function automatic int unsigned hits_draw(input int unsigned high, input int unsigned low = 0);
