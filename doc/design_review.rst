@@ -619,8 +619,11 @@ listed in the following table.
 9 Code Review after the Release-Blocker Round
 =============================================
 
-The findings of the code review after the release-blocker round that have
-directed top-level tests are listed in the following table.
+The throughput logs and cycle accounts of a make ci run, the known-issues
+list, the taint ratio script and the throughput tests were read. The
+findings on the throughput window, the cycle account and the taint ratio,
+and those that have directed top-level tests, are listed in the following
+table.
 
 .. list-table::
    :header-rows: 1
@@ -631,6 +634,28 @@ directed top-level tests are listed in the following table.
      - Severity
      - Fix
      - Covering test or run
+   * - CR-19
+     - The throughput window opened after pass four, while the blocks of a
+       full FTQ, about ceil(24 / L) passes, are still served by decode, so a
+       two-block kernel was measured over its warm-up
+     - medium
+     - The figure is taken from pass ceil(24 / L) + 4 over at least 32
+       passes, and the program generator runs each kernel long enough. Every
+       kernel of a ``+figure=uopc_ipc`` run must also run a whole pass from
+       the micro-op cache by that pass and stay on the cache path. The 7.2
+       target is unchanged.
+     - every ``top_uopc_ipc_*`` test
+   * - CR-21
+     - The cycle account filed cycles with nothing to deliver under one
+       cause, and the kernel miss count underflowed at the window edges
+     - medium
+     - The account splits the cause into an empty FTQ (with the P0 event
+       behind it), a stalled F0 (with what stalled it), a packet still in the
+       queue and a short packet at a block end. A miss is now counted when a
+       block leaves F2 without a cache packet, so no count can underflow. The sources are open in the design
+       (Known Issues, section 1.3).
+     - ``top_uopc_ipc_fused_1``, ``top_uopc_ipc_fused_2`` and the other
+       throughput tests
    * - CR-22
      - Blocks from the deferred fill buffer are never built, so with late
        commits a kernel reaches the micro-op cache after about twice
@@ -684,12 +709,24 @@ directed top-level tests are listed in the following table.
      - ``top_cond_dense``, ``top_tage_region_pair``,
        ``top_tage_region_pair_fast``, ``tage_region_10``,
        ``tage_region_reset_11``
+   * - CR-28
+     - The hot-loop taint ratio compared the worst kernels of two runs whose
+       back-end timing differed
+     - medium
+     - With ``+keyed_draws`` the back-end model draws every delay of a
+       micro-op from a hash of the seed and its commit-order index, so the
+       fences of the policy shift no later delay. Every kernel of every
+       throughput program is compared on its own, within 3%.
+     - ``top_taint_ratio_hotloop_1``, ``_hotloop_3``, ``_hotwide_1``,
+       ``_hotwide_2``, ``_hotrvc_1``, ``_hotrvc_2``, ``_hotfused_1``,
+       ``_hotfused_2``
 
 10 Review of the Revised Plan after the Release-Blocker Round
 =============================================================
 
-The findings of the review of the revised plan that have directed
-top-level tests are listed in the following table.
+The changes above were checked against the requirements. The findings on
+the FTQ budget, the kernels below 7.2 and the directed top-level tests are
+listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -716,6 +753,14 @@ top-level tests are listed in the following table.
      - A crossing line's write checks both lines and takes both ways, and a
        line whose way check failed is replaced by its rebuild
      - ``top_uopcb_fill_cross``
+   * - R5-3
+     - A block is accepted from the queue's output register in its ninth
+       cycle, so with a commit delay of 15 and one training cycle an entry
+       lives 25 cycles and 24 entries carry 0.96 block a cycle
+     - high
+     - The budget is 9 + D + 1 <= 24, and the fast throughput runs commit
+       each block within 14 cycles of receiving it
+     - ``top_uopc_ipc_wide_*``, ``_rvc_*``, ``_fused_*``
    * - R5-4
      - Training one halfword counter of a region row overwrites the others
        with the values saved at prediction
@@ -725,3 +770,10 @@ top-level tests are listed in the following table.
        (Microarchitecture, gz_tage, section 5.1)
      - ``top_tage_region_pair``, ``top_tage_region_pair_fast``,
        ``tage_region_10``, ``tage_region_reset_11``
+   * - R5-5
+     - A kernel with a bound below 7.2 was held to nothing
+     - medium
+     - Every such kernel of a ``+figure=uopc_ipc`` run must reach 95 per
+       cent of its bound, and the cycle account names the cause of every
+       cycle below 8 on every kernel
+     - every ``top_uopc_ipc_*`` test with a target

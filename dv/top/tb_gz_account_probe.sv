@@ -17,7 +17,10 @@ module tb_gz_account_probe (
 
   typedef enum int {
     CauseFull,
-    CauseNoBlock,
+    CauseFtqEmpty,
+    CauseF0Stall,
+    CauseQueued,
+    CauseShortPacket,
     CauseSwitch,
     CauseMiss,
     CauseMispredict,
@@ -29,6 +32,9 @@ module tb_gz_account_probe (
     CauseCount
   } cause_e;
 
+  // Details of a cause: the miss reason of a miss cycle, what kept P0 from
+  // supplying a block to an empty FTQ, what stalled F0, and where a block
+  // taken by F0 still waits.
   typedef enum int {
     MissNotBuilt,
     MissRefused,
@@ -38,34 +44,50 @@ module tb_gz_account_probe (
     MissInclusion,
     MissSequence,
     MissWay,
-    MissCount
-  } miss_e;
+    P0UbtbMiss,
+    P0Override,
+    P0Redirect,
+    P0FtqFull,
+    P0BlockEnd,
+    F0FetchBusy,
+    F0CacheReplay,
+    F0CacheBusy,
+    QueuedLookup,
+    QueuedPacket,
+    ShortTaken,
+    ShortLineEnd,
+    DetailNone,
+    DetailCount
+  } detail_e;
 
-  // one cause a cycle, with the miss reason of a miss cycle
+  // one cause a cycle, with its detail
   typedef struct packed {
-    cause_e cause;
-    miss_e  miss;
+    cause_e  cause;
+    detail_e detail;
   } slot_t;
 
-  localparam slot_t SlotFull = '{cause: CauseFull, miss: MissNotBuilt};
+  localparam slot_t SlotFull = '{cause: CauseFull, detail: DetailNone};
 
   function automatic string cause_name(input cause_e cause);
     case (cause)
-      CauseFull:       return "deliver 8";
-      CauseNoBlock:    return "no block supplied";
-      CauseSwitch:     return "path switch";
-      CauseMiss:       return "cache miss";
-      CauseMispredict: return "mispredict or correction";
-      CauseMergeHold:  return "merge-stage hold";
-      CauseOverride:   return "prediction override";
-      CauseDownstream: return "held after the merge stage";
-      CauseBackEnd:    return "back end not ready";
-      default:         return "unexplained";
+      CauseFull:        return "deliver 8";
+      CauseFtqEmpty:    return "FTQ empty";
+      CauseF0Stall:     return "F0 stalled";
+      CauseQueued:      return "packet still in the queue";
+      CauseShortPacket: return "short packet at a block end";
+      CauseSwitch:      return "path switch";
+      CauseMiss:        return "cache miss";
+      CauseMispredict:  return "mispredict or correction";
+      CauseMergeHold:   return "merge-stage hold";
+      CauseOverride:    return "prediction override";
+      CauseDownstream:  return "held after the merge stage";
+      CauseBackEnd:     return "back end not ready";
+      default:          return "unexplained";
     endcase
   endfunction
 
-  function automatic string miss_name(input miss_e miss);
-    case (miss)
+  function automatic string detail_name(input detail_e detail);
+    case (detail)
       MissNotBuilt:      return "not built";
       MissRefused:       return "refused by the build buffer";
       MissShortLine:     return "short line";
@@ -73,7 +95,20 @@ module tb_gz_account_probe (
       MissWriteConflict: return "write conflict";
       MissInclusion:     return "inclusion drop";
       MissSequence:      return "sequence rule";
-      default:           return "I-cache way";
+      MissWay:           return "I-cache way";
+      P0UbtbMiss:        return "micro-BTB miss";
+      P0Override:        return "override";
+      P0Redirect:        return "redirect";
+      P0FtqFull:         return "FTQ full";
+      P0BlockEnd:        return "block-end rule";
+      F0FetchBusy:       return "by fetch";
+      F0CacheReplay:     return "by a cache replay";
+      F0CacheBusy:       return "by the cache lookup";
+      QueuedLookup:      return "in the lookup";
+      QueuedPacket:      return "presented, not taken";
+      ShortTaken:        return "after a taken branch";
+      ShortLineEnd:      return "at a line end";
+      default:           return "none";
     endcase
   endfunction
 
@@ -93,7 +128,7 @@ module tb_gz_account_probe (
 
   fate_e       fate         [logic [63:0]];
   logic [63:0] start_of     [2**FtqIdxW];
-  miss_e       reason_of    [2**FtqIdxW];
+  detail_e     reason_of    [2**FtqIdxW];
   logic [63:0] line_block   [logic [64:0]];
   logic [64:0] occupant     [Banks][Sets][Ways];
   logic        occupied     [Banks][Sets][Ways];
@@ -110,7 +145,7 @@ module tb_gz_account_probe (
     fate[start] = value;
   endfunction
 
-  function automatic miss_e classify_miss();
+  function automatic detail_e classify_miss();
     logic [63:0] start;
     start = u_uopc.f2_q.req.start_pc;
     if (u_uopc.f2_q.ctl.covered && !u_uopc.seq_ok) return MissSequence;
@@ -202,6 +237,105 @@ module tb_gz_account_probe (
   end
 
   // ===========================================================================
+  // F0 and P0
+  // ===========================================================================
+
+  // What F0 did in each cycle, as the cause of a missing block at the merge
+  // stage. An empty FTQ is charged to the last P0 event of the cycles before
+  // it: an override (a micro-BTB miss when the overridden lookup missed the
+  // micro-BTB), a redirect or a full FTQ. Without such an event P0 supplied
+  // a block a cycle and the blocks ran out at their ends.
+  localparam int unsigned FetchLag   = 3;
+  localparam int unsigned P0Lookback = 4;
+  localparam int unsigned P2Lag      = 2;
+
+  slot_t           f0_slot     [longint unsigned];
+  longint unsigned f0_taken_at [gz_ftq_idx_t];
+  longint unsigned lag_seen    [int unsigned];
+  bit              ubtb_hit_at [longint unsigned];
+  detail_e         p0_event_at [longint unsigned];
+
+  // the block in F2, for the miss count
+  logic [FtqIdxW+63:0] open_lookup;
+  bit                  open_valid;
+  bit                  open_hit;
+  bit                  open_complete;
+
+  function automatic detail_e p0_reason();
+    for (int back = 0; back <= P0Lookback; back++) begin
+      longint unsigned at;
+      if (gz_tb_pkg::cycle < back) break;
+      at = gz_tb_pkg::cycle - back;
+      if (p0_event_at.exists(at)) return p0_event_at[at];
+    end
+    return P0BlockEnd;
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      longint unsigned now;
+      now = gz_tb_pkg::cycle;
+
+      // P0 events
+      ubtb_hit_at[now] = u_nextpc.u_ubtb.hit_o;
+      if (u_nextpc.u_ftq_if.override_i)
+        p0_event_at[now] = (now >= P2Lag && ubtb_hit_at.exists(now - P2Lag) && !ubtb_hit_at[now-P2Lag]) ?
+            P0UbtbMiss : P0Override;
+      else if (u_nextpc.u_ftq_if.restart_i) p0_event_at[now] = P0Redirect;
+      else if (u_nextpc.u_ftq_if.full_o) p0_event_at[now] = P0FtqFull;
+
+      // F0, and the lag of the merge stage's first take of each block, which
+      // checks FetchLag
+      if (u_nextpc.fetch_req_o.valid && u_nextpc.fetch_req_ready_i)
+        f0_taken_at[u_nextpc.fetch_req_o.ftq_idx] = now;
+      for (int lane = 0; lane < PktLanes; lane++)
+        if (u_merge.in_live[lane] && f0_taken_at.exists(u_merge.in_uop[lane].pos.ftq_idx)) begin
+          int unsigned taken_lag;
+          taken_lag = int'(now - f0_taken_at[u_merge.in_uop[lane].pos.ftq_idx]);
+          if (lag_seen.exists(taken_lag)) lag_seen[taken_lag]++;
+          else lag_seen[taken_lag] = 1;
+          f0_taken_at.delete(u_merge.in_uop[lane].pos.ftq_idx);
+        end
+      if (!u_nextpc.fetch_req_o.valid) f0_slot[now] = '{cause: CauseFtqEmpty, detail: p0_reason()};
+      else if (!u_uopc.ready_o)
+        f0_slot[now] = '{cause: CauseF0Stall, detail: (u_uopc.again || u_uopc.replay_q) ? F0CacheReplay : F0CacheBusy};
+      else if (!u_ifetch.fetch_req_ready_o) f0_slot[now] = '{cause: CauseF0Stall, detail: F0FetchBusy};
+      else f0_slot[now] = '{cause: CauseQueued, detail: QueuedLookup};
+
+      if (now >= 64) begin
+        if (f0_slot.exists(now - 64)) f0_slot.delete(now - 64);
+        if (ubtb_hit_at.exists(now - 64)) ubtb_hit_at.delete(now - 64);
+        if (p0_event_at.exists(now - 64)) p0_event_at.delete(now - 64);
+      end
+
+      // A block that completed F2 without a cache packet (uopc_hit_block)
+      // is a miss, counted once when it leaves F2. A read repeated after a
+      // write conflict counts only on its second pass through F2, and a tag
+      // hit that sends no packet is a miss.
+      begin
+        logic [FtqIdxW+63:0] lookup;
+        bit                  present;
+        lookup  = {u_uopc.f2_q.req.ftq_idx, u_uopc.f2_q.req.start_pc};
+        present = u_uopc.f2_valid_q && !u_uopc.again;
+        if (open_valid && !(present && lookup == open_lookup)) begin
+          if (open_complete && !open_hit) gz_tb_predict_pkg::uopc_misses++;
+          open_valid = 0;
+        end
+        if (present) begin
+          if (!open_valid) begin
+            open_valid    = 1;
+            open_lookup   = lookup;
+            open_hit      = 0;
+            open_complete = 0;
+          end
+          if (u_uopc.uopc_hit_block) open_hit = 1;
+          if (u_uopc.f2_complete) open_complete = 1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Merge-stage intake
   // ===========================================================================
 
@@ -221,17 +355,29 @@ module tb_gz_account_probe (
   slot_t       merge_slot   [longint unsigned];
   longint unsigned merge_seen [logic [63:0]];
 
+  // With no block or packet at the merge stage, the cause is what F0 did
+  // FetchLag cycles earlier, when it would have taken the missing block.
   function automatic slot_t intake_slot();
-    slot_t slot;
     gz_ftq_idx_t head_idx;
-    slot = '{cause: CauseNoBlock, miss: MissNotBuilt};
+    longint unsigned looked;
     head_idx = u_merge.order_peek[0].ftq_idx;
-    if (!u_merge.advance) return '{cause: CauseDownstream, miss: MissNotBuilt};
-    if (u_merge.halt_now) return '{cause: CauseMergeHold, miss: MissNotBuilt};
-    if (u_merge.order_count_q == '0 || (u_merge.head_uopc && !u_merge.take_pkt))
-      return recovering ? recovery : slot;
-    if (u_merge.head_uopc) return slot;
-    return '{cause: CauseMiss, miss: reason_of[head_idx]};
+    looked = gz_tb_pkg::cycle > FetchLag ? gz_tb_pkg::cycle - FetchLag : 0;
+    if (!u_merge.advance) return '{cause: CauseDownstream, detail: DetailNone};
+    if (u_merge.halt_now) return '{cause: CauseMergeHold, detail: DetailNone};
+    if (u_merge.order_count_q == '0 || (u_merge.head_uopc && !u_merge.take_pkt && !u_uopc.pkt_o.valid)) begin
+      if (recovering) return recovery;
+      if (f0_slot.exists(looked)) return f0_slot[looked];
+      return '{cause: CauseQueued, detail: QueuedLookup};
+    end
+    if (u_merge.head_uopc && !u_merge.take_pkt)
+      return recovering ? recovery : '{cause: CauseQueued, detail: QueuedPacket};
+    if (u_merge.head_uopc) begin
+      for (int lane = 0; lane < PktLanes; lane++)
+        if (u_merge.in_live[lane] && u_merge.in_uop[lane].pred_taken)
+          return '{cause: CauseShortPacket, detail: ShortTaken};
+      return '{cause: CauseShortPacket, detail: ShortLineEnd};
+    end
+    return '{cause: CauseMiss, detail: reason_of[head_idx]};
   endfunction
 
   always @(posedge clk_i) begin
@@ -274,16 +420,16 @@ module tb_gz_account_probe (
       if (u_uopc.flush_i) begin
         recovering  = 1;
         recover_all = 1;
-        recovery    = '{cause: CauseMispredict, miss: MissNotBuilt};
+        recovery    = '{cause: CauseMispredict, detail: DetailNone};
       end else if (u_uopc.kill_i.valid) begin
         recovering  = 1;
         recover_all = u_uopc.kill_i.all;
         recover_idx = u_uopc.kill_i.ftq_idx;
         if (rewind_age <= 4 && rewind_idx == u_uopc.kill_i.ftq_idx)
-          recovery = rewind_to_uopc ? '{cause: CauseSwitch, miss: MissNotBuilt} :
-              '{cause: CauseMiss, miss: reason_of[rewind_idx]};
-        else if (corr_age <= 4) recovery = '{cause: CauseMispredict, miss: MissNotBuilt};
-        else recovery = '{cause: CauseOverride, miss: MissNotBuilt};
+          recovery = rewind_to_uopc ? '{cause: CauseSwitch, detail: DetailNone} :
+              '{cause: CauseMiss, detail: reason_of[rewind_idx]};
+        else if (corr_age <= 4) recovery = '{cause: CauseMispredict, detail: DetailNone};
+        else recovery = '{cause: CauseOverride, detail: DetailNone};
       end
     end
   end
@@ -310,8 +456,8 @@ module tb_gz_account_probe (
           break;
         end
       if (taken >= 8) slot = SlotFull;
-      else if (!u_uq.uop_ready_i) slot = '{cause: CauseBackEnd, miss: MissNotBuilt};
-      else if (!merge_slot.exists(gz_tb_pkg::cycle - lag)) slot = '{cause: CauseUnknown, miss: MissNotBuilt};
+      else if (!u_uq.uop_ready_i) slot = '{cause: CauseBackEnd, detail: DetailNone};
+      else if (!merge_slot.exists(gz_tb_pkg::cycle - lag)) slot = '{cause: CauseUnknown, detail: DetailNone};
       else begin
         slot = merge_slot[gz_tb_pkg::cycle-lag];
         if (slot.cause == CauseFull) slot.cause = CauseDownstream;
@@ -348,7 +494,7 @@ module tb_gz_account_probe (
     foreach (gz_tb_predict_pkg::kernels[index]) begin
       gz_tb_predict_pkg::kernel_t kernel;
       longint unsigned            counts   [CauseCount];
-      longint unsigned            misses   [MissCount];
+      longint unsigned            details  [CauseCount][DetailCount];
       longint unsigned            cycles;
       longint unsigned            sum;
       string                      text;
@@ -360,13 +506,13 @@ module tb_gz_account_probe (
         continue;
       end
       foreach (counts[cause]) counts[cause] = 0;
-      foreach (misses[miss]) misses[miss] = 0;
+      foreach (details[cause, detail]) details[cause][detail] = 0;
       cycles = last_of[index] - first_of[index] + 1;
       for (longint unsigned at = first_of[index]; at <= last_of[index]; at++) begin
         if (!account.exists(at)) counts[CauseUnknown]++;
         else begin
           counts[account[at].cause]++;
-          if (account[at].cause == CauseMiss) misses[account[at].miss]++;
+          details[account[at].cause][account[at].detail]++;
         end
       end
       sum = 0;
@@ -376,10 +522,11 @@ module tb_gz_account_probe (
       for (int cause = 0; cause < CauseCount; cause++) begin
         if (cause == CauseUnknown && counts[cause] == 0) continue;
         text = {text, $sformatf(" %s %0d", cause_name(cause_e'(cause)), counts[cause])};
-        if (cause == CauseMiss && counts[cause] != 0) begin
+        if (counts[cause] != 0 && details[cause][DetailNone] != counts[cause]) begin
           text = {text, " ("};
-          for (int miss = 0; miss < MissCount; miss++)
-            if (misses[miss] != 0) text = {text, $sformatf("%s %0d, ", miss_name(miss_e'(miss)), misses[miss])};
+          for (int detail = 0; detail < DetailCount; detail++)
+            if (details[cause][detail] != 0)
+              text = {text, $sformatf("%s %0d, ", detail_name(detail_e'(detail)), details[cause][detail])};
           text = {text.substr(0, text.len() - 3), ")"};
         end
         text = {text, ","};
@@ -390,6 +537,14 @@ module tb_gz_account_probe (
                  cycles, sum, counts[CauseUnknown]);
         bad++;
       end
+    end
+    begin
+      string text;
+      text = "";
+      foreach (lag_seen[taken_lag])
+        if (taken_lag <= 2 * FetchLag) text = {text, $sformatf(" %0d:%0d", taken_lag, lag_seen[taken_lag])};
+      $display("ACCOUNT blocks by cycles from F0 to their first take at the merge stage, up to %0d:%s (FetchLag %0d)",
+               2 * FetchLag, text, FetchLag);
     end
     if (bad != 0) $display("TEST FAILED (cycle account of %0d kernels)", bad);
   end
