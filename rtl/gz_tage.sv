@@ -3,9 +3,9 @@
 // =============================================================================
 
 // Training rewrites a tagged entry from the counters saved in the meta of its
-// prediction, so the write port never needs a second read. Two trainings of
-// one entry in flight together keep only the later update. The base writes
-// only the counters it trains.
+// prediction, so the write port never needs a second read. A training that
+// moves no counter and allocates nothing writes no table. The base writes
+// only the counters it moves.
 module gz_tage #(
     parameter gz_pkg::gz_cfg_t Cfg           = gz_pkg::GzCfg,
     parameter type             req_t         = gz_pkg::gz_pred_req_t,
@@ -61,8 +61,9 @@ module gz_tage #(
   localparam int unsigned BaseCtrW = 2;
   localparam int unsigned TableIdW = $clog2(Tables + 1);
   localparam int unsigned TickW = 8;
-  localparam int unsigned SweepWaitMax = 2;
-  localparam int unsigned SweepWaitW = $clog2(SweepWaitMax + 1);
+  localparam int unsigned SweepPatience = 32;
+  localparam int unsigned SweepPauseMax = SweepPatience + 2;
+  localparam int unsigned SweepWaitW = $clog2(SweepPauseMax + 1);
 
   if (Tables != 4 || Cfg.TageMaxHist != GlobalHistW || Slots != 2) begin : g_bad_shape
     $error("gz_tage: %0d tables and %0d history bits are not supported", Tables, Cfg.TageMaxHist);
@@ -161,24 +162,24 @@ module gz_tage #(
   // unswept row answers as if it were cleared, so prediction and training
   // work from the first cycle after reset.
   //
-  // A training write to a row that the sweep has not reached is left out,
-  // because the sweep would erase it anyway. A sweep pauses for a transfer
-  // that may write a row of its table that it has already cleared. After the
-  // first paused cycle of any sweep train_ready_o is low for a cycle, so the
-  // port is empty in the cycle after and that sweep steps then. Training
-  // waits and is never dropped, and training in every cycle cannot hold a
-  // sweep off.
+  // A sweep steps in every cycle in which no training write goes to its
+  // table. A training write to a row that the sweep has not reached is left
+  // out, because the sweep would erase it anyway. When a sweep has paused for
+  // SweepPatience cycles in a row, train_ready_o is low for one cycle, and
+  // two cycles later no training write is made, so every sweep steps then.
+  // train_ready_o is never low in the two cycles after a low one, because
+  // that empty write cycle is already on its way.
   localparam int unsigned Sweeps = Tables + 1;
   localparam int unsigned BaseSweep = Tables;
 
   logic   [Sweeps-1:0]                 sweep_q;
   index_t [Sweeps-1:0]                 sweep_row_q;
   logic   [Sweeps-1:0][SweepWaitW-1:0] sweep_wait_q;
-  logic   [Sweeps-1:0]                 sweep_conflict;
   logic   [Sweeps-1:0]                 sweep_step;
-  logic   [Sweeps-1:0]                 sweep_first_pause;
-  logic   [Sweeps-1:0]                 train_swept_write;
+  logic   [Sweeps-1:0]                 sweep_pause;
+  logic   [Sweeps-1:0]                 sweep_impatient;
   logic                                train_ready_q;
+  logic                                train_ready_last_q;
   logic                                train_live;
   logic                                train_accept;
 
@@ -188,19 +189,22 @@ module gz_tage #(
 
   always_comb begin
     for (int unsigned sweep = 0; sweep < Sweeps; sweep++) begin
-      sweep_first_pause[sweep] = sweep_q[sweep] && !sweep_step[sweep] &&
-          (sweep_wait_q[sweep] == '0);
+      sweep_pause[sweep] = sweep_q[sweep] && !sweep_step[sweep];
+      sweep_impatient[sweep] = sweep_pause[sweep] &&
+          (sweep_wait_q[sweep] == SweepWaitW'(SweepPatience - 1));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sweep_q       <= '1;
-      sweep_row_q   <= '0;
-      sweep_wait_q  <= '0;
-      train_ready_q <= 1'b1;
+      sweep_q            <= '1;
+      sweep_row_q        <= '0;
+      sweep_wait_q       <= '0;
+      train_ready_q      <= 1'b1;
+      train_ready_last_q <= 1'b1;
     end else begin
-      train_ready_q <= !(|sweep_first_pause);
+      train_ready_q      <= !((|sweep_impatient) && train_ready_q && train_ready_last_q);
+      train_ready_last_q <= train_ready_q;
       for (int unsigned sweep = 0; sweep < Sweeps; sweep++) begin
         if (sweep_step[sweep]) begin
           sweep_row_q[sweep]  <= sweep_row_q[sweep] + 1'b1;
@@ -250,6 +254,10 @@ module gz_tage #(
   useful_t [Tables-1:0]             useful_wdata;
   useful_t [Tables-1:0]             useful_rdata;
   useful_t                          useful_clear;
+  logic    [Tables-1:0]             useful_we_q;
+  useful_t [Tables-1:0]             useful_wdata_q;
+  useful_t                          useful_clear_q;
+  index_t  [Tables-1:0]             write_index_q;
   index_t  [Tables-1:0]             p1_index_q;
   meta_t                            train_meta;
 
@@ -276,10 +284,10 @@ module gz_tage #(
         .rst_ni (rst_ni),
         .raddr_i(p1_index_q[t]),
         .rdata_o(useful_rdata[t]),
-        .we_i   (useful_we[t]),
-        .waddr_i(train_meta.index[t]),
-        .wdata_i(useful_wdata[t]),
-        .clear_i(useful_clear)
+        .we_i   (useful_we_q[t]),
+        .waddr_i(write_index_q[t]),
+        .wdata_i(useful_wdata_q[t]),
+        .clear_i(useful_clear_q)
     );
   end
 
@@ -539,6 +547,26 @@ module gz_tage #(
   // Training: writes
   // ===========================================================================
 
+  // A counter that is saturated toward its outcome does not move.
+  logic provider_moves;
+  logic alt_moves;
+
+  always_comb begin
+    provider_moves = 1'b0;
+    alt_moves      = 1'b0;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      if (slot_valid[slot] && train_meta.provider_ctr[slot] != (slot_taken[slot] ? '1 : '0)) begin
+        provider_moves = 1'b1;
+      end
+      if (alt_update[slot] && train_meta.alt_ctr[slot] != (slot_taken[slot] ? '1 : '0)) begin
+        alt_moves = 1'b1;
+      end
+    end
+  end
+
+  logic   [Tables-1:0] train_we;
+  entry_t [Tables-1:0] train_entry;
+
   for (genvar t = 0; t < Tables; t++) begin : g_train
     localparam table_id_t Id = table_id_t'(t + 1);
     logic   is_provider;
@@ -579,9 +607,8 @@ module gz_tage #(
       end
     end
 
-    assign table_we[t]    = sweep_step[t] || is_provider || is_alt || is_alloc;
-    assign table_waddr[t] = sweep_step[t] ? index_t'(sweep_row_q[t]) : train_meta.index[t];
-    assign table_wdata[t] = sweep_step[t] ? entry_t'('0) : (is_alloc ? fresh : kept);
+    assign train_we[t]    = is_alloc || (is_provider && provider_moves) || (is_alt && alt_moves);
+    assign train_entry[t] = is_alloc ? fresh : kept;
 
     always_comb begin
       useful_we[t]    = 1'b0;
@@ -607,7 +634,8 @@ module gz_tage #(
   // A counter is moved from its value at prediction when the meta recorded
   // the same conditional, and from the swept value when the branch is new to
   // the BTB.
-  logic [CondSlots-1:0] base_slot_write;
+  logic      [CondSlots-1:0] base_train_slot;
+  base_ctr_t [CondSlots-1:0] train_base_ctr;
 
   always_comb begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
@@ -615,73 +643,80 @@ module gz_tage #(
       start = (train_meta.base_seen[slot] &&
                train_meta.base_offset[slot] == train_q.slot_offset[slot]) ?
           train_meta.base_ctr[slot] : BaseWeakNotTaken;
-      base_wctr[slot] = base_update(start, slot_taken[slot]);
-      base_slot_write[slot] = (train_meta.provider == '0 && slot_valid[slot]) ||
-          (train_meta.alt == '0 && alt_update[slot]);
+      train_base_ctr[slot] = base_update(start, slot_taken[slot]);
+      base_train_slot[slot] = train_accept && (train_base_ctr[slot] != start) &&
+          ((train_meta.provider == '0 && slot_valid[slot]) ||
+           (train_meta.alt == '0 && alt_update[slot]));
     end
   end
 
-  assign base_sweep   = sweep_step[BaseSweep];
-  assign base_waddr   = base_sweep ? base_line_t'(sweep_row_q[BaseSweep]) : train_meta.base_line;
-  assign base_wslot   = (train_accept && !base_sweep) ? base_slot_write : '0;
-  assign base_woffset = train_q.slot_offset;
+  // ===========================================================================
+  // Write stage
+  // ===========================================================================
+
+  // The writes decided above are registered and made in the next cycle, so
+  // that the choice between a training write and the sweep on each write
+  // port starts from flops. A write is kept only for a row that the sweep of
+  // its table will have cleared by then.
+  logic         [   Sweeps-1:0] write_swept;
+  logic         [   Tables-1:0] write_q;
+  entry_t       [   Tables-1:0] write_entry_q;
+  logic         [CondSlots-1:0] base_write_q;
+  base_line_t                   base_write_line_q;
+  gz_half_off_t [CondSlots-1:0] base_write_offset_q;
+  base_ctr_t    [CondSlots-1:0] base_write_ctr_q;
+
+  always_comb begin
+    for (int unsigned sweep = 0; sweep < Sweeps; sweep++) begin
+      index_t row;
+      row = (sweep == BaseSweep) ? index_t'(train_meta.base_line) : train_meta.index[sweep];
+      write_swept[sweep] = !sweep_q[sweep] || (row < sweep_row_q[sweep]) ||
+          (sweep_step[sweep] && row == sweep_row_q[sweep]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q        <= '0;
+      base_write_q   <= '0;
+      useful_we_q    <= '0;
+      useful_clear_q <= '0;
+    end else begin
+      write_q        <= train_we & write_swept[Tables-1:0];
+      base_write_q   <= base_train_slot & {CondSlots{write_swept[BaseSweep]}};
+      useful_we_q    <= useful_we;
+      useful_clear_q <= useful_clear;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (train_live) begin
+      write_index_q       <= train_meta.index;
+      write_entry_q       <= train_entry;
+      useful_wdata_q      <= useful_wdata;
+      base_write_line_q   <= train_meta.base_line;
+      base_write_offset_q <= train_q.slot_offset;
+      base_write_ctr_q    <= train_base_ctr;
+    end
+  end
 
   // ===========================================================================
   // Sweep and training on the write ports
   // ===========================================================================
 
-  // A sweep holds for a transfer that may write a row of its table that the
-  // sweep has already cleared. Which tables a transfer writes is decided too
-  // late to select the write addresses, so the hold takes a superset formed
-  // from the provider, the alternate and the usefulness as the transfer
-  // arrives: the provider, the alternate beside a provider of usefulness 0,
-  // and for a mispredict every table above the provider whose usefulness is
-  // 0. The base counts as a provider and an alternate of 0. The
-  // index is compared at arrival too, against the row that the sweep will
-  // have in the write cycle.
-  // verilator lint_off UNUSEDSIGNAL
-  // only the indices, tables and usefulness of the arriving meta are used
-  meta_t                arriving_meta;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                 arriving_mispredict;
-  useful_t              arriving_useful;
-  logic    [Sweeps-1:0] arriving_may_write;
-  logic    [Sweeps-1:0] arriving_below;
-
-  assign arriving_meta       = meta_t'(train_i.meta[$bits(meta_t)-1:0]);
-  assign arriving_mispredict = |(train_i.slot_valid & train_i.slot_mispredict);
-
-  always_comb begin
-    arriving_useful = '0;
-    for (int unsigned t = 0; t < Tables; t++) begin
-      if (arriving_meta.provider == table_id_t'(t + 1)) arriving_useful = arriving_meta.useful[t];
-    end
+  for (genvar t = 0; t < Tables; t++) begin : g_port
+    assign sweep_step[t]  = sweep_q[t] && !write_q[t];
+    assign table_we[t]    = sweep_step[t] || write_q[t];
+    assign table_waddr[t] = write_q[t] ? write_index_q[t] : sweep_row_q[t];
+    assign table_wdata[t] = write_q[t] ? write_entry_q[t] : entry_t'('0);
   end
 
-  always_comb begin
-    for (int unsigned sweep = 0; sweep < Sweeps; sweep++) begin
-      table_id_t id;
-      index_t    row;
-      id = (sweep == BaseSweep) ? table_id_t'(0) : table_id_t'(sweep + 1);
-      row = (sweep == BaseSweep) ? index_t'(arriving_meta.base_line) : arriving_meta.index[sweep];
-      arriving_may_write[sweep] = (arriving_meta.provider == id) ||
-          ((arriving_meta.alt == id) && (arriving_useful == '0));
-      if (sweep != BaseSweep) begin
-        arriving_may_write[sweep] = arriving_may_write[sweep] ||
-            (arriving_mispredict && (id > arriving_meta.provider) &&
-             (arriving_meta.useful[sweep] == '0));
-      end
-      arriving_below[sweep] = sweep_step[sweep] ? row <= sweep_row_q[sweep] :
-                                                  row < sweep_row_q[sweep];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (train_i.valid) train_swept_write <= arriving_may_write & arriving_below;
-  end
-
-  assign sweep_conflict = sweep_q & {Sweeps{train_live}} & train_swept_write;
-  assign sweep_step     = sweep_q & ~sweep_conflict;
+  assign sweep_step[BaseSweep] = sweep_q[BaseSweep] && !(|base_write_q);
+  assign base_sweep = sweep_step[BaseSweep];
+  assign base_waddr = (|base_write_q) ? base_write_line_q : base_line_t'(sweep_row_q[BaseSweep]);
+  assign base_wslot = base_write_q;
+  assign base_woffset = base_write_offset_q;
+  assign base_wctr = base_write_ctr_q;
 
   // ===========================================================================
   // Usefulness reset
@@ -715,23 +750,35 @@ module gz_tage #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // cycles since reset, for the sweep bound
+  int unsigned since_reset;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) since_reset <= 0;
+    else if (|sweep_q) since_reset <= since_reset + 1;
+  end
+
   for (genvar t = 0; t < Tables; t++) begin : g_sweep_check
     a_table_write_swept :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        table_we[t] && !sweep_step[t] && sweep_q[t] |->
-        (table_waddr[t] < index_t'(sweep_row_q[t])) && train_swept_write[t])
-    else $error("gz_tage: training write to table %0d outside the rows its hold covers", t + 1);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) write_q[t] |-> row_swept(
+        write_index_q[t], sweep_q[t], sweep_row_q[t]
+    ))
+    else $error("gz_tage: training write to table %0d at a row its sweep has not cleared", t + 1);
   end
 
   a_base_write_swept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (|base_wslot) && sweep_q[BaseSweep] |->
-      (index_t'(base_waddr) < sweep_row_q[BaseSweep]) && train_swept_write[BaseSweep])
-  else $error("gz_tage: base training write outside the rows its hold covers");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (|base_write_q) |-> row_swept(
+      index_t'(base_write_line_q), sweep_q[BaseSweep], sweep_row_q[BaseSweep]
+  ))
+  else $error("gz_tage: base training write at a line the sweep has not cleared");
 
   a_train_waits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) train_i.valid |-> train_ready_o)
   else $error("gz_tage: training sent while the sweep holds the port");
+
+  a_ready_drop_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !train_ready_o |=> train_ready_o [* 2])
+  else $error("gz_tage: train_ready_o low again within two cycles");
 
   a_provider_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -742,8 +789,15 @@ module gz_tage #(
   for (genvar sweep = 0; sweep < Sweeps; sweep++) begin : g_sweep_bound
     a_sweep_wait_bounded :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        sweep_q[sweep] && sweep_wait_q[sweep] == SweepWaitW'(SweepWaitMax) |-> sweep_step[sweep])
-    else $error("gz_tage: sweep %0d paused more than %0d cycles in a row", sweep, SweepWaitMax);
+        sweep_q[sweep] && sweep_wait_q[sweep] == SweepWaitW'(SweepPauseMax) |-> sweep_step[sweep])
+    else $error("gz_tage: sweep %0d paused more than %0d cycles in a row", sweep, SweepPauseMax);
+
+    a_sweep_in_time :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sweep_q[sweep] |-> since_reset < (int'(sweep_last(
+        sweep
+    )) + 1) * (SweepPauseMax + 1))
+    else $error("gz_tage: sweep %0d still running %0d cycles after reset", sweep, since_reset);
 
     a_sweep_ends :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

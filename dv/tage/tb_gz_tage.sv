@@ -12,14 +12,21 @@ module tb_gz_tage;
 
   // rows of the longest sweep, that of a tagged table
   localparam int unsigned SweepRows = 1024;
-  // paused cycles in a row that the sweep may need
-  localparam int unsigned SweepWaitMax = 2;
+  // paused cycles after which a sweep takes a cycle of the training port,
+  // and the most paused cycles in a row that a sweep may then need
+  localparam int unsigned SweepPatience = 32;
+  localparam int unsigned SweepPauseMax = SweepPatience + 2;
+  // cycles in a row that a transfer at the head may wait for train_ready
+  localparam int unsigned TrainWaitMax = 1;
   // position of the valid flag in the meta blob, the top of its packed record
   localparam int unsigned MetaValidBit = 126;
   localparam int unsigned TrainDelay = 8;
   localparam real MinAccuracy = 0.90;
   // the loop branch is scored from this cycle of the first sweep on
   localparam int unsigned SweepWarmCycles = 256;
+  // the steady loop must train in every cycle of the sweep from this cycle on
+  localparam int unsigned SteadyWarmCycles = 256;
+  localparam real SteadyShare = 0.95;
 
   string       test_name;
   int unsigned cycles;
@@ -107,7 +114,7 @@ module tb_gz_tage;
   // ===========================================================================
 
   // Built from the hashes and training rules of the unit's description. A
-  // training transfer taken in cycle a is seen by lookups from a + 2 on.
+  // training transfer taken in cycle a is seen by lookups from a + 3 on.
   localparam int unsigned Tables = 4;
   localparam int unsigned TableEntries = 1024;
   localparam int unsigned BaseLines = 256;
@@ -158,6 +165,7 @@ module tb_gz_tage;
   int unsigned m_sweep_stalls;
   int unsigned m_sweep_holds;
   bit          m_train_ready;
+  bit          m_train_ready_last;
   longint      m_sweep_start;
   longint      m_sweep_longest;
   int unsigned m_sweeps_done;
@@ -181,7 +189,6 @@ module tb_gz_tage;
     bit [1:0]    base_ctr[2];
     bit          alloc;
     bit          fail;
-    bit          may_write[Tables+1];
   } plan_t;
 
   // trainings taken by the unit and not yet seen by lookups
@@ -206,7 +213,8 @@ module tb_gz_tage;
       m_sweeping[sweep]   = 1'b1;
       m_sweep_wait[sweep] = 0;
     end
-    m_train_ready = 1'b1;
+    m_train_ready      = 1'b1;
+    m_train_ready_last = 1'b1;
   endfunction
 
   function automatic int unsigned sweep_rows(input int sweep);
@@ -219,18 +227,22 @@ module tb_gz_tage;
   endfunction
 
   // One clock edge of the sweeps, in which the unit writes the training
-  // taken in the previous cycle. Each table has its own sweep, which waits
-  // for a training that may write that table at an index below its row. The
-  // first paused edge of any sweep holds train_ready low for the next cycle,
-  // so no sweep needs more than SweepWaitMax edges in a row, and no training
-  // is dropped. Otherwise the training's writes to that table land on a row
-  // the sweep has not reached, and are left out.
+  // taken two cycles before. Each table has its own sweep, which pauses for a
+  // training that writes that table at an index below its row, and steps
+  // otherwise. The training's writes to a table whose sweep steps land on a
+  // row the sweep has not reached, and are left out. A sweep that pauses for
+  // the SweepPatience-th time in a row takes train_ready low for the next
+  // cycle, unless it is low now or was low in the cycle before.
   function automatic void model_sweep_edge();
-    int  slot;
-    bit  was_sweeping;
-    m_train_ready = 1'b1;
-    was_sweeping  = any_sweeping();
-    if (!was_sweeping) return;
+    int slot;
+    bit impatient;
+    bit ready_next;
+    impatient = 1'b0;
+    if (!any_sweeping()) begin
+      m_train_ready_last = m_train_ready;
+      m_train_ready      = 1'b1;
+      return;
+    end
     slot = -1;
     foreach (pending[index]) if (pending[index].visible == cycle + 1) slot = index;
     for (int sweep = 0; sweep <= Tables; sweep++) begin
@@ -239,12 +251,20 @@ module tb_gz_tage;
       if (!m_sweeping[sweep]) continue;
       conflict = 1'b0;
       if (slot >= 0 && pending[slot].plan.valid) begin
-        row = (sweep == Tables) ? pending[slot].plan.base_line : pending[slot].plan.tab_index[sweep];
-        conflict = pending[slot].plan.may_write[sweep] && row < m_sweep_row[sweep];
+        if (sweep == Tables) begin
+          row      = pending[slot].plan.base_line;
+          conflict = pending[slot].plan.base_we[0] || pending[slot].plan.base_we[1];
+        end else begin
+          row      = pending[slot].plan.tab_index[sweep];
+          conflict = pending[slot].plan.tab_we[sweep];
+        end
+        conflict &= row < m_sweep_row[sweep];
       end
       if (conflict) begin
-        if (m_sweep_wait[sweep] >= SweepWaitMax) fail($sformatf("sweep %0d paused past its bound", sweep));
-        if (m_sweep_wait[sweep] == 0) m_train_ready = 1'b0;
+        if (m_sweep_wait[sweep] >= SweepPauseMax) begin
+          fail($sformatf("sweep %0d paused past its bound", sweep));
+        end
+        if (m_sweep_wait[sweep] == SweepPatience - 1) impatient = 1'b1;
         m_sweep_stalls++;
         m_sweep_wait[sweep]++;
         continue;
@@ -258,6 +278,9 @@ module tb_gz_tage;
       m_sweep_wait[sweep] = 0;
       if (m_sweep_row[sweep] == sweep_rows(sweep)) m_sweeping[sweep] = 1'b0;
     end
+    ready_next         = !(impatient && m_train_ready && m_train_ready_last);
+    m_train_ready_last = m_train_ready;
+    m_train_ready      = ready_next;
     if (!m_train_ready) m_sweep_holds++;
     if (!any_sweeping()) begin
       m_sweeps_done++;
@@ -289,6 +312,10 @@ module tb_gz_tage;
   function automatic bit [1:0] bim_move(input bit [1:0] ctr, input bit taken);
     if (taken) return (ctr == 2'd3) ? ctr : ctr + 2'd1;
     return (ctr == 2'd0) ? ctr : ctr - 2'd1;
+  endfunction
+
+  function automatic bit ctr_pair_moved(input bit [2:0] moved[2], input bit [2:0] kept[2]);
+    return moved[0] != kept[0] || moved[1] != kept[1];
   endfunction
 
   // The base row is that of the line, and the slots take the counters of the
@@ -343,8 +370,9 @@ module tb_gz_tage;
   endfunction
 
   // The writes of one training, planned from its record when it is taken and
-  // applied when lookups may see it. The sweep model leaves out the table
-  // writes that land on rows it has not reached, or drops the training.
+  // applied when lookups may see it. A table or base counter is written only
+  // when a counter moves or an entry is allocated. The sweep model leaves out
+  // the table writes that land on rows it has not reached.
   function automatic plan_t model_plan(input gz_tage_train_t item, input record_t rec);
     plan_t       plan;
     int unsigned p;
@@ -377,20 +405,12 @@ module tb_gz_tage;
       alt_moves[slot]        = 1'b0;
     end
 
-    // tables whose sweep holds for this training, written or not
     for (int slot = 0; slot < 2; slot++) begin
       wrong |= item.slot_valid[slot] && item.slot_mispredict[slot];
-    end
-    for (int sweep = 0; sweep <= Tables; sweep++) begin
-      int unsigned id;
-      id = (sweep == Tables) ? 0 : sweep + 1;
-      plan.may_write[sweep] = p == id || (a == id && (p == 0 || rec.useful[p-1] == 0)) ||
-          (sweep < Tables && wrong && id > p && rec.useful[sweep] == 0);
     end
 
     // counters
     if (p != 0) begin
-      plan.tab_we[p-1]  = 1'b1;
       plan.tab_ctr[p-1] = rec.ctr[p-1];
       for (int slot = 0; slot < 2; slot++) begin
         alt_moves[slot] = item.slot_valid[slot] && rec.useful[p-1] == 0 &&
@@ -399,21 +419,28 @@ module tb_gz_tage;
           plan.tab_ctr[p-1][slot] = ctr_move(rec.ctr[p-1][slot], item.slot_taken[slot]);
         end
       end
+      plan.tab_we[p-1] = ctr_pair_moved(plan.tab_ctr[p-1], rec.ctr[p-1]);
       if (alt_moves[0] || alt_moves[1]) begin
         if (a != 0) begin
-          plan.tab_we[a-1]  = 1'b1;
           plan.tab_ctr[a-1] = rec.ctr[a-1];
           for (int slot = 0; slot < 2; slot++) begin
             if (alt_moves[slot]) begin
               plan.tab_ctr[a-1][slot] = ctr_move(rec.ctr[a-1][slot], item.slot_taken[slot]);
             end
           end
+          plan.tab_we[a-1] = ctr_pair_moved(plan.tab_ctr[a-1], rec.ctr[a-1]);
         end else begin
           plan.base_we = alt_moves;
         end
       end
     end else begin
       plan.base_we = '{item.slot_valid[0], item.slot_valid[1]};
+    end
+    for (int slot = 0; slot < 2; slot++) begin
+      bit [1:0] start;
+      start = (rec.seen[slot] && rec.base_offset[slot] == item.slot_offset[slot]) ?
+          rec.base[slot] : 2'd1;
+      if (plan.base_ctr[slot] == start) plan.base_we[slot] = 1'b0;
     end
 
     // usefulness of the provider
@@ -530,6 +557,11 @@ module tb_gz_tage;
   int unsigned sweep_taken_seen;
   int unsigned sweep_taken_right;
   int unsigned trains_held;
+  int unsigned held_run;
+  int unsigned held_longest;
+  int unsigned steady_sweep_cycles;
+  int unsigned steady_sent;
+  int unsigned steady_held;
   int unsigned region_checked;
   int unsigned region_wrong;
   longint      last_reset;
@@ -753,6 +785,22 @@ module tb_gz_tage;
     if (!random_taken) begin
       stream.push_back(make_block(64'h7040, 2'b00, 2'b00, 1'b1, RegionLine, 1'b0));
     end
+  endfunction
+
+  // One block whose conditional goes either way at random, under a history
+  // that never moves, so that nearly every training moves a counter of the
+  // same entry and holds the sweep of its table for many cycles in a row.
+  function automatic void grow_churn();
+    stream.push_back(make_block(64'hC000, 2'b01, {1'b0, 1'($urandom_range(1))}, 1'b0, '0,
+                                1'b0));
+  endfunction
+
+  // A loop of three blocks with constant conditionals, whose counters
+  // saturate within a few passes, so that training writes no table.
+  function automatic void grow_steady();
+    stream.push_back(make_block(64'h9000, 2'b01, 2'b01, 1'b1, 64'h9100, 1'b1));
+    stream.push_back(make_block(64'h9100, 2'b11, 2'b10, 1'b1, 64'h9200, 1'b1));
+    stream.push_back(make_block(64'h9200, 2'b01, 2'b01, 1'b1, 64'h9000, 1'b1));
   endfunction
 
   function automatic logic [1:0][HalfOffW-1:0] train_offsets(input block_t block);
@@ -991,12 +1039,14 @@ module tb_gz_tage;
         "noise": grow_noise();
         "useful": grow_useful();
         "region": grow_region();
+        "steady": grow_steady();
+        "churn": grow_churn();
         default: grow_loop();
       endcase
     end
 
     drive_idle();
-    if (p3_valid && pattern == "useful") begin
+    if (p3_valid && (pattern == "useful" || pattern == "churn")) begin
       train_jobs.push_back('{due: cycle + TrainDelay, train: '{
           valid: 1'b1, pc: p3_block.pc, slot_valid: p3_block.slot_valid,
           slot_taken: p3_block.slot_taken, slot_mispredict: p3_wrong,
@@ -1078,13 +1128,25 @@ module tb_gz_tage;
     if (train_ready !== m_train_ready) begin
       fail($sformatf("train_ready %b, expected %b", train_ready, m_train_ready));
     end
-    if (train_jobs.size() > 0 && train_jobs[0].due <= cycle && !train_ready) trains_held++;
+    if (train_jobs.size() > 0 && train_jobs[0].due <= cycle && !train_ready) begin
+      trains_held++;
+      held_run++;
+      if (held_run > held_longest) held_longest = held_run;
+      if (held_run > TrainWaitMax) fail($sformatf("transfer waited %0d cycles", held_run));
+      if (pattern == "steady" && cycle >= SteadyWarmCycles && any_sweeping()) steady_held++;
+    end else begin
+      held_run = 0;
+    end
+    if (pattern == "steady" && cycle >= SteadyWarmCycles && any_sweeping()) begin
+      steady_sweep_cycles++;
+      if (train_jobs.size() > 0 && train_jobs[0].due <= cycle && train_ready) steady_sent++;
+    end
     if (train_jobs.size() > 0 && train_jobs[0].due <= cycle && train_ready) begin
       train_job_t job;
       job   = train_jobs.pop_front();
       train = job.train;
       if (ready && train.meta[MetaValidBit]) begin
-        pending.push_back('{visible: cycle + 2, plan: model_plan(job.train, job.rec),
+        pending.push_back('{visible: cycle + 3, plan: model_plan(job.train, job.rec),
                             keep: '{default: 1'b1}});
       end
     end
@@ -1146,6 +1208,11 @@ module tb_gz_tage;
     m_sweep_stalls  = 0;
     m_sweep_holds   = 0;
     trains_held     = 0;
+    held_run        = 0;
+    held_longest    = 0;
+    steady_sweep_cycles = 0;
+    steady_sent     = 0;
+    steady_held     = 0;
     m_sweep_longest = 0;
     m_sweeps_done   = 0;
     m_useful_resets = 0;
@@ -1157,7 +1224,7 @@ module tb_gz_tage;
 
     for (int unsigned step = 0; step < cycles; step++) begin
       case (test_name)
-        "loop", "corr", "noise", "useful", "region": run_learn_cycle(test_name);
+        "loop", "corr", "noise", "useful", "region", "steady", "churn": run_learn_cycle(test_name);
         default: run_hist_cycle();
       endcase
       if (use_resets && reset_draw(2999) == 0) begin
@@ -1187,13 +1254,12 @@ module tb_gz_tage;
       $display("sweep: %0d cycles paused for training, %0d cycles of training held, %0d held",
                m_sweep_stalls, m_sweep_holds, trains_held);
       $display("sweep: %0d sweeps done, the longest in %0d cycles", m_sweeps_done, m_sweep_longest);
+      $display("training: longest wait %0d cycles", held_longest);
       if (compared < cycles / 2) fail("too few answers compared with the model");
       if (m_sweep_stalls == 0) fail("no training during the sweep");
-      if (m_sweep_longest > (SweepWaitMax + 1) * SweepRows) fail("sweep took too long");
-      if (busy) begin
-        if (m_sweeps_done == 0) fail("no sweep finished under training in every cycle");
-        if (trains_held == 0) fail("no training held back for the sweep");
-      end
+      if (m_sweep_longest > (SweepPauseMax + 1) * SweepRows) fail("sweep took too long");
+      if (busy && m_sweeps_done == 0) fail("no sweep finished under training in every cycle");
+      if (test_name == "churn" && trains_held == 0) fail("no training held back for the sweep");
       if (test_name == "loop") begin
         real sweep_accuracy;
         sweep_accuracy = (sweep_taken_seen == 0) ? 0.0 :
@@ -1206,6 +1272,15 @@ module tb_gz_tage;
                          sweep_accuracy, MinAccuracy));
         end
       end
+      if (test_name == "steady") begin
+        $display("steady: %0d sweep cycles from cycle %0d, %0d with a transfer, %0d held",
+                 steady_sweep_cycles, SteadyWarmCycles, steady_sent, steady_held);
+        if (steady_sweep_cycles < 256) fail("too few sweep cycles after the warm-up");
+        if (steady_held != 0) fail("training held back in a steady loop");
+        if (real'(steady_sent) < SteadyShare * real'(steady_sweep_cycles)) begin
+          fail("too few transfers during the sweep");
+        end
+      end
       if (test_name == "region") begin
         $display("region: %0d base counters of the line checked, %0d against their branch",
                  region_checked, region_wrong);
@@ -1214,6 +1289,8 @@ module tb_gz_tage;
       end
       if (test_name == "useful") begin
         if (m_useful_resets < 2) fail("fewer than two usefulness resets");
+      end else if (test_name == "churn") begin
+        if (m_sweep_holds == 0) fail("the sweep never took the training port");
       end else if (test_name == "noise") begin
         if (m_allocs < cycles / 8) fail("too few allocations");
       end else begin

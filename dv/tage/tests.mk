@@ -15,3 +15,5 @@ $(eval $(call gz_sim_test,tage_useful_8,$(TAGE_TB),tb_gz_tage,8,+test=useful +se
 $(eval $(call gz_sim_test,tage_sweep_busy_9,$(TAGE_TB),tb_gz_tage,9,+test=useful +seed=9 +cycles=30000 +busy))
 $(eval $(call gz_sim_test,tage_region_10,$(TAGE_TB),tb_gz_tage,10,+test=region +seed=10 +cycles=20000))
 $(eval $(call gz_sim_test,tage_region_reset_11,$(TAGE_TB),tb_gz_tage,11,+test=region +seed=11 +cycles=30000 +resets))
+$(eval $(call gz_sim_test,tage_sweep_steady_12,$(TAGE_TB),tb_gz_tage,12,+test=steady +seed=12 +cycles=6000 +busy))
+$(eval $(call gz_sim_test,tage_sweep_churn_13,$(TAGE_TB),tb_gz_tage,13,+test=churn +seed=13 +cycles=20000 +busy))
