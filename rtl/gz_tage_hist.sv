@@ -131,21 +131,22 @@ module gz_tage_hist #(
   // Registers
   // ===========================================================================
 
-  hist_t               hist_q;
-  hist_t               hist_stepped;
-  hist_t               hist_repaired;
-  folds_t [Tables-1:0] folds_q;
-  folds_t [Tables-1:0] folds_next;
-  folds_t [Tables-1:0] folds_stepped;
-  folds_t [Tables-1:0] folds_repaired;
-  folds_t [Tables-1:0] folds_lookup;
-  logic                step_now;
-  logic                restore_now;
+  hist_t                      hist_q;
+  logic          [ PathW-1:0] path_stepped;
+  hist_t                      hist_start;
+  gz_hist_step_t              step_live;
+  folds_t        [Tables-1:0] folds_q;
+  folds_t        [Tables-1:0] folds_next;
+  folds_t        [Tables-1:0] folds_stepped;
+  folds_t        [Tables-1:0] folds_repaired;
+  folds_t        [Tables-1:0] folds_lookup;
+  logic                       step_now;
+  logic                       restore_now;
 
-  assign hist_stepped  = apply_step(hist_q, update_i.step);
-  assign hist_repaired = apply_step(update_i.hist, update_i.step);
-  assign step_now      = update_i.valid && !update_i.restore;
-  assign restore_now   = update_i.valid && update_i.restore;
+  assign path_stepped  = update_i.step.taken ?
+      {hist_q.path_hist[PathW-3:0], 2'b00} ^ update_i.step.target[PathW:1] : hist_q.path_hist;
+  assign step_now = update_i.valid && !update_i.restore;
+  assign restore_now = update_i.valid && update_i.restore;
 
   for (genvar t = 0; t < Tables; t++) begin : g_fold
     localparam int unsigned Len = hist_len(t);
@@ -174,8 +175,19 @@ module gz_tage_hist #(
   end
 
   // The update of a block arrives in the cycle after its answer, together
-  // with the answer of the next block, so that answer includes it.
-  assign hist_o = restore_now ? hist_repaired : (step_now ? hist_stepped : hist_q);
+  // with the answer of the next block, so that answer includes it. The step
+  // is applied after the start is chosen, so that each step field selects
+  // one multiplexer a bit on this path, the latest of the unit.
+  always_comb begin
+    step_live = update_i.step;
+    if (!update_i.valid) begin
+      step_live.cond_count = '0;
+      step_live.taken      = 1'b0;
+    end
+  end
+
+  assign hist_start = restore_now ? update_i.hist : hist_q;
+  assign hist_o     = apply_step(hist_start, step_live);
 
   // ===========================================================================
   // Lookup histories
@@ -193,7 +205,7 @@ module gz_tage_hist #(
 
   // The checkpoint is kept off this output, because the path from the port
   // to it is the latest of the unit at its port budgets.
-  assign lookup_path_o = step_now ? hist_stepped.path_hist : hist_q.path_hist;
+  assign lookup_path_o = step_now ? path_stepped : hist_q.path_hist;
 
   for (genvar t = 0; t < Tables; t++) begin : g_path
     localparam int unsigned PathLen = (hist_len(t) < PathW) ? hist_len(t) : PathW;
