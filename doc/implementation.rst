@@ -186,9 +186,12 @@ met with 30 ps to spare.
 
 The units at the product configuration gave the figures of the following
 table, each by ``make synth-NAME`` with four threads. gz_dec, gz_guard,
-gz_align, gz_ras, gz_tage, gz_btb and gz_merge were built on commit 634bcf5
-and the other units on commit 73935e8, which differ only in the reduced
-configuration and the flow scripts. gz_ifu was built on commit 14a6840 in 10
+gz_align, gz_ras and gz_merge were built on commit 634bcf5 and the other
+units on commit 73935e8, which differ only in the reduced configuration and
+the flow scripts. gz_tage and gz_btb were built again on commit 1337a71, with
+two and three threads, after the RAM wrapper took 64-deep register files,
+the TAGE base was indexed by line and the TAGE training writes were
+registered. gz_ifu was built on commit 14a6840 in 10
 min 23 s of wall time, with 7.7 GB at most. Area is the cell area in um2 and
 includes the macros, slack is the setup slack at the slow corner in ps with
 ideal clocks and fan-out wires, and the estimate is the synthesis tool's own
@@ -245,22 +248,22 @@ at the worst path.
      - -16
      - met
    * - gz_tage
-     - 38,038
-     - 9,103
-     - 10
-     - 8,392
-     - 2,752
-     - +93.0
-     - +9
+     - 43,907
+     - 9,434
+     - 20
+     - 10,476
+     - 4,586
+     - +79.5
+     - -51
      - met
    * - gz_btb
-     - 44,155
+     - 43,914
      - 6,737
-     - 56
-     - 24,722
-     - 18,713
-     - +171.6
-     - +77
+     - 64
+     - 26,200
+     - 20,180
+     - +14.0
+     - +25
      - met
    * - gz_merge
      - 62,182
@@ -576,8 +579,10 @@ After the design changes of this round were merged, and before the last two
 fixes of gz_nextpc (the kept entry of a cut and the held kill of a full
 queue), ``make synth`` built every unit and the whole design at the product
 size once more, with the figures of the following table. Columns are as in
-section 5.1. The layouts of section 6 and the proofs of section 7 were made
-on the RTL before these changes and were not run again.
+section 5.1. The row of gz_tage is that of ``make synth-gz_tage`` on
+commit 1337a71 (section 5.1). The layouts of section 6 and the proofs of
+section 7 were made on the RTL before these changes and were not run again,
+except where section 6.4 and section 7 say otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -629,10 +634,10 @@ on the RTL before these changes and were not run again.
      - +40.7
      - -16
    * - gz_tage
-     - 38,473
-     - 8,454
-     - +25.9
-     - +4
+     - 43,907
+     - 10,476
+     - +79.5
+     - -51
    * - gz_taint
      - 95,446
      - 12,308
@@ -726,7 +731,7 @@ gz_nextpc, gz_tage, gz_taint, gz_uopc and gz_uq pass in the simulator on
 commit 73935e8 (gz_btb) and a8b8827 (the others), the last commit that
 changed their configuration. The cells of each unit at both sizes are listed
 in the following table. The figure of gz_tage is that of ``make
-synth-gz_tage`` after its base was indexed by line (section 6.4).
+synth-gz_tage`` on commit 1337a71 (section 5.1).
 
 .. list-table::
    :header-rows: 1
@@ -753,7 +758,7 @@ synth-gz_tage`` after its base was indexed by line (section 6.4).
      - not built
      - product
    * - gz_tage
-     - 39,643
+     - 43,907
      - not built
      - product
    * - gz_btb
@@ -934,15 +939,15 @@ flow before the corner report.
      - 12 min 33 s
    * - gz_tage
      - product
-     - 50,751
-     - 31.9 %
-     - +56.0
-     - +281.8
-     - +78.5
-     - +40.8
+     - 56,816
+     - 32.3 %
+     - +48.5
+     - +282.5
+     - +70.4
+     - +31.0
      - 0
      - met
-     - 4 min 47 s
+     - 3 min 29 s
    * - gz_btb
      - reduced
      - 65,835
@@ -1056,12 +1061,14 @@ with 17 fakeram7_64x256 macros at the reduced size, meets setup by 64.0 ps
 at WC from ``kill_i[5]`` to ``fetch_info_o[15]`` (13 cells), and has the
 smallest hold margin, +14.2 ps at BC.
 
-gz_tage was laid out again on the RTL whose base is indexed by line, with
-its 20 fakeregfile_64x64 macros (section 6.3). It routes every net with no router violation, its timing is
-taken from extracted parasitics, and it meets setup by 56.0 ps at WC from
-``btb_rsp_i[168]`` to ``rsp_o[248]`` (12 cells), the path from the BTB
-answer through the ranks of the base to the meta, and hold by 78.5 ps (WC)
-and 40.8 ps (BC). The earlier layout with ten fakeregfile_128x64 macros
+gz_tage was laid out again on commit 1337a71, whose base is indexed by line
+and whose training writes are registered, with its 20 fakeregfile_64x64
+macros (section 6.3). It routes every net with no router violation, its
+timing is taken from extracted parasitics, and it meets setup by 48.5 ps at
+WC from the ``valid`` bit of ``hist_update_i`` to ``rsp_o.hist`` (15
+cells), and hold by 70.4 ps (WC) and 31.0 ps (BC). The path from the BTB
+answer through the ranks of the base to a direction of ``rsp_o`` meets by
+51.3 ps (14 cells). The earlier layout with ten fakeregfile_128x64 macros
 ended with 712 router violations, all on M4, M5, M6 and their vias along
 the macro pin edges, and its timing was a placement estimate.
 
@@ -1118,8 +1125,8 @@ each with ``EQ_BUDGET=1800`` and four threads.
      - equivalent, 12 s
    * - gz_tage
      - product
-     - equivalent, 23 s
-     - equivalent, 6 s
+     - equivalent, 9 s
+     - equivalent, 3 s
    * - gz_btb
      - reduced
      - equivalent, 43 s
@@ -1149,8 +1156,9 @@ each with ``EQ_BUDGET=1800`` and four threads.
      - failed: no answer within 480 s (``EQ_BUDGET=480``, exit 2)
      - equivalent, 49 s
 
-The row of gz_tage was proved again by ``make equiv-gz_tage`` on the RTL
-whose base is indexed by line and on its layout of section 6.4. The inner
+The row of gz_tage was proved again by ``make equiv-gz_tage``, with the
+default budget and threads, on commit 1337a71 and on its layout of section
+6.4. The inner
 stages of synthesis instantiate the macros without declaring
 them, so the checker reads none of them as hints in a unit with macros, and
 says so in its log.

@@ -149,16 +149,15 @@ The items below are measured or run, and miss or are only partly done.
        estimate -89 ps) and on gz_dec by 9.4 ps (from ``dec_group_i`` into
        ``uop_q``, 18 cells, estimate +35 ps). gz_align (+37.1 ps), gz_btb
        (+171.6 ps), gz_guard (+143.6 ps), gz_ras (+40.7 ps, estimate -16 ps),
-       gz_tage (+25.9 ps), gz_taint (+62.3 ps) and gz_uq (+358.0 ps) meet the
-       clock
+       gz_tage (+79.5 ps, estimate -51 ps, built again on commit 1337a71),
+       gz_taint (+62.3 ps) and gz_uq (+358.0 ps) meet the clock
    * - Layout of the units
      - every unit is laid out by ``make pnr-NAME`` at its layout size
        (Implementation, section 6.4), on the RTL before this round's design
-       changes were merged. gz_tage ends with 712 router violations from its
-       ten fakeregfile_128x64 macros (section 1.4, register file macros), so
-       its timing is a placement estimate (+67.4 ps setup at WC). gz_uopc
-       routes with one router violation (a short on M4 between two signal
-       nets) in one attempt, and misses setup by 525.3 ps at WC with
+       changes were merged. gz_tage was laid out again on its current RTL
+       with 64-deep register files, and routes with no router violation.
+       gz_uopc routes with one router violation (a short on M4 between two
+       signal nets) in one attempt, and misses setup by 525.3 ps at WC with
        placement parasitics from ``f2_q[4148]`` to ``ready_o`` (38 cells).
        ``make equiv-gz_uopc`` gave no answer within 480 s for the RTL against
        its netlist, which is a failure; its layout against its netlist is
@@ -274,9 +273,13 @@ mended.
        the BTB answer in the same P2 cycle, a path through gz_tage without a
        register that has only been timed with the unit's port budgets
    * - TAGE sweep under training
-     - each table has its own reset sweep, paused only by a transfer that may
-       write that table; the tagged tables clear in about 1,100 to 1,250
-       cycles after a reset, and commits are held in some cycles meanwhile
+     - each table has its own reset sweep, paused only by a training write
+       to a row that it has cleared. A steady loop with saturated counters
+       never holds a commit, and the tagged tables clear in about 1,050 to
+       1,250 cycles after a reset in the unit tests. A stream that moves a
+       counter of one table in nearly every transfer holds a commit for one
+       cycle in 35 and stretches that sweep up to 35,840 cycles (gz_tage,
+       section 6)
    * - Micro-op cache line identity cost
      - the already-valid check compares the whole tag, which keeps about
        21,500 more flip-flops in gz_uopc_store than the 8-bit fold it
@@ -307,10 +310,10 @@ mended.
    * - Register file macros
      - the fakeregfile_128x64 macro has its M4 pins 0.024 um from its own M4
        power rails, so a layout that holds it ends with router violations on
-       M4 against VDD and VSS (gz_tage, and gz_btb at the product size).
-       gz_btb is laid out at the reduced size, whose 64 indirect entries need
-       no such macro. Mapping 128 x 64 register files to flops or to another
-       macro in the RAM wrapper would clear both
+       M4 against VDD and VSS. The RAM wrapper never uses it and builds deep
+       tables from fakeregfile_64x64 macros, whose pins route clean in
+       gz_tage and in gz_btb at the product size. Each holds half the words
+       of the 128-deep macro in 83 % of its area
    * - Timing margins
      - synthesis repeats exactly on the same text, but any edit reshuffles
        the gates as another seed does, and the worst slack is timed before

@@ -320,8 +320,12 @@ keeps them.
 - gz_tage clears its tables by a sweep after reset, and answers a row the
   sweep has not reached as a cleared row, so every predictor works from the
   first cycle after reset. The architecture predicts every block sequential
-  during the sweep, which left the first 2,048 cycles unpredicted. Only
-  gz_tage has arrays without valid bits in flops.
+  during the sweep, which left the first 2,048 cycles unpredicted. A sweep
+  steps in every cycle without a training write to its table, and training
+  waits for one cycle only after a sweep has paused for 32 cycles in a row,
+  so training keeps the one transfer a cycle of the FTQ budget in a steady
+  loop (gz_tage, section 6). Only gz_tage has arrays without valid bits in
+  flops.
 - The TAGE base is indexed by the line and holds a 2-bit counter for each
   halfword, so a branch has one base counter whatever block it is met in.
   Both regions of the line are read at P1, and at P2 each slot takes the

@@ -1319,7 +1319,7 @@ written.
      - ``top_empty_ret_restarts``
    * - ``cond_constant_mispredicts``
      - 0
-     - 94
+     - 0 of 616 checked
      - ``top_cond_dense``
    * - ``taint_ratio_straight_line``
      - within 3%

@@ -214,7 +214,7 @@ The indirect predictor (``gz_btb_ind``) has 512 entries. It is indexed by
 VA[9:1] of the block start PC XOR the path history folded into 9 bits (bit i
 into bit i mod 9), and tagged by VA[63:10] folded into 10 bits in the same
 way. An entry holds the tag, ``priv``, ``domain`` and the target VA[63:1] in a
-``gz_ram_1r1w`` of 512 x 79 bits (8 register-file macros), a 2-bit confidence
+``gz_ram_1r1w`` of 512 x 79 bits (16 register-file macros), a 2-bit confidence
 counter in a second ``gz_ram_1r1w`` of flops, and a valid bit in flops.
 
 The entry, counter and valid bit are read at P0. The valid bit is read with
@@ -359,8 +359,9 @@ see overflowed sets, flushes and resets.
 ===========
 
 The unit alone was synthesized at the slow corner by ``make synth-gz_btb``
-after the length field was added, with the results of the following table.
-Area is in um2 and includes the macros, and slack is in ps.
+once the RAM wrapper built deep tables from 64-deep register files, with the
+results of the following table. Area is in um2 and includes the macros, and
+slack is in ps.
 
 .. list-table:: Synthesis of gz_btb.
    :header-rows: 1
@@ -369,22 +370,26 @@ Area is in um2 and includes the macros, and slack is in ps.
    * - Figure
      - Value
    * - Cells
-     - 43,339
+     - 43,914
    * - Registers
-     - 6,712
+     - 6,737
    * - Macros
-     - 56 (48 SRAM, 8 register file)
+     - 64 (48 SRAM, 16 register file)
    * - Area
-     - 24,639 (macros 18,713)
+     - 26,200 (macros 20,180)
    * - Worst slack at 400 MHz
-     - +214.3
+     - +14.0
    * - Layout estimate of the spare time
-     - +63
+     - +25
 
-The worst path runs from ``path_hist_i`` through the indirect index to the
-confidence read register. In an earlier run the layout estimate was limited
-by the valid bit update, from ``t1_bank_q`` to the valid flops. Both figures were taken before the write forwarding of section 5 was merged,
-which gave +156.2 and +33 on its own. A first version, which drove every way's address
+The 16 register files of the indirect targets stand in eight rows of two,
+and the write data of one column reaches the same pins of all eight rows.
+The worst path runs from ``ind_train_i`` through two cells, the second of
+which drives those eight macro pins unbuffered, to the write data of a
+target macro. With eight 128-deep macros the worst path ran from ``path_hist_i``
+through the indirect index to the confidence read register, at +214.3 ps
+and an estimate of +63 ps, before the write forwarding of section 5 was
+merged, which gave +156.2 and +33 on its own. A first version, which drove every way's address
 from one multiplexer per bank, missed by 88 ps on the unbuffered address
 nets, so each way now has its own address multiplexer with its own select
 registers.

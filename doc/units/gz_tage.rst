@@ -237,11 +237,13 @@ table. Bits above 126 are zero.
 5 Training
 ==========
 
-A training transfer is registered when it arrives. In the next cycle the
-tables are written, and in the cycle after that the usefulness counters, so
-a transfer taken in cycle a is seen by every lookup issued in cycle a + 2 or
-later. Every table is written at the index of the meta from counters of the
-meta, so no table is read for training. The slots with ``slot_valid`` set are updated as follows:
+A training transfer is registered when it arrives. In the next cycle its
+writes are decided and registered, in the cycle after that the tables are
+written, and one cycle later the usefulness counters, so a transfer taken in
+cycle a is seen by every lookup issued in cycle a + 3 or later. Every table
+is written at the index of the meta from counters of the meta, so no table
+is read for training. The slots with ``slot_valid`` set are updated as
+follows:
 
 - the provider's counter moves toward ``slot_taken`` (saturating), and the
   other slot's counter is kept. A base counter is written alone, at the
@@ -265,9 +267,12 @@ Every 256th allocation failure clears one bit of every usefulness counter,
 the upper bit and the lower bit in turn, starting with the upper bit. The
 counter and the turn start from 0 and the upper bit at reset.
 
-A transfer whose meta is not valid is dropped. Two trainings of one entry in
-flight together keep only the later update, because each rewrites the entry
-from its own meta.
+A table is written only where a counter moves or an entry is allocated. A
+counter that is saturated toward the outcome does not move, so a transfer
+whose counters are all saturated writes no table and no base counter. A
+transfer whose meta is not valid is dropped. When two trainings of one entry
+are in flight together and both write it, only the later update is kept,
+because each rewrites the entry from its own meta.
 
 5.1 Base counters
 -----------------
@@ -303,53 +308,60 @@ base sweep row answers counters of 1, and a tagged row at or above the
 row of its table's sweep answers no hit. The meta holds these values, and
 training then works as in section 5.
 
-A sweep shares its table's write port with training, which writes in the
-cycle after a transfer arrives. A sweep holds for a transfer that may write
-its table at an index below the sweep row of the write cycle, and all writes
-of that transfer are made. The transfers that may write a table are listed
-in the following table. The list is a superset of the writes of section 5,
-because the writes themselves are decided in the write cycle, too late to
-select the write address.
+A sweep shares its table's write port with training. A sweep steps in
+every cycle in which no training write goes to its table, and pauses for a
+training write to a row that it has already cleared. A training write to a
+row that the sweep has not yet cleared is left out, because the sweep would
+erase it, and the sweep steps instead. The writes to the other tables and
+the usefulness writes of that transfer still take place. The choice is made
+in the write cycle from the registered writes of section 5, so a transfer
+with saturated counters never pauses a sweep.
 
-.. list-table:: Transfers that hold a sweep.
+Training is never dropped for a sweep. A sweep that has paused for 32
+cycles in a row sets ``train_ready_o`` low for the next cycle, so no
+transfer is taken in that cycle, and two cycles later no training write is
+made and every sweep steps. ``train_ready_o`` stays high in the two cycles
+after a low one, because the free write cycle is already on its way. The
+bounds of the sweep and of the wait for ``train_ready_o`` are listed in the
+following table.
+
+.. list-table:: Bounds of the sweep.
    :header-rows: 1
-   :widths: 24 76
+   :widths: 60 40
 
-   * - Sweep
-     - Transfer
-   * - base
-     - the provider is the base, or the alternate is the base and the
-       provider's usefulness is 0
-   * - tagged table t
-     - the provider is t, or the alternate is t and the provider's
-       usefulness is 0, or a valid slot was mispredicted, t is above the
-       provider and the usefulness of t is 0
+   * - Bound
+     - Value
+   * - Paused cycles of one sweep in a row
+     - at most 34
+   * - Cycles to clear one row
+     - at most 35
+   * - End of the base sweep after reset
+     - within 8,960 cycles
+   * - End of each tagged sweep after reset
+     - within 35,840 cycles
+   * - Cycles in a row with ``train_ready_o`` low
+     - at most 1
+   * - Cycles with ``train_ready_o`` low
+     - at most one in any 35 cycles in a row
 
-The indices and tables are compared as the transfer arrives, against the row
-that each sweep will have in the write cycle. A transfer that does not hold
-a sweep writes only rows of that table that the sweep has not yet cleared,
-so its writes to that table are left out, because the sweep would erase
-them. Its writes to the other tables and its usefulness writes still take
-place.
+Assertions check the paused cycles in a row, the end of each sweep within
+its bound, and the single low cycle of ``train_ready_o``. The figures hold
+with a transfer in every cycle. While ``train_ready_o`` is low, the training
+sequencer of gz_nextpc keeps the block at the head of the FTQ, and its
+micro-BTB write, waiting. ``train_ready_o`` is high after reset and once
+every sweep has ended.
 
-Training is never dropped for a sweep. It waits instead, as follows. After
-the first cycle in which any sweep holds, ``train_ready_o`` is low for one
-cycle, so no transfer is taken in that cycle and the write ports are free of
-training in the cycle after it, in which that sweep clears its row. The
-transfer already taken is written in the cycle in which ``train_ready_o`` is
-low, and may hold the sweep once more. A sweep therefore waits at most two
-cycles in a row, and the tagged sweeps, the longest, end within 3,072
-cycles of reset even when training arrives in every cycle.
-``train_ready_o`` is high after reset and once every sweep has ended. While
-it is low, the training sequencer of gz_nextpc keeps the block at the head of
-the FTQ, and its micro-BTB write, waiting.
-
-The sweeps are held only by the transfers that may write their own table,
-so a reset in traffic leaves the tagged tables without history for little
-more than 1,024 cycles. In ``tage_corr_reset_5`` (``make
-test-tage_corr_reset_5``) seven of fourteen sweeps end before the next reset
-and the longest takes 1,379 cycles. With the 2,048-row base of the earlier
-design, four of the same fourteen ended and the longest took 3,684 cycles.
+In a steady loop whose counters have saturated, training writes no table,
+so the sweeps step in every cycle and ``train_ready_o`` stays high. In
+``tage_sweep_steady_12`` (``make test-tage_sweep_steady_12``) the sweeps end
+1,050 cycles after reset with a transfer in every cycle, and no transfer
+waits. Only a stream that moves a counter of one table in nearly every
+transfer reaches the bounds. In ``tage_sweep_churn_13`` (``make
+test-tage_sweep_churn_13``), where one entry is trained with a random
+outcome in every cycle, the sweeps take 13,854 cycles and ``train_ready_o``
+is low in 139 cycles. In ``tage_corr_reset_5`` (``make
+test-tage_corr_reset_5``) eight of the sweeps end before the next reset and
+the longest takes 1,228 cycles.
 
 ``ready_o`` is high in every cycle and only remains as a port for the units
 that still read it. The histories work during the sweep.
@@ -399,8 +411,9 @@ including the answers made during the sweep. The model plans the writes of
 each training when the transfer is taken, walks its own row for each
 table's sweep, and applies the holds and the left-out writes of section 6.
 The model also predicts ``train_ready_o`` in every cycle, fails a sweep
-that would need a third paused cycle, and sends a transfer only while
-``train_ready_o`` is high. A transfer that the unit dropped would leave the
+that pauses more than 34 cycles in a row and a transfer that waits more than
+one cycle at the head, and sends a transfer only while ``train_ready_o`` is
+high. A transfer that the unit dropped would leave the
 tables different from the model's, which every later answer is compared
 with. Lookups start in the first cycle after reset. After a reset in traffic,
 the trainings of blocks answered before it follow one a cycle from the first
@@ -409,9 +422,13 @@ iteration of the loop branch issued from cycle 256 to cycle 1,023 after the
 first reset is scored, and at least 90 % must be predicted taken. A unit
 that predicted not taken during the sweep fails this check. Every learning
 run must see the sweep pause for training at least once, and no sweep may
-take longer than section 6 allows. The busy test issues a lookup in every
-cycle, so a training is due in every cycle, and must see the sweep end and
-hold at least one transfer back. While more transfers wait than the FTQ
+take longer than section 6 allows. The busy tests issue a lookup in every
+cycle, so a training is due in every cycle, and must see the sweep end. The
+steady test runs a loop of three blocks with constant conditionals, and from
+cycle 256 to the end of the sweep no transfer may be held back and a
+transfer must be taken in at least 95 % of the cycles. The churn test trains
+one block with a random outcome under a history that never moves, and must
+see ``train_ready_o`` low at least once. While more transfers wait than the FTQ
 holds, the learning tests issue no lookup, as the front end would stall.
 
 The tests are listed in the following table.
@@ -441,13 +458,19 @@ The tests are listed in the following table.
      - eight blocks competing for one entry of each table, at least two
        usefulness resets
    * - ``tage_sweep_busy_9``
-     - the blocks of ``tage_useful_8`` with a training due in every cycle;
-       transfers are held back by ``train_ready_o`` and none is dropped
+     - the blocks of ``tage_useful_8`` with a training due in every cycle,
+       the sweep ends and no transfer is dropped
    * - ``tage_region_10``
      - region test, three blocks of one line whose constant conditionals
        must all be learned in the base
    * - ``tage_region_reset_11``
      - the same with resets in traffic
+   * - ``tage_sweep_steady_12``
+     - a steady loop of three blocks with a transfer in every cycle, none
+       held back during the sweep
+   * - ``tage_sweep_churn_13``
+     - one block with a random outcome trained in every cycle, the sweep
+       takes the training port and ends within its bound
 
 8 Synthesis
 ===========
@@ -463,21 +486,23 @@ includes the macros, and slack is in ps.
    * - Figure
      - Value
    * - Cells
-     - 39,643
+     - 43,907
    * - Registers
-     - 9,276
+     - 9,434
    * - Macros
      - 20 register file (64x64)
    * - Area
-     - 10,499 (macros 4,586)
+     - 10,476 (macros 4,586)
    * - Worst slack at 400 MHz
-     - +75.3
+     - +79.5
    * - Layout estimate of the spare time
-     - +14
+     - -51
 
 The worst path runs from the offset of a BTB hit at ``btb_rsp_i`` through
 the ranks of the base to ``rsp_o``, in the 500 ps that the port budgets
-leave to a path through the unit. The hits of one bank are ranked among
+leave to a path through the unit. The layout estimate of the same path, to
+a direction of ``rsp_o``, misses by 51 ps, because it adds port buffers and
+wires to a path that has no register in the unit. The hits of one bank are ranked among
 themselves only, and each hit picks its counter from the 16 of its region
 beside the rank compares. The base uses one register file row for both
 regions of a line, so its write mask is one net a bit, and the RAM wrapper
@@ -495,11 +520,15 @@ without the checkpoint. Earlier versions missed the clock by
 2,740 ps on the write decode of the usefulness counters and by 520 ps on a
 full fold of the history on the way to the table address, which led to the
 registered training, the split write decode and the folded history
-registers. A version whose sweep hold waited for the decision of which
+registers. With the training writes registered, the path from the step of
+``hist_update_i`` to ``rsp_o.hist`` missed by 16.3 ps at the default seed
+and met by 83.8 and 41.1 ps at seeds 1 and 2, so the step is now applied
+after the choice between the checkpoint and the registers, and that path
+meets by 114.6 ps. A version whose sweep hold waited for the decision of which
 tables a transfer writes missed by 194.7 ps, from the registered meta through
 that decision and the write address select to the write mask of the tagged
-tables, and one that compared the indices in the write cycle met the clock
-by 8.3 ps only, so the compares are now registered with the transfer.
+tables. The writes are therefore decided in one cycle and registered, and
+the write port picks between them and the sweep from flops in the next.
 
 9 Limitations
 =============
@@ -514,5 +543,6 @@ is shared. Lines whose hashes agree share a base row. The paths from
 ``btb_rsp_i`` to ``rsp_o``, have no register and have only been timed with
 the unit's port budgets. The usefulness counters are
 8,192 flops with a 1,024-to-1 read multiplexer for each table. While
-training arrives in most cycles during the sweeps, commits can be held for
-one cycle in three.
+training moves counters of one table in most cycles during the sweeps,
+commits can be held for one cycle in 35, and the sweep of that table takes
+up to 35 cycles a row.
