@@ -271,7 +271,15 @@ mended.
    * - TAGE base pick after the BTB
      - the base counters of a block are picked by the conditional hits of
        the BTB answer in the same P2 cycle, a path through gz_tage without a
-       register that has only been timed with the unit's port budgets
+       register that has only been timed with the unit's port budgets. There
+       it meets by 85.1 ps to a direction of ``rsp_o`` (``make
+       synth-gz_tage``, layout estimate -51 ps) and by 51.3 ps after layout
+       (``make pnr-gz_tage``). In ``make synth-gz_nextpc`` the paths from
+       ``tage_rsp_i`` meet by 518.9 ps and those from ``btb_rsp_i`` by
+       17.1 ps, both into the P3 register. Added unit by unit, the delays
+       from a hit register of gz_btb through the base ranks into that
+       register come to about 1,670 ps of the 2,470 ps available, without
+       the wires between the units
    * - TAGE sweep under training
      - each table has its own reset sweep, paused only by a training write
        to a row that it has cleared. A steady loop with saturated counters
