@@ -617,8 +617,7 @@ listed in the following table.
        ``top_mistaint_x0_interrupt``
 
 9 Code Review after the Release-Blocker Round
-======================================
-.. list-table::
+===============================.. list-table::
    :header-rows: 1
    :widths: 6 30 8 30 26
 
@@ -707,10 +706,13 @@ listed in the following table.
      - The bimodal base is kept per block start, so a constant conditional
        in a block entered elsewhere after a mispredict has no counter
      - medium
-     - The base is indexed by the 32-byte region with a counter for each
-       halfword
+     - The TAGE base is indexed by the line with a counter for each
+       halfword of its two regions, read at P1 and picked at P2 by the
+       offset of each slot's conditional in the BTB answer. The tagged
+       tables stay by block start and history
      - ``top_cond_dense``, ``top_tage_region_pair``,
-       ``top_tage_region_pair_fast``
+       ``top_tage_region_pair_fast``, ``tage_region_10``,
+       ``tage_region_reset_11``
    * - CR-28
      - The hot-loop taint ratio compared the worst kernels of two runs whose
        back-end timing differed
@@ -738,5 +740,61 @@ listed in the following table.
        ``make synth-gz_uopc``, ``make synth-spread-gz_nextpc``,
        ``btb_ind_4``, ``uopc_random_s1``, ``top_uopc_mispredict_latency``
 
+=======
+
 10 Review of the Revised Plan after the Release-Blocker Round
-======================================================
+=============================================================
+
+The changes above were checked against the requirements. The findings on
+the FTQ budget, the kernels below 7.2 and the directed top-level tests are
+listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - R5-1
+     - Build entries of a block read from the fill buffer are stranded when
+       the entry installs its line first, or is dropped or snooped between
+       F1 and D0
+     - high
+     - Inclusion is checked when the entry is written, against the I-cache
+       tags in flops, and an entry is discarded a bounded time after its
+       commit
+     - ``top_uopcb_fill_strand``
+   * - R5-2
+     - A crossing line from the fill buffer records no way for its next line
+       and is never replaced
+     - high
+     - A crossing line's write checks both lines and takes both ways, and a
+       line whose way check failed is replaced by its rebuild
+     - ``top_uopcb_fill_cross``
+   * - R5-3
+     - A block is accepted from the queue's output register in its ninth
+       cycle, so with a commit delay of 15 and one training cycle an entry
+       lives 25 cycles and 24 entries carry 0.96 block a cycle
+     - high
+     - The budget is 9 + D + 1 <= 24, and the fast throughput runs commit
+       each block within 14 cycles of receiving it
+     - ``top_uopc_ipc_wide_*``, ``_rvc_*``, ``_fused_*``
+   * - R5-4
+     - Training one halfword counter of a region row overwrites the others
+       with the values saved at prediction
+     - medium
+     - A training writes only the counters it moves, through the bit mask of
+       the register file, so the other counters keep their latest values
+       (Microarchitecture, gz_tage, section 5.1)
+     - ``top_tage_region_pair``, ``top_tage_region_pair_fast``,
+       ``tage_region_10``, ``tage_region_reset_11``
+   * - R5-5
+     - A kernel with a bound below 7.2 was held to nothing
+     - medium
+     - Every such kernel of a ``+figure=uopc_ipc`` run must reach 95 per
+       cent of its bound, and the cycle account names the cause of every
+       cycle below 8 on every kernel
+     - every ``top_uopc_ipc_*`` test with a target

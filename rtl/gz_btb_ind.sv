@@ -134,7 +134,8 @@ module gz_btb_ind #(
       .rdata_o(entry_rdata),
       .we_i   (entry_we),
       .waddr_i(write_index),
-      .wdata_i(write_entry)
+      .wdata_i(write_entry),
+      .wmask_i('1)
   );
 
   gz_ram_1r1w #(
@@ -147,7 +148,8 @@ module gz_btb_ind #(
       .rdata_o(conf_rdata),
       .we_i   (conf_we_q),
       .waddr_i(conf_index_q),
-      .wdata_i(conf_wdata_q)
+      .wdata_i(conf_wdata_q),
+      .wmask_i('1)
   );
 
   // ===========================================================================
