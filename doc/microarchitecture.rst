@@ -131,7 +131,7 @@ in the known-issues list.
 3.1 Global signals
 ------------------
 
-gz_nextpc drives three signals that every unit on the fetch path sees. They
+gz_nextpc drives four signals that every unit on the fetch path sees. They
 are listed in the following table.
 
 .. list-table::
@@ -154,6 +154,9 @@ are listed in the following table.
    * - ``ftq_head``
      - ``gz_ftq_idx_t``
      - oldest allocated FTQ entry, the base of every age compare
+   * - ``ftq_head_lap``
+     - logic
+     - lap of the head, which flips each time the head wraps to entry 0
 
 3.2 Unit to unit
 ----------------
@@ -173,7 +176,7 @@ valid bit inside its struct and a ready signal back.
      - one fetch block: start PC, the offset at which its last instruction
        starts (31 when it runs to the line end), predicted-taken flag, kind
        and length of the branch that ends it, crossing flag, predicted next
-       PC, privilege, replay taint flag, redirect flag
+       PC, privilege, FTQ index and lap, redirect flag
    * - ifetch to align
      - ``gz_window_t``
      - one aligned 32-byte window with its halfword range, fault, first,
@@ -234,6 +237,44 @@ fetch never waits for the FTQ. A redirect cuts the entry at its position,
 frees every younger entry and writes the new path into the next entry. When
 the FTQ is full and the position is in the youngest entry, the redirect waits
 until commit frees an entry.
+
+4.1 Index laps
+--------------
+
+Each entry has a lap bit, which flips each time allocation wraps to entry 0.
+gz_ftq gives the lap with the entry at P0 (``tail_lap_o``), and the block
+carries it in the fetch request, in every window, instruction and decoded
+micro-op, and in the block order of the merge stage. No stage derives a lap
+from the head. A copy with index ``i`` and lap ``l`` has been passed by the
+head when ``l`` equals ``ftq_head_lap`` and ``i`` is below ``ftq_head``, or
+when ``l`` differs and ``i`` is at or above it (``gz_ftq_passed``). A passed
+copy is never covered by a kill and is dropped where it stands: the aligner
+writes its windows without instruction starts, and the merge stage drops its
+micro-ops. The lap of the head is kept once, in gz_ftq, and reaches the other
+units as ``ftq_head_lap``.
+
+The test is exact only while a copy lags the head by less than one lap (24
+entries). The lag is bounded by design as follows:
+
+- The head moves by at most one entry a cycle.
+- gz_ifetch reports the oldest window it holds, which is the head of its
+  window queue, else the window in F2, else the window at the select. Windows
+  are held in FTQ order, so no copy at the fetch unit is older.
+- gz_ftq registers that window and does not free the head while the window is
+  passed and lags by 16 entries or more (``LapMargin`` of 8).
+- Below the fetch unit a passed copy is never held behind a live one, since
+  every older copy has been passed as well. The aligner drops its starts on the
+  next edge, and the merge stage drops passed and discarded lanes whatever its
+  intake, so such a copy leaves within a few cycles, well inside the margin.
+
+A copy at the fetch unit therefore lags the head by at most 16 entries, and
+the margin covers the cycles that a passed copy then needs to leave the
+aligner, so no copy lags by a whole lap. ``a_copy_within_lap`` in
+gz_ftq checks the reported window, and the testbench binds
+``tb_gz_lap_probe`` into gz_ifu in every top-level test, which checks every
+window of the fetch queue and the aligner, every instruction handed to decode
+and every decoded micro-op: each reads as passed with an index other than the
+head's, or as in flight with its entry allocated at the same lap.
 
 5 Redirects
 ===========

@@ -71,6 +71,7 @@ module gz_ftq_props
   // ===========================================================================
 
   gz_fetch_req_t                     alloc_block;
+  logic                              tail_lap;
   logic                              full;
   gz_ftq_idx_t                       tail;
   logic                              bypass;
@@ -131,6 +132,7 @@ module gz_ftq_props
       .rewind_idx_i       (rewind_idx_i),
       .full_o             (full),
       .tail_o             (tail),
+      .tail_lap_o         (tail_lap),
       .alloc_i            (alloc_i),
       .alloc_block_i      (alloc_block),
       .alloc_meta_i       (1'b0),
@@ -159,7 +161,11 @@ module gz_ftq_props
       .train_record_used_o(train_record_used),
       .train_records_o    (train_records),
       .head_o             (head),
-      .count_o            (count)
+      .head_lap_o         (),
+      .count_o            (count),
+      .copy_valid_i       (1'b0),
+      .copy_idx_i         ('0),
+      .copy_lap_i         (1'b0)
   );
 
   // ===========================================================================
@@ -230,6 +236,7 @@ module gz_ftq_props
     alloc_block                          = '0;
     alloc_block.valid                    = 1'b1;
     alloc_block.ftq_idx                  = tail;
+    alloc_block.lap                      = tail_lap;
     alloc_block.start_pc[LineOffW+:TagW] = alloc_tag;
     alloc_block.end_offset               = alloc_end_i;
   end

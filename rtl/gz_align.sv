@@ -23,6 +23,7 @@ module gz_align
     input  kill_t       kill_i,
     input  cut_t        cut_i,
     input  gz_ftq_idx_t ftq_head_i,
+    input  logic        ftq_head_lap_i,
     input  window_t     window_i,
     output logic        window_ready_o,
     output dec_group_t  dec_group_o,
@@ -55,25 +56,12 @@ module gz_align
   // Kill by age
   // ===========================================================================
 
-  // The head moves by at most one entry a cycle, so its lap flips when its
-  // index falls. The decoded copy of a block that the micro-op cache
-  // delivered may still be here after the head has passed it. Its lap then
-  // reads as older than the head, so no kill covers it.
-  gz_ftq_idx_t                   head_q;
-  logic                          head_lap_q;
+  // The decoded copy of a block that the micro-op cache delivered may still
+  // be here after the head has passed it. Its lap then reads as older than
+  // the head, so no kill covers it.
   logic                          head_lap;
 
-  assign head_lap = head_lap_q ^ (ftq_head_i < head_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q     <= '0;
-      head_lap_q <= 1'b0;
-    end else begin
-      head_q     <= ftq_head_i;
-      head_lap_q <= head_lap;
-    end
-  end
+  assign head_lap = ftq_head_lap_i;
 
   logic kill_all;
   logic kill_part;
@@ -117,14 +105,10 @@ module gz_align
   function automatic logic [WindowHalfs-1:0] cut_mask(
       input gz_ftq_idx_t ftq_idx, input logic upper_half, input logic cut_valid,
       input gz_pos_t cut_last, input gz_ftq_idx_t head);
-    logic                   same_block;
-    logic                   younger;
     logic [WindowHalfs-1:0] mask;
-    same_block = ftq_idx == cut_last.ftq_idx;
-    younger    = !same_block && gz_ftq_at_or_after(ftq_idx, cut_last.ftq_idx, head);
     for (int unsigned half = 0; half < WindowHalfs; half++) begin
-      mask[half] = cut_valid &&
-          (younger || (same_block && {upper_half, 4'(half)} > cut_last.offset));
+      mask[half] = gz_past_cut('{ftq_idx: ftq_idx, offset: {upper_half, 4'(half)}}, cut_valid,
+                               cut_last, head);
     end
     return mask;
   endfunction
@@ -173,23 +157,20 @@ module gz_align
   assign new_cut = cut_mask(window_i.ftq_idx, window_i.pc[5], cut_valid_q, cut_last_q, ftq_head_i);
 
   // A window of a block that the FTQ head has passed is written without
-  // starts, so that only its carry into the next window is used. The fetch
-  // queue marks such a window with carry_only when a kill dropped its block.
+  // starts, so that only its carry into the next window is used.
   always_comb begin
-    new_entry             = '0;
-    new_entry.ftq_idx     = window_i.ftq_idx;
-    new_entry.lap         = window_i.lap;
-    new_entry.pc          = window_i.pc;
-    new_entry.data        = window_clean.data;
-    new_entry.starts      = (window_i.carry_only || window_passed) ? '0 : new_starts & ~new_cut;
-    new_entry.half        = new_half;
-    new_entry.fault       = window_i.fault;
-    new_entry.start_off   = window_i.start_pc[5:1];
-    new_entry.end_offset  = window_i.end_offset;
-    new_entry.taken       = window_i.taken;
-    new_entry.cfi         = window_i.cfi;
-    new_entry.next_pc     = window_i.next_pc;
-    new_entry.force_taint = window_i.force_taint && window_i.block_first;
+    new_entry            = '0;
+    new_entry.ftq_idx    = window_i.ftq_idx;
+    new_entry.lap        = window_i.lap;
+    new_entry.pc         = window_i.pc;
+    new_entry.data       = window_clean.data;
+    new_entry.starts     = window_passed ? '0 : new_starts & ~new_cut;
+    new_entry.half       = new_half;
+    new_entry.fault      = window_i.fault;
+    new_entry.end_offset = window_i.end_offset;
+    new_entry.taken      = window_i.taken;
+    new_entry.cfi        = window_i.cfi;
+    new_entry.next_pc    = window_i.next_pc;
   end
 
   // ===========================================================================
@@ -263,25 +244,16 @@ module gz_align
   logic   [BufWindows-1:0] live_d;
   entry_t                  slot_d       [BufWindows];
 
-  // Windows are held in program order, but the killed ones need not be a
-  // suffix. The decoded copy of a block that the micro-op cache delivered
-  // can still be here after the FTQ head has passed it, and its index then
-  // compares as younger than the kill. Such a window is dropped like a
-  // killed one, as gz_merge drops its record, and keeps its slot with no
-  // starts. The buffer is cut behind the youngest window that survives.
-  logic   [BufWindows-1:0] entry_stale;
-
+  // Windows are held in program order, and those of blocks the head has
+  // passed come first and are never killed, so the killed windows are a
+  // suffix. The buffer is cut behind the youngest window that survives.
   always_comb begin
     entry_killed = '0;
-    entry_stale  = '0;
     kept_count   = '0;
     for (int unsigned slot = 0; slot < BufWindows; slot++) begin
       entry_killed[slot] = live_q[slot] && gz_ftq_killed_lap(
           slot_q[slot].ftq_idx, slot_q[slot].lap, 1'b1, 1'b0, kill_i.ftq_idx, ftq_head_i, head_lap);
       if (live_q[slot] && !entry_killed[slot]) kept_count = BufCntW'(slot + 1);
-    end
-    for (int unsigned slot = 0; slot < BufWindows; slot++) begin
-      entry_stale[slot] = entry_killed[slot] && (BufCntW'(slot) < kept_count);
     end
   end
 
@@ -345,13 +317,19 @@ module gz_align
   // An FTQ index is used again once the head has passed it, so its record is
   // dropped when the head moves past. A window of a passed block leaves no
   // record.
-  logic [2**FtqIdxW-1:0] freed;
+  logic        [2**FtqIdxW-1:0] freed;
+  gz_ftq_idx_t                  head_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) head_last_q <= '0;
+    else head_last_q <= ftq_head_i;
+  end
 
   logic [2**FtqIdxW-1:0] record_killed;
 
   always_comb begin
     for (int idx = 0; idx < 2 ** FtqIdxW; idx++) begin
-      freed[idx] = !gz_ftq_at_or_after(gz_ftq_idx_t'(idx), ftq_head_i, head_q);
+      freed[idx] = !gz_ftq_at_or_after(gz_ftq_idx_t'(idx), ftq_head_i, head_last_q);
       record_killed[idx] =
           gz_ftq_killed(gz_ftq_idx_t'(idx), kill_i.valid, kill_i.all, kill_i.ftq_idx, ftq_head_i);
     end
@@ -429,7 +407,6 @@ module gz_align
     if (can_pick) source_stay[0].starts = slot_q[0].starts & ~head_used;
     source_pop_one[0].starts = slot_q[1].starts & ~next_used;
     for (int unsigned slot = 0; slot < BufWindows; slot++) begin
-      if (kill_part && entry_stale[slot]) source_stay[slot].starts = '0;
       if (slot_passed[slot]) source_stay[slot].starts = '0;
       if (slot_passed[(slot+1)%BufWindows]) source_pop_one[slot].starts = '0;
       if (cut_fresh_q) begin
@@ -644,6 +621,10 @@ module gz_align
 
   a_count_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= BufCntW'(BufWindows));
+
+  a_kill_suffix :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      kill_part |-> (entry_killed & BufWindows'((1 << kept_count) - 1)) == '0);
 
   a_live_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

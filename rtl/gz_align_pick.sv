@@ -378,7 +378,6 @@ module gz_align_pick
         cand[lane].instr = instr;
         cand[lane].rvc   = !is_long[lane];
       end
-      cand[lane].force_taint = owner[lane].force_taint && (line_off == owner[lane].start_off);
 
       predecode[lane] = gz_predecode(instr);
       link_low = {1'b0, index[lane][3:0], 1'b0} + (is_long[lane] ? 6'd4 : 6'd2);

@@ -70,12 +70,10 @@ package gz_align_pkg;
     logic [WindowHalfs-1:0]           starts;
     gz_align_half_t [WindowHalfs-1:0] half;
     gz_fault_e                        fault;
-    gz_half_off_t                     start_off;
     gz_half_off_t                     end_offset;
     logic                             taken;
     gz_cfi_e                          cfi;
     gz_vaddr_t                        next_pc;
-    logic                             force_taint;
   } gz_align_entry_t;
 
   // ===========================================================================

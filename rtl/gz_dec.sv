@@ -19,6 +19,7 @@ module gz_dec #(
     input  logic                flush_i,
     input  kill_t               kill_i,
     input  gz_pkg::gz_ftq_idx_t ftq_head_i,
+    input  logic                ftq_head_lap_i,
     input  group_t              dec_group_i,
     output logic                dec_group_ready_o,
     output out_t                dec_bundle_o,
@@ -75,24 +76,6 @@ module gz_dec #(
   gz_pkg::gz_ftq_idx_t             exception_idx;
   logic                            exception_killed;
 
-  // The head moves by at most one entry a cycle, so its lap flips when its
-  // index falls.
-  gz_pkg::gz_ftq_idx_t             head_last_q;
-  logic                            head_lap_q;
-  logic                            head_lap;
-
-  assign head_lap = head_lap_q ^ (ftq_head_i < head_last_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_last_q <= '0;
-      head_lap_q  <= 1'b0;
-    end else begin
-      head_last_q <= ftq_head_i;
-      head_lap_q  <= head_lap;
-    end
-  end
-
   // A front-end kill of the block that holds the exception ends the halt.
   function automatic logic killed(input gz_pkg::gz_ftq_idx_t idx);
     return gz_pkg::gz_ftq_killed(idx, kill_i.valid, kill_i.all, kill_i.ftq_idx, ftq_head_i);
@@ -101,7 +84,7 @@ module gz_dec #(
   // A block that the head has passed is never killed.
   function automatic logic lap_killed(input gz_pkg::gz_ftq_idx_t idx, input logic lap);
     return gz_pkg::gz_ftq_killed_lap(idx, lap, kill_i.valid, kill_i.all, kill_i.ftq_idx, ftq_head_i,
-                                     head_lap);
+                                     ftq_head_lap_i);
   endfunction
 
   // The kill is checked on every lane beside the decoders, and the first

@@ -235,7 +235,6 @@ module gz_dec_fuse #(
       fused[i].len         = first_len + second_len;
       fused[i].pred_taken  = uop_i[i+1].pred_taken;
       fused[i].pred_target = uop_i[i+1].pred_target;
-      fused[i].taint       = uop_i[i].taint || uop_i[i+1].taint;
 
       if (cand[i].slli) begin
         fused[i].op        = OpSlliSrli;

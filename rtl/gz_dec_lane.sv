@@ -468,7 +468,6 @@ module gz_dec_lane #(
     uop_o.pc          = inst_i.pc;
     uop_o.pred_taken  = inst_i.pred_taken;
     uop_o.pred_target = inst_i.pred_taken ? inst_i.pred_target : '0;
-    uop_o.taint       = inst_i.force_taint;
 
     if (fetch_fault) begin
       // the encoding is not known, so instr, len and rvc stay zero

@@ -6,16 +6,18 @@
 // was presented when it was bypassed. Prediction metadata and outcome records
 // are kept here but never looked into.
 module gz_ftq #(
-    parameter  gz_pkg::gz_cfg_t Cfg      = gz_pkg::GzCfg,
-    parameter  type             block_t  = gz_pkg::gz_fetch_req_t,
-    parameter  type             meta_t   = logic,
-    parameter  type             record_t = logic,
-    parameter  type             pred_t   = logic,
-    parameter  int unsigned     Records  = 3,
-    parameter  int unsigned     Peeks    = 1,
-    localparam int unsigned     Lanes    = Cfg.ResolveLanes,
-    localparam int unsigned     Entries  = Cfg.FtqEntries,
-    localparam int unsigned     CountW   = $clog2(Cfg.FtqEntries + 1)
+    parameter  gz_pkg::gz_cfg_t Cfg       = gz_pkg::GzCfg,
+    parameter  type             block_t   = gz_pkg::gz_fetch_req_t,
+    parameter  type             meta_t    = logic,
+    parameter  type             record_t  = logic,
+    parameter  type             pred_t    = logic,
+    parameter  int unsigned     Records   = 3,
+    parameter  int unsigned     Peeks     = 1,
+    // head moves kept in hand for a decoded copy below the fetch unit
+    parameter  int unsigned     LapMargin = 8,
+    localparam int unsigned     Lanes     = Cfg.ResolveLanes,
+    localparam int unsigned     Entries   = Cfg.FtqEntries,
+    localparam int unsigned     CountW    = $clog2(Cfg.FtqEntries + 1)
 ) (
     input logic clk_i,
     // The reset also disables the assertions.
@@ -52,6 +54,7 @@ module gz_ftq #(
     // allocation
     output logic                full_o,
     output gz_pkg::gz_ftq_idx_t tail_o,
+    output logic                tail_lap_o,
     input  logic                alloc_i,
     input  block_t              alloc_block_i,
     input  meta_t               alloc_meta_i,
@@ -94,7 +97,13 @@ module gz_ftq #(
     output logic                [Records-1:0] train_record_used_o,
     output record_t             [Records-1:0] train_records_o,
     output gz_pkg::gz_ftq_idx_t               head_o,
-    output logic                [ CountW-1:0] count_o
+    output logic                              head_lap_o,
+    output logic                [ CountW-1:0] count_o,
+
+    // oldest decoded copy held by the fetch unit
+    input logic                copy_valid_i,
+    input gz_pkg::gz_ftq_idx_t copy_idx_i,
+    input logic                copy_lap_i
 );
 
   import gz_pkg::*;
@@ -112,6 +121,7 @@ module gz_ftq #(
   record_t     [Records-1:0] records_q    [Entries];
 
   gz_ftq_idx_t               head_q;
+  logic                      head_lap_q;
   gz_ftq_idx_t               fetch_q;
   gz_ftq_idx_t               tail_q;
   logic        [ CountW-1:0] count_q;
@@ -148,9 +158,42 @@ module gz_ftq #(
   // The training read selects the head with one-hot copies of the head
   // pointer, one for each group of fields, which keeps the decode and most
   // of the fanout off the read.
-  entry_mask_t              head_block_q;
-  entry_mask_t              head_pred_q;
-  entry_mask_t              head_record_q;
+  entry_mask_t head_block_q;
+  entry_mask_t head_pred_q;
+  entry_mask_t head_record_q;
+
+  // ===========================================================================
+  // Laps
+  // ===========================================================================
+
+  // A block takes its lap at allocation, and the copies of the block carry
+  // it. The head is not freed while the oldest copy that fetch holds is
+  // within LapMargin entries of a whole lap behind it, which leaves the
+  // stages below fetch that many head moves to drop a passed copy. The copy
+  // is registered, and the margin covers that cycle as well.
+  logic        copy_valid_q;
+  gz_ftq_idx_t copy_idx_q;
+  logic        copy_lap_q;
+  logic        copy_passed;
+  gz_ftq_idx_t copy_lag;
+  logic        lap_hold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_valid_q <= 1'b0;
+      copy_idx_q   <= '0;
+      copy_lap_q   <= 1'b0;
+    end else begin
+      copy_valid_q <= copy_valid_i;
+      copy_idx_q   <= copy_idx_i;
+      copy_lap_q   <= copy_lap_i;
+    end
+  end
+
+  assign copy_passed = gz_ftq_passed(copy_idx_q, copy_lap_q, head_q, head_lap_q);
+  assign copy_lag = gz_ftq_age(head_q, copy_idx_q, Entries);
+  assign lap_hold    = copy_valid_q && copy_passed &&
+      (copy_lag == '0 || 32'(copy_lag) + LapMargin >= Entries);
 
   // ===========================================================================
   // Pointers seen after a restart
@@ -249,7 +292,7 @@ module gz_ftq #(
 
     // the head is freed once commit has passed it and training has read it
     head_ready = (count_q != '0) && (commit_idx_i != head_q);
-    free       = train_ready_i && head_ready;
+    free       = train_ready_i && head_ready && !lap_hold;
   end
 
   // Full and bypass are formed from flops, because they gate the fetch
@@ -313,13 +356,16 @@ module gz_ftq #(
   end
 
   assign tail_o      = base_tail;
+  assign tail_lap_o  = gz_ftq_lap_of(base_tail, head_q, head_lap_q);
   assign fetch_idx_o = base_fetch;
   assign head_o      = head_q;
+  assign head_lap_o  = head_lap_q;
   assign count_o     = count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q        <= '0;
+      head_lap_q    <= 1'b0;
       head_block_q  <= entry_mask_t'(1);
       head_pred_q   <= entry_mask_t'(1);
       head_record_q <= entry_mask_t'(1);
@@ -332,6 +378,7 @@ module gz_ftq #(
     end else begin
       if (free) begin
         head_q        <= gz_ftq_next(head_q, Entries);
+        head_lap_q    <= head_lap_q ^ (32'(head_q) == Entries - 1);
         head_block_q  <= {head_block_q[Entries-2:0], head_block_q[Entries-1]};
         head_pred_q   <= {head_pred_q[Entries-2:0], head_pred_q[Entries-1]};
         head_record_q <= {head_record_q[Entries-2:0], head_record_q[Entries-1]};
@@ -654,6 +701,37 @@ module gz_ftq #(
   a_commit_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q != '0 |-> commit_age < count_q)
   else $error("gz_ftq: commit index %0d outside the allocated range", commit_idx_i);
+
+  // The lap of each allocated entry is kept here to check the lap that the
+  // block carries and the one given at allocation.
+  logic lap_model_q[Entries];
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) lap_model_q[base_tail] <= tail_lap_o;
+  end
+
+  a_alloc_lap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   alloc_i && base_count != '0 |->
+                   tail_lap_o == (lap_model_q[(32'(base_tail) + Entries - 1) % Entries] ^
+                                  (base_tail == '0)))
+  else $error("gz_ftq: entry %0d allocated out of lap", base_tail);
+
+  a_alloc_block_lap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> alloc_block_i.lap == tail_lap_o)
+  else $error("gz_ftq: block written to entry %0d without its lap", base_tail);
+
+  a_fetch_lap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !restart_i && !rewind_i && pending_q != '0 |->
+                   fetch_block_o.lap == lap_model_q[fetch_q])
+  else $error("gz_ftq: fetch block %0d read with the wrong lap", fetch_q);
+
+  // A copy that fetch holds stays less than a lap behind the head.
+  a_copy_within_lap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   copy_valid_q && copy_passed |-> copy_lag != '0)
+  else $error("gz_ftq: copy of entry %0d a whole lap behind the head", copy_idx_q);
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_record_check
     a_record_in_range :

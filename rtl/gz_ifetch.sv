@@ -34,6 +34,7 @@ module gz_ifetch #(
     // verilator lint_on UNUSEDSIGNAL
     input kill_t               kill_i,
     input gz_pkg::gz_ftq_idx_t ftq_head_i,
+    input logic                ftq_head_lap_i,
 
     input  fetch_req_t fetch_req_i,
     output logic       fetch_req_ready_o,
@@ -41,6 +42,11 @@ module gz_ifetch #(
     output window_t window_o,
     input  logic    window_ready_i,
     output info_t   fetch_info_o,
+
+    // oldest window held here, for the FTQ's lap bound
+    output logic                copy_valid_o,
+    output gz_pkg::gz_ftq_idx_t copy_idx_o,
+    output logic                copy_lap_o,
 
     input inval_t     inval_i,
     // verilator lint_off UNUSEDSIGNAL
@@ -573,6 +579,10 @@ module gz_ifetch #(
       .stage_done_o     (stage_done)
   );
 
+  logic        queue_oldest_valid;
+  gz_ftq_idx_t queue_oldest_idx;
+  logic        queue_oldest_lap;
+
   gz_ifetch_queue #(
       .Cfg     (Cfg),
       .window_t(window_t),
@@ -584,6 +594,7 @@ module gz_ifetch #(
       .kill_i           (kill_part),
       .kill_idx_i       (kill_i.ftq_idx),
       .ftq_head_i       (ftq_head_i),
+      .ftq_head_lap_i   (ftq_head_lap_i),
       .push_valid_i     (push_valid),
       .push_i           (push),
       .push_window_i    (push_window),
@@ -604,8 +615,29 @@ module gz_ifetch #(
       .lookup_data_i    (lookup_data),
       .l2_rsp_i         (l2_rsp_i),
       .window_o         (window_o),
-      .window_ready_i   (window_ready_i)
+      .window_ready_i   (window_ready_i),
+      .oldest_valid_o   (queue_oldest_valid),
+      .oldest_idx_o     (queue_oldest_idx),
+      .oldest_lap_o     (queue_oldest_lap)
   );
+
+  // Windows are held in FTQ order, so the oldest is in the queue, else in
+  // F2, else at the window select.
+  always_comb begin
+    if (queue_oldest_valid) begin
+      copy_valid_o = 1'b1;
+      copy_idx_o   = queue_oldest_idx;
+      copy_lap_o   = queue_oldest_lap;
+    end else if (push_valid) begin
+      copy_valid_o = 1'b1;
+      copy_idx_o   = push_window.ftq_idx;
+      copy_lap_o   = push_window.lap;
+    end else begin
+      copy_valid_o = f1_load;
+      copy_idx_o   = f1_window.ftq_idx;
+      copy_lap_o   = f1_window.lap;
+    end
+  end
 
   // ===========================================================================
   // Assertions

@@ -21,6 +21,7 @@ module gz_ifetch_queue #(
     input logic                kill_i,
     input gz_pkg::gz_ftq_idx_t kill_idx_i,
     input gz_pkg::gz_ftq_idx_t ftq_head_i,
+    input logic                ftq_head_lap_i,
 
     input  logic                 push_valid_i,
     input  logic                 push_i,
@@ -45,7 +46,12 @@ module gz_ifetch_queue #(
     input l2_rsp_t l2_rsp_i,
 
     output window_t window_o,
-    input  logic    window_ready_i
+    input  logic    window_ready_i,
+
+    // oldest window, ready or not
+    output logic                oldest_valid_o,
+    output gz_pkg::gz_ftq_idx_t oldest_idx_o,
+    output logic                oldest_lap_o
 );
 
   import gz_pkg::*;
@@ -85,73 +91,23 @@ module gz_ifetch_queue #(
   assign count_o = count_q;
 
   // ===========================================================================
-  // Laps
-  // ===========================================================================
-
-  // The head moves by at most one entry a cycle, so its lap flips when its
-  // index falls. A pushed window belongs to an entry the FTQ still holds,
-  // and its lap follows from the head.
-  gz_ftq_idx_t head_last_q;
-  logic        head_lap_q;
-  logic        head_lap;
-  logic        push_lap;
-
-  assign head_lap = head_lap_q ^ (ftq_head_i < head_last_q);
-  assign push_lap = gz_ftq_lap_of(push_window_i.ftq_idx, ftq_head_i, head_lap);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_last_q <= '0;
-      head_lap_q  <= 1'b0;
-    end else begin
-      head_last_q <= ftq_head_i;
-      head_lap_q  <= head_lap;
-    end
-  end
-
-  // ===========================================================================
   // Kills
   // ===========================================================================
 
-  // Windows sit in FTQ order, so the killed ones are a tail, and a window in
-  // F2 survives only when no entry is killed. The decoded copy of a block
-  // that the micro-op cache delivered can still wait here after the FTQ head
-  // has passed it. Its lap then reads as older than the head, so no kill
-  // covers it, and the aligner takes from it only the boundary into the next
-  // window. A covered window ahead of one that survives is still marked dead
-  // rather than cut, and goes on with carry_only set.
-  mask_t covered;
-  mask_t wrapped;
-  mask_t later_kept;
+  // Windows sit in FTQ order, and those of blocks the head has passed come
+  // first and are never covered, so the killed windows are a tail. A window
+  // in F2 survives only when no entry is killed.
   mask_t killed;
-  mask_t stale;
   mask_t survive;
-  mask_t dead_q;
   logic  kill_any;
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
-      covered[i] = kill_i && valid_q[i] && gz_ftq_killed_lap(
-          window_q[i].ftq_idx, window_q[i].lap, 1'b1, 1'b0, kill_idx_i, ftq_head_i, head_lap);
-      wrapped[i] = ptr_t'(i) < head_q;
+      killed[i] = kill_i && valid_q[i] && gz_ftq_killed_lap(
+          window_q[i].ftq_idx, window_q[i].lap, 1'b1, 1'b0, kill_idx_i, ftq_head_i, ftq_head_lap_i);
     end
   end
 
-  // a younger window that the kill does not cover, by position from the head
-  always_comb begin
-    for (int unsigned i = 0; i < Depth; i++) begin
-      later_kept[i] = 1'b0;
-      for (int unsigned j = 0; j < Depth; j++) begin
-        if (j != i && valid_q[j] && !covered[j] &&
-            ((wrapped[j] == wrapped[i]) ? (j > i) : wrapped[j])) begin
-          later_kept[i] = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign killed   = covered & ~later_kept;
-  assign stale    = covered & later_kept;
   assign survive  = valid_q & ~killed;
   assign kill_any = killed != '0;
 
@@ -258,16 +214,19 @@ module gz_ifetch_queue #(
   end
 
   assign head_ready = (head_hot_q & ready_mask) != '0;
-  assign pop        = head_ready && window_ready_i && (head_hot_q & covered) == '0;
+  assign pop        = head_ready && window_ready_i && (head_hot_q & killed) == '0;
 
   always_comb begin
     window_o = '0;
     for (int unsigned i = 0; i < Depth; i++) begin
       if (head_hot_q[i]) window_o = window_o | window_q[i];
     end
-    window_o.valid      = head_ready;
-    window_o.carry_only = (head_hot_q & dead_q) != '0;
+    window_o.valid = head_ready;
   end
+
+  assign oldest_valid_o = (head_hot_q & valid_q) != '0;
+  assign oldest_idx_o   = window_o.ftq_idx;
+  assign oldest_lap_o   = window_o.lap;
 
   // A kill only clears valid bits. The tail and count are worked out from
   // them in the next cycle, which keeps the age compares off the tail. No
@@ -324,17 +283,6 @@ module gz_ifetch_queue #(
   // Entry updates
   // ===========================================================================
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dead_q <= '0;
-    end else if (clear_i) begin
-      dead_q <= '0;
-    end else begin
-      dead_q <= dead_q | stale;
-      if (push_valid_i) dead_q[tail_q] <= 1'b0;
-    end
-  end
-
   // The tail entry is free whenever F2 holds a window, so it is written
   // without waiting for the kill compare. Only the valid bit needs push_i.
   mask_t beat_take;
@@ -381,9 +329,8 @@ module gz_ifetch_queue #(
       window_q[pick_q].fault <= lookup_error_i ? FaultAccess : FaultNone;
     end
     if (push_valid_i) begin
-      window_q[tail_q]     <= push_window_i;
-      window_q[tail_q].lap <= push_lap;
-      line_q[tail_q]       <= push_line_i;
+      window_q[tail_q] <= push_window_i;
+      line_q[tail_q]   <= push_line_i;
     end
   end
 
@@ -418,9 +365,14 @@ module gz_ifetch_queue #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> push_valid_i)
   else $error("gz_ifetch_queue: push without its window");
 
+  // Shifted to start at the head, the survivors are a run from bit 0.
+  mask_t survive_from_head;
+
+  assign survive_from_head = mask_t'({survive, survive} >> head_q);
+
   a_kill_is_tail :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      kill_i |-> survive == '0 || !killed[head_q])
+      kill_i |-> (survive_from_head & (survive_from_head + 1'b1)) == '0)
   else $error("gz_ifetch_queue: kill would leave a hole");
 
   a_contiguous :
@@ -446,7 +398,7 @@ module gz_ifetch_queue #(
 
   a_covered_window_stays :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop && kill_i |-> !gz_ftq_killed_lap(
-      window_o.ftq_idx, window_o.lap, 1'b1, 1'b0, kill_idx_i, ftq_head_i, head_lap
+      window_o.ftq_idx, window_o.lap, 1'b1, 1'b0, kill_idx_i, ftq_head_i, ftq_head_lap_i
   ))
   else $error("gz_ifetch_queue: window taken in the cycle of its kill");
 

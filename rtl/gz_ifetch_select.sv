@@ -340,6 +340,7 @@ module gz_ifetch_select #(
     f1_window_o             = '0;
     f1_window_o.valid       = 1'b1;
     f1_window_o.ftq_idx     = cand_req.ftq_idx;
+    f1_window_o.lap         = cand_req.lap;
     f1_window_o.pc          = cand_va;
     f1_window_o.first_half  = cand_first_half;
     f1_window_o.last_half   = cand_last_half;
@@ -354,7 +355,6 @@ module gz_ifetch_select #(
     f1_window_o.crosses     = cand_req.crosses;
     f1_window_o.next_pc     = cand_req.next_pc;
     f1_window_o.priv        = cand_req.priv;
-    f1_window_o.force_taint = cand_req.force_taint;
   end
 
   // ===========================================================================

@@ -67,6 +67,10 @@ module gz_ifu #(
   logic                              trap_hold;
   gz_cut_t                           cut;
   gz_ftq_idx_t                       ftq_head;
+  logic                              ftq_head_lap;
+  logic                              copy_valid;
+  gz_ftq_idx_t                       copy_idx;
+  logic                              copy_lap;
   gz_inval_t                         inval;
   gz_priv_e                          priv;
 
@@ -156,6 +160,9 @@ module gz_ifu #(
       .flush_req_i       (flush_req),
       .fetch_req_o       (fetch_req),
       .fetch_req_ready_i (fetch_req_ready),
+      .copy_valid_i      (copy_valid),
+      .copy_idx_i        (copy_idx),
+      .copy_lap_i        (copy_lap),
       .pred_req_o        (pred_req),
       .pred_flush_o      (pred_flush),
       .btb_rsp_i         (btb_rsp),
@@ -188,6 +195,7 @@ module gz_ifu #(
       .trap_hold_o       (trap_hold),
       .cut_o             (cut),
       .ftq_head_o        (ftq_head),
+      .ftq_head_lap_o    (ftq_head_lap),
       .inval_o           (inval),
       .priv_o            (priv),
       .restart_o         (restart)
@@ -315,11 +323,15 @@ module gz_ifu #(
       .restart_i           (restart),
       .kill_i              (kill),
       .ftq_head_i          (ftq_head),
+      .ftq_head_lap_i      (ftq_head_lap),
       .fetch_req_i         (ifetch_req),
       .fetch_req_ready_o   (ifetch_ready),
       .window_o            (window),
       .window_ready_i      (window_ready),
       .fetch_info_o        (fetch_info),
+      .copy_valid_o        (copy_valid),
+      .copy_idx_o          (copy_idx),
+      .copy_lap_o          (copy_lap),
       .inval_i             (inval),
       .state_i             (state_i),
       .policy_i            (policy),
@@ -351,6 +363,7 @@ module gz_ifu #(
       .kill_i           (kill),
       .cut_i            (cut),
       .ftq_head_i       (ftq_head),
+      .ftq_head_lap_i   (ftq_head_lap),
       .window_i         (window),
       .window_ready_o   (window_ready),
       .dec_group_o      (dec_group),
@@ -366,6 +379,7 @@ module gz_ifu #(
       .flush_i           (flush),
       .kill_i            (kill),
       .ftq_head_i        (ftq_head),
+      .ftq_head_lap_i    (ftq_head_lap),
       .dec_group_i       (dec_group),
       .dec_group_ready_o (dec_group_ready),
       .dec_bundle_o      (dec_bundle),
@@ -385,6 +399,7 @@ module gz_ifu #(
       .flush_i           (flush),
       .kill_i            (kill),
       .ftq_head_i        (ftq_head),
+      .ftq_head_lap_i    (ftq_head_lap),
       .cut_i             (cut),
       .order_i           (uopc_order),
       .order_ready_o     (uopc_order_ready),

@@ -23,6 +23,7 @@ module gz_merge
     input logic        flush_i,
     input kill_t       kill_i,
     input gz_ftq_idx_t ftq_head_i,
+    input logic        ftq_head_lap_i,
 
     // cut of a block at a return on an empty stack
     input cut_t cut_i,
@@ -98,15 +99,6 @@ module gz_merge
     if (cut_i.valid) cut_last_q <= cut_i.last;
   end
 
-  // A younger block is behind the cut as a whole, and the cut block from
-  // the halfword after its last kept instruction.
-  function automatic logic past_cut(input gz_pos_t pos, input logic on, input gz_pos_t last,
-                                    input gz_ftq_idx_t head);
-    if (!on) return 1'b0;
-    if (pos.ftq_idx == last.ftq_idx) return pos.offset > last.offset;
-    return gz_ftq_at_or_after(pos.ftq_idx, last.ftq_idx, head);
-  endfunction
-
   // ===========================================================================
   // Block order
   // ===========================================================================
@@ -179,25 +171,10 @@ module gz_merge
   // block has committed and its index has been given to a new block. Its
   // lap then reads as older than the head, and a copy is dropped only at the
   // lap it was recorded with.
-  gz_ftq_idx_t                  head_last_q;
-  logic                         head_lap_q;
-  logic                         head_lap;
-  logic        [2**FtqIdxW-1:0] discard_lap_q;
-
-  assign head_lap = head_lap_q ^ (ftq_head_i < head_last_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_last_q <= '0;
-      head_lap_q  <= 1'b0;
-    end else begin
-      head_last_q <= ftq_head_i;
-      head_lap_q  <= head_lap;
-    end
-  end
+  logic [2**FtqIdxW-1:0] discard_lap_q;
 
   function automatic logic is_copy(input gz_ftq_idx_t idx, input logic lap);
-    return gz_ftq_passed(idx, lap, ftq_head_i, head_lap) ||
+    return gz_ftq_passed(idx, lap, ftq_head_i, ftq_head_lap_i) ||
         (discard_q[idx] && discard_lap_q[idx] == lap);
   endfunction
 
@@ -289,11 +266,11 @@ module gz_merge
   always_comb begin
     for (int lane = 0; lane < int'(DecLanes); lane++) begin
       dec_dead[lane] = killed_by(dec_bundle_i.uop[lane].pos.ftq_idx, kill_i, ftq_head_i);
-      dec_cut[lane]  = past_cut(dec_bundle_i.uop[lane].pos, cut_valid_q, cut_last_q, ftq_head_i);
+      dec_cut[lane]  = gz_past_cut(dec_bundle_i.uop[lane].pos, cut_valid_q, cut_last_q, ftq_head_i);
     end
     pkt_dead = killed_by(pkt_i.ftq_idx, kill_i, ftq_head_i);
     for (int lane = 0; lane < int'(PktLanes); lane++) begin
-      pkt_cut[lane] = past_cut(
+      pkt_cut[lane] = gz_past_cut(
         '{ftq_idx: pkt_i.ftq_idx, offset: pkt_i.uop[lane].pos.offset},
         cut_on,
         cut_last,
@@ -340,10 +317,11 @@ module gz_merge
 
   // The lanes of a kill cycle go to the build as they are taken, and the
   // build drops those the kill covers, which keeps the kill compare off
-  // this port.
+  // this port. Lanes past a cut are taken and dropped here, as the cut is
+  // known to this stage alone.
   logic [DecLanes-1:0] build_take;
 
-  assign build_take = dec_take;
+  assign build_take = dec_take & ~dec_cut;
 
   always_comb begin
     build_o = '0;
@@ -529,7 +507,7 @@ module gz_merge
       for (int idx = 0; idx < 2 ** FtqIdxW; idx++) begin
         if (kill_i.valid && killed_by(gz_ftq_idx_t'(idx), kill_i, ftq_head_i))
           discard_q[idx] <= 1'b0;
-        if (gz_ftq_passed(gz_ftq_idx_t'(idx), discard_lap_q[idx], ftq_head_i, head_lap))
+        if (gz_ftq_passed(gz_ftq_idx_t'(idx), discard_lap_q[idx], ftq_head_i, ftq_head_lap_i))
           discard_q[idx] <= 1'b0;
       end
       for (int lane = 0; lane < int'(DecLanes); lane++) begin
@@ -543,7 +521,7 @@ module gz_merge
 
   always_ff @(posedge clk_i) begin
     if (order_push && order_i.dual) begin
-      discard_lap_q[order_i.ftq_idx] <= gz_ftq_lap_of(order_i.ftq_idx, ftq_head_i, head_lap);
+      discard_lap_q[order_i.ftq_idx] <= order_i.lap;
     end
   end
 
@@ -653,7 +631,7 @@ module gz_merge
 
   always_comb begin
     for (int lane = 0; lane < int'(JoinLanes); lane++) begin
-      join_past[lane] = past_cut(join_uop[lane].pos, cut_on, cut_last, ftq_head_i);
+      join_past[lane] = gz_past_cut(join_uop[lane].pos, cut_on, cut_last, ftq_head_i);
     end
   end
 
@@ -667,6 +645,10 @@ module gz_merge
         cut_last.ftq_idx,
         cut_last.offset
     );
+
+  a_build_before_cut :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (build_o.valid & dec_cut) == '0)
+  else $error("gz_merge: decoded lanes %b past the cut sent to the build", build_o.valid & dec_cut);
 
   a_out_no_gaps :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ((out_lane_q + 1'b1) & out_lane_q) == '0)

@@ -56,6 +56,11 @@ module gz_nextpc
     output fetch_req_t fetch_req_o,
     input  logic       fetch_req_ready_i,
 
+    // oldest decoded copy held by fetch
+    input logic                copy_valid_i,
+    input gz_pkg::gz_ftq_idx_t copy_idx_i,
+    input logic                copy_lap_i,
+
     // BTB and TAGE
     output pred_req_t    pred_req_o,
     output logic         pred_flush_o,
@@ -93,6 +98,7 @@ module gz_nextpc
     output logic                trap_hold_o,
     output cut_t                cut_o,
     output gz_pkg::gz_ftq_idx_t ftq_head_o,
+    output logic                ftq_head_lap_o,
     output inval_t              inval_o,
     output gz_pkg::gz_priv_e    priv_o,
     output restart_t            restart_o
@@ -107,6 +113,7 @@ module gz_nextpc
   logic                            run_q;
   gz_priv_e                        priv_q;
   gz_ftq_idx_t                     head;
+  logic                            head_lap;
   logic        [VaddrW-1:LineOffW] mistaint_line;
 
   logic                            win_valid;
@@ -291,7 +298,6 @@ module gz_nextpc
   // block waits here with its flags until it can be allocated.
   gz_vaddr_t                         pc_q;
   logic                              redirect_pending_q;
-  logic                              force_taint_pending_q;
   logic                              ras_stall_q;
   logic                              clear_pending_q;
   logic                              first_pending_q;
@@ -304,7 +310,6 @@ module gz_nextpc
   gz_vaddr_t                         p0_pc;
   gz_priv_e                          p0_priv;
   logic                              p0_redirect;
-  logic                              p0_force_taint;
   logic                              p0_run;
   gz_vaddr_t                         p0_line_next;
   fetch_req_t                        p0_block;
@@ -325,6 +330,7 @@ module gz_nextpc
 
   logic                              full;
   gz_ftq_idx_t                       tail;
+  logic                              tail_lap;
   logic                              alloc;
   logic                              hold;
 
@@ -332,12 +338,11 @@ module gz_nextpc
     if (back_pc_sel_q) p0_pc = back_pc_q;
     else if (override_pc_sel_q) p0_pc = p3_block.next_pc;
     else p0_pc = pc_q;
-    p0_priv        = restart_lookup_q ? restart_priv_q : priv_q;
-    p0_redirect    = restart_back || redirect_pending_q;
-    p0_first       = redirect_valid || (first_pending_q && !restart);
-    p0_force_taint = redirect_valid ? redirect_mistaint : !correct && force_taint_pending_q;
-    p0_run         = run_q || redirect_valid;
-    p0_line_next   = gz_line_next(p0_pc);
+    p0_priv      = restart_lookup_q ? restart_priv_q : priv_q;
+    p0_redirect  = restart_back || redirect_pending_q;
+    p0_first     = redirect_valid || (first_pending_q && !restart);
+    p0_run       = run_q || redirect_valid;
+    p0_line_next = gz_line_next(p0_pc);
 
     // first block after a mispredicted resolution
     if (redirect_valid) p0_resolved = !(redirect_trap || redirect_mistaint);
@@ -378,14 +383,14 @@ module gz_nextpc
     p0_ras_op    = ubtb_use ? gz_ras_action(ubtb_data.cfi, ubtb_data.taken) : RasNone;
     if (p0_underflow) p0_ras_op = RasNone;
 
-    p0_block             = '0;
-    p0_block.valid       = 1'b1;
-    p0_block.ftq_idx     = tail;
-    p0_block.start_pc    = p0_pc;
-    p0_block.priv        = p0_priv;
-    p0_block.force_taint = p0_force_taint;
-    p0_block.redirect    = p0_redirect;
-    p0_block.uopc_mode   = mode;
+    p0_block           = '0;
+    p0_block.valid     = 1'b1;
+    p0_block.ftq_idx   = tail;
+    p0_block.lap       = tail_lap;
+    p0_block.start_pc  = p0_pc;
+    p0_block.priv      = p0_priv;
+    p0_block.redirect  = p0_redirect;
+    p0_block.uopc_mode = mode;
     if (ubtb_use) begin
       p0_block.end_offset = ubtb_data.end_offset;
       p0_block.taken      = ubtb_data.taken;
@@ -434,21 +439,19 @@ module gz_nextpc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q                 <= 1'b0;
-      priv_q                <= PrivM;
-      redirect_pending_q    <= 1'b0;
-      force_taint_pending_q <= 1'b0;
-      ras_stall_q           <= 1'b0;
-      clear_pending_q       <= 1'b0;
-      first_pending_q       <= 1'b0;
-      resolved_pending_q    <= 1'b0;
+      run_q              <= 1'b0;
+      priv_q             <= PrivM;
+      redirect_pending_q <= 1'b0;
+      ras_stall_q        <= 1'b0;
+      clear_pending_q    <= 1'b0;
+      first_pending_q    <= 1'b0;
+      resolved_pending_q <= 1'b0;
     end else begin
       if (redirect_valid) run_q <= 1'b1;
-      priv_q                <= p0_priv;
-      redirect_pending_q    <= p0_redirect && !alloc;
-      force_taint_pending_q <= p0_force_taint && !alloc;
-      first_pending_q       <= p0_first && !alloc;
-      resolved_pending_q    <= p0_resolved && !alloc;
+      priv_q             <= p0_priv;
+      redirect_pending_q <= p0_redirect && !alloc;
+      first_pending_q    <= p0_first && !alloc;
+      resolved_pending_q <= p0_resolved && !alloc;
       if (((override || cut) && p3_underflow) || (alloc && p0_underflow)) ras_stall_q <= 1'b1;
       else if (restart) ras_stall_q <= 1'b0;
       clear_pending_q <= flush_req_i.domain_switch || (clear_pending_q && !redirect_valid);
@@ -556,6 +559,7 @@ module gz_nextpc
       .rewind_idx_i      (rewind_idx_q),
       .full_o            (full),
       .tail_o            (tail),
+      .tail_lap_o        (tail_lap),
       .alloc_i           (alloc),
       .p0_block_i        (p0_block),
       .p0_meta_i         (p0_meta),
@@ -586,7 +590,11 @@ module gz_nextpc
       .ubtb_domain_o     (ubtb_write_domain),
       .ubtb_data_o       (ubtb_write_data),
       .head_o            (head),
-      .count_o           (count)
+      .head_lap_o        (head_lap),
+      .count_o           (count),
+      .copy_valid_i      (copy_valid_i),
+      .copy_idx_i        (copy_idx_i),
+      .copy_lap_i        (copy_lap_i)
   );
 
 
@@ -709,6 +717,7 @@ module gz_nextpc
     inval_o.fence_i = redirect_valid && redirect_inval.fence_i;
     inval_o.sfence_vma = redirect_valid && redirect_inval.sfence_vma;
     ftq_head_o = head;
+    ftq_head_lap_o = head_lap;
     priv_o = priv_q;
 
     restart_o = '0;

@@ -50,6 +50,7 @@ module gz_nextpc_ftq
     // P0 allocation
     output logic        full_o,
     output gz_ftq_idx_t tail_o,
+    output logic        tail_lap_o,
     input  logic        alloc_i,
     input  fetch_req_t  p0_block_i,
     input  gz_p0_meta_t p0_meta_i,
@@ -89,7 +90,13 @@ module gz_nextpc_ftq
     output gz_ubtb_data_t ubtb_data_o,
 
     output gz_ftq_idx_t              head_o,
-    output logic        [CountW-1:0] count_o
+    output logic                     head_lap_o,
+    output logic        [CountW-1:0] count_o,
+
+    // oldest decoded copy held by fetch
+    input logic        copy_valid_i,
+    input gz_ftq_idx_t copy_idx_i,
+    input logic        copy_lap_i
 );
 
   // ===========================================================================
@@ -191,6 +198,7 @@ module gz_nextpc_ftq
       .rewind_idx_i        (rewind_idx_i),
       .full_o              (full_o),
       .tail_o              (tail_o),
+      .tail_lap_o          (tail_lap_o),
       .alloc_i             (alloc_i),
       .alloc_block_i       (p0_block_i),
       .alloc_meta_i        (p0_meta_i),
@@ -223,7 +231,11 @@ module gz_nextpc_ftq
       .train_record_used_o (train_record_used),
       .train_records_o     (train_records),
       .head_o              (head_o),
-      .count_o             (count_o)
+      .head_lap_o          (head_lap_o),
+      .count_o             (count_o),
+      .copy_valid_i        (copy_valid_i),
+      .copy_idx_i          (copy_idx_i),
+      .copy_lap_i          (copy_lap_i)
   );
 
   // ===========================================================================

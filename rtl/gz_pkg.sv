@@ -570,6 +570,7 @@ package gz_pkg;
   typedef struct packed {
     logic         valid;
     gz_ftq_idx_t  ftq_idx;
+    logic         lap;
     gz_vaddr_t    start_pc;
     gz_half_off_t end_offset;
     logic         taken;
@@ -578,7 +579,6 @@ package gz_pkg;
     logic         crosses;
     gz_vaddr_t    next_pc;
     gz_priv_e     priv;
-    logic         force_taint;
     logic         redirect;
     logic         uopc_mode;
   } gz_fetch_req_t;
@@ -603,8 +603,6 @@ package gz_pkg;
     logic                  crosses;
     gz_vaddr_t             next_pc;
     gz_priv_e              priv;
-    logic                  force_taint;
-    logic                  carry_only;
   } gz_window_t;
 
   // one instruction from the aligner to a decoder
@@ -619,7 +617,6 @@ package gz_pkg;
     gz_vaddr_t         fault_addr;
     logic              pred_taken;
     gz_vaddr_t         pred_target;
-    logic              force_taint;
   } gz_inst_t;
 
   typedef struct packed {
@@ -849,14 +846,14 @@ package gz_pkg;
 
   // The lap bit of an entry flips each time allocation wraps to index 0, and
   // that of the head each time the head wraps. An index that the FTQ holds
-  // takes the head's lap from the head on and the other one below it.
+  // has the head's lap from the head on and the other one below it.
   function automatic logic gz_ftq_lap_of(input gz_ftq_idx_t idx, input gz_ftq_idx_t head,
                                          input logic head_lap);
     return (idx >= head) ? head_lap : !head_lap;
   endfunction
 
   // The entry has been freed, so its index reads as older than the head. This
-  // holds for up to one lap behind the head.
+  // holds while the head is at most one lap past the entry.
   function automatic logic gz_ftq_passed(input gz_ftq_idx_t idx, input logic lap,
                                          input gz_ftq_idx_t head, input logic head_lap);
     return (lap == head_lap) ? (idx < head) : (idx >= head);
@@ -868,6 +865,19 @@ package gz_pkg;
       input gz_ftq_idx_t kill_idx, input gz_ftq_idx_t head, input logic head_lap);
     return !gz_ftq_passed(idx, lap, head, head_lap) &&
         gz_ftq_killed(idx, kill_valid, kill_all, kill_idx, head);
+  endfunction
+
+  // ===========================================================================
+  // Cut
+  // ===========================================================================
+
+  // A younger block lies behind the cut as a whole, and the cut block from
+  // the halfword after its last kept instruction.
+  function automatic logic gz_past_cut(input gz_pos_t pos, input logic cut_valid,
+                                       input gz_pos_t cut_last, input gz_ftq_idx_t head);
+    if (!cut_valid) return 1'b0;
+    if (pos.ftq_idx == cut_last.ftq_idx) return pos.offset > cut_last.offset;
+    return gz_ftq_at_or_after(pos.ftq_idx, cut_last.ftq_idx, head);
   endfunction
 
 endpackage

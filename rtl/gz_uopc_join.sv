@@ -10,7 +10,7 @@ module gz_uopc_join
     parameter type             fetch_req_t = gz_pkg::gz_fetch_req_t,
     parameter type             pkt_t       = gz_uopc_pkg::gz_uopc_cpkt_t
 ) (
-    // Only the start, index, taint and next PC of the block are read.
+    // Only the start, index and next PC of the block are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input fetch_req_t req_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -60,7 +60,6 @@ module gz_uopc_join
   gz_cuop_t [    PktLanes-1:0] join_cuop;
   logic     [    PktLanes-1:0] lane_out;
   logic     [    PktLanes-1:0] lane_pred;
-  logic     [    PktLanes-1:0] lane_taint;
   logic     [VaddrW-JumpW-1:0] high_same;
   logic     [VaddrW-JumpW-1:0] high_up;
   logic     [VaddrW-JumpW-1:0] high_down;
@@ -104,7 +103,6 @@ module gz_uopc_join
           lane_pred[lane] = lane_pred[lane] | pred_i[3*LineUops+slot];
         end
       end
-      lane_taint[lane] = req_i.force_taint && join_cuop[lane].offset == req_i.start_pc[5:1];
     end
   end
 
@@ -150,7 +148,6 @@ module gz_uopc_join
     pkt_o.target     = (mark_cuop.op == OpJal) ? jump_target : req_i.next_pc;
     for (int lane = 0; lane < int'(PktLanes); lane++) begin
       pkt_o.lane[lane].pred_taken = lane_mark[lane];
-      pkt_o.lane[lane].taint      = lane_taint[lane];
       pkt_o.lane[lane].cuop       = join_cuop[lane];
     end
   end

@@ -144,11 +144,10 @@ package gz_uopc_pkg;
     gz_uop_t [PktLanes-1:0] uop;
   } gz_uopc_pkt_t;
 
-  // A lane of a packet in the stored form, with the two flags that the block
-  // adds to it.
+  // A lane of a packet in the stored form, with the prediction flag that the
+  // block adds to it.
   typedef struct packed {
     logic     pred_taken;
-    logic     taint;
     gz_cuop_t cuop;
   } gz_uopc_lane_t;
 
@@ -193,6 +192,7 @@ package gz_uopc_pkg;
   typedef struct packed {
     logic        valid;
     gz_ftq_idx_t ftq_idx;
+    logic        lap;
     logic        from_uopc;
     logic        dual;
   } gz_uopc_order_t;

@@ -90,7 +90,6 @@ module gz_uopc_queue
       pkt.uop[lane]             = gz_uopc_expand(body.lane[lane].cuop, {body.line, 6'b0}, ftq_idx);
       pkt.uop[lane].pred_taken  = body.lane[lane].pred_taken;
       pkt.uop[lane].pred_target = body.lane[lane].pred_taken ? body.target : '0;
-      pkt.uop[lane].taint       = body.lane[lane].taint;
     end
     return pkt;
   endfunction

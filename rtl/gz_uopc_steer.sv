@@ -202,6 +202,7 @@ module gz_uopc_steer
     order_o           = '0;
     order_o.valid     = complete;
     order_o.ftq_idx   = f2_req_i.ftq_idx;
+    order_o.lap       = f2_req_i.lap;
     order_o.from_uopc = uopc_block || dual_hit;
     order_o.dual      = dual_hit;
   end

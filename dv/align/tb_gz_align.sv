@@ -57,6 +57,7 @@ module tb_gz_align;
       .kill_i           (kill),
       .cut_i            (cut),
       .ftq_head_i       (ftq_head),
+      .ftq_head_lap_i   (ftq_head_lap),
       .window_i         (window),
       .window_ready_o   (window_ready),
       .dec_group_o      (dec_group),
@@ -468,7 +469,6 @@ module tb_gz_align;
     gz_cfi_e     cfi;
     bit          crosses;
     logic [63:0] next_pc;
-    bit          force_taint;
     bit          started;
   } block_t;
 
@@ -573,7 +573,6 @@ module tb_gz_align;
       item.inst.pos.offset  = offset;
       item.inst.lap         = block.lap;
       item.inst.pc          = pc;
-      item.inst.force_taint = block.force_taint && pc == block.start_pc;
       is_long               = ilen(pc) == 4;
       length                = is_long ? 4 : 2;
       second_pc             = (pc + 2) & ~64'h1F;
@@ -648,7 +647,6 @@ module tb_gz_align;
       win.cfi         = block.cfi;
       win.crosses     = block.crosses;
       win.next_pc     = block.next_pc;
-      win.force_taint = block.force_taint;
       win_queue.push_back(win);
       win_seq.push_back(block.seq);
     end
@@ -669,7 +667,6 @@ module tb_gz_align;
       win.cfi         = block.cfi;
       win.crosses     = 1;
       win.next_pc     = block.next_pc;
-      win.force_taint = block.force_taint;
       win_queue.push_back(win);
       win_seq.push_back(block.seq);
     end
@@ -693,7 +690,6 @@ module tb_gz_align;
     block.taken       = 0;
     block.cfi         = CfiNone;
     block.next_pc     = line + 64;
-    block.force_taint = (mode == "random") && $urandom_range(0, 19) == 0;
     if (mode != "random" && mode != "pagecross") return;
     roll = $urandom_range(0, 99);
     if (roll < 45) return;
@@ -905,7 +901,7 @@ module tb_gz_align;
         );
       if (got != item.inst) begin
         fail($sformatf(
-             "lane %0d mismatch: got pos %0d/%0d pc %h instr %h rvc %0d fault %0d/%h pred %0d/%h taint %0d; exp pos %0d/%0d pc %h instr %h rvc %0d fault %0d/%h pred %0d/%h taint %0d",
+             "lane %0d mismatch: got pos %0d/%0d pc %h instr %h rvc %0d fault %0d/%h pred %0d/%h; exp pos %0d/%0d pc %h instr %h rvc %0d fault %0d/%h pred %0d/%h",
              lane,
              got.pos.ftq_idx,
              got.pos.offset,
@@ -916,7 +912,6 @@ module tb_gz_align;
              got.fault_addr,
              got.pred_taken,
              got.pred_target,
-             got.force_taint,
              item.inst.pos.ftq_idx,
              item.inst.pos.offset,
              item.inst.pc,
@@ -925,8 +920,7 @@ module tb_gz_align;
              item.inst.fault,
              item.inst.fault_addr,
              item.inst.pred_taken,
-             item.inst.pred_target,
-             item.inst.force_taint
+             item.inst.pred_target
              ));
       end
       if (item.corr && !item.corr_seen)

@@ -52,6 +52,7 @@ module tb_gz_dec;
   logic          bundle_ready;
   gz_kill_t      kill;
   gz_ftq_idx_t   ftq_head;
+  logic          ftq_head_lap;
 
   gz_dec u_dut (
       .clk_i             (clk),
@@ -59,6 +60,7 @@ module tb_gz_dec;
       .flush_i           (flush),
       .kill_i            (kill),
       .ftq_head_i        (ftq_head),
+      .ftq_head_lap_i    (ftq_head_lap),
       .dec_group_i       (group),
       .dec_group_ready_o (group_ready),
       .dec_bundle_o      (bundle),
@@ -403,7 +405,9 @@ module tb_gz_dec;
       g.inst[i].lap         = block_lap;
       g.inst[i].instr       = w;
       g.inst[i].rvc         = (w[1:0] != 2'b11);
-      g.inst[i].force_taint = chance(5);
+      // This draw once set a flag that the group no longer has. It is kept so
+      // that the registered seeds give the same programs.
+      void'(chance(5));
       g.inst[i].pred_taken  = chance(8);
       g.inst[i].pred_target = g.inst[i].pred_taken ? random_pc() : gz_vaddr_t'($urandom);
       if (chance(fault_pct)) begin
@@ -467,7 +471,6 @@ module tb_gz_dec;
     u.lap         = inst.lap;
     u.pred_taken  = inst.pred_taken;
     u.pred_target = inst.pred_taken ? inst.pred_target : '0;
-    u.taint       = inst.force_taint;
     return u;
   endfunction
 
@@ -504,7 +507,6 @@ module tb_gz_dec;
         fused.lap         = lane[i].lap;
         fused.pred_taken  = lane[i+1].pred_taken;
         fused.pred_target = lane[i+1].pred_target;
-        fused.taint       = lane[i].taint || lane[i+1].taint;
         e.uop[e.count]    = fused;
         i += 2;
       end else begin
@@ -665,6 +667,7 @@ module tb_gz_dec;
     flush           = 1'b0;
     kill            = '0;
     ftq_head        = '0;
+    ftq_head_lap    = 1'b0;
     kill_drops      = 0;
     group           = '0;
     bundle_ready    = 1'b0;
@@ -760,7 +763,10 @@ module tb_gz_dec;
       // The head follows the oldest block in the group, so its lap
       // follows every wrap.
       kill = '0;
-      if (group.valid != '0) ftq_head = group.inst[0].pos.ftq_idx;
+      if (group.valid != '0) begin
+        ftq_head     = group.inst[0].pos.ftq_idx;
+        ftq_head_lap = group.inst[0].lap;
+      end
       if (!halted && group.valid != '0 && chance(kill_pct)) begin
         int unsigned lane;
         lane          = $urandom_range(0, $countones(group.valid) - 1);

@@ -63,6 +63,7 @@ module ftq_props_bench
   logic                              alloc;
   gz_half_off_t                      alloc_end;
   gz_fetch_req_t                     alloc_block;
+  logic                              tail_lap;
   logic                              bypass;
   gz_ftq_idx_t                       fetch_idx;
   gz_fetch_req_t                     fetch_block;
@@ -118,6 +119,7 @@ module ftq_props_bench
       .rewind_idx_i       ('0),
       .full_o             (full),
       .tail_o             (tail),
+      .tail_lap_o         (tail_lap),
       .alloc_i            (alloc),
       .alloc_block_i      (alloc_block),
       .alloc_meta_i       (1'b0),
@@ -146,7 +148,11 @@ module ftq_props_bench
       .train_record_used_o(train_record_used),
       .train_records_o    (train_records),
       .head_o             (head),
-      .count_o            (count)
+      .head_lap_o         (),
+      .count_o            (count),
+      .copy_valid_i       (1'b0),
+      .copy_idx_i         ('0),
+      .copy_lap_i         (1'b0)
   );
 
   // ===========================================================================
@@ -260,6 +266,7 @@ module ftq_props_bench
     alloc_block                          = '0;
     alloc_block.valid                    = 1'b1;
     alloc_block.ftq_idx                  = tail;
+    alloc_block.lap                      = tail_lap;
     alloc_block.start_pc[LineOffW+:TagW] = alloc_tag;
     alloc_block.end_offset               = alloc_end;
   end

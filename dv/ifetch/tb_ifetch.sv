@@ -27,6 +27,9 @@ module tb_ifetch;
   gz_fetch_info_t      fetch_info;
   gz_kill_t            kill;
   gz_ftq_idx_t         ftq_head;
+  logic                ftq_head_lap;
+  gz_ftq_idx_t         head_last_q;
+  logic                head_lap_q;
   gz_fetch_req_t       fetch_req;
   logic                fetch_req_ready;
   gz_window_t          window;
@@ -50,6 +53,20 @@ module tb_ifetch;
   logic                l2_failed;
   logic                walk_failed;
 
+  // The head moves by less than a lap at a time, so its lap flips when its
+  // index falls.
+  assign ftq_head_lap = head_lap_q ^ (ftq_head < head_last_q);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_last_q <= '0;
+      head_lap_q  <= 1'b0;
+    end else begin
+      head_last_q <= ftq_head;
+      head_lap_q  <= ftq_head_lap;
+    end
+  end
+
   gz_ifetch #(
       .Cfg(Cfg)
   ) dut (
@@ -59,6 +76,7 @@ module tb_ifetch;
       .restart_i           (restart),
       .kill_i              (kill),
       .ftq_head_i          (ftq_head),
+      .ftq_head_lap_i      (ftq_head_lap),
       .fetch_req_i         (fetch_req),
       .fetch_req_ready_o   (fetch_req_ready),
       .window_o            (window),
@@ -302,7 +320,7 @@ module tb_ifetch;
       item.window.crosses = request.crosses;
       item.window.next_pc = request.next_pc;
       item.window.priv = request.priv;
-      item.window.force_taint = request.force_taint;
+      item.window.lap = request.lap;
       translation = translate(item.window.pc, request.priv, satp);
       if (itlb_model_on) begin
         translation = itlb_translate(item.window.pc, request.priv, satp, translation);
@@ -345,8 +363,6 @@ module tb_ifetch;
     masked       = got;
     masked.data  = '0;
     masked.fault = FaultNone;
-    // the lap is set by the queue from the head, which this bench does not model
-    masked.lap   = 1'b0;
     windows_checked++;
     if (masked != item.window) begin
       fail($sformatf(
@@ -495,7 +511,7 @@ module tb_ifetch;
     request.end_offset  = 5'(block_end);
     request.priv        = level;
     request.redirect    = redirect;
-    request.force_taint = $urandom_range(9) == 0;
+    request.lap         = gz_ftq_lap_of(next_idx, ftq_head, ftq_head_lap);
     request.uopc_mode   = cmd_uopc || (random_mode && uopc_random && $urandom_range(99) < uopc_pct);
     request.next_pc     = {start[63:6], 6'h0} + 64'd64;
     next                = request.next_pc;

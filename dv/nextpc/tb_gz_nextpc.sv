@@ -90,6 +90,9 @@ module tb_gz_nextpc;
       .flush_req_i       (flush_req),
       .fetch_req_o       (fetch_req),
       .fetch_req_ready_i (fetch_ready),
+      .copy_valid_i      (1'b0),
+      .copy_idx_i        ('0),
+      .copy_lap_i        (1'b0),
       .pred_req_o        (pred_req),
       .pred_flush_o      (pred_flush),
       .btb_rsp_i         (btb_rsp),
@@ -194,7 +197,7 @@ module tb_gz_nextpc;
     logic         taken;
     gz_cfi_e      cfi;
     gz_vaddr_t    next_pc;
-    logic         force_taint;
+    logic         lap;
     logic         redirect;
     logic         cut;
     outcome_t     outcomes[Records];
@@ -206,7 +209,7 @@ module tb_gz_nextpc;
     gz_ftq_idx_t idx;
     gz_vaddr_t   start_pc;
     gz_priv_e    priv;
-    logic        force_taint;
+    logic        lap;
     logic        redirect;
   } expect_t;
 
@@ -294,6 +297,11 @@ module tb_gz_nextpc;
     blocks[at].cut        = !survive;
   endfunction
 
+  // the lap flips where allocation wraps to index 0
+  function automatic logic lap_after(input gz_ftq_idx_t idx, input logic lap);
+    return (idx_next(idx) == '0) ? !lap : lap;
+  endfunction
+
   function automatic block_t new_block(input expect_t request);
     block_t block;
     block.idx           = request.idx;
@@ -306,7 +314,7 @@ module tb_gz_nextpc;
     block.taken         = 1'b0;
     block.cfi           = CfiNone;
     block.next_pc       = line_next(request.start_pc);
-    block.force_taint   = request.force_taint;
+    block.lap           = request.lap;
     block.redirect      = request.redirect;
     block.cut           = 1'b0;
     block.outcome_count = 0;
@@ -335,13 +343,13 @@ module tb_gz_nextpc;
     if (u_dut.u_ftq_if.train_idx !== block.idx || got.valid !== 1'b1 || got.ftq_idx !== block.idx ||
         got.start_pc !== block.start_pc || got.end_offset !== block.end_offset ||
         got.taken !== block.taken || got.cfi !== block.cfi || got.next_pc !== block.next_pc ||
-        got.priv !== block.priv || got.force_taint !== block.force_taint ||
+        got.priv !== block.priv || got.lap !== block.lap ||
         got.redirect !== block.redirect) begin
       fail($sformatf(
            {
-             "training read idx %0d pc %h end %0d taken %b cfi %0d next %h priv %0d force %b ",
+             "training read idx %0d pc %h end %0d taken %b cfi %0d next %h priv %0d lap %b ",
              "redirect %b, model idx %0d pc %h end %0d taken %b cfi %0d next %h priv %0d ",
-             "force %b redirect %b"
+             "lap %b redirect %b"
            },
            u_dut.u_ftq_if.train_idx,
            got.start_pc,
@@ -350,7 +358,7 @@ module tb_gz_nextpc;
            got.cfi,
            got.next_pc,
            got.priv,
-           got.force_taint,
+           got.lap,
            got.redirect,
            block.idx,
            block.start_pc,
@@ -359,7 +367,7 @@ module tb_gz_nextpc;
            block.cfi,
            block.next_pc,
            block.priv,
-           block.force_taint,
+           block.lap,
            block.redirect
            ));
     end
@@ -412,7 +420,7 @@ module tb_gz_nextpc;
     corr_pending   = '0;
     inval_expected = '0;
     commit_prev    = '0;
-    next_block     = '{idx: '0, start_pc: '0, priv: PrivM, force_taint: 1'b0, redirect: 1'b1};
+    next_block     = '{idx: '0, start_pc: '0, priv: PrivM, lap: 1'b0, redirect: 1'b1};
     foreach (record_pending[lane]) record_pending[lane] = 1'b0;
   endfunction
 
@@ -483,7 +491,7 @@ module tb_gz_nextpc;
               idx: idx_next(corr_pending.pos.ftq_idx),
               start_pc: corr_pending.next_pc,
               priv: blocks[at].priv,
-              force_taint: 1'b0,
+              lap: lap_after(blocks[at].idx, blocks[at].lap),
               redirect: 1'b1
           };
           truncate(corr_pending.pos, 1'b1, corr_pending.cfi != CfiNone, corr_pending.cfi,
@@ -544,22 +552,22 @@ module tb_gz_nextpc;
             fetch_req.taken !== 1'b0 || fetch_req.cfi !== CfiNone || fetch_req.crosses !== 1'b0 ||
             fetch_req.next_pc !== line_next(
                 next_block.start_pc
-            ) || fetch_req.priv !== next_block.priv || fetch_req.force_taint !==
-                next_block.force_taint || fetch_req.redirect !== next_block.redirect) begin
+            ) || fetch_req.priv !== next_block.priv || fetch_req.lap !== next_block.lap ||
+            fetch_req.redirect !== next_block.redirect) begin
           fail($sformatf(
                {
-                 "fetch idx %0d pc %h priv %0d force %b redirect %b, model idx %0d ",
-                 "pc %h priv %0d force %b redirect %b"
+                 "fetch idx %0d pc %h priv %0d lap %b redirect %b, model idx %0d ",
+                 "pc %h priv %0d lap %b redirect %b"
                },
                fetch_req.ftq_idx,
                fetch_req.start_pc,
                fetch_req.priv,
-               fetch_req.force_taint,
+               fetch_req.lap,
                fetch_req.redirect,
                next_block.idx,
                next_block.start_pc,
                next_block.priv,
-               next_block.force_taint,
+               next_block.lap,
                next_block.redirect
                ));
         end
@@ -571,9 +579,9 @@ module tb_gz_nextpc;
             last_redirect_idx         = next_block.idx;
           end
           blocks.push_back(new_block(next_block));
+          next_block.lap         = lap_after(next_block.idx, next_block.lap);
           next_block.idx         = idx_next(next_block.idx);
           next_block.start_pc    = line_next(next_block.start_pc);
-          next_block.force_taint = 1'b0;
           next_block.redirect    = 1'b0;
         end
       end
@@ -691,7 +699,7 @@ module tb_gz_nextpc;
               idx: '0,
               start_pc: trap_m.target,
               priv: trap_m.priv,
-              force_taint: 1'b0,
+              lap: 1'b0,
               redirect: 1'b1
           };
         end else if (best >= 0) begin
@@ -702,7 +710,7 @@ module tb_gz_nextpc;
               idx: idx_next(src_pos[best].ftq_idx),
               start_pc: src_target[best],
               priv: (best == 0) ? trap_m.priv : blocks[at].priv,
-              force_taint: best == 1,
+              lap: (at >= 0) ? lap_after(blocks[at].idx, blocks[at].lap) : 1'b0,
               redirect: 1'b1
           };
           case (best)

@@ -19,4 +19,5 @@ tb_gz_ret_probe.sv
 tb_gz_ret_past_probe.sv
 tb_gz_reuse_probe.sv
 tb_gz_btb_train_probe.sv
+tb_gz_lap_probe.sv
 tb_gz_ifu.sv

@@ -34,6 +34,7 @@ module tb_gz_merge;
       .flush_i           (flush),
       .kill_i            (kill),
       .ftq_head_i        (ftq_head),
+      .ftq_head_lap_i    (head_lap),
       .cut_i             (cut),
       .order_i           (order),
       .order_ready_o     (order_ready),
@@ -215,6 +216,7 @@ module tb_gz_merge;
           order = '{
               valid: 1'b1,
               ftq_idx: gz_ftq_idx_t'(blocks[i].ftq),
+              lap: gz_ftq_lap_of(gz_ftq_idx_t'(blocks[i].ftq), ftq_head, head_lap),
               from_uopc: blocks[i].uopc,
               dual: 1'b0
           };

@@ -109,6 +109,7 @@ module tb_gz_uopc;
       .flush_i           (flush),
       .kill_i            (kill),
       .ftq_head_i        (ftq_head),
+      .ftq_head_lap_i    (head_lap),
       .cut_i             ('0),
       .order_i           (order),
       .order_ready_o     (order_ready),
@@ -1052,6 +1053,7 @@ module tb_gz_uopc;
       if (fetch_ptr != tail) begin
         fetch_req.valid      = 1'b1;
         fetch_req.ftq_idx    = gz_ftq_idx_t'(fetch_ptr);
+        fetch_req.lap        = gz_ftq_lap_of(gz_ftq_idx_t'(fetch_ptr), ftq_head, head_lap);
         fetch_req.start_pc   = ftq[fetch_ptr].start;
         fetch_req.end_offset = ftq[fetch_ptr].end_off;
         fetch_req.taken      = ftq[fetch_ptr].taken;
