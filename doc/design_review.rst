@@ -615,3 +615,61 @@ listed in the following table.
        and the map keeps x0 clean
      - ``taint_mistaint_x0``, ``top_mistaint_x0``,
        ``top_mistaint_x0_interrupt``
+
+9 Code Review after the Release-Blocker Round
+=============================================
+
+The merge stage's intake and cut, the known-issues list and the test lists of
+the build after the replay, cut, page-crossing and layout round were read
+with the make ci run of that build. The findings on the FTQ lap, the cut at
+the aligner and the merge stage, and the dead logic of the fetch path are
+listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - CR-25
+     - A window still in F2 when the head passes its block takes its lap
+       from the head and reads as in flight, and nothing bounds how far a
+       copy lags the head, so a passed copy can be taken as a new block at
+       its index. A copy picked in the cycle the head passes its block can
+       still raise a correction of that block
+     - high
+     - gz_ftq gives the lap at allocation, and the fetch request, window,
+       instruction, micro-op and block order carry it. gz_ftq holds its head
+       while the oldest window at the fetch unit lags by 16 entries or more,
+       so no copy lags by a whole lap (Gazipur-IFU Microarchitecture,
+       section 4.1). The aligner drops a correction picked from a window
+       whose block the head has passed
+     - ``a_copy_within_lap`` and ``tb_gz_lap_probe`` in every top-level
+       test, the FTQ lap checks of the nextpc bench,
+       ``align_passed_index_reuse``, ``top_reuse_passed_copy``. The
+       directed top-level run with the decode path held while the cache
+       path commits more than 24 blocks is not yet in the suite
+   * - CR-26
+     - Decoded lanes past a cut reach the build port of the merge stage
+     - medium
+     - The merge stage takes and drops them without passing them to the
+       build
+     - ``a_build_before_cut``, ``uopc_merge_cut``,
+       ``top_uopc_r2_5_cut_block``
+   * - CR-29
+     - The force-taint flag runs through fetch, align, decode and the join
+       though nothing reads it. The fetch queue's dead-window and
+       ``carry_only`` logic and the aligner's stale-slot handling are no
+       longer reached. The head lap is tracked in four units and the cut
+       compare written twice
+     - low
+     - The flag and the unreached logic are removed. The lap of the head is
+       kept in gz_ftq and sent to the other units as ``ftq_head_lap``, and
+       ``gz_past_cut`` in gz_pkg serves the aligner and the merge stage.
+       Assertions check that killed windows are the younger end of the fetch
+       queue and of the aligner buffer
+     - the align, dec, ifetch, nextpc and uopc unit tests, the top-level
+       kill, replay, length and review tests and ``top_rand_*``

@@ -196,30 +196,14 @@ mended.
        in gz_ifu and the taint bench check that no kill covers them. The
        taint proofs hold ``kill_i`` low, so the lane drop is checked by
        simulation only
-   * - Lap of a passed decoded copy
-     - the lap bit tells a decoded copy whose block has committed apart from
-       a new block at its FTQ index only while the copy is less than one lap
-       (24 entries) behind the FTQ head; nothing bounds that lag, and a
-       window of the copy still in F2 when the head passes its block takes
-       its lap from the head and reads as in flight. The lap of the head is
-       kept in each of gz_ifetch_queue, gz_align, gz_dec and gz_merge from
-       the head's wraps. ``top_reuse_passed_copy`` counts the case from the
-       fetch handshake, an estimate
-   * - Correction from a passed copy
-     - a decoded copy picked by the aligner in the cycle the FTQ head passes
-       its block can still raise a correction of that block; no bench
-       passes a block that needs a correction
-   * - Passed-block logic left in place
-     - with the lap bit, the dead-window and ``carry_only`` handling of the
-       fetch queue and the aligner's stale-slot handling are no longer
-       reached, and are left in place
-   * - Force-taint flag of the fetch path
-     - the fetch request, window and instruction still carry the
-       ``force_taint`` flag that gz_nextpc sets for the block a mistaint
-       opens, and the decoders and the micro-op cache join copy it into each
-       micro-op's ``taint``, which gz_taint no longer reads, because it keeps
-       the replay flag by FTQ entry itself. The flag and its unit-bench
-       checks are left in place and are removed by synthesis
+   * - Lap bound below the fetch unit
+     - gz_ftq bounds the lag of the oldest window at the fetch unit to 16
+       entries, and relies on a passed copy leaving the aligner, the decoder
+       and the merge intake within the 8 remaining head moves. That follows
+       from their order and their drop rules and is checked by
+       ``tb_gz_lap_probe`` in every top-level test, not proved. No test yet
+       holds the decode path while the cache path commits more than 24
+       blocks, and no bench passes a block whose copy raises a correction
    * - Blocks of two packets on the decode path
      - a block of more than one packet that hits on the decode path is
        decoded, not delivered from the cache
@@ -228,11 +212,10 @@ mended.
        the kept next entry holds no instruction start before the tail, so
        nothing passes, but a stale BTB slot that calls a 2-byte return 4
        bytes long would let the instruction behind it through. A rewind held
-       back by a cut is overwritten by a new rewind in the same cycle, a cut
-       is dropped when a correction or redirect acts in the same cycle, and
-       decoded lanes past a cut still reach the build port of the merge
-       stage. The 2-byte return in the last halfword is reached only at the
-       top level (``top_uopc_rand_2``)
+       back by a cut is overwritten by a new rewind in the same cycle, and a
+       cut is dropped when a correction or redirect acts in the same cycle.
+       The 2-byte return in the last halfword is reached only at the top
+       level (``top_uopc_rand_2``)
    * - Held kill of a full FTQ's youngest entry
      - a micro-op cache correction of the youngest entry of a full FTQ kills
        from the entry after it, which is the head, so gz_nextpc holds that

@@ -486,6 +486,12 @@ the seen micro-op and ends the run.
      - no micro-op enters gz_uq past a return predicted on an empty stack
        before the next back-end redirect (``tb_gz_ret_past_probe``, in every
        top-level test)
+   * - Lap probe
+     - every window of the fetch queue and the aligner, every instruction
+       handed to decode and every decoded micro-op reads as passed with an
+       index other than the head's, or as in flight with its FTQ entry
+       allocated at the same lap, so no copy lags the head by a whole lap
+       (``tb_gz_lap_probe``, in every top-level test)
    * - Watchdog
      - commit progresses at least every ``watchdog`` cycles
    * - Cover points

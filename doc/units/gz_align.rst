@@ -86,6 +86,10 @@ the configuration ``Cfg`` and its port structs as type parameters
      - in
      - ``gz_ftq_idx_t``
      - oldest FTQ entry, the base of age compares
+   * - ``ftq_head_lap_i``
+     - in
+     - logic
+     - lap of the FTQ head
    * - ``window_i``
      - in
      - ``gz_window_t``
@@ -119,8 +123,8 @@ second halfword of a 32-bit instruction that starts one halfword earlier, and
 the walk begins with the carry of the previous window. Starts at a line offset
 beyond ``end_offset`` are dropped, because the block ends at the instruction
 that covers ``end_offset``. A window flagged ``cross_extra`` has no starts.
-Nor has a window flagged ``carry_only`` or a window of a block that the FTQ
-head has passed (section 3.5), whose carry out is still found by the walk.
+Nor has a window of a block that the FTQ head has passed (section 3.5),
+whose carry out is still found by the walk.
 The carry out of a window is set when its last halfword starts a 32-bit
 instruction of the block. The walk is computed as a parallel prefix over the
 16 halfwords.
@@ -180,9 +184,6 @@ given in the following table.
      - see section 3.4, zero when there is no fault
    * - ``pred_taken``, ``pred_target``
      - see section 3.3, zero otherwise
-   * - ``force_taint``
-     - the block has ``force_taint`` and the instruction starts at the block
-       start
 
 A lane is taken only when the instruction is complete, so a 32-bit
 instruction in the last halfword of the second window waits one cycle. The
@@ -323,19 +324,19 @@ The unit reacts to the redirect inputs as listed in the following table.
 A block that the micro-op cache delivered is also decoded, and the FTQ head
 can pass it while its windows are still in the fetch queue or the aligner,
 after which a new block may take its FTQ index. Every window therefore
-carries the lap of its index, which the fetch queue sets from the head when
-the window is pushed. The lap flips each time the index wraps to 0. The
-aligner keeps the lap of the head from the head's own wraps, since the head
-moves by at most one entry a cycle. A window whose index and lap read as
-older than the head belongs to a block that the head has passed. No kill
-covers such a window. It is written without starts, so that only its carry
-reaches the next block, and a buffer window whose block the head passes
-loses its starts at the next edge. Its lanes already picked go on, and
-gz_merge drops them. A window of such a block leaves no carry record.
+carries the lap that its block was given at allocation, and the lap of the
+head comes from gz_ftq on ``ftq_head_lap_i``. A window whose index and lap
+read as older than the head belongs to a block that the head has passed. No
+kill covers such a window, so the killed windows of the buffer are always
+its younger end. A passed window is written without starts, so that only
+its carry reaches the next block, and a buffer window whose block the head
+passes loses its starts at the next edge. Its lanes already picked go on,
+and gz_merge drops them. A correction or fault stop picked from a window in
+the cycle the head passes its block is dropped, and the lanes go on to
+gz_merge like the others. A window of such a block leaves no carry record.
 
-The lap tells a passed block apart from a new block at its index for as long
-as the passed block is less than one lap behind the head, that is, until the
-head passes the new block.
+The lap test holds while a copy lags the head by less than one lap, which
+the FTQ ensures (Gazipur-IFU Microarchitecture, section 4.1).
 
 The group on ``dec_group_o`` is driven from the output registers. In the
 cycle of a kill it can still hold lanes that the kill covers, and gz_dec drops

@@ -70,6 +70,10 @@ the configuration ``Cfg`` and its port structs as type parameters
      - front-end kill and FTQ head; the lanes of the group that a partial
        kill covers are dropped, and a kill of the block whose exception
        micro-op halted decode ends the halt
+   * - ``ftq_head_lap_i``
+     - in
+     - logic
+     - lap of the FTQ head
    * - ``dec_group_i``
      - in
      - ``gz_dec_group_t``
@@ -110,9 +114,9 @@ reserved-encoding flag, because every legal expansion decodes without an
 exception. For the same reason ``rm``, ``aq``, ``rl`` and ``rs3`` come from
 the 32-bit decode alone. Assertions in ``gz_dec_lane`` compare the fields
 read from the halfword with the decode of its expansion. ``instr``, ``rvc``
-and ``len`` describe the encoding as fetched. ``pos``, ``pc``, ``pred_taken`` and ``taint``
-(``force_taint`` of the instruction) are copied, and ``pred_target`` is
-cleared when ``pred_taken`` is low.
+and ``len`` describe the encoding as fetched. ``pos``, ``lap``, ``pc`` and
+``pred_taken`` are copied, ``pred_target`` is cleared when ``pred_taken`` is
+low, and ``taint`` is zero, because gz_taint sets it.
 
 3.2 Compressed expansion
 ------------------------
@@ -231,8 +235,6 @@ the following table.
      - a nonzero ``rs2`` field is illegal
    * - ``fsqrt``, conversions, ``fmv``, ``fclass``
      - an ``rs2`` field outside the listed values is illegal
-   * - fused ``taint``
-     - the OR of both instructions' ``force_taint``
 
 3.5 Output register and flush
 -----------------------------
@@ -281,8 +283,8 @@ output register and none of the payload selects. A kill with ``all`` set
 spares the corrected block and every older one. The FTQ head can pass a
 block that the micro-op cache delivered while its decoded copy is still on
 the decode path. The lap of its index then reads as older than the head, and
-no kill covers its lanes, which gz_merge drops. gz_dec keeps the lap of the
-head from the head's own wraps. Killed lanes therefore always form the
+no kill covers its lanes, which gz_merge drops. The lap of the head comes
+from gz_ftq on ``ftq_head_lap_i``. Killed lanes therefore always form the
 younger end of the group. A pair never spans two blocks, so no pair is split
 by a kill.
 

@@ -117,6 +117,10 @@ the configuration ``Cfg`` and every port struct as a type parameter.
      - in
      - ``gz_ftq_idx_t``
      - oldest FTQ entry, the base of age compares
+   * - ``ftq_head_lap_i``
+     - in
+     - logic
+     - lap of the FTQ head
    * - ``fetch_req_i``, ``fetch_req_ready_o``
      - in, out
      - ``gz_fetch_req_t``
@@ -129,6 +133,10 @@ the configuration ``Cfg`` and every port struct as a type parameter.
      - out
      - ``gz_fetch_info_t``
      - translation and tag result of each block, at F2 of its first window
+   * - ``copy_valid_o``, ``copy_idx_o``, ``copy_lap_o``
+     - out
+     - logic, ``gz_ftq_idx_t``, logic
+     - FTQ index and lap of the oldest window held (section 3)
    * - ``inval_i``
      - in
      - ``gz_inval_t``
@@ -209,13 +217,18 @@ its own translation and may fault on its own.
 
 A block that the micro-op cache delivered is also fetched on the decode path,
 and the FTQ head can pass it while its windows wait in the queue. Every
-window therefore takes the lap of its FTQ index when it is pushed, found
-from the head, whose lap the queue keeps from the head's wraps. A window
-whose index and lap read as older than the head is covered by no kill and
-goes on to the aligner, which uses only its carry into the next block. A
-covered window ahead of a window that the kill keeps would be marked dead
-and sent on with ``carry_only`` set. A head window that the kill of the
-cycle covers stays in the queue, while the aligner drops it.
+window carries the lap that its block was given at allocation, from the
+fetch request, and the lap of the head comes from gz_ftq on
+``ftq_head_lap_i``. A window whose index and lap read as older than the head
+is covered by no kill and goes on to the aligner, which uses only its carry
+into the next block. Such windows come first in the queue, so the windows a
+kill covers are always its tail. A head window that the kill of the cycle
+covers stays in the queue, while the aligner drops it.
+
+The unit reports the oldest window it holds on ``copy_valid_o``,
+``copy_idx_o`` and ``copy_lap_o``: the head of the queue, whether its data
+has arrived or not, else the window in F2, else the window at the select.
+gz_ftq holds its head on it to bound how far a copy lags the head.
 
 4 Translation
 =============
@@ -570,8 +583,7 @@ is presented.
    * - kill of ``ftq_idx``
      - drops every window of that block and of every younger block, by age
        from ``ftq_head_i``, and the queue sets its tail again in the next
-       cycle. A window that the kill covers but that waits ahead of one it
-       keeps is kept and sent on with ``carry_only`` set
+       cycle
 
 Every event that closes the miss entries also clears the fill buffer. A snoop
 drops the buffered copy of its line, and fence.i, sfence.vma and a domain
@@ -698,7 +710,8 @@ path from ``fetch_req_i`` to a register at least 246 ps of slack, and every
 path from ``kill_i`` or ``flush_i`` at least 183 ps, the least into the
 pseudo-LRU bits through the port grant.
 
-With the dead windows of the queue, ``make synth-gz_ifetch`` gives a worst
+Before the dead-window logic was removed from the queue,
+``make synth-gz_ifetch`` gave a worst
 setup slack of 193.7 ps, on the path from ``kill_i`` to ``fetch_info_o``, with
 252,550 cells and an area of 62,267 um², and the layout estimate meets the
 clock with 22 ps to spare. A first form that held back the queue's window

@@ -114,6 +114,11 @@ The ports are listed in the following table. All types are those of
      - in
      - logic
      - gz_ifetch takes the block
+   * - ``copy_valid_i``, ``copy_idx_i``, ``copy_lap_i``
+     - in
+     - logic, ``gz_ftq_idx_t``, logic
+     - oldest window that gz_ifetch holds, which holds the FTQ head when it
+       lags by 16 entries or more
    * - ``pred_req_o``
      - out
      - ``gz_pred_req_t``
@@ -172,6 +177,10 @@ The ports are listed in the following table. All types are those of
      - out
      - ``gz_ftq_idx_t``
      - oldest allocated entry
+   * - ``ftq_head_lap_o``
+     - out
+     - logic
+     - lap of the oldest allocated entry
    * - ``inval_o``
      - out
      - ``gz_inval_t``
@@ -408,7 +417,7 @@ stored in the layout of ``gz_fetch_req_t``.
    * - block
      - P0, restart, override
      - start PC, end offset, taken, kind, length of the end, crossing, next
-       PC, privilege, force_taint, redirect
+       PC, privilege, lap, redirect
    * - ``ras``
      - P0
      - stack checkpoint before the block: privilege, top (5), count (6), top

@@ -304,8 +304,10 @@ its tags. The rules are these:
   latency of the cache path. A block of two packets is left to decode.
 - The last micro-op of such a block goes in a packet of its own. The block
   may commit while its decoded copy is still on the decode path. The copy
-  carries the lap of its FTQ index, reads as older than the head once the
-  head has passed it, and gz_merge drops it at that lap.
+  carries the lap its block was given at allocation, reads as older than the
+  head once the head has passed it, and gz_merge drops it. The block order
+  records the same lap, from the fetch request, for the copies that gz_merge
+  discards before the head passes them.
 - A block on the decode path that hits also rewinds the block behind it,
   which is in F1, with ``uopc_mode`` = 1, unless its last instruction
   crosses into the next line (a block predicted taken at a crossing branch
