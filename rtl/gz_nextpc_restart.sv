@@ -536,13 +536,15 @@ module gz_nextpc_restart
   // redirect or correction acts in either cycle, and when the override, the
   // cut or an earlier rewind acting on its arrival kills its block. A held
   // rewind of a block that a cut keeps waits one more cycle, so that it reads
-  // the entry as the cut leaves it.
+  // the entry as the cut leaves it. A new rewind in that cycle replaces it
+  // only when it names an older block, since the older one refetches both.
   logic        rewind_valid_q;
   gz_ftq_idx_t rewind_idx_q;
   logic        rewind_mode_q;
   logic        rewind;
   logic        rewind_keep;
   logic        rewind_defer;
+  logic        rewind_load;
   logic        refetch;
   gz_ftq_idx_t refetch_idx;
   logic        mode_q;
@@ -561,7 +563,7 @@ module gz_nextpc_restart
     end else begin
       gz_ftq_idx_t rewind_next;
       gz_ftq_idx_t cut_last;
-      rewind_next = rewind_i.valid ? rewind_i.ftq_idx : rewind_idx_q;
+      rewind_next = rewind_load ? rewind_i.ftq_idx : rewind_idx_q;
       cut_last    = p2_block_i.ftq_idx;
       if (p3_keep_i) cut_last = gz_ftq_next(cut_last, Cfg.FtqEntries);
       rewind_older_q <= !gz_ftq_at_or_after(rewind_next, p2_block_i.ftq_idx, head);
@@ -577,6 +579,8 @@ module gz_nextpc_restart
     rewind_keep = running_i && rewind_i.valid && !restart_back &&
         !(refetch && gz_ftq_at_or_after(rewind_i.ftq_idx, refetch_idx, head)) &&
         !(cut && !gz_ftq_at_or_after(cut_last_idx, rewind_i.ftq_idx, head));
+    rewind_load = rewind_keep &&
+        !(rewind_defer && gz_ftq_at_or_after(rewind_i.ftq_idx, rewind_idx_q, head));
 
     if (restart_back) mode = 1'b0;
     else if (rewind_valid_q && !rewind_defer) mode = rewind_mode_q;
@@ -590,8 +594,8 @@ module gz_nextpc_restart
       rewind_mode_q  <= 1'b0;
       mode_q         <= 1'b0;
     end else begin
-      rewind_valid_q <= rewind_keep || (rewind_defer && !rewind_i.valid);
-      if (rewind_i.valid && !(rewind_defer && !rewind_keep)) begin
+      rewind_valid_q <= rewind_keep || rewind_defer;
+      if (rewind_load) begin
         rewind_idx_q  <= rewind_i.ftq_idx;
         rewind_mode_q <= rewind_i.uopc_mode;
       end
