@@ -671,7 +671,9 @@ in the following table.
        ``top_lap_passed_correction``, ``top_reuse_passed_copy``,
        ``align_passed_index_reuse``, the FTQ lap checks of the nextpc bench,
        and ``a_copy_within_lap`` and ``tb_gz_lap_probe`` in every top-level
-       test
+       test. No run so far holds a passed copy at the fetch unit, and
+       ``top_lap_passed_correction`` fails because its case is not reached
+       (Known Issues, section 1.4)
    * - CR-26
      - Open corners of the empty-stack cut: a stale 4-byte slot over a
        2-byte return, a rewind held by a cut and a new rewind, a cut in the

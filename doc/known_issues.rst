@@ -210,9 +210,12 @@ mended.
        entries, and relies on a passed copy leaving the aligner, the decoder
        and the merge intake within the 8 remaining head moves. That follows
        from their order and their drop rules and is checked by
-       ``tb_gz_lap_probe`` in every top-level test, not proved. No test yet
-       holds the decode path while the cache path commits more than 24
-       blocks, and no bench passes a block whose copy raises a correction
+       ``tb_gz_lap_probe`` in every top-level test, not proved. In
+       ``top_lap_held_copy`` and ``top_lap_cross_hold`` no passed window was
+       seen in the fetch queue or taken by the aligner, so no test yet
+       reaches a passed copy held at the fetch unit or the hold of the FTQ
+       head, and no bench passes a block whose copy raises a correction
+       (``top_lap_passed_correction``)
    * - Blocks of two packets on the decode path
      - a block of more than one packet that hits on the decode path is
        decoded, not delivered from the cache
@@ -220,9 +223,8 @@ mended.
      - any kill after a cut ends the receivers' cut. With a 4-byte return
        the kept next entry holds no instruction start before the tail, so
        nothing passes, but a stale BTB slot that calls a 2-byte return 4
-       bytes long would let the instruction behind it through. A rewind held
-       back by a cut is overwritten by a new rewind in the same cycle, and a
-       cut is dropped when a correction or redirect acts in the same cycle.
+       bytes long would let the instruction behind it through, and a cut is
+       dropped when a correction or redirect acts in the same cycle.
        The 2-byte return in the last halfword is reached only at the top
        level (``top_uopc_rand_2``)
    * - Held kill of a full FTQ's youngest entry

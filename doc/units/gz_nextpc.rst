@@ -321,7 +321,9 @@ block is presented to fetch without its crossing window, as its entry is
 written. When that entry was not allocated by the end of the P2 cycle, or
 does not follow the block in sequence, the block is overridden and refetched
 instead, with its crossing window. A held rewind of a kept entry acts one
-cycle after the cut, so that it reads the truncated entry. The kill is left
+cycle after the cut, so that it reads the truncated entry. A new rewind that
+arrives in the cut cycle replaces it only when it names an older block,
+because the older rewind refetches both blocks. The kill is left
 out when no entry is allocated behind those the cut keeps. Until the next
 restart, a decode correction at a position behind the return is ignored,
 because it comes from an instruction that the cut drops, such as a jump in
