@@ -669,9 +669,10 @@ in the following table.
        whose block the head has passed
      - ``top_lap_held_copy``, ``top_lap_cross_hold``,
        ``top_lap_passed_correction``, ``top_reuse_passed_copy``,
-       ``align_passed_index_reuse``, the FTQ lap checks of the nextpc bench,
-       and ``a_copy_within_lap`` and ``tb_gz_lap_probe`` in every top-level
-       test. No run so far holds a passed copy at the fetch unit, and
+       ``align_passed_index_reuse``, ``nextpc_lap_hold``, the FTQ lap
+       checks of the nextpc bench, and ``a_copy_within_lap`` and
+       ``tb_gz_lap_probe`` in every top-level test. No top-level run so far
+       holds a passed copy at the fetch unit, and
        ``top_lap_passed_correction`` fails because its case is not reached
        (Known Issues, section 1.4)
    * - CR-26

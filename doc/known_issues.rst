@@ -212,9 +212,9 @@ mended.
        from their order and their drop rules and is checked by
        ``tb_gz_lap_probe`` in every top-level test, not proved. In
        ``top_lap_held_copy`` and ``top_lap_cross_hold`` no passed window was
-       seen in the fetch queue or taken by the aligner, so no test yet
-       reaches a passed copy held at the fetch unit or the hold of the FTQ
-       head, and no bench passes a block whose copy raises a correction
+       seen in the fetch queue or taken by the aligner, so the hold of the
+       FTQ head is reached only by ``nextpc_lap_hold``, on the unit bench,
+       and no bench passes a block whose copy raises a correction
        (``top_lap_passed_correction``)
    * - Blocks of two packets on the decode path
      - a block of more than one packet that hits on the decode path is

@@ -837,6 +837,10 @@ The tests of both benches are listed in the following table and run with
      - first trap in the first cycle after reset
    * - ``nextpc_reset_mid_traffic``
      - reset under random traffic, then restart
+   * - ``nextpc_lap_hold``
+     - a copy of the head block is reported while commit runs ahead, and
+       the head waits 16 entries past it until the copy goes; the bench
+       checks the lap of every fetch request and training read
    * - ``nextpc_soak_seed1`` to ``seed3``, ``nextpc_soak_slow_commit``
      - random redirects, corrections, commits and backpressure
    * - ``nextpc_override``

@@ -34,6 +34,11 @@ module tb_gz_nextpc;
   gz_kill_t                  kill;
   logic                      trap_hold;
   gz_ftq_idx_t               ftq_head;
+
+  // oldest decoded copy held by fetch, as the fetch unit reports it
+  logic                      copy_valid = 1'b0;
+  gz_ftq_idx_t               copy_idx = '0;
+  logic                      copy_lap = 1'b0;
   gz_inval_t                 inval;
   gz_priv_e                  priv;
 
@@ -90,9 +95,9 @@ module tb_gz_nextpc;
       .flush_req_i       (flush_req),
       .fetch_req_o       (fetch_req),
       .fetch_req_ready_i (fetch_ready),
-      .copy_valid_i      (1'b0),
-      .copy_idx_i        ('0),
-      .copy_lap_i        (1'b0),
+      .copy_valid_i      (copy_valid),
+      .copy_idx_i        (copy_idx),
+      .copy_lap_i        (copy_lap),
       .pred_req_o        (pred_req),
       .pred_flush_o      (pred_flush),
       .btb_rsp_i         (btb_rsp),
@@ -412,6 +417,16 @@ module tb_gz_nextpc;
     end
   endfunction
 
+  // The FTQ head waits while the reported copy lags it by this many entries,
+  // a whole lap less the margin kept for the stages below fetch.
+  localparam int LapHold = 16;
+
+  bit          lap_hold;
+  bit          copy_seen;
+  longint      pops;
+  longint      copy_pops;
+  int unsigned lap_holds;
+
   function automatic void model_reset();
     blocks.delete();
     running        = 1'b0;
@@ -422,6 +437,9 @@ module tb_gz_nextpc;
     commit_prev    = '0;
     next_block     = '{idx: '0, start_pc: '0, priv: PrivM, lap: 1'b0, redirect: 1'b1};
     foreach (record_pending[lane]) record_pending[lane] = 1'b0;
+    copy_seen      = 1'b0;
+    pops           = 0;
+    copy_pops      = 0;
   endfunction
 
   initial begin
@@ -435,6 +453,7 @@ module tb_gz_nextpc;
     transfers                 = 0;
     full_stalls               = 0;
     mistaint_wins             = 0;
+    lap_holds                 = 0;
     traps_dropped             = 0;
     redirect_blocks           = 0;
     last_redirect_fetch_cycle = 0;
@@ -586,14 +605,19 @@ module tb_gz_nextpc;
         end
       end
 
-      // commit from the last edge frees the head, which training reads
-      if (blocks.size() != 0 && blocks[0].idx != commit_prev) begin
+      // Commit from the last edge frees the head, which training reads,
+      // unless the copy reported on the last edge lags by LapHold entries.
+      lap_hold = copy_seen && pops - copy_pops >= LapHold;
+      if (lap_hold && blocks.size() != 0 && blocks[0].idx != commit_prev) lap_holds++;
+      if (blocks.size() != 0 && blocks[0].idx != commit_prev && !lap_hold) begin
         check_train(blocks[0]);
         void'(blocks.pop_front());
+        pops++;
       end else if (u_dut.u_ftq_if.train_valid !== 1'b0) begin
         fail("training read while no entry is freed");
       end
       commit_prev = commit.ftq_idx;
+      copy_seen   = copy_valid;
 
       // back-end redirects accepted on this edge
       begin
@@ -1070,6 +1094,34 @@ module tb_gz_nextpc;
     end
   endtask
 
+  // A copy of the head block is reported while commit runs ahead, so the head
+  // passes it and then waits 16 entries on, until the copy goes.
+  task automatic test_lap_hold();
+    ready_percent  = 100;
+    commit_percent = 60;
+    start_run();
+    repeat (4) begin
+      random_traffic(200, 0);
+      wait_blocks(4);
+      copy_idx   = blocks[0].idx;
+      copy_lap   = blocks[0].lap;
+      copy_pops  = pops;
+      copy_valid = 1'b1;
+      repeat (150) begin
+        next_cycle();
+        advance_commit($urandom_range(1, 3));
+      end
+      copy_valid = 1'b0;
+      if (pops - copy_pops != LapHold) begin
+        fail($sformatf("head moved %0d entries past the copy, expected %0d", pops - copy_pops,
+                       LapHold));
+      end
+    end
+    random_traffic(500, 5);
+    if (lap_holds == 0) fail("the head never waited for a copy");
+    $display("tb_gz_nextpc lap_hold: %0d cycles of a free held for a copy", lap_holds);
+  endtask
+
   task automatic test_trap_first_cycle();
     ready_percent = 100;
     // the trap is presented in the first cycle after reset ends
@@ -1128,6 +1180,7 @@ module tb_gz_nextpc;
         "mistaint_vs_mispredict":     test_mistaint_vs_mispredict();
         "redirect_commit_same_cycle": test_redirect_commit_same_cycle();
         "reset_mid_traffic":          test_reset_mid_traffic();
+        "lap_hold":                   test_lap_hold();
         "soak": begin
           ready_percent = 75;
           start_run();

@@ -10,6 +10,10 @@ $(eval $(call gz_sim_test,nextpc_mistaint_vs_mispredict,$(NEXTPC_TB),tb_gz_nextp
 $(eval $(call gz_sim_test,nextpc_redirect_commit_same_cycle,$(NEXTPC_TB),tb_gz_nextpc,1,+test=redirect_commit_same_cycle))
 $(eval $(call gz_sim_test,nextpc_trap_first_cycle,$(NEXTPC_TB),tb_gz_nextpc,1,+test=trap_first_cycle))
 $(eval $(call gz_sim_test,nextpc_reset_mid_traffic,$(NEXTPC_TB),tb_gz_nextpc,1,+test=reset_mid_traffic))
+
+# the fetch unit reports a copy of the head block while commit runs ahead, and
+# the FTQ head waits 16 entries past it until the copy goes
+$(eval $(call gz_sim_test,nextpc_lap_hold,$(NEXTPC_TB),tb_gz_nextpc,1,+test=lap_hold))
 $(eval $(call gz_sim_test,nextpc_soak_seed1,$(NEXTPC_TB),tb_gz_nextpc,1,+test=soak))
 $(eval $(call gz_sim_test,nextpc_soak_seed2,$(NEXTPC_TB),tb_gz_nextpc,2,+test=soak))
 $(eval $(call gz_sim_test,nextpc_soak_seed3,$(NEXTPC_TB),tb_gz_nextpc,3,+test=soak))

@@ -92,13 +92,16 @@ module tb_gz_lap_probe
         bundle_bad
     );
 
-  // copies seen passed, for the log
+  // copies seen passed and head moves held for a copy, for the log
   int unsigned passed_seen;
+  int unsigned head_holds;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       passed_seen <= 0;
+      head_holds  <= 0;
     end else begin
+      if (u_nextpc.u_ftq_if.u_ftq.lap_hold) head_holds <= head_holds + 1;
       for (int i = 0; i < QueueDepth; i++) begin
         if (u_ifetch.u_queue.valid_q[i] && gz_ftq_passed(
                 u_ifetch.u_queue.window_q[i].ftq_idx, u_ifetch.u_queue.window_q[i].lap, head,
@@ -108,7 +111,12 @@ module tb_gz_lap_probe
     end
   end
 
-  final $display("lap probe: %0d cycles of a passed window in the fetch queue", passed_seen);
+  final
+    $display(
+        "lap probe: %0d cycles of a passed window in the fetch queue, %0d of the FTQ head held for one",
+        passed_seen,
+        head_holds
+    );
 
 endmodule
 
