@@ -658,15 +658,13 @@ in the following table.
      - A window still in F2 when the head passes its block takes its lap
        from the head and reads as in flight, and nothing bounds how far a
        copy lags the head, so a passed copy can be taken as a new block at
-       its index. A copy picked in the cycle the head passes its block can
-       still raise a correction of that block
+       its index
      - high
      - gz_ftq gives the lap at allocation, and the fetch request, window,
        instruction, micro-op and block order carry it. gz_ftq holds its head
        while the oldest window at the fetch unit lags by 16 entries or more,
        so no copy lags by a whole lap (Gazipur-IFU Microarchitecture,
-       section 4.1). The aligner drops a correction picked from a window
-       whose block the head has passed
+       section 4.1)
      - ``top_lap_held_copy``, ``top_lap_cross_hold``,
        ``top_lap_passed_correction``, ``top_reuse_passed_copy``,
        ``align_passed_index_reuse``, ``nextpc_lap_hold``, the FTQ lap

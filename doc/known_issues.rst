@@ -205,6 +205,12 @@ mended.
        in gz_ifu and the taint bench check that no kill covers them. The
        taint proofs hold ``kill_i`` low, so the lane drop is checked by
        simulation only
+   * - Correction from a passed copy
+     - a decoded copy picked by the aligner in the cycle the FTQ head passes
+       its block can still raise a correction of that block. Dropping it
+       there puts the lap compare on the pick stop, which missed the clock
+       of ``make synth-gz_align``, so the change was left out. No bench or
+       program reaches the case (``top_lap_passed_correction``)
    * - Lap bound below the fetch unit
      - gz_ftq bounds the lag of the oldest window at the fetch unit to 16
        entries, and relies on a passed copy leaving the aligner, the decoder

@@ -195,7 +195,6 @@ module gz_align
   logic                          can_pick;
   logic                          pick_fire;
   logic                          pick_stop;
-  logic        [ BufWindows-1:0] slot_passed;
 
   assign head_valid = live_q[0];
   assign next_valid = live_q[1];
@@ -222,16 +221,10 @@ module gz_align
       .stop_ftq_idx_o(pick_stop_idx)
   );
 
-  // A correction picked in the cycle that the head passes its block would
-  // name a freed entry, so it is dropped, and the lanes go on to gz_merge,
-  // which drops them as passed.
-  logic corr_passed;
-
-  assign out_free    = !out_valid_q || dec_group_ready_i;
-  assign can_pick    = out_free && !pick_held && !flush_i && !kill_i.valid && head_valid;
-  assign pick_fire   = can_pick && (|pick_valid);
-  assign corr_passed = (pick_stop_idx == slot_q[0].ftq_idx) ? slot_passed[0] : slot_passed[1];
-  assign pick_stop   = pick_fire && ((pick_corr.valid && !corr_passed) || pick_fault);
+  assign out_free  = !out_valid_q || dec_group_ready_i;
+  assign can_pick  = out_free && !pick_held && !flush_i && !kill_i.valid && head_valid;
+  assign pick_fire = can_pick && (|pick_valid);
+  assign pick_stop = pick_fire && (pick_corr.valid || pick_fault);
 
   // ===========================================================================
   // Buffer update
@@ -383,6 +376,8 @@ module gz_align
 
   // A window whose block the head passes while it waits here loses its
   // starts at the next edge.
+  logic   [BufWindows-1:0] slot_passed;
+
   always_comb begin
     for (int unsigned slot = 0; slot < BufWindows; slot++) begin
       slot_passed[slot] =
@@ -537,7 +532,7 @@ module gz_align
       corr_q <= '0;
     end else begin
       corr_q <= '0;
-      if (pick_fire && pick_corr.valid && !pick_fault && !corr_passed) corr_q <= pick_corr;
+      if (pick_fire && pick_corr.valid && !pick_fault) corr_q <= pick_corr;
     end
   end
 
@@ -616,18 +611,6 @@ module gz_align
 
   a_corr_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) corr_q.valid |=> !corr_q.valid);
-
-  // A correction leaves for a block that the head has not passed.
-  logic corr_lap_q;
-
-  always_ff @(posedge clk_i) begin
-    corr_lap_q <= (pick_stop_idx == slot_q[0].ftq_idx) ? slot_q[0].lap : slot_q[1].lap;
-  end
-
-  a_corr_in_flight :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) corr_q.valid |-> !gz_ftq_passed(
-      corr_q.pos.ftq_idx, corr_lap_q, ftq_head_i, head_lap
-  ));
 
   // fetch buffer
   a_no_overflow :

@@ -331,9 +331,7 @@ kill covers such a window, so the killed windows of the buffer are always
 its younger end. A passed window is written without starts, so that only
 its carry reaches the next block, and a buffer window whose block the head
 passes loses its starts at the next edge. Its lanes already picked go on,
-and gz_merge drops them. A correction or fault stop picked from a window in
-the cycle the head passes its block is dropped, and the lanes go on to
-gz_merge like the others. A window of such a block leaves no carry record.
+and gz_merge drops them. A window of such a block leaves no carry record.
 
 The lap test holds while a copy lags the head by less than one lap, which
 the FTQ ensures (Gazipur-IFU Microarchitecture, section 4.1).
