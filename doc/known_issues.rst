@@ -208,9 +208,10 @@ mended.
    * - Correction from a passed copy
      - a decoded copy picked by the aligner in the cycle the FTQ head passes
        its block can still raise a correction of that block. Dropping it
-       there puts the lap compare on the pick stop, which missed the clock
-       of ``make synth-gz_align``, so the change was left out. No bench or
-       program reaches the case (``top_lap_passed_correction``)
+       there puts the lap compare on the pick stop and the correction
+       register, which gave -20.3 ps in ``make synth-gz_align``, so the
+       change was left out. No bench or program reaches the case
+       (``top_lap_passed_correction``)
    * - Lap bound below the fetch unit
      - gz_ftq bounds the lag of the oldest window at the fetch unit to 16
        entries, and relies on a passed copy leaving the aligner, the decoder
