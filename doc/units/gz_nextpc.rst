@@ -117,6 +117,11 @@ The ports are listed in the following table. All types are those of
      - in
      - logic
      - gz_ifetch takes the block
+   * - ``copy_valid_i``, ``copy_idx_i``, ``copy_lap_i``
+     - in
+     - logic, ``gz_ftq_idx_t``, logic
+     - oldest window that gz_ifetch holds, which holds the FTQ head when it
+       lags by 16 entries or more
    * - ``pred_req_o``
      - out
      - ``gz_pred_req_t``
@@ -175,6 +180,10 @@ The ports are listed in the following table. All types are those of
      - out
      - ``gz_ftq_idx_t``
      - oldest allocated entry
+   * - ``ftq_head_lap_o``
+     - out
+     - logic
+     - lap of the oldest allocated entry
    * - ``inval_o``
      - out
      - ``gz_inval_t``
@@ -315,7 +324,9 @@ block is presented to fetch without its crossing window, as its entry is
 written. When that entry was not allocated by the end of the P2 cycle, or
 does not follow the block in sequence, the block is overridden and refetched
 instead, with its crossing window. A held rewind of a kept entry acts one
-cycle after the cut, so that it reads the truncated entry. The kill is left
+cycle after the cut, so that it reads the truncated entry. A new rewind that
+arrives in the cut cycle replaces it only when it names an older block,
+because the older rewind refetches both blocks. The kill is left
 out when no entry is allocated behind those the cut keeps. Until the next
 restart, a decode correction at a position behind the return is ignored,
 because it comes from an instruction that the cut drops, such as a jump in
@@ -411,7 +422,7 @@ stored in the layout of ``gz_fetch_req_t``.
    * - block
      - P0, restart, override
      - start PC, end offset, taken, kind, length of the end, crossing, next
-       PC, privilege, force_taint, redirect
+       PC, privilege, lap, redirect
    * - ``ras``
      - P0
      - stack checkpoint before the block: privilege, top (5), count (6), top
@@ -831,6 +842,10 @@ The tests of both benches are listed in the following table and run with
      - first trap in the first cycle after reset
    * - ``nextpc_reset_mid_traffic``
      - reset under random traffic, then restart
+   * - ``nextpc_lap_hold``
+     - a copy of the head block is reported while commit runs ahead, and
+       the head waits 16 entries past it until the copy goes; the bench
+       checks the lap of every fetch request and training read
    * - ``nextpc_soak_seed1`` to ``seed3``, ``nextpc_soak_slow_commit``
      - random redirects, corrections, commits and backpressure
    * - ``nextpc_override``
