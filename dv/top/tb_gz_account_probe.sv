@@ -277,7 +277,7 @@ module tb_gz_account_probe (
       now = gz_tb_pkg::cycle;
 
       // P0 events
-      ubtb_hit_at[now] = u_nextpc.u_ubtb.hit_o;
+      ubtb_hit_at[now] = u_nextpc.u_p0.u_ubtb.hit_o;
       if (u_nextpc.u_ftq_if.override_i)
         p0_event_at[now] = (now >= P2Lag && ubtb_hit_at.exists(now - P2Lag) && !ubtb_hit_at[now-P2Lag]) ?
             P0UbtbMiss : P0Override;
