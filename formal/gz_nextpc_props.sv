@@ -28,6 +28,7 @@ module gz_nextpc_props
     input logic [RasPtrW-1:0]          ras_top_i,
     input logic [RasCountW-1:0]        ras_count_i,
     input gz_vaddr_t                   ras_value_i,
+    input logic [RasEpochW-1:0]        ras_epoch_i,
     input logic                        fetch_req_ready_i
 );
 
@@ -94,6 +95,7 @@ module gz_nextpc_props
       .ras_repair_top_o (),
       .ras_repair_count_o(),
       .ras_repair_value_o(),
+      .ras_repair_epoch_o(),
       .ras_repair_op_o  (),
       .ras_repair_link_o(),
       .ras_priv_o       (),
@@ -103,6 +105,7 @@ module gz_nextpc_props
       .ras_top_i        (ras_top_i),
       .ras_count_i      (ras_count_i),
       .ras_value_i      (ras_value_i),
+      .ras_epoch_i      (ras_epoch_i),
       .flush_o          (flush),
       .kill_o           (kill),
       .trap_hold_o      (),

@@ -77,6 +77,7 @@ module gz_nextpc
     output logic               [  gz_pkg::RasPtrW-1:0] ras_repair_top_o,
     output logic               [gz_pkg::RasCountW-1:0] ras_repair_count_o,
     output gz_pkg::gz_vaddr_t                          ras_repair_value_o,
+    output logic               [gz_pkg::RasEpochW-1:0] ras_repair_epoch_o,
     output gz_pkg::gz_ras_op_e                         ras_repair_op_o,
     output gz_pkg::gz_vaddr_t                          ras_repair_link_o,
     output gz_pkg::gz_priv_e                           ras_priv_o,
@@ -86,6 +87,7 @@ module gz_nextpc
     input  logic               [  gz_pkg::RasPtrW-1:0] ras_top_i,
     input  logic               [gz_pkg::RasCountW-1:0] ras_count_i,
     input  gz_pkg::gz_vaddr_t                          ras_value_i,
+    input  logic               [gz_pkg::RasEpochW-1:0] ras_epoch_i,
 
     // global
     output logic                flush_o,
@@ -404,7 +406,13 @@ module gz_nextpc
     // the stack count comes late from gz_ras, so the empty test selects last
     if (p0_underflow) p0_block.next_pc = gz_pos_pc(p0_pc, ubtb_data.end_offset);
 
-    p0_ckpt = '{priv: p0_priv, top: ras_top_i, count: ras_count_i, value: ras_value_i};
+    p0_ckpt = '{
+        priv: p0_priv,
+        top: ras_top_i,
+        count: ras_count_i,
+        value: ras_value_i,
+        epoch: ras_epoch_i
+    };
 
     p0_meta = '0;
     p0_meta.ras = p0_ckpt;
@@ -632,6 +640,7 @@ module gz_nextpc
     ras_repair_top_o   = repair_ckpt.top;
     ras_repair_count_o = repair_ckpt.count;
     ras_repair_value_o = repair_ckpt.value;
+    ras_repair_epoch_o = repair_ckpt.epoch;
     ras_repair_op_o    = repair_op;
     ras_repair_link_o  = repair_link;
     ras_priv_o         = p0_priv;

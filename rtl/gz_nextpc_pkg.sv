@@ -31,6 +31,7 @@ package gz_nextpc_pkg;
     logic [RasPtrW-1:0]   top;
     logic [RasCountW-1:0] count;
     gz_vaddr_t            value;
+    logic [RasEpochW-1:0] epoch;
   } gz_ras_ckpt_t;
 
   // written at P0

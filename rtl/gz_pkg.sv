@@ -669,6 +669,7 @@ package gz_pkg;
   localparam int unsigned IndMetaW = 16;
   localparam int unsigned RasPtrW = $clog2(GzCfg.RasDepth);
   localparam int unsigned RasCountW = $clog2(GzCfg.RasDepth + 1);
+  localparam int unsigned RasEpochW = 2;
 
   // P0 lookup of the main predictors, answered two cycles later at P2
   typedef struct packed {

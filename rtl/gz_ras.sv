@@ -6,7 +6,8 @@ module gz_ras #(
     parameter  gz_pkg::gz_cfg_t Cfg    = gz_pkg::GzCfg,
     localparam int unsigned     Depth  = Cfg.RasDepth,
     localparam int unsigned     PtrW   = $clog2(Cfg.RasDepth),
-    localparam int unsigned     CountW = $clog2(Cfg.RasDepth + 1)
+    localparam int unsigned     CountW = $clog2(Cfg.RasDepth + 1),
+    localparam int unsigned     EpochW = gz_pkg::RasEpochW
 ) (
     input logic clk_i,
     // The reset also disables the assertions.
@@ -14,7 +15,7 @@ module gz_ras #(
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // every count to zero
+    // every count to zero, and a new clear epoch
     input logic clear_i,
 
     // repair from a checkpoint, then the cut block's own action
@@ -23,6 +24,7 @@ module gz_ras #(
     input logic               [  PtrW-1:0] repair_top_i,
     input logic               [CountW-1:0] repair_count_i,
     input gz_pkg::gz_vaddr_t               repair_value_i,
+    input logic               [EpochW-1:0] repair_epoch_i,
     input gz_pkg::gz_ras_op_e              repair_op_i,
     input gz_pkg::gz_vaddr_t               repair_link_i,
 
@@ -33,7 +35,8 @@ module gz_ras #(
     input  gz_pkg::gz_vaddr_t               link_i,
     output logic               [  PtrW-1:0] top_o,
     output logic               [CountW-1:0] count_o,
-    output gz_pkg::gz_vaddr_t               value_o
+    output gz_pkg::gz_vaddr_t               value_o,
+    output logic               [EpochW-1:0] epoch_o
 );
 
   import gz_pkg::*;
@@ -42,6 +45,7 @@ module gz_ras #(
 
   typedef logic [PtrW-1:0] ptr_t;
   typedef logic [CountW-1:0] count_t;
+  typedef logic [EpochW-1:0] epoch_t;
 
   // U, S and M use stacks 0, 1 and 2
   function automatic int unsigned stack_of(input gz_priv_e priv);
@@ -70,6 +74,7 @@ module gz_ras #(
   ptr_t      [Stacks-1:0] top_q;
   count_t    [Stacks-1:0] count_q;
   gz_vaddr_t [Stacks-1:0] value_q;
+  epoch_t                 epoch_q;
 
   // ===========================================================================
   // Rows
@@ -99,6 +104,16 @@ module gz_ras #(
   // Repair
   // ===========================================================================
 
+  // Every checkpoint carries the epoch it was taken in, and each clear starts
+  // a new one. A checkpoint from an older epoch restores an empty stack, so a
+  // repair in the cycles after a domain switch's clear cannot bring back the
+  // links of the previous domain.
+  logic   stale;
+  count_t repair_count;
+
+  assign stale        = repair_epoch_i != epoch_q;
+  assign repair_count = stale ? count_t'(0) : repair_count_i;
+
   // The base state of each stack for this cycle: the repaired state for the
   // stack being repaired, otherwise the stored one. below is the entry under
   // the top, which a pop at P0 makes the new top.
@@ -122,25 +137,25 @@ module gz_ras #(
         case (repair_op_i)
           RasPush: begin
             base_top[stack]   = repair_top_i + 1'b1;
-            base_count[stack] = count_up(repair_count_i);
+            base_count[stack] = count_up(repair_count);
             base_value[stack] = repair_link_i;
             base_below[stack] = repair_value_i;
           end
           RasPop: begin
             base_top[stack]   = repair_top_i - 1'b1;
-            base_count[stack] = count_down(repair_count_i);
+            base_count[stack] = count_down(repair_count);
             base_value[stack] = entry_q[stack][ptr_t'(repair_top_i-1'b1)];
             base_below[stack] = entry_q[stack][ptr_t'(repair_top_i-ptr_t'(2))];
           end
           RasPopPush: begin
             base_top[stack]   = repair_top_i;
-            base_count[stack] = (repair_count_i == '0) ? count_t'(1) : repair_count_i;
+            base_count[stack] = (repair_count == '0) ? count_t'(1) : repair_count;
             base_value[stack] = repair_link_i;
             base_below[stack] = entry_q[stack][ptr_t'(repair_top_i-1'b1)];
           end
           default: begin
             base_top[stack]   = repair_top_i;
-            base_count[stack] = repair_count_i;
+            base_count[stack] = repair_count;
             base_value[stack] = repair_value_i;
             base_below[stack] = entry_q[stack][ptr_t'(repair_top_i-1'b1)];
           end
@@ -193,10 +208,12 @@ module gz_ras #(
       top_q   <= '0;
       count_q <= '0;
       value_q <= '0;
+      epoch_q <= '0;
     end else begin
       top_q   <= next_top;
       count_q <= next_count;
       value_q <= next_value;
+      if (clear_i) epoch_q <= epoch_q + 1'b1;
     end
   end
 
@@ -252,6 +269,7 @@ module gz_ras #(
     top_o   = base_top[stack_of(priv_i)];
     count_o = base_count[stack_of(priv_i)];
     value_o = base_value[stack_of(priv_i)];
+    epoch_o = epoch_q;
   end
 
   // ===========================================================================

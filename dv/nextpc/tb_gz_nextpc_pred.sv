@@ -58,6 +58,7 @@ module tb_gz_nextpc_pred;
   logic            [   RasPtrW-1:0]   ras_repair_top;
   logic            [ RasCountW-1:0]   ras_repair_count;
   gz_vaddr_t                          ras_repair_value;
+  logic [RasEpochW-1:0]         ras_repair_epoch;
   gz_ras_op_e                         ras_repair_op;
   gz_vaddr_t                          ras_repair_link;
   gz_priv_e                           ras_priv;
@@ -67,6 +68,7 @@ module tb_gz_nextpc_pred;
   logic            [   RasPtrW-1:0]   ras_top;
   logic            [ RasCountW-1:0]   ras_count;
   gz_vaddr_t                          ras_value;
+  logic [RasEpochW-1:0]         ras_epoch;
 
   gz_nextpc u_dut (
       .clk_i             (clk),
@@ -101,6 +103,7 @@ module tb_gz_nextpc_pred;
       .ras_repair_top_o  (ras_repair_top),
       .ras_repair_count_o(ras_repair_count),
       .ras_repair_value_o(ras_repair_value),
+      .ras_repair_epoch_o(ras_repair_epoch),
       .ras_repair_op_o   (ras_repair_op),
       .ras_repair_link_o (ras_repair_link),
       .ras_priv_o        (ras_priv),
@@ -110,6 +113,7 @@ module tb_gz_nextpc_pred;
       .ras_top_i         (ras_top),
       .ras_count_i       (ras_count),
       .ras_value_i       (ras_value),
+      .ras_epoch_i(ras_epoch),
       .flush_o           (flush),
       .kill_o            (kill),
       .cut_o             (),
@@ -146,6 +150,7 @@ module tb_gz_nextpc_pred;
       .repair_top_i  (ras_repair_top),
       .repair_count_i(ras_repair_count),
       .repair_value_i(ras_repair_value),
+      .repair_epoch_i(ras_repair_epoch),
       .repair_op_i   (ras_repair_op),
       .repair_link_i (ras_repair_link),
       .priv_i        (ras_priv),
@@ -154,7 +159,8 @@ module tb_gz_nextpc_pred;
       .link_i        (ras_link),
       .top_o         (ras_top),
       .count_o       (ras_count),
-      .value_o       (ras_value)
+      .value_o(ras_value),
+      .epoch_o(ras_epoch)
   );
 
   initial begin

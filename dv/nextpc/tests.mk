@@ -37,3 +37,9 @@ $(eval $(call gz_sim_test,nextpc_corr_pair,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,1
 # BTB answers that lose a bank to training, which must never override
 $(eval $(call gz_sim_test,nextpc_lost_bank_seed1,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,18,+test=soak +lost=10))
 $(eval $(call gz_sim_test,nextpc_lost_bank_seed2,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,16,+test=soak +lost=20 +slow_train))
+
+# return stack against its model, with clears and repairs in adjacent cycles
+RAS_TB := dv/nextpc/tb_gz_ras.f
+
+$(eval $(call gz_sim_test,ras_clear_repair_seed1,$(RAS_TB),tb_gz_ras,1,))
+$(eval $(call gz_sim_test,ras_clear_repair_seed2,$(RAS_TB),tb_gz_ras,2,))

@@ -1,0 +1,3 @@
+// top: tb_gz_ras
+-F ../../rtl/gz_ras.f
+tb_gz_ras.sv
