@@ -156,6 +156,7 @@ module gz_align_pick
       head_i.taken,
       head_i.cfi,
       head_i.next_pc,
+      head_i.ras_empty,
       head_fault || next_fault
   );
 
@@ -395,6 +396,9 @@ module gz_align_pick
       if (check[lane].slot_hit) begin
         cand[lane].pred_taken  = 1'b1;
         cand[lane].pred_target = owner[lane].next_pc;
+      end else if (check[lane].empty_ret) begin
+        cand[lane].pred_taken  = 1'b1;
+        cand[lane].pred_target = cand[lane].pc;
       end else if (check[lane].correct && predecode[lane].direct) begin
         cand[lane].pred_taken  = 1'b1;
         cand[lane].pred_target = target[lane];
@@ -433,9 +437,10 @@ module gz_align_pick
         corr_o.valid   = 1'b1;
         corr_o.pos     = cand[lane].pos;
         corr_o.next_pc = predecode[lane].direct ? target[lane] : link[lane];
+        if (check[lane].empty_ret) corr_o.next_pc = cand[lane].pc;
         corr_o.cfi     = predecode[lane].cfi;
         corr_o.len     = is_long[lane] ? CfiLen4 : CfiLen2;
-        corr_o.ras_op  = predecode[lane].ras_op;
+        corr_o.ras_op  = check[lane].empty_ret ? RasNone : predecode[lane].ras_op;
         corr_o.link    = link[lane];
         stop_ftq_idx_o = cand[lane].pos.ftq_idx;
       end

@@ -50,6 +50,7 @@ package gz_align_pkg;
   // 32-bit instruction in the last halfword they are redone in A1.
   typedef struct packed {
     logic     correct;
+    logic     empty_ret;
     logic     slot_hit;
     logic     covers_end;
     gz_fuse_t fuse_first;
@@ -76,6 +77,7 @@ package gz_align_pkg;
     gz_cfi_e                          cfi;
     gz_vaddr_t                        next_pc;
     logic                             force_taint;
+    logic                             ras_empty;
   } gz_align_entry_t;
 
   // ===========================================================================
@@ -237,7 +239,7 @@ package gz_align_pkg;
   function automatic gz_align_half_t gz_align_check(
       input logic [InstrW-1:0] instr, input gz_vaddr_t pc, input gz_half_off_t line_off,
       input gz_half_off_t end_offset, input logic taken, input gz_cfi_e cfi,
-      input gz_vaddr_t next_pc, input logic faulted);
+      input gz_vaddr_t next_pc, input logic ras_empty, input logic faulted);
     gz_align_half_t result;
     // verilator lint_off UNUSEDSIGNAL
     // the RAS action is not checked here
@@ -255,8 +257,12 @@ package gz_align_pkg;
     slot = taken && result.covers_end;
     exact = (line_off == end_offset) && (predecode.cfi == cfi) &&
         (!predecode.direct || gz_align_sum_equals(pc, predecode.offset, next_pc));
+    // A return that the block does not end at, in a block that starts on an
+    // empty stack, meets the empty stack itself, because a predicted call or
+    // return would have ended the block before it.
     if (!faulted) begin
-      result.correct     = (slot && !exact) || (!slot && predecode.direct);
+      result.empty_ret   = ras_empty && predecode.cfi == CfiRet && !(slot && exact);
+      result.correct     = (slot && !exact) || (!slot && predecode.direct) || result.empty_ret;
       result.slot_hit    = slot && exact;
       result.fuse_first  = predecode.fuse_first;
       result.fuse_second = predecode.fuse_second;

@@ -355,6 +355,7 @@ module gz_ifetch_select #(
     f1_window_o.next_pc     = cand_req.next_pc;
     f1_window_o.priv        = cand_req.priv;
     f1_window_o.force_taint = cand_req.force_taint;
+    f1_window_o.ras_empty   = cand_req.ras_empty;
   end
 
   // ===========================================================================

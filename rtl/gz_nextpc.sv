@@ -295,6 +295,7 @@ module gz_nextpc
   logic                              redirect_pending_q;
   logic                              force_taint_pending_q;
   logic                              ras_stall_q;
+  logic                              corr_empty;
   logic                              clear_pending_q;
   logic                              first_pending_q;
   logic                              resolved_pending_q;
@@ -370,6 +371,11 @@ module gz_nextpc
       .write_data_i   (ubtb_write_data)
   );
 
+  // The aligner corrects a return that only predecode found on an empty stack
+  // to its own address, and gives it no stack action, which no other
+  // correction of a return has.
+  assign corr_empty = correct && corr_q.cfi == CfiRet && corr_q.ras_op == RasNone;
+
   // One select follows the entry compare: the entry's next PC, the stack top,
   // the line end, or for a return on an empty stack its own address, which
   // ends the block at itself and holds P0 until a restart.
@@ -388,6 +394,7 @@ module gz_nextpc
     p0_block.force_taint = p0_force_taint;
     p0_block.redirect    = p0_redirect;
     p0_block.uopc_mode   = mode;
+    p0_block.ras_empty   = ras_count_i == '0;
     if (ubtb_use) begin
       p0_block.end_offset = ubtb_data.end_offset;
       p0_block.taken      = ubtb_data.taken;
@@ -421,8 +428,9 @@ module gz_nextpc
     p0_meta.ras_underflow = p0_underflow;
 
     // An override or cut at a return on an empty stack holds P0 from its own
-    // cycle.
-    hold = lpad_stall_i || (ras_stall_q && !restart) || ((override || cut) && p3_underflow);
+    // cycle, and so does a correction at one.
+    hold = lpad_stall_i || (ras_stall_q && !restart) || ((override || cut) && p3_underflow) ||
+        corr_empty;
     alloc = p0_run && !full && !hold;
   end
 
@@ -457,7 +465,8 @@ module gz_nextpc
       force_taint_pending_q <= p0_force_taint && !alloc;
       first_pending_q       <= p0_first && !alloc;
       resolved_pending_q    <= p0_resolved && !alloc;
-      if (((override || cut) && p3_underflow) || (alloc && p0_underflow)) ras_stall_q <= 1'b1;
+      if (((override || cut) && p3_underflow) || (alloc && p0_underflow) || corr_empty)
+        ras_stall_q <= 1'b1;
       else if (restart) ras_stall_q <= 1'b0;
       clear_pending_q <= flush_req_i.domain_switch || (clear_pending_q && !redirect_valid);
     end

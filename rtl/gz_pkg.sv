@@ -581,6 +581,7 @@ package gz_pkg;
     logic         force_taint;
     logic         redirect;
     logic         uopc_mode;
+    logic         ras_empty;
   } gz_fetch_req_t;
 
   // one 32-byte window from fetch to the aligner
@@ -605,6 +606,7 @@ package gz_pkg;
     gz_priv_e              priv;
     logic                  force_taint;
     logic                  carry_only;
+    logic                  ras_empty;
   } gz_window_t;
 
   // one instruction from the aligner to a decoder
