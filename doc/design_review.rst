@@ -615,3 +615,52 @@ listed in the following table.
        and the map keeps x0 clean
      - ``taint_mistaint_x0``, ``top_mistaint_x0``,
        ``top_mistaint_x0_interrupt``
+
+9 Code Review after the Release-Blocker Round
+=============================================
+
+The make ci run of the build after the replay, cut, page-crossing and layout
+round was read with the known-issues list, the waiver and test-list diffs and
+parts of the RTL (gz_taint, gz_ubtb, the return stack's repair and clear, the
+fill buffer's user tracking, the merge stage's intake and cut, the micro-op
+cache F1 column checks and the taint ratio script). The findings of the
+return stack and the empty-stack cut are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - CR-23
+     - The clear of a domain switch acts in the cycle of the first redirect
+       after it, and a repair from a checkpoint taken before the switch can
+       bring back the old count, so a tenant can return to an address pushed
+       by another
+     - high
+     - Every checkpoint carries the clear epoch of gz_ras, and a repair from
+       an older epoch restores an empty stack before it applies its action
+     - ``ras_clear_repair_seed1``, ``ras_clear_repair_seed2`` (clear and
+       repair in adjacent cycles in both orders and in one cycle, against
+       the bench's stack model), ``nextpc_domain_switch``,
+       ``top_pred_r2_4_domain_ras``
+   * - CR-26 (next-PC part)
+     - Returns that no predictor holds, such as a return run in both
+       domains of a switch, are delivered on an empty stack without
+       ``pred_taken`` and fetch runs past them. A stale BTB slot that calls a
+       2-byte return 4 bytes long, and a cut in the cycle of a correction or
+       back-end redirect, can let micro-ops past the return through
+     - medium
+     - Every fetch block carries whether the stack was empty at its start,
+       and the aligner corrects a return before the block's end in such a
+       block to its own address with no stack action, which holds P0 as a
+       cut does. The stale 2-byte slot and the cut beside a correction are
+       not mended and have no directed unit test yet (Known Issues, section
+       1.4, cut at a return on an empty stack)
+     - ``top_empty_ret_restarts``; ``top_pred_r3_5_empty_switch`` holds
+       every return but fails on restart latency (Known Issues, section
+       1.1), and ``top_pred_r3_5_empty_switch_8`` measures restarts from
+       the micro-op cache

@@ -395,12 +395,13 @@ delivered with ``pred_taken`` set and their own target, because decode corrects
 them, so the back end never reports them.
 
 Returns are predicted from a return stack for each privilege. A return
-predicted while the stack of its privilege is empty is delivered with
-``pred_taken`` set and ``pred_target`` equal to its own ``pc``. The back end
-reports it as a mispredict, and the unit delivers nothing younger until that
-redirect or an older one arrives. A write to ``gzdomain`` that changes the
-domain empties every stack, so the first returns after its refetch are
-delivered this way.
+reached while the stack of its privilege is empty is delivered with
+``pred_taken`` set and ``pred_target`` equal to its own ``pc``, whether a
+predictor holds the return or only decode finds it. The back end reports it
+as a mispredict, and the unit delivers nothing younger until that redirect or
+an older one arrives. A write to ``gzdomain`` that changes the domain empties
+every stack, so the first returns after its refetch are delivered this way,
+and no later redirect restores a link pushed before the write.
 
 4.8 Taint field
 ---------------

@@ -37,14 +37,16 @@ The tests below fail and stay in the suite.
        FTQ keeps far behind the lookups. The kernel of
        ``top_uopc_r3_4_inner_flip`` leaves the path for 11 passes against 8
        after its inner branch turns
-   * - ``top_empty_ret_restarts``, ``top_pred_r3_5_empty_switch``
-     - some returns on an empty stack are delivered without ``pred_taken``.
-       In every case printed, no predictor holds the return: the BTB keeps
-       one owner for each branch and replaces it on a write from the other
-       domain, so a return run in both domains of a switch misses every
-       time. ``top_pred_r3_5_empty_switch`` switches the domain on every
-       pass, so all its returns miss and it measures no micro-op cache
-       restart
+   * - ``top_pred_r3_5_empty_switch``, ``top_pred_r3_5_empty_switch_8``
+     - every return on an empty stack is held, but 69 of 271 and 4 of 61
+       decode-path restarts take 13 cycles against 12. In each, the block
+       after the restart block is cut at a return by P2 while the restart
+       block is in the aligner, and the aligner picks nothing in the cycle
+       of the cut's kill nor in the next one, in which it masks the buffered
+       windows. The first test switches the domain on every pass, so no
+       restart is served from the micro-op cache (section 1.4, one BTB owner
+       for each branch). The second switches on every eighth pass, and its
+       224 restarts from the micro-op cache all take 8 cycles
    * - ``top_cond_dense``
      - TAGE keeps a direction for each block start and slot, so a constant
        conditional met in a block that only starts after a mispredict, or
@@ -228,10 +230,15 @@ mended.
        the kept next entry holds no instruction start before the tail, so
        nothing passes, but a stale BTB slot that calls a 2-byte return 4
        bytes long would let the instruction behind it through. A rewind held
-       back by a cut is overwritten by a new rewind in the same cycle, a cut
-       is dropped when a correction or redirect acts in the same cycle, and
+       back by a cut is overwritten by a new rewind in the same cycle, and
        decoded lanes past a cut still reach the build port of the merge
-       stage. The 2-byte return in the last halfword is reached only at the
+       stage. A back-end redirect or correction acting in the cycle of a cut
+       wins and drops it. A back-end redirect empties every stage, and a
+       correction of an older block kills the cut block, but a micro-op
+       cache correction of the cut block at a position behind its return
+       would let the micro-ops up to that position through. This was found
+       by reading the restart select, and no unit test sends a cut with a
+       correction or a redirect in one cycle. The 2-byte return in the last halfword is reached only at the
        top level (``top_uopc_rand_2``)
    * - Held kill of a full FTQ's youngest entry
      - a micro-op cache correction of the youngest entry of a full FTQ kills
@@ -242,17 +249,21 @@ mended.
    * - One BTB owner for each branch
      - a BTB entry carries one privilege and domain, and a write from
        another domain replaces it, so a return run in both domains of a
-       switch is never predicted (``top_empty_ret_restarts``)
+       switch is never predicted. On an empty stack the aligner still stops
+       fetch at such a return (``top_empty_ret_restarts``), but its block
+       is never served from the micro-op cache, because its line ends before
+       the block that P0 predicts
+   * - Return before the end of a micro-op cache line
+     - a line built while the return stack held links can hold a return
+       that no predictor holds before the line's end. A later hit on that
+       line with an empty stack delivers the return without ``pred_taken``
+       and the micro-ops behind it, which the back end then flushes as
+       after a mispredict. No test builds such a line and then reaches it
+       on an empty stack
    * - BTB lookup beside a write
      - a lookup of another set in the cycle of a BTB training read loses its
        whole bank, and one that loses a way to a write misses the branch in
        that way. A lost answer never overrides P0
-   * - Return stack clear after a domain switch
-     - the clear of every stack is applied in the cycle of the first
-       redirect after the switch, but that redirect repairs the stack one
-       cycle later from a checkpoint taken before the switch, which can
-       restore the old count. ``top_pred_r2_4_domain_ras`` met this on one
-       branch of this round's work and passes on the merged design
    * - TAGE directions by block
      - TAGE keeps two directions for each block start and history, not one
        for each branch. A block that starts only after a mispredict (in

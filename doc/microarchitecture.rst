@@ -310,7 +310,9 @@ keeps them.
   leaves no micro-BTB entry.
 - A domain switch makes the return stacks of every privilege empty before the
   first prediction in the new domain, so a return in the new domain stalls
-  until it resolves.
+  until it resolves. Each stack checkpoint carries a clear epoch, and a
+  repair from a checkpoint taken before the last clear restores an empty
+  stack, so no repair after the switch undoes the clear.
 - The landing-pad hold keeps the resolved state of the jump with its target
   block, so a resolution that arrives first releases the block when it reaches
   the guard.
@@ -331,9 +333,11 @@ keeps them.
   return stack keeps its top-of-stack checkpoint and overwrite repair for
   each fetch block, so a wrong path that pops twice and pushes once leaves
   its link in the entry below the restored top (known-issues list).
-- A return predicted on an empty stack ends its block and holds P0 until a
-  redirect, also in the first block after a redirect, which P2 then
-  overrides.
+- A return on an empty stack ends its block and holds P0 until a redirect,
+  also in the first block after a redirect. When a predictor holds the
+  return, P2 cuts the block at it. When only predecode finds it, the aligner
+  corrects the block at it, because every fetch block carries whether the
+  stack was empty at its start.
 
 8 Throughput Budget
 ===================

@@ -850,6 +850,11 @@ The tests are listed in the following table.
      - restarts into returns on the stacks emptied by a domain switch, held
        to 12 cycles on decode and 8 from the micro-op cache with 16 restarts
        of each (``+figure=restart_latency``), and the empty-stack check
+   * - ``top_pred_r3_5_empty_switch_8``
+     - ``r3_5_empty_switch_8``
+     - as ``top_pred_r3_5_empty_switch``, with the domain switched on every
+       eighth pass, so that restarts into the chain are also served from the
+       micro-op cache
 
 5.3 Replay, translation and kills
 ---------------------------------
@@ -1090,8 +1095,12 @@ written.
      - ``top_uopc_r3_2_pending_writes``
    * - ``mispredict_latency_decode``, ``_uopc``
      - 12, 8
-     - 12, no restart from the cache
+     - 13 (69 of 271 restarts), no restart from the cache
      - ``top_pred_r3_5_empty_switch``
+   * - ``mispredict_latency_decode``, ``_uopc``
+     - 12, 8
+     - 13 (4 of 61 restarts), 8 (224 restarts)
+     - ``top_pred_r3_5_empty_switch_8``
    * - ``link_ret_mispredicts``
      - 0
      - 314, 5, 93, 38, 0
@@ -1099,7 +1108,7 @@ written.
        ``_fused6_call``, ``_corr_calls``
    * - ``empty_ret_checked`` less the failed ones
      - all
-     - 652 of 909 held
+     - 909 of 909 held
      - ``top_empty_ret_restarts``
    * - ``cond_constant_mispredicts``
      - 0

@@ -137,6 +137,9 @@ following table. They are zero for a window with ``fault`` set.
      - Meaning
    * - ``correct``
      - the instruction raises a correction (section 3.3)
+   * - ``empty_ret``
+     - the instruction is a return on an empty stack that the block does not
+       end at (section 3.3)
    * - ``slot_hit``
      - the instruction is the predicted-taken slot and matches the prediction
    * - ``covers_end``
@@ -254,6 +257,14 @@ its predicted-taken slot. It gets ``pred_taken`` and ``pred_target`` equal to
 a direct jump, its target equals ``next_pc``. Otherwise it is corrected. A
 direct jump that is not the predicted-taken slot is also corrected.
 
+A window carries ``ras_empty`` from its block, set when the return stack was
+empty at the block's start. In such a block a return that is not the matching
+predicted-taken slot meets the empty stack and is corrected too, whether it
+is at no slot or at a slot of another kind. Its correction has the return's
+own PC as ``next_pc`` and ``RasNone`` as ``ras_op``, and the return is
+delivered with ``pred_taken`` set and its own PC as ``pred_target``. gz_nextpc
+holds P0 on it until the next restart.
+
 A correction is registered at A1 and presented on ``dec_corr_o`` for one cycle
 with the fields in the following table. The corrected instruction is the last
 lane of its group and is delivered.
@@ -267,10 +278,11 @@ lane of its group and is delivered.
    * - ``pos``
      - position of the corrected instruction
    * - ``next_pc``
-     - the target of a direct jump, ``pc + len`` for any other instruction
+     - the target of a direct jump, the return's own PC for a return on an
+       empty stack, ``pc + len`` for any other instruction
    * - ``cfi``, ``ras_op``
      - kind and RAS action of the instruction, ``CfiNone`` for a
-       non-branch
+       non-branch, and ``RasNone`` for a return on an empty stack
    * - ``len``
      - ``CfiLen2`` for a compressed instruction, ``CfiLen4`` otherwise
    * - ``link``

@@ -214,7 +214,9 @@ Fetch reads the oldest unfetched entry. When no entry is unfetched, the block
 of P0 is presented on ``fetch_req_o`` in the same cycle. A presented block
 stays unchanged until it is taken, unless a restart, override or rewind acts.
 ``fetch_req_o.uopc_mode`` is the mode of the latest rewind, and is 0 after
-reset and after every back-end redirect and decode correction. A block that
+reset and after every back-end redirect and decode correction.
+``fetch_req_o.ras_empty`` is set when the block's checkpoint count is zero.
+It travels with the block's windows to the aligner (section 3.5). A block that
 ends at a taken return in its last halfword is always presented with
 ``uopc_mode`` clear. The micro-op cache holds a block whose last instruction
 crosses the line until a block after it hits, and P0 allocates nothing
@@ -327,7 +329,28 @@ The aligner and the merge stage keep the cut until the next kill or flush,
 drop every micro-op after ``cut_o.last``, and deliver the micro-op at
 ``cut_o.last`` with ``pred_taken`` set and its own PC as ``pred_target``.
 
-3.5 Histories
+3.5 Return found by predecode on an empty stack
+-----------------------------------------------
+
+A return that no predictor holds ends no block, so neither P0 nor P2 finds
+it. A block ends at its first predicted call or return, so a return before
+the block's end meets the stack of the block's checkpoint, and it meets an
+empty stack exactly when ``ras_empty`` is set. The aligner then corrects the
+block at the return, with kind ``CfiRet``, no stack action (``ras_op`` is
+``RasNone``) and the return's own PC as the next PC, and delivers the return
+with ``pred_taken`` set and its own PC as ``pred_target``. The same holds for
+a return at a BTB slot of another kind. Only such a correction names a
+return without a pop, and gz_nextpc acts on it as on any correction, with
+P0 held from that cycle until the next restart, as after a cut. The aligner
+drops the rest of the block as after every correction, so nothing behind the
+return is delivered. The correction writes the return into the FTQ entry as
+a corrected end, so training gives it a BTB entry at commit.
+
+A line of the micro-op cache that was built while the stack held links can
+hold such a return before its end. A hit on that line is not stopped at the
+return (Known Issues, section 1.4).
+
+3.6 Histories
 -------------
 
 A block that leaves P3 without being killed updates the TAGE histories with
@@ -340,7 +363,7 @@ position. For a resolution the step counts the conditional slots before the
 position and the resolved branch when it is conditional. An override sends
 its own block's step.
 
-3.6 Commit and training
+3.7 Commit and training
 -----------------------
 
 ``commit_i`` is registered on every edge. When the head entry is strictly
@@ -383,7 +406,7 @@ during its sweep after reset, whether or not the block trains TAGE. The
 micro-BTB is written only from this read, so a block on a path that is
 squashed later leaves no entry. Its entry keeps the block's length.
 
-3.7 Start after reset
+3.8 Start after reset
 ---------------------
 
 After reset nothing is fetched until the first trap-port transfer. Its block
@@ -408,11 +431,11 @@ stored in the layout of ``gz_fetch_req_t``.
    * - block
      - P0, restart, override
      - start PC, end offset, taken, kind, length of the end, crossing, next
-       PC, privilege, force_taint, redirect
+       PC, privilege, force_taint, redirect, ``ras_empty``
    * - ``ras``
      - P0
      - stack checkpoint before the block: privilege, top (5), count (6), top
-       entry (64)
+       entry (64), clear epoch (2)
    * - ``domain``, ``ubtb_hit``, ``ras_underflow``
      - P0
      - domain of the prediction, micro-BTB hit, return on an empty stack
@@ -528,9 +551,12 @@ restart position. The actions are listed in the following table.
 
 A trap repairs the stack of the old privilege, and P0 continues with the
 stack of the new one. A domain switch sets every count to zero at once and
-again after the repair of the next back-end redirect, which is the switch's
-refetch. A return predicted on an empty stack gets its own PC as the next PC
-and holds P0 until a restart.
+again in the cycle of the next back-end redirect, which is the switch's
+refetch. Every checkpoint carries the clear epoch of gz_ras, and a repair
+from a checkpoint of an older epoch restores an empty stack, so no repair
+after the clear, in its cycle or later, brings back a count from before the
+switch. A return predicted on an empty stack, or corrected on one by the
+aligner, gets its own PC as the next PC and holds P0 until a restart.
 
 6 Return Stack Port
 ===================
@@ -547,13 +573,13 @@ table.
      - Meaning
    * - ``ras_clear_o``
      - every count to zero
-   * - ``ras_repair_o`` and ``ras_repair_{priv,top,count,value,op,link}_o``
+   * - ``ras_repair_o`` and ``ras_repair_{priv,top,count,value,epoch,op,link}_o``
      - checkpoint and action of a restart
    * - ``ras_priv_o``, ``ras_op_valid_o``, ``ras_op_o``, ``ras_link_o``
      - P0 privilege and the action of the allocated block
-   * - ``ras_top_i``, ``ras_count_i``, ``ras_value_i``
-     - state of the P0 stack after this cycle's repair, which is also the
-       checkpoint of the P0 block
+   * - ``ras_top_i``, ``ras_count_i``, ``ras_value_i``, ``ras_epoch_i``
+     - state of the P0 stack after this cycle's repair and the current clear
+       epoch, which are also the checkpoint of the P0 block
 
 7 Domains and Flushes
 =====================
@@ -759,7 +785,7 @@ are left out of synthesis.
 
 ``dv/nextpc/tb_gz_nextpc.sv`` drives gz_nextpc with predictors that hold no
 branch, so every block is sequential. Its FTQ model picks the expected
-redirect winner, frees entries on the commit timing of section 3.6 and checks
+redirect winner, frees entries on the commit timing of section 3.7 and checks
 every fetch request, ``flush_o``, ``kill_o``, ``inval_o``, ``ftq_head_o`` and
 every training read. The back-end model reports only on blocks fetched at
 least 6 cycles earlier, raises corrections on blocks fetched 2 to 4 cycles
@@ -788,7 +814,7 @@ at random, and ecall, sret and ``gzdomain`` writes are traps. Its checks are the
   no difference is kept on a block that holds a return on an empty stack;
 - every micro-BTB write comes with the training read of a block that P2
   overrode or kept, and each such block is written when the rules of section
-  3.6 say so;
+  3.7 say so;
 - every history repair carries histories that the stand-in TAGE returned;
 - every BTB write names a program branch with its kind and, for a direct
   branch, its target, and every removal names an address without a branch;

@@ -24,7 +24,7 @@ return target of the P0 block and the checkpoint written with it.
 =======
 
 The ports are listed in the following table. ``PtrW`` is 5 and ``CountW`` is
-6 for 32 entries.
+6 for 32 entries, and ``EpochW`` (``RasEpochW``) is 2.
 
 .. list-table:: Ports of gz_ras.
    :header-rows: 1
@@ -37,7 +37,8 @@ The ports are listed in the following table. ``PtrW`` is 5 and ``CountW`` is
    * - ``clear_i``
      - in
      - logic
-     - every count to zero, after this cycle's repair
+     - every count to zero, after this cycle's repair, and a new epoch from
+       the next cycle
    * - ``repair_i``
      - in
      - logic
@@ -54,6 +55,10 @@ The ports are listed in the following table. ``PtrW`` is 5 and ``CountW`` is
      - in
      - ``gz_vaddr_t``
      - top entry of the checkpoint, written back at the top pointer
+   * - ``repair_epoch_i``
+     - in
+     - ``[EpochW-1:0]``
+     - epoch of the checkpoint
    * - ``repair_op_i``, ``repair_link_i``
      - in
      - ``gz_ras_op_e``, ``gz_vaddr_t``
@@ -70,6 +75,10 @@ The ports are listed in the following table. ``PtrW`` is 5 and ``CountW`` is
      - out
      - ``[PtrW-1:0]``, ``[CountW-1:0]``, ``gz_vaddr_t``
      - state of the P0 stack after the repair
+   * - ``epoch_o``
+     - out
+     - ``[EpochW-1:0]``
+     - current epoch, written into the checkpoint of the P0 block
 
 3 Operations
 ============
@@ -112,9 +121,20 @@ ahead of the row decode.
 
 A trap repairs the stack of the old privilege to its checkpoint at the trap
 position, and P0 then uses the stack of the new privilege, which is left as
-it was. ``clear_i`` is asserted by gz_nextpc on a domain switch and again
-with the repair of the switch's refetch, so every stack is empty before the
+it was. ``clear_i`` is asserted by gz_nextpc on a domain switch and again in
+the cycle of the next back-end redirect, so every stack is empty before the
 first prediction in the new domain.
+
+A clear also starts a new epoch, and every checkpoint carries the epoch in
+which it was taken. A repair whose checkpoint epoch differs from the current
+one takes the count as zero before it applies its action, so a repair from a
+checkpoint taken before the last clear restores an empty stack, whether it
+comes in the cycle of the clear or any cycle after it. The FTQ entries
+older than a switch's refetch have committed before the next switch, so no
+checkpoint in use has seen more than three clears, and two bits tell every
+such checkpoint from a current one. A checkpoint taken in the cycle of a
+clear shows an empty stack and the old epoch, which restores the same empty
+stack.
 
 5 Assertions
 ============
@@ -143,7 +163,14 @@ The concurrent assertions of the unit are listed in the following table.
 6 Verification
 ==============
 
-gz_ras has no bench of its own. It is the real unit in the gz_nextpc
+The bench ``dv/nextpc/tb_gz_ras.sv`` checks the top pointer, the count and
+the top entry of the P0 stack in every cycle against a model that keeps the
+entries of each stack and counts clears without bound. Its directed cases
+put the clear and a repair from an older checkpoint in adjacent cycles, in
+both orders and in one cycle, for each privilege, and then 40,000 random
+cycles follow, in which about 7,100 of some 10,000 repairs come from a
+checkpoint older than the last clear (``ras_clear_repair_seed1``,
+``ras_clear_repair_seed2``). gz_ras is also the real unit in the gz_nextpc
 prediction bench, whose stack model checks every predicted return target
 (``nextpc_ras_overflow_trap``, ``nextpc_underflow_stall``,
 ``nextpc_domain_switch``). The links of compressed and fused calls are
@@ -151,7 +178,8 @@ checked at the top level by ``top_weak_rvc_return`` and
 ``top_weak_fused_link``, and the empty-stack hold after a restart by
 ``top_pred_ras_empty_restart``.
 
-``make synth-gz_ras`` meets 400 MHz at the ASAP7 slow corner with a worst
+The figures below were measured before the epoch was added and were not
+measured again. ``make synth-gz_ras`` meets 400 MHz at the ASAP7 slow corner with a worst
 setup slack of +40.7 ps, on the path from ``repair_top_i`` to an entry that
 a repair writes, in 28,605 cells of which 6,369 are registers. The
 synthesis estimate of the layout misses the clock by 16 ps, on the path from

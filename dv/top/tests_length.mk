@@ -69,3 +69,9 @@ $(eval $(call gz_top_test,top_cond_dense,cond_dense,1,+figure=branch_accuracy +c
 # in top_empty_ret_restarts.
 $(eval $(call gz_top_test,top_pred_r3_5_empty_switch,r3_5_empty_switch,1,$(TOP_FIGURE) +figure=restart_latency +class_samples_min=16 \
   +empty_check=1 +empty_warm=3 +empty_min=100 +require=csr_write$(comma)mispredict_correct_path))
+
+# As top_pred_r3_5_empty_switch with the domain switched on every eighth pass,
+# so that between two switches the chain's blocks are held by the BTB and the
+# micro-op cache, and restarts into them are also measured from the cache.
+$(eval $(call gz_top_test,top_pred_r3_5_empty_switch_8,r3_5_empty_switch_8,1,$(TOP_FIGURE) +figure=restart_latency +class_samples_min=16 \
+  +empty_check=1 +empty_warm=3 +empty_min=100 +require=csr_write$(comma)mispredict_correct_path))
