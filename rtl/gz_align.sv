@@ -191,6 +191,7 @@ module gz_align
     new_entry.next_pc     = window_i.next_pc;
     new_entry.force_taint = window_i.force_taint && window_i.block_first;
     new_entry.ras_empty   = window_i.ras_empty;
+    new_entry.len         = window_i.len;
   end
 
   // ===========================================================================

@@ -135,6 +135,7 @@ module gz_align_boundary
         window_i.cfi,
         window_i.next_pc,
         window_i.ras_empty,
+        window_i.len,
         window_i.fault != FaultNone
       );
     end

@@ -157,6 +157,7 @@ module gz_align_pick
       head_i.cfi,
       head_i.next_pc,
       head_i.ras_empty,
+      head_i.len,
       head_fault || next_fault
   );
 

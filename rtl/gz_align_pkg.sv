@@ -78,6 +78,7 @@ package gz_align_pkg;
     gz_vaddr_t                        next_pc;
     logic                             force_taint;
     logic                             ras_empty;
+    gz_cfi_len_e                      len;
   } gz_align_entry_t;
 
   // ===========================================================================
@@ -239,7 +240,7 @@ package gz_align_pkg;
   function automatic gz_align_half_t gz_align_check(
       input logic [InstrW-1:0] instr, input gz_vaddr_t pc, input gz_half_off_t line_off,
       input gz_half_off_t end_offset, input logic taken, input gz_cfi_e cfi,
-      input gz_vaddr_t next_pc, input logic ras_empty, input logic faulted);
+      input gz_vaddr_t next_pc, input logic ras_empty, input gz_cfi_len_e len, input logic faulted);
     gz_align_half_t result;
     // verilator lint_off UNUSEDSIGNAL
     // the RAS action is not checked here
@@ -257,6 +258,10 @@ package gz_align_pkg;
     slot = taken && result.covers_end;
     exact = (line_off == end_offset) && (predecode.cfi == cfi) &&
         (!predecode.direct || gz_align_sum_equals(pc, predecode.offset, next_pc));
+    // A stale BTB slot can give a compressed return on an empty stack a
+    // length of 4, and the cut behind it would then keep an entry that starts
+    // an instruction. Such a return is not the slot and is corrected.
+    if (ras_empty && predecode.cfi == CfiRet && is_long != (len != CfiLen2)) exact = 1'b0;
     // A return that the block does not end at, in a block that starts on an
     // empty stack, meets the empty stack itself, because a predicted call or
     // return would have ended the block before it.

@@ -356,6 +356,7 @@ module gz_ifetch_select #(
     f1_window_o.priv        = cand_req.priv;
     f1_window_o.force_taint = cand_req.force_taint;
     f1_window_o.ras_empty   = cand_req.ras_empty;
+    f1_window_o.len         = cand_req.len;
   end
 
   // ===========================================================================

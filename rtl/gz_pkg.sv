@@ -607,6 +607,7 @@ package gz_pkg;
     logic                  force_taint;
     logic                  carry_only;
     logic                  ras_empty;
+    gz_cfi_len_e           len;
   } gz_window_t;
 
   // one instruction from the aligner to a decoder

@@ -27,6 +27,7 @@ module gz_uopc_corr
     input logic        [VaddrW-ImmW-1:0] high_up_i,
     input logic        [VaddrW-ImmW-1:0] high_down_i,
     input gz_ftq_idx_t                   ftq_idx_i,
+    input logic                          ras_empty_i,
 
     output dec_corr_t corr_o
 );
@@ -51,6 +52,7 @@ module gz_uopc_corr
   logic        [VaddrW-JumpW-1:0] high_up_q;
   logic        [VaddrW-JumpW-1:0] high_down_q;
   gz_ftq_idx_t                    ftq_idx_q;
+  logic                           ras_empty_q;
 
   always_ff @(posedge clk_i) begin
     if (take_i) begin
@@ -59,6 +61,7 @@ module gz_uopc_corr
       high_up_q   <= high_up_i;
       high_down_q <= high_down_i;
       ftq_idx_q   <= ftq_idx_i;
+      ras_empty_q <= ras_empty_i;
     end
   end
 
@@ -73,6 +76,7 @@ module gz_uopc_corr
   logic      [VaddrW-JumpW-1:0] high;
   gz_vaddr_t                    link;
   gz_vaddr_t                    target;
+  logic                         empty_ret;
 
   assign uop      = gz_uopc_expand(cuop_q, base_q, ftq_idx_q);
   assign pc_low   = {base_q[JumpW-1:6], cuop_q.offset, 1'b0};
@@ -85,7 +89,11 @@ module gz_uopc_corr
     if (low_sum[JumpW] && !cuop_q.imm[JumpW-1]) high = high_up_q;
     if (!low_sum[JumpW] && cuop_q.imm[JumpW-1]) high = high_down_q;
   end
-  assign target = {high, low_sum[JumpW-1:0]};
+  assign target    = {high, low_sum[JumpW-1:0]};
+
+  // A return on an empty stack is corrected to its own PC with no stack
+  // action, which gz_nextpc holds P0 on, as for the aligner's correction.
+  assign empty_ret = ras_empty_q && gz_uopc_cfi(uop) == CfiRet;
 
   // The correction leaves one cycle after its micro-op is picked. A kill in
   // that cycle, such as that of an older aligner correction, drops it, since
@@ -107,9 +115,9 @@ module gz_uopc_corr
         corr_o.cfi <= gz_uopc_cfi(uop);
         corr_o.len <= (uop.len == LenW'(2)) ? CfiLen2 : (uop.len == LenW'(8)) ? CfiLen8 :
             (uop.len == LenW'(6)) ? CfiLen6 : CfiLen4;
-        corr_o.ras_op <= gz_uopc_ras(uop);
+        corr_o.ras_op <= empty_ret ? RasNone : gz_uopc_ras(uop);
         corr_o.link <= link;
-        corr_o.next_pc <= (uop.op == OpJal) ? target : link;
+        corr_o.next_pc <= (uop.op == OpJal) ? target : empty_ret ? uop.pc : link;
       end
     end
   end

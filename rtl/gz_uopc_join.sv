@@ -10,7 +10,8 @@ module gz_uopc_join
     parameter type             fetch_req_t = gz_pkg::gz_fetch_req_t,
     parameter type             pkt_t       = gz_uopc_pkg::gz_uopc_cpkt_t
 ) (
-    // Only the start, index, taint and next PC of the block are read.
+    // Only the start, index, taint, stack flag and next PC of the block are
+    // read.
     /* verilator lint_off UNUSEDSIGNAL */
     input fetch_req_t req_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -122,8 +123,10 @@ module gz_uopc_join
   logic      [   JumpW-1:0] low_pc;
   logic      [     JumpW:0] low_sum;
   gz_vaddr_t                jump_target;
+  logic                     mark_ret;
 
   assign lane_mark = lane_pred & lane_out;
+  assign mark_ret  = gz_uopc_cfi_of(mark_cuop.op, mark_cuop.rd.idx, mark_cuop.rs1.idx) == CfiRet;
 
   always_comb begin
     mark_cuop = '0;
@@ -148,6 +151,9 @@ module gz_uopc_join
     pkt_o.lane_valid = lane_out;
     pkt_o.line       = req_i.start_pc[VaddrW-1:6];
     pkt_o.target     = (mark_cuop.op == OpJal) ? jump_target : req_i.next_pc;
+    // a return on an empty stack is predicted to its own PC
+    if (req_i.ras_empty && mark_ret)
+      pkt_o.target = {req_i.start_pc[VaddrW-1:6], mark_cuop.offset, 1'b0};
     for (int lane = 0; lane < int'(PktLanes); lane++) begin
       pkt_o.lane[lane].pred_taken = lane_mark[lane];
       pkt_o.lane[lane].taint      = lane_taint[lane];

@@ -183,6 +183,7 @@ module gz_uopc_lookup
       logic          [LineUops-1:0] last_kept;
       logic          [LineUops-1:0] direct;
       logic          [LineUops-1:0] exact;
+      logic          [LineUops-1:0] ret_empty;
       logic          [LineUops-1:0] slot_ok;
       logic          [   LaneW-1:0] last;
       gz_half_off_t                 last_off;
@@ -202,10 +203,13 @@ module gz_uopc_lookup
         if (data[slot].op == OpAuipcJalr) begin
           slot_off = data[slot].offset + ((data[slot].instr[1:0] == 2'b11) ? 5'd2 : 5'd1);
         end
-        cfi = gz_uopc_cfi_of(data[slot].op, data[slot].rd.idx, data[slot].rs1.idx);
-        keep[slot] = slot < int'(count) && data[slot].offset <= req_i.end_offset;
-        direct[slot] = data[slot].op == OpJal;
-        exact[slot] = slot_off == req_i.end_offset && cfi == req_i.cfi;
+        cfi             = gz_uopc_cfi_of(data[slot].op, data[slot].rd.idx, data[slot].rs1.idx);
+        keep[slot]      = slot < int'(count) && data[slot].offset <= req_i.end_offset;
+        direct[slot]    = data[slot].op == OpJal;
+        exact[slot]     = slot_off == req_i.end_offset && cfi == req_i.cfi;
+        ret_empty[slot] = req_i.ras_empty && cfi == CfiRet;
+        if (ret_empty[slot] && (data[slot].instr[1:0] == 2'b11) != (req_i.len != CfiLen2))
+          exact[slot] = 1'b0;
         col_check[col].lanes[slot] = slot < int'(count);
       end
 
@@ -237,14 +241,17 @@ module gz_uopc_lookup
                              carry[JumpW-1] ? next_up : next_down);
 
       // A micro-op at the slot must match the prediction, and a direct jump
-      // anywhere else is an unpredicted jump.
+      // anywhere else is an unpredicted jump. In a block that starts on an
+      // empty stack, every other return meets the empty stack, so it is
+      // corrected to itself and delivered predicted taken, as decode does.
       slot_ok = exact & ~(direct &{LineUops{!target_ok}});
       col_check[col].at_slot = line_flags(
         keep,
-        keep & ((last_kept & ~slot_ok) | (~last_kept & direct)),
-        keep & (direct | (last_kept & exact))
+        keep & ((last_kept & ~slot_ok) | (~last_kept & (direct | ret_empty))),
+        keep & (direct | ret_empty | (last_kept & exact))
       );
-      col_check[col].before_slot = line_flags(keep, keep & direct, keep & direct);
+      col_check[col].before_slot =
+          line_flags(keep, keep & (direct | ret_empty), keep & (direct | ret_empty));
       col_check[col].any_kept = keep[0];
 
       last = LaneW'(count - 1'b1);

@@ -299,6 +299,7 @@ module tb_ifetch;
       item.window.end_offset = request.end_offset;
       item.window.taken = request.taken;
       item.window.cfi = request.cfi;
+      item.window.len = request.len;
       item.window.crosses = request.crosses;
       item.window.next_pc = request.next_pc;
       item.window.priv = request.priv;
