@@ -40,6 +40,18 @@ module tb_gz_uopc_probe (
     if (rst_ni && gz_uopc.fetch_req_i.valid && gz_uopc.fetch_req_ready_i && gz_uopc.ready_o) uopc_lookups++;
   end
 
+  // Hits on a line that holds a return before the block end, in a block that
+  // starts on an empty stack, which the lookup corrects at that return
+  always @(posedge clk_i) begin
+    if (rst_ni && gz_uopc.f2_valid_q && !gz_uopc.f2_phase_q && gz_uopc.f2_q.req.ras_empty &&
+        gz_uopc.f2_hit && gz_uopc.f2_q.ctl.fix &&
+        gz_uopc_pkg::gz_uopc_cfi_of(gz_uopc.fix_pick.op, gz_uopc.fix_pick.rd.idx,
+                                    gz_uopc.fix_pick.rs1.idx) == gz_pkg::CfiRet) begin
+      cover_hit("uopc_empty_ret_line");
+      if (gz_uopc.f2_q.req.uopc_mode) cover_hit("uopc_empty_ret_cache_mode");
+    end
+  end
+
   // Blocks that gz_merge takes from the packet queue, read through the
   // unit's own pkt_o handshake so that no probe wire is needed for them.
   always @(posedge clk_i) begin

@@ -75,3 +75,10 @@ $(eval $(call gz_top_test,top_pred_r3_5_empty_switch,r3_5_empty_switch,1,$(TOP_F
 # micro-op cache, and restarts into them are also measured from the cache.
 $(eval $(call gz_top_test,top_pred_r3_5_empty_switch_8,r3_5_empty_switch_8,1,$(TOP_FIGURE) +figure=restart_latency +class_samples_min=16 \
   +empty_check=1 +empty_warm=3 +empty_min=100 +require=csr_write$(comma)mispredict_correct_path))
+
+# A line of the micro-op cache built below a call holds a return that falls
+# through to the next instruction. After a predictor flush and two domain
+# writes the line is hit on an empty stack, and the micro-op cache must stop
+# at the return as decode does. Every return on the empty stack is checked.
+$(eval $(call gz_top_test,top_empty_ret_uopc_line,uopc_empty_ret,1,+empty_check=1 +empty_warm=0 +empty_min=20 \
+  +require=uopc_empty_ret_line$(comma)csr_write))
