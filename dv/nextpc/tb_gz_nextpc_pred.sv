@@ -409,6 +409,16 @@ module tb_gz_nextpc_pred;
   gz_ftq_idx_t rewind_sent_idx;
   logic        rewind_sent_mode;
 
+  // With collide set, a block runs only in a cycle in which P2 finds a cut
+  // for the next cycle, or once it has waited CollideWait cycles, so that
+  // its redirect or correction acts in the cycle of the cut.
+  localparam int unsigned CollideWait = 24;
+
+  bit          collide;
+  int unsigned collide_last;
+  int unsigned cut_redirects;
+  int unsigned cut_corrections;
+
   // a decode correction held for the cycle after a cache correction of the
   // block behind it
   int unsigned  pair_percent;
@@ -1152,6 +1162,12 @@ module tb_gz_nextpc_pred;
 
       if (u_dut.cut) on_cut();
 
+      // a cut that a redirect or a correction acting in its cycle drops
+      if (u_dut.u_restart.p3_act_q && u_dut.u_restart.cut_q) begin
+        if (u_dut.redirect_valid) cut_redirects++;
+        else if (u_dut.correct) cut_corrections++;
+      end
+
       // The override is an event of the design, which the model follows.
       if (u_dut.override) begin
         if (lost_idx[u_dut.u_stage.p3_q.block.ftq_idx] && !u_dut.u_stage.p3_q.underflow)
@@ -1226,7 +1242,9 @@ module tb_gz_nextpc_pred;
     if (pair_pending) begin
       pair_pending = 1'b0;
       send_correction(pair_at, pair_offset, pair_kind, pair_target, 1);
-    end else begin
+    end else if (!collide || (u_dut.u_stage.p3_act_o && u_dut.u_stage.p3_cut_o) ||
+                 cycle >= collide_last + CollideWait) begin
+      collide_last = cycle;
       execute();
     end
 
@@ -1514,6 +1532,42 @@ module tb_gz_nextpc_pred;
     if (p2_checked < 100) fail("too few blocks checked against P2");
   endtask
 
+  // A ring of 48 lines, more than the micro-BTB keeps, that nothing calls,
+  // so every return meets an empty stack and is cut at P2 or ended at P0. A
+  // conditional of random direction and a jump to the next line, missing
+  // from the BTB in a third of the lines, precede each return by several
+  // blocks. Blocks run only beside a cut, so mispredicts and corrections of
+  // older blocks act in the cycle of a cut and must drop it: the blocks are
+  // checked against the program, and a held stall would hang the run.
+  task automatic test_cut_collide();
+    localparam int Lines = 48;
+    gz_vaddr_t base;
+    base    = 64'h0060_0000;
+    halt_pc = '1;
+    for (int line = 0; line < Lines; line++) begin
+      gz_vaddr_t start;
+      start = base + 64'(line) * 64'h40;
+      add(start + 64'h4, InsCond, base + 64'((line + 7) % Lines) * 64'h40 + 64'h8,
+          $urandom_range(0, 3) == 0, 1'b1);
+      if (line % 6 == 5) add(start + 64'h14, InsRet, '0, 1'b1, 1'b1);
+      else add(start + 64'h14, InsJump, start + 64'h40, 1'b1, $urandom_range(0, 2) != 0);
+      set_directions(start, 2'($urandom));
+      set_directions(base + 64'(line) * 64'h40 + 64'h8, 2'($urandom));
+    end
+    add(base + 64'(Lines) * 64'h40 + 64'h14, InsJump, base, 1'b1, 1'b1);
+    collide = 1;
+    start(base, PrivU);
+    for (int link = 0; link < 4000; link++)
+      arch_stack.push_back(base + 64'($urandom_range(0, Lines - 1)) * 64'h40);
+    repeat (20000) next_cycle();
+    collide = 0;
+    $display("FIGURE nextpc_pred cut_collide: %0d cuts dropped by a redirect, %0d by a correction",
+             cut_redirects, cut_corrections);
+    if (cuts < 100) fail($sformatf("%0d cuts, too few", cuts));
+    if (cut_redirects < 20) fail($sformatf("%0d cuts with a redirect, too few", cut_redirects));
+    if (cut_corrections < 20) fail($sformatf("%0d cuts with a correction, too few", cut_corrections));
+  endtask
+
   // Sixteen lines of random conditionals and jumps, some missing from the BTB,
   // with random TAGE directions, rewinds, landing-pad holds and commit delay.
   // A ring of 48 lines, each left by a jump that the BTB never holds, so
@@ -1605,6 +1659,10 @@ module tb_gz_nextpc_pred;
     rewind_percent  = 0;
     pairs           = 0;
     pair_pending    = 1'b0;
+    collide         = 0;
+    collide_last    = 0;
+    cut_redirects   = 0;
+    cut_corrections = 0;
     commit          = '0;
     trap            = '0;
     resolve         = '0;
@@ -1637,6 +1695,7 @@ module tb_gz_nextpc_pred;
       "p2_rules":         test_p2_rules();
       "soak":             test_soak();
       "corr_pair":        test_corr_pair();
+      "cut_collide":      test_cut_collide();
       default:            fail($sformatf("unknown test %s", name));
     endcase
     repeat (4) next_cycle();

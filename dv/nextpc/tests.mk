@@ -43,3 +43,6 @@ RAS_TB := dv/nextpc/tb_gz_ras.f
 
 $(eval $(call gz_sim_test,ras_clear_repair_seed1,$(RAS_TB),tb_gz_ras,1,))
 $(eval $(call gz_sim_test,ras_clear_repair_seed2,$(RAS_TB),tb_gz_ras,2,))
+
+# mispredicts and corrections of older blocks in the cycle of a cut
+$(eval $(call gz_sim_test,nextpc_cut_collide,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,7,+test=cut_collide))
