@@ -646,7 +646,9 @@ return stack and the empty-stack cut are listed in the following table.
      - ``ras_clear_repair_seed1``, ``ras_clear_repair_seed2`` (clear and
        repair in adjacent cycles in both orders and in one cycle, against
        the bench's stack model), ``nextpc_domain_switch``,
-       ``top_pred_r2_4_domain_ras``
+       ``top_pred_r2_4_domain_ras``, ``top_ras_clear_repair`` and
+       ``top_ras_clear_repair_2`` (a mispredict in the cycle after the
+       ``gzdomain`` write, the refetch one cycle later)
    * - CR-26 (next-PC part)
      - Returns that no predictor holds, such as a return run in both
        domains of a switch, are delivered on an empty stack without
@@ -654,13 +656,20 @@ return stack and the empty-stack cut are listed in the following table.
        2-byte return 4 bytes long, and a cut in the cycle of a correction or
        back-end redirect, can let micro-ops past the return through
      - medium
-     - Every fetch block carries whether the stack was empty at its start,
-       and the aligner corrects a return before the block's end in such a
-       block to its own address with no stack action, which holds P0 as a
-       cut does. The stale 2-byte slot and the cut beside a correction are
-       not mended and have no directed unit test yet (Known Issues, section
-       1.4, cut at a return on an empty stack)
-     - ``top_empty_ret_restarts``; ``top_pred_r3_5_empty_switch`` holds
-       every return but fails on restart latency (Known Issues, section
-       1.1), and ``top_pred_r3_5_empty_switch_8`` measures restarts from
-       the micro-op cache
+     - Every fetch block carries whether the stack was empty at its start.
+       The aligner and the micro-op cache lookup correct the first return in
+       such a block that is not its matching slot to its own address with no
+       stack action, which holds P0 as a cut does. A return slot whose BTB
+       length differs from the return is not the matching slot, so the
+       correction kills the entry that a cut kept behind a stale 4-byte
+       slot. A redirect or correction in the cycle of a cut drops it, and
+       the correction never lies behind the cut's return. A stale length
+       of 2 on a rewritten 4-byte return is left open (Known Issues,
+       section 1.4)
+     - ``top_empty_ret_restarts``, ``top_empty_ret_uopc_line``,
+       ``top_cut_stale_ret_len``, ``nextpc_cut_collide`` (redirects and
+       corrections of older blocks in the cut's cycle);
+       ``top_pred_r3_5_empty_switch`` holds every return but fails on
+       restart latency (Known Issues, section 1.1), and
+       ``top_pred_r3_5_empty_switch_8`` measures restarts from the micro-op
+       cache

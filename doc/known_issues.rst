@@ -228,18 +228,19 @@ mended.
    * - Cut at a return on an empty stack
      - any kill after a cut ends the receivers' cut. With a 4-byte return
        the kept next entry holds no instruction start before the tail, so
-       nothing passes, but a stale BTB slot that calls a 2-byte return 4
-       bytes long would let the instruction behind it through. A rewind held
-       back by a cut is overwritten by a new rewind in the same cycle, and
-       decoded lanes past a cut still reach the build port of the merge
-       stage. A back-end redirect or correction acting in the cycle of a cut
-       wins and drops it. A back-end redirect empties every stage, and a
-       correction of an older block kills the cut block, but a micro-op
-       cache correction of the cut block at a position behind its return
-       would let the micro-ops up to that position through. This was found
-       by reading the restart select, and no unit test sends a cut with a
-       correction or a redirect in one cycle. The 2-byte return in the last halfword is reached only at the
-       top level (``top_uopc_rand_2``)
+       nothing passes. A rewind held back by a cut is overwritten by a new
+       rewind in the same cycle, and decoded lanes past a cut still reach
+       the build port of the merge stage. The 2-byte return in the last
+       halfword is reached only at the top level (``top_uopc_rand_2``)
+   * - Stale length 2 on a 4-byte return
+     - when code is rewritten so that a compressed return in the last
+       halfword becomes a 4-byte return, the BTB keeps the length of 2.
+       Found at P2 in a block that P0 ran to the line end, the return is
+       then cut without keeping the next entry, which holds its second
+       half, and the unit would wait for that half with P0 held. This was
+       found by reading the cut rules. A rewritten return reached through
+       the micro-BTB was run by hand and passes, because fetch takes the
+       crossing window there, and no test reaches the P2 case
    * - Held kill of a full FTQ's youngest entry
      - a micro-op cache correction of the youngest entry of a full FTQ kills
        from the entry after it, which is the head, so gz_nextpc holds that
@@ -253,13 +254,6 @@ mended.
        fetch at such a return (``top_empty_ret_restarts``), but its block
        is never served from the micro-op cache, because its line ends before
        the block that P0 predicts
-   * - Return before the end of a micro-op cache line
-     - a line built while the return stack held links can hold a return
-       that no predictor holds before the line's end. A later hit on that
-       line with an empty stack delivers the return without ``pred_taken``
-       and the micro-ops behind it, which the back end then flushes as
-       after a mispredict. No test builds such a line and then reaches it
-       on an empty stack
    * - BTB lookup beside a write
      - a lookup of another set in the cycle of a BTB training read loses its
        whole bank, and one that loses a way to a write misses the branch in

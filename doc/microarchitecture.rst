@@ -337,7 +337,9 @@ keeps them.
   also in the first block after a redirect. When a predictor holds the
   return, P2 cuts the block at it. When only predecode finds it, the aligner
   corrects the block at it, because every fetch block carries whether the
-  stack was empty at its start.
+  stack was empty at its start. The micro-op cache lookup applies the same
+  rule to a cached line that holds such a return, and both treat a return
+  slot whose predicted length differs from the return as no slot.
 
 8 Throughput Budget
 ===================

@@ -841,6 +841,12 @@ The tests are listed in the following table.
      - returns on an empty stack in the first block after mispredicts,
        traps, decode corrections and P2 overrides, the last two with more
        blocks than the micro-BTB holds
+   * - ``top_empty_ret_uopc_line``
+     - ``uopc_empty_ret``
+     - a line built below a call holds a return that falls through, and is
+       hit on an empty stack after a predictor flush and two domain writes.
+       Every return on the empty stack is checked, and the cover point
+       ``uopc_empty_ret_line`` counts the hits corrected at the return
    * - ``top_cond_dense``
      - ``cond_dense``
      - lines of three, four and five conditionals, the constant ones behind

@@ -265,6 +265,14 @@ own PC as ``next_pc`` and ``RasNone`` as ``ras_op``, and the return is
 delivered with ``pred_taken`` set and its own PC as ``pred_target``. gz_nextpc
 holds P0 on it until the next restart.
 
+A window also carries ``len``, the length that the block's prediction gives
+the instruction at ``end_offset``. In a block with ``ras_empty`` set, a return
+at the slot whose own length differs from ``len`` is not the matching slot
+and is corrected as above. A stale BTB slot can give a compressed return in
+the last halfword a length of 4, and the cut then keeps the next entry,
+whose halfword 0 starts an instruction. The correction kills that entry, so
+no later kill can let the instruction through.
+
 A correction is registered at A1 and presented on ``dec_corr_o`` for one cycle
 with the fields in the following table. The corrected instruction is the last
 lane of its group and is delivered.

@@ -320,6 +320,11 @@ restart, a decode correction at a position behind the return is ignored,
 because it comes from an instruction that the cut drops, such as a jump in
 the kept next entry.
 
+When a stale BTB slot gives a compressed return in the last halfword a
+length of 4, the cut keeps the next entry all the same. The aligner and the
+micro-op cache then correct the block at the return, because its length
+differs from the slot's, and that correction kills the kept entry.
+
 A 2-byte return in the last halfword is cut without keeping the next entry.
 An instruction starts at halfword 0 of that entry, and a later kill that
 refetches it, such as a rewind of an older block, ends the receivers' cut
@@ -347,8 +352,9 @@ return is delivered. The correction writes the return into the FTQ entry as
 a corrected end, so training gives it a BTB entry at commit.
 
 A line of the micro-op cache that was built while the stack held links can
-hold such a return before its end. A hit on that line is not stopped at the
-return (Known Issues, section 1.4).
+hold such a return before its end. The micro-op cache corrects a hit on that
+line at the return in the same way, so the same correction reaches gz_nextpc
+from either port.
 
 3.6 Histories
 -------------
@@ -472,7 +478,12 @@ stored in the layout of ``gz_fetch_req_t``.
 
 In one cycle the unit acts on one of a back-end redirect, a decode
 correction and an override or cut, in that order of priority. A rewind may
-act in the same cycle as an override. The back-end sources are arbitrated as
+act in the same cycle as an override. A cut beaten by a redirect or a
+correction is dropped. A redirect empties every stage, and a correction of
+an older block kills the cut block. The aligner sees the cut block only
+from the cut cycle on, and the micro-op cache corrects a block on an empty
+stack no later than its first return, so a correction of the cut block
+itself never lies behind the return. The back-end sources are arbitrated as
 before: the oldest position wins, and at one position the trap wins, then the
 mistaint, then resolution lane 0, then lane 1.
 
@@ -893,6 +904,11 @@ The tests of both benches are listed in the following table and run with
    * - ``nextpc_lost_bank_seed1``, ``seed2``
      - the random soak with a lost BTB bank in 10% and 20% of lookups, the
        second with slow training writes
+   * - ``nextpc_cut_collide``
+     - a ring of 48 lines that nothing calls, with a return every sixth
+       line, random conditionals and uncached jumps. Blocks run only in the
+       cycle before a cut, so that their mispredicts and corrections act in
+       the cut's cycle, and the run fails below 20 cuts dropped by each
 
 10.3 Proofs
 -----------

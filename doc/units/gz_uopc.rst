@@ -470,6 +470,17 @@ the end is an unpredicted jump. In both cases the block is delivered up to
 that micro-op and ``corr_o`` is raised two cycles after F2 with the target of
 a direct jump, or the address after the micro-op otherwise.
 
+A block with ``ras_empty`` set starts on an empty return stack, and every
+return in it that is not its matching predicted-taken slot meets that empty
+stack. The first such return is checked like an unpredicted jump: the block
+is delivered up to the return, which gets ``pred_taken`` and its own PC as
+the packet target, and ``corr_o`` gives the return's own PC as ``next_pc``
+and ``RasNone`` as ``ras_op``, as the aligner's correction does. A return at
+the slot whose length differs from the predicted length is not the matching
+slot. A line built while the stack held links can hold such a return before
+its end, and a block on the decode path that needs this correction is left
+to decode like any other corrected block.
+
 The checks run in F1 on every column. The target of the last kept micro-op
 of a column is compared with the predicted target without a carry chain,
 bit by bit against the carry that the predicted target needs. F2 keeps the
