@@ -37,6 +37,15 @@ The tests below fail and stay in the suite.
        FTQ keeps far behind the lookups. The kernel of
        ``top_uopc_r3_4_inner_flip`` leaves the path for 11 passes against 8
        after its inner branch turns
+   * - ``top_cut_rewind``, ``top_cut_redirect``, ``top_cut_correction``
+     - the program of these tests ends each line with a return on an empty
+       stack and runs no cut. Every such return now holds fetch until it
+       resolves, so the next line's block is the first after that redirect,
+       and P2 overrides the first block after a redirect at a return on an
+       empty stack instead of cutting it. Their cover points of a cut beside
+       a rewind, a redirect or a correction are never hit, and
+       ``top_cut_rewind`` reaches no micro-op cache hit. All three passed
+       before returns that only predecode finds were held
    * - ``top_pred_r3_5_empty_switch``, ``top_pred_r3_5_empty_switch_8``
      - every return on an empty stack is held, but 69 of 271 and 4 of 61
        decode-path restarts take 13 cycles against 12. In each, the block
