@@ -174,9 +174,11 @@ module gz_nextpc_stage
   // the last halfword of a block that did not fetch its own crossing window,
   // its second half comes from the next entry, which the cut keeps. Without
   // that entry, or when nothing takes the cut, the block is overridden and
-  // refetched instead, with its crossing window. A 2-byte return there never
-  // keeps the next entry, because its halfword 0 starts an instruction that
-  // a later kill would let through once the receivers drop the cut.
+  // refetched instead, with its crossing window. A return there that the BTB
+  // gives a length of 2 is overridden as well. Its halfword 0 would start an
+  // instruction that a later kill lets through once the receivers drop the
+  // cut, and the length may be stale, in which case the crossing window
+  // completes the return.
   logic p2_fetched;
   logic p3_kept;
   logic p0_stop;
@@ -184,6 +186,7 @@ module gz_nextpc_stage
   logic stop_sel;
   logic stop_fill;
   logic stop_last;
+  logic tail_open;
   logic tail_next;
   logic keep_next;
   logic act_ok;
@@ -197,11 +200,12 @@ module gz_nextpc_stage
     stop_sel   = p2_stop && (!replace || p2_differ_underflow);
     stop_fill  = p2_stop_any && (p3_kept || p2_lost || p0_stop);
     stop_last  = p2_stop_block.end_offset == HalfOffW'(LineHalfs - 1);
-    tail_next  = stop_last && p2_stop_block.len != CfiLen2 && !p2_q.block.crosses;
+    tail_open  = stop_last && !p2_q.block.crosses;
+    tail_next  = tail_open && p2_stop_block.len != CfiLen2;
     keep_next  = tail_next && !p2_q.block.taken && (p1_valid_q || alloc_i);
 
     p3_act_o   = act_ok && (stop_sel || replace);
-    p3_cut_o   = act_ok && stop_sel && !(tail_next && !keep_next);
+    p3_cut_o   = act_ok && stop_sel && !(tail_open && !keep_next);
     p3_keep_o  = keep_next;
   end
 

@@ -82,3 +82,9 @@ $(eval $(call gz_top_test,top_pred_r3_5_empty_switch_8,r3_5_empty_switch_8,1,$(T
 # at the return as decode does. Every return on the empty stack is checked.
 $(eval $(call gz_top_test,top_empty_ret_uopc_line,uopc_empty_ret,1,+empty_check=1 +empty_warm=0 +empty_min=20 \
   +require=uopc_empty_ret_line$(comma)csr_write))
+
+# Forty compressed returns in the last halfword of their lines, which the BTB
+# learns with a length of 2, are rewritten as 4-byte returns that cross into
+# the next line. The run must not hang.
+$(eval $(call gz_top_test,top_cut_stale_ret_short,stale_ret_short,1,+empty_check=1 +empty_warm=3 +empty_min=40 \
+  +require=fence_i))
