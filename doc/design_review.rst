@@ -662,12 +662,15 @@ return stack and the empty-stack cut are listed in the following table.
        stack action, which holds P0 as a cut does. A return slot whose BTB
        length differs from the return is not the matching slot, so the
        correction kills the entry that a cut kept behind a stale 4-byte
-       slot. A redirect or correction in the cycle of a cut drops it, and
-       the correction never lies behind the cut's return. A stale length
-       of 2 on a rewritten 4-byte return is left open (Known Issues,
-       section 1.4)
+       slot. A return in the last halfword that the BTB gives a length of 2
+       is overridden with its crossing window instead of cut, so a stale
+       length of 2 on a rewritten 4-byte return no longer leaves the unit
+       waiting for its second half. A redirect or correction in the cycle
+       of a cut drops it, and the correction never lies behind the cut's
+       return
      - ``top_empty_ret_restarts``, ``top_empty_ret_uopc_line``,
-       ``top_cut_stale_ret_len``, ``nextpc_cut_collide`` (redirects and
+       ``top_cut_stale_ret_len``, ``top_cut_stale_ret_short``,
+       ``nextpc_cut_collide`` (redirects and
        corrections of older blocks in the cut's cycle);
        ``top_pred_r3_5_empty_switch`` holds every return but fails on
        restart latency (Known Issues, section 1.1), and

@@ -239,17 +239,7 @@ mended.
        the kept next entry holds no instruction start before the tail, so
        nothing passes. A rewind held back by a cut is overwritten by a new
        rewind in the same cycle, and decoded lanes past a cut still reach
-       the build port of the merge stage. The 2-byte return in the last
-       halfword is reached only at the top level (``top_uopc_rand_2``)
-   * - Stale length 2 on a 4-byte return
-     - when code is rewritten so that a compressed return in the last
-       halfword becomes a 4-byte return, the BTB keeps the length of 2.
-       Found at P2 in a block that P0 ran to the line end, the return is
-       then cut without keeping the next entry, which holds its second
-       half, and the unit would wait for that half with P0 held. This was
-       found by reading the cut rules. A rewritten return reached through
-       the micro-BTB was run by hand and passes, because fetch takes the
-       crossing window there, and no test reaches the P2 case
+       the build port of the merge stage
    * - Held kill of a full FTQ's youngest entry
      - a micro-op cache correction of the youngest entry of a full FTQ kills
        from the entry after it, which is the head, so gz_nextpc holds that

@@ -847,6 +847,12 @@ The tests are listed in the following table.
        hit on an empty stack after a predictor flush and two domain writes.
        Every return on the empty stack is checked, and the cover point
        ``uopc_empty_ret_line`` counts the hits corrected at the return
+   * - ``top_cut_stale_ret_short``
+     - ``stale_ret_short``
+     - 40 compressed returns in the last halfword of their lines, learned
+       by the BTB with a length of 2, are rewritten as 4-byte returns that
+       cross into the next line. The run must end, with every return on
+       the empty stack checked
    * - ``top_cond_dense``
      - ``cond_dense``
      - lines of three, four and five conditionals, the constant ones behind

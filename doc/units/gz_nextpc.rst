@@ -325,10 +325,13 @@ length of 4, the cut keeps the next entry all the same. The aligner and the
 micro-op cache then correct the block at the return, because its length
 differs from the slot's, and that correction kills the kept entry.
 
-A 2-byte return in the last halfword is cut without keeping the next entry.
-An instruction starts at halfword 0 of that entry, and a later kill that
-refetches it, such as a rewind of an older block, ends the receivers' cut
-and would let that instruction through.
+A return in the last halfword that the BTB gives a length of 2 is not cut
+but overridden and refetched with its crossing window. A kept next entry
+would start an instruction at its halfword 0, which a later kill that ends
+the receivers' cut, such as a rewind of an older block, would let through.
+The crossing window starts no instruction before the block's end, and it
+completes a return that a rewrite of the code has made 4 bytes long while
+the BTB still gives it 2.
 
 The aligner and the merge stage keep the cut until the next kill or flush,
 drop every micro-op after ``cut_o.last``, and deliver the micro-op at
@@ -932,8 +935,9 @@ while the FTQ is not full and takes only an existing block.
 
 The prediction bench runs 4-byte instructions at even offsets only, so no
 return sits in the last halfword and no cut keeps the next entry there. That
-case is covered by the FTQ proofs alone, and the cut of a 2-byte return in the
-last halfword is met only at the top level (``top_uopc_rand_2``). Not covered by these benches: TAGE
+case is covered by the FTQ proofs alone, and the override of a 2-byte return
+in the last halfword is met only at the top level (``top_uopc_rand_2``,
+``top_cut_stale_ret_short``). Not covered by these benches: TAGE
 training contents, the completeness of
 BTB writes (only their contents are checked), the indirect predictor,
 corrections on both ports in one cycle, the history step values, and a
