@@ -670,9 +670,9 @@ return stack and the empty-stack cut are listed in the following table.
        return
      - ``top_empty_ret_restarts``, ``top_empty_ret_uopc_line``,
        ``top_cut_stale_ret_len``, ``top_cut_stale_ret_short``,
-       ``nextpc_cut_collide`` (redirects and
-       corrections of older blocks in the cut's cycle);
-       ``top_pred_r3_5_empty_switch`` holds every return but fails on
-       restart latency (Known Issues, section 1.1), and
+       ``nextpc_cut_collide`` (redirects and corrections of older blocks in
+       the cut's cycle); ``top_pred_r3_5_empty_switch`` holds every return
+       but fails on restart latency (Known Issues, section 1.1), and
        ``top_pred_r3_5_empty_switch_8`` measures restarts from the micro-op
-       cache
+       cache. ``top_cut_rewind``, ``top_cut_redirect`` and
+       ``top_cut_correction`` reach no cut (Known Issues, section 1.1)
