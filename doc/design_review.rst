@@ -666,8 +666,9 @@ return stack and the empty-stack cut are listed in the following table.
        is overridden with its crossing window instead of cut, so a stale
        length of 2 on a rewritten 4-byte return no longer leaves the unit
        waiting for its second half. A redirect or correction in the cycle
-       of a cut drops it, and the correction never lies behind the cut's
-       return
+       of a cut drops it. Such a correction names an older block, because
+       neither the aligner nor the micro-op cache can correct the cut block
+       itself by the cut's cycle
      - ``top_empty_ret_restarts``, ``top_empty_ret_uopc_line``,
        ``top_cut_stale_ret_len``, ``top_cut_stale_ret_short``,
        ``nextpc_cut_collide`` (redirects and corrections of older blocks in

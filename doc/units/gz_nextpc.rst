@@ -483,10 +483,11 @@ In one cycle the unit acts on one of a back-end redirect, a decode
 correction and an override or cut, in that order of priority. A rewind may
 act in the same cycle as an override. A cut beaten by a redirect or a
 correction is dropped. A redirect empties every stage, and a correction of
-an older block kills the cut block. The aligner sees the cut block only
-from the cut cycle on, and the micro-op cache corrects a block on an empty
-stack no later than its first return, so a correction of the cut block
-itself never lies behind the return. The back-end sources are arbitrated as
+an older block kills the cut block. No correction of the cut block itself
+acts in the cut cycle: the aligner sees the block's first window in that
+cycle at the earliest, and the micro-op cache raises its correction two
+cycles after F2, which is no earlier than P2 of the block. A later
+correction behind the return is ignored while the cut holds. The back-end sources are arbitrated as
 before: the oldest position wins, and at one position the trap wins, then the
 mistaint, then resolution lane 0, then lane 1.
 
