@@ -659,13 +659,19 @@ listed in the following table.
      - ``top_uopcb_fill_strand``, ``top_uopcb_fill_cross``, the
        ``top_uopc_slow_*`` tests
    * - CR-23
-     - The return-stack clear of a domain switch acts at the first redirect
-       after the switch, and that redirect's repair restores a count from a
-       checkpoint taken before it
+     - The clear of a domain switch acts in the cycle of the first redirect
+       after it, and a repair from a checkpoint taken before the switch can
+       bring back the old count, so a tenant can return to an address pushed
+       by another
      - high
-     - A repair from a checkpoint older than the last clear restores an
-       empty stack
-     - ``top_ras_clear_repair``, ``top_ras_clear_repair_2``
+     - Every checkpoint carries the clear epoch of gz_ras, and a repair from
+       an older epoch restores an empty stack before it applies its action
+     - ``ras_clear_repair_seed1``, ``ras_clear_repair_seed2`` (clear and
+       repair in adjacent cycles in both orders and in one cycle, against
+       the bench's stack model), ``nextpc_domain_switch``,
+       ``top_pred_r2_4_domain_ras``, ``top_ras_clear_repair`` and
+       ``top_ras_clear_repair_2`` (a mispredict in the cycle after the
+       ``gzdomain`` write, the refetch one cycle later)
    * - CR-24
      - With 16 FTQ entries the fetch testbench reports a line installed with
        no user committed since its request and a line written into the fill
@@ -706,14 +712,26 @@ listed in the following table.
      - Open corners of the empty-stack cut: a stale 4-byte slot over a
        2-byte return, a rewind held by a cut and a new rewind, a cut in the
        cycle of a correction or redirect, decoded lanes past a cut at the
-       build port, and the held kill of a full FTQ's youngest entry
+       build port, and the held kill of a full FTQ's youngest entry. Returns
+       that no predictor holds, such as a return run in both domains of a
+       switch, are delivered on an empty stack without ``pred_taken``
      - medium
-     - Each corner is fixed or shown by a directed test to deliver, build
-       and lose nothing it must not. The merge stage takes and drops the
-       decoded lanes past a cut without passing them to the build. A rewind
-       held back by a cut is replaced by a new rewind of the same cycle only
+     - Every fetch block carries whether the stack was empty at its start.
+       The aligner and the micro-op cache lookup correct the first return in
+       such a block that is not its matching slot to its own address with no
+       stack action, which holds P0 as a cut does. A return slot whose BTB
+       length differs from the return is not the matching slot, so the
+       correction kills the entry that a cut kept behind a stale 4-byte
+       slot. A return in the last halfword that the BTB gives a length of 2
+       is overridden with its crossing window instead of cut. A redirect or
+       correction in the cycle of a cut drops it, and such a correction
+       names an older block. The merge stage takes and drops the decoded
+       lanes past a cut without passing them to the build. A rewind held
+       back by a cut is replaced by a new rewind of the same cycle only
        when the new one names an older block
-     - ``top_cut_stale_ret_len``, ``top_cut_rewind``, ``top_cut_redirect``,
+     - ``top_empty_ret_restarts``, ``top_empty_ret_uopc_line``,
+       ``top_cut_stale_ret_len``, ``top_cut_stale_ret_short``,
+       ``nextpc_cut_collide``, ``top_cut_rewind``, ``top_cut_redirect``,
        ``top_cut_correction``, ``top_cut_build_port``,
        ``top_kill_stress_5``, ``top_kill_stress_9``, ``a_build_before_cut``,
        ``uopc_merge_cut``
@@ -771,12 +789,7 @@ listed in the following table.
 
 
 10 Review of the Revised Plan after the Release-Blocker Round
-=============================================================
-
-The changes above were checked against the requirements. The findings on
-the FTQ budget, the kernels below 7.2 and the directed top-level tests are
-listed in the following table.
-
+======================================================
 .. list-table::
    :header-rows: 1
    :widths: 6 30 8 30 26

@@ -41,14 +41,25 @@ The tests below fail and stay in the suite.
        FTQ keeps far behind the lookups. The kernel of
        ``top_uopc_r3_4_inner_flip`` leaves the path for 11 passes against 8
        after its inner branch turns
-   * - ``top_empty_ret_restarts``, ``top_pred_r3_5_empty_switch``
-     - some returns on an empty stack are delivered without ``pred_taken``.
-       In every case printed, no predictor holds the return: the BTB keeps
-       one owner for each branch and replaces it on a write from the other
-       domain, so a return run in both domains of a switch misses every
-       time. ``top_pred_r3_5_empty_switch`` switches the domain on every
-       pass, so all its returns miss and it measures no micro-op cache
-       restart
+   * - ``top_cut_rewind``, ``top_cut_redirect``, ``top_cut_correction``
+     - the program of these tests ends each line with a return on an empty
+       stack and runs no cut. Every such return now holds fetch until it
+       resolves, so the next line's block is the first after that redirect,
+       and P2 overrides the first block after a redirect at a return on an
+       empty stack instead of cutting it. Their cover points of a cut beside
+       a rewind, a redirect or a correction are never hit, and
+       ``top_cut_rewind`` reaches no micro-op cache hit. All three passed
+       before returns that only predecode finds were held
+   * - ``top_pred_r3_5_empty_switch``, ``top_pred_r3_5_empty_switch_8``
+     - every return on an empty stack is held, but 69 of 271 and 4 of 61
+       decode-path restarts take 13 cycles against 12. In each, the block
+       after the restart block is cut at a return by P2 while the restart
+       block is in the aligner, and the aligner picks nothing in the cycle
+       of the cut's kill nor in the next one, in which it masks the buffered
+       windows. The first test switches the domain on every pass, so no
+       restart is served from the micro-op cache (section 1.4, one BTB owner
+       for each branch). The second switches on every eighth pass, and its
+       224 restarts from the micro-op cache all take 8 cycles
    * - ``top_weak_ras_repair``
      - a limit of the top-of-stack checkpoint and overwrite repair that the
        requirements name: a wrong path that pops twice and pushes once leaves
@@ -229,11 +240,7 @@ mended.
    * - Cut at a return on an empty stack
      - any kill after a cut ends the receivers' cut. With a 4-byte return
        the kept next entry holds no instruction start before the tail, so
-       nothing passes, but a stale BTB slot that calls a 2-byte return 4
-       bytes long would let the instruction behind it through, and a cut is
-       dropped when a correction or redirect acts in the same cycle.
-       The 2-byte return in the last halfword is reached only at the top
-       level (``top_uopc_rand_2``)
+       nothing passes
    * - Held kill of a full FTQ's youngest entry
      - a micro-op cache correction of the youngest entry of a full FTQ kills
        from the entry after it, which is the head, so gz_nextpc holds that
@@ -243,17 +250,14 @@ mended.
    * - One BTB owner for each branch
      - a BTB entry carries one privilege and domain, and a write from
        another domain replaces it, so a return run in both domains of a
-       switch is never predicted (``top_empty_ret_restarts``)
+       switch is never predicted. On an empty stack the aligner still stops
+       fetch at such a return (``top_empty_ret_restarts``), but its block
+       is never served from the micro-op cache, because its line ends before
+       the block that P0 predicts
    * - BTB lookup beside a write
      - a lookup of another set in the cycle of a BTB training read loses its
        whole bank, and one that loses a way to a write misses the branch in
        that way. A lost answer never overrides P0
-   * - Return stack clear after a domain switch
-     - the clear of every stack is applied in the cycle of the first
-       redirect after the switch, but that redirect repairs the stack one
-       cycle later from a checkpoint taken before the switch, which can
-       restore the old count. ``top_pred_r2_4_domain_ras`` met this on one
-       branch of this round's work and passes on the merged design
    * - TAGE tagged directions by block
      - the tagged tables keep two directions for each block start and
        history, and only the base keeps one counter for each branch, so a

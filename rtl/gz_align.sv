@@ -171,6 +171,8 @@ module gz_align
     new_entry.taken      = window_i.taken;
     new_entry.cfi        = window_i.cfi;
     new_entry.next_pc    = window_i.next_pc;
+    new_entry.ras_empty  = window_i.ras_empty;
+    new_entry.len        = window_i.len;
   end
 
   // ===========================================================================

@@ -355,6 +355,8 @@ module gz_ifetch_select #(
     f1_window_o.crosses     = cand_req.crosses;
     f1_window_o.next_pc     = cand_req.next_pc;
     f1_window_o.priv        = cand_req.priv;
+    f1_window_o.ras_empty   = cand_req.ras_empty;
+    f1_window_o.len         = cand_req.len;
   end
 
   // ===========================================================================

@@ -82,6 +82,7 @@ module gz_nextpc
     output logic               [  gz_pkg::RasPtrW-1:0] ras_repair_top_o,
     output logic               [gz_pkg::RasCountW-1:0] ras_repair_count_o,
     output gz_pkg::gz_vaddr_t                          ras_repair_value_o,
+    output logic               [gz_pkg::RasEpochW-1:0] ras_repair_epoch_o,
     output gz_pkg::gz_ras_op_e                         ras_repair_op_o,
     output gz_pkg::gz_vaddr_t                          ras_repair_link_o,
     output gz_pkg::gz_priv_e                           ras_priv_o,
@@ -91,6 +92,7 @@ module gz_nextpc
     input  logic               [  gz_pkg::RasPtrW-1:0] ras_top_i,
     input  logic               [gz_pkg::RasCountW-1:0] ras_count_i,
     input  gz_pkg::gz_vaddr_t                          ras_value_i,
+    input  logic               [gz_pkg::RasEpochW-1:0] ras_epoch_i,
 
     // global
     output logic                flush_o,
@@ -294,6 +296,7 @@ module gz_nextpc
   // P0 next-PC select
   // ===========================================================================
 
+  logic                              corr_empty;
   logic                              clear_pending_q;
   gz_domain_t                        domain;
   gz_vaddr_t                         p0_pc;
@@ -336,7 +339,7 @@ module gz_nextpc
       .restart_priv_i     (restart_priv_q),
       .mode_i             (mode),
       .override_pc_i      (p3_block.next_pc),
-      .p3_stall_i         ((override || cut) && p3_underflow),
+      .p3_stall_i         (((override || cut) && p3_underflow) || corr_empty),
       .lpad_stall_i       (lpad_stall_i),
       .domain_i           (policy_i.domain),
       .tage_ready_i       (tage_ready_i),
@@ -352,6 +355,7 @@ module gz_nextpc
       .ras_top_i          (ras_top_i),
       .ras_count_i        (ras_count_i),
       .ras_value_i        (ras_value_i),
+      .ras_epoch_i        (ras_epoch_i),
       .running_o          (run_q),
       .priv_o             (priv_q),
       .domain_o           (domain),
@@ -366,6 +370,11 @@ module gz_nextpc
       .ras_op_o           (p0_ras_op),
       .link_o             (p0_link)
   );
+
+  // The aligner corrects a return that only predecode found on an empty stack
+  // to its own address, and gives it no stack action, which no other
+  // correction of a return has.
+  assign corr_empty = correct && corr_q.cfi == CfiRet && corr_q.ras_op == RasNone;
 
   // A domain switch clears the stacks again with the first redirect after it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -549,6 +558,7 @@ module gz_nextpc
     ras_repair_top_o   = repair_ckpt.top;
     ras_repair_count_o = repair_ckpt.count;
     ras_repair_value_o = repair_ckpt.value;
+    ras_repair_epoch_o = repair_ckpt.epoch;
     ras_repair_op_o    = repair_op;
     ras_repair_link_o  = repair_link;
     ras_priv_o         = p0_priv;

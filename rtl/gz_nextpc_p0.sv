@@ -51,6 +51,7 @@ module gz_nextpc_p0
     input logic      [  RasPtrW-1:0] ras_top_i,
     input logic      [RasCountW-1:0] ras_count_i,
     input gz_vaddr_t                 ras_value_i,
+    input logic      [RasEpochW-1:0] ras_epoch_i,
 
     // P0 block
     output logic         running_o,
@@ -161,6 +162,7 @@ module gz_nextpc_p0
     block.priv      = p0_priv;
     block.redirect  = p0_redirect;
     block.uopc_mode = mode_i;
+    block.ras_empty = ras_count_i == '0;
     if (ubtb_use) begin
       block.end_offset = ubtb_data.end_offset;
       block.taken      = ubtb_data.taken;
@@ -179,18 +181,24 @@ module gz_nextpc_p0
     // the stack count comes late from gz_ras, so the empty test selects last
     if (underflow) block.next_pc = gz_pos_pc(p0_pc, ubtb_data.end_offset);
 
-    ckpt_o               = '{priv: p0_priv, top: ras_top_i, count: ras_count_i, value: ras_value_i};
+    ckpt_o = '{
+        priv: p0_priv,
+        top: ras_top_i,
+        count: ras_count_i,
+        value: ras_value_i,
+        epoch: ras_epoch_i
+    };
 
-    meta_o               = '0;
-    meta_o.ras           = ckpt_o;
-    meta_o.domain        = domain_q;
-    meta_o.ubtb_hit      = ubtb_use;
+    meta_o = '0;
+    meta_o.ras = ckpt_o;
+    meta_o.domain = domain_q;
+    meta_o.ubtb_hit = ubtb_use;
     meta_o.ras_underflow = underflow;
 
     // An override or cut at a return on an empty stack holds P0 from its own
     // cycle.
-    hold                 = lpad_stall_i || (ras_stall_q && !restart_i) || p3_stall_i;
-    alloc                = p0_run && !full_i && !hold;
+    hold = lpad_stall_i || (ras_stall_q && !restart_i) || p3_stall_i;
+    alloc = p0_run && !full_i && !hold;
   end
 
   // ===========================================================================

@@ -581,6 +581,7 @@ package gz_pkg;
     gz_priv_e     priv;
     logic         redirect;
     logic         uopc_mode;
+    logic         ras_empty;
   } gz_fetch_req_t;
 
   // one 32-byte window from fetch to the aligner
@@ -603,6 +604,8 @@ package gz_pkg;
     logic                  crosses;
     gz_vaddr_t             next_pc;
     gz_priv_e              priv;
+    logic                  ras_empty;
+    gz_cfi_len_e           len;
   } gz_window_t;
 
   // one instruction from the aligner to a decoder
@@ -666,6 +669,7 @@ package gz_pkg;
   localparam int unsigned IndMetaW = 16;
   localparam int unsigned RasPtrW = $clog2(GzCfg.RasDepth);
   localparam int unsigned RasCountW = $clog2(GzCfg.RasDepth + 1);
+  localparam int unsigned RasEpochW = 2;
 
   // P0 lookup of the main predictors, answered two cycles later at P2
   typedef struct packed {

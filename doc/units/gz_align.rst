@@ -141,6 +141,9 @@ following table. They are zero for a window with ``fault`` set.
      - Meaning
    * - ``correct``
      - the instruction raises a correction (section 3.3)
+   * - ``empty_ret``
+     - the instruction is a return on an empty stack that the block does not
+       end at (section 3.3)
    * - ``slot_hit``
      - the instruction is the predicted-taken slot and matches the prediction
    * - ``covers_end``
@@ -255,6 +258,22 @@ its predicted-taken slot. It gets ``pred_taken`` and ``pred_target`` equal to
 a direct jump, its target equals ``next_pc``. Otherwise it is corrected. A
 direct jump that is not the predicted-taken slot is also corrected.
 
+A window carries ``ras_empty`` from its block, set when the return stack was
+empty at the block's start. In such a block a return that is not the matching
+predicted-taken slot meets the empty stack and is corrected too, whether it
+is at no slot or at a slot of another kind. Its correction has the return's
+own PC as ``next_pc`` and ``RasNone`` as ``ras_op``, and the return is
+delivered with ``pred_taken`` set and its own PC as ``pred_target``. gz_nextpc
+holds P0 on it until the next restart.
+
+A window also carries ``len``, the length that the block's prediction gives
+the instruction at ``end_offset``. In a block with ``ras_empty`` set, a return
+at the slot whose own length differs from ``len`` is not the matching slot
+and is corrected as above. A stale BTB slot can give a compressed return in
+the last halfword a length of 4, and the cut then keeps the next entry,
+whose halfword 0 starts an instruction. The correction kills that entry, so
+no later kill can let the instruction through.
+
 A correction is registered at A1 and presented on ``dec_corr_o`` for one cycle
 with the fields in the following table. The corrected instruction is the last
 lane of its group and is delivered.
@@ -268,10 +287,11 @@ lane of its group and is delivered.
    * - ``pos``
      - position of the corrected instruction
    * - ``next_pc``
-     - the target of a direct jump, ``pc + len`` for any other instruction
+     - the target of a direct jump, the return's own PC for a return on an
+       empty stack, ``pc + len`` for any other instruction
    * - ``cfi``, ``ras_op``
      - kind and RAS action of the instruction, ``CfiNone`` for a
-       non-branch
+       non-branch, and ``RasNone`` for a return on an empty stack
    * - ``len``
      - ``CfiLen2`` for a compressed instruction, ``CfiLen4`` otherwise
    * - ``link``

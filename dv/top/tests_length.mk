@@ -69,3 +69,22 @@ $(eval $(call gz_top_test,top_cond_dense,cond_dense,1,+figure=branch_accuracy +c
 # in top_empty_ret_restarts.
 $(eval $(call gz_top_test,top_pred_r3_5_empty_switch,r3_5_empty_switch,1,$(TOP_FIGURE) +figure=restart_latency +class_samples_min=16 \
   +empty_check=1 +empty_warm=3 +empty_min=100 +require=csr_write$(comma)mispredict_correct_path))
+
+# As top_pred_r3_5_empty_switch with the domain switched on every eighth pass,
+# so that between two switches the chain's blocks are held by the BTB and the
+# micro-op cache, and restarts into them are also measured from the cache.
+$(eval $(call gz_top_test,top_pred_r3_5_empty_switch_8,r3_5_empty_switch_8,1,$(TOP_FIGURE) +figure=restart_latency +class_samples_min=16 \
+  +empty_check=1 +empty_warm=3 +empty_min=100 +require=csr_write$(comma)mispredict_correct_path))
+
+# A line of the micro-op cache built below a call holds a return that falls
+# through to the next instruction. After a predictor flush and two domain
+# writes the line is hit on an empty stack, and the micro-op cache must stop
+# at the return as decode does. Every return on the empty stack is checked.
+$(eval $(call gz_top_test,top_empty_ret_uopc_line,uopc_empty_ret,1,+empty_check=1 +empty_warm=0 +empty_min=20 \
+  +require=uopc_empty_ret_line$(comma)csr_write))
+
+# Forty compressed returns in the last halfword of their lines, which the BTB
+# learns with a length of 2, are rewritten as 4-byte returns that cross into
+# the next line. The run must not hang.
+$(eval $(call gz_top_test,top_cut_stale_ret_short,stale_ret_short,1,+empty_check=1 +empty_warm=3 +empty_min=40 \
+  +require=fence_i))
