@@ -389,11 +389,13 @@ module gz_uopc_build
     end
 
     // A killed open line emits nothing, and it had no lanes to close it.
-    if (killed(open_q.line.ftq_idx)) begin
+    // The index of an empty open line or chain is stale and may count as
+    // young, so it must not kill the line that the lanes of this cycle open.
+    if (open_q.valid && killed(open_q.line.ftq_idx)) begin
       cur.valid = 1'b0;
       if (cut_pending_q) emit_valid = '0;
     end
-    if (killed(chain_q.ftq_idx)) chain.valid = 1'b0;
+    if (chain_q.valid && killed(chain_q.ftq_idx)) chain.valid = 1'b0;
 
     open_d  = cur;
     chain_d = chain;
