@@ -109,6 +109,38 @@ module gz_uopc_build
     return gz_ftq_at_or_after(idx, restart_q.pos.ftq_idx, ftq_head_q);
   endfunction
 
+  // A restart inside a line keeps its micro-ops up to the restart position,
+  // and the line then ends its block there.
+  function automatic logic [CountW-1:0] kept_count(input line_t line);
+    logic [CountW-1:0] kept;
+    kept = '0;
+    for (int slot = 0; slot < int'(LineUops); slot++) begin
+      if (slot < int'(line.tag.count) &&
+          (line.data[slot].offset < restart_q.pos.offset ||
+           (line.data[slot].offset == restart_q.pos.offset && restart_q.survive))) begin
+        kept = CountW'(slot + 1);
+      end
+    end
+    return kept;
+  endfunction
+
+  // only the position, encoding and length bits of the last micro-op
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic line_t trimmed(input line_t line, input logic [CountW-1:0] kept);
+    line_t    trim;
+    gz_cuop_t last;
+    last = line.data[LaneW'(kept-1'b1)];
+    trim = line;
+    trim.tag.count = kept;
+    trim.tag.end_off = EndW'(last.offset) +
+        EndW'(gz_uopc_len(last.instr, last.fused, last.second_long) >> 1);
+    trim.tag.crosses = trim.tag.end_off > EndW'(32);
+    trim.tag.ends_block = 1'b1;
+    trim.last_off = last.offset;
+    return trim;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // the invalidation of this cycle, passed to the checks below
   inval_t inval_now;
 
@@ -260,12 +292,6 @@ module gz_uopc_build
     open_t                 cur;
     chain_t                chain;
     logic     [CountW-1:0] kept;
-    // only the position, encoding and length bits of the last micro-op
-    /* verilator lint_off UNUSEDSIGNAL */
-    gz_cuop_t              last;
-    /* verilator lint_on UNUSEDSIGNAL */
-    kept       = '0;
-    last       = '0;
     cur        = open_q;
     chain      = chain_q;
     emit_line  = '0;
@@ -280,22 +306,9 @@ module gz_uopc_build
     if (cut_pending_q) begin
       if (cur.valid && cur.good && restart_q.valid &&
           cur.line.ftq_idx == restart_q.pos.ftq_idx) begin
-        for (int slot = 0; slot < int'(LineUops); slot++) begin
-          if (slot < int'(cur.line.tag.count) &&
-              (cur.line.data[slot].offset < restart_q.pos.offset ||
-               (cur.line.data[slot].offset == restart_q.pos.offset && restart_q.survive))) begin
-            kept = CountW'(slot + 1);
-          end
-        end
+        kept = kept_count(cur.line);
         if (kept != '0) begin
-          last = cur.line.data[LaneW'(kept-1'b1)];
-          emit_line[0] = cur.line;
-          emit_line[0].tag.count = kept;
-          emit_line[0].tag.end_off = EndW'(last.offset) +
-              EndW'(gz_uopc_len(last.instr, last.fused, last.second_long) >> 1);
-          emit_line[0].tag.crosses = emit_line[0].tag.end_off > EndW'(32);
-          emit_line[0].tag.ends_block = 1'b1;
-          emit_line[0].last_off = last.offset;
+          emit_line[0]  = trimmed(cur.line, kept);
           emit_valid[0] = 1'b1;
         end
       end
@@ -456,6 +469,13 @@ module gz_uopc_build
   logic  [       Emits-1:0]           stage_valid_q;
   line_t [BuildEntries-1:0]           entry_view;
 
+  // A pushed line that a restart cuts is trimmed to the micro-ops it keeps,
+  // like the open line. The line of a block that ends at a mispredicted
+  // branch is then written in the pass that mispredicts it, and not only
+  // once the branch is predicted.
+  logic  [BuildEntries-1:0]           trim;
+  line_t [BuildEntries-1:0]           trim_line;
+
   always_comb begin
     for (int entry = 0; entry < int'(BuildEntries); entry++) begin
       entry_view[entry] = entry_q[entry];
@@ -464,6 +484,17 @@ module gz_uopc_build
           entry_view[entry] = stage_line_q[emit];
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < int'(BuildEntries); entry++) begin
+      logic [CountW-1:0] kept;
+      kept = kept_count(entry_view[entry]);
+      trim[entry] = live_q[entry] && !done_q[entry] && restart_q.valid &&
+          entry_view[entry].ftq_idx == restart_q.pos.ftq_idx && kept != '0 &&
+          cut(entry_view[entry].ftq_idx, entry_view[entry].last_off);
+      trim_line[entry] = trimmed(entry_view[entry], kept);
     end
   end
 
@@ -497,7 +528,8 @@ module gz_uopc_build
       for (int entry = 0; entry < int'(BuildEntries); entry++) begin
         logic squashed;
         squashed = !done_q[entry] && (killed(entry_view[entry].ftq_idx) ||
-                                      cut(entry_view[entry].ftq_idx, entry_view[entry].last_off));
+                                      (cut(entry_view[entry].ftq_idx, entry_view[entry].last_off) &&
+                                       !trim[entry]));
         if (live_q[entry] && (squashed || included_by(
                 entry_view[entry], inval_now
             ) || included_by(
@@ -537,6 +569,12 @@ module gz_uopc_build
         stage_slot_q[emit] <= PtrW'(head_q + count_q[PtrW-1:0] + PtrW'(emit));
       end
       if (stage_valid_q[emit]) entry_q[stage_slot_q[emit]] <= stage_line_q[emit];
+    end
+    for (int entry = 0; entry < int'(BuildEntries); entry++) begin
+      if (trim[entry]) begin
+        entry_q[entry].tag      <= trim_line[entry].tag;
+        entry_q[entry].last_off <= trim_line[entry].last_off;
+      end
     end
   end
 
