@@ -241,7 +241,9 @@ module gz_uopc_steer
           owner_q       <= held_before;
           prior_owner_q <= held_before;
         end else if (complete && !(rewind_d && uopc_block)) begin
-          prev_q.valid   <= !f2_fix_i;
+          // The correction flag of a lookup that missed was read from part
+          // of the block, and the end of such a block stays valid.
+          prev_q.valid   <= !(f2_fix_i && f2_hit_i);
           prev_q.taken   <= f2_req_i.taken;
           prev_q.hit     <= f2_hit_i;
           prev_q.crosses <= f2_crosses_i;
