@@ -35,6 +35,14 @@ module gz_icache_tags #(
     input  logic [LineW-1:0] prefetch_line_i,
     output logic             prefetch_hit_o,
 
+    // lines of a micro-op cache build entry, checked at its write
+    input  logic [LineW-1:0] uopc_line_i,
+    input  logic [LineW-1:0] uopc_next_line_i,
+    output logic             uopc_hit_o,
+    output logic [ WayW-1:0] uopc_way_o,
+    output logic             uopc_next_hit_o,
+    output logic [ WayW-1:0] uopc_next_way_o,
+
     input logic             evict_i,
     input logic [ SetW-1:0] evict_set_i,
     input logic [ WayW-1:0] evict_way_i,
@@ -253,6 +261,23 @@ module gz_icache_tags #(
   assign prefetch_hit_o = line_match(
       prefetch_line_i[LineW-1:SetW], valid_q[prefetch_set], tag_q[prefetch_set]
   ) != '0;
+
+  // micro-op cache build entry
+  logic [Ways-1:0] uopc_match;
+  logic [Ways-1:0] uopc_next_match;
+
+  assign uopc_match = line_match(
+      uopc_line_i[LineW-1:SetW], valid_q[uopc_line_i[SetW-1:0]], tag_q[uopc_line_i[SetW-1:0]]
+  );
+  assign uopc_next_match = line_match(
+      uopc_next_line_i[LineW-1:SetW],
+      valid_q[uopc_next_line_i[SetW-1:0]],
+      tag_q[uopc_next_line_i[SetW-1:0]]
+  );
+  assign uopc_hit_o = uopc_match != '0;
+  assign uopc_way_o = onehot_way(uopc_match);
+  assign uopc_next_hit_o = uopc_next_match != '0;
+  assign uopc_next_way_o = onehot_way(uopc_next_match);
 
   // ===========================================================================
   // Updates

@@ -64,7 +64,15 @@ module gz_ifetch #(
     output logic            icache_inval_valid_o,
     output logic            icache_inval_all_o,
     output logic [SetW-1:0] icache_inval_set_o,
-    output logic [WayW-1:0] icache_inval_way_o
+    output logic [WayW-1:0] icache_inval_way_o,
+
+    // tag check of a micro-op cache build entry
+    input  logic [gz_pkg::L2LineW-1:0] uopc_line_i,
+    input  logic [gz_pkg::L2LineW-1:0] uopc_next_line_i,
+    output logic                       uopc_hit_o,
+    output logic [           WayW-1:0] uopc_way_o,
+    output logic                       uopc_next_hit_o,
+    output logic [           WayW-1:0] uopc_next_way_o
 );
 
   import gz_pkg::*;
@@ -355,6 +363,12 @@ module gz_ifetch #(
       .probe_victim_o   (probe_victim),
       .prefetch_line_i  (prefetch_line),
       .prefetch_hit_o   (prefetch_hit),
+      .uopc_line_i      (uopc_line_i),
+      .uopc_next_line_i (uopc_next_line_i),
+      .uopc_hit_o       (uopc_hit_o),
+      .uopc_way_o       (uopc_way_o),
+      .uopc_next_hit_o  (uopc_next_hit_o),
+      .uopc_next_way_o  (uopc_next_way_o),
       .snoop_busy_o     (snoop_busy),
       .evict_i          (evict),
       .evict_set_i      (evict_set),

@@ -220,6 +220,7 @@ module gz_ifetch_hit #(
   logic                f2_fill_q;
   logic                f2_next_hit_q;
   logic    [ WayW-1:0] f2_next_way_q;
+  logic    [ PpnW-1:0] f2_next_ppn_q;
   logic                f2_report_hit_q;
   logic                f2_keep;
 
@@ -239,6 +240,7 @@ module gz_ifetch_hit #(
       f2_fill_q       <= 1'b0;
       f2_next_hit_q   <= 1'b0;
       f2_next_way_q   <= '0;
+      f2_next_ppn_q   <= '0;
       f2_report_hit_q <= 1'b0;
     end else begin
       f2_valid_q <= f1_keep;
@@ -253,6 +255,7 @@ module gz_ifetch_hit #(
         f2_fill_q        <= !f1_hit && fill_hit_i;
         f2_next_hit_q    <= f1_next_hit && !f1_next_stale;
         f2_next_way_q    <= f1_next_way;
+        f2_next_ppn_q    <= f1_next_ppn;
         f2_report_hit_q  <= f1_hit && !f1_stale;
       end
     end
@@ -288,6 +291,8 @@ module gz_ifetch_hit #(
     fetch_info_o.next_hit    = f2_next_hit_q;
     fetch_info_o.next_way    = f2_next_way_q;
     fetch_info_o.fill_buffer = f2_fill_q;
+    fetch_info_o.ppn         = f2_line_q[LineW-1:SetW];
+    fetch_info_o.next_ppn    = f2_next_ppn_q;
   end
 
   // ===========================================================================

@@ -96,6 +96,14 @@ module gz_ifu #(
   logic            [       SetW-1:0] icache_inval_set;
   logic            [       WayW-1:0] icache_inval_way;
 
+  // tag check of micro-op cache build entries
+  gz_pline_t                         uopc_check_line;
+  gz_pline_t                         uopc_check_next_line;
+  logic                              uopc_check_hit;
+  logic            [       WayW-1:0] uopc_check_way;
+  logic                              uopc_check_next_hit;
+  logic            [       WayW-1:0] uopc_check_next_way;
+
   // ===========================================================================
   // Next PC, FTQ and predictors
   // ===========================================================================
@@ -287,6 +295,13 @@ module gz_ifu #(
       .icache_inval_all_i  (icache_inval_all),
       .icache_inval_set_i  (icache_inval_set),
       .icache_inval_way_i  (icache_inval_way),
+      .check_line_o        (uopc_check_line),
+      .check_next_line_o   (uopc_check_next_line),
+      .check_hit_i         (uopc_check_hit),
+      .check_way_i         (uopc_check_way),
+      .check_next_hit_i    (uopc_check_next_hit),
+      .check_next_way_i    (uopc_check_next_way),
+      .snoop_valid_i       (snoop_i.valid && snoop_ready_o),
       .build_i             (uopc_build),
       .order_o             (uopc_order),
       .order_ready_i       (uopc_order_ready),
@@ -335,7 +350,13 @@ module gz_ifu #(
       .icache_inval_valid_o(icache_inval_valid),
       .icache_inval_all_o  (icache_inval_all),
       .icache_inval_set_o  (icache_inval_set),
-      .icache_inval_way_o  (icache_inval_way)
+      .icache_inval_way_o  (icache_inval_way),
+      .uopc_line_i         (uopc_check_line),
+      .uopc_next_line_i    (uopc_check_next_line),
+      .uopc_hit_o          (uopc_check_hit),
+      .uopc_way_o          (uopc_check_way),
+      .uopc_next_hit_o     (uopc_check_next_hit),
+      .uopc_next_way_o     (uopc_check_next_way)
   );
 
   // ===========================================================================

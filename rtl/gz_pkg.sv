@@ -773,6 +773,8 @@ package gz_pkg;
     logic                  next_hit;
     logic [IcacheWayW-1:0] next_way;
     logic                  fill_buffer;
+    logic [PpnW-1:0]       ppn;
+    logic [PpnW-1:0]       next_ppn;
   } gz_fetch_info_t;
 
   // return fetch to a block, delivered from the micro-op cache or decoded

@@ -52,6 +52,15 @@ module gz_uopc
     input logic [           5:0] icache_inval_set_i,
     input logic [IcacheWayW-1:0] icache_inval_way_i,
 
+    // I-cache tag check of committed lines, and accepted L2 snoops
+    output gz_pline_t                  check_line_o,
+    output gz_pline_t                  check_next_line_o,
+    input  logic                       check_hit_i,
+    input  logic      [IcacheWayW-1:0] check_way_i,
+    input  logic                       check_next_hit_i,
+    input  logic      [IcacheWayW-1:0] check_next_way_i,
+    input  logic                       snoop_valid_i,
+
     // decoded micro-ops taken by the merge stage
     input dec_t build_i,
 
@@ -171,6 +180,13 @@ module gz_uopc
       .icache_inval_all_i  (icache_inval_all_i),
       .icache_inval_set_i  (icache_inval_set_i),
       .icache_inval_way_i  (icache_inval_way_i),
+      .check_line_o        (check_line_o),
+      .check_next_line_o   (check_next_line_o),
+      .check_hit_i         (check_hit_i),
+      .check_way_i         (check_way_i),
+      .check_next_hit_i    (check_next_hit_i),
+      .check_next_way_i    (check_next_way_i),
+      .snoop_i             (snoop_valid_i),
       .build_i             (build_i),
       .block_i             (block_q),
       .line_o              (commit_line),
@@ -448,11 +464,17 @@ module gz_uopc
              block_q[idx].next_way == icache_inval_way_i))) begin
           block_q[idx].next_hit <= 1'b0;
         end
+        // A snoop or a drop of the whole I-cache may change a line that
+        // fetch read from the fill buffer or a refill.
+        if (snoop_valid_i || (icache_inval_valid_i && icache_inval_all_i)) begin
+          block_q[idx].stale <= 1'b1;
+        end
       end
       if (accept) begin
         block_q[fetch_req_i.ftq_idx].seen   <= 1'b0;
         block_q[fetch_req_i.ftq_idx].missed <= 1'b0;
         block_q[fetch_req_i.ftq_idx].found  <= '0;
+        block_q[fetch_req_i.ftq_idx].stale  <= 1'b0;
         block_q[fetch_req_i.ftq_idx].priv   <= fetch_req_i.priv;
         block_q[fetch_req_i.ftq_idx].va_set <= fetch_req_i.start_pc[11:6];
       end
@@ -468,6 +490,10 @@ module gz_uopc
                                     fetch_info_i.next_way == icache_inval_way_i)));
         block_q[fetch_info_i.ftq_idx].next_way <= fetch_info_i.next_way;
         block_q[fetch_info_i.ftq_idx].fill_buffer <= fetch_info_i.fill_buffer;
+        block_q[fetch_info_i.ftq_idx].hit_fetch <= fetch_info_i.hit;
+        block_q[fetch_info_i.ftq_idx].next_hit_fetch <= fetch_info_i.next_hit;
+        block_q[fetch_info_i.ftq_idx].ppn <= fetch_info_i.ppn;
+        block_q[fetch_info_i.ftq_idx].next_ppn <= fetch_info_i.next_ppn;
       end
       // A lookup that could not read every way does not start a build, which
       // would write the same lines again into the ways it could not read.

@@ -35,6 +35,15 @@ module gz_uopc_build
     input logic           [5:0] icache_inval_set_i,
     input gz_icache_way_t       icache_inval_way_i,
 
+    // I-cache tag check of the buffer head, and accepted L2 snoops
+    output gz_pline_t      check_line_o,
+    output gz_pline_t      check_next_line_o,
+    input  logic           check_hit_i,
+    input  gz_icache_way_t check_way_i,
+    input  logic           check_next_hit_i,
+    input  gz_icache_way_t check_next_way_i,
+    input  logic           snoop_i,
+
     // decoded micro-ops taken by the merge stage, and their blocks
     input dec_t                    build_i,
     input block_t [2**FtqIdxW-1:0] block_i,
@@ -76,13 +85,16 @@ module gz_uopc_build
   } inval_t;
 
   inval_t inval_q;
+  logic   snoop_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       kill_q    <= '0;
       restart_q <= '0;
       inval_q   <= '0;
+      snoop_q   <= 1'b0;
     end else begin
+      snoop_q <= snoop_i;
       kill_q <= kill_i;
       restart_q <= restart_i;
       restart_q.valid <= restart_i.valid && flush_i;
@@ -151,14 +163,27 @@ module gz_uopc_build
           way: icache_inval_way_i
       };
 
+  // A way that the line takes from the check at its write is not known
+  // before it, and a drop of that line is then found by the check itself.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic included_by(input line_t line, input inval_t inval);
+  function automatic logic included_by(input line_t line, input inval_t inval,
+                                       input logic own_known, input logic next_known);
     logic [5:0] next_set;
     next_set = line.va_set + 6'd1;
     if (!inval.valid) return 1'b0;
     if (inval.all) return 1'b1;
-    return (line.va_set == inval.set && line.tag.way == inval.way) ||
-        (line.tag.crosses && next_set == inval.set && line.tag.next_way == inval.way);
+    return (own_known && line.va_set == inval.set && line.tag.way == inval.way) ||
+        (next_known && line.tag.crosses && next_set == inval.set &&
+         line.tag.next_way == inval.way);
+  endfunction
+
+  function automatic logic included(input line_t line, input inval_t inval);
+    return included_by(line, inval, !line.check_own, !line.check_next);
+  endfunction
+
+  // the line needs the tag check at its write
+  function automatic logic needs_check(input line_t line);
+    return line.check_own || (line.check_next && line.tag.crosses);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -282,16 +307,21 @@ module gz_uopc_build
       end_off = EndW'(uop.pos.offset) + EndW'(uop.len >> 1);
       crosses = end_off > EndW'(32);
       lane_live[lane] = in_valid_q[lane] && !in_dead_q[lane];
-      lane_ok[lane]   = info.missed && info.seen && info.itlb_ok && info.hit &&
-          !info.fill_buffer && in_fits_q[lane] &&
-          !(crosses && !info.next_hit);
+      // A line that fetch read from the deferred fill buffer or a refill is
+      // built, and checked against the I-cache tags at its write. One whose
+      // I-cache line was dropped after fetch read it, or that a snoop may
+      // have made stale, is not. The next page's number is known only for a
+      // next line that hit, so a line crossing a page needs that hit.
+      lane_ok[lane]   = info.missed && info.seen && info.itlb_ok && !info.stale &&
+          (info.hit || !info.hit_fetch) && in_fits_q[lane] &&
+          !(crosses && (info.next_hit_fetch ? !info.next_hit : info.va_set == 6'h3F));
     end
   end
 
   always_comb begin
-    open_t                 cur;
-    chain_t                chain;
-    logic     [CountW-1:0] kept;
+    open_t               cur;
+    chain_t              chain;
+    logic   [CountW-1:0] kept;
     cur        = open_q;
     chain      = chain_q;
     emit_line  = '0;
@@ -364,6 +394,10 @@ module gz_uopc_build
           cur.line.tag.domain = domain_i;
           cur.line.tag.way = info.way;
           cur.line.tag.next_way = info.next_way;
+          cur.line.check_own = !info.hit_fetch;
+          cur.line.check_next = !info.next_hit_fetch;
+          cur.line.ppn = info.ppn;
+          cur.line.next_ppn = info.next_ppn;
         end else if (cur.line.tag.end_off != EndW'(uop.pos.offset)) begin
           cur.good = 1'b0;
         end
@@ -434,16 +468,22 @@ module gz_uopc_build
       chain_q       <= '0;
       cut_pending_q <= 1'b0;
     end else if (flush_i) begin
-      open_q        <= open_q;
-      open_q.good   <= open_q.good && !included_by(open_q.line, inval_now);
-      chain_q       <= '0;
+      open_q <= open_q;
+      open_q.good <= open_q.good && !included(
+          open_q.line, inval_now
+      ) && !(snoop_i && (open_q.line.check_own || open_q.line.check_next));
+      chain_q <= '0;
       cut_pending_q <= open_q.valid && !cut_pending_q;
     end else begin
       cut_pending_q <= 1'b0;
-      open_q        <= open_d;
-      open_q.good   <= open_d.good && !included_by(open_d.line, inval_now);
-      chain_q       <= chain_d;
-      chain_q.bad   <= chain_d.bad || included_by(open_d.line, inval_now);
+      open_q <= open_d;
+      open_q.good <= open_d.good && !included(
+          open_d.line, inval_now
+      ) && !(snoop_i && (open_d.line.check_own || open_d.line.check_next));
+      chain_q <= chain_d;
+      chain_q.bad <= chain_d.bad || included(
+          open_d.line, inval_now
+      ) || (snoop_i && (open_d.line.check_own || open_d.line.check_next));
     end
   end
 
@@ -502,15 +542,81 @@ module gz_uopc_build
   // nearest to commit. The lines of a loop that does not fit are built over
   // its next passes.
   assign head_move = ftq_head_i != ftq_head_q;
-  assign room = CntW'(BuildEntries) - count_q;
-  assign push[0] = emit_valid[0] && !drop_open && (room != '0);
-  assign push[1] = emit_valid[1] && !drop_open && (room > CntW'(1));
-  assign line_o = entry_q[head_q];
-  assign line_valid_o = (count_q != '0) && live_q[head_q] && done_q[head_q] && !drop_all &&
-      !included_by(
-      entry_q[head_q], inval_now
-  );
-  assign pop = (count_q != '0) && (!live_q[head_q] || (line_valid_o && line_ready_i));
+  assign room      = CntW'(BuildEntries) - count_q;
+  assign push[0]   = emit_valid[0] && !drop_open && (room != '0);
+  assign push[1]   = emit_valid[1] && !drop_open && (room > CntW'(1));
+  // ===========================================================================
+  // Tag check of the head
+  // ===========================================================================
+
+  // The I-cache tags are read for the head entry in every cycle, and the
+  // result is used in the next cycle while the same entry is still the head.
+  // A result read beside an I-cache invalidation, or for a head still in the
+  // stage, is not used. A committed head that does not find its lines within
+  // CheckWait cycles is discarded, so no entry waits for an install that has
+  // already happened or will never come.
+  localparam int unsigned CheckWait = 16;
+  localparam int unsigned WaitW = $clog2(CheckWait + 1);
+
+  line_t                      head_line;
+  line_t                      head_view;
+  logic                       head_staged;
+  logic                       head_ready;
+  logic                       head_checked;
+  logic                       head_expired;
+  logic                       check_valid_q;
+  logic                       check_hit_q;
+  gz_icache_way_t             check_way_q;
+  logic                       check_next_hit_q;
+  gz_icache_way_t             check_next_way_q;
+  logic           [WaitW-1:0] check_wait_q;
+
+  assign head_line = entry_q[head_q];
+  assign head_staged = (stage_valid_q[0] && stage_slot_q[0] == head_q) ||
+      (stage_valid_q[1] && stage_slot_q[1] == head_q);
+  assign check_line_o = {head_line.ppn, head_line.va_set};
+  assign check_next_line_o = {head_line.next_ppn, head_line.va_set + 6'd1};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) check_valid_q <= 1'b0;
+    else check_valid_q <= (count_q != '0) && !pop && !head_staged && !icache_inval_valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    check_hit_q      <= check_hit_i;
+    check_way_q      <= check_way_i;
+    check_next_hit_q <= check_next_hit_i;
+    check_next_way_q <= check_next_way_i;
+  end
+
+  always_comb begin
+    head_view = head_line;
+    if (head_line.check_own) head_view.tag.way = check_way_q;
+    if (head_line.check_next) head_view.tag.next_way = check_next_way_q;
+  end
+
+  assign head_ready = (count_q != '0) && live_q[head_q] && done_q[head_q];
+  assign head_checked = !needs_check(
+      head_line
+  ) || (check_valid_q && (!head_line.check_own || check_hit_q) &&
+        (!(head_line.check_next && head_line.tag.crosses) || check_next_hit_q));
+  assign head_expired = head_ready && !head_checked && check_wait_q == WaitW'(CheckWait);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) check_wait_q <= '0;
+    else if (pop || !head_ready) check_wait_q <= '0;
+    else if (!head_checked && check_wait_q != WaitW'(CheckWait))
+      check_wait_q <= check_wait_q + 1'b1;
+  end
+
+  assign line_o = head_view;
+  assign line_valid_o = head_ready && head_checked && !drop_all && !included_by(
+      head_view, inval_now, 1'b1, 1'b1
+  ) && !(snoop_i && needs_check(
+      head_line
+  ));
+  assign pop = (count_q != '0) &&
+      (!live_q[head_q] || head_expired || (line_valid_o && line_ready_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -527,14 +633,15 @@ module gz_uopc_build
       // index may already count as young again.
       for (int entry = 0; entry < int'(BuildEntries); entry++) begin
         logic squashed;
-        squashed = !done_q[entry] && (killed(entry_view[entry].ftq_idx) ||
-                                      (cut(entry_view[entry].ftq_idx, entry_view[entry].last_off) &&
-                                       !trim[entry]));
-        if (live_q[entry] && (squashed || included_by(
+        squashed = !done_q[entry] &&
+            (killed(entry_view[entry].ftq_idx) ||
+             (cut(entry_view[entry].ftq_idx, entry_view[entry].last_off) && !trim[entry]));
+        if (live_q[entry] && (squashed || included(
                 entry_view[entry], inval_now
-            ) || included_by(
+            ) || included(
                 entry_view[entry], inval_q
-            ))) begin
+            ) || ((snoop_i || snoop_q) &&
+                  (entry_view[entry].check_own || entry_view[entry].check_next)))) begin
           live_q[entry] <= 1'b0;
         end
         if (head_move && entry_view[entry].ftq_idx == ftq_head_q) done_q[entry] <= 1'b1;
@@ -583,6 +690,23 @@ module gz_uopc_build
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // A committed head is written or discarded within the check wait and the
+  // wait for the write stage, counting cycles that carry no redirect, so
+  // every entry leaves the buffer within a bound after its commit.
+  localparam int unsigned HeadWait = CheckWait + 6;
+
+  logic [5:0] head_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) head_wait_q <= '0;
+    else if (pop || !head_ready) head_wait_q <= '0;
+    else if (!flush_i) head_wait_q <= head_wait_q + 1'b1;
+  end
+
+  a_head_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_wait_q <= 6'(HeadWait))
+  else $error("gz_uopc_build: committed entry waits %0d cycles at the head", head_wait_q);
+
   a_count_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CntW'(BuildEntries))
   else $error("gz_uopc_build: %0d entries", count_q);

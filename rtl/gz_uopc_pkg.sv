@@ -88,14 +88,21 @@ package gz_uopc_pkg;
     gz_icache_way_t         next_way;
   } gz_uopc_tag_t;
 
-  // a line of the build buffer, on its way to the cache
+  // A line of the build buffer, on its way to the cache. A line whose
+  // I-cache line (or next line) was not in the I-cache when its block was
+  // fetched takes that way from a check of the I-cache tags at its write,
+  // by the physical page numbers kept here.
   typedef struct packed {
-    gz_uopc_tag_t  tag;
-    logic          bank;
-    logic [5:0]    va_set;
-    gz_ftq_idx_t   ftq_idx;
-    gz_half_off_t  last_off;
-    gz_uopc_data_t data;
+    gz_uopc_tag_t    tag;
+    logic            bank;
+    logic [5:0]      va_set;
+    gz_ftq_idx_t     ftq_idx;
+    gz_half_off_t    last_off;
+    logic            check_own;
+    logic            check_next;
+    logic [PpnW-1:0] ppn;
+    logic [PpnW-1:0] next_ppn;
+    gz_uopc_data_t   data;
   } gz_uopc_line_t;
 
   // ===========================================================================
@@ -165,19 +172,26 @@ package gz_uopc_pkg;
     gz_uopc_lane_t [PktLanes-1:0] lane;
   } gz_uopc_cpkt_t;
 
-  // what the build needs to know of a block, kept by FTQ index
+  // What the build needs to know of a block, kept by FTQ index. The hit
+  // bits are cleared when the I-cache drops the line, and the fetch bits
+  // keep what fetch reported.
   typedef struct packed {
-    logic           missed;
-    logic           seen;
-    logic           itlb_ok;
-    logic           hit;
-    gz_icache_way_t way;
-    logic           next_hit;
-    gz_icache_way_t next_way;
-    logic           fill_buffer;
-    logic [3:0]     found;
-    gz_priv_e       priv;
-    logic [5:0]     va_set;
+    logic            missed;
+    logic            seen;
+    logic            itlb_ok;
+    logic            hit;
+    logic            hit_fetch;
+    gz_icache_way_t  way;
+    logic            next_hit;
+    logic            next_hit_fetch;
+    gz_icache_way_t  next_way;
+    logic            fill_buffer;
+    logic            stale;
+    logic [3:0]      found;
+    gz_priv_e        priv;
+    logic [5:0]      va_set;
+    logic [PpnW-1:0] ppn;
+    logic [PpnW-1:0] next_ppn;
   } gz_uopc_block_t;
 
   // the end of the last block that completed F2, for the sequence check

@@ -64,6 +64,10 @@ module tb_gz_uopc;
   logic           icache_inval_all;
   logic [5:0]     icache_inval_set;
   logic [2:0]     icache_inval_way;
+  logic           check_hit;
+  logic [2:0]     check_way;
+  logic           check_next_hit;
+  logic [2:0]     check_next_way;
   gz_dec_out_t    dec_out;
   logic           dec_ready;
   gz_dec_out_t    build;
@@ -94,6 +98,13 @@ module tb_gz_uopc;
       .icache_inval_all_i  (icache_inval_all),
       .icache_inval_set_i  (icache_inval_set),
       .icache_inval_way_i  (icache_inval_way),
+      .check_line_o        (),
+      .check_next_line_o   (),
+      .check_hit_i         (check_hit),
+      .check_way_i         (check_way),
+      .check_next_hit_i    (check_next_hit),
+      .check_next_way_i    (check_next_way),
+      .snoop_valid_i       (1'b0),
       .build_i             (build),
       .order_o             (order),
       .order_ready_i       (order_ready),
@@ -314,12 +325,64 @@ module tb_gz_uopc;
     return line_way[line];
   endfunction
 
+  // A line read from the deferred fill buffer is in the I-cache only from
+  // its install. A drop of the line before it cancels the install, and the
+  // next fetch of the line requests it again.
+  localparam int unsigned NoInstall = 32'hFFFF_FFFF;
+
+  int unsigned fill_install_at[logic [63:0]];
+
+  // A remap gives the line a new physical page, whose number carries the
+  // generation above the bits of the virtual page.
+  logic [13:0] line_gen[logic [63:0]];
+  bit          line_fetched[logic [63:0]];
+
+  function automatic logic [43:0] ppn_of(input logic [63:0] pc);
+    logic [63:0] line;
+    line = {pc[63:6], 6'b0};
+    if (!line_gen.exists(line)) line_gen[line] = '0;
+    return {line_gen[line], pc[41:12]};
+  endfunction
+
+  function automatic void schedule_install(input logic [63:0] pc);
+    logic [63:0] line;
+    line = {pc[63:6], 6'b0};
+    fill_install_at[line] = ($urandom_range(0, 99) < 10) ? NoInstall :
+        cycle + 32'($urandom_range(5, 60));
+  endfunction
+
+  function automatic bit line_present(input logic [63:0] pc);
+    logic [63:0] line;
+    line = {pc[63:6], 6'b0};
+    return !fill_install_at.exists(line) || fill_install_at[line] <= cycle;
+  endfunction
+
+  // the tag check of the build buffer head, against the model
+  // A physical line of an older generation has left the I-cache.
+  function automatic bit pline_present(input gz_pline_t pline, output logic [2:0] way);
+    logic [63:0] line;
+    way  = '0;
+    line = {22'b0, pline[35:6], pline[5:0], 6'b0};
+    if ($isunknown(pline) || !line_way.exists(line) || !line_gen.exists(line) ||
+        line_gen[line] != pline[49:36]) begin
+      return 1'b0;
+    end
+    way = line_way[line];
+    return line_present(line);
+  endfunction
+
+  task automatic drive_check();
+    check_hit      = pline_present(u_uopc.check_line_o, check_way);
+    check_next_hit = pline_present(u_uopc.check_next_line_o, check_next_way);
+  endtask
+
   // ===========================================================================
   // FTQ and path model
   // ===========================================================================
 
   typedef struct {
     bit          valid;
+    int unsigned serial;
     logic [63:0] start;
     logic [4:0]  end_off;
     bit          taken;
@@ -352,6 +415,14 @@ module tb_gz_uopc;
   entry_t      ftq       [Entries];
   done_t       retired   [Entries];
   bit          retired_pc[Entries][logic [63:0]];
+  // Committed blocks by serial number, for a line that waited in the build
+  // buffer while its FTQ index was used again. The serial of each buffer
+  // slot is taken at its push and that of the write stage at its load.
+  int unsigned serial_next;
+  done_t       done_by_serial   [int unsigned];
+  bit          pc_by_serial     [int unsigned][logic [63:0]];
+  int unsigned slot_serial      [16];
+  int unsigned write_serial;
   int unsigned head;
   int unsigned tail;
   int unsigned fetch_ptr;
@@ -363,6 +434,7 @@ module tb_gz_uopc;
   int unsigned last_progress;
   int unsigned hits;
   int unsigned writes;
+  int unsigned fill_writes;
   int unsigned corrections;
   int unsigned kill_takes;
 
@@ -374,6 +446,7 @@ module tb_gz_uopc;
   int unsigned dropped_lines;
   int unsigned refused_lines;
   int unsigned squashed_lines;
+  int unsigned expired_lines;
   int unsigned writes_beside;
   int unsigned head_wait;
   int unsigned copy_checks;
@@ -555,6 +628,8 @@ module tb_gz_uopc;
     foreach (ftq[i]) ftq[i].valid = 1'b0;
     foreach (retired[i]) retired[i].valid = 1'b0;
     foreach (retired_pc[i]) retired_pc[i].delete();
+    done_by_serial.delete();
+    pc_by_serial.delete();
     head      = 0;
     tail      = 0;
     fetch_ptr = 0;
@@ -562,6 +637,9 @@ module tb_gz_uopc;
     mode      = 1'b0;
     info_q.delete();
     dec_q.delete();
+    fill_install_at.delete();
+    line_gen.delete();
+    line_fetched.delete();
     dec_reg     = '0;
     rewind_q    = '0;
     corr_q      = '0;
@@ -633,26 +711,32 @@ module tb_gz_uopc;
     bit            stale;
     line = u_uopc.wr_line_q;
     addr = u_uopc.uopc_write_addr;
-    block = retired[line.ftq_idx];
+    block = done_by_serial.exists(write_serial) ? done_by_serial[write_serial] : '{default: 0};
     writes++;
     // The index may be in use again, so the line must start at an
     // instruction of the block that last committed under it.
-    if (!block.valid || !retired_pc[line.ftq_idx].exists(addr)) begin
+    if (!block.valid || !pc_by_serial[write_serial].exists(addr)) begin
       $display("ERROR cycle %0d: line %h written for block %0d before it committed", cycle, addr,
                line.ftq_idx);
       errors++;
       return;
     end
-    if (block.fill) begin
-      $display("ERROR cycle %0d: line %h built from the deferred fill buffer", cycle, addr);
+    // A line read from the fill buffer takes its way from the tag check, so
+    // it must be in the I-cache and in that way at its write.
+    if (block.fill && line.ppn == ppn_of(addr) &&
+        (!line_present(addr) || line.tag.way != way_of(addr))) begin
+      $display("ERROR cycle %0d: line %h from the fill buffer written with way %0d, I-cache %s way %0d",
+               cycle, addr, line.tag.way, line_present(addr) ? "has it in" : "has not installed it,",
+               way_of(addr));
       errors++;
     end
+    if (block.fill) fill_writes++;
     if (block.cut_off >= 0 && int'(line.last_off) > block.cut_off) begin
       $display("ERROR cycle %0d: line %h holds micro-ops behind the cut at %0d", cycle, addr,
                block.cut_off);
       errors++;
     end
-    if ((line_inval_at.exists({addr[63:6], 6'b0, block.way}) &&
+    if ((!block.fill && line_inval_at.exists({addr[63:6], 6'b0, block.way}) &&
          line_inval_at[{addr[63:6], 6'b0, block.way}] > block.fetched_at) ||
         all_inval_at > block.fetched_at) begin
       $display("ERROR cycle %0d: line %h written after the I-cache dropped its line", cycle, addr);
@@ -685,7 +769,7 @@ module tb_gz_uopc;
     end
     entry.valid    = 1'b1;
     entry.addr     = addr;
-    entry.way      = block.way;
+    entry.way      = line.tag.way;
     entry.next_way = block.next_way;
     shadow[u_uopc.uopc_write_bank][u_uopc.uopc_write_set][u_uopc.uopc_write_way] = entry;
   endtask
@@ -804,6 +888,12 @@ module tb_gz_uopc;
     $display("tb_gz_uopc: %0d blocks, %0d micro-ops, %0d cache blocks, %0d line writes, %0d corrections",
              blocks_done, uops_done, hits, writes, corrections);
     $display("tb_gz_uopc: %0d kill cycles with micro-ops taken by the merge stage", kill_takes);
+    $display("tb_gz_uopc: %0d lines from the fill buffer written, %0d discarded after the check wait",
+             fill_writes, expired_lines);
+    if (fill_pct != 0 && (fill_writes == 0 || expired_lines == 0)) begin
+      $display("ERROR: no line from the fill buffer was written, or none was discarded unchecked");
+      errors++;
+    end
     if (hot_loop) begin
       real rate;
       rate = (last_uop_cycle > first_uop_cycle) ?
@@ -969,6 +1059,13 @@ module tb_gz_uopc;
       line_inval_at[{line, icache_inval_way}] = cycle + 1;
       if (icache_inval_all) all_inval_at = cycle + 1;
       line_way[line] = line_way[line] + 3'd1;
+      // The dropped line is fetched again through the fill buffer, and one
+      // dropped from the fill buffer is never installed.
+      if (fill_install_at.exists(line) && fill_install_at[line] > cycle) begin
+        fill_install_at[line] = NoInstall;
+      end else if (fill_pct != 0 && $urandom_range(0, 99) < 50) begin
+        schedule_install(line);
+      end
     end
     // A remap changes the code under a virtual address, which software
     // follows with a redirect, so it comes with a flush here.
@@ -978,6 +1075,7 @@ module tb_gz_uopc;
       if (flush) remap_line({path_pc[63:6], 6'b0});
     end
 
+    drive_check();
     drive_fetch();
     drive_decode();
     drive_commit();
@@ -1028,6 +1126,9 @@ module tb_gz_uopc;
     end
     // The new code is installed in another way, whose old line is evicted.
     void'(way_of(line));
+    void'(ppn_of(line));
+    line_gen[line] = line_gen[line] + 1'b1;
+    if (fill_pct != 0 && $urandom_range(0, 99) < 50) schedule_install(line);
     line_way[line] = line_way[line] + 3'd3;
     line_remap_at[line] = cycle + 1;
     icache_inval_valid = 1'b1;
@@ -1044,6 +1145,7 @@ module tb_gz_uopc;
       if (fetch_ptr == tail && count < Entries) begin
         ftq[tail] = make_block(path_pc);
         ftq[tail].made_at = cycle;
+        ftq[tail].serial = serial_next++;
         ftq[tail].mode = mode;
         path_pc = after_block(ftq[tail]);
         tail = next_idx(tail);
@@ -1075,8 +1177,11 @@ module tb_gz_uopc;
     else if (info_q.size() != 0 && info_q[0].due <= cycle) begin
       info_t  info;
       entry_t block;
+      bit     first_touch;
       info = info_q.pop_front();
       block = ftq[info.idx];
+      first_touch = !line_fetched.exists({block.start[63:6], 6'b0});
+      line_fetched[{block.start[63:6], 6'b0}] = 1'b1;
       fetch_info.valid       = 1'b1;
       fetch_info.ftq_idx     = gz_ftq_idx_t'(info.idx);
       fetch_info.itlb_ok     = 1'b1;
@@ -1084,7 +1189,21 @@ module tb_gz_uopc;
       fetch_info.way         = way_of(block.start);
       fetch_info.next_hit    = 1'b1;
       fetch_info.next_way    = way_of(block.start + 64);
-      fetch_info.fill_buffer = !block.mode && $urandom_range(0, 99) < fill_pct;
+      fetch_info.ppn         = ppn_of(block.start);
+      fetch_info.next_ppn    = ppn_of(block.start);
+      // A line fetched for the first time may come through the fill buffer,
+      // and one not yet installed does, and is requested again if dropped.
+      if (first_touch && fill_pct != 0 && $urandom_range(0, 99) < fill_pct) begin
+        schedule_install(block.start);
+      end
+      fetch_info.fill_buffer = !block.mode && !line_present(block.start);
+      if (!line_present(block.start) && fill_install_at[{block.start[63:6], 6'b0}] == NoInstall) begin
+        schedule_install(block.start);
+      end
+      if (fetch_info.fill_buffer) begin
+        fetch_info.hit = 1'b0;
+        fetch_info.way = 3'($urandom());
+      end
       ftq[info.idx].fetched_at = cycle;
       ftq[info.idx].way        = fetch_info.way;
       ftq[info.idx].next_way   = fetch_info.next_way;
@@ -1157,6 +1276,8 @@ module tb_gz_uopc;
         retired[head].cut_off    = ftq[head].cut_off;
         retired_pc[head].delete();
         foreach (ftq[head].uops[i]) retired_pc[head][ftq[head].uops[i].pc] = 1'b1;
+        done_by_serial[ftq[head].serial] = retired[head];
+        foreach (ftq[head].uops[i]) pc_by_serial[ftq[head].serial][ftq[head].uops[i].pc] = 1'b1;
         ftq[head].valid = 1'b0;
         head = next_idx(head);
         count--;
@@ -1226,7 +1347,11 @@ module tb_gz_uopc;
   // oldest committed line is taken for writing within the stated bound.
   task automatic check_build();
     for (int emit = 0; emit < 2; emit++) begin
-      if (u_uopc.u_build.push[emit]) pushed_lines++;
+      if (u_uopc.u_build.push[emit]) begin
+        pushed_lines++;
+        slot_serial[4'(u_uopc.u_build.head_q + u_uopc.u_build.count_q[3:0] + emit)] =
+            ftq[u_uopc.u_build.emit_line[emit].ftq_idx].serial;
+      end
       if (u_uopc.u_build.emit_valid[emit] && !u_uopc.u_build.push[emit] &&
           !u_uopc.u_build.drop_open) begin
         refused_lines++;
@@ -1236,11 +1361,19 @@ module tb_gz_uopc;
         end
       end
     end
-    if (u_uopc.wr_load) taken_lines++;
+    if (u_uopc.wr_load) begin
+      taken_lines++;
+      write_serial = slot_serial[u_uopc.u_build.head_q];
+    end
     if (u_uopc.wr_drop) dropped_lines++;
     // lines squashed or dropped with their I-cache line before their write
     if (u_uopc.u_build.drop_all) squashed_lines += u_uopc.u_build.count_q;
     else if (u_uopc.u_build.pop && !u_uopc.u_build.live_q[u_uopc.u_build.head_q]) squashed_lines++;
+    // lines whose I-cache lines were not installed within the check wait
+    else if (u_uopc.u_build.pop && u_uopc.u_build.head_expired) begin
+      squashed_lines++;
+      expired_lines++;
+    end
     if (u_uopc.wr_valid_q && !u_uopc.wr_go && !u_uopc.wr_load &&
         (u_uopc.clear || u_uopc.wr_included)) begin
       squashed_lines++;
