@@ -13,6 +13,7 @@ tb_gz_ifu_checker.sv
 tb_gz_btb_probe.sv
 tb_gz_uopc_probe.sv
 tb_gz_account_probe.sv
+tb_gz_inclusion_probe.sv
 tb_gz_ftq_probe.sv
 tb_gz_kill_probe.sv
 tb_gz_ret_probe.sv
