@@ -122,7 +122,9 @@ module gz_uopc_build
   endfunction
 
   // A restart inside a line keeps its micro-ops up to the restart position,
-  // and the line then ends its block there.
+  // and the line then ends its block there. Only the offsets and the count
+  // are read.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [CountW-1:0] kept_count(input line_t line);
     logic [CountW-1:0] kept;
     kept = '0;
@@ -137,7 +139,6 @@ module gz_uopc_build
   endfunction
 
   // only the position, encoding and length bits of the last micro-op
-  /* verilator lint_off UNUSEDSIGNAL */
   function automatic line_t trimmed(input line_t line, input logic [CountW-1:0] kept);
     line_t    trim;
     gz_cuop_t last;
@@ -322,6 +323,7 @@ module gz_uopc_build
     open_t               cur;
     chain_t              chain;
     logic   [CountW-1:0] kept;
+    kept       = '0;
     cur        = open_q;
     chain      = chain_q;
     emit_line  = '0;
