@@ -615,3 +615,85 @@ listed in the following table.
        and the map keeps x0 clean
      - ``taint_mistaint_x0``, ``top_mistaint_x0``,
        ``top_mistaint_x0_interrupt``
+
+9 Code Review after the Replay, Cut, Page-Crossing and Layout Round
+====================================================================
+
+The make ci run of the build after the replay, cut, page-crossing and layout
+round was read with every throughput log and its cycle account. The findings
+of the micro-op cache build are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - CR-20
+     - Some kernels never run a whole pass from the micro-op cache and write
+       no line in their steady passes (s170_a44, s114_a12, s220_a08,
+       s096_a16, s128_a56)
+     - high
+     - The kill of the open build line ignores an empty open line, whose
+       stale index could count as young and drop the line that the lanes
+       of a kill cycle open. A restart inside a pushed line trims it to the
+       micro-ops it keeps. Blocks read from the fill buffer or a refill are
+       built (CR-22). A lookup that missed no longer clears the end of its
+       block for the sequence check. s170_a44 and s220_a08 still leave the
+       cache path at a run of blocks that each fall through from a crossing
+       instruction (known issues, section 1.3)
+     - ``top_uopc_ipc_hot_1``, ``top_uopc_ipc_hot_3``,
+       ``top_uopc_ipc_rvc_1``, every ``top_uopc_ipc_*`` test
+   * - CR-22
+     - Blocks from the deferred fill buffer are never built, so a kernel
+       with late commits reaches the cache after about twice ceil(24/L)
+       passes
+     - medium
+     - Such blocks are built, and their lines take their ways from a check
+       of the I-cache tags at the write (R5-1)
+     - ``top_uopc_slow_*``, ``uopc_inclusion``, ``uopc_random_s1``,
+       ``uopc_random_s2``, ``uopc_dr3_remap``, the inclusion probe in every
+       top-level test
+
+10 Review of the Revised Plan after that Round
+==============================================
+
+The changes above were checked against the requirements. The findings of the
+micro-op cache build are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - R5-1
+     - Build entries from the fill buffer can be stranded by a younger copy
+       of their block, built after the line was installed, or by a drop or
+       snoop between read and build
+     - high
+     - The head entry checks the I-cache tags for its line, and the next
+       line when it crosses, and takes the ways from that check. A committed
+       head that does not find them within 16 cycles is discarded, and an
+       assertion bounds its wait at 22 cycles that carry no redirect. A
+       snoop discards every entry that waits for the check
+     - ``uopc_inclusion``, ``uopc_random_s1``, ``uopc_random_s2``,
+       ``uopc_dr3_remap``, ``top_fill_*``, ``top_uopc_slow_*``. The
+       directed cold loop with a full FTQ and a snoop and a fill-buffer drop
+       between read and build is not yet in this build
+   * - R5-2
+     - A crossing line from the fill buffer records no way for its next
+       line, and its rebuild is never written because its tag is valid
+     - high
+     - A crossing line checks and takes both ways. A line whose lookup
+       failed its way check is rebuilt whole, and the rebuild differs from
+       it in the ways, so it is written over it
+     - ``top_uopc_ipc_rvc_1``, the inclusion probe in every top-level
+       test. The directed cold loop whose line crosses into a line also in
+       the fill buffer is not yet in this build

@@ -24,19 +24,26 @@ The tests below fail and stay in the suite.
    * - ``top_uopc_ipc_hot_1``, ``top_uopc_ipc_hot_3``,
        ``top_uopc_ipc_wide_1``, ``top_uopc_ipc_wide_2``,
        ``top_uopc_ipc_rvc_1``, ``top_uopc_ipc_rvc_2``,
-       ``top_uopc_ipc_fused_1``, ``top_uopc_ipc_fused_2``,
-       ``top_xpage_hot_loop``
+       ``top_uopc_ipc_fused_1``, ``top_uopc_ipc_fused_2``
      - the micro-op cache throughput target is missed on some kernels whose
        bound allows it (section 1.3)
-   * - ``top_uopc_slow_*`` (eight tests), ``top_uopc_r3_4_inner_flip``
-     - with commits 40 cycles late, some kernels run their first whole pass
-       from the micro-op cache one to nine passes after ceil(24 / L) + 4
-       (s170_a44 of ``top_uopc_slow_hotloop_3`` never), because the first
-       passes of a kernel miss in the I-cache or come from the fill buffer
-       and are not built, and the lines then wait for a commit that the full
-       FTQ keeps far behind the lookups. The kernel of
-       ``top_uopc_r3_4_inner_flip`` leaves the path for 11 passes against 8
-       after its inner branch turns
+   * - ``top_uopc_slow_hotloop_1``, ``top_uopc_slow_hotloop_3``,
+       ``top_uopc_slow_hotrvc_2``
+     - with commits 40 cycles late, s170_a44 and s220_a08 of
+       ``top_uopc_slow_hotloop_3`` never run a whole pass from the micro-op
+       cache, for the cause of section 1.3. s224_a08 of
+       ``top_uopc_slow_hotrvc_2`` runs its first whole pass in pass 9
+       against the limit of 7, and s256_a20 of ``top_uopc_slow_hotloop_1``
+       leaves the cache path in 4 passes after its first whole pass, while
+       lines of its 16 blocks are refused by the full build buffer (81
+       cycles) and wait for the sequence rule (8 cycles)
+   * - ``top_uopc_r3_4_inner_flip``
+     - after its inner branch turns, the kernel leaves the micro-op cache
+       path for 11 passes against 8. Its first block's line is rebuilt and
+       waits for the commit of its block, which the full FTQ of three-block
+       passes keeps about eight passes behind the lookups, and the two
+       blocks after it enter their lines at a line base, so they miss by the
+       sequence rule while the first one misses
    * - ``top_empty_ret_restarts``, ``top_pred_r3_5_empty_switch``
      - some returns on an empty stack are delivered without ``pred_taken``.
        In every case printed, no predictor holds the return: the BTB keeps
@@ -94,18 +101,13 @@ The items below are measured or run, and miss or are only partly done.
    * - Item
      - Status
    * - Micro-op cache throughput, 7.2 micro-ops a cycle
-     - missed after four attempts. On the merged design 32 kernels of the
-       eight throughput tests whose bound reaches 7.2 miss it (45 before this
-       round). The worst are 4.72 (``make test``, ``top_uopc_ipc_hot_1``,
-       s024_a24), 2.73 (``_hot_3``, s170_a44), 4.80 (``_wide_1``, s024_a20),
-       3.72 (``_wide_2``, s024_a60), 4.80 (``_rvc_1``, s024_a52), 4.24
-       (``_rvc_2``, s024_a60), 5.99 (``_fused_1``, s032_a16) and 6.13
-       (``_fused_2``, s040_a52). The loop across a page of
-       ``top_xpage_hot_loop`` gives 7.14. The cycle account of these tests
-       gives the causes: the passes before the lines are written (lines not
-       built, short lines built while the loop branch was still
-       mispredicted), the hold of a block behind a crossing instruction, and
-       cycles without a block from the next-PC unit after a taken branch
+     - missed after five attempts. On this build 19 kernels of the eight
+       throughput tests whose bound reaches 7.2 miss it (32 on the merged
+       design before). The loop across a page of ``top_xpage_hot_loop``
+       gives 7.24 and passes. The figures are still taken from pass 4, not
+       from pass ceil(24/L) + 4, and the account still files every cycle
+       without a packet as "no block supplied". The kernels that miss are
+       listed with their causes in the table after this one
    * - Taint policy on against off, hot loop
      - not shown. ``top_taint_ratio_hotloop_1`` compares the worst kernel
        figure of two runs, which the timing of each run moves by several per
@@ -170,6 +172,116 @@ The items below are measured or run, and miss or are only partly done.
        ``ret_empty_queued`` are reached by ``make test`` on the bench of
        ``dv/top/tb_gz_ifu_pred.f``, which ``make coverage`` does not build,
        so they are waived in ``dv/coverage/cover_waivers.txt``
+
+The kernels of the throughput tests that miss their target on this build
+are listed in the following table. Every figure was measured by ``make
+test-NAME`` on the named test, with the best figure of this round, the pass
+of the first whole pass from the micro-op cache, and the cause that the cycle
+account and the traces give.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 8 52
+
+   * - Test
+     - Kernel
+     - Figure
+     - Pass
+     - Cause
+   * - ``top_uopc_ipc_hot_1``
+     - s024_a24
+     - 5.07
+     - 9
+     - a loop of two blocks whose loop branch is mispredicted until pass 9.
+       Its line is now written in the first pass that mispredicts it, and
+       the window from pass 4 still counts the mispredicted passes
+   * - ``top_uopc_ipc_hot_1``
+     - s040_a44
+     - 6.67
+     - 4
+     - no cache miss. 76 of 228 cycles have no packet to deliver (blocks
+       of ten micro-ops, one packet a cycle)
+   * - ``top_uopc_ipc_hot_1``
+     - s256_a20
+     - 7.19
+     - 3
+     - no cache miss. 48 of 288 cycles have no packet to deliver
+   * - ``top_uopc_ipc_hot_3``
+     - s032_a04
+     - 5.33
+     - 10
+     - as s024_a24
+   * - ``top_uopc_ipc_hot_3``
+     - s033_a32
+     - 6.80
+     - 3
+     - no cache miss. 92 of 230 cycles have no packet to deliver
+   * - ``top_uopc_ipc_hot_3``
+     - s114_a12
+     - 7.09
+     - 3
+     - no cache miss. 42 of 225 cycles have no packet to deliver
+   * - ``top_uopc_ipc_hot_3``
+     - s170_a44
+     - 2.73
+     - never
+     - every line of the loop is built and hits. A run of blocks each
+       falls through from an instruction that crosses into the next line,
+       so the first of them is held with the rest behind it, their packets
+       (two a block) fill the 8-entry packet queue before a block that does
+       not cross hits, and fetch returns to the held block on the decode
+       path in every pass. The aligner cannot start a block at the second
+       half of an instruction it never saw, so the hold cannot pass from
+       one crossing block to the next
+   * - ``top_uopc_ipc_hot_3``
+     - s220_a08
+     - 4.81
+     - never
+     - as s170_a44, with the run of crossing blocks across a page
+   * - ``top_uopc_ipc_wide_1``
+     - s024_a20
+     - 5.54
+     - 8
+     - as s024_a24
+   * - ``top_uopc_ipc_wide_2``
+     - s024_a60
+     - 3.95
+     - 10
+     - as s024_a24, and 69 cycles without a packet
+   * - ``top_uopc_ipc_rvc_1``
+     - s024_a52
+     - 5.93
+     - 7
+     - as s024_a24
+   * - ``top_uopc_ipc_rvc_1``
+     - s064_a00
+     - 6.91
+     - 10
+     - the line whose loop branch crosses into the next line waits for the
+       install of that next line, which the deferred fill buffer makes about
+       500 cycles after the loop starts, and is written only then. The 72
+       sequence-rule cycles are gone
+   * - ``top_uopc_ipc_rvc_2``
+     - s024_a60
+     - 5.16
+     - 8
+     - as s024_a24
+   * - ``top_uopc_ipc_fused_1``
+     - s032_a16, s096_a52, s192_a12
+     - 6.77, 7.20, 7.13
+     - 3, 3, 3
+     - no cache miss. 48, 71 and 120 cycles have no packet to deliver
+       (s096_a52 is below 7.2 before rounding)
+   * - ``top_uopc_ipc_fused_2``
+     - s040_a52, s048_a48, s096_a36
+     - 6.89, 6.64, 6.84
+     - 5, 3, 3
+     - no cache miss. 69, 77 and 125 cycles have no packet to deliver
+
+The kernels whose bound is below 7.2 are not yet checked against 95 per cent
+of their bound. On this build s024_a56 of ``top_uopc_ipc_fused_1`` gives
+3.87 against a bound of 6.50, and s024_a60 and s032_a56 of
+``top_uopc_ipc_fused_2`` give 4.05 against 6.75 and 5.30 against 6.40.
 
 1.4 Weaknesses
 --------------

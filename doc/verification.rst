@@ -486,6 +486,13 @@ the seen micro-op and ends the run.
      - no micro-op enters gz_uq past a return predicted on an empty stack
        before the next back-end redirect (``tb_gz_ret_past_probe``, in every
        top-level test)
+   * - Inclusion probe
+     - in every cycle, every valid micro-op cache line has its I-cache line,
+       and the next one when it ends in a crossing instruction, valid in the
+       recorded way and with the physical page the line was built from
+       (``tb_gz_inclusion_probe``, in every top-level test). With deferred
+       fill on, this is the micro-op cache half of the squashed-path
+       invariant, since the I-cache holds no line of a squashed path
    * - Watchdog
      - commit progresses at least every ``watchdog`` cycles
    * - Cover points

@@ -136,6 +136,21 @@ the global ``flush_i``, ``kill_i`` and ``ftq_head_i`` are as in every unit.
      - in
      - logic
      - I-cache line dropped (set, way) or all lines
+   * - ``check_line_o``, ``check_next_line_o``
+     - out
+     - ``gz_pline_t``
+     - physical line of the build-buffer head and the line after it, for
+       the tag check at the write
+   * - ``check_hit_i``, ``check_way_i``, ``check_next_hit_i``,
+       ``check_next_way_i``
+     - in
+     - logic
+     - I-cache tag hit and way of the two lines, from the tag flops in the
+       same cycle
+   * - ``snoop_valid_i``
+     - in
+     - logic
+     - an L2 snoop was accepted in this cycle
    * - ``build_i``
      - in
      - ``gz_dec_out_t``
@@ -406,11 +421,19 @@ passes. The buffer holds the lines closed during one commit delay of 15
 cycles at the legacy rate of four micro-ops a cycle, about one line a cycle,
 and has 16 entries.
 
-A block is built only when its lookup missed with every way read, its fetch
-reported a translation and an I-cache hit, and its line did not come from
-the deferred fill buffer. An instruction that crosses into the next 64-byte
-line is built only when fetch reported a hit on that line, in the same page
-or in the next, and the line records its way. The lines that the lookup
+A block is built when its lookup missed with every way read and its fetch
+reported a translation. Its line may have come from an I-cache hit, from the
+deferred fill buffer or from a refill, and the same holds for the next
+64-byte line into which its last instruction crosses. A line that fetch
+found in the I-cache records the way that fetch reported. A line that fetch
+read from elsewhere records the physical page numbers of its line and of
+the next line, and takes both ways from a check of the I-cache tags when it
+is written (below). A block whose I-cache line was dropped after fetch
+reported a hit is not built, as the line may be refilled with other code,
+and neither is a block read from outside the I-cache when a snoop or a drop
+of every I-cache line came after it was taken. An instruction that crosses
+into the next page is built only when fetch reported a hit on that line,
+because only then is the next page's number known. The lines that the lookup
 found unchanged (section 4) are assembled as any other, so that the lines
 behind them follow on, but take no buffer entry. A loop larger than the
 buffer therefore fills it only with lines still missing, and is built over
@@ -419,6 +442,18 @@ those the kill leaves, which are older than every killed block, and they and
 the rest of their block are built like any others.
 
 A buffer line is written into the cache after the FTQ head passes its block.
+A head line that needs the tag check sends the physical addresses of its
+line and of the next one to the I-cache tags in every cycle, registers the
+hits and ways, and uses them in the next cycle, when it is still the head. A
+result read in a cycle with an I-cache invalidation is not used. The line is
+written when the tags hold its line, and the next line too when its last
+instruction crosses into it, and it takes both ways from the check. A
+committed head that does not find them within 16 cycles is discarded, so no
+line waits for an install that has already happened or will never come, and
+a drop or a snoop of the line in the fill buffer strands nothing. An
+assertion checks that a committed head leaves the buffer within 22 cycles
+that carry no redirect.
+
 The committed line at the buffer head gets its way in W0 from the valid bits
 and signatures, and is written in W1 from flops, so the write enables come
 from flops and ``flush_i`` alone. The write takes its column (one way of one
@@ -433,16 +468,21 @@ replays come at most in two consecutive cycles after a write, the oldest
 committed line is taken for writing within four cycles that carry no
 redirect, which an assertion of ``gz_uopc`` checks.
 
-A flush removes the lines of younger blocks and the lines of the cut block
-that hold a micro-op after the restart position (or at it, when it does not
-survive), and with them the claim of a crossing instruction on the next line.
-The open line of the cut block keeps its micro-ops up to the restart
-position and is closed there. Kills and restarts reach the buffer one cycle
+A flush removes the lines of younger blocks. A line of the cut block keeps
+its micro-ops up to the restart position (and the one at it, when it
+survives) and then ends its block there. A line with no such micro-op is
+removed, and with it the claim of a crossing instruction on the next line.
+The open line is cut in the same way and closed. The line of a block that
+ends at a mispredicted loop branch is therefore written in the pass that
+mispredicts it, and a later lookup predicted past that branch finds it short
+and rebuilds it whole. Kills and restarts reach the buffer one cycle
 late from flops, which is safe because a squashed block cannot commit in that
 cycle. A kill removes the lines of the killed blocks. The kill of the open
 line is applied after the lanes of its cycle, which keeps the FTQ compare off
 the line assembly. This is exact because the lanes of a kill cycle belong to
-older blocks than the kill.
+older blocks than the kill. The kill is compared only with an open line and
+a chain that are valid, because the index that an empty one keeps is stale
+and may count as younger than the kill.
 
 The written way is a valid way with the same signature (tag bits 13 to 11 and
 the first halfword), a free way, or the rotating victim of the set, in this
@@ -458,7 +498,12 @@ count, end, privilege and domain.
 ``flush_uopc_on_switch`` clear every valid bit and the build buffer. When the
 I-cache drops a line, the cache lines and buffer lines built from it, and
 those whose last instruction crosses into it, are invalidated in the same
-cycle. Blocks whose fetch result names that line are no longer built.
+cycle. Blocks whose fetch result names that line are no longer built. A
+buffer line that takes its ways from the tag check is not compared with an
+invalidation of a way it has not taken yet, since the check finds the line
+gone. An accepted snoop removes every buffer line and open line that waits
+for the check, and marks every block read from outside the I-cache as not to
+be built, because the fill buffer may have held the snooped line.
 
 8 Corrections
 =============
@@ -492,7 +537,14 @@ FTQ, fetch, decode and the back end over a random page of code with loops. It
 checks every delivered micro-op against the program in block order, every
 cache write against the program, the block commit, the restart cut, the
 deferred fill buffer and the I-cache invalidations, and every valid bit
-against its own model of the cache contents. Its back end drops the lanes of
+against its own model of the cache contents. Its I-cache model sends a line
+fetched for the first time or refetched after a drop through the fill buffer
+in a few per cent of cases, installs it 5 to 60 cycles later or, one time in
+ten, never, and answers the tag check of the build-buffer head from that
+model. A remap gives the line a new physical page. A line from the fill
+buffer must be written only while its line is installed and with its way,
+and a test with fill-buffer blocks fails unless some such line is written
+and some is discarded after the check wait. Its back end drops the lanes of
 ``bundle_o`` that the kill of the same cycle covers, as gz_taint does, and
 every test fails when a micro-op of a block that an earlier kill removed
 leaves the merge stage, when a block commits while its model decoder still
