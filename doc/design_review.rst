@@ -677,9 +677,50 @@ are listed in the following table.
      - medium
      - Such blocks are built, and their lines take their ways from a check
        of the I-cache tags at the write (R5-1)
-     - ``top_uopc_slow_*``, ``uopc_inclusion``, ``uopc_random_s1``,
+     - ``top_uopcb_fill_strand``, ``top_uopcb_fill_cross``,
+       ``top_uopc_slow_*``, ``uopc_inclusion``, ``uopc_random_s1``,
        ``uopc_random_s2``, ``uopc_dr3_remap``, the inclusion probe in every
        top-level test
+   * - CR-23
+     - The return-stack clear of a domain switch acts at the first redirect
+       after the switch, and that redirect's repair restores a count from a
+       checkpoint taken before it
+     - high
+     - A repair from a checkpoint older than the last clear restores an
+       empty stack
+     - ``top_ras_clear_repair``, ``top_ras_clear_repair_2``
+   * - CR-24
+     - The deferred fill buffer fails its bench at 16 FTQ entries
+     - high
+     - The bench or the buffer is mended
+     - the fetch bench at 16 entries
+   * - CR-25
+     - A decoded copy still in F2 when the head passes its block takes its
+       lap from the head, and nothing bounds its lag
+     - high
+     - The lap is given at allocation and carried, and the lag is bounded
+       below one lap
+     - ``top_lap_held_copy``, ``top_lap_cross_hold``,
+       ``top_lap_passed_correction``, ``top_reuse_passed_copy``
+   * - CR-26
+     - Open corners of the empty-stack cut: a stale 4-byte slot over a
+       2-byte return, a rewind held by a cut and a new rewind, a cut in the
+       cycle of a correction or redirect, decoded lanes past a cut at the
+       build port, and the held kill of a full FTQ's youngest entry
+     - medium
+     - Each corner is fixed or shown by a directed test to deliver, build
+       and lose nothing it must not
+     - ``top_cut_stale_ret_len``, ``top_cut_rewind``, ``top_cut_redirect``,
+       ``top_cut_correction``, ``top_cut_build_port``,
+       ``top_kill_stress_5``, ``top_kill_stress_9``
+   * - CR-27
+     - The bimodal base is kept per block start, so a constant conditional
+       in a block entered elsewhere after a mispredict has no counter
+     - medium
+     - The base is indexed by the 32-byte region with a counter for each
+       halfword
+     - ``top_cond_dense``, ``top_tage_region_pair``,
+       ``top_tage_region_pair_fast``
    * - CR-28
      - The hot-loop taint ratio compared the worst kernels of two runs whose
        back-end timing differed
@@ -719,9 +760,8 @@ are listed in the following table.
        assertion bounds its wait at 22 cycles that carry no redirect. A
        snoop discards every entry that waits for the check
      - ``uopc_inclusion``, ``uopc_random_s1``, ``uopc_random_s2``,
-       ``uopc_dr3_remap``, ``top_fill_*``, ``top_uopc_slow_*``. The
-       directed cold loop with a full FTQ and a snoop and a fill-buffer drop
-       between read and build is not yet in this build
+       ``uopc_dr3_remap``, ``top_fill_*``, ``top_uopc_slow_*``,
+       ``top_uopcb_fill_strand``
    * - R5-2
      - A crossing line from the fill buffer records no way for its next
        line, and its rebuild is never written because its tag is valid
@@ -729,9 +769,8 @@ are listed in the following table.
      - A crossing line checks and takes both ways. A line whose lookup
        failed its way check is rebuilt whole, and the rebuild differs from
        it in the ways, so it is written over it
-     - ``top_uopc_ipc_rvc_1``, the inclusion probe in every top-level
-       test. The directed cold loop whose line crosses into a line also in
-       the fill buffer is not yet in this build
+     - ``top_uopcb_fill_cross``, ``top_uopc_ipc_rvc_1``, the inclusion
+       probe in every top-level test
    * - R5-3
      - A block is accepted from the queue's output register in its ninth
        cycle, so with a commit delay of 15 and one training cycle an entry
@@ -740,6 +779,12 @@ are listed in the following table.
      - The budget is 9 + D + 1 <= 24, and the fast throughput runs commit
        each block within 14 cycles of receiving it
      - ``top_uopc_ipc_wide_*``, ``_rvc_*``, ``_fused_*``
+   * - R5-4
+     - Training one halfword counter of a region row overwrites the others
+       with the values saved at prediction
+     - medium
+     - Training leaves the other counters at their latest values
+     - ``top_tage_region_pair``, ``top_tage_region_pair_fast``
    * - R5-5
      - A kernel with a bound below 7.2 was held to nothing
      - medium
