@@ -22,25 +22,29 @@ The tests below fail and stay in the suite.
    * - Test
      - Reason
    * - ``top_uopc_ipc_hot_1``, ``top_uopc_ipc_hot_3``,
-       ``top_uopc_ipc_wide_2``, ``top_uopc_ipc_rvc_1``,
-       ``top_uopc_ipc_rvc_2``, ``top_uopc_ipc_fused_1``,
+       ``top_uopc_ipc_wide_2``, ``top_uopc_ipc_fused_1``,
        ``top_uopc_ipc_fused_2``
      - the micro-op cache throughput target is missed on some kernels whose
        bound allows it, a kernel with a lower bound misses 95 per cent of
-       it, or a kernel reaches the cache path after pass ceil(24 / L) + 4
-       (section 1.3)
-   * - ``top_uopc_ipc_small_reach``
-     - kernel s008_a52 of ``rand_hotloop_2`` runs its first whole pass from
-       the micro-op cache in pass 17 against 16
-   * - ``top_uopc_slow_*`` (eight tests), ``top_uopc_r3_4_inner_flip``
-     - with commits 40 cycles late, some kernels run their first whole pass
-       from the micro-op cache one to nine passes after ceil(24 / L) + 4
-       (s170_a44 of ``top_uopc_slow_hotloop_3`` never), because the first
-       passes of a kernel miss in the I-cache or come from the fill buffer
-       and are not built, and the lines then wait for a commit that the full
-       FTQ keeps far behind the lookups. The kernel of
-       ``top_uopc_r3_4_inner_flip`` leaves the path for 11 passes against 8
-       after its inner branch turns
+       it, or a kernel leaves the cache path (section 1.3)
+   * - ``top_uopc_slow_hotloop_1``, ``top_uopc_slow_hotloop_3``,
+       ``top_uopc_slow_hotwide_2``
+     - with commits 40 cycles late, s170_a44 and s220_a08 of
+       ``top_uopc_slow_hotloop_3`` never run a whole pass from the micro-op
+       cache, for the cause of section 1.3. s128_a28 of
+       ``top_uopc_slow_hotwide_2`` runs its first whole pass in pass 8
+       against the limit of 7, with 31 cycles of the sequence rule and 99 of
+       a full FTQ. s256_a20 of ``top_uopc_slow_hotloop_1`` runs it in pass 7
+       against 6 and then leaves the cache path in 16 passes, with lines of
+       its 16 blocks missing (242 cycles) and refused by the full build
+       buffer (175 cycles). The cause of the missing lines was not found
+   * - ``top_uopc_r3_4_inner_flip``
+     - after its inner branch turns, the kernel leaves the micro-op cache
+       path for 11 passes against 8. Its first block's line is rebuilt and
+       waits for the commit of its block, which the full FTQ of three-block
+       passes keeps about eight passes behind the lookups, and the two
+       blocks after it start at a line base, so they miss by the sequence
+       rule while the first one misses
    * - ``top_empty_ret_restarts``, ``top_pred_r3_5_empty_switch``
      - some returns on an empty stack are delivered without ``pred_taken``.
        In every case printed, no predictor holds the return: the BTB keeps
@@ -108,22 +112,14 @@ The items below are measured or run, and miss or are only partly done.
    * - Item
      - Status
    * - Micro-op cache throughput, 7.2 micro-ops a cycle
-     - missed. Measured from pass ceil(24 / L) + 4 over at least 32 passes,
-       13 of the 125 kernels of the eight throughput tests whose bound
-       reaches 7.2 miss it (32 with the earlier window). The worst are 5.71
-       (``make test``, ``top_uopc_ipc_hot_1``, s096_a16), 2.73 (``_hot_3``,
-       s170_a44), 6.17 (``_wide_2``, s024_a60), 6.92 (``_rvc_1``, s064_a00),
-       6.80 (``_fused_1``, s032_a16) and 6.88 (``_fused_2``, s048_a48), and
-       ``_wide_1`` and ``_rvc_2`` reach it on every kernel. All three kernels
-       with a lower bound miss 95 per cent of it: s024_a56 of ``_fused_1``
-       (4.85 against 6.17), s024_a60 (5.04 against 6.41) and s032_a56 (5.31
-       against 6.08) of ``_fused_2``. Eight kernels reach the cache path
-       after pass ceil(24 / L) + 4 or never (s096_a16, s128_a56, s170_a44
-       and s220_a08). The cycle account gives the causes: lines never built,
-       one to six short packets at block ends in every pass of kernels that
-       run wholly from the cache, packets that have not left the lookup, and
-       a full FTQ with no block left to fetch on small kernels whose back end
-       commits within 14 cycles
+     - missed after five attempts. Measured from pass ceil(24 / L) + 4 over
+       at least 32 passes, 10 of the 125 kernels of the eight throughput
+       tests whose bound reaches 7.2 miss it (13 before this round's build
+       fixes). ``top_uopc_ipc_wide_1``, ``_rvc_1`` and ``_rvc_2`` reach it
+       on every kernel and pass, and ``top_xpage_hot_loop`` gives 7.24. The
+       three kernels with a lower bound still miss 95 per cent of it. The
+       kernels that miss are listed with their causes in the table after
+       this one
    * - Taint policy on against off, hot loop
      - met. Every kernel of the eight throughput programs gives the same
        figure with the policy on as with it off (``top_taint_ratio_hotloop_1``
@@ -188,6 +184,90 @@ The items below are measured or run, and miss or are only partly done.
        ``dv/top/tb_gz_ifu_pred.f``, which ``make coverage`` does not build,
        so they are waived in ``dv/coverage/cover_waivers.txt``
 
+The kernels of the throughput tests that miss their target on this build
+are listed in the following table. Every figure was measured by ``make
+test-NAME`` on the named test, with the pass of the first whole pass from the
+micro-op cache and the cause that the cycle account and the traces give. No
+kernel but s170_a44 and s220_a08 misses in the cache in its window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 8 52
+
+   * - Test
+     - Kernel
+     - Figure
+     - Pass
+     - Cause
+   * - ``top_uopc_ipc_hot_1``
+     - s040_a44
+     - 6.67
+     - 4
+     - 68 of 204 cycles are short packets at block ends, half after the
+       loop's taken branch and half at a line end
+   * - ``top_uopc_ipc_hot_1``
+     - s256_a20
+     - 7.19
+     - 4
+     - 165 of 1,188 cycles are short packets at block ends, and F0 waits
+       for the lookup in 33
+   * - ``top_uopc_ipc_hot_3``
+     - s033_a32
+     - 6.80
+     - 3
+     - 78 of 195 cycles are short packets at block ends
+   * - ``top_uopc_ipc_hot_3``
+     - s114_a12
+     - 7.11
+     - 3
+     - 99 of 529 cycles are short packets at line ends
+   * - ``top_uopc_ipc_hot_3``
+     - s170_a44
+     - 2.73
+     - never
+     - every line of the loop is built and its lookups hit. A run of blocks
+       each falls through from an instruction that crosses into the next
+       line, so the first of them is held with the rest behind it, their
+       packets (two a block) fill the 8-entry packet queue before a block
+       that does not cross hits, and fetch returns to the held block on the
+       decode path in every pass. The aligner cannot start a block at the
+       second half of an instruction it never saw, so the hold cannot pass
+       from one crossing block to the next. The account's "not built" for
+       these cycles is the stale reason of an earlier miss
+   * - ``top_uopc_ipc_hot_3``
+     - s220_a08
+     - 4.82
+     - 3
+     - as s170_a44, with the run of crossing blocks across a page. It
+       leaves the cache path in 35 passes
+   * - ``top_uopc_ipc_wide_2``
+     - s024_a60
+     - 6.11
+     - 9
+     - a full FTQ with no block left to fetch in 45 of 220 cycles
+   * - ``top_uopc_ipc_fused_1``
+     - s032_a16
+     - 6.83
+     - 3
+     - 39 of 209 cycles wait for a packet still in the lookup
+   * - ``top_uopc_ipc_fused_2``
+     - s040_a52
+     - 6.94
+     - 3
+     - a full FTQ in 29 and short packets at line ends in 30 of 201 cycles
+   * - ``top_uopc_ipc_fused_2``
+     - s048_a48
+     - 6.88
+     - 3
+     - 47 of 252 cycles are short packets at block ends, 14 wait for the
+       lookup
+
+The kernels with a bound below 7.2 miss 95 per cent of it as follows, all by
+short packets, packets in the lookup and a full FTQ: s024_a56 of
+``top_uopc_ipc_fused_1`` gives 5.13 against 6.17 (bound 6.50), and s024_a60
+and s032_a56 of ``top_uopc_ipc_fused_2`` give 5.44 against 6.41 (bound 6.75)
+and 5.35 against 6.08 (bound 6.40).
+
 1.4 Weaknesses
 --------------
 
@@ -200,6 +280,18 @@ mended.
 
    * - Weakness
      - Detail
+   * - Tag check of the build-buffer head
+     - the check reads the head entry's physical lines from the buffer,
+       selects their sets among the 64 of the I-cache tag flops and compares
+       eight tags for each in one cycle into flops of gz_uopc_build. The
+       path was not synthesized in this round. A snoop discards every
+       buffer line that waits for the check, whatever line it names, and
+       keeps blocks read from outside the I-cache from being built until
+       they are taken again
+   * - Waiting head of the build buffer
+     - a committed head that waits for its I-cache lines holds every line
+       behind it for up to 16 cycles, so a loop whose lines arrive late
+       through the fill buffer can fill the buffer and have lines refused
    * - Replay mark dropped by a redirect
      - gz_taint marks a replayed load by its FTQ entry only, so any back-end
        redirect before the load is delivered drops the mark. A load under a

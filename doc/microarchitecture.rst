@@ -301,10 +301,15 @@ keeps them.
   sequentially, the end address of the preceding instruction. A pair fused
   across a region boundary therefore never lets a jump to the region base skip
   an instruction.
-- When a redirect cuts a block, the build-buffer lines of that block that hold
-  a squashed micro-op are discarded, and the block's claim on a following line
-  that only a squashed crossing instruction used is removed, both in the
-  build buffer and in the deferred fill buffer.
+- When a redirect cuts a block, the build-buffer lines of that block are cut
+  at the restart position, a line with no micro-op before it is discarded,
+  and the block's claim on a following line that only a squashed crossing
+  instruction used is removed, both in the build buffer and in the deferred
+  fill buffer. No line keeps a squashed micro-op.
+- A build-buffer line whose I-cache line, or next line for a crossing
+  instruction, was not in the I-cache when fetch read it takes its ways from
+  a check of the I-cache tags at its write, and is discarded when the tags do
+  not hold those lines within a bounded time after its commit.
 - The micro-BTB is written only by the training sequencer after the block
   commits. A P2 override is recorded in the FTQ entry, so a squashed path
   leaves no micro-BTB entry.
