@@ -551,19 +551,23 @@ module gz_uopc_build
   // Tag check of the head
   // ===========================================================================
 
-  // The I-cache tags are read for the head entry in every cycle, and the
-  // result is used in the next cycle while the same entry is still the head.
-  // A result read beside an I-cache invalidation, or for a head still in the
-  // stage, is not used. A committed head that does not find its lines within
-  // CheckWait cycles is discarded, so no entry waits for an install that has
-  // already happened or will never come.
+  // The I-cache tags are read for the head entry until it has found its
+  // lines, and then for the entry behind it, so that a line that needs the
+  // check can be written in the cycle after the one before it. A result is
+  // used in the next cycle while its entry is still at the same place, and
+  // the one behind becomes the head's at a pop. A result read beside an
+  // I-cache invalidation, or for an entry still in the stage, is not used. A
+  // committed head that does not find its lines within CheckWait cycles is
+  // discarded, so no entry waits for an install that has already happened or
+  // will never come.
   localparam int unsigned CheckWait = 16;
   localparam int unsigned WaitW = $clog2(CheckWait + 1);
 
   line_t                      head_line;
   line_t                      head_view;
-  logic                       head_staged;
+  logic                       probe_staged;
   logic                       head_ready;
+  logic                       head_found;
   logic                       head_checked;
   logic                       head_expired;
   logic                       check_valid_q;
@@ -573,22 +577,69 @@ module gz_uopc_build
   gz_icache_way_t             check_next_way_q;
   logic           [WaitW-1:0] check_wait_q;
 
+  // the entry behind the head
+  logic           [ PtrW-1:0] probe_slot;
+  // only the physical lines of the probed entry are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  line_t                      probe_line;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       probe_ahead;
+  logic                       probe_ok;
+  logic                       ahead_valid_q;
+  logic                       ahead_hit_q;
+  gz_icache_way_t             ahead_way_q;
+  logic                       ahead_next_hit_q;
+  gz_icache_way_t             ahead_next_way_q;
+
   assign head_line = entry_q[head_q];
-  assign head_staged = (stage_valid_q[0] && stage_slot_q[0] == head_q) ||
-      (stage_valid_q[1] && stage_slot_q[1] == head_q);
-  assign check_line_o = {head_line.ppn, head_line.va_set};
-  assign check_next_line_o = {head_line.next_ppn, head_line.va_set + 6'd1};
+  assign head_found = check_valid_q && (!head_line.check_own || check_hit_q) &&
+      (!(head_line.check_next && head_line.tag.crosses) || check_next_hit_q);
+  // The head may still be in the stage, so its need for the check is read
+  // through it.
+  assign probe_ahead = (count_q != '0) && (!needs_check(entry_view[head_q]) || head_found);
+  assign probe_slot = probe_ahead ? PtrW'(head_q + 1'b1) : head_q;
+  assign probe_line = entry_q[probe_slot];
+  assign probe_staged = (stage_valid_q[0] && stage_slot_q[0] == probe_slot) ||
+      (stage_valid_q[1] && stage_slot_q[1] == probe_slot);
+  assign probe_ok = !probe_staged && !icache_inval_valid_i && !drop_all &&
+      (probe_ahead ? count_q > CntW'(1) : count_q != '0);
+  assign check_line_o = {probe_line.ppn, probe_line.va_set};
+  assign check_next_line_o = {probe_line.next_ppn, probe_line.va_set + 6'd1};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) check_valid_q <= 1'b0;
-    else check_valid_q <= (count_q != '0) && !pop && !head_staged && !icache_inval_valid_i;
+    if (!rst_ni) begin
+      check_valid_q <= 1'b0;
+      ahead_valid_q <= 1'b0;
+    end else if (pop) begin
+      check_valid_q <= probe_ahead ? probe_ok : ahead_valid_q && !icache_inval_valid_i;
+      ahead_valid_q <= 1'b0;
+    end else if (probe_ahead) begin
+      check_valid_q <= check_valid_q && !icache_inval_valid_i;
+      ahead_valid_q <= probe_ok;
+    end else begin
+      check_valid_q <= probe_ok;
+      ahead_valid_q <= ahead_valid_q && !icache_inval_valid_i;
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    check_hit_q      <= check_hit_i;
-    check_way_q      <= check_way_i;
-    check_next_hit_q <= check_next_hit_i;
-    check_next_way_q <= check_next_way_i;
+    if (pop ? probe_ahead : !probe_ahead) begin
+      check_hit_q      <= check_hit_i;
+      check_way_q      <= check_way_i;
+      check_next_hit_q <= check_next_hit_i;
+      check_next_way_q <= check_next_way_i;
+    end else if (pop) begin
+      check_hit_q      <= ahead_hit_q;
+      check_way_q      <= ahead_way_q;
+      check_next_hit_q <= ahead_next_hit_q;
+      check_next_way_q <= ahead_next_way_q;
+    end
+    if (!pop && probe_ahead) begin
+      ahead_hit_q      <= check_hit_i;
+      ahead_way_q      <= check_way_i;
+      ahead_next_hit_q <= check_next_hit_i;
+      ahead_next_way_q <= check_next_way_i;
+    end
   end
 
   always_comb begin
@@ -597,11 +648,8 @@ module gz_uopc_build
     if (head_line.check_next) head_view.tag.next_way = check_next_way_q;
   end
 
-  assign head_ready = (count_q != '0) && live_q[head_q] && done_q[head_q];
-  assign head_checked = !needs_check(
-      head_line
-  ) || (check_valid_q && (!head_line.check_own || check_hit_q) &&
-        (!(head_line.check_next && head_line.tag.crosses) || check_next_hit_q));
+  assign head_ready   = (count_q != '0) && live_q[head_q] && done_q[head_q];
+  assign head_checked = !needs_check(head_line) || head_found;
   assign head_expired = head_ready && !head_checked && check_wait_q == WaitW'(CheckWait);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
