@@ -27,14 +27,11 @@ The tests below fail and stay in the suite.
      - the micro-op cache throughput target is missed on some kernels whose
        bound allows it, a kernel with a lower bound misses 95 per cent of
        it, or a kernel leaves the cache path (section 1.3)
-   * - ``top_uopc_slow_hotloop_1``, ``top_uopc_slow_hotloop_3``,
-       ``top_uopc_slow_hotwide_2``
+   * - ``top_uopc_slow_hotloop_1``, ``top_uopc_slow_hotloop_3``
      - with commits 40 cycles late, s170_a44 and s220_a08 of
        ``top_uopc_slow_hotloop_3`` never run a whole pass from the micro-op
-       cache, for the cause of section 1.3. s128_a28 of
-       ``top_uopc_slow_hotwide_2`` runs its first whole pass in pass 8
-       against the limit of 7, with 31 cycles of the sequence rule and 99 of
-       a full FTQ. s256_a20 of ``top_uopc_slow_hotloop_1`` runs it in pass 7
+       cache, for the cause of section 1.3. s256_a20 of
+       ``top_uopc_slow_hotloop_1`` runs it in pass 7
        against 6 and then leaves the cache path in 16 passes, with lines of
        its 16 blocks missing (242 cycles) and refused by the full build
        buffer (175 cycles). The cause of the missing lines was not found
@@ -265,7 +262,7 @@ kernel but s170_a44 and s220_a08 misses in the cache in its window.
 The kernels with a bound below 7.2 miss 95 per cent of it as follows, all by
 short packets, packets in the lookup and a full FTQ: s024_a56 of
 ``top_uopc_ipc_fused_1`` gives 5.13 against 6.17 (bound 6.50), and s024_a60
-and s032_a56 of ``top_uopc_ipc_fused_2`` give 5.44 against 6.41 (bound 6.75)
+and s032_a56 of ``top_uopc_ipc_fused_2`` give 5.38 against 6.41 (bound 6.75)
 and 5.35 against 6.08 (bound 6.40).
 
 1.4 Weaknesses

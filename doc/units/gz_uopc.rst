@@ -443,9 +443,12 @@ the rest of their block are built like any others.
 
 A buffer line is written into the cache after the FTQ head passes its block.
 A head line that needs the tag check sends the physical addresses of its
-line and of the next one to the I-cache tags in every cycle, registers the
-hits and ways, and uses them in the next cycle, when it is still the head. A
-result read in a cycle with an I-cache invalidation is not used. The line is
+line and of the next one to the I-cache tags, registers the hits and ways,
+and uses them in the next cycle, when it is still the head. Once the head
+has found its lines, or needs no check, the entry behind it is checked
+instead, and its result passes to it when it becomes the head, so lines
+that need the check are written one a cycle. A result read in a cycle with
+an I-cache invalidation is not used. The line is
 written when the tags hold its line, and the next line too when its last
 instruction crosses into it, and it takes both ways from the check. A
 committed head that does not find them within 16 cycles is discarded, so no
