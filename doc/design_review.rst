@@ -637,6 +637,21 @@ listed in the following table.
        the micro-op cache by that pass and stay on the cache path. The 7.2
        target is unchanged.
      - every ``top_uopc_ipc_*`` test
+   * - CR-20
+     - Some kernels never run a whole pass from the micro-op cache and write
+       no line in their steady passes (s170_a44, s114_a12, s220_a08,
+       s096_a16, s128_a56)
+     - high
+     - The kill of the open build line ignores an empty open line, whose
+       stale index could count as young and drop the line that the lanes
+       of a kill cycle open. A restart inside a pushed line trims it to the
+       micro-ops it keeps. Blocks read from the fill buffer or a refill are
+       built (CR-22). A lookup that missed no longer clears the end of its
+       block for the sequence check. s170_a44 and s220_a08 still leave the
+       cache path at a run of blocks that each fall through from a crossing
+       instruction (known issues, section 1.3)
+     - ``top_uopc_ipc_hot_1``, ``top_uopc_ipc_hot_3``,
+       ``top_uopc_ipc_rvc_1``, every ``top_uopc_ipc_*`` test
    * - CR-21
      - The cycle account filed cycles with nothing to deliver under one
        cause, and the kernel miss count underflowed at the window edges
@@ -649,15 +664,16 @@ listed in the following table.
      - ``top_uopc_ipc_fused_1``, ``top_uopc_ipc_fused_2`` and the other
        throughput tests
    * - CR-22
-     - Blocks from the deferred fill buffer are never built, so with late
-       commits a kernel reaches the micro-op cache after about twice
-       ceil(24/L) passes
+     - Blocks from the deferred fill buffer are never built, so a kernel
+       with late commits reaches the cache after about twice ceil(24/L)
+       passes
      - medium
-     - Such blocks are built, and their lines are written at commit once the
-       source line is installed, or discarded if it is dropped or
-       invalidated first
-     - ``top_uopcb_fill_strand``, ``top_uopcb_fill_cross``, the
-       ``top_uopc_slow_*`` tests
+     - Such blocks are built, and their lines take their ways from a check
+       of the I-cache tags at the write (R5-1)
+     - ``top_uopcb_fill_strand``, ``top_uopcb_fill_cross``,
+       ``top_uopc_slow_*``, ``uopc_inclusion``, ``uopc_random_s1``,
+       ``uopc_random_s2``, ``uopc_dr3_remap``, the inclusion probe in every
+       top-level test
    * - CR-23
      - The clear of a domain switch acts in the cycle of the first redirect
        after it, and a repair from a checkpoint taken before the switch can
@@ -789,8 +805,7 @@ listed in the following table.
 
 
 10 Review of the Revised Plan after the Release-Blocker Round
-======================================================
-.. list-table::
+===============================================.. list-table::
    :header-rows: 1
    :widths: 6 30 8 30 26
 
@@ -800,21 +815,27 @@ listed in the following table.
      - Fix
      - Covering test or run
    * - R5-1
-     - Build entries of a block read from the fill buffer are stranded when
-       the entry installs its line first, or is dropped or snooped between
-       F1 and D0
+     - Build entries from the fill buffer can be stranded by a younger copy
+       of their block, built after the line was installed, or by a drop or
+       snoop between read and build
      - high
-     - Inclusion is checked when the entry is written, against the I-cache
-       tags in flops, and an entry is discarded a bounded time after its
-       commit
-     - ``top_uopcb_fill_strand``
+     - The head entry checks the I-cache tags for its line, and the next
+       line when it crosses, and takes the ways from that check. A committed
+       head that does not find them within 16 cycles is discarded, and an
+       assertion bounds its wait at 22 cycles that carry no redirect. A
+       snoop discards every entry that waits for the check
+     - ``uopc_inclusion``, ``uopc_random_s1``, ``uopc_random_s2``,
+       ``uopc_dr3_remap``, ``top_fill_*``, ``top_uopc_slow_*``,
+       ``top_uopcb_fill_strand``
    * - R5-2
-     - A crossing line from the fill buffer records no way for its next line
-       and is never replaced
+     - A crossing line from the fill buffer records no way for its next
+       line, and its rebuild is never written because its tag is valid
      - high
-     - A crossing line's write checks both lines and takes both ways, and a
-       line whose way check failed is replaced by its rebuild
-     - ``top_uopcb_fill_cross``
+     - A crossing line checks and takes both ways. A line whose lookup
+       failed its way check is rebuilt whole, and the rebuild differs from
+       it in the ways, so it is written over it
+     - ``top_uopcb_fill_cross``, ``top_uopc_ipc_rvc_1``, the inclusion
+       probe in every top-level test
    * - R5-3
      - A block is accepted from the queue's output register in its ninth
        cycle, so with a commit delay of 15 and one training cycle an entry

@@ -510,6 +510,13 @@ the seen micro-op and ends the run.
        index other than the head's, or as in flight with its FTQ entry
        allocated at the same lap, so no copy lags the head by a whole lap
        (``tb_gz_lap_probe``, in every top-level test)
+   * - Inclusion probe
+     - in every cycle, every valid micro-op cache line has its I-cache line,
+       and the next one when it ends in a crossing instruction, valid in the
+       recorded way and with the physical page the line was built from
+       (``tb_gz_inclusion_probe``, in every top-level test). With deferred
+       fill on, this is the micro-op cache half of the squashed-path
+       invariant, since the I-cache holds no line of a squashed path
    * - Watchdog
      - commit progresses at least every ``watchdog`` cycles
    * - Cover points
