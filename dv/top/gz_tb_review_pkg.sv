@@ -223,6 +223,9 @@ package gz_tb_review_pkg;
   longint unsigned cut_built;
   longint unsigned past_cut_built;
   logic [63:0]     last_window_start  [gz_ftq_idx_t];
+  logic            last_window_lap    [gz_ftq_idx_t];
+  longint unsigned passed_block_corrections;
+  longint unsigned head_holds;
   longint unsigned cached_windows;
   longint unsigned cached_window_lag_max;
 
@@ -238,7 +241,7 @@ package gz_tb_review_pkg;
 
   // A window is named by the start of its block, since its own address is
   // that of its 32-byte window.
-  function automatic void window_taken(input gz_ftq_idx_t index, input logic [63:0] pc);
+  function automatic void window_taken(input gz_ftq_idx_t index, input logic lap, input logic [63:0] pc);
     int which;
     if (window_seen) begin
       which = take_of(window_index, window_pc);
@@ -262,6 +265,7 @@ package gz_tb_review_pkg;
         cached_window_lag_max = commits - takes[index][which].commits;
     end
     last_window_start[index] = pc;
+    last_window_lap[index]   = lap;
     if (passed_copy(index, pc)) begin
       passed_windows++;
       cover_hit("passed_copy_window");
@@ -293,11 +297,29 @@ package gz_tb_review_pkg;
   // An aligner correction for an entry whose last window belongs to a block
   // that has since passed must not act. Whether it did shows in the
   // delivered micro-ops.
-  function automatic void align_corrected(input gz_pos_t pos);
+  function automatic void align_corrected(input gz_pos_t pos, input gz_ftq_idx_t head, input logic head_lap);
     if (last_window_start.exists(pos.ftq_idx) && passed_copy(pos.ftq_idx, last_window_start[pos.ftq_idx])) begin
       passed_corrections++;
       cover_hit("correction_from_passed_copy");
     end
+
+    // The same by the laps: the block of the last window of the entry has
+    // been passed by the head when the correction leaves the aligner.
+    if (last_window_lap.exists(pos.ftq_idx) &&
+        gz_ftq_passed(pos.ftq_idx, last_window_lap[pos.ftq_idx], head, head_lap)) begin
+      passed_block_corrections++;
+      cover_hit("correction_names_passed_block");
+      if (verbose)
+        $display("cycle %0d: aligner correction at %0d/%0d of a block the head %0d has passed", cycle,
+                 pos.ftq_idx, pos.offset, head);
+    end
+  endfunction
+
+  // cycles in which gz_ftq holds its head for a passed window at the fetch
+  // unit that lags by 16 entries or more
+  function automatic void head_held();
+    head_holds++;
+    cover_hit("ftq_head_held_for_copy");
   endfunction
 
   // decoded micro-ops that the merge stage hands to the build buffer
@@ -329,6 +351,13 @@ package gz_tb_review_pkg;
   longint unsigned cut_corrections;
   longint unsigned cut_redirects;
   longint unsigned stale_slots;
+
+  // published cuts, and those in the cycle of a rewind, correction or
+  // back-end redirect
+  longint unsigned cuts_published;
+  longint unsigned published_rewinds;
+  longint unsigned published_corrections;
+  longint unsigned published_redirects;
 
   // ===========================================================================
   // Fill-buffer pressure
@@ -372,10 +401,14 @@ package gz_tb_review_pkg;
                cached_decoded, cached_decoded_lag_max, passed_decoded);
       $display("review: %0d passed-copy windows taken by the aligner, %0d corrections from them, %0d micro-ops built from them",
                passed_windows, passed_corrections, passed_built);
+      $display("review: %0d aligner corrections of blocks the head has passed, %0d cycles of the FTQ head held for a passed window",
+               passed_block_corrections, head_holds);
       $display("review: %0d built micro-ops of blocks cut at a return, %0d past the return", cut_built,
                past_cut_built);
       $display("review: cuts with a rewind %0d (then another rewind %0d), with a correction %0d, with a back-end redirect %0d",
                cut_rewinds, cut_rewind_pairs, cut_corrections, cut_redirects);
+      $display("review: %0d cuts published, with a rewind %0d, with a correction %0d, with a back-end redirect %0d",
+               cuts_published, published_rewinds, published_corrections, published_redirects);
       $display("review: %0d blocks ending at a return whose BTB length is 4 over a compressed instruction", stale_slots);
       $display("FIGURE fill_lines_pending_max %0d", pending_max);
     end

@@ -65,6 +65,13 @@ module tb_gz_review_nextpc_probe
       // Cut corners. P2 finding a return on an empty stack is counted as well
       // as the published cut, because a cut that meets a redirect may be
       // dropped before it is published.
+      if (cut.valid) begin
+        cuts_published++;
+        cover_hit("cut_published");
+        if (rewind.valid) published_rewinds++;
+        if (dec_corr.valid || uopc_corr.valid) published_corrections++;
+        if (restart.valid || backend_redirect) published_redirects++;
+      end
       if ((cut.valid || (p2_write && p2_underflow)) && rewind.valid) begin
         cut_rewinds++;
         cover_hit("cut_with_rewind");
@@ -116,6 +123,8 @@ module tb_gz_review_align_probe
     input logic         clk_i,
     input logic         rst_ni,
     input logic         flush,
+    input gz_ftq_idx_t  head,
+    input logic         head_lap,
     input gz_window_t   window,
     input logic         window_ready,
     input gz_dec_corr_t dec_corr
@@ -125,8 +134,8 @@ module tb_gz_review_align_probe
 
   always @(posedge clk_i) begin
     if (rst_ni && !flush) begin
-      if (window.valid && window_ready) window_taken(window.ftq_idx, window.start_pc);
-      if (dec_corr.valid) align_corrected(dec_corr.pos);
+      if (window.valid && window_ready) window_taken(window.ftq_idx, window.lap, window.start_pc);
+      if (dec_corr.valid) align_corrected(dec_corr.pos, head, head_lap);
     end
   end
 
@@ -136,6 +145,8 @@ bind gz_align tb_gz_review_align_probe u_review_probe (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .flush       (flush_i),
+    .head        (ftq_head_i),
+    .head_lap    (ftq_head_lap_i),
     .window      (window_i),
     .window_ready(window_ready_o),
     .dec_corr    (dec_corr_o)
@@ -204,13 +215,15 @@ module tb_gz_review_port_probe
     input logic       rst_ni,
     input gz_l2_req_t l2_req,
     input logic       l2_req_ready,
-    input logic       flush
+    input logic       flush,
+    input logic       lap_hold
 );
 
   import gz_tb_review_pkg::*;
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
+      if (lap_hold) head_held();
       if (flush) redirected();
       if (l2_req.valid && l2_req_ready) line_requested(l2_req.line);
     end
@@ -223,5 +236,6 @@ bind gz_ifu tb_gz_review_port_probe u_review_probe (
     .rst_ni      (rst_ni),
     .l2_req      (l2_req_o),
     .l2_req_ready(l2_req_ready_i),
-    .flush       (flush)
+    .flush       (flush),
+    .lap_hold    (u_nextpc.u_ftq_if.u_ftq.lap_hold)
 );

@@ -58,13 +58,15 @@ $(eval $(call gz_top_test,top_cut_stale_ret_len,stale_ret_len,1,+ret_empty=gz_re
 # The return block after fence.i is corrected at decode, since its slot no
 # longer matches, and the correction can meet the cut.
 $(eval $(call gz_top_test,top_cut_correction,stale_ret_len,2,+ret_empty=gz_ret_site:gz_ret_end \
-  +require=cut_with_correction$(comma)ret_slot_len_stale$(comma)ret_empty_checked))
-# Path switches of the micro-op cache at the return blocks and back-end
-# redirects of the xorshift conditionals fall in the cycles of cuts.
-$(eval $(call gz_top_test,top_cut_rewind,cut_corners,2,+resolve_max=12 +pair_resolve=1 \
-  +require=cut_with_rewind$(comma)uopc_hit_block$(comma)ret_empty_queued))
-$(eval $(call gz_top_test,top_cut_redirect,cut_corners,1,+resolve_max=12 +pair_resolve=1 \
-  +require=cut_with_redirect$(comma)ret_empty_queued$(comma)mispredict_correct_path))
+  +require=cut_with_correction$(comma)cut_published$(comma)ret_slot_len_stale$(comma)ret_empty_checked))
+# The return block of each site follows a line that falls through, so it is
+# never the first block after a redirect or override and P2 cuts it. Path
+# switches of the micro-op cache at the site's first line and back-end
+# redirects of its xorshift conditional fall in the cycles of cuts.
+$(eval $(call gz_top_test,top_cut_rewind,cut_lines,2,+resolve_max=12 +pair_resolve=1 \
+  +require=cut_with_rewind$(comma)cut_published$(comma)uopc_hit_block$(comma)ret_empty_queued))
+$(eval $(call gz_top_test,top_cut_redirect,cut_lines,1,+resolve_max=12 +pair_resolve=1 \
+  +require=cut_with_redirect$(comma)cut_published$(comma)ret_empty_queued$(comma)mispredict_correct_path))
 $(eval $(call gz_top_test,top_cut_build_port,cut_corners,3,+uop_ready=40 +commit_max=20 \
   +require=cut_block_built$(comma)uopc_write$(comma)ret_empty_queued))
 
