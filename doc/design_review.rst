@@ -704,10 +704,11 @@ listed in the following table.
        ``top_lap_passed_correction``, ``top_reuse_passed_copy``,
        ``align_passed_index_reuse``, ``nextpc_lap_hold``, the FTQ lap
        checks of the nextpc bench, and ``a_copy_within_lap`` and
-       ``tb_gz_lap_probe`` in every top-level test. No top-level run so far
-       holds a passed copy at the fetch unit, and
-       ``top_lap_passed_correction`` fails because its case is not reached
-       (Known Issues, section 1.4)
+       ``tb_gz_lap_probe`` in every top-level test. The lap bound leaves
+       only a correction picked in the cycle the head passes its block,
+       which ``top_lap_passed_correction`` requires by the laps and does not
+       reach. No top-level run holds a passed copy at the fetch unit
+       (``ftq_head_held_for_copy``, Known Issues, section 1.4)
    * - CR-26
      - Open corners of the empty-stack cut: a stale 4-byte slot over a
        2-byte return, a rewind held by a cut and a new rewind, a cut in the
@@ -731,7 +732,8 @@ listed in the following table.
        when the new one names an older block
      - ``top_empty_ret_restarts``, ``top_empty_ret_uopc_line``,
        ``top_cut_stale_ret_len``, ``top_cut_stale_ret_short``,
-       ``nextpc_cut_collide``, ``top_cut_rewind``, ``top_cut_redirect``,
+       ``nextpc_cut_collide``, ``top_cut_rewind`` and ``top_cut_redirect``
+       (program ``cut_lines``, whose return blocks P2 cuts in every pass),
        ``top_cut_correction``, ``top_cut_build_port``,
        ``top_kill_stress_5``, ``top_kill_stress_9``, ``a_build_before_cut``,
        ``uopc_merge_cut``

@@ -41,15 +41,6 @@ The tests below fail and stay in the suite.
        FTQ keeps far behind the lookups. The kernel of
        ``top_uopc_r3_4_inner_flip`` leaves the path for 11 passes against 8
        after its inner branch turns
-   * - ``top_cut_rewind``, ``top_cut_redirect``, ``top_cut_correction``
-     - the program of these tests ends each line with a return on an empty
-       stack and runs no cut. Every such return now holds fetch until it
-       resolves, so the next line's block is the first after that redirect,
-       and P2 overrides the first block after a redirect at a return on an
-       empty stack instead of cutting it. Their cover points of a cut beside
-       a rewind, a redirect or a correction are never hit, and
-       ``top_cut_rewind`` reaches no micro-op cache hit. All three passed
-       before returns that only predecode finds were held
    * - ``top_pred_r3_5_empty_switch``, ``top_pred_r3_5_empty_switch_8``
      - every return on an empty stack is held, but 69 of 271 and 4 of 61
        decode-path restarts take 13 cycles against 12. In each, the block
@@ -70,10 +61,10 @@ The tests below fail and stay in the suite.
        are not empty afterwards: returns after the switch are predicted to
        links pushed before it (Design Review, CR-23)
    * - ``top_lap_passed_correction``
-     - the case is not reached. No aligner correction names an entry whose
-       last window belongs to a block that the micro-op cache delivered more
-       than 24 commits earlier, though the decode path sits on such a copy
-       for up to 62 commits in this program
+     - the case is not reached. No aligner correction names a block that
+       the FTQ head has passed, read from the lap of the entry's last
+       window, though the decode path sits on a copy of a block that the
+       micro-op cache delivered for up to 63 commits in this program
    * - ``top_weak_corr_pair_2``
      - the program does not produce an aligner correction one cycle after a
        younger micro-op cache correction, because the micro-op cache corrects
@@ -221,19 +212,26 @@ mended.
        its block can still raise a correction of that block. Dropping it
        there puts the lap compare on the pick stop and the correction
        register, which gave -20.3 ps in ``make synth-gz_align``, so the
-       change was left out. No bench or program reaches the case
-       (``top_lap_passed_correction``)
+       change was left out. The lap bound rules out a correction from a
+       copy that lags by a whole lap, but not this one. No bench or program
+       reaches it (``top_lap_passed_correction``)
    * - Lap bound below the fetch unit
      - gz_ftq bounds the lag of the oldest window at the fetch unit to 16
        entries, and relies on a passed copy leaving the aligner, the decoder
        and the merge intake within the 8 remaining head moves. That follows
        from their order and their drop rules and is checked by
-       ``tb_gz_lap_probe`` in every top-level test, not proved. In
-       ``top_lap_held_copy`` and ``top_lap_cross_hold`` no passed window was
-       seen in the fetch queue or taken by the aligner, so the hold of the
-       FTQ head is reached only by ``nextpc_lap_hold``, on the unit bench,
-       and no bench passes a block whose copy raises a correction
-       (``top_lap_passed_correction``)
+       ``tb_gz_lap_probe`` in every top-level test, not proved. The hold of
+       the FTQ head is reached only by ``nextpc_lap_hold``, on the unit
+       bench. No top-level run holds a passed window at the fetch unit
+       (cover point ``ftq_head_held_for_copy``, never hit in
+       ``top_lap_held_copy``, ``top_lap_passed_correction`` or the cut
+       tests). On the decode path a block that hits in one packet is
+       delivered from the micro-op cache while its windows go on, but a hit
+       needs the block's tags to hit, so its windows never wait for the L2,
+       and an older window that waits keeps the block from being delivered.
+       A held window needs a decode path slower than the cache path over
+       more than 16 blocks without a rewind into micro-op cache mode, which
+       no program written so far gives
    * - Blocks of two packets on the decode path
      - a block of more than one packet that hits on the decode path is
        decoded, not delivered from the cache

@@ -1145,8 +1145,8 @@ case is not reached.
      - ``lap_cross_corr``
      - the loop of ``top_lap_cross_hold`` with a jump as the crossing
        instruction and the predictors flushed every fourth pass, so that the
-       aligner corrects a passed copy (``correction_from_passed_copy``),
-       which must not act
+       aligner corrects a copy of a block that the head has passed
+       (``correction_names_passed_block``), which must not act
    * - ``top_cut_stale_ret_len``
      - ``stale_ret_len``
      - a 4-byte return rewritten as ``c.jr ra`` and ``c.addi`` behind
@@ -1155,16 +1155,21 @@ case is not reached.
    * - ``top_cut_correction``
      - ``stale_ret_len``
      - the same program with seed 2, where a decode correction meets the
-       cut of the stale return block (``cut_with_correction``)
+       cut of the stale return block (``cut_with_correction``), and at
+       least one cut is published (``cut_published``)
    * - ``top_cut_rewind``
-     - ``cut_corners``
-     - 24 sites of three lines in a loop, the last cut by P2 at a return on
-       the empty stack after two lines that the micro-op cache serves, with
-       a rewind in the cycle of a cut (``cut_with_rewind``)
+     - ``cut_lines``
+     - 16 sites in a loop, each a line with a xorshift conditional, 0 to 20
+       further lines and a line with a return on the empty stack. Each line
+       ends in a jump to the next, except the one before the return line,
+       which falls through. The return block is therefore never the first
+       after a redirect or override, so P2 cuts it in every pass
+       (``cut_published``), and a rewind acts in the cycle of a cut
+       (``cut_with_rewind``)
    * - ``top_cut_redirect``
-     - ``cut_corners``
+     - ``cut_lines``
      - a back-end redirect at the ports of gz_nextpc in the cycle in which
-       P2 cuts (``cut_with_redirect``)
+       P2 cuts (``cut_with_redirect``, ``cut_published``)
    * - ``top_cut_build_port``
      - ``cut_corners``
      - decoded micro-ops of cut blocks at the build port of gz_merge
@@ -1198,6 +1203,24 @@ buffer itself. ``decode_idle_over_lap`` is hit when the aligner takes a
 window more than 24 commits after its previous one, and that previous
 window's block has since come from the micro-op cache. It shows that the
 decode path held nothing newer for a lap, not where the copy was dropped.
+``correction_from_passed_copy`` is hit by an aligner correction of an
+entry whose last window belongs to a block that the micro-op cache
+delivered more than 24 commits earlier. gz_ftq holds its head while the
+oldest window at the fetch unit is passed and lags by 16 entries or more,
+and a passed copy below the fetch unit leaves within the 8 head moves that
+remain (Gazipur-IFU Microarchitecture, section 4.1). No copy therefore lags
+by a lap, and that cover cannot be hit. A copy that the aligner picks in
+the cycle in which the head passes its block can still raise a correction,
+and ``correction_names_passed_block`` counts it: the lap of the entry's last
+window read as passed against ``ftq_head`` and ``ftq_head_lap`` when the
+correction leaves the aligner. ``ftq_head_held_for_copy`` counts the cycles
+in which gz_ftq holds its head for a passed window. Both are reported in
+every top-level test, and neither has been hit at the top level.
+The covers ``cut_with_rewind``, ``cut_with_correction`` and
+``cut_with_redirect`` also count a block that P2 finds ending at a return
+on an empty stack, because a cut beaten by a redirect is never published.
+Such a block may be overridden rather than cut, so the cut tests require
+``cut_published``, a cycle with ``cut_o`` valid, as well.
 Copies are named by FTQ index and PC against the last blocks that fetch
 took at that index, since the lap bit of a window has no meaning at the
 ports. The cut covers count both the published cut and P2 finding a return
@@ -1496,13 +1519,15 @@ The following are not checked by the top-level tests yet:
 - wrong-path load addresses, which the trace does not hold, so a wrong-path
   load with clear taint is treated as untrusted while a range is set;
 - a rewind held back by a cut and followed by a new rewind, which no port
-  shows. ``top_cut_rewind`` reaches a rewind in the cycle of a cut once, and
-  no rewind follows in the next cycle;
+  shows. ``top_cut_rewind`` reaches 117 rewinds in the cycle of a published
+  cut, and no rewind follows in the next cycle (``cut_rewind_then_rewind``);
 - the held kill of the youngest entry of a full FTQ, which no cover point
   shows. ``top_kill_stress_5`` and ``top_kill_stress_9`` run the seeds that
   send it, with the covers of the other kill tests only;
 - a decode correction from a passed copy, which ``top_lap_passed_correction``
-  requires and does not reach.
+  requires and does not reach, and a passed window at the fetch unit that
+  holds the FTQ head, which no top-level run reaches
+  (``ftq_head_held_for_copy``).
 
 12 Coverage
 ===========

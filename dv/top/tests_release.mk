@@ -40,10 +40,12 @@ $(eval $(call gz_top_test,top_lap_cross_hold,lap_cross,1,+uop_ready=100 +commit_
   +require=decode_idle_over_lap$(comma)uopc_hit_block$(comma)line_cross))
 # The crossing instruction of line 20 is a jump, and the predictors are
 # flushed every fourth pass, so the held copy ends in a jump that the
-# aligner corrects after its block has passed. That correction must not act.
+# aligner corrects. The lap bound keeps every copy within a lap of the head,
+# so the case left is a correction picked in the cycle in which the head
+# passes its block, read from the laps. That correction must not act.
 $(eval $(call gz_top_test,top_lap_passed_correction,lap_cross_corr,1,+uop_ready=100 +commit_min=1 +commit_max=2 +resolve_max=2 \
   +snoop_lines=gz_lap_before:gz_lap_before+4 +snoop_every=613 \
-  +require=correction_from_passed_copy$(comma)decode_idle_over_lap$(comma)uopc_hit_block))
+  +require=correction_names_passed_block$(comma)decode_idle_over_lap$(comma)uopc_hit_block))
 
 # ------------------------------------------------------------------------------
 # Corners of the empty-stack cut
