@@ -57,11 +57,6 @@ The tests below fail and stay in the suite.
      - a limit of the top-of-stack checkpoint and overwrite repair that the
        requirements name: a wrong path that pops twice and pushes once leaves
        its link in the entry below the restored top
-   * - ``top_ras_clear_repair``, ``top_ras_clear_repair_2``
-     - a branch predicted before a ``gzdomain`` write resolves as a
-       mispredict between the write and its refetch, and the return stacks
-       are not empty afterwards: returns after the switch are predicted to
-       links pushed before it (Design Review, CR-23)
    * - ``top_lap_passed_correction``
      - the case is not reached. No aligner correction names a block that
        the FTQ head has passed, read from the lap of the entry's last
