@@ -253,7 +253,7 @@ module gz_ifetch_hit #(
         f2_fill_q        <= !f1_hit && fill_hit_i;
         f2_next_hit_q    <= f1_next_hit && !f1_next_stale;
         f2_next_way_q    <= f1_next_way;
-        f2_next_ppn_q    <= f1_next_ppn;
+        f2_next_ppn_q    <= f1_last_set ? f1_next_ppn_i : f1_ppn_q;
         f2_report_hit_q  <= f1_hit && !f1_stale;
       end
     end
