@@ -140,7 +140,7 @@ module gz_ftq #(
   assign fetch_select   = entry_select(rewind_i ? rewind_idx_i : fetch_q);
   assign read_select    = entry_select(read_idx_i);
   assign restart_select = entry_select(restart_pos_i.ftq_idx);
-  assign ahead_select   = restart_ahead_hot_i;
+  assign ahead_select   = restart_ahead_hot_i | (read_select & {Entries{restart_ahead_read_i}});
   for (genvar peek = 0; peek < Peeks; peek++) begin : g_peek
     assign peek_select[peek] = entry_select(peek_idx_i[peek]);
   end
@@ -400,7 +400,25 @@ module gz_ftq #(
   // fetch, mistaint and restart reads
   logic  [VaddrW-1:LineOffW] ahead_line;
   meta_t                     ahead_meta;
-  meta_t                     read_meta;
+
+  // The allocation of this cycle is passed on to the read ahead entry by
+  // entry, where the tail compare needs no restart index, so the late
+  // one-hot select of the restart entry is the last step. A mistaint read
+  // comes with no one-hot entry and selects by the read index.
+  logic  [VaddrW-1:LineOffW] ahead_entry_line[Entries];
+  meta_t                     ahead_entry_meta[Entries];
+
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (alloc_i && base_tail == gz_ftq_idx_t'(entry)) begin
+        ahead_entry_line[entry] = alloc_block_i.start_pc[VaddrW-1:LineOffW];
+        ahead_entry_meta[entry] = alloc_meta_i;
+      end else begin
+        ahead_entry_line[entry] = block_q[entry].start_pc[VaddrW-1:LineOffW];
+        ahead_entry_meta[entry] = meta_q[entry];
+      end
+    end
+  end
 
   always_comb begin
     fetch_block_o  = '0;
@@ -408,7 +426,6 @@ module gz_ftq #(
     peek_priv_o    = '{default: PrivU};
     ahead_line     = '0;
     ahead_meta     = '0;
-    read_meta      = '0;
     restart_pred_o = '0;
     for (int entry = 0; entry < Entries; entry++) begin
       fetch_block_o = fetch_block_o | (block_q[entry] & {$bits(block_t) {fetch_select[entry]}});
@@ -418,10 +435,8 @@ module gz_ftq #(
         peek_priv_o[peek] = gz_priv_e'(peek_priv_o[peek] |
                                        (block_q[entry].priv & {PrivW{peek_select[peek][entry]}}));
       end
-      ahead_line = ahead_line | (block_q[entry].start_pc[VaddrW-1:LineOffW] &
-                                 {(VaddrW - LineOffW){ahead_select[entry]}});
-      ahead_meta = ahead_meta | (meta_q[entry] & {$bits(meta_t) {ahead_select[entry]}});
-      read_meta = read_meta | (meta_q[entry] & {$bits(meta_t) {read_select[entry]}});
+      ahead_line = ahead_line | (ahead_entry_line[entry] & {(VaddrW - LineOffW){ahead_select[entry]}});
+      ahead_meta = ahead_meta | (ahead_entry_meta[entry] & {$bits(meta_t) {ahead_select[entry]}});
       restart_pred_o = restart_pred_o | (pred_q[entry] & {$bits(pred_t) {restart_select[entry]}});
     end
   end
@@ -435,16 +450,8 @@ module gz_ftq #(
   meta_t                     restart_meta_q;
 
   always_ff @(posedge clk_i) begin
-    if (alloc_i && base_tail == restart_ahead_idx_i) begin
-      restart_line_q <= alloc_block_i.start_pc[VaddrW-1:LineOffW];
-      restart_meta_q <= alloc_meta_i;
-    end else if (restart_ahead_read_i) begin
-      restart_line_q <= read_line_o;
-      restart_meta_q <= read_meta;
-    end else begin
-      restart_line_q <= ahead_line;
-      restart_meta_q <= ahead_meta;
-    end
+    restart_line_q <= ahead_line;
+    restart_meta_q <= ahead_meta;
   end
 
   assign restart_line_o = restart_line_q;

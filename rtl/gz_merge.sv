@@ -168,12 +168,25 @@ module gz_merge
   logic        [  PktLanes-1:0] pkt_cut;
   logic        [ PendLanes-1:0] pend_dead;
 
-  assign advance = !out_valid_q || bundle_ready_i;
-  assign room = pend_count_q <= PendCntW'(Lanes);
-  assign head_uopc = (order_count_q != '0) && order_peek[0].from_uopc;
+  // The head source selects the whole input and, through the packet ready,
+  // the queue pointers and body macro addresses of the micro-op cache, so
+  // it is picked by a one-hot copy of the order head. A valid packet is
+  // always the block at the head of the order (a_packet_matches_order), so
+  // no index compare is made.
+  logic        [OrderSlots-1:0] order_head_hot_q;
+  logic        [OrderSlots-1:0] order_from_uopc;
 
-  assign take_pkt = advance && room && !halt_now && head_uopc && pkt_i.valid &&
-      (pkt_i.ftq_idx == order_peek[0].ftq_idx);
+  always_comb begin
+    for (int slot = 0; slot < int'(OrderSlots); slot++) begin
+      order_from_uopc[slot] = order_q[slot].from_uopc;
+    end
+  end
+
+  assign advance   = !out_valid_q || bundle_ready_i;
+  assign room      = pend_count_q <= PendCntW'(Lanes);
+  assign head_uopc = (order_count_q != '0) && ((order_head_hot_q & order_from_uopc) != '0);
+
+  assign take_pkt  = advance && room && !halt_now && head_uopc && pkt_i.valid;
 
   // The decoded copy of a block that the cache delivered may come after the
   // block has committed and its index has been given to a new block. Its
@@ -196,9 +209,17 @@ module gz_merge
     end
   end
 
+  // The dropped copies are split by lap before the index select, which
+  // keeps the lap compare behind the decoded lane off the readies.
+  logic [2**FtqIdxW-1:0] discard_lap0;
+  logic [2**FtqIdxW-1:0] discard_lap1;
+
+  assign discard_lap0 = discard_q & ~discard_lap_q;
+  assign discard_lap1 = discard_q & discard_lap_q;
+
   function automatic logic is_copy(input gz_ftq_idx_t idx, input logic lap);
     return gz_ftq_passed(idx, lap, ftq_head_i, head_lap) ||
-        (discard_q[idx] && discard_lap_q[idx] == lap);
+        (lap ? discard_lap1[idx] : discard_lap0[idx]);
   endfunction
 
   // Decoded lanes are taken up to a block end whose next block is not yet
@@ -303,13 +324,23 @@ module gz_merge
   end
 
   // Taken lanes are a contiguous run, so they move down by the index of the
-  // first one. The payload follows the head of the order, which needs no
-  // input, and the live flags qualify it. No decoded lane is taken while the
-  // head comes from the cache.
+  // first one. That is the first lane that is neither used nor dropped,
+  // because when it is not taken no lane is, so the shift does not wait on
+  // the intake and fit checks. The payload follows the head of the order,
+  // which needs no input, and the live flags qualify it. No decoded lane is
+  // taken while the head comes from the cache.
+  int unsigned dec_first;
+
+  always_comb begin
+    dec_first = 0;
+    for (int lane = DecLanes - 1; lane >= 0; lane--) begin
+      if (dec_avail[lane] && !dec_skip[lane]) dec_first = lane;
+    end
+  end
+
   always_comb begin
     int used;
-    used = 0;
-    for (int lane = DecLanes - 1; lane >= 0; lane--) if (dec_take[lane]) used = lane;
+    used    = int'(dec_first);
     in_uop  = '0;
     in_live = '0;
     if (head_uopc) begin
@@ -563,8 +594,18 @@ module gz_merge
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) order_head_q <= '0;
-    else if (!flush_i) order_head_q <= order_head_q + OrderPtrW'(order_pops);
+    if (!rst_ni) begin
+      order_head_q     <= '0;
+      order_head_hot_q <= OrderSlots'(1);
+    end else if (!flush_i) begin
+      order_head_q <= order_head_q + OrderPtrW'(order_pops);
+      for (int pops = 0; pops <= int'(DecLanes); pops++) begin
+        if (order_pops == OrderCntW'(pops)) begin
+          order_head_hot_q <= (order_head_hot_q << pops) |
+              (order_head_hot_q >> ((OrderSlots - pops) % OrderSlots));
+        end
+      end
+    end
   end
 
   always_comb begin
@@ -609,6 +650,16 @@ module gz_merge
   a_pops_per_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) order_pops <= OrderCntW'(DecLanes))
   else $error("gz_merge: %0d blocks ended in one cycle", order_pops);
+
+  a_order_head_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   order_head_hot_q == (OrderSlots'(1) << order_head_q))
+  else $error("gz_merge: one-hot order head %h, head %0d", order_head_hot_q, order_head_q);
+
+  a_first_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (dec_take != '0) |-> dec_take[dec_first] && (dec_take & ((1 << dec_first) - 1)) == '0)
+  else $error("gz_merge: decoded lanes %b taken, first takeable lane %0d", dec_take, dec_first);
 
   a_packet_matches_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -118,16 +118,15 @@ module gz_uopc_queue
   assign room_o = count_q < CntW'(Entries);
   assign pop    = pkt_ready_i && (count_q != '0);
 
-  always_comb begin
-    head_d = head_q;
-    if (flush_i) head_d = '0;
-    else if (pop) head_d = slot_after(head_q, CntW'(1));
-  end
-
   // Queued packets of killed blocks are the younger end of the queue. The
-  // count kept is worked out for both cases of the pop, which comes late.
+  // pop comes late from the merge stage, so every pointer, count and slot
+  // compare is worked out for both cases and the pop selects last.
   logic [CntW-1:0] kept_stay;
   logic [CntW-1:0] kept_pop;
+  logic [PtrW-1:0] head_next;
+  logic [PtrW-1:0] tail_stay;
+  logic [PtrW-1:0] tail_pop;
+  logic [PtrW-1:0] tail_d;
 
   always_comb begin
     kept_stay = count_q;
@@ -141,7 +140,28 @@ module gz_uopc_queue
     kept_pop = (kept_stay == '0) ? '0 : kept_stay - 1'b1;
   end
 
-  assign count_d = flush_i ? '0 : (pop ? kept_pop : kept_stay) + CntW'(push_i);
+  // A pop of a killed head leaves the queue empty one slot further on.
+  always_comb begin
+    head_next = slot_after(head_q, CntW'(1));
+    tail_stay = slot_after(head_q, kept_stay + CntW'(push_i));
+    tail_pop  = (kept_stay == '0) ? slot_after(head_next, CntW'(push_i)) : tail_stay;
+  end
+
+  always_comb begin
+    if (flush_i) begin
+      head_d  = '0;
+      count_d = '0;
+      tail_d  = '0;
+    end else if (pop) begin
+      head_d  = head_next;
+      count_d = kept_pop + CntW'(push_i);
+      tail_d  = tail_pop;
+    end else begin
+      head_d  = head_q;
+      count_d = kept_stay + CntW'(push_i);
+      tail_d  = tail_stay;
+    end
+  end
 
   // The tail is registered, because it addresses every macro of the array.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -152,7 +172,7 @@ module gz_uopc_queue
     end else begin
       count_q <= count_d;
       head_q  <= head_d;
-      tail_q  <= slot_after(head_d, count_d);
+      tail_q  <= tail_d;
     end
   end
 
@@ -220,9 +240,12 @@ module gz_uopc_queue
     if (!rst_ni) begin
       write_at_head_q <= 1'b0;
       write_at_next_q <= 1'b0;
+    end else if (pop) begin
+      write_at_head_q <= push_i && !flush_i && (tail_q == head_next);
+      write_at_next_q <= push_i && !flush_i && (tail_q == slot_after(head_next, CntW'(1)));
     end else begin
-      write_at_head_q <= push_i && !flush_i && (tail_q == head_d);
-      write_at_next_q <= push_i && !flush_i && (tail_q == slot_after(head_d, CntW'(1)));
+      write_at_head_q <= push_i && !flush_i && (tail_q == head_q);
+      write_at_next_q <= push_i && !flush_i && (tail_q == head_next);
     end
   end
 

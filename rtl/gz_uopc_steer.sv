@@ -166,6 +166,7 @@ module gz_uopc_steer
   // aligner cannot join the second half of an instruction it never saw.
   gz_ftq_idx_t held_idx_q;
   prev_t       held_prev_q;
+  prev_t       held_prev;
   logic        held_miss;
   logic        held_set;
   logic        push;
@@ -236,8 +237,8 @@ module gz_uopc_steer
         // The end before the held block is owned by the block before it, so
         // the kill of the rewind does not take it back.
         if (rewind_d && held_back) begin
-          prev_q        <= held_prev_q;
-          prior_q       <= held_prev_q;
+          prev_q        <= held_prev;
+          prior_q       <= held_prev;
           owner_q       <= held_before;
           prior_owner_q <= held_before;
         end else if (complete && !(rewind_d && uopc_block)) begin
@@ -296,11 +297,10 @@ module gz_uopc_steer
       release_q <= 1'b0;
       next_q    <= 1'b0;
     end else if (held_set) begin
-      held_q      <= 1'b1;
-      held_idx_q  <= f2_req_i.ftq_idx;
-      held_prev_q <= prev_q;
-      release_q   <= 1'b0;
-      next_q      <= 1'b0;
+      held_q     <= 1'b1;
+      held_idx_q <= f2_req_i.ftq_idx;
+      release_q  <= 1'b0;
+      next_q     <= 1'b0;
     end else if (complete && held_q && held_miss) begin
       release_q <= 1'b0;
       next_q    <= 1'b0;
@@ -310,13 +310,11 @@ module gz_uopc_steer
       next_q    <= 1'b0;
       if (next_live) begin
         held_idx_q    <= next_idx_q;
-        held_prev_q   <= next_prev_q;
         release_q     <= behind_plain;
         release_idx_q <= f2_req_i.ftq_idx;
         release_age_q <= 1'b0;
       end else if (behind_carried) begin
-        held_idx_q  <= f2_req_i.ftq_idx;
-        held_prev_q <= prev_q;
+        held_idx_q <= f2_req_i.ftq_idx;
       end else begin
         held_q <= 1'b0;
       end
@@ -341,6 +339,32 @@ module gz_uopc_steer
     end
   end
 
+  // The end before the held block is written one cycle late, because its
+  // write enable waits on the kill compares of F2 and of the held blocks.
+  // The data is picked by flops alone. A block behind a killed next block
+  // is killed as well, so the next block's end is the only other source
+  // while a hold goes on.
+  logic  held_write;
+  logic  held_write_q;
+  prev_t held_data_q;
+
+  assign held_write = !(flush_i || (held_q && killed_by(
+      held_idx_q, kill_i, ftq_head_i
+  ))) && (held_set || (!(complete && held_q && held_miss) && release_live && release_age_q &&
+                       (next_live || behind_carried)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) held_write_q <= 1'b0;
+    else held_write_q <= held_write;
+  end
+
+  always_ff @(posedge clk_i) begin
+    held_data_q <= (held_q && next_q) ? next_prev_q : prev_q;
+    held_prev_q <= held_prev;
+  end
+
+  assign held_prev   = held_write_q ? held_data_q : held_prev_q;
+
   assign done_o      = done;
   assign complete_o  = complete;
   assign prev_o      = prev_q;
@@ -358,6 +382,11 @@ module gz_uopc_steer
   a_order_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) order_o.valid |-> order_ready_i)
   else $error("gz_uopc_steer: block order pushed without room");
+
+  a_held_data_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   held_write && !held_set |-> held_q && (next_q == next_live))
+  else $error("gz_uopc_steer: end of the held block taken from a killed next block");
 
   a_rewind_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rewind_o.valid |=> !rewind_o.valid)
