@@ -617,8 +617,7 @@ listed in the following table.
        ``top_mistaint_x0_interrupt``
 
 9 Code Review after the Release-Blocker Round
-======================================
-.. list-table::
+===============================.. list-table::
    :header-rows: 1
    :widths: 6 30 8 30 26
 
@@ -685,13 +684,24 @@ listed in the following table.
      - every ``ifetch_*_ftq16`` test, with the unchanged ``ifetch_*`` tests
        at 24 entries
    * - CR-25
-     - A decoded copy still in F2 when the head passes its block takes its
-       lap from the head, and nothing bounds its lag
+     - A window still in F2 when the head passes its block takes its lap
+       from the head and reads as in flight, and nothing bounds how far a
+       copy lags the head, so a passed copy can be taken as a new block at
+       its index
      - high
-     - The lap is given at allocation and carried, and the lag is bounded
-       below one lap
+     - gz_ftq gives the lap at allocation, and the fetch request, window,
+       instruction, micro-op and block order carry it. gz_ftq holds its head
+       while the oldest window at the fetch unit lags by 16 entries or more,
+       so no copy lags by a whole lap (Gazipur-IFU Microarchitecture,
+       section 4.1)
      - ``top_lap_held_copy``, ``top_lap_cross_hold``,
-       ``top_lap_passed_correction``, ``top_reuse_passed_copy``
+       ``top_lap_passed_correction``, ``top_reuse_passed_copy``,
+       ``align_passed_index_reuse``, ``nextpc_lap_hold``, the FTQ lap
+       checks of the nextpc bench, and ``a_copy_within_lap`` and
+       ``tb_gz_lap_probe`` in every top-level test. No top-level run so far
+       holds a passed copy at the fetch unit, and
+       ``top_lap_passed_correction`` fails because its case is not reached
+       (Known Issues, section 1.4)
    * - CR-26
      - Open corners of the empty-stack cut: a stale 4-byte slot over a
        2-byte return, a rewind held by a cut and a new rewind, a cut in the
@@ -699,18 +709,25 @@ listed in the following table.
        build port, and the held kill of a full FTQ's youngest entry
      - medium
      - Each corner is fixed or shown by a directed test to deliver, build
-       and lose nothing it must not
+       and lose nothing it must not. The merge stage takes and drops the
+       decoded lanes past a cut without passing them to the build. A rewind
+       held back by a cut is replaced by a new rewind of the same cycle only
+       when the new one names an older block
      - ``top_cut_stale_ret_len``, ``top_cut_rewind``, ``top_cut_redirect``,
        ``top_cut_correction``, ``top_cut_build_port``,
-       ``top_kill_stress_5``, ``top_kill_stress_9``
+       ``top_kill_stress_5``, ``top_kill_stress_9``, ``a_build_before_cut``,
+       ``uopc_merge_cut``
    * - CR-27
      - The bimodal base is kept per block start, so a constant conditional
        in a block entered elsewhere after a mispredict has no counter
      - medium
-     - The base is indexed by the 32-byte region with a counter for each
-       halfword
+     - The TAGE base is indexed by the line with a counter for each
+       halfword of its two regions, read at P1 and picked at P2 by the
+       offset of each slot's conditional in the BTB answer. The tagged
+       tables stay by block start and history
      - ``top_cond_dense``, ``top_tage_region_pair``,
-       ``top_tage_region_pair_fast``
+       ``top_tage_region_pair_fast``, ``tage_region_10``,
+       ``tage_region_reset_11``
    * - CR-28
      - The hot-loop taint ratio compared the worst kernels of two runs whose
        back-end timing differed
@@ -722,6 +739,20 @@ listed in the following table.
      - ``top_taint_ratio_hotloop_1``, ``_hotloop_3``, ``_hotwide_1``,
        ``_hotwide_2``, ``_hotrvc_1``, ``_hotrvc_2``, ``_hotfused_1``,
        ``_hotfused_2``
+   * - CR-29
+     - The force-taint flag runs through fetch, align, decode and the join
+       though nothing reads it. The fetch queue's dead-window and
+       ``carry_only`` logic and the aligner's stale-slot handling are no
+       longer reached. The head lap is tracked in four units and the cut
+       compare written twice
+     - low
+     - The flag and the unreached logic are removed. The lap of the head is
+       kept in gz_ftq and sent to the other units as ``ftq_head_lap``, and
+       ``gz_past_cut`` in gz_pkg serves the aligner and the merge stage.
+       Assertions check that killed windows are the younger end of the fetch
+       queue and of the aligner buffer
+     - the align, dec, ifetch, nextpc and uopc unit tests, the top-level
+       kill, replay, length and review tests and ``top_rand_*``
    * - CR-30
      - ``make synth-gz_ifu`` misses by 1,219.8 ps from the history restore
        into the indirect predictor's counters and valid bits, and gz_uopc
@@ -738,5 +769,60 @@ listed in the following table.
        ``make synth-gz_uopc``, ``make synth-spread-gz_nextpc``,
        ``btb_ind_4``, ``uopc_random_s1``, ``top_uopc_mispredict_latency``
 
+
 10 Review of the Revised Plan after the Release-Blocker Round
-======================================================
+=============================================================
+
+The changes above were checked against the requirements. The findings on
+the FTQ budget, the kernels below 7.2 and the directed top-level tests are
+listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - R5-1
+     - Build entries of a block read from the fill buffer are stranded when
+       the entry installs its line first, or is dropped or snooped between
+       F1 and D0
+     - high
+     - Inclusion is checked when the entry is written, against the I-cache
+       tags in flops, and an entry is discarded a bounded time after its
+       commit
+     - ``top_uopcb_fill_strand``
+   * - R5-2
+     - A crossing line from the fill buffer records no way for its next line
+       and is never replaced
+     - high
+     - A crossing line's write checks both lines and takes both ways, and a
+       line whose way check failed is replaced by its rebuild
+     - ``top_uopcb_fill_cross``
+   * - R5-3
+     - A block is accepted from the queue's output register in its ninth
+       cycle, so with a commit delay of 15 and one training cycle an entry
+       lives 25 cycles and 24 entries carry 0.96 block a cycle
+     - high
+     - The budget is 9 + D + 1 <= 24, and the fast throughput runs commit
+       each block within 14 cycles of receiving it
+     - ``top_uopc_ipc_wide_*``, ``_rvc_*``, ``_fused_*``
+   * - R5-4
+     - Training one halfword counter of a region row overwrites the others
+       with the values saved at prediction
+     - medium
+     - A training writes only the counters it moves, through the bit mask of
+       the register file, so the other counters keep their latest values
+       (Microarchitecture, gz_tage, section 5.1)
+     - ``top_tage_region_pair``, ``top_tage_region_pair_fast``,
+       ``tage_region_10``, ``tage_region_reset_11``
+   * - R5-5
+     - A kernel with a bound below 7.2 was held to nothing
+     - medium
+     - Every such kernel of a ``+figure=uopc_ipc`` run must reach 95 per
+       cent of its bound, and the cycle account names the cause of every
+       cycle below 8 on every kernel
+     - every ``top_uopc_ipc_*`` test with a target

@@ -49,11 +49,6 @@ The tests below fail and stay in the suite.
        time. ``top_pred_r3_5_empty_switch`` switches the domain on every
        pass, so all its returns miss and it measures no micro-op cache
        restart
-   * - ``top_cond_dense``
-     - TAGE keeps a direction for each block start and slot, so a constant
-       conditional met in a block that only starts after a mispredict, or
-       under a new history, is mispredicted on its first use there (section
-       1.4)
    * - ``top_weak_ras_repair``
      - a limit of the top-of-stack checkpoint and overwrite repair that the
        requirements name: a wrong path that pops twice and pushes once leaves
@@ -159,17 +154,17 @@ The items below are measured or run, and miss or are only partly done.
        match in F1), on gz_merge by 12.1 ps (from ``dec_bundle_i`` to
        ``dec_bundle_ready_o``, 13 cells,
        estimate -89 ps) and on gz_dec by 9.4 ps (from ``dec_group_i`` into
-       ``uop_q``, 18 cells, estimate +35 ps). gz_align (+37.1 ps), gz_guard (+143.6 ps), gz_ras (+40.7 ps, estimate -16 ps),
-       gz_tage (+25.9 ps), gz_taint (+62.3 ps) and gz_uq (+358.0 ps) meet the
-       clock
+       ``uop_q``, 18 cells, estimate +35 ps). gz_align (+37.1 ps), gz_btb
+       (+171.6 ps), gz_guard (+143.6 ps), gz_ras (+40.7 ps, estimate -16 ps),
+       gz_tage (+79.5 ps, estimate -51 ps, built again on commit 1337a71),
+       gz_taint (+62.3 ps) and gz_uq (+358.0 ps) meet the clock
    * - Layout of the units
      - every unit is laid out by ``make pnr-NAME`` at its layout size
        (Implementation, section 6.4), on the RTL before this round's design
-       changes were merged. gz_tage ends with 712 router violations from its
-       ten fakeregfile_128x64 macros (section 1.4, register file macros), so
-       its timing is a placement estimate (+67.4 ps setup at WC). gz_uopc
-       routes with one router violation (a short on M4 between two signal
-       nets) in one attempt, and misses setup by 525.3 ps at WC with
+       changes were merged. gz_tage was laid out again on its current RTL
+       with 64-deep register files, and routes with no router violation.
+       gz_uopc routes with one router violation (a short on M4 between two
+       signal nets) in one attempt, and misses setup by 525.3 ps at WC with
        placement parasitics from ``f2_q[4148]`` to ``ready_o`` (38 cells).
        ``make equiv-gz_uopc`` gave no answer within 480 s for the RTL against
        its netlist, which is a failure; its layout against its netlist is
@@ -210,30 +205,24 @@ mended.
        in gz_ifu and the taint bench check that no kill covers them. The
        taint proofs hold ``kill_i`` low, so the lane drop is checked by
        simulation only
-   * - Lap of a passed decoded copy
-     - the lap bit tells a decoded copy whose block has committed apart from
-       a new block at its FTQ index only while the copy is less than one lap
-       (24 entries) behind the FTQ head; nothing bounds that lag, and a
-       window of the copy still in F2 when the head passes its block takes
-       its lap from the head and reads as in flight. The lap of the head is
-       kept in each of gz_ifetch_queue, gz_align, gz_dec and gz_merge from
-       the head's wraps. ``top_reuse_passed_copy`` counts the case from the
-       fetch handshake, an estimate
    * - Correction from a passed copy
      - a decoded copy picked by the aligner in the cycle the FTQ head passes
-       its block can still raise a correction of that block; no bench
-       passes a block that needs a correction
-   * - Passed-block logic left in place
-     - with the lap bit, the dead-window and ``carry_only`` handling of the
-       fetch queue and the aligner's stale-slot handling are no longer
-       reached, and are left in place
-   * - Force-taint flag of the fetch path
-     - the fetch request, window and instruction still carry the
-       ``force_taint`` flag that gz_nextpc sets for the block a mistaint
-       opens, and the decoders and the micro-op cache join copy it into each
-       micro-op's ``taint``, which gz_taint no longer reads, because it keeps
-       the replay flag by FTQ entry itself. The flag and its unit-bench
-       checks are left in place and are removed by synthesis
+       its block can still raise a correction of that block. Dropping it
+       there puts the lap compare on the pick stop and the correction
+       register, which gave -20.3 ps in ``make synth-gz_align``, so the
+       change was left out. No bench or program reaches the case
+       (``top_lap_passed_correction``)
+   * - Lap bound below the fetch unit
+     - gz_ftq bounds the lag of the oldest window at the fetch unit to 16
+       entries, and relies on a passed copy leaving the aligner, the decoder
+       and the merge intake within the 8 remaining head moves. That follows
+       from their order and their drop rules and is checked by
+       ``tb_gz_lap_probe`` in every top-level test, not proved. In
+       ``top_lap_held_copy`` and ``top_lap_cross_hold`` no passed window was
+       seen in the fetch queue or taken by the aligner, so the hold of the
+       FTQ head is reached only by ``nextpc_lap_hold``, on the unit bench,
+       and no bench passes a block whose copy raises a correction
+       (``top_lap_passed_correction``)
    * - Blocks of two packets on the decode path
      - a block of more than one packet that hits on the decode path is
        decoded, not delivered from the cache
@@ -241,12 +230,10 @@ mended.
      - any kill after a cut ends the receivers' cut. With a 4-byte return
        the kept next entry holds no instruction start before the tail, so
        nothing passes, but a stale BTB slot that calls a 2-byte return 4
-       bytes long would let the instruction behind it through. A rewind held
-       back by a cut is overwritten by a new rewind in the same cycle, a cut
-       is dropped when a correction or redirect acts in the same cycle, and
-       decoded lanes past a cut still reach the build port of the merge
-       stage. The 2-byte return in the last halfword is reached only at the
-       top level (``top_uopc_rand_2``)
+       bytes long would let the instruction behind it through, and a cut is
+       dropped when a correction or redirect acts in the same cycle.
+       The 2-byte return in the last halfword is reached only at the top
+       level (``top_uopc_rand_2``)
    * - Held kill of a full FTQ's youngest entry
      - a micro-op cache correction of the youngest entry of a full FTQ kills
        from the entry after it, which is the head, so gz_nextpc holds that
@@ -267,18 +254,31 @@ mended.
        cycle later from a checkpoint taken before the switch, which can
        restore the old count. ``top_pred_r2_4_domain_ras`` met this on one
        branch of this round's work and passes on the merged design
-   * - TAGE directions by block
-     - TAGE keeps two directions for each block start and history, not one
-       for each branch. A block that starts only after a mispredict (in
-       ``cond_dense``, the block behind a mispredicted first branch of a
-       line) or that meets a new history starts from the bimodal counters or
-       from the provider's direction, so a conditional that always goes one
-       way can be mispredicted on its first use in that block after many
-       runs elsewhere
+   * - TAGE tagged directions by block
+     - the tagged tables keep two directions for each block start and
+       history, and only the base keeps one counter for each branch, so a
+       conditional that depends on the history is learned anew in every
+       block that it is met in. Lines whose hashes agree share a base row
+   * - TAGE base pick after the BTB
+     - the base counters of a block are picked by the conditional hits of
+       the BTB answer in the same P2 cycle, a path through gz_tage without a
+       register that has only been timed with the unit's port budgets. There
+       it meets by 85.1 ps to a direction of ``rsp_o`` (``make
+       synth-gz_tage``, layout estimate -51 ps) and by 51.3 ps after layout
+       (``make pnr-gz_tage``). In ``make synth-gz_nextpc`` the paths from
+       ``tage_rsp_i`` meet by 518.9 ps and those from ``btb_rsp_i`` by
+       17.1 ps, both into the P3 register. Added unit by unit, the delays
+       from a hit register of gz_btb through the base ranks into that
+       register come to about 1,670 ps of the 2,470 ps available, without
+       the wires between the units
    * - TAGE sweep under training
-     - each table has its own reset sweep, paused only by a transfer that may
-       write that table; the tagged tables clear in about 1,100 to 1,250
-       cycles after a reset, and commits are held in some cycles meanwhile
+     - each table has its own reset sweep, paused only by a training write
+       to a row that it has cleared. A steady loop with saturated counters
+       never holds a commit, and the tagged tables clear in about 1,050 to
+       1,250 cycles after a reset in the unit tests. A stream that moves a
+       counter of one table in nearly every transfer holds a commit for one
+       cycle in 35 and stretches that sweep up to 35,840 cycles (gz_tage,
+       section 6)
    * - Micro-op cache line identity cost
      - the already-valid check compares the whole tag, which keeps about
        21,500 more flip-flops in gz_uopc_store than the 8-bit fold it
@@ -309,10 +309,10 @@ mended.
    * - Register file macros
      - the fakeregfile_128x64 macro has its M4 pins 0.024 um from its own M4
        power rails, so a layout that holds it ends with router violations on
-       M4 against VDD and VSS (gz_tage, and gz_btb at the product size).
-       gz_btb is laid out at the reduced size, whose 64 indirect entries need
-       no such macro. Mapping 128 x 64 register files to flops or to another
-       macro in the RAM wrapper would clear both
+       M4 against VDD and VSS. The RAM wrapper never uses it and builds deep
+       tables from fakeregfile_64x64 macros, whose pins route clean in
+       gz_tage and in gz_btb at the product size. Each holds half the words
+       of the 128-deep macro in 83 % of its area
    * - Timing margins
      - synthesis repeats exactly on the same text, but any edit reshuffles
        the gates as another seed does, and the worst slack is timed before

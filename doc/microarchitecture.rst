@@ -131,7 +131,7 @@ in the known-issues list.
 3.1 Global signals
 ------------------
 
-gz_nextpc drives three signals that every unit on the fetch path sees. They
+gz_nextpc drives four signals that every unit on the fetch path sees. They
 are listed in the following table.
 
 .. list-table::
@@ -154,6 +154,9 @@ are listed in the following table.
    * - ``ftq_head``
      - ``gz_ftq_idx_t``
      - oldest allocated FTQ entry, the base of every age compare
+   * - ``ftq_head_lap``
+     - logic
+     - lap of the head, which flips each time the head wraps to entry 0
 
 3.2 Unit to unit
 ----------------
@@ -173,7 +176,7 @@ valid bit inside its struct and a ready signal back.
      - one fetch block: start PC, the offset at which its last instruction
        starts (31 when it runs to the line end), predicted-taken flag, kind
        and length of the branch that ends it, crossing flag, predicted next
-       PC, privilege, replay taint flag, redirect flag
+       PC, privilege, FTQ index and lap, redirect flag
    * - ifetch to align
      - ``gz_window_t``
      - one aligned 32-byte window with its halfword range, fault, first,
@@ -235,6 +238,44 @@ frees every younger entry and writes the new path into the next entry. When
 the FTQ is full and the position is in the youngest entry, the redirect waits
 until commit frees an entry.
 
+4.1 Index laps
+--------------
+
+Each entry has a lap bit, which flips each time allocation wraps to entry 0.
+gz_ftq gives the lap with the entry at P0 (``tail_lap_o``), and the block
+carries it in the fetch request, in every window, instruction and decoded
+micro-op, and in the block order of the merge stage. No stage derives a lap
+from the head. A copy with index ``i`` and lap ``l`` has been passed by the
+head when ``l`` equals ``ftq_head_lap`` and ``i`` is below ``ftq_head``, or
+when ``l`` differs and ``i`` is at or above it (``gz_ftq_passed``). A passed
+copy is never covered by a kill and is dropped where it stands: the aligner
+writes its windows without instruction starts, and the merge stage drops its
+micro-ops. The lap of the head is kept once, in gz_ftq, and reaches the other
+units as ``ftq_head_lap``.
+
+The test is exact only while a copy lags the head by less than one lap (24
+entries). The lag is bounded by design as follows:
+
+- The head moves by at most one entry a cycle.
+- gz_ifetch reports the oldest window it holds, which is the head of its
+  window queue, else the window in F2, else the window at the select. Windows
+  are held in FTQ order, so no copy at the fetch unit is older.
+- gz_ftq registers that window and does not free the head while the window is
+  passed and lags by 16 entries or more (``LapMargin`` of 8).
+- Below the fetch unit a passed copy is never held behind a live one, since
+  every older copy has been passed as well. The aligner drops its starts on the
+  next edge, and the merge stage drops passed and discarded lanes whatever its
+  intake, so such a copy leaves within a few cycles, well inside the margin.
+
+A copy at the fetch unit therefore lags the head by at most 16 entries, and
+the margin covers the cycles that a passed copy then needs to leave the
+aligner, so no copy lags by a whole lap. ``a_copy_within_lap`` in
+gz_ftq checks the reported window, and the testbench binds
+``tb_gz_lap_probe`` into gz_ifu in every top-level test, which checks every
+window of the fetch queue and the aligner, every instruction handed to decode
+and every decoded micro-op: each reads as passed with an index other than the
+head's, or as in flight with its entry allocated at the same lap.
+
 5 Redirects
 ===========
 
@@ -250,9 +291,12 @@ work below it.
 ======
 
 The single-port SRAM macros of the platform have no write mask, and its
-register files have one read and one write port. They are reached only
-through gz_ram_sp and gz_ram_1r1w. Arrays of 4,096 bits or fewer are built
-from flops inside the wrappers. The arrays of this build are listed in the
+register files have one read and one write port and a write mask for each
+bit. They are reached only through gz_ram_sp and gz_ram_1r1w, whose mask
+input (``wmask_i``) limits a write to the bits it sets. Arrays of 4,096 bits
+or fewer are built from flops inside the wrappers. gz_ram_1r1w builds deeper
+tables from 64-deep register files, because the router cannot reach the
+pins of the 128-deep one (Implementation, section 6.3). The arrays of this build are listed in the
 following table.
 
 .. list-table::
@@ -281,8 +325,8 @@ following table.
      - 512 entries
      - see the gz_btb section
    * - TAGE
-     - 2,048-entry base, four 1,024-entry tagged tables
-     - 1R1W register files
+     - base of 256 lines x 32 counters, four 1,024-entry tagged tables
+     - 20 64x64 register files
    * - Micro-op cache data
      - 2 banks x 8 ways x 32 sets x 8 micro-ops
      - 96-bit compact micro-ops in 48 64x256 macros
@@ -317,8 +361,22 @@ keeps them.
 - gz_tage clears its tables by a sweep after reset, and answers a row the
   sweep has not reached as a cleared row, so every predictor works from the
   first cycle after reset. The architecture predicts every block sequential
-  during the sweep, which left the first 2,048 cycles unpredicted. Only
-  gz_tage has arrays without valid bits in flops.
+  during the sweep, which left the first 2,048 cycles unpredicted. A sweep
+  steps in every cycle without a training write to its table, and training
+  waits for one cycle only after a sweep has paused for 32 cycles in a row,
+  so training keeps the one transfer a cycle of the FTQ budget in a steady
+  loop (gz_tage, section 6). Only gz_tage has arrays without valid bits in
+  flops.
+- The TAGE base is indexed by the line and holds a 2-bit counter for each
+  halfword, so a branch has one base counter whatever block it is met in.
+  Both regions of the line are read at P1, and at P2 each slot takes the
+  counter at the offset of its conditional in the BTB answer. A training
+  writes only the counters it moves, through the bit mask of the register
+  file, so the other counters of the row keep their latest values and blocks
+  that share a line do not undo each other's training. The mask was chosen
+  over a merge buffer, which would have to cover the rows trained while an
+  FTQ of blocks waits, and over a read at training, which needs a second
+  read port or a second copy of the base.
 - A fetch block ends at its first predicted-taken branch, right after its
   second conditional branch, or at the end of its line. Only its first two
   conditional branches get a TAGE direction, so a third conditional in a line

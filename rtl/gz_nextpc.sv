@@ -56,6 +56,11 @@ module gz_nextpc
     output fetch_req_t fetch_req_o,
     input  logic       fetch_req_ready_i,
 
+    // oldest decoded copy held by fetch
+    input logic                copy_valid_i,
+    input gz_pkg::gz_ftq_idx_t copy_idx_i,
+    input logic                copy_lap_i,
+
     // BTB and TAGE
     output pred_req_t    pred_req_o,
     output logic         pred_flush_o,
@@ -93,6 +98,7 @@ module gz_nextpc
     output logic                trap_hold_o,
     output cut_t                cut_o,
     output gz_pkg::gz_ftq_idx_t ftq_head_o,
+    output logic                ftq_head_lap_o,
     output inval_t              inval_o,
     output gz_pkg::gz_priv_e    priv_o,
     output restart_t            restart_o
@@ -107,6 +113,7 @@ module gz_nextpc
   logic                            run_q;
   gz_priv_e                        priv_q;
   gz_ftq_idx_t                     head;
+  logic                            head_lap;
   logic        [VaddrW-1:LineOffW] mistaint_line;
 
   logic                            win_valid;
@@ -307,6 +314,7 @@ module gz_nextpc
 
   logic                              full;
   gz_ftq_idx_t                       tail;
+  logic                              tail_lap;
   logic                              alloc;
 
   gz_nextpc_p0 #(
@@ -320,7 +328,6 @@ module gz_nextpc
       .redirect_mistaint_i(redirect_mistaint),
       .restart_i          (restart),
       .restart_back_i     (restart_back),
-      .correct_i          (correct),
       .restart_lookup_i   (restart_lookup_q),
       .back_lookup_i      (back_lookup_q),
       .back_pc_sel_i      (back_pc_sel_q),
@@ -334,6 +341,7 @@ module gz_nextpc
       .domain_i           (policy_i.domain),
       .tage_ready_i       (tage_ready_i),
       .tail_i             (tail),
+      .tail_lap_i         (tail_lap),
       .full_i             (full),
       .ubtb_flush_i       (pred_flush_o),
       .ubtb_write_i       (ubtb_write),
@@ -460,6 +468,7 @@ module gz_nextpc
       .rewind_idx_i      (rewind_idx_q),
       .full_o            (full),
       .tail_o            (tail),
+      .tail_lap_o        (tail_lap),
       .alloc_i           (alloc),
       .p0_block_i        (p0_block),
       .p0_meta_i         (p0_meta),
@@ -490,7 +499,11 @@ module gz_nextpc
       .ubtb_domain_o     (ubtb_write_domain),
       .ubtb_data_o       (ubtb_write_data),
       .head_o            (head),
-      .count_o           (count)
+      .head_lap_o        (head_lap),
+      .count_o           (count),
+      .copy_valid_i      (copy_valid_i),
+      .copy_idx_i        (copy_idx_i),
+      .copy_lap_i        (copy_lap_i)
   );
 
 
@@ -613,6 +626,7 @@ module gz_nextpc
     inval_o.fence_i = redirect_valid && redirect_inval.fence_i;
     inval_o.sfence_vma = redirect_valid && redirect_inval.sfence_vma;
     ftq_head_o = head;
+    ftq_head_lap_o = head_lap;
     priv_o = priv_q;
 
     restart_o = '0;

@@ -21,7 +21,6 @@ module gz_nextpc_p0
     input logic       redirect_mistaint_i,
     input logic       restart_i,
     input logic       restart_back_i,
-    input logic       correct_i,
     input logic       restart_lookup_i,
     input logic       back_lookup_i,
     input logic       back_pc_sel_i,
@@ -37,6 +36,7 @@ module gz_nextpc_p0
 
     // FTQ
     input gz_ftq_idx_t tail_i,
+    input logic        tail_lap_i,
     input logic        full_i,
 
     // micro-BTB flush and training write
@@ -78,7 +78,6 @@ module gz_nextpc_p0
   gz_priv_e   priv_q;
   gz_vaddr_t  pc_q;
   logic       redirect_pending_q;
-  logic       force_taint_pending_q;
   logic       ras_stall_q;
   logic       first_pending_q;
   logic       resolved_pending_q;
@@ -90,7 +89,6 @@ module gz_nextpc_p0
   logic       p0_redirect;
   logic       p0_first;
   logic       p0_resolved;
-  logic       p0_force_taint;
   logic       p0_run;
   gz_vaddr_t  p0_line_next;
 
@@ -98,12 +96,11 @@ module gz_nextpc_p0
     if (back_pc_sel_i) p0_pc = back_pc_i;
     else if (override_pc_sel_i) p0_pc = override_pc_i;
     else p0_pc = pc_q;
-    p0_priv        = restart_lookup_i ? restart_priv_i : priv_q;
-    p0_redirect    = restart_back_i || redirect_pending_q;
-    p0_first       = redirect_valid_i || (first_pending_q && !restart_i);
-    p0_force_taint = redirect_valid_i ? redirect_mistaint_i : !correct_i && force_taint_pending_q;
-    p0_run         = run_q || redirect_valid_i;
-    p0_line_next   = gz_line_next(p0_pc);
+    p0_priv      = restart_lookup_i ? restart_priv_i : priv_q;
+    p0_redirect  = restart_back_i || redirect_pending_q;
+    p0_first     = redirect_valid_i || (first_pending_q && !restart_i);
+    p0_run       = run_q || redirect_valid_i;
+    p0_line_next = gz_line_next(p0_pc);
 
     // first block after a mispredicted resolution
     if (redirect_valid_i) p0_resolved = !(redirect_trap_i || redirect_mistaint_i);
@@ -156,14 +153,14 @@ module gz_nextpc_p0
     ras_op_o  = ubtb_use ? gz_ras_action(ubtb_data.cfi, ubtb_data.taken) : RasNone;
     if (underflow) ras_op_o = RasNone;
 
-    block             = '0;
-    block.valid       = 1'b1;
-    block.ftq_idx     = tail_i;
-    block.start_pc    = p0_pc;
-    block.priv        = p0_priv;
-    block.force_taint = p0_force_taint;
-    block.redirect    = p0_redirect;
-    block.uopc_mode   = mode_i;
+    block           = '0;
+    block.valid     = 1'b1;
+    block.ftq_idx   = tail_i;
+    block.lap       = tail_lap_i;
+    block.start_pc  = p0_pc;
+    block.priv      = p0_priv;
+    block.redirect  = p0_redirect;
+    block.uopc_mode = mode_i;
     if (ubtb_use) begin
       block.end_offset = ubtb_data.end_offset;
       block.taken      = ubtb_data.taken;
@@ -216,20 +213,18 @@ module gz_nextpc_p0
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q                 <= 1'b0;
-      priv_q                <= PrivM;
-      redirect_pending_q    <= 1'b0;
-      force_taint_pending_q <= 1'b0;
-      ras_stall_q           <= 1'b0;
-      first_pending_q       <= 1'b0;
-      resolved_pending_q    <= 1'b0;
+      run_q              <= 1'b0;
+      priv_q             <= PrivM;
+      redirect_pending_q <= 1'b0;
+      ras_stall_q        <= 1'b0;
+      first_pending_q    <= 1'b0;
+      resolved_pending_q <= 1'b0;
     end else begin
       if (redirect_valid_i) run_q <= 1'b1;
-      priv_q                <= p0_priv;
-      redirect_pending_q    <= p0_redirect && !alloc;
-      force_taint_pending_q <= p0_force_taint && !alloc;
-      first_pending_q       <= p0_first && !alloc;
-      resolved_pending_q    <= p0_resolved && !alloc;
+      priv_q             <= p0_priv;
+      redirect_pending_q <= p0_redirect && !alloc;
+      first_pending_q    <= p0_first && !alloc;
+      resolved_pending_q <= p0_resolved && !alloc;
       if (p3_stall_i || (alloc && underflow)) ras_stall_q <= 1'b1;
       else if (restart_i) ras_stall_q <= 1'b0;
     end

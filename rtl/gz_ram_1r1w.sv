@@ -3,7 +3,8 @@
 // =============================================================================
 
 // Read data appears the cycle after a read and holds until the next read. A
-// read and a write of the same address in one cycle return the old data.
+// read and a write of the same address in one cycle return the old data. A
+// write changes only the bits set in its mask.
 module gz_ram_1r1w #(
     parameter  int unsigned Depth = 1024,
     parameter  int unsigned Width = 12,
@@ -15,7 +16,8 @@ module gz_ram_1r1w #(
     output logic [Width-1:0] rdata_o,
     input  logic             we_i,
     input  logic [AddrW-1:0] waddr_i,
-    input  logic [Width-1:0] wdata_i
+    input  logic [Width-1:0] wdata_i,
+    input  logic [Width-1:0] wmask_i
 );
 
   // ===========================================================================
@@ -39,10 +41,12 @@ module gz_ram_1r1w #(
   localparam int unsigned Lines = (Depth + Fold - 1) / Fold;
   localparam int unsigned WordW = Fold * Width;
 
+  // The 128-deep register file is not used. Its M4 power rails start 0.024 um
+  // from its pin edge, and the router cannot reach those pins without
+  // breaking the M4 spacing rules, so deep tables take 64-deep macros.
   function automatic int unsigned macro_depth(input int unsigned lines, input int unsigned word_w);
     if (lines <= 32 && word_w <= 46) return 32;
-    if (lines <= 64) return 64;
-    return 128;
+    return 64;
   endfunction
 
   localparam int unsigned MacroDepth = macro_depth(Lines, WordW);
@@ -54,6 +58,7 @@ module gz_ram_1r1w #(
   localparam int unsigned LineW = Cols * MacroWidth;
   localparam int unsigned LineAddrW = (Lines > 1) ? $clog2(Lines) : 1;
   localparam int unsigned MaxMacros = 64;
+  localparam int unsigned SharedMacros = 8;
 
   if (Depth < 2 || Width < 1) begin : g_bad_shape
     $error("gz_ram_1r1w: unsupported shape %0d x %0d", Depth, Width);
@@ -63,16 +68,21 @@ module gz_ram_1r1w #(
   // Flop array
   // ===========================================================================
 
+  // Each bit is an array of its own with one write port, because a bit
+  // written under its own enable in one array reads as a write port a bit.
   if (UseFlops) begin : g_flops
-    logic [Width-1:0] mem     [Depth];
     logic [Width-1:0] rdata_q;
 
-    always_ff @(posedge clk_i) begin
-      if (re_i) rdata_q <= mem[raddr_i];
-    end
+    for (genvar b = 0; b < Width; b++) begin : g_bit
+      logic mem[Depth];
 
-    always_ff @(posedge clk_i) begin
-      if (we_i) mem[waddr_i] <= wdata_i;
+      always_ff @(posedge clk_i) begin
+        if (re_i) rdata_q[b] <= mem[raddr_i];
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (we_i && wmask_i[b]) mem[waddr_i] <= wdata_i[b];
+      end
     end
 
     assign rdata_o = rdata_q;
@@ -110,7 +120,7 @@ module gz_ram_1r1w #(
 
       always_comb begin
         wmask_word        = '0;
-        wmask_word[wslot] = '1;
+        wmask_word[wslot] = wmask_i;
       end
 
       always_ff @(posedge clk_i) begin
@@ -121,7 +131,7 @@ module gz_ram_1r1w #(
     end else begin : g_no_fold
       assign rline      = raddr_i;
       assign wline      = waddr_i;
-      assign wmask_word = '1;
+      assign wmask_word = wmask_i;
       assign rdata_o    = rdata_word[0];
     end
 
@@ -143,11 +153,32 @@ module gz_ram_1r1w #(
     end
 
     for (genvar r = 0; r < Rows; r++) begin : g_row
-      logic row_re;
-      logic row_we;
+      logic                  row_re;
+      logic                  row_we;
+      logic [MacroAddrW-1:0] row_raddr;
+      logic [MacroAddrW-1:0] row_waddr;
+      logic [     LineW-1:0] row_wmask;
 
       assign row_re = re_i && (rrow == RowW'(r));
       assign row_we = we_i && (wrow == RowW'(r));
+
+      // The addresses of a table of more than SharedMacros macros, and a
+      // folded mask, reach only the row that is read or written, so each of
+      // their nets drives the pins of one row. Shared by all rows, one gate
+      // would drive the pins of every macro of the table.
+      if (Rows > 1 && Rows * Cols > SharedMacros) begin : g_row_addr
+        assign row_raddr = row_re ? raddr_macro : '0;
+        assign row_waddr = row_we ? waddr_macro : '0;
+      end else begin : g_line_addr
+        assign row_raddr = raddr_macro;
+        assign row_waddr = waddr_macro;
+      end
+
+      if (Fold > 1) begin : g_row_mask
+        assign row_wmask = row_we ? wmask_line : '0;
+      end else begin : g_line_mask
+        assign row_wmask = wmask_line;
+      end
 
       for (genvar c = 0; c < Cols; c++) begin : g_col
         gz_ram_1r1w_macro #(
@@ -156,12 +187,12 @@ module gz_ram_1r1w #(
         ) u_macro (
             .clk_i  (clk_i),
             .re_i   (row_re),
-            .raddr_i(raddr_macro),
+            .raddr_i(row_raddr),
             .rdata_o(rdata_line[r][c*MacroWidth+:MacroWidth]),
             .we_i   (row_we),
-            .waddr_i(waddr_macro),
+            .waddr_i(row_waddr),
             .wdata_i(wdata_line[c*MacroWidth+:MacroWidth]),
-            .wmask_i(wmask_line[c*MacroWidth+:MacroWidth])
+            .wmask_i(row_wmask[c*MacroWidth+:MacroWidth])
         );
       end
     end

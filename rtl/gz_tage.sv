@@ -2,13 +2,15 @@
 // gz_tage.sv: TAGE conditional predictor and speculative histories
 // =============================================================================
 
-// Training rewrites an entry from the counters saved in the meta of its
-// prediction, so the write port never needs a second read. Two trainings of
-// one entry in flight together keep only the later update.
+// Training rewrites a tagged entry from the counters saved in the meta of its
+// prediction, so the write port never needs a second read. A training that
+// moves no counter and allocates nothing writes no table. The base writes
+// only the counters it moves.
 module gz_tage #(
     parameter gz_pkg::gz_cfg_t Cfg           = gz_pkg::GzCfg,
     parameter type             req_t         = gz_pkg::gz_pred_req_t,
     parameter type             rsp_t         = gz_pkg::gz_tage_rsp_t,
+    parameter type             btb_rsp_t     = gz_pkg::gz_btb_rsp_t,
     parameter type             hist_t        = gz_pkg::gz_hist_t,
     parameter type             hist_update_t = gz_pkg::gz_hist_update_t,
     parameter type             train_t       = gz_pkg::gz_tage_train_t
@@ -22,9 +24,11 @@ module gz_tage #(
     // P0 lookup, answered at P2
     // verilator lint_off UNUSEDSIGNAL
     // the tables are shared by every privilege and domain
-    input  req_t req_i,
+    input  req_t     req_i,
     // verilator lint_on UNUSEDSIGNAL
-    output rsp_t rsp_o,
+    // BTB answer to the same lookup, for the base counters of its conditionals
+    input  btb_rsp_t btb_rsp_i,
+    output rsp_t     rsp_o,
 
     // histories
     input  hist_update_t                         hist_update_i,
@@ -52,13 +56,14 @@ module gz_tage #(
   localparam int unsigned TagW = 9;
   localparam int unsigned CtrW = 3;
   localparam int unsigned UsefulW = 2;
-  localparam int unsigned BimEntries = 2048;
-  localparam int unsigned BimIndexW = $clog2(BimEntries);
-  localparam int unsigned BimCtrW = 2;
+  localparam int unsigned BaseLines = 256;
+  localparam int unsigned BaseLineW = $clog2(BaseLines);
+  localparam int unsigned BaseCtrW = 2;
   localparam int unsigned TableIdW = $clog2(Tables + 1);
   localparam int unsigned TickW = 8;
-  localparam int unsigned SweepWaitMax = 2;
-  localparam int unsigned SweepWaitW = $clog2(SweepWaitMax + 1);
+  localparam int unsigned SweepPatience = 32;
+  localparam int unsigned SweepPauseMax = SweepPatience + 2;
+  localparam int unsigned SweepWaitW = $clog2(SweepPauseMax + 1);
 
   if (Tables != 4 || Cfg.TageMaxHist != GlobalHistW || Slots != 2) begin : g_bad_shape
     $error("gz_tage: %0d tables and %0d history bits are not supported", Tables, Cfg.TageMaxHist);
@@ -68,8 +73,8 @@ module gz_tage #(
   typedef logic [TagW-1:0] tag_t;
   typedef logic [CtrW-1:0] ctr_t;
   typedef logic [UsefulW-1:0] useful_t;
-  typedef logic [BimIndexW-1:0] bim_index_t;
-  typedef logic [BimCtrW-1:0] bim_ctr_t;
+  typedef logic [BaseLineW-1:0] base_line_t;
+  typedef logic [BaseCtrW-1:0] base_ctr_t;
   typedef logic [TableIdW-1:0] table_id_t;
 
   typedef struct packed {
@@ -78,25 +83,27 @@ module gz_tage #(
     ctr_t [CondSlots-1:0] ctr;
   } entry_t;
 
-  // provider and alt 0 name the bimodal table, 1 to 4 the tagged tables
+  // Provider and alt 0 name the base, 1 to 4 the tagged tables. A slot whose
+  // rank held no conditional records a weak not-taken counter at offset 0.
   typedef struct packed {
-    logic                     valid;
-    table_id_t                provider;
-    table_id_t                alt;
-    ctr_t [CondSlots-1:0]     provider_ctr;
-    ctr_t [CondSlots-1:0]     alt_ctr;
-    bim_ctr_t [CondSlots-1:0] bim_ctr;
-    useful_t [Tables-1:0]     useful;
-    tag_t [Tables-1:0]        tag;
-    index_t [Tables-1:0]      index;
-    bim_index_t               bim_index;
+    logic                         valid;
+    table_id_t                    provider;
+    table_id_t                    alt;
+    ctr_t [CondSlots-1:0]         provider_ctr;
+    ctr_t [CondSlots-1:0]         alt_ctr;
+    base_ctr_t [CondSlots-1:0]    base_ctr;
+    useful_t [Tables-1:0]         useful;
+    tag_t [Tables-1:0]            tag;
+    index_t [Tables-1:0]          index;
+    logic [CondSlots-1:0]         base_seen;
+    gz_half_off_t [CondSlots-1:0] base_offset;
+    base_line_t                   base_line;
   } meta_t;
 
   localparam int unsigned EntryW = $bits(entry_t);
-  localparam int unsigned BimEntryW = Slots * BimCtrW;
   localparam ctr_t CtrWeakTaken = ctr_t'(4);
   localparam ctr_t CtrWeakNotTaken = ctr_t'(3);
-  localparam bim_ctr_t BimWeakNotTaken = bim_ctr_t'(1);
+  localparam base_ctr_t BaseWeakNotTaken = base_ctr_t'(1);
 
   if ($bits(meta_t) > TageMetaW) begin : g_bad_meta
     $error("gz_tage: meta needs %0d bits", $bits(meta_t));
@@ -112,7 +119,7 @@ module gz_tage #(
     return ctr;
   endfunction
 
-  function automatic bim_ctr_t bim_update(input bim_ctr_t ctr, input logic taken);
+  function automatic base_ctr_t base_update(input base_ctr_t ctr, input logic taken);
     if (taken && ctr != '1) return ctr + 1'b1;
     if (!taken && ctr != '0) return ctr - 1'b1;
     return ctr;
@@ -155,47 +162,49 @@ module gz_tage #(
   // unswept row answers as if it were cleared, so prediction and training
   // work from the first cycle after reset.
   //
-  // A training write to a row that the sweep has not reached is left out,
-  // because the sweep would erase it anyway. A sweep pauses for a transfer
-  // that may write a row of its table that it has already cleared. After the
-  // first paused cycle of any sweep train_ready_o is low for a cycle, so the
-  // port is empty in the cycle after and that sweep steps then. Training
-  // waits and is never dropped, and training in every cycle cannot hold a
-  // sweep off.
+  // A sweep steps in every cycle in which no training write goes to its
+  // table. A training write to a row that the sweep has not reached is left
+  // out, because the sweep would erase it anyway. When a sweep has paused for
+  // SweepPatience cycles in a row, train_ready_o is low for one cycle, and
+  // two cycles later no training write is made, so every sweep steps then.
+  // train_ready_o is never low in the two cycles after a low one, because
+  // that empty write cycle is already on its way.
   localparam int unsigned Sweeps = Tables + 1;
-  localparam int unsigned BimSweep = Tables;
+  localparam int unsigned BaseSweep = Tables;
 
-  logic       [Sweeps-1:0]                 sweep_q;
-  bim_index_t [Sweeps-1:0]                 sweep_row_q;
-  logic       [Sweeps-1:0][SweepWaitW-1:0] sweep_wait_q;
-  logic       [Sweeps-1:0]                 sweep_conflict;
-  logic       [Sweeps-1:0]                 sweep_step;
-  logic       [Sweeps-1:0]                 sweep_first_pause;
-  logic       [Sweeps-1:0]                 train_swept_write;
-  logic                                    train_ready_q;
-  logic                                    train_live;
-  logic                                    train_accept;
-  logic                                    train_bim_write;
+  logic   [Sweeps-1:0]                 sweep_q;
+  index_t [Sweeps-1:0]                 sweep_row_q;
+  logic   [Sweeps-1:0][SweepWaitW-1:0] sweep_wait_q;
+  logic   [Sweeps-1:0]                 sweep_step;
+  logic   [Sweeps-1:0]                 sweep_pause;
+  logic   [Sweeps-1:0]                 sweep_impatient;
+  logic                                train_ready_q;
+  logic                                train_ready_last_q;
+  logic                                train_live;
+  logic                                train_accept;
 
-  function automatic bim_index_t sweep_last(input int unsigned sweep);
-    return (sweep == BimSweep) ? bim_index_t'(BimEntries - 1) : bim_index_t'(TableEntries - 1);
+  function automatic index_t sweep_last(input int unsigned sweep);
+    return (sweep == BaseSweep) ? index_t'(BaseLines - 1) : index_t'(TableEntries - 1);
   endfunction
 
   always_comb begin
     for (int unsigned sweep = 0; sweep < Sweeps; sweep++) begin
-      sweep_first_pause[sweep] = sweep_q[sweep] && !sweep_step[sweep] &&
-          (sweep_wait_q[sweep] == '0);
+      sweep_pause[sweep] = sweep_q[sweep] && !sweep_step[sweep];
+      sweep_impatient[sweep] = sweep_pause[sweep] &&
+          (sweep_wait_q[sweep] == SweepWaitW'(SweepPatience - 1));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sweep_q       <= '1;
-      sweep_row_q   <= '0;
-      sweep_wait_q  <= '0;
-      train_ready_q <= 1'b1;
+      sweep_q            <= '1;
+      sweep_row_q        <= '0;
+      sweep_wait_q       <= '0;
+      train_ready_q      <= 1'b1;
+      train_ready_last_q <= 1'b1;
     end else begin
-      train_ready_q <= !(|sweep_first_pause);
+      train_ready_q      <= !((|sweep_impatient) && train_ready_q && train_ready_last_q);
+      train_ready_last_q <= train_ready_q;
       for (int unsigned sweep = 0; sweep < Sweeps; sweep++) begin
         if (sweep_step[sweep]) begin
           sweep_row_q[sweep]  <= sweep_row_q[sweep] + 1'b1;
@@ -212,8 +221,7 @@ module gz_tage #(
   assign train_ready_o = train_ready_q;
 
   // rows the sweep has already cleared
-  function automatic logic row_swept(input bim_index_t row, input logic active,
-                                     input bim_index_t done);
+  function automatic logic row_swept(input index_t row, input logic active, input index_t done);
     return !active || row < done;
   endfunction
 
@@ -223,7 +231,7 @@ module gz_tage #(
 
   index_t     [Tables-1:0] lookup_index;
   tag_t       [Tables-1:0] lookup_tag;
-  bim_index_t              lookup_bim_index;
+  base_line_t              lookup_line;
 
   for (genvar t = 0; t < Tables; t++) begin : g_hash
     assign lookup_index[t] = req_i.pc[1+:IndexW] ^ req_i.pc[1+IndexW+:IndexW] ^ fold_index[t] ^
@@ -232,26 +240,26 @@ module gz_tage #(
         {fold_tag_short[t], 1'b0};
   end
 
-  assign lookup_bim_index = req_i.pc[1+:BimIndexW] ^ req_i.pc[1+BimIndexW+:BimIndexW];
+  assign lookup_line = req_i.pc[LineOffW+:BaseLineW] ^ req_i.pc[LineOffW+BaseLineW+:BaseLineW];
 
   // ===========================================================================
   // Tables
   // ===========================================================================
 
-  logic       [   Tables-1:0][EntryW-1:0] table_rdata;
-  logic       [   Tables-1:0]             table_we;
-  index_t     [   Tables-1:0]             table_waddr;
-  entry_t     [   Tables-1:0]             table_wdata;
-  logic       [   Tables-1:0]             useful_we;
-  useful_t    [   Tables-1:0]             useful_wdata;
-  useful_t    [   Tables-1:0]             useful_rdata;
-  useful_t                                useful_clear;
-  logic       [BimEntryW-1:0]             bim_rdata;
-  logic                                   bim_we;
-  bim_index_t                             bim_waddr;
-  logic       [BimEntryW-1:0]             bim_wdata;
-  index_t     [   Tables-1:0]             p1_index_q;
-  meta_t                                  train_meta;
+  logic    [Tables-1:0][EntryW-1:0] table_rdata;
+  logic    [Tables-1:0]             table_we;
+  index_t  [Tables-1:0]             table_waddr;
+  entry_t  [Tables-1:0]             table_wdata;
+  logic    [Tables-1:0]             useful_we;
+  useful_t [Tables-1:0]             useful_wdata;
+  useful_t [Tables-1:0]             useful_rdata;
+  useful_t                          useful_clear;
+  logic    [Tables-1:0]             useful_we_q;
+  useful_t [Tables-1:0]             useful_wdata_q;
+  useful_t                          useful_clear_q;
+  index_t  [Tables-1:0]             write_index_q;
+  index_t  [Tables-1:0]             p1_index_q;
+  meta_t                            train_meta;
 
   for (genvar t = 0; t < Tables; t++) begin : g_table
     gz_ram_1r1w #(
@@ -264,7 +272,8 @@ module gz_tage #(
         .rdata_o(table_rdata[t]),
         .we_i   (table_we[t]),
         .waddr_i(table_waddr[t]),
-        .wdata_i(table_wdata[t])
+        .wdata_i(table_wdata[t]),
+        .wmask_i('1)
     );
 
     gz_tage_useful #(
@@ -275,39 +284,60 @@ module gz_tage #(
         .rst_ni (rst_ni),
         .raddr_i(p1_index_q[t]),
         .rdata_o(useful_rdata[t]),
-        .we_i   (useful_we[t]),
-        .waddr_i(train_meta.index[t]),
-        .wdata_i(useful_wdata[t]),
-        .clear_i(useful_clear)
+        .we_i   (useful_we_q[t]),
+        .waddr_i(write_index_q[t]),
+        .wdata_i(useful_wdata_q[t]),
+        .clear_i(useful_clear_q)
     );
   end
 
-  gz_ram_1r1w #(
-      .Depth(BimEntries),
-      .Width(BimEntryW)
-  ) u_bim (
-      .clk_i  (clk_i),
-      .re_i   (req_i.valid),
-      .raddr_i(lookup_bim_index),
-      .rdata_o(bim_rdata),
-      .we_i   (bim_we),
-      .waddr_i(bim_waddr),
-      .wdata_i(bim_wdata)
+  // base read at P0 and picked by slot at P2
+  logic                         p1_valid_q;
+  logic                         p1_base_swept;
+  logic         [CondSlots-1:0] p2_base_seen;
+  gz_half_off_t [CondSlots-1:0] p2_base_offset;
+  base_ctr_t    [CondSlots-1:0] p2_base_ctr;
+  gz_half_off_t                 p2_start_offset_q;
+  logic                         base_sweep;
+  base_line_t                   base_waddr;
+  logic         [CondSlots-1:0] base_wslot;
+  gz_half_off_t [CondSlots-1:0] base_woffset;
+  base_ctr_t    [CondSlots-1:0] base_wctr;
+
+  gz_tage_base #(
+      .btb_rsp_t(btb_rsp_t),
+      .Lines    (BaseLines)
+  ) u_base (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .re_i          (req_i.valid),
+      .raddr_i       (lookup_line),
+      .p1_valid_i    (p1_valid_q),
+      .p1_swept_i    (p1_base_swept),
+      .start_offset_i(p2_start_offset_q),
+      .btb_rsp_i     (btb_rsp_i),
+      .seen_o        (p2_base_seen),
+      .offset_o      (p2_base_offset),
+      .ctr_o         (p2_base_ctr),
+      .sweep_i       (base_sweep),
+      .waddr_i       (base_waddr),
+      .wslot_i       (base_wslot),
+      .woffset_i     (base_woffset),
+      .wctr_i        (base_wctr)
   );
 
   // ===========================================================================
   // P1: tag compare
   // ===========================================================================
 
-  logic                    p1_valid_q;
-  logic       [Sweeps-1:0] p1_sweep_q;
-  bim_index_t [Sweeps-1:0] p1_sweep_row_q;
-  logic       [Tables-1:0] p1_swept;
-  logic                    p1_bim_swept;
-  tag_t       [Tables-1:0] p1_tag_q;
-  bim_index_t              p1_bim_index_q;
-  logic       [Tables-1:0] p1_hit;
-  entry_t     [Tables-1:0] p1_entry;
+  logic         [Sweeps-1:0] p1_sweep_q;
+  index_t       [Sweeps-1:0] p1_sweep_row_q;
+  logic         [Tables-1:0] p1_swept;
+  tag_t         [Tables-1:0] p1_tag_q;
+  base_line_t                p1_line_q;
+  gz_half_off_t              p1_start_offset_q;
+  logic         [Tables-1:0] p1_hit;
+  entry_t       [Tables-1:0] p1_entry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -319,20 +349,22 @@ module gz_tage #(
 
   always_ff @(posedge clk_i) begin
     if (req_i.valid) begin
-      p1_index_q     <= lookup_index;
-      p1_tag_q       <= lookup_tag;
-      p1_bim_index_q <= lookup_bim_index;
-      p1_sweep_q     <= sweep_q;
-      p1_sweep_row_q <= sweep_row_q;
+      p1_index_q        <= lookup_index;
+      p1_tag_q          <= lookup_tag;
+      p1_line_q         <= lookup_line;
+      p1_start_offset_q <= req_i.pc[LineOffW-1:1];
+      p1_sweep_q        <= sweep_q;
+      p1_sweep_row_q    <= sweep_row_q;
     end
   end
 
   // The sweep row is taken with the address, because the row being cleared
   // in the read cycle returns its old contents.
   always_comb begin
-    p1_bim_swept = row_swept(p1_bim_index_q, p1_sweep_q[BimSweep], p1_sweep_row_q[BimSweep]);
+    p1_base_swept =
+        row_swept(index_t'(p1_line_q), p1_sweep_q[BaseSweep], p1_sweep_row_q[BaseSweep]);
     for (int unsigned t = 0; t < Tables; t++) begin
-      p1_swept[t] = row_swept(bim_index_t'(p1_index_q[t]), p1_sweep_q[t], p1_sweep_row_q[t]);
+      p1_swept[t] = row_swept(p1_index_q[t], p1_sweep_q[t], p1_sweep_row_q[t]);
     end
   end
 
@@ -345,15 +377,13 @@ module gz_tage #(
   // P2: provider and alternate
   // ===========================================================================
 
-  logic                       p2_valid_q;
-  logic       [   Tables-1:0] p2_hit_q;
-  entry_t     [   Tables-1:0] p2_entry_q;
-  useful_t    [   Tables-1:0] p2_useful_q;
-  index_t     [   Tables-1:0] p2_index_q;
-  tag_t       [   Tables-1:0] p2_tag_q;
-  bim_index_t                 p2_bim_index_q;
-  logic       [BimEntryW-1:0] p2_bim_q;
-  logic                       p2_bim_swept_q;
+  logic                    p2_valid_q;
+  logic       [Tables-1:0] p2_hit_q;
+  entry_t     [Tables-1:0] p2_entry_q;
+  useful_t    [Tables-1:0] p2_useful_q;
+  index_t     [Tables-1:0] p2_index_q;
+  tag_t       [Tables-1:0] p2_tag_q;
+  base_line_t              p2_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -365,14 +395,13 @@ module gz_tage #(
 
   always_ff @(posedge clk_i) begin
     if (p1_valid_q) begin
-      p2_hit_q       <= p1_hit;
-      p2_entry_q     <= p1_entry;
-      p2_useful_q    <= useful_rdata;
-      p2_index_q     <= p1_index_q;
-      p2_tag_q       <= p1_tag_q;
-      p2_bim_index_q <= p1_bim_index_q;
-      p2_bim_q       <= bim_rdata;
-      p2_bim_swept_q <= p1_bim_swept;
+      p2_hit_q          <= p1_hit;
+      p2_entry_q        <= p1_entry;
+      p2_useful_q       <= useful_rdata;
+      p2_index_q        <= p1_index_q;
+      p2_tag_q          <= p1_tag_q;
+      p2_line_q         <= p1_line_q;
+      p2_start_offset_q <= p1_start_offset_q;
     end
   end
 
@@ -380,12 +409,11 @@ module gz_tage #(
   table_id_t                 alt;
   ctr_t      [CondSlots-1:0] provider_ctr;
   ctr_t      [CondSlots-1:0] alt_ctr;
-  bim_ctr_t  [CondSlots-1:0] p2_bim_ctr;
   logic      [CondSlots-1:0] p2_taken;
   meta_t                     p2_meta;
 
-  assign p2_bim_ctr = p2_bim_swept_q ? p2_bim_q : {Slots{BimWeakNotTaken}};
-
+  // The provider is known from flops, so the late base counters pass one
+  // select only.
   always_comb begin
     provider     = '0;
     alt          = '0;
@@ -400,7 +428,8 @@ module gz_tage #(
       end
     end
     for (int unsigned slot = 0; slot < Slots; slot++) begin
-      p2_taken[slot] = (provider != '0) ? provider_ctr[slot][CtrW-1] : p2_bim_ctr[slot][BimCtrW-1];
+      p2_taken[slot] = (provider != '0) ? provider_ctr[slot][CtrW-1] :
+          p2_base_ctr[slot][BaseCtrW-1];
     end
   end
 
@@ -411,11 +440,13 @@ module gz_tage #(
     p2_meta.alt          = alt;
     p2_meta.provider_ctr = provider_ctr;
     p2_meta.alt_ctr      = alt_ctr;
-    p2_meta.bim_ctr      = p2_bim_ctr;
+    p2_meta.base_ctr     = p2_base_ctr;
     p2_meta.useful       = p2_useful_q;
     p2_meta.tag          = p2_tag_q;
     p2_meta.index        = p2_index_q;
-    p2_meta.bim_index    = p2_bim_index_q;
+    p2_meta.base_seen    = p2_base_seen;
+    p2_meta.base_offset  = p2_base_offset;
+    p2_meta.base_line    = p2_line_q;
   end
 
   always_comb begin
@@ -484,9 +515,9 @@ module gz_tage #(
     useful_down = 1'b0;
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       provider_pred[slot] = (train_meta.provider != '0) ?
-          train_meta.provider_ctr[slot][CtrW-1] : train_meta.bim_ctr[slot][BimCtrW-1];
+          train_meta.provider_ctr[slot][CtrW-1] : train_meta.base_ctr[slot][BaseCtrW-1];
       alt_pred[slot] = (train_meta.alt != '0) ?
-          train_meta.alt_ctr[slot][CtrW-1] : train_meta.bim_ctr[slot][BimCtrW-1];
+          train_meta.alt_ctr[slot][CtrW-1] : train_meta.base_ctr[slot][BaseCtrW-1];
       alt_update[slot] = slot_valid[slot] && provider_new &&
           (train_meta.provider_ctr[slot] == CtrWeakTaken ||
            train_meta.provider_ctr[slot] == CtrWeakNotTaken);
@@ -515,6 +546,26 @@ module gz_tage #(
   // ===========================================================================
   // Training: writes
   // ===========================================================================
+
+  // A counter that is saturated toward its outcome does not move.
+  logic provider_moves;
+  logic alt_moves;
+
+  always_comb begin
+    provider_moves = 1'b0;
+    alt_moves      = 1'b0;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      if (slot_valid[slot] && train_meta.provider_ctr[slot] != (slot_taken[slot] ? '1 : '0)) begin
+        provider_moves = 1'b1;
+      end
+      if (alt_update[slot] && train_meta.alt_ctr[slot] != (slot_taken[slot] ? '1 : '0)) begin
+        alt_moves = 1'b1;
+      end
+    end
+  end
+
+  logic   [Tables-1:0] train_we;
+  entry_t [Tables-1:0] train_entry;
 
   for (genvar t = 0; t < Tables; t++) begin : g_train
     localparam table_id_t Id = table_id_t'(t + 1);
@@ -556,9 +607,8 @@ module gz_tage #(
       end
     end
 
-    assign table_we[t]    = sweep_step[t] || is_provider || is_alt || is_alloc;
-    assign table_waddr[t] = sweep_step[t] ? index_t'(sweep_row_q[t]) : train_meta.index[t];
-    assign table_wdata[t] = sweep_step[t] ? entry_t'('0) : (is_alloc ? fresh : kept);
+    assign train_we[t]    = is_alloc || (is_provider && provider_moves) || (is_alt && alt_moves);
+    assign train_entry[t] = is_alloc ? fresh : kept;
 
     always_comb begin
       useful_we[t]    = 1'b0;
@@ -581,79 +631,92 @@ module gz_tage #(
     end
   end
 
+  // A counter is moved from its value at prediction when the meta recorded
+  // the same conditional, and from the swept value when the branch is new to
+  // the BTB.
+  logic      [CondSlots-1:0] base_train_slot;
+  base_ctr_t [CondSlots-1:0] train_base_ctr;
+
   always_comb begin
-    bim_wdata = train_meta.bim_ctr;
     for (int unsigned slot = 0; slot < Slots; slot++) begin
-      if ((train_meta.provider == '0 && slot_valid[slot]) ||
-          (train_meta.alt == '0 && alt_update[slot])) begin
-        bim_wdata[slot*BimCtrW+:BimCtrW] = bim_update(train_meta.bim_ctr[slot], slot_taken[slot]);
-      end
+      base_ctr_t start;
+      start = (train_meta.base_seen[slot] &&
+               train_meta.base_offset[slot] == train_q.slot_offset[slot]) ?
+          train_meta.base_ctr[slot] : BaseWeakNotTaken;
+      train_base_ctr[slot] = base_update(start, slot_taken[slot]);
+      base_train_slot[slot] = train_accept && (train_base_ctr[slot] != start) &&
+          ((train_meta.provider == '0 && slot_valid[slot]) ||
+           (train_meta.alt == '0 && alt_update[slot]));
     end
-    if (sweep_step[BimSweep]) bim_wdata = {Slots{BimWeakNotTaken}};
   end
 
-  assign bim_we    = sweep_step[BimSweep] || (train_accept && train_bim_write);
-  assign bim_waddr = sweep_step[BimSweep] ? sweep_row_q[BimSweep] : train_meta.bim_index;
+  // ===========================================================================
+  // Write stage
+  // ===========================================================================
+
+  // The writes decided above are registered and made in the next cycle, so
+  // that the choice between a training write and the sweep on each write
+  // port starts from flops. A write is kept only for a row that the sweep of
+  // its table will have cleared by then.
+  logic         [   Sweeps-1:0] write_swept;
+  logic         [   Tables-1:0] write_q;
+  entry_t       [   Tables-1:0] write_entry_q;
+  logic         [CondSlots-1:0] base_write_q;
+  base_line_t                   base_write_line_q;
+  gz_half_off_t [CondSlots-1:0] base_write_offset_q;
+  base_ctr_t    [CondSlots-1:0] base_write_ctr_q;
+
+  always_comb begin
+    for (int unsigned sweep = 0; sweep < Sweeps; sweep++) begin
+      index_t row;
+      row = (sweep == BaseSweep) ? index_t'(train_meta.base_line) : train_meta.index[sweep];
+      write_swept[sweep] = !sweep_q[sweep] || (row < sweep_row_q[sweep]) ||
+          (sweep_step[sweep] && row == sweep_row_q[sweep]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q        <= '0;
+      base_write_q   <= '0;
+      useful_we_q    <= '0;
+      useful_clear_q <= '0;
+    end else begin
+      write_q        <= train_we & write_swept[Tables-1:0];
+      base_write_q   <= base_train_slot & {CondSlots{write_swept[BaseSweep]}};
+      useful_we_q    <= useful_we;
+      useful_clear_q <= useful_clear;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (train_live) begin
+      write_index_q       <= train_meta.index;
+      write_entry_q       <= train_entry;
+      useful_wdata_q      <= useful_wdata;
+      base_write_line_q   <= train_meta.base_line;
+      base_write_offset_q <= train_q.slot_offset;
+      base_write_ctr_q    <= train_base_ctr;
+    end
+  end
 
   // ===========================================================================
   // Sweep and training on the write ports
   // ===========================================================================
 
-  // A sweep holds for a transfer that may write a row of its table that the
-  // sweep has already cleared. Which tables a transfer writes is decided too
-  // late to select the write addresses, so the hold takes a superset formed
-  // from the provider, the alternate and the usefulness as the transfer
-  // arrives: the provider, the alternate beside a provider of usefulness 0,
-  // and for a mispredict every table above the provider whose usefulness is
-  // 0. The bimodal table counts as a provider and an alternate of 0. The
-  // index is compared at arrival too, against the row that the sweep will
-  // have in the write cycle.
-  // verilator lint_off UNUSEDSIGNAL
-  // only the indices, tables and usefulness of the arriving meta are used
-  meta_t                arriving_meta;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                 arriving_mispredict;
-  useful_t              arriving_useful;
-  logic    [Sweeps-1:0] arriving_may_write;
-  logic    [Sweeps-1:0] arriving_below;
-
-  assign arriving_meta       = meta_t'(train_i.meta[$bits(meta_t)-1:0]);
-  assign arriving_mispredict = |(train_i.slot_valid & train_i.slot_mispredict);
-
-  always_comb begin
-    arriving_useful = '0;
-    for (int unsigned t = 0; t < Tables; t++) begin
-      if (arriving_meta.provider == table_id_t'(t + 1)) arriving_useful = arriving_meta.useful[t];
-    end
+  for (genvar t = 0; t < Tables; t++) begin : g_port
+    assign sweep_step[t]  = sweep_q[t] && !write_q[t];
+    assign table_we[t]    = sweep_step[t] || write_q[t];
+    assign table_waddr[t] = write_q[t] ? write_index_q[t] : sweep_row_q[t];
+    assign table_wdata[t] = write_q[t] ? write_entry_q[t] : entry_t'('0);
   end
 
-  always_comb begin
-    for (int unsigned sweep = 0; sweep < Sweeps; sweep++) begin
-      table_id_t  id;
-      bim_index_t row;
-      id = (sweep == BimSweep) ? table_id_t'(0) : table_id_t'(sweep + 1);
-      row = (sweep == BimSweep) ? arriving_meta.bim_index : bim_index_t'(arriving_meta.index[sweep]);
-      arriving_may_write[sweep] = (arriving_meta.provider == id) ||
-          ((arriving_meta.alt == id) && (arriving_useful == '0));
-      if (sweep != BimSweep) begin
-        arriving_may_write[sweep] = arriving_may_write[sweep] ||
-            (arriving_mispredict && (id > arriving_meta.provider) &&
-             (arriving_meta.useful[sweep] == '0));
-      end
-      arriving_below[sweep] = sweep_step[sweep] ? row <= sweep_row_q[sweep] :
-                                                  row < sweep_row_q[sweep];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (train_i.valid) train_swept_write <= arriving_may_write & arriving_below;
-  end
-
-  assign train_bim_write = train_live &&
-      (train_meta.provider == '0 || (train_meta.alt == '0 && (|alt_update)));
-
-  assign sweep_conflict = sweep_q & {Sweeps{train_live}} & train_swept_write;
-  assign sweep_step = sweep_q & ~sweep_conflict;
+  assign sweep_step[BaseSweep] = sweep_q[BaseSweep] && !(|base_write_q);
+  assign base_sweep = sweep_step[BaseSweep];
+  assign base_waddr = (|base_write_q) ? base_write_line_q : base_line_t'(sweep_row_q[BaseSweep]);
+  assign base_wslot = base_write_q;
+  assign base_woffset = base_write_offset_q;
+  assign base_wctr = base_write_ctr_q;
 
   // ===========================================================================
   // Usefulness reset
@@ -687,23 +750,35 @@ module gz_tage #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  for (genvar t = 0; t < Tables; t++) begin : g_sweep_check
-    a_table_write_swept :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        table_we[t] && !sweep_step[t] && sweep_q[t] |->
-        (table_waddr[t] < index_t'(sweep_row_q[t])) && train_swept_write[t])
-    else $error("gz_tage: training write to table %0d outside the rows its hold covers", t + 1);
+  // cycles since reset, for the sweep bound
+  int unsigned since_reset;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) since_reset <= 0;
+    else if (|sweep_q) since_reset <= since_reset + 1;
   end
 
-  a_bim_write_swept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bim_we && !sweep_step[BimSweep] && sweep_q[BimSweep] |->
-      (bim_waddr < sweep_row_q[BimSweep]) && train_swept_write[BimSweep])
-  else $error("gz_tage: bimodal training write outside the rows its hold covers");
+  for (genvar t = 0; t < Tables; t++) begin : g_sweep_check
+    a_table_write_swept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) write_q[t] |-> row_swept(
+        write_index_q[t], sweep_q[t], sweep_row_q[t]
+    ))
+    else $error("gz_tage: training write to table %0d at a row its sweep has not cleared", t + 1);
+  end
+
+  a_base_write_swept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (|base_write_q) |-> row_swept(
+      index_t'(base_write_line_q), sweep_q[BaseSweep], sweep_row_q[BaseSweep]
+  ))
+  else $error("gz_tage: base training write at a line the sweep has not cleared");
 
   a_train_waits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) train_i.valid |-> train_ready_o)
   else $error("gz_tage: training sent while the sweep holds the port");
+
+  a_ready_drop_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !train_ready_o |=> train_ready_o [* 2])
+  else $error("gz_tage: train_ready_o low again within two cycles");
 
   a_provider_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -714,8 +789,15 @@ module gz_tage #(
   for (genvar sweep = 0; sweep < Sweeps; sweep++) begin : g_sweep_bound
     a_sweep_wait_bounded :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        sweep_q[sweep] && sweep_wait_q[sweep] == SweepWaitW'(SweepWaitMax) |-> sweep_step[sweep])
-    else $error("gz_tage: sweep %0d paused more than %0d cycles in a row", sweep, SweepWaitMax);
+        sweep_q[sweep] && sweep_wait_q[sweep] == SweepWaitW'(SweepPauseMax) |-> sweep_step[sweep])
+    else $error("gz_tage: sweep %0d paused more than %0d cycles in a row", sweep, SweepPauseMax);
+
+    a_sweep_in_time :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        sweep_q[sweep] |-> since_reset < (int'(sweep_last(
+        sweep
+    )) + 1) * (SweepPauseMax + 1))
+    else $error("gz_tage: sweep %0d still running %0d cycles after reset", sweep, since_reset);
 
     a_sweep_ends :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

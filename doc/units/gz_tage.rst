@@ -7,11 +7,14 @@ gz_tage: TAGE Conditional Predictor and Histories
 
 gz_tage predicts the directions of the first and second conditional branch of
 each fetch block and keeps the speculative global and path histories. It is a
-TAGE predictor with a bimodal base table and four tagged tables whose history
-lengths grow roughly geometrically. Every entry covers two conditional slots,
-so one lookup answers both branches of a block.
+TAGE predictor with a bimodal base and four tagged tables whose history
+lengths grow roughly geometrically. A tagged entry covers the two conditional
+slots of a block, by block start and history, so one lookup answers both
+branches of a block. The base (``gz_tage_base``) is indexed by the line and
+holds a counter for every halfword of its two 32-byte regions, so a branch
+has one base counter whatever block it is met in.
 
-The tables are listed in the following table. The bimodal and tagged tables
+The tables are listed in the following table. The base and the tagged tables
 sit in ``gz_ram_1r1w``, whose read port serves prediction and whose write
 port serves training and the table's sweep after reset, so training never
 blocks a lookup. The usefulness counters are flops in ``gz_tage_useful``, because the
@@ -26,39 +29,40 @@ usefulness reset clears one bit of every counter in a single cycle.
      - History
      - Entry
      - Storage
-   * - bimodal
-     - 2,048
+   * - base
+     - 256 lines
      - none
-     - two 2-bit counters
-     - 2 register-file macros
+     - 32 2-bit counters, one for each halfword of the line
+     - 4 register-file macros
    * - T1
      - 1,024
      - 8
      - valid, 9-bit tag, two 3-bit counters
-     - 2 register-file macros
+     - 4 register-file macros
    * - T2
      - 1,024
      - 20
      - as T1
-     - 2 register-file macros
+     - 4 register-file macros
    * - T3
      - 1,024
      - 51
      - as T1
-     - 2 register-file macros
+     - 4 register-file macros
    * - T4
      - 1,024
      - 128
      - as T1
-     - 2 register-file macros
+     - 4 register-file macros
    * - usefulness
      - 4 x 1,024
      - none
      - 2-bit counter
      - 8,192 flops
 
-A counter predicts taken when its upper bit is set (a 3-bit counter from 4
-up, a 2-bit counter from 2 up). A 3-bit counter of 3 or 4 is weak.
+The macros are 64x64 register files (Implementation, section 6.3). A
+counter predicts taken when its upper bit is set (a 3-bit counter from 4 up,
+a 2-bit counter from 2 up). A 3-bit counter of 3 or 4 is weak.
 
 2 Ports
 =======
@@ -78,6 +82,11 @@ The ports are listed in the following table. All types are those of
      - in
      - ``gz_pred_req_t``
      - P0 lookup of the block that starts at ``pc``
+   * - ``btb_rsp_i``
+     - in
+     - ``gz_btb_rsp_t``
+     - P2 answer of gz_btb to the same lookup, whose conditional hits pick
+       the base counters (section 4)
    * - ``rsp_o``
      - out
      - ``gz_tage_rsp_t``
@@ -154,8 +163,8 @@ the following table.
 
    * - Value
      - Hash
-   * - bimodal index
-     - VA[11:1] XOR VA[22:12]
+   * - base line
+     - VA[13:6] XOR VA[21:14]
    * - index of table t
      - VA[10:1] XOR VA[20:11] XOR f(G, L(t), 10) XOR f(P, min(L(t), 16), 10)
    * - tag of table t
@@ -163,15 +172,23 @@ the following table.
        by one)
 
 At P1 each tagged entry hits when it is valid and its tag equals the lookup
-tag, and the usefulness counters are read from the registered indices. At
-P2 the provider is the
+tag, the usefulness counters are read from the registered indices, and the
+base row of the line is registered whole. At P2 the provider is the
 highest-numbered table that hits and the alternate is the next lower one that
-hits, or the bimodal table. Each slot is predicted by the provider's counter,
-or by the bimodal counter when no table hits. ``rsp_o.valid`` is set two
-cycles after every valid request.
+hits, or the base. The base counter of slot 0 is that of the first
+conditional hit of ``btb_rsp_i`` at or after the start offset of the block,
+and that of slot 1 the counter of the second, the lower hit index first
+where two hits share an offset. These are the ranks by which gz_nextpc gives
+a slot its direction. A slot without such a hit takes a counter of 1. gz_btb
+answers bank b in hits 4b to 4b + 3, each at an offset in region b, and the
+ranks rely on it, which an assertion checks. Each slot is predicted by the
+provider's counter, or by its base counter when no table hits.
+``rsp_o.valid`` is set two cycles after every valid request. The path from
+``btb_rsp_i`` to ``rsp_o`` has no register, as both answer the same P2
+cycle.
 
 The meta records everything that training needs, as listed in the following
-table. Bits above 117 are zero.
+table. Bits above 126 are zero.
 
 .. list-table:: Meta of gz_tage.
    :header-rows: 1
@@ -180,48 +197,58 @@ table. Bits above 117 are zero.
    * - Bits
      - Field
      - Meaning
-   * - 117
+   * - 126
      - ``valid``
      - set on every answered lookup
-   * - 116:114
+   * - 125:123
      - ``provider``
-     - provider table (0 bimodal, 1 to 4 T1 to T4)
-   * - 113:111
+     - provider table (0 base, 1 to 4 T1 to T4)
+   * - 122:120
      - ``alt``
      - alternate table, below the provider
-   * - 110:105
+   * - 119:114
      - ``provider_ctr``
      - the provider's counters, slot 1 above slot 0
-   * - 104:99
+   * - 113:108
      - ``alt_ctr``
      - the alternate's counters when it is a tagged table
-   * - 98:95
-     - ``bim_ctr``
-     - the bimodal counters
-   * - 94:87
+   * - 107:104
+     - ``base_ctr``
+     - the base counter of each slot
+   * - 103:96
      - ``useful``
      - usefulness of the indexed entry of each table, T4 highest
-   * - 86:51
+   * - 95:60
      - ``tag``
      - lookup tag of each table, T4 highest
-   * - 50:11
+   * - 59:20
      - ``index``
      - index of each table, T4 highest
-   * - 10:0
-     - ``bim_index``
-     - bimodal index
+   * - 19:18
+     - ``base_seen``
+     - the slot's rank held a conditional hit
+   * - 17:8
+     - ``base_offset``
+     - halfword offset in the line of that hit, 0 without one
+   * - 7:0
+     - ``base_line``
+     - base line
 
 5 Training
 ==========
 
-A training transfer is registered when it arrives. In the next cycle the
-tables are written, and in the cycle after that the usefulness counters, so
-a transfer taken in cycle a is seen by every lookup issued in cycle a + 2 or
-later. Every table is written at the index of the meta from counters of the
-meta, so no table is read for training. The slots with ``slot_valid`` set are updated as follows:
+A training transfer is registered when it arrives. In the next cycle its
+writes are decided and registered, in the cycle after that the tables are
+written, and one cycle later the usefulness counters, so a transfer taken in
+cycle a is seen by every lookup issued in cycle a + 3 or later. Every table
+is written at the index of the meta from counters of the meta, so no table
+is read for training. The slots with ``slot_valid`` set are updated as
+follows:
 
 - the provider's counter moves toward ``slot_taken`` (saturating), and the
-  other slot's counter is kept;
+  other slot's counter is kept. A base counter is written alone, at the
+  offset ``slot_offset`` of the transfer in the line of the meta, and every
+  other counter of the row keeps its latest value (section 5.1);
 - when the provider is a tagged table whose usefulness is 0 and whose counter
   for the slot is weak, the alternate's counter moves toward ``slot_taken``
   as well;
@@ -240,73 +267,101 @@ Every 256th allocation failure clears one bit of every usefulness counter,
 the upper bit and the lower bit in turn, starting with the upper bit. The
 counter and the turn start from 0 and the upper bit at reset.
 
-A transfer whose meta is not valid is dropped. Two trainings of one entry in
-flight together keep only the later update, because each rewrites the entry
-from its own meta.
+A table is written only where a counter moves or an entry is allocated. A
+counter that is saturated toward the outcome does not move, so a transfer
+whose counters are all saturated writes no table and no base counter. A
+transfer whose meta is not valid is dropped. When two trainings of one entry
+are in flight together and both write it, only the later update is kept,
+because each rewrites the entry from its own meta.
+
+5.1 Base counters
+-----------------
+
+A base counter moves from the value in the meta when the meta recorded a
+hit at the same offset for that slot (``base_seen`` set and ``base_offset``
+equal to ``slot_offset``). Otherwise the branch was not in the BTB answer of
+the lookup (a conditional that the back end found), and the counter moves
+from 1. The write sets the register file's bit mask over the two bits of
+each trained counter, so a transfer writes at most two counters of its row
+and no counter from a copy. Blocks that share a line therefore never undo
+each other's training, whatever their order of commit.
+
+Two other ways were weighed. A merge buffer of recently trained rows would
+have to hold every row written between a block's lookup and its training,
+up to an FTQ of blocks, and compare each transfer with all of them. A read
+of the row at training needs a second read port, which the 1R1W register
+file does not have, or a second copy of the base. The bit mask costs no
+storage and no cycle.
 
 6 Sweep
 =======
 
 After reset each table is cleared by a sweep of its own, which walks the
-rows of its write port in order, one row a cycle. The bimodal sweep writes
-counters of 1 to rows 0 to 2,047, and each tagged sweep writes invalid
+rows of its write port in order, one row a cycle. The base sweep writes
+counters of 1 to lines 0 to 255, and each tagged sweep writes invalid
 entries to rows 0 to 1,023. Every usefulness counter is cleared on the first
 clock edge after reset.
 
 Prediction and training work from the first cycle after reset. A lookup is
-compared with the sweep rows of its P0 cycle. A bimodal row at or above the
-bimodal sweep row answers counters of 1, and a tagged row at or above the
+compared with the sweep rows of its P0 cycle. A base line at or above the
+base sweep row answers counters of 1, and a tagged row at or above the
 row of its table's sweep answers no hit. The meta holds these values, and
 training then works as in section 5.
 
-A sweep shares its table's write port with training, which writes in the
-cycle after a transfer arrives. A sweep holds for a transfer that may write
-its table at an index below the sweep row of the write cycle, and all writes
-of that transfer are made. The transfers that may write a table are listed
-in the following table. The list is a superset of the writes of section 5,
-because the writes themselves are decided in the write cycle, too late to
-select the write address.
+A sweep shares its table's write port with training. A sweep steps in
+every cycle in which no training write goes to its table, and pauses for a
+training write to a row that it has already cleared. A training write to a
+row that the sweep has not yet cleared is left out, because the sweep would
+erase it, and the sweep steps instead. The writes to the other tables and
+the usefulness writes of that transfer still take place. The choice is made
+in the write cycle from the registered writes of section 5, so a transfer
+with saturated counters never pauses a sweep.
 
-.. list-table:: Transfers that hold a sweep.
+Training is never dropped for a sweep. A sweep that has paused for 32
+cycles in a row sets ``train_ready_o`` low for the next cycle, so no
+transfer is taken in that cycle, and two cycles later no training write is
+made and every sweep steps. ``train_ready_o`` stays high in the two cycles
+after a low one, because the free write cycle is already on its way. The
+bounds of the sweep and of the wait for ``train_ready_o`` are listed in the
+following table.
+
+.. list-table:: Bounds of the sweep.
    :header-rows: 1
-   :widths: 24 76
+   :widths: 60 40
 
-   * - Sweep
-     - Transfer
-   * - bimodal
-     - the provider is the bimodal table, or the alternate is the bimodal
-       table and the provider's usefulness is 0
-   * - tagged table t
-     - the provider is t, or the alternate is t and the provider's
-       usefulness is 0, or a valid slot was mispredicted, t is above the
-       provider and the usefulness of t is 0
+   * - Bound
+     - Value
+   * - Paused cycles of one sweep in a row
+     - at most 34
+   * - Cycles to clear one row
+     - at most 35
+   * - End of the base sweep after reset
+     - within 8,960 cycles
+   * - End of each tagged sweep after reset
+     - within 35,840 cycles
+   * - Cycles in a row with ``train_ready_o`` low
+     - at most 1
+   * - Cycles with ``train_ready_o`` low
+     - at most one in any 35 cycles in a row
 
-The indices and tables are compared as the transfer arrives, against the row
-that each sweep will have in the write cycle. A transfer that does not hold
-a sweep writes only rows of that table that the sweep has not yet cleared,
-so its writes to that table are left out, because the sweep would erase
-them. Its writes to the other tables and its usefulness writes still take
-place.
+Assertions check the paused cycles in a row, the end of each sweep within
+its bound, and the single low cycle of ``train_ready_o``. The figures hold
+with a transfer in every cycle. While ``train_ready_o`` is low, the training
+sequencer of gz_nextpc keeps the block at the head of the FTQ, and its
+micro-BTB write, waiting. ``train_ready_o`` is high after reset and once
+every sweep has ended.
 
-Training is never dropped for a sweep. It waits instead, as follows. After
-the first cycle in which any sweep holds, ``train_ready_o`` is low for one
-cycle, so no transfer is taken in that cycle and the write ports are free of
-training in the cycle after it, in which that sweep clears its row. The
-transfer already taken is written in the cycle in which ``train_ready_o`` is
-low, and may hold the sweep once more. A sweep therefore waits at most two
-cycles in a row, and the bimodal sweep, the longest, ends within 6,144
-cycles of reset even when training arrives in every cycle.
-``train_ready_o`` is high after reset and once every sweep has ended. While
-it is low, the training sequencer of gz_nextpc keeps the block at the head of
-the FTQ, and its micro-BTB write, waiting.
-
-The tagged sweeps are short and are held only by the transfers that may
-write their own table, so a reset in traffic leaves the tagged tables
-without history for little more than 1,024 cycles. In ``tage_corr_reset_5``
-(``make test-tage_corr_reset_5``) four of twelve sweeps end before the next
-reset and the longest takes 3,667 cycles. With one sweep for every table,
-held by any index of a transfer below its row, one sweep of sixteen ended,
-after 5,611 cycles.
+In a steady loop whose counters have saturated, training writes no table,
+so the sweeps step in every cycle and ``train_ready_o`` stays high. In
+``tage_sweep_steady_12`` (``make test-tage_sweep_steady_12``) the sweeps end
+1,050 cycles after reset with a transfer in every cycle, and no transfer
+waits. Only a stream that moves a counter of one table in nearly every
+transfer reaches the bounds. In ``tage_sweep_churn_13`` (``make
+test-tage_sweep_churn_13``), where one entry is trained with a random
+outcome in every cycle, the sweeps take 13,854 cycles and ``train_ready_o``
+is low in 139 cycles. In ``tage_corr_reset_5`` (``make
+test-tage_corr_reset_5``) eight of the sweeps end before the next reset and
+the longest takes 1,228 cycles.
 
 ``ready_o`` is high in every cycle and only remains as a port for the units
 that still read it. The histories work during the sweep.
@@ -330,29 +385,50 @@ second half. The noise test mixes loops of 2 to 9 iterations at 32 addresses
 with blocks of random branches and has no accuracy target. The usefulness
 test runs eight blocks that differ only in VA[25:23], under a history that
 never moves, so they compete for one entry of each table. Allocation then
-fails often, and the test must see at least two usefulness resets.
+fails often, and the test must see at least two usefulness resets. The
+region test runs three blocks of one line, two of them entered in its first
+region (at halfwords 0 and 6) and one in its second (at 18), with constant
+conditionals at halfwords 3, 9, 13 and 20, and then a block elsewhere with a
+random branch. From the middle of the run on, and 500 cycles after any
+reset, the base counter in the meta of every valid slot of the three blocks
+must point the way its branch goes.
+
+Each lookup gets a BTB answer at P2 that holds the conditionals of its line,
+each in a way of the bank of its region, and branches of other kinds in the
+ways left, so a block also sees conditionals before its start and after its
+slots. In the noise tests the first conditional of a block is left out of 5
+% of the answers, as after a BTB eviction, so a slot trains a counter that
+its lookup did not read. The BTB answers and the resets in traffic draw from
+random streams of their own, so the resets of a seed fall in the same cycles
+whatever the unit predicts.
 
 The learning and noise tests also keep a model of the tables written from
 sections 4 to 6, with its own hashes, provider choice and training rules,
-fed with its own record of each lookup. Every answer after the reset must
+fed with its own record of each lookup, and ranks the conditional hits of
+each BTB answer itself. Every answer after the reset must
 equal the model's in its directions and in every field of its meta,
 including the answers made during the sweep. The model plans the writes of
 each training when the transfer is taken, walks its own row for each
 table's sweep, and applies the holds and the left-out writes of section 6.
 The model also predicts ``train_ready_o`` in every cycle, fails a sweep
-that would need a third paused cycle, and sends a transfer only while
-``train_ready_o`` is high. A transfer that the unit dropped would leave the
+that pauses more than 34 cycles in a row and a transfer that waits more than
+one cycle at the head, and sends a transfer only while ``train_ready_o`` is
+high. A transfer that the unit dropped would leave the
 tables different from the model's, which every later answer is compared
 with. Lookups start in the first cycle after reset. After a reset in traffic,
 the trainings of blocks answered before it follow one a cycle from the first
 cycle on, with the meta of their lookups. In the loop test, every taken
-iteration of the loop branch issued from cycle 256 to cycle 2,047 after the
+iteration of the loop branch issued from cycle 256 to cycle 1,023 after the
 first reset is scored, and at least 90 % must be predicted taken. A unit
 that predicted not taken during the sweep fails this check. Every learning
 run must see the sweep pause for training at least once, and no sweep may
-take longer than section 6 allows. The busy test issues a lookup in every
-cycle, so a training is due in every cycle, and must see the sweep end and
-hold at least one transfer back. While more transfers wait than the FTQ
+take longer than section 6 allows. The busy tests issue a lookup in every
+cycle, so a training is due in every cycle, and must see the sweep end. The
+steady test runs a loop of three blocks with constant conditionals, and from
+cycle 256 to the end of the sweep no transfer may be held back and a
+transfer must be taken in at least 95 % of the cycles. The churn test trains
+one block with a random outcome under a history that never moves, and must
+see ``train_ready_o`` low at least once. While more transfers wait than the FTQ
 holds, the learning tests issue no lookup, as the front end would stall.
 
 The tests are listed in the following table.
@@ -374,15 +450,27 @@ The tests are listed in the following table.
    * - ``tage_corr_reset_5``
      - correlated learning check with resets in traffic
    * - ``tage_noise_6``
-     - loops of 2 to 9 iterations at 32 addresses between random branches
+     - loops of 2 to 9 iterations at 32 addresses between random branches,
+       with conditionals missing from 5 % of the BTB answers
    * - ``tage_noise_reset_7``
      - the same with resets in traffic
    * - ``tage_useful_8``
      - eight blocks competing for one entry of each table, at least two
        usefulness resets
    * - ``tage_sweep_busy_9``
-     - the blocks of ``tage_useful_8`` with a training due in every cycle;
-       transfers are held back by ``train_ready_o`` and none is dropped
+     - the blocks of ``tage_useful_8`` with a training due in every cycle,
+       the sweep ends and no transfer is dropped
+   * - ``tage_region_10``
+     - region test, three blocks of one line whose constant conditionals
+       must all be learned in the base
+   * - ``tage_region_reset_11``
+     - the same with resets in traffic
+   * - ``tage_sweep_steady_12``
+     - a steady loop of three blocks with a transfer in every cycle, none
+       held back during the sweep
+   * - ``tage_sweep_churn_13``
+     - one block with a random outcome trained in every cycle, the sweep
+       takes the training port and ends within its bound
 
 8 Synthesis
 ===========
@@ -398,44 +486,63 @@ includes the macros, and slack is in ps.
    * - Figure
      - Value
    * - Cells
-     - 38,473
+     - 43,907
    * - Registers
-     - 9,207
+     - 9,434
    * - Macros
-     - 10 register file
+     - 20 register file (64x64)
    * - Area
-     - 8,454 (macros 2,752)
+     - 10,476 (macros 4,586)
    * - Worst slack at 400 MHz
-     - +25.9
+     - +79.5
    * - Layout estimate of the spare time
-     - +4
+     - -51
 
-The figures were taken with a sweep for each table. With one sweep for all
-tables the same target gave 38,038 cells and slacks of +93.0 and +9 ps on
-the same path, whose logic the sweeps do not touch, so the loss is the draw
-of the gates that any edit moves. The worst path runs from ``hist_update_i`` to ``rsp_o.hist``,
-which passes through the unit without a register, and the layout estimate
-is set by the same path, through the buffers of the heavily loaded ``valid`` and
-``restore`` inputs. To keep that load down, the history registers load
-``rsp_o.hist`` and the lookup folds instead of a second multiplexer of their
-own, and ``path_hist_o`` is formed without the checkpoint. Earlier versions missed the clock by
+The worst path runs from the offset of a BTB hit at ``btb_rsp_i`` through
+the ranks of the base to ``rsp_o``, in the 500 ps that the port budgets
+leave to a path through the unit. The layout estimate of the same path, to
+a direction of ``rsp_o``, misses by 51 ps, because it adds port buffers and
+wires to a path that has no register in the unit. The hits of one bank are ranked among
+themselves only, and each hit picks its counter from the 16 of its region
+beside the rank compares. The base uses one register file row for both
+regions of a line, so its write mask is one net a bit, and the RAM wrapper
+gives each macro row of a folded table a mask of its own. With a mask shared
+by the four rows of a tagged table, each fold slot drove 64 mask pins from
+one gate, and synthesis missed the clock by 902.3 ps on that net; with all
+hits compared with each other and a 32-to-1 select for each hit, the unit
+had 40,405 cells.
+
+The path from ``hist_update_i`` to ``rsp_o.hist`` also passes through the
+unit without a register. To keep the load of the ``valid`` and ``restore``
+inputs down, the history registers load ``rsp_o.hist`` and the lookup folds
+instead of a second multiplexer of their own, and ``path_hist_o`` is formed
+without the checkpoint. Earlier versions missed the clock by
 2,740 ps on the write decode of the usefulness counters and by 520 ps on a
 full fold of the history on the way to the table address, which led to the
 registered training, the split write decode and the folded history
-registers. A version whose sweep hold waited for the decision of which
+registers. With the training writes registered, the path from the step of
+``hist_update_i`` to ``rsp_o.hist`` missed by 16.3 ps at the default seed
+and met by 83.8 and 41.1 ps at seeds 1 and 2, so the step is now applied
+after the choice between the checkpoint and the registers, and that path
+meets by 114.6 ps. A version whose sweep hold waited for the decision of which
 tables a transfer writes missed by 194.7 ps, from the registered meta through
 that decision and the write address select to the write mask of the tagged
-tables, and one that compared the indices in the write cycle met the clock
-by 8.3 ps only, so the compares are now registered with the transfer.
+tables. The writes are therefore decided in one cycle and registered, and
+the write port picks between them and the sweep from flops in the next.
 
 9 Limitations
 =============
 
 The lookup history lacks the two youngest blocks, so a branch that depends
 on a branch of one of the two preceding blocks is predicted only through its
-block's start address and path history. The path from ``hist_update_i``
-to ``rsp_o.hist`` and ``path_hist_o`` has no register and has only been
-timed with the unit's port budgets. The usefulness counters are
+block's start address and path history. The tagged tables keep their
+directions by block start and history, so a conditional that depends on the
+history is learned anew in every block that it is met in, and only the base
+is shared. Lines whose hashes agree share a base row. The paths from
+``hist_update_i`` to ``rsp_o.hist`` and ``path_hist_o``, and from
+``btb_rsp_i`` to ``rsp_o``, have no register and have only been timed with
+the unit's port budgets. The usefulness counters are
 8,192 flops with a 1,024-to-1 read multiplexer for each table. While
-training arrives in most cycles during the sweeps, commits can be held for
-one cycle in three.
+training moves counters of one table in most cycles during the sweeps,
+commits can be held for one cycle in 35, and the sweep of that table takes
+up to 35 cycles a row.

@@ -34,6 +34,11 @@ module tb_gz_nextpc;
   gz_kill_t                  kill;
   logic                      trap_hold;
   gz_ftq_idx_t               ftq_head;
+
+  // oldest decoded copy held by fetch, as the fetch unit reports it
+  logic                      copy_valid = 1'b0;
+  gz_ftq_idx_t               copy_idx = '0;
+  logic                      copy_lap = 1'b0;
   gz_inval_t                 inval;
   gz_priv_e                  priv;
 
@@ -90,6 +95,9 @@ module tb_gz_nextpc;
       .flush_req_i       (flush_req),
       .fetch_req_o       (fetch_req),
       .fetch_req_ready_i (fetch_ready),
+      .copy_valid_i      (copy_valid),
+      .copy_idx_i        (copy_idx),
+      .copy_lap_i        (copy_lap),
       .pred_req_o        (pred_req),
       .pred_flush_o      (pred_flush),
       .btb_rsp_i         (btb_rsp),
@@ -194,7 +202,7 @@ module tb_gz_nextpc;
     logic         taken;
     gz_cfi_e      cfi;
     gz_vaddr_t    next_pc;
-    logic         force_taint;
+    logic         lap;
     logic         redirect;
     logic         cut;
     outcome_t     outcomes[Records];
@@ -206,7 +214,7 @@ module tb_gz_nextpc;
     gz_ftq_idx_t idx;
     gz_vaddr_t   start_pc;
     gz_priv_e    priv;
-    logic        force_taint;
+    logic        lap;
     logic        redirect;
   } expect_t;
 
@@ -294,6 +302,11 @@ module tb_gz_nextpc;
     blocks[at].cut        = !survive;
   endfunction
 
+  // the lap flips where allocation wraps to index 0
+  function automatic logic lap_after(input gz_ftq_idx_t idx, input logic lap);
+    return (idx_next(idx) == '0) ? !lap : lap;
+  endfunction
+
   function automatic block_t new_block(input expect_t request);
     block_t block;
     block.idx           = request.idx;
@@ -306,7 +319,7 @@ module tb_gz_nextpc;
     block.taken         = 1'b0;
     block.cfi           = CfiNone;
     block.next_pc       = line_next(request.start_pc);
-    block.force_taint   = request.force_taint;
+    block.lap           = request.lap;
     block.redirect      = request.redirect;
     block.cut           = 1'b0;
     block.outcome_count = 0;
@@ -335,13 +348,13 @@ module tb_gz_nextpc;
     if (u_dut.u_ftq_if.train_idx !== block.idx || got.valid !== 1'b1 || got.ftq_idx !== block.idx ||
         got.start_pc !== block.start_pc || got.end_offset !== block.end_offset ||
         got.taken !== block.taken || got.cfi !== block.cfi || got.next_pc !== block.next_pc ||
-        got.priv !== block.priv || got.force_taint !== block.force_taint ||
+        got.priv !== block.priv || got.lap !== block.lap ||
         got.redirect !== block.redirect) begin
       fail($sformatf(
            {
-             "training read idx %0d pc %h end %0d taken %b cfi %0d next %h priv %0d force %b ",
+             "training read idx %0d pc %h end %0d taken %b cfi %0d next %h priv %0d lap %b ",
              "redirect %b, model idx %0d pc %h end %0d taken %b cfi %0d next %h priv %0d ",
-             "force %b redirect %b"
+             "lap %b redirect %b"
            },
            u_dut.u_ftq_if.train_idx,
            got.start_pc,
@@ -350,7 +363,7 @@ module tb_gz_nextpc;
            got.cfi,
            got.next_pc,
            got.priv,
-           got.force_taint,
+           got.lap,
            got.redirect,
            block.idx,
            block.start_pc,
@@ -359,7 +372,7 @@ module tb_gz_nextpc;
            block.cfi,
            block.next_pc,
            block.priv,
-           block.force_taint,
+           block.lap,
            block.redirect
            ));
     end
@@ -404,6 +417,16 @@ module tb_gz_nextpc;
     end
   endfunction
 
+  // The FTQ head waits while the reported copy lags it by this many entries,
+  // a whole lap less the margin kept for the stages below fetch.
+  localparam int LapHold = 16;
+
+  bit          lap_hold;
+  bit          copy_seen;
+  longint      pops;
+  longint      copy_pops;
+  int unsigned lap_holds;
+
   function automatic void model_reset();
     blocks.delete();
     running        = 1'b0;
@@ -412,8 +435,11 @@ module tb_gz_nextpc;
     corr_pending   = '0;
     inval_expected = '0;
     commit_prev    = '0;
-    next_block     = '{idx: '0, start_pc: '0, priv: PrivM, force_taint: 1'b0, redirect: 1'b1};
+    next_block     = '{idx: '0, start_pc: '0, priv: PrivM, lap: 1'b0, redirect: 1'b1};
     foreach (record_pending[lane]) record_pending[lane] = 1'b0;
+    copy_seen      = 1'b0;
+    pops           = 0;
+    copy_pops      = 0;
   endfunction
 
   initial begin
@@ -427,6 +453,7 @@ module tb_gz_nextpc;
     transfers                 = 0;
     full_stalls               = 0;
     mistaint_wins             = 0;
+    lap_holds                 = 0;
     traps_dropped             = 0;
     redirect_blocks           = 0;
     last_redirect_fetch_cycle = 0;
@@ -483,7 +510,7 @@ module tb_gz_nextpc;
               idx: idx_next(corr_pending.pos.ftq_idx),
               start_pc: corr_pending.next_pc,
               priv: blocks[at].priv,
-              force_taint: 1'b0,
+              lap: lap_after(blocks[at].idx, blocks[at].lap),
               redirect: 1'b1
           };
           truncate(corr_pending.pos, 1'b1, corr_pending.cfi != CfiNone, corr_pending.cfi,
@@ -544,22 +571,22 @@ module tb_gz_nextpc;
             fetch_req.taken !== 1'b0 || fetch_req.cfi !== CfiNone || fetch_req.crosses !== 1'b0 ||
             fetch_req.next_pc !== line_next(
                 next_block.start_pc
-            ) || fetch_req.priv !== next_block.priv || fetch_req.force_taint !==
-                next_block.force_taint || fetch_req.redirect !== next_block.redirect) begin
+            ) || fetch_req.priv !== next_block.priv || fetch_req.lap !== next_block.lap ||
+            fetch_req.redirect !== next_block.redirect) begin
           fail($sformatf(
                {
-                 "fetch idx %0d pc %h priv %0d force %b redirect %b, model idx %0d ",
-                 "pc %h priv %0d force %b redirect %b"
+                 "fetch idx %0d pc %h priv %0d lap %b redirect %b, model idx %0d ",
+                 "pc %h priv %0d lap %b redirect %b"
                },
                fetch_req.ftq_idx,
                fetch_req.start_pc,
                fetch_req.priv,
-               fetch_req.force_taint,
+               fetch_req.lap,
                fetch_req.redirect,
                next_block.idx,
                next_block.start_pc,
                next_block.priv,
-               next_block.force_taint,
+               next_block.lap,
                next_block.redirect
                ));
         end
@@ -571,21 +598,26 @@ module tb_gz_nextpc;
             last_redirect_idx         = next_block.idx;
           end
           blocks.push_back(new_block(next_block));
+          next_block.lap         = lap_after(next_block.idx, next_block.lap);
           next_block.idx         = idx_next(next_block.idx);
           next_block.start_pc    = line_next(next_block.start_pc);
-          next_block.force_taint = 1'b0;
           next_block.redirect    = 1'b0;
         end
       end
 
-      // commit from the last edge frees the head, which training reads
-      if (blocks.size() != 0 && blocks[0].idx != commit_prev) begin
+      // Commit from the last edge frees the head, which training reads,
+      // unless the copy reported on the last edge lags by LapHold entries.
+      lap_hold = copy_seen && pops - copy_pops >= LapHold;
+      if (lap_hold && blocks.size() != 0 && blocks[0].idx != commit_prev) lap_holds++;
+      if (blocks.size() != 0 && blocks[0].idx != commit_prev && !lap_hold) begin
         check_train(blocks[0]);
         void'(blocks.pop_front());
+        pops++;
       end else if (u_dut.u_ftq_if.train_valid !== 1'b0) begin
         fail("training read while no entry is freed");
       end
       commit_prev = commit.ftq_idx;
+      copy_seen   = copy_valid;
 
       // back-end redirects accepted on this edge
       begin
@@ -691,7 +723,7 @@ module tb_gz_nextpc;
               idx: '0,
               start_pc: trap_m.target,
               priv: trap_m.priv,
-              force_taint: 1'b0,
+              lap: 1'b0,
               redirect: 1'b1
           };
         end else if (best >= 0) begin
@@ -702,7 +734,7 @@ module tb_gz_nextpc;
               idx: idx_next(src_pos[best].ftq_idx),
               start_pc: src_target[best],
               priv: (best == 0) ? trap_m.priv : blocks[at].priv,
-              force_taint: best == 1,
+              lap: (at >= 0) ? lap_after(blocks[at].idx, blocks[at].lap) : 1'b0,
               redirect: 1'b1
           };
           case (best)
@@ -1062,6 +1094,34 @@ module tb_gz_nextpc;
     end
   endtask
 
+  // A copy of the head block is reported while commit runs ahead, so the head
+  // passes it and then waits 16 entries on, until the copy goes.
+  task automatic test_lap_hold();
+    ready_percent  = 100;
+    commit_percent = 60;
+    start_run();
+    repeat (4) begin
+      random_traffic(200, 0);
+      wait_blocks(4);
+      copy_idx   = blocks[0].idx;
+      copy_lap   = blocks[0].lap;
+      copy_pops  = pops;
+      copy_valid = 1'b1;
+      repeat (150) begin
+        next_cycle();
+        advance_commit($urandom_range(1, 3));
+      end
+      copy_valid = 1'b0;
+      if (pops - copy_pops != LapHold) begin
+        fail($sformatf("head moved %0d entries past the copy, expected %0d", pops - copy_pops,
+                       LapHold));
+      end
+    end
+    random_traffic(500, 5);
+    if (lap_holds == 0) fail("the head never waited for a copy");
+    $display("tb_gz_nextpc lap_hold: %0d cycles of a free held for a copy", lap_holds);
+  endtask
+
   task automatic test_trap_first_cycle();
     ready_percent = 100;
     // the trap is presented in the first cycle after reset ends
@@ -1120,6 +1180,7 @@ module tb_gz_nextpc;
         "mistaint_vs_mispredict":     test_mistaint_vs_mispredict();
         "redirect_commit_same_cycle": test_redirect_commit_same_cycle();
         "reset_mid_traffic":          test_reset_mid_traffic();
+        "lap_hold":                   test_lap_hold();
         "soak": begin
           ready_percent = 75;
           start_run();
