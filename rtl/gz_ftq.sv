@@ -150,7 +150,7 @@ module gz_ftq #(
   assign fetch_select   = entry_select(rewind_i ? rewind_idx_i : fetch_q);
   assign read_select    = entry_select(read_idx_i);
   assign restart_select = entry_select(restart_pos_i.ftq_idx);
-  assign ahead_select   = restart_ahead_hot_i | (read_select & {Entries{restart_ahead_read_i}});
+  assign ahead_select   = restart_ahead_hot_i;
   for (genvar peek = 0; peek < Peeks; peek++) begin : g_peek
     assign peek_select[peek] = entry_select(peek_idx_i[peek]);
   end
@@ -450,8 +450,7 @@ module gz_ftq #(
 
   // The allocation of this cycle is passed on to the read ahead entry by
   // entry, where the tail compare needs no restart index, so the late
-  // one-hot select of the restart entry is the last step. A mistaint read
-  // comes with no one-hot entry and selects by the read index.
+  // one-hot select of the restart entry is the last step.
   logic  [VaddrW-1:LineOffW] ahead_entry_line[Entries];
   meta_t                     ahead_entry_meta[Entries];
 
@@ -490,9 +489,7 @@ module gz_ftq #(
 
   // The line and metadata of the restart entry are read a cycle ahead, with
   // the allocation of that cycle passed on, because the return stack repair
-  // of the restart cycle starts from them. The entry of a mistaint comes from
-  // the read at its own index, which keeps the age compare that picks the
-  // winner off the read select.
+  // of the restart cycle starts from them.
   logic  [VaddrW-1:LineOffW] restart_line_q;
   meta_t                     restart_meta_q;
 
@@ -619,10 +616,9 @@ module gz_ftq #(
   else $error("gz_ftq: registered restart entry or full test disagrees with the restart");
 
   a_ahead_select :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   restart_ahead_hot_i === (restart_ahead_read_i ? '0 : entry_select(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restart_ahead_hot_i === entry_select(
       restart_ahead_idx_i
-  )) && (!restart_ahead_read_i || read_idx_i == restart_ahead_idx_i))
+  ) && (!restart_ahead_read_i || read_idx_i == restart_ahead_idx_i))
   else $error("gz_ftq: one-hot entry of the next restart disagrees with its index");
 
   a_restart_read :

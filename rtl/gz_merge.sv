@@ -186,17 +186,23 @@ module gz_merge
   // lap it was recorded with.
   logic [2**FtqIdxW-1:0] discard_lap_q;
 
-  // The dropped copies are split by lap before the index select, which
-  // keeps the lap compare behind the decoded lane off the readies.
-  logic [2**FtqIdxW-1:0] discard_lap0;
-  logic [2**FtqIdxW-1:0] discard_lap1;
+  // Whether a copy is dropped is worked out for every index and lap from
+  // the head and the dropped copies, and the lane's index and lap select
+  // the result, which keeps the age compare off the readies.
+  logic [2**FtqIdxW-1:0] copy_lap0;
+  logic [2**FtqIdxW-1:0] copy_lap1;
 
-  assign discard_lap0 = discard_q & ~discard_lap_q;
-  assign discard_lap1 = discard_q & discard_lap_q;
+  always_comb begin
+    for (int idx = 0; idx < 2 ** FtqIdxW; idx++) begin
+      copy_lap0[idx] = gz_ftq_passed(gz_ftq_idx_t'(idx), 1'b0, ftq_head_i, ftq_head_lap_i) ||
+          (discard_q[idx] && !discard_lap_q[idx]);
+      copy_lap1[idx] = gz_ftq_passed(gz_ftq_idx_t'(idx), 1'b1, ftq_head_i, ftq_head_lap_i) ||
+          (discard_q[idx] && discard_lap_q[idx]);
+    end
+  end
 
   function automatic logic is_copy(input gz_ftq_idx_t idx, input logic lap);
-    return gz_ftq_passed(idx, lap, ftq_head_i, ftq_head_lap_i) ||
-        (lap ? discard_lap1[idx] : discard_lap0[idx]);
+    return lap ? copy_lap1[idx] : copy_lap0[idx];
   endfunction
 
   // Decoded lanes are taken up to a block end whose next block is not yet
@@ -212,8 +218,6 @@ module gz_merge
   logic                intake;
   logic [  DecLanes:0] legacy_run;
   logic [DecLanes-1:0] dec_skip;
-  logic [DecLanes-1:0] dec_fits;
-  logic [DecLanes-1:0] dec_clear;
 
   assign intake = advance && room && !halt_now;
 
@@ -228,27 +232,41 @@ module gz_merge
   end
 
   // The block ends ahead of a lane are counted as a thermometer, which
-  // selects from the legacy run without an adder.
+  // selects from the legacy run without an adder. The take and drop flags
+  // are worked out for every pattern of dropped lanes, and the drop flags,
+  // which come last from the lookup by FTQ index, only select them.
+  logic [DecLanes-1:0] take_if[2**DecLanes];
+  logic [DecLanes-1:0] drop_if[2**DecLanes];
+
   always_comb begin
-    logic [DecLanes:0] ahead;
-    logic              clear;
-    ahead = (DecLanes + 1)'(1);
-    clear = 1'b1;
     for (int lane = 0; lane < int'(DecLanes); lane++) begin
       dec_avail[lane] = dec_bundle_i.valid[lane] && !dec_used_q[lane];
       dec_skip[lane]  = is_copy(dec_bundle_i.uop[lane].pos.ftq_idx, dec_bundle_i.uop[lane].lap);
-      dec_fits[lane]  = ((ahead & ~legacy_run) == '0);
-      dec_clear[lane] = clear;
-      if (dec_avail[lane] && !dec_skip[lane] && dec_bundle_i.block_end[lane]) begin
-        ahead = ahead | (ahead << 1);
+    end
+  end
+
+  always_comb begin
+    for (int pattern = 0; pattern < 2 ** DecLanes; pattern++) begin
+      logic [DecLanes:0] ahead;
+      logic              clear;
+      ahead = (DecLanes + 1)'(1);
+      clear = 1'b1;
+      for (int lane = 0; lane < int'(DecLanes); lane++) begin
+        logic counted;
+        logic fits;
+        counted                = dec_avail[lane] && !pattern[lane];
+        fits                   = ((ahead & ~legacy_run) == '0);
+        take_if[pattern][lane] = intake && counted && fits && clear;
+        drop_if[pattern][lane] = dec_avail[lane] && pattern[lane] && clear;
+        if (counted && dec_bundle_i.block_end[lane]) ahead = ahead | (ahead << 1);
+        if (counted && !(intake && fits)) clear = 1'b0;
       end
-      if (dec_avail[lane] && !dec_skip[lane] && !(intake && dec_fits[lane])) clear = 1'b0;
     end
-    for (int lane = 0; lane < int'(DecLanes); lane++) begin
-      dec_take[lane] = intake && dec_avail[lane] && !dec_skip[lane] && dec_fits[lane] &&
-          dec_clear[lane];
-      dec_drop[lane] = dec_avail[lane] && dec_skip[lane] && dec_clear[lane];
-    end
+  end
+
+  always_comb begin
+    dec_take = take_if[dec_skip];
+    dec_drop = drop_if[dec_skip];
     dec_ends = '0;
     for (int lane = 0; lane < int'(DecLanes); lane++) begin
       dec_ends += OrderCntW'(dec_take[lane] && dec_bundle_i.block_end[lane]);

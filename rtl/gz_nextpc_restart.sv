@@ -354,32 +354,31 @@ module gz_nextpc_restart
     // the mistaint target comes from an FTQ read and is selected last
     next_target = win_valid ? win_target : corr_in.next_pc;
     if (win_mistaint) next_target = win_mistaint_target;
-    if (win_valid) begin
-      next_hot = entry_hot(trap_q.pos.ftq_idx) & {Cfg.FtqEntries{win_trap}};
-      for (int lane = 0; lane < Lanes; lane++) begin
-        next_hot = next_hot | (entry_hot(peek_idx[lane]) & {Cfg.FtqEntries{win_lane[lane]}});
-      end
-    end else if (corr_take) begin
-      next_hot = (entry_hot(peek_idx[PeekUopc]) & {Cfg.FtqEntries{take_uopc}}) |
-          (entry_hot(peek_idx[PeekDec]) & {Cfg.FtqEntries{take_dec}});
-    end else begin
-      next_hot = entry_hot(p2_block_i.ftq_idx);
+    // Each source's decode and index are qualified by a product of their
+    // own, with no select between the arbiter and the correction, because
+    // the read ahead and the FTQ pointer compares start from them.
+    next_hot = (entry_hot(trap_q.pos.ftq_idx) & {Cfg.FtqEntries{win_trap}}) |
+        (entry_hot(peek_idx[PeekMistaint]) & {Cfg.FtqEntries{win_mistaint}}) |
+        (entry_hot(peek_idx[PeekUopc]) & {Cfg.FtqEntries{take_uopc && !win_valid}}) |
+        (entry_hot(peek_idx[PeekDec]) & {Cfg.FtqEntries{take_dec && !win_valid}}) |
+        (entry_hot(p2_block_i.ftq_idx) & {Cfg.FtqEntries{!win_valid && !corr_take}});
+    for (int lane = 0; lane < Lanes; lane++) begin
+      next_hot = next_hot | (entry_hot(peek_idx[lane]) & {Cfg.FtqEntries{win_lane[lane]}});
     end
+    next_idx = win_idx | (uopc_corr_i.pos.ftq_idx & {$bits(gz_ftq_idx_t) {take_uopc && !win_valid}})
+        | (dec_corr_i.pos.ftq_idx & {$bits(gz_ftq_idx_t) {take_dec && !win_valid}}) |
+        (p2_block_i.ftq_idx & {$bits(gz_ftq_idx_t) {!win_valid && !corr_take}});
 
     if (win_valid) begin
-      next_idx = win_idx;
       next_priv = gz_priv_e'((trap_q.priv & {PrivW{win_trap}}) |
                                (peek_priv_i[PeekMistaint] & {PrivW{win_mistaint}}));
       for (int lane = 0; lane < Lanes; lane++) begin
         next_priv = gz_priv_e'(next_priv | (peek_priv_i[lane] & {PrivW{win_lane[lane]}}));
       end
     end else if (corr_take) begin
-      next_idx = (uopc_corr_i.pos.ftq_idx & {$bits(gz_ftq_idx_t) {take_uopc}}) |
-          (dec_corr_i.pos.ftq_idx & {$bits(gz_ftq_idx_t) {take_dec}});
       next_priv = gz_priv_e'((peek_priv_i[PeekUopc] & {PrivW{take_uopc}}) |
                              (peek_priv_i[PeekDec] & {PrivW{take_dec}}));
     end else begin
-      next_idx  = p2_block_i.ftq_idx;
       next_priv = p2_block_i.priv;
     end
   end

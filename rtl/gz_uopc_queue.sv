@@ -207,11 +207,11 @@ module gz_uopc_queue
     else write_valid_q <= push_i && !flush_i;
   end
 
+  // The write register loads in every cycle, because the push waits on the
+  // kill compares. It is read only in the cycle after a push.
   always_ff @(posedge clk_i) begin
-    if (push_i) begin
-      write_q      <= body_of(pkt_i);
-      write_slot_q <= tail_q;
-    end
+    write_q      <= body_of(pkt_i);
+    write_slot_q <= tail_q;
   end
 
   gz_ram_1r1w #(
