@@ -546,8 +546,15 @@ module gz_uopc
   end
 
   // packet of the block in F2, in the stored form
-  gz_uopc_cpkt_t pkt_join;
-  gz_uopc_cpkt_t pkt_d;
+  gz_uopc_cpkt_t               pkt_join;
+  gz_uopc_cpkt_t               pkt_d;
+  logic                        f2_second;
+  logic                        f2_multi;
+  logic          [SeqUops-1:0] f2_final_one;
+
+  assign f2_second    = gz_uopc_second(f2_q.ctl.out);
+  assign f2_multi     = gz_uopc_multi(f2_q.ctl.out);
+  assign f2_final_one = gz_uopc_final_one(f2_q.ctl.out);
 
   gz_uopc_join #(
       .Cfg        (Cfg),
@@ -566,9 +573,9 @@ module gz_uopc
       .out_i      (f2_q.ctl.out),
       .pred_i     (f2_q.ctl.pred),
       .fix_first_i(f2_q.ctl.fix_first),
-      .last_i     (f2_phase_q || !(f2_q.ctl.second || f2_split)),
+      .last_i     (f2_phase_q || !(f2_second || f2_split)),
       .solo_i     (f2_solo_q),
-      .final_one_i(f2_q.ctl.final_one),
+      .final_one_i(f2_final_one),
       .pkt_o      (pkt_join),
       .fix_cuop_o (fix_pick),
       .high_up_o  (high_up),
@@ -608,8 +615,8 @@ module gz_uopc
       .f2_hit_i     (f2_hit),
       .f2_crosses_i (f2_q.ctl.crosses),
       .f2_fix_i     (f2_q.ctl.fix),
-      .f2_second_i  (f2_q.ctl.second),
-      .f2_multi_i   (f2_q.ctl.multi),
+      .f2_second_i  (f2_second),
+      .f2_multi_i   (f2_multi),
       .f2_phase_i   (f2_phase_q),
       .f2_result_i  (fi_ready),
       .f1_valid_i   (f1_valid_q),
@@ -699,6 +706,17 @@ module gz_uopc
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_f2_totals :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) f2_valid_q |-> f2_second == ($countones(
+      f2_q.ctl.out
+  ) > PktLanes) && f2_multi == ($countones(
+      f2_q.ctl.out
+  ) > 1) && $onehot0(
+      f2_final_one
+  ) && (f2_final_one & f2_q.ctl.out) == f2_final_one &&
+      (f2_q.ctl.out & ~((f2_final_one << 1) - 1'b1)) == '0)
+  else $error("gz_uopc: packet count or last micro-op disagrees with the delivered lanes");
+
   // The oldest committed line waits for the write stage at most four cycles
   // that carry no redirect.
   localparam int unsigned WriteWait = 4;

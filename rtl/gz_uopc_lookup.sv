@@ -352,8 +352,6 @@ module gz_uopc_lookup
     logic                       d_hit;
     logic        [2*LineUops:0] ab_onehot;
     logic        [3*LineUops:0] abc_onehot;
-    logic        [2*LineUops:0] ab_at_least;
-    logic        [2*LineUops:0] cd_at_least;
 
     // line picks
     ctl     = '0;
@@ -393,52 +391,10 @@ module gz_uopc_lookup
       d_flags.out       = '0;
       d_flags.fix_first = '0;
     end
-    ctl.out       = {d_flags.out, c_flags.out, b_flags.out, a_flags.out};
-    ctl.pred      = {d_flags.pred, c_flags.pred, b_flags.pred, a_flags.pred};
+    ctl.out = {d_flags.out, c_flags.out, b_flags.out, a_flags.out};
+    ctl.pred = {d_flags.pred, c_flags.pred, b_flags.pred, a_flags.pred};
     ctl.fix_first = {d_flags.fix_first, c_flags.fix_first, b_flags.fix_first, a_flags.fix_first};
-    ctl.fix       = a_flags.fix || b_flags.fix || c_flags.fix || d_flags.fix;
-
-    // A block of more than sixteen micro-ops takes a second packet. The
-    // delivered micro-ops of each line are a run from its first slot, so
-    // slot k of a line says that it delivers more than k, and the totals
-    // are threshold sums of these flags instead of an adder tree.
-    ab_at_least   = '0;
-    cd_at_least   = '0;
-    for (int total = 0; total <= int'(2 * LineUops); total++) begin
-      for (int first = 0; first <= int'(LineUops); first++) begin
-        if (total - first >= 0 && total - first <= int'(LineUops)) begin
-          ab_at_least[total] = ab_at_least[total] ||
-              ((first == 0 || a_flags.out[(first+LineUops-1)%LineUops]) &&
-               (total == first || b_flags.out[(total-first+LineUops-1)%LineUops]));
-          cd_at_least[total] = cd_at_least[total] ||
-              ((first == 0 || c_flags.out[(first+LineUops-1)%LineUops]) &&
-               (total == first || d_flags.out[(total-first+LineUops-1)%LineUops]));
-        end
-      end
-    end
-    ctl.second = 1'b0;
-    for (int first = 1; first <= int'(2 * LineUops); first++) begin
-      if (int'(PktLanes) + 1 - first <= int'(2 * LineUops)) begin
-        ctl.second = ctl.second ||
-            (ab_at_least[first] && cd_at_least[(int'(PktLanes)+1-first)%(2*LineUops+1)]);
-      end
-    end
-    ctl.multi = a_flags.out[1] || b_flags.out[1] || c_flags.out[1] || d_flags.out[1] ||
-        (a_flags.out[0] && (b_flags.out[0] || c_flags.out[0] || d_flags.out[0])) ||
-        (b_flags.out[0] && (c_flags.out[0] || d_flags.out[0])) ||
-        (c_flags.out[0] && d_flags.out[0]);
-
-    // the last micro-op delivered, which a block also built by decode may
-    // send on its own
-    for (int pos = 0; pos < int'(SeqUops); pos++) begin
-      logic later_line;
-      later_line = 1'b0;
-      for (int line = pos / int'(LineUops) + 1; line < int'(BlockLines); line++) begin
-        later_line = later_line || ctl.out[line*LineUops];
-      end
-      ctl.final_one[pos] = ctl.out[pos] && !later_line &&
-          (pos % int'(LineUops) == int'(LineUops) - 1 || !ctl.out[(pos+1)%SeqUops]);
-    end
+    ctl.fix = a_flags.fix || b_flags.fix || c_flags.fix || d_flags.fix;
 
     // cover
     ctl.covered = a_hit && !a_check.split && !b_check.split && !c_check.split &&
@@ -580,26 +536,6 @@ module gz_uopc_lookup
       (ctl.out[2*LineUops+:LineUops] & (ctl.out[2*LineUops+:LineUops] + 1'b1)) == '0 &&
       (ctl.out[3*LineUops+:LineUops] & (ctl.out[3*LineUops+:LineUops] + 1'b1)) == '0)
   else $error("gz_uopc_lookup: delivered micro-ops of a line are not a run from its first slot");
-
-  function automatic logic [SeqUops-1:0] highest_of(input logic [SeqUops-1:0] bits);
-    logic [SeqUops-1:0] highest;
-    highest = '0;
-    for (int pos = 0; pos < int'(SeqUops); pos++) begin
-      if (bits[pos]) highest = SeqUops'(1) << pos;
-    end
-    return highest;
-  endfunction
-
-  a_totals :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_i |->
-      ctl.second == ($countones(
-      ctl.out
-  ) > PktLanes) && ctl.multi == ($countones(
-      ctl.out
-  ) > 1) && ctl.final_one == highest_of(
-      ctl.out
-  ))
-  else $error("gz_uopc_lookup: packet count or last micro-op disagrees with the delivered lanes");
 
   a_a_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_i |-> $onehot0(a_match))

@@ -117,10 +117,7 @@ package gz_uopc_pkg;
     logic [BlockLines-1:0]            found;
     logic                             crosses;
     logic                             fix;
-    logic                             second;
-    logic                             multi;
     logic [SeqUops-1:0]               out;
-    logic [SeqUops-1:0]               final_one;
     logic [SeqUops-1:0]               pred;
     logic [SeqUops-1:0]               fix_first;
     logic [LineUops-1:0]              a_pick;
@@ -128,6 +125,68 @@ package gz_uopc_pkg;
     logic [SeqUops-1:0][LineUops-1:0] c_pick;
     logic [SeqUops-1:0][LineUops-1:0] d_pick;
   } gz_uopc_look_t;
+
+  // The packet count and the last micro-op of a block are read from its
+  // delivered lanes in F2, which keeps them off the line picks of F1. The
+  // delivered micro-ops of each line are a run from its first slot, so
+  // slot k of a line says that it delivers more than k, and the totals are
+  // threshold sums of these flags instead of an adder tree.
+
+  // more than sixteen micro-ops, which take a second packet
+  function automatic logic gz_uopc_second(input logic [SeqUops-1:0] out);
+    logic [2*LineUops:0] ab_at_least;
+    logic [2*LineUops:0] cd_at_least;
+    logic                second;
+    ab_at_least = '0;
+    cd_at_least = '0;
+    for (int total = 0; total <= int'(2 * LineUops); total++) begin
+      for (int first = 0; first <= int'(LineUops); first++) begin
+        if (total - first >= 0 && total - first <= int'(LineUops)) begin
+          ab_at_least[total] = ab_at_least[total] ||
+              ((first == 0 || out[(first+LineUops-1)%LineUops]) &&
+               (total == first || out[LineUops+(total-first+LineUops-1)%LineUops]));
+          cd_at_least[total] = cd_at_least[total] ||
+              ((first == 0 || out[2*LineUops+(first+LineUops-1)%LineUops]) &&
+               (total == first || out[3*LineUops+(total-first+LineUops-1)%LineUops]));
+        end
+      end
+    end
+    second = 1'b0;
+    for (int first = 1; first <= int'(2 * LineUops); first++) begin
+      if (int'(PktLanes) + 1 - first <= int'(2 * LineUops)) begin
+        second = second ||
+            (ab_at_least[first] && cd_at_least[(int'(PktLanes)+1-first)%(2*LineUops+1)]);
+      end
+    end
+    return second;
+  endfunction
+
+  // more than one micro-op
+  function automatic logic gz_uopc_multi(input logic [SeqUops-1:0] out);
+    logic [BlockLines-1:0] first_slot;
+    logic                  multi;
+    multi = 1'b0;
+    for (int line = 0; line < int'(BlockLines); line++) begin
+      first_slot[line] = out[line*LineUops];
+      multi            = multi || out[line*LineUops+1];
+    end
+    return multi || !$onehot0(first_slot);
+  endfunction
+
+  // the last micro-op delivered
+  function automatic logic [SeqUops-1:0] gz_uopc_final_one(input logic [SeqUops-1:0] out);
+    logic [SeqUops-1:0] final_one;
+    for (int pos = 0; pos < int'(SeqUops); pos++) begin
+      logic later_line;
+      later_line = 1'b0;
+      for (int line = pos / int'(LineUops) + 1; line < int'(BlockLines); line++) begin
+        later_line = later_line || out[line*LineUops];
+      end
+      final_one[pos] = out[pos] && !later_line &&
+          (pos % int'(LineUops) == int'(LineUops) - 1 || !out[(pos+1)%SeqUops]);
+    end
+    return final_one;
+  endfunction
 
   // ===========================================================================
   // Packets to the merge stage
