@@ -759,15 +759,22 @@ listed in the following table.
        (F1 column checks), gz_nextpc, gz_merge and gz_dec miss on their own
      - high
      - The indirect counters and valid bits are read at P1 with their writes
-       a cycle late, the entry address is gated by the lookup, and the
-       history selects have their own flag copies. Line D of the micro-op
-       cache is two steps from line B and the packet count uses thresholds.
-       Each correction source has its own take term. gz_uopc (steering),
-       gz_nextpc (restart read ahead in the FTQ), gz_merge, gz_dec and
-       gz_ifu still miss (known issues, section 1.3)
+       a cycle late, and the entry address is gated by the lookup. Line D of
+       the micro-op cache is two steps from line B, and the packet count and
+       last micro-op are found in F2. Each correction source has its own
+       take term and one-hot restart entry, and the FTQ read ahead passes
+       the allocation on entry by entry. The merge stage picks its head
+       source by a one-hot order head and its lane flags by drop pattern, the
+       packet queue lets its pop select last, and the steering unit writes
+       the held block's end a cycle late. The history flag copies are joined
+       by synthesis. gz_uopc (kill into the tag read enable), gz_nextpc (one
+       seed), gz_merge, gz_dec and gz_ifu (return stack link, and F1 checks
+       before the last change) still miss (known issues, section 1.3)
      - ``make synth-gz_ifu``, ``make synth-gz_btb``,
        ``make synth-gz_uopc``, ``make synth-spread-gz_nextpc``,
-       ``btb_ind_4``, ``uopc_random_s1``, ``top_uopc_mispredict_latency``
+       ``make synth-spread-gz_merge``, ``btb_ind_4``, ``uopc_random_s1``,
+       ``uopc_merge_cut``, ``top_uopc_mispredict_latency``,
+       ``top_mispredict_latency``
 
 
 10 Review of the Revised Plan after the Release-Blocker Round

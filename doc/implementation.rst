@@ -758,6 +758,117 @@ the figures of section 5.5. The gz_uopc steering path of the table was not
 among the ten worst paths before the change, and its logic is unchanged.
 The layouts, the equivalence runs and the gate-level run were not repeated.
 
+On the RTL that followed the FTQ lap changes, the paths of the table above
+and the new worst paths of the units were cut in the RTL as follows, again
+without a change of the clock or the constraints and with the mispredict
+latencies of 8 and 11 cycles kept (``top_uopc_mispredict_latency``,
+``top_mispredict_latency``, ``top_xpage_restart_latency``).
+
+- The merge stage selects the source of its head block by a one-hot copy
+  of the block order head, and takes a packet without comparing its FTQ
+  index, because a valid packet is always the block at the head of the
+  order (assertion ``a_packet_matches_order``). The copy test of a decoded
+  lane is worked out for every index and lap, and the take and drop flags
+  for every pattern of dropped lanes, so the lane's own lookup only selects.
+- The packet queue of the micro-op cache works out its pointers, count and
+  slot compares for both cases of the pop, which selects last, and its
+  write register loads in every cycle instead of on the push.
+- The steering unit registers the write enable of the end before the held
+  block and writes the end one cycle later from data picked by flops, so
+  the kill compares of F2 end at one register instead of the 60 bits of
+  the end.
+- The FTQ passes the allocation of the cycle on to the read ahead entry by
+  entry, and the restart unit gives the one-hot entry of the next restart
+  for every source, a mistaint included, each by a product of its own, so
+  the line and metadata of the read ahead are selected by that entry alone.
+- The packet count and the last delivered micro-op of a block are found in
+  F2 from the registered delivered lanes instead of in F1 behind the line
+  picks.
+
+Synthesis joins registers with the same inputs, so a plain copy of a
+register does not split its load. The flag copies of the history update
+listed above are one register in the netlist of ``make synth-gz_ifu``, and
+the one-hot order head of the merge stage differs from its binary head in
+form.
+
+The units and the whole design built on this RTL gave the figures of the
+following table. Slack and estimate are in ps, and the commit is the one
+the figure was taken on. The figures of commit 8f4a4d9 were built from that
+commit alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 24 10 11 10 10 23
+
+   * - Unit
+     - Run
+     - Commit
+     - Cells
+     - Slack on 8f4a4d9
+     - Slack
+     - Worst path now
+   * - gz_merge
+     - ``make synth-spread-gz_merge``, seeds 0, 1, 2
+     - f356afc
+     - 64,882
+     - -141.7
+     - -86.5, -30.5, -75.5
+     - ``ftq_head_i`` to ``dec_bundle_ready_o``, 15 cells, estimate -110
+       at seed 0
+   * - gz_nextpc
+     - ``make synth-spread-gz_nextpc``, seeds 0, 1, 2
+     - f356afc
+     - 112,762
+     - -52.9
+     - +24.5, -37.5, +15.0
+     - ``btb_rsp_i`` to ``u_stage.p3_q`` (P2 block end), 25 cells,
+       estimate +43 at seed 0
+   * - gz_uopc
+     - ``make synth-gz_uopc``
+     - f356afc
+     - 495,402
+     - -296.2
+     - -410.1
+     - tag read register to ``f2_q[3977]`` (packet count), 36 cells,
+       estimate -19
+   * - gz_uopc
+     - ``make synth-gz_uopc``
+     - 6464893
+     - 490,268
+     - -296.2
+     - -299.6
+     - ``kill_i`` through ``ready_o`` into the read enable of the tag
+       registers, 28 cells, estimate -1
+   * - gz_ifu
+     - ``make synth-gz_ifu``
+     - f356afc
+     - 1,281,648
+     - not built
+     - -291.1
+     - tag read register to ``u_uopc.f2_q[3977]``, 38 cells, estimate +7
+
+On commit f356afc the paths from ``u_merge.order_head_q`` into the packet
+queue of the micro-op cache and from ``u_nextpc.u_p0.pc_q`` into the return
+stack values are no longer among the ten worst paths of ``make
+synth-gz_ifu``, the tenth of which is at -152.4 ps. The worst path into the
+return stack starts at the registered back-end target
+``u_nextpc.u_restart.back_pc_q`` and ends at ``u_ras.value_q`` with
+-169.8 ps (32 cells), where one bit of the link drives the value and entry
+registers of all three stacks. ``make synth-gz_uopc`` on commit 8f4a4d9
+ends with -296.2 ps in the F1 column checks, which met the clock by
+331.1 ps before that merge, and the F1 paths also set the figure of
+``make synth-gz_uopc`` and of ``make synth-gz_ifu`` on commit f356afc.
+On commit 6464893 the F1 paths and the steering path of the first table
+are no longer among the ten worst paths of ``make synth-gz_uopc``, all of
+which now run from ``kill_i`` through the F1 kill test and ``ready_o`` into
+the read enable of the tag registers, which loads about 1,300 flops. Every
+draw of ``make synth-spread-gz_merge`` ends at ``dec_bundle_ready_o``,
+where the copy test of the decoded lanes starts from ``ftq_head_i`` and the
+path from an input to an output has 500 ps. gz_dec was not
+changed, and ``make synth-gz_dec`` gave -30.5 ps on commit 38cf11e (from
+``dec_group_i`` into ``uop_q``, 25 cells). ``make synth-gz_ifu`` was not
+run after the packet count moved to F2.
+
 6 Layout
 ========
 

@@ -125,39 +125,41 @@ The items below are measured or run, and miss or are only partly done.
        and the seven other ``top_taint_ratio_*`` tests of the throughput
        programs)
    * - 400 MHz at the slow corner, whole design, synthesis
-     - missed. ``make synth-gz_ifu`` gives -564.3 ps (1,282,918 cells, total
-       -26,174 ps, layout estimate +39 ps), from ``u_merge.order_head_q``
-       into the packet queue pointers of the micro-op cache
-       (``u_uopc.u_queue.tail_q``), 17 cells, and -209.8 ps from the P0 PC
-       (``u_nextpc.u_p0.pc_q``) through the micro-BTB match into the return
-       stack values (``u_ras.value_q``), 37 cells (Implementation, section
-       5.6). The history restore into the indirect predictor (-1,219.8 ps on
-       the merged design) and the micro-op cache F1 column checks are no
-       longer among the failing paths. The register
-       ``u_ifetch.u_hit.f1_next_ppn_q`` of the former second path (-289.8 ps)
-       is gone since the next-page match moved to F1, and ``make synth-gz_ifu``
-       was not run on the changed fetch unit
+     - missed. ``make synth-gz_ifu`` on commit f356afc gives -291.1 ps
+       (1,281,648 cells, total -44,025 ps, layout estimate +7 ps), from a
+       tag read register of the micro-op cache through the F1 column checks
+       into the packet count of ``u_uopc.f2_q``, 38 cells, and -169.8 ps
+       from the registered back-end target ``u_nextpc.u_restart.back_pc_q``
+       through the micro-BTB match and the link into the return stack
+       values ``u_ras.value_q``, 32 cells (Implementation, section 5.6). The
+       paths from ``u_merge.order_head_q`` into the packet queue pointers
+       (-564.3 ps before) and from ``u_nextpc.u_p0.pc_q`` into the return
+       stack values (-209.8 ps before) are no longer among the ten worst.
+       The packet count moved to F2 after that build, and ``make
+       synth-gz_ifu`` was not run again
    * - 400 MHz at the slow corner, units alone
-     - missed. ``make synth-gz_uopc`` misses by 296.5 ps (493,806 cells, from
-       ``kill_i`` into the held previous block of the steering unit
-       ``u_steer.held_prev_q``, 25 cells, layout estimate +1 ps), while its F1
-       column checks, -372.5 ps on the merged design, now meet the clock with
-       331.1 ps to spare. ``make synth-gz_nextpc`` misses by 55.3 ps (from
-       ``dec_corr_i`` into the FTQ restart line register, 25 cells, estimate
-       +50 ps, and -54.0 and -71.9 ps at seeds 1 and 2), where the read ahead
-       selects the restart line by the compare of the restart index with the
-       tail. ``make synth-gz_btb`` meets the clock with 496.9 ps to spare.
-       On the merged design ``make synth`` also misses on
-       gz_ifetch by 146.8 ps (from ``fetch_req_i`` into the next-page
-       translation registers ``u_hit.f1_next_ppn_q``, 23 cells, estimate
-       +5 ps, met since by +146.0 ps in ``make synth-gz_ifetch`` with the
-       match in F1), on gz_merge by 12.1 ps (from ``dec_bundle_i`` to
-       ``dec_bundle_ready_o``, 13 cells,
-       estimate -89 ps) and on gz_dec by 9.4 ps (from ``dec_group_i`` into
-       ``uop_q``, 18 cells, estimate +35 ps). gz_align (+37.1 ps), gz_btb
-       (+171.6 ps), gz_guard (+143.6 ps), gz_ras (+40.7 ps, estimate -16 ps),
-       gz_tage (+79.5 ps, estimate -51 ps, built again on commit 1337a71),
-       gz_taint (+62.3 ps) and gz_uq (+358.0 ps) meet the clock
+     - missed. ``make synth-gz_uopc`` on commit 6464893 misses by 299.6 ps
+       (490,268 cells, estimate -1 ps), from ``kill_i`` through the F1 kill
+       test and ``ready_o`` into the read enable of the tag registers, 28
+       cells. The F1 column checks, which met the clock by 331.1 ps before
+       the RAM wrapper change and missed by 296.2 ps on commit 8f4a4d9, and
+       the steering path (-296.5 ps before) are no longer among its ten
+       worst paths. ``make synth-spread-gz_nextpc`` gives +24.5, -37.5 and
+       +15.0 ps over seeds 0 to 2 (from ``btb_rsp_i`` through the P2 block
+       end into ``u_stage.p3_q``), so the unit misses at one seed and meets
+       without the 58 ps margin at the others, and the restart read ahead no
+       longer sets its figure. ``make synth-spread-gz_merge`` gives -86.5,
+       -30.5 and -75.5 ps (from ``ftq_head_i`` to ``dec_bundle_ready_o``,
+       estimate -110 ps at seed 0), against -141.7 ps on commit 8f4a4d9.
+       ``make synth-gz_dec`` misses by 30.5 ps on commit 38cf11e (from
+       ``dec_group_i`` through the fusion pick into ``uop_q``, 25 cells,
+       estimate +26 ps). ``make synth-gz_btb`` met the clock with 496.9 ps to
+       spare and ``make synth-gz_ifetch`` with 146.0 ps, both before the
+       merge of commit 8f4a4d9. gz_align (+37.1 ps), gz_guard (+143.6 ps),
+       gz_ras (+40.7 ps, estimate -16 ps), gz_tage (+79.5 ps, estimate
+       -51 ps, built on commit 1337a71), gz_taint (+62.3 ps) and gz_uq
+       (+358.0 ps) met the clock in section 5.5 of the Implementation and
+       were not built again
    * - Layout of the units
      - every unit is laid out by ``make pnr-NAME`` at its layout size
        (Implementation, section 6.4), on the RTL before this round's design
