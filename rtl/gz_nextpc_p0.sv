@@ -147,10 +147,13 @@ module gz_nextpc_p0
   // the line end, or for a return on an empty stack its own address, which
   // ends the block at itself and holds P0 until a restart.
   always_comb begin
-    ubtb_use  = ubtb_hit && tage_ready_q;
+    ubtb_use = ubtb_hit && tage_ready_q;
     underflow = ubtb_use && ubtb_data.cfi == CfiRet && ubtb_data.taken && ras_count_i == '0;
-    link_o    = gz_fall_through(p0_pc, p0_line_next, ubtb_data.end_offset, ubtb_data.len);
-    ras_op_o  = ubtb_use ? gz_ras_action(ubtb_data.cfi, ubtb_data.taken) : RasNone;
+    link_o = {
+      ubtb_data.link_next ? p0_line_next[VaddrW-1:LineOffW] : p0_pc[VaddrW-1:LineOffW],
+      ubtb_data.link_low
+    };
+    ras_op_o = ubtb_use ? gz_ras_action(ubtb_data.cfi, ubtb_data.taken) : RasNone;
     if (underflow) ras_op_o = RasNone;
 
     block           = '0;
@@ -257,6 +260,13 @@ module gz_nextpc_p0
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  a_link_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ubtb_use |->
+                   {ubtb_data.link_next, ubtb_data.link_low} == gz_fall_through_sum(
+      ubtb_data.end_offset, ubtb_data.len
+  ))
+  else $error("gz_nextpc_p0: micro-BTB link offset disagrees with its block end");
+
   a_stack_hold_until_restart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ras_stall_q && !restart_i |-> !alloc)
   else $error("gz_nextpc_p0: P0 allocated while held by an empty return stack");

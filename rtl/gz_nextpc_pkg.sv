@@ -67,14 +67,18 @@ package gz_nextpc_pkg;
     gz_vaddr_t    target;
   } gz_record_t;
 
-  // what a micro-BTB entry says about its block
+  // What a micro-BTB entry says about its block. The line offset of the
+  // address after the block end, and whether it lies in the next line, are
+  // kept from the write, so the return-stack link at P0 needs no add.
   typedef struct packed {
-    gz_half_off_t end_offset;
-    logic         taken;
-    gz_cfi_e      cfi;
-    gz_cfi_len_e  len;
-    logic         crosses;
-    gz_vaddr_t    next_pc;
+    gz_half_off_t        end_offset;
+    logic                taken;
+    gz_cfi_e             cfi;
+    gz_cfi_len_e         len;
+    logic                crosses;
+    gz_vaddr_t           next_pc;
+    logic                link_next;
+    logic [LineOffW-1:0] link_low;
   } gz_ubtb_data_t;
 
   // ===========================================================================
@@ -104,11 +108,16 @@ package gz_nextpc_pkg;
   // Address after the instruction at offset, which is the link of a call and
   // the fall-through of a conditional. A fused pair at the end of a line
   // reaches into the next line, whose start the caller has formed already.
+  function automatic logic [LineOffW:0] gz_fall_through_sum(input gz_half_off_t offset,
+                                                            input gz_cfi_len_e len);
+    return {1'b0, offset, 1'b0} + (LineOffW + 1)'(gz_len_bytes(len));
+  endfunction
+
   function automatic gz_vaddr_t gz_fall_through(input gz_vaddr_t line_pc,
                                                 input gz_vaddr_t line_next,
                                                 input gz_half_off_t offset, input gz_cfi_len_e len);
     logic [LineOffW:0] sum;
-    sum = {1'b0, offset, 1'b0} + (LineOffW + 1)'(gz_len_bytes(len));
+    sum = gz_fall_through_sum(offset, len);
     if (sum[LineOffW]) return {line_next[VaddrW-1:LineOffW], sum[LineOffW-1:0]};
     return {line_pc[VaddrW-1:LineOffW], sum[LineOffW-1:0]};
   endfunction

@@ -303,6 +303,8 @@ module gz_nextpc_train
       ubtb_data_o.len        = jalr_len(block_i.len);
       ubtb_data_o.crosses    = jalr_offset == HalfOffW'(LineHalfs - 1);
     end
+    {ubtb_data_o.link_next, ubtb_data_o.link_low} =
+        gz_fall_through_sum(ubtb_data_o.end_offset, ubtb_data_o.len);
   end
 
   // ===========================================================================
