@@ -784,6 +784,9 @@ latencies of 8 and 11 cycles kept (``top_uopc_mispredict_latency``,
 - The packet count and the last delivered micro-op of a block are found in
   F2 from the registered delivered lanes instead of in F1 behind the line
   picks.
+- Each micro-BTB entry keeps the line offset of the address after its block
+  end, and whether that address lies in the next line, from its write, so
+  the return-stack link at P0 needs no add behind the micro-BTB select.
 
 Synthesis joins registers with the same inputs, so a plain copy of a
 register does not split its load. The flag copies of the history update
@@ -823,6 +826,14 @@ commit alone.
      - +24.5, -37.5, +15.0
      - ``btb_rsp_i`` to ``u_stage.p3_q`` (P2 block end), 25 cells,
        estimate +43 at seed 0
+   * - gz_nextpc
+     - ``make synth-spread-gz_nextpc``, seeds 0, 1, 2
+     - 55ca096
+     - 113,550
+     - -52.9
+     - -26.0, +2.6, +73.5
+     - ``dec_corr_i`` to ``u_ftq.restart_meta_q``, 25 cells, estimate +52
+       at seed 0, and ``u_stage.p3_q`` at seeds 1 and 2
    * - gz_uopc
      - ``make synth-gz_uopc``
      - f356afc
@@ -867,7 +878,8 @@ where the copy test of the decoded lanes starts from ``ftq_head_i`` and the
 path from an input to an output has 500 ps. gz_dec was not
 changed, and ``make synth-gz_dec`` gave -30.5 ps on commit 38cf11e (from
 ``dec_group_i`` into ``uop_q``, 25 cells). ``make synth-gz_ifu`` was not
-run after the packet count moved to F2.
+run after the packet count moved to F2 and the link offset moved into the
+micro-BTB entries, so its figure does not show either change.
 
 6 Layout
 ========

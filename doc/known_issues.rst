@@ -135,8 +135,9 @@ The items below are measured or run, and miss or are only partly done.
        paths from ``u_merge.order_head_q`` into the packet queue pointers
        (-564.3 ps before) and from ``u_nextpc.u_p0.pc_q`` into the return
        stack values (-209.8 ps before) are no longer among the ten worst.
-       The packet count moved to F2 after that build, and ``make
-       synth-gz_ifu`` was not run again
+       The packet count moved to F2 and the link offset into the micro-BTB
+       entries after that build, and ``make synth-gz_ifu`` was not run
+       again
    * - 400 MHz at the slow corner, units alone
      - missed. ``make synth-gz_uopc`` on commit 6464893 misses by 299.6 ps
        (490,268 cells, estimate -1 ps), from ``kill_i`` through the F1 kill
@@ -144,11 +145,12 @@ The items below are measured or run, and miss or are only partly done.
        cells. The F1 column checks, which met the clock by 331.1 ps before
        the RAM wrapper change and missed by 296.2 ps on commit 8f4a4d9, and
        the steering path (-296.5 ps before) are no longer among its ten
-       worst paths. ``make synth-spread-gz_nextpc`` gives +24.5, -37.5 and
-       +15.0 ps over seeds 0 to 2 (from ``btb_rsp_i`` through the P2 block
-       end into ``u_stage.p3_q``), so the unit misses at one seed and meets
-       without the 58 ps margin at the others, and the restart read ahead no
-       longer sets its figure. ``make synth-spread-gz_merge`` gives -86.5,
+       worst paths. ``make synth-spread-gz_nextpc`` gives -26.0, +2.6 and
+       +73.5 ps over seeds 0 to 2 on commit 55ca096 (from ``dec_corr_i``
+       into the FTQ restart metadata at seed 0, and through the P2 block end
+       into ``u_stage.p3_q`` at the others), and +24.5, -37.5 and +15.0 ps
+       on commit f356afc, so the unit misses at one seed of each and does
+       not meet the 58 ps margin. ``make synth-spread-gz_merge`` gives -86.5,
        -30.5 and -75.5 ps (from ``ftq_head_i`` to ``dec_bundle_ready_o``,
        estimate -110 ps at seed 0), against -141.7 ps on commit 8f4a4d9.
        ``make synth-gz_dec`` misses by 30.5 ps on commit 38cf11e (from
