@@ -955,6 +955,18 @@ The tests are listed in the following table.
      - returns on an empty stack in the first block after mispredicts,
        traps, decode corrections and P2 overrides, the last two with more
        blocks than the micro-BTB holds
+   * - ``top_empty_ret_uopc_line``
+     - ``uopc_empty_ret``
+     - a line built below a call holds a return that falls through, and is
+       hit on an empty stack after a predictor flush and two domain writes.
+       Every return on the empty stack is checked, and the cover point
+       ``uopc_empty_ret_line`` counts the hits corrected at the return
+   * - ``top_cut_stale_ret_short``
+     - ``stale_ret_short``
+     - 40 compressed returns in the last halfword of their lines, learned
+       by the BTB with a length of 2, are rewritten as 4-byte returns that
+       cross into the next line. The run must end, with every return on
+       the empty stack checked
    * - ``top_cond_dense``
      - ``cond_dense``
      - lines of three, four and five conditionals, the constant ones behind
@@ -964,6 +976,11 @@ The tests are listed in the following table.
      - restarts into returns on the stacks emptied by a domain switch, held
        to 12 cycles on decode and 8 from the micro-op cache with 16 restarts
        of each (``+figure=restart_latency``), and the empty-stack check
+   * - ``top_pred_r3_5_empty_switch_8``
+     - ``r3_5_empty_switch_8``
+     - as ``top_pred_r3_5_empty_switch``, with the domain switched on every
+       eighth pass, so that restarts into the chain are also served from the
+       micro-op cache
 
 5.3 Replay, translation and kills
 ---------------------------------
@@ -1313,8 +1330,12 @@ written.
      - ``top_uopc_r3_2_pending_writes``
    * - ``mispredict_latency_decode``, ``_uopc``
      - 12, 8
-     - 12, no restart from the cache
+     - 13 (69 of 271 restarts), no restart from the cache
      - ``top_pred_r3_5_empty_switch``
+   * - ``mispredict_latency_decode``, ``_uopc``
+     - 12, 8
+     - 13 (4 of 61 restarts), 8 (224 restarts)
+     - ``top_pred_r3_5_empty_switch_8``
    * - ``link_ret_mispredicts``
      - 0
      - 314, 5, 93, 38, 0
@@ -1322,7 +1343,7 @@ written.
        ``_fused6_call``, ``_corr_calls``
    * - ``empty_ret_checked`` less the failed ones
      - all
-     - 652 of 909 held
+     - 909 of 909 held
      - ``top_empty_ret_restarts``
    * - ``cond_constant_mispredicts``
      - 0

@@ -226,7 +226,9 @@ Fetch reads the oldest unfetched entry. When no entry is unfetched, the block
 of P0 is presented on ``fetch_req_o`` in the same cycle. A presented block
 stays unchanged until it is taken, unless a restart, override or rewind acts.
 ``fetch_req_o.uopc_mode`` is the mode of the latest rewind, and is 0 after
-reset and after every back-end redirect and decode correction. A block that
+reset and after every back-end redirect and decode correction.
+``fetch_req_o.ras_empty`` is set when the block's checkpoint count is zero.
+It travels with the block's windows to the aligner (section 3.5). A block that
 ends at a taken return in its last halfword is always presented with
 ``uopc_mode`` clear. The micro-op cache holds a block whose last instruction
 crosses the line until a block after it hits, and P0 allocates nothing
@@ -332,16 +334,46 @@ restart, a decode correction at a position behind the return is ignored,
 because it comes from an instruction that the cut drops, such as a jump in
 the kept next entry.
 
-A 2-byte return in the last halfword is cut without keeping the next entry.
-An instruction starts at halfword 0 of that entry, and a later kill that
-refetches it, such as a rewind of an older block, ends the receivers' cut
-and would let that instruction through.
+When a stale BTB slot gives a compressed return in the last halfword a
+length of 4, the cut keeps the next entry all the same. The aligner and the
+micro-op cache then correct the block at the return, because its length
+differs from the slot's, and that correction kills the kept entry.
+
+A return in the last halfword that the BTB gives a length of 2 is not cut
+but overridden and refetched with its crossing window. A kept next entry
+would start an instruction at its halfword 0, which a later kill that ends
+the receivers' cut, such as a rewind of an older block, would let through.
+The crossing window starts no instruction before the block's end, and it
+completes a return that a rewrite of the code has made 4 bytes long while
+the BTB still gives it 2.
 
 The aligner and the merge stage keep the cut until the next kill or flush,
 drop every micro-op after ``cut_o.last``, and deliver the micro-op at
 ``cut_o.last`` with ``pred_taken`` set and its own PC as ``pred_target``.
 
-3.5 Histories
+3.5 Return found by predecode on an empty stack
+-----------------------------------------------
+
+A return that no predictor holds ends no block, so neither P0 nor P2 finds
+it. A block ends at its first predicted call or return, so a return before
+the block's end meets the stack of the block's checkpoint, and it meets an
+empty stack exactly when ``ras_empty`` is set. The aligner then corrects the
+block at the return, with kind ``CfiRet``, no stack action (``ras_op`` is
+``RasNone``) and the return's own PC as the next PC, and delivers the return
+with ``pred_taken`` set and its own PC as ``pred_target``. The same holds for
+a return at a BTB slot of another kind. Only such a correction names a
+return without a pop, and gz_nextpc acts on it as on any correction, with
+P0 held from that cycle until the next restart, as after a cut. The aligner
+drops the rest of the block as after every correction, so nothing behind the
+return is delivered. The correction writes the return into the FTQ entry as
+a corrected end, so training gives it a BTB entry at commit.
+
+A line of the micro-op cache that was built while the stack held links can
+hold such a return before its end. The micro-op cache corrects a hit on that
+line at the return in the same way, so the same correction reaches gz_nextpc
+from either port.
+
+3.6 Histories
 -------------
 
 A block that leaves P3 without being killed updates the TAGE histories with
@@ -354,7 +386,7 @@ position. For a resolution the step counts the conditional slots before the
 position and the resolved branch when it is conditional. An override sends
 its own block's step.
 
-3.6 Commit and training
+3.7 Commit and training
 -----------------------
 
 ``commit_i`` is registered on every edge. When the head entry is strictly
@@ -397,7 +429,7 @@ during its sweep after reset, whether or not the block trains TAGE. The
 micro-BTB is written only from this read, so a block on a path that is
 squashed later leaves no entry. Its entry keeps the block's length.
 
-3.7 Start after reset
+3.8 Start after reset
 ---------------------
 
 After reset nothing is fetched until the first trap-port transfer. Its block
@@ -422,11 +454,11 @@ stored in the layout of ``gz_fetch_req_t``.
    * - block
      - P0, restart, override
      - start PC, end offset, taken, kind, length of the end, crossing, next
-       PC, privilege, lap, redirect
+       PC, privilege, lap, redirect, ``ras_empty``
    * - ``ras``
      - P0
      - stack checkpoint before the block: privilege, top (5), count (6), top
-       entry (64)
+       entry (64), clear epoch (2)
    * - ``domain``, ``ubtb_hit``, ``ras_underflow``
      - P0
      - domain of the prediction, micro-BTB hit, return on an empty stack
@@ -463,7 +495,13 @@ stored in the layout of ``gz_fetch_req_t``.
 
 In one cycle the unit acts on one of a back-end redirect, a decode
 correction and an override or cut, in that order of priority. A rewind may
-act in the same cycle as an override. The back-end sources are arbitrated as
+act in the same cycle as an override. A cut beaten by a redirect or a
+correction is dropped. A redirect empties every stage, and a correction of
+an older block kills the cut block. No correction of the cut block itself
+acts in the cut cycle: the aligner sees the block's first window in that
+cycle at the earliest, and the micro-op cache raises its correction two
+cycles after F2, which is no earlier than P2 of the block. A later
+correction behind the return is ignored while the cut holds. The back-end sources are arbitrated as
 before: the oldest position wins, and at one position the trap wins, then the
 mistaint, then resolution lane 0, then lane 1.
 
@@ -542,9 +580,12 @@ restart position. The actions are listed in the following table.
 
 A trap repairs the stack of the old privilege, and P0 continues with the
 stack of the new one. A domain switch sets every count to zero at once and
-again after the repair of the next back-end redirect, which is the switch's
-refetch. A return predicted on an empty stack gets its own PC as the next PC
-and holds P0 until a restart.
+again in the cycle of the next back-end redirect, which is the switch's
+refetch. Every checkpoint carries the clear epoch of gz_ras, and a repair
+from a checkpoint of an older epoch restores an empty stack, so no repair
+after the clear, in its cycle or later, brings back a count from before the
+switch. A return predicted on an empty stack, or corrected on one by the
+aligner, gets its own PC as the next PC and holds P0 until a restart.
 
 6 Return Stack Port
 ===================
@@ -561,13 +602,13 @@ table.
      - Meaning
    * - ``ras_clear_o``
      - every count to zero
-   * - ``ras_repair_o`` and ``ras_repair_{priv,top,count,value,op,link}_o``
+   * - ``ras_repair_o`` and ``ras_repair_{priv,top,count,value,epoch,op,link}_o``
      - checkpoint and action of a restart
    * - ``ras_priv_o``, ``ras_op_valid_o``, ``ras_op_o``, ``ras_link_o``
      - P0 privilege and the action of the allocated block
-   * - ``ras_top_i``, ``ras_count_i``, ``ras_value_i``
-     - state of the P0 stack after this cycle's repair, which is also the
-       checkpoint of the P0 block
+   * - ``ras_top_i``, ``ras_count_i``, ``ras_value_i``, ``ras_epoch_i``
+     - state of the P0 stack after this cycle's repair and the current clear
+       epoch, which are also the checkpoint of the P0 block
 
 7 Domains and Flushes
 =====================
@@ -775,7 +816,7 @@ are left out of synthesis.
 
 ``dv/nextpc/tb_gz_nextpc.sv`` drives gz_nextpc with predictors that hold no
 branch, so every block is sequential. Its FTQ model picks the expected
-redirect winner, frees entries on the commit timing of section 3.6 and checks
+redirect winner, frees entries on the commit timing of section 3.7 and checks
 every fetch request, ``flush_o``, ``kill_o``, ``inval_o``, ``ftq_head_o`` and
 every training read. The back-end model reports only on blocks fetched at
 least 6 cycles earlier, raises corrections on blocks fetched 2 to 4 cycles
@@ -804,7 +845,7 @@ at random, and ecall, sret and ``gzdomain`` writes are traps. Its checks are the
   no difference is kept on a block that holds a return on an empty stack;
 - every micro-BTB write comes with the training read of a block that P2
   overrode or kept, and each such block is written when the rules of section
-  3.6 say so;
+  3.7 say so;
 - every history repair carries histories that the stand-in TAGE returned;
 - every BTB write names a program branch with its kind and, for a direct
   branch, its target, and every removal names an address without a branch;
@@ -887,6 +928,11 @@ The tests of both benches are listed in the following table and run with
    * - ``nextpc_lost_bank_seed1``, ``seed2``
      - the random soak with a lost BTB bank in 10% and 20% of lookups, the
        second with slow training writes
+   * - ``nextpc_cut_collide``
+     - a ring of 48 lines that nothing calls, with a return every sixth
+       line, random conditionals and uncached jumps. Blocks run only in the
+       cycle before a cut, so that their mispredicts and corrections act in
+       the cut's cycle, and the run fails below 20 cuts dropped by each
 
 10.3 Proofs
 -----------
@@ -910,8 +956,9 @@ while the FTQ is not full and takes only an existing block.
 
 The prediction bench runs 4-byte instructions at even offsets only, so no
 return sits in the last halfword and no cut keeps the next entry there. That
-case is covered by the FTQ proofs alone, and the cut of a 2-byte return in the
-last halfword is met only at the top level (``top_uopc_rand_2``). Not covered by these benches: TAGE
+case is covered by the FTQ proofs alone, and the override of a 2-byte return
+in the last halfword is met only at the top level (``top_uopc_rand_2``,
+``top_cut_stale_ret_short``). Not covered by these benches: TAGE
 training contents, the completeness of
 BTB writes (only their contents are checked), the indirect predictor,
 corrections on both ports in one cycle, the history step values, and a
