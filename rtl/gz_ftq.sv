@@ -447,7 +447,24 @@ module gz_ftq #(
   // fetch, mistaint and restart reads
   logic  [VaddrW-1:LineOffW] ahead_line;
   meta_t                     ahead_meta;
-  meta_t                     read_meta;
+
+  // The allocation of this cycle is passed on to the read ahead entry by
+  // entry, where the tail compare needs no restart index, so the late
+  // one-hot select of the restart entry is the last step.
+  logic  [VaddrW-1:LineOffW] ahead_entry_line[Entries];
+  meta_t                     ahead_entry_meta[Entries];
+
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (alloc_i && base_tail == gz_ftq_idx_t'(entry)) begin
+        ahead_entry_line[entry] = alloc_block_i.start_pc[VaddrW-1:LineOffW];
+        ahead_entry_meta[entry] = alloc_meta_i;
+      end else begin
+        ahead_entry_line[entry] = block_q[entry].start_pc[VaddrW-1:LineOffW];
+        ahead_entry_meta[entry] = meta_q[entry];
+      end
+    end
+  end
 
   always_comb begin
     fetch_block_o  = '0;
@@ -455,7 +472,6 @@ module gz_ftq #(
     peek_priv_o    = '{default: PrivU};
     ahead_line     = '0;
     ahead_meta     = '0;
-    read_meta      = '0;
     restart_pred_o = '0;
     for (int entry = 0; entry < Entries; entry++) begin
       fetch_block_o = fetch_block_o | (block_q[entry] & {$bits(block_t) {fetch_select[entry]}});
@@ -465,33 +481,21 @@ module gz_ftq #(
         peek_priv_o[peek] = gz_priv_e'(peek_priv_o[peek] |
                                        (block_q[entry].priv & {PrivW{peek_select[peek][entry]}}));
       end
-      ahead_line = ahead_line | (block_q[entry].start_pc[VaddrW-1:LineOffW] &
-                                 {(VaddrW - LineOffW){ahead_select[entry]}});
-      ahead_meta = ahead_meta | (meta_q[entry] & {$bits(meta_t) {ahead_select[entry]}});
-      read_meta = read_meta | (meta_q[entry] & {$bits(meta_t) {read_select[entry]}});
+      ahead_line = ahead_line | (ahead_entry_line[entry] & {(VaddrW - LineOffW){ahead_select[entry]}});
+      ahead_meta = ahead_meta | (ahead_entry_meta[entry] & {$bits(meta_t) {ahead_select[entry]}});
       restart_pred_o = restart_pred_o | (pred_q[entry] & {$bits(pred_t) {restart_select[entry]}});
     end
   end
 
   // The line and metadata of the restart entry are read a cycle ahead, with
   // the allocation of that cycle passed on, because the return stack repair
-  // of the restart cycle starts from them. The entry of a mistaint comes from
-  // the read at its own index, which keeps the age compare that picks the
-  // winner off the read select.
+  // of the restart cycle starts from them.
   logic  [VaddrW-1:LineOffW] restart_line_q;
   meta_t                     restart_meta_q;
 
   always_ff @(posedge clk_i) begin
-    if (alloc_i && base_tail == restart_ahead_idx_i) begin
-      restart_line_q <= alloc_block_i.start_pc[VaddrW-1:LineOffW];
-      restart_meta_q <= alloc_meta_i;
-    end else if (restart_ahead_read_i) begin
-      restart_line_q <= read_line_o;
-      restart_meta_q <= read_meta;
-    end else begin
-      restart_line_q <= ahead_line;
-      restart_meta_q <= ahead_meta;
-    end
+    restart_line_q <= ahead_line;
+    restart_meta_q <= ahead_meta;
   end
 
   assign restart_line_o = restart_line_q;
@@ -612,10 +616,9 @@ module gz_ftq #(
   else $error("gz_ftq: registered restart entry or full test disagrees with the restart");
 
   a_ahead_select :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   restart_ahead_hot_i === (restart_ahead_read_i ? '0 : entry_select(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restart_ahead_hot_i === entry_select(
       restart_ahead_idx_i
-  )) && (!restart_ahead_read_i || read_idx_i == restart_ahead_idx_i))
+  ) && (!restart_ahead_read_i || read_idx_i == restart_ahead_idx_i))
   else $error("gz_ftq: one-hot entry of the next restart disagrees with its index");
 
   a_restart_read :
