@@ -617,7 +617,15 @@ listed in the following table.
        ``top_mistaint_x0_interrupt``
 
 9 Code Review after the Release-Blocker Round
-===============================.. list-table::
+=============================================
+
+The make ci run of the build after the replay, cut, page-crossing and layout
+round was read, with every throughput log and cycle account, the known-issues
+list, the taint ratio script, the fill buffer's user tracking, the return
+stack's repair and clear, the merge stage's intake and cut and the micro-op
+cache column checks. The findings are listed in the following table.
+
+.. list-table::
    :header-rows: 1
    :widths: 6 30 8 30 26
 
@@ -812,9 +820,13 @@ listed in the following table.
        ``uopc_merge_cut``, ``top_uopc_mispredict_latency``,
        ``top_mispredict_latency``
 
-
 10 Review of the Revised Plan after the Release-Blocker Round
-===============================================.. list-table::
+=============================================================
+
+The changes above were checked against the requirements. The findings are
+listed in the following table.
+
+.. list-table::
    :header-rows: 1
    :widths: 6 30 8 30 26
 
