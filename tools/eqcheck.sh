@@ -64,7 +64,25 @@ case ${option[kind]} in
     gatesyn ref --top "${option[top]}" "${defines[@]}" "${boxes[@]}" -F "${option[list]}" \
       -o in/ref.v --findings in/ref.findings > ref.log 2>&1 || \
       { echo "eqcheck.sh: reference not written, log in $work/ref.log" >&2; exit 4; }
+    # The stages instantiate the macros without declaring them, and the
+    # checker leaves out every stage that it cannot link, so the boxes of the
+    # reference are added to each stage that has none of its own.
     cp -al "${option[stages]}" in/stages
+    mapfile -t box_names < <(sed -n 's/^module \([A-Za-z0-9_$]*\).*/\1/p' in/ref.v.boxes)
+    if [ ${#box_names[@]} -gt 0 ]; then
+      for stage in in/stages/*.v; do
+        gzip -cdf "$stage" > in/stage.tmp
+        grep -qE "^module ($(IFS='|'; echo "${box_names[*]}"))\b" in/stage.tmp && { rm in/stage.tmp; continue; }
+        cat in/ref.v.boxes >> in/stage.tmp
+        rm "$stage"
+        if gzip -t "${option[stages]}/$(basename "$stage")" 2> /dev/null; then
+          gzip -1 -c in/stage.tmp > "$stage"
+        else
+          mv in/stage.tmp "$stage"
+        fi
+        rm -f in/stage.tmp
+      done
+    fi
     # an x of the reference may take any value where the sources leave one open
     golden_x=free
     if grep -qE '^(x|undriven|full_case|parallel_case)\b' in/ref.findings; then
