@@ -66,23 +66,39 @@ case ${option[kind]} in
       { echo "eqcheck.sh: reference not written, log in $work/ref.log" >&2; exit 4; }
     # The stages instantiate the macros without declaring them, and the
     # checker leaves out every stage that it cannot link, so the boxes of the
-    # reference are added to each stage that has none of its own.
+    # reference are added to each stage that has none of its own. A packed
+    # stage keeps its own gzip header, whose time field holds the length of
+    # the text as read, so that field grows by the length of the boxes.
     cp -al "${option[stages]}" in/stages
-    mapfile -t box_names < <(sed -n 's/^module \([A-Za-z0-9_$]*\).*/\1/p' in/ref.v.boxes)
-    if [ ${#box_names[@]} -gt 0 ]; then
-      for stage in in/stages/*.v; do
-        gzip -cdf "$stage" > in/stage.tmp
-        grep -qE "^module ($(IFS='|'; echo "${box_names[*]}"))\b" in/stage.tmp && { rm in/stage.tmp; continue; }
-        cat in/ref.v.boxes >> in/stage.tmp
-        rm "$stage"
-        if gzip -t "${option[stages]}/$(basename "$stage")" 2> /dev/null; then
-          gzip -1 -c in/stage.tmp > "$stage"
-        else
-          mv in/stage.tmp "$stage"
-        fi
-        rm -f in/stage.tmp
-      done
-    fi
+    python3 - in/ref.v.boxes in/stages/*.v <<'PYTHON' || { echo "eqcheck.sh: boxes not added to the stages" >&2; exit 5; }
+import gzip, os, re, struct, sys, zlib
+
+boxes = open(sys.argv[1], "rb").read()
+names = re.findall(rb"^module ([A-Za-z0-9_$]+)", boxes, re.M)
+if names:
+    declared = re.compile(rb"^module (" + b"|".join(map(re.escape, names)) + rb")\b", re.M)
+    for stage in sys.argv[2:]:
+        raw = open(stage, "rb").read()
+        packed = raw[:2] == b"\x1f\x8b"
+        text = gzip.decompress(raw) if packed else raw
+        if declared.search(text):
+            continue
+        text += boxes
+        if packed:
+            flags = raw[3]
+            if flags & ~0x10:
+                sys.exit(f"eqcheck.sh: {stage}: gzip header flags {flags:#x} not read")
+            head_end = raw.index(b"\0", 10) + 1 if flags & 0x10 else 10
+            length = struct.unpack("<I", raw[4:8])[0] + len(boxes)
+            head = raw[:4] + struct.pack("<I", length) + raw[8:head_end]
+            deflate = zlib.compressobj(6, zlib.DEFLATED, -15)
+            body = deflate.compress(text) + deflate.flush()
+            text = head + body + struct.pack("<II", zlib.crc32(text), len(text) & 0xFFFFFFFF)
+        # a new file, so the hard link to the synthesis folder is left alone
+        with open(stage + ".new", "wb") as out:
+            out.write(text)
+        os.replace(stage + ".new", stage)
+PYTHON
     # an x of the reference may take any value where the sources leave one open
     golden_x=free
     if grep -qE '^(x|undriven|full_case|parallel_case)\b' in/ref.findings; then
