@@ -1126,12 +1126,58 @@ each with ``EQ_BUDGET=1800`` and four threads.
      - equivalent, 15 s
    * - gz_uopc
      - reduced
-     - failed: no answer within 480 s (``EQ_BUDGET=480``, exit 2)
-     - equivalent, 49 s
+     - equivalent, 1,041 s (``EQ_BUDGET=3600``, section 7.1)
+     - equivalent, 49 s (earlier netlist)
 
 The inner stages of synthesis instantiate the macros without declaring
-them, so the checker reads none of them as hints in a unit with macros, and
-says so in its log.
+them, and the checker leaves out every stage that it cannot link, so the
+stages of a unit with macros guided no proof before this round. The
+equivalence script now adds the black-box declarations of the reference to
+a copy of each stage, as described in ``tools/README.rst``. The checker's
+log names each stage that it leaves out, and its report says whether the
+stages served.
+
+7.1 Micro-op cache
+------------------
+
+gz_uopc is proved at the reduced size on its synthesized netlist of
+499,762 cells, 113,813 of them flip-flops, with 48 fakeram7_64x256 and 27
+fakeregfile_64x64 macros compared at their pins
+(``make SIZE=reduced synth-gz_uopc`` on the RTL of commit 702e123). An
+earlier proof had given no answer within 480 s (``EQ_BUDGET=480``). Two
+runs of ``make equiv-gz_uopc`` with the default budget of 3,600 s and four
+threads were made on this netlist, on a machine shared with other jobs, and
+both ended with exit 0, as the following table shows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Stages as hints
+     - Result
+     - Wall time
+     - CPU time
+     - Peak memory
+   * - none read (macros undeclared)
+     - equivalent
+     - 705 s
+     - 1,532 s
+     - 4.3 GB
+   * - all 32 read
+     - equivalent
+     - 1,041 s
+     - 1,795 s
+     - 10.1 GB
+
+In the first run the target printed no verdict line, because the script
+was edited while the job ran, so its figures are read from the checker's
+report (``report.json``). The second run is the method of record. Its log
+names no stage as left out, and its report says that the stages served.
+Each proof compared 5,849 output bits and 16,608 macro pins, with 22,457
+compare points in all. With the stages read the proof took longer and
+twice the memory on that machine, so the stages did not shorten it, and the
+proof on the final RTL must be run with the full budget of 3,600 s. A proof
+by submodules was not needed and was not set up.
 
 8 Gate-level run
 ================
@@ -1150,9 +1196,8 @@ model.
 
 The following steps were not run, and no figure above rests on them.
 
-- A second layout of gz_uopc to clear its router violation, and a proof of
-  gz_uopc against its RTL with the full budget, for lack of time in this
-  round.
+- A second layout of gz_uopc to clear its router violation, for lack of
+  time in this round.
 - A layout of gz_ifu. The whole design is laid out by its units, and its
   product-size layout was stopped twice by the machine's memory in an
   earlier round.
