@@ -1127,7 +1127,7 @@ each with ``EQ_BUDGET=1800`` and four threads.
    * - gz_uopc
      - reduced
      - equivalent, 1,041 s (``EQ_BUDGET=3600``, section 7.1)
-     - equivalent, 49 s (earlier netlist)
+     - equivalent, 81 s (section 7.1)
 
 The inner stages of synthesis instantiate the macros without declaring
 them, and the checker leaves out every stage that it cannot link, so the
@@ -1178,6 +1178,16 @@ compare points in all. With the stages read the proof took longer and
 twice the memory on that machine, so the stages did not shorten it, and the
 proof on the final RTL must be run with the full budget of 3,600 s. A proof
 by submodules was not needed and was not set up.
+
+The same netlist was then laid out with ``make pnr-gz_uopc`` on four cores
+(2,101 s in the flow). It routes every net with no router violation, but
+misses setup at WC by 535.1 ps (``f2_q[4151]`` to ``ready_o``, 41 cells)
+and hold at WC by 0.9 ps (a read pin of a fakeram7_64x256 macro into
+``f2_q[1404]``), so the target fails, and section 6.4 still gives the
+earlier layout. The routed netlist of 799,895 cells was proved against the
+synthesized one in 81 s, with four threads, by the layout job of
+``make equiv-gz_uopc``, run alone through the equivalence script so that
+the RTL proof was not repeated.
 
 8 Gate-level run
 ================
