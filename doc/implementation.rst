@@ -1146,8 +1146,10 @@ fakeregfile_64x64 macros compared at their pins
 (``make SIZE=reduced synth-gz_uopc`` on the RTL of commit 702e123). An
 earlier proof had given no answer within 480 s (``EQ_BUDGET=480``). Two
 runs of ``make equiv-gz_uopc`` with the default budget of 3,600 s and four
-threads were made on this netlist, on a machine shared with other jobs, and
-both ended with exit 0, as the following table shows.
+threads were made on this netlist, on a machine shared with other jobs. In
+both the RTL proof ended with exit 0, as the following table shows, and the
+target still failed, because no routed netlist of it existed yet. The wall
+time is that of the target's RTL job.
 
 .. list-table::
    :header-rows: 1
