@@ -1370,15 +1370,43 @@ each with ``EQ_BUDGET=1800`` and four threads.
      - equivalent, 15 s
    * - gz_uopc
      - reduced
-     - failed: no answer within 480 s (``EQ_BUDGET=480``, exit 2)
-     - equivalent, 49 s
+     - equivalent, 705 s (``EQ_BUDGET=3600``, section 7.1)
+     - equivalent, 81 s (section 7.1)
 
 The row of gz_tage was proved again by ``make equiv-gz_tage``, with the
 default budget and threads, on commit 1337a71 and on its layout of section
-6.4. The inner
-stages of synthesis instantiate the macros without declaring
+6.4. The inner stages of synthesis instantiate the macros without declaring
 them, so the checker reads none of them as hints in a unit with macros, and
 says so in its log.
+
+7.1 Micro-op cache
+------------------
+
+gz_uopc is proved at the reduced size on its synthesized netlist of
+499,762 cells, 113,813 of them flip-flops, with 48 fakeram7_64x256 and 27
+fakeregfile_64x64 macros compared at their pins
+(``make SIZE=reduced synth-gz_uopc`` on the RTL of commit 702e123). An
+earlier proof had given no answer within 480 s (``EQ_BUDGET=480``). With
+the default budget of 3,600 s and four threads, on a machine shared with
+other jobs, ``make equiv-gz_uopc`` proved the RTL against the netlist in
+705 s of wall time (1,532 s of CPU time, 4.3 GB at most), comparing 5,849
+output bits and 16,608 macro pins, with 22,457 compare points in all. The
+target printed no verdict line in that run, because its script was edited
+while the job ran, so these figures are read from the checker's report. A
+trial that declared the macros in a copy of each stage let the checker read
+all 32 stages as hints, but the proof then took 1,041 s and 10.1 GB, so the
+stages are left as they are. The proof on the final RTL needs the full
+budget of 3,600 s. A proof by submodules was not needed and was not set up.
+
+The same netlist was then laid out with ``make pnr-gz_uopc`` on four cores
+(2,101 s in the flow). It routes every net with no router violation, but
+misses setup at WC by 535.1 ps (``f2_q[4151]`` to ``ready_o``, 41 cells)
+and hold at WC by 0.9 ps (a read pin of a fakeram7_64x256 macro into
+``f2_q[1404]``), so the target fails, and section 6.4 still gives the
+earlier layout. The routed netlist of 799,895 cells was proved against the
+synthesized one in 81 s, with four threads, by the layout job of
+``make equiv-gz_uopc``, run alone through the equivalence script so that
+the RTL proof was not repeated.
 
 8 Gate-level run
 ================
@@ -1397,9 +1425,8 @@ model.
 
 The following steps were not run, and no figure above rests on them.
 
-- A second layout of gz_uopc to clear its router violation, and a proof of
-  gz_uopc against its RTL with the full budget, for lack of time in this
-  round.
+- A second layout of gz_uopc to clear its router violation, for lack of
+  time in this round.
 - A layout of gz_ifu. The whole design is laid out by its units, and its
   product-size layout was stopped twice by the machine's memory in an
   earlier round.
