@@ -22,7 +22,7 @@ The tests below fail and stay in the suite.
    * - Test
      - Reason
    * - ``top_uopc_ipc_hot_1``, ``top_uopc_ipc_hot_3``,
-       ``top_uopc_ipc_wide_2``, ``top_uopc_ipc_fused_1``,
+       ``top_uopc_ipc_fused_1``,
        ``top_uopc_ipc_fused_2``
      - the micro-op cache throughput target is missed on some kernels whose
        bound allows it, a kernel with a lower bound misses 95 per cent of
@@ -103,13 +103,14 @@ The items below are measured or run, and miss or are only partly done.
      - Status
    * - Micro-op cache throughput, 7.2 micro-ops a cycle
      - missed after five attempts. Measured from pass ceil(24 / L) + 4 over
-       at least 32 passes, 10 of the 125 kernels of the eight throughput
-       tests whose bound reaches 7.2 miss it (13 before this round's build
-       fixes). ``top_uopc_ipc_wide_1``, ``_rvc_1`` and ``_rvc_2`` reach it
-       on every kernel and pass, and ``top_xpage_hot_loop`` gives 7.24. The
-       three kernels with a lower bound still miss 95 per cent of it. The
-       kernels that miss are listed with their causes in the table after
-       this one
+       at least 32 passes, 7 of the 125 kernels of the eight throughput
+       tests whose bound reaches 7.2 miss it (13 at the start of this
+       round), the worst s170_a44 of ``top_uopc_ipc_hot_3`` at 2.73.
+       ``top_uopc_ipc_wide_1``, ``_wide_2``, ``_rvc_1`` and ``_rvc_2``
+       reach it on every kernel and pass, and ``top_xpage_hot_loop`` gives
+       7.40. Two of the six kernels with a lower bound miss 95 per cent of
+       it. The kernels that miss are listed with their causes in the
+       table after this one
    * - Taint policy on against off, hot loop
      - met. Every kernel of the eight throughput programs gives the same
        figure with the policy on as with it off (``top_taint_ratio_hotloop_1``
@@ -193,7 +194,7 @@ kernel but s170_a44 and s220_a08 misses in the cache in its window.
    * - ``top_uopc_ipc_hot_1``
      - s040_a44
      - 6.67
-     - 4
+     - 3
      - 68 of 204 cycles are short packets at block ends, half after the
        loop's taken branch and half at a line end
    * - ``top_uopc_ipc_hot_1``
@@ -228,36 +229,21 @@ kernel but s170_a44 and s220_a08 misses in the cache in its window.
    * - ``top_uopc_ipc_hot_3``
      - s220_a08
      - 4.82
-     - 3
-     - as s170_a44, with the run of crossing blocks across a page. It
-       leaves the cache path in 35 passes
-   * - ``top_uopc_ipc_wide_2``
-     - s024_a60
-     - 6.11
-     - 9
-     - a full FTQ with no block left to fetch in 45 of 220 cycles
-   * - ``top_uopc_ipc_fused_1``
-     - s032_a16
-     - 6.83
-     - 3
-     - 39 of 209 cycles wait for a packet still in the lookup
-   * - ``top_uopc_ipc_fused_2``
-     - s040_a52
-     - 6.94
-     - 3
-     - a full FTQ in 29 and short packets at line ends in 30 of 201 cycles
+     - never
+     - as s170_a44, with the run of crossing blocks across a page
    * - ``top_uopc_ipc_fused_2``
      - s048_a48
      - 6.88
      - 3
-     - 47 of 252 cycles are short packets at block ends, 14 wait for the
-       lookup
+     - 47 of 252 cycles are short packets at block ends, 14 wait for a
+       packet still in the lookup
 
-The kernels with a bound below 7.2 miss 95 per cent of it as follows, all by
-short packets, packets in the lookup and a full FTQ: s024_a56 of
-``top_uopc_ipc_fused_1`` gives 5.13 against 6.17 (bound 6.50), and s024_a60
-and s032_a56 of ``top_uopc_ipc_fused_2`` give 5.38 against 6.41 (bound 6.75)
-and 5.35 against 6.08 (bound 6.40).
+The kernels with a bound below 7.2 that miss 95 per cent of it do so by
+short packets at line ends and packets still in the lookup: s024_a56 of
+``top_uopc_ipc_fused_1`` gives 5.44 against 6.17 (bound 6.50, 59 and 44 of
+277 cycles), and s032_a56 of ``top_uopc_ipc_fused_2`` gives 5.62 against
+6.08 (bound 6.40, 86 and 29 of 245 cycles). The figures of this table are
+from ``make test`` on the final build of this round.
 
 1.4 Weaknesses
 --------------
