@@ -85,26 +85,11 @@ module gz_nextpc_p2
   // older hit ends: no older non-conditional, no older conditional with slot
   // 0 taken, and no two older conditionals. This keeps each hit's test to
   // masked ORs of the older hits.
-  logic [Hits-1:0] first_cond;
-  logic [Hits-1:0] second_cond;
-  logic [Hits-1:0] first_end;
-  logic [Hits-1:0] cond_stop;
-  logic [Hits-1:0] in_block;
-
-  // one bit set, found by a tree of any and several
-  function automatic logic exactly_one(input logic [Hits-1:0] bits);
-    logic [Hits-1:0] any;
-    logic [Hits-1:0] several;
-    any     = bits;
-    several = '0;
-    for (int stride = 1; stride < Hits; stride = 2 * stride) begin
-      for (int low = 0; low + stride < Hits; low += 2 * stride) begin
-        several[low] = several[low] || several[low+stride] || (any[low] && any[low+stride]);
-        any[low]     = any[low] || any[low+stride];
-      end
-    end
-    return any[0] && !several[0];
-  endfunction
+  logic [     Hits-1:0] first_cond;
+  logic [     Hits-1:0] second_cond;
+  logic [     Hits-1:0] first_end;
+  logic [     Hits-1:0] cond_stop;
+  logic [     Hits-1:0] in_block;
 
   // While TAGE sweeps its tables after reset, conditionals are predicted not
   // taken and every other kind of branch is predicted from the BTB.
@@ -124,7 +109,7 @@ module gz_nextpc_p2
       older_cond[a] = 1'b0;
       older_other[a] = 1'b0;
       no_older_cond = older_cond == '0;
-      one_older_cond = exactly_one(older_cond);
+      one_older_cond = gz_exactly_one_hit(older_cond);
       first_cond[a] = cond[a] && no_older_cond;
       second_cond[a] = cond[a] && one_older_cond;
       blocked = older_other != '0 || (taken[0] && !no_older_cond) ||

@@ -887,4 +887,19 @@ package gz_pkg;
     return gz_ftq_at_or_after(pos.ftq_idx, cut_last.ftq_idx, head);
   endfunction
 
+  // one bit of a BTB answer's hits set, found by a tree of any and several
+  function automatic logic gz_exactly_one_hit(input logic [BtbHits-1:0] bits);
+    logic [BtbHits-1:0] any;
+    logic [BtbHits-1:0] several;
+    any     = bits;
+    several = '0;
+    for (int stride = 1; stride < BtbHits; stride = 2 * stride) begin
+      for (int low = 0; low + stride < BtbHits; low += 2 * stride) begin
+        several[low] = several[low] || several[low+stride] || (any[low] && any[low+stride]);
+        any[low]     = any[low] || any[low+stride];
+      end
+    end
+    return any[0] && !several[0];
+  endfunction
+
 endpackage

@@ -130,20 +130,6 @@ module gz_tage_base #(
   // and the rank only selects.
   localparam int unsigned BankWays = Hits / Banks;
 
-  function automatic logic exactly_one(input logic [Hits-1:0] bits);
-    logic [Hits-1:0] any;
-    logic [Hits-1:0] several;
-    any     = bits;
-    several = '0;
-    for (int stride = 1; stride < Hits; stride = 2 * stride) begin
-      for (int low = 0; low + stride < Hits; low += 2 * stride) begin
-        several[low] = several[low] || several[low+stride] || (any[low] && any[low+stride]);
-        any[low]     = any[low] || any[low+stride];
-      end
-    end
-    return any[0] && !several[0];
-  endfunction
-
   gz_half_off_t [Hits-1:0] offset;
   logic         [Hits-1:0] cond;
   ctr_t         [Hits-1:0] hit_ctr;
@@ -168,7 +154,7 @@ module gz_tage_base #(
           older_cond[b] = cond[b] && (offset[b] < offset[a] || (offset[b] == offset[a] && b < a));
       end
       first_cond[a]  = cond[a] && older_cond == '0;
-      second_cond[a] = cond[a] && exactly_one(older_cond);
+      second_cond[a] = cond[a] && gz_exactly_one_hit(older_cond);
     end
   end
 
