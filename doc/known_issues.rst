@@ -53,6 +53,16 @@ The tests below fail and stay in the suite.
        restart is served from the micro-op cache (section 1.4, one BTB owner
        for each branch). The second switches on every eighth pass, and its
        224 restarts from the micro-op cache all take 8 cycles
+   * - ``top_pred_domain_switch``
+     - passes in the simulator (seeds 1 to 7 were run), but fails in the
+       Verilator build of ``make coverage``, whose random back-end timing
+       differs: 36 BTB lookups after a flushing domain switch match an entry
+       of another domain, though none hits, because the domain takes part in
+       every tag match. An entry of the old domain therefore survives or is
+       written after the flush, most likely by the training of a block
+       committed before the switch. The cause was not found in this round.
+       The test is listed so that the coverage run reports it as a known
+       issue, and its cover point ``flushed_no_foreign`` is waived there
    * - ``top_weak_ras_repair``
      - a limit of the top-of-stack checkpoint and overwrite repair that the
        requirements name: a wrong path that pops twice and pushes once leaves
@@ -282,6 +292,12 @@ mended.
        in gz_ifu and the taint bench check that no kill covers them. The
        taint proofs hold ``kill_i`` low, so the lane drop is checked by
        simulation only
+   * - Rewind held back by a cut, then a new rewind
+     - a rewind that a cut holds back is replaced by a new rewind of the
+       same cycle only when the new one names an older block (Design Review,
+       CR-26), but no top-level program sends the second rewind in the cycle
+       after the held one (cover point ``cut_rewind_then_rewind``), so the
+       rule is not exercised at the top level
    * - Correction from a passed copy
      - a decoded copy picked by the aligner in the cycle the FTQ head passes
        its block can still raise a correction of that block. Dropping it

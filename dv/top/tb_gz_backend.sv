@@ -114,6 +114,7 @@ module tb_gz_backend
   int              committed;
   bit              started;
   bit              finished;
+  bit              reported;
   bit              run_loaded;
   longint unsigned last_progress;
   longint unsigned start_cycle;
@@ -426,11 +427,13 @@ module tb_gz_backend
     return wanted;
   endfunction
 
+  // The report runs once, at the end of the cycle that finished the run,
+  // because the simulator copies a function into every caller and the report
+  // is large.
   function automatic void finish_run(input string reason);
     if (finished) return;
     finished = 1;
     if (reason != "") fail(reason);
-    report();
   endfunction
 
   // ===========================================================================
@@ -2048,6 +2051,10 @@ module tb_gz_backend
       step();
     end else if (!finished) begin
       finish_run("");
+    end
+    if (finished && !reported) begin
+      reported = 1;
+      report();
     end
 
     uop_ready_o <= ready_reg;
