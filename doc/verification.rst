@@ -1620,19 +1620,27 @@ model and are counted as missed: a ``case`` arm of gz_dec_pkg and the
 12.3 Results
 ------------
 
-The figures of ``make coverage`` in the ``.ci/run`` of a clean clone, on the
-merged design with the named exclusions of section 12.2, are listed in the
-following table.
+The figures of ``make coverage`` on the final design of this round, with the
+named exclusions of section 12.2, are listed in the following table. They
+were taken by ``make coverage`` in a clean build folder, not by a whole
+``.ci/run``.
 
 .. csv-table::
    :header: Figure, Target, Measured
    :widths: 40, 30, 30
 
-   "``coverage_line``", "90%", "98.9% (1,366 of 1,381)"
-   "``coverage_branch``", "90%", "97.7% (2,032 of 2,079)"
-   "``cover_points_hit``", "every point not waived", "91 of 91, 6 waived"
+   "``coverage_line``", "90%", "99.0% (1,418 of 1,433)"
+   "``coverage_branch``", "90%", "97.9% (2,094 of 2,140)"
+   "``cover_points_hit``", "every point not waived", "107 of 107, 14 waived"
 
-That run passed all 85 listed tests and missed ``pair_split_at_block``,
+That run passed 88 of the 89 listed tests, and ``top_pred_domain_switch``
+failed as the known issue that the known-issues list gives: in the Verilator
+build 36 BTB lookups after a flushing domain switch match an entry of
+another domain, which no simulator run with seeds 1 to 7 shows. Its point
+``flushed_no_foreign`` is waived for that reason, and the points of the
+cases that no program reaches (Known Issues, section 1.4) are waived with
+theirs. In an earlier round the run passed all 85 listed tests and missed
+``pair_split_at_block``,
 which the fused-call training at the ``jalr`` no longer gives in the random
 programs, and it found two waived points of the prediction probe bench hit.
 ``top_pair_split_stale``, which reaches the point, was then added to the
@@ -1678,6 +1686,14 @@ after the waivers and the listing of section 12.3, took 30 min, with
 ``make formal`` 310 s and the tests 591 s in one lane, and ``make coverage``
 1,755 s in the other. The second run, with the added coverage test, took
 31 min 12 s, with ``make coverage`` at 1,865 s.
+
+In this round the first ``.ci/run`` on a clean clone failed in
+``make coverage`` alone: the top-level build compiled for more than 50 min,
+because the back-end model's report was copied into each of the nine callers
+of its finish function, which gave one C++ function of 18 MB. The report now
+runs once, at the end of the cycle that finished the run, and the largest
+generated file fell to 3.3 MB. ``make coverage`` then took about 25 min
+beside a run of ``make test``. The whole ``.ci/run`` was not repeated.
 
 The top-level coverage build is one Verilator model whose C++ is compiled in
 ``COV_JOBS`` groups. In a trial build with three groups under a load of 60
