@@ -204,7 +204,8 @@ module gz_guard #(
 
       // a fetch fault outranks the landing-pad fault, an illegal encoding does not
       checked = (lane == 0) ? jump_wait_q : lpad_jump[(lane+Lanes-1)%Lanes];
-      pass               = (uop.op == OpLpad && !uop.exc_valid) ||
+      // a landing pad off a 4-byte boundary is no landing pad
+      pass               = (uop.op == OpLpad && !uop.exc_valid && uop.pc[1:0] == 2'b00) ||
                            (uop.exc_valid && uop.exc_cause != CauseIllegal);
       lpad_bad[lane] = bundle_i.valid[lane] && checked && !pass;
     end

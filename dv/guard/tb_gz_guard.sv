@@ -99,6 +99,7 @@ module tb_gz_guard;
   int unsigned released_late;
   int unsigned held_mispredicts;
   int unsigned fault_passes;
+  int unsigned misaligned_held;
   int unsigned illegal_held;
   int unsigned flushes;
   int unsigned resets;
@@ -198,12 +199,15 @@ module tb_gz_guard;
     // first micro-op after a jump that needs a landing pad
     if (m_wait) begin
       m_wait = 1'b0;
-      if ((uop.op == OpLpad && !uop.exc_valid) || (uop.exc_valid && uop.exc_cause != 5'd2)) begin
+      // Zicfilp takes a landing pad only on a 4-byte boundary
+      if ((uop.op == OpLpad && !uop.exc_valid && uop.pc[1:0] == 2'b00) ||
+          (uop.exc_valid && uop.exc_cause != 5'd2)) begin
         if (uop.exc_valid) fault_passes++;
         else lpad_passes++;
       end else begin
         holds++;
         if (uop.exc_valid) illegal_held++;
+        if (uop.op == OpLpad) misaligned_held++;
         m_closed   = 1'b1;
         m_hold_uop = model_fault(uop);
         if (m_jump_ok) begin
@@ -705,6 +709,7 @@ module tb_gz_guard;
     released_late     = 0;
     held_mispredicts  = 0;
     fault_passes      = 0;
+    misaligned_held   = 0;
     illegal_held      = 0;
     flushes           = 0;
     resets            = 0;
@@ -763,9 +768,9 @@ module tb_gz_guard;
     $display("FIGURE guard %s: fences by privilege %0d U, %0d S, %0d M", name, fences_u, fences_s,
              fences_m);
     $display(
-        "FIGURE guard %s: landing pads %0d passed, %0d fault passes, %0d held (%0d illegal), %0d released before, %0d after, %0d mispredicted",
-        name, lpad_passes, fault_passes, holds, illegal_held, released_early, released_late,
-        held_mispredicts);
+        "FIGURE guard %s: landing pads %0d passed, %0d fault passes, %0d held (%0d illegal, %0d misaligned), %0d released before, %0d after, %0d mispredicted",
+        name, lpad_passes, fault_passes, holds, illegal_held, misaligned_held, released_early,
+        released_late, held_mispredicts);
     $display(
         "FIGURE guard %s: %0d flushes, %0d resets, %0d first-cycle groups, %0d ready-low cycles, %0d dropped",
         name, flushes, resets, first_cycle_takes, ready_low, closed_drops);
@@ -781,7 +786,7 @@ module tb_gz_guard;
     end
     if (name inside {"random", "lpad", "backpressure", "reset"}) begin
       if (lpad_passes == 0 || holds == 0 || released_early == 0 || released_late == 0 ||
-          held_mispredicts == 0) begin
+          held_mispredicts == 0 || misaligned_held == 0) begin
         fail("a landing-pad case was never reached");
       end
     end
