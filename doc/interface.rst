@@ -526,9 +526,10 @@ trap in the following cycle.
 ------------------
 
 ``commit_i.ftq_idx`` names the FTQ entry of the oldest micro-op that the back
-end holds uncommitted, or, when it holds none, the entry of the youngest
-committed micro-op. Every entry older than it is retired and may be reused.
-It is 0 after reset and moves only towards younger entries. Every position
+end holds uncommitted, or, when it holds none after a commit, the entry of the
+youngest committed micro-op. Every entry older than it is retired and may be
+reused. It is 0 after reset and never moves back, so after a redirect that
+removes every micro-op the back end holds it stays where it was. Every position
 and FTQ index that the back end names on any port belongs to a micro-op it has
 received. A commit and a
 redirect in the same cycle both take effect.
@@ -554,12 +555,12 @@ position is allowed (a wrong-path branch resolved early), and the second one
 decides the path.
 
 Each redirect puts the return stack of its entry's privilege back to its
-state before that entry and applies the action of the instruction at the
-position: a mispredicted return pops, and a mispredicted indirect call pushes
-the address after the call (``pc`` plus 2 for ``c.jalr``, plus 4 for
-``jalr``, and plus 8 or, with ``c.jalr``, plus 6 from the ``pc`` of a fused
-``auipc``/``jalr`` pair). A
-trap also moves prediction to the stack of the new privilege.
+state before that entry. A resolution then applies the action of its branch:
+a mispredicted return pops, and a mispredicted indirect call pushes the
+address after the call (``pc`` plus 2 for ``c.jalr``, plus 4 for ``jalr``,
+and plus 8 or, with ``c.jalr``, plus 6 from the ``pc`` of a fused
+``auipc``/``jalr`` pair). A trap, surviving or not, applies no action. It
+moves prediction to the stack of the new privilege.
 
 The instruction at a redirect position is kept when it survives and removed
 when it does not. Its FTQ entry is cut after it (or before it), every younger
@@ -673,8 +674,9 @@ The unit keeps a taint bit for each integer and floating-point register, and
 x0 is never tainted. A micro-op's result is tainted when any of its valid
 source operands is tainted. A load's result is also tainted when the load was
 replayed after a mistaint. The results of ``lui``, ``auipc``, the fused
-``lui`` and ``addi``, and link values are never tainted. A micro-op without
-a result (a branch, a store) carries in ``taint`` the taint of its valid
+``lui`` and ``addi``, and link values are never tainted. The taint of a jump
+is that of its link, so it is never set. Any other micro-op without a result
+(a conditional branch, a store) carries in ``taint`` the taint of its valid
 sources, so that the back end sees what reached it. When
 ``TAINT_TRAP_ARGS`` is set, a trap whose new privilege is higher than the old
 one taints the integer registers selected by ``gztaintarg`` from the first
@@ -759,6 +761,9 @@ removes the line from the I-cache, the fill buffer and the micro-op cache, and
 closes any miss pending for that line: its data still reaches a fetch that was
 already waiting for it, but it is never installed and nothing joins it. A
 lookup that starts after cycle t misses on that line and requests it again.
+Each window is looked up on its own, so a 32-bit instruction that crosses
+from a window looked up before cycle t into one looked up after it can join
+old and new halves.
 
 10 Fetch, Translation and Cache Rules
 =====================================
@@ -854,8 +859,9 @@ that holds 4 KiB, 2 MiB, 1 GiB and 512 GiB pages with their ASID and global
 bit, and walks on a miss. A fetch is allowed when the address is canonical
 (Sv39: bits 63:39 equal bit 38, Sv48: bits 63:48 equal bit 47) and the leaf
 has V, X and A set, U set in U-mode and clear in S-mode, and a superpage PPN
-aligned to its size. Any other leaf gives a page fault. Faulting translations
-are not kept.
+aligned to its size. Any other leaf gives a page fault. A leaf with W set and
+R clear, or with any of bits 63:54 set, gives a page fault as well. Faulting
+translations are not kept.
 
 ``sfence.vma`` without operands flushes every entry. With an address only it
 flushes the entries that map that address, with an ASID only the non-global
