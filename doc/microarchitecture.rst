@@ -384,12 +384,13 @@ keeps them.
   over a merge buffer, which would have to cover the rows trained while an
   FTQ of blocks waits, and over a read at training, which needs a second
   read port or a second copy of the base.
-- A fetch block ends at its first predicted-taken branch, right after its
-  second conditional branch, or at the end of its line. Only its first two
-  conditional branches get a TAGE direction, so a third conditional in a line
-  is predicted by the slots of the next block. BTB and micro-BTB entries, FTQ
-  records, decode corrections and resolutions carry the length of the branch
-  (``gz_cfi_len_e``), from which the fall-through address is formed.
+- A fetch block ends at its first predicted-taken branch, right after the
+  second conditional branch that the BTB holds, or at the end of its line.
+  Only the first two conditional branches that the BTB holds get a TAGE
+  direction, so a third conditional in a line is predicted by the slots of
+  the next block. BTB and micro-BTB entries, FTQ records, decode corrections
+  and resolutions carry the length of the branch (``gz_cfi_len_e``), from
+  which the fall-through address is formed.
 - A call pushes the address after it, ``pc`` plus 2, 4 or 8 for a compressed
   call, a 32-bit call and a fused ``auipc`` and ``jalr`` pair, whether it was
   predicted, found by a decode correction or resolved by the back end. The
@@ -407,12 +408,12 @@ keeps them.
 8 Throughput Budget
 ===================
 
-A fetch block ends at the end of its 64-byte line or at its first
-predicted-taken branch, and fetch takes one block a cycle. A hot loop of N
-micro-ops that takes one block for each of the L lines it touches can
-therefore deliver min(8, N/L) micro-ops a cycle from the micro-op cache,
-which must reach 7.2 wherever that bound is 7.2 or more. The micro-op cache
-is built for it with the following rules, which the gz_uopc section details:
+A fetch block ends at the end of its 64-byte line at the latest (section 7),
+and fetch takes one block a cycle. A hot loop of N micro-ops that takes one
+block for each of the L lines it touches can therefore deliver min(8, N/L)
+micro-ops a cycle from the micro-op cache, which must reach 7.2 wherever that
+bound is 7.2 or more. The micro-op cache is built for it with the following
+rules, which the gz_uopc section details:
 
 - One lookup serves a whole block, up to four lines and 32 micro-ops, and M
   drains it eight a cycle while F2 holds it for its second packet.
@@ -423,7 +424,11 @@ is built for it with the following rules, which the gz_uopc section details:
   takes two lines a cycle and holds the lines of one commit delay at the
   legacy rate.
 - A hot loop whose lines are all written runs from the cache from its next
-  pass, and must never run slower than on the legacy path alone.
+  pass, and must never run slower than on the legacy path alone. A loop with
+  a run of blocks that each fall through from an instruction crossing into
+  the next line does neither. It returns to the decode path in every pass and
+  takes about two cycles a pass more than on the legacy path alone, a miss
+  that the known-issues list gives in section 1.3.
 
 The FTQ holds a block from prediction to commit plus one training cycle, so
 one block a cycle is sustained while 9 + D + 1 <= 24, where 9 is the number
