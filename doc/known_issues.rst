@@ -121,6 +121,13 @@ The items below are measured or run, and miss or are only partly done.
        7.40. Two of the six kernels with a lower bound miss 95 per cent of
        it. The kernels that miss are listed with their causes in the
        table after this one
+   * - Hot loop no slower than on the legacy path alone
+     - missed by a loop with a run of blocks that each fall through from an
+       instruction crossing into the next line. Such a loop returns to the
+       decode path in every pass (section 1.4, runs of crossing blocks) and
+       takes about two cycles a pass more than on the legacy path alone, 29
+       against 27 cycles for five lines. The figure comes from a trace of
+       that case, and no test measures it
    * - Taint policy on against off, hot loop
      - met. Every kernel of the eight throughput programs gives the same
        figure with the policy on as with it off (``top_taint_ratio_hotloop_1``
