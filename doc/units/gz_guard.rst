@@ -116,11 +116,12 @@ strength at each flush and keeps no checkpoint for each FTQ entry. A fence
 belongs to the position of its micro-op, so a redirect that removes the
 micro-op removes the fence with it, and a replay places it again.
 
-A load replayed after a mistaint reaches the unit with ``taint`` set even
-when other redirects came before it, because gz_taint keeps the replay until
-the load commits (gz_taint, section 6). Loads and jumps whose address
-register it feeds are therefore fenced on the replayed path as well, and the
-unit needs no state of its own for the replay.
+A load replayed after a mistaint reaches the unit with ``taint`` set. Any
+back-end redirect before the replayed load is delivered drops that mark, and
+the load fetched again then carries the taint of its sources (gz_taint,
+section 6). Loads and jumps whose address register the replayed load feeds
+are fenced on the replayed path as well, and the unit needs no state of its
+own for the replay.
 
 3.3 Policy timing
 -----------------
