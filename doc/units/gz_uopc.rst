@@ -353,7 +353,10 @@ its tags. The rules are these:
 Once the lines of a loop are all written, every block of its next pass hits.
 The pass that finds the first hit delivers it from the cache and returns to
 the cache path at the block behind it, so the loop runs from the cache from
-its next pass on. A return to the cache path costs the refetch of the block
+its next pass on. A loop with a run of blocks that each fall through from a
+crossing instruction is the exception when the held packets of the run fill
+the queue, because fetch then returns to the held block on the decode path in
+every pass. A return to the cache path costs the refetch of the block
 behind the hit (the rewind, the kill and three cycles until the block is in
 F2 again).
 The two paths cannot trade a block back and forth: a switch to decode
