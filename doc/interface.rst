@@ -703,9 +703,8 @@ younger micro-ops until every older branch has resolved.
 
 With landing pads enabled for the current privilege (``state_i``), the first
 micro-op of a block that was entered through a predicted jump through a
-register whose ``rs1`` is not x1, x5 or x7 must be a landing pad, as Zicfilp
-defines. If
-it is not, the unit holds that block until the jump resolves. A resolution
+register whose ``rs1`` is not x1, x5 or x7 must be a landing pad on a 4-byte
+boundary, as Zicfilp defines. If it is not, the unit holds that block until the jump resolves. A resolution
 without a mispredict releases it, and one with a mispredict redirects as
 usual. The jump's resolved state is kept with the block, so a resolution that
 arrived before the block reached the check releases it at once.

@@ -164,8 +164,11 @@ pad when it is a ``jalr`` (or fused ``auipc`` and ``jalr``) with
 ``pred_taken`` set whose jump register is not x1, x5 or x7. The jump register
 of the fused pair is its ``rd``. The micro-op after such a jump, in the same
 group or in the first lane of a later one, is checked. It passes when it is
-``OpLpad`` or a fetch-fault micro-op, whose fault has priority. Anything else,
-an illegal encoding included, fails the check.
+``OpLpad`` with bits 1:0 of its ``pc`` clear or a fetch-fault micro-op, whose
+fault has priority. Anything else, an illegal encoding and a landing pad off a
+4-byte boundary included, fails the check. The alignment rule is that of
+Zicfilp, and it keeps the tail of one instruction and the head of the next
+from passing as a landing pad.
 
 5.2 Hold and release
 --------------------
