@@ -47,6 +47,17 @@ $(eval $(call gz_top_test,top_lap_passed_correction,lap_cross_corr,1,+uop_ready=
   +snoop_lines=gz_lap_before:gz_lap_before+4 +snoop_every=613 \
   +require=correction_names_passed_block$(comma)decode_idle_over_lap$(comma)uopc_hit_block))
 
+# The block at gz_extra_block ends in a c.j at byte 62 that the BTB still
+# gives a length of 4, so fetch reads the first window of the next line, and
+# that line is snooped every 257 cycles. After each mispredict of the random
+# branch in front of it the block is delivered from the micro-op cache while
+# its extra window waits 150 to 200 cycles for the L2 at the head of the
+# fetch queue, and the loop behind it runs from the cache. The FTQ head must
+# be held for that window, with nothing lost or duplicated.
+$(eval $(call gz_top_test,top_lap_extra_window,lap_extra,1,+uop_ready=100 +commit_min=1 +commit_max=2 +resolve_max=2 \
+  +l2_lat_min=150 +l2_lat_max=200 +snoop_lines=gz_extra_block+40:gz_extra_block+41 +snoop_every=257 \
+  +require=ftq_head_held_for_copy$(comma)uopc_hit_block$(comma)periodic_snoop))
+
 # ------------------------------------------------------------------------------
 # Corners of the empty-stack cut
 # ------------------------------------------------------------------------------
