@@ -53,10 +53,23 @@ $(eval $(call gz_top_test,top_lap_passed_correction,lap_cross_corr,1,+uop_ready=
 # branch in front of it the block is delivered from the micro-op cache while
 # its extra window waits 150 to 200 cycles for the L2 at the head of the
 # fetch queue, and the loop behind it runs from the cache. The FTQ head must
-# be held for that window, with nothing lost or duplicated.
+# be held for that window, with nothing lost or duplicated. The second run
+# has a slow back end and interrupts.
+LAP_EXTRA_KNOBS := +l2_lat_min=150 +l2_lat_max=200 +snoop_lines=gz_extra_block+40:gz_extra_block+41 +snoop_every=257 \
+  +require=ftq_head_held_for_copy$(comma)uopc_hit_block$(comma)periodic_snoop
+
 $(eval $(call gz_top_test,top_lap_extra_window,lap_extra,1,+uop_ready=100 +commit_min=1 +commit_max=2 +resolve_max=2 \
-  +l2_lat_min=150 +l2_lat_max=200 +snoop_lines=gz_extra_block+40:gz_extra_block+41 +snoop_every=257 \
-  +require=ftq_head_held_for_copy$(comma)uopc_hit_block$(comma)periodic_snoop))
+  $(LAP_EXTRA_KNOBS)))
+$(eval $(call gz_top_test,top_lap_extra_window_2,lap_extra,3,+uop_ready=40 +commit_max=20 +interrupt_rate=5 \
+  $(LAP_EXTRA_KNOBS)$(comma)interrupt_at_head))
+
+# Blocks of 15 fused pairs and a c.j, 16 micro-ops in 31 instructions, with
+# the predictors flushed every fourth pass. The aligner corrects each block
+# of the pass after a flush while it is the FTQ head or the entry after it,
+# the nearest that a program has come to a correction of a passed block.
+# Nothing may be lost or duplicated.
+$(eval $(call gz_top_test,top_lap_fused_corrections,lap_fused_corr,1,+uop_ready=100 +commit_min=1 +commit_max=2 +resolve_max=2 \
+  +require=fused$(comma)csr_write$(comma)decode_idle_over_lap))
 
 # ------------------------------------------------------------------------------
 # Corners of the empty-stack cut
