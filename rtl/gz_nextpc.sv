@@ -611,6 +611,25 @@ module gz_nextpc
   end
 
   // ===========================================================================
+  // Previous privilege of a redirect
+  // ===========================================================================
+
+  // A redirect leaves the privilege of the micro-op at its position, which
+  // is that of its entry and not the fetch privilege, because a trap at a
+  // younger position can have raised that already. A surviving interrupt is
+  // taken after its micro-op, at the privilege that a return there or a trap
+  // after it has set, so it takes the fetch privilege, as does the first
+  // trap, whose entry holds nothing.
+  gz_priv_e restart_prev_priv;
+
+  always_comb begin
+    restart_prev_priv = restart_meta.ras.priv;
+    if (redirect_first || (redirect_trap && redirect_trap_kind == TrapInterrupt &&
+                           redirect_survive))
+      restart_prev_priv = priv_q;
+  end
+
+  // ===========================================================================
   // Global outputs
   // ===========================================================================
 
@@ -648,7 +667,7 @@ module gz_nextpc
     restart_o.xret = redirect_trap && redirect_trap_kind == TrapXret;
     restart_o.mistaint = redirect_mistaint;
     restart_o.priv = p0_priv;
-    restart_o.prev_priv = priv_q;
+    restart_o.prev_priv = restart_prev_priv;
     restart_o.target = redirect_target;
   end
 

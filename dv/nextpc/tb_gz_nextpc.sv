@@ -41,6 +41,7 @@ module tb_gz_nextpc;
   logic                      copy_lap = 1'b0;
   gz_inval_t                 inval;
   gz_priv_e                  priv;
+  gz_restart_t               restart;
 
   // predictors with no branches, and the return stack
   gz_rewind_t                         rewind;
@@ -136,7 +137,7 @@ module tb_gz_nextpc;
       .ftq_head_o        (ftq_head),
       .inval_o           (inval),
       .priv_o            (priv),
-      .restart_o         ()
+      .restart_o         (restart)
   );
 
   tb_gz_pred_stub u_pred (
@@ -233,6 +234,7 @@ module tb_gz_nextpc;
   gz_trap_t    trap_m;
   gz_dec_corr_t corr_pending;
   gz_inval_t   inval_expected;
+  gz_restart_t restart_expected;
   gz_ftq_idx_t commit_prev;
   logic        record_pending[Lanes];
   gz_ftq_idx_t record_idx    [Lanes];
@@ -257,6 +259,9 @@ module tb_gz_nextpc;
   int unsigned train_cut_reads;
   int unsigned train_outcomes;
   int unsigned train_full_records;
+  int unsigned restart_checks;
+  int unsigned prev_from_entry;
+  int unsigned prev_from_path;
 
   function automatic void fail(input string message);
     errors++;
@@ -439,7 +444,8 @@ module tb_gz_nextpc;
     flush_expected = 1'b0;
     trap_m         = '0;
     corr_pending   = '0;
-    inval_expected = '0;
+    inval_expected   = '0;
+    restart_expected = '0;
     commit_prev    = '0;
     next_block     = '{idx: '0, start_pc: '0, priv: PrivM, lap: 1'b0, redirect: 1'b1};
     foreach (record_pending[lane]) record_pending[lane] = 1'b0;
@@ -467,6 +473,9 @@ module tb_gz_nextpc;
     train_cut_reads           = 0;
     train_outcomes            = 0;
     train_full_records        = 0;
+    restart_checks            = 0;
+    prev_from_entry           = 0;
+    prev_from_path            = 0;
     model_reset();
   end
 
@@ -501,6 +510,40 @@ module tb_gz_nextpc;
         end
       end else if (inval.fence_i || inval.sfence_vma) begin
         fail("inval outside a flush cycle");
+      end
+
+      // restart broadcast of the flush
+      if (flush_expected) begin
+        restart_checks++;
+        if (restart !== restart_expected) begin
+          fail($sformatf(
+               {
+                 "restart pos %0d/%0d survive %b trap %b xret %b mistaint %b priv %0d prev %0d ",
+                 "target %h, model pos %0d/%0d survive %b trap %b xret %b mistaint %b priv %0d ",
+                 "prev %0d target %h"
+               },
+               restart.pos.ftq_idx,
+               restart.pos.offset,
+               restart.survive,
+               restart.trap,
+               restart.xret,
+               restart.mistaint,
+               restart.priv,
+               restart.prev_priv,
+               restart.target,
+               restart_expected.pos.ftq_idx,
+               restart_expected.pos.offset,
+               restart_expected.survive,
+               restart_expected.trap,
+               restart_expected.xret,
+               restart_expected.mistaint,
+               restart_expected.priv,
+               restart_expected.prev_priv,
+               restart_expected.target
+               ));
+        end
+      end else if (restart.valid !== 1'b0) begin
+        fail("restart outside a flush cycle");
       end
 
       // decode correction registered on the last edge, dropped in a flush cycle
@@ -720,6 +763,34 @@ module tb_gz_nextpc;
           inval_expected.addr       = trap_m.sfence_addr;
           inval_expected.asid_valid = trap_m.sfence_asid_valid;
           inval_expected.asid       = trap_m.sfence_asid;
+        end
+
+        // A redirect reports the privilege of the micro-op at its position as
+        // the previous one. A surviving interrupt is taken after that
+        // micro-op, at the privilege of the path fetched after it.
+        restart_expected = '0;
+        if (best >= 0) begin
+          int at;
+          restart_expected.valid    = 1'b1;
+          restart_expected.pos      = src_pos[best];
+          restart_expected.survive  = src_survive[best];
+          restart_expected.trap     = best == 0 && trap_m.kind inside {TrapException, TrapInterrupt};
+          restart_expected.xret     = best == 0 && trap_m.kind == TrapXret;
+          restart_expected.mistaint = best == 1;
+          restart_expected.target   = src_target[best];
+          restart_expected.priv     = trap_m.priv;
+          restart_expected.prev_priv = next_block.priv;
+          at = find_block(src_pos[best].ftq_idx);
+          if (running && at >= 0) begin
+            if (best != 0) restart_expected.priv = blocks[at].priv;
+            if (!(best == 0 && trap_m.kind == TrapInterrupt && trap_m.survive))
+              restart_expected.prev_priv = blocks[at].priv;
+            // cases in which the entry and the fetch privilege differ
+            if (restart_expected.trap && blocks[at].priv != next_block.priv) begin
+              if (restart_expected.survive) prev_from_path++;
+              else prev_from_entry++;
+            end
+          end
         end
 
         if (best >= 0 && !running) begin
@@ -1160,6 +1231,179 @@ module tb_gz_nextpc;
   endtask
 
   // ===========================================================================
+  // Privilege of a redirect after a younger trap
+  // ===========================================================================
+
+  // a delivered block of one privilege, at or after the commit block
+  function automatic int pick_delivered_at(input gz_priv_e level);
+    int low;
+    int candidates[$];
+    low = commit_at();
+    if (low < 0) low = 0;
+    for (int i = low; i < blocks.size(); i++) begin
+      if (blocks[i].fetched_at + DeliverDelay <= cycle &&
+          blocks[i].last_off >= blocks[i].first_off && blocks[i].priv == level)
+        candidates.push_back(i);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(0, candidates.size()-1)];
+  endfunction
+
+  function automatic void drive_trap_at(input gz_pos_t pos, input gz_trap_e kind,
+                                        input logic survive, input gz_priv_e level);
+    trap.valid   = 1'b1;
+    trap.kind    = kind;
+    trap.pos     = pos;
+    trap.survive = survive;
+    trap.target  = random_pc();
+    trap.priv    = level;
+  endfunction
+
+  // a trap or return at a delivered block that moves fetch to a privilege
+  task automatic move_to(input gz_priv_e level);
+    int at;
+    if (next_block.priv == level) return;
+    wait_blocks(4);
+    at = pick_delivered();
+    if (at < 0) begin
+      fail("no delivered block to move the privilege at");
+      return;
+    end
+    if (level == PrivM) drive_trap_at(pos_in(at), TrapException, 1'b0, level);
+    else drive_trap_at(pos_in(at), TrapXret, 1'b1, level);
+    repeat (4) next_cycle();
+    if (next_block.priv != level) fail($sformatf("fetch privilege not moved to %0d", level));
+  endtask
+
+  // two positions H before X, in the same block when same_block is set
+  function automatic bit pick_pair(input bit same_block, input gz_priv_e level, output gz_pos_t h_pos,
+                                   output gz_pos_t x_pos);
+    int h_at;
+    int x_at;
+    h_at = pick_delivered_at(level);
+    x_at = same_block ? h_at : pick_delivered_at(level);
+    if (h_at < 0 || x_at < 0) return 1'b0;
+    if (h_at > x_at) begin
+      int swap;
+      swap = h_at;
+      h_at = x_at;
+      x_at = swap;
+    end
+    h_pos = pos_in(h_at);
+    x_pos = pos_in(x_at);
+    if (h_at == x_at) begin
+      if (blocks[h_at].first_off == blocks[h_at].last_off) return 1'b0;
+      h_pos.offset = HalfOffW'($urandom_range(blocks[h_at].first_off, blocks[h_at].last_off - 1));
+      x_pos.offset = HalfOffW'($urandom_range(int'(h_pos.offset) + 1, blocks[h_at].last_off));
+    end
+    return 1'b1;
+  endfunction
+
+  // In U mode, a trap into M at X in cycle t and in cycle t+1 to t+7 a
+  // redirect at an older H: an interrupt or exception into M, a mistaint or
+  // a mispredict. The second redirect leaves the privilege of H.
+  task automatic test_older_after_trap();
+    int unsigned rounds;
+    int unsigned trap_rounds;
+    int unsigned entry_before;
+    ready_percent = 100;
+    start_run();
+    rounds       = 0;
+    trap_rounds  = 0;
+    entry_before = prev_from_entry;
+    for (int round = 0; round < 112; round++) begin
+      gz_pos_t h_pos;
+      gz_pos_t x_pos;
+      int      kind;
+      int      delay;
+      kind  = round % 4;
+      delay = 1 + (round / 4) % 7;
+      move_to(PrivU);
+      wait_blocks(8);
+      advance_commit($urandom_range(1, 3));
+      if (!pick_pair($urandom_range(0, 3) == 0, PrivU, h_pos, x_pos)) begin
+        next_cycle();
+        advance_commit(3);
+        continue;
+      end
+
+      drive_trap_at(x_pos, TrapException, 1'b0, PrivM);
+      repeat (delay) next_cycle();
+      case (kind)
+        0: drive_trap_at(h_pos, TrapInterrupt, 1'b0, PrivM);
+        1: drive_trap_at(h_pos, TrapException, 1'b0, PrivM);
+        2: begin
+          mistaint.valid = 1'b1;
+          mistaint.pos   = h_pos;
+        end
+        default: begin
+          int lane;
+          lane                     = $urandom_range(0, Lanes - 1);
+          resolve[lane].valid      = 1'b1;
+          resolve[lane].pos        = h_pos;
+          resolve[lane].kind       = CfiCond;
+          resolve[lane].taken      = 1'($urandom);
+          resolve[lane].target     = random_pc();
+          resolve[lane].mispredict = 1'b1;
+        end
+      endcase
+      repeat (6) next_cycle();
+      rounds++;
+      if (kind < 2) trap_rounds++;
+      if (next_block.priv != ((kind < 2) ? PrivM : PrivU)) fail("fetch privilege after the older redirect");
+    end
+    if (rounds < 80) fail($sformatf("only %0d rounds placed", rounds));
+    if (prev_from_entry - entry_before != trap_rounds) begin
+      fail($sformatf("%0d of %0d older traps left a privilege other than the fetch privilege",
+                     prev_from_entry - entry_before, trap_rounds));
+    end
+    $display("tb_gz_nextpc older_after_trap: %0d rounds, %0d with an older trap", rounds,
+             trap_rounds);
+    ready_percent = 80;
+    random_traffic(1000, 5);
+  endtask
+
+  // An interrupt that survives at the youngest committed micro-op H, after a
+  // return at H from M to U, or after a trap into M at a younger X of the same
+  // block. It leaves the privilege of the path after H.
+  task automatic test_interrupt_after_return();
+    int unsigned rounds;
+    int unsigned path_before;
+    ready_percent = 100;
+    start_run();
+    rounds      = 0;
+    path_before = prev_from_path;
+    for (int round = 0; round < 60; round++) begin
+      gz_pos_t h_pos;
+      gz_pos_t x_pos;
+      move_to((round % 2 == 0) ? PrivM : PrivU);
+      wait_blocks(8);
+      advance_commit($urandom_range(1, 3));
+      if (!pick_pair(1'b1, next_block.priv, h_pos, x_pos)) begin
+        next_cycle();
+        advance_commit(3);
+        continue;
+      end
+      commit_idx     = h_pos.ftq_idx;
+      commit.ftq_idx = commit_idx;
+      if (round % 2 == 0) drive_trap_at(h_pos, TrapXret, 1'b1, PrivU);
+      else drive_trap_at(x_pos, TrapException, 1'b0, PrivM);
+      repeat ($urandom_range(1, 7)) next_cycle();
+      drive_trap_at(h_pos, TrapInterrupt, 1'b1, PrivM);
+      repeat (6) next_cycle();
+      rounds++;
+    end
+    if (rounds < 40) fail($sformatf("only %0d rounds placed", rounds));
+    if (prev_from_path - path_before != rounds) begin
+      fail($sformatf("%0d of %0d surviving interrupts followed a change of privilege",
+                     prev_from_path - path_before, rounds));
+    end
+    $display("tb_gz_nextpc interrupt_after_return: %0d rounds", rounds);
+    ready_percent = 80;
+    random_traffic(1000, 5);
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -1187,6 +1431,8 @@ module tb_gz_nextpc;
         "redirect_commit_same_cycle": test_redirect_commit_same_cycle();
         "reset_mid_traffic":          test_reset_mid_traffic();
         "lap_hold":                   test_lap_hold();
+        "older_after_trap":           test_older_after_trap();
+        "interrupt_after_return":     test_interrupt_after_return();
         "soak": begin
           ready_percent = 75;
           start_run();
@@ -1207,6 +1453,7 @@ module tb_gz_nextpc;
              name, corr_overtaken, corr_dropped, corr_older_second);
     if (transfers == 0 || flushes == 0) fail("no traffic");
     if (train_reads == 0) fail("no training read checked");
+    if (restart_checks != flushes) fail("a flush without its restart check");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;

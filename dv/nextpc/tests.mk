@@ -11,6 +11,13 @@ $(eval $(call gz_sim_test,nextpc_redirect_commit_same_cycle,$(NEXTPC_TB),tb_gz_n
 $(eval $(call gz_sim_test,nextpc_trap_first_cycle,$(NEXTPC_TB),tb_gz_nextpc,1,+test=trap_first_cycle))
 $(eval $(call gz_sim_test,nextpc_reset_mid_traffic,$(NEXTPC_TB),tb_gz_nextpc,1,+test=reset_mid_traffic))
 
+# a trap at a younger position and then a redirect at an older one, which
+# reports the privilege of its own entry as the previous one, and a
+# surviving interrupt after a return or a younger trap, which reports that of
+# the path after its position
+$(eval $(call gz_sim_test,nextpc_older_after_trap,$(NEXTPC_TB),tb_gz_nextpc,5,+test=older_after_trap))
+$(eval $(call gz_sim_test,nextpc_interrupt_after_return,$(NEXTPC_TB),tb_gz_nextpc,6,+test=interrupt_after_return))
+
 # the fetch unit reports a copy of the head block while commit runs ahead, and
 # the FTQ head waits 16 entries past it until the copy goes
 $(eval $(call gz_sim_test,nextpc_lap_hold,$(NEXTPC_TB),tb_gz_nextpc,1,+test=lap_hold))
