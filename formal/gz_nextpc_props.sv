@@ -56,7 +56,6 @@ module gz_nextpc_props
   gz_kill_t      kill;
   gz_ftq_idx_t   ftq_head;
   gz_inval_t     inval;
-  gz_priv_e      priv;
   gz_restart_t   restart;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -115,7 +114,6 @@ module gz_nextpc_props
       .cut_o            (),
       .ftq_head_o       (ftq_head),
       .inval_o          (inval),
-      .priv_o           (priv),
       .restart_o        (restart)
   );
 

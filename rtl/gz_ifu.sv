@@ -72,7 +72,6 @@ module gz_ifu #(
   gz_ftq_idx_t                       copy_idx;
   logic                              copy_lap;
   gz_inval_t                         inval;
-  gz_priv_e                          priv;
 
   gz_fetch_req_t                     fetch_req;
   logic                              fetch_req_ready;
@@ -209,7 +208,6 @@ module gz_ifu #(
       .ftq_head_o        (ftq_head),
       .ftq_head_lap_o    (ftq_head_lap),
       .inval_o           (inval),
-      .priv_o            (priv),
       .restart_o         (restart)
   );
 

@@ -102,7 +102,6 @@ module gz_nextpc
     output gz_pkg::gz_ftq_idx_t ftq_head_o,
     output logic                ftq_head_lap_o,
     output inval_t              inval_o,
-    output gz_pkg::gz_priv_e    priv_o,
     output restart_t            restart_o
 );
 
@@ -656,7 +655,6 @@ module gz_nextpc
     inval_o.sfence_vma = redirect_valid && redirect_inval.sfence_vma;
     ftq_head_o = head;
     ftq_head_lap_o = head_lap;
-    priv_o = priv_q;
 
     restart_o = '0;
     restart_o.valid = redirect_valid;

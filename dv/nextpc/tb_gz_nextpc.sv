@@ -40,7 +40,6 @@ module tb_gz_nextpc;
   gz_ftq_idx_t               copy_idx = '0;
   logic                      copy_lap = 1'b0;
   gz_inval_t                 inval;
-  gz_priv_e                  priv;
   gz_restart_t               restart;
 
   // predictors with no branches, and the return stack
@@ -136,7 +135,6 @@ module tb_gz_nextpc;
       .trap_hold_o       (trap_hold),
       .ftq_head_o        (ftq_head),
       .inval_o           (inval),
-      .priv_o            (priv),
       .restart_o         (restart)
   );
 

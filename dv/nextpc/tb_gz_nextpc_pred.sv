@@ -39,7 +39,6 @@ module tb_gz_nextpc_pred;
   logic                               trap_hold;
   gz_ftq_idx_t                        ftq_head;
   gz_inval_t                          inval;
-  gz_priv_e                           priv;
   gz_pred_req_t                       pred_req;
   logic                               pred_flush;
   gz_btb_rsp_t                        btb_rsp;
@@ -123,7 +122,6 @@ module tb_gz_nextpc_pred;
       .trap_hold_o       (trap_hold),
       .ftq_head_o        (ftq_head),
       .inval_o           (inval),
-      .priv_o            (priv),
       .restart_o         ()
   );
 
