@@ -48,6 +48,8 @@ module tb_gz_backend
     gz_pos_t       fence_pos;
     bit            pad_jump;
     longint unsigned pad_jump_id;
+    bit            side;
+    logic [63:0]   side_pc;
   } path_t;
 
   typedef enum int {
@@ -86,6 +88,8 @@ module tb_gz_backend
     bit              steered;
     bit              slow;
     bit              replayed;
+    bit              removal_plan;
+    bit              side;
     longint unsigned resolved_at;
     path_t           path_before;
     path_t           path_after;
@@ -174,6 +178,38 @@ module tb_gz_backend
   int unsigned     seconds_late;
   int unsigned     retries_at_head;
   bit              trap_is_retry;
+
+  // trap at a younger micro-op ahead of an older interrupt
+  bit              order_valid;
+  logic [63:0]     order_low;
+  logic [63:0]     order_high;
+  int unsigned     order_min;
+  int              order_stage;
+  longint unsigned order_head_id;
+  longint unsigned order_since;
+  longint unsigned order_at;
+  bit              order_check_due;
+  int unsigned     orders_done;
+  int unsigned     orders_missed;
+  bit              trap_is_young;
+  bit              trap_is_older;
+
+  // jump resolved to a target that no commit reaches, then removed
+  bit              removal_valid;
+  logic [63:0]     removal_pc;
+  logic [63:0]     removal_target;
+  logic [63:0]     removal_handler;
+  gz_priv_e        removal_priv;
+  logic [63:0]     removal_return;
+  int unsigned     removal_min;
+  bit              removal_done[int];
+  bit              removal_armed;
+  longint unsigned removal_id;
+  longint unsigned removal_at;
+  int unsigned     removals;
+  int unsigned     removal_checked;
+  int unsigned     removal_trained;
+  bit              trap_is_removal;
 
   // satp written ahead of its refetch
   int unsigned     satp_lead;
@@ -350,6 +386,15 @@ module tb_gz_backend
       fail("+steer needs +secret");
       steer_valid = 0;
     end
+    order_valid    = knob_range("trap_order", order_low, order_high);
+    order_min      = knob("trap_order_min", 0);
+    removal_valid  = knob_address("removed_jump", removal_pc);
+    if (removal_valid && (!knob_address("removed_target", removal_target) ||
+                          !knob_address("removed_handler", removal_handler))) begin
+      fail("+removed_jump needs +removed_target and +removed_handler");
+      removal_valid = 0;
+    end
+    removal_min    = knob("removed_min", 0);
     if (!$value$plusargs("require=%s", required)) required = "";
     if (!$value$plusargs("figure=%s", figure)) figure = "";
 
@@ -446,7 +491,8 @@ module tb_gz_backend
     csr_rsp_due = '{valid: 0, rdata: 0, error: 0, check_data: 0};
     csr_outstanding = 0;
     path = '{correct: 1, after_exception: 0, exp: 0, state: '0, seen_taint: '0,
-             split: 0, split_ftq: '0, fence_pending: 0, fence_pos: '0, pad_jump: 0, pad_jump_id: 0};
+             split: 0, split_ftq: '0, fence_pending: 0, fence_pos: '0, pad_jump: 0, pad_jump_id: 0,
+             side: 0, side_pc: '0};
     priv = PrivM;
     policy = 64'h0001_0000;
     domain = 64'd0;
@@ -468,6 +514,13 @@ module tb_gz_backend
     second_due = 0;
     trap_is_retry = 0;
     satp_wait = 0;
+    order_stage = 0;
+    order_check_due = 0;
+    trap_is_young = 0;
+    trap_is_older = 0;
+    removal_done.delete();
+    removal_armed = 0;
+    trap_is_removal = 0;
     last_redirect = 0;
     last_flush = 0;
     for (int lane = 0; lane < ResolveW; lane++) resolve_valid[lane] = 0;
@@ -869,6 +922,15 @@ module tb_gz_backend
     if (expect_entry.is_branch) begin
       logic [63:0] target;
       target = expect_entry.next_known ? expect_entry.next_pc : predicted_next(entry.uop);
+
+      // With +removed_jump, the first instance of the jump at each trace
+      // step resolves to +removed_target. The path behind it is then wrong
+      // until the interrupt of commit_head removes the jump.
+      if (removal_valid && half == 0 && entry.uop.pc == removal_pc && !removal_done.exists(entry.exp)) begin
+        target = removal_target;
+        entry.removal_plan = 1;
+        path.correct = 0;
+      end
       schedule_resolve(entry, expect_entry.cfi != CfiCond ||
                        target != entry.uop.pc + 64'(entry.uop.len), target, expect_entry.cfi,
                        cfi_len(expect_entry.uop));
@@ -911,6 +973,45 @@ module tb_gz_backend
     if (entry.uop.rvc) cover_hit("compressed");
   endfunction
 
+  // A micro-op of the removal handler, which no trace holds, is expected
+  // from the program image. The handler is straight-line code that ends in
+  // mret, and nothing after the mret is expected until its redirect.
+  function automatic void accept_side(inout rob_entry_t entry);
+    logic [31:0] instr;
+    gz_uop_t wanted;
+    gz_ref_state_t state;
+    gz_fence_e fence;
+    logic taint;
+
+    instr = mem_read32(path.side_pc);
+    if (instr[1:0] != 2'b11) instr[31:16] = '0;
+    wanted = decode(path.side_pc, instr);
+    state = path.state;
+    ref_model.step(wanted, PrivM, policy, 0, state, fence, taint);
+    wanted.taint = taint;
+    if (fence != FenceOff || wanted.exc_valid || op_is_control(wanted.op)) begin
+      finish_run($sformatf("testbench: the handler instruction at %h is not straight-line code without a fence",
+                           path.side_pc));
+      return;
+    end
+    if (!same_fields(entry.uop, wanted, 1, 1)) begin
+      fail($sformatf("handler micro-op differs after the removal of the jump at %h", removal_pc));
+      $display("  expected: %s", uop_text(wanted));
+      $display("  seen:     %s pos=%0d/%0d pred=%0d/%h", uop_text(entry.uop), entry.uop.pos.ftq_idx,
+               entry.uop.pos.offset, entry.uop.pred_taken, entry.uop.pred_target);
+      finish_run("");
+      return;
+    end
+    path.state = state;
+    entry.correct = 1;
+    entry.side = 1;
+    entry.exp = path.exp;
+    entry.draw_key = {30'd0, 32'(path.exp), 2'd3};
+    if (wanted.op == OpMret) path.correct = 0;
+    else path.side_pc += 64'(wanted.len);
+    cover_hit("removal_handler_matched");
+  endfunction
+
   function automatic void accept(input gz_uop_t uop);
     rob_entry_t entry;
 
@@ -923,6 +1024,20 @@ module tb_gz_backend
       finish_run("");
       return;
     end
+    // No instance of the removed jump may be predicted to the target of its
+    // removed resolution, because only committed jumps train.
+    if (removal_valid && removals != 0 && uop.pc == removal_pc && !uop.exc_valid &&
+        !(uop.op inside {OpFenceNoAlloc, OpFenceSerial})) begin
+      removal_checked++;
+      cover_hit("jump_after_removal_checked");
+      if (uop.pred_taken && uop.pred_target == removal_target) begin
+        removal_trained++;
+        if (removal_trained <= 4)
+          fail($sformatf("jump at %h delivered at pos %0d/%0d predicted to %h, which only a removed resolution named (%0d removals before it)",
+                         uop.pc, uop.pos.ftq_idx, uop.pos.offset, uop.pred_target, removals));
+      end
+    end
+
     entry = '{id: next_id++, uop: uop, correct: 0, is_fence: 0, exp: -1, special: RetireNone,
               branch: 0, resolved: 0, resolve_presented: 0, resolve_at: 0, resolve_kind: CfiNone,
               resolve_len: CfiLen4,
@@ -930,8 +1045,8 @@ module tb_gz_backend
               mistaint_presented: 0, mistaint_at: 0,
               commit_at: keyed_draws ? 0 : cycle + range(commit_min, commit_max), draw_key: 0,
               accepted_at: cycle, csr_sent: 0, refetch_checked: 0, refetch_injected: 0, half: 0,
-              no_alloc: 0, steered: 0, slow: 0, replayed: 0, resolved_at: 0, path_before: path,
-              path_after: path};
+              no_alloc: 0, steered: 0, slow: 0, replayed: 0, removal_plan: 0, side: 0, resolved_at: 0,
+              path_before: path, path_after: path};
     if (replay_due && !(uop.op inside {OpFenceNoAlloc, OpFenceSerial})) begin
       check_replay(uop);
       entry.replayed = !uop.exc_valid;
@@ -982,9 +1097,16 @@ module tb_gz_backend
       end
     end
 
-    if (path.correct && path.exp < ref_model.entries.size()) begin
+    if (path.correct && path.side) begin
+      accept_side(entry);
+      if (finished) return;
+    end else if (path.correct && path.exp < ref_model.entries.size()) begin
       accept_correct(entry);
       if (finished) return;
+      if (order_check_due && entry.correct && !entry.is_fence) begin
+        order_check_due = 0;
+        if (entry.special == RetireTrace) cover_hit("trap_order_handler_checked");
+      end
       if (latency_open && entry.correct) begin
         latency_open = 0;
         gz_tb_predict_pkg::restart_closed(entry.uop);
@@ -1012,7 +1134,7 @@ module tb_gz_backend
     if (keyed_draws) entry.commit_at = cycle + entry_range(entry, commit_min, commit_max, DrawCommit);
     if (entry.correct && !entry.is_fence) wrong_serial = 0;
     entry.path_after = path;
-    if (entry.correct && !entry.is_fence && entry.special == RetireTrace) begin
+    if (entry.correct && !entry.is_fence && entry.special == RetireTrace && !entry.removal_plan) begin
       entry.path_after.correct = 1;
       entry.path_after.after_exception = 0;
     end
@@ -1068,7 +1190,11 @@ module tb_gz_backend
     if (survive) begin
       while (rob.size() > index + 1) void'(rob.pop_back());
       path = entry.path_after;
-      if (entry.correct) begin
+      if (entry.side) begin
+        path.side = 0;
+        path.correct = 1;
+        path.after_exception = 0;
+      end else if (entry.correct && !entry.removal_plan) begin
         path.correct = 1;
         path.after_exception = 0;
         path.exp = entry.exp + 1;
@@ -1140,6 +1266,14 @@ module tb_gz_backend
     last_pos = entry.uop.pos;
     last_progress = cycle;
     if (entry.is_fence) return;
+
+    // handler code commits without a trace line
+    if (entry.side) begin
+      committed_pcs[entry.uop.pc] = 1;
+      committed_lines[entry.uop.pc[55:6]] = 1;
+      gz_tb_predict_pkg::trace_regions[entry.uop.pc[63:5]] = 1;
+      return;
+    end
     reported_exp.delete(entry.exp);
     second_sent.delete(entry.exp);
     mark_committed(ref_model.entries[entry.exp]);
@@ -1173,6 +1307,33 @@ module tb_gz_backend
         finish_run($sformatf("testbench: wrong-path micro-op at %h reached the head", head.uop.pc));
         return;
       end
+
+      // handler of the removal, whose mret returns to the jump
+      if (head.side) begin
+        if (cycle < head.commit_at) return;
+        if (head.uop.op == OpMret) begin
+          present_side_return(head);
+          return;
+        end
+        retire(head);
+        void'(rob.pop_front());
+        continue;
+      end
+
+      // A jump resolved to +removed_target stays uncommitted, and 0 to 15
+      // cycles after it is the oldest an interrupt that restarts it removes
+      // it.
+      if (head.removal_plan) begin
+        if (!removal_armed || removal_id != head.id) begin
+          removal_armed = 1;
+          removal_id = head.id;
+          removal_at = cycle + range(0, 15);
+        end
+        if (!head.resolved || cycle < removal_at || csr_queue.size() != 0 || csr_outstanding != 0) return;
+        present_removal(head);
+        return;
+      end
+
       if (cycle < head.commit_at || (head.branch && !head.resolved) || head.mistaint_plan ||
           stalled())
         return;
@@ -1226,9 +1387,120 @@ module tb_gz_backend
       end
       if (csr_queue.size() != 0 || csr_outstanding != 0) return;
       if (!satp_written(head, expect_entry)) return;
+      if (order_case(head, expect_entry)) begin
+        present_order(head, expect_entry);
+        return;
+      end
       start_trap(head, expect_entry);
       return;
     end
+  endfunction
+
+  // ===========================================================================
+  // Trap order and removed jumps
+  // ===========================================================================
+
+  // With +trap_order, an exception in the range from a lower privilege into
+  // a higher one is taken in two steps. An exception at the next younger
+  // micro-op goes out first, and 1 to 7 cycles later an interrupt at the
+  // excepting micro-op, both into its handler at the handler's privilege.
+  // The interrupt is older, so it decides the path, and the handler runs
+  // with the taint of a trap from the old privilege. The head waits up to
+  // 200 cycles for a younger micro-op and is otherwise taken as usual, which
+  // +trap_order_min then reports.
+  function automatic bit order_case(input rob_entry_t head, input gz_ref_entry_t expect_entry);
+    return order_valid && head.special == RetireTrace && head.half == 0 &&
+        expect_entry.action == ActException && !head.uop.exc_valid && head.uop.pc >= order_low &&
+        head.uop.pc < order_high && expect_entry.trap_priv > expect_entry.priv;
+  endfunction
+
+  function automatic void present_order(input rob_entry_t head, input gz_ref_entry_t expect_entry);
+    gz_trap_t trap;
+    int young;
+
+    if (order_stage == 0 || order_head_id != head.id) begin
+      order_stage = 1;
+      order_head_id = head.id;
+      order_since = cycle;
+    end
+    case (order_stage)
+      1: begin
+        young = -1;
+        for (int index = 1; index < rob.size() && young < 0; index++)
+          if (!rob[index].is_fence && rob[index].uop.pos != head.uop.pos) young = index;
+        if (young < 0) begin
+          if (cycle - order_since < 200) return;
+          orders_missed++;
+          order_stage = 3;
+          start_trap(head, expect_entry);
+          return;
+        end
+        trap = '0;
+        trap.valid = 1;
+        trap.kind = TrapException;
+        trap.pos = rob[young].uop.pos;
+        trap.target = expect_entry.trap_target;
+        trap.priv = expect_entry.trap_priv;
+        trap_reg = trap;
+        trap_pending = 1;
+        trap_id = rob[young].id;
+        trap_is_start = 0;
+        trap_is_interrupt = 0;
+        trap_is_retry = 0;
+        trap_is_young = 1;
+        order_stage = 2;
+        order_at = cycle + range(1, 7);
+        $display("cycle %0d: exception at pos %0d/%0d pc %h, then the interrupt at pos %0d/%0d pc %h %0d cycles later",
+                 cycle + 1, trap.pos.ftq_idx, trap.pos.offset, rob[young].uop.pc, head.uop.pos.ftq_idx,
+                 head.uop.pos.offset, head.uop.pc, order_at - cycle);
+      end
+      2: begin
+        if (cycle < order_at) return;
+        start_trap(head, expect_entry);
+        trap_reg.kind = TrapInterrupt;
+        trap_is_older = 1;
+        order_stage = 3;
+      end
+      default: start_trap(head, expect_entry);
+    endcase
+  endfunction
+
+  // an interrupt at the removed jump into the M handler +removed_handler,
+  // whose mret returns to the jump at its own privilege
+  function automatic void present_removal(input rob_entry_t head);
+    gz_trap_t trap;
+    removal_priv = ref_model.entries[head.exp].priv;
+    removal_return = head.uop.pc;
+    trap = '0;
+    trap.valid = 1;
+    trap.kind = TrapInterrupt;
+    trap.pos = head.uop.pos;
+    trap.target = removal_handler;
+    trap.priv = PrivM;
+    trap_reg = trap;
+    trap_pending = 1;
+    trap_id = head.id;
+    trap_is_start = 0;
+    trap_is_interrupt = 1;
+    trap_is_retry = 0;
+    trap_is_removal = 1;
+  endfunction
+
+  function automatic void present_side_return(input rob_entry_t head);
+    gz_trap_t trap;
+    trap = '0;
+    trap.valid = 1;
+    trap.kind = TrapXret;
+    trap.survive = 1;
+    trap.pos = head.uop.pos;
+    trap.target = removal_return;
+    trap.priv = removal_priv;
+    trap_reg = trap;
+    trap_pending = 1;
+    trap_id = head.id;
+    trap_is_start = 0;
+    trap_is_interrupt = 0;
+    trap_is_retry = 0;
   endfunction
 
   // With +satp_lead, a satp write at the head changes state_o first, once the
@@ -1386,6 +1658,20 @@ module tb_gz_backend
       fail($sformatf("%0d replayed loads into x0 delivered, %0d needed", replays_x0, replay_x0_min));
     $display("back end: %0d traps met a full bundle with the back end ready in both cycles", trap_with_bundle);
     if (trap_with_bundle != 0) cover_hit("trap_with_full_bundle");
+    if (order_valid) begin
+      $display("back end: %0d exceptions at a younger micro-op before an older interrupt, %0d traps taken as usual",
+               orders_done, orders_missed);
+      if (orders_done < order_min)
+        fail($sformatf("%0d exceptions before an older interrupt, %0d needed", orders_done, order_min));
+    end
+    if (removal_valid) begin
+      $display("back end: %0d jumps at %h removed after a resolution to %h, %0d later deliveries checked, %0d predicted to it",
+               removals, removal_pc, removal_target, removal_checked, removal_trained);
+      if (removals < removal_min) fail($sformatf("%0d jumps removed, %0d needed", removals, removal_min));
+      if (removal_trained != 0)
+        fail($sformatf("%0d deliveries of the jump at %h predicted to %h after a removal", removal_trained, removal_pc,
+                       removal_target));
+    end
     foreach (covers[key]) $display("COVER %s %0d", key, covers[key]);
     $display("back end: %0d mispredicts, %0d resets", mispredicts, resets_done);
     if (satp_lead != 0) begin
@@ -1548,7 +1834,7 @@ module tb_gz_backend
         redirect_survive = 1;
         redirect_trap = 0;
         redirect_mistaint = 0;
-        correct_mispredict = rob[index].correct;
+        correct_mispredict = rob[index].correct && !rob[index].removal_plan;
       end else begin
         correct_mispredict = 0;
       end
@@ -1597,7 +1883,7 @@ module tb_gz_backend
                  cycle, redirect_trap ? trap_o.kind.name() : redirect_mistaint ? "mistaint" : "mispredict",
                  entry.uop.pos.ftq_idx, entry.uop.pos.offset, entry.uop.pc,
                  entry.correct ? "correct" : "wrong", entry.exp);
-      if (redirect_trap && !entry.correct) begin
+      if (redirect_trap && !entry.correct && !trap_is_young) begin
         finish_run("testbench: trap on a wrong-path entry");
         return;
       end
@@ -1611,10 +1897,27 @@ module tb_gz_backend
                     redirect_trap && (trap_is_interrupt || trap_is_retry));
       if (redirect_trap && trap_is_interrupt) begin
         cover_hit("interrupt_at_head");
+        if (trap_is_removal) begin
+          path.side = 1;
+          path.side_pc = removal_handler;
+          priv = PrivM;
+          gz_ref_model::trap_taint(path.state, removal_priv, PrivM, policy, taint_args);
+          removal_done[entry.exp] = 1;
+          removals++;
+          cover_hit("jump_removed_by_trap");
+          if (verbose)
+            $display("cycle %0d: jump at %h pos %0d/%0d removed after its resolution to %h", cycle, entry.uop.pc,
+                     entry.uop.pos.ftq_idx, entry.uop.pos.offset, removal_target);
+        end
       end else if (redirect_trap && trap_is_retry) begin
         retries_at_head++;
       end else if (redirect_trap) begin
         priv = trap_o.priv;
+        if (trap_is_older) begin
+          orders_done++;
+          order_check_due = 1;
+          cover_hit("trap_older_after_younger");
+        end
         if (trap_o.kind inside {TrapFenceI, TrapSfenceVma}) last_flush = cycle;
         if (redirect_survive) begin
           retire(rob[0]);
@@ -1640,6 +1943,9 @@ module tb_gz_backend
     end
     trap_pending = 0;
     trap_reg = '0;
+    trap_is_young = 0;
+    trap_is_older = 0;
+    trap_is_removal = 0;
     mistaint_valid = 0;
     for (int lane = 0; lane < ResolveW; lane++) resolve_valid[lane] = 0;
     if (finished) return;
@@ -1731,7 +2037,7 @@ module tb_gz_backend
     trap.kind = TrapInterrupt;
     trap.priv = priv;
     if (rob.size() == 0) begin
-      if (!last_valid || !path.correct || path.exp >= ref_model.entries.size() ||
+      if (!last_valid || !path.correct || path.side || path.exp >= ref_model.entries.size() ||
           commit_ptr != last_pos.ftq_idx)
         return 0;
       trap.survive = 1;
@@ -1739,7 +2045,7 @@ module tb_gz_backend
       trap.target = path.split ? ref_model.entries[path.exp].second_half.pc : ref_model.entries[path.exp].uop.pc;
       trap_id = 0;
     end else begin
-      if (!rob[0].correct || rob[0].mistaint_plan || rob[0].special == RetryFault ||
+      if (!rob[0].correct || rob[0].side || rob[0].mistaint_plan || rob[0].special == RetryFault ||
           rob[0].uop.exc_valid)
         return 0;
       trap.pos = rob[0].uop.pos;
