@@ -264,10 +264,30 @@ module gz_align
   // instruction can take its first halfword and let it pop. A kill drops the
   // records of the blocks it removes, and an older block keeps its record
   // across kills and stops, so a later kill may name it.
-  assign kept_carry = block_seen_q[kill_i.ftq_idx] ? block_carry_q[kill_i.ftq_idx] : carry_q;
+  //
+  // A killed block that was never seen here, as one that the micro-op cache
+  // delivered, has no record. Windows arrive in FTQ order, so the carry then
+  // belongs to an older block unless the kill also removes a block that was
+  // seen, in which case it belongs to a removed one and is dropped. A record
+  // that the head passes in the kill cycle is not yet cleared and is left
+  // out, because its block is older than any kill.
+  logic [2**FtqIdxW-1:0] record_killed;
+  logic [2**FtqIdxW-1:0] freed;
+  logic                  seen_killed;
 
-  assign pop_two    = can_pick && next_done;
-  assign pop_one    = can_pick && head_done && !next_done;
+  always_comb begin
+    for (int idx = 0; idx < 2 ** FtqIdxW; idx++) begin
+      record_killed[idx] =
+          gz_ftq_killed(gz_ftq_idx_t'(idx), kill_i.valid, kill_i.all, kill_i.ftq_idx, ftq_head_i);
+    end
+  end
+
+  assign seen_killed = |(block_seen_q & ~freed & record_killed);
+  assign kept_carry  = block_seen_q[kill_i.ftq_idx] ? block_carry_q[kill_i.ftq_idx] :
+      carry_q && !seen_killed;
+
+  assign pop_two = can_pick && next_done;
+  assign pop_one = can_pick && head_done && !next_done;
 
   always_comb begin
     pops = '0;
@@ -319,21 +339,16 @@ module gz_align
   // An FTQ index is used again once the head has passed it, so its record is
   // dropped when the head moves past. A window of a passed block leaves no
   // record.
-  logic        [2**FtqIdxW-1:0] freed;
-  gz_ftq_idx_t                  head_last_q;
+  gz_ftq_idx_t head_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) head_last_q <= '0;
     else head_last_q <= ftq_head_i;
   end
 
-  logic [2**FtqIdxW-1:0] record_killed;
-
   always_comb begin
     for (int idx = 0; idx < 2 ** FtqIdxW; idx++) begin
       freed[idx] = !gz_ftq_at_or_after(gz_ftq_idx_t'(idx), ftq_head_i, head_last_q);
-      record_killed[idx] =
-          gz_ftq_killed(gz_ftq_idx_t'(idx), kill_i.valid, kill_i.all, kill_i.ftq_idx, ftq_head_i);
     end
   end
 
@@ -649,6 +664,27 @@ module gz_align
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       window_fire && carry_q && !drop_mode && !flush_i && !kill_i.valid |->
       window_i.first_half == '0 || (window_i.block_first && window_i.first_half == 4'd1));
+
+  // block whose window left the carry, the one before a restored block
+  gz_ftq_idx_t carry_owner_q;
+  gz_ftq_idx_t carry_owner_next;
+  gz_ftq_idx_t kill_before;
+
+  assign carry_owner_next = gz_ftq_next(carry_owner_q, Cfg.FtqEntries);
+  assign kill_before = (kill_i.ftq_idx == '0) ? gz_ftq_idx_t'(Cfg.FtqEntries - 1) :
+      kill_i.ftq_idx - 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) carry_owner_q <= '0;
+    else if (write) carry_owner_q <= window_i.ftq_idx;
+    else if (kill_part && block_seen_q[kill_i.ftq_idx]) carry_owner_q <= kill_before;
+  end
+
+  a_carry_joins_own_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && carry_q |->
+      window_i.ftq_idx == carry_owner_q ||
+      (window_i.block_first && window_i.ftq_idx == carry_owner_next));
 
   // groups
   a_group_no_gap :
