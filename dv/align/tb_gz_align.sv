@@ -30,6 +30,9 @@ module tb_gz_align;
   int unsigned          cut_permille;
   int unsigned          ahead_windows;
   int unsigned          reuse_min;
+  int unsigned          skip_half;
+  int unsigned          skip_permille;
+  int unsigned          skip_kill_min;
   logic          [63:0] base;
   bit                   trace;
 
@@ -470,6 +473,8 @@ module tb_gz_align;
     bit          crosses;
     logic [63:0] next_pc;
     bit          started;
+    bit          skipped;
+    bit          shown;
   } block_t;
 
   typedef struct {
@@ -517,6 +522,7 @@ module tb_gz_align;
   longint             cut_returns_seen;
   longint             stop_kills;
   longint             stop_kills_carry;
+  longint             skip_kills;
 
   function automatic void fail(input string text);
     errors++;
@@ -731,6 +737,14 @@ module tb_gz_align;
     end
   endfunction
 
+  // A block that the micro-op cache delivers is allocated but not fetched on
+  // the decode path, so the aligner never receives its windows. With +skip
+  // fetch changes path at random, but only at a block that does not fall
+  // through from a crossing instruction, as the steering rules of the
+  // micro-op cache keep it.
+  bit uopc_issue;
+  bit skip_run;
+
   function automatic void issue_block(input gz_ftq_idx_t idx, input bit lap);
     block_t        block;
     logic   [63:0] line;
@@ -738,6 +752,10 @@ module tb_gz_align;
     foreach (passed[index]) if (passed[index].idx == idx && block_busy(passed[index].seq)) reuses++;
     block.start_pc   = fetch_pc;
     block.walk_start = fetch_walk;
+    if (skip_permille != 0 && fetch_walk == fetch_pc && $urandom_range(0, 999) < skip_permille) begin
+      skip_run = !skip_run;
+    end
+    block.skipped = uopc_issue || skip_run;
     predict(block);
     block.crosses = block.taken && block.end_offset == 31;
     blocks.push_back(block);
@@ -746,8 +764,10 @@ module tb_gz_align;
                $time, block.seq, block.idx, block.start_pc, block.walk_start, block.end_offset,
                block.taken, block.cfi, block.next_pc);
     end
-    model_block(block);
-    push_windows(block);
+    if (!block.skipped) begin
+      model_block(block);
+      push_windows(block);
+    end
     next_idx = idx_next(idx);
     next_lap = lap_next(idx, lap);
     line     = block.start_pc & ~64'h3F;
@@ -773,6 +793,7 @@ module tb_gz_align;
   function automatic void new_path(input logic [63:0] pc, input gz_ftq_idx_t idx, input bit lap);
     fetch_pc   = pc;
     fetch_walk = pc;
+    skip_run   = 0;
     issue_block(idx, lap);
   endfunction
 
@@ -1171,6 +1192,12 @@ module tb_gz_align;
     else cuts_inside++;
   endfunction
 
+  // A block fetched again on the decode path needs the carry into it, which
+  // the aligner holds only when the block before it was decoded too.
+  function automatic bit refetch_legal(input int index);
+    return !blocks[index].skipped || blocks[index].walk_start == blocks[index].start_pc;
+  endfunction
+
   task automatic step();
     bit           do_flush;
     bit           do_corr_kill;
@@ -1215,6 +1242,8 @@ module tb_gz_align;
         if (!blocks[index].started && blocks[index].seq > corr_seq) victim = index;
         else break;
       end
+      while (victim >= 0 && victim < blocks.size() && !refetch_legal(victim)) victim++;
+      if (victim >= blocks.size()) victim = -1;
       if (victim >= 0) do_part_kill = 1;
     end
 
@@ -1233,7 +1262,7 @@ module tb_gz_align;
           break;
         end
       end
-      if (victim >= 0 && blocks[victim].seq > corr_seq) begin
+      if (victim >= 0 && blocks[victim].seq > corr_seq && refetch_legal(victim)) begin
         do_part_kill = 1;
         do_stop_kill = 1;
       end else begin
@@ -1274,6 +1303,7 @@ module tb_gz_align;
     if (!shown_valid && win_queue.size() > 0 && $urandom_range(0, 99) >= gap_pct) begin
       shown       = win_queue.pop_front();
       shown_seq   = win_seq.pop_front();
+      foreach (blocks[index]) if (blocks[index].seq == shown_seq) blocks[index].shown = 1;
       shown_valid = 1;
     end
     hold_window = pass_permille != 0 && shown_valid && !kill.all &&
@@ -1327,15 +1357,24 @@ module tb_gz_align;
         fault_seq       = -1;
         flush_countdown = -1;
       end
-      while (blocks.size() > victim) void'(blocks.pop_back());
       while (expected.size() > 0 && expected[$].seq >= victim_block.seq) void'(expected.pop_back());
       while (win_queue.size() > 0 && win_seq[$] >= victim_block.seq) begin
         void'(win_queue.pop_back());
         void'(win_seq.pop_back());
       end
       if (shown_valid && shown_seq >= victim_block.seq) shown_valid = 0;
+      if (victim_block.skipped) begin
+        for (int index = victim; index < blocks.size(); index++) begin
+          if (!blocks[index].skipped && blocks[index].shown) begin
+            skip_kills++;
+            break;
+          end
+        end
+      end
+      while (blocks.size() > victim) void'(blocks.pop_back());
       fetch_pc   = victim_block.start_pc;
       fetch_walk = victim_block.walk_start;
+      skip_run   = 0;
       issue_block(victim_block.idx, victim_block.lap);
     end
 
@@ -1380,6 +1419,85 @@ module tb_gz_align;
   end
 
   // ===========================================================================
+  // Kill of a block the aligner never saw
+  // ===========================================================================
+
+  // Entries 0 to 2 come from the micro-op cache and entry 3 on the decode
+  // path. The first window of entry 3 ends with the first half of a divw,
+  // and a rewind kills entry 0 and every younger one while the second window
+  // of entry 3 is at the aligner. Entry 0 is then fetched on the decode path
+  // from halfword start_half of its line, which holds a bgeu.
+  localparam logic [31:0] SkipBgeu = 32'h01C0_7263;
+  localparam logic [31:0] SkipDivw = 32'h02C5_C53B;
+
+  task automatic run_skip_carry(input int unsigned start_half);
+    logic   [63:0] skip_line;
+    logic   [63:0] decode_line;
+    block_t        victim_block;
+    bit            divw_waits;
+
+    skip_line   = base + 64'h1380;
+    decode_line = base + 64'h8400;
+    fill_half   = 32'((decode_line - base) >> 1) + 1;
+    repeat (WindowHalfs - 2) put16(plain16(1));
+    put32(SkipDivw);
+    fill_half = 32'((skip_line - base) >> 1) + start_half;
+    put32(SkipBgeu);
+
+    uopc_issue = 1;
+    fetch_pc   = skip_line + 64'(2 * start_half);
+    fetch_walk = fetch_pc;
+    repeat (3) issue_block(next_idx, next_lap);
+    uopc_issue = 0;
+    new_path(decode_line + 2, next_idx, next_lap);
+    if (win_queue.size() != 2) fail("entry 3 is not fetched as two windows");
+
+    // first window of entry 3
+    @(negedge clk);
+    flush        = 0;
+    kill         = '0;
+    cut          = '0;
+    dec_ready    = 1;
+    ftq_head     = blocks[0].idx;
+    ftq_head_lap = blocks[0].lap;
+    window       = win_queue.pop_front();
+    void'(win_seq.pop_front());
+    #1;
+    if (!window_ready) fail("first window of entry 3 not taken");
+    if (dec_group.valid != 0) check_group();
+
+    // second window of entry 3 with the kill of entry 0
+    @(negedge clk);
+    window = win_queue.pop_front();
+    void'(win_seq.pop_front());
+    kill.valid   = 1;
+    kill.ftq_idx = blocks[0].idx;
+    #1;
+    if (dec_group.valid != 0) check_group();
+    divw_waits = 0;
+    foreach (expected[index]) begin
+      if (expected[index].inst.pc == decode_line + 64'h1E) divw_waits = 1;
+    end
+    if (!divw_waits) fail("the divw of entry 3 was delivered before the kill");
+    skip_kills++;
+    partial_kills++;
+
+    // entry 0 again, on the decode path
+    victim_block = blocks[0];
+    blocks.delete();
+    expected.delete();
+    next_idx   = victim_block.idx;
+    next_lap   = victim_block.lap;
+    fetch_pc   = victim_block.start_pc;
+    fetch_walk = victim_block.walk_start;
+    issue_block(next_idx, next_lap);
+    if (expected.size() == 0 || expected[0].inst.instr != SkipBgeu ||
+        expected[0].inst.pos.offset != 5'(start_half)) begin
+      fail("the refetched entry 0 does not start with the bgeu");
+    end
+  endtask
+
+  // ===========================================================================
   // Run
   // ===========================================================================
 
@@ -1400,9 +1518,17 @@ module tb_gz_align;
     if (!$value$plusargs("ahead=%d", ahead_windows)) ahead_windows = 6;
     if (!$value$plusargs("reuses=%d", reuse_min)) reuse_min = 0;
     if (!$value$plusargs("base=%d", base_sel)) base_sel = 0;
+    if (!$value$plusargs("skip_half=%d", skip_half)) skip_half = 0;
+    if (!$value$plusargs("skip=%d", skip_permille)) skip_permille = 0;
+    if (!$value$plusargs("skip_kills=%d", skip_kill_min)) skip_kill_min = 0;
     trace = $test$plusargs("trace");
     base  = (base_sel == 1) ? 64'h0000_7FFF_FFFF_8000 : 64'h0000_0000_8000_0000;
-    if (mode == "ipc32" || mode == "ipcrvc") begin
+    if (mode == "skip_carry") begin
+      run_cycles = 0;
+      ready_pct  = 100;
+      gap_pct    = 0;
+    end
+    if (mode == "ipc32" || mode == "ipcrvc" || mode == "skip_carry") begin
       ready_pct       = 100;
       gap_pct         = 0;
       flush_permille  = 0;
@@ -1426,7 +1552,8 @@ module tb_gz_align;
     drive_idle();
     repeat (3) @(negedge clk);
     rst_ni = 1;
-    if (mode == "ipc32" || mode == "ipcrvc") new_path(base, '0, 0);
+    if (mode == "skip_carry") run_skip_carry(skip_half);
+    else if (mode == "ipc32" || mode == "ipcrvc") new_path(base, '0, 0);
     else new_path(flush_target(), '0, 0);
 
     for (int unsigned cycle = 0; cycle < run_cycles; cycle++) begin
@@ -1472,6 +1599,10 @@ module tb_gz_align;
       $display("STATS cuts inside a line %0d, across the line end into the next block %0d, into the extra window %0d, returns delivered at a cut %0d",
                cuts_inside, cuts_cross_next, cuts_cross_extra, cut_returns_seen);
     end
+    if (skip_permille != 0) begin
+      $display("STATS kills of a micro-op cache block behind which a decoded block had reached the aligner %0d",
+               skip_kills);
+    end
     if (stop_kill_permille != 0) begin
       $display("STATS kills after a fault stop %0d, of them naming a block that starts behind a crossing instruction %0d",
                stop_kills, stop_kills_carry);
@@ -1481,7 +1612,11 @@ module tb_gz_align;
     end
 
     // a run that saw too little proves nothing
-    if (delivered < 1000) fail("fewer than 1000 instructions delivered");
+    if (mode == "skip_carry") begin
+      if (skip_kills != 1 || delivered == 0) fail("the kill of the unseen entry was not made");
+    end else if (delivered < 1000) begin
+      fail("fewer than 1000 instructions delivered");
+    end
     if (mode == "random" && (corrections < 10 || faults_seen < 3 || pair_edges < 10)) begin
       fail("random run saw too few corrections, faults or pairs");
     end
@@ -1492,6 +1627,7 @@ module tb_gz_align;
       fail("run with passed blocks saw too few of their instructions dropped or delivered");
     end
     if (reuses < reuse_min) fail("too few blocks were issued at the index of a passed block");
+    if (skip_kills < skip_kill_min) fail("too few kills named a micro-op cache block");
     if (cut_permille != 0 && (cuts_inside < 50 || cuts_cross_next < 10 || cut_returns_seen < 50)) begin
       fail("run saw too few cuts inside a line or across its end");
     end

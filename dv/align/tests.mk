@@ -35,3 +35,16 @@ $(eval $(call gz_sim_test,align_fault_stop_kill,$(ALIGN_TB_F),tb_gz_align,18,+mo
 # cuts after a return on an empty stack, inside a line and across its end
 $(eval $(call gz_sim_test,align_cut,$(ALIGN_TB_F),tb_gz_align,21,+mode=random +cut=300))
 $(eval $(call gz_sim_test,align_cut_stall,$(ALIGN_TB_F),tb_gz_align,22,+mode=random +cut=300 +ready=30 +gap=40))
+
+# a rewind kills an entry that the micro-op cache delivered while a younger
+# decode-path block leaves the first half of a divw at the aligner; the
+# entry is fetched again from halfword 0 and from halfword 3 of its line
+$(eval $(call gz_sim_test,align_skip_kill_carry,$(ALIGN_TB_F),tb_gz_align,23,+mode=skip_carry +skip_half=0))
+$(eval $(call gz_sim_test,align_skip_kill_carry_mid,$(ALIGN_TB_F),tb_gz_align,24,+mode=skip_carry +skip_half=3))
+
+# fetch changes between the decode path and the micro-op cache at random,
+# and partial kills name blocks that the aligner never received
+$(eval $(call gz_sim_test,align_skip_random,$(ALIGN_TB_F),tb_gz_align,25,+mode=random +skip=300 +kill=60 +skip_kills=50))
+$(eval $(call gz_sim_test,align_skip_random_stall,$(ALIGN_TB_F),tb_gz_align,26,+mode=random +skip=300 +kill=60 +ready=30 +gap=40 +skip_kills=50))
+$(eval $(call gz_sim_test,align_skip_fault_stop_kill,$(ALIGN_TB_F),tb_gz_align,27,+mode=random +skip=300 +stop_kill=200 +access=60 +cycles=60000 +skip_kills=30))
+$(eval $(call gz_sim_test,align_skip_cut,$(ALIGN_TB_F),tb_gz_align,28,+mode=random +skip=300 +cut=300 +kill=30 +skip_kills=20))
