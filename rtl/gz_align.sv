@@ -82,10 +82,14 @@ module gz_align
   // The cut holds until the next kill or flush, but not a kill of its own
   // cycle. Starts after its position are removed from every window written
   // while it holds. The windows already in the buffer when it arrives are
-  // masked in the next cycle, which takes no pick.
+  // masked in the next cycle, which takes no pick. Only the window taken in
+  // the cycle of the cut can hold such starts, because the cut arrives no
+  // later than the first window of its block, so the next cycle is held only
+  // when a window of the cut block or a younger one was taken then.
   logic    cut_valid_q;
   logic    cut_fresh_q;
   gz_pos_t cut_last_q;
+  logic    cut_window;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -93,7 +97,7 @@ module gz_align
       cut_fresh_q <= 1'b0;
       cut_last_q  <= '0;
     end else begin
-      cut_fresh_q <= cut_i.valid && !flush_i;
+      cut_fresh_q <= cut_i.valid && !flush_i && cut_window;
       if (flush_i) cut_valid_q <= 1'b0;
       else if (cut_i.valid) cut_valid_q <= 1'b1;
       else if (kill_i.valid) cut_valid_q <= 1'b0;
@@ -139,6 +143,11 @@ module gz_align
   assign pick_held      = drop_mode || cut_fresh_q;
   assign window_ready_o = rst_ni && (drop_mode || !live_q[BufWindows-1]);
   assign window_fire    = window_i.valid && window_ready_o;
+
+  logic cut_block_window;
+
+  assign cut_block_window = gz_ftq_at_or_after(window_i.ftq_idx, cut_i.last.ftq_idx, ftq_head_i);
+  assign cut_window       = window_fire && cut_block_window;
 
   gz_align_boundary #(
       .Cfg     (Cfg),
@@ -685,6 +694,17 @@ module gz_align
       accept && carry_q |->
       window_i.ftq_idx == carry_owner_q ||
       (window_i.block_first && window_i.ftq_idx == carry_owner_next));
+
+  // The pick is held after a cut only when the cut block was taken in its
+  // cycle, so no window that the buffer holds then may start past the cut.
+  for (genvar slot = 0; slot < BufWindows; slot++) begin : g_slot_cut
+    a_cut_not_buffered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cut_i.valid && !flush_i && live_q[slot] && !slot_passed[slot] |->
+        (slot_q[slot].starts & cut_mask(
+        slot_q[slot].ftq_idx, slot_q[slot].pc[5], 1'b1, cut_i.last, ftq_head_i
+    )) == '0);
+  end
 
   // groups
   a_group_no_gap :
