@@ -741,9 +741,11 @@ module tb_gz_align;
   // the decode path, so the aligner never receives its windows. With +skip
   // fetch changes path at random, but only at a block that does not fall
   // through from a crossing instruction, as the steering rules of the
-  // micro-op cache keep it.
+  // micro-op cache keep it. A block fetched again after a kill stays on the
+  // decode path.
   bit uopc_issue;
   bit skip_run;
+  bit path_fixed;
 
   function automatic void issue_block(input gz_ftq_idx_t idx, input bit lap);
     block_t        block;
@@ -752,7 +754,8 @@ module tb_gz_align;
     foreach (passed[index]) if (passed[index].idx == idx && block_busy(passed[index].seq)) reuses++;
     block.start_pc   = fetch_pc;
     block.walk_start = fetch_walk;
-    if (skip_permille != 0 && fetch_walk == fetch_pc && $urandom_range(0, 999) < skip_permille) begin
+    if (skip_permille != 0 && !path_fixed && fetch_walk == fetch_pc &&
+        $urandom_range(0, 999) < skip_permille) begin
       skip_run = !skip_run;
     end
     block.skipped = uopc_issue || skip_run;
@@ -1375,7 +1378,9 @@ module tb_gz_align;
       fetch_pc   = victim_block.start_pc;
       fetch_walk = victim_block.walk_start;
       skip_run   = 0;
+      path_fixed = 1;
       issue_block(victim_block.idx, victim_block.lap);
+      path_fixed = 0;
     end
 
     // keep fetch ahead, but not down a path that is about to be killed
