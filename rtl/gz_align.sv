@@ -82,10 +82,14 @@ module gz_align
   // The cut holds until the next kill or flush, but not a kill of its own
   // cycle. Starts after its position are removed from every window written
   // while it holds. The windows already in the buffer when it arrives are
-  // masked in the next cycle, which takes no pick.
+  // masked in the next cycle, which takes no pick. Only the window taken in
+  // the cycle of the cut can hold such starts, because the cut arrives no
+  // later than the first window of its block, so the next cycle is held only
+  // when a window of the cut block or a younger one was taken then.
   logic    cut_valid_q;
   logic    cut_fresh_q;
   gz_pos_t cut_last_q;
+  logic    cut_window;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -93,7 +97,7 @@ module gz_align
       cut_fresh_q <= 1'b0;
       cut_last_q  <= '0;
     end else begin
-      cut_fresh_q <= cut_i.valid && !flush_i;
+      cut_fresh_q <= cut_i.valid && !flush_i && cut_window;
       if (flush_i) cut_valid_q <= 1'b0;
       else if (cut_i.valid) cut_valid_q <= 1'b1;
       else if (kill_i.valid) cut_valid_q <= 1'b0;
@@ -139,6 +143,11 @@ module gz_align
   assign pick_held      = drop_mode || cut_fresh_q;
   assign window_ready_o = rst_ni && (drop_mode || !live_q[BufWindows-1]);
   assign window_fire    = window_i.valid && window_ready_o;
+
+  logic cut_block_window;
+
+  assign cut_block_window = gz_ftq_at_or_after(window_i.ftq_idx, cut_i.last.ftq_idx, ftq_head_i);
+  assign cut_window       = window_fire && cut_block_window;
 
   gz_align_boundary #(
       .Cfg     (Cfg),
@@ -264,10 +273,30 @@ module gz_align
   // instruction can take its first halfword and let it pop. A kill drops the
   // records of the blocks it removes, and an older block keeps its record
   // across kills and stops, so a later kill may name it.
-  assign kept_carry = block_seen_q[kill_i.ftq_idx] ? block_carry_q[kill_i.ftq_idx] : carry_q;
+  //
+  // A killed block that was never seen here, as one that the micro-op cache
+  // delivered, has no record. Windows arrive in FTQ order, so the carry then
+  // belongs to an older block unless the kill also removes a block that was
+  // seen, in which case it belongs to a removed one and is dropped. A record
+  // that the head passes in the kill cycle is not yet cleared and is left
+  // out, because its block is older than any kill.
+  logic [2**FtqIdxW-1:0] record_killed;
+  logic [2**FtqIdxW-1:0] freed;
+  logic                  seen_killed;
 
-  assign pop_two    = can_pick && next_done;
-  assign pop_one    = can_pick && head_done && !next_done;
+  always_comb begin
+    for (int idx = 0; idx < 2 ** FtqIdxW; idx++) begin
+      record_killed[idx] =
+          gz_ftq_killed(gz_ftq_idx_t'(idx), kill_i.valid, kill_i.all, kill_i.ftq_idx, ftq_head_i);
+    end
+  end
+
+  assign seen_killed = |(block_seen_q & ~freed & record_killed);
+  assign kept_carry  = block_seen_q[kill_i.ftq_idx] ? block_carry_q[kill_i.ftq_idx] :
+      carry_q && !seen_killed;
+
+  assign pop_two = can_pick && next_done;
+  assign pop_one = can_pick && head_done && !next_done;
 
   always_comb begin
     pops = '0;
@@ -319,21 +348,16 @@ module gz_align
   // An FTQ index is used again once the head has passed it, so its record is
   // dropped when the head moves past. A window of a passed block leaves no
   // record.
-  logic        [2**FtqIdxW-1:0] freed;
-  gz_ftq_idx_t                  head_last_q;
+  gz_ftq_idx_t head_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) head_last_q <= '0;
     else head_last_q <= ftq_head_i;
   end
 
-  logic [2**FtqIdxW-1:0] record_killed;
-
   always_comb begin
     for (int idx = 0; idx < 2 ** FtqIdxW; idx++) begin
       freed[idx] = !gz_ftq_at_or_after(gz_ftq_idx_t'(idx), ftq_head_i, head_last_q);
-      record_killed[idx] =
-          gz_ftq_killed(gz_ftq_idx_t'(idx), kill_i.valid, kill_i.all, kill_i.ftq_idx, ftq_head_i);
     end
   end
 
@@ -649,6 +673,38 @@ module gz_align
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       window_fire && carry_q && !drop_mode && !flush_i && !kill_i.valid |->
       window_i.first_half == '0 || (window_i.block_first && window_i.first_half == 4'd1));
+
+  // block whose window left the carry, the one before a restored block
+  gz_ftq_idx_t carry_owner_q;
+  gz_ftq_idx_t carry_owner_next;
+  gz_ftq_idx_t kill_before;
+
+  assign carry_owner_next = gz_ftq_next(carry_owner_q, Cfg.FtqEntries);
+  assign kill_before = (kill_i.ftq_idx == '0) ? gz_ftq_idx_t'(Cfg.FtqEntries - 1) :
+      kill_i.ftq_idx - 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) carry_owner_q <= '0;
+    else if (write) carry_owner_q <= window_i.ftq_idx;
+    else if (kill_part && block_seen_q[kill_i.ftq_idx]) carry_owner_q <= kill_before;
+  end
+
+  a_carry_joins_own_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && carry_q |->
+      window_i.ftq_idx == carry_owner_q ||
+      (window_i.block_first && window_i.ftq_idx == carry_owner_next));
+
+  // The pick is held after a cut only when the cut block was taken in its
+  // cycle, so no window that the buffer holds then may start past the cut.
+  for (genvar slot = 0; slot < BufWindows; slot++) begin : g_slot_cut
+    a_cut_not_buffered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cut_i.valid && !flush_i && live_q[slot] && !slot_passed[slot] |->
+        (slot_q[slot].starts & cut_mask(
+        slot_q[slot].ftq_idx, slot_q[slot].pc[5], 1'b1, cut_i.last, ftq_head_i
+    )) == '0);
+  end
 
   // groups
   a_group_no_gap :
