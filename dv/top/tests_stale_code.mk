@@ -16,3 +16,17 @@ STALE_LPAD_COVERS := lpad_fault_matched$(comma)lpad_missing_released$(comma)lpad
 $(eval $(call gz_top_test,top_lpad_misaligned_1,lpad_misaligned,1,+lpad=4 +require=$(STALE_LPAD_COVERS)))
 $(eval $(call gz_top_test,top_lpad_misaligned_2,lpad_misaligned,2,+lpad=4 +resolve_max=3 +commit_min=150 \
   +commit_max=200 +uop_ready=100 +require=$(STALE_LPAD_COVERS)))
+
+# ------------------------------------------------------------------------------
+# Stale block ends after fence.i
+# ------------------------------------------------------------------------------
+
+# The BTB keeps a taken c.j at offset 0 of gz_smc_line from the old code, and
+# the new code's addiw crosses into that line. These runs bind the correction
+# probe into gz_nextpc, which prints the corrections it counted. The second
+# timing keeps the back end always ready and commits within 8 cycles.
+STALE_SMC_COVERS := fence_i$(comma)snoop_store$(comma)btb_hit$(comma)line_cross
+
+$(eval $(call gz_weak_test,top_stale_end_smc_1,stale_end_smc,1,+require=$(STALE_SMC_COVERS)))
+$(eval $(call gz_weak_test,top_stale_end_smc_2,stale_end_smc,2,+uop_ready=100 +resolve_max=4 +commit_max=8 \
+  +require=$(STALE_SMC_COVERS)))
