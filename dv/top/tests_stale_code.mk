@@ -30,3 +30,19 @@ STALE_SMC_COVERS := fence_i$(comma)snoop_store$(comma)btb_hit$(comma)line_cross
 $(eval $(call gz_weak_test,top_stale_end_smc_1,stale_end_smc,1,+require=$(STALE_SMC_COVERS)))
 $(eval $(call gz_weak_test,top_stale_end_smc_2,stale_end_smc,2,+uop_ready=100 +resolve_max=4 +commit_max=8 \
   +require=$(STALE_SMC_COVERS)))
+
+# ------------------------------------------------------------------------------
+# Stale block ends after a satp switch
+# ------------------------------------------------------------------------------
+
+# Only the second space starts a block at window. The block probe counts the
+# blocks fetched there that end at gz_two_second, not taken, with the next
+# block at window + 0x38, which is the length of 4 learnt in the first space,
+# and at least one must be seen. The micro-op cache write check is off, as
+# both spaces use one VA. The second timing keeps the back end always ready.
+STALE_SPACE_KNOBS := +uopc_write_check=0 +block_end=window:window+34 +block_next=window+38 +block_min=1 \
+  +require=block_end_checked$(comma)satp_write$(comma)walk_sv39$(comma)btb_hit
+
+$(eval $(call gz_pred_test,top_stale_end_spaces_1,stale_end_spaces,1,$(STALE_SPACE_KNOBS)))
+$(eval $(call gz_pred_test,top_stale_end_spaces_2,stale_end_spaces,2,+uop_ready=100 +resolve_max=4 +commit_max=8 \
+  $(STALE_SPACE_KNOBS)))
