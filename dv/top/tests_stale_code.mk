@@ -22,9 +22,12 @@ $(eval $(call gz_top_test,top_lpad_misaligned_2,lpad_misaligned,2,+lpad=4 +resol
 # ------------------------------------------------------------------------------
 
 # The BTB keeps a taken c.j at offset 0 of gz_smc_line from the old code, and
-# the new code's addiw crosses into that line. These runs bind the correction
-# probe into gz_nextpc, which prints the corrections it counted. The second
-# timing keeps the back end always ready and commits within 8 cycles.
+# the new code's addiw crosses into that line. The addiw is the only
+# instruction of the program that crosses a line, so line_cross shows that
+# the new code ran. No cover point shows the correction of the stale block
+# itself. These runs bind the correction probe into gz_nextpc, which prints
+# the corrections it counted. The second timing keeps the back end always
+# ready and commits within 8 cycles.
 STALE_SMC_COVERS := fence_i$(comma)snoop_store$(comma)btb_hit$(comma)line_cross
 
 $(eval $(call gz_weak_test,top_stale_end_smc_1,stale_end_smc,1,+require=$(STALE_SMC_COVERS)))
