@@ -89,4 +89,5 @@ include $(ROOT)/dv/top/tests_xlate.mk
 include $(ROOT)/dv/top/tests_kill.mk
 include $(ROOT)/dv/top/tests_review.mk
 include $(ROOT)/dv/top/tests_release.mk
+include $(ROOT)/dv/top/tests_trap_order.mk
 include $(ROOT)/dv/top/tests_stale_code.mk
