@@ -9,7 +9,6 @@
 # times in picoseconds
 set clock_name   core_clk
 set clock_port   clk_i
-set reset_port   rst_ni
 set clock_period 2500
 
 create_clock -name $clock_name -period $clock_period [get_ports $clock_port]
@@ -37,7 +36,7 @@ set_output_delay -clock $clock_name -min $port_delay_min [all_outputs]
 # Reset
 # ------------------------------------------------------------------------------
 
-# The reset asserts asynchronously and is released by the core's reset
-# synchronizer, whose release is timed where it sits. Inside the block the
-# reset net is unbuffered until placement, so it is not timed here.
-set_false_path -from [get_ports $reset_port]
+# rst_ni keeps the port delays above, so its release is timed by recovery and
+# removal at the asynchronous reset pins, and the ready outputs and RAM
+# requests that it qualifies are timed as data. The reset net is buffered in
+# the layout.
