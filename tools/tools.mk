@@ -72,6 +72,9 @@ LAYPNR ?= laypnr
 gz_pnr_cmd = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(1) OPENROAD_EXE=$$(command -v $(LAYPNR)) $(2)
 
+# gz_timing_cmd: Tcl script of OpenROAD's commands, run by the router alone
+gz_timing_cmd = $(LAYPNR) -no_init -no_splash -threads $(TIMING_THREADS) -exit $(1)
+
 # ------------------------------------------------------------------------------
 # Equivalence
 # ------------------------------------------------------------------------------
