@@ -400,13 +400,13 @@ pnr:
 	  $(MAKE) --no-print-directory pnr-$$name || status=1; \
 	done; \
 	echo; \
-	printf '%-10s %-8s %-8s %8s %9s %9s %9s %6s  %s\n' unit size stage cells setup_WC hold_WC hold_BC drc result; \
+	printf '%-10s %-8s %-8s %8s %9s %9s %9s %9s %9s %9s %6s  %s\n' unit size stage cells setup_WC setup_BC hold_WC hold_BC recov_WC remov_BC drc result; \
 	for name in $(LAYOUT_UNITS); do \
 	  case " $(LAYOUT_REDUCED) " in *" $$name "*) dir=synth_reduced;; *) dir=synth;; esac; \
 	  [ -z "$(PNR_SIZE)" ] || dir=synth$$([ $(PNR_SIZE) = reduced ] && echo _reduced); \
 	  figures=$(BUILD)/$$dir/$$name/pnr/figures.txt; \
 	  if [ -f $$figures ]; then \
-	    awk -v name=$$name '{value[$$1] = $$2} END {printf "%-10s %-8s %-8s %8s %9s %9s %9s %6s  %s\n", name, value["size"], value["stage"], value["cells"], value["setup_WC_ps"], value["hold_WC_ps"], value["hold_BC_ps"], value["drc_violations"], value["result"]}' $$figures; \
+	    awk -v name=$$name '{value[$$1] = $$2} END {printf "%-10s %-8s %-8s %8s %9s %9s %9s %9s %9s %9s %6s  %s\n", name, value["size"], value["stage"], value["cells"], value["setup_WC_ps"], value["setup_BC_ps"], value["hold_WC_ps"], value["hold_BC_ps"], value["recovery_WC_ps"], value["removal_BC_ps"], value["drc_violations"], value["result"]}' $$figures; \
 	  else printf '%-10s %s\n' $$name "no result"; fi; \
 	done; \
 	exit $$status
@@ -457,6 +457,40 @@ pnr-report-%: FORCE
 	echo "pnr $*: $$stage"; \
 	python3 syn/pnr_summary.py --name $* --size $(call layout_size,$*) --reports $$work/corners \
 	  --drc $(call PNR_REPORTS,$*)/5_route_drc.rpt --figures $$work/figures.txt
+
+# ------------------------------------------------------------------------------
+# Timing of a whole netlist
+# ------------------------------------------------------------------------------
+
+# Times the netlist of synth-NAME at the product size (timing-gz_ifu for the
+# assembled design) with syn/gz_ifu.sdc at WC and BC, with ideal clocks and
+# no wires, so the paths between units are timed before layout. Setup, hold,
+# recovery, removal and the paths from rst_ni go to build/synth/NAME/timing.
+# A timer error, a missing report, a line that is not parsed and a negative
+# slack fail. Outside CI.
+TIMING_THREADS ?= 4
+TIMING_LIBS_WC  = $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)
+TIMING_LIBS_BC  = $(subst _SS_,_FF_,$(SYNTH_LIBS)) $(SYNTH_MACRO_LIBS)
+
+.PHONY: timing-%
+
+timing-%: FORCE
+	@$(call gz_list_top,rtl/$*.f); \
+	netlist=$(ROOT)/$(BUILD)/synth/$*/$$top.v; \
+	work=$(ROOT)/$(BUILD)/synth/$*/timing; \
+	[ -f $$netlist ] || { echo "timing $*: no netlist $(BUILD)/synth/$*/$$top.v (run make synth-$*)" >&2; exit 1; }; \
+	rm -rf $$work; \
+	mkdir -p $$work; \
+	echo "timing $*: $$top, log in $(BUILD)/synth/$*/timing/timing.log"; \
+	start=$$(date +%s); \
+	GZ_TOP=$$top GZ_NETLIST=$$netlist GZ_SDC=$(ROOT)/syn/gz_ifu.sdc GZ_REPORT_DIR=$$work \
+	  GZ_LIBS_WC='$(TIMING_LIBS_WC)' GZ_LIBS_BC='$(TIMING_LIBS_BC)' \
+	  $(call gz_timing_cmd,$(ROOT)/syn/top_timing.tcl) > $$work/timing.log 2>&1 || \
+	  { echo "timing $*: timer failed, log in $(BUILD)/synth/$*/timing/timing.log" >&2; tail -5 $$work/timing.log >&2; exit 1; }; \
+	if grep -q '^\[ERROR' $$work/timing.log; then \
+	  echo "timing $*: timer error, log in $(BUILD)/synth/$*/timing/timing.log" >&2; exit 1; fi; \
+	echo "timing $*: timer ran $$(( $$(date +%s) - start )) s"; \
+	python3 -B syn/top_timing.py --name $* --reports $$work --figures $$work/figures.txt
 
 # ------------------------------------------------------------------------------
 # Equivalence

@@ -102,10 +102,19 @@ close $channel
 # Timing by corner
 # ------------------------------------------------------------------------------
 
-# One file per corner and check, worst endpoints first.
+# One file per corner and check, worst endpoints of each path group first.
+# Recovery and removal at the asynchronous reset pins form the group
+# "asynchronous", and the paths from rst_ni are written apart as well, so
+# the reset is seen in full beside the data paths that it qualifies.
+set sta_recovery_removal_checks_enabled 1
+set reset_port [get_ports rst_ni]
 foreach corner $::env(CORNERS) {
   report_checks -path_delay max -scenes $corner -group_path_count $path_count \
     -format json > [file join $report_dir setup_$corner.json]
   report_checks -path_delay min -scenes $corner -group_path_count $path_count \
     -format json > [file join $report_dir hold_$corner.json]
+  report_checks -path_delay max -scenes $corner -group_path_count $path_count \
+    -from $reset_port -format json > [file join $report_dir reset_setup_$corner.json]
+  report_checks -path_delay min -scenes $corner -group_path_count $path_count \
+    -from $reset_port -format json > [file join $report_dir reset_hold_$corner.json]
 }

@@ -36,7 +36,7 @@ class ReportError(Exception):
 # Inputs
 # ------------------------------------------------------------------------------
 
-def read_summary(path):
+def read_summary(path, keys=SUMMARY_KEYS):
     if not os.path.isfile(path):
         raise ReportError(f"{path}: missing")
     values = {}
@@ -45,21 +45,23 @@ def read_summary(path):
             if not line.strip():
                 continue
             match = re.match(r"^([a-z_0-9]+)\s+(\S.*?)\s*$", line)
-            if not match or match.group(1) not in SUMMARY_KEYS:
+            if not match or match.group(1) not in keys:
                 raise ReportError(f"{path}:{number}: line not parsed: {line.rstrip()}")
             name, text = match.groups()
             try:
-                values[name] = SUMMARY_KEYS[name](text)
+                values[name] = keys[name](text)
             except ValueError:
                 raise ReportError(f"{path}:{number}: {name} is not a number: {text}")
-    missing = [name for name in SUMMARY_KEYS if name not in values]
+    missing = [name for name in keys if name not in values]
     if missing:
         raise ReportError(f"{path}: no {', '.join(missing)}")
     return values
 
 
-# Each check carries its slack in seconds and the pins of its data path. The
-# timer's warnings land in the same file ahead of the JSON and are passed on.
+# Each check carries its path group, its slack in seconds and the pins of its
+# data path. The timer's warnings land in the same file ahead of the JSON and
+# are passed on. Checks come worst first within each group, so they are
+# sorted again across groups.
 def read_checks(path):
     if not os.path.isfile(path):
         raise ReportError(f"{path}: missing")
@@ -77,11 +79,64 @@ def read_checks(path):
     for check in checks:
         try:
             cells = {pin["instance"] for pin in check["source_path"] if pin.get("instance")}
-            paths.append({"start": check["startpoint"], "end": check["endpoint"],
-                          "slack_ps": float(check["slack"]) * 1e12, "depth": len(cells)})
+            paths.append({"group": check["path_group"], "start": check["startpoint"],
+                          "end": check["endpoint"], "slack_ps": float(check["slack"]) * 1e12,
+                          "depth": len(cells)})
         except (KeyError, TypeError, ValueError):
-            raise ReportError(f"{path}: a check without start, end, slack or path")
-    return paths
+            raise ReportError(f"{path}: a check without group, start, end, slack or path")
+    return sorted(paths, key=lambda path: path["slack_ps"])
+
+
+# Recovery and removal checks form the timer's group "asynchronous". Every
+# layout has reset flops, so a corner without both checks is an error, while
+# a unit in which rst_ni is no data has no reset data path.
+ASYNC_GROUP = "asynchronous"
+
+
+def read_corner(folder, corner):
+    setup = read_checks(os.path.join(folder, f"setup_{corner}.json"))
+    hold = read_checks(os.path.join(folder, f"hold_{corner}.json"))
+    reset_setup = read_checks(os.path.join(folder, f"reset_setup_{corner}.json"))
+    reset_hold = read_checks(os.path.join(folder, f"reset_hold_{corner}.json"))
+    checks = {
+        "setup": [path for path in setup if path["group"] != ASYNC_GROUP],
+        "hold": [path for path in hold if path["group"] != ASYNC_GROUP],
+        "recovery": [path for path in setup if path["group"] == ASYNC_GROUP],
+        "removal": [path for path in hold if path["group"] == ASYNC_GROUP],
+        "reset_setup": [path for path in reset_setup if path["group"] != ASYNC_GROUP],
+        "reset_hold": [path for path in reset_hold if path["group"] != ASYNC_GROUP],
+    }
+    for kind in ("setup", "hold", "recovery", "removal"):
+        if not checks[kind]:
+            raise ReportError(f"{folder}: no {kind} check at {corner}")
+    return checks
+
+
+def worst(paths):
+    return f"{paths[0]['slack_ps']:+.1f}" if paths else "none"
+
+
+CHECK_KINDS = ("setup", "hold", "recovery", "removal", "reset_setup", "reset_hold")
+
+
+def print_paths(title, paths, count):
+    print(f"  worst {title}")
+    if not paths:
+        print("  none")
+        return
+    print(f"  {'rank':<4}  {'slack_ps':>9}  {'depth':>5}  {'start':<40}  end")
+    for rank, path in enumerate(paths[:count], 1):
+        print(f"  {rank:<4}  {path['slack_ps']:>+9.1f}  {path['depth']:>5}  {path['start']:<40}  {path['end']}")
+
+
+def timing_misses(timing, corners):
+    missed = []
+    for corner in corners:
+        for kind in CHECK_KINDS:
+            paths = timing[kind, corner]
+            if paths and paths[0]["slack_ps"] < 0:
+                missed.append(f"{kind.replace('_', ' ')} slack at {corner}")
+    return missed
 
 
 # The router's report holds one block per violation, opening with its type
@@ -120,19 +175,18 @@ def main():
             raise ReportError(f"{args.reports}: corners '{summary['corners']}', a slow and a fast one needed")
         timing = {}
         for corner in corners:
-            for kind in ("setup", "hold"):
-                timing[kind, corner] = read_checks(os.path.join(args.reports, f"{kind}_{corner}.json"))
+            for kind, paths in read_corner(args.reports, corner).items():
+                timing[kind, corner] = paths
         final = summary["stage"] == FINAL_STAGE
         drc = read_drc(args.drc) if final else None
     except ReportError as error:
         print(f"pnr {args.name}: {error}", file=sys.stderr)
         return 2
 
-    slow = corners[0]
     figures = [("size", args.size), ("stage", summary["stage"]), ("parasitics", summary["parasitics"])]
     for corner in corners:
-        figures.append((f"setup_{corner}_ps", f"{timing['setup', corner][0]['slack_ps']:+.1f}"))
-        figures.append((f"hold_{corner}_ps", f"{timing['hold', corner][0]['slack_ps']:+.1f}"))
+        for kind in CHECK_KINDS:
+            figures.append((f"{kind}_{corner}_ps", worst(timing[kind, corner])))
     figures += [
         ("cells", f"{summary['cells']}"),
         ("macros", f"{summary['macros']}"),
@@ -146,21 +200,15 @@ def main():
     for name, value in figures:
         print(f"  {name:<16} {value}")
 
-    for kind, corner in ((("setup", slow),) + tuple(("hold", corner) for corner in corners)):
-        print(f"  worst {kind} paths, {corner}")
-        print(f"  {'rank':<4}  {'slack_ps':>9}  {'depth':>5}  {'start':<40}  end")
-        for rank, path in enumerate(timing[kind, corner][:args.paths], 1):
-            print(f"  {rank:<4}  {path['slack_ps']:>+9.1f}  {path['depth']:>5}  {path['start']:<40}  {path['end']}")
+    for corner in corners:
+        for kind in CHECK_KINDS:
+            print_paths(f"{kind.replace('_', ' ')} paths, {corner}", timing[kind, corner], args.paths)
 
     # every miss is named before the status is returned
     missed = []
     if not final:
         missed.append(f"layout stopped at {summary['stage']}")
-    if timing["setup", slow][0]["slack_ps"] < 0:
-        missed.append(f"setup slack at {slow}")
-    for corner in corners:
-        if timing["hold", corner][0]["slack_ps"] < 0:
-            missed.append(f"hold slack at {corner}")
+    missed += timing_misses(timing, corners)
     if final and summary["unrouted_nets"] > 0:
         missed.append(f"{summary['unrouted_nets']} nets not routed")
     if drc:
