@@ -7,9 +7,12 @@ import argparse
 import os
 import sys
 
-from pnr_summary import CHECK_KINDS, ReportError, print_paths, read_corner, read_summary, timing_misses, worst
+from pnr_summary import CHECK_KINDS, ReportError, print_paths, read_checks, read_corner, read_summary, timing_misses, worst
 
 SUMMARY_KEYS = {"stage": str, "parasitics": str, "corners": str, "cells": int, "registers": int}
+
+# setup and hold of the paths from every start point but rst_ni
+OTHER_KINDS = ("others_setup", "others_hold")
 
 
 def main():
@@ -27,18 +30,20 @@ def main():
         for corner in corners:
             for kind, paths in read_corner(args.reports, corner).items():
                 timing[kind, corner] = paths
+            for kind in OTHER_KINDS:
+                timing[kind, corner] = read_checks(os.path.join(args.reports, f"{kind}_{corner}.json"))
     except ReportError as error:
         print(f"timing {args.name}: {error}", file=sys.stderr)
         return 2
 
     figures = [("cells", f"{summary['cells']}"), ("registers", f"{summary['registers']}")]
     for corner in corners:
-        for kind in CHECK_KINDS:
+        for kind in CHECK_KINDS + OTHER_KINDS:
             figures.append((f"{kind}_{corner}_ps", worst(timing[kind, corner])))
     for name, value in figures:
         print(f"  {name:<18} {value}")
     for corner in corners:
-        for kind in CHECK_KINDS:
+        for kind in CHECK_KINDS + OTHER_KINDS:
             print_paths(f"{kind.replace('_', ' ')} paths, {corner}", timing[kind, corner], args.paths)
 
     missed = timing_misses(timing, corners)

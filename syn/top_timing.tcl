@@ -25,6 +25,7 @@ read_sdc $::env(GZ_SDC)
 
 # Clocks stay ideal and nets carry pin loads only, as no layout exists.
 set sta_recovery_removal_checks_enabled 1
+set macros [get_cells -hierarchical -quiet -filter "is_memory==1"]
 
 # ------------------------------------------------------------------------------
 # Summary
@@ -35,7 +36,7 @@ puts $channel [format "stage            %s" synthesis]
 puts $channel [format "parasitics       %s" none]
 puts $channel [format "corners          %s" $corners]
 puts $channel [format "cells            %d" [llength [get_cells -hierarchical *]]]
-puts $channel [format "registers        %d" [llength [all_registers -cells]]]
+puts $channel [format "registers        %d" [expr {[llength [all_registers -cells]] - [llength $macros]}]]
 close $channel
 
 # ------------------------------------------------------------------------------
@@ -43,7 +44,14 @@ close $channel
 # ------------------------------------------------------------------------------
 
 # The same files as those of a unit layout, so one reader checks both.
+# Before layout the reset net is one unbuffered net on every reset pin, so
+# the paths from rst_ni come first in every group and hide the others. The
+# paths from every other start point are written apart for that reason.
 set reset_port [get_ports rst_ni]
+set clock_port [get_ports [get_property [get_clocks] sources]]
+set inputs     [lsearch -inline -all -not -exact [all_inputs] $clock_port]
+set inputs     [lsearch -inline -all -not -exact $inputs $reset_port]
+set others     [concat [all_registers -clock_pins] $macros $inputs]
 foreach corner $corners {
   report_checks -path_delay max -corner $corner -group_path_count $path_count \
     -format json > [file join $report_dir setup_$corner.json]
@@ -53,4 +61,8 @@ foreach corner $corners {
     -from $reset_port -format json > [file join $report_dir reset_setup_$corner.json]
   report_checks -path_delay min -corner $corner -group_path_count $path_count \
     -from $reset_port -format json > [file join $report_dir reset_hold_$corner.json]
+  report_checks -path_delay max -corner $corner -group_path_count $path_count \
+    -from $others -format json > [file join $report_dir others_setup_$corner.json]
+  report_checks -path_delay min -corner $corner -group_path_count $path_count \
+    -from $others -format json > [file join $report_dir others_hold_$corner.json]
 }
