@@ -11,10 +11,11 @@ Gazipur-IFU Implementation
 
 Every unit that has a file list is synthesized on its own, from that list,
 against the slow corner of the ASAP7 PDK and with the block constraints in
-``syn/gz_ifu.sdc``. The clock is 400 MHz (2,500 ps) and every data port has
-40 % of the period outside the block for its maximum delay and 5 % for its
-minimum delay, so each unit gets the same clock and port budgets that the top
-level gets. The RAM wrappers (``gz_ram_sp``, ``gz_ram_1r1w``) are not built on
+``syn/gz_ifu.sdc``. The clock is 400 MHz (2,500 ps) and every input but the
+clock, the reset ``rst_ni`` included, and every output has 40 % of the period
+outside the block for its maximum delay and 5 % for its minimum delay, so
+each unit gets the same clock and port budgets that the top level gets. The
+RAM wrappers (``gz_ram_sp``, ``gz_ram_1r1w``) are not built on
 their own, because they are built inside the units that use them. The
 synthesis tool, its version and its script are described in
 ``tools/README.rst``.
@@ -22,6 +23,20 @@ synthesis tool, its version and its script are described in
 The fakeram7 and fakeregfile macros stay black boxes. Synthesis times their
 pins with the Liberty models that come with the PDK platform, and the later
 layout places them with their LEF views.
+
+The reset ``rst_ni`` asserts asynchronously and is timed as an input. Its
+release is checked by recovery and removal at the asynchronous reset pins of
+the registers, and the outputs and RAM requests that it qualifies (the ready
+outputs, among them ``csr_req_ready_o`` and ``snoop_ready_o``, which equal
+``rst_ni``, and the fill-buffer RAM request) are timed as data paths from
+it. The layout buffers the reset net like any other.
+
+A unit that is laid out alone keeps the port budgets above on every port.
+Between two units of gz_ifu a path from a register of one unit to a register
+of the next is therefore allowed 40 % of the period in each unit, and hold
+between units is not checked by the layout of a unit. The netlist of the
+whole design is timed at both corners by ``make timing-gz_ifu`` for these
+paths (section 6.5).
 
 2 Running synthesis
 ===================
@@ -102,9 +117,12 @@ queue (16,944 bits) and the I-cache tags (22,528 bits) are read at several
 ports each cycle, which no PDK macro offers. Every array that is built is
 listed under "memories" in ``report.txt``.
 
-The reset input is a false path. It is released by the core's reset
-synchronizer and its net is unbuffered until placement, so only data pins are
-timed before layout.
+The reset input is timed in synthesis as in the layout. Synthesis builds no
+buffer tree for the reset net and times no hold or removal, and in a unit
+alone it times recovery from an ideal driver at ``rst_ni``, so the delay of
+the reset net is not in its worst slack. Its layout estimate does buffer the
+net. The figures of the reset that a claim rests on are those of the layout
+(section 6.4).
 
 Timing is given by two figures. The worst slack is a static timing of the
 netlist with ideal clocks, wire loads by fan-out and no buffering of large
@@ -119,9 +137,9 @@ negative. The logic depth of a path counts the cells that it passes.
 Synthesis gives the same netlist, byte for byte, from the same sources and
 settings. Two runs of ``make synth-gz_dec`` wrote netlists with the same
 SHA-256 sum, and ``make synth-gz_btb`` on the current RTL repeated the cell
-count, worst slack and estimate of section 5.1 exactly, as the draw of
-seed 0 of ``make synth-spread-gz_align`` did for gz_align. The tool's manual states that the thread
-count does not change the result.
+count, worst slack and estimate of section 5.1 exactly, as the draw of seed
+0 of ``make synth-spread-gz_align`` did for gz_align. The tool's manual
+states that the thread count does not change the result.
 
 Figures still move by 100 to 170 ps between runs on small edits, for two
 reasons found here. First, the synthesis tool draws its gates in an order
@@ -129,7 +147,7 @@ that follows the text, so any edit draws many cells anew, much as another
 seed does. Second, the worst slack of ``report.txt`` is timed with ideal
 clocks and wires by fan-out on the nets as synthesis leaves them, and
 synthesis builds no buffer trees for wide nets, which it leaves to the
-layout. The worst path of ``make synth-gz_ifu`` (section 5.2) passes six
+layout. The worst path of that build of ``make synth-gz_ifu`` passes six
 nets of 27 to 63 loads, each driven by a cell of size 1 or 2, which take
 917 of its 2,652 ps. Which nets are left so changes with every draw, and the
 layout buffers and resizes all of them.
@@ -172,31 +190,34 @@ seeds 0, 1 and 2 in ps.
 
 gz_align misses the clock by this figure in every draw, and gz_nextpc in two
 of three, while the layout estimates of both are met in every draw. Seed 0
-of gz_ifu is the run of section 5.2, taken over as the same settings give
-the same netlist. In the draw of seed 1 a single full adder of size 1
-drives a net of 10 loads and 46 fF, which takes 1,307 ps of the worst path,
-while the estimate of that draw, with the buffers that the layout adds, is
-met with 30 ps to spare.
+of gz_ifu was built on the RTL of an earlier round. In the draw of seed 1 a
+single full adder of size 1 drives a net of 10 loads and 46 fF, which takes
+1,307 ps of the worst path, while the estimate of that draw, with the
+buffers that the layout adds, is met with 30 ps to spare.
 
 5 Synthesis results
 ===================
+
+Five units whose RTL this round does not change (gz_dec, gz_ifetch, gz_ras,
+gz_tage and gz_uq) and the whole design were built with ``rst_ni`` timed,
+with the figures of section 5.7. The other units (gz_align, gz_btb,
+gz_guard, gz_merge, gz_nextpc, gz_taint and gz_uopc) were not yet built on
+this round's RTL or with ``rst_ni`` timed, and sections 5.1 to 5.6 give
+their latest figures, each with the commit that it was measured on.
 
 5.1 Product size
 ----------------
 
 The units at the product configuration gave the figures of the following
-table, each by ``make synth-NAME`` with four threads. gz_dec, gz_guard,
-gz_align, gz_ras and gz_merge were built on commit 634bcf5 and the other
-units on commit 73935e8, which differ only in the reduced configuration and
-the flow scripts. gz_tage and gz_btb were built again on commit 1337a71, with
-two and three threads, after the RAM wrapper took 64-deep register files,
-the TAGE base was indexed by line and the TAGE training writes were
-registered. gz_ifu was built on commit 14a6840 in 10
-min 23 s of wall time, with 7.7 GB at most. Area is the cell area in um2 and
-includes the macros, slack is the setup slack at the slow corner in ps with
-ideal clocks and fan-out wires, and the estimate is the synthesis tool's own
-layout estimate (wires, clock tree, buffers at the ports) of the spare time
-at the worst path.
+table, each by ``make synth-NAME`` with four threads. gz_guard, gz_align and
+gz_merge were built on commit 634bcf5 and the other units on commit 73935e8,
+which differ only in the reduced configuration and the flow scripts. gz_btb
+was built again on commit 1337a71, with three threads, after the RAM wrapper
+took 64-deep register files. Area is the cell area in um2 and includes the
+macros, slack is the setup slack at the slow corner in ps with ideal clocks
+and fan-out wires, and the estimate is the synthesis tool's own layout
+estimate (wires, clock tree, buffers at the ports) of the spare time at the
+worst path.
 
 .. list-table::
    :header-rows: 1
@@ -211,15 +232,6 @@ at the worst path.
      - Worst slack
      - Estimate
      - Result
-   * - gz_dec
-     - 10,480
-     - 1,301
-     - 0
-     - 1,252
-     - 0
-     - +62.3
-     - +3
-     - met
    * - gz_guard
      - 26,440
      - 5,720
@@ -238,24 +250,6 @@ at the worst path.
      - -60.2
      - -25
      - missed
-   * - gz_ras
-     - 28,605
-     - 6,369
-     - 0
-     - 4,424
-     - 0
-     - +40.7
-     - -16
-     - met
-   * - gz_tage
-     - 43,907
-     - 9,434
-     - 20
-     - 10,476
-     - 4,586
-     - +79.5
-     - -51
-     - met
    * - gz_btb
      - 43,914
      - 6,737
@@ -273,15 +267,6 @@ at the worst path.
      - 0
      - +79.5
      - -17
-     - met
-   * - gz_uq
-     - 89,141
-     - 19,878
-     - 0
-     - 12,482
-     - 0
-     - +286.6
-     - +113
      - met
    * - gz_taint
      - 97,568
@@ -301,15 +286,6 @@ at the worst path.
      - -128.2
      - +7
      - missed
-   * - gz_ifetch
-     - 253,315
-     - 46,613
-     - 17
-     - 62,458
-     - 25,796
-     - -3.8
-     - -5
-     - missed
    * - gz_uopc
      - 470,335
      - 108,847
@@ -318,15 +294,6 @@ at the worst path.
      - 72,836
      - -290.3
      - -65
-     - missed
-   * - gz_ifu
-     - 1,253,111
-     - 250,776
-     - 131
-     - 300,524
-     - 120,096
-     - -236.8
-     - +1
      - missed
 
 The units that miss the clock in synthesis have the worst paths of the
@@ -351,21 +318,11 @@ following table, as measured by the same runs. Depth is in cells.
      - ``u_ftq.restart_meta_q[71]``
      - 23
      - -128.2
-   * - gz_ifetch
-     - ``u_select.block_q[0]``
-     - ``u_itlb.block_match_q[33]``
-     - 28
-     - -3.8
    * - gz_uopc
      - ``u_store.g_bank[1].g_way[4].u_tag`` read data
      - ``f2_q[3977]``
      - 36
      - -290.3
-   * - gz_ifu
-     - ``u_uopc.u_store.g_bank[0].g_way[5].u_tag`` read data
-     - ``u_uopc.f2_q[3976]``
-     - 43
-     - -236.8
 
 gz_align met the clock after layout (section 6.4), as the worst slack of
 synthesis is taken before the layout buffers its wide nets (section 4.1).
@@ -410,15 +367,6 @@ reduced configuration changes, so their netlists equal those of the product.
      - +79.5
      - -17
      - met
-   * - gz_uq
-     - 48,921
-     - 8,577
-     - 0
-     - 6,486
-     - 0
-     - +423.2
-     - +165
-     - met
    * - gz_taint
      - 97,568
      - 11,320
@@ -437,15 +385,6 @@ reduced configuration changes, so their netlists equal those of the product.
      - -29.4
      - +59
      - missed
-   * - gz_ifetch
-     - 217,998
-     - 41,304
-     - 17
-     - 57,508
-     - 25,796
-     - +65.1
-     - +33
-     - met
    * - gz_uopc
      - 470,335
      - 108,847
@@ -579,8 +518,7 @@ After the design changes of this round were merged, and before the last two
 fixes of gz_nextpc (the kept entry of a cut and the held kill of a full
 queue), ``make synth`` built every unit and the whole design at the product
 size once more, with the figures of the following table. Columns are as in
-section 5.1. The row of gz_tage is that of ``make synth-gz_tage`` on
-commit 1337a71 (section 5.1). The layouts of section 6 and the proofs of
+section 5.1. The layouts of section 6 and the proofs of
 section 7 were made on the RTL before these changes and were not run again,
 except where section 6.4 and section 7 say otherwise.
 
@@ -603,21 +541,11 @@ except where section 6.4 and section 7 say otherwise.
      - 24,722
      - +171.6
      - +77
-   * - gz_dec
-     - 10,438
-     - 1,255
-     - -9.4
-     - +35
    * - gz_guard
      - 26,452
      - 3,865
      - +143.6
      - +91
-   * - gz_ifetch
-     - 264,293
-     - 63,759
-     - -146.8
-     - +5
    * - gz_merge
      - 70,646
      - 9,328
@@ -628,16 +556,6 @@ except where section 6.4 and section 7 say otherwise.
      - 16,746
      - -31.1
      - +50
-   * - gz_ras
-     - 28,605
-     - 4,424
-     - +40.7
-     - -16
-   * - gz_tage
-     - 43,907
-     - 10,476
-     - +79.5
-     - -51
    * - gz_taint
      - 95,446
      - 12,308
@@ -648,30 +566,10 @@ except where section 6.4 and section 7 say otherwise.
      - 153,316
      - -372.5
      - -229
-   * - gz_uq
-     - 89,429
-     - 12,522
-     - +358.0
-     - +65
-   * - gz_ifu
-     - 1,278,906
-     - 309,948
-     - -1,219.8
-     - +22
 
 The worst paths of the units that miss the clock are given in the
 known-issues list, section 1.3. The micro-op cache grew by the whole-tag
-compare of its already-valid check and the next-page hit check, gz_ifetch
-by the second match port of the ITLB, and the path from the restart select
-into that port's registers is the second worst of gz_ifu.
-
-The next-page match was then moved from F0 to F1, where it starts from a
-register of the looked-up page, and the ITLB's frame select became a
-balanced tree. On that RTL ``make synth-gz_ifetch`` gives 258,970 cells, an
-area of 63,071 um² and a worst slack of +146.0 ps (from ``kill_i`` to
-``fetch_info_o``), and the layout estimate meets the clock by 2 ps. The
-figures of a second seed are given in gz_ifetch: Instruction Fetch, section 8.
-``make synth-gz_ifu`` was not run on it.
+compare of its already-valid check and the next-page hit check.
 
 5.6 Timing changes after the merge
 ----------------------------------
@@ -753,8 +651,8 @@ addresses through a full adder of size 1 that drove all eight of them.
 0 to 2, each ending at ``u_ftq.restart_line_q``, so the miss of gz_nextpc
 is not a draw of the seed. The restart read ahead selects its line and
 metadata in gz_ftq by the compare of the restart index with the tail, which
-drives about 140 select bits. gz_dec and gz_merge were not changed and keep
-the figures of section 5.5. The gz_uopc steering path of the table was not
+drives about 140 select bits. gz_merge was not changed and keeps the
+figure of section 5.5. The gz_uopc steering path of the table was not
 among the ten worst paths before the change, and its logic is unchanged.
 The layouts, the equivalence runs and the gate-level run were not repeated.
 
@@ -875,11 +773,165 @@ which now run from ``kill_i`` through the F1 kill test and ``ready_o`` into
 the read enable of the tag registers, which loads about 1,300 flops. Every
 draw of ``make synth-spread-gz_merge`` ends at ``dec_bundle_ready_o``,
 where the copy test of the decoded lanes starts from ``ftq_head_i`` and the
-path from an input to an output has 500 ps. gz_dec was not
-changed, and ``make synth-gz_dec`` gave -30.5 ps on commit 38cf11e (from
-``dec_group_i`` into ``uop_q``, 25 cells). ``make synth-gz_ifu`` was not
-run after the packet count moved to F2 and the link offset moved into the
-micro-BTB entries, so its figure does not show either change.
+path from an input to an output has 500 ps. The figures of gz_dec and of
+the whole design on the current RTL are those of section 5.7.
+
+5.7 Units of this round with the reset timed
+--------------------------------------------
+
+gz_dec, gz_ifetch, gz_ras, gz_tage and gz_uq, whose RTL this round does
+not change, were built on the RTL of commit da6f2a6 with the constraints of commit 218f357, in which ``rst_ni`` is timed
+as an input, each with three threads (``GATESYN_THREADS=3``). The product
+size is built by ``make synth-NAME``, and the reduced size of the units that
+are laid out reduced by ``make SIZE=reduced synth-NAME``. The whole design
+was built by ``make synth-gz_ifu`` on the same commit. Its RTL is not yet
+the final RTL of this round, so that row is a trial that will be repeated.
+The columns are as in section 5.1, and the figures are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 9 11 10 7 10 10 10 9 9
+
+   * - Unit
+     - Size
+     - Cells
+     - Registers
+     - Macros
+     - Area
+     - Macro area
+     - Worst slack
+     - Estimate
+     - Result
+   * - gz_dec
+     - product
+     - 10,410
+     - 1,301
+     - 0
+     - 1,250
+     - 0
+     - -35.7
+     - +18
+     - missed
+   * - gz_ras
+     - product
+     - 28,628
+     - 6,371
+     - 0
+     - 4,408
+     - 0
+     - +48.1
+     - -27
+     - met
+   * - gz_tage
+     - product
+     - 43,907
+     - 9,434
+     - 20
+     - 10,476
+     - 4,586
+     - +79.5
+     - -51
+     - met
+   * - gz_uq
+     - product
+     - 89,430
+     - 19,934
+     - 0
+     - 12,524
+     - 0
+     - +358.8
+     - +97
+     - met
+   * - gz_uq
+     - reduced
+     - 49,058
+     - 8,601
+     - 0
+     - 6,501
+     - 0
+     - +376.0
+     - +239
+     - met
+   * - gz_ifetch
+     - product
+     - 284,111
+     - 46,739
+     - 17
+     - 66,635
+     - 25,796
+     - -518.8
+     - -457
+     - missed
+   * - gz_ifetch
+     - reduced
+     - 244,186
+     - 41,430
+     - 17
+     - 61,221
+     - 25,796
+     - -450.2
+     - -440
+     - missed
+   * - gz_ifu
+     - product
+     - 1,333,357
+     - 260,482
+     - 176
+     - 320,820
+     - 129,590
+     - -270.6
+     - -31
+     - missed (trial)
+
+The builds that miss the clock have the worst paths of the following table.
+Depth is in cells.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 32 32 8 12
+
+   * - Unit
+     - Start point
+     - End point
+     - Depth
+     - Slack
+   * - gz_dec
+     - ``dec_group_i[609]`` (input)
+     - ``uop_q[509]``
+     - 19
+     - -35.7
+   * - gz_ifetch, product
+     - ``uopc_next_line_i[3]`` (input)
+     - ``uopc_next_hit_o`` (output)
+     - 23
+     - -518.8
+   * - gz_ifetch, reduced
+     - ``uopc_next_line_i[2]`` (input)
+     - ``uopc_next_hit_o`` (output)
+     - 20
+     - -450.2
+   * - gz_ifu
+     - ``u_align.slot_q[0][367]``
+     - ``u_align.slot_q[0][375]``
+     - 41
+     - -270.6
+
+The worst path of gz_ifetch is the tag check of the build buffer of the
+micro-op cache. It runs from the line that gz_uopc_build sends
+(``uopc_next_line_i``) through the set select and tag compare of the I-cache
+tag flops to the hit that it returns (``uopc_next_hit_o``), from an input to
+an output, which the port budgets of section 1 allow 500 ps. In the whole
+design the same logic lies between two registers of gz_uopc_build and is not
+among the ten worst paths of ``make synth-gz_ifu``, and section 6.5 gives
+its figure there. The worst paths of gz_ifu run inside the aligner, from one
+slot register through the slot selects into the slots of the same lane,
+while ``make synth-gz_align`` met the clock on the RTL of section 5.5. No
+path from ``rst_ni`` is among the ten worst paths of any of these builds,
+but the layout estimate of gz_ifu (-31 ps) is set by the path from
+``rst_ni`` to ``snoop_ready_o``, from an input to an output through the
+buffers that the estimate adds to the reset net of the whole design. gz_tage
+gives the figures of its build on commit 1337a71 again.
 
 6 Layout
 ========
@@ -932,23 +984,25 @@ table.
 Every port, lane count and width of the product stays. The I-cache and
 micro-op cache sets stay because the I-cache index must lie within the page
 offset and the micro-op cache takes its invalidations by I-cache set, so
-fewer sets would change the logic. The BTB sets and the I-cache and
-micro-op cache ways stay because the unit benches model them at the product
-size. With two I-cache ways five micro-op cache tests fail, and with fewer
-BTB sets or micro-op cache ways the benches of those units fail. The FTQ
-keeps its 24 entries, because gz_nextpc, gz_taint and gz_ifetch, which hold
-state for each entry, route and meet the clock with them (section 6.4). The fetch testbench also runs every test with 16 entries
-(``ifetch_*_ftq16``), and those pass. With 64 indirect
-entries the indirect predictor keeps its targets in flops instead of
-register file macros (section 6.3).
+fewer sets would change the logic. The BTB sets and the I-cache and micro-op
+cache ways stay because the unit benches model them at the product size.
+With two I-cache ways five micro-op cache tests fail, and with fewer BTB
+sets or micro-op cache ways the benches of those units fail. The FTQ keeps
+its 24 entries, because gz_nextpc, gz_taint and gz_ifetch, which hold state
+for each entry, route with them, and no path of their layouts that misses
+the clock runs through that state (section 6.4). The fetch
+testbench also runs every test with 16 entries (``ifetch_*_ftq16``), and
+those pass. With 64 indirect entries the indirect predictor keeps its
+targets in flops instead of register file macros (section 6.3).
 
 With ``GZ_CFG_REDUCED`` defined, ``make lint`` and the elaboration check of
 every unit file list are clean, and the 105 unit tests of gz_btb, gz_ifetch,
 gz_nextpc, gz_tage, gz_taint, gz_uopc and gz_uq pass in the simulator on
 commit 73935e8 (gz_btb) and a8b8827 (the others), the last commit that
 changed their configuration. The cells of each unit at both sizes are listed
-in the following table. The figure of gz_tage is that of ``make
-synth-gz_tage`` on commit 1337a71 (section 5.1).
+in the following table. The figures of gz_dec, gz_ifetch, gz_ras, gz_tage
+and gz_uq are those of section 5.7, that of gz_btb at the product size is
+that of section 5.5, and the others are those of section 5.1.
 
 .. list-table::
    :header-rows: 1
@@ -959,7 +1013,7 @@ synth-gz_tage`` on commit 1337a71 (section 5.1).
      - Cells, reduced
      - Layout size
    * - gz_dec
-     - 10,480
+     - 10,410
      - not built
      - product
    * - gz_guard
@@ -971,7 +1025,7 @@ synth-gz_tage`` on commit 1337a71 (section 5.1).
      - not built
      - product
    * - gz_ras
-     - 28,605
+     - 28,628
      - not built
      - product
    * - gz_tage
@@ -987,8 +1041,8 @@ synth-gz_tage`` on commit 1337a71 (section 5.1).
      - 62,182
      - reduced
    * - gz_uq
-     - 89,141
-     - 48,921
+     - 89,430
+     - 49,058
      - reduced
    * - gz_taint
      - 97,568
@@ -999,8 +1053,8 @@ synth-gz_tage`` on commit 1337a71 (section 5.1).
      - 90,799
      - reduced
    * - gz_ifetch
-     - 253,315
-     - 217,998
+     - 284,111
+     - 244,186
      - reduced
    * - gz_uopc
      - 470,335
@@ -1016,23 +1070,23 @@ with the settings of ``syn/config.mk`` and the constraints of
 ``syn/gz_ifu.sdc``, in ``build/synth/NAME/pnr`` or
 ``build/synth_reduced/NAME/pnr``. ``PNR_SIZE=full`` or ``reduced`` sets one
 size for every unit. The fakeram7 and fakeregfile macros are placed by the
-flow's macro placer with their LEF views. Setup and hold are timed at WC
-and BC, with the maximum and minimum port delays of section 1 on every
-port. The run uses ``PNR_CORES`` cores (4 by default), stops after
-``PNR_TIMEOUT`` seconds (3,600 by default) and fails. ``PNR_RESUME=1`` goes
-on from the last finished stage, and ``PNR_FLOW_ARGS`` passes further flow
-settings.
+flow's macro placer with their LEF views. Setup, hold, recovery and removal
+are timed at WC and BC, with the maximum and minimum port delays of section
+1 on every port, ``rst_ni`` included. The run uses ``PNR_CORES`` cores (4 by
+default), stops after ``PNR_TIMEOUT`` seconds (3,600 by default) and fails.
+``PNR_RESUME=1`` goes on from the last finished stage, and ``PNR_FLOW_ARGS``
+passes further flow settings.
 
 Whether the flow finished or not, ``make pnr-report-NAME`` then times the
-latest finished stage with ``syn/pnr_report.tcl``, with extracted
-parasitics where the flow wrote them and placement estimates otherwise, and
+latest finished stage with ``syn/pnr_report.tcl``, with extracted parasitics
+where the flow wrote them and placement estimates otherwise, and
 ``syn/pnr_summary.py`` reads the result and writes ``figures.txt`` beside
 it. The figures are listed in the following table. A missing report, a
-report without a timed path and a line that is not parsed fail the target
-with exit 2. A layout that stopped before the end, a negative setup or hold
-slack at either corner, an unrouted net or a router DRC violation fail it
-with exit 1. ``make pnr`` closes with a table of every unit read from
-these files.
+report without a timed path, a corner without a recovery or a removal check
+and a line that is not parsed fail the target with exit 2. A layout that
+stopped before the end, a negative slack of any check at either corner, an
+unrouted net or a router DRC violation fail it with exit 1. ``make pnr``
+closes with a table of every unit read from these files.
 
 .. list-table::
    :header-rows: 1
@@ -1045,8 +1099,14 @@ these files.
        3_4_place_resized, 3_3_place_gp, 3_2_place_iop and 2_floorplan whose
        database exists
    * - Setup and hold slack
-     - worst of each check at each corner, with the ten worst paths
-       (start, end, slack, cells passed)
+     - worst of each check at each corner, with the ten worst paths of each
+       path group (start, end, slack, cells passed)
+   * - Recovery and removal slack
+     - worst check at the asynchronous reset pins at each corner, with its
+       paths
+   * - Reset data paths
+     - worst setup and hold of the paths from ``rst_ni`` to data pins and
+       outputs at each corner, or none where ``rst_ni`` is no data
    * - Cells, macros, area
      - every instance but fillers, macros apart; cell and macro area in
        um2
@@ -1089,11 +1149,130 @@ synth-gz_tage``, ``make synth-gz_btb``).
 6.4 Results
 -----------
 
-The layouts of this round are listed in the following table, each by
-``make pnr-NAME`` at the size given, with 4 cores on the shared 8-core
-machine under a load of 40 to 100. Slack is in ps, cells are counted after
-layout (with buffers, tie and tap cells), and the flow time is that of the
-flow before the corner report.
+gz_dec, gz_ifetch, gz_ras, gz_tage and gz_uq were laid out on the netlists
+of section 5.7 (RTL of commit da6f2a6, constraints of commit 218f357) by
+``make pnr-NAME PNR_CORES=3`` at the size given, at most two at once and
+gz_ifetch alone, on the shared 8-core machine under a load of 20 to 80.
+Their reports were made by the scripts of commit a5c5a4d, and their figures
+are listed in the following table. Slack is in ps, recovery and removal are
+the worst of both corners, cells are counted after layout (with buffers, tie
+and tap cells), and the flow time is that of the flow before the corner
+report.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 8 8 7 7 7 7 7 8 7 5 8 11
+
+   * - Unit
+     - Size
+     - Cells
+     - Util.
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - Recovery
+     - Removal
+     - DRC
+     - Result
+     - Flow time
+   * - gz_dec
+     - product
+     - 13,821
+     - 35.7 %
+     - +402.7
+     - +454.1
+     - +40.9
+     - +36.8
+     - +1,527.0
+     - +62.6
+     - 0
+     - met
+     - 75 s
+   * - gz_ras
+     - product
+     - 34,387
+     - 33.1 %
+     - -4.9
+     - +234.7
+     - +52.8
+     - +44.4
+     - +1,360.0
+     - +69.4
+     - 0
+     - missed
+     - 12 min 43 s
+   * - gz_tage
+     - product
+     - 56,822
+     - 32.3 %
+     - +49.2
+     - +281.7
+     - +66.5
+     - +34.7
+     - +1,189.0
+     - +92.5
+     - 0
+     - met
+     - 2 min 11 s
+   * - gz_uq
+     - reduced
+     - 62,178
+     - 33.9 %
+     - +290.6
+     - +402.6
+     - +50.3
+     - +41.3
+     - +1,388.0
+     - +55.9
+     - 0
+     - met
+     - 11 min 3 s
+   * - gz_ifetch
+     - reduced
+     - 335,797
+     - 33.6 %
+     - -551.5
+     - -59.8
+     - +69.6
+     - +30.1
+     - +572.0
+     - +121.6
+     - 0
+     - missed
+     - 15 min 32 s
+
+Every one of these layouts routes every net with no router violation, and
+its timing is taken from extracted parasitics. gz_dec, gz_tage and gz_uq
+meet every check at both corners, with the smallest setup margin in gz_tage,
++49.2 ps at WC from ``btb_rsp_i[543]`` to ``rsp_o[305]`` (14 cells). gz_ras
+misses setup at WC by 4.9 ps from ``repair_top_i[2]`` to ``value_o[61]`` (16
+cells), a path from an input to an output that the port budgets allow 500
+ps, so its target fails. gz_ifetch misses setup at both corners, by 551.5 ps
+at WC from ``uopc_next_line_i[0]`` to ``uopc_next_hit_o`` (27 cells) and by
+59.8 ps at BC on the same path. Its four worst paths at WC are the two tag
+checks of the micro-op cache, from ``uopc_line_i`` and ``uopc_next_line_i``
+through the set select and tag compare of the I-cache tag flops to
+``uopc_hit_o``, ``uopc_next_hit_o`` and the ways, each from an input to an
+output (-520.8 to -551.5 ps). In the whole design these paths run from
+registers of gz_uopc_build through gz_ifetch back into gz_uopc_build
+(section 6.5).
+
+The flow buffers the reset net, and every recovery check meets by 572.0 ps
+or more and every removal check by 55.9 ps or more. In gz_uq, ``rst_ni`` is
+data to ``csr_req_ready_o``, which meets setup by 405.6 ps at WC, and to the
+CSR response registers, whose hold at BC is met by 110.8 ps. In gz_ifetch,
+``rst_ni`` is data to ``snoop_ready_o``, ``copy_valid_o``, the RAM requests
+and the registers of the I-cache tags, and the worst of these paths meets
+setup by 19.8 ps at WC, into ``u_tags.read_next_tag_o[154]`` (33 cells). Its
+recovery checks, at 572.0 ps, lie behind a reset path of 32 cells.
+
+The other units were laid out before ``rst_ni`` was timed, on the RTL
+before this round's design changes were merged (gz_uopc on commit 702e123),
+by ``make pnr-NAME`` with 4 cores under a load of 40 to 100, and none of
+them is yet laid out on this round's RTL. Their figures are listed in the
+following table, in the columns of the table above without recovery and
+removal, which were not reported then.
 
 .. list-table::
    :header-rows: 1
@@ -1110,17 +1289,6 @@ flow before the corner report.
      - DRC
      - Result
      - Flow time
-   * - gz_dec
-     - product
-     - 13,893
-     - 35.7 %
-     - +407.5
-     - +457.0
-     - +41.7
-     - +36.5
-     - 0
-     - met
-     - 4 min 18 s
    * - gz_guard
      - product
      - 45,091
@@ -1143,28 +1311,6 @@ flow before the corner report.
      - 0
      - met
      - 8 min 15 s
-   * - gz_ras
-     - product
-     - 34,964
-     - 33.4 %
-     - +3.6
-     - +242.5
-     - +49.5
-     - +43.1
-     - 0
-     - met
-     - 12 min 33 s
-   * - gz_tage
-     - product
-     - 56,816
-     - 32.3 %
-     - +48.5
-     - +282.5
-     - +70.4
-     - +31.0
-     - 0
-     - met
-     - 3 min 29 s
    * - gz_btb
      - reduced
      - 65,835
@@ -1198,17 +1344,6 @@ flow before the corner report.
      - 0
      - met
      - 10 min 47 s
-   * - gz_uq
-     - reduced
-     - 60,822
-     - 33.7 %
-     - +211.8
-     - +363.1
-     - +46.4
-     - +39.0
-     - 0
-     - met
-     - 6 min 56 s
    * - gz_taint
      - reduced
      - 134,969
@@ -1231,17 +1366,6 @@ flow before the corner report.
      - 0
      - met
      - 4 min 26 s
-   * - gz_ifetch
-     - reduced
-     - 288,278
-     - 32.6 %
-     - +64.0
-     - +289.1
-     - +56.5
-     - +14.2
-     - 0
-     - met
-     - 20 min 10 s
    * - gz_uopc
      - reduced
      - 654,091
@@ -1265,29 +1389,14 @@ flow before the corner report.
      - laid out by its units
      - not run
 
-Every layout that finished routes every net. gz_dec, gz_guard, gz_align,
-gz_ras, gz_btb, gz_uq, gz_merge, gz_nextpc, gz_taint and gz_ifetch meet
-setup and hold at both corners with no router violation. The smallest setup
-margin is that of gz_ras, +3.6 ps at WC from ``repair_top_i[3]`` to
-``value_o[12]`` (14 cells), followed by gz_align, +58.3 ps from
-``ftq_head_i[0]`` to ``dec_group_o[961]`` (12 cells), and gz_merge, +62.2 ps
-from ``dec_bundle_i[704]`` to ``dec_bundle_ready_o`` (14 cells). gz_nextpc,
+Every one of those layouts that finished routes every net. gz_guard,
+gz_align, gz_btb, gz_merge, gz_nextpc and gz_taint meet setup and hold at
+both corners with no router violation. The smallest setup margin among them
+is that of gz_align, +58.3 ps at WC from ``ftq_head_i[0]`` to
+``dec_group_o[961]`` (12 cells), followed by gz_merge, +62.2 ps from
+``dec_bundle_i[704]`` to ``dec_bundle_ready_o`` (14 cells). gz_nextpc,
 which misses the clock in synthesis, meets it after layout by 78.3 ps, from
-``dec_corr_i[143]`` into ``u_ftq.restart_meta_q[21]`` (43 cells). gz_ifetch,
-with 17 fakeram7_64x256 macros at the reduced size, meets setup by 64.0 ps
-at WC from ``kill_i[5]`` to ``fetch_info_o[15]`` (13 cells), and has the
-smallest hold margin, +14.2 ps at BC.
-
-gz_tage was laid out again on commit 1337a71, whose base is indexed by line
-and whose training writes are registered, with its 20 fakeregfile_64x64
-macros (section 6.3). It routes every net with no router violation, its
-timing is taken from extracted parasitics, and it meets setup by 48.5 ps at
-WC from the ``valid`` bit of ``hist_update_i`` to ``rsp_o.hist`` (15
-cells), and hold by 70.4 ps (WC) and 31.0 ps (BC). The path from the BTB
-answer through the ranks of the base to a direction of ``rsp_o`` meets by
-51.3 ps (14 cells). The earlier layout with ten fakeregfile_128x64 macros
-ended with 712 router violations, all on M4, M5, M6 and their vias along
-the macro pin edges, and its timing was a placement estimate.
+``dec_corr_i[143]`` into ``u_ftq.restart_meta_q[21]`` (43 cells).
 
 gz_btb was also laid out at the product size (``make pnr-gz_btb
 PNR_SIZE=full`` on the netlist of ``make synth-gz_btb``), which is past
@@ -1304,6 +1413,81 @@ extraction found the two nets touching and kept no parasitics, so its timing
 is a placement estimate. Its worst setup path at WC runs from
 ``f2_q[4148]`` to ``ready_o`` (38 cells, -525.3 ps).
 
+6.5 Paths between units
+-----------------------
+
+``make timing-gz_ifu`` reads the netlist of ``make synth-gz_ifu`` at the
+product size and ``syn/gz_ifu.sdc`` into the router's timer and times setup,
+hold, recovery and removal at WC and BC with ``syn/top_timing.tcl``.
+``syn/top_timing.py`` checks its reports as ``syn/pnr_summary.py`` checks
+those of a layout, and a negative slack, a missing report or a line that is
+not parsed fail the target. The reports are written to
+``build/synth/gz_ifu/timing``.
+
+This run times every path between two units against the whole period, with
+setup and hold at both corners, which no layout of a unit does. It is taken
+before layout, with ideal clocks and without wire parasitics, so it does not
+cover the delay of the wires between units, the buffers and sizes that a
+layout chooses, the skew of a clock tree, on which hold between units
+depends most, or the delay of the reset net. Before layout the reset net is
+one net behind a single buffer that loads every reset pin and the ready
+outputs, so the paths from ``rst_ni`` come first in every path group. The
+paths from every other start point are therefore reported apart as well.
+
+The run was made on the netlist of section 5.7 (RTL of commit da6f2a6, with
+the constraints of commit 218f357 and the scripts of commit 20487dc). That
+RTL is not the final RTL of this round, so the figures below are a trial.
+They are listed in the following table, in ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 12 50
+
+   * - Check
+     - WC
+     - BC
+     - Worst path
+   * - Setup, paths from ``rst_ni``
+     - -25,420.0
+     - -10,220.0
+     - ``rst_ni`` to ``snoop_ready_o`` through the buffer of the reset net
+       (2 cells, 12.8 pF on the buffer)
+   * - Recovery
+     - -26,310.0
+     - -10,520.0
+     - ``rst_ni`` to the set pin of a flop in ``u_btb``, through the same
+       buffer (2 cells)
+   * - Removal
+     - +14,270.0
+     - +6,644.0
+     - ``rst_ni`` through the same buffer
+   * - Hold, paths from ``rst_ni``
+     - +151.6
+     - +113.0
+     - ``rst_ni`` to the enable pin of the fill-buffer RAM macro in
+       ``u_ifetch.u_fill`` (3 cells)
+   * - Setup, other start points
+     - +258.4
+     - +946.0
+     - ``u_uopc.u_build.stage_valid_q[1]`` through the tag check of the
+       build buffer in gz_ifetch into ``u_uopc.u_build.check_next_hit_q``
+       (47 cells)
+   * - Hold, other start points
+     - +52.2
+     - -0.8
+     - ``u_uopc.u_queue.write_q[15]`` to a write data pin of a
+       fakeregfile_64x64 macro of the packet queue (3 cells)
+
+The target fails. The paths from ``rst_ni`` miss by 10 to 26 ns because
+the reset net is not yet buffered, and they say nothing of the design,
+whose unit layouts buffer the net and meet recovery and removal (section
+6.4). The hold miss at BC lies inside gz_uopc, between the write register
+of the packet queue and its register-file macros, whose Liberty model holds
+one corner (TT) that is used at BC as well. Apart from these, the paths
+between units meet setup by 258.4 ps at WC, and the tag check of the build
+buffer, which misses by 518.8 ps in ``make synth-gz_ifetch`` under the port
+budgets, is among them.
+
 7 Equivalence
 =============
 
@@ -1313,8 +1497,15 @@ synthesis, with the macros compared at their pins, and then the routed
 netlist of ``make pnr-NAME`` against the synthesized one, register by
 register. Only a proof passes. A difference, a proof left open within
 ``EQ_BUDGET`` seconds (3,600 by default) and a missing routed netlist fail
-the target. The results of this round are listed in the following table,
-each with ``EQ_BUDGET=1800`` and four threads.
+the target. The latest results are listed in the following table. gz_dec,
+gz_ifetch, gz_ras, gz_tage and gz_uq were proved on the RTL of commit
+da6f2a6, on the netlists of section 5.7 and the layouts of section 6.4,
+with the default budget of 3,600 s and three threads (gz_dec, gz_tage and
+gz_ifetch) or two (gz_ras and gz_uq). gz_align, gz_btb, gz_guard, gz_merge,
+gz_nextpc and gz_taint were proved with ``EQ_BUDGET=1800`` and four threads
+on the RTL before this round's design changes were merged, and gz_uopc on
+commit 702e123 (section 7.1). None of these seven is yet proved on this
+round's RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1326,8 +1517,8 @@ each with ``EQ_BUDGET=1800`` and four threads.
      - Netlist against layout
    * - gz_dec
      - product
-     - equivalent, 35 s
-     - equivalent, 5 s
+     - equivalent, 28 s
+     - equivalent, 3 s
    * - gz_guard
      - product
      - equivalent, 73 s
@@ -1338,12 +1529,12 @@ each with ``EQ_BUDGET=1800`` and four threads.
      - equivalent, 18 s
    * - gz_ras
      - product
-     - equivalent, 65 s
-     - equivalent, 12 s
+     - equivalent, 50 s
+     - equivalent, 9 s
    * - gz_tage
      - product
-     - equivalent, 9 s
-     - equivalent, 3 s
+     - equivalent, 46 s
+     - equivalent, 10 s
    * - gz_btb
      - reduced
      - equivalent, 43 s
@@ -1354,8 +1545,8 @@ each with ``EQ_BUDGET=1800`` and four threads.
      - equivalent, 7 s
    * - gz_uq
      - reduced
-     - equivalent, 448 s
-     - equivalent, 15 s
+     - equivalent, 234 s
+     - equivalent, 11 s
    * - gz_taint
      - reduced
      - equivalent, 22 s
@@ -1366,16 +1557,14 @@ each with ``EQ_BUDGET=1800`` and four threads.
      - equivalent, 13 s
    * - gz_ifetch
      - reduced
-     - equivalent, 180 s
-     - equivalent, 15 s
+     - equivalent, 88 s
+     - equivalent, 17 s
    * - gz_uopc
      - reduced
      - equivalent, 705 s (``EQ_BUDGET=3600``, section 7.1)
      - equivalent, 81 s (section 7.1)
 
-The row of gz_tage was proved again by ``make equiv-gz_tage``, with the
-default budget and threads, on commit 1337a71 and on its layout of section
-6.4. The inner stages of synthesis instantiate the macros without declaring
+The inner stages of synthesis instantiate the macros without declaring
 them, so the checker reads none of them as hints in a unit with macros, and
 says so in its log.
 
@@ -1418,23 +1607,31 @@ On the netlist of commit 14a6840 (1,253,111 cells) the test
 ``ecall_roundtrip`` passed in 116 s. Reset brought every control output to
 a known value at the first clock edge, no unknown value reached an output in
 938 checked cycles, and the 151 micro-ops committed matched the reference
-model.
+model. The run was not repeated on the netlist of section 5.7, so no
+gate-level run has yet been made on this round's RTL.
 
 9 Not run
 =========
 
 The following steps were not run, and no figure above rests on them.
 
-- A second layout of gz_uopc to clear its router violation, for lack of
-  time in this round.
+- Synthesis, layout and proofs of gz_align, gz_btb, gz_guard, gz_merge,
+  gz_nextpc, gz_taint and gz_uopc on this round's RTL and with ``rst_ni``
+  timed. The RTL of gz_align, gz_btb, gz_guard, gz_nextpc and gz_uopc is
+  still being changed in this round, and gz_merge and gz_taint are left for
+  the same run.
+- ``make gatesim`` on this round's RTL.
+- A second layout of gz_uopc to clear its router violation.
 - A layout of gz_ifu. The whole design is laid out by its units, and its
   product-size layout was stopped twice by the machine's memory in an
-  earlier round.
+  earlier round. The paths between units are timed before layout only
+  (section 6.5).
 - ``make equiv-gz_ifu``, which gave no answer within 1,800 s in an earlier
   round.
 - ``make pnr`` as one command. Its units were laid out one by one with
   ``make pnr-NAME``, which is the step that it repeats for each unit.
 - A second layout run of any unit, so run-to-run spread of the layout is
   not known.
-- Timing at the fast corner before layout, since synthesis times setup at
-  one corner only.
+- Hold, removal and the fast corner in the synthesis of a unit, which times
+  setup and recovery at the slow corner only. ``make timing-NAME`` times
+  them before layout, and figures of it are given for gz_ifu alone.
