@@ -529,12 +529,18 @@ module gz_align
     end
   end
 
+  // A correction of the return at a cut would restart fetch behind it, and
+  // that return holds fetch until its own mispredict, so it is not sent.
+  logic pick_corr_cut;
+
+  assign pick_corr_cut = cut_valid_q && pick_corr.pos == cut_last_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       corr_q <= '0;
     end else begin
       corr_q <= '0;
-      if (pick_fire && pick_corr.valid && !pick_fault) corr_q <= pick_corr;
+      if (pick_fire && pick_corr.valid && !pick_fault && !pick_corr_cut) corr_q <= pick_corr;
     end
   end
 

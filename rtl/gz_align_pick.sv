@@ -130,7 +130,9 @@ module gz_align_pick
   logic                           tail_long;
   logic                           next_tail_long;
   logic                           same_block;
+  logic                           end_in_tail;
   gz_align_half_t                 tail_check;
+  gz_align_half_t                 tail_result;
   gz_align_half_t [SpanHalfs-1:0] span_check;
   logic           [SpanHalfs-1:0] span_complete;
   logic           [SpanHalfs-1:0] span_faulted;
@@ -142,7 +144,7 @@ module gz_align_pick
   assign same_block = head_i.ftq_idx == next_i.ftq_idx;
 
   // 32-bit instruction in the last halfword of the head window
-  assign tail_check = gz_align_check(
+  assign tail_result = gz_align_check(
       {
         next_i.data[15:0], head_i.data[16*LastHalf+:16]
       },
@@ -160,6 +162,18 @@ module gz_align_pick
       head_i.len,
       head_fault || next_fault
   );
+
+  // The next block may be predicted to end in the second half of this
+  // instruction, as a stale BTB entry at its first halfword does. That block
+  // then holds no start and nothing would end it, so the instruction is
+  // corrected to fall through, and fetch goes on behind it.
+  assign end_in_tail = !same_block && !head_fault && !next_fault &&
+      (next_i.end_offset == {next_i.pc[RegionBit], 4'd0});
+
+  always_comb begin
+    tail_check         = tail_result;
+    tail_check.correct = tail_result.correct || end_in_tail;
+  end
 
   always_comb begin
     for (int unsigned half = 0; half < WindowHalfs; half++) begin
@@ -334,6 +348,7 @@ module gz_align_pick
   end
 
   entry_t        [DecodeLanes-1:0] owner;
+  logic          [DecodeLanes-1:0] falls;
   logic          [DecodeLanes-1:0] is_long;
   gz_predecode_t [DecodeLanes-1:0] predecode;
   inst_t         [DecodeLanes-1:0] cand;
@@ -393,6 +408,11 @@ module gz_align_pick
       if (!jump_low[JumpW] && predecode[lane].offset[JumpW-1]) jump_high = jump_down[side];
       target[lane] = {jump_high, jump_low[JumpW-1:0]};
 
+      // A block predicted not taken is corrected only at a direct jump, at a
+      // return on an empty stack or at its end. The end is corrected to fall
+      // through, with no branch for gz_nextpc to record or train.
+      falls[lane]  = !owner[lane].taken && !predecode[lane].direct && !check[lane].empty_ret;
+
       if (check[lane].slot_hit) begin
         cand[lane].pred_taken  = 1'b1;
         cand[lane].pred_target = owner[lane].next_pc;
@@ -438,9 +458,9 @@ module gz_align_pick
         corr_o.pos     = cand[lane].pos;
         corr_o.next_pc = predecode[lane].direct ? target[lane] : link[lane];
         if (check[lane].empty_ret) corr_o.next_pc = cand[lane].pc;
-        corr_o.cfi     = predecode[lane].cfi;
+        corr_o.cfi     = falls[lane] ? CfiNone : predecode[lane].cfi;
         corr_o.len     = is_long[lane] ? CfiLen4 : CfiLen2;
-        corr_o.ras_op  = check[lane].empty_ret ? RasNone : predecode[lane].ras_op;
+        corr_o.ras_op  = (check[lane].empty_ret || falls[lane]) ? RasNone : predecode[lane].ras_op;
         corr_o.link    = link[lane];
         stop_ftq_idx_o = cand[lane].pos.ftq_idx;
       end

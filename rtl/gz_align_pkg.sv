@@ -247,6 +247,9 @@ package gz_align_pkg;
     logic           is_long;
     logic           slot;
     logic           exact;
+    logic           stop;
+    logic           stop_exact;
+    logic           miss;
 
     predecode = gz_predecode(instr);
     is_long = instr[1:0] == 2'b11;
@@ -256,16 +259,25 @@ package gz_align_pkg;
     slot = taken && result.covers_end;
     exact = (line_off == end_offset) && (predecode.cfi == cfi) &&
         (!predecode.direct || gz_align_sum_equals(pc, predecode.offset, next_pc));
+    // A block that ends at a branch predicted not taken falls through by the
+    // predicted length, so the instruction must start at the end with that
+    // kind and length. A stale BTB entry can name any offset, and a mismatch
+    // would lose or repeat code in the next block. A block without a
+    // predicted branch runs to its line end and is not checked.
+    stop = !taken && (cfi != CfiNone) && result.covers_end;
+    stop_exact = (line_off == end_offset) && (predecode.cfi == cfi) &&
+        (is_long == (len != CfiLen2));
     // A stale BTB slot can give a compressed return on an empty stack a
     // length of 4, and the cut behind it would then keep an entry that starts
     // an instruction. Such a return is not the slot and is corrected.
     if (ras_empty && predecode.cfi == CfiRet && is_long != (len != CfiLen2)) exact = 1'b0;
+    miss = (slot && !exact) || (stop && !stop_exact);
     // A return that the block does not end at, in a block that starts on an
     // empty stack, meets the empty stack itself, because a predicted call or
     // return would have ended the block before it.
     if (!faulted) begin
       result.empty_ret   = ras_empty && predecode.cfi == CfiRet && !(slot && exact);
-      result.correct     = (slot && !exact) || (!slot && predecode.direct) || result.empty_ret;
+      result.correct     = miss || (!slot && predecode.direct) || result.empty_ret;
       result.slot_hit    = slot && exact;
       result.fuse_first  = predecode.fuse_first;
       result.fuse_second = predecode.fuse_second;

@@ -28,6 +28,7 @@ module tb_gz_align;
   int unsigned          pass_permille;
   int unsigned          stop_kill_permille;
   int unsigned          cut_permille;
+  int unsigned          stale_end_pct;
   int unsigned          ahead_windows;
   int unsigned          reuse_min;
   logic          [63:0] base;
@@ -467,9 +468,11 @@ module tb_gz_align;
     logic [4:0]  end_offset;
     bit          taken;
     gz_cfi_e     cfi;
+    gz_cfi_len_e len;
     bit          crosses;
     logic [63:0] next_pc;
     bit          started;
+    bit          entered;
   } block_t;
 
   typedef struct {
@@ -479,6 +482,10 @@ module tb_gz_align;
     gz_dec_corr_t corr_value;
     bit           corr_seen;
     bit           cut_return;
+    bit           stop_end;
+    bit           stop_short;
+    bit           cross_corr;
+    bit           cross_taken;
   } item_t;
 
   block_t             blocks             [$];
@@ -517,6 +524,11 @@ module tb_gz_align;
   longint             cut_returns_seen;
   longint             stop_kills;
   longint             stop_kills_carry;
+  longint             stop_corrections;
+  longint             stop_short_corrections;
+  longint             stop_ends_kept;
+  longint             cross_corrections;
+  longint             cross_taken_corrections;
 
   function automatic void fail(input string text);
     errors++;
@@ -562,6 +574,9 @@ module tb_gz_align;
       bit                 covers;
       bit                 slot;
       bit                 exact;
+      bit                 stop;
+      bit                 stop_exact;
+      bit                 falls;
       int unsigned        length;
 
       offset                = 5'((pc - line) >> 1);
@@ -599,19 +614,30 @@ module tb_gz_align;
       slot = block.taken && covers;
       exact           = offset == block.end_offset && cf.kind == block.cfi &&
           (!cf.direct || cf.target == block.next_pc);
+      // A block that ends at a branch predicted not taken falls through by
+      // the predicted length, so that branch must start at the end with the
+      // predicted kind and length. Otherwise the end falls through behind the
+      // instruction that covers it.
+      stop            = !block.taken && block.cfi != CfiNone && covers;
+      stop_exact      = offset == block.end_offset && cf.kind == block.cfi &&
+          ((length == 4) == (block.len != CfiLen2));
+      falls           = !block.taken && !cf.direct;
+      item.stop_end   = stop;
+      item.stop_short = stop && offset == block.end_offset && cf.kind == block.cfi &&
+          length == 2 && block.len == CfiLen4;
       if (slot && exact) begin
         item.inst.pred_taken  = 1;
         item.inst.pred_target = block.next_pc;
-      end else if (slot || cf.direct) begin
+      end else if (slot || cf.direct || (stop && !stop_exact)) begin
         item.corr               = 1;
         item.inst.pred_taken    = cf.direct;
         item.inst.pred_target   = cf.direct ? cf.target : '0;
         item.corr_value.valid   = 1;
         item.corr_value.pos     = item.inst.pos;
         item.corr_value.next_pc = cf.direct ? cf.target : pc + length;
-        item.corr_value.cfi     = cf.kind;
+        item.corr_value.cfi     = falls ? CfiNone : cf.kind;
         item.corr_value.len     = (length == 2) ? CfiLen2 : CfiLen4;
-        item.corr_value.ras_op  = cf.ras;
+        item.corr_value.ras_op  = falls ? RasNone : cf.ras;
         item.corr_value.link    = pc + length;
       end
       expected.push_back(item);
@@ -645,6 +671,7 @@ module tb_gz_align;
       win.end_offset  = block.end_offset;
       win.taken       = block.taken;
       win.cfi         = block.cfi;
+      win.len         = block.len;
       win.crosses     = block.crosses;
       win.next_pc     = block.next_pc;
       win_queue.push_back(win);
@@ -665,6 +692,7 @@ module tb_gz_align;
       win.end_offset  = block.end_offset;
       win.taken       = 1;
       win.cfi         = block.cfi;
+      win.len         = block.len;
       win.crosses     = 1;
       win.next_pc     = block.next_pc;
       win_queue.push_back(win);
@@ -675,6 +703,90 @@ module tb_gz_align;
   function automatic logic [63:0] any_target();
     if ($urandom_range(0, 19) == 0) return base + 64'(2 * $urandom_range(0, RegionHalfs - 1));
     return starts_list[$urandom_range(0, starts_list.size()-1)];
+  endfunction
+
+  // With +stale_end a block ends where a BTB entry learnt from other code
+  // could end it: in the second half of an instruction begun in the block
+  // before, or at a branch predicted not taken whose kind, length or offset
+  // may be wrong. The next block starts where that prediction falls through.
+  function automatic void predict_stale_end(inout block_t block);
+    logic        [63:0] line;
+    logic        [63:0] pc;
+    logic        [63:0] conds[$];
+    int unsigned        walk_off;
+    int unsigned        roll;
+    gz_cfi_e            kinds[6];
+    kinds    = '{CfiCond, CfiJump, CfiCall, CfiRet, CfiInd, CfiIndCall};
+    line     = block.start_pc & ~64'h3F;
+    walk_off = 32'((block.walk_start - line) >> 1);
+    if (block.walk_start != block.start_pc && $urandom_range(0, 1) == 0) begin
+      block.end_offset = 0;
+      if ($urandom_range(0, 1) == 0) begin
+        block.taken   = 1;
+        block.cfi     = kinds[$urandom_range(0, 5)];
+        block.next_pc = any_target();
+      end else begin
+        block.cfi     = CfiCond;
+        block.len     = ($urandom_range(0, 1) == 0) ? CfiLen2 : CfiLen4;
+        block.next_pc = line + ((block.len == CfiLen4) ? 64'd4 : 64'd2);
+      end
+      return;
+    end
+    if (walk_off > 30) return;
+    pc = block.walk_start;
+    while (pc < line + 62) begin
+      logic [31:0] instr;
+      instr = ilen(pc) == 4 ? {mem16(pc + 2), mem16(pc)} : {16'h0, mem16(pc)};
+      if (classify(instr, pc).kind == CfiCond) conds.push_back(pc);
+      pc += ilen(pc);
+    end
+    roll = $urandom_range(0, 2);
+    block.cfi = CfiCond;
+    if (roll < 2 && conds.size() > 0) begin
+      // a conditional, with its own length or the other one
+      pc               = conds[$urandom_range(0, conds.size() - 1)];
+      block.end_offset = 5'((pc - line) >> 1);
+      block.len        = (ilen(pc) == 4) ? CfiLen4 : CfiLen2;
+      if (roll == 1) block.len = (block.len == CfiLen4) ? CfiLen2 : CfiLen4;
+    end else begin
+      // any halfword, with any kind
+      block.end_offset = 5'($urandom_range(walk_off, 30));
+      block.len        = ($urandom_range(0, 1) == 0) ? CfiLen2 : CfiLen4;
+      if ($urandom_range(0, 3) == 0) block.cfi = kinds[$urandom_range(0, 5)];
+    end
+    block.next_pc = line + 64'(2 * block.end_offset) + ((block.len == CfiLen4) ? 64'd4 : 64'd2);
+  endfunction
+
+  // The first halfword of a block behind a crossing instruction ends that
+  // instruction. When the block's end lies there, the crossing instruction
+  // is corrected to fall through. A later prediction of the same block, after
+  // a partial kill, decides again.
+  function automatic void mark_cross(input block_t block);
+    logic [63:0] line;
+    int          last;
+    if (block.walk_start == block.start_pc || expected.size() == 0) return;
+    last = expected.size() - 1;
+    if (passed_seq.exists(expected[last].seq) || expected[last].inst.fault != FaultNone ||
+        expected[last].inst.rvc || expected[last].inst.pc + 4 != block.walk_start) begin
+      return;
+    end
+    if (expected[last].cross_corr) begin
+      expected[last].corr       = 0;
+      expected[last].corr_value = '0;
+      expected[last].cross_corr = 0;
+    end
+    line = block.start_pc & ~64'h3F;
+    if (expected[last].corr || 32'(block.end_offset) >= 32'((block.walk_start - line) >> 1)) return;
+    expected[last].corr               = 1;
+    expected[last].cross_corr         = 1;
+    expected[last].cross_taken        = block.taken;
+    expected[last].corr_value.valid   = 1;
+    expected[last].corr_value.pos     = expected[last].inst.pos;
+    expected[last].corr_value.next_pc = block.walk_start;
+    expected[last].corr_value.cfi     = CfiNone;
+    expected[last].corr_value.len     = CfiLen4;
+    expected[last].corr_value.ras_op  = RasNone;
+    expected[last].corr_value.link    = block.walk_start;
   endfunction
 
   // Prediction of one block, made up by the testbench the way a predictor
@@ -689,8 +801,13 @@ module tb_gz_align;
     block.end_offset  = 31;
     block.taken       = 0;
     block.cfi         = CfiNone;
+    block.len         = CfiLen2;
     block.next_pc     = line + 64;
     if (mode != "random" && mode != "pagecross") return;
+    if (stale_end_pct != 0 && $urandom_range(0, 99) < stale_end_pct) begin
+      predict_stale_end(block);
+      return;
+    end
     roll = $urandom_range(0, 99);
     if (roll < 45) return;
     if (roll < 70) begin
@@ -731,15 +848,25 @@ module tb_gz_align;
     end
   endfunction
 
-  function automatic void issue_block(input gz_ftq_idx_t idx, input bit lap);
+  function automatic void issue_block(input gz_ftq_idx_t idx, input bit lap,
+                                     input bit refetch = 0, input block_t old = '{default: '0});
     block_t        block;
     logic   [63:0] line;
     block            = '{seq: next_seq++, idx: idx, lap: lap, cfi: CfiNone, default: '0};
     foreach (passed[index]) if (passed[index].idx == idx && block_busy(passed[index].seq)) reuses++;
     block.start_pc   = fetch_pc;
     block.walk_start = fetch_walk;
-    predict(block);
+    if (refetch) begin
+      block.end_offset = old.end_offset;
+      block.taken      = old.taken;
+      block.cfi        = old.cfi;
+      block.len        = old.len;
+      block.next_pc    = old.next_pc;
+    end else begin
+      predict(block);
+    end
     block.crosses = block.taken && block.end_offset == 31;
+    mark_cross(block);
     blocks.push_back(block);
     if (trace) begin
       $display("TRACE %0t block seq %0d idx %0d start %h walk %h end %0d taken %0d cfi %0d next %h",
@@ -830,6 +957,14 @@ module tb_gz_align;
            ));
     end
     expected[found_at].corr_seen = 1;
+    if (expected[found_at].cross_corr) begin
+      cross_corrections++;
+      if (expected[found_at].cross_taken) cross_taken_corrections++;
+    end
+    if (expected[found_at].stop_end && expected[found_at].corr_value.cfi == CfiNone) begin
+      stop_corrections++;
+      if (expected[found_at].stop_short) stop_short_corrections++;
+    end
     corr_seq                     = expected[found_at].seq;
     corr_lap                     = expected[found_at].inst.lap;
     while (expected.size() > found_at + 1) void'(expected.pop_back());
@@ -925,6 +1060,7 @@ module tb_gz_align;
       end
       if (item.corr && !item.corr_seen)
         fail($sformatf("correction missing at pc %h", item.inst.pc));
+      if (item.stop_end && !item.corr) stop_ends_kept++;
       if (item.cut_return) begin
         if (!dec_group.block_end[first_kept+lane])
           fail($sformatf("return at the cut, pc %h, does not end its block", item.inst.pc));
@@ -1152,6 +1288,11 @@ module tb_gz_align;
         expected[index].inst.pred_taken  = 1;
         expected[index].inst.pred_target = expected[index].inst.pc;
         expected[index].cut_return       = 1;
+        if (expected[index].cross_corr) begin
+          expected[index].corr       = 0;
+          expected[index].corr_value = '0;
+          expected[index].cross_corr = 0;
+        end
         while (expected.size() > index + 1) void'(expected.pop_back());
         break;
       end
@@ -1292,7 +1433,10 @@ module tb_gz_align;
       idle_cycles++;
     end
     if (measuring) measure_cycles++;
-    if (shown_valid && !hold_window && window_ready) shown_valid = 0;
+    if (shown_valid && !hold_window && window_ready) begin
+      foreach (blocks[index]) if (blocks[index].seq == shown_seq) blocks[index].entered = 1;
+      shown_valid = 0;
+    end
 
     // redirect effects
     if (trace && (do_flush || do_corr_kill || do_part_kill)) begin
@@ -1336,7 +1480,13 @@ module tb_gz_align;
       if (shown_valid && shown_seq >= victim_block.seq) shown_valid = 0;
       fetch_pc   = victim_block.start_pc;
       fetch_walk = victim_block.walk_start;
-      issue_block(victim_block.idx, victim_block.lap);
+      // An override comes before the block's first window reaches A0, so a
+      // later kill refetches the entry as it is. This matters for a block
+      // behind a crossing instruction, whose end that instruction's check
+      // has read.
+      issue_block(victim_block.idx, victim_block.lap,
+                  victim_block.entered && victim_block.walk_start != victim_block.start_pc,
+                  victim_block);
     end
 
     // keep fetch ahead, but not down a path that is about to be killed
@@ -1397,6 +1547,7 @@ module tb_gz_align;
     if (!$value$plusargs("pass=%d", pass_permille)) pass_permille = 0;
     if (!$value$plusargs("stop_kill=%d", stop_kill_permille)) stop_kill_permille = 0;
     if (!$value$plusargs("cut=%d", cut_permille)) cut_permille = 0;
+    if (!$value$plusargs("stale_end=%d", stale_end_pct)) stale_end_pct = 0;
     if (!$value$plusargs("ahead=%d", ahead_windows)) ahead_windows = 6;
     if (!$value$plusargs("reuses=%d", reuse_min)) reuse_min = 0;
     if (!$value$plusargs("base=%d", base_sel)) base_sel = 0;
@@ -1472,6 +1623,9 @@ module tb_gz_align;
       $display("STATS cuts inside a line %0d, across the line end into the next block %0d, into the extra window %0d, returns delivered at a cut %0d",
                cuts_inside, cuts_cross_next, cuts_cross_extra, cut_returns_seen);
     end
+    $display("STATS corrections of a block end predicted not taken %0d (a compressed branch called 4 bytes long %0d), kept %0d, of an end inside the instruction before %0d (predicted taken %0d)",
+             stop_corrections, stop_short_corrections, stop_ends_kept, cross_corrections,
+             cross_taken_corrections);
     if (stop_kill_permille != 0) begin
       $display("STATS kills after a fault stop %0d, of them naming a block that starts behind a crossing instruction %0d",
                stop_kills, stop_kills_carry);
@@ -1497,6 +1651,11 @@ module tb_gz_align;
     end
     if (stop_kill_permille != 0 && (stop_kills < 100 || stop_kills_carry < 5)) begin
       fail("run saw too few kills after a fault stop, or too few that need the carry");
+    end
+    if (stale_end_pct != 0 && (stop_corrections < 20 || stop_short_corrections < 5 ||
+                               stop_ends_kept < 20 || cross_corrections < 5 ||
+                               cross_taken_corrections < 3)) begin
+      fail("run saw too few corrected or kept block ends predicted not taken, or ends inside the instruction before");
     end
     if (mode == "pagecross" && (second_half_faults < 3 || first_half_faults < 3)) begin
       fail("page crossing run saw too few faults on either half");

@@ -35,3 +35,8 @@ $(eval $(call gz_sim_test,align_fault_stop_kill,$(ALIGN_TB_F),tb_gz_align,18,+mo
 # cuts after a return on an empty stack, inside a line and across its end
 $(eval $(call gz_sim_test,align_cut,$(ALIGN_TB_F),tb_gz_align,21,+mode=random +cut=300))
 $(eval $(call gz_sim_test,align_cut_stall,$(ALIGN_TB_F),tb_gz_align,22,+mode=random +cut=300 +ready=30 +gap=40))
+
+# block ends from stale BTB entries: inside the instruction begun in the block
+# before, and at a branch predicted not taken with a wrong kind, length or offset
+$(eval $(call gz_sim_test,align_stale_end,$(ALIGN_TB_F),tb_gz_align,23,+mode=random +stale_end=30))
+$(eval $(call gz_sim_test,align_stale_end_stall,$(ALIGN_TB_F),tb_gz_align,24,+mode=random +stale_end=30 +ready=30 +gap=40 +kill=30 +pass=100))
