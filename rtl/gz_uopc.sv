@@ -682,6 +682,7 @@ module gz_uopc
       .high_up_i  (high_up),
       .high_down_i(high_down),
       .ftq_idx_i  (f2_q.req.ftq_idx),
+      .taken_i    (f2_q.req.taken),
       .ras_empty_i(f2_q.req.ras_empty),
       .corr_o     (corr_o)
   );

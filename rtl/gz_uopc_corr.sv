@@ -27,6 +27,7 @@ module gz_uopc_corr
     input logic        [VaddrW-ImmW-1:0] high_up_i,
     input logic        [VaddrW-ImmW-1:0] high_down_i,
     input gz_ftq_idx_t                   ftq_idx_i,
+    input logic                          taken_i,
     input logic                          ras_empty_i,
 
     output dec_corr_t corr_o
@@ -52,6 +53,7 @@ module gz_uopc_corr
   logic        [VaddrW-JumpW-1:0] high_up_q;
   logic        [VaddrW-JumpW-1:0] high_down_q;
   gz_ftq_idx_t                    ftq_idx_q;
+  logic                           taken_q;
   logic                           ras_empty_q;
 
   always_ff @(posedge clk_i) begin
@@ -61,6 +63,7 @@ module gz_uopc_corr
       high_up_q   <= high_up_i;
       high_down_q <= high_down_i;
       ftq_idx_q   <= ftq_idx_i;
+      taken_q     <= taken_i;
       ras_empty_q <= ras_empty_i;
     end
   end
@@ -77,6 +80,7 @@ module gz_uopc_corr
   gz_vaddr_t                    link;
   gz_vaddr_t                    target;
   logic                         empty_ret;
+  logic                         falls;
 
   assign uop      = gz_uopc_expand(cuop_q, base_q, ftq_idx_q);
   assign pc_low   = {base_q[JumpW-1:6], cuop_q.offset, 1'b0};
@@ -95,6 +99,11 @@ module gz_uopc_corr
   // action, which gz_nextpc holds P0 on, as for the aligner's correction.
   assign empty_ret = ras_empty_q && gz_uopc_cfi(uop) == CfiRet;
 
+  // In a block predicted not taken, any correction other than of a direct
+  // jump or a return on an empty stack is of its end, which falls through
+  // with no branch, as the aligner's does.
+  assign falls     = !taken_q && uop.op != OpJal && !empty_ret;
+
   // The correction leaves one cycle after its micro-op is picked. A kill in
   // that cycle, such as that of an older aligner correction, drops it, since
   // the block is then off the fetched range.
@@ -112,10 +121,10 @@ module gz_uopc_corr
       if (start_q && !flush_i && !killed) begin
         corr_o.valid <= 1'b1;
         corr_o.pos <= uop.pos;
-        corr_o.cfi <= gz_uopc_cfi(uop);
+        corr_o.cfi <= falls ? CfiNone : gz_uopc_cfi(uop);
         corr_o.len <= (uop.len == LenW'(2)) ? CfiLen2 : (uop.len == LenW'(8)) ? CfiLen8 :
             (uop.len == LenW'(6)) ? CfiLen6 : CfiLen4;
-        corr_o.ras_op <= empty_ret ? RasNone : gz_uopc_ras(uop);
+        corr_o.ras_op <= (empty_ret || falls) ? RasNone : gz_uopc_ras(uop);
         corr_o.link <= link;
         corr_o.next_pc <= (uop.op == OpJal) ? target : empty_ret ? uop.pc : link;
       end

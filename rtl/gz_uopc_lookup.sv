@@ -56,8 +56,9 @@ module gz_uopc_lookup
   // waits for the tag of the line before it.
   //
   // The delivery of a line is worked out twice, for the case that the line
-  // holds the block slot (its last kept micro-op ends a taken block) and for
-  // the case that it does not, so that the lines only pick a variant.
+  // holds the block end (its last kept micro-op ends a taken block or one
+  // that stops at a branch predicted not taken) and for the case that it
+  // does not, so that the lines only pick a variant.
   typedef struct packed {
     logic [LineUops-1:0] out;
     logic [LineUops-1:0] pred;
@@ -184,7 +185,8 @@ module gz_uopc_lookup
       logic          [LineUops-1:0] direct;
       logic          [LineUops-1:0] exact;
       logic          [LineUops-1:0] ret_empty;
-      logic          [LineUops-1:0] slot_ok;
+      logic          [LineUops-1:0] len_ok;
+      logic          [LineUops-1:0] end_ok;
       logic          [   LaneW-1:0] last;
       gz_half_off_t                 last_off;
       logic          [   JumpW-1:0] last_imm;
@@ -208,8 +210,8 @@ module gz_uopc_lookup
         direct[slot]    = data[slot].op == OpJal;
         exact[slot]     = slot_off == req_i.end_offset && cfi == req_i.cfi;
         ret_empty[slot] = req_i.ras_empty && cfi == CfiRet;
-        if (ret_empty[slot] && (data[slot].instr[1:0] == 2'b11) != (req_i.len != CfiLen2))
-          exact[slot] = 1'b0;
+        len_ok[slot]    = (data[slot].instr[1:0] == 2'b11) == (req_i.len != CfiLen2);
+        if (ret_empty[slot] && !len_ok[slot]) exact[slot] = 1'b0;
         col_check[col].lanes[slot] = slot < int'(count);
       end
 
@@ -244,11 +246,15 @@ module gz_uopc_lookup
       // anywhere else is an unpredicted jump. In a block that starts on an
       // empty stack, every other return meets the empty stack, so it is
       // corrected to itself and delivered predicted taken, as decode does.
-      slot_ok = exact & ~(direct &{LineUops{!target_ok}});
+      // A block that stops at a branch predicted not taken falls through by
+      // the predicted length, so that branch must also have that length.
+      // The target compare enters last, as it is the latest.
+      end_ok = exact & ({LineUops{req_i.taken}} | len_ok) &
+          ~(direct & {LineUops{req_i.taken}} & {LineUops{!target_ok}});
       col_check[col].at_slot = line_flags(
         keep,
-        keep & ((last_kept & ~slot_ok) | (~last_kept & (direct | ret_empty))),
-        keep & (direct | ret_empty | (last_kept & exact))
+        keep & ((last_kept & ~end_ok) | (~last_kept & (direct | ret_empty))),
+        keep & (direct | ret_empty | (last_kept & exact & {LineUops{req_i.taken}}))
       );
       col_check[col].before_slot =
           line_flags(keep, keep & (direct | ret_empty), keep & (direct | ret_empty));
@@ -333,17 +339,19 @@ module gz_uopc_lookup
 
   // The micro-ops of A to D form one sequence in program order, so the block
   // slot is the last one kept and a correction cuts at the first micro-op
-  // that needs one. A later line may not follow a line that ended its own
-  // block, because decode did not fuse across that end. A fused pair whose
-  // second instruction lies behind the block end cannot be cut, as decode
-  // would deliver its first instruction alone. A block predicted past a
-  // line that ended its own block at a direct jump is also covered. It is
-  // delivered up to the jump with a correction, as decode would do, so that
-  // a restart into a sequential prediction does not fall back to the decode
-  // path.
+  // that needs one. A block whose end lies in the second half of an
+  // instruction begun in the block before keeps no micro-op and is not
+  // covered, so decode corrects that instruction. A later line may not follow
+  // a line that ended its own block, because decode did not fuse across that
+  // end. A fused pair whose second instruction lies behind the block end
+  // cannot be cut, as decode would deliver its first instruction alone. A
+  // block predicted past a line that ended its own block at a direct jump is
+  // also covered. It is delivered up to the jump with a correction, as decode
+  // would do, so that a restart into a sequential prediction does not fall
+  // back to the decode path.
   function automatic look_t look_control(
       input logic [Cols-1:0] a_cols, input logic [Cols-1:0] b_cols, input logic [Cols-1:0] c_cols,
-      input logic [Cols-1:0] d_cols, input col_check_t [Cols-1:0] checks, input logic taken);
+      input logic [Cols-1:0] d_cols, input col_check_t [Cols-1:0] checks, input logic ends);
     look_t                      ctl;
     col_check_t                 a_check;
     col_check_t                 b_check;
@@ -377,15 +385,15 @@ module gz_uopc_lookup
     c_hit = c_cols != '0;
     d_hit = d_cols != '0;
 
-    // The slot is in the last line that keeps a micro-op, and a correction
+    // The end is in the last line that keeps a micro-op, and a correction
     // in one line cuts every later line.
-    a_flags = (taken && !b_check.any_kept && !c_check.any_kept && !d_check.any_kept) ?
+    a_flags = (ends && !b_check.any_kept && !c_check.any_kept && !d_check.any_kept) ?
         a_check.at_slot : a_check.before_slot;
-    b_flags = (taken && b_check.any_kept && !c_check.any_kept && !d_check.any_kept) ?
+    b_flags = (ends && b_check.any_kept && !c_check.any_kept && !d_check.any_kept) ?
         b_check.at_slot : b_check.before_slot;
-    c_flags = (taken && c_check.any_kept && !d_check.any_kept) ? c_check.at_slot :
+    c_flags = (ends && c_check.any_kept && !d_check.any_kept) ? c_check.at_slot :
         c_check.before_slot;
-    d_flags = (taken && d_check.any_kept) ? d_check.at_slot : d_check.before_slot;
+    d_flags = (ends && d_check.any_kept) ? d_check.at_slot : d_check.before_slot;
     if (a_flags.fix) begin
       b_flags.out       = '0;
       b_flags.fix_first = '0;
@@ -404,8 +412,8 @@ module gz_uopc_lookup
     ctl.fix = a_flags.fix || b_flags.fix || c_flags.fix || d_flags.fix;
 
     // cover
-    ctl.covered = a_hit && !a_check.split && !b_check.split && !c_check.split &&
-        !d_check.split && (a_check.covers || a_check.jump ||
+    ctl.covered = a_hit && a_check.any_kept && !a_check.split && !b_check.split &&
+        !c_check.split && !d_check.split && (a_check.covers || a_check.jump ||
                            (b_hit && !a_check.ends_block && (b_check.covers || b_check.jump)) ||
                            (c_hit && !a_check.ends_block && !b_check.ends_block &&
                             (c_check.covers || c_check.jump)) ||
@@ -465,9 +473,13 @@ module gz_uopc_lookup
   gz_uopc_data_t            b_data;
   gz_uopc_data_t            c_data;
   gz_uopc_data_t            d_data;
+  logic                     ends;
 
-  assign ctl_base = look_control(start_base, b_base, c_base, d_base, col_check, req_i.taken);
-  assign ctl_one  = look_control(start_one, b_one, c_one, d_one, col_check, req_i.taken);
+  // A block ends at its predicted-taken branch, at a branch predicted not
+  // taken, or at its line end, which needs no check.
+  assign ends     = req_i.taken || (req_i.cfi != CfiNone);
+  assign ctl_base = look_control(start_base, b_base, c_base, d_base, col_check, ends);
+  assign ctl_one  = look_control(start_one, b_one, c_one, d_one, col_check, ends);
   assign ctl      = carry_i ? ctl_one : ctl_base;
   assign a_match  = carry_i ? start_one : start_base;
   assign b_match  = carry_i ? b_one : b_base;

@@ -27,6 +27,9 @@ module tb_gz_uopc;
   int unsigned remap_permille;
   int unsigned clear_permille;
   int unsigned stale_pct;
+  int unsigned ghost_pct;
+  int unsigned ghost_decode_min;
+  int unsigned stop_pct;
   int unsigned fill_pct;
   int unsigned late_pct;
   int unsigned reset_count;
@@ -390,6 +393,10 @@ module tb_gz_uopc;
     logic [63:0] next;
     bit          mode;
     bit          stale;
+    bit          stop;
+    bit          ghost;
+    bit          corrected;
+    gz_cfi_len_e len;
     bit          fetched;
     int unsigned made_at;
     int unsigned done_at;
@@ -437,6 +444,10 @@ module tb_gz_uopc;
   int unsigned writes;
   int unsigned fill_writes;
   int unsigned corrections;
+  int unsigned stop_corrections;
+  int unsigned stop_short_corrections;
+  int unsigned ghosts_cached;
+  int unsigned ghost_corrections;
   int unsigned kill_takes;
 
   // write and kill checks
@@ -474,6 +485,26 @@ module tb_gz_uopc;
     return from_head >= kill_from_head;
   endfunction
 
+  // A block may also end where a BTB entry learnt from other code ends it.
+  // With ghost_pct a block behind an instruction that crosses into its line
+  // may be predicted to end at offset 0, inside that instruction (a ghost
+  // block, which holds no micro-op). With stop_pct a block may stop at a
+  // branch predicted not taken, with the right length, with the other length
+  // or at an instruction that is no branch; the next block starts where that
+  // prediction falls through.
+  // A ghost entry stays in the BTB, so a line chosen once is a ghost on
+  // every pass.
+  bit ghost_at[logic [63:0]];
+
+  function automatic bit crossed_into(input logic [63:0] start);
+    int unsigned prev;
+    gz_uop_t     last;
+    prev = (tail + Entries - 1) % Entries;
+    if (count == 0 || !ftq[prev].valid || ftq[prev].uops.size() == 0) return 1'b0;
+    last = ftq[prev].uops[$];
+    return start[5:0] == 6'd0 && last.pc + 64'(last.len) == start + 64'd2;
+  endfunction
+
   // Builds the block that starts at start. A stale block predicts a taken
   // branch at an instruction that is not a branch, as a stale BTB entry would.
   function automatic entry_t make_block(input logic [63:0] start);
@@ -492,11 +523,40 @@ module tb_gz_uopc;
     block.cut_off = -1;
     line = {start[63:6], 6'b0};
     block.next = line + 64;
+    block.len = CfiLen2;
+    if (ghost_pct != 0 && !hot_loop && crossed_into(start) && !ghost_at.exists(start)) begin
+      ghost_at[start] = $urandom_range(0, 99) < ghost_pct;
+    end
+    if (ghost_pct != 0 && !hot_loop && crossed_into(start) && ghost_at[start]) begin
+      block.ghost   = 1'b1;
+      block.end_off = '0;
+      block.taken   = $urandom_range(0, 3) != 0;
+      block.stop    = !block.taken;
+      block.len     = ($urandom_range(0, 1) == 0) ? CfiLen2 : CfiLen4;
+      block.next    = block.taken ? Base + 64'($urandom_range(0, 63) * 64) :
+          start + ((block.len == CfiLen4) ? 64'd4 : 64'd2);
+      return block;
+    end
     pc = start;
     while (!prog.exists(pc) && pc < line + 64) pc += 2;
     while (pc < line + 64) begin
       gz_uop_t uop;
       uop = prog[pc];
+      if (stop_pct != 0 && !hot_loop && !uop.fused && pc[5:1] != 5'd31 &&
+          $urandom_range(0, 999) < stop_pct * ((uop.op == OpBeq) ? 10 : 2)) begin
+        int unsigned own;
+        own = (uop.len == 4'd2) ? 2 : 4;
+        block.stop    = 1'b1;
+        block.end_off = pc[5:1];
+        block.len     = (own == 2) ? CfiLen2 : CfiLen4;
+        if (uop.op != OpBeq || $urandom_range(0, 1) == 0) begin
+          block.stale = 1'b1;
+          if (uop.op == OpBeq || $urandom_range(0, 1) == 0) block.len = (own == 2) ? CfiLen4 : CfiLen2;
+        end
+        block.next = pc + ((block.len == CfiLen4) ? 64'd4 : 64'd2);
+        block.uops.push_back(uop);
+        return block;
+      end
       if (!hot_loop && uop.op != OpBeq && !uop.fused && $urandom_range(0, 999) < stale_pct * 10 / 4) begin
         block.stale   = 1'b1;
         block.taken   = 1'b1;
@@ -807,6 +867,9 @@ module tb_gz_uopc;
     if (!$value$plusargs("remap_permille=%d", remap_permille)) remap_permille = 0;
     if (!$value$plusargs("clear_permille=%d", clear_permille)) clear_permille = 0;
     if (!$value$plusargs("stale_pct=%d", stale_pct)) stale_pct = 0;
+    if (!$value$plusargs("ghost_pct=%d", ghost_pct)) ghost_pct = 0;
+    if (!$value$plusargs("ghost_decode_min=%d", ghost_decode_min)) ghost_decode_min = 5;
+    if (!$value$plusargs("stop_pct=%d", stop_pct)) stop_pct = 0;
     if (!$value$plusargs("fill_pct=%d", fill_pct)) fill_pct = 0;
     if (!$value$plusargs("late_pct=%d", late_pct)) late_pct = 0;
     if (!$value$plusargs("resets=%d", reset_count)) reset_count = 0;
@@ -945,6 +1008,22 @@ module tb_gz_uopc;
       $display("ERROR: the merge stage took no micro-op in a kill cycle");
       errors++;
     end
+    if (ghost_pct != 0 || stop_pct != 0) begin
+      int unsigned ghost_lines;
+      ghost_lines = 0;
+      foreach (ghost_at[start]) ghost_lines += ghost_at[start];
+      $display("tb_gz_uopc: %0d corrections of a stop at a branch predicted not taken (%0d of a compressed branch called 4 bytes long), %0d ghost blocks in cache mode, %0d corrected by decode, %0d of %0d lines entered behind a crossing instruction are ghosts",
+               stop_corrections, stop_short_corrections, ghosts_cached, ghost_corrections,
+               ghost_lines, ghost_at.size());
+      if (stop_pct != 0 && (stop_corrections < 10 || stop_short_corrections < 3)) begin
+        $display("ERROR: too few corrected stops at a branch predicted not taken");
+        errors++;
+      end
+      if (ghost_pct != 0 && (ghosts_cached < 5 || ghost_corrections < ghost_decode_min)) begin
+        $display("ERROR: too few ghost blocks looked up in cache mode or corrected by decode");
+        errors++;
+      end
+    end
     if (stale_pct != 0 && corrections == 0) begin
       $display("ERROR: no correction was raised by the micro-op cache");
       errors++;
@@ -1007,8 +1086,14 @@ module tb_gz_uopc;
       int unsigned idx;
       idx = corr_q.pos.ftq_idx;
       corrections++;
+      if (ftq[idx].stop) stop_corrections++;
+      if (ftq[idx].stop && ftq[idx].uops[$].len == 4'd2 && ftq[idx].len == CfiLen4 &&
+          ftq[idx].uops[$].op == OpBeq) begin
+        stop_short_corrections++;
+      end
       if (!ftq[idx].stale || ftq[idx].uops[$].pos.offset != corr_q.pos.offset ||
-          corr_q.next_pc != after_block(ftq[idx]) ||
+          corr_q.next_pc != after_block(ftq[idx]) || corr_q.cfi != CfiNone ||
+          corr_q.ras_op != RasNone ||
           corr_q.len != ((ftq[idx].uops[$].len == 2) ? CfiLen2 :
                          (ftq[idx].uops[$].len == 8) ? CfiLen8 :
                          (ftq[idx].uops[$].len == 6) ? CfiLen6 : CfiLen4)) begin
@@ -1017,11 +1102,13 @@ module tb_gz_uopc;
         errors++;
       end
       kill = '{valid: 1'b1, all: 1'b1, ftq_idx: corr_q.pos.ftq_idx};
+      ftq[idx].corrected = 1'b1;
       drop_younger(idx, 1'b1);
       cut_ftq(next_idx(idx));
       path_pc = after_block(ftq[idx]);
     end else if (legacy_corr) begin
       kill = '{valid: 1'b1, all: 1'b1, ftq_idx: gz_ftq_idx_t'(legacy_corr_idx)};
+      ftq[legacy_corr_idx].corrected = 1'b1;
       drop_younger(legacy_corr_idx, 1'b1);
       cut_ftq(next_idx(legacy_corr_idx));
       path_pc = legacy_corr_next;
@@ -1143,7 +1230,10 @@ module tb_gz_uopc;
     // present the next block
     fetch_req = '0;
     if (!kill.valid && rst_ni && !draining) begin
-      if (fetch_ptr == tail && count < Entries) begin
+      // Nothing follows a ghost block until its correction, so a micro-op
+      // delivered past it is an error.
+      if (fetch_ptr == tail && count < Entries &&
+          !(count != 0 && ftq[(tail+Entries-1)%Entries].ghost)) begin
         ftq[tail] = make_block(path_pc);
         ftq[tail].made_at = cycle;
         ftq[tail].serial = serial_next++;
@@ -1159,7 +1249,9 @@ module tb_gz_uopc;
         fetch_req.start_pc   = ftq[fetch_ptr].start;
         fetch_req.end_offset = ftq[fetch_ptr].end_off;
         fetch_req.taken      = ftq[fetch_ptr].taken;
-        fetch_req.cfi        = ftq[fetch_ptr].taken ? CfiCond : CfiNone;
+        fetch_req.cfi        = (ftq[fetch_ptr].taken || ftq[fetch_ptr].stop) ? CfiCond : CfiNone;
+        fetch_req.len        = ftq[fetch_ptr].len;
+        if (ftq[fetch_ptr].ghost && mode) ghosts_cached++;
         fetch_req.next_pc    = ftq[fetch_ptr].next;
         fetch_req.priv       = PrivU;
         fetch_req.redirect   = 1'b1;
@@ -1220,6 +1312,24 @@ module tb_gz_uopc;
           item.due             = cycle + DecodeDelay;
           dec_q.push_back(item);
         end
+        // The aligner corrects the instruction that crosses into a ghost
+        // block. A block before it that has committed is an error, because
+        // no correction could then restart fetch behind that instruction.
+        if (block.ghost) begin
+          int unsigned prev;
+          prev = (info.idx + Entries - 1) % Entries;
+          if (!ftq[prev].valid || ftq[prev].uops.size() == 0 ||
+              ftq[prev].uops[$].pc + 64'(ftq[prev].uops[$].len) != block.start + 64'd2) begin
+            $display("ERROR cycle %0d: block %0d ends inside the instruction of a block that left",
+                     cycle, info.idx);
+            errors++;
+          end else begin
+            legacy_corr      = 1'b1;
+            legacy_corr_idx  = prev;
+            legacy_corr_next = block.start + 64'd2;
+            ghost_corrections++;
+          end
+        end
         // the aligner corrects a stale prediction on the decode path
         if (block.stale) begin
           legacy_corr      = 1'b1;
@@ -1253,7 +1363,9 @@ module tb_gz_uopc;
 
   task automatic drive_commit();
     // The back end retires a block a few cycles after its last micro-op.
-    if (count != 0 && ftq[head].fetched && ftq[head].delivered == ftq[head].uops.size()) begin
+    // A ghost block never commits: a correction or a rewind removes it.
+    if (count != 0 && ftq[head].fetched && ftq[head].delivered == ftq[head].uops.size() &&
+        !ftq[head].ghost) begin
       if (cycle >= ftq[head].done_at) begin
         // A block may commit while decode still holds its copy, which the
         // merge stage then drops by its lap. The stream check finds a copy
@@ -1268,6 +1380,12 @@ module tb_gz_uopc;
           end
         end
         if (on_decode) copy_commits++;
+        // A stale block that the cache delivered must have been corrected.
+        if (ftq[head].stale && ftq[head].mode && hit_seen[head] && !ftq[head].corrected) begin
+          $display("ERROR cycle %0d: block %0d at %h came from the cache with a stale end and no correction",
+                   cycle, head, ftq[head].start);
+          errors++;
+        end
         if (ftq[head].mode == 1'b0 && hit_seen[head]) copy_checks++;
         retired[head].valid      = 1'b1;
         retired[head].fetched_at = ftq[head].fetched_at;
@@ -1326,6 +1444,12 @@ module tb_gz_uopc;
       if (icache_inval_valid) shadow_inval(icache_inval_set, icache_inval_way, icache_inval_all);
       if (u_uopc.uopc_write_valid) check_write();
       if (u_uopc.uopc_hit_block) hit_seen[u_uopc.f2_q.req.ftq_idx] = 1'b1;
+      // A ghost block holds no micro-op, so the cache never delivers it.
+      if (u_uopc.uopc_hit_block && ftq[u_uopc.f2_q.req.ftq_idx].ghost) begin
+        $display("ERROR cycle %0d: ghost block %0d at %h hit in the cache", cycle,
+                 u_uopc.f2_q.req.ftq_idx, ftq[u_uopc.f2_q.req.ftq_idx].start);
+        errors++;
+      end
       if (fetch_req.valid && fetch_ready && uopc_ready) hit_seen[fetch_req.ftq_idx] = 1'b0;
       if (u_uopc.read_any) lookup_cycles++;
       check_build();
