@@ -48,3 +48,8 @@ $(eval $(call gz_sim_test,align_skip_random,$(ALIGN_TB_F),tb_gz_align,25,+mode=r
 $(eval $(call gz_sim_test,align_skip_random_stall,$(ALIGN_TB_F),tb_gz_align,26,+mode=random +skip=300 +kill=60 +ready=30 +gap=40 +skip_kills=50))
 $(eval $(call gz_sim_test,align_skip_fault_stop_kill,$(ALIGN_TB_F),tb_gz_align,27,+mode=random +skip=300 +stop_kill=200 +access=60 +cycles=60000 +skip_kills=30))
 $(eval $(call gz_sim_test,align_skip_cut,$(ALIGN_TB_F),tb_gz_align,28,+mode=random +skip=300 +cut=300 +kill=30 +skip_kills=20))
+
+# block ends from stale BTB entries: inside the instruction begun in the block
+# before, and at a branch predicted not taken with a wrong kind, length or offset
+$(eval $(call gz_sim_test,align_stale_end,$(ALIGN_TB_F),tb_gz_align,23,+mode=random +stale_end=30))
+$(eval $(call gz_sim_test,align_stale_end_stall,$(ALIGN_TB_F),tb_gz_align,24,+mode=random +stale_end=30 +ready=30 +gap=40 +kill=30 +pass=100))
