@@ -54,15 +54,35 @@ module gz_nextpc_train
   // Outcome at the block end
   // ===========================================================================
 
-  logic       end_record;
-  logic       ind_record;
+  logic                       end_record;
+  logic                       ind_record;
   // only the kind, direction and target of these records are used
   /* verilator lint_off UNUSEDSIGNAL */
-  gz_record_t last;
-  gz_record_t ind;
+  gz_record_t                 last;
+  gz_record_t                 ind;
   /* verilator lint_on UNUSEDSIGNAL */
-  gz_vaddr_t  line_next;
-  gz_vaddr_t  end_pc;
+  gz_vaddr_t                  line_next;
+  gz_vaddr_t                  end_pc;
+
+  // A block cut by a redirect can still hold the records of wrong-path
+  // branches behind its end, which train nothing. When the redirect did not
+  // survive, the instruction at the end offset was removed as well, so its
+  // record trains nothing either, whatever it resolved before the cut.
+  logic       [  Records-1:0] record_kept;
+  logic       [CondSlots-1:0] slot_kept;
+
+  always_comb begin
+    for (int index = 0; index < Records; index++) begin
+      record_kept[index] = record_used_i[index] &&
+          (records_i[index].offset < block_i.end_offset ||
+           (records_i[index].offset == block_i.end_offset && !cut_i));
+    end
+    for (int index = 0; index < CondSlots; index++) begin
+      slot_kept[index] = pred_i.cond[index].valid &&
+          (pred_i.cond[index].offset < block_i.end_offset ||
+           (pred_i.cond[index].offset == block_i.end_offset && !cut_i));
+    end
+  end
 
   always_comb begin
     end_record = 1'b0;
@@ -70,17 +90,14 @@ module gz_nextpc_train
     ind_record = 1'b0;
     ind        = '0;
     for (int index = 0; index < Records; index++) begin
-      if (record_used_i[index] && records_i[index].offset == block_i.end_offset &&
+      if (record_kept[index] && records_i[index].offset == block_i.end_offset &&
           records_i[index].mispredict) begin
         end_record = 1'b1;
         last       = records_i[index];
       end
     end
-    // A block cut by a redirect can still hold the records of wrong-path
-    // branches behind its end, which train nothing.
     for (int index = Records - 1; index >= 0; index--) begin
-      if (record_used_i[index] && records_i[index].kind inside {CfiInd, CfiIndCall} &&
-          records_i[index].offset <= block_i.end_offset) begin
+      if (record_kept[index] && records_i[index].kind inside {CfiInd, CfiIndCall}) begin
         ind_record = 1'b1;
         ind        = records_i[index];
       end
@@ -256,8 +273,7 @@ module gz_nextpc_train
         tage_train_o.slot_mispredict[index] = 1'b1;
       end
       for (int record = 0; record < Records; record++) begin
-        if (pred_i.cond[index].valid && pred_i.cond[index].offset <= block_i.end_offset &&
-            record_used_i[record] && records_i[record].kind == CfiCond &&
+        if (slot_kept[index] && record_kept[record] && records_i[record].kind == CfiCond &&
             records_i[record].offset == pred_i.cond[index].offset) begin
           tage_train_o.slot_valid[index]      = 1'b1;
           tage_train_o.slot_taken[index]      = records_i[record].taken;
