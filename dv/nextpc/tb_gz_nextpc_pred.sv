@@ -203,6 +203,12 @@ module tb_gz_nextpc_pred;
   logic [1:0] directions[gz_vaddr_t];
   gz_vaddr_t  handler_pc;
   int unsigned sret_skip;
+  gz_priv_e   xret_priv;
+
+  // Branches that the back end may first resolve to a wrong outcome and then
+  // trap at before they commit, with the wrong target or direction of each.
+  gz_vaddr_t  flip_target[gz_vaddr_t];
+  logic       flip_armed [gz_vaddr_t];
 
   function automatic gz_cfi_e cfi_of(input ins_kind_e kind);
     case (kind)
@@ -421,6 +427,24 @@ module tb_gz_nextpc_pred;
   int unsigned collide_last;
   int unsigned cut_redirects;
   int unsigned cut_corrections;
+
+  // A trap the back end holds for a branch it has resolved: sent once the
+  // branch's block is the oldest and trap_wait more cycles have passed. A
+  // trap that does not survive removes the branch, and one that survives
+  // keeps it and resumes at its resolved target.
+  int unsigned  flip_percent;
+  logic         trap_pending;
+  gz_ftq_idx_t  trap_idx;
+  gz_half_off_t trap_offset;
+  logic         trap_survive;
+  gz_vaddr_t    trap_resume;
+  int unsigned  trap_wait;
+  int unsigned  flips_removed;
+  int unsigned  flips_kept;
+  int unsigned  cut_trained;
+  int unsigned  kept_ind_trained;
+  int unsigned  ind_checked;
+  int unsigned  tage_checked;
 
   // a decode correction held for the cycle after a cache correction of the
   // block behind it
@@ -876,6 +900,47 @@ module tb_gz_nextpc_pred;
     arch_priv       = level;
   endfunction
 
+  // A flip branch that ran once since its last removal flips again at random.
+  // A flip that survives resolves the branch correctly before the trap.
+  function automatic logic flip_due(input gz_vaddr_t pc);
+    if (!flip_target.exists(pc)) return 1'b0;
+    if (!flip_armed[pc] || $urandom_range(0, 99) >= flip_percent) begin
+      flip_armed[pc] = 1'b1;
+      return 1'b0;
+    end
+    trap_survive = 1'($urandom);
+    flip_armed[pc] = trap_survive;
+    return 1'b1;
+  endfunction
+
+  function automatic void hold_trap(input int at, input gz_half_off_t offset);
+    trap_pending = 1'b1;
+    trap_idx     = blocks[at].idx;
+    trap_offset  = offset;
+    trap_wait    = $urandom_range(0, 15);
+    blocks[at].executed = 1'b1;
+    exec_at++;
+  endfunction
+
+  // The held trap goes once its block heads the FTQ, the restart of its
+  // resolution has been fetched and the wait has run out. Nothing younger
+  // runs meanwhile.
+  function automatic void send_held_trap();
+    int at;
+    if (blocks.size() == 0 || blocks[0].idx != trap_idx) return;
+    if (expect_redirect || last_event + 4 > cycle) return;
+    if (trap_wait != 0) begin
+      trap_wait--;
+      return;
+    end
+    at = find_block(trap_idx);
+    epc = trap_resume;
+    send_trap(at, trap_offset, TrapInterrupt, trap_survive, handler_pc, PrivM);
+    if (trap_survive) flips_kept++;
+    else flips_removed++;
+    trap_pending = 1'b0;
+  endfunction
+
   // Runs the oldest block that is due, one reported instruction a cycle. A
   // wrong prediction is answered the way the back end or the aligner would.
   function automatic void execute();
@@ -936,6 +1001,18 @@ module tb_gz_nextpc_pred;
           InsCond: begin
             gz_vaddr_t target;
             target = ins.taken ? ins.target : pc + 4;
+            if (flip_due(pc)) begin
+              if (trap_survive) begin
+                send_resolve(exec_at, offset, CfiCond, ins.taken, target,
+                             ins.taken != here || (here && block.next_pc !== ins.target));
+                trap_resume = target;
+              end else begin
+                send_resolve(exec_at, offset, CfiCond, !ins.taken, flip_target[pc], 1'b1);
+                trap_resume = pc;
+              end
+              hold_trap(exec_at, offset);
+              return;
+            end
             if (ins.taken != here || (here && block.next_pc !== ins.target)) begin
               send_resolve(exec_at, offset, CfiCond, ins.taken, target, 1'b1);
               arch_pc = target;
@@ -969,6 +1046,14 @@ module tb_gz_nextpc_pred;
           end
           InsRet, InsInd, InsIndCall: begin
             gz_vaddr_t target;
+            if (ins.kind == InsInd && flip_due(pc)) begin
+              target = trap_survive ? ins.target : flip_target[pc];
+              send_resolve(exec_at, offset, CfiInd, 1'b1, target,
+                           !here || block.next_pc !== target);
+              trap_resume = trap_survive ? target : pc;
+              hold_trap(exec_at, offset);
+              return;
+            end
             if (ins.kind == InsRet) begin
               if (arch_stack.size() == 0) begin
                 fail("program returns with an empty call stack");
@@ -995,7 +1080,7 @@ module tb_gz_nextpc_pred;
             return;
           end
           InsSret: begin
-            send_trap(exec_at, offset, TrapXret, 1'b1, epc + 64'(sret_skip), PrivU);
+            send_trap(exec_at, offset, TrapXret, 1'b1, epc + 64'(sret_skip), xret_priv);
             blocks[exec_at].executed = 1'b1;
             exec_at++;
             return;
@@ -1035,6 +1120,10 @@ module tb_gz_nextpc_pred;
   function automatic void advance_commit();
     if ($urandom_range(0, 99) >= commit_percent) return;
     if (blocks.size() == 0 || exec_at == 0) return;
+    if (trap_pending) begin
+      commit.ftq_idx = trap_idx;
+      return;
+    end
     if (exec_at < blocks.size() && blocks[exec_at].fetched_at + DeliverDelay <= cycle) begin
       commit.ftq_idx = blocks[exec_at].idx;
     end else begin
@@ -1099,7 +1188,8 @@ module tb_gz_nextpc_pred;
   endfunction
 
   // A BTB write names a branch of the program with its kind and, for a direct
-  // branch, its target, or removes an entry at an address that holds none.
+  // branch, its target, or removes an entry at an address that holds none. A
+  // conditional is written only when it is taken.
   int unsigned btb_checked;
 
   function automatic void check_btb_train();
@@ -1116,7 +1206,48 @@ module tb_gz_nextpc_pred;
                  btb_train.target !== code[btb_train.pc].target) begin
       fail($sformatf("BTB write at %h with target %h, program %h", btb_train.pc,
                      btb_train.target, code[btb_train.pc].target));
+    end else if (btb_train.kind == CfiCond && !code[btb_train.pc].taken) begin
+      fail($sformatf("BTB write at %h, a conditional that the program never takes", btb_train.pc));
     end
+  endfunction
+
+  // An indirect write carries the target of an indirect jump of the program
+  // in the block's line, and a TAGE slot the direction of its conditional, so
+  // that an outcome the back end reported for a removed branch trains nothing.
+  function automatic logic ind_target_ok(input gz_vaddr_t block_pc, input gz_vaddr_t target);
+    foreach (code[pc]) begin
+      if (pc[VaddrW-1:LineOffW] == block_pc[VaddrW-1:LineOffW] && pc >= block_pc &&
+          code[pc].kind inside {InsInd, InsIndCall} && code[pc].target == target)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void check_pred_train();
+    if (ind_train.valid && ind_train_ready) begin
+      ind_checked++;
+      if (!ind_target_ok(ind_train.block_pc, ind_train.target)) begin
+        fail($sformatf("indirect write for block %h with target %h, which no jump of it takes",
+                       ind_train.block_pc, ind_train.target));
+      end
+      if (u_dut.u_ftq_if.train_src == 2'(gz_nextpc_pkg::EndTrap) && !u_dut.u_ftq_if.train_cut)
+        kept_ind_trained++;
+    end
+    if (tage_train.valid) begin
+      for (int slot = 0; slot < CondSlots; slot++) begin
+        gz_vaddr_t pc;
+        if (!tage_train.slot_valid[slot]) continue;
+        tage_checked++;
+        pc = pos_pc(tage_train.pc, tage_train.slot_offset[slot]);
+        if (!code.exists(pc) || code[pc].kind != InsCond) begin
+          fail($sformatf("TAGE slot %0d trained at %h, which holds no conditional", slot, pc));
+        end else if (tage_train.slot_taken[slot] !== code[pc].taken) begin
+          fail($sformatf("TAGE slot %0d trained %s at %h, which the program never takes that way",
+                         slot, tage_train.slot_taken[slot] ? "taken" : "not taken", pc));
+        end
+      end
+    end
+    if (u_dut.u_ftq_if.train_valid && u_dut.u_ftq_if.train_cut) cut_trained++;
   endfunction
 
   // histories restored on a restart are those given with the cut block
@@ -1154,6 +1285,7 @@ module tb_gz_nextpc_pred;
       cycle++;
       check_hist();
       check_btb_train();
+      check_pred_train();
       check_train();
 
       track_lost();
@@ -1245,6 +1377,8 @@ module tb_gz_nextpc_pred;
     if (pair_pending) begin
       pair_pending = 1'b0;
       send_correction(pair_at, pair_offset, pair_kind, pair_target, 1);
+    end else if (trap_pending) begin
+      send_held_trap();
     end else if (!collide || (u_dut.u_stage.p3_act_o && u_dut.u_stage.p3_cut_o) ||
                  cycle >= collide_last + CollideWait) begin
       collide_last = cycle;
@@ -1590,6 +1724,43 @@ module tb_gz_nextpc_pred;
     if (corrections < 100) fail($sformatf("%0d corrections, too few for the pairs", corrections));
   endtask
 
+  // An M-mode loop past a conditional that is never taken and an indirect
+  // jump that the BTB holds. At random the back end
+  // first resolves one of them to a wrong outcome, keeps it, and once its
+  // block is the oldest raises an interrupt at it that removes it. The handler
+  // returns to the branch, which then runs correctly, so no committed branch
+  // ever has the wrong outcome and none may train a predictor. Other
+  // interrupts survive and keep a correctly resolved branch, which must
+  // still train.
+  task automatic test_trap_flip();
+    gz_vaddr_t head;
+    gz_vaddr_t target;
+    head       = 64'h0090_0000;
+    target     = 64'h0091_0000;
+    halt_pc    = '1;
+    handler_pc = 64'h0098_0000;
+    sret_skip  = 0;
+    xret_priv  = PrivM;
+    add(head + 64'h4, InsCond, head + 64'h30, 1'b0, 1'b1);
+    add(head + 64'h8, InsInd, target, 1'b1, 1'b1);
+    add(target + 64'h4, InsJump, head, 1'b1, 1'b1);
+    add(handler_pc, InsSret, '0, 1'b0, 1'b0);
+    flip_target[head + 64'h4] = head + 64'h30;
+    flip_target[head + 64'h8] = 64'h0095_0000;
+    set_directions(head, 2'b00);
+    flip_percent = 50;
+    start(head, PrivM);
+    repeat (8000) next_cycle();
+    flip_percent = 0;
+    $display("FIGURE nextpc_pred trap_flip: %0d branches removed and %0d kept by an interrupt, %0d cut blocks trained",
+             flips_removed, flips_kept, cut_trained);
+    $display("FIGURE nextpc_pred trap_flip: %0d indirect writes and %0d TAGE slots checked, %0d indirect writes of kept branches",
+             ind_checked, tage_checked, kept_ind_trained);
+    if (flips_removed < 20 || flips_kept < 20) fail("too few interrupts at a resolved branch");
+    if (cut_trained < 20) fail("too few cut blocks trained");
+    if (kept_ind_trained < 5) fail("too few indirect writes of a branch that a trap kept");
+  endtask
+
   task automatic test_soak();
     localparam int Lines = 16;
     gz_vaddr_t base;
@@ -1657,6 +1828,15 @@ module tb_gz_nextpc_pred;
     late_cycle      = '1;
     direction_change = 0;
     sret_skip       = 4;
+    xret_priv       = PrivU;
+    flip_percent    = 0;
+    trap_pending    = 1'b0;
+    flips_removed   = 0;
+    flips_kept      = 0;
+    cut_trained     = 0;
+    kept_ind_trained = 0;
+    ind_checked     = 0;
+    tage_checked    = 0;
     started         = 1'b0;
     ready_percent   = 80;
     rewind_percent  = 0;
@@ -1699,6 +1879,7 @@ module tb_gz_nextpc_pred;
       "soak":             test_soak();
       "corr_pair":        test_corr_pair();
       "cut_collide":      test_cut_collide();
+      "trap_flip":        test_trap_flip();
       default:            fail($sformatf("unknown test %s", name));
     endcase
     repeat (4) next_cycle();

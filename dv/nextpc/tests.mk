@@ -50,3 +50,7 @@ $(eval $(call gz_sim_test,ras_clear_repair_seed2,$(RAS_TB),tb_gz_ras,2,))
 
 # mispredicts and corrections of older blocks in the cycle of a cut
 $(eval $(call gz_sim_test,nextpc_cut_collide,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,7,+test=cut_collide))
+
+# branches resolved to a wrong outcome and then removed by an interrupt train
+# nothing, and those an interrupt keeps still train
+$(eval $(call gz_sim_test,nextpc_trap_flip,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,19,+test=trap_flip))
