@@ -496,6 +496,7 @@ module gz_nextpc
       .read_idx_i        (mistaint_i.pos.ftq_idx),
       .read_line_o       (mistaint_line),
       .commit_idx_i      (commit_i.ftq_idx),
+      .domain_i          (policy_i.domain),
       .btb_train_o       (btb_train_o),
       .btb_train_ready_i (btb_train_ready_i),
       .ind_train_o       (ind_train_o),

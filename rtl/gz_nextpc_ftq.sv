@@ -76,7 +76,8 @@ module gz_nextpc_ftq
     output logic        [VaddrW-1:LineOffW] read_line_o,
     input  gz_ftq_idx_t                     commit_idx_i,
 
-    // training
+    // training, of blocks of the current domain only
+    input  gz_domain_t    domain_i,
     output btb_train_t    btb_train_o,
     input  logic          btb_train_ready_i,
     output ind_train_t    ind_train_o,
@@ -258,6 +259,7 @@ module gz_nextpc_ftq
       .pred_i            (train_pred),
       .src_i             (gz_end_src_e'(train_src)),
       .cut_i             (train_cut),
+      .domain_i          (domain_i),
       .record_used_i     (train_record_used),
       .records_i         (train_records),
       .btb_train_o       (btb_train_o),

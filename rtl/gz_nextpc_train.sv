@@ -31,6 +31,7 @@ module gz_nextpc_train
     /* verilator lint_on UNUSEDSIGNAL */
     input  gz_end_src_e                 src_i,
     input  logic                        cut_i,
+    input  gz_domain_t                  domain_i,
     input  logic          [Records-1:0] record_used_i,
     input  gz_record_t    [Records-1:0] records_i,
 
@@ -130,6 +131,19 @@ module gz_nextpc_train
   assign jalr_offset = block_i.end_offset + HalfOffW'(2);
 
   // ===========================================================================
+  // Domain
+  // ===========================================================================
+
+  // A block predicted in a domain that is no longer current writes no BTB,
+  // indirect or micro-BTB entry. Blocks older than a domain switch can still
+  // reach the head after the flush of that switch, and their writes would
+  // otherwise leave entries of the old domain behind it. A write held for
+  // its port is withdrawn when the switch comes.
+  logic own_domain;
+
+  assign own_domain = meta_i.domain == domain_i;
+
+  // ===========================================================================
   // BTB write
   // ===========================================================================
 
@@ -172,6 +186,7 @@ module gz_nextpc_train
         default:            btb_need = 1'b0;
       endcase
     end
+    if (!own_domain) btb_need = 1'b0;
   end
 
   // ===========================================================================
@@ -187,7 +202,7 @@ module gz_nextpc_train
   logic fire;
 
   assign btb_wait = btb_need && !btb_sent_q;
-  assign ind_wait = ind_record && !ind_sent_q;
+  assign ind_wait = ind_record && own_domain && !ind_sent_q;
   assign ready_o  = (!btb_wait || btb_train_ready_i) && (!ind_wait || ind_train_ready_i) &&
       tage_train_ready_i;
   assign fire = pending_i && ready_o;
@@ -299,7 +314,7 @@ module gz_nextpc_train
       pred_i.cond[1].offset == block_i.end_offset;
 
   always_comb begin
-    ubtb_write_o = fire && !cut_i && src_i != EndTrap &&
+    ubtb_write_o = fire && !cut_i && src_i != EndTrap && own_domain &&
         (pred_i.overridden || (pred_i.kept && src_i != EndPredicted)) &&
         (block_i.taken || second_stop || block_i.end_offset == HalfOffW'(LineHalfs - 1)) &&
         !(block_i.cfi == CfiRet && pred_i.ras_underflow && src_i == EndPredicted);
@@ -330,16 +345,18 @@ module gz_nextpc_train
 `ifndef SYNTHESIS
   a_btb_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   btb_train_o.valid && !btb_train_ready_i |=> btb_train_o.valid && $stable(
+                   btb_train_o.valid && !btb_train_ready_i |=> !own_domain ||
+                   (btb_train_o.valid && $stable(
       btb_train_o
-  ))
+  )))
   else $error("gz_nextpc_train: BTB write withdrawn before it was taken");
 
   a_ind_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ind_train_o.valid && !ind_train_ready_i |=> ind_train_o.valid && $stable(
+                   ind_train_o.valid && !ind_train_ready_i |=> !own_domain ||
+                   (ind_train_o.valid && $stable(
       ind_train_o
-  ))
+  )))
   else $error("gz_nextpc_train: indirect write withdrawn before it was taken");
 `endif
 
