@@ -340,6 +340,7 @@ module tb_gz_nextpc_pred;
     gz_cfi_e      cfi;
     gz_vaddr_t    next_pc;
     gz_priv_e     priv;
+    gz_domain_t   domain;
     logic         redirect;
     int unsigned  fetched_at;
     ckpt_t        ckpt;
@@ -445,6 +446,11 @@ module tb_gz_nextpc_pred;
   int unsigned  kept_ind_trained;
   int unsigned  ind_checked;
   int unsigned  tage_checked;
+
+  // blocks trained after a domain switch that left their domain, and writes
+  // that carried a domain other than the current one
+  int unsigned  stale_trained;
+  int unsigned  stale_writes;
 
   // a decode correction held for the cycle after a cache correction of the
   // block behind it
@@ -613,6 +619,7 @@ module tb_gz_nextpc_pred;
     block.cfi        = fetch_req.cfi;
     block.next_pc    = fetch_req.next_pc;
     block.priv       = fetch_req.priv;
+    block.domain     = policy.domain;
     block.redirect   = fetch_req.redirect;
     block.fetched_at = cycle;
     block.overridden = 1'b0;
@@ -1169,9 +1176,15 @@ module tb_gz_nextpc_pred;
                      u_dut.u_ftq_if.train_block.start_pc, blocks[0].idx, blocks[0].start_pc));
     end
     want_write = (blocks[0].overridden || (blocks[0].kept && blocks[0].fixed)) &&
-        !blocks[0].trapped &&
+        !blocks[0].trapped && blocks[0].domain == policy.domain &&
         (u_dut.u_ftq_if.train_block.taken || second_cond_end(u_dut.u_ftq_if.train_block) ||
          u_dut.u_ftq_if.train_block.end_offset == HalfOffW'(LineHalfs - 1));
+    if (u_dut.ubtb_write && blocks[0].domain != policy.domain) begin
+      stale_writes++;
+      fail($sformatf("micro-BTB write for %h of domain %0d in domain %0d", blocks[0].start_pc,
+                     blocks[0].domain, policy.domain));
+    end
+    if (blocks[0].domain != policy.domain) stale_trained++;
     if (u_dut.ubtb_write) begin
       ubtb_writes++;
       if (!blocks[0].overridden && !blocks[0].kept) begin
@@ -1195,6 +1208,11 @@ module tb_gz_nextpc_pred;
   function automatic void check_btb_train();
     if (!(btb_train.valid && btb_train_ready)) return;
     btb_checked++;
+    if (btb_train.domain != policy.domain) begin
+      stale_writes++;
+      fail($sformatf("BTB write at %h of domain %0d in domain %0d", btb_train.pc,
+                     btb_train.domain, policy.domain));
+    end
     if (btb_train.remove) begin
       if (code.exists(btb_train.pc) && cfi_of(code[btb_train.pc].kind) != CfiNone) begin
         fail($sformatf("BTB entry at branch %h removed", btb_train.pc));
@@ -1226,6 +1244,11 @@ module tb_gz_nextpc_pred;
   function automatic void check_pred_train();
     if (ind_train.valid && ind_train_ready) begin
       ind_checked++;
+      if (ind_train.domain != policy.domain) begin
+        stale_writes++;
+        fail($sformatf("indirect write for block %h of domain %0d in domain %0d",
+                       ind_train.block_pc, ind_train.domain, policy.domain));
+      end
       if (!ind_target_ok(ind_train.block_pc, ind_train.target)) begin
         fail($sformatf("indirect write for block %h with target %h, which no jump of it takes",
                        ind_train.block_pc, ind_train.target));
@@ -1761,6 +1784,32 @@ module tb_gz_nextpc_pred;
     if (kept_ind_trained < 5) fail("too few indirect writes of a branch that a trap kept");
   endtask
 
+  // A ring of eight lines, each left by a jump that the BTB does not hold, so
+  // that every block writes the BTB at commit, with an indirect jump and a
+  // conditional on the way and a flushing domain switch once a pass. Commit
+  // lags, so blocks older than a switch reach the FTQ head after its flush,
+  // and none of them may write an entry of the old domain.
+  task automatic test_switch_train();
+    localparam int Lines = 8;
+    gz_vaddr_t base;
+    base    = 64'h00a0_0000;
+    halt_pc = '1;
+    policy.flush_pred_on_switch = 1'b1;
+    for (int line = 0; line < Lines; line++) begin
+      gz_vaddr_t start;
+      start = base + 64'(line) * 64'h40;
+      add(start + 64'h20, InsJump, base + 64'((line + 1) % Lines) * 64'h40, 1'b1, 1'b0);
+    end
+    add(base + 64'h140 + 64'h4, InsCond, base + 64'h140 + 64'h10, 1'b1, 1'b1);
+    add(base + 64'h180 + 64'h8, InsInd, base + 64'h1c0, 1'b1, 1'b1);
+    add(base + 64'h1c0 + 64'h4, InsDomain, '0, 1'b0, 1'b0);
+    start(base, PrivU);
+    repeat (6000) next_cycle();
+    $display("FIGURE nextpc_pred switch_train: %0d blocks trained after a switch left their domain, %0d predictor flushes",
+             stale_trained, u_pred.flushes);
+    if (stale_trained < 20) fail($sformatf("%0d blocks trained after a switch, too few", stale_trained));
+  endtask
+
   task automatic test_soak();
     localparam int Lines = 16;
     gz_vaddr_t base;
@@ -1837,6 +1886,8 @@ module tb_gz_nextpc_pred;
     kept_ind_trained = 0;
     ind_checked     = 0;
     tage_checked    = 0;
+    stale_trained   = 0;
+    stale_writes    = 0;
     started         = 1'b0;
     ready_percent   = 80;
     rewind_percent  = 0;
@@ -1880,6 +1931,7 @@ module tb_gz_nextpc_pred;
       "corr_pair":        test_corr_pair();
       "cut_collide":      test_cut_collide();
       "trap_flip":        test_trap_flip();
+      "switch_train":     test_switch_train();
       default:            fail($sformatf("unknown test %s", name));
     endcase
     repeat (4) next_cycle();

@@ -54,3 +54,6 @@ $(eval $(call gz_sim_test,nextpc_cut_collide,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred
 # branches resolved to a wrong outcome and then removed by an interrupt train
 # nothing, and those an interrupt keeps still train
 $(eval $(call gz_sim_test,nextpc_trap_flip,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,19,+test=trap_flip))
+
+# blocks older than a flushing domain switch that commit after its flush
+$(eval $(call gz_sim_test,nextpc_switch_train,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,20,+test=switch_train +commit=10))
