@@ -501,9 +501,9 @@ module gz_btb #(
 
   a_train_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      train_i.valid && !train_ready_o |=> train_i.valid && $stable(
+      train_i.valid && !train_ready_o |=> flush_i || (train_i.valid && $stable(
       train_i
-  ))
+  )))
   else $error("gz_btb: training transfer changed while not accepted");
 
   a_one_training_in_flight :

@@ -497,6 +497,7 @@ module gz_nextpc
       .read_line_o       (mistaint_line),
       .commit_idx_i      (commit_i.ftq_idx),
       .domain_i          (policy_i.domain),
+      .flush_i           (pred_flush_o),
       .btb_train_o       (btb_train_o),
       .btb_train_ready_i (btb_train_ready_i),
       .ind_train_o       (ind_train_o),

@@ -78,6 +78,7 @@ module gz_nextpc_ftq
 
     // training, of blocks of the current domain only
     input  gz_domain_t    domain_i,
+    input  logic          flush_i,
     output btb_train_t    btb_train_o,
     input  logic          btb_train_ready_i,
     output ind_train_t    ind_train_o,
@@ -260,6 +261,7 @@ module gz_nextpc_ftq
       .src_i             (gz_end_src_e'(train_src)),
       .cut_i             (train_cut),
       .domain_i          (domain_i),
+      .flush_i           (flush_i),
       .record_used_i     (train_record_used),
       .records_i         (train_records),
       .btb_train_o       (btb_train_o),

@@ -32,6 +32,7 @@ module gz_nextpc_train
     input  gz_end_src_e                 src_i,
     input  logic                        cut_i,
     input  gz_domain_t                  domain_i,
+    input  logic                        flush_i,
     input  logic          [Records-1:0] record_used_i,
     input  gz_record_t    [Records-1:0] records_i,
 
@@ -137,11 +138,18 @@ module gz_nextpc_train
   // A block predicted in a domain that is no longer current writes no BTB,
   // indirect or micro-BTB entry. Blocks older than a domain switch can still
   // reach the head after the flush of that switch, and their writes would
-  // otherwise leave entries of the old domain behind it. A write held for
-  // its port is withdrawn when the switch comes.
+  // otherwise leave entries of the old domain behind it. A write that already
+  // waits for its port is kept across a switch, as the handshake requires,
+  // except in a flush cycle, where it is withdrawn and the flush stands for it.
   logic own_domain;
+  logic btb_held_q;
+  logic ind_held_q;
+  logic btb_keep;
+  logic ind_keep;
 
   assign own_domain = meta_i.domain == domain_i;
+  assign btb_keep   = own_domain || (btb_held_q && !flush_i);
+  assign ind_keep   = own_domain || (ind_held_q && !flush_i);
 
   // ===========================================================================
   // BTB write
@@ -186,7 +194,7 @@ module gz_nextpc_train
         default:            btb_need = 1'b0;
       endcase
     end
-    if (!own_domain) btb_need = 1'b0;
+    if (!btb_keep) btb_need = 1'b0;
   end
 
   // ===========================================================================
@@ -202,10 +210,20 @@ module gz_nextpc_train
   logic fire;
 
   assign btb_wait = btb_need && !btb_sent_q;
-  assign ind_wait = ind_record && own_domain && !ind_sent_q;
+  assign ind_wait = ind_record && ind_keep && !ind_sent_q;
   assign ready_o  = (!btb_wait || btb_train_ready_i) && (!ind_wait || ind_train_ready_i) &&
       tage_train_ready_i;
   assign fire = pending_i && ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      btb_held_q <= 1'b0;
+      ind_held_q <= 1'b0;
+    end else begin
+      btb_held_q <= btb_train_o.valid && !btb_train_ready_i;
+      ind_held_q <= ind_train_o.valid && !ind_train_ready_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -345,7 +363,7 @@ module gz_nextpc_train
 `ifndef SYNTHESIS
   a_btb_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   btb_train_o.valid && !btb_train_ready_i |=> !own_domain ||
+                   btb_train_o.valid && !btb_train_ready_i |=> (flush_i && !own_domain) ||
                    (btb_train_o.valid && $stable(
       btb_train_o
   )))
@@ -353,7 +371,7 @@ module gz_nextpc_train
 
   a_ind_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ind_train_o.valid && !ind_train_ready_i |=> !own_domain ||
+                   ind_train_o.valid && !ind_train_ready_i |=> (flush_i && !own_domain) ||
                    (ind_train_o.valid && $stable(
       ind_train_o
   )))
