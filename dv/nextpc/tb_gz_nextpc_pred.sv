@@ -447,10 +447,12 @@ module tb_gz_nextpc_pred;
   int unsigned  ind_checked;
   int unsigned  tage_checked;
 
-  // blocks trained after a domain switch that left their domain, and writes
-  // that carried a domain other than the current one
+  // Blocks trained after a domain switch that left their domain, and writes
+  // that carried a domain other than the current one. Such a write is taken
+  // only when it waited for its port across a switch that did not flush.
   int unsigned  stale_trained;
   int unsigned  stale_writes;
+  logic         switch_flushed;
 
   // a decode correction held for the cycle after a cache correction of the
   // block behind it
@@ -1096,6 +1098,7 @@ module tb_gz_nextpc_pred;
             // The refetch repairs first and then clears every count.
             flush_req.domain_switch = 1'b1;
             policy.domain           = policy.domain + 1'b1;
+            switch_flushed          = policy.flush_pred_on_switch;
             send_trap(exec_at, offset, TrapRefetch, 1'b1, pc + 4, arch_priv);
             blocks[exec_at].executed = 1'b1;
             exec_at++;
@@ -1210,8 +1213,10 @@ module tb_gz_nextpc_pred;
     btb_checked++;
     if (btb_train.domain != policy.domain) begin
       stale_writes++;
-      fail($sformatf("BTB write at %h of domain %0d in domain %0d", btb_train.pc,
-                     btb_train.domain, policy.domain));
+      if (switch_flushed) begin
+        fail($sformatf("BTB write at %h of domain %0d in domain %0d", btb_train.pc,
+                       btb_train.domain, policy.domain));
+      end
     end
     if (btb_train.remove) begin
       if (code.exists(btb_train.pc) && cfi_of(code[btb_train.pc].kind) != CfiNone) begin
@@ -1246,8 +1251,10 @@ module tb_gz_nextpc_pred;
       ind_checked++;
       if (ind_train.domain != policy.domain) begin
         stale_writes++;
-        fail($sformatf("indirect write for block %h of domain %0d in domain %0d",
-                       ind_train.block_pc, ind_train.domain, policy.domain));
+        if (switch_flushed) begin
+          fail($sformatf("indirect write for block %h of domain %0d in domain %0d",
+                         ind_train.block_pc, ind_train.domain, policy.domain));
+        end
       end
       if (!ind_target_ok(ind_train.block_pc, ind_train.target)) begin
         fail($sformatf("indirect write for block %h with target %h, which no jump of it takes",
@@ -1788,13 +1795,15 @@ module tb_gz_nextpc_pred;
   // that every block writes the BTB at commit, with an indirect jump and a
   // conditional on the way and a flushing domain switch once a pass. Commit
   // lags, so blocks older than a switch reach the FTQ head after its flush,
-  // and none of them may write an entry of the old domain.
+  // and none of them may write an entry of the old domain. With +keep the
+  // switches do not flush, and a write that waits for its port across one
+  // must still be taken.
   task automatic test_switch_train();
     localparam int Lines = 8;
     gz_vaddr_t base;
     base    = 64'h00a0_0000;
     halt_pc = '1;
-    policy.flush_pred_on_switch = 1'b1;
+    policy.flush_pred_on_switch = !$test$plusargs("keep");
     for (int line = 0; line < Lines; line++) begin
       gz_vaddr_t start;
       start = base + 64'(line) * 64'h40;
@@ -1807,7 +1816,12 @@ module tb_gz_nextpc_pred;
     repeat (6000) next_cycle();
     $display("FIGURE nextpc_pred switch_train: %0d blocks trained after a switch left their domain, %0d predictor flushes",
              stale_trained, u_pred.flushes);
+    $display("FIGURE nextpc_pred switch_train: %0d writes of such blocks taken after a switch without a flush",
+             stale_writes);
     if (stale_trained < 20) fail($sformatf("%0d blocks trained after a switch, too few", stale_trained));
+    if (!policy.flush_pred_on_switch && stale_writes == 0) begin
+      fail("no write waited across a switch without a flush");
+    end
   endtask
 
   task automatic test_soak();
@@ -1888,6 +1902,7 @@ module tb_gz_nextpc_pred;
     tage_checked    = 0;
     stale_trained   = 0;
     stale_writes    = 0;
+    switch_flushed  = 1'b0;
     started         = 1'b0;
     ready_percent   = 80;
     rewind_percent  = 0;

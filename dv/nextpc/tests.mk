@@ -57,3 +57,4 @@ $(eval $(call gz_sim_test,nextpc_trap_flip,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,1
 
 # blocks older than a flushing domain switch that commit after its flush
 $(eval $(call gz_sim_test,nextpc_switch_train,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,20,+test=switch_train +commit=10))
+$(eval $(call gz_sim_test,nextpc_switch_train_keep,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,21,+test=switch_train +commit=10 +keep +slow_train))
