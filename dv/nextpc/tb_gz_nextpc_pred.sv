@@ -201,6 +201,12 @@ module tb_gz_nextpc_pred;
   logic [1:0] directions[gz_vaddr_t];
   gz_vaddr_t  handler_pc;
   int unsigned sret_skip;
+  gz_priv_e   xret_priv;
+
+  // Branches that the back end may first resolve to a wrong outcome and then
+  // trap at before they commit, with the wrong target or direction of each.
+  gz_vaddr_t  flip_target[gz_vaddr_t];
+  logic       flip_armed [gz_vaddr_t];
 
   function automatic gz_cfi_e cfi_of(input ins_kind_e kind);
     case (kind)
@@ -332,6 +338,7 @@ module tb_gz_nextpc_pred;
     gz_cfi_e      cfi;
     gz_vaddr_t    next_pc;
     gz_priv_e     priv;
+    gz_domain_t   domain;
     logic         redirect;
     int unsigned  fetched_at;
     ckpt_t        ckpt;
@@ -419,6 +426,31 @@ module tb_gz_nextpc_pred;
   int unsigned collide_last;
   int unsigned cut_redirects;
   int unsigned cut_corrections;
+
+  // A trap the back end holds for a branch it has resolved: sent once the
+  // branch's block is the oldest and trap_wait more cycles have passed. A
+  // trap that does not survive removes the branch, and one that survives
+  // keeps it and resumes at its resolved target.
+  int unsigned  flip_percent;
+  logic         trap_pending;
+  gz_ftq_idx_t  trap_idx;
+  gz_half_off_t trap_offset;
+  logic         trap_survive;
+  gz_vaddr_t    trap_resume;
+  int unsigned  trap_wait;
+  int unsigned  flips_removed;
+  int unsigned  flips_kept;
+  int unsigned  cut_trained;
+  int unsigned  kept_ind_trained;
+  int unsigned  ind_checked;
+  int unsigned  tage_checked;
+
+  // Blocks trained after a domain switch that left their domain, and writes
+  // that carried a domain other than the current one. Such a write is taken
+  // only when it waited for its port across a switch that did not flush.
+  int unsigned  stale_trained;
+  int unsigned  stale_writes;
+  logic         switch_flushed;
 
   // a decode correction held for the cycle after a cache correction of the
   // block behind it
@@ -587,6 +619,7 @@ module tb_gz_nextpc_pred;
     block.cfi        = fetch_req.cfi;
     block.next_pc    = fetch_req.next_pc;
     block.priv       = fetch_req.priv;
+    block.domain     = policy.domain;
     block.redirect   = fetch_req.redirect;
     block.fetched_at = cycle;
     block.overridden = 1'b0;
@@ -874,6 +907,47 @@ module tb_gz_nextpc_pred;
     arch_priv       = level;
   endfunction
 
+  // A flip branch that ran once since its last removal flips again at random.
+  // A flip that survives resolves the branch correctly before the trap.
+  function automatic logic flip_due(input gz_vaddr_t pc);
+    if (!flip_target.exists(pc)) return 1'b0;
+    if (!flip_armed[pc] || $urandom_range(0, 99) >= flip_percent) begin
+      flip_armed[pc] = 1'b1;
+      return 1'b0;
+    end
+    trap_survive = 1'($urandom);
+    flip_armed[pc] = trap_survive;
+    return 1'b1;
+  endfunction
+
+  function automatic void hold_trap(input int at, input gz_half_off_t offset);
+    trap_pending = 1'b1;
+    trap_idx     = blocks[at].idx;
+    trap_offset  = offset;
+    trap_wait    = $urandom_range(0, 15);
+    blocks[at].executed = 1'b1;
+    exec_at++;
+  endfunction
+
+  // The held trap goes once its block heads the FTQ, the restart of its
+  // resolution has been fetched and the wait has run out. Nothing younger
+  // runs meanwhile.
+  function automatic void send_held_trap();
+    int at;
+    if (blocks.size() == 0 || blocks[0].idx != trap_idx) return;
+    if (expect_redirect || last_event + 4 > cycle) return;
+    if (trap_wait != 0) begin
+      trap_wait--;
+      return;
+    end
+    at = find_block(trap_idx);
+    epc = trap_resume;
+    send_trap(at, trap_offset, TrapInterrupt, trap_survive, handler_pc, PrivM);
+    if (trap_survive) flips_kept++;
+    else flips_removed++;
+    trap_pending = 1'b0;
+  endfunction
+
   // Runs the oldest block that is due, one reported instruction a cycle. A
   // wrong prediction is answered the way the back end or the aligner would.
   function automatic void execute();
@@ -934,6 +1008,18 @@ module tb_gz_nextpc_pred;
           InsCond: begin
             gz_vaddr_t target;
             target = ins.taken ? ins.target : pc + 4;
+            if (flip_due(pc)) begin
+              if (trap_survive) begin
+                send_resolve(exec_at, offset, CfiCond, ins.taken, target,
+                             ins.taken != here || (here && block.next_pc !== ins.target));
+                trap_resume = target;
+              end else begin
+                send_resolve(exec_at, offset, CfiCond, !ins.taken, flip_target[pc], 1'b1);
+                trap_resume = pc;
+              end
+              hold_trap(exec_at, offset);
+              return;
+            end
             if (ins.taken != here || (here && block.next_pc !== ins.target)) begin
               send_resolve(exec_at, offset, CfiCond, ins.taken, target, 1'b1);
               arch_pc = target;
@@ -967,6 +1053,14 @@ module tb_gz_nextpc_pred;
           end
           InsRet, InsInd, InsIndCall: begin
             gz_vaddr_t target;
+            if (ins.kind == InsInd && flip_due(pc)) begin
+              target = trap_survive ? ins.target : flip_target[pc];
+              send_resolve(exec_at, offset, CfiInd, 1'b1, target,
+                           !here || block.next_pc !== target);
+              trap_resume = trap_survive ? target : pc;
+              hold_trap(exec_at, offset);
+              return;
+            end
             if (ins.kind == InsRet) begin
               if (arch_stack.size() == 0) begin
                 fail("program returns with an empty call stack");
@@ -993,7 +1087,7 @@ module tb_gz_nextpc_pred;
             return;
           end
           InsSret: begin
-            send_trap(exec_at, offset, TrapXret, 1'b1, epc + 64'(sret_skip), PrivU);
+            send_trap(exec_at, offset, TrapXret, 1'b1, epc + 64'(sret_skip), xret_priv);
             blocks[exec_at].executed = 1'b1;
             exec_at++;
             return;
@@ -1002,6 +1096,7 @@ module tb_gz_nextpc_pred;
             // The refetch repairs first and then clears every count.
             flush_req.domain_switch = 1'b1;
             policy.domain           = policy.domain + 1'b1;
+            switch_flushed          = policy.flush_pred_on_switch;
             send_trap(exec_at, offset, TrapRefetch, 1'b1, pc + 4, arch_priv);
             blocks[exec_at].executed = 1'b1;
             exec_at++;
@@ -1033,6 +1128,10 @@ module tb_gz_nextpc_pred;
   function automatic void advance_commit();
     if ($urandom_range(0, 99) >= commit_percent) return;
     if (blocks.size() == 0 || exec_at == 0) return;
+    if (trap_pending) begin
+      commit.ftq_idx = trap_idx;
+      return;
+    end
     if (exec_at < blocks.size() && blocks[exec_at].fetched_at + DeliverDelay <= cycle) begin
       commit.ftq_idx = blocks[exec_at].idx;
     end else begin
@@ -1078,9 +1177,15 @@ module tb_gz_nextpc_pred;
                      u_dut.u_ftq_if.train_block.start_pc, blocks[0].idx, blocks[0].start_pc));
     end
     want_write = (blocks[0].overridden || (blocks[0].kept && blocks[0].fixed)) &&
-        !blocks[0].trapped &&
+        !blocks[0].trapped && blocks[0].domain == policy.domain &&
         (u_dut.u_ftq_if.train_block.taken || second_cond_end(u_dut.u_ftq_if.train_block) ||
          u_dut.u_ftq_if.train_block.end_offset == HalfOffW'(LineHalfs - 1));
+    if (u_dut.ubtb_write && blocks[0].domain != policy.domain) begin
+      stale_writes++;
+      fail($sformatf("micro-BTB write for %h of domain %0d in domain %0d", blocks[0].start_pc,
+                     blocks[0].domain, policy.domain));
+    end
+    if (blocks[0].domain != policy.domain) stale_trained++;
     if (u_dut.ubtb_write) begin
       ubtb_writes++;
       if (!blocks[0].overridden && !blocks[0].kept) begin
@@ -1097,12 +1202,20 @@ module tb_gz_nextpc_pred;
   endfunction
 
   // A BTB write names a branch of the program with its kind and, for a direct
-  // branch, its target, or removes an entry at an address that holds none.
+  // branch, its target, or removes an entry at an address that holds none. A
+  // conditional is written only when it is taken.
   int unsigned btb_checked;
 
   function automatic void check_btb_train();
     if (!(btb_train.valid && btb_train_ready)) return;
     btb_checked++;
+    if (btb_train.domain != policy.domain) begin
+      stale_writes++;
+      if (switch_flushed) begin
+        fail($sformatf("BTB write at %h of domain %0d in domain %0d", btb_train.pc,
+                       btb_train.domain, policy.domain));
+      end
+    end
     if (btb_train.remove) begin
       if (code.exists(btb_train.pc) && cfi_of(code[btb_train.pc].kind) != CfiNone) begin
         fail($sformatf("BTB entry at branch %h removed", btb_train.pc));
@@ -1114,7 +1227,55 @@ module tb_gz_nextpc_pred;
                  btb_train.target !== code[btb_train.pc].target) begin
       fail($sformatf("BTB write at %h with target %h, program %h", btb_train.pc,
                      btb_train.target, code[btb_train.pc].target));
+    end else if (btb_train.kind == CfiCond && !code[btb_train.pc].taken) begin
+      fail($sformatf("BTB write at %h, a conditional that the program never takes", btb_train.pc));
     end
+  endfunction
+
+  // An indirect write carries the target of an indirect jump of the program
+  // in the block's line, and a TAGE slot the direction of its conditional, so
+  // that an outcome the back end reported for a removed branch trains nothing.
+  function automatic logic ind_target_ok(input gz_vaddr_t block_pc, input gz_vaddr_t target);
+    foreach (code[pc]) begin
+      if (pc[VaddrW-1:LineOffW] == block_pc[VaddrW-1:LineOffW] && pc >= block_pc &&
+          code[pc].kind inside {InsInd, InsIndCall} && code[pc].target == target)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void check_pred_train();
+    if (ind_train.valid && ind_train_ready) begin
+      ind_checked++;
+      if (ind_train.domain != policy.domain) begin
+        stale_writes++;
+        if (switch_flushed) begin
+          fail($sformatf("indirect write for block %h of domain %0d in domain %0d",
+                         ind_train.block_pc, ind_train.domain, policy.domain));
+        end
+      end
+      if (!ind_target_ok(ind_train.block_pc, ind_train.target)) begin
+        fail($sformatf("indirect write for block %h with target %h, which no jump of it takes",
+                       ind_train.block_pc, ind_train.target));
+      end
+      if (u_dut.u_ftq_if.train_src == 2'(gz_nextpc_pkg::EndTrap) && !u_dut.u_ftq_if.train_cut)
+        kept_ind_trained++;
+    end
+    if (tage_train.valid) begin
+      for (int slot = 0; slot < CondSlots; slot++) begin
+        gz_vaddr_t pc;
+        if (!tage_train.slot_valid[slot]) continue;
+        tage_checked++;
+        pc = pos_pc(tage_train.pc, tage_train.slot_offset[slot]);
+        if (!code.exists(pc) || code[pc].kind != InsCond) begin
+          fail($sformatf("TAGE slot %0d trained at %h, which holds no conditional", slot, pc));
+        end else if (tage_train.slot_taken[slot] !== code[pc].taken) begin
+          fail($sformatf("TAGE slot %0d trained %s at %h, which the program never takes that way",
+                         slot, tage_train.slot_taken[slot] ? "taken" : "not taken", pc));
+        end
+      end
+    end
+    if (u_dut.u_ftq_if.train_valid && u_dut.u_ftq_if.train_cut) cut_trained++;
   endfunction
 
   // histories restored on a restart are those given with the cut block
@@ -1152,6 +1313,7 @@ module tb_gz_nextpc_pred;
       cycle++;
       check_hist();
       check_btb_train();
+      check_pred_train();
       check_train();
 
       track_lost();
@@ -1243,6 +1405,8 @@ module tb_gz_nextpc_pred;
     if (pair_pending) begin
       pair_pending = 1'b0;
       send_correction(pair_at, pair_offset, pair_kind, pair_target, 1);
+    end else if (trap_pending) begin
+      send_held_trap();
     end else if (!collide || (u_dut.u_stage.p3_act_o && u_dut.u_stage.p3_cut_o) ||
                  cycle >= collide_last + CollideWait) begin
       collide_last = cycle;
@@ -1588,6 +1752,76 @@ module tb_gz_nextpc_pred;
     if (corrections < 100) fail($sformatf("%0d corrections, too few for the pairs", corrections));
   endtask
 
+  // An M-mode loop past a conditional that is never taken and an indirect
+  // jump that the BTB holds. At random the back end
+  // first resolves one of them to a wrong outcome, keeps it, and once its
+  // block is the oldest raises an interrupt at it that removes it. The handler
+  // returns to the branch, which then runs correctly, so no committed branch
+  // ever has the wrong outcome and none may train a predictor. Other
+  // interrupts survive and keep a correctly resolved branch, which must
+  // still train.
+  task automatic test_trap_flip();
+    gz_vaddr_t head;
+    gz_vaddr_t target;
+    head       = 64'h0090_0000;
+    target     = 64'h0091_0000;
+    halt_pc    = '1;
+    handler_pc = 64'h0098_0000;
+    sret_skip  = 0;
+    xret_priv  = PrivM;
+    add(head + 64'h4, InsCond, head + 64'h30, 1'b0, 1'b1);
+    add(head + 64'h8, InsInd, target, 1'b1, 1'b1);
+    add(target + 64'h4, InsJump, head, 1'b1, 1'b1);
+    add(handler_pc, InsSret, '0, 1'b0, 1'b0);
+    flip_target[head + 64'h4] = head + 64'h30;
+    flip_target[head + 64'h8] = 64'h0095_0000;
+    set_directions(head, 2'b00);
+    flip_percent = 50;
+    start(head, PrivM);
+    repeat (8000) next_cycle();
+    flip_percent = 0;
+    $display("FIGURE nextpc_pred trap_flip: %0d branches removed and %0d kept by an interrupt, %0d cut blocks trained",
+             flips_removed, flips_kept, cut_trained);
+    $display("FIGURE nextpc_pred trap_flip: %0d indirect writes and %0d TAGE slots checked, %0d indirect writes of kept branches",
+             ind_checked, tage_checked, kept_ind_trained);
+    if (flips_removed < 20 || flips_kept < 20) fail("too few interrupts at a resolved branch");
+    if (cut_trained < 20) fail("too few cut blocks trained");
+    if (kept_ind_trained < 5) fail("too few indirect writes of a branch that a trap kept");
+  endtask
+
+  // A ring of eight lines, each left by a jump that the BTB does not hold, so
+  // that every block writes the BTB at commit, with an indirect jump and a
+  // conditional on the way and a flushing domain switch once a pass. Commit
+  // lags, so blocks older than a switch reach the FTQ head after its flush,
+  // and none of them may write an entry of the old domain. With +keep the
+  // switches do not flush, and a write that waits for its port across one
+  // must still be taken.
+  task automatic test_switch_train();
+    localparam int Lines = 8;
+    gz_vaddr_t base;
+    base    = 64'h00a0_0000;
+    halt_pc = '1;
+    policy.flush_pred_on_switch = !$test$plusargs("keep");
+    for (int line = 0; line < Lines; line++) begin
+      gz_vaddr_t start;
+      start = base + 64'(line) * 64'h40;
+      add(start + 64'h20, InsJump, base + 64'((line + 1) % Lines) * 64'h40, 1'b1, 1'b0);
+    end
+    add(base + 64'h140 + 64'h4, InsCond, base + 64'h140 + 64'h10, 1'b1, 1'b1);
+    add(base + 64'h180 + 64'h8, InsInd, base + 64'h1c0, 1'b1, 1'b1);
+    add(base + 64'h1c0 + 64'h4, InsDomain, '0, 1'b0, 1'b0);
+    start(base, PrivU);
+    repeat (6000) next_cycle();
+    $display("FIGURE nextpc_pred switch_train: %0d blocks trained after a switch left their domain, %0d predictor flushes",
+             stale_trained, u_pred.flushes);
+    $display("FIGURE nextpc_pred switch_train: %0d writes of such blocks taken after a switch without a flush",
+             stale_writes);
+    if (stale_trained < 20) fail($sformatf("%0d blocks trained after a switch, too few", stale_trained));
+    if (!policy.flush_pred_on_switch && stale_writes == 0) begin
+      fail("no write waited across a switch without a flush");
+    end
+  endtask
+
   task automatic test_soak();
     localparam int Lines = 16;
     gz_vaddr_t base;
@@ -1655,6 +1889,18 @@ module tb_gz_nextpc_pred;
     late_cycle      = '1;
     direction_change = 0;
     sret_skip       = 4;
+    xret_priv       = PrivU;
+    flip_percent    = 0;
+    trap_pending    = 1'b0;
+    flips_removed   = 0;
+    flips_kept      = 0;
+    cut_trained     = 0;
+    kept_ind_trained = 0;
+    ind_checked     = 0;
+    tage_checked    = 0;
+    stale_trained   = 0;
+    stale_writes    = 0;
+    switch_flushed  = 1'b0;
     started         = 1'b0;
     ready_percent   = 80;
     rewind_percent  = 0;
@@ -1697,6 +1943,8 @@ module tb_gz_nextpc_pred;
       "soak":             test_soak();
       "corr_pair":        test_corr_pair();
       "cut_collide":      test_cut_collide();
+      "trap_flip":        test_trap_flip();
+      "switch_train":     test_switch_train();
       default:            fail($sformatf("unknown test %s", name));
     endcase
     repeat (4) next_cycle();
