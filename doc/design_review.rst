@@ -881,3 +881,114 @@ listed in the following table.
        cent of its bound, and the cycle account names the cause of every
        cycle below 8 on every kernel
      - every ``top_uopc_ipc_*`` test with a target
+
+11 Code Review after the Lap and Cut Round
+==========================================
+
+The interface was read against the RTL of the lap and cut round with legal
+input sequences of the back end, the code and the address spaces, and the
+sign-off runs were read against the requirements. The findings are listed in
+the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - CR-31
+     - A trap at a younger micro-op, then an interrupt at an older one, from
+       U into M with ``TAINT_TRAP_ARGS`` set. The restart reported the fetch
+       privilege, which the first trap had already raised, as the old
+       privilege, so the handler's argument registers were not tainted and
+       a load through them got no fence
+     - high
+     - The old privilege of a restart is that of the FTQ entry at its
+       position. A surviving interrupt, which is taken after its micro-op,
+       and the first trap after reset keep the fetch privilege. The unused
+       fetch privilege port of gz_nextpc and the lint waivers that hid it
+       are removed
+     - ``nextpc_older_after_trap``, ``nextpc_interrupt_after_return``,
+       ``top_trap_order_taint_1``, ``_2``, ``top_trap_order_fence_1``,
+       ``_2``
+   * - CR-32
+     - An indirect jump resolved as a mispredict and then removed by an
+       interrupt with ``survive`` 0 trained the indirect predictor, and a
+       conditional in the same place trained TAGE, so a target that no
+       committed jump reached was predicted
+     - high
+     - A record or conditional slot at the end offset of a block that a
+       redirect without ``survive`` cut trains no predictor. Records before
+       the end offset, and the end of a block whose redirect survived, train
+       as before
+     - ``nextpc_trap_flip``, ``top_removed_jump_1``, ``_2``, ``_3``
+   * - CR-33
+     - A rewind to a block that the micro-op cache delivered, while a
+       younger decode-path block leaves the first half of a 32-bit
+       instruction at the aligner, kept that half as the carry, and the
+       refetched block was decoded from it, so an instruction was lost and
+       another made up on the correct path
+     - high
+     - At a partial kill that names a block the aligner has no record of,
+       the carry is dropped when the kill removes any block whose window
+       was taken, because windows arrive in FTQ order. An assertion checks
+       that a carry joins only its own block or the next one
+     - ``align_skip_kill_carry``, ``align_skip_kill_carry_mid``,
+       ``align_skip_random``, ``align_skip_random_stall``,
+       ``align_skip_fault_stop_kill``, ``align_skip_cut``. No top-level
+       program was found that reaches the sequence (47 runs were tried)
+   * - CR-34
+     - After ``fence.i`` or a ``satp`` change a BTB entry can name any
+       offset. A taken end at the first halfword of a block that completes
+       an instruction begun in the block before hung the merge stage, and a
+       not-taken end at a 2-byte branch that the BTB calls 4 bytes long lost
+       the instruction after it
+     - high
+     - The aligner and the micro-op cache check every predicted block end
+       against the code. A not-taken end must start an instruction of the
+       predicted kind and length, and an end inside the instruction begun
+       in the block before corrects that instruction. Such corrections fall
+       through and record the block as not taken
+     - ``align_stale_end``, ``align_stale_end_stall``,
+       ``uopc_stale_end_ghost``, ``uopc_stale_end_stop``,
+       ``uopc_stale_end_random``, ``top_stale_end_smc_1``, ``_2``,
+       ``top_stale_end_spaces_1``, ``_2``
+   * - CR-35
+     - A predicted jump to an ``lpad`` two bytes past a 4-byte boundary
+       passed the landing-pad check, although Zicfilp requires the landing
+       pad on a 4-byte boundary
+     - high
+     - The guard's check takes a landing pad only where bits 1:0 of its
+       ``pc`` are clear
+     - ``guard_lpad`` (and the random guard tests, which now require a
+       misaligned landing pad to be held), ``top_lpad_misaligned_1``,
+       ``_2``
+   * - CR-36
+     - Blocks committed before a flushing domain switch reached the FTQ
+       head after the flush and wrote BTB entries of the old domain, so the
+       flush did not leave the BTB empty of them (``top_pred_domain_switch``
+       in the coverage build)
+     - high
+     - A block whose domain is no longer current writes no BTB, indirect or
+       micro-BTB entry. A write that already waits for its port is kept
+       across a switch and withdrawn only in a flush cycle
+     - ``nextpc_switch_train``, ``nextpc_switch_train_keep``,
+       ``top_pred_domain_switch`` (now required in ``make test`` and in
+       ``make coverage``)
+   * - CR-37
+     - The sign-off runs were weaker than required: ``rst_ni`` was a false
+       path, each unit port had 40 % of the period outside, so a path
+       between two units could take 120 % of it with both units meeting,
+       setup failed only at WC, and the unit proofs were of older RTL
+     - high
+     - ``rst_ni`` keeps the port delays of every input, so recovery,
+       removal and the paths on which it is data are timed in every layout.
+       ``make timing-gz_ifu`` times the whole netlist at WC and BC, setup
+       and hold, which covers the paths between units before layout. A
+       negative setup or hold slack at any corner fails a layout. Every unit
+       is laid out and proved on the RTL of this round
+     - ``make pnr-NAME``, ``make timing-gz_ifu``, ``make equiv-NAME``
+       (Implementation, sections 5 to 7)
