@@ -43,26 +43,13 @@ The tests below fail and stay in the suite.
        passes keeps about eight passes behind the lookups, and the two
        blocks after it start at a line base, so they miss by the sequence
        rule while the first one misses
-   * - ``top_pred_r3_5_empty_switch``, ``top_pred_r3_5_empty_switch_8``
-     - every return on an empty stack is held, but 69 of 271 and 4 of 61
-       decode-path restarts take 13 cycles against 12. In each, the block
-       after the restart block is cut at a return by P2 while the restart
-       block is in the aligner, and the aligner picks nothing in the cycle
-       of the cut's kill nor in the next one, in which it masks the buffered
-       windows. The first test switches the domain on every pass, so no
-       restart is served from the micro-op cache (section 1.4, one BTB owner
-       for each branch). The second switches on every eighth pass, and its
-       224 restarts from the micro-op cache all take 8 cycles
-   * - ``top_pred_domain_switch``
-     - passes in the simulator (seeds 1 to 7 were run), but fails in the
-       Verilator build of ``make coverage``, whose random back-end timing
-       differs: 36 BTB lookups after a flushing domain switch match an entry
-       of another domain, though none hits, because the domain takes part in
-       every tag match. An entry of the old domain therefore survives or is
-       written after the flush, most likely by the training of a block
-       committed before the switch. The cause was not found in this round.
-       The test is listed so that the coverage run reports it as a known
-       issue, and its cover point ``flushed_no_foreign`` is waived there
+   * - ``top_pred_r3_5_empty_switch``
+     - the program switches the domain on every pass, so no block is served
+       from the micro-op cache and the test measures no restart from it
+       (section 1.4, one BTB owner for each branch). Its decode-path
+       restarts all meet 12 cycles. ``top_pred_r3_5_empty_switch_8``, which
+       switches on every eighth pass, measures the restarts from the cache
+       and passes
    * - ``top_weak_ras_repair``
      - a limit of the top-of-stack checkpoint and overwrite repair that the
        requirements name: a wrong path that pops twice and pushes once leaves
@@ -70,8 +57,7 @@ The tests below fail and stay in the suite.
    * - ``top_lap_passed_correction``
      - the case is not reached. No aligner correction names a block that
        the FTQ head has passed, read from the lap of the entry's last
-       window, though the decode path sits on a copy of a block that the
-       micro-op cache delivered for up to 63 commits in this program
+       window (section 1.4, correction from a passed copy)
    * - ``top_weak_corr_pair_2``
      - the program does not produce an aligner correction one cycle after a
        younger micro-op cache correction, because the micro-op cache corrects
@@ -307,29 +293,65 @@ mended.
        rule is not exercised at the top level
    * - Correction from a passed copy
      - a decoded copy picked by the aligner in the cycle the FTQ head passes
-       its block can still raise a correction of that block. Dropping it
+       its block could still raise a correction of that block. Dropping it
        there puts the lap compare on the pick stop and the correction
-       register, which gave -20.3 ps in ``make synth-gz_align``, so the
-       change was left out. The lap bound rules out a correction from a
-       copy that lags by a whole lap, but not this one. No bench or program
-       reaches it (``top_lap_passed_correction``)
+       register, which gave -20.3 ps in ``make synth-gz_align`` in an
+       earlier round, so the change was left out. No bench or program
+       reaches the case (``top_lap_passed_correction``), and by the rules of
+       the micro-op cache, section 8, none is expected to: a block on the
+       decode path that needs a correction is left to decode and commits
+       only after the aligner picks the corrected instruction, a block that
+       the cache delivers is checked by the same rules as the aligner's,
+       and a wrongly predicted block that neither path corrects is
+       redirected by the back end before it commits. In
+       ``top_lap_fused_corrections`` the corrected block is the FTQ head or
+       the entry after it, never a passed one
    * - Lap bound below the fetch unit
      - gz_ftq bounds the lag of the oldest window at the fetch unit to 16
        entries, and relies on a passed copy leaving the aligner, the decoder
        and the merge intake within the 8 remaining head moves. That follows
        from their order and their drop rules and is checked by
        ``tb_gz_lap_probe`` in every top-level test, not proved. The hold of
-       the FTQ head is reached only by ``nextpc_lap_hold``, on the unit
-       bench. No top-level run holds a passed window at the fetch unit
-       (cover point ``ftq_head_held_for_copy``, never hit in
-       ``top_lap_held_copy``, ``top_lap_passed_correction`` or the cut
-       tests). On the decode path a block that hits in one packet is
-       delivered from the micro-op cache while its windows go on, but a hit
-       needs the block's tags to hit, so its windows never wait for the L2,
-       and an older window that waits keeps the block from being delivered.
-       A held window needs a decode path slower than the cache path over
-       more than 16 blocks without a rewind into micro-op cache mode, which
-       no program written so far gives
+       the FTQ head is reached at the top level by ``top_lap_extra_window``
+       and ``top_lap_extra_window_2``, where a stale 4-byte slot over a
+       ``c.j`` in the last halfword makes fetch read a window of the next
+       line that the micro-op cache hit does not check
+   * - Extra window of a stale crossing slot
+     - a BTB slot that still gives a 4-byte jump in the last halfword of a
+       line over a taken ``c.j`` is neither corrected nor mispredicted, so
+       it is never retrained. Each decode-path fetch of its block reads the
+       first window of the next line, requests that line from the L2 when
+       it misses, and installs it in the I-cache although no instruction of
+       it is used. Once that window lags the head by 16 entries, commit
+       waits for the rest of the L2 latency (3,863 of 17,276 cycles in
+       ``top_lap_extra_window``)
+   * - Stale end inside an instruction of a delivered block
+     - the correction of a block end that lies inside the instruction begun
+       in the block before is raised by the aligner at that instruction. If
+       the block before were delivered from the micro-op cache and committed
+       before the aligner picked that instruction, no correction would
+       follow and the merge stage would wait. The cache's steering holds a
+       block that falls through from a crossing instruction until the block
+       behind it hits, and that block misses, so fetch returns to the held
+       block on the decode path. No bench or program has reached the case,
+       and the micro-op cache bench fails on it
+   * - Stale slot inside an instruction
+     - training removes the BTB entry at the corrected instruction, not the
+       stale entry inside it (offset 0 of the next line in
+       ``top_stale_end_smc_1``), so that block is corrected again on every
+       pass until the entry is replaced
+   * - Training after a switch without a flush
+     - blocks of the old domain that commit after a domain switch write no
+       BTB, indirect or micro-BTB entry, also when ``FLUSH_PRED_ON_SWITCH``
+       is clear, so their training is lost. A surviving trap at a branch
+       after its mispredicted resolution sets the block's end source to
+       the trap, so that branch trains neither the BTB nor the micro-BTB
+   * - Aligner carry at the top level
+     - the kill of a block that the micro-op cache delivered while a
+       younger decode-path block leaves a carry at the aligner (Design
+       Review, CR-33) is reached by the aligner bench only. 47 top-level
+       runs of random and directed programs with snoops and evictions did
+       not reach it
    * - Blocks of two packets on the decode path
      - a block of more than one packet that hits on the decode path is
        decoded, not delivered from the cache
