@@ -188,10 +188,6 @@ The ports are listed in the following table. All types are those of
      - out
      - ``gz_inval_t``
      - fence.i or sfence.vma, asserted in the flush cycle only
-   * - ``priv_o``
-     - out
-     - ``gz_priv_e``
-     - privilege of the path being fetched
    * - ``restart_o``
      - out
      - ``gz_restart_t``
@@ -409,17 +405,25 @@ The writes of a committed block are listed in the following table.
        not a slot, an indirect jump or call, or a return that the BTB did
        not give as the P2 end at that offset
    * - indirect predictor
-     - the block holds a resolution of an indirect jump or call
+     - the block holds a kept resolution record of an indirect jump or call
    * - TAGE
-     - a conditional slot has a resolution record at its offset, which gives
-       its direction and mispredict, or the BTB write allocates a taken
-       conditional, which trains the slot it will take (the number of older
-       conditional slots, if below two) as taken and mispredicted
+     - a kept conditional slot has a kept resolution record at its offset,
+       which gives its direction and mispredict, or the BTB write allocates a
+       taken conditional, which trains the slot it will take (the number of
+       older conditional slots, if below two) as taken and mispredicted
    * - micro-BTB
      - P2 overrode the block, or kept a difference and the block was then
        corrected, the block is not cut, its end was not set by a trap, and it
        is taken, ends not taken at its second conditional slot, or runs to
        the line end
+
+A resolution record or a conditional slot is kept when its offset lies
+before the block's end offset, or at the end offset when no restart that
+removed its instruction (``survive`` clear) cut the block there. A block cut
+by such a restart can still hold records of wrong-path branches behind its
+end and the removed instruction's own resolution, and these train nothing.
+The resolution that sets a BTB write at the block end must be kept in the
+same way.
 
 A BTB write carries the branch's length, from the correction or the
 resolution record that set the end. A write that is accepted while another
@@ -516,6 +520,15 @@ A restart cuts the entry at its position, frees every younger entry and
 writes the new block into the next entry, which is presented in the same
 cycle with ``redirect`` set. When the FTQ is full and the position is in the
 youngest entry, the new block waits at P0 until commit frees the head.
+
+Every back-end redirect is broadcast on ``restart_o`` in its flush cycle.
+``restart_o.prev_priv`` is the privilege of the FTQ entry at the redirect
+position, read from the FTQ with the restart metadata one cycle ahead. This
+differs from the fetch privilege when a trap at a younger position has
+already moved fetch to another privilege. A surviving interrupt is taken
+after its micro-op, at the privilege that a return at that micro-op or a
+trap after it has set, so it reports the fetch privilege instead, as does
+the first trap after reset, whose entry holds nothing.
 
 5.2 Decode corrections
 ----------------------
@@ -621,6 +634,14 @@ it already sees the new domain. ``pred_flush_o`` pulses with
 ``flush_req_i.pred``, and with ``flush_req_i.domain_switch`` when
 ``flush_pred_on_switch`` is set. The micro-BTB is emptied on the same edge, so
 the first prediction in the new domain sees no entry.
+
+Blocks older than a switch can reach the FTQ head after its flush. A block
+whose ``domain`` differs from the current domain writes no BTB, indirect or
+micro-BTB entry, so no entry of the old domain is left behind the flush.
+TAGE is not tagged by domain, and the slots with resolution records still
+train it. A BTB or indirect write that already waits for its port when the
+domain changes is kept, as the handshake requires, and is withdrawn only in
+a predictor flush cycle, where the flush stands for it.
 
 8 Timing
 ========
@@ -772,7 +793,8 @@ are left out of synthesis.
    * - ``a_stack_hold_until_restart``, ``a_lpad_hold``
      - nothing is allocated during a stack or landing-pad hold
    * - ``a_btb_held``, ``a_ind_held``
-     - a training write is held until it is taken
+     - a training write is held until it is taken, or withdrawn in a
+       predictor flush cycle when its block's domain is no longer current
    * - ``a_one_match``
      - one micro-BTB entry matches a lookup at most
    * - ``a_one_row``, ``a_victim_one_hot``
@@ -818,7 +840,8 @@ are left out of synthesis.
 branch, so every block is sequential. Its FTQ model picks the expected
 redirect winner, frees entries on the commit timing of section 3.7 and checks
 every fetch request, ``flush_o``, ``kill_o``, ``inval_o``, ``ftq_head_o`` and
-every training read. The back-end model reports only on blocks fetched at
+every training read, and in every flush cycle ``restart_o`` against the
+redirect that the model picked, with the previous privilege of section 5.1. The back-end model reports only on blocks fetched at
 least 6 cycles earlier, raises corrections on blocks fetched 2 to 4 cycles
 earlier, and presents stale corrections in flush cycles.
 
@@ -855,7 +878,17 @@ at random, and ecall, sret and ``gzdomain`` writes are traps. Its checks are the
 - no block is overridden from a BTB answer that lost a bank reaching it, or
   when P0 ended it at a return on an empty stack. The stand-in BTB loses a
   bank at random with ``+lost``, hiding its branches and setting its lost
-  bits, and the bench finds those answers from the lookups it saw.
+  bits, and the bench finds those answers from the lookups it saw;
+- a BTB write of a conditional names one that the program takes;
+- every indirect write carries the target of an indirect jump or call of the
+  program at or after the block start in the block's line, and every trained
+  TAGE slot names a conditional of the program with its fixed direction, so
+  an outcome reported for a branch that a trap then removed trains nothing;
+- no micro-BTB write is made for a block of another domain than the current
+  one, and no BTB or indirect write of another domain is taken after a
+  flushing switch. After a switch that does not flush, such a write is
+  allowed, as it can only be one that waited for its port across the
+  switch, and ``nextpc_switch_train_keep`` requires at least one.
 
 The FTQ and redirect bench takes each trap from the cycle after it is
 presented, drops it when an older resolution or mistaint came with it, and
@@ -881,6 +914,13 @@ The tests of both benches are listed in the following table and run with
      - redirect and commit in one cycle, FTQ full and not full
    * - ``nextpc_trap_first_cycle``
      - first trap in the first cycle after reset
+   * - ``nextpc_older_after_trap``
+     - in U mode, a trap into M at a younger position and, 1 to 7 cycles
+       later, an interrupt, exception, mistaint or mispredict at an older
+       one, which reports the privilege of its own entry as the previous one
+   * - ``nextpc_interrupt_after_return``
+     - a surviving interrupt after a return or a younger trap, which reports
+       the privilege of the path after its position
    * - ``nextpc_reset_mid_traffic``
      - reset under random traffic, then restart
    * - ``nextpc_lap_hold``
@@ -933,6 +973,23 @@ The tests of both benches are listed in the following table and run with
        line, random conditionals and uncached jumps. Blocks run only in the
        cycle before a cut, so that their mispredicts and corrections act in
        the cut's cycle, and the run fails below 20 cuts dropped by each
+   * - ``nextpc_trap_flip``
+     - an M-mode loop with a never-taken conditional and an indirect jump.
+       The back end resolves one of them to a wrong outcome at random and
+       removes it with an interrupt (``survive`` 0) once its block is the
+       oldest, and the handler returns to it through ``xret``. Other
+       interrupts keep a correctly resolved branch (``survive`` 1), which
+       must still train. The run fails below 20 of each, below 20 cut blocks
+       trained or below 5 indirect writes of kept branches
+   * - ``nextpc_switch_train``
+     - a ring of eight lines, each left by a jump that the BTB does not
+       hold, with a conditional, an indirect jump and a flushing
+       ``gzdomain`` write once a pass. Commit lags, so blocks older than a
+       switch train after its flush, and the run fails below 20 of them
+   * - ``nextpc_switch_train_keep``
+     - as ``nextpc_switch_train`` with switches that do not flush and slow
+       training ports, and at least one write must wait for its port across
+       a switch and then be taken
 
 10.3 Proofs
 -----------
@@ -958,9 +1015,9 @@ The prediction bench runs 4-byte instructions at even offsets only, so no
 return sits in the last halfword and no cut keeps the next entry there. That
 case is covered by the FTQ proofs alone, and the override of a 2-byte return
 in the last halfword is met only at the top level (``top_uopc_rand_2``,
-``top_cut_stale_ret_short``). Not covered by these benches: TAGE
-training contents, the completeness of
-BTB writes (only their contents are checked), the indirect predictor,
+``top_cut_stale_ret_short``). Not covered by these benches: the
+completeness of BTB, indirect and TAGE writes (only their contents are
+checked), the mispredict bits of TAGE training, indirect predictor lookups,
 corrections on both ports in one cycle, the history step values, and a
 rewind in the same cycle as an override. The prediction bench's programs hold
 32-bit instructions only, so every length it drives is ``CfiLen4``. Compressed
