@@ -204,8 +204,13 @@ of the lookup in P1. Every lookup issued in cycle f - 1 or later therefore
 answers no hit until new entries are trained. A transfer accepted in cycle f
 or earlier whose write has not landed is dropped, which leaves the same state
 as the write followed by the flush. The dropped transfer leaves T0 and T1 at
-the flush edge, so ``train_ready_o`` is high in cycle f + 1. Reset acts as a
-flush and also empties the lookup pipeline.
+the flush edge, so ``train_ready_o`` is high in cycle f + 1. A training
+transfer that is valid and not yet accepted may be withdrawn in cycle f,
+because gz_nextpc withdraws a waiting write of a block whose domain is no
+longer current in a flush cycle, and the flush clears whatever that write
+would have set. At every other time a transfer is held
+until it is accepted (``a_train_stable``). Reset acts as a flush and also
+empties the lookup pipeline.
 
 7 Indirect Predictor
 ====================
