@@ -258,6 +258,18 @@ its predicted-taken slot. It gets ``pred_taken`` and ``pred_target`` equal to
 a direct jump, its target equals ``next_pc``. Otherwise it is corrected. A
 direct jump that is not the predicted-taken slot is also corrected.
 
+A block with ``taken`` clear and a ``cfi`` other than ``CfiNone`` ends at a
+branch predicted not taken, and fetch goes on at the address that the
+predicted length gives. The instruction that covers ``end_offset`` must
+therefore start there with kind ``cfi`` and length ``len``, and is corrected
+otherwise. A block with ``taken`` clear and ``CfiNone`` runs to its line end
+and is not checked. A stale BTB entry can also end the next block at its
+first halfword while that halfword is the second half of a 32-bit
+instruction in the last halfword of this window. That block holds no start,
+so nothing would end it. A1 therefore also corrects the crossing instruction
+when the next window belongs to another block whose ``end_offset`` is that
+window's first halfword, and fetch goes on behind the instruction.
+
 A window carries ``ras_empty`` from its block, set when the return stack was
 empty at the block's start. In such a block a return that is not the matching
 predicted-taken slot meets the empty stack and is corrected too, whether it
@@ -291,7 +303,10 @@ lane of its group and is delivered.
        empty stack, ``pc + len`` for any other instruction
    * - ``cfi``, ``ras_op``
      - kind and RAS action of the instruction, ``CfiNone`` for a
-       non-branch, and ``RasNone`` for a return on an empty stack
+       non-branch, and ``RasNone`` for a return on an empty stack. In a
+       block with ``taken`` clear, a correction other than of a direct jump
+       or of a return on an empty stack has ``CfiNone`` and ``RasNone``, so
+       the entry is recorded as falling through with no branch
    * - ``len``
      - ``CfiLen2`` for a compressed instruction, ``CfiLen4`` otherwise
    * - ``link``
@@ -339,7 +354,9 @@ The unit reacts to the redirect inputs as listed in the following table.
      - buffer windows, output lanes and the window of the cycle whose FTQ
        index is the named one or younger are dropped. No group is picked in
        that cycle. The carry is restored to its value at the first window of
-       the named block
+       the named block. When the named block has no carry record, as a block
+       that the micro-op cache delivered, the carry is kept if the kill
+       removes no block that has a record, and cleared otherwise
 
 A block that the micro-op cache delivered is also decoded, and the FTQ head
 can pass it while its windows are still in the fetch queue or the aligner,
@@ -370,6 +387,15 @@ drops them all. A block older than the kill keeps its record, also across a
 correction or a fault stop, so a later kill may name it. The restore assumes
 that no partial kill names a block that raised a correction.
 
+A block that the micro-op cache delivered is not fetched on the decode path,
+so its windows never reach the aligner and it leaves no record. Windows
+arrive in FTQ order, so a carry that is not restored from a record belongs
+to a removed block exactly when the kill removes a block that has a record.
+A record of a block that the head passes in the cycle of the kill is not yet
+cleared and is left out of that test, because its block is older than any
+kill. A carry joins only a window of its own block or the first window of
+the next block (``a_carry_joins_own_block``).
+
 3.6 Cut at a return
 -------------------
 
@@ -381,15 +407,20 @@ removed: a start of the same FTQ index at a larger offset, or of a younger
 index. A kill in the cycle of the cut does not end it.
 
 The cut arrives no later than the cycle in which the first window of the
-block enters A0. Windows written while the cut holds are masked at A0. The
-windows already in the buffer when it arrives are masked in the next cycle,
-in which no group is picked. The carry out of a masked window is kept, so a
-return that crosses the line end is completed by the first window of the
-next FTQ entry, none of whose instructions is delivered.
+block enters A0. Windows written while the cut holds are masked at A0, and
+no window already in the buffer when the cut arrives starts past it
+(``a_cut_not_buffered``). Only the window taken in the cycle of the cut can
+therefore start past it. That window is masked in the next cycle, in which
+no group is picked when it belongs to the cut block or a younger one. The
+carry out of a masked window is kept, so a return that crosses the line end
+is completed by the first window of the next FTQ entry, none of whose
+instructions is delivered.
 
 The return at the cut is delivered as the last instruction of its block,
 with ``pred_taken`` set and ``pred_target`` equal to its own ``pc``, as a
-return predicted on an empty stack.
+return predicted on an empty stack. A correction of that return is not
+sent, because the return holds fetch until its mispredict and a correction
+would restart fetch behind it.
 
 4 Timing and Size
 =================
@@ -427,6 +458,9 @@ subtract.
        upper PC bits incremented or decremented, correction select
    * - ``kill_i`` to the output registers
      - age compare of each output lane
+   * - ``kill_i`` to the carry
+     - age compare of each carry record, OR of the records that the kill
+       removes
 
 A0 compares a jump target with ``next_pc`` without forming the sum. The
 carry into each bit follows from the two operands and ``next_pc``, and the
@@ -439,33 +473,19 @@ decrement of the window PC take the carry of each bit from a wide AND or OR
 of the bits below. Written as plain adds, both were mapped to ripple chains
 that missed the clock in the whole fetch unit.
 
-The results of ``make synth-gz_align`` at the slow corner of ASAP7 with the
-block constraints are given in the following table.
+The pick does not move the output lanes down, because killed lanes are
+always the younger end of the group, and the lap compares sit beside the
+start walk and the kill compares.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30
-
-   * - Item
-     - Value
-   * - clock period
-     - 2,500 ps
-   * - worst slack
-     - +37.1 ps
-   * - slack in the layout estimate
-     - 14 ps
-   * - cells
-     - 28,620, of which 3,965 are flip-flops
-   * - area
-     - 3,925 um2
-
-These figures are of one run (seed 0) on the unit with the carry records,
-the cut and the lap. The worst path runs from ``window_i`` through the start
-walk to the start mask of a buffer slot. The pick no longer moves the output
-lanes down, because killed lanes are always the younger end of the group, and
-the lap compares sit beside the start walk and the kill compares. Earlier
-runs of this unit moved by some 50 ps between logically equal texts, so the
-margin is small.
+At the slow corner of ASAP7 with the block constraints and a 2,500 ps
+clock, the unit misses the clock in synthesis at some seeds.
+``make synth-spread-gz_align`` on this round's RTL, with the block-end
+checks of section 3.3, gave a worst slack of -36.5 to +32.5 ps over seeds 0
+to 2, against -121 to -29 ps on the RTL before this round's changes. The
+worst slack of synthesis is taken before the layout buffers the wide nets,
+so the timing of the unit is judged from its layout, which the Gazipur-IFU
+Implementation document gives (section 6.4) together with the units not yet
+laid out on this round's RTL (section 9).
 
 In ``make synth-gz_ifu``, where the aligner sits in the whole fetch unit, no
 aligner path was among the ten worst before these changes, so every aligner
@@ -544,6 +564,33 @@ delivered. Such a run fails when fewer than 50 cuts inside a line, ten
 across the line end into the next block or 50 delivered returns at a cut
 were seen.
 
+With ``+skip`` (per mille of blocks) fetch changes at random between the
+decode path and the micro-op cache, whose blocks are allocated but never
+sent to the aligner. The change is made only at a block that does not fall
+through from a crossing instruction, as the steering of the micro-op cache
+keeps it. Partial kills then name blocks that the aligner never received,
+and ``+skip_kills`` gives the number of kills of such a block, with a decoded
+block behind it already at the aligner, below which the run fails. A block
+fetched again after a kill stays on the decode path. A block whose window
+has entered the aligner is fetched again with its own prediction when a
+partial kill names it, because an override always comes before A0.
+``+mode=skip_carry`` runs the traced rewind: entries 0 to 2 come from the
+micro-op cache, the first window of entry 3 ends with the first half of a
+``divw``, and a rewind kills entry 0 and every younger one while the second
+window of entry 3 waits. Entry 0 is then fetched on the decode path from
+halfword ``+skip_half`` of its line, and it must be delivered from its own
+first instruction (a ``bgeu``), with no carry of the removed ``divw``.
+
+With ``+stale_end`` (percent of blocks) a block ends where a BTB entry learnt
+from other code could end it: in the second half of an instruction begun in
+the block before, taken or not taken, or at a branch predicted not taken,
+either at a conditional with its own or the other length or at any halfword
+with any kind. The next block starts where that prediction falls through,
+and the model expects the corrections of section 3.3. Such a run fails below
+20 corrected and 20 kept not-taken ends, five corrections of a compressed
+branch predicted 4 bytes long, five corrections of an end inside the
+instruction before and three of those in a taken block.
+
 The tests are listed in the following table and run with ``make test``.
 
 .. list-table::
@@ -587,6 +634,30 @@ The tests are listed in the following table and run with ``make test``.
      - random code with returns, some of them 32 bits long at the line end,
        and cuts at a return in the block whose first window is next at A0
        (``+cut``), the second with backpressure and gaps
+   * - ``align_skip_kill_carry``
+     - the traced rewind (``+mode=skip_carry``), with entry 0 fetched again
+       from halfword 0
+   * - ``align_skip_kill_carry_mid``
+     - the same, with entry 0 fetched again from halfword 3
+   * - ``align_skip_random``
+     - random code with ``+skip=300`` and partial kills, at least 50 kills
+       of a block that the aligner never received
+   * - ``align_skip_random_stall``
+     - the same with decoders ready 30 percent of cycles and window gaps of
+       40 percent
+   * - ``align_skip_fault_stop_kill``
+     - ``+skip=300`` with the fault-stop kills of ``align_fault_stop_kill``,
+       at least 30 kills of an unreceived block
+   * - ``align_skip_cut``
+     - ``+skip=300`` with cuts and partial kills, at least 20 kills of an
+       unreceived block
+   * - ``align_stale_end``
+     - random code with ``+stale_end=30``: ends inside the instruction begun
+       in the block before, taken or not, and stops at conditionals with
+       their own or the other length, at other kinds and at any halfword
+   * - ``align_stale_end_stall``
+     - the same with decoders ready 30 percent of cycles, window gaps of 40
+       percent, partial kills and passed blocks
 
 The throughput figures measured by ``make test`` over 2,000 cycles are given in
 the following table.
