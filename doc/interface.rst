@@ -355,7 +355,12 @@ redirect or a trap is never fused. A block boundary inside a pair is seen at
 the port as two micro-ops with different ``pos.ftq_idx``. It can fall there
 for reasons the program does not show, because a stale prediction that names
 the first instruction of a pair as a taken branch makes decode correct the
-block to end at that instruction (section 5.5). A checker therefore takes the
+block to end at that instruction (section 5.5). A stale prediction can also
+end a block at a branch predicted not taken whose kind or length differs from
+the code, or at a halfword that starts no instruction, including the first
+halfword of a block that completes an instruction begun in the block before.
+Decode then corrects the block to end at the instruction that covers the
+predicted end, and the next block starts right after that instruction. A checker therefore takes the
 block boundaries from the delivered positions: the pair must be fused when
 both instructions would carry the same ``ftq_idx``, and must be two micro-ops
 in different blocks otherwise. A fused ``auipc`` and ``jalr`` is a jump
@@ -659,7 +664,11 @@ leaves that field unchanged.
 ``gzdomain`` holds the domain ID in bits 3:0. A write that changes it is a
 domain switch: the fill buffer is emptied, pending misses are closed
 (section 10.2), every return stack is made empty, and the flushes enabled in
-``gzpolicy`` are done before the first prediction in the new domain.
+``gzpolicy`` are done before the first prediction in the new domain. Blocks
+fetched in the old domain that commit after the switch write no BTB,
+indirect predictor or micro-BTB entry. The only exception is a BTB or
+indirect predictor write that already waits for its port when a switch
+without ``FLUSH_PRED_ON_SWITCH`` is taken, which is completed.
 
 ``gztaintarg`` bits 31:1 select x1 to x31, and bit 0 reads as zero. The reset
 value selects a0 to a7 (x10 to x17).
@@ -680,7 +689,9 @@ is that of its link, so it is never set. Any other micro-op without a result
 sources, so that the back end sees what reached it. When
 ``TAINT_TRAP_ARGS`` is set, a trap whose new privilege is higher than the old
 one taints the integer registers selected by ``gztaintarg`` from the first
-micro-op of the trap target on. The taint map is restored exactly to its value
+micro-op of the trap target on. The old privilege of a trap is that of the
+micro-op at its position, and for an interrupt with ``survive`` set it is
+that of the path after that micro-op. The taint map is restored exactly to its value
 at the position of every redirect. An interrupt that survives at the youngest
 committed micro-op can name a position before a trap that was taken after
 that micro-op. Its restore keeps the registers that trap tainted, because the
