@@ -391,6 +391,16 @@ keeps them.
   the next block. BTB and micro-BTB entries, FTQ records, decode corrections
   and resolutions carry the length of the branch (``gz_cfi_len_e``), from
   which the fall-through address is formed.
+- Decode checks every block end that a prediction names, on the decode path
+  in the aligner and on the micro-op cache path in its lookup. A block that
+  stops at a branch predicted not taken must have an instruction of the
+  predicted kind and length starting at its end offset. A block whose end
+  lies in the second half of an instruction begun in the block before holds
+  no start of its own, and that instruction is corrected, which removes the
+  block. Both corrections fall through with ``CfiNone`` and ``RasNone``, so
+  the entry is recorded as not taken, unless the corrected instruction is a
+  direct jump or a return on an empty stack, which are corrected as usual. A
+  block without a predicted branch runs to its line end and needs no check.
 - A call pushes the address after it, ``pc`` plus 2, 4 or 8 for a compressed
   call, a 32-bit call and a fused ``auipc`` and ``jalr`` pair, whether it was
   predicted, found by a decode correction or resolved by the back end. The
