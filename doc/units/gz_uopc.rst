@@ -242,6 +242,9 @@ packet count is found by threshold sums of the slot flags and not by an
 adder.
 The block is covered when all of the following hold:
 
+- line A keeps a micro-op. A block whose end offset lies in the second half
+  of an instruction begun in the block before keeps none and misses, so
+  decode corrects that instruction;
 - A, B, C or D holds the instruction that covers the block end offset, or
   ends its own block with a direct jump before that offset, and no line
   before it ended its own block;
@@ -527,6 +530,16 @@ the end is an unpredicted jump. In both cases the block is delivered up to
 that micro-op and ``corr_o`` is raised two cycles after F2 with the target of
 a direct jump, or the address after the micro-op otherwise.
 
+A block with ``taken`` clear and a predicted branch (``cfi`` other than
+``CfiNone``) stops at that branch and falls through by its predicted length.
+The micro-op that covers the end offset must start there with the predicted
+kind and length, and is corrected otherwise. Such a correction, and any
+other correction in a block with ``taken`` clear except of a direct jump or
+a return on an empty stack, has ``CfiNone``, ``RasNone`` and the address
+after the micro-op as ``next_pc``, so the entry is recorded as falling
+through with no branch. A block with ``taken`` clear and ``CfiNone`` runs
+to its line end and its end is not checked.
+
 A block with ``ras_empty`` set starts on an empty return stack, and every
 return in it that is not its matching predicted-taken slot meets that empty
 stack. The first such return is checked like an unpredicted jump: the block
@@ -573,8 +586,19 @@ every test fails when a micro-op of a block that an earlier kill removed
 leaves the merge stage, when a block commits while its model decoder still
 holds one of its micro-ops, or when a lookup that missed beside a write
 completes F2. A test that drives random kills (``kill_permille`` above zero)
-fails when the merge stage takes no micro-op in any kill cycle. The tests are
-listed in the following table with their results from ``make test-NAME``.
+fails when the merge stage takes no micro-op in any kill cycle.
+
+With ``ghost_pct`` a block behind an instruction that crosses into its line
+may be predicted to end at offset 0, inside that instruction (a ghost
+block), and the BTB model keeps that end on every pass. With ``stop_pct`` a
+block may stop at a branch predicted not taken with the right length, with
+the other length or at an instruction that is no branch, and the next block
+starts where that prediction falls through. A ghost block must never hit or
+commit, nothing may be delivered past it before its correction, and a stale
+block that the cache delivered must have been corrected before it commits.
+
+The tests are listed in the following table with their results from
+``make test-NAME``.
 
 .. list-table::
    :header-rows: 1
@@ -645,6 +669,19 @@ listed in the following table with their results from ``make test-NAME``.
        from the block order push to the cycle their first packet is taken,
        and of decoded blocks before their first lane arrives, each with the
        kill of the younger blocks and a flush once drained
+     - pass
+   * - ``uopc_stale_end_ghost``
+     - ghost blocks at 60 per cent of the lines entered behind a crossing
+       instruction (``ghost_pct=60``), looping in cache mode. Their decode path is reached by
+       ``uopc_stale_end_random`` and the aligner tests
+     - pass
+   * - ``uopc_stale_end_stop``
+     - blocks stopped at a branch predicted not taken (``stop_pct=10``),
+       with the right or the other length or at a non-branch
+     - pass
+   * - ``uopc_stale_end_random``
+     - the random test with ghost blocks, stops, backpressure, flushes,
+       kills and invalidations
      - pass
 
 The testbench was checked against deliberate bugs on scratch copies of the
