@@ -298,9 +298,14 @@ presented in the first cycle after every reset.
 The reference model applies the rules of the Interface Specification,
 section 7, to one micro-op at a time and builds the expected output stream.
 Every delivered lane is compared with it in full, and ``lpad_stall_o`` is
-checked against the hold state of the model in every cycle. A test fails when
-a scenario it is named for never occurs, and the watchdog ends a run after
-2,000,000 cycles.
+checked against the hold state of the model in every cycle. The model
+passes a landing pad only on a 4-byte boundary, as section 5.1 states. A
+test fails when a scenario it is named for never occurs, and the watchdog
+ends a run after 2,000,000 cycles. ``guard_random``, ``guard_lpad``,
+``guard_backpressure`` and ``guard_reset`` fail unless landing pads passed,
+blocks were held, holds were released before and after their target and
+held jumps mispredicted, and unless at least one landing pad off a 4-byte
+boundary was held.
 
 9.2 Tests
 ---------
