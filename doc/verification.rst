@@ -433,6 +433,19 @@ The knobs are plusargs, listed in the following table with their defaults.
    * - ``cond_slots``, ``cond_warm``, ``cond_const_max``
      - 0, 8, 0
      - conditional accuracy by place in the line, section 5.2
+   * - ``trap_order``, ``trap_order_min``
+     - none, 0
+     - address range whose exceptions from a lower into a higher privilege
+       are taken in two steps, an exception at the next younger micro-op
+       and 1 to 7 cycles later a ``TrapInterrupt`` at the excepting one,
+       and the number of such pairs below which the run fails
+   * - ``removed_jump``, ``removed_target``, ``removed_handler``,
+       ``removed_min``
+     - none, 0
+     - the first instance of the jump at ``removed_jump`` in each pass
+       resolves to ``removed_target`` and is removed by an interrupt into
+       ``removed_handler``, whose ``mret`` returns to the jump, and the
+       number of removals below which the run fails
    * - ``require``
      - none
      - cover points that must be hit, separated by commas
@@ -1154,6 +1167,26 @@ case is not reached.
        instruction and the predictors flushed every fourth pass, so that the
        aligner corrects a copy of a block that the head has passed
        (``correction_names_passed_block``), which must not act
+   * - ``top_lap_extra_window``, ``_2``
+     - ``lap_extra``
+     - a block whose BTB slot, written before stores and ``fence.i``
+       replaced the code, still gives a 4-byte jump in its last halfword
+       over a ``c.j``, so fetch reads the first window of the next line,
+       which the micro-op cache hit does not check. That line is snooped
+       every 257 cycles and the L2 answers in 150 to 200 cycles, so the
+       block is delivered from the cache while that window waits at the
+       head of the fetch queue and the FTQ head is held for it
+       (``ftq_head_held_for_copy``, ``uopc_hit_block``,
+       ``periodic_snoop``). Nothing may be lost or duplicated. The second
+       run has a slow back end and interrupts (``interrupt_at_head``)
+   * - ``top_lap_fused_corrections``
+     - ``lap_fused_corr``
+     - 24 lines of 15 fused pairs and a ``c.j`` each, 16 micro-ops in 31
+       instructions, with the predictors flushed every fourth pass, so the
+       aligner corrects slowly decoded blocks while they are the FTQ head
+       or the entry after it, the nearest that a program has come to a
+       correction of a passed block (``fused``, ``csr_write``,
+       ``decode_idle_over_lap``). Nothing may be lost or duplicated
    * - ``top_cut_stale_ret_len``
      - ``stale_ret_len``
      - a 4-byte return rewritten as ``c.jr ra`` and ``c.addi`` behind
@@ -1222,7 +1255,10 @@ and ``correction_names_passed_block`` counts it: the lap of the entry's last
 window read as passed against ``ftq_head`` and ``ftq_head_lap`` when the
 correction leaves the aligner. ``ftq_head_held_for_copy`` counts the cycles
 in which gz_ftq holds its head for a passed window. Both are reported in
-every top-level test, and neither has been hit at the top level.
+every top-level test. ``top_lap_extra_window`` and
+``top_lap_extra_window_2`` require ``ftq_head_held_for_copy``, and no
+top-level test reaches ``correction_names_passed_block`` or
+``correction_from_passed_copy`` (section 11).
 The covers ``cut_with_rewind``, ``cut_with_correction`` and
 ``cut_with_redirect`` also count a block that P2 finds ending at a return
 on an empty stack, because a cut beaten by a redirect is never published.
@@ -1233,6 +1269,106 @@ took at that index, since the lap bit of a window has no meaning at the
 ports. The cut covers count both the published cut and P2 finding a return
 on an empty stack, because a cut that meets a redirect may never be
 published.
+
+5.6 Stale code and landing-pad alignment
+----------------------------------------
+
+The tests of ``dv/top/tests_stale_code.mk`` are listed in the following
+table. They check block ends that a stale BTB entry names (Gazipur-IFU
+Microarchitecture, section 7) and landing pads off a 4-byte boundary.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - Test
+     - Program
+     - Check
+   * - ``top_lpad_misaligned_1``, ``_2``
+     - ``lpad_misaligned``
+     - every pass jumps through x12 to an ``lpad`` two bytes past a 4-byte
+       boundary, which the ISA simulator faults as a software check. Once
+       the jump is predicted taken, the block must be held until the jump
+       resolves and released as the exception micro-op with ``exc_tval`` 2
+       (``lpad_fault_matched``, ``lpad_missing_released``,
+       ``lpad_present``). The second run resolves within 3 cycles and
+       commits 150 to 200 cycles after delivery
+   * - ``top_stale_end_smc_1``, ``_2``
+     - ``stale_end_smc``
+     - the BTB keeps a taken ``c.j`` at offset 0 of a line from the old
+       code, and after stores and ``fence.i`` the new code's ``addiw``
+       crosses into that line, so the stale slot lies inside a 32-bit
+       instruction and must be corrected (``fence_i``, ``snoop_store``,
+       ``btb_hit``, ``line_cross``). The ``addiw`` is the only crossing
+       instruction of the program, so ``line_cross`` shows that the new
+       code ran. No cover point shows the correction itself, and these runs
+       use the bench of ``dv/top/tb_gz_ifu_weak.f``, whose correction probe
+       prints the corrections it counted. The second run keeps the back
+       end always ready and commits within 8 cycles
+   * - ``top_stale_end_spaces_1``, ``_2``
+     - ``stale_end_spaces``
+     - two address spaces under Sv39 (ASIDs 1 and 2) map one line to
+       different code. The BTB learns a 4-byte conditional at halfword 26
+       in the first space, where the second holds a ``c.bnez`` that is never
+       taken. After a ``satp`` switch without ``sfence.vma`` a block of the
+       second space therefore ends not taken at the ``c.bnez`` with a length
+       of 4, and must be corrected so that the ``c.addi`` behind it is still
+       delivered. The runs use the bench of ``dv/top/tb_gz_ifu_pred.f``,
+       whose block probe must see at least one block of the second space
+       that ends there with its next block at the stale fall-through
+       (``block_end_checked``, ``satp_write``, ``walk_sv39``,
+       ``btb_hit``). The micro-op cache write check is off, as both spaces
+       use one virtual address. The second run keeps the back end always
+       ready
+
+5.7 Trap order and removed jumps
+--------------------------------
+
+The tests of ``dv/top/tests_trap_order.mk`` are listed in the following
+table. They run the back-end modes ``+trap_order`` and ``+removed_jump``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - Test
+     - Program
+     - Check
+   * - ``top_trap_order_taint_1``, ``_2``
+     - ``trap_order_taint``
+     - each of 16 U-mode ``ecall`` instructions is taken first as an
+       exception at the younger micro-op behind it and, 1 to 7 cycles
+       later, as an interrupt at the ``ecall``, both into the M handler.
+       The older interrupt decides the path, so the handler must start with
+       the taint map at the ``ecall`` plus the registers of ``gztaintarg``,
+       and its fences must match the reference model
+       (``trap_older_after_younger``, ``trap_order_handler_checked``,
+       ``trap_arg_taint_m``, ``fence_noalloc_m``). Every round must reach
+       the case. The second run keeps the back end always ready and
+       commits and resolves within 4 cycles
+   * - ``top_trap_order_fence_1``, ``_2``
+     - ``trap_order_fence``
+     - the same order into a handler whose first micro-op is the
+       serializing fence of M before a load through ``a0``
+       (``fence_serial_m``), the first with a slow back end, the second
+       with commits and resolutions within 2 cycles
+   * - ``top_removed_jump_1`` to ``_3``
+     - ``removed_jump``
+     - the first instance of an indirect jump in each of 48 passes is
+       resolved as a mispredict to a target that no commit reaches, kept
+       uncommitted, and removed by an interrupt (``survive`` 0) 0 to 15
+       cycles after it is the oldest micro-op held. The handler is one
+       ``mret``, which returns to the jump. Only committed jumps train, so
+       no later instance may be predicted to that target
+       (``jump_removed_by_trap``, ``removal_handler_matched``,
+       ``jump_after_removal_checked``). The second run uses a fast back end
+       and the third slow resolutions
+
+The reference trace of the ISA simulator holds no interrupt, so in the
+trap-order tests the older trap is the U-mode ``ecall`` itself, presented
+as a ``TrapInterrupt`` at the ``ecall``. A real interrupt at an older
+position after a younger trap is run only in the next-PC bench
+(``nextpc_older_after_trap``).
 
 6 Cover Points
 ==============
@@ -1532,9 +1668,11 @@ The following are not checked by the top-level tests yet:
   shows. ``top_kill_stress_5`` and ``top_kill_stress_9`` run the seeds that
   send it, with the covers of the other kill tests only;
 - a decode correction from a passed copy, which ``top_lap_passed_correction``
-  requires and does not reach, and a passed window at the fetch unit that
-  holds the FTQ head, which no top-level run reaches
-  (``ftq_head_held_for_copy``).
+  requires and does not reach (``correction_names_passed_block``,
+  ``correction_from_passed_copy``);
+- a partial kill that names a block the micro-op cache delivered while the
+  aligner holds a carry, which no top-level test reaches. The aligner bench
+  covers it (gz_align, section 5).
 
 12 Coverage
 ===========
@@ -1575,7 +1713,8 @@ whose name it cannot read, fails the target. Points that no listed test can
 reach are waived in ``dv/coverage/cover_waivers.txt``, one line and a reason
 each. A waived point is still printed with its count.
 
-The waived points are listed in the following table.
+The waived points other than those of the cases that no program reaches
+(Known Issues, section 1.4) are listed in the following table.
 
 .. csv-table::
    :header: Cover point, Reason
@@ -1586,6 +1725,11 @@ The waived points are listed in the following table.
    "``correction_pair_older_second``", "counted by the probe of ``tb_gz_ifu_weak.f``, which is not built for coverage, and not reached by ``top_weak_corr_pair_1`` (known issue)"
    "``ret_after_rvc_call``, ``ret_after_repair_checked``", "need ``ret_check``, which only the known-issue tests ``top_weak_rvc_return`` and ``top_weak_ras_repair`` set, on a testbench not built for coverage"
    "``wrong_path_over_fill_buffer``", "reached in the simulator by ``top_gadget_serial`` and ``top_fill_wrong_path``; the Verilator runs of the gadget tests draw other random timing and miss it, and the fill testbench is not built for coverage"
+   "``block_end_checked``", "checked by ``top_pred_dr6_second_not_taken`` and the stale-end tests of section 5.6 on the prediction probe bench, which is not built for coverage"
+   "``ret_empty_cold``", "every return on an empty stack is held and delivered predicted taken to its own address, so no program delivers one cold"
+   "``flushed_no_foreign``", "hit only by ``top_pred_domain_switch``; the waiver was made while that test failed in the coverage build (section 12.3)"
+   "``trap_older_after_younger``, ``trap_order_handler_checked``", "need ``+trap_order``, which only the trap-order tests of section 5.7 set, and these are not in the coverage list"
+   "``jump_removed_by_trap``, ``jump_after_removal_checked``, ``removal_handler_matched``", "need ``+removed_jump``, which only the removed-jump tests of section 5.7 set, and these are not in the coverage list"
 
 The probes of ``dv/top/tb_gz_ifu_weak.f`` and ``dv/top/tb_gz_ifu_fill.f``
 are not built for coverage, so ``icache_install``,
@@ -1620,10 +1764,11 @@ model and are counted as missed: a ``case`` arm of gz_dec_pkg and the
 12.3 Results
 ------------
 
-The figures of ``make coverage`` on the final design of this round, with the
-named exclusions of section 12.2, are listed in the following table. They
-were taken by ``make coverage`` in a clean build folder, not by a whole
-``.ci/run``.
+The figures of ``make coverage``, with the named exclusions of section 12.2,
+are listed in the following table. They were taken by ``make coverage`` in a
+clean build folder, not by a whole ``.ci/run``, on the RTL before the
+training rule of domains (gz_nextpc, section 7) and the block-end checks of
+this round, and have not been taken again on the final RTL.
 
 .. csv-table::
    :header: Figure, Target, Measured
@@ -1633,13 +1778,15 @@ were taken by ``make coverage`` in a clean build folder, not by a whole
    "``coverage_branch``", "90%", "97.9% (2,094 of 2,140)"
    "``cover_points_hit``", "every point not waived", "107 of 107, 14 waived"
 
-That run passed 88 of the 89 listed tests, and ``top_pred_domain_switch``
-failed as the known issue that the known-issues list gives: in the Verilator
-build 36 BTB lookups after a flushing domain switch match an entry of
-another domain, which no simulator run with seeds 1 to 7 shows. Its point
-``flushed_no_foreign`` is waived for that reason, and the points of the
-cases that no program reaches (Known Issues, section 1.4) are waived with
-theirs. In an earlier round the run passed all 85 listed tests and missed
+That run passed 88 of the 89 listed tests. ``top_pred_domain_switch``
+failed there: in the Verilator build 36 BTB lookups after a flushing domain
+switch matched an entry of another domain, written by blocks of the old
+domain that trained after the flush. Such blocks now write no
+domain-tagged entry, and the test passes in the simulator and in the
+coverage build and is off ``dv/known_failing.list``. Its point
+``flushed_no_foreign`` is still waived with the reason of that failure. The
+points of the cases that no program reaches (Known Issues, section 1.4) are
+waived with theirs. In an earlier round the run passed all 85 listed tests and missed
 ``pair_split_at_block``,
 which the fused-call training at the ``jalr`` no longer gives in the random
 programs, and it found two waived points of the prediction probe bench hit.
