@@ -725,14 +725,15 @@ cache column checks. The findings are listed in the following table.
        so no copy lags by a whole lap (Gazipur-IFU Microarchitecture,
        section 4.1)
      - ``top_lap_held_copy``, ``top_lap_cross_hold``,
-       ``top_lap_passed_correction``, ``top_reuse_passed_copy``,
-       ``align_passed_index_reuse``, ``nextpc_lap_hold``, the FTQ lap
-       checks of the nextpc bench, and ``a_copy_within_lap`` and
-       ``tb_gz_lap_probe`` in every top-level test. The lap bound leaves
-       only a correction picked in the cycle the head passes its block,
-       which ``top_lap_passed_correction`` requires by the laps and does not
-       reach. No top-level run holds a passed copy at the fetch unit
-       (``ftq_head_held_for_copy``, Known Issues, section 1.4)
+       ``top_lap_extra_window``, ``top_lap_extra_window_2`` (the FTQ head
+       held for a passed window at the fetch unit),
+       ``top_lap_fused_corrections``, ``top_lap_passed_correction``,
+       ``top_reuse_passed_copy``, ``align_passed_index_reuse``,
+       ``nextpc_lap_hold``, the FTQ lap checks of the nextpc bench, and
+       ``a_copy_within_lap`` and ``tb_gz_lap_probe`` in every top-level
+       test. The lap bound leaves only a correction picked in the cycle the
+       head passes its block, which ``top_lap_passed_correction`` requires
+       by the laps and does not reach (Known Issues, section 1.4)
    * - CR-26
      - Open corners of the empty-stack cut: a stale 4-byte slot over a
        2-byte return, a rewind held by a cut and a new rewind, a cut in the
