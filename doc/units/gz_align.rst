@@ -479,9 +479,10 @@ start walk and the kill compares.
 
 At the slow corner of ASAP7 with the block constraints and a 2,500 ps
 clock, the unit misses the clock in synthesis at some seeds.
-``make synth-spread-gz_align`` on this round's RTL, with the block-end
-checks of section 3.3, gave a worst slack of -36.5 to +32.5 ps over seeds 0
-to 2, against -121 to -29 ps on the RTL before this round's changes. The
+``make synth-spread-gz_align`` on the RTL of commit 590eb16, with the
+carry rule of section 3.5 and the block-end checks of section 3.3, gave a
+worst slack of -71.3 to -40.1 ps over seeds 0 to 2, with a layout estimate
+of 0 to +3 ps. The
 worst slack of synthesis is taken before the layout buffers the wide nets,
 so the timing of the unit is judged from its layout, which the Gazipur-IFU
 Implementation document gives (section 6.4) together with the units not yet
