@@ -8,6 +8,10 @@
 // through a0. With TAINT_TRAP_ARGS set, every ecall from U into M taints a0
 // to a7, so that addi carries taint and the load gets the no-allocate fence
 // of M. The back end takes these ecalls with +trap_order.
+//
+// With GZ_LOAD_FIRST defined (trap_order_fence.S) the fences are serializing
+// and the handler starts with ld x7, 0(a0), so its first micro-op must be
+// the serializing fence of that load.
 
 #include "gz_test.h"
 
@@ -19,8 +23,13 @@
         .text
         .globl  main
 main:
+#ifdef GZ_LOAD_FIRST
+        // fences serializing in U and M, trap arguments tainted
+        li      t0, 0x00010122
+#else
         // fences no-allocate in U and M, trap arguments tainted
         li      t0, 0x00010111
+#endif
         GZ_POLICY_WRITE GZ_POLICY, t0
         la      t0, gz_order_handler
         csrw    mtvec, t0
@@ -36,11 +45,19 @@ main:
 
         .balign 64
 gz_order_handler:
+#ifdef GZ_LOAD_FIRST
+        ld      x7, 0(a0)
+        addi    x5, a0, 1
+        li      t1, 2
+        beq     a7, t1, gz_order_done
+        add     s5, s5, x7
+#else
         addi    x5, a0, 1
         li      t2, 2
         beq     a7, t2, gz_order_done
         ld      t1, 0(a0)
         add     s5, s5, t1
+#endif
         csrr    t0, mepc
         addi    t0, t0, 4
         csrw    mepc, t0
