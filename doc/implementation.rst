@@ -198,12 +198,12 @@ buffers that the layout adds, is met with 30 ps to spare.
 5 Synthesis results
 ===================
 
-Five units whose RTL this round does not change (gz_dec, gz_ifetch, gz_ras,
+Eight units (gz_dec, gz_guard, gz_ifetch, gz_merge, gz_ras, gz_taint,
 gz_tage and gz_uq) and the whole design were built with ``rst_ni`` timed,
 with the figures of section 5.7. The other units (gz_align, gz_btb,
-gz_guard, gz_merge, gz_nextpc, gz_taint and gz_uopc) were not yet built on
-this round's RTL or with ``rst_ni`` timed, and sections 5.1 to 5.6 give
-their latest figures, each with the commit that it was measured on.
+gz_nextpc and gz_uopc) were not yet built on this round's RTL or with
+``rst_ni`` timed, and sections 5.1 to 5.6 give their latest figures, each
+with the commit that it was measured on.
 
 5.1 Product size
 ----------------
@@ -780,14 +780,16 @@ the whole design on the current RTL are those of section 5.7.
 --------------------------------------------
 
 gz_dec, gz_ifetch, gz_ras, gz_tage and gz_uq, whose RTL this round does
-not change, were built on the RTL of commit da6f2a6 with the constraints of commit 218f357, in which ``rst_ni`` is timed
-as an input, each with three threads (``GATESYN_THREADS=3``). The product
-size is built by ``make synth-NAME``, and the reduced size of the units that
-are laid out reduced by ``make SIZE=reduced synth-NAME``. The whole design
-was built by ``make synth-gz_ifu`` on the same commit. Its RTL is not yet
-the final RTL of this round, so that row is a trial that will be repeated.
-The columns are as in section 5.1, and the figures are listed in the
-following table.
+not change, were built on the RTL of commit da6f2a6 with the constraints of
+commit 218f357, in which ``rst_ni`` is timed as an input, each with three
+threads (``GATESYN_THREADS=3``). gz_guard, gz_merge and gz_taint, whose RTL
+is final, were built on commit 93f368d with two threads. The product size
+is built by ``make synth-NAME``, and the reduced size of the units that are
+laid out reduced by ``make SIZE=reduced synth-NAME``. The whole design was
+built by ``make synth-gz_ifu`` on commit da6f2a6. Its RTL is not yet the
+final RTL of this round, so that row is a trial that will be repeated. The
+columns are as in section 5.1, and the figures are listed in the following
+table.
 
 .. list-table::
    :header-rows: 1
@@ -853,6 +855,56 @@ following table.
      - +376.0
      - +239
      - met
+   * - gz_guard
+     - product
+     - 26,523
+     - 5,736
+     - 0
+     - 3,869
+     - 0
+     - +205.5
+     - +106
+     - met
+   * - gz_merge
+     - product
+     - 64,928
+     - 8,829
+     - 0
+     - 8,944
+     - 0
+     - -45.7
+     - -92
+     - missed
+   * - gz_merge
+     - reduced
+     - 64,928
+     - 8,829
+     - 0
+     - 8,944
+     - 0
+     - -45.7
+     - -92
+     - missed
+   * - gz_taint
+     - product
+     - 95,298
+     - 11,032
+     - 0
+     - 12,303
+     - 0
+     - +56.4
+     - +96
+     - met
+   * - gz_taint
+     - reduced
+     - 95,298
+     - 11,032
+     - 0
+     - 12,303
+     - 0
+     - +56.4
+     - +96
+     - met
    * - gz_ifetch
      - product
      - 284,111
@@ -901,6 +953,11 @@ Depth is in cells.
      - ``uop_q[509]``
      - 19
      - -35.7
+   * - gz_merge
+     - ``ftq_head_i[2]`` (input)
+     - ``dec_bundle_ready_o`` (output)
+     - 15
+     - -45.7
    * - gz_ifetch, product
      - ``uopc_next_line_i[3]`` (input)
      - ``uopc_next_hit_o`` (output)
@@ -932,6 +989,13 @@ but the layout estimate of gz_ifu (-31 ps) is set by the path from
 ``rst_ni`` to ``snoop_ready_o``, from an input to an output through the
 buffers that the estimate adds to the reset net of the whole design. gz_tage
 gives the figures of its build on commit 1337a71 again.
+
+gz_merge misses the clock on the copy test of the decoded lanes, which
+starts from ``ftq_head_i`` and ends at ``dec_bundle_ready_o``, a path from
+an input to an output that the port budgets allow 500 ps. Its next three
+paths (-26.9 to -10.4 ps) run from the same input to bits of ``build_o``.
+gz_merge and gz_taint use no field that the reduced configuration changes,
+so their netlists at both sizes are the same, byte for byte.
 
 6 Layout
 ========
@@ -1000,9 +1064,10 @@ every unit file list are clean, and the 105 unit tests of gz_btb, gz_ifetch,
 gz_nextpc, gz_tage, gz_taint, gz_uopc and gz_uq pass in the simulator on
 commit 73935e8 (gz_btb) and a8b8827 (the others), the last commit that
 changed their configuration. The cells of each unit at both sizes are listed
-in the following table. The figures of gz_dec, gz_ifetch, gz_ras, gz_tage
-and gz_uq are those of section 5.7, that of gz_btb at the product size is
-that of section 5.5, and the others are those of section 5.1.
+in the following table. The figures of gz_dec, gz_guard, gz_ifetch,
+gz_merge, gz_ras, gz_taint, gz_tage and gz_uq are those of section 5.7,
+that of gz_btb at the product size is that of section 5.5, and the others
+are those of section 5.1.
 
 .. list-table::
    :header-rows: 1
@@ -1017,7 +1082,7 @@ that of section 5.5, and the others are those of section 5.1.
      - not built
      - product
    * - gz_guard
-     - 26,440
+     - 26,523
      - not built
      - product
    * - gz_align
@@ -1037,16 +1102,16 @@ that of section 5.5, and the others are those of section 5.1.
      - 37,767
      - reduced
    * - gz_merge
-     - 62,182
-     - 62,182
+     - 64,928
+     - 64,928
      - reduced
    * - gz_uq
      - 89,430
      - 49,058
      - reduced
    * - gz_taint
-     - 97,568
-     - 97,568
+     - 95,298
+     - 95,298
      - reduced
    * - gz_nextpc
      - 111,275
@@ -1153,7 +1218,9 @@ gz_dec, gz_ifetch, gz_ras, gz_tage and gz_uq were laid out on the netlists
 of section 5.7 (RTL of commit da6f2a6, constraints of commit 218f357) by
 ``make pnr-NAME PNR_CORES=3`` at the size given, at most two at once and
 gz_ifetch alone, on the shared 8-core machine under a load of 20 to 80.
-Their reports were made by the scripts of commit a5c5a4d, and their figures
+Their reports were made by the scripts of commit a5c5a4d. gz_guard,
+gz_merge and gz_taint were laid out in the same way on the netlists of
+section 5.7 built on commit 93f368d, under a load of 3 to 6. The figures
 are listed in the following table. Slack is in ps, recovery and removal are
 the worst of both corners, cells are counted after layout (with buffers, tie
 and tap cells), and the flow time is that of the flow before the corner
@@ -1189,6 +1256,19 @@ report.
      - 0
      - met
      - 75 s
+   * - gz_guard
+     - product
+     - 43,668
+     - 39.7 %
+     - +357.4
+     - +433.8
+     - +31.3
+     - +39.9
+     - +1,429.0
+     - +67.3
+     - 0
+     - met
+     - 85 s
    * - gz_ras
      - product
      - 34,387
@@ -1228,6 +1308,32 @@ report.
      - 0
      - met
      - 11 min 3 s
+   * - gz_merge
+     - reduced
+     - 97,357
+     - 38.1 %
+     - -16.2
+     - +241.7
+     - +44.3
+     - +35.4
+     - +1,474.0
+     - +69.5
+     - 0
+     - missed
+     - 187 s
+   * - gz_taint
+     - reduced
+     - 133,517
+     - 37.0 %
+     - +364.6
+     - +435.9
+     - +72.0
+     - +35.3
+     - +923.5
+     - +91.3
+     - 0
+     - met
+     - 190 s
    * - gz_ifetch
      - reduced
      - 335,797
@@ -1243,9 +1349,14 @@ report.
      - 15 min 32 s
 
 Every one of these layouts routes every net with no router violation, and
-its timing is taken from extracted parasitics. gz_dec, gz_tage and gz_uq
-meet every check at both corners, with the smallest setup margin in gz_tage,
-+49.2 ps at WC from ``btb_rsp_i[543]`` to ``rsp_o[305]`` (14 cells). gz_ras
+its timing is taken from extracted parasitics. gz_dec, gz_guard, gz_taint,
+gz_tage and gz_uq meet every check at both corners, with the smallest setup
+margin in gz_tage, +49.2 ps at WC from ``btb_rsp_i[543]`` to ``rsp_o[305]``
+(14 cells). gz_merge misses setup at WC by 16.2 ps from ``ftq_head_i[1]`` to
+``dec_bundle_ready_o`` (19 cells), the path from an input to an output of
+section 5.7, and its next four paths at WC, from ``ftq_head_i`` to bits of
+``build_o``, miss by 10.7 to 2.6 ps. It meets setup at BC by 241.7 ps on
+the same path. gz_ras
 misses setup at WC by 4.9 ps from ``repair_top_i[2]`` to ``value_o[61]`` (16
 cells), a path from an input to an output that the port budgets allow 500
 ps, so its target fails. gz_ifetch misses setup at both corners, by 551.5 ps
@@ -1265,7 +1376,10 @@ CSR response registers, whose hold at BC is met by 110.8 ps. In gz_ifetch,
 ``rst_ni`` is data to ``snoop_ready_o``, ``copy_valid_o``, the RAM requests
 and the registers of the I-cache tags, and the worst of these paths meets
 setup by 19.8 ps at WC, into ``u_tags.read_next_tag_o[154]`` (33 cells). Its
-recovery checks, at 572.0 ps, lie behind a reset path of 32 cells.
+recovery checks, at 572.0 ps, lie behind a reset path of 32 cells. In
+gz_guard and gz_taint, ``rst_ni`` is data to ``bundle_ready_o``, which meets
+setup by 411.3 ps and 376.0 ps at WC, and in gz_merge to ``order_ready_o``
+and ``dec_bundle_ready_o``, which meet it by 142.3 ps and 387.2 ps.
 
 The other units were laid out before ``rst_ni`` was timed, on the RTL
 before this round's design changes were merged (gz_uopc on commit 702e123),
@@ -1289,17 +1403,6 @@ removal, which were not reported then.
      - DRC
      - Result
      - Flow time
-   * - gz_guard
-     - product
-     - 45,091
-     - 41.8 %
-     - +350.5
-     - +429.6
-     - +36.3
-     - +40.3
-     - 0
-     - met
-     - 7 min 24 s
    * - gz_align
      - product
      - 34,484
@@ -1333,28 +1436,6 @@ removal, which were not reported then.
      - 0
      - met
      - 7 min 51 s
-   * - gz_merge
-     - reduced
-     - 95,338
-     - 38.6 %
-     - +62.2
-     - +283.1
-     - +32.6
-     - +33.1
-     - 0
-     - met
-     - 10 min 47 s
-   * - gz_taint
-     - reduced
-     - 134,969
-     - 36.7 %
-     - +349.0
-     - +424.4
-     - +50.6
-     - +35.8
-     - 0
-     - met
-     - 4 min 44 s
    * - gz_nextpc
      - reduced
      - 114,533
@@ -1389,12 +1470,10 @@ removal, which were not reported then.
      - laid out by its units
      - not run
 
-Every one of those layouts that finished routes every net. gz_guard,
-gz_align, gz_btb, gz_merge, gz_nextpc and gz_taint meet setup and hold at
-both corners with no router violation. The smallest setup margin among them
-is that of gz_align, +58.3 ps at WC from ``ftq_head_i[0]`` to
-``dec_group_o[961]`` (12 cells), followed by gz_merge, +62.2 ps from
-``dec_bundle_i[704]`` to ``dec_bundle_ready_o`` (14 cells). gz_nextpc,
+Every one of those layouts that finished routes every net. gz_align, gz_btb
+and gz_nextpc meet setup and hold at both corners with no router violation.
+The smallest setup margin among them is that of gz_align, +58.3 ps at WC
+from ``ftq_head_i[0]`` to ``dec_group_o[961]`` (12 cells). gz_nextpc,
 which misses the clock in synthesis, meets it after layout by 78.3 ps, from
 ``dec_corr_i[143]`` into ``u_ftq.restart_meta_q[21]`` (43 cells).
 
@@ -1501,11 +1580,13 @@ the target. The latest results are listed in the following table. gz_dec,
 gz_ifetch, gz_ras, gz_tage and gz_uq were proved on the RTL of commit
 da6f2a6, on the netlists of section 5.7 and the layouts of section 6.4,
 with the default budget of 3,600 s and three threads (gz_dec, gz_tage and
-gz_ifetch) or two (gz_ras and gz_uq). gz_align, gz_btb, gz_guard, gz_merge,
-gz_nextpc and gz_taint were proved with ``EQ_BUDGET=1800`` and four threads
-on the RTL before this round's design changes were merged, and gz_uopc on
-commit 702e123 (section 7.1). None of these seven is yet proved on this
-round's RTL.
+gz_ifetch) or two (gz_ras and gz_uq). gz_guard, gz_merge and gz_taint were
+proved on commit 93f368d, on the netlists of section 5.7 and the layouts of
+section 6.4, with the default budget and three threads
+(``EQ_THREADS=3``). gz_align, gz_btb and gz_nextpc were proved with
+``EQ_BUDGET=1800`` and four threads on the RTL before this round's design
+changes were merged, and gz_uopc on commit 702e123 (section 7.1). None of
+these four is yet proved on this round's RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1521,8 +1602,8 @@ round's RTL.
      - equivalent, 3 s
    * - gz_guard
      - product
-     - equivalent, 73 s
-     - equivalent, 9 s
+     - equivalent, 11 s
+     - equivalent, 3 s
    * - gz_align
      - product
      - equivalent, 116 s
@@ -1541,16 +1622,16 @@ round's RTL.
      - equivalent, 11 s
    * - gz_merge
      - reduced
-     - equivalent, 92 s
-     - equivalent, 7 s
+     - equivalent, 20 s
+     - equivalent, 3 s
    * - gz_uq
      - reduced
      - equivalent, 234 s
      - equivalent, 11 s
    * - gz_taint
      - reduced
-     - equivalent, 22 s
-     - equivalent, 5 s
+     - equivalent, 18 s
+     - equivalent, 6 s
    * - gz_nextpc
      - reduced
      - equivalent, 45 s
@@ -1615,11 +1696,9 @@ gate-level run has yet been made on this round's RTL.
 
 The following steps were not run, and no figure above rests on them.
 
-- Synthesis, layout and proofs of gz_align, gz_btb, gz_guard, gz_merge,
-  gz_nextpc, gz_taint and gz_uopc on this round's RTL and with ``rst_ni``
-  timed. The RTL of gz_align, gz_btb, gz_guard, gz_nextpc and gz_uopc is
-  still being changed in this round, and gz_merge and gz_taint are left for
-  the same run.
+- Synthesis, layout and proofs of gz_align, gz_btb, gz_nextpc and gz_uopc
+  on this round's RTL and with ``rst_ni`` timed, because their RTL is still
+  being changed in this round.
 - ``make gatesim`` on this round's RTL.
 - A second layout of gz_uopc to clear its router violation.
 - A layout of gz_ifu. The whole design is laid out by its units, and its
