@@ -31,6 +31,8 @@ module gz_nextpc_train
     /* verilator lint_on UNUSEDSIGNAL */
     input  gz_end_src_e                 src_i,
     input  logic                        cut_i,
+    input  gz_domain_t                  domain_i,
+    input  logic                        flush_i,
     input  logic          [Records-1:0] record_used_i,
     input  gz_record_t    [Records-1:0] records_i,
 
@@ -54,15 +56,35 @@ module gz_nextpc_train
   // Outcome at the block end
   // ===========================================================================
 
-  logic       end_record;
-  logic       ind_record;
+  logic                       end_record;
+  logic                       ind_record;
   // only the kind, direction and target of these records are used
   /* verilator lint_off UNUSEDSIGNAL */
-  gz_record_t last;
-  gz_record_t ind;
+  gz_record_t                 last;
+  gz_record_t                 ind;
   /* verilator lint_on UNUSEDSIGNAL */
-  gz_vaddr_t  line_next;
-  gz_vaddr_t  end_pc;
+  gz_vaddr_t                  line_next;
+  gz_vaddr_t                  end_pc;
+
+  // A block cut by a redirect can still hold the records of wrong-path
+  // branches behind its end, which train nothing. When the redirect did not
+  // survive, the instruction at the end offset was removed as well, so its
+  // record trains nothing either, whatever it resolved before the cut.
+  logic       [  Records-1:0] record_kept;
+  logic       [CondSlots-1:0] slot_kept;
+
+  always_comb begin
+    for (int index = 0; index < Records; index++) begin
+      record_kept[index] = record_used_i[index] &&
+          (records_i[index].offset < block_i.end_offset ||
+           (records_i[index].offset == block_i.end_offset && !cut_i));
+    end
+    for (int index = 0; index < CondSlots; index++) begin
+      slot_kept[index] = pred_i.cond[index].valid &&
+          (pred_i.cond[index].offset < block_i.end_offset ||
+           (pred_i.cond[index].offset == block_i.end_offset && !cut_i));
+    end
+  end
 
   always_comb begin
     end_record = 1'b0;
@@ -70,17 +92,14 @@ module gz_nextpc_train
     ind_record = 1'b0;
     ind        = '0;
     for (int index = 0; index < Records; index++) begin
-      if (record_used_i[index] && records_i[index].offset == block_i.end_offset &&
+      if (record_kept[index] && records_i[index].offset == block_i.end_offset &&
           records_i[index].mispredict) begin
         end_record = 1'b1;
         last       = records_i[index];
       end
     end
-    // A block cut by a redirect can still hold the records of wrong-path
-    // branches behind its end, which train nothing.
     for (int index = Records - 1; index >= 0; index--) begin
-      if (record_used_i[index] && records_i[index].kind inside {CfiInd, CfiIndCall} &&
-          records_i[index].offset <= block_i.end_offset) begin
+      if (record_kept[index] && records_i[index].kind inside {CfiInd, CfiIndCall}) begin
         ind_record = 1'b1;
         ind        = records_i[index];
       end
@@ -111,6 +130,26 @@ module gz_nextpc_train
 
   assign end_room    = block_i.end_offset < HalfOffW'(LineHalfs - 2);
   assign jalr_offset = block_i.end_offset + HalfOffW'(2);
+
+  // ===========================================================================
+  // Domain
+  // ===========================================================================
+
+  // A block predicted in a domain that is no longer current writes no BTB,
+  // indirect or micro-BTB entry. Blocks older than a domain switch can still
+  // reach the head after the flush of that switch, and their writes would
+  // otherwise leave entries of the old domain behind it. A write that already
+  // waits for its port is kept across a switch, as the handshake requires,
+  // except in a flush cycle, where it is withdrawn and the flush stands for it.
+  logic own_domain;
+  logic btb_held_q;
+  logic ind_held_q;
+  logic btb_keep;
+  logic ind_keep;
+
+  assign own_domain = meta_i.domain == domain_i;
+  assign btb_keep   = own_domain || (btb_held_q && !flush_i);
+  assign ind_keep   = own_domain || (ind_held_q && !flush_i);
 
   // ===========================================================================
   // BTB write
@@ -155,6 +194,7 @@ module gz_nextpc_train
         default:            btb_need = 1'b0;
       endcase
     end
+    if (!btb_keep) btb_need = 1'b0;
   end
 
   // ===========================================================================
@@ -170,10 +210,20 @@ module gz_nextpc_train
   logic fire;
 
   assign btb_wait = btb_need && !btb_sent_q;
-  assign ind_wait = ind_record && !ind_sent_q;
+  assign ind_wait = ind_record && ind_keep && !ind_sent_q;
   assign ready_o  = (!btb_wait || btb_train_ready_i) && (!ind_wait || ind_train_ready_i) &&
       tage_train_ready_i;
   assign fire = pending_i && ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      btb_held_q <= 1'b0;
+      ind_held_q <= 1'b0;
+    end else begin
+      btb_held_q <= btb_train_o.valid && !btb_train_ready_i;
+      ind_held_q <= ind_train_o.valid && !ind_train_ready_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -256,8 +306,7 @@ module gz_nextpc_train
         tage_train_o.slot_mispredict[index] = 1'b1;
       end
       for (int record = 0; record < Records; record++) begin
-        if (pred_i.cond[index].valid && pred_i.cond[index].offset <= block_i.end_offset &&
-            record_used_i[record] && records_i[record].kind == CfiCond &&
+        if (slot_kept[index] && record_kept[record] && records_i[record].kind == CfiCond &&
             records_i[record].offset == pred_i.cond[index].offset) begin
           tage_train_o.slot_valid[index]      = 1'b1;
           tage_train_o.slot_taken[index]      = records_i[record].taken;
@@ -283,7 +332,7 @@ module gz_nextpc_train
       pred_i.cond[1].offset == block_i.end_offset;
 
   always_comb begin
-    ubtb_write_o = fire && !cut_i && src_i != EndTrap &&
+    ubtb_write_o = fire && !cut_i && src_i != EndTrap && own_domain &&
         (pred_i.overridden || (pred_i.kept && src_i != EndPredicted)) &&
         (block_i.taken || second_stop || block_i.end_offset == HalfOffW'(LineHalfs - 1)) &&
         !(block_i.cfi == CfiRet && pred_i.ras_underflow && src_i == EndPredicted);
@@ -314,16 +363,18 @@ module gz_nextpc_train
 `ifndef SYNTHESIS
   a_btb_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   btb_train_o.valid && !btb_train_ready_i |=> btb_train_o.valid && $stable(
+                   btb_train_o.valid && !btb_train_ready_i |=> (flush_i && !own_domain) ||
+                   (btb_train_o.valid && $stable(
       btb_train_o
-  ))
+  )))
   else $error("gz_nextpc_train: BTB write withdrawn before it was taken");
 
   a_ind_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ind_train_o.valid && !ind_train_ready_i |=> ind_train_o.valid && $stable(
+                   ind_train_o.valid && !ind_train_ready_i |=> (flush_i && !own_domain) ||
+                   (ind_train_o.valid && $stable(
       ind_train_o
-  ))
+  )))
   else $error("gz_nextpc_train: indirect write withdrawn before it was taken");
 `endif
 
