@@ -5,9 +5,9 @@ Gazipur-IFU Design Review
 1 Method
 ========
 
-The plan was reviewed against the requirements by reviewers who had no part
-in it. They worked concrete cases through it, recomputed its budgets, and
-reported only faults that they could show with a failing case. A second review
+The plan was reviewed against the requirements independently of its
+design. Concrete cases were worked through it, its budgets were recomputed,
+and only faults that a failing case shows were reported. A second review
 of the plan added six cases. Every fault is listed below with the change it
 caused and the test that covers it. A test named here is in the ``make test``
 list unless the row says otherwise.
@@ -173,7 +173,7 @@ for the plan.
 4 Review of the First Build
 ===========================
 
-The built RTL was reviewed against the specification after the first landing.
+The first build of the RTL was reviewed against the specification.
 The findings are listed in the following table.
 
 .. list-table::
@@ -274,10 +274,10 @@ The findings are listed in the following table.
        block, and the aligner cut the windows behind it and lost a micro-op
      - high
      - A kill drops every covered window in place, a covered window ahead of
-       a kept one goes on as ``carry_only`` for its carry, and the aligner
-       holds a group that mixes passed and younger lanes; the micro-op cache
-       holds the last micro-op of such a block until its decoded copy is
-       dropped
+       a kept one goes on for its carry only (removed by CR-29), and the
+       aligner holds a group that mixes passed and younger lanes; the
+       micro-op cache holds the last micro-op of such a block until its
+       decoded copy is dropped
      - ``align_passed_blocks``, ``align_passed_blocks_stall``,
        ``uopc_dual_commit``, ``top_uopc_ipc_fused_1``,
        ``top_uopc_ipc_fused_2``
@@ -397,8 +397,8 @@ are listed in the following table.
        correction one cycle after a younger micro-op cache correction was
        dropped
      - medium
-     - Assertion ``a_no_kill_past_taint`` at the top level and in the taint
-       bench, and the correction register of gz_nextpc takes an older
+     - Assertion ``a_no_kill_past_taint`` at the top level, a check of the
+       same rule in the taint bench, and the correction register of gz_nextpc takes an older
        correction while a younger one is acted on
      - ``top_kill_past_taint_*``, ``top_kill_stress_*``,
        ``nextpc_corr_pair``
@@ -616,11 +616,11 @@ listed in the following table.
      - ``taint_mistaint_x0``, ``top_mistaint_x0``,
        ``top_mistaint_x0_interrupt``
 
-9 Code Review after the Release-Blocker Round
-=============================================
+9 Code Review after the Replay, Cut and Page-Crossing Changes
+==============================================================
 
 The make ci run of the build after the replay, cut, page-crossing and layout
-round was read, with every throughput log and cycle account, the known-issues
+changes was read, with every throughput log and cycle account, the known-issues
 list, the taint ratio script, the fill buffer's user tracking, the return
 stack's repair and clear, the merge stage's intake and cut and the micro-op
 cache column checks. The findings are listed in the following table.
@@ -821,8 +821,8 @@ cache column checks. The findings are listed in the following table.
        ``uopc_merge_cut``, ``top_uopc_mispredict_latency``,
        ``top_mispredict_latency``
 
-10 Review of the Revised Plan after the Release-Blocker Round
-=============================================================
+10 Review of the Revised Plan after the Replay and Cut Changes
+==============================================================
 
 The changes above were checked against the requirements. The findings are
 listed in the following table.
@@ -883,10 +883,10 @@ listed in the following table.
        cycle below 8 on every kernel
      - every ``top_uopc_ipc_*`` test with a target
 
-11 Code Review after the Lap and Cut Round
-==========================================
+11 Code Review after the Lap and Cut Changes
+============================================
 
-The interface was read against the RTL of the lap and cut round with legal
+The interface was read against the RTL of the lap and cut changes with legal
 input sequences of the back end, the code and the address spaces, and the
 sign-off runs were read against the requirements. The findings are listed in
 the following table.
@@ -990,6 +990,6 @@ the following table.
        ``make timing-gz_ifu`` times the whole netlist at WC and BC, setup
        and hold, which covers the paths between units before layout. A
        negative setup or hold slack at any corner fails a layout. Every unit
-       is laid out and proved on the RTL of this round
+       is laid out and proved on the RTL with these changes
      - ``make pnr-NAME``, ``make timing-gz_ifu``, ``make equiv-NAME``
        (Implementation, sections 5 to 7)

@@ -210,7 +210,7 @@ The fields of ``gz_uop_t`` are listed in the following table.
      - the predicted next PC when ``pred_taken`` is set, zero otherwise
    * - ``taint``
      - 1
-     - taint of the micro-op's result, given at decode (section 4.6)
+     - taint of the micro-op's result, given at decode (section 4.8)
    * - ``exc_valid``
      - 1
      - the micro-op is an exception micro-op

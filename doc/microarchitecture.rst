@@ -401,8 +401,9 @@ keeps them.
   the entry is recorded as not taken, unless the corrected instruction is a
   direct jump or a return on an empty stack, which are corrected as usual. A
   block without a predicted branch runs to its line end and needs no check.
-- A call pushes the address after it, ``pc`` plus 2, 4 or 8 for a compressed
-  call, a 32-bit call and a fused ``auipc`` and ``jalr`` pair, whether it was
+- A call pushes the address after it, ``pc`` plus 2, 4, 6 or 8 for a
+  compressed call, a 32-bit call, a fused ``auipc`` and ``c.jalr`` pair and a
+  fused ``auipc`` and ``jalr`` pair, whether it was
   predicted, found by a decode correction or resolved by the back end. The
   return stack keeps its top-of-stack checkpoint and overwrite repair for
   each fetch block, so a wrong path that pops twice and pushes once leaves

@@ -536,6 +536,7 @@ the seen micro-op and ends the run.
      - every point in ``require`` is hit
 
 5 Tests
+=======
 
 The top-level tests are registered in ``dv/top/tests.mk``, with the
 prediction and micro-op cache tests in ``dv/top/tests_predict.mk`` and the
@@ -1121,8 +1122,8 @@ The probes they need are bound in every top-level test.
 gz_nextpc and the packets of gz_uopc, and no probe shows when the decode
 path drops its copy of a block, so the count is an estimate of the case.
 
-5.5 Release-blocker review cases
---------------------------------
+5.5 Replay and cut review cases
+-------------------------------
 
 The tests of ``dv/top/tests_release.mk`` are listed in the following table.
 Their checks live in ``gz_tb_review_pkg.sv`` and the probes of
@@ -1532,8 +1533,8 @@ written.
 The kernels of ``top_uopc_ipc_fused_1`` (``s024_a56``, 6.50) and
 ``top_uopc_ipc_fused_2`` (``s024_a60``, 6.75, and ``s032_a56``, 6.40) have
 bounds below 7.2 and are held to 95 per cent of them. The throughput figures
-of this table were measured with the single tests named, on the design of
-this plan's throughput window. The prediction accuracy of the
+of this table were measured with the single tests named, with the window
+of section 7. The prediction accuracy of the
 branch-dense kernels (``top_pred_rand_*``,
 ``cond_mispredict_rate``, ``ind_mispredict_rate``, ``ret_mispredict_rate``)
 and the FTQ-full stall cycles (``top_uopc_ftq_full_stall``) are printed as
@@ -1767,8 +1768,8 @@ model and are counted as missed: a ``case`` arm of gz_dec_pkg and the
 The figures of ``make coverage``, with the named exclusions of section 12.2,
 are listed in the following table. They were taken by ``make coverage`` in a
 clean build folder, not by a whole ``.ci/run``, on the RTL before the
-training rule of domains (gz_nextpc, section 7) and the block-end checks of
-this round, and have not been taken again on the final RTL.
+training rule of domains (gz_nextpc, section 7) and the block-end checks
+(Design Review, CR-34), and have not been taken again on the final RTL.
 
 .. csv-table::
    :header: Figure, Target, Measured
@@ -1786,7 +1787,7 @@ domain-tagged entry, and the test passes in the simulator and in the
 coverage build and is off ``dv/known_failing.list``. Its point
 ``flushed_no_foreign`` is still waived with the reason of that failure. The
 points of the cases that no program reaches (Known Issues, section 1.4) are
-waived with theirs. In an earlier round the run passed all 85 listed tests and missed
+waived with theirs. An earlier run passed all 85 listed tests and missed
 ``pair_split_at_block``,
 which the fused-call training at the ``jalr`` no longer gives in the random
 programs, and it found two waived points of the prediction probe bench hit.
@@ -1834,7 +1835,7 @@ after the waivers and the listing of section 12.3, took 30 min, with
 1,755 s in the other. The second run, with the added coverage test, took
 31 min 12 s, with ``make coverage`` at 1,865 s.
 
-In this round the first ``.ci/run`` on a clean clone failed in
+The first ``.ci/run`` on a clean clone of an earlier build failed in
 ``make coverage`` alone: the top-level build compiled for more than 50 min,
 because the back-end model's report was copied into each of the nine callers
 of its finish function, which gave one C++ function of 18 MB. The report now

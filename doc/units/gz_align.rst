@@ -486,7 +486,7 @@ of 0 to +3 ps. The
 worst slack of synthesis is taken before the layout buffers the wide nets,
 so the timing of the unit is judged from its layout, which the Gazipur-IFU
 Implementation document gives (section 6.4) together with the units not yet
-laid out on this round's RTL (section 9).
+laid out on the current RTL (section 9).
 
 In ``make synth-gz_ifu``, where the aligner sits in the whole fetch unit, no
 aligner path was among the ten worst before these changes, so every aligner
