@@ -64,6 +64,10 @@ The tests below fail and stay in the suite.
        only blocks it delivers; the case is reached and checked by the unit
        test ``nextpc_corr_pair`` and at the top level by
        ``top_weak_corr_pair_1``
+   * - ``align_stale_end_refetch``
+     - a block refetched behind a crossing instruction that A1 has already
+       picked is not checked for an end inside that instruction (section
+       1.4, stale end inside an instruction after a refetch)
 
 1.2 Features not built
 ----------------------
@@ -335,6 +339,16 @@ mended.
        behind it hits, and that block misses, so fetch returns to the held
        block on the decode path. No bench or program has reached the case,
        and the micro-op cache bench fails on it
+   * - Stale end inside an instruction after a refetch
+     - A1 checks the end of the next block against a crossing instruction
+       only when it picks that instruction, with the next window then in
+       slot 1. A partial kill that names the next block after that pick
+       refetches it with the carry restored, and a new prediction that ends
+       it at its first halfword is not checked again. The window holds no
+       start, no correction is raised, and fetch follows the stale taken end
+       (``align_stale_end_refetch``, cycle 196,551, instruction at
+       0x80001a3e, which falls through to 0x80001a42 while fetch goes on at
+       0x80002248). The case is not reached at the top level
    * - Stale slot inside an instruction
      - training removes the BTB entry at the corrected instruction, not the
        stale entry inside it (offset 0 of the next line in

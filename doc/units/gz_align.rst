@@ -659,6 +659,11 @@ The tests are listed in the following table and run with ``make test``.
    * - ``align_stale_end_stall``
      - the same with decoders ready 30 percent of cycles, window gaps of 40
        percent, partial kills and passed blocks
+   * - ``align_stale_end_refetch``
+     - as ``align_stale_end_stall`` on seed 7, where a partial kill refetches
+       the block behind a crossing instruction that A1 has already picked,
+       and the new prediction ends that block at its first halfword. It fails
+       (Gazipur-IFU Known Issues, section 1.4)
 
 The throughput figures measured by ``make test`` over 2,000 cycles are given in
 the following table.

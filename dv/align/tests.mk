@@ -53,3 +53,7 @@ $(eval $(call gz_sim_test,align_skip_cut,$(ALIGN_TB_F),tb_gz_align,28,+mode=rand
 # before, and at a branch predicted not taken with a wrong kind, length or offset
 $(eval $(call gz_sim_test,align_stale_end,$(ALIGN_TB_F),tb_gz_align,23,+mode=random +stale_end=30))
 $(eval $(call gz_sim_test,align_stale_end_stall,$(ALIGN_TB_F),tb_gz_align,24,+mode=random +stale_end=30 +ready=30 +gap=40 +kill=30 +pass=100))
+
+# a partial kill refetches the block behind a crossing instruction that A1 has
+# already picked, and the new prediction ends that block at its first halfword
+$(eval $(call gz_sim_test,align_stale_end_refetch,$(ALIGN_TB_F),tb_gz_align,7,+mode=random +stale_end=30 +ready=30 +gap=40 +kill=30 +pass=100))
