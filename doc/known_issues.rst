@@ -64,6 +64,10 @@ The tests below fail and stay in the suite.
        only blocks it delivers; the case is reached and checked by the unit
        test ``nextpc_corr_pair`` and at the top level by
        ``top_weak_corr_pair_1``
+   * - ``align_passed_index_reuse_order``
+     - a simulation-only assertion of gz_align fails on a right group order
+       after a passed block (section 1.4, group order assertion after a
+       passed block)
    * - ``align_stale_end_refetch``
      - a block refetched behind a crossing instruction that A1 has already
        picked is not checked for an end inside that instruction (section
@@ -339,6 +343,17 @@ mended.
        behind it hits, and that block misses, so fetch returns to the held
        block on the decode path. No bench or program has reached the case,
        and the micro-op cache bench fails on it
+   * - Group order assertion after a passed block
+     - the assertion ``a_groups_in_order`` of gz_align, which is not
+       synthesized, forgets the last delivered position only in the cycle
+       that frees its FTQ index. Lanes of a passed block can leave after
+       that cycle, and a new block at the same index then starts at a lower
+       offset, so the assertion fails although the order is right
+       (``align_passed_index_reuse_order``, cycle 90,225: block at index 5
+       passed at 89,640, its lanes up to offset 6 delivered at 89,751, the
+       new block at index 5 from offset 0 at 90,221). Keeping the lap with
+       the last position and starting a new order on a lap change would
+       mend it without a change to the netlist
    * - Stale end inside an instruction after a refetch
      - A1 checks the end of the next block against a crossing instruction
        only when it picks that instruction, with the next window then in

@@ -659,6 +659,10 @@ The tests are listed in the following table and run with ``make test``.
    * - ``align_stale_end_stall``
      - the same with decoders ready 30 percent of cycles, window gaps of 40
        percent, partial kills and passed blocks
+   * - ``align_passed_index_reuse_order``
+     - as ``align_passed_index_reuse`` on seed 16, where lanes of a passed
+       block leave after the head frees its index. It fails on an assertion
+       (Gazipur-IFU Known Issues, section 1.4)
    * - ``align_stale_end_refetch``
      - as ``align_stale_end_stall`` on seed 7, where a partial kill refetches
        the block behind a crossing instruction that A1 has already picked,

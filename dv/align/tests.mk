@@ -57,3 +57,7 @@ $(eval $(call gz_sim_test,align_stale_end_stall,$(ALIGN_TB_F),tb_gz_align,24,+mo
 # a partial kill refetches the block behind a crossing instruction that A1 has
 # already picked, and the new prediction ends that block at its first halfword
 $(eval $(call gz_sim_test,align_stale_end_refetch,$(ALIGN_TB_F),tb_gz_align,7,+mode=random +stale_end=30 +ready=30 +gap=40 +kill=30 +pass=100))
+
+# lanes of a passed block leave after the head frees its index, and a new
+# block at that index then starts again at offset 0
+$(eval $(call gz_sim_test,align_passed_index_reuse_order,$(ALIGN_TB_F),tb_gz_align,16,+mode=straight +pass=300 +kill=20 +ready=30 +gap=0 +flush=1 +fault_pages=0 +access=0 +ahead=40 +reuses=100))
