@@ -343,6 +343,23 @@ mended.
        behind it hits, and that block misses, so fetch returns to the held
        block on the decode path. No bench or program has reached the case,
        and the micro-op cache bench fails on it
+   * - Unit benches at other seeds
+     - the random unit tests of gz_align, gz_uopc, gz_nextpc, gz_btb and
+       gz_guard were run on seeds 2 to 20. Besides the two aligner cases
+       of this table, these failures were seen and their cause was not
+       found, so bench and design are both open: tb_gz_uopc reports a line
+       written before its block committed (``uopc_truncate`` seed 4 at
+       cycle 5,387, ``uopc_dr3_remap`` seeds 4, 12 and 18), no micro-op for
+       3,000 cycles (``uopc_page_cross`` seeds 10 and 15), the gz_merge
+       block order message with differing micro-ops (``uopc_page_cross``
+       seed 14, cycle 3,633), a ghost block hit at 0x80000000 in cycle 26
+       (``uopc_stale_end_ghost`` seed 11) and a line count one above the
+       lines pushed (``uopc_write_rate`` seeds 6 and 11), and
+       tb_gz_nextpc_pred reports block 1 with next PC 0x400048 against the
+       model's 0x400080 (``nextpc_corr_pair`` seed 10, cycle 420). Many more
+       runs at other seeds miss only the minimum event counts of their test.
+       The benches of gz_ifetch, gz_taint, gz_dec, gz_tage and gz_uq were
+       not run at other seeds
    * - Group order assertion after a passed block
      - the assertion ``a_groups_in_order`` of gz_align, which is not
        synthesized, forgets the last delivered position only in the cycle
