@@ -64,6 +64,14 @@ The tests below fail and stay in the suite.
        only blocks it delivers; the case is reached and checked by the unit
        test ``nextpc_corr_pair`` and at the top level by
        ``top_weak_corr_pair_1``
+   * - ``align_passed_index_reuse_order``
+     - a simulation-only assertion of gz_align fails on a right group order
+       after a passed block (section 1.4, group order assertion after a
+       passed block)
+   * - ``align_stale_end_refetch``
+     - a block refetched behind a crossing instruction that A1 has already
+       picked is not checked for an end inside that instruction (section
+       1.4, stale end inside an instruction after a refetch)
 
 1.2 Features not built
 ----------------------
@@ -335,6 +343,44 @@ mended.
        behind it hits, and that block misses, so fetch returns to the held
        block on the decode path. No bench or program has reached the case,
        and the micro-op cache bench fails on it
+   * - Unit benches at other seeds
+     - the random unit tests of gz_align, gz_uopc, gz_nextpc, gz_btb and
+       gz_guard were run on seeds 2 to 20. Besides the two aligner cases
+       of this table, these failures were seen and their cause was not
+       found, so bench and design are both open: tb_gz_uopc reports a line
+       written before its block committed (``uopc_truncate`` seed 4 at
+       cycle 5,387, ``uopc_dr3_remap`` seeds 4, 12 and 18), no micro-op for
+       3,000 cycles (``uopc_page_cross`` seeds 10 and 15), the gz_merge
+       block order message with differing micro-ops (``uopc_page_cross``
+       seed 14, cycle 3,633), a ghost block hit at 0x80000000 in cycle 26
+       (``uopc_stale_end_ghost`` seed 11) and a line count one above the
+       lines pushed (``uopc_write_rate`` seeds 6 and 11), and
+       tb_gz_nextpc_pred reports block 1 with next PC 0x400048 against the
+       model's 0x400080 (``nextpc_corr_pair`` seed 10, cycle 420). Many more
+       runs at other seeds miss only the minimum event counts of their test.
+       The benches of gz_ifetch, gz_taint, gz_dec, gz_tage and gz_uq were
+       not run at other seeds
+   * - Group order assertion after a passed block
+     - the assertion ``a_groups_in_order`` of gz_align, which is not
+       synthesized, forgets the last delivered position only in the cycle
+       that frees its FTQ index. Lanes of a passed block can leave after
+       that cycle, and a new block at the same index then starts at a lower
+       offset, so the assertion fails although the order is right
+       (``align_passed_index_reuse_order``, cycle 90,225: block at index 5
+       passed at 89,640, its lanes up to offset 6 delivered at 89,751, the
+       new block at index 5 from offset 0 at 90,221). Keeping the lap with
+       the last position and starting a new order on a lap change would
+       mend it without a change to the netlist
+   * - Stale end inside an instruction after a refetch
+     - A1 checks the end of the next block against a crossing instruction
+       only when it picks that instruction, with the next window then in
+       slot 1. A partial kill that names the next block after that pick
+       refetches it with the carry restored, and a new prediction that ends
+       it at its first halfword is not checked again. The window holds no
+       start, no correction is raised, and fetch follows the stale taken end
+       (``align_stale_end_refetch``, cycle 196,551, instruction at
+       0x80001a3e, which falls through to 0x80001a42 while fetch goes on at
+       0x80002248). The case is not reached at the top level
    * - Stale slot inside an instruction
      - training removes the BTB entry at the corrected instruction, not the
        stale entry inside it (offset 0 of the next line in
