@@ -64,6 +64,15 @@ The tests below fail and stay in the suite.
        only blocks it delivers; the case is reached and checked by the unit
        test ``nextpc_corr_pair`` and at the top level by
        ``top_weak_corr_pair_1``
+   * - ``top_probe_block_end_11``
+     - at seed 11 of ``top_pred_dr6_second_not_taken``, none of the 252
+       blocks fetched at ``gz_dr6_line`` ends at its second conditional, and
+       229 end at the third, as if the BTB did not hold the second one. The
+       original seed gives 259 of 296
+   * - ``top_probe_cond_const_12``
+     - at seed 12 of ``top_cond_dense``, the conditional at 0x8000_0256,
+       slot 5 of its line, always goes one way and is mispredicted on its
+       runs 16 and 38
 
 1.2 Features not built
 ----------------------
@@ -465,3 +474,8 @@ mended.
        then checks nothing through it. The return probe lost its P0 marks in
        this way when the P0 select left gz_nextpc and was mended, but no
        check catches the next such loss
+   * - Reach of the correction pair
+     - ``top_weak_corr_pair_1`` reaches ``correction_pair_older_second``
+       only at some seeds of the back-end timing. At seed 10 the pair is
+       not reached and the run fails on the cover point, with no check
+       failed, so the case rests on the registered seed
