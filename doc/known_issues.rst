@@ -305,7 +305,13 @@ mended.
        and a wrongly predicted block that neither path corrects is
        redirected by the back end before it commits. In
        ``top_lap_fused_corrections`` the corrected block is the FTQ head or
-       the entry after it, never a passed one
+       the entry after it, never a passed one. ``top_stale_end_hit`` corrects
+       a block that the cache delivered in 400 passes, and the block
+       is then the FTQ head in about three quarters of them and never
+       passed, because the commit pointer stays on the youngest committed
+       micro-op until the back end receives a younger one (Gazipur-IFU
+       Interface Specification, section 5.4), and the micro-ops behind the
+       corrected instruction come only after the correction
    * - Lap bound below the fetch unit
      - gz_ftq bounds the lag of the oldest window at the fetch unit to 16
        entries, and relies on a passed copy leaving the aligner, the decoder
@@ -334,7 +340,11 @@ mended.
        block that falls through from a crossing instruction until the block
        behind it hits, and that block misses, so fetch returns to the held
        block on the decode path. No bench or program has reached the case,
-       and the micro-op cache bench fails on it
+       and the micro-op cache bench fails on it. In ``top_stale_end_hit``
+       the block before is delivered from the cache in every pass, also
+       after the rewind to the held block, and its decoded copy is
+       corrected before its commit, which needs a micro-op of a younger
+       block at the back end
    * - Stale slot inside an instruction
      - training removes the BTB entry at the corrected instruction, not the
        stale entry inside it (offset 0 of the next line in

@@ -1305,6 +1305,16 @@ Microarchitecture, section 7) and landing pads off a 4-byte boundary.
        use the bench of ``dv/top/tb_gz_ifu_weak.f``, whose correction probe
        prints the corrections it counted. The second run keeps the back
        end always ready and commits within 8 cycles
+   * - ``top_stale_end_hit``
+     - ``stale_end_hit``
+     - the stale ``c.j`` of ``top_stale_end_smc_1`` lies behind a block of
+       16 micro-ops from 30 instructions that the micro-op cache delivers
+       in every pass, with a back end that is always ready and commits in
+       one cycle, so the aligner corrects the crossing ``addiw`` of a
+       delivered block close to its commit (``fence_i``, ``btb_hit``,
+       ``line_cross``, ``uopc_hit_block``, ``fused``). Nothing may be lost
+       or duplicated. The run does not reach a commit of that block before
+       the correction, nor a correction of a passed block
    * - ``top_stale_end_spaces_1``, ``_2``
      - ``stale_end_spaces``
      - two address spaces under Sv39 (ASIDs 1 and 2) map one line to

@@ -49,3 +49,16 @@ STALE_SPACE_KNOBS := +uopc_write_check=0 +block_end=window:window+34 +block_next
 $(eval $(call gz_pred_test,top_stale_end_spaces_1,stale_end_spaces,1,$(STALE_SPACE_KNOBS)))
 $(eval $(call gz_pred_test,top_stale_end_spaces_2,stale_end_spaces,2,+uop_ready=100 +resolve_max=4 +commit_max=8 \
   $(STALE_SPACE_KNOBS)))
+
+# ------------------------------------------------------------------------------
+# Stale block end behind a crossing block of the micro-op cache
+# ------------------------------------------------------------------------------
+
+# The block before the stale end is a micro-op cache hit in every pass, and
+# the back end is always ready and commits in one cycle, so the aligner's
+# correction of the addiw comes close to the commit of that block. The
+# commit pointer stays on the block until a younger micro-op reaches the
+# back end, so the correction was seen with the block at the FTQ head or
+# behind it, never passed.
+$(eval $(call gz_top_test,top_stale_end_hit,stale_end_hit,1,+uop_ready=100 +commit_min=1 +commit_max=1 +resolve_max=2 \
+  +require=fence_i$(comma)btb_hit$(comma)line_cross$(comma)uopc_hit_block$(comma)fused))
