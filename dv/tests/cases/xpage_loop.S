@@ -10,11 +10,6 @@
 
 #include "gz_test.h"
 
-#define PT2_ROOT         0x80104000
-#define PT2_L1           0x80105000
-#define PT2_L0           0x80106000
-#define SATP_ONE         (SATP_SV39 | (1 << 44) | (GZ_PT_ROOT >> 12))
-#define SATP_TWO         (SATP_SV39 | (2 << 44) | (PT2_ROOT >> 12))
 #define PASSES           60
 
         GZ_PAGE_TABLES
@@ -23,49 +18,17 @@
         .text
         .globl  main
 main:
-        // second tables: a copy of the leaves, window pointed at code_two
-        li      t0, GZ_PT_L0
-        li      t1, PT2_L0
-        li      t2, 512
-copy_leaves:
-        ld      t3, 0(t0)
-        sd      t3, 0(t1)
-        addi    t0, t0, 8
-        addi    t1, t1, 8
-        addi    t2, t2, -1
-        bnez    t2, copy_leaves
-        li      t0, PT2_ROOT
-        li      t1, ((PT2_L1 >> 12) << 10) | PTE_V
-        sd      t1, 16(t0)
-        li      t0, PT2_L1
-        li      t1, ((PT2_L0 >> 12) << 10) | PTE_V
-        sd      t1, 0(t0)
-        la      t0, window
-        li      t1, GZ_RAM_BASE
-        sub     t0, t0, t1
-        srli    t0, t0, 12
-        slli    t0, t0, 3
-        li      t1, PT2_L0
-        add     t0, t0, t1
-        la      t1, code_two
-        srli    t1, t1, 12
-        slli    t1, t1, 10
-        ori     t1, t1, PTE_KERNEL
-        sd      t1, 0(t0)
-
-        li      t0, SATP_ONE
-        csrw    satp, t0
-        sfence.vma
+        GZ_VM_ON_TWO_SPACES window, code_two
         GZ_ENTER GZ_PRIV_S, supervisor
 
 supervisor:
         li      s9, 2
 switch_loop:
-        li      t0, SATP_ONE
+        li      t0, GZ_SATP_ONE
         csrw    satp, t0
         li      s8, PASSES
         call    gz_khead_xpage
-        li      t0, SATP_TWO
+        li      t0, GZ_SATP_TWO
         csrw    satp, t0
         li      s8, PASSES
         call    gz_khead_xpage

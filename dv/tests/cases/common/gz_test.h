@@ -21,6 +21,11 @@
 #define GZ_PT_L0         0x80102000
 #define GZ_RAM_BASE      0x80000000
 
+// second address space of GZ_VM_ON_TWO_SPACES
+#define GZ_PT2_ROOT      0x80104000
+#define GZ_PT2_L1        0x80105000
+#define GZ_PT2_L0        0x80106000
+
 #define PTE_V            0x01
 #define PTE_R            0x02
 #define PTE_W            0x04
@@ -33,6 +38,8 @@
 #define PTE_USER         (PTE_KERNEL | PTE_U)
 
 #define SATP_SV39        (8 << 60)
+#define GZ_SATP_ONE      (SATP_SV39 | (1 << 44) | (GZ_PT_ROOT >> 12))
+#define GZ_SATP_TWO      (SATP_SV39 | (2 << 44) | (GZ_PT2_ROOT >> 12))
 
 #define GZ_POLICY        0x5c0
 #define GZ_DOMAIN        0x5c1
@@ -130,14 +137,15 @@ gz_pt_l0:
         .popsection
 .endm
 
-// Points the leaf of page va_label at page pa_label (0 unmaps it).
-.macro GZ_PTE_SET va_label, pa_label, flags
+// Points the leaf of page va_label at page pa_label (0 unmaps it), in the
+// leaf table of the identity map unless another one is given.
+.macro GZ_PTE_SET va_label, pa_label, flags, table=GZ_PT_L0
         la      t0, \va_label
         li      t1, GZ_RAM_BASE
         sub     t0, t0, t1
         srli    t0, t0, 12
         slli    t0, t0, 3
-        li      t1, GZ_PT_L0
+        li      t1, \table
         add     t0, t0, t1
         la      t1, \pa_label
         srli    t1, t1, 12
@@ -159,6 +167,34 @@ gz_pt_l0:
 
 .macro GZ_VM_ON
         li      t0, SATP_SV39 | (GZ_PT_ROOT >> 12)
+        csrw    satp, t0
+        sfence.vma
+.endm
+
+// Builds second tables at GZ_PT2_ROOT, a copy of the identity map with the
+// page of va_label pointed at pa_label, and turns translation on with the
+// first tables under ASID 1. GZ_SATP_TWO then selects the second space
+// under ASID 2.
+.macro GZ_VM_ON_TWO_SPACES va_label, pa_label
+        li      t0, GZ_PT_L0
+        li      t1, GZ_PT2_L0
+        li      t2, 512
+1:
+        ld      t3, 0(t0)
+        sd      t3, 0(t1)
+        addi    t0, t0, 8
+        addi    t1, t1, 8
+        addi    t2, t2, -1
+        bnez    t2, 1b
+        li      t0, GZ_PT2_ROOT
+        li      t1, ((GZ_PT2_L1 >> 12) << 10) | PTE_V
+        sd      t1, 16(t0)
+        li      t0, GZ_PT2_L1
+        li      t1, ((GZ_PT2_L0 >> 12) << 10) | PTE_V
+        sd      t1, 0(t0)
+        GZ_PTE_SET \va_label, \pa_label, PTE_KERNEL, GZ_PT2_L0
+
+        li      t0, GZ_SATP_ONE
         csrw    satp, t0
         sfence.vma
 .endm
