@@ -1312,7 +1312,7 @@ module tb_gz_backend
       if (head.side) begin
         if (cycle < head.commit_at) return;
         if (head.uop.op == OpMret) begin
-          present_side_return(head);
+          present_removal(head, 1);
           return;
         end
         retire(head);
@@ -1330,7 +1330,7 @@ module tb_gz_backend
           removal_at = cycle + range(0, 15);
         end
         if (!head.resolved || cycle < removal_at || csr_queue.size() != 0 || csr_outstanding != 0) return;
-        present_removal(head);
+        present_removal(head, 0);
         return;
       end
 
@@ -1435,18 +1435,8 @@ module tb_gz_backend
           start_trap(head, expect_entry);
           return;
         end
-        trap = '0;
-        trap.valid = 1;
-        trap.kind = TrapException;
-        trap.pos = rob[young].uop.pos;
-        trap.target = expect_entry.trap_target;
-        trap.priv = expect_entry.trap_priv;
-        trap_reg = trap;
-        trap_pending = 1;
-        trap_id = rob[young].id;
-        trap_is_start = 0;
-        trap_is_interrupt = 0;
-        trap_is_retry = 0;
+        trap = trap_at(TrapException, rob[young].uop.pos, expect_entry.trap_target, expect_entry.trap_priv);
+        post_trap(trap, rob[young].id, 0);
         trap_is_young = 1;
         order_stage = 2;
         order_at = cycle + range(1, 7);
@@ -1466,41 +1456,19 @@ module tb_gz_backend
   endfunction
 
   // an interrupt at the removed jump into the M handler +removed_handler,
-  // whose mret returns to the jump at its own privilege
-  function automatic void present_removal(input rob_entry_t head);
+  // or the handler's mret back to the jump at its own privilege
+  function automatic void present_removal(input rob_entry_t head, input bit returning);
     gz_trap_t trap;
-    removal_priv = ref_model.entries[head.exp].priv;
-    removal_return = head.uop.pc;
-    trap = '0;
-    trap.valid = 1;
-    trap.kind = TrapInterrupt;
-    trap.pos = head.uop.pos;
-    trap.target = removal_handler;
-    trap.priv = PrivM;
-    trap_reg = trap;
-    trap_pending = 1;
-    trap_id = head.id;
-    trap_is_start = 0;
-    trap_is_interrupt = 1;
-    trap_is_retry = 0;
-    trap_is_removal = 1;
-  endfunction
-
-  function automatic void present_side_return(input rob_entry_t head);
-    gz_trap_t trap;
-    trap = '0;
-    trap.valid = 1;
-    trap.kind = TrapXret;
-    trap.survive = 1;
-    trap.pos = head.uop.pos;
-    trap.target = removal_return;
-    trap.priv = removal_priv;
-    trap_reg = trap;
-    trap_pending = 1;
-    trap_id = head.id;
-    trap_is_start = 0;
-    trap_is_interrupt = 0;
-    trap_is_retry = 0;
+    if (returning) begin
+      trap = trap_at(TrapXret, head.uop.pos, removal_return, removal_priv);
+      trap.survive = 1;
+    end else begin
+      removal_priv = ref_model.entries[head.exp].priv;
+      removal_return = head.uop.pc;
+      trap = trap_at(TrapInterrupt, head.uop.pos, removal_handler, PrivM);
+      trap_is_removal = 1;
+    end
+    post_trap(trap, head.id, !returning);
   endfunction
 
   // With +satp_lead, a satp write at the head changes state_o first, once the
@@ -1620,11 +1588,28 @@ module tb_gz_backend
         end
       endcase
     end
+    post_trap(trap, head.id, 0);
+  endfunction
+
+  function automatic gz_trap_t trap_at(input gz_trap_e kind, input gz_pos_t pos, input gz_vaddr_t target,
+                                       input gz_priv_e to_priv);
+    gz_trap_t trap;
+    trap = '0;
+    trap.valid = 1;
+    trap.kind = kind;
+    trap.pos = pos;
+    trap.target = target;
+    trap.priv = to_priv;
+    return trap;
+  endfunction
+
+  // a trap at micro-op id, for the next edge
+  function automatic void post_trap(input gz_trap_t trap, input longint unsigned id, input bit interrupt);
     trap_reg = trap;
     trap_pending = 1;
-    trap_id = head.id;
+    trap_id = id;
     trap_is_start = 0;
-    trap_is_interrupt = 0;
+    trap_is_interrupt = interrupt;
     trap_is_retry = 0;
   endfunction
 
@@ -2150,17 +2135,8 @@ module tb_gz_backend
     if (!rob[0].correct || rob[0].is_fence || rob[0].mistaint_plan || rob[0].special != RetireTrace ||
         rob[0].uop.exc_valid || rob[0].half != 0)
       return 0;
-    trap = '0;
-    trap.valid = 1;
-    trap.kind = TrapException;
-    trap.pos = rob[0].uop.pos;
-    trap.target = rob[0].uop.pc;
-    trap.priv = ref_model.entries[rob[0].exp].priv;
-    trap_reg = trap;
-    trap_pending = 1;
-    trap_id = rob[0].id;
-    trap_is_start = 0;
-    trap_is_interrupt = 0;
+    trap = trap_at(TrapException, rob[0].uop.pos, rob[0].uop.pc, ref_model.entries[rob[0].exp].priv);
+    post_trap(trap, rob[0].id, 0);
     trap_is_retry = 1;
     return 1;
   endfunction
