@@ -1206,16 +1206,18 @@ module tb_gz_nextpc_pred;
   // conditional is written only when it is taken.
   int unsigned btb_checked;
 
+  // a write of a domain other than the current one, wrong after a flush
+  function automatic void check_write_domain(input gz_domain_t domain, input string what);
+    if (domain != policy.domain) begin
+      stale_writes++;
+      if (switch_flushed) fail($sformatf("%s of domain %0d in domain %0d", what, domain, policy.domain));
+    end
+  endfunction
+
   function automatic void check_btb_train();
     if (!(btb_train.valid && btb_train_ready)) return;
     btb_checked++;
-    if (btb_train.domain != policy.domain) begin
-      stale_writes++;
-      if (switch_flushed) begin
-        fail($sformatf("BTB write at %h of domain %0d in domain %0d", btb_train.pc,
-                       btb_train.domain, policy.domain));
-      end
-    end
+    check_write_domain(btb_train.domain, $sformatf("BTB write at %h", btb_train.pc));
     if (btb_train.remove) begin
       if (code.exists(btb_train.pc) && cfi_of(code[btb_train.pc].kind) != CfiNone) begin
         fail($sformatf("BTB entry at branch %h removed", btb_train.pc));
@@ -1247,13 +1249,7 @@ module tb_gz_nextpc_pred;
   function automatic void check_pred_train();
     if (ind_train.valid && ind_train_ready) begin
       ind_checked++;
-      if (ind_train.domain != policy.domain) begin
-        stale_writes++;
-        if (switch_flushed) begin
-          fail($sformatf("indirect write for block %h of domain %0d in domain %0d",
-                         ind_train.block_pc, ind_train.domain, policy.domain));
-        end
-      end
+      check_write_domain(ind_train.domain, $sformatf("indirect write for block %h", ind_train.block_pc));
       if (!ind_target_ok(ind_train.block_pc, ind_train.target)) begin
         fail($sformatf("indirect write for block %h with target %h, which no jump of it takes",
                        ind_train.block_pc, ind_train.target));
