@@ -1568,12 +1568,17 @@ module tb_gz_backend
     trap.priv = expect_entry.trap_priv;
     trap.target = expect_entry.trap_target;
     if (head.special == RetryFault) begin
+      gz_ref_entry_t fault_entry;
+
+      // A fault at the second half of a split pair retries that half, since
+      // the first half has committed.
+      fault_entry = head.half != 0 ? half_entry(expect_entry, head.half) : expect_entry;
       trap.kind = TrapException;
-      trap.target = expect_entry.uop.pc;
-      trap.priv = expect_entry.priv;
-      if (expect_entry.paddr_ok) l2_immune[expect_entry.paddr[55:6]] = 1;
-      if (expect_entry.crosses_line && expect_entry.paddr_second_ok)
-        l2_immune[expect_entry.paddr_second[55:6]] = 1;
+      trap.target = fault_entry.uop.pc;
+      trap.priv = fault_entry.priv;
+      if (fault_entry.paddr_ok) l2_immune[fault_entry.paddr[55:6]] = 1;
+      if (fault_entry.crosses_line && fault_entry.paddr_second_ok)
+        l2_immune[fault_entry.paddr_second[55:6]] = 1;
       cover_hit("l2_error_retry");
     end else begin
       case (expect_entry.action)
