@@ -64,6 +64,13 @@ The tests below fail and stay in the suite.
        only blocks it delivers; the case is reached and checked by the unit
        test ``nextpc_corr_pair`` and at the top level by
        ``top_weak_corr_pair_1``
+   * - ``top_probe_l2_error_window_7``
+     - the knobs of ``top_dr5_l2_error`` at seed 7. The only response of the
+       line at ``prefetch_run``, which fails every response until its retry,
+       carries ``error`` on its first beat, and the ``c.nop`` at
+       ``prefetch_run`` is delivered in cycle 233 as a plain micro-op where
+       the Interface Specification, section 4.6, requires an access fault.
+       Seeds 2 to 6 of the same test pass
 
 1.2 Features not built
 ----------------------
@@ -458,6 +465,15 @@ mended.
      - Verilator draws other random values than the simulator from the same
        seed, so a coverage run can fail a test that passes in
        ``make test`` and miss a cover point that the simulator reaches
+   * - Cover points reached at few seeds
+     - runs at seeds 2 to 7 of the listed top-level tests missed the cover
+       points that the stimulus reaches only by timing, with no check
+       failing: ``decode_idle_over_lap`` in ``top_lap_held_copy`` (seeds 2
+       and 6, one hit at seed 1) and ``top_lap_cross_hold`` (seed 5),
+       ``cut_with_redirect`` in ``top_cut_redirect`` (seed 3, two hits at
+       seeds 2 and 4) and ``fill_lines_over_buffer`` in
+       ``top_uopcb_fill_strand`` (seeds 3 to 7, one hit at seed 2). The
+       registered seeds reach them
    * - Probe binds to internal signals
      - the probes of ``dv/top`` are bound into the units and connect to
        internal signals by name. A name that an edit removes becomes an
