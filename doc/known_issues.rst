@@ -473,7 +473,7 @@ mended.
        ``cut_with_redirect`` in ``top_cut_redirect`` (seed 3, two hits at
        seeds 2 and 4) and ``fill_lines_over_buffer`` in
        ``top_uopcb_fill_strand`` (seeds 3 to 7, one hit at seed 2). The
-       registered seeds reach them
+       registered tests require them at their own seeds
    * - Probe binds to internal signals
      - the probes of ``dv/top`` are bound into the units and connect to
        internal signals by name. A name that an edit removes becomes an
