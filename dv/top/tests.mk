@@ -92,3 +92,4 @@ include $(ROOT)/dv/top/tests_release.mk
 include $(ROOT)/dv/top/tests_trap_order.mk
 include $(ROOT)/dv/top/tests_stale_code.mk
 include $(ROOT)/dv/top/tests_probe.mk
+include $(ROOT)/dv/top/tests_probe2.mk
