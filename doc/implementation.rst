@@ -190,7 +190,7 @@ seeds 0, 1 and 2 in ps.
 
 gz_align misses the clock by this figure in every draw, and gz_nextpc in two
 of three, while the layout estimates of both are met in every draw. Seed 0
-of gz_ifu was built on the RTL of an earlier round. In the draw of seed 1 a
+of gz_ifu was built on the RTL of an earlier build. In the draw of seed 1 a
 single full adder of size 1 drives a net of 10 loads and 46 fF, which takes
 1,307 ps of the worst path, while the estimate of that draw, with the
 buffers that the layout adds, is met with 30 ps to spare.
@@ -198,12 +198,10 @@ buffers that the layout adds, is met with 30 ps to spare.
 5 Synthesis results
 ===================
 
-Eight units (gz_dec, gz_guard, gz_ifetch, gz_merge, gz_ras, gz_taint,
-gz_tage and gz_uq) and the whole design were built with ``rst_ni`` timed,
-with the figures of section 5.7. The other units (gz_align, gz_btb,
-gz_nextpc and gz_uopc) were not yet built on this round's RTL or with
-``rst_ni`` timed, and sections 5.1 to 5.6 give their latest figures, each
-with the commit that it was measured on.
+Every unit and the whole design were built on the final RTL (the RTL of
+commit 590eb16) with ``rst_ni`` timed, with the figures of section 5.7.
+Sections 5.1 to 5.6 give the figures of earlier builds, each with the commit
+that it was measured on.
 
 5.1 Product size
 ----------------
@@ -514,7 +512,7 @@ before and after the change, kernel by kernel.
 5.5 Merged design
 -----------------
 
-After the design changes of this round were merged, and before the last two
+After an earlier set of design changes was merged, and before the last two
 fixes of gz_nextpc (the kept entry of a cut and the held kill of a full
 queue), ``make synth`` built every unit and the whole design at the product
 size once more, with the figures of the following table. Columns are as in
@@ -776,20 +774,20 @@ where the copy test of the decoded lanes starts from ``ftq_head_i`` and the
 path from an input to an output has 500 ps. The figures of gz_dec and of
 the whole design on the current RTL are those of section 5.7.
 
-5.7 Units of this round with the reset timed
---------------------------------------------
+5.7 Final RTL with the reset timed
+---------------------------------
 
-gz_dec, gz_ifetch, gz_ras, gz_tage and gz_uq, whose RTL this round does
-not change, were built on the RTL of commit da6f2a6 with the constraints of
-commit 218f357, in which ``rst_ni`` is timed as an input, each with three
-threads (``GATESYN_THREADS=3``). gz_guard, gz_merge and gz_taint, whose RTL
-is final, were built on commit 93f368d with two threads. The product size
-is built by ``make synth-NAME``, and the reduced size of the units that are
-laid out reduced by ``make SIZE=reduced synth-NAME``. The whole design was
-built by ``make synth-gz_ifu`` on commit da6f2a6. Its RTL is not yet the
-final RTL of this round, so that row is a trial that will be repeated. The
-columns are as in section 5.1, and the figures are listed in the following
-table.
+Every unit was built on the final RTL. gz_dec, gz_ifetch, gz_ras, gz_tage
+and gz_uq, whose RTL is the same on commit da6f2a6, were built on that
+commit with the constraints of commit 218f357, in which ``rst_ni`` is timed
+as an input, each with three threads (``GATESYN_THREADS=3``). gz_guard,
+gz_merge and gz_taint were built on commit 93f368d, and gz_align, gz_btb,
+gz_nextpc, gz_uopc and the whole design on commit 7778661, each with two
+threads. The constraints of those commits are the same as those of commit
+218f357. The product size is built by ``make synth-NAME``, and the reduced
+size of the units that are laid out reduced by
+``make SIZE=reduced synth-NAME``. The columns are as in section 5.1, and the
+figures are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -925,16 +923,86 @@ table.
      - -450.2
      - -440
      - missed
+   * - gz_align
+     - product
+     - 28,803
+     - 4,012
+     - 0
+     - 3,963
+     - 0
+     - -40.1
+     - +0
+     - missed
+   * - gz_btb
+     - product
+     - 43,886
+     - 6,771
+     - 64
+     - 26,173
+     - 20,180
+     - +14.0
+     - +41
+     - met
+   * - gz_btb
+     - reduced
+     - 43,048
+     - 5,415
+     - 50
+     - 22,547
+     - 16,970
+     - +575.5
+     - +84
+     - met
+   * - gz_nextpc
+     - product
+     - 114,395
+     - 26,890
+     - 0
+     - 16,819
+     - 0
+     - +12.8
+     - +38
+     - met
+   * - gz_nextpc
+     - reduced
+     - 93,075
+     - 23,105
+     - 0
+     - 13,887
+     - 0
+     - -8.2
+     - +37
+     - missed
+   * - gz_uopc
+     - product
+     - 509,943
+     - 118,441
+     - 75
+     - 157,385
+     - 79,027
+     - -77.7
+     - +34
+     - missed
+   * - gz_uopc
+     - reduced
+     - 509,943
+     - 118,441
+     - 75
+     - 157,385
+     - 79,027
+     - -77.7
+     - +34
+     - missed
    * - gz_ifu
      - product
-     - 1,333,357
-     - 260,482
+     - 1,333,597
+     - 260,484
      - 176
-     - 320,820
+     - 321,593
      - 129,590
-     - -270.6
-     - -31
-     - missed (trial)
+     - -284.0
+     - -30
+     - missed
 
 The builds that miss the clock have the worst paths of the following table.
 Depth is in cells.
@@ -968,11 +1036,26 @@ Depth is in cells.
      - ``uopc_next_hit_o`` (output)
      - 20
      - -450.2
+   * - gz_align
+     - ``window_i[146]`` (input)
+     - ``slot_q[3][167]``
+     - 24
+     - -40.1
+   * - gz_nextpc, reduced
+     - ``resolve_i[80]`` (input)
+     - ``u_ftq_if.u_ftq.restart_meta_q[72]``
+     - 23
+     - -8.2
+   * - gz_uopc
+     - ``u_build.head_q[0]``
+     - ``u_build.count_q[3]``
+     - 43
+     - -77.7
    * - gz_ifu
-     - ``u_align.slot_q[0][367]``
-     - ``u_align.slot_q[0][375]``
-     - 41
-     - -270.6
+     - ``u_uopc.u_build.stage_slot_q[5]``
+     - ``u_uopc.u_build.check_hit_q``
+     - 51
+     - -284.0
 
 The worst path of gz_ifetch is the tag check of the build buffer of the
 micro-op cache. It runs from the line that gz_uopc_build sends
@@ -980,15 +1063,16 @@ micro-op cache. It runs from the line that gz_uopc_build sends
 tag flops to the hit that it returns (``uopc_next_hit_o``), from an input to
 an output, which the port budgets of section 1 allow 500 ps. In the whole
 design the same logic lies between two registers of gz_uopc_build and is not
-among the ten worst paths of ``make synth-gz_ifu``, and section 6.5 gives
-its figure there. The worst paths of gz_ifu run inside the aligner, from one
-slot register through the slot selects into the slots of the same lane,
-while ``make synth-gz_align`` met the clock on the RTL of section 5.5. No
-path from ``rst_ni`` is among the ten worst paths of any of these builds,
-but the layout estimate of gz_ifu (-31 ps) is set by the path from
-``rst_ni`` to ``snoop_ready_o``, from an input to an output through the
-buffers that the estimate adds to the reset net of the whole design. gz_tage
-gives the figures of its build on commit 1337a71 again.
+the worst path of ``make synth-gz_ifu``, from the stage slot register of
+the build buffer through the tag check in gz_ifetch into
+``u_uopc.u_build.check_hit_q``, and section 6.5 gives its figure between
+units. gz_uopc misses on the occupancy count of the build buffer, and
+gz_align on the slot select from the incoming window into the slot
+registers. No path from ``rst_ni`` is among the ten worst paths of any of
+these builds but gz_ifu, where ``rst_ni`` into
+``u_merge.order_head_hot_q[21]`` comes tenth (-143.2 ps). gz_uopc, like
+gz_merge and gz_taint, uses no field that the reduced configuration changes,
+so its netlists at both sizes are the same, byte for byte.
 
 gz_merge misses the clock on the copy test of the decoded lanes, which
 starts from ``ftq_head_i`` and ends at ``dec_bundle_ready_o``, a path from
@@ -1214,13 +1298,13 @@ synth-gz_tage``, ``make synth-gz_btb``).
 6.4 Results
 -----------
 
-gz_dec, gz_ifetch, gz_ras, gz_tage and gz_uq were laid out on the netlists
-of section 5.7 (RTL of commit da6f2a6, constraints of commit 218f357) by
-``make pnr-NAME PNR_CORES=3`` at the size given, at most two at once and
-gz_ifetch alone, on the shared 8-core machine under a load of 20 to 80.
-Their reports were made by the scripts of commit a5c5a4d. gz_guard,
-gz_merge and gz_taint were laid out in the same way on the netlists of
-section 5.7 built on commit 93f368d, under a load of 3 to 6. The figures
+Every unit was laid out on its netlist of section 5.7, on the final RTL,
+by ``make pnr-NAME PNR_CORES=3`` at the size given. gz_dec, gz_ifetch,
+gz_ras, gz_tage and gz_uq were laid out at most two at once and gz_ifetch
+alone, on the shared 8-core machine under a load of 20 to 80, with the
+report scripts of commit a5c5a4d. gz_guard, gz_merge and gz_taint were laid
+out under a load of 3 to 6, and gz_align, gz_btb, gz_nextpc and gz_uopc two
+at once on commit 7778661 under a load of 20 to 80. The figures
 are listed in the following table. Slack is in ps, recovery and removal are
 the worst of both corners, cells are counted after layout (with buffers, tie
 and tap cells), and the flow time is that of the flow before the corner
@@ -1334,6 +1418,58 @@ report.
      - 0
      - met
      - 190 s
+   * - gz_align
+     - product
+     - 34,693
+     - 33.1 %
+     - +331.3
+     - +420.4
+     - +52.8
+     - +36.2
+     - +1,317.0
+     - +74.8
+     - 0
+     - met
+     - 152 s
+   * - gz_btb
+     - reduced
+     - 74,684
+     - 32.3 %
+     - +621.5
+     - +1,072.0
+     - +65.7
+     - +15.1
+     - +979.3
+     - +164.0
+     - 0
+     - met
+     - 253 s
+   * - gz_nextpc
+     - reduced
+     - 117,274
+     - 34.0 %
+     - +55.9
+     - +276.9
+     - +45.9
+     - +23.3
+     - +1,044.0
+     - +79.8
+     - 0
+     - met
+     - 360 s
+   * - gz_uopc
+     - reduced
+     - 818,978
+     - 34.6 %
+     - -488.7
+     - +23.8
+     - -33.0
+     - +26.5
+     - -42.2
+     - +135.9
+     - 0
+     - missed
+     - 57 min 51 s
    * - gz_ifetch
      - reduced
      - 335,797
@@ -1349,8 +1485,9 @@ report.
      - 15 min 32 s
 
 Every one of these layouts routes every net with no router violation, and
-its timing is taken from extracted parasitics. gz_dec, gz_guard, gz_taint,
-gz_tage and gz_uq meet every check at both corners, with the smallest setup
+its timing is taken from extracted parasitics. gz_align, gz_btb, gz_dec,
+gz_guard, gz_nextpc, gz_taint, gz_tage and gz_uq meet every check at both
+corners, with the smallest setup
 margin in gz_tage, +49.2 ps at WC from ``btb_rsp_i[543]`` to ``rsp_o[305]``
 (14 cells). gz_merge misses setup at WC by 16.2 ps from ``ftq_head_i[1]`` to
 ``dec_bundle_ready_o`` (19 cells), the path from an input to an output of
@@ -1369,8 +1506,8 @@ output (-520.8 to -551.5 ps). In the whole design these paths run from
 registers of gz_uopc_build through gz_ifetch back into gz_uopc_build
 (section 6.5).
 
-The flow buffers the reset net, and every recovery check meets by 572.0 ps
-or more and every removal check by 55.9 ps or more. In gz_uq, ``rst_ni`` is
+The flow buffers the reset net. Every recovery check but those of gz_uopc
+meets by 572.0 ps or more, and every removal check by 55.9 ps or more. In gz_uq, ``rst_ni`` is
 data to ``csr_req_ready_o``, which meets setup by 405.6 ps at WC, and to the
 CSR response registers, whose hold at BC is met by 110.8 ps. In gz_ifetch,
 ``rst_ni`` is data to ``snoop_ready_o``, ``copy_valid_o``, the RAM requests
@@ -1381,116 +1518,16 @@ gz_guard and gz_taint, ``rst_ni`` is data to ``bundle_ready_o``, which meets
 setup by 411.3 ps and 376.0 ps at WC, and in gz_merge to ``order_ready_o``
 and ``dec_bundle_ready_o``, which meet it by 142.3 ps and 387.2 ps.
 
-The other units were laid out before ``rst_ni`` was timed, on the RTL
-before this round's design changes were merged (gz_uopc on commit 702e123),
-by ``make pnr-NAME`` with 4 cores under a load of 40 to 100, and none of
-them is yet laid out on this round's RTL. Their figures are listed in the
-following table, in the columns of the table above without recovery and
-removal, which were not reported then.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 11 9 9 8 8 8 8 8 7 11 13
-
-   * - Unit
-     - Size
-     - Cells
-     - Util.
-     - Setup WC
-     - Setup BC
-     - Hold WC
-     - Hold BC
-     - DRC
-     - Result
-     - Flow time
-   * - gz_align
-     - product
-     - 34,484
-     - 33.1 %
-     - +58.3
-     - +290.7
-     - +34.8
-     - +36.8
-     - 0
-     - met
-     - 8 min 15 s
-   * - gz_btb
-     - reduced
-     - 65,835
-     - 31.8 %
-     - +551.9
-     - +1050.0
-     - +55.7
-     - +25.6
-     - 0
-     - met
-     - 5 min 24 s
-   * - gz_btb
-     - product
-     - 87,875
-     - 32.9 %
-     - +372.9
-     - +927.5
-     - +50.6
-     - +16.5
-     - 0
-     - met
-     - 7 min 51 s
-   * - gz_nextpc
-     - reduced
-     - 114,533
-     - 34.0 %
-     - +78.3
-     - +307.9
-     - +44.8
-     - +19.3
-     - 0
-     - met
-     - 4 min 26 s
-   * - gz_uopc
-     - reduced
-     - 654,091
-     - 32.8 %
-     - -525.3
-     - -90.2
-     - +28.2
-     - +30.7
-     - 1
-     - missed
-     - 18 min 1 s
-   * - gz_ifu
-     - product
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - laid out by its units
-     - not run
-
-Every one of those layouts that finished routes every net. gz_align, gz_btb
-and gz_nextpc meet setup and hold at both corners with no router violation.
-The smallest setup margin among them is that of gz_align, +58.3 ps at WC
-from ``ftq_head_i[0]`` to ``dec_group_o[961]`` (12 cells). gz_nextpc,
-which misses the clock in synthesis, meets it after layout by 78.3 ps, from
-``dec_corr_i[143]`` into ``u_ftq.restart_meta_q[21]`` (43 cells).
-
-gz_btb was also laid out at the product size (``make pnr-gz_btb
-PNR_SIZE=full`` on the netlist of ``make synth-gz_btb``), which is past
-40,000 cells and outside ``make pnr``, to route the 16 fakeregfile_64x64
-macros of its 512 indirect targets beside its 48 fakeram7_256x32 macros. It
-routes every net with no router violation and meets setup by 372.9 ps at WC
-from ``req_i[14]`` to the confidence read register (41 cells), and hold by
-50.6 ps (WC) and 16.5 ps (BC). Its synthesis at the product size gave
-43,914 cells, 64 macros and +14.0 ps, with a layout estimate of +25 ps.
-
-gz_uopc, with 48 fakeram7_64x256 macros, routes every net and ends with one
-router violation, a short on M4 between two signal nets. The final
-extraction found the two nets touching and kept no parasitics, so its timing
-is a placement estimate. Its worst setup path at WC runs from
-``f2_q[4148]`` to ``ready_o`` (38 cells, -525.3 ps).
+gz_uopc misses setup at WC by 488.7 ps from ``u_build.stage_slot_q[5]``
+to ``check_next_line_o[5]`` (29 cells), a path from a register to an output
+that the port budgets allow 1,500 ps, and by 478.9 ps from
+``u_queue.bypass_sel_q`` to ``pkt_o[2649]``. It misses hold at WC by 33.0 ps
+from a read pin of a fakeram7_64x256 macro of the store into ``f2_q[1139]``
+(5 cells), recovery at WC by 42.2 ps from ``rst_ni`` into ``block_q[2434]``
+through a reset tree of 65 cells, and setup at WC by 50.0 ps on the data
+path from ``rst_ni`` into ``f1_q[19]``. It meets every check at BC. The
+tag check of the build buffer, which starts in gz_uopc, crosses gz_ifetch
+and ends in gz_uopc, is timed whole in section 6.5.
 
 6.5 Paths between units
 -----------------------
@@ -1513,10 +1550,9 @@ one net behind a single buffer that loads every reset pin and the ready
 outputs, so the paths from ``rst_ni`` come first in every path group. The
 paths from every other start point are therefore reported apart as well.
 
-The run was made on the netlist of section 5.7 (RTL of commit da6f2a6, with
-the constraints of commit 218f357 and the scripts of commit 20487dc). That
-RTL is not the final RTL of this round, so the figures below are a trial.
-They are listed in the following table, in ps.
+The run was made on the netlist of gz_ifu of section 5.7 (final RTL, built
+on commit 7778661) with two threads (``TIMING_THREADS=2``), in 669 s. The
+figures are listed in the following table, in ps.
 
 .. list-table::
    :header-rows: 1
@@ -1527,45 +1563,46 @@ They are listed in the following table, in ps.
      - BC
      - Worst path
    * - Setup, paths from ``rst_ni``
-     - -25,420.0
-     - -10,220.0
+     - -33,890.0
+     - -13,640.0
      - ``rst_ni`` to ``snoop_ready_o`` through the buffer of the reset net
-       (2 cells, 12.8 pF on the buffer)
+       (2 cells)
    * - Recovery
-     - -26,310.0
-     - -10,520.0
-     - ``rst_ni`` to the set pin of a flop in ``u_btb``, through the same
-       buffer (2 cells)
+     - -35,410.0
+     - -14,350.0
+     - ``rst_ni`` to the set pin of ``u_btb.g_bank[0].g_way[0].idle_q``,
+       through the same buffer (2 cells)
    * - Removal
-     - +14,270.0
-     - +6,644.0
-     - ``rst_ni`` through the same buffer
+     - +18,940.0
+     - +8,754.0
+     - ``rst_ni`` to ``u_align.block_carry_q[0]`` through the same buffer
    * - Hold, paths from ``rst_ni``
-     - +151.6
-     - +113.0
+     - +150.2
+     - +112.3
      - ``rst_ni`` to the enable pin of the fill-buffer RAM macro in
        ``u_ifetch.u_fill`` (3 cells)
    * - Setup, other start points
-     - +258.4
-     - +946.0
-     - ``u_uopc.u_build.stage_valid_q[1]`` through the tag check of the
-       build buffer in gz_ifetch into ``u_uopc.u_build.check_next_hit_q``
-       (47 cells)
+     - +226.9
+     - +935.5
+     - ``u_uopc.u_build.stage_slot_q[5]`` through the tag check of the
+       build buffer in gz_ifetch into ``u_uopc.u_build.check_hit_q``
+       (47 cells) at WC, and ``mistaint_i[9]`` into the FTQ restart
+       metadata of gz_nextpc at BC
    * - Hold, other start points
-     - +52.2
-     - -0.8
-     - ``u_uopc.u_queue.write_q[15]`` to a write data pin of a
+     - +52.4
+     - -0.7
+     - ``u_uopc.u_queue.write_q[19]`` to a write data pin of a
        fakeregfile_64x64 macro of the packet queue (3 cells)
 
-The target fails. The paths from ``rst_ni`` miss by 10 to 26 ns because
-the reset net is not yet buffered, and they say nothing of the design,
-whose unit layouts buffer the net and meet recovery and removal (section
-6.4). The hold miss at BC lies inside gz_uopc, between the write register
-of the packet queue and its register-file macros, whose Liberty model holds
-one corner (TT) that is used at BC as well. Apart from these, the paths
-between units meet setup by 258.4 ps at WC, and the tag check of the build
-buffer, which misses by 518.8 ps in ``make synth-gz_ifetch`` under the port
-budgets, is among them.
+The target fails. The paths from ``rst_ni`` miss by 13 to 36 ns because
+the reset net is one buffer before layout, and the unit layouts, which
+buffer it, meet recovery and removal but in gz_uopc (section 6.4). The hold
+miss at BC lies inside gz_uopc, between the write register of the packet
+queue and its register-file macros, whose Liberty model holds one corner
+(TT) that is used at BC as well. Apart from these, the paths between units
+meet setup by 226.9 ps at WC, and the tag check of the build buffer, which
+misses by 518.8 ps in ``make synth-gz_ifetch`` under the port budgets, is
+the worst of them.
 
 7 Equivalence
 =============
@@ -1576,17 +1613,13 @@ synthesis, with the macros compared at their pins, and then the routed
 netlist of ``make pnr-NAME`` against the synthesized one, register by
 register. Only a proof passes. A difference, a proof left open within
 ``EQ_BUDGET`` seconds (3,600 by default) and a missing routed netlist fail
-the target. The latest results are listed in the following table. gz_dec,
-gz_ifetch, gz_ras, gz_tage and gz_uq were proved on the RTL of commit
-da6f2a6, on the netlists of section 5.7 and the layouts of section 6.4,
-with the default budget of 3,600 s and three threads (gz_dec, gz_tage and
-gz_ifetch) or two (gz_ras and gz_uq). gz_guard, gz_merge and gz_taint were
-proved on commit 93f368d, on the netlists of section 5.7 and the layouts of
-section 6.4, with the default budget and three threads
-(``EQ_THREADS=3``). gz_align, gz_btb and gz_nextpc were proved with
-``EQ_BUDGET=1800`` and four threads on the RTL before this round's design
-changes were merged, and gz_uopc on commit 702e123 (section 7.1). None of
-these four is yet proved on this round's RTL.
+the target. Every unit was proved on the final RTL, on its netlist of section 5.7 and
+its layout of section 6.4, with the default budget of 3,600 s. gz_dec,
+gz_ifetch and gz_tage were proved with three threads and gz_ras and gz_uq
+with two on commit da6f2a6, gz_guard, gz_merge and gz_taint with three
+threads (``EQ_THREADS=3``) on commit 93f368d, and gz_align, gz_btb,
+gz_nextpc and gz_uopc with three threads on commit 7778661. The results are
+listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1606,8 +1639,8 @@ these four is yet proved on this round's RTL.
      - equivalent, 3 s
    * - gz_align
      - product
-     - equivalent, 116 s
-     - equivalent, 18 s
+     - equivalent, 22 s
+     - equivalent, 7 s
    * - gz_ras
      - product
      - equivalent, 50 s
@@ -1618,8 +1651,8 @@ these four is yet proved on this round's RTL.
      - equivalent, 10 s
    * - gz_btb
      - reduced
-     - equivalent, 43 s
-     - equivalent, 11 s
+     - equivalent, 30 s
+     - equivalent, 7 s
    * - gz_merge
      - reduced
      - equivalent, 20 s
@@ -1634,16 +1667,16 @@ these four is yet proved on this round's RTL.
      - equivalent, 6 s
    * - gz_nextpc
      - reduced
-     - equivalent, 45 s
-     - equivalent, 13 s
+     - equivalent, 144 s
+     - equivalent, 20 s
    * - gz_ifetch
      - reduced
      - equivalent, 88 s
      - equivalent, 17 s
    * - gz_uopc
      - reduced
-     - equivalent, 705 s (``EQ_BUDGET=3600``, section 7.1)
-     - equivalent, 81 s (section 7.1)
+     - equivalent, 471 s (section 7.1)
+     - equivalent, 65 s (section 7.1)
 
 The inner stages of synthesis instantiate the macros without declaring
 them, so the checker reads none of them as hints in a unit with macros, and
@@ -1653,60 +1686,37 @@ says so in its log.
 ------------------
 
 gz_uopc is proved at the reduced size on its synthesized netlist of
-499,762 cells, 113,813 of them flip-flops, with 48 fakeram7_64x256 and 27
-fakeregfile_64x64 macros compared at their pins
-(``make SIZE=reduced synth-gz_uopc`` on the RTL of commit 702e123). An
-earlier proof had given no answer within 480 s (``EQ_BUDGET=480``). With
-the default budget of 3,600 s and four threads, on a machine shared with
-other jobs, ``make equiv-gz_uopc`` proved the RTL against the netlist in
-705 s of wall time (1,532 s of CPU time, 4.3 GB at most), comparing 5,849
-output bits and 16,608 macro pins, with 22,457 compare points in all. The
-target printed no verdict line in that run, because its script was edited
-while the job ran, so these figures are read from the checker's report. A
-trial that declared the macros in a copy of each stage let the checker read
-all 32 stages as hints, but the proof then took 1,041 s and 10.1 GB, so the
-stages are left as they are. The proof on the final RTL needs the full
-budget of 3,600 s. A proof by submodules was not needed and was not set up.
-
-The same netlist was then laid out with ``make pnr-gz_uopc`` on four cores
-(2,101 s in the flow). It routes every net with no router violation, but
-misses setup at WC by 535.1 ps (``f2_q[4151]`` to ``ready_o``, 41 cells)
-and hold at WC by 0.9 ps (a read pin of a fakeram7_64x256 macro into
-``f2_q[1404]``), so the target fails, and section 6.4 still gives the
-earlier layout. The routed netlist of 799,895 cells was proved against the
-synthesized one in 81 s, with four threads, by the layout job of
-``make equiv-gz_uopc``, run alone through the equivalence script so that
-the RTL proof was not repeated.
+509,943 cells, 118,441 of them registers, with 75 macros (48
+fakeram7_64x256 and 27 fakeregfile_64x64) compared at their pins. The RTL
+against that netlist took 471 s and the routed netlist of 818,978 cells
+against it 65 s, with three threads on a shared machine. A proof by
+submodules was not needed and was not set up.
 
 8 Gate-level run
 ================
 
 ``make gatesim`` runs a top-level test on the netlist of
 ``make synth-gz_ifu`` at the product size from unknown values in every flop
-and macro word, as described in the Verification Plan, section 13.
-On the netlist of commit 14a6840 (1,253,111 cells) the test
-``ecall_roundtrip`` passed in 116 s. Reset brought every control output to
-a known value at the first clock edge, no unknown value reached an output in
-938 checked cycles, and the 151 micro-ops committed matched the reference
-model. The run was not repeated on the netlist of section 5.7, so no
-gate-level run has yet been made on this round's RTL.
+and macro word, as described in the Gazipur-IFU Top-Level Verification, section 13.
+On the netlist of gz_ifu of section 5.7 (final RTL, 1,333,597 cells) the
+test ``ecall_roundtrip`` passed in 17 s. Reset brought every control output
+to a known value at the first clock edge, no unknown value reached an
+output in 967 checked cycles, and the 151 micro-ops committed matched the
+reference model.
 
 9 Not run
 =========
 
 The following steps were not run, and no figure above rests on them.
 
-- Synthesis, layout and proofs of gz_align, gz_btb, gz_nextpc and gz_uopc
-  on this round's RTL and with ``rst_ni`` timed, because their RTL is still
-  being changed in this round.
-- ``make gatesim`` on this round's RTL.
-- A second layout of gz_uopc to clear its router violation.
+- A second layout of gz_uopc, gz_ifetch, gz_merge or gz_ras to clear their
+  misses, and a mend of their paths in the RTL.
 - A layout of gz_ifu. The whole design is laid out by its units, and its
-  product-size layout was stopped twice by the machine's memory in an
-  earlier round. The paths between units are timed before layout only
+  product-size layout was stopped twice by the machine's memory on an
+  earlier build. The paths between units are timed before layout only
   (section 6.5).
-- ``make equiv-gz_ifu``, which gave no answer within 1,800 s in an earlier
-  round.
+- ``make equiv-gz_ifu``, which gave no answer within 1,800 s on an earlier
+  build.
 - ``make pnr`` as one command. Its units were laid out one by one with
   ``make pnr-NAME``, which is the step that it repeats for each unit.
 - A second layout run of any unit, so run-to-run spread of the layout is

@@ -101,8 +101,8 @@ The features below are specified but not built.
    * - Feature
      - Effect
    * - Equivalence of the whole design
-     - ``make equiv-gz_ifu`` gave no answer within 1,800 s in an earlier
-       round, because the synthesis stages do not declare the macros and
+     - ``make equiv-gz_ifu`` gave no answer within 1,800 s on an earlier
+       build, because the synthesis stages do not declare the macros and
        guide no proof, and was not run again. The whole design is laid out by
        its units, so there is no routed netlist of gz_ifu, and the units are
        proved one by one at their layout sizes (Implementation, section 7)
@@ -122,10 +122,9 @@ The items below are measured or run, and miss or are only partly done.
    * - Item
      - Status
    * - Micro-op cache throughput, 7.2 micro-ops a cycle
-     - missed after five attempts. Measured from pass ceil(24 / L) + 4 over
+     - missed. Measured from pass ceil(24 / L) + 4 over
        at least 32 passes, 7 of the 125 kernels of the eight throughput
-       tests whose bound reaches 7.2 miss it (13 at the start of this
-       round), the worst s170_a44 of ``top_uopc_ipc_hot_3`` at 2.73.
+       tests whose bound reaches 7.2 miss it, the worst s170_a44 of ``top_uopc_ipc_hot_3`` at 2.73.
        ``top_uopc_ipc_wide_1``, ``_wide_2``, ``_rvc_1`` and ``_rvc_2``
        reach it on every kernel and pass, and ``top_xpage_hot_loop`` gives
        7.40. Two of the six kernels with a lower bound miss 95 per cent of
@@ -144,58 +143,47 @@ The items below are measured or run, and miss or are only partly done.
        and the seven other ``top_taint_ratio_*`` tests of the throughput
        programs)
    * - 400 MHz at the slow corner, whole design, synthesis
-     - missed. ``make synth-gz_ifu`` on commit f356afc gives -291.1 ps
-       (1,281,648 cells, total -44,025 ps, layout estimate +7 ps), from a
-       tag read register of the micro-op cache through the F1 column checks
-       into the packet count of ``u_uopc.f2_q``, 38 cells, and -169.8 ps
-       from the registered back-end target ``u_nextpc.u_restart.back_pc_q``
-       through the micro-BTB match and the link into the return stack
-       values ``u_ras.value_q``, 32 cells (Implementation, section 5.6). The
-       paths from ``u_merge.order_head_q`` into the packet queue pointers
-       (-564.3 ps before) and from ``u_nextpc.u_p0.pc_q`` into the return
-       stack values (-209.8 ps before) are no longer among the ten worst.
-       The packet count moved to F2 and the link offset into the micro-BTB
-       entries after that build, and ``make synth-gz_ifu`` was not run
-       again
+     - missed. ``make synth-gz_ifu`` on the RTL of commit 590eb16 gives
+       -284.0 ps (1,333,597 cells, layout estimate -30 ps), from
+       ``u_uopc.u_build.stage_slot_q[5]`` through the tag check of the build
+       buffer in gz_ifetch into ``u_uopc.u_build.check_hit_q`` (51 cells)
+   * - Paths between units, before layout
+     - missed. ``make timing-gz_ifu`` on the same netlist meets setup on
+       every path that does not start at ``rst_ni`` (+226.9 ps at WC on the
+       path above, +935.5 ps at BC) and hold at WC (+52.4 ps), and misses
+       hold at BC by 0.7 ps from ``u_uopc.u_queue.write_q[19]`` into a
+       register-file macro of the packet queue, whose Liberty model holds
+       one corner. The paths from ``rst_ni`` miss by up to 35.4 ns
+       (recovery, into ``u_btb``) and 33.9 ns (setup, to ``snoop_ready_o``),
+       because the reset net is one buffer before layout. Each unit layout
+       buffers that net and meets recovery and removal, except gz_uopc
    * - 400 MHz at the slow corner, units alone
-     - missed. ``make synth-gz_uopc`` on commit 6464893 misses by 299.6 ps
-       (490,268 cells, estimate -1 ps), from ``kill_i`` through the F1 kill
-       test and ``ready_o`` into the read enable of the tag registers, 28
-       cells. The F1 column checks, which met the clock by 331.1 ps before
-       the RAM wrapper change and missed by 296.2 ps on commit 8f4a4d9, and
-       the steering path (-296.5 ps before) are no longer among its ten
-       worst paths. ``make synth-spread-gz_nextpc`` gives -26.0, +2.6 and
-       +73.5 ps over seeds 0 to 2 on commit 55ca096 (from ``dec_corr_i``
-       into the FTQ restart metadata at seed 0, and through the P2 block end
-       into ``u_stage.p3_q`` at the others), and +24.5, -37.5 and +15.0 ps
-       on commit f356afc, so the unit misses at one seed of each and does
-       not meet the 58 ps margin. ``make synth-spread-gz_merge`` gives -86.5,
-       -30.5 and -75.5 ps (from ``ftq_head_i`` to ``dec_bundle_ready_o``,
-       estimate -110 ps at seed 0), against -141.7 ps on commit 8f4a4d9.
-       ``make synth-gz_dec`` misses by 30.5 ps on commit 38cf11e (from
-       ``dec_group_i`` through the fusion pick into ``uop_q``, 25 cells,
-       estimate +26 ps). ``make synth-gz_btb`` met the clock with 496.9 ps to
-       spare and ``make synth-gz_ifetch`` with 146.0 ps, both before the
-       merge of commit 8f4a4d9. gz_align (+37.1 ps), gz_guard (+143.6 ps),
-       gz_ras (+40.7 ps, estimate -16 ps), gz_tage (+79.5 ps, estimate
-       -51 ps, built on commit 1337a71), gz_taint (+62.3 ps) and gz_uq
-       (+358.0 ps) met the clock in section 5.5 of the Implementation and
-       were not built again
+     - missed by five units on the RTL of commit 590eb16 (Implementation,
+       section 5.7): gz_ifetch by 518.8 ps (``uopc_next_line_i`` to
+       ``uopc_next_hit_o``, an input-to-output path), gz_uopc by 77.7 ps
+       (``u_build.head_q[0]`` to ``u_build.count_q[3]``, 43 cells), gz_merge
+       by 45.7 ps (``ftq_head_i`` to ``dec_bundle_ready_o``), gz_align by
+       40.1 ps (``window_i[146]`` to ``slot_q[3][167]``, 24 cells) and
+       gz_dec by 35.7 ps (``dec_group_i[609]`` to ``uop_q[509]``).
+       gz_nextpc meets the clock at the product size (+12.8 ps) and misses
+       by 8.2 ps at the reduced size (``resolve_i[80]`` into the FTQ restart
+       metadata)
    * - Layout of the units
-     - every unit is laid out by ``make pnr-NAME`` at its layout size
-       (Implementation, section 6.4), on the RTL before this round's design
-       changes were merged. gz_tage was laid out again on its current RTL
-       with 64-deep register files, and routes with no router violation.
-       gz_uopc routes with one router violation (a short on M4 between two
-       signal nets) in one attempt, and misses setup by 525.3 ps at WC with
-       placement parasitics from ``f2_q[4148]`` to ``ready_o`` (38 cells).
-       ``make equiv-gz_uopc`` gave no answer within 480 s for the RTL against
-       its netlist, which is a failure; its layout against its netlist is
-       proved
+     - every unit is laid out by ``make pnr-NAME`` at its layout size on the
+       RTL of commit 590eb16 and routes with no router violation
+       (Implementation, section 6.4). Four miss: gz_ifetch misses setup by
+       551.5 ps at WC and 59.8 ps at BC (``uopc_next_line_i[0]`` to
+       ``uopc_next_hit_o``, 27 cells), gz_uopc misses setup by 488.7 ps at
+       WC (``u_build.stage_slot_q[5]`` to ``check_next_line_o[5]``, 29
+       cells), hold by 33.0 ps at WC (a read pin of a fakeram7_64x256 macro
+       into ``f2_q[1139]``) and recovery by 42.2 ps at WC (``rst_ni`` into
+       ``block_q[2434]``, 65 cells), gz_merge misses setup by 16.2 ps at WC
+       (``ftq_head_i[1]`` to ``dec_bundle_ready_o``) and gz_ras by 4.9 ps at
+       WC (``repair_top_i[2]`` to ``value_o[61]``). Each layout was run once
    * - Layout of the whole design
      - the whole design is laid out by its units at their layout sizes,
        because ``make pnr-gz_ifu`` at the product size was stopped twice by
-       the machine's memory in placement in an earlier round (-1,171.0 ps
+       the machine's memory in placement on an earlier build (-1,171.0 ps
        setup at WC there, after placement with ideal clocks)
    * - Cover points of the prediction probe bench
      - ``block_end_checked``, ``ret_empty_first_block`` and
@@ -270,7 +258,7 @@ short packets at line ends and packets still in the lookup: s024_a56 of
 ``top_uopc_ipc_fused_1`` gives 5.44 against 6.17 (bound 6.50, 59 and 44 of
 277 cycles), and s032_a56 of ``top_uopc_ipc_fused_2`` gives 5.62 against
 6.08 (bound 6.40, 86 and 29 of 245 cycles). The figures of this table are
-from ``make test`` on the final build of this round.
+from ``make test`` on the current build.
 
 1.4 Weaknesses
 --------------
@@ -288,7 +276,7 @@ mended.
      - the check reads the head entry's physical lines from the buffer,
        selects their sets among the 64 of the I-cache tag flops and compares
        eight tags for each in one cycle into flops of gz_uopc_build. The
-       path was not synthesized in this round. A snoop discards every
+       path has not been synthesized. A snoop discards every
        buffer line that waits for the check, whatever line it names, and
        keeps blocks read from outside the I-cache from being built until
        they are taken again
@@ -319,8 +307,8 @@ mended.
      - a decoded copy picked by the aligner in the cycle the FTQ head passes
        its block could still raise a correction of that block. Dropping it
        there puts the lap compare on the pick stop and the correction
-       register, which gave -20.3 ps in ``make synth-gz_align`` in an
-       earlier round, so the change was left out. No bench or program
+       register, which gave -20.3 ps in ``make synth-gz_align`` on an
+       earlier build, so the change was left out. No bench or program
        reaches the case (``top_lap_passed_correction``), and by the rules of
        the micro-op cache, section 8, none is expected to: a block on the
        decode path that needs a correction is left to decode and commits
@@ -436,7 +424,7 @@ mended.
        from the entry after it, which is the head, so gz_nextpc holds that
        kill until commit has freed the head. No registered test sends a held
        kill: in ``top_kill_stress_4`` it is dropped by a back-end redirect,
-       and the seeds that send it were run by hand only
+       and the seeds that send it are not registered tests
    * - One BTB owner for each branch
      - a BTB entry carries one privilege and domain, and a write from
        another domain replaces it, so a return run in both domains of a
