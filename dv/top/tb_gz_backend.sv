@@ -2021,6 +2021,7 @@ module tb_gz_backend
 
   function automatic bit present_interrupt();
     gz_trap_t trap;
+    longint unsigned id;
     if (csr_queue.size() != 0 || csr_outstanding != 0) return 0;
     trap = '0;
     trap.valid = 1;
@@ -2033,7 +2034,7 @@ module tb_gz_backend
       trap.survive = 1;
       trap.pos = last_pos;
       trap.target = path.split ? ref_model.entries[path.exp].second_half.pc : ref_model.entries[path.exp].uop.pc;
-      trap_id = 0;
+      id = 0;
     end else begin
       if (!rob[0].correct || rob[0].side || rob[0].mistaint_plan || rob[0].special == RetryFault ||
           rob[0].uop.exc_valid)
@@ -2041,13 +2042,9 @@ module tb_gz_backend
       trap.pos = rob[0].uop.pos;
       trap.target = entry_pc(rob[0]);
       trap.priv = ref_model.entries[rob[0].exp].priv;
-      trap_id = rob[0].id;
+      id = rob[0].id;
     end
-    trap_reg = trap;
-    trap_pending = 1;
-    trap_is_start = 0;
-    trap_is_interrupt = 1;
-    trap_is_retry = 0;
+    post_trap(trap, id, 1);
     return 1;
   endfunction
 
@@ -2193,11 +2190,7 @@ module tb_gz_backend
 
   function automatic void present_start();
     gz_trap_t trap;
-    trap = '0;
-    trap.valid = 1;
-    trap.kind = TrapException;
-    trap.target = ref_model.entries[0].uop.pc;
-    trap.priv = ref_model.entries[0].priv;
+    trap = trap_at(TrapException, '0, ref_model.entries[0].uop.pc, ref_model.entries[0].priv);
     trap_reg = trap;
     trap_pending = 1;
     trap_is_start = 1;
