@@ -39,15 +39,7 @@ main:
         bnez    s4, 1b
 
         // new layout
-        la      t0, gz_hit_new
-        la      t1, gz_hit_cross
-        li      t2, NEW_WORDS
-2:      lw      t3, 0(t0)
-        sw      t3, 0(t1)
-        addi    t0, t0, 4
-        addi    t1, t1, 4
-        addi    t2, t2, -1
-        bnez    t2, 2b
+        GZ_COPY_WORDS gz_hit_new, gz_hit_cross, NEW_WORDS
         fence.i
 
         li      s4, NEW_PASSES

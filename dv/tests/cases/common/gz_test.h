@@ -165,6 +165,20 @@ gz_pt_l0:
         sd      x0, 0(t0)
 .endm
 
+// Copies count words from src_label to dst_label, as code is rewritten in
+// place before a fence.i.
+.macro GZ_COPY_WORDS src_label, dst_label, count
+        la      t0, \src_label
+        la      t1, \dst_label
+        li      t2, \count
+9:      lw      t3, 0(t0)
+        sw      t3, 0(t1)
+        addi    t0, t0, 4
+        addi    t1, t1, 4
+        addi    t2, t2, -1
+        bnez    t2, 9b
+.endm
+
 .macro GZ_VM_ON
         li      t0, SATP_SV39 | (GZ_PT_ROOT >> 12)
         csrw    satp, t0
