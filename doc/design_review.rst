@@ -760,7 +760,7 @@ cache column checks. The findings are listed in the following table.
        ``nextpc_cut_collide``, ``top_cut_rewind`` and ``top_cut_redirect``
        (program ``cut_lines``, whose return blocks P2 cuts in every pass),
        ``top_cut_correction``, ``top_cut_build_port``,
-       ``top_kill_stress_5``, ``top_kill_stress_9``, ``a_build_before_cut``,
+       ``top_kill_held_10``, ``top_kill_held_12``, ``a_build_before_cut``,
        ``uopc_merge_cut``
    * - CR-27
      - The bimodal base is kept per block start, so a constant conditional

@@ -419,12 +419,6 @@ mended.
      - any kill after a cut ends the receivers' cut. With a 4-byte return
        the kept next entry holds no instruction start before the tail, so
        nothing passes
-   * - Held kill of a full FTQ's youngest entry
-     - a micro-op cache correction of the youngest entry of a full FTQ kills
-       from the entry after it, which is the head, so gz_nextpc holds that
-       kill until commit has freed the head. No registered test sends a held
-       kill: in ``top_kill_stress_4`` it is dropped by a back-end redirect,
-       and the seeds that send it are not registered tests
    * - One BTB owner for each branch
      - a BTB entry carries one privilege and domain, and a write from
        another domain replaces it, so a return run in both domains of a

@@ -1217,9 +1217,14 @@ case is not reached.
        (``cut_block_built``), none past the return
    * - ``top_kill_stress_5``, ``_9``
      - ``kill_stress``
-     - the held kill of the youngest entry of a full FTQ, which these seeds
-       send. No cover point shows that kill, so only the covers of the other
-       kill tests are required
+     - the kill program at two more seeds, with the covers of the other kill
+       tests
+   * - ``top_kill_held_10``, ``_12``
+     - ``kill_stress``
+     - the kill program with commits 150 to 200 cycles late, where the
+       micro-op cache corrects the youngest entry of a full FTQ and gz_nextpc
+       holds that kill until commit frees the head (``held_kill_set``), then
+       sends it (``held_kill_sent``)
    * - ``top_tage_region_pair``, ``_fast``
      - ``region_pair``
      - two blocks entered in one 32-byte region, a never-taken and an
@@ -1675,9 +1680,6 @@ The following are not checked by the top-level tests yet:
 - a rewind held back by a cut and followed by a new rewind, which no port
   shows. ``top_cut_rewind`` reaches 117 rewinds in the cycle of a published
   cut, and no rewind follows in the next cycle (``cut_rewind_then_rewind``);
-- the held kill of the youngest entry of a full FTQ, which no cover point
-  shows. ``top_kill_stress_5`` and ``top_kill_stress_9`` run the seeds that
-  send it, with the covers of the other kill tests only;
 - a decode correction from a passed copy, which ``top_lap_passed_correction``
   requires and does not reach (``correction_names_passed_block``,
   ``correction_from_passed_copy``);

@@ -24,3 +24,26 @@ module tb_gz_kill_probe
   end
 
 endmodule
+
+// =============================================================================
+// Held kill of a full FTQ's youngest entry
+// =============================================================================
+
+// gz_nextpc holds the kill of a micro-op cache correction of a full queue's
+// youngest entry until commit frees the head. The probe reads the hold and
+// the kill it later sends by their internal names, corr_full and late_kill.
+module tb_gz_held_kill_probe (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic held,
+    input logic sent
+);
+
+  import gz_tb_pkg::*;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && held) cover_hit("held_kill_set");
+    if (rst_ni && sent) cover_hit("held_kill_sent");
+  end
+
+endmodule

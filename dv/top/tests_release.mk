@@ -96,10 +96,14 @@ $(eval $(call gz_top_test,top_cut_redirect,cut_lines,1,+resolve_max=12 +pair_res
 $(eval $(call gz_top_test,top_cut_build_port,cut_corners,3,+uop_ready=40 +commit_max=20 \
   +require=cut_block_built$(comma)uopc_write$(comma)ret_empty_queued))
 
-# The held kill of the youngest entry of a full FTQ, which seeds 5 and 9 of
-# the kill program send. No cover point shows that kill.
+# More seeds of the kill program. Seeds 10 and 12 with the late commits of
+# seed 4 fill the FTQ when the micro-op cache corrects its youngest entry, so
+# gz_nextpc holds that kill until commit frees the head and then sends it
+# (held_kill_sent).
 $(foreach seed,5 9,$(eval $(call gz_weak_test,top_kill_stress_$(seed),kill_stress,$(seed),\
   $(KILL_KNOBS) +require=$(KILL_COVERS))))
+$(foreach seed,10 12,$(eval $(call gz_weak_test,top_kill_held_$(seed),kill_stress,$(seed),\
+  $(KILL_KNOBS) $(KILL_KNOBS_4) +require=$(KILL_COVERS)$(comma)held_kill_set$(comma)held_kill_sent)))
 
 # ------------------------------------------------------------------------------
 # Bimodal base rows shared by two blocks
