@@ -81,13 +81,6 @@ The tests below fail and stay in the suite.
      - at seed 12 of ``top_cond_dense``, the conditional at 0x8000_0256,
        slot 5 of its line, always goes one way and is mispredicted on its
        runs 16 and 38
-   * - ``top_probe_l2_error_window_7``
-     - the knobs of ``top_dr5_l2_error`` at seed 7. The only response of the
-       line at ``prefetch_run``, which fails every response until its retry,
-       carries ``error`` on its first beat, and the ``c.nop`` at
-       ``prefetch_run`` is delivered in cycle 233 as a plain micro-op where
-       the Interface Specification, section 4.6, requires an access fault.
-       Seeds 2 to 6 of the same test pass
 
 1.2 Features not built
 ----------------------
@@ -395,6 +388,12 @@ mended.
        (``align_stale_end_refetch``, cycle 196,551, instruction at
        0x80001a3e, which falls through to 0x80001a42 while fetch goes on at
        0x80002248). The case is not reached at the top level
+   * - L2 error beats in the back-end model
+     - the model keeps every beat of a line that ever came back with an
+       error and accepts an access fault on any of them, so a fault on a
+       window whose latest response was good would pass its check. The
+       line that fails every response until its retry keeps its failing
+       beats from response to response, so its check is exact
    * - Stale slot inside an instruction
      - training removes the BTB entry at the corrected instruction, not the
        stale entry inside it (offset 0 of the next line in

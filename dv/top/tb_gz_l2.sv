@@ -116,6 +116,13 @@ module tb_gz_l2
     entry.error_beat[0] = entry.error && chance(70);
     entry.error_beat[1] = entry.error && !entry.error_beat[0];
     if (entry.error_beat[0] && chance(30)) entry.error_beat[1] = 1;
+    // the failing line keeps every beat that failed before, so that each
+    // such window fails every response until its retry
+    if (l2_poison_valid && req.line == l2_poison_line && !l2_immune.exists(req.line) &&
+        l2_error_beats.exists(req.line)) begin
+      entry.error_beat[0] |= l2_error_beats[req.line][0];
+      entry.error_beat[1] |= l2_error_beats[req.line][1];
+    end
     if (error_beats != 0) begin
       entry.error_beat[0] = entry.error && error_beats[0];
       entry.error_beat[1] = entry.error && error_beats[1];
