@@ -481,6 +481,12 @@ without a write. A closed entry whose line is already in the buffer is
 released at once. An errored prefetch is released the same way, and no window
 sees its fault unless one had joined it.
 
+The error is kept by half, so a window takes an access fault only when the beat
+of its own half carried ``error``. The other half of the line is delivered
+with its data. Because an errored entry is never installed or buffered, the
+next fetch of the line sends a new request, and its windows take the errors of
+that response alone.
+
 The entry to install is picked in one cycle, probes the tags in the next and
 starts in the third. The pick is registered ahead of the probe so that the
 priority pick and the install-state compare stay off the path into the tag
@@ -748,14 +754,16 @@ not touch, and the count has +161.5 ps in the first draw.
 The unit testbench in dv/ifetch contains an L2 model, a walker model and a
 model of the next-PC unit. The L2 model answers after at least 20 cycles,
 sends beats of different IDs in any order, applies random request
-backpressure, injects errors on whole lines and snoops recently requested
-lines, often while they are pending. The walker model reads Sv39 and Sv48
+backpressure, injects errors and snoops recently requested lines, often while
+they are pending. An error is set on both beats of a response, or on the beats
+that a directed test names. With ``+split_errors`` a random error picks one
+beat or both. The walker model reads Sv39 and Sv48
 tables from the same memory image, with every page size, faulting leaves, a
 misaligned superpage, non-canonical addresses and a table that answers with an
 access fault. Each window is checked against the testbench's own translation
 and image. A window's data must match a version of its line between the one at
 block acceptance and the current one, and an access fault needs an L2 error on
-that line during the block's lifetime. A report checker keeps the bench's own
+the beat of that window's half during the block's lifetime. A report checker keeps the bench's own
 copy of the cache contents and compares every I-cache invalidation report and
 the valid state of every set and way in each cycle. It expects the report of a
 snoop in the cycle after the snoop is taken.

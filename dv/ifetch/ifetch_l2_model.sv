@@ -24,7 +24,7 @@ module ifetch_l2_model #(
     bit          busy;
     gz_pline_t   line;
     int unsigned version;
-    bit          error;
+    logic [1:0]  error;
     int unsigned beats_sent;
     longint      due;
   } pending_t;
@@ -62,12 +62,16 @@ module ifetch_l2_model #(
         pending[id].due <= cycle + longint'(l2_lat_min) + longint'($urandom_range(
             l2_lat_max - l2_lat_min
         ));
-        pending[id].error <= 0;
+        pending[id].error <= '0;
         if (error_next.exists(l2_req_i.line) && error_next[l2_req_i.line] > 0) begin
-          pending[id].error <= 1;
+          pending[id].error <= 2'b11;
+          if (error_beats_next.exists(l2_req_i.line)) begin
+            pending[id].error <= error_beats_next[l2_req_i.line];
+            error_beats_next.delete(l2_req_i.line);
+          end
           error_next[l2_req_i.line] = error_next[l2_req_i.line] - 1;
         end else if ($urandom_range(99) < l2_error_pct) begin
-          pending[id].error <= 1;
+          pending[id].error <= l2_error_split ? 2'($urandom_range(3, 1)) : 2'b11;
         end
         if (request_count.exists(l2_req_i.line)) begin
           request_count[l2_req_i.line] = request_count[l2_req_i.line] + 1;
@@ -101,12 +105,22 @@ module ifetch_l2_model #(
             l2_rsp_o.valid <= 1'b1;
             l2_rsp_o.id <= L2IdW'(id);
             l2_rsp_o.beat <= pending[id].beats_sent[0];
-            l2_rsp_o.error <= pending[id].error;
-            l2_rsp_o.data <= pending[id].error ? {WindowBits{1'b1}} : beat_data(
-                pending[id].line, pending[id].beats_sent[0], pending[id].version
-            );
+            l2_rsp_o.error <= pending[id].error[pending[id].beats_sent[0]];
+            l2_rsp_o.data <= pending[id].error[pending[id].beats_sent[0]] ? {WindowBits{1'b1}} :
+                beat_data(pending[id].line, pending[id].beats_sent[0], pending[id].version);
+            if (pending[id].error[pending[id].beats_sent[0]]) begin
+              error_half_last[{pending[id].line, pending[id].beats_sent[0]}] = cycle + 1;
+            end
+            if (pending[id].error[0]) begin
+              if (!error_low_open.exists(pending[id].line)) error_low_open[pending[id].line] = 0;
+              if (pending[id].beats_sent == 0) begin
+                error_low_open[pending[id].line] = error_low_open[pending[id].line] + 1;
+              end else begin
+                error_low_open[pending[id].line] = error_low_open[pending[id].line] - 1;
+              end
+            end
             // an errored line counts from its first beat to its last
-            if (pending[id].error) begin
+            if (pending[id].error != '0) begin
               error_last_beat[pending[id].line] = cycle + 1;
               if (!error_pending.exists(pending[id].line)) error_pending[pending[id].line] = 0;
               if (pending[id].beats_sent == 0) begin

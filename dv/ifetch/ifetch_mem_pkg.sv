@@ -26,6 +26,10 @@ package ifetch_mem_pkg;
   int unsigned walk_lat_min = 0;
   int unsigned walk_lat_max = 20;
   int unsigned error_next[gz_pline_t];
+  // Beats that carry error in the next errored response of a line, both when
+  // the line is not named. Random errors pick their beats with the split on.
+  logic [1:0] error_beats_next[gz_pline_t];
+  bit l2_error_split = 0;
   gz_pline_t snoop_now[$];
   // a line named here sends only this many beats, each when the count allows
   int unsigned beats_allowed[gz_pline_t];
@@ -34,6 +38,10 @@ package ifetch_mem_pkg;
   int unsigned request_count[gz_pline_t];
   longint error_last_beat[gz_pline_t];
   int unsigned error_pending[gz_pline_t];
+  // the same by half, keyed by line and beat, and responses whose low beat
+  // failed and whose high beat is still due
+  longint error_half_last[logic [50:0]];
+  int unsigned error_low_open[gz_pline_t];
   longint cycle;
 
   function automatic logic [63:0] mix(input logic [63:0] value);

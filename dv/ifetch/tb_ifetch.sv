@@ -367,6 +367,16 @@ module tb_ifetch #(
   int unsigned access_faults_seen;
   int unsigned page_faults_seen;
 
+  // An error belongs to the beat that carried it. A failed low beat can still
+  // serve a window accepted after it while the high beat of its response is
+  // due, since the entry stays until then.
+  function automatic bit half_failed(input gz_pline_t line, input logic half,
+                                     input longint accepted);
+    if (!error_half_last.exists({line, half})) return 0;
+    if (error_half_last[{line, half}] >= accepted) return 1;
+    return !half && error_low_open.exists(line) && error_low_open[line] != 0;
+  endfunction
+
   function automatic void check_window(input gz_window_t got);
     expect_t    item;
     gz_window_t masked;
@@ -415,6 +425,10 @@ module tb_ifetch #(
         fail($sformatf(
              "window %h access fault with no L2 error on line %h in its lifetime", got.pc, item.line
              ));
+      end else if (!half_failed(item.line, got.pc[5], item.accepted)) begin
+        fail($sformatf(
+             "window %h access fault with no error on beat %0d of line %h in its lifetime", got.pc,
+             got.pc[5], item.line));
       end
       access_faults_seen++;
       return;
@@ -2618,6 +2632,7 @@ module tb_ifetch #(
     l2_error_pct     = 0;
     snoop_pct        = 0;
     if ($test$plusargs("errors")) l2_error_pct = 5;
+    l2_error_split = $test$plusargs("split_errors");
     if ($test$plusargs("snoops")) snoop_pct = 30;
     if ($test$plusargs("resets")) reset_pm = 20;
     if ($test$plusargs("slow")) begin
