@@ -852,6 +852,9 @@ table.
      - 20,000 random cycles with flushes, kills, fences, sfence.vma, satp
        changes, backpressure, and by seed errors, snoops and resets with a
        request in the first cycle after reset
+   * - ``ifetch_soak_split_error_9``
+     - the soak with errors on one beat or both, picked at random, and
+       snoops
    * - ``ifetch_soak_deferred_*``
      - the soak with deferred fill on and the user-set checks; by seed
        micro-op cache blocks, errors, snoops, resets, and the setting
@@ -908,6 +911,13 @@ table.
      - 4 trials: the next line is in the fill buffer when a demand miss
        proposes it as a prefetch; it is requested once only, and installed
        after its block commits
+   * - ``ifetch_error_beat_refetch``
+     - 4 trials: a line fails one beat in its first response and the other
+       beat in its second, then returns clean. The first response is a
+       prefetch whose low beat is in before the demand joins it, or a
+       demand miss. Exactly the window of the failed beat faults in each
+       response, the other window has data, and the line is installed only
+       after the clean response
    * - ``ifetch_uopc_mode``
      - eight blocks for the micro-op cache back to back, one report a cycle,
        with hits, next-line hits, a snooped next line and cold lines that

@@ -366,6 +366,7 @@ module tb_ifetch #(
   int unsigned windows_with_data;
   int unsigned access_faults_seen;
   int unsigned page_faults_seen;
+  logic [63:0] access_fault_pcs  [$];
 
   // An error belongs to the beat that carried it. A failed low beat can still
   // serve a window accepted after it while the high beat of its response is
@@ -431,6 +432,7 @@ module tb_ifetch #(
              got.pc[5], item.line));
       end
       access_faults_seen++;
+      access_fault_pcs.push_back(got.pc);
       return;
     end
     if (got.fault != FaultNone) begin
@@ -2322,6 +2324,102 @@ module tb_ifetch #(
     $display("FIGURE prefetch_buffered_trials 4");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // An error on one beat of a line
+  // ---------------------------------------------------------------------------
+
+  // Each line fails one beat in its first response and the other beat in its
+  // second, then comes back clean. Every window must fault exactly when the
+  // beat that served it failed, so a refetch after a failed beat is not
+  // faulted by the earlier response. The first response is either a prefetch
+  // whose low beat is in before the demand joins it, or a demand miss.
+  function automatic void expect_faults(input string step, input logic [63:0] pc,
+                                        input bit faulted, input int unsigned data_before,
+                                        input int unsigned data_windows);
+    if (access_fault_pcs.size() != int'(faulted) ||
+        (faulted && access_fault_pcs[0] != pc)) begin
+      fail($sformatf("%s: %0d access faults, first at %h, expected %0d at %h", step,
+                     access_fault_pcs.size(), access_fault_pcs.size() != 0 ? access_fault_pcs[0] : '0,
+                     faulted, pc));
+    end
+    if (windows_with_data != data_before + data_windows) begin
+      fail($sformatf("%s: %0d windows with data, expected %0d", step,
+                     windows_with_data - data_before, data_windows));
+    end
+  endfunction
+
+  task automatic test_error_beat_refetch();
+    for (int trial = 0; trial < 4; trial++) begin
+      logic        [63:0] va;
+      gz_pline_t          line;
+      logic               first_half;
+      bit                 prefetched;
+      int unsigned        data_before;
+      va         = trial_va(17, trial) + 64'h40;
+      line       = va[55:6];
+      first_half = trial[0];
+      prefetched = trial < 2;
+      if (line[5:0] == 6'h3f) fail("error beat: trial line ends its page");
+
+      // first response, with the beat of first_half failed
+      watch(line);
+      error_next[line]       = 1;
+      error_beats_next[line] = first_half ? 2'b10 : 2'b01;
+      if (prefetched) begin
+        beats_allowed[line] = 0;
+        cmd_alone = 1;
+        redirect(va - 64'h40, PrivM, 1);
+        wait_request(line, 1);
+        beats_allowed[line] = 1;
+        drain();
+        idle(8);
+        if (!watch_prefetch) fail("error beat: line not requested as a prefetch");
+      end
+      access_fault_pcs.delete();
+      data_before = windows_with_data;
+      cmd_alone   = 1;
+      redirect(va, PrivM, 1);
+      if (prefetched) begin
+        idle(12);
+        beats_allowed[line] = 2;
+      end
+      drain();
+      idle(40);
+      beats_allowed.delete(line);
+      if (prefetched && !watch_joined) fail("error beat: demand did not join the prefetch");
+      if (prefetched && (watch_beat[0] < 0 || watch_beat[0] >= watch_accept)) begin
+        fail("case not reached: low beat of the prefetch in before the demand");
+      end
+      expect_requests(line, 1);
+      expect_faults("first response", va + (first_half ? 64'h20 : 64'h0), 1, data_before, 1);
+
+      // second response, with the other beat failed
+      error_next[line]       = 1;
+      error_beats_next[line] = first_half ? 2'b01 : 2'b10;
+      access_fault_pcs.delete();
+      data_before = windows_with_data;
+      cmd_alone   = 1;
+      redirect(va, PrivM, 1);
+      drain();
+      idle(40);
+      expect_requests(line, 2);
+      expect_faults("second response", va + (first_half ? 64'h0 : 64'h20), 1, data_before, 1);
+      if (held_way(line) >= 0) fail("error beat: line with a failed beat installed");
+
+      // a clean third response is installed
+      access_fault_pcs.delete();
+      data_before = windows_with_data;
+      cmd_alone   = 1;
+      redirect(va, PrivM, 1);
+      drain();
+      idle(40);
+      expect_requests(line, 3);
+      expect_faults("third response", va, 0, data_before, 2);
+      if (held_way(line) < 0) fail("error beat: clean line not installed");
+    end
+    $display("FIGURE error_beat_refetch_trials 4");
+  endtask
+
   // ===========================================================================
   // Reports to the micro-op cache
   // ===========================================================================
@@ -2686,6 +2784,7 @@ module tb_ifetch #(
       "ifetch_join_at_move": test_join_at_move();
       "ifetch_join_at_drop": test_join_at_drop();
       "ifetch_prefetch_buffered": test_prefetch_buffered();
+      "ifetch_error_beat_refetch": test_error_beat_refetch();
       default: soak(run_cycles);
     endcase
 

@@ -36,6 +36,7 @@ $(eval $(call gz_sim_test,ifetch_soak_snoop_error_2,$(IFETCH_TB),tb_ifetch,2,+te
 $(eval $(call gz_sim_test,ifetch_soak_reset_3,$(IFETCH_TB),tb_ifetch,3,+test=ifetch_soak +seed=3 +cycles=20000 +errors +snoops +resets))
 $(eval $(call gz_sim_test,ifetch_soak_reset_4,$(IFETCH_TB),tb_ifetch,4,+test=ifetch_soak +seed=4 +cycles=20000 +errors +snoops +resets))
 $(eval $(call gz_sim_test,ifetch_soak_slow_5,$(IFETCH_TB),tb_ifetch,5,+test=ifetch_soak +seed=5 +cycles=20000 +slow +errors +snoops))
+$(eval $(call gz_sim_test,ifetch_soak_split_error_9,$(IFETCH_TB),tb_ifetch,9,+test=ifetch_soak +seed=9 +cycles=20000 +errors +split_errors +snoops))
 
 # ------------------------------------------------------------------------------
 # Deferred fill and micro-op cache reports
@@ -61,6 +62,7 @@ $(eval $(call gz_sim_test,ifetch_fill_restart,$(IFETCH_TB),tb_ifetch,1,+test=ife
 $(eval $(call gz_sim_test,ifetch_join_at_move,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_join_at_move +seed=1 +deferred))
 $(eval $(call gz_sim_test,ifetch_join_at_drop,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_join_at_drop +seed=1 +deferred))
 $(eval $(call gz_sim_test,ifetch_prefetch_buffered,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_prefetch_buffered +seed=1 +deferred))
+$(eval $(call gz_sim_test,ifetch_error_beat_refetch,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_error_beat_refetch +seed=1))
 
 # ------------------------------------------------------------------------------
 # Every test again with a 16-entry FTQ, so indices wrap sooner
@@ -84,6 +86,7 @@ $(eval $(call gz_sim_test,ifetch_soak_snoop_error_2_ftq16,$(IFETCH_TB),tb_ifetch
 $(eval $(call gz_sim_test,ifetch_soak_reset_3_ftq16,$(IFETCH_TB),tb_ifetch,3,-G FtqSize=16 +test=ifetch_soak +seed=3 +cycles=20000 +errors +snoops +resets))
 $(eval $(call gz_sim_test,ifetch_soak_reset_4_ftq16,$(IFETCH_TB),tb_ifetch,4,-G FtqSize=16 +test=ifetch_soak +seed=4 +cycles=20000 +errors +snoops +resets))
 $(eval $(call gz_sim_test,ifetch_soak_slow_5_ftq16,$(IFETCH_TB),tb_ifetch,5,-G FtqSize=16 +test=ifetch_soak +seed=5 +cycles=20000 +slow +errors +snoops))
+$(eval $(call gz_sim_test,ifetch_soak_split_error_9_ftq16,$(IFETCH_TB),tb_ifetch,9,-G FtqSize=16 +test=ifetch_soak +seed=9 +cycles=20000 +errors +split_errors +snoops))
 $(eval $(call gz_sim_test,ifetch_soak_deferred_6_ftq16,$(IFETCH_TB),tb_ifetch,6,-G FtqSize=16 +test=ifetch_soak +seed=6 +cycles=20000 +deferred +uopc))
 $(eval $(call gz_sim_test,ifetch_soak_deferred_snoop_7_ftq16,$(IFETCH_TB),tb_ifetch,7,-G FtqSize=16 +test=ifetch_soak +seed=7 +cycles=20000 +deferred +errors +snoops +resets))
 $(eval $(call gz_sim_test,ifetch_soak_deferred_toggle_8_ftq16,$(IFETCH_TB),tb_ifetch,8,-G FtqSize=16 +test=ifetch_soak +seed=8 +cycles=20000 +deferred +toggle +uopc +snoops +slow))
@@ -104,3 +107,4 @@ $(eval $(call gz_sim_test,ifetch_fill_restart_ftq16,$(IFETCH_TB),tb_ifetch,1,-G 
 $(eval $(call gz_sim_test,ifetch_join_at_move_ftq16,$(IFETCH_TB),tb_ifetch,1,-G FtqSize=16 +test=ifetch_join_at_move +seed=1 +deferred))
 $(eval $(call gz_sim_test,ifetch_join_at_drop_ftq16,$(IFETCH_TB),tb_ifetch,1,-G FtqSize=16 +test=ifetch_join_at_drop +seed=1 +deferred))
 $(eval $(call gz_sim_test,ifetch_prefetch_buffered_ftq16,$(IFETCH_TB),tb_ifetch,1,-G FtqSize=16 +test=ifetch_prefetch_buffered +seed=1 +deferred))
+$(eval $(call gz_sim_test,ifetch_error_beat_refetch_ftq16,$(IFETCH_TB),tb_ifetch,1,-G FtqSize=16 +test=ifetch_error_beat_refetch +seed=1))
