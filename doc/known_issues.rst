@@ -520,13 +520,6 @@ mended.
        seeds 2 and 4) and ``fill_lines_over_buffer`` in
        ``top_uopcb_fill_strand`` (seeds 3 to 7, one hit at seed 2). The
        registered tests require them at their own seeds
-   * - Probe binds to internal signals
-     - the probes of ``dv/top`` are bound into the units and connect to
-       internal signals by name. A name that an edit removes becomes an
-       undriven implicit net with a simulator warning only, and the probe
-       then checks nothing through it. The return probe lost its P0 marks in
-       this way when the P0 select left gz_nextpc and was mended, but no
-       check catches the next such loss
    * - Reach of the correction pair
      - ``top_weak_corr_pair_1`` reaches ``correction_pair_older_second``
        only at some seeds of the back-end timing. At seed 10 the pair is

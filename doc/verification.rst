@@ -39,7 +39,9 @@ The parts are listed in the following table.
    * - ``top/tb_gz_*_probe.sv``
      - probes bound into the design: BTB hits, micro-op cache hits and
        writes, FTQ full, kills, returns on an empty stack and micro-ops
-       queued past them, BTB training cycles and FTQ index reuse
+       queued past them, BTB training cycles and FTQ index reuse. Each
+       probe file sets ``default_nettype none``, so a bind port that names
+       no signal of its target stops the build
    * - ``top/gz_tb_pkg.sv``
      - shared memory, page walk, program symbols, cover counts, knobs
    * - ``ref/gz_ref_model_pkg.sv``

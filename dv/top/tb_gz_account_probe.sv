@@ -2,6 +2,8 @@
 // tb_gz_account_probe.sv: cycle account of hot-loop kernels
 // =============================================================================
 
+`default_nettype none
+
 module tb_gz_account_probe (
     input logic clk_i,
     input logic rst_ni
@@ -555,3 +557,5 @@ bind gz_uopc tb_gz_account_probe u_account_probe (
     .clk_i (clk_i),
     .rst_ni(rst_ni)
 );
+
+`default_nettype wire

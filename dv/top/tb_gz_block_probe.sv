@@ -2,6 +2,8 @@
 // tb_gz_block_probe.sv: block end at a second not-taken conditional
 // =============================================================================
 
+`default_nettype none
+
 // With +block_end=LINE:BRANCH and +block_next=NEXT, every block that fetch
 // takes at LINE is checked: it must end at BRANCH, not taken, of kind
 // CfiCond, with NEXT as its next PC. The addresses come from the program's
@@ -52,3 +54,5 @@ bind gz_nextpc tb_gz_block_probe u_block_probe (
     .fetch_req  (fetch_req_o),
     .fetch_ready(fetch_req_ready_i)
 );
+
+`default_nettype wire

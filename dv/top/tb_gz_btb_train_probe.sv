@@ -2,6 +2,8 @@
 // tb_gz_btb_train_probe.sv: cycles of BTB training transfers
 // =============================================================================
 
+`default_nettype none
+
 module tb_gz_btb_train_probe
   import gz_pkg::*;
 (
@@ -26,3 +28,5 @@ bind gz_ifu tb_gz_btb_train_probe u_btb_train_probe (
     .rst_ni(rst_ni),
     .train (btb_train)
 );
+
+`default_nettype wire

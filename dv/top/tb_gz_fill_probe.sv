@@ -2,6 +2,8 @@
 // tb_gz_fill_probe.sv: I-cache installs against committed lines
 // =============================================================================
 
+`default_nettype none
+
 // With DEFERRED_FILL set, a line may be installed only after a block that used
 // it has committed, so every install must name a line that the back end has
 // already retired a micro-op from. Bound into gz_ifetch.
@@ -35,3 +37,5 @@ bind gz_ifetch tb_gz_fill_probe u_fill_probe (
     .install_valid(icache_install_valid),
     .install_line (icache_install_line)
 );
+
+`default_nettype wire

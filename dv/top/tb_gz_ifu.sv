@@ -2,6 +2,10 @@
 // tb_gz_ifu.sv: top-level testbench of gz_ifu
 // =============================================================================
 
+// A port of a bind that names no signal of its target must not become an
+// implicit net, which would leave the probe reading nothing.
+`default_nettype none
+
 module tb_gz_ifu;
 
   import gz_pkg::*;
@@ -210,3 +214,5 @@ module tb_gz_ifu;
   );
 
 endmodule
+
+`default_nettype wire

@@ -2,6 +2,8 @@
 // tb_gz_inclusion_probe.sv: micro-op cache lines against I-cache tags
 // =============================================================================
 
+`default_nettype none
+
 // Every valid micro-op cache line must have its source line, and its next
 // line when it ends in a crossing instruction, valid in the I-cache in the
 // recorded way and with the physical page the line was built from. Both tag
@@ -81,3 +83,5 @@ bind gz_ifu tb_gz_inclusion_probe u_inclusion_probe (
     .clk_i (clk_i),
     .rst_ni(rst_ni)
 );
+
+`default_nettype wire

@@ -2,6 +2,8 @@
 // tb_gz_lap_probe.sv: lap of every decoded copy against the FTQ
 // =============================================================================
 
+`default_nettype none
+
 // A copy on the decode path reads either as passed, with an index other
 // than the head's, or as in flight, and then the FTQ holds its entry with
 // the same lap. Both hold exactly while the copy lags the head by less than
@@ -130,3 +132,5 @@ bind gz_ifu tb_gz_lap_probe u_lap_probe (
     .dec_group (dec_group),
     .dec_bundle(dec_bundle)
 );
+
+`default_nettype wire

@@ -2,6 +2,8 @@
 // tb_gz_ret_past_probe.sv: micro-ops queued past an empty-stack return
 // =============================================================================
 
+`default_nettype none
+
 // Watches the micro-ops that enter gz_uq. Once a return marked by
 // tb_gz_ret_probe enters, every later micro-op up to the next back-end
 // redirect was fetched past it and is counted, as is a micro-op of a marked
@@ -61,3 +63,5 @@ bind gz_uq tb_gz_ret_past_probe u_ret_past_probe (
     .bundle      (dec_bundle_i),
     .bundle_ready(dec_bundle_ready_o)
 );
+
+`default_nettype wire

@@ -2,6 +2,8 @@
 // tb_gz_ret_probe.sv: returns predicted on an empty return stack
 // =============================================================================
 
+`default_nettype none
+
 // Marks the position of every return that gz_nextpc predicts on an empty
 // stack, at P0 or in a P2 record, and counts the first blocks after a
 // redirect that P2 overrides at one. An allocation clears the mark of its
@@ -88,3 +90,5 @@ bind gz_nextpc tb_gz_ret_probe u_ret_probe (
     .fetch_ready    (fetch_req_ready_i),
     .kill           (kill_o)
 );
+
+`default_nettype wire

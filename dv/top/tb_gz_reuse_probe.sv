@@ -2,6 +2,8 @@
 // tb_gz_reuse_probe.sv: FTQ index reused behind a cached block
 // =============================================================================
 
+`default_nettype none
+
 // Counts allocations of an FTQ index whose previous block was delivered by
 // the micro-op cache and taken by fetch at most ReuseWindow cycles earlier.
 // The decode path needs about that long for its copy of a block, so the copy
@@ -56,3 +58,5 @@ bind gz_nextpc tb_gz_reuse_probe u_reuse_probe (
     .fetch_req  (fetch_req_o),
     .fetch_ready(fetch_req_ready_i)
 );
+
+`default_nettype wire

@@ -2,6 +2,8 @@
 // tb_gz_review_probe.sv: probes of the release-blocker review cases
 // =============================================================================
 
+`default_nettype none
+
 // ==============================================================================
 // Blocks, cuts and corrections at the ports of gz_nextpc
 // ==============================================================================
@@ -239,3 +241,5 @@ bind gz_ifu tb_gz_review_port_probe u_review_probe (
     .flush       (flush),
     .lap_hold    (u_nextpc.u_ftq_if.u_ftq.lap_hold)
 );
+
+`default_nettype wire

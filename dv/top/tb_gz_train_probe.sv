@@ -2,6 +2,8 @@
 // tb_gz_train_probe.sv: BTB training against committed instructions
 // =============================================================================
 
+`default_nettype none
+
 // Predictor training comes from committed blocks only, so every BTB write
 // must name the PC of a committed instruction. Bound into gz_ifu.
 module tb_gz_train_probe
@@ -27,3 +29,5 @@ bind gz_ifu tb_gz_train_probe u_train_probe (
     .rst_ni(rst_ni),
     .train (btb_train)
 );
+
+`default_nettype wire

@@ -2,6 +2,8 @@
 // tb_gz_weak_probe.sv: decode correction pairs at gz_nextpc
 // =============================================================================
 
+`default_nettype none
+
 // Counts an aligner correction that follows a micro-op cache correction by
 // one cycle and names an older position, outside back-end flushes, and the
 // kills of P2 overrides. Only the ports of gz_nextpc are read.
@@ -91,3 +93,5 @@ bind gz_nextpc tb_gz_weak_probe u_weak_probe (
     .ftq_head (ftq_head_o),
     .flush    (flush_o)
 );
+
+`default_nettype wire
