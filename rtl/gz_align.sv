@@ -587,21 +587,26 @@ module gz_align
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // The lanes of a passed block can leave after its index is freed, so a
+  // block that uses the index again is told apart by its lap.
   gz_pos_t last_pos_q;
+  logic    last_lap_q;
   logic    last_pos_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_pos_valid_q <= 1'b0;
       last_pos_q       <= '0;
-    end else if (flush_i || (kill_i.valid && !kill_i.all) || freed[last_pos_q.ftq_idx]) begin
-      // a refetched block, or a freed index used again, starts a new order
+      last_lap_q       <= 1'b0;
+    end else if (flush_i || (kill_i.valid && !kill_i.all)) begin
+      // a refetched block starts a new order
       last_pos_valid_q <= 1'b0;
     end else if (out_taken) begin
       for (int unsigned lane = 0; lane < DecodeLanes; lane++) begin
         if (out_lane_kept[lane]) begin
           last_pos_valid_q <= 1'b1;
           last_pos_q       <= out_lane_q[lane].pos;
+          last_lap_q       <= out_lane_q[lane].lap;
         end
       end
     end
@@ -618,8 +623,10 @@ module gz_align
     changes        = 0;
     for (int unsigned lane = 1; lane < DecodeLanes; lane++) begin
       if (out_lane_valid_q[lane] && out_lane_valid_q[lane-1]) begin
-        if (out_lane_q[lane].pos.ftq_idx != out_lane_q[lane-1].pos.ftq_idx) changes++;
-        else if (out_lane_q[lane].pos.offset <= out_lane_q[lane-1].pos.offset) begin
+        if (out_lane_q[lane].pos.ftq_idx != out_lane_q[lane-1].pos.ftq_idx ||
+            out_lane_q[lane].lap != out_lane_q[lane-1].lap) begin
+          changes++;
+        end else if (out_lane_q[lane].pos.offset <= out_lane_q[lane-1].pos.offset) begin
           group_in_order = 1'b0;
         end
       end
@@ -627,8 +634,9 @@ module gz_align
     if (changes > 1) group_in_order = 1'b0;
   end
 
-  function automatic logic pos_after(input gz_pos_t young, input gz_pos_t old);
-    return (young.ftq_idx != old.ftq_idx) || (young.offset > old.offset);
+  function automatic logic pos_after(input gz_pos_t young, input logic young_lap,
+                                     input gz_pos_t old, input logic old_lap);
+    return (young.ftq_idx != old.ftq_idx) || (young_lap != old_lap) || (young.offset > old.offset);
   endfunction
 
   // decode handshake
@@ -756,7 +764,7 @@ module gz_align
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       out_valid_q && last_pos_valid_q && !kill_i.valid |->
       pos_after(
-      dec_group_o.inst[0].pos, last_pos_q
+      dec_group_o.inst[0].pos, dec_group_o.inst[0].lap, last_pos_q, last_lap_q
   ));
 `endif
 
