@@ -33,6 +33,9 @@ module gz_align
 
   typedef gz_align_entry_t entry_t;
 
+  localparam int unsigned RegionBit = $clog2(Cfg.LineBytes) - 1;
+  localparam int unsigned WindowOffW = $clog2(WindowBytes);
+
   // ===========================================================================
   // State
   // ===========================================================================
@@ -141,7 +144,7 @@ module gz_align
 
   assign drop_mode      = corr_wait_q || fault_stop_q;
   assign pick_held      = drop_mode || cut_fresh_q;
-  assign window_ready_o = rst_ni && (drop_mode || !live_q[BufWindows-1]);
+  assign window_ready_o = rst_ni && !corr_q.valid && (drop_mode || !live_q[BufWindows-1]);
   assign window_fire    = window_i.valid && window_ready_o;
 
   logic cut_block_window;
@@ -165,23 +168,30 @@ module gz_align
 
   assign new_cut = cut_mask(window_i.ftq_idx, window_i.pc[5], cut_valid_q, cut_last_q, ftq_head_i);
 
+  // first window of a block that ends inside the carried instruction
+  logic new_end_in_carry;
+
+  assign new_end_in_carry = window_i.block_first && carry_q &&
+      (window_i.end_offset == {window_i.pc[RegionBit], 4'd0});
+
   // A window of a block that the FTQ head has passed is written without
   // starts, so that only its carry into the next window is used.
   always_comb begin
-    new_entry            = '0;
-    new_entry.ftq_idx    = window_i.ftq_idx;
-    new_entry.lap        = window_i.lap;
-    new_entry.pc         = window_i.pc;
-    new_entry.data       = window_clean.data;
-    new_entry.starts     = window_passed ? '0 : new_starts & ~new_cut;
-    new_entry.half       = new_half;
-    new_entry.fault      = window_i.fault;
-    new_entry.end_offset = window_i.end_offset;
-    new_entry.taken      = window_i.taken;
-    new_entry.cfi        = window_i.cfi;
-    new_entry.next_pc    = window_i.next_pc;
-    new_entry.ras_empty  = window_i.ras_empty;
-    new_entry.len        = window_i.len;
+    new_entry              = '0;
+    new_entry.ftq_idx      = window_i.ftq_idx;
+    new_entry.lap          = window_i.lap;
+    new_entry.pc           = window_i.pc;
+    new_entry.data         = window_clean.data;
+    new_entry.starts       = window_passed ? '0 : new_starts & ~new_cut;
+    new_entry.half         = new_half;
+    new_entry.fault        = window_i.fault;
+    new_entry.end_offset   = window_i.end_offset;
+    new_entry.taken        = window_i.taken;
+    new_entry.cfi          = window_i.cfi;
+    new_entry.next_pc      = window_i.next_pc;
+    new_entry.ras_empty    = window_i.ras_empty;
+    new_entry.len          = window_i.len;
+    new_entry.end_in_carry = new_end_in_carry;
   end
 
   // ===========================================================================
@@ -200,12 +210,13 @@ module gz_align
   logic                          head_done;
   logic                          next_done;
   dec_corr_t                     pick_corr;
+  logic                          pick_corr_next;
   logic                          pick_fault;
   gz_ftq_idx_t                   pick_stop_idx;
   logic                          out_free;
+  logic                          pick_ready;
   logic                          can_pick;
   logic                          pick_fire;
-  logic                          pick_stop;
 
   assign head_valid = live_q[0];
   assign next_valid = live_q[1];
@@ -228,14 +239,60 @@ module gz_align
       .head_done_o   (head_done),
       .next_done_o   (next_done),
       .corr_o        (pick_corr),
+      .corr_next_o   (pick_corr_next),
       .fault_o       (pick_fault),
       .stop_ftq_idx_o(pick_stop_idx)
   );
 
-  assign out_free  = !out_valid_q || dec_group_ready_i;
-  assign can_pick  = out_free && !pick_held && !flush_i && !kill_i.valid && head_valid;
-  assign pick_fire = can_pick && (|pick_valid);
-  assign pick_stop = pick_fire && (pick_corr.valid || pick_fault);
+  assign out_free   = !out_valid_q || dec_group_ready_i;
+  assign pick_ready = out_free && !pick_held && !flush_i && !kill_i.valid && head_valid;
+  assign can_pick   = pick_ready && !slot_q[0].end_in_carry;
+  assign pick_fire  = can_pick && (|pick_valid);
+
+  // ===========================================================================
+  // End inside the carried instruction
+  // ===========================================================================
+
+  // A1 checks the next block's end against a crossing instruction when it
+  // picks that instruction. A partial kill can then refetch the next block
+  // with the carry restored and a new end in the second half of the picked
+  // instruction. Its first window then reaches slot 0 with end_in_carry set
+  // and no start. No group is picked from it, and the crossing instruction,
+  // the last of the FTQ entry before, is corrected to fall through as A1
+  // would have done. The window is unmarked at the same edge.
+  //
+  // The correction is not sent when the head has passed that entry or the
+  // instruction lies at or past a cut, and the window is then used up
+  // without a stop.
+  logic        carry_stop;
+  logic        carry_raise;
+  logic        carry_passed;
+  logic        carry_past_cut;
+  logic        carry_cut;
+  gz_ftq_idx_t carry_idx;
+  logic        carry_lap;
+  dec_corr_t   carry_corr;
+
+  assign carry_stop = pick_ready && slot_q[0].end_in_carry;
+  assign carry_idx  = (slot_q[0].ftq_idx == '0) ? gz_ftq_idx_t'(Cfg.FtqEntries - 1) :
+      slot_q[0].ftq_idx - 1'b1;
+  assign carry_lap = (slot_q[0].ftq_idx == '0) ? !slot_q[0].lap : slot_q[0].lap;
+
+  always_comb begin
+    carry_corr         = '0;
+    carry_corr.valid   = 1'b1;
+    carry_corr.pos     = '{ftq_idx: carry_idx, offset: {!slot_q[0].pc[RegionBit], 4'hF}};
+    carry_corr.next_pc = {slot_q[0].pc[VaddrW-1:WindowOffW], WindowOffW'(2)};
+    carry_corr.cfi     = CfiNone;
+    carry_corr.len     = CfiLen4;
+    carry_corr.ras_op  = RasNone;
+    carry_corr.link    = carry_corr.next_pc;
+  end
+
+  assign carry_passed   = gz_ftq_passed(carry_idx, carry_lap, ftq_head_i, head_lap);
+  assign carry_past_cut = gz_past_cut(carry_corr.pos, cut_valid_q, cut_last_q, ftq_head_i);
+  assign carry_cut      = carry_past_cut || (cut_valid_q && carry_corr.pos == cut_last_q);
+  assign carry_raise    = carry_stop && !carry_passed && !carry_cut;
 
   // ===========================================================================
   // Buffer update
@@ -258,6 +315,11 @@ module gz_align
   // Windows are held in program order, and those of blocks the head has
   // passed come first and are never killed, so the killed windows are a
   // suffix. The buffer is cut behind the youngest window that survives.
+  //
+  // A correction or a fault stop leaves the buffer as it is. The pick is then
+  // held and new windows are dropped until the kill or flush, which clears
+  // the buffer. A correction of a passed block is dropped as it is sent, and
+  // the pick then goes on from the buffer.
   always_comb begin
     entry_killed = '0;
     kept_count   = '0;
@@ -303,14 +365,14 @@ module gz_align
     if (can_pick) pops = {1'b0, head_done} + {1'b0, next_done};
   end
 
-  assign accept = window_fire && !drop_mode && !flush_i && !kill_all && !pick_stop &&
+  assign accept = window_fire && !drop_mode && !flush_i && !kill_all &&
       !(kill_part && window_killed);
   assign write = accept && new_keep;
   assign write_slot = kill_part ? kept_count : count_q;
 
   // The write is the last step of the count, for the window input path.
   always_comb begin
-    if (flush_i || kill_all || pick_stop) count_d = '0;
+    if (flush_i || kill_all) count_d = '0;
     else if (kill_part) count_d = kept_count;
     else count_d = count_q - BufCntW'(pops);
     if (write) count_d = count_d + 1'b1;
@@ -323,7 +385,7 @@ module gz_align
     for (int unsigned slot = 0; slot < BufWindows; slot++) begin
       if (BufCntW'(slot) >= kept_count) live_kept[slot] = 1'b0;
     end
-    if (flush_i || kill_all || pick_stop) live_d = '0;
+    if (flush_i || kill_all) live_d = '0;
     else if (kill_part) live_d = live_kept;
     else if (pop_two) live_d = live_q >> 2;
     else if (pop_one) live_d = live_q >> 1;
@@ -339,7 +401,7 @@ module gz_align
     end else begin
       count_q <= count_d;
       live_q  <= live_d;
-      if (flush_i || kill_all || pick_stop) carry_q <= 1'b0;
+      if (flush_i || kill_all) carry_q <= 1'b0;
       else if (kill_part) carry_q <= write ? new_carry : kept_carry;
       else if (write) carry_q <= new_carry;
     end
@@ -431,6 +493,7 @@ module gz_align
       if (slot_passed[(slot+2)%BufWindows]) source_pop_two[slot].starts = '0;
     end
     if (can_pick) source_stay[0].starts = slot_q[0].starts & ~head_used;
+    if (carry_stop) source_stay[0].end_in_carry = 1'b0;
     source_pop_one[0].starts = slot_q[1].starts & ~next_used;
     for (int unsigned slot = 0; slot < BufWindows; slot++) begin
       if (slot_passed[slot]) source_stay[slot].starts = '0;
@@ -460,6 +523,19 @@ module gz_align
   // Stop states
   // ===========================================================================
 
+  // A correction whose block the head has passed by the cycle it is sent
+  // belongs to a copy that gz_merge drops. It is not sent, and its stop ends
+  // at once. No window is taken while a correction is sent, so none has been
+  // dropped by then, and the buffer is as the correction left it.
+  logic pick_stop;
+  logic corr_lap_q;
+  logic corr_passed;
+  logic corr_drop;
+
+  assign pick_stop   = pick_fire && (pick_corr.valid || pick_fault);
+  assign corr_passed = gz_ftq_passed(corr_q.pos.ftq_idx, corr_lap_q, ftq_head_i, head_lap);
+  assign corr_drop   = corr_q.valid && corr_passed;
+
   // After a correction the old path keeps arriving until the kill, and after a
   // faulting instruction nothing younger goes out until the redirect.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -467,20 +543,26 @@ module gz_align
       corr_wait_q    <= 1'b0;
       fault_stop_q   <= 1'b0;
       stop_ftq_idx_q <= '0;
-    end else if (flush_i) begin
-      corr_wait_q  <= 1'b0;
-      fault_stop_q <= 1'b0;
-    end else if (kill_all) begin
-      corr_wait_q <= 1'b0;
-    end else if (kill_part) begin
-      if (gz_ftq_at_or_after(stop_ftq_idx_q, kill_i.ftq_idx, ftq_head_i)) begin
+    end else begin
+      if (flush_i) begin
         corr_wait_q  <= 1'b0;
         fault_stop_q <= 1'b0;
+      end else if (kill_all) begin
+        corr_wait_q <= 1'b0;
+      end else if (kill_part) begin
+        if (gz_ftq_at_or_after(stop_ftq_idx_q, kill_i.ftq_idx, ftq_head_i)) begin
+          corr_wait_q  <= 1'b0;
+          fault_stop_q <= 1'b0;
+        end
+      end else if (pick_stop) begin
+        corr_wait_q    <= !pick_fault;
+        fault_stop_q   <= pick_fault;
+        stop_ftq_idx_q <= pick_stop_idx;
+      end else if (carry_raise) begin
+        corr_wait_q    <= 1'b1;
+        stop_ftq_idx_q <= carry_idx;
       end
-    end else if (pick_stop) begin
-      corr_wait_q    <= !pick_fault;
-      fault_stop_q   <= pick_fault;
-      stop_ftq_idx_q <= pick_stop_idx;
+      if (corr_drop) corr_wait_q <= 1'b0;
     end
   end
 
@@ -561,10 +643,18 @@ module gz_align
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      corr_q <= '0;
+      corr_q     <= '0;
+      corr_lap_q <= 1'b0;
     end else begin
       corr_q <= '0;
-      if (pick_fire && pick_corr.valid && !pick_fault && !pick_corr_cut) corr_q <= pick_corr;
+      if (pick_stop && !pick_fault && !pick_corr_cut) begin
+        corr_q     <= pick_corr;
+        corr_lap_q <= pick_corr_next ? slot_q[1].lap : slot_q[0].lap;
+      end
+      if (carry_raise) begin
+        corr_q     <= carry_corr;
+        corr_lap_q <= carry_lap;
+      end
     end
   end
 
@@ -580,7 +670,10 @@ module gz_align
     end
   end
 
-  assign dec_corr_o = corr_q;
+  always_comb begin
+    dec_corr_o       = corr_q;
+    dec_corr_o.valid = corr_q.valid && !corr_drop;
+  end
 
   // ===========================================================================
   // Assertions
@@ -766,6 +859,10 @@ module gz_align
       pos_after(
       dec_group_o.inst[0].pos, dec_group_o.inst[0].lap, last_pos_q, last_lap_q
   ));
+
+  // end inside the carried instruction
+  a_carry_end_no_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) carry_stop |-> slot_q[0].starts == '0);
 `endif
 
 endmodule

@@ -23,6 +23,7 @@ module gz_align_pick
     output logic                          head_done_o,
     output logic                          next_done_o,
     output dec_corr_t                     corr_o,
+    output logic                          corr_next_o,
     output logic                          fault_o,
     output gz_ftq_idx_t                   stop_ftq_idx_o
 );
@@ -446,6 +447,7 @@ module gz_align_pick
 
   always_comb begin
     corr_o         = '0;
+    corr_next_o    = 1'b0;
     fault_o        = 1'b0;
     stop_ftq_idx_o = '0;
     for (int unsigned lane = 0; lane < DecodeLanes; lane++) begin
@@ -462,6 +464,7 @@ module gz_align_pick
         corr_o.len     = is_long[lane] ? CfiLen4 : CfiLen2;
         corr_o.ras_op  = (check[lane].empty_ret || falls[lane]) ? RasNone : predecode[lane].ras_op;
         corr_o.link    = link[lane];
+        corr_next_o    = in_next[lane];
         stop_ftq_idx_o = cand[lane].pos.ftq_idx;
       end
     end

@@ -62,7 +62,8 @@ package gz_align_pkg;
   // ===========================================================================
 
   // One window after A0. starts marks the instruction starts of the block that
-  // have not been picked yet.
+  // have not been picked yet. end_in_carry marks the first window of a block
+  // whose end lies in the second half of the instruction carried into it.
   typedef struct packed {
     gz_ftq_idx_t                      ftq_idx;
     logic                             lap;
@@ -77,6 +78,7 @@ package gz_align_pkg;
     gz_vaddr_t                        next_pc;
     logic                             ras_empty;
     gz_cfi_len_e                      len;
+    logic                             end_in_carry;
   } gz_align_entry_t;
 
   // ===========================================================================
