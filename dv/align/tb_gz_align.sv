@@ -34,6 +34,12 @@ module tb_gz_align;
   int unsigned          skip_half;
   int unsigned          skip_permille;
   int unsigned          skip_kill_min;
+  int unsigned          late_cross_min;
+  int unsigned          rekill_pct;
+  int                   rekill_seq;
+  bit                   pass_corr;
+  int unsigned          passed_corr_min;
+  int unsigned          sent_corr_min;
   logic          [63:0] base;
   bit                   trace;
 
@@ -491,6 +497,7 @@ module tb_gz_align;
     bit           stop_short;
     bit           cross_corr;
     bit           cross_taken;
+    bit           corr_only;
   } item_t;
 
   block_t             blocks             [$];
@@ -535,6 +542,12 @@ module tb_gz_align;
   longint             stop_ends_kept;
   longint             cross_corrections;
   longint             cross_taken_corrections;
+  longint             late_cross_corrections;
+  longint             passed_corrs_picked;
+  longint             passed_sent_corrs;
+  item_t              last_out;
+  bit                 last_out_valid;
+  bit                 last_out_fresh;
 
   function automatic void fail(input string text);
     errors++;
@@ -766,11 +779,33 @@ module tb_gz_align;
   // The first halfword of a block behind a crossing instruction ends that
   // instruction. When the block's end lies there, the crossing instruction
   // is corrected to fall through. A later prediction of the same block, after
-  // a partial kill, decides again.
+  // a partial kill, decides again, also when the crossing instruction has
+  // already gone out. Its correction is then owed by an item of its own.
   function automatic void mark_cross(input block_t block);
     logic [63:0] line;
     int          last;
-    if (block.walk_start == block.start_pc || expected.size() == 0) return;
+    item_t       owed;
+    if (block.walk_start == block.start_pc) return;
+    if (expected.size() > 0 && expected[$].corr_only &&
+        expected[$].inst.pc + 4 == block.walk_start) begin
+      void'(expected.pop_back());
+    end
+    line = block.start_pc & ~64'h3F;
+    if (expected.size() == 0) begin
+      if (!last_out_valid || passed_seq.exists(last_out.seq) || !block_live(last_out.seq) ||
+          last_out.inst.fault != FaultNone || last_out.inst.rvc || last_out.cut_return ||
+          (last_out.corr && !last_out.cross_corr) || last_out.inst.pc + 4 != block.walk_start) begin
+        return;
+      end
+      if (32'(block.end_offset) >= 32'((block.walk_start - line) >> 1)) return;
+      owed             = last_out;
+      owed.corr_only   = 1;
+      owed.corr_seen   = 0;
+      owed.cross_taken = block.taken;
+      set_cross_corr(owed, block.walk_start);
+      expected.push_back(owed);
+      return;
+    end
     last = expected.size() - 1;
     if (passed_seq.exists(expected[last].seq) || expected[last].inst.fault != FaultNone ||
         expected[last].inst.rvc || expected[last].inst.pc + 4 != block.walk_start) begin
@@ -781,18 +816,26 @@ module tb_gz_align;
       expected[last].corr_value = '0;
       expected[last].cross_corr = 0;
     end
-    line = block.start_pc & ~64'h3F;
     if (expected[last].corr || 32'(block.end_offset) >= 32'((block.walk_start - line) >> 1)) return;
-    expected[last].corr               = 1;
-    expected[last].cross_corr         = 1;
-    expected[last].cross_taken        = block.taken;
-    expected[last].corr_value.valid   = 1;
-    expected[last].corr_value.pos     = expected[last].inst.pos;
-    expected[last].corr_value.next_pc = block.walk_start;
-    expected[last].corr_value.cfi     = CfiNone;
-    expected[last].corr_value.len     = CfiLen4;
-    expected[last].corr_value.ras_op  = RasNone;
-    expected[last].corr_value.link    = block.walk_start;
+    expected[last].cross_taken = block.taken;
+    set_cross_corr(expected[last], block.walk_start);
+  endfunction
+
+  function automatic void set_cross_corr(inout item_t item, input logic [63:0] walk_start);
+    item.corr               = 1;
+    item.cross_corr         = 1;
+    item.corr_value.valid   = 1;
+    item.corr_value.pos     = item.inst.pos;
+    item.corr_value.next_pc = walk_start;
+    item.corr_value.cfi     = CfiNone;
+    item.corr_value.len     = CfiLen4;
+    item.corr_value.ras_op  = RasNone;
+    item.corr_value.link    = walk_start;
+  endfunction
+
+  function automatic bit block_live(input int seq);
+    foreach (blocks[index]) if (blocks[index].seq == seq) return 1;
+    return 0;
   endfunction
 
   // Prediction of one block, made up by the testbench the way a predictor
@@ -984,6 +1027,7 @@ module tb_gz_align;
     if (expected[found_at].cross_corr) begin
       cross_corrections++;
       if (expected[found_at].cross_taken) cross_taken_corrections++;
+      if (expected[found_at].corr_only) late_cross_corrections++;
     end
     if (expected[found_at].stop_end && expected[found_at].corr_value.cfi == CfiNone) begin
       stop_corrections++;
@@ -992,6 +1036,7 @@ module tb_gz_align;
     corr_seq                     = expected[found_at].seq;
     corr_lap                     = expected[found_at].inst.lap;
     while (expected.size() > found_at + 1) void'(expected.pop_back());
+    if (expected[found_at].corr_only) expected.delete(found_at);
     corrections++;
   endfunction
 
@@ -1036,6 +1081,10 @@ module tb_gz_align;
       item_t    item;
       gz_inst_t got;
       got = dec_group.inst[first_kept+lane];
+      if (expected.size() > 0 && expected[0].corr_only) begin
+        fail($sformatf("correction missing at pc %h", expected[0].inst.pc));
+        void'(expected.pop_front());
+      end
       if (expected.size() == 0) begin
         fail($sformatf("unexpected instruction pc %h", got.pc));
         continue;
@@ -1047,7 +1096,10 @@ module tb_gz_align;
         passed_dropped++;
       end
       item = expected.pop_front();
-      if (passed_seq.exists(item.seq)) passed_delivered++;
+      if (passed_seq.exists(item.seq)) begin
+        passed_delivered++;
+        if (item.corr) passed_corrs_picked++;
+      end
       if (trace)
         $display(
             "TRACE %0t lane %0d pos %0d/%0d pc %h instr %h",
@@ -1082,8 +1134,19 @@ module tb_gz_align;
              item.inst.pred_target
              ));
       end
-      if (item.corr && !item.corr_seen)
+      // The correction of a crossing instruction whose next block was
+      // predicted again after the pick follows the instruction out.
+      if (item.corr && !item.corr_seen && item.cross_corr && !passed_seq.exists(item.seq)) begin
+        item_t owed;
+        owed           = item;
+        owed.corr_only = 1;
+        expected.push_front(owed);
+      end else if (item.corr && !item.corr_seen && !passed_seq.exists(item.seq)) begin
         fail($sformatf("correction missing at pc %h", item.inst.pc));
+      end
+      last_out       = item;
+      last_out_valid = 1;
+      last_out_fresh = 1;
       if (item.stop_end && !item.corr) stop_ends_kept++;
       if (item.cut_return) begin
         if (!dec_group.block_end[first_kept+lane])
@@ -1151,14 +1214,33 @@ module tb_gz_align;
     return 0;
   endfunction
 
+  // With +pass_corr a block whose correction has not been raised yet, or is
+  // being sent in this cycle, may be passed too, so that the corrected
+  // instruction can be picked in the cycle the head passes its block, or
+  // its correction sent then. That correction must not be sent. The model
+  // walks such a block only up to the corrected instruction, so a block with
+  // a faulting window, whose carry out is dropped, is not passed.
+  function automatic bit block_window_faults(input block_t block);
+    logic [63:0] line;
+    line = block.start_pc & ~64'h3F;
+    return fault_of(line) != FaultNone || fault_of(line + 32) != FaultNone ||
+        (block.crosses && fault_of(line + 64) != FaultNone);
+  endfunction
+
   function automatic void pass_block();
+    bit has_corr;
     if (blocks.size() < 2 || head_held || !block_busy(blocks[0].seq)) return;
+    has_corr = 0;
     foreach (expected[index]) begin
-      if (expected[index].seq == blocks[0].seq &&
-          (expected[index].corr || expected[index].inst.fault != FaultNone)) begin
-        return;
-      end
+      if (expected[index].seq != blocks[0].seq) continue;
+      if (expected[index].inst.fault != FaultNone || expected[index].corr_only) return;
+      if (expected[index].corr) has_corr = 1;
     end
+    if (has_corr && (!pass_corr || corr_pending.valid || block_window_faults(blocks[0]) ||
+                     (dec_corr.valid && dec_corr.pos.ftq_idx != blocks[0].idx))) begin
+      return;
+    end
+    if (has_corr && dec_corr.valid) passed_sent_corrs++;
     if (trace) $display("TRACE %0t head passes block seq %0d idx %0d", $time, blocks[0].seq,
                         blocks[0].idx);
     passed_seq[blocks[0].seq] = 1;
@@ -1190,11 +1272,18 @@ module tb_gz_align;
   endfunction
 
   // The corrected block commits only after its kill, and the blocks behind
-  // it never do, so the head stays at it until the kill.
+  // it never do, so the head stays at it until the kill. The head also stays
+  // at a block until an instruction of a younger one has gone out, as the
+  // back end's commit pointer does, which matters for a block that ends with
+  // a crossing instruction whose correction may still follow.
   function automatic void retire_blocks();
     while (blocks.size() > 0 && !head_held && !passed_busy(blocks[0].idx) &&
            !(corr_pending.valid && blocks[0].seq >= corr_seq)) begin
       bit busy;
+      if (blocks.size() > 1 && !blocks[0].skipped && !blocks[1].skipped && !blocks[1].started &&
+          blocks[1].walk_start != blocks[1].start_pc) begin
+        break;
+      end
       busy = 0;
       foreach (expected[index]) if (expected[index].seq == blocks[0].seq) busy = 1;
       foreach (win_seq[index]) if (win_seq[index] == blocks[0].seq) busy = 1;
@@ -1215,6 +1304,8 @@ module tb_gz_align;
     fault_seq       = -1;
     cut_stop        = 0;
     corr_pending    = '0;
+    last_out_valid  = 0;
+    rekill_seq      = -1;
   endfunction
 
   bit           drain;
@@ -1347,6 +1438,7 @@ module tb_gz_align;
     bit           do_corr_kill;
     bit           do_part_kill;
     bit           do_stop_kill;
+    bit           do_rekill;
     bit           do_cut;
     cut_plan_t    cut_plan;
     bit           hold_window;
@@ -1357,11 +1449,18 @@ module tb_gz_align;
     do_corr_kill = 0;
     do_part_kill = 0;
     do_stop_kill = 0;
+    do_rekill    = 0;
     do_cut       = 0;
     victim       = -1;
-    corr_now     = dec_corr;
 
     if (pass_permille != 0 && !drain && $urandom_range(0, 999) < pass_permille) pass_block();
+
+    // The aligner drops a correction whose block the head of this cycle has
+    // passed, so the correction is read after the head is driven.
+    ftq_head     = blocks.size() > 0 ? blocks[0].idx : next_idx;
+    ftq_head_lap = blocks.size() > 0 ? blocks[0].lap : next_lap;
+    #1;
+    corr_now = dec_corr;
 
     // redirects
     if (flush_countdown == 0) do_flush = 1;
@@ -1378,7 +1477,39 @@ module tb_gz_align;
       if (kill_delay == 0) do_corr_kill = 1;
       else kill_delay--;
     end
-    if (!do_flush && !corr_pending.valid && !drain && !cut_stop &&
+    // With +rekill a block fetched again behind a crossing instruction is
+    // often predicted anew before its first window reaches A0, as by an
+    // override, so that its new end is checked against an instruction that
+    // may already have gone out.
+    if (!do_flush && !corr_pending.valid && !drain && !cut_stop && rekill_seq >= 0) begin
+      foreach (blocks[index]) begin
+        if (blocks[index].seq == rekill_seq && !blocks[index].started &&
+            !blocks[index].entered && refetch_legal(index)) begin
+          victim = index;
+        end
+      end
+      rekill_seq = -1;
+      if (victim >= 0) begin
+        do_part_kill = 1;
+        do_rekill    = 1;
+      end
+    end
+    // With +rekill the block behind a crossing instruction that went out in
+    // the last cycle is also killed at that rate.
+    if (!do_flush && !corr_pending.valid && !drain && !cut_stop && !do_part_kill &&
+        rekill_pct != 0 && last_out_fresh && !last_out.inst.rvc &&
+        last_out.inst.fault == FaultNone && $urandom_range(0, 99) < rekill_pct) begin
+      foreach (blocks[index]) begin
+        if (blocks[index].walk_start != blocks[index].start_pc &&
+            blocks[index].walk_start == last_out.inst.pc + 4 && !blocks[index].started &&
+            blocks[index].seq > corr_seq && refetch_legal(index)) begin
+          victim = index;
+        end
+      end
+      if (victim >= 0) do_part_kill = 1;
+    end
+    last_out_fresh = 0;
+    if (!do_flush && !corr_pending.valid && !drain && !cut_stop && !do_part_kill &&
         $urandom_range(0, 999) < kill_permille) begin
       // The youngest blocks that have not delivered anything yet. A block that
       // raised a correction has passed P2 long ago, so it is never named.
@@ -1531,6 +1662,10 @@ module tb_gz_align;
                   victim_block.entered && victim_block.walk_start != victim_block.start_pc,
                   victim_block);
       path_fixed = 0;
+      if (rekill_pct != 0 && !do_rekill && victim_block.walk_start != victim_block.start_pc &&
+          $urandom_range(0, 99) < rekill_pct) begin
+        rekill_seq = next_seq - 1;
+      end
     end
 
     // keep fetch ahead, but not down a path that is about to be killed
@@ -1555,7 +1690,14 @@ module tb_gz_align;
     new_path(flush_target(), '0, 0);
   endtask
 
+  longint carry_raises;
+  longint carry_skips;
+
   always @(posedge clk) begin
+    if (rst_ni && u_dut.carry_stop) begin
+      if (u_dut.carry_raise) carry_raises++;
+      else carry_skips++;
+    end
     if (trace && rst_ni && kill.valid) begin
       $display(
           "TRACE %0t kill all %0d idx %0d head %0d count %0d killed %b kept %0d carry %0d->%0d write %0d seen %b",
@@ -1677,6 +1819,11 @@ module tb_gz_align;
     if (!$value$plusargs("skip_half=%d", skip_half)) skip_half = 0;
     if (!$value$plusargs("skip=%d", skip_permille)) skip_permille = 0;
     if (!$value$plusargs("skip_kills=%d", skip_kill_min)) skip_kill_min = 0;
+    if (!$value$plusargs("late_cross=%d", late_cross_min)) late_cross_min = 0;
+    if (!$value$plusargs("rekill=%d", rekill_pct)) rekill_pct = 0;
+    if (!$value$plusargs("passed_corrs=%d", passed_corr_min)) passed_corr_min = 0;
+    if (!$value$plusargs("sent_corrs=%d", sent_corr_min)) sent_corr_min = 0;
+    pass_corr = $test$plusargs("pass_corr");
     trace = $test$plusargs("trace");
     base  = (base_sel == 1) ? 64'h0000_7FFF_FFFF_8000 : 64'h0000_0000_8000_0000;
     if (mode == "skip_carry") begin
@@ -1697,6 +1844,7 @@ module tb_gz_align;
     errors          = 0;
     corr_seq        = -1;
     corr_pending    = '0;
+    rekill_seq      = -1;
     fault_seq       = -1;
     next_seq        = 0;
     next_idx        = '0;
@@ -1759,9 +1907,15 @@ module tb_gz_align;
       $display("STATS kills of a micro-op cache block behind which a decoded block had reached the aligner %0d",
                skip_kills);
     end
-    $display("STATS corrections of a block end predicted not taken %0d (a compressed branch called 4 bytes long %0d), kept %0d, of an end inside the instruction before %0d (predicted taken %0d)",
+    $display("STATS corrections of a block end predicted not taken %0d (a compressed branch called 4 bytes long %0d), kept %0d, of an end inside the instruction before %0d (predicted taken %0d, after that instruction went out %0d)",
              stop_corrections, stop_short_corrections, stop_ends_kept, cross_corrections,
-             cross_taken_corrections);
+             cross_taken_corrections, late_cross_corrections);
+    $display("STATS windows at slot 0 whose end lies inside a picked crossing instruction %0d, of them corrected %0d",
+             carry_raises + carry_skips, carry_raises);
+    if (pass_corr) begin
+      $display("STATS corrected instructions of passed blocks delivered %0d, blocks passed as their correction was sent %0d",
+               passed_corrs_picked, passed_sent_corrs);
+    end
     if (stop_kill_permille != 0) begin
       $display("STATS kills after a fault stop %0d, of them naming a block that starts behind a crossing instruction %0d",
                stop_kills, stop_kills_carry);
@@ -1786,6 +1940,15 @@ module tb_gz_align;
       fail("run with passed blocks saw too few of their instructions dropped or delivered");
     end
     if (reuses < reuse_min) fail("too few blocks were issued at the index of a passed block");
+    if (late_cross_corrections < late_cross_min) begin
+      fail("too few corrections of a crossing instruction after it went out");
+    end
+    if (passed_corrs_picked < passed_corr_min) begin
+      fail("too few corrected instructions of passed blocks were delivered");
+    end
+    if (passed_sent_corrs < sent_corr_min) begin
+      fail("too few blocks were passed as their correction was sent");
+    end
     if (skip_kills < skip_kill_min) fail("too few kills named a micro-op cache block");
     if (cut_permille != 0 && (cuts_inside < 50 || cuts_cross_next < 10 || cut_returns_seen < 50)) begin
       fail("run saw too few cuts inside a line or across its end");

@@ -56,8 +56,22 @@ $(eval $(call gz_sim_test,align_stale_end_stall,$(ALIGN_TB_F),tb_gz_align,24,+mo
 
 # a partial kill refetches the block behind a crossing instruction that A1 has
 # already picked, and the new prediction ends that block at its first halfword
-$(eval $(call gz_sim_test,align_stale_end_refetch,$(ALIGN_TB_F),tb_gz_align,7,+mode=random +stale_end=30 +ready=30 +gap=40 +kill=30 +pass=100))
+$(eval $(call gz_sim_test,align_stale_end_refetch,$(ALIGN_TB_F),tb_gz_align,25,+mode=random +stale_end=30 +ready=30 +gap=40 +kill=30 +pass=100 +late_cross=1))
+
+# the block behind a crossing instruction that has gone out is killed and
+# predicted again before its first window reaches A0, at least 10 times with
+# an end inside that instruction
+$(eval $(call gz_sim_test,align_stale_end_rekill,$(ALIGN_TB_F),tb_gz_align,41,+mode=random +stale_end=30 +kill=30 +rekill=100 +cycles=200000 +late_cross=10))
+$(eval $(call gz_sim_test,align_stale_end_rekill_passed,$(ALIGN_TB_F),tb_gz_align,30,+mode=random +stale_end=30 +kill=30 +rekill=100 +pass=100 +pass_corr +ready=30 +gap=40 +cycles=200000 +late_cross=10))
 
 # lanes of a passed block leave after the head frees its index, and a new
 # block at that index then starts again at offset 0
 $(eval $(call gz_sim_test,align_passed_index_reuse_order,$(ALIGN_TB_F),tb_gz_align,16,+mode=straight +pass=300 +kill=20 +ready=30 +gap=0 +flush=1 +fault_pages=0 +access=0 +ahead=40 +reuses=100))
+
+# the head passes blocks whose correction has not been raised or is being
+# sent, so that the corrected instruction is picked in the cycle the head
+# passes its block or the one before; at least 50 corrected instructions of
+# passed blocks go out and 20 blocks are passed as their correction is sent,
+# and no such correction may be sent
+$(eval $(call gz_sim_test,align_passed_correction,$(ALIGN_TB_F),tb_gz_align,31,+mode=random +pass=100 +pass_corr +kill=30 +passed_corrs=50 +sent_corrs=20))
+$(eval $(call gz_sim_test,align_passed_correction_stale,$(ALIGN_TB_F),tb_gz_align,32,+mode=random +pass=100 +pass_corr +kill=30 +stale_end=30 +ready=30 +gap=40 +passed_corrs=50 +sent_corrs=20))
