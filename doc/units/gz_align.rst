@@ -155,8 +155,9 @@ following table. They are zero for a window with ``fault`` set.
 A window is written into the buffer when it has a start or completes a carried
 instruction. Any other window is dropped at A0, which includes the extra window
 of a taken block whose last instruction does not cross the line. A window is
-taken whenever the buffer has a free entry, so ``window_ready_o`` depends only
-on registered state and the reset.
+taken whenever the buffer has a free entry and no correction is being sent
+(section 3.5), so ``window_ready_o`` depends only on registered state and the
+reset.
 
 3.2 Pick
 --------
@@ -270,6 +271,22 @@ so nothing would end it. A1 therefore also corrects the crossing instruction
 when the next window belongs to another block whose ``end_offset`` is that
 window's first halfword, and fetch goes on behind the instruction.
 
+That check is made once, when the crossing instruction is picked. A partial
+kill after the pick can name the next block, and the block is then fetched
+again with the carry restored and possibly a new prediction. A0 therefore
+marks the first window of a block that arrives with a carry and whose
+``end_offset`` is its first halfword (``end_in_carry``). Such a window holds
+no start. While the crossing instruction is still in the buffer, the window
+sits behind it and the check above applies. A marked window that reaches
+slot 0 follows a crossing instruction that has already been picked, so A1
+picks no group in that cycle and raises the correction of the crossing
+instruction itself, with the fields that the check above gives (``pos`` of
+offset 15 or 31 in the FTQ entry before, ``next_pc`` and ``link`` two bytes
+into the window, ``CfiNone``, ``CfiLen4`` and ``RasNone``). The mark is
+cleared on the same edge. The correction is not sent when the head has
+passed the FTQ entry before, or when the crossing instruction lies at or
+past a cut, and the window is then used up as usual.
+
 A window carries ``ras_empty`` from its block, set when the return stack was
 empty at the block's start. In such a block a return that is not the matching
 predicted-taken slot meets the empty stack and is corrected too, whether it
@@ -326,8 +343,9 @@ of that window (the line start when the instruction crosses a line). The fault
 of the first half wins over the fault of the second half. A window none of
 whose halfwords is used by a delivered instruction never gives a fault.
 
-After a faulting instruction is picked, the buffer is emptied and every window
-is taken and dropped until ``flush_i``.
+After a faulting instruction is picked, no group is picked and every new
+window is taken and dropped until ``flush_i``, or a partial kill that names
+the block of the fault or an older one.
 
 3.5 Flush and kill
 ------------------
@@ -344,9 +362,11 @@ The unit reacts to the redirect inputs as listed in the following table.
      - buffer, carry, output group, correction and stop states are cleared,
        and the window and group transfers of the cycle are void
    * - own correction
-     - on the edge that registers it, the buffer and the carry are cleared and
-       the window taken in that cycle is dropped. Windows are then taken and
-       dropped until ``kill_i`` with ``all`` set, or ``flush_i``
+     - no window is taken in the cycle the correction is sent. From then on
+       no group is picked and every new window is taken and dropped until
+       ``kill_i`` with ``all`` set, or ``flush_i``. The buffer keeps its
+       windows until then, and the kill or flush clears it. A correction of
+       a passed block is not sent and ends this state at once
    * - ``kill_i``, ``all`` set
      - buffer and carry are cleared and the window of the cycle is dropped.
        The output group, which is older, is kept
@@ -369,6 +389,17 @@ its younger end. A passed window is written without starts, so that only
 its carry reaches the next block, and a buffer window whose block the head
 passes loses its starts at the next edge. Its lanes already picked go on,
 and gz_merge drops them. A window of such a block leaves no carry record.
+
+A window of a passed block can still be picked from in the cycle in which
+the head passes it, and the correction of an instruction picked then, or one
+cycle earlier, would reach ``dec_corr_o`` when its block has been passed.
+Such a correction belongs to a copy that gz_merge drops. The correction
+register therefore keeps the lap of the corrected instruction's window, and
+a correction whose block the head has passed in the cycle it is sent is
+dropped at the port, and its stop ends on the same edge. Because a
+correction leaves the buffer as it is and no window is taken in the cycle a
+correction is sent, the pick then goes on from the buffer with nothing lost.
+The passed window loses its starts on that edge.
 
 The lap test holds while a copy lags the head by less than one lap, which
 the FTQ ensures (Gazipur-IFU Microarchitecture, section 4.1).
@@ -458,6 +489,8 @@ subtract.
        upper PC bits incremented or decremented, correction select
    * - ``kill_i`` to the output registers
      - age compare of each output lane
+   * - ``ftq_head_i`` to ``dec_corr_o``
+     - lap compare of the registered correction
    * - ``kill_i`` to the carry
      - age compare of each carry record, OR of the records that the kill
        removes
@@ -482,11 +515,15 @@ clock, the unit misses the clock in synthesis at some seeds.
 ``make synth-spread-gz_align`` on the RTL of commit 590eb16, with the
 carry rule of section 3.5 and the block-end checks of section 3.3, gave a
 worst slack of -71.3 to -40.1 ps over seeds 0 to 2, with a layout estimate
-of 0 to +3 ps. The
-worst slack of synthesis is taken before the layout buffers the wide nets,
-so the timing of the unit is judged from its layout, which the Gazipur-IFU
-Implementation document gives (section 6.4) together with the units not yet
-laid out on the current RTL (section 9).
+of 0 to +3 ps. With the check of an end inside a picked crossing
+instruction and the drop of corrections of passed copies (sections 3.3 and
+3.5), the same target gave -21.7 to +4.3 ps over seeds 0 to 2, with a layout
+estimate of 0 to +9 ps, and the worst path is still the A0 check from
+``window_i`` into a buffer slot. The worst slack of synthesis is taken
+before the layout buffers the wide nets, so the timing of the unit is judged
+from its layout, which the Gazipur-IFU Implementation document gives
+(section 6.4) together with the units not yet laid out on the current RTL
+(section 9).
 
 In ``make synth-gz_ifu``, where the aligner sits in the whole fetch unit, no
 aligner path was among the ten worst before these changes, so every aligner
@@ -536,10 +573,20 @@ cycle of their kill.
 
 With ``+pass`` the FTQ head of the model may pass the oldest block while its
 windows and instructions are still on their way, as after a delivery from
-the micro-op cache. Only blocks without a correction or a fault are passed.
-The instructions of such a block may be delivered or dropped, in order, and
-no kill covers them. A window that the kill of the cycle covers is dropped by
-the aligner and shown again in the next cycle, as the fetch queue does. A
+the micro-op cache. Only blocks without a correction or a fault are passed,
+unless ``+pass_corr`` is given, which lets the head pass a block whose
+correction has not been raised yet. Its corrected instruction can then be
+picked in the cycle the head passes the block, and that correction must
+not be sent. A block with a faulting window is not passed this way, because
+the model walks such a block only up to the corrected instruction.
+A block may also be passed in the cycle its correction is sent.
+``+passed_corrs`` gives the number of corrected instructions of passed
+blocks that must go out, which only happens when they are picked in the
+cycle the block is passed or the one before, and ``+sent_corrs`` the number
+of blocks that must be passed as their correction is sent. The instructions of a passed block may be delivered or dropped, in
+order, and no kill covers them. A window that the kill of the cycle covers
+is dropped by the aligner and shown again in the next cycle, as the fetch
+queue does. A
 passed block leaves the FTQ, so a new block may take its index while the
 passed block is on its way. The head does not pass that new block before the
 passed one is gone. A run with ``+pass`` fails when fewer than 100
@@ -591,6 +638,19 @@ and the model expects the corrections of section 3.3. Such a run fails below
 20 corrected and 20 kept not-taken ends, five corrections of a compressed
 branch predicted 4 bytes long, five corrections of an end inside the
 instruction before and three of those in a taken block.
+
+When a partial kill names the block behind a crossing instruction, the new
+prediction is checked again against that instruction, also when it has
+already gone out. The correction is then owed after it and must come before
+any younger instruction. As the commit pointer of the back end does, the
+model's FTQ head stays at a block that ends with a crossing instruction
+until an instruction of the next block has gone out, so such a correction
+never names a passed block. ``+late_cross`` gives the number of corrections
+owed after the crossing instruction went out below which the run fails.
+``+rekill`` (percent) kills the block behind a crossing instruction that
+went out in the last cycle and, when that block is fetched again behind a
+crossing instruction, kills it once more before its first window reaches
+A0, which gives it a new prediction.
 
 The tests are listed in the following table and run with ``make test``.
 
@@ -661,13 +721,27 @@ The tests are listed in the following table and run with ``make test``.
        percent, partial kills and passed blocks
    * - ``align_passed_index_reuse_order``
      - as ``align_passed_index_reuse`` on seed 16, where lanes of a passed
-       block leave after the head frees its index. It fails on an assertion
-       (Gazipur-IFU Known Issues, section 1.4)
+       block leave after the head frees its index and a new block at that
+       index starts again at offset 0 (``a_groups_in_order``)
    * - ``align_stale_end_refetch``
-     - as ``align_stale_end_stall`` on seed 7, where a partial kill refetches
+     - as ``align_stale_end_stall`` on seed 25, where a partial kill refetches
        the block behind a crossing instruction that A1 has already picked,
-       and the new prediction ends that block at its first halfword. It fails
-       (Gazipur-IFU Known Issues, section 1.4)
+       and the new prediction ends that block at its first halfword, at
+       least once after the instruction went out
+   * - ``align_stale_end_rekill``
+     - random code with ``+stale_end=30`` and ``+rekill=100`` over 200,000
+       cycles, at least 10 corrections owed after the crossing instruction
+       went out
+   * - ``align_stale_end_rekill_passed``
+     - the same with passed blocks, ``+pass_corr``, decoders ready 30
+       percent of cycles and window gaps of 40 percent
+   * - ``align_passed_correction``
+     - random code with ``+pass=100`` and ``+pass_corr``, at least 50
+       corrected instructions of passed blocks delivered and 20 blocks passed
+       as their correction is sent
+   * - ``align_passed_correction_stale``
+     - the same with ``+stale_end=30``, decoders ready 30 percent of cycles
+       and window gaps of 40 percent
 
 The throughput figures measured by ``make test`` over 2,000 cycles are given in
 the following table.
