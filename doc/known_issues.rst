@@ -56,22 +56,15 @@ The tests below fail and stay in the suite.
        its link in the entry below the restored top
    * - ``top_lap_passed_correction``
      - the case is not reached. No aligner correction names a block that
-       the FTQ head has passed, read from the lap of the entry's last
-       window (section 1.4, correction from a passed copy)
+       the FTQ head has passed, and gz_align now drops such a correction
+       before the port that the cover point reads (section 1.4, correction
+       from a passed copy)
    * - ``top_weak_corr_pair_2``
      - the program does not produce an aligner correction one cycle after a
        younger micro-op cache correction, because the micro-op cache corrects
        only blocks it delivers; the case is reached and checked by the unit
        test ``nextpc_corr_pair`` and at the top level by
        ``top_weak_corr_pair_1``
-   * - ``align_passed_index_reuse_order``
-     - a simulation-only assertion of gz_align fails on a right group order
-       after a passed block (section 1.4, group order assertion after a
-       passed block)
-   * - ``align_stale_end_refetch``
-     - a block refetched behind a crossing instruction that A1 has already
-       picked is not checked for an end inside that instruction (section
-       1.4, stale end inside an instruction after a refetch)
    * - ``top_probe_block_end_11``
      - at seed 11 of ``top_pred_dr6_second_not_taken``, none of the 252
        blocks fetched at ``gz_dr6_line`` ends at its second conditional, and
@@ -297,26 +290,19 @@ mended.
        after the held one (cover point ``cut_rewind_then_rewind``), so the
        rule is not exercised at the top level
    * - Correction from a passed copy
-     - a decoded copy picked by the aligner in the cycle the FTQ head passes
-       its block could still raise a correction of that block. Dropping it
-       there puts the lap compare on the pick stop and the correction
-       register, which gave -20.3 ps in ``make synth-gz_align`` on an
-       earlier build, so the change was left out. No bench or program
-       reaches the case (``top_lap_passed_correction``), and by the rules of
-       the micro-op cache, section 8, none is expected to: a block on the
-       decode path that needs a correction is left to decode and commits
-       only after the aligner picks the corrected instruction, a block that
-       the cache delivers is checked by the same rules as the aligner's,
-       and a wrongly predicted block that neither path corrects is
-       redirected by the back end before it commits. In
-       ``top_lap_fused_corrections`` the corrected block is the FTQ head or
-       the entry after it, never a passed one. ``top_stale_end_hit`` corrects
-       a block that the cache delivered in 400 passes, and the block
-       is then the FTQ head in about three quarters of them and never
-       passed, because the commit pointer stays on the youngest committed
-       micro-op until the back end receives a younger one (Gazipur-IFU
-       Interface Specification, section 5.4), and the micro-ops behind the
-       corrected instruction come only after the correction
+     - gz_align drops at ``dec_corr_o`` a correction whose block the FTQ
+       head has passed, read from the lap of its window, and ends its stop
+       (``align_passed_correction``, ``align_passed_correction_stale``). No
+       top-level program reaches the case, and by the rules of the micro-op
+       cache, section 8, none is expected to: the commit pointer stays on
+       the youngest committed micro-op until the back end receives a younger
+       one (Gazipur-IFU Interface Specification, section 5.4), and the
+       micro-ops behind a corrected instruction come only after the
+       correction. ``top_lap_passed_correction`` requires the case and fails.
+       The late correction of a refetched block end relies on the same rule:
+       if the block of the crossing instruction were passed before the
+       refetched block arrived, the correction would be dropped and the
+       stale end kept
    * - Lap bound below the fetch unit
      - gz_ftq bounds the lag of the oldest window at the fetch unit to 16
        entries, and relies on a passed copy leaving the aligner, the decoder
@@ -367,27 +353,6 @@ mended.
        runs at other seeds miss only the minimum event counts of their test.
        The benches of gz_ifetch, gz_taint, gz_dec, gz_tage and gz_uq were
        not run at other seeds
-   * - Group order assertion after a passed block
-     - the assertion ``a_groups_in_order`` of gz_align, which is not
-       synthesized, forgets the last delivered position only in the cycle
-       that frees its FTQ index. Lanes of a passed block can leave after
-       that cycle, and a new block at the same index then starts at a lower
-       offset, so the assertion fails although the order is right
-       (``align_passed_index_reuse_order``, cycle 90,225: block at index 5
-       passed at 89,640, its lanes up to offset 6 delivered at 89,751, the
-       new block at index 5 from offset 0 at 90,221). Keeping the lap with
-       the last position and starting a new order on a lap change would
-       mend it without a change to the netlist
-   * - Stale end inside an instruction after a refetch
-     - A1 checks the end of the next block against a crossing instruction
-       only when it picks that instruction, with the next window then in
-       slot 1. A partial kill that names the next block after that pick
-       refetches it with the carry restored, and a new prediction that ends
-       it at its first halfword is not checked again. The window holds no
-       start, no correction is raised, and fetch follows the stale taken end
-       (``align_stale_end_refetch``, cycle 196,551, instruction at
-       0x80001a3e, which falls through to 0x80001a42 while fetch goes on at
-       0x80002248). The case is not reached at the top level
    * - L2 error beats in the back-end model
      - the model keeps every beat of a line that ever came back with an
        error and accepts an access fault on any of them, so a fault on a
