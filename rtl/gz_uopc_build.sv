@@ -475,7 +475,9 @@ module gz_uopc_build
           open_q.line, inval_now
       ) && !(snoop_i && (open_q.line.check_own || open_q.line.check_next));
       chain_q <= '0;
-      cut_pending_q <= open_q.valid && !cut_pending_q;
+      // A flush in the cycle of a pending cut keeps the line for the cut
+      // by its own restart, which is never younger than the one before.
+      cut_pending_q <= open_q.valid;
     end else begin
       cut_pending_q <= 1'b0;
       open_q <= open_d;

@@ -490,9 +490,11 @@ removed, and with it the claim of a crossing instruction on the next line.
 The open line is cut in the same way and closed. The line of a block that
 ends at a mispredicted loop branch is therefore written in the pass that
 mispredicts it, and a later lookup predicted past that branch finds it short
-and rebuilds it whole. Kills and restarts reach the buffer one cycle
-late from flops, which is safe because a squashed block cannot commit in that
-cycle. A kill removes the lines of the killed blocks. The kill of the open
+and rebuilds it whole. A second flush in the cycle after the first, which
+the back end may send for an older position, keeps the open line again, and
+the line is then cut at the second position only. Kills and restarts reach
+the buffer one cycle late from flops, which is safe because a squashed block
+cannot commit in that cycle. A kill removes the lines of the killed blocks. The kill of the open
 line is applied after the lanes of its cycle, which keeps the FTQ compare off
 the line assembly. This is exact because the lanes of a kill cycle belong to
 older blocks than the kill. The kill is compared only with an open line and
@@ -633,6 +635,12 @@ The tests are listed in the following table with their results from
      - pass
    * - ``uopc_truncate``
      - frequent redirects that cut blocks
+     - pass
+   * - ``uopc_truncate_4``, ``uopc_dr3_remap_4``, ``uopc_dr3_remap_12``,
+       ``uopc_dr3_remap_18``
+     - seeds of ``uopc_truncate`` and ``uopc_dr3_remap`` at which a second
+       flush comes in the cycle after the first while the open line waits
+       for its cut
      - pass
    * - ``uopc_dr7_stale_slot``
      - predicted-taken ends at non-branches

@@ -20,6 +20,12 @@ $(eval $(call gz_sim_test,uopc_hot_loop,$(UOPC_TB),tb_gz_uopc,3,+test=hot_loop +
 
 $(eval $(call gz_sim_test,uopc_flush_kill,$(UOPC_TB),tb_gz_uopc,4,+test=flush_kill +seed=4 +blocks=3000 +flush_permille=10 +kill_permille=20))
 $(eval $(call gz_sim_test,uopc_truncate,$(UOPC_TB),tb_gz_uopc,5,+test=truncate +seed=5 +blocks=3000 +flush_permille=40 +clear_permille=20))
+# A second flush in the cycle after the first, while the open line waits for
+# its cut, at seeds that reach it.
+$(eval $(call gz_sim_test,uopc_truncate_4,$(UOPC_TB),tb_gz_uopc,4,+test=truncate +seed=4 +blocks=3000 +flush_permille=40 +clear_permille=20))
+$(eval $(call gz_sim_test,uopc_dr3_remap_4,$(UOPC_TB),tb_gz_uopc,4,+test=dr3 +seed=4 +blocks=3000 +remap_permille=30 +fill_pct=5))
+$(eval $(call gz_sim_test,uopc_dr3_remap_12,$(UOPC_TB),tb_gz_uopc,12,+test=dr3 +seed=12 +blocks=3000 +remap_permille=30 +fill_pct=5))
+$(eval $(call gz_sim_test,uopc_dr3_remap_18,$(UOPC_TB),tb_gz_uopc,18,+test=dr3 +seed=18 +blocks=3000 +remap_permille=30 +fill_pct=5))
 $(eval $(call gz_sim_test,uopc_dr7_stale_slot,$(UOPC_TB),tb_gz_uopc,6,+test=dr7 +seed=6 +blocks=3000 +stale_pct=4))
 # A block also built by decode commits only after its decoded copy is dropped.
 $(eval $(call gz_sim_test,uopc_dual_commit,$(UOPC_TB),tb_gz_uopc,15,+test=dual_commit +seed=15 +blocks=3000 +fast_commit +flush_permille=20 +ready_pct=100 +fetch_ready_pct=100))
