@@ -575,10 +575,12 @@ FTQ, fetch, decode and the back end over a random page of code with loops. It
 checks every delivered micro-op against the program in block order, every
 cache write against the program, the block commit, the restart cut, the
 deferred fill buffer and the I-cache invalidations, and every valid bit
-against its own model of the cache contents. Its I-cache model sends a line
-fetched for the first time through the fill buffer in ``fill_pct`` per cent
-of cases, and a line dropped by an invalidation or remapped in half of
-them. It installs such a line 5 to 60 cycles later or, one time in ten,
+against its own model of the cache contents. Except in the hot loop, the
+page ends with a branch at its last halfword, and a restart behind that
+branch goes to its target, so no path leaves the page. Its I-cache model
+sends a line fetched for the first time through the fill buffer in
+``fill_pct`` per cent of cases, and a line dropped by an invalidation or
+remapped in half of them. It installs such a line 5 to 60 cycles later or, one time in ten,
 never, and answers the tag check of the build-buffer head from that model. A remap gives the line a new physical page. A line from the fill
 buffer must be written only while its line is installed and with its way,
 and a test with fill-buffer blocks fails unless some such line is written

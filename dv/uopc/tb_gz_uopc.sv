@@ -266,6 +266,12 @@ module tb_gz_uopc;
       if (pc == Base + PageBytes - 2) branch = 1'b1;
       if (page_cross && pc == Base) branch = 1'b1;
       prog[pc] = make_uop(pc, branch);
+      // The page ends with an instruction at its last halfword, so no path
+      // falls through past the page into code that the program does not hold.
+      while (!hot_loop && pc < Base + PageBytes - 2 &&
+             pc + 64'(prog[pc].len) > Base + PageBytes - 2) begin
+        prog[pc] = make_uop(pc, branch);
+      end
       starts.push_back(pc);
       pc += 64'(prog[pc].len);
     end
@@ -1191,6 +1197,9 @@ module tb_gz_uopc;
     ftq[idx].done_at = cycle + 1;
     ftq[idx].stale = 1'b0;
     ftq[idx].next = ftq[idx].uops[keep-1].pc + 64'(ftq[idx].uops[keep-1].len);
+    // No code follows the page, so a restart behind its last branch goes to
+    // the branch target.
+    if (ftq[idx].next >= Base + PageBytes) ftq[idx].next = target[ftq[idx].uops[keep-1].pc];
     while (ftq[idx].uops.size() > keep) void'(ftq[idx].uops.pop_back());
     path_pc = ftq[idx].next;
     info_q.delete();
