@@ -577,10 +577,13 @@ cache write against the program, the block commit, the restart cut, the
 deferred fill buffer and the I-cache invalidations, and every valid bit
 against its own model of the cache contents. Except in the hot loop, the
 page ends with a branch at its last halfword, and a restart behind that
-branch goes to its target, so no path leaves the page. Its I-cache model
-sends a line fetched for the first time through the fill buffer in
-``fill_pct`` per cent of cases, and a line dropped by an invalidation or
-remapped in half of them. It installs such a line 5 to 60 cycles later or, one time in ten,
+branch goes to its target, so no path leaves the page. The FTQ model does not
+free its head while the oldest copy on the decode path has been passed and
+lags the head by 16 entries or more, as gz_ftq does, because the lap of a
+copy is exact only within one lap (Gazipur-IFU Microarchitecture, section
+4.1). Its I-cache model sends a line fetched for the first time through the
+fill buffer in ``fill_pct`` per cent of cases, and a line dropped by an
+invalidation or remapped in half of them. It installs such a line 5 to 60 cycles later or, one time in ten,
 never, and answers the tag check of the build-buffer head from that model. A remap gives the line a new physical page. A line from the fill
 buffer must be written only while its line is installed and with its way,
 and a test with fill-buffer blocks fails unless some such line is written
@@ -654,6 +657,11 @@ The tests are listed in the following table with their results from
    * - ``uopc_page_cross``
      - the last instruction of the page is 32 bits long and crosses into the
        next, and the path reaches it often; it must come from the cache
+     - pass
+   * - ``uopc_page_cross_14``
+     - seed 14 of ``uopc_page_cross``, a loop of one block that hits on the
+       decode path, whose decoded copies fall behind until the FTQ model
+       holds its head
      - pass
    * - ``uopc_lookup_jump_target``
      - ``gz_uopc_lookup`` alone, a jal at the predicted end with its own

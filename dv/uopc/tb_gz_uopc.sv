@@ -1370,11 +1370,40 @@ module tb_gz_uopc;
     dec_reg = dec_out;
   endtask
 
+  // The FTQ keeps its head while the oldest copy on the decode path has
+  // been passed and lags the head by 16 entries or more, as gz_ftq does with
+  // the oldest window of the fetch unit, so no copy lags by a whole lap.
+  localparam int unsigned LapMargin = 8;
+
+  function automatic bit lap_hold();
+    int unsigned idx;
+    bit          lap;
+    bit          found;
+    int unsigned lag;
+    found = 1'b0;
+    for (int lane = 0; lane < DecodeLanes && !found; lane++) begin
+      if (dec_reg.valid[lane] && !u_merge.dec_used_q[lane]) begin
+        idx   = dec_reg.uop[lane].pos.ftq_idx;
+        lap   = dec_reg.uop[lane].lap;
+        found = 1'b1;
+      end
+    end
+    if (!found && dec_q.size() != 0) begin
+      idx   = dec_q[0].uop.pos.ftq_idx;
+      lap   = dec_q[0].uop.lap;
+      found = 1'b1;
+    end
+    if (!found) return 1'b0;
+    lag = (int'(ftq_head) + Entries - idx) % Entries;
+    return gz_ftq_passed(gz_ftq_idx_t'(idx), lap, ftq_head, head_lap) &&
+        (lag == 0 || lag + LapMargin >= Entries);
+  endfunction
+
   task automatic drive_commit();
     // The back end retires a block a few cycles after its last micro-op.
     // A ghost block never commits: a correction or a rewind removes it.
     if (count != 0 && ftq[head].fetched && ftq[head].delivered == ftq[head].uops.size() &&
-        !ftq[head].ghost) begin
+        !ftq[head].ghost && !lap_hold()) begin
       if (cycle >= ftq[head].done_at) begin
         // A block may commit while decode still holds its copy, which the
         // merge stage then drops by its lap. The stream check finds a copy

@@ -40,6 +40,9 @@ $(eval $(call gz_sim_test,uopc_store_identity,dv/uopc/tb_gz_uopc_store.f,tb_gz_u
 $(eval $(call gz_sim_test,uopc_inclusion,$(UOPC_TB),tb_gz_uopc,7,+test=inclusion +seed=7 +blocks=3000 +inval_permille=20 +remap_permille=30 +fill_pct=5))
 # The last instruction of the page is 32 bits long and crosses into the next.
 $(eval $(call gz_sim_test,uopc_page_cross,$(UOPC_TB),tb_gz_uopc,17,+test=page_cross +seed=17 +blocks=4000 +page_cross +write_check +commit_delay=10 +inval_permille=10))
+# A loop of one block that hits on the decode path, whose decoded copies fall
+# behind until the FTQ model holds its head.
+$(eval $(call gz_sim_test,uopc_page_cross_14,$(UOPC_TB),tb_gz_uopc,14,+test=page_cross +seed=14 +blocks=4000 +page_cross +write_check +commit_delay=10 +inval_permille=10))
 $(eval $(call gz_sim_test,uopc_dr3_remap,$(UOPC_TB),tb_gz_uopc,10,+test=dr3 +seed=7 +blocks=3000 +remap_permille=30 +fill_pct=5))
 $(eval $(call gz_sim_test,uopc_clear,$(UOPC_TB),tb_gz_uopc,8,+test=clear +seed=8 +blocks=3000 +clear_permille=5 +flush_permille=5))
 $(eval $(call gz_sim_test,uopc_reset,$(UOPC_TB),tb_gz_uopc,9,+test=reset +seed=9 +blocks=3000 +resets=3 +flush_permille=5))
