@@ -494,9 +494,9 @@ and rebuilds it whole. A second flush in the cycle after the first, which
 the back end may send for an older position, keeps the open line again, and
 the line is then cut at the second position only. Kills and restarts reach
 the buffer one cycle late from flops, which is safe because a squashed block
-cannot commit in that cycle. A kill removes the lines of the killed blocks. The kill of the open
-line is applied after the lanes of its cycle, which keeps the FTQ compare off
-the line assembly. This is exact because the lanes of a kill cycle belong to
+cannot commit in that cycle. A kill removes the lines of the killed blocks.
+The kill of the open line is applied after the lanes of its cycle, which
+keeps the FTQ compare off the line assembly. This is exact because the lanes of a kill cycle belong to
 older blocks than the kill. The kill is compared only with an open line and
 a chain that are valid, because the index that an empty one keeps is stale
 and may count as younger than the kill.
@@ -597,10 +597,12 @@ fails when the merge stage takes no micro-op in any kill cycle.
 
 With ``ghost_pct`` a block behind an instruction that crosses into its line
 may be predicted to end at offset 0, inside that instruction (a ghost
-block), and the BTB model keeps that end on every pass. With ``stop_pct`` a
-block may stop at a branch predicted not taken with the right length, with
-the other length or at an instruction that is no branch, and the next block
-starts where that prediction falls through. A ghost block must never hit or
+block), and the BTB model keeps that end on every pass. The crossing
+instruction starts in the line before. With ``cross_lines`` every line but
+the last ends with an instruction that crosses into the next. With
+``stop_pct`` a block may stop at a branch predicted not taken with the right
+length, with the other length or at an instruction that is no branch, and
+the next block starts where that prediction falls through. A ghost block must never hit or
 commit, nothing may be delivered past it before its correction, and a stale
 block that the cache delivered must have been corrected before it commits.
 
@@ -690,8 +692,9 @@ The tests are listed in the following table with their results from
      - pass
    * - ``uopc_stale_end_ghost``
      - ghost blocks at 60 per cent of the lines entered behind a crossing
-       instruction (``ghost_pct=60``), looping in cache mode. Their decode path is reached by
-       ``uopc_stale_end_random`` and the aligner tests
+       instruction (``ghost_pct=60``), in a program whose lines all end
+       with a crossing instruction (``cross_lines``), looping in cache mode
+       and corrected on the decode path
      - pass
    * - ``uopc_stale_end_stop``
      - blocks stopped at a branch predicted not taken (``stop_pct=10``),

@@ -39,6 +39,7 @@ module tb_gz_uopc;
   bit          write_check;
   bit          fast_commit;
   bit          page_cross;
+  bit          cross_lines;
   int unsigned cross_hits;
   bit          draining;
   int unsigned commit_delay;
@@ -271,6 +272,12 @@ module tb_gz_uopc;
       while (!hot_loop && pc < Base + PageBytes - 2 &&
              pc + 64'(prog[pc].len) > Base + PageBytes - 2) begin
         prog[pc] = make_uop(pc, branch);
+      end
+      // With cross_lines every line but the last ends with an instruction
+      // that crosses into the next, so the path often enters a line behind
+      // one.
+      if (cross_lines && !hot_loop && pc < Base + PageBytes - 64 && pc[5:2] == 4'hF) begin
+        while (prog[pc].len != (pc[1] ? 4'd4 : 4'd2)) prog[pc] = make_uop(pc, branch);
       end
       starts.push_back(pc);
       pc += 64'(prog[pc].len);
@@ -508,7 +515,7 @@ module tb_gz_uopc;
     prev = (tail + Entries - 1) % Entries;
     if (count == 0 || !ftq[prev].valid || ftq[prev].uops.size() == 0) return 1'b0;
     last = ftq[prev].uops[$];
-    return start[5:0] == 6'd0 && last.pc + 64'(last.len) == start + 64'd2;
+    return start[5:0] == 6'd0 && last.pc < start && last.pc + 64'(last.len) == start + 64'd2;
   endfunction
 
   // Builds the block that starts at start. A stale block predicts a taken
@@ -885,6 +892,7 @@ module tb_gz_uopc;
     write_check = $test$plusargs("write_check");
     fast_commit = $test$plusargs("fast_commit");
     page_cross  = $test$plusargs("page_cross");
+    cross_lines = $test$plusargs("cross_lines");
     draining    = 1'b0;
     if (!$value$plusargs("commit_delay=%d", commit_delay)) commit_delay = 0;
     void'($urandom(seed));

@@ -65,8 +65,9 @@ $(eval $(call gz_sim_test,uopc_merge_cut,dv/uopc/tb_gz_merge.f,tb_gz_merge,16,+s
 # end inside that instruction, a block stopped at a branch predicted not taken
 # with a wrong length or at an instruction that is no branch, and both in
 # random traffic.
-# The ghost block loops in cache mode here, and its decode path is reached by
-# uopc_stale_end_random and the aligner tests.
-$(eval $(call gz_sim_test,uopc_stale_end_ghost,$(UOPC_TB),tb_gz_uopc,24,+test=stale_end +seed=24 +blocks=4000 +ghost_pct=60 +ghost_decode_min=0))
+# Every line of the ghost test but the last ends with an instruction that
+# crosses into the next. The ghost block loops in cache mode here, and its
+# decode path is reached by uopc_stale_end_random and the aligner tests.
+$(eval $(call gz_sim_test,uopc_stale_end_ghost,$(UOPC_TB),tb_gz_uopc,24,+test=stale_end +seed=24 +blocks=4000 +ghost_pct=60 +ghost_decode_min=0 +cross_lines))
 $(eval $(call gz_sim_test,uopc_stale_end_stop,$(UOPC_TB),tb_gz_uopc,20,+test=stale_end +seed=20 +blocks=4000 +stop_pct=10))
 $(eval $(call gz_sim_test,uopc_stale_end_random,$(UOPC_TB),tb_gz_uopc,19,+test=random +seed=19 +blocks=4000 +ready_pct=70 +flush_permille=8 +kill_permille=10 +inval_permille=8 +stale_pct=2 +ghost_pct=48 +stop_pct=8 +late_pct=10))
