@@ -632,6 +632,10 @@ The tests are listed in the following table with their results from
        by a full buffer, and the oldest committed line waits at most four
        cycles without a redirect
      - pass
+   * - ``uopc_write_rate_6``
+     - seed 6 of ``uopc_write_rate``, at which a line waiting in the write
+       stage is dropped with its I-cache line and counts as squashed
+     - pass
    * - ``uopc_dual_commit``
      - frequent redirects and a back end that commits one cycle after the
        last micro-op, so that blocks hit on the decode path and commit while

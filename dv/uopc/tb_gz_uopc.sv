@@ -1546,8 +1546,10 @@ module tb_gz_uopc;
       squashed_lines++;
       expired_lines++;
     end
-    if (u_uopc.wr_valid_q && !u_uopc.wr_go && !u_uopc.wr_load &&
-        (u_uopc.clear || u_uopc.wr_included)) begin
+    // A line dropped in the write stage was counted as taken at its load.
+    if ((u_uopc.wr_valid_q && !u_uopc.wr_go && (u_uopc.clear || u_uopc.wr_included)) ||
+        (u_uopc.wr_go && !u_uopc.wr_keep)) begin
+      taken_lines--;
       squashed_lines++;
     end
     if (u_uopc.wr_go && u_uopc.accept) writes_beside++;

@@ -12,6 +12,8 @@ $(eval $(call gz_sim_test,uopc_basic,$(UOPC_TB),tb_gz_uopc,1,+test=basic +seed=1
 $(eval $(call gz_sim_test,uopc_backpressure,$(UOPC_TB),tb_gz_uopc,2,+test=backpressure +seed=2 +blocks=3000 +ready_pct=40 +fetch_ready_pct=60 +late_pct=20))
 # Lines built at the full decode rate while a lookup starts in most cycles.
 $(eval $(call gz_sim_test,uopc_write_rate,$(UOPC_TB),tb_gz_uopc,14,+test=write_rate +seed=14 +blocks=4000 +write_check +commit_delay=20 +inval_permille=30 +ready_pct=100 +fetch_ready_pct=100))
+# A line whose I-cache line is dropped while it waits in the write stage.
+$(eval $(call gz_sim_test,uopc_write_rate_6,$(UOPC_TB),tb_gz_uopc,6,+test=write_rate +seed=6 +blocks=4000 +write_check +commit_delay=20 +inval_permille=30 +ready_pct=100 +fetch_ready_pct=100))
 $(eval $(call gz_sim_test,uopc_hot_loop,$(UOPC_TB),tb_gz_uopc,3,+test=hot_loop +seed=3 +blocks=600 +hot_loop +ready_pct=100 +fetch_ready_pct=100))
 
 # ------------------------------------------------------------------------------
