@@ -490,11 +490,13 @@ removed, and with it the claim of a crossing instruction on the next line.
 The open line is cut in the same way and closed. The line of a block that
 ends at a mispredicted loop branch is therefore written in the pass that
 mispredicts it, and a later lookup predicted past that branch finds it short
-and rebuilds it whole. Kills and restarts reach the buffer one cycle
-late from flops, which is safe because a squashed block cannot commit in that
-cycle. A kill removes the lines of the killed blocks. The kill of the open
-line is applied after the lanes of its cycle, which keeps the FTQ compare off
-the line assembly. This is exact because the lanes of a kill cycle belong to
+and rebuilds it whole. A second flush in the cycle after the first, which
+the back end may send for an older position, keeps the open line again, and
+the line is then cut at the second position only. Kills and restarts reach
+the buffer one cycle late from flops, which is safe because a squashed block
+cannot commit in that cycle. A kill removes the lines of the killed blocks.
+The kill of the open line is applied after the lanes of its cycle, which
+keeps the FTQ compare off the line assembly. This is exact because the lanes of a kill cycle belong to
 older blocks than the kill. The kill is compared only with an open line and
 a chain that are valid, because the index that an empty one keeps is stale
 and may count as younger than the kill.
@@ -573,10 +575,15 @@ FTQ, fetch, decode and the back end over a random page of code with loops. It
 checks every delivered micro-op against the program in block order, every
 cache write against the program, the block commit, the restart cut, the
 deferred fill buffer and the I-cache invalidations, and every valid bit
-against its own model of the cache contents. Its I-cache model sends a line
-fetched for the first time through the fill buffer in ``fill_pct`` per cent
-of cases, and a line dropped by an invalidation or remapped in half of
-them. It installs such a line 5 to 60 cycles later or, one time in ten,
+against its own model of the cache contents. Except in the hot loop, the
+page ends with a branch at its last halfword, and a restart behind that
+branch goes to its target, so no path leaves the page. The FTQ model does not
+free its head while the oldest copy on the decode path has been passed and
+lags the head by 16 entries or more, as gz_ftq does, because the lap of a
+copy is exact only within one lap (Gazipur-IFU Microarchitecture, section
+4.1). Its I-cache model sends a line fetched for the first time through the
+fill buffer in ``fill_pct`` per cent of cases, and a line dropped by an
+invalidation or remapped in half of them. It installs such a line 5 to 60 cycles later or, one time in ten,
 never, and answers the tag check of the build-buffer head from that model. A remap gives the line a new physical page. A line from the fill
 buffer must be written only while its line is installed and with its way,
 and a test with fill-buffer blocks fails unless some such line is written
@@ -590,10 +597,12 @@ fails when the merge stage takes no micro-op in any kill cycle.
 
 With ``ghost_pct`` a block behind an instruction that crosses into its line
 may be predicted to end at offset 0, inside that instruction (a ghost
-block), and the BTB model keeps that end on every pass. With ``stop_pct`` a
-block may stop at a branch predicted not taken with the right length, with
-the other length or at an instruction that is no branch, and the next block
-starts where that prediction falls through. A ghost block must never hit or
+block), and the BTB model keeps that end on every pass. The crossing
+instruction starts in the line before. With ``cross_lines`` every line but
+the last ends with an instruction that crosses into the next. With
+``stop_pct`` a block may stop at a branch predicted not taken with the right
+length, with the other length or at an instruction that is no branch, and
+the next block starts where that prediction falls through. A ghost block must never hit or
 commit, nothing may be delivered past it before its correction, and a stale
 block that the cache delivered must have been corrected before it commits.
 
@@ -623,6 +632,10 @@ The tests are listed in the following table with their results from
        by a full buffer, and the oldest committed line waits at most four
        cycles without a redirect
      - pass
+   * - ``uopc_write_rate_6``
+     - seed 6 of ``uopc_write_rate``, at which a line waiting in the write
+       stage is dropped with its I-cache line and counts as squashed
+     - pass
    * - ``uopc_dual_commit``
      - frequent redirects and a back end that commits one cycle after the
        last micro-op, so that blocks hit on the decode path and commit while
@@ -634,6 +647,12 @@ The tests are listed in the following table with their results from
    * - ``uopc_truncate``
      - frequent redirects that cut blocks
      - pass
+   * - ``uopc_truncate_4``, ``uopc_dr3_remap_4``, ``uopc_dr3_remap_12``,
+       ``uopc_dr3_remap_18``
+     - seeds of ``uopc_truncate`` and ``uopc_dr3_remap`` at which a second
+       flush comes in the cycle after the first while the open line waits
+       for its cut
+     - pass
    * - ``uopc_dr7_stale_slot``
      - predicted-taken ends at non-branches
      - pass
@@ -644,6 +663,11 @@ The tests are listed in the following table with their results from
    * - ``uopc_page_cross``
      - the last instruction of the page is 32 bits long and crosses into the
        next, and the path reaches it often; it must come from the cache
+     - pass
+   * - ``uopc_page_cross_14``
+     - seed 14 of ``uopc_page_cross``, a loop of one block that hits on the
+       decode path, whose decoded copies fall behind until the FTQ model
+       holds its head
      - pass
    * - ``uopc_lookup_jump_target``
      - ``gz_uopc_lookup`` alone, a jal at the predicted end with its own
@@ -672,8 +696,9 @@ The tests are listed in the following table with their results from
      - pass
    * - ``uopc_stale_end_ghost``
      - ghost blocks at 60 per cent of the lines entered behind a crossing
-       instruction (``ghost_pct=60``), looping in cache mode. Their decode path is reached by
-       ``uopc_stale_end_random`` and the aligner tests
+       instruction (``ghost_pct=60``), in a program whose lines all end
+       with a crossing instruction (``cross_lines``), looping in cache mode
+       and corrected on the decode path
      - pass
    * - ``uopc_stale_end_stop``
      - blocks stopped at a branch predicted not taken (``stop_pct=10``),

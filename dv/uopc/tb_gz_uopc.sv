@@ -39,6 +39,7 @@ module tb_gz_uopc;
   bit          write_check;
   bit          fast_commit;
   bit          page_cross;
+  bit          cross_lines;
   int unsigned cross_hits;
   bit          draining;
   int unsigned commit_delay;
@@ -266,6 +267,18 @@ module tb_gz_uopc;
       if (pc == Base + PageBytes - 2) branch = 1'b1;
       if (page_cross && pc == Base) branch = 1'b1;
       prog[pc] = make_uop(pc, branch);
+      // The page ends with an instruction at its last halfword, so no path
+      // falls through past the page into code that the program does not hold.
+      while (!hot_loop && pc < Base + PageBytes - 2 &&
+             pc + 64'(prog[pc].len) > Base + PageBytes - 2) begin
+        prog[pc] = make_uop(pc, branch);
+      end
+      // With cross_lines every line but the last ends with an instruction
+      // that crosses into the next, so the path often enters a line behind
+      // one.
+      if (cross_lines && !hot_loop && pc < Base + PageBytes - 64 && pc[5:2] == 4'hF) begin
+        while (prog[pc].len != (pc[1] ? 4'd4 : 4'd2)) prog[pc] = make_uop(pc, branch);
+      end
       starts.push_back(pc);
       pc += 64'(prog[pc].len);
     end
@@ -502,7 +515,7 @@ module tb_gz_uopc;
     prev = (tail + Entries - 1) % Entries;
     if (count == 0 || !ftq[prev].valid || ftq[prev].uops.size() == 0) return 1'b0;
     last = ftq[prev].uops[$];
-    return start[5:0] == 6'd0 && last.pc + 64'(last.len) == start + 64'd2;
+    return start[5:0] == 6'd0 && last.pc < start && last.pc + 64'(last.len) == start + 64'd2;
   endfunction
 
   // Builds the block that starts at start. A stale block predicts a taken
@@ -879,6 +892,7 @@ module tb_gz_uopc;
     write_check = $test$plusargs("write_check");
     fast_commit = $test$plusargs("fast_commit");
     page_cross  = $test$plusargs("page_cross");
+    cross_lines = $test$plusargs("cross_lines");
     draining    = 1'b0;
     if (!$value$plusargs("commit_delay=%d", commit_delay)) commit_delay = 0;
     void'($urandom(seed));
@@ -1191,6 +1205,9 @@ module tb_gz_uopc;
     ftq[idx].done_at = cycle + 1;
     ftq[idx].stale = 1'b0;
     ftq[idx].next = ftq[idx].uops[keep-1].pc + 64'(ftq[idx].uops[keep-1].len);
+    // No code follows the page, so a restart behind its last branch goes to
+    // the branch target.
+    if (ftq[idx].next >= Base + PageBytes) ftq[idx].next = target[ftq[idx].uops[keep-1].pc];
     while (ftq[idx].uops.size() > keep) void'(ftq[idx].uops.pop_back());
     path_pc = ftq[idx].next;
     info_q.delete();
@@ -1361,11 +1378,40 @@ module tb_gz_uopc;
     dec_reg = dec_out;
   endtask
 
+  // The FTQ keeps its head while the oldest copy on the decode path has
+  // been passed and lags the head by 16 entries or more, as gz_ftq does with
+  // the oldest window of the fetch unit, so no copy lags by a whole lap.
+  localparam int unsigned LapMargin = 8;
+
+  function automatic bit lap_hold();
+    int unsigned idx;
+    bit          lap;
+    bit          found;
+    int unsigned lag;
+    found = 1'b0;
+    for (int lane = 0; lane < DecodeLanes && !found; lane++) begin
+      if (dec_reg.valid[lane] && !u_merge.dec_used_q[lane]) begin
+        idx   = dec_reg.uop[lane].pos.ftq_idx;
+        lap   = dec_reg.uop[lane].lap;
+        found = 1'b1;
+      end
+    end
+    if (!found && dec_q.size() != 0) begin
+      idx   = dec_q[0].uop.pos.ftq_idx;
+      lap   = dec_q[0].uop.lap;
+      found = 1'b1;
+    end
+    if (!found) return 1'b0;
+    lag = (int'(ftq_head) + Entries - idx) % Entries;
+    return gz_ftq_passed(gz_ftq_idx_t'(idx), lap, ftq_head, head_lap) &&
+        (lag == 0 || lag + LapMargin >= Entries);
+  endfunction
+
   task automatic drive_commit();
     // The back end retires a block a few cycles after its last micro-op.
     // A ghost block never commits: a correction or a rewind removes it.
     if (count != 0 && ftq[head].fetched && ftq[head].delivered == ftq[head].uops.size() &&
-        !ftq[head].ghost) begin
+        !ftq[head].ghost && !lap_hold()) begin
       if (cycle >= ftq[head].done_at) begin
         // A block may commit while decode still holds its copy, which the
         // merge stage then drops by its lap. The stream check finds a copy
@@ -1500,8 +1546,10 @@ module tb_gz_uopc;
       squashed_lines++;
       expired_lines++;
     end
-    if (u_uopc.wr_valid_q && !u_uopc.wr_go && !u_uopc.wr_load &&
-        (u_uopc.clear || u_uopc.wr_included)) begin
+    // A line dropped in the write stage was counted as taken at its load.
+    if ((u_uopc.wr_valid_q && !u_uopc.wr_go && (u_uopc.clear || u_uopc.wr_included)) ||
+        (u_uopc.wr_go && !u_uopc.wr_keep)) begin
+      taken_lines--;
       squashed_lines++;
     end
     if (u_uopc.wr_go && u_uopc.accept) writes_beside++;

@@ -12,6 +12,8 @@ $(eval $(call gz_sim_test,uopc_basic,$(UOPC_TB),tb_gz_uopc,1,+test=basic +seed=1
 $(eval $(call gz_sim_test,uopc_backpressure,$(UOPC_TB),tb_gz_uopc,2,+test=backpressure +seed=2 +blocks=3000 +ready_pct=40 +fetch_ready_pct=60 +late_pct=20))
 # Lines built at the full decode rate while a lookup starts in most cycles.
 $(eval $(call gz_sim_test,uopc_write_rate,$(UOPC_TB),tb_gz_uopc,14,+test=write_rate +seed=14 +blocks=4000 +write_check +commit_delay=20 +inval_permille=30 +ready_pct=100 +fetch_ready_pct=100))
+# A line whose I-cache line is dropped while it waits in the write stage.
+$(eval $(call gz_sim_test,uopc_write_rate_6,$(UOPC_TB),tb_gz_uopc,6,+test=write_rate +seed=6 +blocks=4000 +write_check +commit_delay=20 +inval_permille=30 +ready_pct=100 +fetch_ready_pct=100))
 $(eval $(call gz_sim_test,uopc_hot_loop,$(UOPC_TB),tb_gz_uopc,3,+test=hot_loop +seed=3 +blocks=600 +hot_loop +ready_pct=100 +fetch_ready_pct=100))
 
 # ------------------------------------------------------------------------------
@@ -20,6 +22,12 @@ $(eval $(call gz_sim_test,uopc_hot_loop,$(UOPC_TB),tb_gz_uopc,3,+test=hot_loop +
 
 $(eval $(call gz_sim_test,uopc_flush_kill,$(UOPC_TB),tb_gz_uopc,4,+test=flush_kill +seed=4 +blocks=3000 +flush_permille=10 +kill_permille=20))
 $(eval $(call gz_sim_test,uopc_truncate,$(UOPC_TB),tb_gz_uopc,5,+test=truncate +seed=5 +blocks=3000 +flush_permille=40 +clear_permille=20))
+# A second flush in the cycle after the first, while the open line waits for
+# its cut, at seeds that reach it.
+$(eval $(call gz_sim_test,uopc_truncate_4,$(UOPC_TB),tb_gz_uopc,4,+test=truncate +seed=4 +blocks=3000 +flush_permille=40 +clear_permille=20))
+$(eval $(call gz_sim_test,uopc_dr3_remap_4,$(UOPC_TB),tb_gz_uopc,4,+test=dr3 +seed=4 +blocks=3000 +remap_permille=30 +fill_pct=5))
+$(eval $(call gz_sim_test,uopc_dr3_remap_12,$(UOPC_TB),tb_gz_uopc,12,+test=dr3 +seed=12 +blocks=3000 +remap_permille=30 +fill_pct=5))
+$(eval $(call gz_sim_test,uopc_dr3_remap_18,$(UOPC_TB),tb_gz_uopc,18,+test=dr3 +seed=18 +blocks=3000 +remap_permille=30 +fill_pct=5))
 $(eval $(call gz_sim_test,uopc_dr7_stale_slot,$(UOPC_TB),tb_gz_uopc,6,+test=dr7 +seed=6 +blocks=3000 +stale_pct=4))
 # A block also built by decode commits only after its decoded copy is dropped.
 $(eval $(call gz_sim_test,uopc_dual_commit,$(UOPC_TB),tb_gz_uopc,15,+test=dual_commit +seed=15 +blocks=3000 +fast_commit +flush_permille=20 +ready_pct=100 +fetch_ready_pct=100))
@@ -34,6 +42,9 @@ $(eval $(call gz_sim_test,uopc_store_identity,dv/uopc/tb_gz_uopc_store.f,tb_gz_u
 $(eval $(call gz_sim_test,uopc_inclusion,$(UOPC_TB),tb_gz_uopc,7,+test=inclusion +seed=7 +blocks=3000 +inval_permille=20 +remap_permille=30 +fill_pct=5))
 # The last instruction of the page is 32 bits long and crosses into the next.
 $(eval $(call gz_sim_test,uopc_page_cross,$(UOPC_TB),tb_gz_uopc,17,+test=page_cross +seed=17 +blocks=4000 +page_cross +write_check +commit_delay=10 +inval_permille=10))
+# A loop of one block that hits on the decode path, whose decoded copies fall
+# behind until the FTQ model holds its head.
+$(eval $(call gz_sim_test,uopc_page_cross_14,$(UOPC_TB),tb_gz_uopc,14,+test=page_cross +seed=14 +blocks=4000 +page_cross +write_check +commit_delay=10 +inval_permille=10))
 $(eval $(call gz_sim_test,uopc_dr3_remap,$(UOPC_TB),tb_gz_uopc,10,+test=dr3 +seed=7 +blocks=3000 +remap_permille=30 +fill_pct=5))
 $(eval $(call gz_sim_test,uopc_clear,$(UOPC_TB),tb_gz_uopc,8,+test=clear +seed=8 +blocks=3000 +clear_permille=5 +flush_permille=5))
 $(eval $(call gz_sim_test,uopc_reset,$(UOPC_TB),tb_gz_uopc,9,+test=reset +seed=9 +blocks=3000 +resets=3 +flush_permille=5))
@@ -56,8 +67,9 @@ $(eval $(call gz_sim_test,uopc_merge_cut,dv/uopc/tb_gz_merge.f,tb_gz_merge,16,+s
 # end inside that instruction, a block stopped at a branch predicted not taken
 # with a wrong length or at an instruction that is no branch, and both in
 # random traffic.
-# The ghost block loops in cache mode here, and its decode path is reached by
-# uopc_stale_end_random and the aligner tests.
-$(eval $(call gz_sim_test,uopc_stale_end_ghost,$(UOPC_TB),tb_gz_uopc,24,+test=stale_end +seed=24 +blocks=4000 +ghost_pct=60 +ghost_decode_min=0))
+# Every line of the ghost test but the last ends with an instruction that
+# crosses into the next. The ghost block loops in cache mode here, and its
+# decode path is reached by uopc_stale_end_random and the aligner tests.
+$(eval $(call gz_sim_test,uopc_stale_end_ghost,$(UOPC_TB),tb_gz_uopc,24,+test=stale_end +seed=24 +blocks=4000 +ghost_pct=60 +ghost_decode_min=0 +cross_lines))
 $(eval $(call gz_sim_test,uopc_stale_end_stop,$(UOPC_TB),tb_gz_uopc,20,+test=stale_end +seed=20 +blocks=4000 +stop_pct=10))
 $(eval $(call gz_sim_test,uopc_stale_end_random,$(UOPC_TB),tb_gz_uopc,19,+test=random +seed=19 +blocks=4000 +ready_pct=70 +flush_permille=8 +kill_permille=10 +inval_permille=8 +stale_pct=2 +ghost_pct=48 +stop_pct=8 +late_pct=10))
