@@ -457,7 +457,7 @@ module tb_gz_nextpc_pred;
   int unsigned  pair_percent;
   int unsigned  pairs;
   logic         pair_pending;
-  int           pair_at;
+  gz_ftq_idx_t  pair_idx;
   gz_half_off_t pair_offset;
   gz_cfi_e      pair_kind;
   gz_vaddr_t    pair_target;
@@ -842,7 +842,7 @@ module tb_gz_nextpc_pred;
     corr.ras_op  = RasNone;
     uopc_corr    = corr;
     pair_pending = 1'b1;
-    pair_at      = at;
+    pair_idx     = blocks[at].idx;
     pair_offset  = offset;
     pair_kind    = kind;
     pair_target  = target;
@@ -1398,9 +1398,14 @@ module tb_gz_nextpc_pred;
     lpad_stall = $urandom_range(0, 99) < lpad_percent;
     fetch_ready = $urandom_range(0, 99) < ready_percent;
     advance_commit();
+    // Find the held block by its index, because a training read in between
+    // drops the head of the model and moves every position.
     if (pair_pending) begin
+      int at;
       pair_pending = 1'b0;
-      send_correction(pair_at, pair_offset, pair_kind, pair_target, 1);
+      at           = find_block(pair_idx);
+      if (at < 0) fail($sformatf("held correction of block %0d, which has gone", pair_idx));
+      else send_correction(at, pair_offset, pair_kind, pair_target, 1);
     end else if (trap_pending) begin
       send_held_trap();
     end else if (!collide || (u_dut.u_stage.p3_act_o && u_dut.u_stage.p3_cut_o) ||
