@@ -564,6 +564,35 @@ module gz_tage #(
     end
   end
 
+  // Slot 1 has no outcome when slot 0 ends the block taken. The provider's
+  // counter for it may be the placeholder of an earlier allocation, or
+  // belong to another branch once the BTB has gained a conditional ahead of
+  // it, so a new entry takes the direction of the branch's base counter
+  // unless the provider's counter is strong, and a written entry turns a weak
+  // counter there to a saturated base counter. The branch is the meta's slot
+  // 1, or its slot 0 when that lies after the trained slot 0.
+  logic [CondSlots-1:0] idle_known;
+  logic [CondSlots-1:0] idle_taken;
+  logic [CondSlots-1:0] idle_sure;
+  logic [CondSlots-1:0] provider_strong;
+
+  always_comb begin
+    logic      same_first;
+    logic      first_moved;
+    base_ctr_t idle_ctr;
+    same_first  = train_meta.base_seen[0] && train_meta.base_offset[0] == train_q.slot_offset[0];
+    first_moved = train_meta.base_seen[0] && train_meta.base_offset[0] > train_q.slot_offset[0];
+    idle_ctr    = same_first ? train_meta.base_ctr[1] : train_meta.base_ctr[0];
+    idle_known  = {same_first ? train_meta.base_seen[1] : first_moved, 1'b0};
+    idle_taken  = {idle_ctr[BaseCtrW-1], 1'b0};
+    idle_sure   = {idle_ctr == '0 || idle_ctr == '1, 1'b0};
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      provider_strong[slot] = (train_meta.provider != '0) &&
+          train_meta.provider_ctr[slot] != CtrWeakTaken &&
+          train_meta.provider_ctr[slot] != CtrWeakNotTaken;
+    end
+  end
+
   logic   [Tables-1:0] train_we;
   entry_t [Tables-1:0] train_entry;
 
@@ -592,17 +621,21 @@ module gz_tage #(
         if (!is_provider && alt_update[slot]) begin
           kept.ctr[slot] = ctr_update(train_meta.alt_ctr[slot], slot_taken[slot]);
         end
+        if (!slot_valid[slot] && idle_known[slot] && idle_sure[slot] &&
+            (kept.ctr[slot] == CtrWeakTaken || kept.ctr[slot] == CtrWeakNotTaken)) begin
+          kept.ctr[slot] = idle_taken[slot] ? CtrWeakTaken : CtrWeakNotTaken;
+        end
       end
     end
 
-    // A slot without an outcome keeps the provider's direction, so that an
-    // entry allocated for one branch of the block does not turn the other.
     always_comb begin
       fresh.valid = 1'b1;
       fresh.tag   = train_meta.tag[t];
       for (int unsigned slot = 0; slot < Slots; slot++) begin
         logic fresh_taken;
-        fresh_taken     = slot_valid[slot] ? slot_taken[slot] : provider_pred[slot];
+        fresh_taken = slot_valid[slot] ? slot_taken[slot] :
+            provider_strong[slot] ? train_meta.provider_ctr[slot][CtrW-1] :
+            idle_known[slot] ? idle_taken[slot] : provider_pred[slot];
         fresh.ctr[slot] = fresh_taken ? CtrWeakTaken : CtrWeakNotTaken;
       end
     end

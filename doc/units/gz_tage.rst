@@ -246,7 +246,7 @@ is read for training. The slots with ``slot_valid`` set are updated as
 follows:
 
 - the provider's counter moves toward ``slot_taken`` (saturating), and the
-  other slot's counter is kept. A base counter is written alone, at the
+  other slot's counter is kept, except as in section 5.2. A base counter is written alone, at the
   offset ``slot_offset`` of the transfer in the line of the meta, and every
   other counter of the row keeps its latest value (section 5.1);
 - when the provider is a tagged table whose usefulness is 0 and whose counter
@@ -259,7 +259,7 @@ follows:
   the lowest table above the provider whose usefulness is 0 receives a new
   entry with the lookup tag and usefulness 0. A valid slot's counter is 4
   when it was taken and 3 when it was not, and the counter of a slot without
-  an outcome is 4 or 3 as the provider predicted it;
+  an outcome is set as in section 5.2;
 - when no such table exists, the usefulness of every table above the
   provider that is not 0 falls by one, and the allocation failure is counted.
 
@@ -292,6 +292,31 @@ up to an FTQ of blocks, and compare each transfer with all of them. A read
 of the row at training needs a second read port, which the 1R1W register
 file does not have, or a second copy of the base. The bit mask costs no
 storage and no cycle.
+
+5.2 Slot without an outcome
+---------------------------
+
+A block that ends at a taken slot 0 gives slot 1 no outcome. The tagged
+counters are kept by rank, so the provider's counter for slot 1 may be only
+the placeholder of an earlier allocation, or may belong to another branch
+once the BTB has gained a conditional ahead of it. Such a counter is weak
+and can point against a branch that always goes one way. The branch that
+holds slot 1 is found from the meta as follows:
+
+- when the meta's slot 0 is at the transfer's ``slot_offset`` of slot 0,
+  it is the meta's slot 1, known when ``base_seen`` of slot 1 is set;
+- when the meta's slot 0 lies after that offset, so that a conditional new
+  to the BTB has taken slot 0, it is the meta's slot 0;
+- otherwise it is not known.
+
+A new entry takes the provider's direction for slot 1 when the provider is a
+tagged table whose counter is strong (0 to 2 or 5 to 7). Otherwise it takes
+the direction of the branch's base counter when the branch is known, and
+the provider's direction when it is not. An entry that is written anyway
+(provider or alternate) turns a weak counter of slot 1 to 4 or 3 as the
+branch's base counter points, when that branch is known and its base
+counter is saturated (0 or 3). No table is written for this alone. Slot 0
+keeps the rules of section 5.
 
 6 Sweep
 =======
@@ -391,7 +416,15 @@ region (at halfwords 0 and 6) and one in its second (at 18), with constant
 conditionals at halfwords 3, 9, 13 and 20, and then a block elsewhere with a
 random branch. From the middle of the run on, and 500 cycles after any
 reset, the base counter in the meta of every valid slot of the three blocks
-must point the way its branch goes.
+must point the way its branch goes. The rank test runs a block with a random
+conditional at halfword 2 and a constant one at halfword 7, on eight lines in
+turn for 4,000 cycles each, with the constant one turned on every round, and
+drops the random one from 20 % of the answers, where its taken outcome ends
+the block as a mispredict. The model must see new entries set from a base
+counter, with the branch in the meta's slot 0 among them, and weak counters
+turned (section 5.2), and the second half of the run must hold one
+prediction of the constant conditional for every 32 cycles of the run, 2,000
+in ``tage_rank_14``.
 
 Each lookup gets a BTB answer at P2 that holds the conditionals of its line,
 each in a way of the bank of its region, and branches of other kinds in the
@@ -471,6 +504,9 @@ The tests are listed in the following table.
    * - ``tage_sweep_churn_13``
      - one block with a random outcome trained in every cycle, the sweep
        takes the training port and ends within its bound
+   * - ``tage_rank_14``
+     - a random and a constant conditional on lines learned in turn, with
+       slot 1 left without an outcome (section 5.2)
 
 8 Synthesis
 ===========

@@ -171,6 +171,12 @@ module tb_gz_tage;
   int unsigned m_sweeps_done;
   int unsigned m_allocs;
   int unsigned m_alloc_fails;
+  // slot 1 without an outcome: new entries set from the base counter of its
+  // branch against the provider, those with the branch moved up from slot 0,
+  // and weak counters turned by a write
+  int unsigned m_idle_fresh;
+  int unsigned m_idle_moved;
+  int unsigned m_idle_refresh;
   int unsigned compared;
   longint      cycle;
 
@@ -369,6 +375,19 @@ module tb_gz_tage;
     return item;
   endfunction
 
+  // A weak counter of a written entry whose slot has no outcome turns to the
+  // direction of that slot's branch when its base counter is saturated.
+  function automatic void refresh_idle(inout bit [2:0] ctr[2], input gz_tage_train_t item,
+                                       input bit known[2], input bit sure[2], input bit taken[2]);
+    for (int slot = 0; slot < 2; slot++) begin
+      if (!item.slot_valid[slot] && known[slot] && sure[slot] &&
+          (ctr[slot] == 3'd3 || ctr[slot] == 3'd4)) begin
+        if (ctr[slot][2] != taken[slot]) m_idle_refresh++;
+        ctr[slot] = taken[slot] ? 3'd4 : 3'd3;
+      end
+    end
+  endfunction
+
   // The writes of one training, planned from its record when it is taken and
   // applied when lookups may see it. A table or base counter is written only
   // when a counter moves or an entry is allocated. The sweep model leaves out
@@ -382,6 +401,12 @@ module tb_gz_tage;
     bit          down;
     bit          wrong;
     int          chosen;
+    bit          same_first;
+    bit          first_moved;
+    bit          idle_known[2];
+    bit          idle_taken[2];
+    bit          idle_sure[2];
+    bit [1:0]    idle_ctr;
 
     plan = '{default: '0};
     if (!rec.valid) return plan;
@@ -409,6 +434,17 @@ module tb_gz_tage;
       wrong |= item.slot_valid[slot] && item.slot_mispredict[slot];
     end
 
+    // the base counter of the branch in slot 1 when the block ends at slot 0
+    same_first    = rec.seen[0] && rec.base_offset[0] == item.slot_offset[0];
+    first_moved   = rec.seen[0] && rec.base_offset[0] > item.slot_offset[0];
+    idle_ctr      = same_first ? rec.base[1] : rec.base[0];
+    idle_known[0] = 1'b0;
+    idle_taken[0] = 1'b0;
+    idle_sure[0]  = 1'b0;
+    idle_known[1] = same_first ? rec.seen[1] : first_moved;
+    idle_taken[1] = idle_ctr[1];
+    idle_sure[1]  = idle_ctr == 2'd0 || idle_ctr == 2'd3;
+
     // counters
     if (p != 0) begin
       plan.tab_ctr[p-1] = rec.ctr[p-1];
@@ -420,6 +456,7 @@ module tb_gz_tage;
         end
       end
       plan.tab_we[p-1] = ctr_pair_moved(plan.tab_ctr[p-1], rec.ctr[p-1]);
+      refresh_idle(plan.tab_ctr[p-1], item, idle_known, idle_sure, idle_taken);
       if (alt_moves[0] || alt_moves[1]) begin
         if (a != 0) begin
           plan.tab_ctr[a-1] = rec.ctr[a-1];
@@ -429,6 +466,7 @@ module tb_gz_tage;
             end
           end
           plan.tab_we[a-1] = ctr_pair_moved(plan.tab_ctr[a-1], rec.ctr[a-1]);
+          refresh_idle(plan.tab_ctr[a-1], item, idle_known, idle_sure, idle_taken);
         end else begin
           plan.base_we = alt_moves;
         end
@@ -471,11 +509,21 @@ module tb_gz_tage;
       for (int t = Tables - 1; t >= int'(p); t--) if (rec.useful[t] == 0) chosen = t;
       if (chosen >= 0) begin
         plan.tab_we[chosen] = 1'b1;
-        // a slot without an outcome starts in the provider's direction
+        // a slot without an outcome starts in the direction of a strong
+        // provider counter, else of its branch's base counter when known,
+        // else of the provider
         for (int slot = 0; slot < 2; slot++) begin
           bit fresh_taken;
-          fresh_taken = item.slot_valid[slot] ? item.slot_taken[slot] :
-              (p != 0) ? rec.ctr[p-1][slot][2] : rec.base[slot][1];
+          if (item.slot_valid[slot]) fresh_taken = item.slot_taken[slot];
+          else if (p != 0 && rec.ctr[p-1][slot] != 3'd3 && rec.ctr[p-1][slot] != 3'd4)
+            fresh_taken = rec.ctr[p-1][slot][2];
+          else if (idle_known[slot]) begin
+            fresh_taken = idle_taken[slot];
+            if (fresh_taken != ((p != 0) ? rec.ctr[p-1][slot][2] : rec.base[slot][1])) begin
+              m_idle_fresh++;
+              if (!same_first) m_idle_moved++;
+            end
+          end else fresh_taken = (p != 0) ? rec.ctr[p-1][slot][2] : rec.base[slot][1];
           plan.tab_ctr[chosen][slot] = fresh_taken ? 3'd4 : 3'd3;
         end
         plan.use_we[chosen]  = 1'b1;
@@ -564,6 +612,8 @@ module tb_gz_tage;
   int unsigned steady_held;
   int unsigned region_checked;
   int unsigned region_wrong;
+  int unsigned rank_checked;
+  int unsigned rank_wrong;
   longint      last_reset;
   // cycles after a reset in which the line's counters may still be learned
   localparam int unsigned RegionRelearn = 500;
@@ -784,6 +834,43 @@ module tb_gz_tage;
                                 1'b0));
     if (!random_taken) begin
       stream.push_back(make_block(64'h7040, 2'b00, 2'b00, 1'b1, RegionLine, 1'b0));
+    end
+  endfunction
+
+  // A block with a random conditional at halfword 2 and a constant one at 7,
+  // then a block with a random branch. Ending at the first, the block leaves
+  // the second without an outcome, and with btb_miss the first is missing
+  // from some answers, so the second takes slot 0 there. The pair moves to
+  // a new line every RankCycles cycles, so that its entries are learned
+  // again, and the second conditional turns on every round of the lines.
+  localparam gz_vaddr_t   RankPc     = 64'h10_0000;
+  localparam int unsigned RankCycles = 4000;
+
+  function automatic gz_vaddr_t rank_pc();
+    return RankPc + gz_vaddr_t'((cycle / RankCycles) % 8) * 64'h1000;
+  endfunction
+
+  function automatic void grow_rank();
+    bit        first_taken;
+    bit        second_taken;
+    bit        random_taken;
+    gz_vaddr_t pc;
+    block_t    block;
+    pc           = rank_pc();
+    first_taken  = 1'($urandom_range(1));
+    second_taken = (cycle / (RankCycles * 8)) % 2 == 0;
+    if (first_taken) begin
+      block = make_block(pc, 2'b01, 2'b01, 1'b1, pc + 64'h100, 1'b0);
+      block.line_conds[7] = 1'b1;
+    end else begin
+      block = make_block(pc, 2'b11, {second_taken, 1'b0}, second_taken, pc + 64'h100, 1'b0);
+    end
+    stream.push_back(block);
+    random_taken = 1'($urandom_range(1));
+    stream.push_back(make_block(pc + 64'h100, 2'b01, {1'b0, random_taken}, random_taken, pc,
+                                1'b0));
+    if (!random_taken) begin
+      stream.push_back(make_block(pc + 64'h140, 2'b00, 2'b00, 1'b1, pc, 1'b0));
     end
   endfunction
 
@@ -1041,6 +1128,7 @@ module tb_gz_tage;
         "region": grow_region();
         "steady": grow_steady();
         "churn": grow_churn();
+        "rank": grow_rank();
         default: grow_loop();
       endcase
     end
@@ -1105,6 +1193,18 @@ module tb_gz_tage;
               if (rsp.meta[105+2*slot] != p3_block.slot_taken[slot]) region_wrong++;
             end
           end
+        end
+        // A taken first conditional missing from the answer ends the block
+        // as a mispredict, which the front end trains as a branch new to
+        // the BTB.
+        if (pattern == "rank" && p3_block.slot_valid[0] && p3_block.slot_taken[0] &&
+            !(p3_rec.seen[0] && p3_rec.base_offset[0] == p3_block.slot_offset[0])) begin
+          p3_wrong[0] = 1'b1;
+        end
+        if (pattern == "rank" && p3_block.pc[11:0] == '0 && p3_block.slot_valid[1] &&
+            p3_rec.seen[1] && p3_rec.base_offset[1] == 7 && cycle > longint'(cycles / 2)) begin
+          rank_checked++;
+          if (p3_wrong[1]) rank_wrong++;
         end
         if (p3_block.scored && cycle > longint'(cycles / 2)) begin
           for (int slot = 0; slot < 2; slot++) begin
@@ -1218,13 +1318,19 @@ module tb_gz_tage;
     m_useful_resets = 0;
     m_allocs        = 0;
     m_alloc_fails   = 0;
+    m_idle_fresh    = 0;
+    m_idle_moved    = 0;
+    m_idle_refresh  = 0;
+    rank_checked    = 0;
+    rank_wrong      = 0;
 
     next_edge();
     do_reset(3);
 
     for (int unsigned step = 0; step < cycles; step++) begin
       case (test_name)
-        "loop", "corr", "noise", "useful", "region", "steady", "churn": run_learn_cycle(test_name);
+        "loop", "corr", "noise", "useful", "region", "steady", "churn", "rank":
+        run_learn_cycle(test_name);
         default: run_hist_cycle();
       endcase
       if (use_resets && reset_draw(2999) == 0) begin
@@ -1293,6 +1399,15 @@ module tb_gz_tage;
         if (m_sweep_holds == 0) fail("the sweep never took the training port");
       end else if (test_name == "noise") begin
         if (m_allocs < cycles / 8) fail("too few allocations");
+      end else if (test_name == "rank") begin
+        $display("rank: %0d new entries from the base, %0d of them moved up, %0d counters turned",
+                 m_idle_fresh, m_idle_moved, m_idle_refresh);
+        $display("rank: the second conditional mispredicted %0d times of %0d in the second half",
+                 rank_wrong, rank_checked);
+        if (m_idle_fresh == 0 || m_idle_moved == 0 || m_idle_refresh == 0) begin
+          fail("slot 1 without an outcome was not reached in every way");
+        end
+        if (rank_checked < cycles / 32) fail("too few predictions of the second conditional");
       end else begin
         if (scored < cycles / 8) fail("too few predictions scored");
         if (accuracy < MinAccuracy) fail($sformatf("accuracy below %0.2f", MinAccuracy));

@@ -17,3 +17,7 @@ $(eval $(call gz_sim_test,tage_region_10,$(TAGE_TB),tb_gz_tage,10,+test=region +
 $(eval $(call gz_sim_test,tage_region_reset_11,$(TAGE_TB),tb_gz_tage,11,+test=region +seed=11 +cycles=30000 +resets))
 $(eval $(call gz_sim_test,tage_sweep_steady_12,$(TAGE_TB),tb_gz_tage,12,+test=steady +seed=12 +cycles=6000 +busy))
 $(eval $(call gz_sim_test,tage_sweep_churn_13,$(TAGE_TB),tb_gz_tage,13,+test=churn +seed=13 +cycles=20000 +busy))
+
+# slot 1 without an outcome, with the first conditional missing from some
+# answers, on lines that are learned again
+$(eval $(call gz_sim_test,tage_rank_14,$(TAGE_TB),tb_gz_tage,14,+test=rank +seed=14 +cycles=64000 +btb_miss=20))
