@@ -3,21 +3,23 @@
 // =============================================================================
 
 // Block fields are stored as fetch requests, so fetch reads an entry as it
-// was presented when it was bypassed. Prediction metadata and outcome records
-// are kept here but never looked into.
+// was presented when it was bypassed. Prediction metadata is kept here but
+// never looked into, and outcome records only for the record trim.
 module gz_ftq #(
-    parameter  gz_pkg::gz_cfg_t Cfg       = gz_pkg::GzCfg,
-    parameter  type             block_t   = gz_pkg::gz_fetch_req_t,
-    parameter  type             meta_t    = logic,
-    parameter  type             record_t  = logic,
-    parameter  type             pred_t    = logic,
-    parameter  int unsigned     Records   = 3,
-    parameter  int unsigned     Peeks     = 1,
+    parameter  gz_pkg::gz_cfg_t Cfg        = gz_pkg::GzCfg,
+    parameter  type             block_t    = gz_pkg::gz_fetch_req_t,
+    parameter  type             meta_t     = logic,
+    parameter  type             record_t   = logic,
+    parameter  type             pred_t     = logic,
+    parameter  int unsigned     Records    = 3,
+    // needs offset and mispredict fields in record_t
+    parameter  bit              RecordTrim = 1'b0,
+    parameter  int unsigned     Peeks      = 1,
     // head moves kept in hand for a decoded copy below the fetch unit
-    parameter  int unsigned     LapMargin = 8,
-    localparam int unsigned     Lanes     = Cfg.ResolveLanes,
-    localparam int unsigned     Entries   = Cfg.FtqEntries,
-    localparam int unsigned     CountW    = $clog2(Cfg.FtqEntries + 1)
+    parameter  int unsigned     LapMargin  = 8,
+    localparam int unsigned     Lanes      = Cfg.ResolveLanes,
+    localparam int unsigned     Entries    = Cfg.FtqEntries,
+    localparam int unsigned     CountW     = $clog2(Cfg.FtqEntries + 1)
 ) (
     input logic clk_i,
     // The reset also disables the assertions.
@@ -508,6 +510,36 @@ module gz_ftq #(
   // Each lane takes the first free record of its entry, and the second lane
   // skips the one the first lane takes. Records past the last are dropped.
   logic [Lanes-1:0][Records-1:0] record_slot;
+  logic [Lanes-1:0][Records-1:0] record_trim;
+
+  // Wrong-path branches behind a mispredict can resolve before it and take
+  // every record of the entry, and the resolution that ends the block would
+  // then be dropped with its BTB write. A mispredict therefore frees the
+  // records at higher offsets of its entry before it takes one.
+  if (RecordTrim) begin : g_trim
+    always_comb begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        gz_half_off_t [Records-1:0] offset;
+        logic         [Records-1:0] used;
+        offset = '0;
+        used   = '0;
+        for (int entry = 0; entry < Entries; entry++) begin
+          if (32'(record_idx_i[lane]) == entry) begin
+            used = used | record_used_q[entry];
+            for (int slot = 0; slot < Records; slot++) begin
+              offset[slot] = offset[slot] | records_q[entry][slot].offset;
+            end
+          end
+        end
+        for (int slot = 0; slot < Records; slot++) begin
+          record_trim[lane][slot] = record_valid_i[lane] && record_i[lane].mispredict &&
+              used[slot] && offset[slot] > record_i[lane].offset;
+        end
+      end
+    end
+  end else begin : g_no_trim
+    assign record_trim = '0;
+  end
 
   always_comb begin
     logic [Lanes-1:0][Records-1:0] slot;
@@ -517,6 +549,9 @@ module gz_ftq #(
       used = '0;
       for (int entry = 0; entry < Entries; entry++) begin
         if (32'(record_idx_i[lane]) == entry) used = used | record_used_q[entry];
+      end
+      for (int other = 0; other < Lanes; other++) begin
+        if (record_idx_i[other] == record_idx_i[lane]) used = used & ~record_trim[other];
       end
       for (int prior = 0; prior < lane; prior++) begin
         if (record_idx_i[prior] == record_idx_i[lane]) used = used | slot[prior];
@@ -536,12 +571,17 @@ module gz_ftq #(
     end else begin
       for (int entry = 0; entry < Entries; entry++) begin
         logic [Records-1:0] taken;
+        logic [Records-1:0] freed;
         taken = '0;
+        freed = '0;
         for (int lane = 0; lane < Lanes; lane++) begin
-          if (32'(record_idx_i[lane]) == entry) taken = taken | record_slot[lane];
+          if (32'(record_idx_i[lane]) == entry) begin
+            taken = taken | record_slot[lane];
+            freed = freed | record_trim[lane];
+          end
         end
         if (alloc_i && 32'(base_tail) == entry) record_used_q[entry] <= '0;
-        else record_used_q[entry] <= record_used_q[entry] | taken;
+        else record_used_q[entry] <= (record_used_q[entry] & ~freed) | taken;
       end
     end
   end

@@ -166,13 +166,14 @@ module gz_nextpc_ftq
   logic                        take;
 
   gz_ftq #(
-      .Cfg     (Cfg),
-      .block_t (fetch_req_t),
-      .meta_t  (gz_p0_meta_t),
-      .record_t(gz_record_t),
-      .pred_t  (gz_pred_meta_t),
-      .Records (Records),
-      .Peeks   (Peeks)
+      .Cfg       (Cfg),
+      .block_t   (fetch_req_t),
+      .meta_t    (gz_p0_meta_t),
+      .record_t  (gz_record_t),
+      .pred_t    (gz_pred_meta_t),
+      .Records   (Records),
+      .RecordTrim(1'b1),
+      .Peeks     (Peeks)
   ) u_ftq (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),

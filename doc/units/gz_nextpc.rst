@@ -425,6 +425,14 @@ end and the removed instruction's own resolution, and these train nothing.
 The resolution that sets a BTB write at the block end must be kept in the
 same way.
 
+Each resolution that is not behind an older redirect of its cycle takes the
+first free record of its entry, and one that finds none is dropped. Branches
+on the wrong path behind a mispredict can resolve before it and fill the
+three records. A mispredicted resolution therefore first frees every record
+of its entry at a higher offset, which can only belong to the wrong path,
+so the resolution that ends the block is always recorded and its BTB write
+is not lost (``top_probe_block_end_11``).
+
 A BTB write carries the branch's length, from the correction or the
 resolution record that set the end. A write that is accepted while another
 write of the block waits is not sent again. The entry also waits while

@@ -211,6 +211,7 @@ module tb_gz_nextpc;
     logic         redirect;
     logic         cut;
     outcome_t     outcomes[Records];
+    bit           outcome_used[Records];
     int unsigned  outcome_count;
   } block_t;
 
@@ -257,6 +258,7 @@ module tb_gz_nextpc;
   int unsigned train_cut_reads;
   int unsigned train_outcomes;
   int unsigned train_full_records;
+  int unsigned records_freed;
   int unsigned restart_checks;
   int unsigned prev_from_entry;
   int unsigned prev_from_path;
@@ -334,6 +336,7 @@ module tb_gz_nextpc;
     block.outcome_count = 0;
     foreach (block.outcomes[slot]) block.outcomes[slot] = '{offset: '0, kind: CfiNone, taken: 1'b0,
                                                             mispredict: 1'b0, target: '0};
+    foreach (block.outcome_used[slot]) block.outcome_used[slot] = 1'b0;
     return block;
   endfunction
 
@@ -345,7 +348,7 @@ module tb_gz_nextpc;
   function automatic void check_train(input block_t block);
     gz_fetch_req_t      got;
     logic [Records-1:0] used;
-    used = Records'((1 << block.outcome_count) - 1);
+    foreach (block.outcome_used[slot]) used[slot] = block.outcome_used[slot];
     got  = u_dut.u_ftq_if.train_block;
     if (u_dut.u_ftq_if.train_valid !== 1'b1) begin
       fail($sformatf("entry %0d freed without a training read", block.idx));
@@ -394,8 +397,9 @@ module tb_gz_nextpc;
                      u_dut.u_ftq_if.train_record_used, used));
       return;
     end
-    for (int slot = 0; slot < int'(block.outcome_count); slot++) begin
+    for (int slot = 0; slot < Records; slot++) begin
       outcome_t want;
+      if (!block.outcome_used[slot]) continue;
       want = block.outcomes[slot];
       train_outcomes++;
       if (u_dut.u_ftq_if.train_records[slot].offset !== want.offset ||
@@ -471,6 +475,7 @@ module tb_gz_nextpc;
     train_cut_reads           = 0;
     train_outcomes            = 0;
     train_full_records        = 0;
+    records_freed             = 0;
     restart_checks            = 0;
     prev_from_entry           = 0;
     prev_from_path            = 0;
@@ -582,17 +587,48 @@ module tb_gz_nextpc;
         corr_pending = '0;
       end
 
-      // outcomes accepted on the last edge, first free record in lane order
-      for (int lane = 0; lane < Lanes; lane++) begin
-        if (record_pending[lane]) begin
+      // Outcomes accepted on the last edge. A mispredict first frees the
+      // records of its block at higher offsets, as they stood before the
+      // edge, then each lane takes the first free record in lane order.
+      begin
+        bit freed[Lanes][Records];
+        for (int lane = 0; lane < Lanes; lane++) begin
           int at;
-          at = find_block(record_idx[lane]);
-          if (at >= 0 && blocks[at].outcome_count < Records) begin
-            blocks[at].outcomes[blocks[at].outcome_count] = record_value[lane];
-            blocks[at].outcome_count++;
+          foreach (freed[lane][slot]) freed[lane][slot] = 1'b0;
+          at = record_pending[lane] ? find_block(record_idx[lane]) : -1;
+          if (at >= 0 && record_value[lane].mispredict) begin
+            for (int slot = 0; slot < Records; slot++) begin
+              freed[lane][slot] = blocks[at].outcome_used[slot] &&
+                  blocks[at].outcomes[slot].offset > record_value[lane].offset;
+            end
           end
         end
-        record_pending[lane] = 1'b0;
+        for (int lane = 0; lane < Lanes; lane++) begin
+          int at;
+          at = record_pending[lane] ? find_block(record_idx[lane]) : -1;
+          for (int slot = 0; slot < Records && at >= 0; slot++) begin
+            if (freed[lane][slot]) begin
+              blocks[at].outcome_used[slot] = 1'b0;
+              blocks[at].outcome_count--;
+              records_freed++;
+            end
+          end
+        end
+        for (int lane = 0; lane < Lanes; lane++) begin
+          if (record_pending[lane]) begin
+            int at;
+            at = find_block(record_idx[lane]);
+            for (int slot = 0; slot < Records && at >= 0; slot++) begin
+              if (!blocks[at].outcome_used[slot]) begin
+                blocks[at].outcomes[slot]     = record_value[lane];
+                blocks[at].outcome_used[slot] = 1'b1;
+                blocks[at].outcome_count++;
+                break;
+              end
+            end
+          end
+          record_pending[lane] = 1'b0;
+        end
       end
 
       // P0 stalls exactly when every entry is allocated
@@ -1447,6 +1483,7 @@ module tb_gz_nextpc;
              traps_dropped);
     $display("FIGURE nextpc %s: %0d training reads, %0d cut, %0d outcomes, %0d with every record",
              name, train_reads, train_cut_reads, train_outcomes, train_full_records);
+    $display("FIGURE nextpc %s: %0d records freed by an older mispredict", name, records_freed);
     $display("tb_gz_nextpc %s: %0d corrections overtaken by a redirect, %0d dropped on arrival, %0d older ones taken while one acted",
              name, corr_overtaken, corr_dropped, corr_older_second);
     if (transfers == 0 || flushes == 0) fail("no traffic");
