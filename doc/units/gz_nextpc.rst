@@ -751,19 +751,21 @@ are listed in the following table.
    * - Figure
      - Value
    * - worst setup slack
-     - +20.9 ps, from a BTB answer through the stop test of P2 into the P3
-       register
+     - -8.1 ps, from ``mistaint_i`` through the restart position into
+       ``restart_after_full_q`` of the FTQ
    * - layout estimate of the synthesis
-     - clock met with 48 ps to spare
+     - clock met with 16 ps to spare
    * - cells, of them registers
-     - 113,236, 26,600
+     - 115,095, 26,889
    * - area
-     - 16,739 um2
+     - 16,920 um2
 
-The same run without the last changes to the P3 select, the cut's fetched
-test and the mistaint read gave -44.8 ps, from ``mistaint_i`` into the
-restart read registers of the FTQ, and two earlier texts gave +47.1 and
--19.8 ps, so the draw moves the figure by several tens of picoseconds.
+The draw moves the figure by several tens of picoseconds. Draws 1 and 2 of
+``make synth-spread-gz_nextpc`` give +65.5 and +38.8 ps on the same RTL, and
+the RTL before the record trim of section 3.7 gave +12.8, -22.5 and -28.7 ps
+over draws 0 to 2. The path that misses at draw 0 does not pass through the
+record trim. An earlier text gave -44.8 ps from ``mistaint_i`` into the
+restart read registers of the FTQ.
 
 9 Assertions
 ============

@@ -522,22 +522,22 @@ includes the macros, and slack is in ps.
    * - Figure
      - Value
    * - Cells
-     - 43,907
+     - 43,975
    * - Registers
      - 9,434
    * - Macros
      - 20 register file (64x64)
    * - Area
-     - 10,476 (macros 4,586)
+     - 10,462 (macros 4,586)
    * - Worst slack at 400 MHz
-     - +79.5
+     - +52.0
    * - Layout estimate of the spare time
-     - -51
+     - -25
 
 The worst path runs from the offset of a BTB hit at ``btb_rsp_i`` through
 the ranks of the base to ``rsp_o``, in the 500 ps that the port budgets
 leave to a path through the unit. The layout estimate of the same path, to
-a direction of ``rsp_o``, misses by 51 ps, because it adds port buffers and
+a direction of ``rsp_o``, misses by 25 ps, because it adds port buffers and
 wires to a path that has no register in the unit. The hits of one bank are ranked among
 themselves only, and each hit picks its counter from the 16 of its region
 beside the rank compares. The base uses one register file row for both
