@@ -456,7 +456,9 @@ module tb_gz_tage;
         end
       end
       plan.tab_we[p-1] = ctr_pair_moved(plan.tab_ctr[p-1], rec.ctr[p-1]);
-      refresh_idle(plan.tab_ctr[p-1], item, idle_known, idle_sure, idle_taken);
+      if (plan.tab_we[p-1]) begin
+        refresh_idle(plan.tab_ctr[p-1], item, idle_known, idle_sure, idle_taken);
+      end
       if (alt_moves[0] || alt_moves[1]) begin
         if (a != 0) begin
           plan.tab_ctr[a-1] = rec.ctr[a-1];
@@ -466,7 +468,9 @@ module tb_gz_tage;
             end
           end
           plan.tab_we[a-1] = ctr_pair_moved(plan.tab_ctr[a-1], rec.ctr[a-1]);
-          refresh_idle(plan.tab_ctr[a-1], item, idle_known, idle_sure, idle_taken);
+          if (plan.tab_we[a-1]) begin
+            refresh_idle(plan.tab_ctr[a-1], item, idle_known, idle_sure, idle_taken);
+          end
         end else begin
           plan.base_we = alt_moves;
         end
