@@ -65,15 +65,6 @@ The tests below fail and stay in the suite.
        only blocks it delivers; the case is reached and checked by the unit
        test ``nextpc_corr_pair`` and at the top level by
        ``top_weak_corr_pair_1``
-   * - ``top_probe_block_end_11``
-     - at seed 11 of ``top_pred_dr6_second_not_taken``, none of the 252
-       blocks fetched at ``gz_dr6_line`` ends at its second conditional, and
-       229 end at the third, as if the BTB did not hold the second one. The
-       original seed gives 259 of 296
-   * - ``top_probe_cond_const_12``
-     - at seed 12 of ``top_cond_dense``, the conditional at 0x8000_0256,
-       slot 5 of its line, always goes one way and is mispredicted on its
-       runs 16 and 38
 
 1.2 Features not built
 ----------------------
@@ -337,22 +328,19 @@ mended.
        corrected before its commit, which needs a micro-op of a younger
        block at the back end
    * - Unit benches at other seeds
-     - the random unit tests of gz_align, gz_uopc, gz_nextpc, gz_btb and
-       gz_guard were run on seeds 2 to 20. Besides the two aligner cases
-       of this table, these failures were seen and their cause was not
-       found, so bench and design are both open: tb_gz_uopc reports a line
-       written before its block committed (``uopc_truncate`` seed 4 at
-       cycle 5,387, ``uopc_dr3_remap`` seeds 4, 12 and 18), no micro-op for
-       3,000 cycles (``uopc_page_cross`` seeds 10 and 15), the gz_merge
-       block order message with differing micro-ops (``uopc_page_cross``
-       seed 14, cycle 3,633), a ghost block hit at 0x80000000 in cycle 26
-       (``uopc_stale_end_ghost`` seed 11) and a line count one above the
-       lines pushed (``uopc_write_rate`` seeds 6 and 11), and
-       tb_gz_nextpc_pred reports block 1 with next PC 0x400048 against the
-       model's 0x400080 (``nextpc_corr_pair`` seed 10, cycle 420). Many more
-       runs at other seeds miss only the minimum event counts of their test.
-       The benches of gz_ifetch, gz_taint, gz_dec, gz_tage and gz_uq were
-       not run at other seeds
+     - the random tests of every unit bench were run at seeds other than
+       their registered ones: gz_align, gz_uopc, gz_nextpc, gz_btb and
+       gz_guard on seeds 2 to 20, gz_ifetch and gz_tage on 2 to 12, gz_taint,
+       gz_dec, gz_uq and gz_guard on 2 to 60 with 26 knob mixes, and gz_btb,
+       gz_nextpc and the RAM wrappers on 21 to 50. Every failed check was
+       decided and its cause mended, in the design or in the bench, with
+       the failing seed registered where the design was at fault. Many runs
+       miss only the minimum event counts of their test: ``nextpc_cut_collide``
+       meets them at 5 of 30 seeds, ``nextpc_rewind`` at 17, the nextpc soak
+       tests at 19, ``uopc_page_cross`` fails them at 17 of 24 seeds, and
+       ``taint_mistaint_full`` once in 59. ``taint_reset`` and
+       ``taint_wide_regs`` do not catch a dropped rs3 writer in the taint
+       closure, which the other taint tests catch
    * - L2 error beats in the back-end model
      - the model keeps every beat of a line that ever came back with an
        error and accepts an access fault on any of them, so a fault on a
@@ -411,6 +399,21 @@ mended.
        from a hit register of gz_btb through the base ranks into that
        register come to about 1,670 ps of the 2,470 ps available, without
        the wires between the units
+   * - Outcome records of an FTQ entry
+     - each entry keeps three outcome records. A mispredicted resolution
+       frees the records of its entry at higher offsets, which can only be
+       wrong-path, before it takes one, but correct-path records beyond three
+       are still dropped, so a block can train a second conditional without
+       the outcome of the first. The formal FTQ proofs run with that trim
+       off, so the trim is checked by simulation only
+   * - Weak second-slot placeholder of a tagged entry
+     - a new tagged entry whose second conditional has no outcome takes the
+       direction of that branch's base counter unless the provider is
+       strong, and an entry written later turns a weak second-slot counter
+       to a saturated base counter. An entry that is never written again
+       can still mispredict a constant branch once (``tage_rank_14``: 59 of
+       2,599 mispredictions of the constant conditional in its second half,
+       mostly relearning after its direction is flipped)
    * - TAGE sweep under training
      - each table has its own reset sweep, paused only by a training write
        to a row that it has cleared. A steady loop with saturated counters
