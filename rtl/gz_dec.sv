@@ -195,8 +195,10 @@ module gz_dec #(
   // Exception clean-up
   // ===========================================================================
 
-  // The lanes leave the decoded fields of an illegal encoding in place, so
-  // they are cleared here, behind the register, and the operation is set.
+  // The lanes leave the decoded fields of an exception in place, so they are
+  // cleared here, behind the register, and the operation is set. exc_tval
+  // holds the fault address, and an illegal encoding takes its encoding
+  // instead, while a fetch fault clears the encoding, whose fetch failed.
   // A lane that was written invalid holds the payload of a lane behind an
   // exception and is cleared whole, as if the compaction had left it empty.
   always_comb begin
@@ -216,6 +218,13 @@ module gz_dec #(
           dec_bundle_o.uop[i].rm  = '0;
           dec_bundle_o.uop[i].aq  = 1'b0;
           dec_bundle_o.uop[i].rl  = 1'b0;
+          if (uop_q[i].exc_cause == gz_pkg::CauseIllegal) begin
+            dec_bundle_o.uop[i].exc_tval = gz_pkg::XLen'(uop_q[i].instr);
+          end else begin
+            dec_bundle_o.uop[i].instr = '0;
+            dec_bundle_o.uop[i].rvc   = 1'b0;
+            dec_bundle_o.uop[i].len   = '0;
+          end
         end else begin
           dec_bundle_o.uop[i].exc_cause = '0;
           dec_bundle_o.uop[i].exc_tval  = '0;

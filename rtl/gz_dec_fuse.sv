@@ -20,9 +20,6 @@ module gz_dec_fuse #(
 
   import gz_pkg::*;
 
-  localparam int unsigned CountW = $clog2(Lanes + 1);
-
-  typedef logic [CountW-1:0] count_t;
   typedef logic [RegIdxW-1:0] reg_idx_t;
   typedef logic [InstrW-1:0] word_t;
 
@@ -61,70 +58,77 @@ module gz_dec_fuse #(
 
   // immediate bits 25:20 are not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic cand_t candidate(input word_t raw);
+  function automatic cand_t candidate_full(input word_t raw);
     cand_t    result;
-    logic     full;
     logic     shift_base;
+    reg_idx_t rd_full;
+
+    result       = '0;
+    shift_base   = (raw[31:26] == 6'b000000);
+    rd_full      = raw[11:7];
+    result.rd    = rd_full;
+    result.rs1   = raw[19:15];
+    result.upper = raw[31:12];
+    result.sign  = raw[31];
+    result.lui   = (raw[6:0] == OpcLui);
+    result.auipc = (raw[6:0] == OpcAuipc) && (rd_full != '0);
+    result.addi  = (raw[6:0] == OpcOpImm) && (raw[14:12] == 3'b000);
+    result.slli  = (raw[6:0] == OpcOpImm) && (raw[14:12] == 3'b001) && shift_base;
+    result.srli  = (raw[6:0] == OpcOpImm) && (raw[14:12] == 3'b101) && shift_base;
+    result.jalr  = (raw[6:0] == OpcJalr) && (raw[14:12] == 3'b000);
+    return result;
+  endfunction
+
+  function automatic cand_t candidate_half(input word_t raw);
+    cand_t    result;
     reg_idx_t rd_full;
     reg_idx_t rd_prime;
 
-    result     = '0;
-    full       = (raw[1:0] == 2'b11);
-    shift_base = (raw[31:26] == 6'b000000);
-    rd_full    = raw[11:7];
-    rd_prime   = {2'b01, raw[9:7]};
-
-    if (full) begin
-      result.rd    = rd_full;
-      result.rs1   = raw[19:15];
-      result.upper = raw[31:12];
-      result.sign  = raw[31];
-      result.lui   = (raw[6:0] == OpcLui);
-      result.auipc = (raw[6:0] == OpcAuipc) && (rd_full != '0);
-      result.addi  = (raw[6:0] == OpcOpImm) && (raw[14:12] == 3'b000);
-      result.slli  = (raw[6:0] == OpcOpImm) && (raw[14:12] == 3'b001) && shift_base;
-      result.srli  = (raw[6:0] == OpcOpImm) && (raw[14:12] == 3'b101) && shift_base;
-      result.jalr  = (raw[6:0] == OpcJalr) && (raw[14:12] == 3'b000);
-    end else begin
-      result.rd    = rd_full;
-      result.rs1   = rd_full;
-      result.upper = {{14{raw[12]}}, raw[12], raw[6:2]};
-      result.sign  = raw[12];
-      unique case ({
-        raw[1:0], raw[15:13]
-      })
-        // c.addi, and c.addi16sp or c.lui
-        {QuadOne, 3'b000} : result.addi = 1'b1;
-        {
-          QuadOne, 3'b011
-        } : begin
-          result.addi = (rd_full == RegSp) && ({raw[12], raw[6:2]} != '0);
-          result.lui  = (rd_full != RegSp) && ({raw[12], raw[6:2]} != '0);
-        end
-        // c.srli
-        {
-          QuadOne, 3'b100
-        } : begin
-          result.rd   = rd_prime;
-          result.rs1  = rd_prime;
-          result.srli = (raw[11:10] == 2'b00);
-        end
-        // c.slli
-        {QuadTwo, 3'b000} : result.slli = 1'b1;
-        // c.jalr
-        {
-          QuadTwo, 3'b100
-        } : begin
-          result.rd   = RegRa;
-          result.sign = 1'b0;
-          result.jalr = raw[12] && (raw[6:2] == '0) && (rd_full != '0);
-        end
-        default:            ;
-      endcase
-    end
+    result       = '0;
+    rd_full      = raw[11:7];
+    rd_prime     = {2'b01, raw[9:7]};
+    result.rd    = rd_full;
+    result.rs1   = rd_full;
+    result.upper = {{14{raw[12]}}, raw[12], raw[6:2]};
+    result.sign  = raw[12];
+    unique case ({
+      raw[1:0], raw[15:13]
+    })
+      // c.addi, and c.addi16sp or c.lui
+      {QuadOne, 3'b000} : result.addi = 1'b1;
+      {
+        QuadOne, 3'b011
+      } : begin
+        result.addi = (rd_full == RegSp) && ({raw[12], raw[6:2]} != '0);
+        result.lui  = (rd_full != RegSp) && ({raw[12], raw[6:2]} != '0);
+      end
+      // c.srli
+      {
+        QuadOne, 3'b100
+      } : begin
+        result.rd   = rd_prime;
+        result.rs1  = rd_prime;
+        result.srli = (raw[11:10] == 2'b00);
+      end
+      // c.slli
+      {QuadTwo, 3'b000} : result.slli = 1'b1;
+      // c.jalr
+      {
+        QuadTwo, 3'b100
+      } : begin
+        result.rd   = RegRa;
+        result.sign = 1'b0;
+        result.jalr = raw[12] && (raw[6:2] == '0) && (rd_full != '0);
+      end
+      default:            ;
+    endcase
     return result;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic cand_t candidate(input word_t raw);
+    return (raw[1:0] == 2'b11) ? candidate_full(raw) : candidate_half(raw);
+  endfunction
 
   // Upper immediate of a first less one, for a second with a negative sign.
   // The decrement is written out bit by bit, because synthesis otherwise
@@ -140,20 +144,42 @@ module gz_dec_fuse #(
     return result;
   endfunction
 
+  // The two lengths pick their decrements through an AND-OR, because
+  // synthesis shares the decrements of a select and puts the length decode
+  // ahead of the ripple.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [20:0] upper_minus_one(input word_t raw);
-    if (raw[1:0] == 2'b11) return decrement({raw[31], raw[31:12]});
-    return decrement({{15{raw[12]}}, raw[12], raw[6:2]});
+    logic full;
+    full = (raw[1:0] == 2'b11);
+    return ({21{full}} & decrement({raw[31], raw[31:12]})) |
+        ({21{!full}} & decrement({{15{raw[12]}}, raw[12], raw[6:2]}));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Each encoding is also classified as each length, and the pair check
+  // compares the registers of every pair of lengths beside the length
+  // decode, which then only selects the result.
   cand_t [Lanes-1:0] cand;
+  cand_t [Lanes-1:0] cand_full;
+  cand_t [Lanes-1:0] cand_half;
+  logic  [Lanes-1:0] full;
   logic  [Lanes-1:0] clean;
 
   for (genvar i = 0; i < Lanes; i++) begin : g_cand
-    assign cand[i]  = candidate(inst_i[i].instr);
-    assign clean[i] = valid_i[i] && (inst_i[i].fault == FaultNone);
+    assign cand_full[i] = candidate_full(inst_i[i].instr);
+    assign cand_half[i] = candidate_half(inst_i[i].instr);
+    assign full[i]      = (inst_i[i].instr[1:0] == 2'b11);
+    assign cand[i]      = full[i] ? cand_full[i] : cand_half[i];
+    assign clean[i]     = valid_i[i] && (inst_i[i].fault == FaultNone);
   end
+
+  // registers and operations of a first and a second that fuse
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic fuses(input cand_t first, input cand_t second);
+    return (first.rd != '0) && (second.rd == first.rd) && (second.rs1 == first.rd) &&
+        ((first.lui && second.addi) || (first.auipc && second.jalr) || (first.slli && second.srli));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Pair detection
@@ -191,10 +217,7 @@ module gz_dec_fuse #(
     logic [LenW-1:0] second_len;
     logic            adjacent;
     logic            same_block;
-    logic            same_reg;
-    logic            lui_addi;
-    logic            auipc_jalr;
-    logic            slli_srli;
+    logic [     3:0] fuses_as;
     logic [    20:0] upper_less;
     logic [    20:0] upper_sum;
 
@@ -208,16 +231,15 @@ module gz_dec_fuse #(
     );
     assign same_block = (inst_i[i].pos.ftq_idx == inst_i[i+1].pos.ftq_idx);
 
-    // second reads and writes the register the first one wrote
-    assign same_reg = (cand[i].rd != '0) && (cand[i+1].rd == cand[i].rd)
-        && (cand[i+1].rs1 == cand[i].rd);
+    // The second reads and writes the register the first one wrote. Index
+    // {first full, second full} of fuses_as picks the lengths.
+    assign fuses_as[0] = fuses(cand_half[i], cand_half[i+1]);
+    assign fuses_as[1] = fuses(cand_half[i], cand_full[i+1]);
+    assign fuses_as[2] = fuses(cand_full[i], cand_half[i+1]);
+    assign fuses_as[3] = fuses(cand_full[i], cand_full[i+1]);
 
-    assign lui_addi = cand[i].lui && cand[i+1].addi;
-    assign auipc_jalr = cand[i].auipc && cand[i+1].jalr;
-    assign slli_srli = cand[i].slli && cand[i+1].srli;
-
-    assign pair[i] = clean[i] && clean[i+1] && same_block && adjacent && same_reg
-        && (lui_addi || auipc_jalr || slli_srli);
+    assign pair[i] = clean[i] && clean[i+1] && same_block && adjacent &&
+        fuses_as[{full[i], full[i+1]}];
 
     // Upper immediate plus the sign of the 12-bit one, from the raw fields.
     // The difference fits 21 bits and is sign-extended above. The borrow is
@@ -268,20 +290,22 @@ module gz_dec_fuse #(
   // invalid may hold the payload of a dropped lane and is cleared behind the
   // output register in gz_dec. Non-second lanes land on
   // distinct output lanes, so a valid output lane still gets its own lane.
-  logic   [Lanes-1:0] keep;
-  logic   [Lanes-1:0] second;
-  count_t [Lanes-1:0] dest;
-  uop_t   [Lanes-1:0] merged;
+  //
+  // The pairs below each lane are counted one-hot, and each output lane picks
+  // a plain or a fused micro-op with one select, so the pair flags reach the
+  // wide payload selects through no adder, compare or second select.
+  logic [Lanes-1:0]            keep;
+  logic [Lanes-1:0]            second;
+  logic [Lanes-1:0][Lanes-1:0] dropped_hot;
 
   always_comb begin
-    count_t dropped;
-    dropped = '0;
+    logic [Lanes-1:0] dropped;
+    dropped = Lanes'(1);
     for (int i = 0; i < Lanes; i++) begin
-      if (i > 0 && pair[i-1]) dropped = dropped + 1'b1;
-      second[i] = (i > 0 && pair[i-1]);
-      keep[i]   = live_i[i] && !second[i];
-      dest[i]   = count_t'(i) - dropped;
-      merged[i] = pair[i] ? fused[i] : uop_i[i];
+      if (i > 0 && pair[i-1]) dropped = dropped << 1;
+      second[i]      = (i > 0 && pair[i-1]);
+      keep[i]        = live_i[i] && !second[i];
+      dropped_hot[i] = dropped;
     end
   end
 
@@ -290,8 +314,9 @@ module gz_dec_fuse #(
     for (int j = 0; j < Lanes; j++) begin
       uop_o[j] = '0;
       for (int i = j; i < Lanes && i <= 2 * j; i++) begin
-        if (keep[i] && dest[i] == count_t'(j)) valid_o[j] = 1'b1;
-        if (!second[i] && dest[i] == count_t'(j)) uop_o[j] = uop_o[j] | merged[i];
+        if (keep[i] && dropped_hot[i][i-j]) valid_o[j] = 1'b1;
+        if (!second[i] && dropped_hot[i][i-j] && !pair[i]) uop_o[j] = uop_o[j] | uop_i[i];
+        if (!second[i] && dropped_hot[i][i-j] && pair[i]) uop_o[j] = uop_o[j] | fused[i];
       end
     end
   end

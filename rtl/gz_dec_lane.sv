@@ -458,9 +458,12 @@ module gz_dec_lane #(
 
   assign fetch_fault = (inst_i.fault != FaultNone);
 
-  // An illegal encoding keeps its decoded fields here, and gz_dec clears them
+  // An exception keeps its decoded fields here, and gz_dec clears them
   // behind its output register. The illegal flag is the deepest decode
-  // result, so it drives only the exception flag and not every field.
+  // result and the fetch fault steers the pair checks, so both drive only the
+  // exception flag and cause and not every field. The fault address is held
+  // in exc_tval of every lane, and an illegal encoding gets its own there
+  // after the register.
   always_comb begin
     uop_o             = '0;
     uop_o.pos         = inst_i.pos;
@@ -468,30 +471,26 @@ module gz_dec_lane #(
     uop_o.pc          = inst_i.pc;
     uop_o.pred_taken  = inst_i.pred_taken;
     uop_o.pred_target = inst_i.pred_taken ? inst_i.pred_target : '0;
+    uop_o.instr       = compressed ? {16'b0, raw[15:0]} : raw;
+    uop_o.rvc         = compressed;
+    uop_o.len         = compressed ? LenW'(2) : LenW'(4);
+    uop_o.exc_valid   = fetch_fault || illegal;
+    uop_o.exc_tval    = inst_i.fault_addr;
+    uop_o.op          = compressed ? rvc_dec.op : full_dec.op;
+    uop_o.rd          = operand(compressed ? rvc_dec.rd_kind : full_dec.rd_kind, rd_idx);
+    uop_o.rs1         = operand(compressed ? rvc_dec.rs1_kind : full_dec.rs1_kind, rs1_idx);
+    uop_o.rs2         = operand(compressed ? rvc_dec.rs2_kind : full_dec.rs2_kind, rs2_idx);
+    uop_o.rs3         = operand(full_word ? full_dec.rs3_kind : RegOff, raw[31:27]);
+    uop_o.imm         = imm;
+    uop_o.rm          = (full_word && full_dec.rm_used) ? raw[14:12] : '0;
+    uop_o.aq          = full_word && full_dec.ordered && raw[26];
+    uop_o.rl          = full_word && full_dec.ordered && raw[25];
 
-    if (fetch_fault) begin
-      // the encoding is not known, so instr, len and rvc stay zero
-      uop_o.op        = OpException;
-      uop_o.exc_valid = 1'b1;
-      uop_o.exc_cause = (inst_i.fault == FaultPage) ? CauseFetchPage : CauseFetchAccess;
-      uop_o.exc_tval  = inst_i.fault_addr;
-    end else begin
-      uop_o.instr     = compressed ? {16'b0, raw[15:0]} : raw;
-      uop_o.rvc       = compressed;
-      uop_o.len       = compressed ? LenW'(2) : LenW'(4);
-      uop_o.exc_valid = illegal;
-      uop_o.exc_cause = CauseIllegal;
-      uop_o.exc_tval  = compressed ? XLen'(raw[15:0]) : XLen'(raw);
-      uop_o.op        = compressed ? rvc_dec.op : full_dec.op;
-      uop_o.rd        = operand(compressed ? rvc_dec.rd_kind : full_dec.rd_kind, rd_idx);
-      uop_o.rs1       = operand(compressed ? rvc_dec.rs1_kind : full_dec.rs1_kind, rs1_idx);
-      uop_o.rs2       = operand(compressed ? rvc_dec.rs2_kind : full_dec.rs2_kind, rs2_idx);
-      uop_o.rs3       = operand(full_word ? full_dec.rs3_kind : RegOff, raw[31:27]);
-      uop_o.imm       = imm;
-      uop_o.rm        = (full_word && full_dec.rm_used) ? raw[14:12] : '0;
-      uop_o.aq        = full_word && full_dec.ordered && raw[26];
-      uop_o.rl        = full_word && full_dec.ordered && raw[25];
-    end
+    unique case (inst_i.fault)
+      FaultNone: uop_o.exc_cause = CauseIllegal;
+      FaultPage: uop_o.exc_cause = CauseFetchPage;
+      default:   uop_o.exc_cause = CauseFetchAccess;
+    endcase
   end
 
   // ===========================================================================
@@ -520,10 +519,6 @@ module gz_dec_lane #(
       (rvc_dec.rs2_kind == RegOff || rvc_rs2 == expanded[24:20]))
   else $error("gz_dec_lane: halfword fields disagree with the expansion of %h", raw[15:0]);
 
-  a_fault_no_operands :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fetch_fault |-> !uop_o.rd.valid && !uop_o.rs1.valid && !uop_o.rs2.valid && !uop_o.rs3.valid)
-  else $error("gz_dec_lane: fetch-fault micro-op with operands");
 `endif
 
 endmodule

@@ -139,7 +139,11 @@ the same FTQ index, are adjacent, and match one of the three pairs of section
 fetched encodings and not the decoded micro-ops, so it runs beside the
 expansion and decode. Each lane's encoding is classified as a first (lui,
 auipc with a nonzero ``rd``, slli) or a second (addi, jalr, srli), with its
-``rd`` and ``rs1`` fields. The candidates are listed in the following table.
+``rd`` and ``rs1`` fields. The encoding is classified both as a 32-bit and
+as a 16-bit encoding, the register check of a pair is made for all four
+combinations of lengths, and the lengths of the two lanes select the
+result, so the length decode does not lie ahead of the register compares.
+The candidates are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -184,7 +188,10 @@ subtraction. A fused micro-op starts from the first lane's micro-op, and only
 The second lane of each pair is dropped, and every kept lane moves down by the
 number of pairs before it. At most i/2 lanes are dropped below lane i, so
 output lane j is taken from input lane j to 2j. With four lanes this is at
-most a two-input select per output lane.
+most a two-input select per output lane. The pairs below each lane are
+counted one-hot, and an output lane takes the plain or the fused micro-op of
+an input lane by one select, so no adder, compare or second select lies
+between the pair flags and the payload.
 
 The payload select is steered by the pairs alone and not by the valid or live
 lanes, because a fetch fault and the illegal flag would otherwise drive every
@@ -196,11 +203,15 @@ output register (section 3.5).
 3.4 Exception micro-ops
 -----------------------
 
-The decode lanes give an illegal encoding its decoded fields and set only
-``exc_valid``, because the illegal flag is the deepest decode result. The
-operation, operands, immediate, ``rm``, ``aq`` and ``rl`` of an exception
-micro-op, and the cause and ``exc_tval`` of any other micro-op, are cleared
-after the output register, so the bundle shows the values below.
+The decode lanes give every exception micro-op its decoded fields and set
+only ``exc_valid`` and the cause, because the illegal flag is the deepest
+decode result and the fetch fault steers the pair checks. ``exc_tval`` of
+every lane holds ``fault_addr``. After the output register the operation,
+operands, immediate, ``rm``, ``aq`` and ``rl`` of an exception micro-op are
+cleared, an illegal encoding takes its encoding as ``exc_tval``, a fetch
+fault has its ``instr``, ``len`` and ``rvc`` cleared, and the cause and
+``exc_tval`` of any other micro-op are cleared, so the bundle shows the
+values below.
 
 An instruction with a fetch fault becomes ``OpException`` with cause 12 for a
 page fault and 1 for an access fault, and ``exc_tval`` is the instruction's
@@ -322,6 +333,18 @@ compressed encoding no longer pass through the expansion, the 32-bit decode no
 longer passes through the expansion select, and the fused upper immediate
 selects a precomputed decrement. Taking the live lanes out of the payload
 select also keeps the illegal flag off the wide selects.
+
+The RTL of the final release missed the clock in ``make synth-gz_dec`` by
+35.7 ps, from the fetch fault of lane 2 through the pair check into the
+payload of lane 1, because the fault also cleared some 130 fields in its lane.
+With those fields cleared after the register, the register checks of a pair
+made for every combination of lengths and the compaction picked one-hot, the
+same target gives +74.9 ps with 10,248 cells, 1,301 of them registers, and an
+area of 1,236.9 um², and the layout estimate meets the clock by 3 ps. The
+worst path runs from the encoding of lane 1 through the pair check into the
+payload. ``make pnr-gz_dec`` then meets setup by 404.0 ps at WC and 455.1 ps
+at BC, hold by 43.7 ps and 36.9 ps, recovery by 1,525.0 ps and removal by
+69.0 ps, with 13,673 cells and no router violation.
 
 5 Verification
 ==============
