@@ -100,6 +100,41 @@ module gz_ras #(
     repair_push_row = rotate_up(repair_row);
   end
 
+  // The entry under each row, so that the read of a repaired pop indexes it
+  // with the checkpoint's top pointer and no subtract lies between
+  // repair_top_i and value_o.
+  logic      [Stacks-1:0] repair_here;
+  gz_vaddr_t              entry_minus_one[Stacks][Depth];
+
+  always_comb begin
+    for (int stack = 0; stack < Stacks; stack++) begin
+      repair_here[stack] = repair_i && stack_of(repair_priv_i) == stack;
+      for (int entry = 0; entry < Depth; entry++) begin
+        entry_minus_one[stack][entry] = entry_q[stack][(entry+Depth-1)%Depth];
+      end
+    end
+  end
+
+  // Two entry reads a stack: the new top of a repaired pop, which feeds
+  // value_o, and the entry under the base top, which only a P0 pop loads
+  // into value_q. The second picks its pointer first, so the checkpoint's
+  // top pointer drives the select of one read only.
+  gz_vaddr_t [Stacks-1:0] pop_read;
+  gz_vaddr_t [Stacks-1:0] below_read;
+
+  always_comb begin
+    for (int stack = 0; stack < Stacks; stack++) begin
+      ptr_t below;
+      below = ptr_t'(top_q[stack] - 1'b1);
+      if (repair_here[stack]) begin
+        below = (repair_op_i == RasPop) ? ptr_t'(repair_top_i - ptr_t'(2)) :
+            ptr_t'(repair_top_i - 1'b1);
+      end
+      pop_read[stack]   = entry_minus_one[stack][repair_top_i];
+      below_read[stack] = entry_q[stack][below];
+    end
+  end
+
   // ===========================================================================
   // Repair
   // ===========================================================================
@@ -121,17 +156,13 @@ module gz_ras #(
   count_t    [Stacks-1:0] base_count;
   gz_vaddr_t [Stacks-1:0] base_value;
   gz_vaddr_t [Stacks-1:0] base_below;
-  logic      [Stacks-1:0] repair_here;
 
   always_comb begin
     for (int stack = 0; stack < Stacks; stack++) begin
-      ptr_t top;
-      top                = top_q[stack];
-      repair_here[stack] = repair_i && stack_of(repair_priv_i) == stack;
-      base_top[stack]    = top;
+      base_top[stack]    = top_q[stack];
       base_count[stack]  = count_q[stack];
       base_value[stack]  = value_q[stack];
-      base_below[stack]  = entry_q[stack][ptr_t'(top-1'b1)];
+      base_below[stack]  = below_read[stack];
 
       if (repair_here[stack]) begin
         case (repair_op_i)
@@ -144,20 +175,17 @@ module gz_ras #(
           RasPop: begin
             base_top[stack]   = repair_top_i - 1'b1;
             base_count[stack] = count_down(repair_count);
-            base_value[stack] = entry_q[stack][ptr_t'(repair_top_i-1'b1)];
-            base_below[stack] = entry_q[stack][ptr_t'(repair_top_i-ptr_t'(2))];
+            base_value[stack] = pop_read[stack];
           end
           RasPopPush: begin
             base_top[stack]   = repair_top_i;
             base_count[stack] = (repair_count == '0) ? count_t'(1) : repair_count;
             base_value[stack] = repair_link_i;
-            base_below[stack] = entry_q[stack][ptr_t'(repair_top_i-1'b1)];
           end
           default: begin
             base_top[stack]   = repair_top_i;
             base_count[stack] = repair_count;
             base_value[stack] = repair_value_i;
-            base_below[stack] = entry_q[stack][ptr_t'(repair_top_i-1'b1)];
           end
         endcase
       end
@@ -241,21 +269,37 @@ module gz_ras #(
     end
   end
 
-  // Entries need no reset, because the count says which are live. The repair
-  // writes come first, so the P0 push of the same cycle wins. A pop of an
-  // empty stack still moves the top pointer, which is harmless because no
+  // Entries need no reset, because the count says which are live. A pop of
+  // an empty stack still moves the top pointer, which is harmless because no
   // entry is live, and keeps the count out of the pointer path.
+  //
+  // The repair data of a row is picked early from the checkpoint's row, and
+  // the late enables and P0 pick then drive the 64 bits of a row side by
+  // side. The P0 push of a cycle wins over its repair writes.
+  gz_vaddr_t [ Depth-1:0]           repair_data;
+  logic      [Stacks-1:0][Depth-1:0] write_row;
+  logic      [Stacks-1:0][Depth-1:0] link_row;
+
+  always_comb begin
+    for (int entry = 0; entry < Depth; entry++) begin
+      repair_data[entry] = (repair_row[entry] && repair_op_i != RasPopPush) ? repair_value_i :
+          repair_link_i;
+    end
+    for (int stack = 0; stack < Stacks; stack++) begin
+      for (int entry = 0; entry < Depth; entry++) begin
+        link_row[stack][entry] = op_here[stack] && (op_i == RasPush || op_i == RasPopPush) &&
+            op_row[stack][entry];
+        write_row[stack][entry] = link_row[stack][entry] || (repair_here[stack] &&
+            (repair_row[entry] || (repair_op_i == RasPush && repair_push_row[entry])));
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int stack = 0; stack < Stacks; stack++) begin
       for (int entry = 0; entry < Depth; entry++) begin
-        if (repair_here[stack] && repair_row[entry]) begin
-          entry_q[stack][entry] <= (repair_op_i == RasPopPush) ? repair_link_i : repair_value_i;
-        end
-        if (repair_here[stack] && repair_op_i == RasPush && repair_push_row[entry]) begin
-          entry_q[stack][entry] <= repair_link_i;
-        end
-        if (op_here[stack] && (op_i == RasPush || op_i == RasPopPush) && op_row[stack][entry]) begin
-          entry_q[stack][entry] <= link_i;
+        if (write_row[stack][entry]) begin
+          entry_q[stack][entry] <= link_row[stack][entry] ? link_i : repair_data[entry];
         end
       end
     end
@@ -265,10 +309,28 @@ module gz_ras #(
   // P0 outputs
   // ===========================================================================
 
+  // The entry read of a repaired pop is the latest input of value_o, so it
+  // joins last, and the other sources are selected beside it.
+  gz_vaddr_t other_value;
+  logic      pop_at_p0;
+
   always_comb begin
+    other_value = value_q[stack_of(priv_i)];
+    pop_at_p0   = 1'b0;
+    if (repair_here[stack_of(priv_i)]) begin
+      case (repair_op_i)
+        RasPush, RasPopPush: other_value = repair_link_i;
+        RasPop: begin
+          other_value = '0;
+          pop_at_p0   = 1'b1;
+        end
+        default: other_value = repair_value_i;
+      endcase
+    end
+
     top_o   = base_top[stack_of(priv_i)];
     count_o = base_count[stack_of(priv_i)];
-    value_o = base_value[stack_of(priv_i)];
+    value_o = other_value | (pop_read[stack_of(priv_i)] & {$bits(gz_vaddr_t){pop_at_p0}});
     epoch_o = epoch_q;
   end
 

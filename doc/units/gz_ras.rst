@@ -114,7 +114,16 @@ repair for each fetch block is the scheme that the requirements name, and
 The entry rows that a cycle writes are kept one-hot. The checkpoint's top
 pointer is decoded once, the rows next to it are rotations of that decode,
 and the repair and P0 actions only pick among them, so no pointer add lies
-ahead of the row decode.
+ahead of the row decode. The repair data of a row is picked from the
+checkpoint's row alone, and the late write enable and P0 pick of the row
+then drive its 64 bits side by side.
+
+Each stack is read at two pointers in a cycle. The new top of a repaired pop,
+which ``value_o`` shows, is read from a copy of the entries rotated by one
+row, so the checkpoint's top pointer selects it with no subtract. The entry
+under the base top, which a P0 pop loads into the top copy, is read at a
+pointer picked first from the stored top and the checkpoint, so
+``repair_top_i`` drives the select of the first read only.
 
 4 Privileges and Domains
 ========================
@@ -177,6 +186,17 @@ prediction bench, whose stack model checks every predicted return target
 checked at the top level by ``top_weak_rvc_return`` and
 ``top_weak_fused_link``, and the empty-stack hold after a restart by
 ``top_pred_ras_empty_restart``.
+
+On the RTL of the final release, ``make pnr-gz_ras`` missed setup at WC by
+4.9 ps from ``repair_top_i`` through the entry read of a repaired pop to
+``value_o``. With the reads of section 3, ``make synth-gz_ras`` meets the
+clock with a worst slack of +81.0 ps, from ``repair_epoch_i`` to
+``count_o``, in 30,204 cells of which 6,371 are registers and an area of
+4,601.1 um², and its layout estimate misses by 2 ps. ``make pnr-gz_ras``
+meets setup by 14.9 ps at WC, on the same path from ``repair_top_i`` to
+``value_o``, and by 237.2 ps at BC, hold by 46.8 ps and 42.5 ps, recovery
+by 1,290.0 ps and removal by 74.1 ps, with 36,713 cells and no router
+violation.
 
 The figures below were measured before the epoch was added and were not
 measured again. ``make synth-gz_ras`` meets 400 MHz at the ASAP7 slow corner with a worst
