@@ -777,10 +777,12 @@ the whole design on the current RTL are those of section 5.7.
 5.7 Final RTL with the reset timed
 ---------------------------------
 
-Every unit was built on the final RTL. gz_dec, gz_ifetch, gz_ras, gz_tage
-and gz_uq, whose RTL is the same on commit da6f2a6, were built on that
-commit with the constraints of commit 218f357, in which ``rst_ni`` is timed
-as an input, each with three threads (``GATESYN_THREADS=3``). gz_guard,
+Every unit was built on the final RTL. gz_ifetch, gz_tage and gz_uq, whose
+RTL is the same on commit da6f2a6, were built on that commit with the
+constraints of commit 218f357, in which ``rst_ni`` is timed as an input,
+each with three threads (``GATESYN_THREADS=3``). gz_dec and gz_ras were
+built again with two threads on commit e29328d, after the timing changes of
+their unit documents. gz_guard,
 gz_merge and gz_taint were built on commit 93f368d, and gz_align, gz_btb,
 gz_nextpc, gz_uopc and the whole design on commit 7778661, each with two
 threads. The constraints of those commits are the same as those of commit
@@ -805,23 +807,23 @@ figures are listed in the following table.
      - Result
    * - gz_dec
      - product
-     - 10,410
+     - 10,248
      - 1,301
      - 0
-     - 1,250
+     - 1,237
      - 0
-     - -35.7
-     - +18
-     - missed
+     - +74.9
+     - +3
+     - met
    * - gz_ras
      - product
-     - 28,628
+     - 30,204
      - 6,371
      - 0
-     - 4,408
+     - 4,601
      - 0
-     - +48.1
-     - -27
+     - +81.0
+     - -2
      - met
    * - gz_tage
      - product
@@ -1016,11 +1018,6 @@ Depth is in cells.
      - End point
      - Depth
      - Slack
-   * - gz_dec
-     - ``dec_group_i[609]`` (input)
-     - ``uop_q[509]``
-     - 19
-     - -35.7
    * - gz_merge
      - ``ftq_head_i[2]`` (input)
      - ``dec_bundle_ready_o`` (output)
@@ -1162,7 +1159,7 @@ are those of section 5.1.
      - Cells, reduced
      - Layout size
    * - gz_dec
-     - 10,410
+     - 10,248
      - not built
      - product
    * - gz_guard
@@ -1174,7 +1171,7 @@ are those of section 5.1.
      - not built
      - product
    * - gz_ras
-     - 28,628
+     - 30,204
      - not built
      - product
    * - gz_tage
@@ -1302,7 +1299,9 @@ Every unit was laid out on its netlist of section 5.7, on the final RTL,
 by ``make pnr-NAME PNR_CORES=3`` at the size given. gz_dec, gz_ifetch,
 gz_ras, gz_tage and gz_uq were laid out at most two at once and gz_ifetch
 alone, on the shared 8-core machine under a load of 20 to 80, with the
-report scripts of commit a5c5a4d. gz_guard, gz_merge and gz_taint were laid
+report scripts of commit a5c5a4d. gz_dec and gz_ras were laid out again,
+one at a time, on their netlists of commit e29328d under a load of 40 to
+60. gz_guard, gz_merge and gz_taint were laid
 out under a load of 3 to 6, and gz_align, gz_btb, gz_nextpc and gz_uopc two
 at once on commit 7778661 under a load of 20 to 80. The figures
 are listed in the following table. Slack is in ps, recovery and removal are
@@ -1329,17 +1328,17 @@ report.
      - Flow time
    * - gz_dec
      - product
-     - 13,821
-     - 35.7 %
-     - +402.7
-     - +454.1
-     - +40.9
-     - +36.8
-     - +1,527.0
-     - +62.6
+     - 13,673
+     - 35.8 %
+     - +404.0
+     - +455.1
+     - +43.7
+     - +36.9
+     - +1,525.0
+     - +69.0
      - 0
      - met
-     - 75 s
+     - 65 s
    * - gz_guard
      - product
      - 43,668
@@ -1355,17 +1354,17 @@ report.
      - 85 s
    * - gz_ras
      - product
-     - 34,387
-     - 33.1 %
-     - -4.9
-     - +234.7
-     - +52.8
-     - +44.4
-     - +1,360.0
-     - +69.4
+     - 36,713
+     - 33.3 %
+     - +14.9
+     - +237.2
+     - +46.8
+     - +42.5
+     - +1,290.0
+     - +74.1
      - 0
-     - missed
-     - 12 min 43 s
+     - met
+     - 170 s
    * - gz_tage
      - product
      - 56,822
@@ -1486,18 +1485,15 @@ report.
 
 Every one of these layouts routes every net with no router violation, and
 its timing is taken from extracted parasitics. gz_align, gz_btb, gz_dec,
-gz_guard, gz_nextpc, gz_taint, gz_tage and gz_uq meet every check at both
-corners, with the smallest setup
-margin in gz_tage, +49.2 ps at WC from ``btb_rsp_i[543]`` to ``rsp_o[305]``
-(14 cells). gz_merge misses setup at WC by 16.2 ps from ``ftq_head_i[1]`` to
+gz_guard, gz_nextpc, gz_ras, gz_taint, gz_tage and gz_uq meet every check
+at both corners, with the smallest setup margin in gz_ras, +14.9 ps at WC
+from ``repair_top_i[4]`` to ``value_o[48]`` (13 cells), a path from an input
+to an output that the port budgets allow 500 ps, and the next in gz_tage,
++49.2 ps at WC from ``btb_rsp_i[543]`` to ``rsp_o[305]`` (14 cells). gz_merge misses setup at WC by 16.2 ps from ``ftq_head_i[1]`` to
 ``dec_bundle_ready_o`` (19 cells), the path from an input to an output of
 section 5.7, and its next four paths at WC, from ``ftq_head_i`` to bits of
 ``build_o``, miss by 10.7 to 2.6 ps. It meets setup at BC by 241.7 ps on
-the same path. gz_ras
-misses setup at WC by 4.9 ps from ``repair_top_i[2]`` to ``value_o[61]`` (16
-cells), a path from an input to an output that the port budgets allow 500
-ps, so its target fails. gz_ifetch misses setup at both corners, by 551.5 ps
-at WC from ``uopc_next_line_i[0]`` to ``uopc_next_hit_o`` (27 cells) and by
+the same path. gz_ifetch misses setup at both corners, by 551.5 ps at WC from ``uopc_next_line_i[0]`` to ``uopc_next_hit_o`` (27 cells) and by
 59.8 ps at BC on the same path. Its four worst paths at WC are the two tag
 checks of the micro-op cache, from ``uopc_line_i`` and ``uopc_next_line_i``
 through the set select and tag compare of the I-cache tag flops to
@@ -1614,11 +1610,12 @@ netlist of ``make pnr-NAME`` against the synthesized one, register by
 register. Only a proof passes. A difference, a proof left open within
 ``EQ_BUDGET`` seconds (3,600 by default) and a missing routed netlist fail
 the target. Every unit was proved on the final RTL, on its netlist of section 5.7 and
-its layout of section 6.4, with the default budget of 3,600 s. gz_dec,
-gz_ifetch and gz_tage were proved with three threads and gz_ras and gz_uq
-with two on commit da6f2a6, gz_guard, gz_merge and gz_taint with three
-threads (``EQ_THREADS=3``) on commit 93f368d, and gz_align, gz_btb,
-gz_nextpc and gz_uopc with three threads on commit 7778661. The results are
+its layout of section 6.4, with the default budget of 3,600 s. gz_ifetch
+and gz_tage were proved with three threads and gz_uq with two on commit
+da6f2a6, gz_dec and gz_ras with two on commit e29328d, gz_guard, gz_merge
+and gz_taint with three threads (``EQ_THREADS=3``) on commit 93f368d, and
+gz_align, gz_btb, gz_nextpc and gz_uopc with three threads on commit
+7778661. The results are
 listed in the following table.
 
 .. list-table::
@@ -1631,7 +1628,7 @@ listed in the following table.
      - Netlist against layout
    * - gz_dec
      - product
-     - equivalent, 28 s
+     - equivalent, 15 s
      - equivalent, 3 s
    * - gz_guard
      - product
@@ -1643,8 +1640,8 @@ listed in the following table.
      - equivalent, 7 s
    * - gz_ras
      - product
-     - equivalent, 50 s
-     - equivalent, 9 s
+     - equivalent, 41 s
+     - equivalent, 4 s
    * - gz_tage
      - product
      - equivalent, 46 s

@@ -341,8 +341,8 @@ With those fields cleared after the register, the register checks of a pair
 made for every combination of lengths and the compaction picked one-hot, the
 same target gives +74.9 ps with 10,248 cells, 1,301 of them registers, and an
 area of 1,236.9 um², and the layout estimate meets the clock by 3 ps. The
-worst path runs from the encoding of lane 1 through the pair check into the
-payload. ``make pnr-gz_dec`` then meets setup by 404.0 ps at WC and 455.1 ps
+worst path runs from the encoding of lane 1 to the payload register of lane 2
+(20 cells). ``make pnr-gz_dec`` then meets setup by 404.0 ps at WC and 455.1 ps
 at BC, hold by 43.7 ps and 36.9 ps, recovery by 1,525.0 ps and removal by
 69.0 ps, with 13,673 cells and no router violation.
 

@@ -805,6 +805,20 @@ compare of the decoded lanes against ``cut_i`` in the same cycle gave
 -11.7 ps and -40 ps on the same path, so decoded lanes are compared with the
 registered cut.
 
+On the RTL of the final release ``make synth-gz_merge`` gives -45.7 ps and
+``make pnr-gz_merge`` misses setup by 16.2 ps at WC, both from ``ftq_head_i``
+to ``dec_bundle_ready_o``. A lookup of the copies for each lane from a table
+of the indices below the head, with the reset and flush in every pattern of
+dropped lanes, gave -35.6 ps in synthesis and met setup by 5.8 ps at WC in
+the layout, but with +43.1 ps and +33.7 ps of hold at WC and BC against
++44.3 ps and +35.4 ps, +1,288.0 ps of recovery against +1,474.0 ps, and
+118,586 cells against 97,357, so it was not kept. Ten other forms, among them a
+direct compare of each lane with the head, a head compare split at bit 2, a
+one-hot lookup, the ready as a sum of products, the dropped copies cleared a
+cycle after the head passes them and every age compare from the table,
+gave -573.9 to -63.6 ps in synthesis, mostly behind the unbuffered fan-out
+of ``ftq_head_lap_i``, ``flush_i`` or a lane index.
+
 11 Limits
 =========
 
