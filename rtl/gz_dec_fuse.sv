@@ -144,15 +144,10 @@ module gz_dec_fuse #(
     return result;
   endfunction
 
-  // The two lengths pick their decrements through an AND-OR, because
-  // synthesis shares the decrements of a select and puts the length decode
-  // ahead of the ripple.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [20:0] upper_minus_one(input word_t raw);
-    logic full;
-    full = (raw[1:0] == 2'b11);
-    return ({21{full}} & decrement({raw[31], raw[31:12]})) |
-        ({21{!full}} & decrement({{15{raw[12]}}, raw[12], raw[6:2]}));
+    if (raw[1:0] == 2'b11) return decrement({raw[31], raw[31:12]});
+    return decrement({{15{raw[12]}}, raw[12], raw[6:2]});
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
