@@ -119,8 +119,8 @@ checkpoint's row alone, and the late write enable and P0 pick of the row
 then drive its 64 bits side by side.
 
 Each stack is read at two pointers in a cycle. The new top of a repaired pop,
-which ``value_o`` shows, is read from a copy of the entries rotated by one
-row, so the checkpoint's top pointer selects it with no subtract. The entry
+which ``value_o`` shows, is read from the entries renumbered one row down in
+the wiring, so the checkpoint's top pointer selects it with no subtract. The entry
 under the base top, which a P0 pop loads into the top copy, is read at a
 pointer picked first from the stored top and the checkpoint, so
 ``repair_top_i`` drives the select of the first read only.
