@@ -151,7 +151,6 @@ module gz_merge
   logic        [  DecLanes-1:0] dec_drop;
   logic        [2**FtqIdxW-1:0] discard_q;
   logic        [ OrderCntW-1:0] dec_ends;
-  logic                         dec_consumed;
   gz_uop_t     [  PktLanes-1:0] in_uop;
   logic        [  PktLanes-1:0] in_live;
   logic        [  DecLanes-1:0] dec_dead;
@@ -186,24 +185,32 @@ module gz_merge
   // lap it was recorded with.
   logic [2**FtqIdxW-1:0] discard_lap_q;
 
-  // Whether a copy is dropped is worked out for every index and lap from
-  // the head and the dropped copies, and the lane's index and lap select
-  // the result, which keeps the age compare off the readies.
-  logic [2**FtqIdxW-1:0] copy_lap0;
-  logic [2**FtqIdxW-1:0] copy_lap1;
+  // A lane is a copy when the head has passed its block at the lane's lap,
+  // or when the dropped copies hold its index at that lap. Each lane works
+  // out the answer for every index from the head compare, its own lap and
+  // the dropped copies split by lap, and its index selects last, so neither
+  // the age compare nor the lap compare follows the lookup.
+  logic [2**FtqIdxW-1:0] discard_at_lap0;
+  logic [2**FtqIdxW-1:0] discard_at_lap1;
+  logic [2**FtqIdxW-1:0] below_head;
+  logic [2**FtqIdxW-1:0] copy_at[DecLanes];
+
+  assign discard_at_lap0 = discard_q & ~discard_lap_q;
+  assign discard_at_lap1 = discard_q & discard_lap_q;
 
   always_comb begin
     for (int idx = 0; idx < 2 ** FtqIdxW; idx++) begin
-      copy_lap0[idx] = gz_ftq_passed(gz_ftq_idx_t'(idx), 1'b0, ftq_head_i, ftq_head_lap_i) ||
-          (discard_q[idx] && !discard_lap_q[idx]);
-      copy_lap1[idx] = gz_ftq_passed(gz_ftq_idx_t'(idx), 1'b1, ftq_head_i, ftq_head_lap_i) ||
-          (discard_q[idx] && discard_lap_q[idx]);
+      below_head[idx] = gz_ftq_idx_t'(idx) < ftq_head_i;
+    end
+    for (int lane = 0; lane < int'(DecLanes); lane++) begin
+      logic lap;
+      lap = dec_bundle_i.uop[lane].lap;
+      for (int idx = 0; idx < 2 ** FtqIdxW; idx++) begin
+        copy_at[lane][idx] = (below_head[idx] ^ (lap != ftq_head_lap_i)) ||
+            (lap ? discard_at_lap1[idx] : discard_at_lap0[idx]);
+      end
     end
   end
-
-  function automatic logic is_copy(input gz_ftq_idx_t idx, input logic lap);
-    return lap ? copy_lap1[idx] : copy_lap0[idx];
-  endfunction
 
   // Decoded lanes are taken up to a block end whose next block is not yet
   // known to come from the decode path. Lanes of a block that the cache
@@ -241,7 +248,7 @@ module gz_merge
   always_comb begin
     for (int lane = 0; lane < int'(DecLanes); lane++) begin
       dec_avail[lane] = dec_bundle_i.valid[lane] && !dec_used_q[lane];
-      dec_skip[lane]  = is_copy(dec_bundle_i.uop[lane].pos.ftq_idx, dec_bundle_i.uop[lane].lap);
+      dec_skip[lane]  = copy_at[lane][dec_bundle_i.uop[lane].pos.ftq_idx];
     end
   end
 
@@ -276,9 +283,10 @@ module gz_merge
   assign pkt_ready_o = take_pkt;
 
   // Every valid lane is used, taken or dropped. The drop flags come last,
-  // from the lookup by FTQ index, so the result is worked out for every
-  // pattern of dropped lanes and the flags only select it.
-  logic [2**DecLanes-1:0] consumed_if;
+  // from the lookup by FTQ index, so the ready is worked out for every
+  // pattern of dropped lanes, reset and flush included, and the flags only
+  // select it.
+  logic [2**DecLanes-1:0] ready_if;
 
   always_comb begin
     for (int pattern = 0; pattern < 2 ** DecLanes; pattern++) begin
@@ -292,11 +300,11 @@ module gz_merge
         if (counted && !(intake && ((ahead & ~legacy_run) == '0))) all_go = 1'b0;
         if (counted && dec_bundle_i.block_end[lane]) ahead = ahead | (ahead << 1);
       end
-      consumed_if[pattern] = all_go;
+      ready_if[pattern] = rst_ni && (all_go || flush_i);
     end
   end
-  assign dec_consumed       = consumed_if[dec_skip];
-  assign dec_bundle_ready_o = rst_ni && (dec_consumed || flush_i);
+
+  assign dec_bundle_ready_o = ready_if[dec_skip];
 
   // Kill and cut of each input lane, compared before the lane select. A
   // decoded lane reaches this stage three stages after F2 of its block
