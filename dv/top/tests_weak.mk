@@ -62,3 +62,29 @@ $(eval $(call gz_weak_test,top_weak_fused_uopc_rand,rand_uopc_1,1,+split_check=1
 # jalr.
 $(eval $(call gz_weak_test,top_weak_fused_link,weak_fused_link,1,+ret_check=1 +ret_right_min=40 \
   +require=fused$(comma)ret_predicted))
+
+# ------------------------------------------------------------------------------
+# Aligner carry at a rewind of a cached block
+# ------------------------------------------------------------------------------
+
+# The carry probe follows the aligner's carry from its ports and counts the
+# partial kills that name a block with no window at the aligner, those that
+# also remove a younger block whose windows it took, and those that remove
+# the block that owns the carry (align_kill_unrecorded_carry, the sequence of
+# Design Review, CR-33). The program's loop mixes lines that end in crossing
+# and plain instructions, and every line of it is snooped in turn, so blocks
+# switch between the two paths. Only the first count is required, as no run
+# has reached the other two.
+CARRY_TB     := dv/top/tb_gz_ifu_carry.f
+CARRY_SNOOP  := +snoop_lines=gz_carry_start:gz_carry_end
+CARRY_COVERS := align_kill_unrecorded$(comma)periodic_snoop_refetch$(comma)snoop_while_streaming$(comma)line_cross
+
+# gz_carry_test: test name, seed, knobs
+define gz_carry_test
+$(call gz_sim_test,$(1),$(CARRY_TB),tb_gz_ifu,$(2),+seed=$(2) +prog=$(ROOT)/$(TOP_PROGS)/carry_mix $(3))
+$(TEST_DIR)/$(1)/result: $(TOP_PROGS)/carry_mix/trace.txt $(TOP_PROGS)/carry_mix/image.hex
+endef
+
+$(eval $(call gz_carry_test,top_weak_align_carry_1,1,$(CARRY_SNOOP) +snoop_every=97 +require=$(CARRY_COVERS)))
+$(eval $(call gz_carry_test,top_weak_align_carry_2,2,$(CARRY_SNOOP) +snoop_every=151 +uop_ready=100 +commit_min=1 \
+  +commit_max=2 +resolve_max=2 +require=$(CARRY_COVERS)))
