@@ -1075,6 +1075,17 @@ cycle before explains as an override kill (``p2_override_kill``).
        after 0 to 15 instructions of its line; the ladder lines are built
        again on most calls, and the micro-op cache corrects one block in the
        whole run, outside the chunks, so the pair is not reached
+   * - ``top_weak_align_carry_1``, ``_2``
+     - ``carry_mix``
+     - a loop of 24 lines that end in crossing or plain instructions, each
+       line snooped in turn every 97 cycles (every 151 with a back end that
+       is always ready). The probe of ``dv/top/tb_gz_ifu_carry.f`` counts
+       partial kills of a block with no window at the aligner
+       (``align_kill_unrecorded``), those that also remove a younger block
+       with windows there (``align_kill_unrecorded_over_record``) and those
+       that remove the block that owns the carry
+       (``align_kill_unrecorded_carry``, Design Review, CR-33). Only the
+       first is reached
 
 5.4 Review cases
 ----------------
