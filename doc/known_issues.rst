@@ -363,7 +363,10 @@ mended.
        younger decode-path block leaves a carry at the aligner (Design
        Review, CR-33) is reached by the aligner bench only. 47 top-level
        runs of random and directed programs with snoops and evictions did
-       not reach it
+       not reach it, and neither do ``top_weak_align_carry_1`` and ``_2``
+       (program ``carry_mix``), whose carry probe counts 1,308 to 1,585
+       partial kills of blocks with no window at the aligner and none that
+       removes a younger block with windows there
    * - Blocks of two packets on the decode path
      - a block of more than one packet that hits on the decode path is
        decoded, not delivered from the cache
@@ -486,7 +489,8 @@ mended.
        and 6, one hit at seed 1) and ``top_lap_cross_hold`` (seed 5),
        ``cut_with_redirect`` in ``top_cut_redirect`` (seed 3, two hits at
        seeds 2 and 4) and ``fill_lines_over_buffer`` in
-       ``top_uopcb_fill_strand`` (seeds 3 to 7, one hit at seed 2). The
+       ``top_uopcb_fill_strand`` (seeds 3 to 7, one hit at seed 2), and
+       ``deferred_install_checked`` in ``top_fill_random`` (seed 31). The
        registered tests require them at their own seeds
    * - Reach of the correction pair
      - ``top_weak_corr_pair_1`` reaches ``correction_pair_older_second``

@@ -2,6 +2,8 @@
 // tb_gz_carry_probe.sv: aligner carry at kills of unrecorded blocks
 // =============================================================================
 
+`default_nettype none
+
 // Follows the carry of gz_align from its ports, as the aligner's own walk
 // does, and counts the partial kills that name a block with no window at the
 // aligner. The case of interest is such a kill while the carry belongs to a
@@ -166,3 +168,5 @@ bind gz_align tb_gz_carry_probe u_carry_probe (
     .window_ready(window_ready_o),
     .dec_corr    (dec_corr_o)
 );
+
+`default_nettype wire
