@@ -732,8 +732,11 @@ cache column checks. The findings are listed in the following table.
        ``nextpc_lap_hold``, the FTQ lap checks of the nextpc bench, and
        ``a_copy_within_lap`` and ``tb_gz_lap_probe`` in every top-level
        test. The lap bound leaves only a correction picked in the cycle the
-       head passes its block, which ``top_lap_passed_correction`` requires
-       by the laps and does not reach (Known Issues, section 1.4)
+       head passes its block, which gz_align drops at its port by the lap of
+       the corrected window (``align_passed_correction``,
+       ``align_passed_correction_stale``). ``top_lap_passed_correction``
+       requires that case at the top level and does not reach it (Known
+       Issues, section 1.4)
    * - CR-26
      - Open corners of the empty-stack cut: a stale 4-byte slot over a
        2-byte return, a rewind held by a cut and a new rewind, a cut in the
@@ -952,8 +955,13 @@ the following table.
        against the code. A not-taken end must start an instruction of the
        predicted kind and length, and an end inside the instruction begun
        in the block before corrects that instruction. Such corrections fall
-       through and record the block as not taken
+       through and record the block as not taken. A block refetched behind
+       a crossing instruction that A1 has already picked, whose first window
+       arrives with the carry and ends inside that instruction, raises the
+       same correction when that window reaches the head of the buffer
      - ``align_stale_end``, ``align_stale_end_stall``,
+       ``align_stale_end_refetch``, ``align_stale_end_rekill``,
+       ``align_stale_end_rekill_passed``,
        ``uopc_stale_end_ghost``, ``uopc_stale_end_stop``,
        ``uopc_stale_end_random``, ``top_stale_end_smc_1``, ``_2``,
        ``top_stale_end_spaces_1``, ``_2``
