@@ -1001,3 +1001,51 @@ the following table.
        is laid out and proved on the RTL with these changes
      - ``make pnr-NAME``, ``make timing-gz_ifu``, ``make equiv-NAME``
        (Implementation, sections 5 to 7)
+
+12 Faults Found at Other Seeds
+==============================
+
+The random tests of the unit benches and the top level were run at seeds
+other than their registered ones (Known Issues, section 1.4). The design
+faults these runs found are listed in the following table with their fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - SW-1
+     - Two flushes in consecutive cycles, the second for an older position
+       (Interface Specification, section 5.5). The build stage of the
+       micro-op cache kept its open line at the second flush but cleared
+       the line's pending cut, so a line of a squashed block was written
+       when a new block took the same FTQ index
+     - high
+     - Every flush marks the open line for a cut, so the line is cut at the
+       second restart as at the first
+     - ``uopc_truncate_4``, ``uopc_dr3_remap_4``, ``_12``, ``_18``
+   * - SW-2
+     - Wrong-path resolutions of a block that came before its mispredicted
+       resolution took all three outcome records of its FTQ entry, so the
+       record that ends the block and its BTB write were dropped, and the
+       BTB never learned the block's first conditional
+     - medium
+     - A mispredicted resolution first frees the records of its entry at
+       higher offsets, which can only be on the wrong path
+     - ``top_probe_block_end_11``, ``nextpc_soak_seed1``
+   * - SW-3
+     - A tagged TAGE entry made while its block held one conditional kept a
+       weak not-taken placeholder for its second slot. Once the BTB learned
+       an earlier conditional, the constant branch moved to that slot and
+       was predicted by the placeholder, and entries allocated from it
+       copied it
+     - medium
+     - A new entry gives a second slot without an outcome the direction of
+       that branch's base counter unless the provider's counter is strong,
+       and an entry that is written turns a weak second-slot counter to the
+       saturated base direction
+     - ``top_probe_cond_const_12``, ``tage_rank_14``
