@@ -559,8 +559,12 @@ module gz_merge
         if (gz_ftq_passed(gz_ftq_idx_t'(idx), discard_lap_q[idx], ftq_head_i, ftq_head_lap_i))
           discard_q[idx] <= 1'b0;
       end
+      // The copy of a lap before lags the head and may end after the block
+      // of the new lap at its index was pushed, so only the recorded lap
+      // clears the flag.
       for (int lane = 0; lane < int'(DecLanes); lane++) begin
-        if (dec_drop[lane] && dec_bundle_i.block_end[lane]) begin
+        if (dec_drop[lane] && dec_bundle_i.block_end[lane] &&
+            dec_bundle_i.uop[lane].lap == discard_lap_q[dec_bundle_i.uop[lane].pos.ftq_idx]) begin
           discard_q[dec_bundle_i.uop[lane].pos.ftq_idx] <= 1'b0;
         end
       end

@@ -329,7 +329,9 @@ its tags. The rules are these:
   carries the lap its block was given at allocation, reads as older than the
   head once the head has passed it, and gz_merge drops it. The block order
   records the same lap, from the fetch request, for the copies that gz_merge
-  discards before the head passes them.
+  discards before the head passes them. The record of an index is cleared
+  by the block end of a dropped copy only at that lap, because the copy of
+  the lap before can still be on the decode path.
 - A block on the decode path that hits also rewinds the block behind it,
   which is in F1, with ``uopc_mode`` = 1, unless its last instruction
   crosses into the next line (a block predicted taken at a crossing branch
