@@ -583,8 +583,14 @@ branch goes to its target, so no path leaves the page. The FTQ model does not
 free its head while the oldest copy on the decode path has been passed and
 lags the head by 16 entries or more, as gz_ftq does, because the lap of a
 copy is exact only within one lap (Gazipur-IFU Microarchitecture, section
-4.1). Its I-cache model sends a line fetched for the first time through the
-fill buffer in ``fill_pct`` per cent of cases, and a line dropped by an
+4.1). Its head also stays at a block that ends with an instruction crossing
+into the next line until a micro-op of the next block has been delivered,
+because the commit pointer names the entry of the youngest committed
+micro-op until the back end receives a younger one (Gazipur-IFU Interface
+Specification, section 5.4). The last block of the drain at the end of a
+run is let go. A correction that names a block the head has already passed
+fails the test. Its I-cache model sends a line fetched for the first time
+through the fill buffer in ``fill_pct`` per cent of cases, and a line dropped by an
 invalidation or remapped in half of them. It installs such a line 5 to 60 cycles later or, one time in ten,
 never, and answers the tag check of the build-buffer head from that model. A remap gives the line a new physical page. A line from the fill
 buffer must be written only while its line is installed and with its way,
@@ -702,6 +708,10 @@ The tests are listed in the following table with their results from
        with a crossing instruction (``cross_lines``), looping in cache mode
        and corrected on the decode path
      - pass
+   * - ``uopc_stale_end_ghost_18``
+     - seed 18 of ``uopc_stale_end_ghost``, a ghost block behind a block that
+       hit on the decode path and ends with a crossing instruction
+     - pass
    * - ``uopc_stale_end_stop``
      - blocks stopped at a branch predicted not taken (``stop_pct=10``),
        with the right or the other length or at a non-branch
@@ -709,6 +719,11 @@ The tests are listed in the following table with their results from
    * - ``uopc_stale_end_random``
      - the random test with ghost blocks, stops, backpressure, flushes,
        kills and invalidations
+     - pass
+   * - ``uopc_stale_end_random_cross_4``, ``uopc_stale_end_random_cross_15``,
+       ``uopc_stale_end_random_cross_19``
+     - ``uopc_stale_end_random`` with ``cross_lines``, at seeds that reach a
+       ghost block behind a block whose micro-ops are all delivered
      - pass
 
 The testbench was checked against deliberate bugs on scratch copies of the
@@ -739,6 +754,31 @@ youngest one: the merge stage cleared its drop flag while the copy survived
 on the way, and the copy reached the merge stage as a block of its own. The
 copy now carries the lap of its index, so no kill covers it after the block
 has committed, and the merge stage drops it at that lap.
+
+With ``cross_lines``, the same assertion fired at seed 18 of
+``uopc_stale_end_ghost`` and at seeds 4, 8, 15 and 20 of the random traffic,
+and the decode model found a ghost block behind a block that had left at
+seeds 1, 2, 14 and 19. In each case the FTQ model had retired a block that
+ends with a crossing instruction as soon as its micro-ops were delivered.
+The correction of that instruction for the ghost block behind it then named
+an entry behind the head, which no kill compare covers, so the ghost block
+stayed in the block order. The back end of the interface cannot retire that
+entry before a micro-op of the next block arrives, and the aligner drops a
+correction of a passed block, so the model was at fault and holds its head
+now (section 9). The random traffic with ``cross_lines`` still misses the
+stimulus minimum of corrected stops at seeds 2, 3, 8, 10, 16, 17 and 20, and
+of ghost blocks at seed 6, so the combination is registered only at the seeds
+in the table.
+
+Once the FTQ model kept its head on a block that ends with a crossing
+instruction, the same assertion fired in ``uopc_page_cross_14``. A loop of
+one block hit on the decode path while the decoded copies lagged the head by
+most of a lap. The copy of index 6 from the lap before was dropped at its
+block end after the block of the new lap at index 6 had been recorded for
+discard, and the drop cleared that record. The head then stayed at index 6,
+because the next block was on the decode path behind the copy, so the copy
+was taken as the next block and its micro-ops were delivered twice. The
+record is now cleared only by a copy of its own lap.
 
 The top-level testbench binds a cycle-account probe
 (``dv/top/tb_gz_account_probe.sv``) into gz_uopc. For every hot-loop kernel it

@@ -1121,6 +1121,11 @@ module tb_gz_uopc;
       cut_ftq(next_idx(idx));
       path_pc = after_block(ftq[idx]);
     end else if (legacy_corr) begin
+      if (!ftq[legacy_corr_idx].valid) begin
+        $display("ERROR cycle %0d: correction of block %0d, which has committed", cycle,
+                 legacy_corr_idx);
+        errors++;
+      end
       kill = '{valid: 1'b1, all: 1'b1, ftq_idx: gz_ftq_idx_t'(legacy_corr_idx)};
       ftq[legacy_corr_idx].corrected = 1'b1;
       drop_younger(legacy_corr_idx, 1'b1);
@@ -1407,11 +1412,27 @@ module tb_gz_uopc;
         (lag == 0 || lag + LapMargin >= Entries);
   endfunction
 
+  // The commit pointer of the back end names the entry of the youngest
+  // committed micro-op until a micro-op of a younger entry arrives, so the
+  // head stays at a block that ends with a crossing instruction until the
+  // next block has delivered one. A correction of that instruction, for a
+  // ghost block behind it, therefore never names a passed block. The last
+  // block of a drain is let go.
+  function automatic bit cross_hold();
+    gz_uop_t     last;
+    int unsigned next;
+    if (ftq[head].uops.size() == 0 || (draining && count == 1)) return 1'b0;
+    last = ftq[head].uops[$];
+    if (last.pc + 64'(last.len) <= {ftq[head].start[63:6], 6'd0} + 64'd64) return 1'b0;
+    next = next_idx(head);
+    return !(count > 1 && ftq[next].valid && ftq[next].delivered != 0);
+  endfunction
+
   task automatic drive_commit();
     // The back end retires a block a few cycles after its last micro-op.
     // A ghost block never commits: a correction or a rewind removes it.
     if (count != 0 && ftq[head].fetched && ftq[head].delivered == ftq[head].uops.size() &&
-        !ftq[head].ghost && !lap_hold()) begin
+        !ftq[head].ghost && !lap_hold() && !cross_hold()) begin
       if (cycle >= ftq[head].done_at) begin
         // A block may commit while decode still holds its copy, which the
         // merge stage then drops by its lap. The stream check finds a copy

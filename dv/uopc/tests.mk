@@ -71,5 +71,15 @@ $(eval $(call gz_sim_test,uopc_merge_cut,dv/uopc/tb_gz_merge.f,tb_gz_merge,16,+s
 # crosses into the next. The ghost block loops in cache mode here, and its
 # decode path is reached by uopc_stale_end_random and the aligner tests.
 $(eval $(call gz_sim_test,uopc_stale_end_ghost,$(UOPC_TB),tb_gz_uopc,24,+test=stale_end +seed=24 +blocks=4000 +ghost_pct=60 +ghost_decode_min=0 +cross_lines))
+# A ghost block behind a block that hit on the decode path and ends with a
+# crossing instruction, whose correction comes as that block's micro-ops
+# are all delivered. The back-end model keeps the commit pointer on the
+# block until the next one delivers a micro-op.
+$(eval $(call gz_sim_test,uopc_stale_end_ghost_18,$(UOPC_TB),tb_gz_uopc,18,+test=stale_end +seed=18 +blocks=4000 +ghost_pct=60 +ghost_decode_min=0 +cross_lines))
 $(eval $(call gz_sim_test,uopc_stale_end_stop,$(UOPC_TB),tb_gz_uopc,20,+test=stale_end +seed=20 +blocks=4000 +stop_pct=10))
 $(eval $(call gz_sim_test,uopc_stale_end_random,$(UOPC_TB),tb_gz_uopc,19,+test=random +seed=19 +blocks=4000 +ready_pct=70 +flush_permille=8 +kill_permille=10 +inval_permille=8 +stale_pct=2 +ghost_pct=48 +stop_pct=8 +late_pct=10))
+# The random traffic of uopc_stale_end_random in a program whose lines all
+# end with a crossing instruction, at seeds where the same race is reached.
+$(eval $(call gz_sim_test,uopc_stale_end_random_cross_4,$(UOPC_TB),tb_gz_uopc,4,+test=random +seed=4 +blocks=4000 +ready_pct=70 +flush_permille=8 +kill_permille=10 +inval_permille=8 +stale_pct=2 +ghost_pct=48 +stop_pct=8 +late_pct=10 +cross_lines))
+$(eval $(call gz_sim_test,uopc_stale_end_random_cross_15,$(UOPC_TB),tb_gz_uopc,15,+test=random +seed=15 +blocks=4000 +ready_pct=70 +flush_permille=8 +kill_permille=10 +inval_permille=8 +stale_pct=2 +ghost_pct=48 +stop_pct=8 +late_pct=10 +cross_lines))
+$(eval $(call gz_sim_test,uopc_stale_end_random_cross_19,$(UOPC_TB),tb_gz_uopc,19,+test=random +seed=19 +blocks=4000 +ready_pct=70 +flush_permille=8 +kill_permille=10 +inval_permille=8 +stale_pct=2 +ghost_pct=48 +stop_pct=8 +late_pct=10 +cross_lines))
