@@ -1049,3 +1049,14 @@ faults these runs found are listed in the following table with their fixes.
        and an entry that is written turns a weak second-slot counter to the
        saturated base direction
      - ``top_probe_cond_const_12``, ``tage_rank_14``
+   * - SW-4
+     - With the FTQ head held on a block until the back end receives a
+       younger micro-op (Interface Specification, section 5.4), a decoded
+       copy of the lap before, still lagging at the same FTQ index, ended
+       after the merge stage had marked the new block's copy for dropping
+       and cleared that mark, so the new block's micro-ops were delivered
+       twice
+     - high
+     - The mark is cleared only by a dropped copy of the lap it was set for
+     - ``uopc_page_cross_14`` (with the back-end rule of section 5.4 in the
+       micro-op cache bench)
