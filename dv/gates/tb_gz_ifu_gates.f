@@ -17,6 +17,5 @@
 ../top/tb_gz_btb_probe.sv
 ../top/tb_gz_uopc_probe.sv
 ../top/tb_gz_ftq_probe.sv
-../top/tb_gz_kill_probe.sv
 ../top/tb_gz_ifu.sv
 tb_gz_ifu_xcheck.sv

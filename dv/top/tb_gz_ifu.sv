@@ -178,20 +178,6 @@ module tb_gz_ifu;
       .uopc_write_addr (uopc_write_addr)
   );
 
-  bind gz_nextpc tb_gz_held_kill_probe u_held_kill_probe (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .held  (corr_full),
-      .sent  (late_kill)
-  );
-
-  bind gz_ifu tb_gz_kill_probe u_kill_probe (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .past_taint_valid(past_taint_valid_q),
-      .kill            (kill)
-  );
-
   // ===========================================================================
   // Checker
   // ===========================================================================

@@ -2,6 +2,8 @@
 // tb_gz_kill_probe.sv: front-end kills while micro-ops are past stage T
 // =============================================================================
 
+`default_nettype none
+
 // Counts the kills that gz_ifu checks against micro-ops past stage T, which
 // its assertion a_no_kill_past_taint covers. Only the assertion's own state
 // and the kill are read.
@@ -47,3 +49,21 @@ module tb_gz_held_kill_probe (
   end
 
 endmodule
+
+// The probes read internal signals of the RTL, so the gate-level bench leaves
+// this file out.
+bind gz_nextpc tb_gz_held_kill_probe u_held_kill_probe (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .held  (corr_full),
+    .sent  (late_kill)
+);
+
+bind gz_ifu tb_gz_kill_probe u_kill_probe (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .past_taint_valid(past_taint_valid_q),
+    .kill            (kill)
+);
+
+`default_nettype wire
