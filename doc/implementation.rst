@@ -782,10 +782,11 @@ RTL is the same on commit da6f2a6, were built on that commit with the
 constraints of commit 218f357, in which ``rst_ni`` is timed as an input,
 each with three threads (``GATESYN_THREADS=3``). gz_dec and gz_ras were
 built again with two threads on commit e29328d, after the timing changes of
-their unit documents. gz_guard,
-gz_merge and gz_taint were built on commit 93f368d, and gz_align, gz_btb,
-gz_nextpc, gz_uopc and the whole design on commit 7778661, each with two
-threads. The constraints of those commits are the same as those of commit
+their unit documents. gz_guard and gz_taint were built on commit 93f368d and
+gz_btb on commit 7778661. gz_align and gz_uopc were built on commit 4225bd8,
+gz_tage and gz_nextpc on commit 7dd8a1d, and gz_merge and the whole design
+on commit 90e1d2c, after the fixes of the Design Review, section 12, each
+without a thread setting on a shared machine. The constraints of those commits are the same as those of commit
 218f357. The product size is built by ``make synth-NAME``, and the reduced
 size of the units that are laid out reduced by
 ``make SIZE=reduced synth-NAME``. The columns are as in section 5.1, and the
@@ -827,13 +828,13 @@ figures are listed in the following table.
      - met
    * - gz_tage
      - product
-     - 43,907
+     - 43,975
      - 9,434
      - 20
-     - 10,476
+     - 10,462
      - 4,586
-     - +79.5
-     - -51
+     - +52.0
+     - -25
      - met
    * - gz_uq
      - product
@@ -867,23 +868,23 @@ figures are listed in the following table.
      - met
    * - gz_merge
      - product
-     - 64,928
+     - 64,796
      - 8,829
      - 0
-     - 8,944
+     - 8,949
      - 0
-     - -45.7
-     - -92
+     - -35.7
+     - -62
      - missed
    * - gz_merge
      - reduced
-     - 64,928
+     - 64,796
      - 8,829
      - 0
-     - 8,944
+     - 8,949
      - 0
-     - -45.7
-     - -92
+     - -35.7
+     - -62
      - missed
    * - gz_taint
      - product
@@ -927,13 +928,13 @@ figures are listed in the following table.
      - missed
    * - gz_align
      - product
-     - 28,803
-     - 4,012
+     - 29,286
+     - 4,017
      - 0
-     - 3,963
+     - 3,955
      - 0
-     - -40.1
-     - +0
+     - -21.7
+     - +1
      - missed
    * - gz_btb
      - product
@@ -957,53 +958,53 @@ figures are listed in the following table.
      - met
    * - gz_nextpc
      - product
-     - 114,395
-     - 26,890
+     - 115,095
+     - 26,889
      - 0
-     - 16,819
+     - 16,920
      - 0
-     - +12.8
-     - +38
-     - met
+     - -8.1
+     - +16
+     - missed
    * - gz_nextpc
      - reduced
-     - 93,075
+     - 94,301
      - 23,105
      - 0
-     - 13,887
+     - 14,005
      - 0
-     - -8.2
-     - +37
+     - -18.6
+     - +52
      - missed
    * - gz_uopc
      - product
-     - 509,943
+     - 506,540
      - 118,441
      - 75
-     - 157,385
+     - 157,296
      - 79,027
-     - -77.7
+     - -170.7
      - +34
      - missed
    * - gz_uopc
      - reduced
-     - 509,943
+     - 506,540
      - 118,441
      - 75
-     - 157,385
+     - 157,296
      - 79,027
-     - -77.7
+     - -170.7
      - +34
      - missed
    * - gz_ifu
      - product
-     - 1,333,597
-     - 260,484
+     - 1,344,873
+     - 260,516
      - 176
-     - 321,593
+     - 321,885
      - 129,590
-     - -284.0
-     - -30
+     - -256.1
+     - -50
      - missed
 
 The builds that miss the clock have the worst paths of the following table.
@@ -1019,10 +1020,10 @@ Depth is in cells.
      - Depth
      - Slack
    * - gz_merge
-     - ``ftq_head_i[2]`` (input)
-     - ``dec_bundle_ready_o`` (output)
-     - 15
-     - -45.7
+     - ``dec_bundle_i[343]`` (input)
+     - ``build_o[1416]`` (output)
+     - 12
+     - -35.7
    * - gz_ifetch, product
      - ``uopc_next_line_i[3]`` (input)
      - ``uopc_next_hit_o`` (output)
@@ -1034,49 +1035,54 @@ Depth is in cells.
      - 20
      - -450.2
    * - gz_align
-     - ``window_i[146]`` (input)
-     - ``slot_q[3][167]``
-     - 24
-     - -40.1
+     - ``window_i[147]`` (input)
+     - ``slot_q[3][204]``
+     - 19
+     - -21.7
+   * - gz_nextpc, product
+     - ``mistaint_i[9]`` (input)
+     - ``u_ftq_if.u_ftq.restart_after_full_q``
+     - 22
+     - -8.1
    * - gz_nextpc, reduced
-     - ``resolve_i[80]`` (input)
-     - ``u_ftq_if.u_ftq.restart_meta_q[72]``
-     - 23
-     - -8.2
+     - ``mistaint_i[6]`` (input)
+     - ``u_ftq_if.u_ftq.restart_meta_q[78]``
+     - 20
+     - -18.6
    * - gz_uopc
-     - ``u_build.head_q[0]``
-     - ``u_build.count_q[3]``
-     - 43
-     - -77.7
+     - ``u_build.head_q[3]``
+     - ``u_build.count_q[4]``
+     - 36
+     - -170.7
    * - gz_ifu
-     - ``u_uopc.u_build.stage_slot_q[5]``
-     - ``u_uopc.u_build.check_hit_q``
-     - 51
-     - -284.0
+     - ``rst_ni`` (input)
+     - ``u_align.slot_q[0][371]``
+     - 30
+     - -256.1
 
 The worst path of gz_ifetch is the tag check of the build buffer of the
 micro-op cache. It runs from the line that gz_uopc_build sends
 (``uopc_next_line_i``) through the set select and tag compare of the I-cache
 tag flops to the hit that it returns (``uopc_next_hit_o``), from an input to
 an output, which the port budgets of section 1 allow 500 ps. In the whole
-design the same logic lies between two registers of gz_uopc_build and is not
-the worst path of ``make synth-gz_ifu``, from the stage slot register of
-the build buffer through the tag check in gz_ifetch into
-``u_uopc.u_build.check_hit_q``, and section 6.5 gives its figure between
-units. gz_uopc misses on the occupancy count of the build buffer, and
-gz_align on the slot select from the incoming window into the slot
-registers. No path from ``rst_ni`` is among the ten worst paths of any of
-these builds but gz_ifu, where ``rst_ni`` into
-``u_merge.order_head_hot_q[21]`` comes tenth (-143.2 ps). gz_uopc, like
-gz_merge and gz_taint, uses no field that the reduced configuration changes,
-so its netlists at both sizes are the same, byte for byte.
+design the same logic lies between two registers of gz_uopc_build, and
+section 6.5 gives its figure between units. gz_uopc misses on the
+occupancy count of the build buffer, gz_align on the slot select from the
+incoming window into the slot registers, and gz_nextpc on the full flag and
+restart metadata of the FTQ after a mistaint report. The worst path of
+``make synth-gz_ifu`` starts at ``rst_ni``, whose net has no buffer tree
+before layout. The worst path from any other start point runs from
+``u_nextpc.u_ftq_if.u_ftq.restart_next_q[2]`` through the restart into the
+walk request of the ITLB (``u_ifetch.u_itlb.walk_req_o[100]``, 36 cells,
+-245.5 ps). gz_uopc, like gz_merge and gz_taint, uses no field that the
+reduced configuration changes, so its netlists at both sizes are the same,
+byte for byte.
 
-gz_merge misses the clock on the copy test of the decoded lanes, which
-starts from ``ftq_head_i`` and ends at ``dec_bundle_ready_o``, a path from
-an input to an output that the port budgets allow 500 ps. Its next three
-paths (-26.9 to -10.4 ps) run from the same input to bits of ``build_o``.
-gz_merge and gz_taint use no field that the reduced configuration changes,
-so their netlists at both sizes are the same, byte for byte.
+gz_merge misses the clock from the decoded lanes (``dec_bundle_i``) to the
+build port (``build_o``), a path from an input to an output that the port
+budgets allow 500 ps. Its copy test, from ``ftq_head_i`` to
+``dec_bundle_ready_o``, now looks up a table of the indices below the head
+for each lane and meets.
 
 6 Layout
 ========
@@ -1301,9 +1307,11 @@ gz_ras, gz_tage and gz_uq were laid out at most two at once and gz_ifetch
 alone, on the shared 8-core machine under a load of 20 to 80, with the
 report scripts of commit a5c5a4d. gz_dec and gz_ras were laid out again,
 one at a time, on their netlists of commit e29328d under a load of 40 to
-60. gz_guard, gz_merge and gz_taint were laid
-out under a load of 3 to 6, and gz_align, gz_btb, gz_nextpc and gz_uopc two
-at once on commit 7778661 under a load of 20 to 80. The figures
+60. gz_guard and gz_taint were laid out under a load of 3 to 6 and gz_btb
+on commit 7778661 under a load of 20 to 80. gz_align, gz_tage, gz_nextpc,
+gz_uopc and gz_merge were laid out again on their netlists of section 5.7
+with two to four cores (``PNR_CORES``), up to three at once under a load of
+35 to 50. The figures
 are listed in the following table. Slack is in ps, recovery and removal are
 the worst of both corners, cells are counted after layout (with buffers, tie
 and tap cells), and the flow time is that of the flow before the corner
@@ -1367,17 +1375,17 @@ report.
      - 170 s
    * - gz_tage
      - product
-     - 56,822
-     - 32.3 %
-     - +49.2
-     - +281.7
-     - +66.5
-     - +34.7
-     - +1,189.0
-     - +92.5
+     - 57,178
+     - 32.2 %
+     - +52.1
+     - +282.9
+     - +54.1
+     - +36.0
+     - +820.3
+     - +153.1
      - 0
      - met
-     - 2 min 11 s
+     - 192 s
    * - gz_uq
      - reduced
      - 62,178
@@ -1393,17 +1401,17 @@ report.
      - 11 min 3 s
    * - gz_merge
      - reduced
-     - 97,357
-     - 38.1 %
-     - -16.2
-     - +241.7
-     - +44.3
-     - +35.4
-     - +1,474.0
-     - +69.5
+     - 120,958
+     - 44.8 %
+     - +11.2
+     - +259.3
+     - -23.9
+     - +13.3
+     - +1,393.0
+     - +70.0
      - 0
      - missed
-     - 187 s
+     - 307 s
    * - gz_taint
      - reduced
      - 133,517
@@ -1419,17 +1427,17 @@ report.
      - 190 s
    * - gz_align
      - product
-     - 34,693
-     - 33.1 %
-     - +331.3
-     - +420.4
-     - +52.8
-     - +36.2
-     - +1,317.0
-     - +74.8
+     - 34,865
+     - 33.0 %
+     - +202.7
+     - +351.0
+     - +55.7
+     - +34.6
+     - +1,157.0
+     - +60.9
      - 0
      - met
-     - 152 s
+     - 176 s
    * - gz_btb
      - reduced
      - 74,684
@@ -1445,30 +1453,30 @@ report.
      - 253 s
    * - gz_nextpc
      - reduced
-     - 117,274
-     - 34.0 %
-     - +55.9
-     - +276.9
-     - +45.9
-     - +23.3
-     - +1,044.0
-     - +79.8
+     - 119,692
+     - 34.3 %
+     - +65.4
+     - +291.1
+     - +52.7
+     - +23.0
+     - +1,228.0
+     - +86.9
      - 0
      - met
-     - 360 s
+     - 511 s
    * - gz_uopc
      - reduced
-     - 818,978
-     - 34.6 %
-     - -488.7
-     - +23.8
-     - -33.0
-     - +26.5
-     - -42.2
-     - +135.9
+     - 871,785
+     - 36.1 %
+     - -663.6
+     - +12.9
+     - -13.1
+     - +24.6
+     - +209.5
+     - +143.6
      - 0
      - missed
-     - 57 min 51 s
+     - 32 min 44 s
    * - gz_ifetch
      - reduced
      - 335,797
@@ -1489,11 +1497,12 @@ gz_guard, gz_nextpc, gz_ras, gz_taint, gz_tage and gz_uq meet every check
 at both corners, with the smallest setup margin in gz_ras, +14.9 ps at WC
 from ``repair_top_i[4]`` to ``value_o[48]`` (13 cells), a path from an input
 to an output that the port budgets allow 500 ps, and the next in gz_tage,
-+49.2 ps at WC from ``btb_rsp_i[543]`` to ``rsp_o[305]`` (14 cells). gz_merge misses setup at WC by 16.2 ps from ``ftq_head_i[1]`` to
-``dec_bundle_ready_o`` (19 cells), the path from an input to an output of
-section 5.7, and its next four paths at WC, from ``ftq_head_i`` to bits of
-``build_o``, miss by 10.7 to 2.6 ps. It meets setup at BC by 241.7 ps on
-the same path. gz_ifetch misses setup at both corners, by 551.5 ps at WC from ``uopc_next_line_i[0]`` to ``uopc_next_hit_o`` (27 cells) and by
++52.1 ps at WC. gz_merge meets setup at both corners (+11.2 ps at WC) but
+misses hold at WC by 23.9 ps from the input ``pkt_i[305]`` into
+``out_uop_q[305]`` and two more bits of the micro-op register, and meets it
+at BC (+13.3 ps) on the same path. A second layout with a hold margin of 30
+ps (``PNR_FLOW_ARGS=HOLD_SLACK_MARGIN=30``) gave -17.9 ps on that path and is
+not the setting of ``make pnr-gz_merge``. gz_ifetch misses setup at both corners, by 551.5 ps at WC from ``uopc_next_line_i[0]`` to ``uopc_next_hit_o`` (27 cells) and by
 59.8 ps at BC on the same path. Its four worst paths at WC are the two tag
 checks of the micro-op cache, from ``uopc_line_i`` and ``uopc_next_line_i``
 through the set select and tag compare of the I-cache tag flops to
@@ -1502,8 +1511,8 @@ output (-520.8 to -551.5 ps). In the whole design these paths run from
 registers of gz_uopc_build through gz_ifetch back into gz_uopc_build
 (section 6.5).
 
-The flow buffers the reset net. Every recovery check but those of gz_uopc
-meets by 572.0 ps or more, and every removal check by 55.9 ps or more. In gz_uq, ``rst_ni`` is
+The flow buffers the reset net. Every recovery check meets by 209.5 ps or
+more, and every removal check by 55.9 ps or more. In gz_uq, ``rst_ni`` is
 data to ``csr_req_ready_o``, which meets setup by 405.6 ps at WC, and to the
 CSR response registers, whose hold at BC is met by 110.8 ps. In gz_ifetch,
 ``rst_ni`` is data to ``snoop_ready_o``, ``copy_valid_o``, the RAM requests
@@ -1512,18 +1521,17 @@ setup by 19.8 ps at WC, into ``u_tags.read_next_tag_o[154]`` (33 cells). Its
 recovery checks, at 572.0 ps, lie behind a reset path of 32 cells. In
 gz_guard and gz_taint, ``rst_ni`` is data to ``bundle_ready_o``, which meets
 setup by 411.3 ps and 376.0 ps at WC, and in gz_merge to ``order_ready_o``
-and ``dec_bundle_ready_o``, which meet it by 142.3 ps and 387.2 ps.
+and ``dec_bundle_ready_o``, whose worst path meets it by 135.0 ps at WC.
 
-gz_uopc misses setup at WC by 488.7 ps from ``u_build.stage_slot_q[5]``
-to ``check_next_line_o[5]`` (29 cells), a path from a register to an output
-that the port budgets allow 1,500 ps, and by 478.9 ps from
-``u_queue.bypass_sel_q`` to ``pkt_o[2649]``. It misses hold at WC by 33.0 ps
-from a read pin of a fakeram7_64x256 macro of the store into ``f2_q[1139]``
-(5 cells), recovery at WC by 42.2 ps from ``rst_ni`` into ``block_q[2434]``
-through a reset tree of 65 cells, and setup at WC by 50.0 ps on the data
-path from ``rst_ni`` into ``f1_q[19]``. It meets every check at BC. The
-tag check of the build buffer, which starts in gz_uopc, crosses gz_ifetch
-and ends in gz_uopc, is timed whole in section 6.5.
+gz_uopc misses setup at WC by 663.6 ps from ``f2_q[4119]`` to
+``ready_o``, a path from a register to an output that the port budgets
+allow 1,500 ps, and by 555.0 ps from ``u_build.head_q[0]`` to
+``check_next_line_o[5]``. It misses hold at WC by 13.1 ps from a read pin of
+a fakeram7_64x256 macro of the store into ``f2_q[1616]``, and setup at WC by
+342.3 ps on the data path from ``rst_ni`` to ``ready_o``. Its recovery
+checks meet (+209.5 ps at WC), and it meets every check at BC. The tag
+check of the build buffer, which starts in gz_uopc, crosses gz_ifetch and
+ends in gz_uopc, is timed whole in section 6.5.
 
 6.5 Paths between units
 -----------------------
@@ -1547,7 +1555,7 @@ outputs, so the paths from ``rst_ni`` come first in every path group. The
 paths from every other start point are therefore reported apart as well.
 
 The run was made on the netlist of gz_ifu of section 5.7 (final RTL, built
-on commit 7778661) with two threads (``TIMING_THREADS=2``), in 669 s. The
+on commit 90e1d2c) with two threads (``TIMING_THREADS=2``), in 145 s. The
 figures are listed in the following table, in ps.
 
 .. list-table::
@@ -1559,46 +1567,45 @@ figures are listed in the following table, in ps.
      - BC
      - Worst path
    * - Setup, paths from ``rst_ni``
-     - -33,890.0
-     - -13,640.0
-     - ``rst_ni`` to ``snoop_ready_o`` through the buffer of the reset net
-       (2 cells)
+     - -25,470.0
+     - -10,230.0
+     - ``rst_ni`` to ``snoop_ready_o`` through the buffers of the reset
+       net (3 cells)
    * - Recovery
-     - -35,410.0
-     - -14,350.0
+     - -26,370.0
+     - -10,530.0
      - ``rst_ni`` to the set pin of ``u_btb.g_bank[0].g_way[0].idle_q``,
-       through the same buffer (2 cells)
+       through the same buffers (3 cells)
    * - Removal
-     - +18,940.0
-     - +8,754.0
-     - ``rst_ni`` to ``u_align.block_carry_q[0]`` through the same buffer
+     - +14,310.0
+     - +6,650.0
+     - ``rst_ni`` to ``u_align.block_carry_q[0]`` through the same buffers
    * - Hold, paths from ``rst_ni``
-     - +150.2
-     - +112.3
-     - ``rst_ni`` to the enable pin of the fill-buffer RAM macro in
-       ``u_ifetch.u_fill`` (3 cells)
+     - +200.1
+     - +161.3
+     - ``rst_ni`` to ``u_taint.record_q`` (5 cells)
    * - Setup, other start points
-     - +226.9
-     - +935.5
-     - ``u_uopc.u_build.stage_slot_q[5]`` through the tag check of the
+     - +366.6
+     - +948.8
+     - ``u_uopc.u_build.stage_valid_q[1]`` through the tag check of the
        build buffer in gz_ifetch into ``u_uopc.u_build.check_hit_q``
        (47 cells) at WC, and ``mistaint_i[9]`` into the FTQ restart
        metadata of gz_nextpc at BC
    * - Hold, other start points
      - +52.4
      - -0.7
-     - ``u_uopc.u_queue.write_q[19]`` to a write data pin of a
+     - ``u_uopc.u_queue.write_q[890]`` to a write data pin of a
        fakeregfile_64x64 macro of the packet queue (3 cells)
 
-The target fails. The paths from ``rst_ni`` miss by 13 to 36 ns because
-the reset net is one buffer before layout, and the unit layouts, which
-buffer it, meet recovery and removal but in gz_uopc (section 6.4). The hold
-miss at BC lies inside gz_uopc, between the write register of the packet
-queue and its register-file macros, whose Liberty model holds one corner
-(TT) that is used at BC as well. Apart from these, the paths between units
-meet setup by 226.9 ps at WC, and the tag check of the build buffer, which
-misses by 518.8 ps in ``make synth-gz_ifetch`` under the port budgets, is
-the worst of them.
+The target fails. The paths from ``rst_ni`` miss by 10 to 27 ns because
+the reset net has only a few buffers before layout, and the unit layouts,
+which buffer it, meet recovery and removal (section 6.4). The hold miss at
+BC lies inside gz_uopc, between the write register of the packet queue and
+its register-file macros, whose Liberty model holds one corner (TT) that is
+used at BC as well. Apart from these, the paths between units meet setup by
+366.6 ps at WC, and the tag check of the build buffer, which misses by
+518.8 ps in ``make synth-gz_ifetch`` under the port budgets, is the worst of
+them.
 
 7 Equivalence
 =============
@@ -1612,10 +1619,11 @@ register. Only a proof passes. A difference, a proof left open within
 the target. Every unit was proved on the final RTL, on its netlist of section 5.7 and
 its layout of section 6.4, with the default budget of 3,600 s. gz_ifetch
 and gz_tage were proved with three threads and gz_uq with two on commit
-da6f2a6, gz_dec and gz_ras with two on commit e29328d, gz_guard, gz_merge
-and gz_taint with three threads (``EQ_THREADS=3``) on commit 93f368d, and
-gz_align, gz_btb, gz_nextpc and gz_uopc with three threads on commit
-7778661. The results are
+da6f2a6, gz_dec and gz_ras with two on commit e29328d, gz_guard and
+gz_taint with three threads (``EQ_THREADS=3``) on commit 93f368d, gz_btb
+with three threads on commit 7778661, and gz_align, gz_uopc, gz_tage,
+gz_nextpc and gz_merge with the default threads on the commits of their
+builds in section 5.7. The results are
 listed in the following table.
 
 .. list-table::
@@ -1644,16 +1652,16 @@ listed in the following table.
      - equivalent, 4 s
    * - gz_tage
      - product
-     - equivalent, 46 s
-     - equivalent, 10 s
+     - equivalent, 13 s
+     - equivalent, 4 s
    * - gz_btb
      - reduced
      - equivalent, 30 s
      - equivalent, 7 s
    * - gz_merge
      - reduced
-     - equivalent, 20 s
-     - equivalent, 3 s
+     - equivalent, 38 s
+     - equivalent, 5 s
    * - gz_uq
      - reduced
      - equivalent, 234 s
@@ -1664,16 +1672,16 @@ listed in the following table.
      - equivalent, 6 s
    * - gz_nextpc
      - reduced
-     - equivalent, 144 s
-     - equivalent, 20 s
+     - equivalent, 67 s
+     - equivalent, 11 s
    * - gz_ifetch
      - reduced
      - equivalent, 88 s
      - equivalent, 17 s
    * - gz_uopc
      - reduced
-     - equivalent, 471 s (section 7.1)
-     - equivalent, 65 s (section 7.1)
+     - equivalent, 373 s (section 7.1)
+     - equivalent, 37 s (section 7.1)
 
 The inner stages of synthesis instantiate the macros without declaring
 them, so the checker reads none of them as hints in a unit with macros, and
@@ -1683,11 +1691,11 @@ says so in its log.
 ------------------
 
 gz_uopc is proved at the reduced size on its synthesized netlist of
-509,943 cells, 118,441 of them registers, with 75 macros (48
+506,540 cells, 118,441 of them registers, with 75 macros (48
 fakeram7_64x256 and 27 fakeregfile_64x64) compared at their pins. The RTL
-against that netlist took 471 s and the routed netlist of 818,978 cells
-against it 65 s, with three threads on a shared machine. A proof by
-submodules was not needed and was not set up.
+against that netlist took 373 s and the routed netlist of 871,785 cells
+against it 37 s, on a shared machine. A proof by submodules was not needed
+and was not set up.
 
 8 Gate-level run
 ================
@@ -1695,8 +1703,8 @@ submodules was not needed and was not set up.
 ``make gatesim`` runs a top-level test on the netlist of
 ``make synth-gz_ifu`` at the product size from unknown values in every flop
 and macro word, as described in the Gazipur-IFU Top-Level Verification, section 13.
-On the netlist of gz_ifu of section 5.7 (final RTL, 1,333,597 cells) the
-test ``ecall_roundtrip`` passed in 17 s. Reset brought every control output
+On the netlist of gz_ifu of section 5.7 (final RTL, 1,344,873 cells) the
+test ``ecall_roundtrip`` passed in 20 s. Reset brought every control output
 to a known value at the first clock edge, no unknown value reached an
 output in 967 checked cycles, and the 151 micro-ops committed matched the
 reference model.
@@ -1706,8 +1714,8 @@ reference model.
 
 The following steps were not run, and no figure above rests on them.
 
-- A second layout of gz_uopc, gz_ifetch, gz_merge or gz_ras to clear their
-  misses, and a mend of their paths in the RTL.
+- A second layout of gz_uopc or gz_ifetch to clear their misses, and a
+  mend of their paths in the RTL.
 - A layout of gz_ifu. The whole design is laid out by its units, and its
   product-size layout was stopped twice by the machine's memory on an
   earlier build. The paths between units are timed before layout only
@@ -1716,8 +1724,9 @@ The following steps were not run, and no figure above rests on them.
   build.
 - ``make pnr`` as one command. Its units were laid out one by one with
   ``make pnr-NAME``, which is the step that it repeats for each unit.
-- A second layout run of any unit, so run-to-run spread of the layout is
-  not known.
+- A second layout run of the same netlist and settings. A repeated layout
+  of gz_merge on an earlier netlist gave the same figures, and no other
+  spread is known.
 - Hold, removal and the fast corner in the synthesis of a unit, which times
   setup and recovery at the slow corner only. ``make timing-NAME`` times
   them before layout, and figures of it are given for gz_ifu alone.
