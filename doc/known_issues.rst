@@ -120,43 +120,48 @@ The items below are measured or run, and miss or are only partly done.
        and the seven other ``top_taint_ratio_*`` tests of the throughput
        programs)
    * - 400 MHz at the slow corner, whole design, synthesis
-     - missed. ``make synth-gz_ifu`` on the RTL of commit 590eb16 gives
-       -284.0 ps (1,333,597 cells, layout estimate -30 ps), from
-       ``u_uopc.u_build.stage_slot_q[5]`` through the tag check of the build
-       buffer in gz_ifetch into ``u_uopc.u_build.check_hit_q`` (51 cells)
+     - missed. ``make synth-gz_ifu`` on the RTL of commit 90e1d2c gives
+       -256.1 ps (1,344,873 cells, layout estimate -50 ps) from ``rst_ni``,
+       whose net has no buffer tree before layout, into
+       ``u_align.slot_q[0][371]``. The worst path from another start point
+       runs from ``u_nextpc.u_ftq_if.u_ftq.restart_next_q[2]`` into the walk
+       request of the ITLB (-245.5 ps, 36 cells)
    * - Paths between units, before layout
      - missed. ``make timing-gz_ifu`` on the same netlist meets setup on
-       every path that does not start at ``rst_ni`` (+226.9 ps at WC on the
-       path above, +935.5 ps at BC) and hold at WC (+52.4 ps), and misses
-       hold at BC by 0.7 ps from ``u_uopc.u_queue.write_q[19]`` into a
-       register-file macro of the packet queue, whose Liberty model holds
-       one corner. The paths from ``rst_ni`` miss by up to 35.4 ns
-       (recovery, into ``u_btb``) and 33.9 ns (setup, to ``snoop_ready_o``),
-       because the reset net is one buffer before layout. Each unit layout
-       buffers that net and meets recovery and removal, except gz_uopc
+       every path that does not start at ``rst_ni`` (+366.6 ps at WC on the
+       tag check of the build buffer, +948.8 ps at BC) and hold at WC (+52.4
+       ps), and misses hold at BC by 0.7 ps from
+       ``u_uopc.u_queue.write_q[890]`` into a register-file macro of the
+       packet queue, whose Liberty model holds one corner. The paths from
+       ``rst_ni`` miss by up to 26.4 ns (recovery, into ``u_btb``) and 25.5
+       ns (setup, to ``snoop_ready_o``), because the reset net has only a few
+       buffers before layout. Each unit layout buffers that net and meets
+       recovery and removal
    * - 400 MHz at the slow corner, units alone
-     - missed by five units on the RTL of commit 590eb16 (Implementation,
-       section 5.7): gz_ifetch by 518.8 ps (``uopc_next_line_i`` to
-       ``uopc_next_hit_o``, an input-to-output path), gz_uopc by 77.7 ps
-       (``u_build.head_q[0]`` to ``u_build.count_q[3]``, 43 cells), gz_merge
-       by 45.7 ps (``ftq_head_i`` to ``dec_bundle_ready_o``), gz_align by
-       40.1 ps (``window_i[146]`` to ``slot_q[3][167]``, 24 cells) and
-       gz_dec by 35.7 ps (``dec_group_i[609]`` to ``uop_q[509]``).
-       gz_nextpc meets the clock at the product size (+12.8 ps) and misses
-       by 8.2 ps at the reduced size (``resolve_i[80]`` into the FTQ restart
-       metadata)
+     - missed by five units on the final RTL (Implementation, section 5.7):
+       gz_ifetch by 518.8 ps (``uopc_next_line_i`` to ``uopc_next_hit_o``,
+       an input-to-output path), gz_uopc by 170.7 ps (``u_build.head_q[3]``
+       to ``u_build.count_q[4]``, 36 cells), gz_merge by 35.7 ps
+       (``dec_bundle_i[343]`` to ``build_o[1416]``), gz_align by 21.7 ps
+       (``window_i[147]`` to ``slot_q[3][204]``, 19 cells) and gz_nextpc by
+       8.1 ps at the product size and 18.6 ps at the reduced size
+       (``mistaint_i`` into the FTQ full flag and restart metadata). The
+       layout of gz_nextpc meets (section 6.4). A change that took the
+       ``mistaint_i`` paths off gz_nextpc left the P2-to-P3 path from
+       ``btb_rsp_i`` missing by 25.6 ps at the reduced size, and was not kept
    * - Layout of the units
      - every unit is laid out by ``make pnr-NAME`` at its layout size on the
-       RTL of commit 590eb16 and routes with no router violation
-       (Implementation, section 6.4). Four miss: gz_ifetch misses setup by
-       551.5 ps at WC and 59.8 ps at BC (``uopc_next_line_i[0]`` to
-       ``uopc_next_hit_o``, 27 cells), gz_uopc misses setup by 488.7 ps at
-       WC (``u_build.stage_slot_q[5]`` to ``check_next_line_o[5]``, 29
-       cells), hold by 33.0 ps at WC (a read pin of a fakeram7_64x256 macro
-       into ``f2_q[1139]``) and recovery by 42.2 ps at WC (``rst_ni`` into
-       ``block_q[2434]``, 65 cells), gz_merge misses setup by 16.2 ps at WC
-       (``ftq_head_i[1]`` to ``dec_bundle_ready_o``) and gz_ras by 4.9 ps at
-       WC (``repair_top_i[2]`` to ``value_o[61]``). Each layout was run once
+       final RTL and routes with no router violation (Implementation,
+       section 6.4). Three miss: gz_ifetch misses setup by 551.5 ps at WC
+       and 59.8 ps at BC (``uopc_next_line_i[0]`` to ``uopc_next_hit_o``, 27
+       cells), gz_uopc misses setup by 663.6 ps at WC (``f2_q[4119]`` to
+       ``ready_o``), hold by 13.1 ps at WC (a read pin of a
+       fakeram7_64x256 macro into ``f2_q[1616]``) and setup by 342.3 ps at
+       WC on the data path from ``rst_ni`` to ``ready_o``, and gz_merge
+       misses hold by 23.9 ps at WC from the input ``pkt_i[305]`` into
+       ``out_uop_q[305]`` (-17.9 ps with a hold margin of 30 ps in a second
+       layout). gz_merge meets setup (+11.2 ps at WC), and gz_ras, which
+       missed setup by 4.9 ps on the earlier RTL, meets by 14.9 ps
    * - Layout of the whole design
      - the whole design is laid out by its units at their layout sizes,
        because ``make pnr-gz_ifu`` at the product size was stopped twice by
