@@ -346,6 +346,14 @@ mended.
        ``taint_mistaint_full`` once in 59. ``taint_reset`` and
        ``taint_wide_regs`` do not catch a dropped rs3 writer in the taint
        closure, which the other taint tests catch
+   * - Top-level tests at other seeds
+     - 1,708 top-level runs at seeds 21 to 40 (seed 21 of 91 tests, seeds 22
+       to 40 of 45 random-program and random-timing tests, and 722 runs of
+       the kill, replay, policy, lap, micro-op cache and prediction tests on
+       the final RTL) found no failed check besides the L2 model's failing
+       line, whose beats the model redrew for each response and which is now
+       mended in the bench. The runs that fail miss only the cover points
+       named in the rows below
    * - L2 error beats in the back-end model
      - the model keeps every beat of a line that ever came back with an
        error and accepts an access fault on any of them, so a fault on a
@@ -495,10 +503,14 @@ mended.
        ``cut_with_redirect`` in ``top_cut_redirect`` (seed 3, two hits at
        seeds 2 and 4) and ``fill_lines_over_buffer`` in
        ``top_uopcb_fill_strand`` (seeds 3 to 7, one hit at seed 2), and
-       ``deferred_install_checked`` in ``top_fill_random`` (seed 31). The
+       ``deferred_install_checked`` in ``top_fill_random`` (seed 31). At
+       seeds 22 to 40, ``decode_idle_over_lap`` was also missed by
+       ``top_lap_held_copy`` at seeds 22 and 35 and by
+       ``top_lap_cross_hold`` at seeds 23, 25, 28, 29, 30 and 38, and
+       ``cut_with_redirect`` by ``top_cut_redirect`` at seed 29. The
        registered tests require them at their own seeds
    * - Reach of the correction pair
      - ``top_weak_corr_pair_1`` reaches ``correction_pair_older_second``
-       only at some seeds of the back-end timing. At seed 10 the pair is
-       not reached and the run fails on the cover point, with no check
-       failed, so the case rests on the registered seed
+       only at some seeds of the back-end timing. At seeds 10 and 23 the
+       pair is not reached and the run fails on the cover point, with no
+       check failed, so the case rests on the registered seed
