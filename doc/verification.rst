@@ -1232,7 +1232,7 @@ case is not reached.
      - ``kill_stress``
      - the kill program at two more seeds, with the covers of the other kill
        tests
-   * - ``top_kill_held_10``, ``_12``
+   * - ``top_kill_held_1``, ``_10``, ``_12``
      - ``kill_stress``
      - the kill program with commits 150 to 200 cycles late, where the
        micro-op cache corrects the youngest entry of a full FTQ and gz_nextpc

@@ -104,6 +104,10 @@ $(foreach seed,5 9,$(eval $(call gz_weak_test,top_kill_stress_$(seed),kill_stres
   $(KILL_KNOBS) +require=$(KILL_COVERS))))
 $(foreach seed,10 12,$(eval $(call gz_weak_test,top_kill_held_$(seed),kill_stress,$(seed),\
   $(KILL_KNOBS) $(KILL_KNOBS_4) +require=$(KILL_COVERS)$(comma)held_kill_set$(comma)held_kill_sent)))
+# Seed 1 of the same knobs on the plain bench reaches the held kill in the
+# coverage build too, whose random draws differ.
+$(eval $(call gz_top_test,top_kill_held_1,kill_stress,1,$(KILL_KNOBS) $(KILL_KNOBS_4) \
+  +require=direct_jump_checked$(comma)lpad_missing_released$(comma)fence_serial_m$(comma)replayed_load$(comma)csr_write$(comma)held_kill_set$(comma)held_kill_sent))
 
 # ------------------------------------------------------------------------------
 # Bimodal base rows shared by two blocks
