@@ -31,11 +31,10 @@ The tests below fail and stay in the suite.
    * - ``top_uopc_slow_hotloop_1``, ``top_uopc_slow_hotloop_3``
      - with commits 40 cycles late, s170_a44 and s220_a08 of
        ``top_uopc_slow_hotloop_3`` never run a whole pass from the micro-op
-       cache, for the cause of section 1.3. s256_a20 of
-       ``top_uopc_slow_hotloop_1`` runs it in pass 7
-       against 6 and then leaves the cache path in 16 passes, with lines of
-       its 16 blocks missing (242 cycles) and refused by the full build
-       buffer (175 cycles). The cause of the missing lines was not found
+       cache, for the cause of section 1.3, and s127_a16 runs it in pass 10
+       against 7. In ``top_uopc_slow_hotloop_1``, s176_a52 runs it in pass 8
+       against 6, and s256_a20 leaves the cache path in 17 later passes.
+       The cause of the late passes and of the departures was not found
    * - ``top_uopc_r3_4_inner_flip``
      - after its inner branch turns, the kernel leaves the micro-op cache
        path for 11 passes against 8. Its first block's line is rebuilt and
