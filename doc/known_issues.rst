@@ -345,6 +345,14 @@ mended.
        ``taint_mistaint_full`` once in 59. ``taint_reset`` and
        ``taint_wide_regs`` do not catch a dropped rs3 writer in the taint
        closure, which the other taint tests catch
+   * - Commit pointer of the micro-op cache bench
+     - the bench keeps its FTQ head on a block that ends with a crossing
+       instruction until the next block delivers a micro-op, as the
+       Interface Specification, section 5.4, requires of every block, but
+       lets other blocks retire as soon as their micro-ops are delivered,
+       because holding all of them leaves two tests short of their minimum
+       counts. Its decode model can also hand out a crossing instruction
+       before the next block's window exists, which the aligner cannot
    * - Top-level tests at other seeds
      - 1,708 top-level runs at seeds 21 to 40 (seed 21 of 91 tests, seeds 22
        to 40 of 45 random-program and random-timing tests, and 722 runs of
