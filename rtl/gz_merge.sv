@@ -193,7 +193,7 @@ module gz_merge
   logic [2**FtqIdxW-1:0] discard_at_lap0;
   logic [2**FtqIdxW-1:0] discard_at_lap1;
   logic [2**FtqIdxW-1:0] below_head;
-  logic [2**FtqIdxW-1:0] copy_at[DecLanes];
+  logic [2**FtqIdxW-1:0] copy_at         [DecLanes];
 
   assign discard_at_lap0 = discard_q & ~discard_lap_q;
   assign discard_at_lap1 = discard_q & discard_lap_q;

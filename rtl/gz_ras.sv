@@ -159,10 +159,10 @@ module gz_ras #(
 
   always_comb begin
     for (int stack = 0; stack < Stacks; stack++) begin
-      base_top[stack]    = top_q[stack];
-      base_count[stack]  = count_q[stack];
-      base_value[stack]  = value_q[stack];
-      base_below[stack]  = below_read[stack];
+      base_top[stack]   = top_q[stack];
+      base_count[stack] = count_q[stack];
+      base_value[stack] = value_q[stack];
+      base_below[stack] = below_read[stack];
 
       if (repair_here[stack]) begin
         case (repair_op_i)
@@ -276,7 +276,7 @@ module gz_ras #(
   // The repair data of a row is picked early from the checkpoint's row, and
   // the late enables and P0 pick then drive the 64 bits of a row side by
   // side. The P0 push of a cycle wins over its repair writes.
-  gz_vaddr_t [ Depth-1:0]           repair_data;
+  gz_vaddr_t [ Depth-1:0]            repair_data;
   logic      [Stacks-1:0][Depth-1:0] write_row;
   logic      [Stacks-1:0][Depth-1:0] link_row;
 
@@ -324,13 +324,13 @@ module gz_ras #(
           other_value = '0;
           pop_at_p0   = 1'b1;
         end
-        default: other_value = repair_value_i;
+        default:             other_value = repair_value_i;
       endcase
     end
 
     top_o   = base_top[stack_of(priv_i)];
     count_o = base_count[stack_of(priv_i)];
-    value_o = other_value | (pop_read[stack_of(priv_i)] & {$bits(gz_vaddr_t){pop_at_p0}});
+    value_o = other_value | (pop_read[stack_of(priv_i)] & {$bits(gz_vaddr_t) {pop_at_p0}});
     epoch_o = epoch_q;
   end
 

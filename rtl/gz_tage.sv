@@ -569,8 +569,9 @@ module gz_tage #(
   // belong to another branch once the BTB has gained a conditional ahead of
   // it, so a new entry takes the direction of the branch's base counter
   // unless the provider's counter is strong, and a written entry turns a weak
-  // counter there to a saturated base counter. The branch is the meta's slot
-  // 1, or its slot 0 when that lies after the trained slot 0.
+  // counter there to the direction of a saturated base counter. The branch
+  // is the meta's slot 1, or its slot 0 when that lies after the trained
+  // slot 0.
   logic [CondSlots-1:0] idle_known;
   logic [CondSlots-1:0] idle_taken;
   logic [CondSlots-1:0] idle_sure;
