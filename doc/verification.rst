@@ -1791,36 +1791,25 @@ model and are counted as missed: a ``case`` arm of gz_dec_pkg and the
 ------------
 
 The figures of ``make coverage``, with the named exclusions of section 12.2,
-are listed in the following table. They were taken by ``make coverage`` in a
-clean build folder, not by a whole ``.ci/run``, on the RTL before the
-training rule of domains (gz_nextpc, section 7) and the block-end checks
-(Design Review, CR-34), and have not been taken again on the final RTL.
+are listed in the following table. They were taken by a whole ``.ci/run``
+on a clean clone with an empty home folder, on the final RTL.
 
 .. csv-table::
    :header: Figure, Target, Measured
    :widths: 40, 30, 30
 
-   "``coverage_line``", "90%", "99.0% (1,418 of 1,433)"
-   "``coverage_branch``", "90%", "97.9% (2,094 of 2,140)"
-   "``cover_points_hit``", "every point not waived", "107 of 107, 14 waived"
+   "``coverage_line``", "90%", "99.0% (1,459 of 1,473)"
+   "``coverage_branch``", "90%", "97.7% (2,140 of 2,190)"
+   "``cover_points_hit``", "every point not waived", "117 of 117, 11 waived"
 
-That run passed 88 of the 89 listed tests. ``top_pred_domain_switch``
-failed there: in the Verilator build 36 BTB lookups after a flushing domain
-switch matched an entry of another domain, written by blocks of the old
-domain that trained after the flush. Such blocks now write no
-domain-tagged entry, and the test passes in the simulator and in the
-coverage build and is off ``dv/known_failing.list``. Its point
-``flushed_no_foreign`` is still waived with the reason of that failure. The
-points of the cases that no program reaches (Known Issues, section 1.4) are
-waived with theirs. An earlier run passed all 85 listed tests and missed
-``pair_split_at_block``,
-which the fused-call training at the ``jalr`` no longer gives in the random
-programs, and it found two waived points of the prediction probe bench hit.
-``top_pair_split_stale``, which reaches the point, was then added to the
-list and the two waivers were removed. A second ``.ci/run`` on a clean clone
-passed all 86 listed tests with the figures of the table. Verilator draws other
-random values than the simulator from the same seed, so a Verilator run can
-find a fault that the simulator run misses.
+That run passed all 93 listed tests, ``top_pred_domain_switch`` among
+them. The points of the cases that no program reaches (Known Issues,
+section 1.4) and of benches not built for coverage are waived with their
+reasons in ``dv/coverage/cover_waivers.txt``. Verilator draws other random values than the simulator from
+the same seed, so a Verilator run can find a fault that the simulator run
+misses, and can miss a point that the simulator reaches: the held kill of
+a full FTQ's youngest entry is reached at seed 1 in both, which is why
+``top_kill_held_1`` is the listed test for it.
 
 12.4 Run time
 -------------
@@ -1859,6 +1848,10 @@ after the waivers and the listing of section 12.3, took 30 min, with
 ``make formal`` 310 s and the tests 591 s in one lane, and ``make coverage``
 1,755 s in the other. The second run, with the added coverage test, took
 31 min 12 s, with ``make coverage`` at 1,865 s.
+On the final RTL, ``.ci/run`` on a clean clone with an empty home folder
+took 17 min 33 s: the programs 7 s, lint and elaboration 22 s, the mutants
+31 s, ``make formal`` 231 s and the tests 644 s in one lane, and ``make
+coverage`` 1,035 s in the other.
 
 The first ``.ci/run`` on a clean clone of an earlier build failed in
 ``make coverage`` alone: the top-level build compiled for more than 50 min,
