@@ -157,38 +157,81 @@ module gz_nextpc_train
 
   // One BTB write a block at most: the branch that a decode correction found,
   // a stale entry it removed, or the mispredicted branch that ended the block
-  // when the BTB did not predict it with that kind at that offset.
+  // when the BTB did not predict it with that kind, offset and target.
+  //
+  // A correction ends the block at the instruction that covers the end the
+  // prediction named. When the BTB named that end, its entry may lie in a
+  // later halfword of the instruction, where a write at the instruction's
+  // start would not find it, so the removal goes to the named end. A
+  // correction gives no taken target for a conditional branch, so it only
+  // removes the stale entry, and the branch is written once it resolves
+  // taken. A taken resolution of a conditional that the BTB predicted taken
+  // at the block end is mispredicted only by its target, so it writes the
+  // entry again.
   logic        btb_need;
   logic        btb_remove;
   gz_cfi_e     btb_kind;
   gz_cfi_len_e btb_len;
   gz_vaddr_t   btb_target;
+  logic        btb_at_named;
   logic        slot_at_end;
+  logic        slot_taken_at_end;
   logic        ret_given;
+  logic        named_end;
+  logic        named_in_end;
+  logic [HalfOffW:0] end_last;
+
+  function automatic logic [1:0] len_tail(input gz_cfi_len_e len);
+    case (len)
+      CfiLen4: return 2'd1;
+      CfiLen6: return 2'd2;
+      CfiLen8: return 2'd3;
+      default: return 2'd0;
+    endcase
+  endfunction
 
   always_comb begin
-    slot_at_end = 1'b0;
+    slot_at_end       = 1'b0;
+    slot_taken_at_end = 1'b0;
     for (int index = 0; index < CondSlots; index++) begin
-      if (pred_i.cond[index].valid && pred_i.cond[index].offset == block_i.end_offset)
-        slot_at_end = 1'b1;
+      if (pred_i.cond[index].valid && pred_i.cond[index].offset == block_i.end_offset) begin
+        slot_at_end       = 1'b1;
+        slot_taken_at_end = pred_i.cond[index].taken;
+      end
     end
 
-    ret_given  = pred_i.end_hit && pred_i.end_kind == CfiRet && pred_i.end_offset == last.offset;
+    // The BTB named a taken end or a stop at its second conditional.
+    named_end    = pred_i.end_hit || pred_i.cond[1].valid;
+    end_last     = {1'b0, block_i.end_offset} + (HalfOffW + 1)'(len_tail(block_i.len));
+    named_in_end = named_end && pred_i.end_offset >= block_i.end_offset &&
+        {1'b0, pred_i.end_offset} <= end_last;
 
-    btb_need   = 1'b0;
-    btb_remove = 1'b0;
-    btb_kind   = block_i.cfi;
-    btb_len    = block_i.len;
-    btb_target = block_i.next_pc;
+    ret_given    = pred_i.end_hit && pred_i.end_kind == CfiRet && pred_i.end_offset == last.offset;
+
+    btb_need     = 1'b0;
+    btb_remove   = 1'b0;
+    btb_at_named = 1'b0;
+    btb_kind     = block_i.cfi;
+    btb_len      = block_i.len;
+    btb_target   = block_i.next_pc;
     if (src_i == EndCorrected && !cut_i) begin
-      btb_need   = 1'b1;
-      btb_remove = block_i.cfi == CfiNone;
+      if (block_i.cfi == CfiNone) begin
+        btb_need     = 1'b1;
+        btb_remove   = 1'b1;
+        btb_at_named = named_in_end;
+      end else if (block_i.cfi == CfiCond) begin
+        btb_need     = named_in_end;
+        btb_remove   = 1'b1;
+        btb_at_named = 1'b1;
+      end else begin
+        btb_need = 1'b1;
+      end
     end else if (src_i == EndResolved && end_record && !cut_i) begin
       btb_kind   = last.kind;
       btb_len    = last.len;
       btb_target = last.target;
       case (last.kind)
-        CfiCond:            btb_need = last.taken && !slot_at_end;
+        CfiCond:            btb_need = last.taken && (!slot_at_end || slot_taken_at_end);
         CfiInd, CfiIndCall: btb_need = 1'b1;
         CfiRet:             btb_need = !ret_given;
         default:            btb_need = 1'b0;
@@ -264,8 +307,10 @@ module gz_nextpc_train
     ind_train_o.mispredict = ind.mispredict;
     ind_train_o.meta       = pred_i.ind;
 
-    // fused pair at its jalr
-    if (fused_len(btb_len) && end_room) begin
+    // a stale entry at the end the BTB named, or a fused pair at its jalr
+    if (btb_at_named) begin
+      btb_train_o.pc = gz_pos_pc(block_i.start_pc, pred_i.end_offset);
+    end else if (fused_len(btb_len) && end_room) begin
       btb_train_o.pc  = gz_pos_pc(block_i.start_pc, jalr_offset);
       btb_train_o.len = jalr_len(btb_len);
     end
@@ -282,7 +327,7 @@ module gz_nextpc_train
   logic [CondSlots-1:0] new_slot;
 
   always_comb begin
-    new_cond = src_i == EndResolved && btb_need && btb_kind == CfiCond;
+    new_cond = src_i == EndResolved && btb_need && btb_kind == CfiCond && !slot_at_end;
     new_slot = '0;
     if (new_cond) begin
       if (!(pred_i.cond[0].valid && pred_i.cond[0].offset < block_i.end_offset)) begin

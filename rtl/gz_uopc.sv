@@ -474,7 +474,10 @@ module gz_uopc
         block_q[fetch_req_i.ftq_idx].seen   <= 1'b0;
         block_q[fetch_req_i.ftq_idx].missed <= 1'b0;
         block_q[fetch_req_i.ftq_idx].found  <= '0;
-        block_q[fetch_req_i.ftq_idx].stale  <= 1'b0;
+        // Fetch may read the old line for a block accepted in the cycle of
+        // a snoop or a drop, so that snoop or drop marks it too.
+        block_q[fetch_req_i.ftq_idx].stale  <= snoop_valid_i ||
+            (icache_inval_valid_i && icache_inval_all_i);
         block_q[fetch_req_i.ftq_idx].priv   <= fetch_req_i.priv;
         block_q[fetch_req_i.ftq_idx].va_set <= fetch_req_i.start_pc[11:6];
       end
