@@ -1856,6 +1856,293 @@ module tb_gz_nextpc_pred;
   endtask
 
   // ===========================================================================
+  // Training rules of single blocks
+  // ===========================================================================
+
+  // These tests drive the ports without the program model. The bench stands
+  // in for the aligner and the back end of a few blocks and checks the
+  // writes of one FTQ entry against the training rules.
+  typedef struct {
+    logic      valid;
+    logic      remove;
+    gz_vaddr_t pc;
+    gz_cfi_e   kind;
+    gz_vaddr_t target;
+  } btb_write_t;
+
+  typedef struct {
+    gz_ftq_idx_t   idx;
+    gz_fetch_req_t block;
+  } fetch_seen_t;
+
+  fetch_seen_t    rule_fetches[$];
+  gz_btb_train_t  rule_btb    [$];
+  gz_tage_train_t rule_tage   [$];
+  int unsigned    rule_ubtb;
+  logic           rule_watch;
+  gz_ftq_idx_t    rule_idx;
+  logic           rule_trained;
+  logic           rule_kept;
+
+  // A correction that ends a block at a conditional or at an instruction
+  // without a branch removes the entry that named an end inside that
+  // instruction. Without such an entry a conditional writes nothing, and an
+  // instruction without a branch removes the entry at its start. Other kinds
+  // are written with the correction's next PC.
+  function automatic btb_write_t correction_rule(input logic named, input gz_vaddr_t named_pc,
+                                                 input gz_vaddr_t pc, input gz_cfi_len_e len,
+                                                 input gz_cfi_e kind, input gz_vaddr_t next_pc);
+    btb_write_t write;
+    logic       covered;
+    covered = named && named_pc >= pc && named_pc < pc + ((len == CfiLen2) ? 64'd2 : 64'd4);
+    write  = '{valid: 1'b1, remove: 1'b0, pc: pc, kind: kind, target: next_pc};
+    if (kind == CfiNone) begin
+      write.remove = 1'b1;
+      if (covered) write.pc = named_pc;
+    end else if (kind == CfiCond) begin
+      write.valid  = covered;
+      write.remove = 1'b1;
+      write.pc     = named_pc;
+    end
+    return write;
+  endfunction
+
+  // A conditional resolved taken at the block end is written with its
+  // target unless a slot there predicted it not taken.
+  function automatic btb_write_t taken_cond_rule(input logic slot_at_end, input logic slot_taken,
+                                                 input gz_vaddr_t pc, input logic taken,
+                                                 input gz_vaddr_t target);
+    return '{valid: taken && (!slot_at_end || slot_taken), remove: 1'b0, pc: pc, kind: CfiCond,
+             target: target};
+  endfunction
+
+  task automatic rule_step();
+    @(negedge clk);
+    trap        = '0;
+    resolve     = '0;
+    dec_corr    = '0;
+    uopc_corr   = '0;
+    fetch_ready = 1'b1;
+  endtask
+
+  task automatic rule_start(input gz_vaddr_t pc);
+    @(negedge clk);
+    rst_n       = 1'b1;
+    fetch_ready = 1'b1;
+    trap.valid  = 1'b1;
+    trap.kind   = TrapException;
+    trap.target = pc;
+    trap.priv   = PrivU;
+    rule_step();
+  endtask
+
+  // entry of a fetched block with that start and end
+  task automatic rule_fetch(input gz_vaddr_t pc, input gz_half_off_t end_offset,
+                            output gz_ftq_idx_t idx);
+    for (int count = 0; count < 40; count++) begin
+      foreach (rule_fetches[index]) begin
+        if (rule_fetches[index].block.start_pc == pc &&
+            rule_fetches[index].block.end_offset == end_offset) begin
+          idx = rule_fetches[index].idx;
+          return;
+        end
+      end
+      rule_step();
+    end
+    idx = '0;
+    fail($sformatf("no block at %h ending at %0d was fetched", pc, end_offset));
+  endtask
+
+  task automatic rule_correct(input gz_ftq_idx_t idx, input gz_vaddr_t pc, input gz_cfi_e kind,
+                              input gz_cfi_len_e len);
+    gz_vaddr_t next;
+    next = pc + ((len == CfiLen2) ? 64'd2 : 64'd4);
+    repeat (3) rule_step();
+    dec_corr = '{valid: 1'b1, pos: '{ftq_idx: idx, offset: pc[LineOffW-1:1]}, next_pc: next,
+                 cfi: kind, len: len, ras_op: RasNone, link: next};
+    rule_step();
+  endtask
+
+  task automatic rule_resolve(input gz_ftq_idx_t idx, input gz_vaddr_t pc, input logic taken,
+                              input gz_vaddr_t target, input logic mispredict);
+    repeat (3) rule_step();
+    resolve[0] = '{valid: 1'b1, pos: '{ftq_idx: idx, offset: pc[LineOffW-1:1]}, kind: CfiCond,
+                   len: CfiLen4, taken: taken, target: target, mispredict: mispredict};
+    rule_step();
+  endtask
+
+  // Commit up to the entry and keep its writes. The restart before has
+  // allocated the next entry by then, which the commit index names.
+  task automatic rule_train(input gz_ftq_idx_t idx);
+    repeat (4) rule_step();
+    rule_btb.delete();
+    rule_tage.delete();
+    rule_ubtb      = 0;
+    rule_trained   = 1'b0;
+    rule_kept      = 1'b0;
+    rule_idx       = idx;
+    rule_watch     = 1'b1;
+    commit.ftq_idx = idx_next(idx);
+    for (int count = 0; count < 100 && !rule_trained; count++) rule_step();
+    rule_watch = 1'b0;
+    if (!rule_trained) fail($sformatf("entry %0d was not trained", idx));
+  endtask
+
+  function automatic void rule_check(input string name, input btb_write_t want);
+    foreach (rule_btb[index]) begin
+      $display("nextpc_pred train %s: BTB %s at %h kind %0d target %h", name,
+               rule_btb[index].remove ? "removal" : "write", rule_btb[index].pc,
+               rule_btb[index].kind, rule_btb[index].target);
+    end
+    if (!want.valid) begin
+      if (rule_btb.size() != 0) fail($sformatf("%s: %0d BTB writes, none expected", name,
+                                               rule_btb.size()));
+      return;
+    end
+    if (rule_btb.size() != 1) begin
+      fail($sformatf("%s: %0d BTB writes, expected one %s at %h", name, rule_btb.size(),
+                     want.remove ? "removal" : "write", want.pc));
+      return;
+    end
+    if (rule_btb[0].remove !== want.remove || rule_btb[0].pc !== want.pc) begin
+      fail($sformatf("%s: BTB %s at %h, expected %s at %h", name,
+                     rule_btb[0].remove ? "removal" : "write", rule_btb[0].pc,
+                     want.remove ? "removal" : "write", want.pc));
+    end else if (!want.remove && (rule_btb[0].kind !== want.kind ||
+                                  rule_btb[0].target !== want.target)) begin
+      fail($sformatf("%s: BTB write at %h kind %0d target %h, expected kind %0d target %h", name,
+                     want.pc, rule_btb[0].kind, rule_btb[0].target, want.kind, want.target));
+    end
+  endfunction
+
+  // one TAGE training with the slot at the block end taken and mispredicted
+  function automatic void rule_check_tage(input string name, input int slot,
+                                          input gz_half_off_t offset);
+    if (rule_tage.size() != 1) begin
+      fail($sformatf("%s: %0d TAGE trainings, expected one", name, rule_tage.size()));
+      return;
+    end
+    for (int index = 0; index < CondSlots; index++) begin
+      if (index == slot) begin
+        if (!rule_tage[0].slot_valid[index] || rule_tage[0].slot_offset[index] !== offset ||
+            !rule_tage[0].slot_taken[index] || !rule_tage[0].slot_mispredict[index]) begin
+          fail($sformatf("%s: TAGE slot %0d valid %b offset %0d taken %b mispredict %b", name,
+                         index, rule_tage[0].slot_valid[index], rule_tage[0].slot_offset[index],
+                         rule_tage[0].slot_taken[index], rule_tage[0].slot_mispredict[index]));
+        end
+      end else if (rule_tage[0].slot_valid[index]) begin
+        fail($sformatf("%s: TAGE slot %0d trained at %0d", name, index,
+                       rule_tage[0].slot_offset[index]));
+      end
+    end
+  endfunction
+
+  // Teach the micro-BTB a block at line that ends at a taken branch, then
+  // replace the BTB entries with those given and return to the line through
+  // a mispredict, so that the micro-BTB block is kept at P2.
+  task automatic rule_kept_block(input gz_vaddr_t line, input gz_vaddr_t old_pc,
+                                 input gz_cfi_e old_kind, input gz_cfi_len_e old_len,
+                                 output gz_ftq_idx_t idx);
+    gz_vaddr_t   target;
+    gz_ftq_idx_t first;
+    gz_ftq_idx_t after;
+    target = 64'h7000_0f40;
+    u_pred.add_branch(old_pc, old_kind, target, old_len);
+    u_pred.set_directions(line, 2'b01);
+    rule_fetches.delete();
+    rule_start(line);
+    rule_fetch(line, old_pc[LineOffW-1:1], first);
+    rule_fetch(target, HalfOffW'(LineHalfs - 1), after);
+    rule_train(first);
+    if (rule_ubtb != 1) fail("the micro-BTB did not learn the block");
+
+    u_pred.clear_program();
+    rule_fetches.delete();
+    rule_resolve(after, target, 1'b1, line, 1'b1);
+    rule_fetch(line, old_pc[LineOffW-1:1], idx);
+  endtask
+
+  task automatic test_train();
+    string       name;
+    gz_vaddr_t   line;
+    gz_vaddr_t   target;
+    gz_ftq_idx_t idx;
+    if (!$value$plusargs("case=%s", name)) name = "cond_tail";
+    line   = 64'h7000_1040;
+    target = 64'h7000_0f40;
+    rule_watch = 1'b0;
+    case (name)
+      // a 32-bit conditional at halfword 28 whose second half the BTB names
+      "cond_tail": begin
+        u_pred.add_branch(line + 64'h3a, CfiCond, target);
+        u_pred.set_directions(line, 2'b01);
+        rule_start(line);
+        rule_fetch(line, 5'd29, idx);
+        rule_correct(idx, line + 64'h38, CfiCond, CfiLen4);
+        rule_train(idx);
+        rule_check(name, correction_rule(1'b1, line + 64'h3a, line + 64'h38, CfiLen4, CfiCond,
+                                         line + 64'h3c));
+      end
+      // a c.bnez where the BTB names a 4-byte jump at the same halfword
+      "rvc_cond": begin
+        u_pred.add_branch(line + 64'h38, CfiJump, target);
+        rule_start(line);
+        rule_fetch(line, 5'd28, idx);
+        rule_correct(idx, line + 64'h38, CfiCond, CfiLen2);
+        rule_train(idx);
+        rule_check(name, correction_rule(1'b1, line + 64'h38, line + 64'h38, CfiLen2, CfiCond,
+                                         line + 64'h3a));
+      end
+      // a 32-bit instruction without a branch whose second half the BTB names
+      "none_tail": begin
+        u_pred.add_branch(line + 64'h3a, CfiCond, target);
+        u_pred.set_directions(line, 2'b01);
+        rule_start(line);
+        rule_fetch(line, 5'd29, idx);
+        rule_correct(idx, line + 64'h38, CfiNone, CfiLen4);
+        rule_train(idx);
+        rule_check(name, correction_rule(1'b1, line + 64'h3a, line + 64'h38, CfiLen4, CfiNone,
+                                         line + 64'h3c));
+      end
+      // the micro-BTB names halfword 29, the BTB no longer names anything
+      "cond_unnamed": begin
+        rule_kept_block(line, line + 64'h3a, CfiCond, CfiLen2, idx);
+        rule_correct(idx, line + 64'h38, CfiCond, CfiLen4);
+        rule_train(idx);
+        if (!rule_kept) fail("the block was not kept at P2");
+        rule_check(name, correction_rule(1'b0, '0, line + 64'h38, CfiLen4, CfiCond,
+                                         line + 64'h3c));
+      end
+      // a conditional predicted taken at the block end to an old target
+      "res_target": begin
+        u_pred.add_branch(line + 64'h38, CfiCond, target);
+        u_pred.set_directions(line, 2'b01);
+        rule_start(line);
+        rule_fetch(line, 5'd28, idx);
+        rule_resolve(idx, line + 64'h38, 1'b1, 64'h7000_0e00, 1'b1);
+        rule_train(idx);
+        rule_check(name, taken_cond_rule(1'b1, 1'b1, line + 64'h38, 1'b1, 64'h7000_0e00));
+        rule_check_tage(name, 0, 5'd28);
+      end
+      // a second conditional at the block end predicted not taken
+      "res_not_taken": begin
+        u_pred.add_branch(line + 64'h08, CfiCond, target);
+        u_pred.add_branch(line + 64'h38, CfiCond, target);
+        u_pred.set_directions(line, 2'b00);
+        rule_start(line);
+        rule_fetch(line, 5'd28, idx);
+        rule_resolve(idx, line + 64'h38, 1'b1, target, 1'b1);
+        rule_train(idx);
+        rule_check(name, taken_cond_rule(1'b1, 1'b0, line + 64'h38, 1'b1, target));
+        rule_check_tage(name, 1, 5'd28);
+      end
+      default: fail($sformatf("unknown training case %s", name));
+    endcase
+    $display("FIGURE nextpc_pred train %s: %0d BTB writes, %0d TAGE trainings, kept %b", name,
+             rule_btb.size(), rule_tage.size(), rule_kept);
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -1946,6 +2233,7 @@ module tb_gz_nextpc_pred;
       "cut_collide":      test_cut_collide();
       "trap_flip":        test_trap_flip();
       "switch_train":     test_switch_train();
+      "train":            test_train();
       default:            fail($sformatf("unknown test %s", name));
     endcase
     repeat (4) next_cycle();
@@ -1964,7 +2252,7 @@ module tb_gz_nextpc_pred;
              trained, hist_restores, kept_blocks);
     $display("FIGURE nextpc_pred %s: %0d blocks allocated during the TAGE sweep, %0d BTB writes",
              name, sweep_blocks, btb_checked);
-    if (transfers == 0 || p2_checked == 0 || trained == 0) fail("no traffic");
+    if (name != "train" && (transfers == 0 || p2_checked == 0 || trained == 0)) fail("no traffic");
     if (u_pred.ready_delay > 20 && sweep_blocks < 5) fail("too few blocks during the TAGE sweep");
     if (lpad_percent != 0 && lpad_cycles == 0) fail("no landing-pad hold");
     if (pair_percent != 0) begin
@@ -1982,6 +2270,25 @@ module tb_gz_nextpc_pred;
     repeat (Watchdog) @(posedge clk);
     $display("TEST FAILED: watchdog after %0d cycles", Watchdog);
     $fatal(1);
+  end
+
+  // Placed last, so the random streams of the processes above keep their seeds.
+  always @(posedge clk) begin
+    if (rst_n && !started) begin
+      cycle++;
+      if (fetch_req.valid && fetch_ready) begin
+        rule_fetches.push_back('{idx: fetch_req.ftq_idx, block: fetch_req});
+      end
+      if (rule_watch && u_dut.u_ftq_if.train_pending && ftq_head == rule_idx) begin
+        if (btb_train.valid && btb_train_ready) rule_btb.push_back(btb_train);
+        if (tage_train.valid) rule_tage.push_back(tage_train);
+        if (u_dut.ubtb_write) rule_ubtb++;
+        if (u_dut.u_ftq_if.train_valid) begin
+          rule_trained = 1'b1;
+          rule_kept    = u_dut.u_ftq_if.train_pred.kept;
+        end
+      end
+    end
   end
 
 endmodule

@@ -29,6 +29,7 @@ module tb_gz_pred_stub
   typedef struct {
     gz_half_off_t offset;
     gz_cfi_e      kind;
+    gz_cfi_len_e  len;
     gz_vaddr_t    target;
   } branch_t;
 
@@ -61,10 +62,11 @@ module tb_gz_pred_stub
   endfunction
 
   function automatic void add_branch(input gz_vaddr_t pc, input gz_cfi_e kind,
-                                     input gz_vaddr_t target);
+                                     input gz_vaddr_t target, input gz_cfi_len_e len = CfiLen4);
     branch_t branch;
     branch.offset = pc[LineOffW-1:1];
     branch.kind   = kind;
+    branch.len    = len;
     branch.target = target;
     lines[pc[VaddrW-1:LineOffW]].push_back(branch);
   endfunction
@@ -143,7 +145,7 @@ module tb_gz_pred_stub
                 valid: 1'b1,
                 offset: branch.offset,
                 kind: branch.kind,
-                len: CfiLen4,
+                len: branch.len,
                 target: branch.target
             };
             hits++;

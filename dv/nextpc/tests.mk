@@ -65,3 +65,12 @@ $(eval $(call gz_sim_test,nextpc_trap_flip,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,1
 # blocks older than a flushing domain switch that commit after its flush
 $(eval $(call gz_sim_test,nextpc_switch_train,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,20,+test=switch_train +commit=10))
 $(eval $(call gz_sim_test,nextpc_switch_train_keep,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,21,+test=switch_train +commit=10 +keep +slow_train))
+
+# BTB writes of a block corrected at a conditional or at an instruction
+# without a branch, and of a conditional resolved taken at the block end
+$(eval $(call gz_sim_test,nextpc_train_cond_tail,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,1,+test=train +case=cond_tail))
+$(eval $(call gz_sim_test,nextpc_train_rvc_cond,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,1,+test=train +case=rvc_cond))
+$(eval $(call gz_sim_test,nextpc_train_none_tail,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,1,+test=train +case=none_tail))
+$(eval $(call gz_sim_test,nextpc_train_cond_unnamed,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,1,+test=train +case=cond_unnamed))
+$(eval $(call gz_sim_test,nextpc_train_res_target,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,1,+test=train +case=res_target))
+$(eval $(call gz_sim_test,nextpc_train_res_not_taken,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,1,+test=train +case=res_not_taken))
