@@ -200,8 +200,11 @@ module gz_nextpc_train
       end
     end
 
-    // The BTB named a taken end or a stop at its second conditional.
-    named_end    = pred_i.end_hit || pred_i.cond[1].valid;
+    // The BTB named a taken end or a stop at its second conditional. A
+    // second conditional in the last halfword is no stop, and the end offset
+    // of such a block is zero.
+    named_end    = pred_i.end_hit ||
+        (pred_i.cond[1].valid && pred_i.cond[1].offset == pred_i.end_offset);
     end_last     = {1'b0, block_i.end_offset} + (HalfOffW + 1)'(len_tail(block_i.len));
     named_in_end = named_end && pred_i.end_offset >= block_i.end_offset &&
         {1'b0, pred_i.end_offset} <= end_last;

@@ -2037,16 +2037,12 @@ module tb_gz_nextpc_pred;
     end
   endfunction
 
-  // Teach the micro-BTB a block at line that ends at a taken branch, then
-  // replace the BTB entries with those given and return to the line through
-  // a mispredict, so that the micro-BTB block is kept at P2.
-  task automatic rule_kept_block(input gz_vaddr_t line, input gz_vaddr_t old_pc,
-                                 input gz_cfi_e old_kind, input gz_cfi_len_e old_len,
-                                 output gz_ftq_idx_t idx);
-    gz_vaddr_t   target;
+  // Teach the micro-BTB a block at line that ends at a taken branch, and
+  // clear the BTB. The block after it is at target.
+  task automatic rule_learn(input gz_vaddr_t line, input gz_vaddr_t old_pc,
+                            input gz_cfi_e old_kind, input gz_cfi_len_e old_len,
+                            input gz_vaddr_t target, output gz_ftq_idx_t after);
     gz_ftq_idx_t first;
-    gz_ftq_idx_t after;
-    target = 64'h7000_0f40;
     u_pred.add_branch(old_pc, old_kind, target, old_len);
     u_pred.set_directions(line, 2'b01);
     rule_fetches.delete();
@@ -2055,11 +2051,17 @@ module tb_gz_nextpc_pred;
     rule_fetch(target, HalfOffW'(LineHalfs - 1), after);
     rule_train(first);
     if (rule_ubtb != 1) fail("the micro-BTB did not learn the block");
-
     u_pred.clear_program();
+  endtask
+
+  // Return to the line through a mispredict in the block after it, so that
+  // the micro-BTB block is kept at P2.
+  task automatic rule_return(input gz_vaddr_t line, input gz_half_off_t end_offset,
+                             input gz_vaddr_t target, input gz_ftq_idx_t after,
+                             output gz_ftq_idx_t idx);
     rule_fetches.delete();
     rule_resolve(after, target, 1'b1, line, 1'b1);
-    rule_fetch(line, old_pc[LineOffW-1:1], idx);
+    rule_fetch(line, end_offset, idx);
   endtask
 
   task automatic test_train();
@@ -2067,6 +2069,7 @@ module tb_gz_nextpc_pred;
     gz_vaddr_t   line;
     gz_vaddr_t   target;
     gz_ftq_idx_t idx;
+    gz_ftq_idx_t after;
     if (!$value$plusargs("case=%s", name)) name = "cond_tail";
     line   = 64'h7000_1040;
     target = 64'h7000_0f40;
@@ -2106,12 +2109,26 @@ module tb_gz_nextpc_pred;
       end
       // the micro-BTB names halfword 29, the BTB no longer names anything
       "cond_unnamed": begin
-        rule_kept_block(line, line + 64'h3a, CfiCond, CfiLen2, idx);
+        rule_learn(line, line + 64'h3a, CfiCond, CfiLen2, target, after);
+        rule_return(line, 5'd29, target, after, idx);
         rule_correct(idx, line + 64'h38, CfiCond, CfiLen4);
         rule_train(idx);
         if (!rule_kept) fail("the block was not kept at P2");
         rule_check(name, correction_rule(1'b0, '0, line + 64'h38, CfiLen4, CfiCond,
                                          line + 64'h3c));
+      end
+      // The micro-BTB names a jump at halfword 0, and the BTB holds a
+      // conditional there and a second one in the last halfword, which
+      // does not end the block.
+      "cond_last_slot": begin
+        rule_learn(line, line, CfiJump, CfiLen4, target, after);
+        u_pred.add_branch(line, CfiCond, line + 64'h200);
+        u_pred.add_branch(line + 64'h3e, CfiCond, line + 64'h200, CfiLen2);
+        rule_return(line, 5'd0, target, after, idx);
+        rule_correct(idx, line, CfiCond, CfiLen4);
+        rule_train(idx);
+        if (!rule_kept) fail("the block was not kept at P2");
+        rule_check(name, correction_rule(1'b0, '0, line, CfiLen4, CfiCond, line + 64'h4));
       end
       // a conditional predicted taken at the block end to an old target
       "res_target": begin

@@ -74,3 +74,4 @@ $(eval $(call gz_sim_test,nextpc_train_none_tail,$(NEXTPC_PRED_TB),tb_gz_nextpc_
 $(eval $(call gz_sim_test,nextpc_train_cond_unnamed,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,1,+test=train +case=cond_unnamed))
 $(eval $(call gz_sim_test,nextpc_train_res_target,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,1,+test=train +case=res_target))
 $(eval $(call gz_sim_test,nextpc_train_res_not_taken,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,1,+test=train +case=res_not_taken))
+$(eval $(call gz_sim_test,nextpc_train_cond_last_slot,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,1,+test=train +case=cond_last_slot))
