@@ -399,18 +399,19 @@ The writes of a committed block are listed in the following table.
    * - Target
      - Written when
    * - BTB
-     - the block was truncated by a decode correction (allocate the jump, or
-       remove the entry when the correction kind is ``CfiNone``), or by a
-       mispredicted resolution at its end of a taken conditional that was
-       not a slot, an indirect jump or call, or a return that the BTB did
-       not give as the P2 end at that offset
+     - the block was truncated by a decode correction (see the correction
+       table below), or by a mispredicted resolution at its end of a taken
+       conditional that no slot there predicted not taken, an indirect jump
+       or call, or a return that the BTB did not give as the P2 end at that
+       offset
    * - indirect predictor
      - the block holds a kept resolution record of an indirect jump or call
    * - TAGE
      - a kept conditional slot has a kept resolution record at its offset,
        which gives its direction and mispredict, or the BTB write allocates a
-       taken conditional, which trains the slot it will take (the number of
-       older conditional slots, if below two) as taken and mispredicted
+       taken conditional where no slot lies at the block end, which trains
+       the slot it will take (the number of older conditional slots, if
+       below two) as taken and mispredicted
    * - micro-BTB
      - P2 overrode the block, or kept a difference and the block was then
        corrected, the block is not cut, its end was not set by a trap, and it
@@ -432,6 +433,40 @@ three records. A mispredicted resolution therefore first frees every record
 of its entry at a higher offset, which can only belong to the wrong path,
 so the resolution that ends the block is always recorded and its BTB write
 is not lost (``top_probe_block_end_11``).
+
+A correction ends the block at the instruction that covers the end its
+prediction named. The end that the BTB named is the P2 end kept in the FTQ
+entry, which is a taken hit or a stop at the second conditional slot. A
+block that runs to its line end names none. The BTB write of a correction
+is set by its kind, as listed in the following table.
+
+.. list-table:: BTB write of a decode correction.
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Correction kind
+     - Write
+   * - ``CfiNone``
+     - removal at the named end when it lies in a halfword of the corrected
+       instruction, otherwise removal at the instruction
+   * - ``CfiCond``
+     - removal at the named end when it lies in a halfword of the corrected
+       instruction, otherwise none
+   * - any other kind
+     - the branch at the instruction, with the correction's kind, length and
+       next PC
+
+The removal is sent to the named end because the BTB finds an entry by its
+offset, and an entry in the second halfword of an instruction is not found
+from the first. A correction carries the fall-through address of a
+conditional and not its target, so the conditional gets its entry only
+when it resolves taken.
+
+A conditional resolved taken at the block end is written when no slot lies
+there, or when the slot there predicted it taken. In the second case only
+the target was wrong, and the write replaces it with the resolved target.
+A conditional that its slot predicted not taken keeps its entry and trains
+the slot's direction through TAGE.
 
 A BTB write carries the branch's length, from the correction or the
 resolution record that set the end. A write that is accepted while another
@@ -905,6 +940,14 @@ presented, drops it when an older resolution or mistaint came with it, and
 checks ``trap_hold_o`` in every cycle. While a trap waits, its back end
 reports nothing younger and does not move the commit pointer past it.
 
+The ``train`` tests of the prediction bench drive the ports without the
+program model. The bench stands in for the aligner and the back end of a
+block, commits that block alone and compares its BTB writes, and after a
+resolution its TAGE training, with the rules of section 3.7, which the bench
+holds in functions of its own. A block that P2 keeps is reached by teaching
+the micro-BTB the old block, clearing the stand-in BTB and returning to the
+line through a mispredict.
+
 The tests of both benches are listed in the following table and run with
 ``make test``.
 
@@ -1000,6 +1043,29 @@ The tests of both benches are listed in the following table and run with
      - as ``nextpc_switch_train`` with switches that do not flush and slow
        training ports, and at least one write must wait for its port across
        a switch and then be taken
+   * - ``nextpc_train_cond_tail``
+     - a correction at a 32-bit conditional whose second halfword the BTB
+       names as a taken end, which removes the entry at that halfword
+   * - ``nextpc_train_rvc_cond``
+     - a correction at a compressed conditional that the BTB names at its
+       start as a jump, which removes that entry
+   * - ``nextpc_train_none_tail``
+     - a correction to fall through at a 32-bit instruction whose second
+       halfword the BTB names, which removes the entry there
+   * - ``nextpc_train_cond_unnamed``
+     - a correction at a conditional in a block that P2 kept, whose end only
+       the micro-BTB named, which writes nothing
+   * - ``nextpc_train_cond_last_slot``
+     - as ``nextpc_train_cond_unnamed``, with a BTB conditional at the
+       corrected instruction and a second one in the last halfword, which
+       writes nothing
+   * - ``nextpc_train_res_target``
+     - a conditional predicted taken at the block end to an old target and
+       resolved taken, which writes the resolved target and trains its
+       slot taken
+   * - ``nextpc_train_res_not_taken``
+     - a second conditional predicted not taken at the block end and resolved
+       taken, which writes nothing and trains its slot taken
 
 10.3 Proofs
 -----------
@@ -1026,11 +1092,13 @@ return sits in the last halfword and no cut keeps the next entry there. That
 case is covered by the FTQ proofs alone, and the override of a 2-byte return
 in the last halfword is met only at the top level (``top_uopc_rand_2``,
 ``top_cut_stale_ret_short``). Not covered by these benches: the
-completeness of BTB, indirect and TAGE writes (only their contents are
-checked), the mispredict bits of TAGE training, indirect predictor lookups,
-corrections on both ports in one cycle, the history step values, and a
-rewind in the same cycle as an override. The prediction bench's programs hold
-32-bit instructions only, so every length it drives is ``CfiLen4``. Compressed
+completeness of BTB writes outside the ``train`` tests, the completeness of
+indirect and TAGE writes (only their contents are checked), the mispredict
+bits of TAGE training outside the two resolutions of the ``train`` tests,
+indirect predictor lookups, corrections on both ports in one cycle, the
+history step values, and a rewind in the same cycle as an override. The
+prediction bench's programs hold 32-bit instructions only, so every length
+they drive is ``CfiLen4``, and only the ``train`` tests drive ``CfiLen2``. Compressed
 and fused calls are checked at the top level (``top_weak_rvc_return``,
 ``top_weak_fused_link``). No test allocates the entry that a restart names in
 the next cycle, so the pass-on of that allocation into the registered restart
