@@ -367,11 +367,6 @@ mended.
        window whose latest response was good would pass its check. The
        line that fails every response until its retry keeps its failing
        beats from response to response, so its check is exact
-   * - Stale slot inside an instruction
-     - training removes the BTB entry at the corrected instruction, not the
-       stale entry inside it (offset 0 of the next line in
-       ``top_stale_end_smc_1``), so that block is corrected again on every
-       pass until the entry is replaced
    * - Training after a switch without a flush
      - blocks of the old domain that commit after a domain switch write no
        BTB, indirect or micro-BTB entry, also when ``FLUSH_PRED_ON_SWITCH``

@@ -168,12 +168,18 @@ module gz_nextpc_train
   // taken. A taken resolution of a conditional that the BTB predicted taken
   // at the block end is mispredicted only by its target, so it writes the
   // entry again.
+  //
+  // A 32-bit instruction in the last halfword falls through by a correction
+  // when the next block ends at that block's first halfword. The next block
+  // is removed and never trains, so the removal goes to the next line.
   logic        btb_need;
   logic        btb_remove;
   gz_cfi_e     btb_kind;
   gz_cfi_len_e btb_len;
   gz_vaddr_t   btb_target;
   logic        btb_at_named;
+  logic        btb_at_next;
+  logic        tail_cross;
   logic        slot_at_end;
   logic        slot_taken_at_end;
   logic        ret_given;
@@ -210,10 +216,12 @@ module gz_nextpc_train
         {1'b0, pred_i.end_offset} <= end_last;
 
     ret_given    = pred_i.end_hit && pred_i.end_kind == CfiRet && pred_i.end_offset == last.offset;
+    tail_cross   = block_i.end_offset == HalfOffW'(LineHalfs - 1) && block_i.len == CfiLen4;
 
     btb_need     = 1'b0;
     btb_remove   = 1'b0;
     btb_at_named = 1'b0;
+    btb_at_next  = 1'b0;
     btb_kind     = block_i.cfi;
     btb_len      = block_i.len;
     btb_target   = block_i.next_pc;
@@ -222,6 +230,7 @@ module gz_nextpc_train
         btb_need     = 1'b1;
         btb_remove   = 1'b1;
         btb_at_named = named_in_end;
+        btb_at_next  = !named_in_end && tail_cross;
       end else if (block_i.cfi == CfiCond) begin
         btb_need     = named_in_end;
         btb_remove   = 1'b1;
@@ -310,9 +319,12 @@ module gz_nextpc_train
     ind_train_o.mispredict = ind.mispredict;
     ind_train_o.meta       = pred_i.ind;
 
-    // a stale entry at the end the BTB named, or a fused pair at its jalr
+    // a stale entry at the end the BTB named or in the next line, or a fused
+    // pair at its jalr
     if (btb_at_named) begin
       btb_train_o.pc = gz_pos_pc(block_i.start_pc, pred_i.end_offset);
+    end else if (btb_at_next) begin
+      btb_train_o.pc = line_next;
     end else if (fused_len(btb_len) && end_room) begin
       btb_train_o.pc  = gz_pos_pc(block_i.start_pc, jalr_offset);
       btb_train_o.len = jalr_len(btb_len);

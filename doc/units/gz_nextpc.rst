@@ -448,7 +448,9 @@ is set by its kind, as listed in the following table.
      - Write
    * - ``CfiNone``
      - removal at the named end when it lies in a halfword of the corrected
-       instruction, otherwise removal at the instruction
+       instruction, otherwise at the first halfword of the next line for a
+       32-bit instruction in the last halfword, and at the instruction for
+       any other
    * - ``CfiCond``
      - removal at the named end when it lies in a halfword of the corrected
        instruction, otherwise none
@@ -460,7 +462,11 @@ The removal is sent to the named end because the BTB finds an entry by its
 offset, and an entry in the second halfword of an instruction is not found
 from the first. A correction carries the fall-through address of a
 conditional and not its target, so the conditional gets its entry only
-when it resolves taken.
+when it resolves taken. A 32-bit instruction in the last halfword is also
+corrected to fall through when the next block ends at that block's first
+halfword (gz_align, section 3.3). The correction removes the next block
+before it trains, so the entry that named its end is removed with the
+correction of this block.
 
 A conditional resolved taken at the block end is written when no slot lies
 there, or when the slot there predicted it taken. In the second case only
@@ -1059,6 +1065,10 @@ The tests of both benches are listed in the following table and run with
      - as ``nextpc_train_cond_unnamed``, with a BTB conditional at the
        corrected instruction and a second one in the last halfword, which
        writes nothing
+   * - ``nextpc_train_cross``
+     - a correction to fall through at a 32-bit instruction in the last
+       halfword whose second half the BTB names as the end of the next
+       block, which removes the entry at the first halfword of the next line
    * - ``nextpc_train_res_target``
      - a conditional predicted taken at the block end to an old target and
        resolved taken, which writes the resolved target and trains its

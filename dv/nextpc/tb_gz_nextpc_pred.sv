@@ -2130,6 +2130,19 @@ module tb_gz_nextpc_pred;
         if (!rule_kept) fail("the block was not kept at P2");
         rule_check(name, correction_rule(1'b0, '0, line, CfiLen4, CfiCond, line + 64'h4));
       end
+      // The BTB names a conditional at halfword 0 of the next line, which
+      // the 32-bit instruction in the last halfword of this line covers.
+      "cross": begin
+        u_pred.add_branch(line + 64'h40, CfiCond, 64'h7000_2000, CfiLen2);
+        u_pred.set_directions(line + 64'h40, 2'b01);
+        rule_start(line);
+        rule_fetch(line, 5'd31, idx);
+        rule_fetch(line + 64'h40, 5'd0, after);
+        rule_correct(idx, line + 64'h3e, CfiNone, CfiLen4);
+        rule_train(idx);
+        rule_check(name, correction_rule(1'b1, line + 64'h40, line + 64'h3e, CfiLen4, CfiNone,
+                                         line + 64'h42));
+      end
       // a conditional predicted taken at the block end to an old target
       "res_target": begin
         u_pred.add_branch(line + 64'h38, CfiCond, target);

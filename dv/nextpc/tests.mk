@@ -75,3 +75,4 @@ $(eval $(call gz_sim_test,nextpc_train_cond_unnamed,$(NEXTPC_PRED_TB),tb_gz_next
 $(eval $(call gz_sim_test,nextpc_train_res_target,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,1,+test=train +case=res_target))
 $(eval $(call gz_sim_test,nextpc_train_res_not_taken,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,1,+test=train +case=res_not_taken))
 $(eval $(call gz_sim_test,nextpc_train_cond_last_slot,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,1,+test=train +case=cond_last_slot))
+$(eval $(call gz_sim_test,nextpc_train_cross,$(NEXTPC_PRED_TB),tb_gz_nextpc_pred,1,+test=train +case=cross))
