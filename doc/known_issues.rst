@@ -389,6 +389,28 @@ mended.
      - any kill after a cut ends the receivers' cut. With a 4-byte return
        the kept next entry holds no instruction start before the tail, so
        nothing passes
+   * - Stale length of a taken call slot
+     - the aligner checks the length of a predicted-taken slot only for a
+       return on an empty stack. An indirect call whose code changed between
+       ``c.jalr`` and a 32-bit ``jalr`` at one address keeps the old BTB
+       length while its kind and target still match, so it is neither
+       corrected nor mispredicted and is never written again. Its link is
+       then 2 bytes off, and every return through it mispredicts until the
+       entry is replaced. This was found by reading the training rules, and
+       no test reaches it
+   * - Micro-BTB entry of a block corrected at a conditional
+     - a correction at a conditional records its block as taken with the
+       fall-through as next PC, and the micro-BTB entry written for it when
+       P2 overrode or kept the block has that shape, which P2 never
+       predicts. The entry is overridden on its next use. When P2 keeps it,
+       the conditional is delivered with ``pred_taken`` set and its own
+       fall-through as ``pred_target`` until it resolves taken, which writes
+       the entry again
+   * - BTB entry removed after a kept block
+     - when P2 keeps its difference, the correction of the micro-BTB's end
+       removes the BTB entry that P2 named inside the corrected instruction,
+       also when that entry holds the right branch at the instruction's
+       start. The branch is learned again at its next taken resolution
    * - One BTB owner for each branch
      - a BTB entry carries one privilege and domain, and a write from
        another domain replaces it, so a return run in both domains of a
