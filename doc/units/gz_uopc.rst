@@ -444,8 +444,8 @@ read from elsewhere records the physical page numbers of its line and of
 the next line, and takes both ways from a check of the I-cache tags when it
 is written (below). A block whose I-cache line was dropped after fetch
 reported a hit is not built, as the line may be refilled with other code,
-and neither is a block read from outside the I-cache when a snoop or a drop
-of every I-cache line came after it was taken. An instruction that crosses
+and neither is a block taken in the cycle of a snoop or a drop of every
+I-cache line, or before it. An instruction that crosses
 into the next page is built only when fetch reported a hit on that line,
 because only then is the next page's number known. The lines that the lookup
 found unchanged (section 4) are assembled as any other, so that the lines
@@ -521,8 +521,11 @@ cycle. Blocks whose fetch result names that line are no longer built. A
 buffer line that takes its ways from the tag check is not compared with an
 invalidation of a way it has not taken yet, since the check finds the line
 gone. An accepted snoop removes every buffer line and open line that waits
-for the check, and marks every block read from outside the I-cache as not to
-be built, because the fill buffer may have held the snooped line.
+for the check, and marks every block in the block table as not to be built,
+because the fill buffer may have held the snooped line. A drop of every
+I-cache line marks them in the same way. The mark is also set for the block
+taken in the cycle of the snoop or drop, since fetch may still read the old
+line for it (Gazipur-IFU Interface Specification, section 9.2).
 
 8 Corrections
 =============
@@ -613,6 +616,25 @@ length, with the other length or at an instruction that is no branch, and
 the next block starts where that prediction falls through. A ghost block must never hit or
 commit, nothing may be delivered past it before its correction, and a stale
 block that the cache delivered must have been corrected before it commits.
+
+With ``hazard=snoop`` the testbench asserts ``snoop_valid_i`` in the cycle
+that a decode block is taken, at most once in ``hazard_gap`` cycles, and
+``hazard=drop`` drops every I-cache line in that cycle instead.
+``snoop_permille`` and ``drop_permille`` send them at random, naming the line
+of the block taken in the same cycle in half of the cases and any line of
+the page otherwise. The code of the named line then changes at the same
+address, as a snooped line may be refilled with new data. The I-cache model
+reports the way of a snooped line one cycle later and installs the new code
+through the fill buffer 5 to 20 cycles after the change. A block not yet
+taken gets the new code, and a block taken in the cycle of the change or
+before keeps the old code. A test fails when a line of a block taken in the
+cycle of a snoop or drop of its line enters the build buffer, when a line is
+written from code older than the last change of its line, and when a
+delivered micro-op differs from the code of its block, as it does when a
+lookup hits an old line. The cover points ``uopc_snoop_same_cycle`` and
+``uopc_drop_same_cycle`` count a snoop or drop in the cycle that a decode
+block of the named line is taken, and a test fails when a cover point named
+in ``+require`` is not hit.
 
 The tests are listed in the following table with their results from
 ``make test-NAME``.
@@ -725,6 +747,20 @@ The tests are listed in the following table with their results from
      - ``uopc_stale_end_random`` with ``cross_lines``, at seeds that reach a
        ghost block behind a block whose micro-ops are all delivered
      - pass
+   * - ``uopc_snoop_accept``
+     - a snoop in the cycle that a decode block is taken, at most once in 40
+       cycles, after which the code of that block's line changes
+     - pass
+   * - ``uopc_drop_accept``
+     - ``uopc_snoop_accept`` with a drop of every I-cache line in place of
+       the snoop
+     - pass
+   * - ``uopc_snoop_random_23``, ``uopc_snoop_random_25``,
+       ``uopc_snoop_random_26``
+     - the traffic of ``uopc_random_s1`` without remaps, clears and
+       first fetches through the fill buffer, with 10 snoops and 3 drops in
+       a thousand cycles; each reaches both cover points
+     - pass
 
 The testbench was checked against deliberate bugs on scratch copies of the
 design: a build buffer without the restart cut, an open line kept whole at a
@@ -735,6 +771,14 @@ the table fail (``uopc_truncate``, ``uopc_dr3_remap``, ``uopc_flush_kill``,
 ``uopc_dr7_stale_slot``). A buffer that refuses a line with one entry free,
 and a block in F1 that keeps columns written while it waits, made
 ``uopc_write_rate`` fail.
+
+The five snoop and drop tests each failed on the earlier design, in which
+the acceptance of a block cleared the mark that a snoop or drop of the same
+cycle had set. A line of the block taken in that cycle was built and
+written with the old code, and in ``uopc_snoop_accept`` a later lookup
+delivered the old micro-ops. Seeds 24 and 31 of the random variant fall
+short of the stimulus minimum for corrections raised by the cache, so the
+variant is registered at seeds 23, 25 and 26.
 
 The bench of ``uopc_merge_cut`` checks every delivered micro-op against a
 model that removes the cut tail and the younger blocks, and fails unless cuts

@@ -43,6 +43,11 @@ module tb_gz_uopc;
   int unsigned cross_hits;
   bit          draining;
   int unsigned commit_delay;
+  string       hazard;
+  int unsigned hazard_gap;
+  int unsigned snoop_permille;
+  int unsigned drop_permille;
+  string       required;
 
   // ===========================================================================
   // Devices under test
@@ -72,6 +77,7 @@ module tb_gz_uopc;
   logic [2:0]     check_way;
   logic           check_next_hit;
   logic [2:0]     check_next_way;
+  logic           snoop;
   gz_dec_out_t    dec_out;
   logic           dec_ready;
   gz_dec_out_t    build;
@@ -108,7 +114,7 @@ module tb_gz_uopc;
       .check_way_i         (check_way),
       .check_next_hit_i    (check_next_hit),
       .check_next_way_i    (check_next_way),
-      .snoop_valid_i       (1'b0),
+      .snoop_valid_i       (snoop),
       .build_i             (build),
       .order_o             (order),
       .order_ready_i       (order_ready),
@@ -420,6 +426,7 @@ module tb_gz_uopc;
     logic [2:0]  next_way;
     bit          fill;
     int          cut_off;
+    int unsigned taken_at;
   } entry_t;
 
   // what the build may still write for a committed block
@@ -431,6 +438,7 @@ module tb_gz_uopc;
     logic [2:0]  next_way;
     bit          fill;
     int          cut_off;
+    int unsigned taken_at;
   } done_t;
 
   entry_t      ftq       [Entries];
@@ -599,6 +607,117 @@ module tb_gz_uopc;
     if (block.stale) return last.pc + 64'(last.len);
     return block.next;
   endfunction
+
+  // ===========================================================================
+  // Snoops and code changes
+  // ===========================================================================
+
+  // After a snoop or a drop of every I-cache line, the code of the named line
+  // changes, as a snooped line may be refilled with new data. A block taken
+  // in that cycle or earlier may hold the old code, so none of its lines may
+  // be written after the change, and a block taken in that very cycle builds
+  // no line at all.
+  int unsigned code_at      [logic [63:0]];
+  bit          hazard_serial[int unsigned];
+  bit          change_pending;
+  bit          change_snoop;
+  logic [63:0] change_line;
+  bit          report_pending;
+  logic [5:0]  report_set;
+  logic [2:0]  report_way;
+  int unsigned last_hazard;
+  int unsigned hazards;
+  int unsigned covers       [string];
+
+  function automatic void cover_hit(input string name);
+    if (covers.exists(name)) covers[name]++;
+    else covers[name] = 1;
+  endfunction
+
+  task automatic change_code(input logic [63:0] line, input bit snooped);
+    foreach (prog[pc]) begin
+      if (pc[63:6] == line[63:6] && prog[pc].op != OpBeq && !prog[pc].fused &&
+          prog[pc].op != OpLui) begin
+        logic [24:0] flip;
+        flip = 25'($urandom());
+        if (prog[pc].rvc) flip[24:9] = '0;
+        if (flip == '0) flip = 25'd1;
+        prog[pc].instr[31:7] ^= flip;
+        if (prog[pc].rd.valid) prog[pc].rd.idx = 5'($urandom_range(1, 31));
+      end
+    end
+    code_at[line] = cycle + 1;
+
+    // the block not yet taken fetches the new code
+    for (int unsigned idx = fetch_ptr; idx != tail; idx = next_idx(idx)) begin
+      foreach (ftq[idx].uops[i]) begin
+        logic [63:0] pc;
+        pc = ftq[idx].uops[i].pc;
+        if (pc[63:6] == line[63:6]) begin
+          ftq[idx].uops[i].instr = prog[pc].instr;
+          ftq[idx].uops[i].rd    = prog[pc].rd;
+        end
+      end
+    end
+
+    // The I-cache reports the way of a snooped line one cycle later, and the
+    // new code comes back through the fill buffer.
+    if (snooped && line_present(line)) begin
+      report_pending = 1'b1;
+      report_set     = line[11:6];
+      report_way     = way_of(line);
+      line_inval_at[{line, report_way}] = cycle + 2;
+    end
+    void'(way_of(line));
+    line_way[line] = line_way[line] + 3'd1;
+    fill_install_at[line] = cycle + 32'($urandom_range(5, 20));
+  endtask
+
+  // Snoops and drops are driven late in the cycle, once it is known whether
+  // a block is taken. Neither feeds back into a handshake.
+  task automatic drive_late();
+    bit          taking;
+    bit          fire;
+    bit          drop;
+    logic [63:0] line;
+    taking = fetch_req.valid && fetch_ready && uopc_ready;
+    fire   = 1'b0;
+    drop   = 1'b0;
+    line   = {fetch_req.start_pc[63:6], 6'b0};
+    if (hazard != "") begin
+      fire = taking && !fetch_req.uopc_mode && !ftq[fetch_ptr].ghost && !icache_inval_valid &&
+          cycle >= last_hazard + hazard_gap;
+      drop = hazard == "drop";
+    end else if (!icache_inval_valid) begin
+      int unsigned draw;
+      draw = $urandom_range(0, 999);
+      fire = draw < snoop_permille + drop_permille;
+      drop = draw >= snoop_permille;
+      if (fire && !(taking && $urandom_range(0, 1) == 0)) begin
+        line = Base + 64'($urandom_range(0, 63) * 64);
+      end
+    end
+    if (!fire || !rst_ni) return;
+
+    hazards++;
+    last_hazard = cycle;
+    if (drop) begin
+      icache_inval_valid = 1'b1;
+      icache_inval_all   = 1'b1;
+      icache_inval_set   = line[11:6];
+      icache_inval_way   = way_of(line);
+      all_inval_at       = cycle + 1;
+    end else begin
+      snoop = 1'b1;
+    end
+    change_pending = 1'b1;
+    change_snoop   = !drop;
+    change_line    = line;
+    if (taking && {fetch_req.start_pc[63:6], 6'b0} == line) begin
+      hazard_serial[ftq[fetch_ptr].serial] = 1'b1;
+      if (!fetch_req.uopc_mode) cover_hit(drop ? "uopc_drop_same_cycle" : "uopc_snoop_same_cycle");
+    end
+  endtask
 
   // ===========================================================================
   // Fetch and decode models
@@ -795,6 +914,11 @@ module tb_gz_uopc;
       errors++;
       return;
     end
+    if (code_at.exists({addr[63:6], 6'b0}) && code_at[{addr[63:6], 6'b0}] > block.taken_at) begin
+      $display("ERROR cycle %0d: line %h written from old code, its block taken in cycle %0d and the code changed in cycle %0d",
+               cycle, addr, block.taken_at, code_at[{addr[63:6], 6'b0}] - 1);
+      errors++;
+    end
     // A line read from the fill buffer takes its way from the tag check, so
     // it must be in the I-cache and in that way at its write.
     if (block.fill && line.ppn == ppn_of(addr) &&
@@ -895,6 +1019,11 @@ module tb_gz_uopc;
     cross_lines = $test$plusargs("cross_lines");
     draining    = 1'b0;
     if (!$value$plusargs("commit_delay=%d", commit_delay)) commit_delay = 0;
+    if (!$value$plusargs("hazard=%s", hazard)) hazard = "";
+    if (!$value$plusargs("hazard_gap=%d", hazard_gap)) hazard_gap = 50;
+    if (!$value$plusargs("snoop_permille=%d", snoop_permille)) snoop_permille = 0;
+    if (!$value$plusargs("drop_permille=%d", drop_permille)) drop_permille = 0;
+    if (!$value$plusargs("require=%s", required)) required = "";
     void'($urandom(seed));
     $display("tb_gz_uopc: test %s seed %0d", test, seed);
 
@@ -930,6 +1059,11 @@ module tb_gz_uopc;
     icache_inval_all   = 1'b0;
     icache_inval_set   = '0;
     icache_inval_way   = '0;
+    snoop              = 1'b0;
+    change_pending     = 1'b0;
+    report_pending     = 1'b0;
+    last_hazard        = 0;
+    hazards            = 0;
     ftq_head     = '0;
     head_last    = '0;
     head_lap     = 1'b0;
@@ -939,6 +1073,10 @@ module tb_gz_uopc;
 
     while (blocks_done < blocks_wanted && cycle - last_progress < Watchdog && errors < 10) begin
       drive_cycle();
+      if (hazard != "" || snoop_permille != 0 || drop_permille != 0) begin
+        #1;
+        drive_late();
+      end
       @(posedge clk);
       #1;
       cycle++;
@@ -1049,6 +1187,25 @@ module tb_gz_uopc;
         errors++;
       end
     end
+    if (hazard != "" || snoop_permille != 0 || drop_permille != 0) begin
+      $display("tb_gz_uopc: %0d snoops and drops, %0d lines written", hazards, writes);
+    end
+    foreach (covers[name]) $display("COVER %s %0d", name, covers[name]);
+    begin
+      int unsigned from;
+      from = 0;
+      for (int unsigned at = 0; at <= required.len(); at++) begin
+        if (at == required.len() || required[at] == ",") begin
+          string name;
+          name = required.substr(from, at - 1);
+          if (at > from && !covers.exists(name)) begin
+            $display("ERROR: cover point %s was not hit", name);
+            errors++;
+          end
+          from = at + 1;
+        end
+      end
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
@@ -1065,6 +1222,7 @@ module tb_gz_uopc;
     fetch_info   = '0;
     icache_inval_valid = 1'b0;
     icache_inval_all   = 1'b0;
+    snoop        = 1'b0;
     bundle_ready = $urandom_range(0, 99) < ready_pct;
     fetch_ready  = $urandom_range(0, 99) < fetch_ready_pct;
     ftq_head     = gz_ftq_idx_t'(head);
@@ -1155,7 +1313,12 @@ module tb_gz_uopc;
 
     // cache maintenance
     if ($urandom_range(0, 999) < clear_permille) flush_req.uopc = 1'b1;
-    if ($urandom_range(0, 999) < inval_permille) begin
+    if (report_pending) begin
+      report_pending     = 1'b0;
+      icache_inval_valid = 1'b1;
+      icache_inval_set   = report_set;
+      icache_inval_way   = report_way;
+    end else if ($urandom_range(0, 999) < inval_permille) begin
       logic [63:0] line;
       line = Base + 64'($urandom_range(0, 63) * 64);
       void'(way_of(line));
@@ -1461,6 +1624,7 @@ module tb_gz_uopc;
         retired[head].next_way   = ftq[head].next_way;
         retired[head].fill       = ftq[head].fill;
         retired[head].cut_off    = ftq[head].cut_off;
+        retired[head].taken_at   = ftq[head].taken_at;
         retired_pc[head].delete();
         foreach (ftq[head].uops[i]) retired_pc[head][ftq[head].uops[i].pc] = 1'b1;
         done_by_serial[ftq[head].serial] = retired[head];
@@ -1482,7 +1646,8 @@ module tb_gz_uopc;
       // transfers of this cycle
       if (fetch_req.valid && fetch_ready && uopc_ready) begin
         info_q.push_back('{idx: fetch_req.ftq_idx, due: cycle + 2});
-        ftq[fetch_req.ftq_idx].fetched = 1'b1;
+        ftq[fetch_req.ftq_idx].fetched  = 1'b1;
+        ftq[fetch_req.ftq_idx].taken_at = cycle;
         fetch_ptr = next_idx(fetch_ptr);
         if (flush) begin
           info_q.delete();
@@ -1533,6 +1698,12 @@ module tb_gz_uopc;
         $display("cycle %0d: block %0d at %h end %0d mode %0d", cycle, fetch_req.ftq_idx,
                  fetch_req.start_pc, fetch_req.end_offset, fetch_req.uopc_mode);
       end
+      if (change_pending) begin
+        if (trace) $display("cycle %0d: %s, code of line %h changed", cycle,
+                            change_snoop ? "snoop" : "drop", change_line);
+        change_pending = 1'b0;
+        change_code(change_line, change_snoop);
+      end
     end
   end
 
@@ -1541,7 +1712,14 @@ module tb_gz_uopc;
   task automatic check_build();
     for (int emit = 0; emit < 2; emit++) begin
       if (u_uopc.u_build.push[emit]) begin
+        gz_ftq_idx_t owner;
+        owner = u_uopc.u_build.emit_line[emit].ftq_idx;
         pushed_lines++;
+        if (hazard_serial.exists(ftq[owner].serial)) begin
+          $display("ERROR cycle %0d: line of block %0d at %h, taken in the cycle of a snoop or drop of its line, is built",
+                   cycle, owner, ftq[owner].start);
+          errors++;
+        end
         slot_serial[4'(u_uopc.u_build.head_q + u_uopc.u_build.count_q[3:0] + emit)] =
             ftq[u_uopc.u_build.emit_line[emit].ftq_idx].serial;
       end

@@ -83,3 +83,17 @@ $(eval $(call gz_sim_test,uopc_stale_end_random,$(UOPC_TB),tb_gz_uopc,19,+test=r
 $(eval $(call gz_sim_test,uopc_stale_end_random_cross_4,$(UOPC_TB),tb_gz_uopc,4,+test=random +seed=4 +blocks=4000 +ready_pct=70 +flush_permille=8 +kill_permille=10 +inval_permille=8 +stale_pct=2 +ghost_pct=48 +stop_pct=8 +late_pct=10 +cross_lines))
 $(eval $(call gz_sim_test,uopc_stale_end_random_cross_15,$(UOPC_TB),tb_gz_uopc,15,+test=random +seed=15 +blocks=4000 +ready_pct=70 +flush_permille=8 +kill_permille=10 +inval_permille=8 +stale_pct=2 +ghost_pct=48 +stop_pct=8 +late_pct=10 +cross_lines))
 $(eval $(call gz_sim_test,uopc_stale_end_random_cross_19,$(UOPC_TB),tb_gz_uopc,19,+test=random +seed=19 +blocks=4000 +ready_pct=70 +flush_permille=8 +kill_permille=10 +inval_permille=8 +stale_pct=2 +ghost_pct=48 +stop_pct=8 +late_pct=10 +cross_lines))
+
+# ------------------------------------------------------------------------------
+# Snoops and drops in the cycle a block is taken
+# ------------------------------------------------------------------------------
+
+# A snoop, or a drop of every I-cache line, in the cycle that a decode block
+# of the named line is taken, after which the code of that line changes.
+$(eval $(call gz_sim_test,uopc_snoop_accept,$(UOPC_TB),tb_gz_uopc,21,+test=snoop_accept +seed=21 +blocks=4000 +hazard=snoop +hazard_gap=40 +require=uopc_snoop_same_cycle))
+$(eval $(call gz_sim_test,uopc_drop_accept,$(UOPC_TB),tb_gz_uopc,22,+test=drop_accept +seed=22 +blocks=4000 +hazard=drop +hazard_gap=40 +require=uopc_drop_same_cycle))
+# Random traffic with snoops and drops of random lines, half of them of the
+# line of the block taken in the same cycle.
+$(eval $(call gz_sim_test,uopc_snoop_random_23,$(UOPC_TB),tb_gz_uopc,23,+test=random +seed=23 +blocks=4000 +ready_pct=70 +flush_permille=8 +kill_permille=10 +inval_permille=8 +stale_pct=2 +late_pct=10 +snoop_permille=10 +drop_permille=3 +require=uopc_snoop_same_cycle$(comma)uopc_drop_same_cycle))
+$(eval $(call gz_sim_test,uopc_snoop_random_25,$(UOPC_TB),tb_gz_uopc,25,+test=random +seed=25 +blocks=4000 +ready_pct=70 +flush_permille=8 +kill_permille=10 +inval_permille=8 +stale_pct=2 +late_pct=10 +snoop_permille=10 +drop_permille=3 +require=uopc_snoop_same_cycle$(comma)uopc_drop_same_cycle))
+$(eval $(call gz_sim_test,uopc_snoop_random_26,$(UOPC_TB),tb_gz_uopc,26,+test=random +seed=26 +blocks=4000 +ready_pct=70 +flush_permille=8 +kill_permille=10 +inval_permille=8 +stale_pct=2 +late_pct=10 +snoop_permille=10 +drop_permille=3 +require=uopc_snoop_same_cycle$(comma)uopc_drop_same_cycle))
