@@ -771,6 +771,9 @@ removes the line from the I-cache, the fill buffer and the micro-op cache, and
 closes any miss pending for that line: its data still reaches a fetch that was
 already waiting for it, but it is never installed and nothing joins it. A
 lookup that starts after cycle t misses on that line and requests it again.
+Micro-ops decoded from the old data are never written into the micro-op
+cache, and once a lookup that starts after cycle t has delivered the line's
+new data, no micro-op of the old data is delivered again.
 Each window is looked up on its own, so a 32-bit instruction that crosses
 from a window looked up before cycle t into one looked up after it can join
 old and new halves.
