@@ -5,12 +5,11 @@ Gazipur-IFU Design Review
 1 Method
 ========
 
-The plan was reviewed against the requirements independently of its
-design. Concrete cases were worked through it, its budgets were recomputed,
-and only faults that a failing case shows were reported. A second review
-of the plan added six cases. Every fault is listed below with the change it
-caused and the test that covers it. A test named here is in the ``make test``
-list unless the row says otherwise.
+Each review works concrete cases through the plan or the RTL against the
+requirements and recomputes the budgets, and reports only faults that a
+failing case shows. Every fault is listed below with its fix and the test
+that covers it. A test named here is in the ``make test`` list unless the
+row says otherwise.
 
 2 First Review
 ==============
@@ -205,8 +204,8 @@ The findings are listed in the following table.
      - ``gz_dec_lane.sv`` holds about 640 lines of logic, past the house
        limit of about 600
      - low
-     - The types, encodings and floating-point groups moved to
-       ``gz_dec_pkg``, leaving 456 lines
+     - The types, encodings and floating-point groups are in
+       ``gz_dec_pkg``, so the file stays below the limit
      - ``dec_rvc_sweep``, ``dec_random``, ``dec_random_stall``,
        ``dec_fusion``
    * - RB-4
@@ -224,29 +223,29 @@ The findings are listed in the following table.
        one walk, known outputs) and the parameters used throughout
      - every top-level test runs them
    * - RB-6
-     - A partial kill of a reused FTQ index took a stale carry in the aligner
-       and skipped an instruction
+     - A partial kill of a reused FTQ index takes a stale carry in the aligner
+       and skips an instruction
      - high
      - The aligner drops a block's carry record when the FTQ head passes it
      - ``top_legacy_ipc``, ``top_rand_branch_1``
    * - RB-7
-     - An exception micro-op of a block killed by the front end halted decode
-       until the next back-end redirect, which never came
+     - An exception micro-op of a block killed by the front end halts decode
+       until the next back-end redirect, which never comes
      - high
      - A kill of the halting block ends the halt
      - ``top_pred_rand_1``, ``top_uopc_rand_1``
    * - RB-8
-     - After the predictors, the micro-op cache, the taint map and the guard
-       were integrated, the whole design missed 400 MHz by 248.7 ps over
-       1,720 endpoints, from the redirect register into the fetch unit's F0
+     - With the predictors, the micro-op cache, the taint map and the guard
+       integrated, the whole design misses 400 MHz by 248.7 ps over 1,720
+       endpoints, from the redirect register into the fetch unit's F0
        registers and from the taint record into its checkpoints
      - medium
      - The next restart is worked out a cycle ahead and registered, fetch
        takes its set index, tag address and ITLB key from the request with
        one select, the merge bundle comes from registers, and the micro-op
-       cache's pick and hit check were split over F1 and F2; the remaining
+       cache's pick and hit check are split over F1 and F2. The remaining
        miss is listed in the known-issues list
-     - ``make synth-gz_ifu`` (-156.9 ps, 121 endpoints)
+     - ``make synth-gz_ifu``
    * - RB-9
      - The return stack pushes ``pc`` plus 4 for every call, which is wrong
        for ``c.jalr`` and for a fused ``auipc``/``jalr``, and its repair
@@ -273,31 +272,30 @@ The findings are listed in the following table.
        age from the FTQ head, so the passed index counts as the youngest
        block, and the aligner cut the windows behind it and lost a micro-op
      - high
-     - A kill drops every covered window in place, a covered window ahead of
-       a kept one goes on for its carry only (removed by CR-29), and the
-       aligner holds a group that mixes passed and younger lanes; the
-       micro-op cache holds the last micro-op of such a block until its
-       decoded copy is dropped
+     - A kill drops every covered window in place, and the aligner holds a
+       group that mixes passed and younger lanes. The micro-op cache holds
+       the last micro-op of such a block until its decoded copy is
+       dropped
      - ``align_passed_blocks``, ``align_passed_blocks_stall``,
        ``uopc_dual_commit``, ``top_uopc_ipc_fused_1``,
        ``top_uopc_ipc_fused_2``
    * - RB-12
-     - A fused ``auipc`` and ``c.jalr`` pair is 6 bytes long, and the
-       resolution port had no length code for it, so its call pushed
-       ``pc`` plus 8
+     - A fused ``auipc`` and ``c.jalr`` pair is 6 bytes long, and without a
+       length code for it on the resolution port its call pushes ``pc``
+       plus 8
      - medium
      - The length code ``CfiLen6`` in the resolution port, the records and
        the models (Interface Specification, section 5.1)
      - ``top_len_fused6_call``
    * - RB-13
-     - A lookup in the cycle of a BTB training write answered no hit for
+     - A lookup in the cycle of a BTB training write answers no hit for
        the whole bank
      - medium
      - The write takes only its own way, and a lookup of the written set
        takes the new entry from the write register
      - ``btb_random_1``, ``btb_overflow_flush_2``, ``btb_overflow_reset_3``
    * - RB-14
-     - Up to one TAGE training transfer in three was dropped during the
+     - Up to one TAGE training transfer in three is dropped during the
        reset sweep
      - medium
      - The sweep holds for a transfer below its row, and training waits on
@@ -305,15 +303,15 @@ The findings are listed in the following table.
        dropped
      - ``tage_sweep_busy_9``, ``tage_loop_3``
    * - RB-15
-     - Indirect training after a flushed lookup hashed the P2 history, so
-       its allocation went where no lookup looks
+     - Indirect training after a flushed lookup hashes the P2 history, so
+       its allocation goes where no lookup looks
      - medium
      - The lookup's index is kept in the meta of every indirect jump and
        training always writes there
      - ``btb_ind_4``, ``btb_ind_reset_5``
    * - RB-16
-     - A window that joined a miss entry in the cycle the entry moved to the
-       fill buffer, or was dropped, lost its user, and a prefetch could be
+     - A window that joins a miss entry in the cycle the entry moves to the
+       fill buffer, or is dropped, loses its user, and a prefetch can be
        sent for a line already in the fill buffer
      - medium
      - The entry is kept and moves again with the user, and the fill buffer
@@ -322,14 +320,14 @@ The findings are listed in the following table.
        ``ifetch_prefetch_buffered``, ``top_fill_compare``
    * - RB-17
      - The FTQ property bench drove the restart in the cycle of the
-       redirect, while the FTQ now takes the restart index a cycle ahead
+       redirect, while the FTQ takes the restart index a cycle ahead
      - low
      - The bench draws the next restart a cycle ahead, as gz_nextpc does
      - ``formal_sim_ftq_seed1``, ``formal_sim_ftq_reset``
    * - RB-18
      - A block delivered from the micro-op cache and cut at a direct jump it
-       did not predict kept the prediction flags of the lanes behind the cut,
-       and the packet queue, which keeps one target a packet, ORed their
+       did not predict keeps the prediction flags of the lanes behind the
+       cut, and the packet queue, which keeps one target a packet, ORs their
        targets into the jump's predicted target
      - high
      - The join marks only delivered lanes as predicted, and the packet queue
@@ -337,7 +335,7 @@ The findings are listed in the following table.
      - ``top_pred_domain_switch``, ``top_len_corr_calls``
    * - RB-19
      - A micro-op cache correction of a block that an older correction killed
-       between F2 and the correction output redirected fetch to an entry
+       between F2 and the correction output redirects fetch to an entry
        outside the fetched range
      - high
      - The correction stage drops a correction whose block the kill of that
@@ -360,22 +358,21 @@ are listed in the following table.
      - Fix
      - Covering test or run
    * - CR-5
-     - Hot loops ran slower from the micro-op cache than from decode (2.6
-       micro-ops a cycle), because committed lines waited for an empty F1,
-       a full build buffer dropped its oldest line, long blocks and short
-       lines went to decode, and a fused call stopped its block from being
-       built
+     - Hot loops run slower from the micro-op cache than from decode (2.6
+       micro-ops a cycle) when committed lines wait for an empty F1, a full
+       build buffer drops its oldest line, long blocks and short lines go to
+       decode, and a fused call stops its block from being built
      - high
      - Writes beside the lookup, a buffer of 16 lines that refuses new lines
        when full and takes two a cycle, one lookup for up to four lines and
        32 micro-ops, fused pairs and kill-cycle lanes built. The target is
-       still missed (known issues, section 1.3)
+       missed (Known Issues, section 1.3)
      - ``uopc_write_rate``, ``uopc_dual_commit``,
        ``top_uopc_ipc_hot_1`` and the kernel tests (failing)
    * - CR-6
-     - No record carried an instruction length, so calls pushed ``pc``
-       plus 4, blocks ran past their second not-taken conditional, and the
-       first block after a restart fetched past a return on an empty stack
+     - Without an instruction length in the records, calls push ``pc`` plus
+       4, blocks run past their second not-taken conditional, and the first
+       block after a restart fetches past a return on an empty stack
      - high
      - Length in BTB and micro-BTB entries, FTQ records, corrections and
        resolutions, links of ``pc`` plus 2, 4, 6 or 8, a block end after the
@@ -386,15 +383,15 @@ are listed in the following table.
        ``top_pred_ras_empty_restart``, ``top_pred_dr6_second_not_taken``,
        ``top_pred_cond_dense``
    * - CR-7
-     - A replayed load lost its forced taint when a second redirect came
-       before it reached T
+     - A replayed load loses its forced taint when a second redirect comes
+       before it reaches T
      - high
      - Stage T keeps the address of each mistainted load until its replay
        commits, and a redirect that removes the replay arms it again
      - ``taint_replay``, ``taint_replay_kill``, ``top_replay_*``
    * - CR-8
      - No check that a kill never covers a micro-op past T, and an aligner
-       correction one cycle after a younger micro-op cache correction was
+       correction one cycle after a younger micro-op cache correction is
        dropped
      - medium
      - Assertion ``a_no_kill_past_taint`` at the top level, a check of the
@@ -403,18 +400,17 @@ are listed in the following table.
      - ``top_kill_past_taint_*``, ``top_kill_stress_*``,
        ``nextpc_corr_pair``
    * - CR-9
-     - The whole design missed 400 MHz, and synthesis figures moved between
+     - The whole design misses 400 MHz, and synthesis figures move between
        runs
      - medium
      - The restart index, full test, refetch test and restart read are
        registered a cycle ahead, and the held block's ITLB page match is kept
        in registers. Synthesis repeats exactly on the same text, and the seed
-       spread is measured. The clock is still missed (known issues, section
-       1.3)
+       spread is measured. The clock is missed (Known Issues, section 1.3)
      - ``make synth-gz_ifu``, ``make synth-spread-gz_ifu``,
        ``make pnr-gz_ifu``
    * - CR-10
-     - Coverage excluded every line that holds ``return``
+     - Coverage excludes every line that holds ``return``
      - low
      - Named exclusions of the points that no coverage model counts, and an
        excluded point that is hit fails the run
@@ -476,9 +472,9 @@ following table.
 =============================================
 
 The merge stage, the micro-op cache's F2 and packet queue, the replay unit,
-the load classification rule, the known-issues list and the test lists of
-the build after the micro-op cache rework were read with the make ci run of
-that build. The findings are listed in the following table.
+the load classification rule, the known-issues list and the test lists were
+read with the ``make ci`` run of that build. The findings are listed in the
+following table.
 
 .. list-table::
    :header-rows: 1
@@ -507,7 +503,7 @@ that build. The findings are listed in the following table.
      - high
      - The pair is trained at its ``jalr`` with the length of the ``jalr``,
        so the block ends on the ``jalr`` and keeps the whole pair, which both
-       checks accept. The link is still the address after the pair
+       checks accept. The link is the address after the pair
      - ``top_weak_fused_uopc``, ``top_weak_fused_uopc_rand``
    * - CR-13
      - A block ending in a page-crossing instruction always misses in the
@@ -548,7 +544,8 @@ that build. The findings are listed in the following table.
        past-return probe in every top-level test,
        ``top_empty_ret_btb_train``, ``top_empty_ret_btb_train_2``
    * - CR-17
-     - The empty-stack cut of R3-5 was built as an override and refetch
+     - The empty-stack cut of R3-5, built as an override and refetch, costs
+       the refetch
      - medium
      - gz_nextpc publishes the cut (``cut_o``) with the kill of the younger
        blocks, and the aligner and the merge stage drop every micro-op after
@@ -561,7 +558,7 @@ that build. The findings are listed in the following table.
      - The stored form is kept through the join and the packet queue, whose
        body is in register-file macros, and expanded at the queue output.
        Units are laid out one by one, those past 40,000 cells at the reduced
-       configuration. The clock is still missed (known issues, section 1.3)
+       configuration. The clock is missed (Known Issues, section 1.3)
      - ``make synth-gz_uopc``, ``make pnr-NAME``, ``make equiv-NAME``
 
 8 Review of the Revised Plan after the Micro-op Cache Rework
@@ -619,11 +616,11 @@ listed in the following table.
 9 Code Review after the Replay, Cut and Page-Crossing Changes
 ==============================================================
 
-The make ci run of the build after the replay, cut, page-crossing and layout
-changes was read, with every throughput log and cycle account, the known-issues
-list, the taint ratio script, the fill buffer's user tracking, the return
-stack's repair and clear, the merge stage's intake and cut and the micro-op
-cache column checks. The findings are listed in the following table.
+The ``make ci`` run of that build was read, with every throughput log and
+cycle account, the known-issues list, the taint ratio script, the fill
+buffer's user tracking, the return stack's repair and clear, the merge
+stage's intake and cut and the micro-op cache column checks. The findings
+are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -635,15 +632,14 @@ cache column checks. The findings are listed in the following table.
      - Fix
      - Covering test or run
    * - CR-19
-     - The throughput window opened after pass four, while the blocks of a
-       full FTQ, about ceil(24 / L) passes, are still served by decode, so a
-       two-block kernel was measured over its warm-up
+     - A throughput window that opens after pass four measures a two-block
+       kernel over its warm-up, because the blocks of a full FTQ, about
+       ceil(24 / L) passes, are served by decode
      - medium
      - The figure is taken from pass ceil(24 / L) + 4 over at least 32
        passes, and the program generator runs each kernel long enough. Every
        kernel of a ``+figure=uopc_ipc`` run must also run a whole pass from
-       the micro-op cache by that pass and stay on the cache path. The 7.2
-       target is unchanged.
+       the micro-op cache by that pass and stay on the cache path
      - every ``top_uopc_ipc_*`` test
    * - CR-20
      - Some kernels never run a whole pass from the micro-op cache and write
@@ -654,21 +650,21 @@ cache column checks. The findings are listed in the following table.
        stale index could count as young and drop the line that the lanes
        of a kill cycle open. A restart inside a pushed line trims it to the
        micro-ops it keeps. Blocks read from the fill buffer or a refill are
-       built (CR-22). A lookup that missed no longer clears the end of its
-       block for the sequence check. s170_a44 and s220_a08 still leave the
-       cache path at a run of blocks that each fall through from a crossing
-       instruction (known issues, section 1.3)
+       built (CR-22). A lookup that misses does not clear the end of its
+       block for the sequence check. s170_a44 and s220_a08 leave the cache
+       path at a run of blocks that each fall through from a crossing
+       instruction (Known Issues, section 1.3)
      - ``top_uopc_ipc_hot_1``, ``top_uopc_ipc_hot_3``,
        ``top_uopc_ipc_rvc_1``, every ``top_uopc_ipc_*`` test
    * - CR-21
-     - The cycle account filed cycles with nothing to deliver under one
-       cause, and the kernel miss count underflowed at the window edges
+     - The cycle account files cycles with nothing to deliver under one
+       cause, and the kernel miss count underflows at the window edges
      - medium
      - The account splits the cause into an empty FTQ (with the P0 event
        behind it), a stalled F0 (with what stalled it), a packet still in the
-       queue and a short packet at a block end. A miss is now counted when a
-       block leaves F2 without a cache packet, so no count can underflow. The sources are open in the design
-       (Known Issues, section 1.3).
+       queue and a short packet at a block end. A miss is counted when a
+       block leaves F2 without a cache packet, so no count can underflow.
+       The sources are open in the design (Known Issues, section 1.3)
      - ``top_uopc_ipc_fused_1``, ``top_uopc_ipc_fused_2`` and the other
        throughput tests
    * - CR-22
@@ -684,9 +680,9 @@ cache column checks. The findings are listed in the following table.
        top-level test
    * - CR-23
      - The clear of a domain switch acts in the cycle of the first redirect
-       after it, and a repair from a checkpoint taken before the switch can
-       bring back the old count, so a tenant can return to an address pushed
-       by another
+       after it, and a repair from a checkpoint taken before the switch
+       brings back the old count, so a tenant can return to an address
+       pushed by another
      - high
      - Every checkpoint carries the clear epoch of gz_ras, and a repair from
        an older epoch restores an empty stack before it applies its action
@@ -701,16 +697,16 @@ cache column checks. The findings are listed in the following table.
        no user committed since its request and a line written into the fill
        buffer with no live or committed user
      - high
-     - The testbench was at fault. It counted its blocks in flight as the
-       distance from the head to the next index, which reads as zero when 16
-       blocks fill a 16-entry FTQ, so it gave a new block the index of the
-       live head block. The full-buffer step of ``ifetch_deferred_fill`` also
-       kept 20 blocks behind a held head. The testbench now never allocates
-       an entry that the head has not passed and fails when a block arrives
-       for such an entry, and the full-buffer step uses 10 blocks of two
-       lines each where the FTQ cannot hold 20. The fill buffer was not
-       changed. The failures need two live blocks on one index, which the FTQ
-       never presents at any size
+     - A fault of the testbench, which counted its blocks in flight as the
+       distance from the head to the next index. That distance reads as zero
+       when 16 blocks fill a 16-entry FTQ, so a new block took the index of
+       the live head block, and the full-buffer step of
+       ``ifetch_deferred_fill`` kept 20 blocks behind a held head. The
+       testbench allocates only entries that the head has passed and fails
+       when a block arrives for any other, and the full-buffer step uses 10
+       blocks of two lines each where the FTQ cannot hold 20. The failures
+       need two live blocks on one index, which the FTQ never presents at any
+       size, so the fill buffer needs no change
      - every ``ifetch_*_ftq16`` test, with the unchanged ``ifetch_*`` tests
        at 24 entries
    * - CR-25
@@ -790,9 +786,9 @@ cache column checks. The findings are listed in the following table.
    * - CR-29
      - The force-taint flag runs through fetch, align, decode and the join
        though nothing reads it. The fetch queue's dead-window and
-       ``carry_only`` logic and the aligner's stale-slot handling are no
-       longer reached. The head lap is tracked in four units and the cut
-       compare written twice
+       ``carry_only`` logic and the aligner's stale-slot handling are never
+       reached. The head lap is tracked in four units and the cut compare
+       written twice
      - low
      - The flag and the unreached logic are removed. The lap of the head is
        kept in gz_ftq and sent to the other units as ``ftq_head_lap``, and
@@ -815,9 +811,8 @@ cache column checks. The findings are listed in the following table.
        source by a one-hot order head and its lane flags by drop pattern, the
        packet queue lets its pop select last, and the steering unit writes
        the held block's end a cycle late. The history flag copies are joined
-       by synthesis. gz_uopc (kill into the tag read enable), gz_nextpc (one
-       seed), gz_merge, gz_dec and gz_ifu (return stack link, and F1 checks
-       before the last change) still miss (known issues, section 1.3)
+       by synthesis. The units and paths that miss are listed in Known
+       Issues, section 1.3
      - ``make synth-gz_ifu``, ``make synth-gz_btb``,
        ``make synth-gz_uopc``, ``make synth-spread-gz_nextpc``,
        ``make synth-spread-gz_merge``, ``btb_ind_4``, ``uopc_random_s1``,
@@ -879,7 +874,7 @@ listed in the following table.
      - ``top_tage_region_pair``, ``top_tage_region_pair_fast``,
        ``tage_region_10``, ``tage_region_reset_11``
    * - R5-5
-     - A kernel with a bound below 7.2 was held to nothing
+     - A kernel with a bound below 7.2 is held to nothing
      - medium
      - Every such kernel of a ``+figure=uopc_ipc`` run must reach 95 per
        cent of its bound, and the cycle account names the cause of every
@@ -889,10 +884,10 @@ listed in the following table.
 11 Code Review after the Lap and Cut Changes
 ============================================
 
-The interface was read against the RTL of the lap and cut changes with legal
-input sequences of the back end, the code and the address spaces, and the
-sign-off runs were read against the requirements. The findings are listed in
-the following table.
+The interface was read against the RTL with legal input sequences of the
+back end, the code and the address spaces, and the sign-off runs were read
+against the requirements. The findings are listed in the following
+table.
 
 .. list-table::
    :header-rows: 1
@@ -905,10 +900,10 @@ the following table.
      - Covering test or run
    * - CR-31
      - A trap at a younger micro-op, then an interrupt at an older one, from
-       U into M with ``TAINT_TRAP_ARGS`` set. The restart reported the fetch
-       privilege, which the first trap had already raised, as the old
-       privilege, so the handler's argument registers were not tainted and
-       a load through them got no fence
+       U into M with ``TAINT_TRAP_ARGS`` set. A restart that reports the
+       fetch privilege, which the first trap has already raised, as the old
+       privilege leaves the handler's argument registers untainted, and a
+       load through them gets no fence
      - high
      - The old privilege of a restart is that of the FTQ entry at its
        position. A surviving interrupt, which is taken after its micro-op,
@@ -920,20 +915,20 @@ the following table.
        ``_2``
    * - CR-32
      - An indirect jump resolved as a mispredict and then removed by an
-       interrupt with ``survive`` 0 trained the indirect predictor, and a
-       conditional in the same place trained TAGE, so a target that no
-       committed jump reached was predicted
+       interrupt with ``survive`` 0 trains the indirect predictor, and a
+       conditional in the same place trains TAGE, so a target that no
+       committed jump reached is predicted
      - high
      - A record or conditional slot at the end offset of a block that a
        redirect without ``survive`` cut trains no predictor. Records before
-       the end offset, and the end of a block whose redirect survived, train
-       as before
+       the end offset, and the end of a block whose redirect survived,
+       train
      - ``nextpc_trap_flip``, ``top_removed_jump_1``, ``_2``, ``_3``
    * - CR-33
      - A rewind to a block that the micro-op cache delivered, while a
        younger decode-path block leaves the first half of a 32-bit
-       instruction at the aligner, kept that half as the carry, and the
-       refetched block was decoded from it, so an instruction was lost and
+       instruction at the aligner, keeps that half as the carry, and the
+       refetched block is decoded from it, so an instruction is lost and
        another made up on the correct path
      - high
      - At a partial kill that names a block the aligner has no record of,
@@ -943,12 +938,13 @@ the following table.
      - ``align_skip_kill_carry``, ``align_skip_kill_carry_mid``,
        ``align_skip_random``, ``align_skip_random_stall``,
        ``align_skip_fault_stop_kill``, ``align_skip_cut``. No top-level
-       program was found that reaches the sequence (47 runs were tried)
+       test reaches the sequence (Known Issues, section 1.4, aligner carry
+       at the top level)
    * - CR-34
      - After ``fence.i`` or a ``satp`` change a BTB entry can name any
        offset. A taken end at the first halfword of a block that completes
-       an instruction begun in the block before hung the merge stage, and a
-       not-taken end at a 2-byte branch that the BTB calls 4 bytes long lost
+       an instruction begun in the block before hangs the merge stage, and a
+       not-taken end at a 2-byte branch that the BTB calls 4 bytes long loses
        the instruction after it
      - high
      - The aligner and the micro-op cache check every predicted block end
@@ -967,38 +963,37 @@ the following table.
        ``top_stale_end_spaces_1``, ``_2``
    * - CR-35
      - A predicted jump to an ``lpad`` two bytes past a 4-byte boundary
-       passed the landing-pad check, although Zicfilp requires the landing
+       passes the landing-pad check, although Zicfilp requires the landing
        pad on a 4-byte boundary
      - high
      - The guard's check takes a landing pad only where bits 1:0 of its
        ``pc`` are clear
-     - ``guard_lpad`` (and the random guard tests, which now require a
+     - ``guard_lpad`` (and the random guard tests, which require a
        misaligned landing pad to be held), ``top_lpad_misaligned_1``,
        ``_2``
    * - CR-36
-     - Blocks committed before a flushing domain switch reached the FTQ
-       head after the flush and wrote BTB entries of the old domain, so the
-       flush did not leave the BTB empty of them (``top_pred_domain_switch``
-       in the coverage build)
+     - Blocks committed before a flushing domain switch reach the FTQ head
+       after the flush and write BTB entries of the old domain, so the flush
+       does not leave the BTB empty of them (``top_pred_domain_switch`` in
+       the coverage build)
      - high
      - A block whose domain is no longer current writes no BTB, indirect or
        micro-BTB entry. A write that already waits for its port is kept
        across a switch and withdrawn only in a flush cycle
      - ``nextpc_switch_train``, ``nextpc_switch_train_keep``,
-       ``top_pred_domain_switch`` (now required in ``make test`` and in
-       ``make coverage``)
+       ``top_pred_domain_switch`` (also in ``make coverage``)
    * - CR-37
-     - The sign-off runs were weaker than required: ``rst_ni`` was a false
-       path, each unit port had 40 % of the period outside, so a path
-       between two units could take 120 % of it with both units meeting,
-       setup failed only at WC, and the unit proofs were of older RTL
+     - Sign-off runs in which ``rst_ni`` is a false path, each unit port has
+       40 % of the period outside, so that a path between two units can take
+       120 % of it with both units meeting, setup fails only at WC, and the
+       unit proofs are of older RTL, are weaker than required
      - high
      - ``rst_ni`` keeps the port delays of every input, so recovery,
        removal and the paths on which it is data are timed in every layout.
        ``make timing-gz_ifu`` times the whole netlist at WC and BC, setup
        and hold, which covers the paths between units before layout. A
        negative setup or hold slack at any corner fails a layout. Every unit
-       is laid out and proved on the RTL with these changes
+       is laid out and proved on the RTL that holds these changes
      - ``make pnr-NAME``, ``make timing-gz_ifu``, ``make equiv-NAME``
        (Implementation, sections 5 to 7)
 
@@ -1007,7 +1002,7 @@ the following table.
 
 The random tests of the unit benches and the top level were run at seeds
 other than their registered ones (Known Issues, section 1.4). The design
-faults these runs found are listed in the following table with their fixes.
+faults shown there are listed in the following table with their fixes.
 
 .. list-table::
    :header-rows: 1
@@ -1020,29 +1015,29 @@ faults these runs found are listed in the following table with their fixes.
      - Covering test or run
    * - SW-1
      - Two flushes in consecutive cycles, the second for an older position
-       (Interface Specification, section 5.5). The build stage of the
-       micro-op cache kept its open line at the second flush but cleared
-       the line's pending cut, so a line of a squashed block was written
-       when a new block took the same FTQ index
+       (Interface Specification, section 5.5). A build stage that keeps its
+       open line at the second flush but clears the line's pending cut
+       writes a line of a squashed block when a new block takes the same FTQ
+       index
      - high
      - Every flush marks the open line for a cut, so the line is cut at the
        second restart as at the first
      - ``uopc_truncate_4``, ``uopc_dr3_remap_4``, ``_12``, ``_18``
    * - SW-2
-     - Wrong-path resolutions of a block that came before its mispredicted
-       resolution took all three outcome records of its FTQ entry, so the
-       record that ends the block and its BTB write were dropped, and the
-       BTB never learned the block's first conditional
+     - Wrong-path resolutions of a block that come before its mispredicted
+       resolution take all three outcome records of its FTQ entry, so the
+       record that ends the block and its BTB write are dropped, and the
+       BTB never learns the block's first conditional
      - medium
      - A mispredicted resolution first frees the records of its entry at
        higher offsets, which can only be on the wrong path
      - ``top_probe_block_end_11``, ``nextpc_soak_seed1``
    * - SW-3
-     - A tagged TAGE entry made while its block held one conditional kept a
-       weak not-taken placeholder for its second slot. Once the BTB learned
-       an earlier conditional, the constant branch moved to that slot and
-       was predicted by the placeholder, and entries allocated from it
-       copied it
+     - A tagged TAGE entry made while its block holds one conditional keeps
+       a weak not-taken placeholder for its second slot. Once the BTB learns
+       an earlier conditional, the constant branch moves to that slot and is
+       predicted by the placeholder, and entries allocated from it copy
+       it
      - medium
      - A new entry gives a second slot without an outcome the direction of
        that branch's base counter unless the provider's counter is strong,
@@ -1052,11 +1047,68 @@ faults these runs found are listed in the following table with their fixes.
    * - SW-4
      - With the FTQ head held on a block until the back end receives a
        younger micro-op (Interface Specification, section 5.4), a decoded
-       copy of the lap before, still lagging at the same FTQ index, ended
-       after the merge stage had marked the new block's copy for dropping
-       and cleared that mark, so the new block's micro-ops were delivered
+       copy of the lap before, still lagging at the same FTQ index, ends
+       after the merge stage has marked the new block's copy for dropping
+       and clears that mark, so the new block's micro-ops are delivered
        twice
      - high
      - The mark is cleared only by a dropped copy of the lap it was set for
      - ``uopc_page_cross_14`` (with the back-end rule of section 5.4 in the
        micro-op cache bench)
+
+13 Faults of the Snoop Rule and of Correction Training
+======================================================
+
+The faults below break the snoop rule of the Interface Specification,
+section 9.2, and the BTB training of a decode correction. They are listed in
+the following table with their fixes and the rule each fix keeps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - ST-1
+     - A hot loop runs from the micro-op cache, a store changes one of its
+       instructions, and the snoop of that line is accepted in the cycle in
+       which fetch accepts the loop's block again. Fetch reads the old line,
+       which section 9.2 allows, and its micro-ops go to the micro-op cache
+       build. The block's stale mark, set by every snoop and every drop of
+       the whole I-cache, is cleared by the fetch acceptance on the same
+       edge, so the snoop is lost and the old micro-ops are built. Later
+       passes deliver the new instruction from decode, and then the micro-op
+       cache delivers the old one
+     - high
+     - The fetch acceptance of a block sets its stale mark when a snoop or a
+       drop of the whole I-cache (``fence.i``, ``sfence.vma``) comes in the
+       same cycle, so the block is not built. The fix keeps the rule of
+       section 9.2 that old data of a snooped line is never installed and
+       never delivered after the line's new data, and the program order of
+       correct-path micro-ops (Interface Specification, section 4.1)
+     - ``uopc_snoop_accept``, ``uopc_drop_accept``,
+       ``top_snoop_accept_1``
+   * - ST-2
+     - A stale BTB entry names a taken end in the second half of a new
+       32-bit ``bne``. The decode correction at the ``bne`` (kind
+       ``CfiCond``, next PC the fall-through) trains the BTB with a
+       conditional whose target is its own fall-through. A taken resolution
+       of the ``bne`` writes no BTB entry, because a conditional slot of the
+       prediction lies at the block end, so the branch is mispredicted on
+       every taken pass
+     - medium
+     - A correction at a conditional writes no entry with the fall-through,
+       and removes the BTB entry that named the stale end when that end lies
+       in the corrected instruction. A correction that falls through with no
+       branch removes the entry at the named end as well, or at its own
+       position when the BTB named no end in it. A taken resolution of a
+       conditional that the BTB predicted taken at the block end, which is
+       mispredicted only by its target, writes the entry again with the
+       resolved target. The fix keeps the rule that the BTB entry of a
+       conditional branch holds its taken target or is absent
+       (Gazipur-IFU Microarchitecture, gz_nextpc, section 3.7)
+     - the training tests of the gz_nextpc bench,
+       ``top_btb_cond_target_1``, ``_2``
