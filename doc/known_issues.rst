@@ -5,10 +5,10 @@ Gazipur-IFU Known Issues
 1 List
 ======
 
-Failing tests, missed targets, features not yet built and weaknesses found by
-review, by probes or by reasoning are listed in the following tables, a line
-and a reason each. A test listed here still runs in ``make test`` and is
-reported as a known issue (``dv/known_failing.list``).
+Failing tests, missed targets, features not built and weaknesses shown by
+review, probes or reasoning are listed in the following tables, a line and a
+reason each. A test listed here runs in ``make test`` and is reported as a
+known issue (``dv/known_failing.list``).
 
 1.1 Failing tests
 -----------------
@@ -34,7 +34,7 @@ The tests below fail and stay in the suite.
        cache, for the cause of section 1.3, and s127_a16 runs it in pass 10
        against 7. In ``top_uopc_slow_hotloop_1``, s176_a52 runs it in pass 8
        against 6, and s256_a20 leaves the cache path in 17 later passes.
-       The cause of the late passes and of the departures was not found
+       The cause of the late passes and of the departures is not known
    * - ``top_uopc_r3_4_inner_flip``
      - after its inner branch turns, the kernel leaves the micro-op cache
        path for 11 passes against 8. Its first block's line is rebuilt and
@@ -55,7 +55,7 @@ The tests below fail and stay in the suite.
        its link in the entry below the restored top
    * - ``top_lap_passed_correction``
      - the case is not reached. No aligner correction names a block that
-       the FTQ head has passed, and gz_align now drops such a correction
+       the FTQ head has passed, and gz_align drops such a correction
        before the port that the cover point reads (section 1.4, correction
        from a passed copy)
    * - ``top_weak_corr_pair_2``
@@ -77,13 +77,14 @@ The features below are specified but not built.
    * - Feature
      - Effect
    * - Equivalence of the whole design
-     - ``make equiv-gz_ifu`` gave no answer within 1,800 s on an earlier
-       build, because the synthesis stages do not declare the macros and
-       guide no proof, and was not run again. The whole design is laid out by
-       its units, so there is no routed netlist of gz_ifu, and the units are
-       proved one by one at their layout sizes (Implementation, section 7)
+     - ``make equiv-gz_ifu`` is not run on the final RTL. On a build before
+       it the check gave no answer within 1,800 s, because the synthesis
+       stages do not declare the macros and guide no proof. The whole design
+       is laid out by its units, so there is no routed netlist of gz_ifu,
+       and the units are proved one by one at their layout sizes
+       (Implementation, section 7)
    * - Next-line prefetch across a page
-     - next-line prefetch never crosses a 4 KiB page, although F0 now
+     - next-line prefetch never crosses a 4 KiB page, although F0
        translates the next page for the micro-op cache's hit check
 
 1.3 Targets and checks
@@ -167,13 +168,13 @@ The items below are measured or run, and miss or are only partly done.
        the machine's memory in placement on an earlier build (-1,171.0 ps
        setup at WC there, after placement with ideal clocks)
    * - Cover points of the prediction probe bench
-     - ``block_end_checked``, ``ret_empty_first_block`` and
-       ``ret_empty_queued`` are reached by ``make test`` on the bench of
+     - ``block_end_checked`` is reached by ``make test`` on the bench of
        ``dv/top/tb_gz_ifu_pred.f``, which ``make coverage`` does not build,
-       so they are waived in ``dv/coverage/cover_waivers.txt``
+       so it is waived in ``dv/coverage/cover_waivers.txt`` (Top-Level
+       Verification, section 12.1)
 
-The kernels of the throughput tests that miss their target on this build
-are listed in the following table. Every figure was measured by ``make
+The kernels of the throughput tests that miss their target are listed in
+the following table. Every figure was measured by ``make
 test-NAME`` on the named test, with the pass of the first whole pass from the
 micro-op cache and the cause that the cycle account and the traces give. No
 kernel but s170_a44 and s220_a08 misses in the cache in its window.
@@ -238,14 +239,14 @@ The kernels with a bound below 7.2 that miss 95 per cent of it do so by
 short packets at line ends and packets still in the lookup: s024_a56 of
 ``top_uopc_ipc_fused_1`` gives 5.44 against 6.17 (bound 6.50, 59 and 44 of
 277 cycles), and s032_a56 of ``top_uopc_ipc_fused_2`` gives 5.62 against
-6.08 (bound 6.40, 86 and 29 of 245 cycles). The figures of this table are
-from ``make test`` on the current build.
+6.08 (bound 6.40, 86 and 29 of 245 cycles), both measured by ``make
+test-NAME`` on the named test.
 
 1.4 Weaknesses
 --------------
 
-The weaknesses below were found by probes or by reasoning and are not
-mended.
+The weaknesses below are open. Each is shown by a probe or by
+reasoning.
 
 .. list-table::
    :header-rows: 1
@@ -336,9 +337,10 @@ mended.
        their registered ones: gz_align, gz_uopc, gz_nextpc, gz_btb and
        gz_guard on seeds 2 to 20, gz_ifetch and gz_tage on 2 to 12, gz_taint,
        gz_dec, gz_uq and gz_guard on 2 to 60 with 26 knob mixes, and gz_btb,
-       gz_nextpc and the RAM wrappers on 21 to 50. Every failed check was
-       decided and its cause mended, in the design or in the bench, with
-       the failing seed registered where the design was at fault. Many runs
+       gz_nextpc and the RAM wrappers on 21 to 50. Every check that failed
+       there has its cause fixed, in the design (Design Review, section 12)
+       or in the bench, and the failing seed is registered where the design
+       was at fault. Many runs
        miss only the minimum event counts of their test: ``nextpc_cut_collide``
        meets them at 5 of 30 seeds, ``nextpc_rewind`` at 17, the nextpc soak
        tests at 19, ``uopc_page_cross`` fails them at 17 of 24 seeds, and
@@ -357,10 +359,11 @@ mended.
      - 1,708 top-level runs at seeds 21 to 40 (seed 21 of 91 tests, seeds 22
        to 40 of 45 random-program and random-timing tests, and 722 runs of
        the kill, replay, policy, lap, micro-op cache and prediction tests on
-       the final RTL) found no failed check besides the L2 model's failing
-       line, whose beats the model redrew for each response and which is now
-       mended in the bench. The runs that fail miss only the cover points
-       named in the rows below
+       the final RTL) found no failed check of the design. One failed check
+       was a fault of the L2 model, which drew the beats of its failing line
+       anew for each response, and the model keeps them (row on L2 error
+       beats below). The runs that fail miss only the cover points named in
+       the rows below
    * - L2 error beats in the back-end model
      - the model keeps every beat of a line that ever came back with an
        error and accepts an access fault on any of them, so a fault on a
@@ -426,7 +429,7 @@ mended.
      - each entry keeps three outcome records. A mispredicted resolution
        frees the records of its entry at higher offsets, which can only be
        wrong-path, before it takes one, but correct-path records beyond three
-       are still dropped, so a block can train a second conditional without
+       are dropped, so a block can train a second conditional without
        the outcome of the first. The formal FTQ proofs run with that trim
        off, so the trim is checked by simulation only
    * - Weak second-slot placeholder of a tagged entry
@@ -447,8 +450,7 @@ mended.
        section 6)
    * - Micro-op cache line identity cost
      - the already-valid check compares the whole tag, which keeps about
-       21,500 more flip-flops in gz_uopc_store than the 8-bit fold it
-       replaces
+       21,500 more flip-flops in gz_uopc_store than an 8-bit fold would
    * - Runs of crossing blocks
      - a block that falls through from a crossing instruction is held until a
        block behind it hits without crossing; when a run of such blocks fills
@@ -487,9 +489,8 @@ mended.
        and by 919 ps on gz_ifu. ``make synth-spread-gz_merge`` on the merged
        design gives -12.1, -160.9 and -8.1 ps over seeds 0 to 2, so gz_merge
        misses by more than its seed-0 figure. An edit elsewhere moves the
-       worst slack as much as a seed: an edit
-       of the history update alone moved the restart read ahead of gz_nextpc
-       from -10.2 to -55.3 ps
+       worst slack as much as a seed: an edit of the history update alone
+       moved the restart read ahead of gz_nextpc by 45.1 ps
    * - Taint checkpoint proof
      - the full-size bounded proof reaches depth 8; the unbounded proof runs
        at 2 registers and 2 offsets. The proof's FTQ holds at most 3 of its
