@@ -678,15 +678,15 @@ starts within a few cycles of the branch reaching the back end.
 ``top_fill_compare`` runs the same program with and without the late
 resolution, and the forced run may install no line that the other does not.
 
-The tests of ``dv/top/tests_weak.mk`` check weaknesses that were first found
-by reasoning. They run the bench of ``dv/top/tb_gz_ifu_weak.f``, which adds a
+The tests of ``dv/top/tests_weak.mk`` check weaknesses shown by
+reasoning. They run the bench of ``dv/top/tb_gz_ifu_weak.f``, which adds a
 probe on the correction ports of gz_nextpc, and their checks live in
 ``dv/top/gz_tb_weak_pkg.sv``. A return check runs one return stack per
 privilege over the reference trace and requires every return predicted taken,
 whose stack holds its real target, to be predicted to that link (``pc`` plus
 the call's length). A split check requires a fused pair inside one line, at
 which no branch was ever seen, to arrive as one micro-op. The tests are
-listed in the following table. Those that still fail are listed in
+listed in the following table. Those that fail are listed in
 ``dv/known_failing.list``.
 
 .. list-table::
@@ -1282,12 +1282,9 @@ The covers ``cut_with_rewind``, ``cut_with_correction`` and
 ``cut_with_redirect`` also count a block that P2 finds ending at a return
 on an empty stack, because a cut beaten by a redirect is never published.
 Such a block may be overridden rather than cut, so the cut tests require
-``cut_published``, a cycle with ``cut_o`` valid, as well.
-Copies are named by FTQ index and PC against the last blocks that fetch
-took at that index, since the lap bit of a window has no meaning at the
-ports. The cut covers count both the published cut and P2 finding a return
-on an empty stack, because a cut that meets a redirect may never be
-published.
+``cut_published``, a cycle with ``cut_o`` valid, as well. Copies are named
+by FTQ index and PC against the last blocks that fetch took at that index,
+since the lap bit of a window has no meaning at the ports.
 
 5.6 Stale code and landing-pad alignment
 ----------------------------------------
@@ -1474,101 +1471,81 @@ next-to-last pass, whose successor holds the exit mispredict, over the
 cycles between the first and the last of them.
 Each kernel is printed with its bound (section 5.1), ``uopc_ipc_min`` is the
 smallest figure of a program, and ``uopc_ipc_min_held`` the smallest of the
-kernels whose bound reaches 7.2. The values in the following table were
-measured with ``make test`` on the design as integrated when this plan was
-written.
+kernels whose bound reaches 7.2. The figures and their targets are listed
+in the following table. The measured values are given in the README,
+section Measured results, and every kernel that misses its target is listed
+in the Known Issues, section 1.3.
 
 .. list-table::
    :header-rows: 1
-   :widths: 32 14 14 40
+   :widths: 40 16 44
 
    * - Figure
      - Target
-     - Measured
      - Test
    * - ``legacy_ipc``
      - 3.5
-     - 4.00
      - ``top_legacy_ipc``
    * - ``mispredict_latency_decode``
-     - 12
      - 12
      - ``top_mispredict_latency``
    * - ``mispredict_latency_uopc``
      - 8
-     - 8
      - ``top_uopc_mispredict_latency``
    * - ``uopc_ipc_min_held``
      - 7.2
-     - 5.71, 2.73
      - ``top_uopc_ipc_hot_1``, ``_hot_3``
    * - ``uopc_ipc_min_held``
      - 7.2
-     - 7.95, 6.17, 6.92, 7.73
      - ``top_uopc_ipc_wide_1``, ``_wide_2``, ``_rvc_1``, ``_rvc_2``
    * - ``uopc_ipc_min_held``
      - 7.2
-     - 6.80, 6.88
      - ``top_uopc_ipc_fused_1``, ``_fused_2``
    * - ``uopc_ipc_NAME`` of a kernel with a bound below 7.2
      - 95% of the bound
-     - 4.85 of 6.50, 5.04 of 6.75, 5.31 of 6.40
      - ``top_uopc_ipc_fused_1`` (s024_a56), ``_fused_2`` (s024_a60,
        s032_a56)
    * - ``uopc_reach_NAME``
      - ceil(24 / L) + 4
-     - 0 to 1 of 16 kernels reached
      - ``top_uopc_slow_*`` (each program)
    * - ``mispredict_latency_uopc``
      - 8
-     - 8 (93 restarts, 89 with cache writes)
      - ``top_uopc_r3_2_pending_writes``
    * - ``mispredict_latency_decode``, ``_uopc``
      - 12, 8
-     - 13 (69 of 271 restarts), no restart from the cache
      - ``top_pred_r3_5_empty_switch``
    * - ``mispredict_latency_decode``, ``_uopc``
      - 12, 8
-     - 13 (4 of 61 restarts), 8 (224 restarts)
      - ``top_pred_r3_5_empty_switch_8``
    * - ``link_ret_mispredicts``
      - 0
-     - 314, 5, 93, 38, 0
      - ``top_len_rvc_calls``, ``_fused_calls``, ``_backend_calls``,
        ``_fused6_call``, ``_corr_calls``
    * - ``empty_ret_checked`` less the failed ones
      - all
-     - 909 of 909 held
      - ``top_empty_ret_restarts``
    * - ``cond_constant_mispredicts``
      - 0
-     - 0 of 616 checked
      - ``top_cond_dense``
    * - ``taint_ratio_straight_line``
      - within 3%
-     - 1.0000
      - ``top_taint_ratio_straight_line``
    * - ``taint_ratio_taint_loop``
      - within 3%
-     - 1.0000
      - ``top_taint_ratio_taint_loop``
    * - ``taint_ratio_PROGRAM_min``, ``_max``
      - within 3%
-     - 1.0000, 1.0000 for each of the eight throughput programs
      - ``top_taint_ratio_hotloop_1`` and the seven other
        ``top_taint_ratio_*`` tests of the throughput programs
 
 The kernels of ``top_uopc_ipc_fused_1`` (``s024_a56``, 6.50) and
 ``top_uopc_ipc_fused_2`` (``s024_a60``, 6.75, and ``s032_a56``, 6.40) have
-bounds below 7.2 and are held to 95 per cent of them. The throughput figures
-of this table were measured with the single tests named, with the window
-of section 7. The prediction accuracy of the
-branch-dense kernels (``top_pred_rand_*``,
+bounds below 7.2 and are held to 95 per cent of them. The prediction
+accuracy of the branch-dense kernels (``top_pred_rand_*``,
 ``cond_mispredict_rate``, ``ind_mispredict_rate``, ``ret_mispredict_rate``)
 and the FTQ-full stall cycles (``top_uopc_ftq_full_stall``) are printed as
 figures without a target, as is the conditional accuracy of ``top_cond_dense``
-by place in the line (``cond_mispredict_rate_slotN``). The misses are
-explained in the known-issues list.
+by place in the line (``cond_mispredict_rate_slotN``).
 
 8 Open Failures
 ===============
@@ -1639,7 +1616,7 @@ jobs are listed in the following table.
 A full-size unbounded run stopped at its time limit without a result and is
 not a job. The same properties run as concurrent assertions in the
 ``taint_props_*`` tests of ``make test``. The handshake properties of
-``nextpc_prove`` have no simulation counterpart yet.
+``nextpc_prove`` have no simulation counterpart.
 
 ``make formal`` runs in ``make ci`` and fails it on any job that does not end
 as its table says, which includes a time-out and an undecided proof. The jobs
@@ -1669,10 +1646,10 @@ long as ``taint_prove_small``.
 
 Every case of the Design Review has a covering test, named in its table.
 
-11 Not Covered Yet
-==================
+11 Not Covered
+==============
 
-The following are not checked by the top-level tests yet:
+The following are not checked by the top-level tests:
 
 - selective ``sfence.vma`` by ASID, because the trace holds no register
   values, so operands are sent only where a knob names them;
@@ -1748,14 +1725,10 @@ The waived points other than those of the cases that no program reaches
 
    "``lpad_fetch_fault``", "no program reaches it (section 11)"
    "``watched_line_requested``", "only ``top_fill_wrong_path`` sets ``watch_line``, and its testbench is not built for coverage"
-   "``correction_pair_older_second``", "counted by the probe of ``tb_gz_ifu_weak.f``, which is not built for coverage, and not reached by ``top_weak_corr_pair_1`` (known issue)"
    "``ret_after_rvc_call``, ``ret_after_repair_checked``", "need ``ret_check``, which only the known-issue tests ``top_weak_rvc_return`` and ``top_weak_ras_repair`` set, on a testbench not built for coverage"
    "``wrong_path_over_fill_buffer``", "reached in the simulator by ``top_gadget_serial`` and ``top_fill_wrong_path``; the Verilator runs of the gadget tests draw other random timing and miss it, and the fill testbench is not built for coverage"
    "``block_end_checked``", "checked by ``top_pred_dr6_second_not_taken`` and the stale-end tests of section 5.6 on the prediction probe bench, which is not built for coverage"
    "``ret_empty_cold``", "every return on an empty stack is held and delivered predicted taken to its own address, so no program delivers one cold"
-   "``flushed_no_foreign``", "hit only by ``top_pred_domain_switch``; the waiver was made while that test failed in the coverage build (section 12.3)"
-   "``trap_older_after_younger``, ``trap_order_handler_checked``", "need ``+trap_order``, which only the trap-order tests of section 5.7 set, and these are not in the coverage list"
-   "``jump_removed_by_trap``, ``jump_after_removal_checked``, ``removal_handler_matched``", "need ``+removed_jump``, which only the removed-jump tests of section 5.7 set, and these are not in the coverage list"
 
 The probes of ``dv/top/tb_gz_ifu_weak.f`` and ``dv/top/tb_gz_ifu_fill.f``
 are not built for coverage, so ``icache_install``,
@@ -1776,10 +1749,9 @@ Two kinds of points cannot count. The functions that size the macros from
 parameters are evaluated at elaboration only. Verilator 5.052 places the
 counter of an arm that ends in ``return`` after the return and drops it as
 dead code, so such an arm reads zero even when it runs, and so does the body
-of a function that is a single ``return``. The points of this kind were found
-in the models that Verilator 5.052 builds of the 13 coverage benches, as the
-points that no model increments, and each is named by its own rule: 22
-rules over 30 points of gz_align_pick, gz_align_pkg, gz_dec_fuse, gz_guard,
+of a function that is a single ``return``. The points of this kind are those
+that no model of the 13 coverage benches built by Verilator 5.052
+increments, and each is named by its own rule: 22 rules over 30 points of gz_align_pick, gz_align_pkg, gz_dec_fuse, gz_guard,
 gz_nextpc_pkg, gz_pkg, gz_ras, gz_tage, gz_tage_hist, gz_uopc_build and
 gz_uopc_pkg. None of the rules matches a point that any of these models
 increments. The other arm of each such test and every other line that holds
@@ -1815,7 +1787,7 @@ a full FTQ's youngest entry is reached at seed 1 in both, which is why
 -------------
 
 ``make ci`` first builds the test programs, which coverage and the tests
-both read. It then runs coverage in one lane and lint with elaboration, the
+both read. It then runs coverage in a first lane and lint with elaboration, the
 mutants, ``make formal`` and the tests one after another in a second lane,
 both under the jobs of the calling make. Each part writes its output to
 ``build/ci/PART.log``, and the logs are printed once both lanes are done,
@@ -1823,52 +1795,35 @@ each with its wall time and exit code, the tests last, so that their count
 closes the output. Every part runs even if another one fails, and any
 failing part fails the target. No test, proof or cover point is left out.
 
-The times measured before this change are listed in the following table.
+The wall times of ``.ci/run`` on a clean clone with an empty home folder,
+on the final RTL, are listed in the following table. The whole run took
+17 min 33 s.
 
 .. csv-table::
-   :header: Part, Wall time, Conditions
-   :widths: 24, 16, 60
+   :header: Part, Lane, Wall time (s)
+   :widths: 40, 30, 30
 
-   "``make formal``", "11 min 33 s", "jobs one at a time"
-   "``make formal``", "17 min 22 s", "two jobs at a time, clean copy, empty environment"
-   "``make coverage``", "23 min 13 s", "``JOBS=2``, ``COV_JOBS=6``, 78 tests, every bench rebuilt; the top-level build took about 20 min"
-   "``make lint elab``", "1 min 35 s", "serial"
+   "test programs", "before both lanes", "7"
+   "lint and elaboration", "second", "22"
+   "mutants", "second", "31"
+   "``make formal``", "second", "231"
+   "tests", "second", "644"
+   "``make coverage``", "first", "1,035"
 
-``.ci/run`` on a clean clone with an empty environment took 42 min 42 s in
-all under a load of about 10, with the parts one after another: lint and
-elaboration 27 s, the mutants 51 s, ``make formal`` 476 s, ``make coverage``
-1,377 s and the tests about 630 s (the rest). From these parts the two lanes
-take 1,377 s and 1,184 s. The two-lane ``make ci`` in ``.ci/run`` on a
-clean clone of the merged design took 27 min in all: the programs 7 s, lint
-and elaboration 24 s, the mutants 42 s, ``make formal`` 534 s and the tests
-599 s in one lane, and ``make coverage`` 1,608 s in the other. A second run,
-after the waivers and the listing of section 12.3, took 30 min, with
-``make coverage`` at 1,783 s. On the design of section 12.3 it took 29 min
-21 s: the programs 6 s, lint and elaboration 24 s, the mutants 49 s,
-``make formal`` 310 s and the tests 591 s in one lane, and ``make coverage``
-1,755 s in the other. The second run, with the added coverage test, took
-31 min 12 s, with ``make coverage`` at 1,865 s.
-On the final RTL, ``.ci/run`` on a clean clone with an empty home folder
-took 17 min 33 s: the programs 7 s, lint and elaboration 22 s, the mutants
-31 s, ``make formal`` 231 s and the tests 644 s in one lane, and ``make
-coverage`` 1,035 s in the other.
-
-The first ``.ci/run`` on a clean clone of an earlier build failed in
-``make coverage`` alone: the top-level build compiled for more than 50 min,
-because the back-end model's report was copied into each of the nine callers
-of its finish function, which gave one C++ function of 18 MB. The report now
-runs once, at the end of the cycle that finished the run, and the largest
-generated file fell to 3.3 MB. ``make coverage`` then took about 25 min
-beside a run of ``make test``. The whole ``.ci/run`` was not repeated.
+The back-end model calls its report once, at the end of the cycle that
+finished the run, and not from each of the nine callers of its finish
+function. A report called from every caller is copied into each of them,
+and the top-level coverage build then holds one C++ function of 18 MB that
+compiles for more than 50 min. With the single call the largest generated
+file is 3.3 MB.
 
 The top-level coverage build is one Verilator model whose C++ is compiled in
-``COV_JOBS`` groups. In a trial build with three groups under a load of 60
-to 110 on the 8-core machine, the two largest had run 22 min of wall time
-for about 3 min of CPU time each when the trial was stopped, so the long
-wall time came from the load and not from the compile itself. Splitting
-large functions (``--output-split-cfuncs``) did not shorten the longest
-function, the back end's clocked block with its tasks inlined (74,594
-lines), and was not kept.
+``COV_JOBS`` groups. Under a load of 60 to 110 on an 8-core machine its two
+largest groups ran 22 min of wall time for about 3 min of CPU time each, so
+the wall time of that build follows the load and not the compile itself.
+``--output-split-cfuncs`` is not used, because it does not split the
+longest function, the back end's clocked block with its tasks inlined
+(74,594 lines).
 
 13 Gate-Level Run
 =================
@@ -1908,13 +1863,12 @@ The results are listed in the following table.
 
    * - Run
      - Result
-   * - ``make gatesim`` on the netlist of ``make synth-gz_ifu``
-       (1,074,273 cells), program ``ecall_roundtrip``, seed 1
-     - passed: 151 micro-ops committed as the reference model expects,
-       959 cycles checked, no unknown output (``gates_unknown_outputs`` 0),
-       169 s
-   * - The same run on a copy of the netlist whose flops have their reset
-       pins tied inactive (a deliberate test fault)
+   * - ``make gatesim`` on the netlist of ``make synth-gz_ifu`` of the
+       final RTL, program ``ecall_roundtrip``, seed 1
+     - passed, with the figures of Implementation, section 8
+   * - The same run on a copy of the netlist of an earlier build (1,074,273
+       cells) whose flops have their reset pins tied inactive (a deliberate
+       test fault)
      - failed as it should: ``uop_o.valid``, ``csr_rsp_o.valid``,
        ``l2_req_o.valid`` and ``walk_req_o.valid`` unknown at the first
        edge in reset
