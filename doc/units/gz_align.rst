@@ -503,8 +503,8 @@ relative to ``ftq_head_i`` instead of a subtraction.
 
 The 21-bit target add in A1 uses a Kogge-Stone carry. The increment and
 decrement of the window PC take the carry of each bit from a wide AND or OR
-of the bits below. Written as plain adds, both were mapped to ripple chains
-that missed the clock in the whole fetch unit.
+of the bits below, because plain adds map to ripple chains that miss the
+clock in the whole fetch unit.
 
 The pick does not move the output lanes down, because killed lanes are
 always the younger end of the group, and the lap compares sit beside the
@@ -512,22 +512,13 @@ start walk and the kill compares.
 
 At the slow corner of ASAP7 with the block constraints and a 2,500 ps
 clock, the unit misses the clock in synthesis at some seeds.
-``make synth-spread-gz_align`` on the RTL of commit 590eb16, with the
-carry rule of section 3.5 and the block-end checks of section 3.3, gave a
-worst slack of -71.3 to -40.1 ps over seeds 0 to 2, with a layout estimate
-of 0 to +3 ps. With the check of an end inside a picked crossing
-instruction and the drop of corrections of passed copies (sections 3.3 and
-3.5), the same target gave -21.7 to +4.3 ps over seeds 0 to 2, with a layout
-estimate of 0 to +9 ps, and the worst path is still the A0 check from
-``window_i`` into a buffer slot. The worst slack of synthesis is taken
-before the layout buffers the wide nets, so the timing of the unit is judged
-from its layout, which the Gazipur-IFU Implementation document gives
-(section 6.4) together with the units not yet laid out on the current RTL
-(section 9).
-
-In ``make synth-gz_ifu``, where the aligner sits in the whole fetch unit, no
-aligner path was among the ten worst before these changes, so every aligner
-path had at least 104 ps of slack. That run has not been repeated.
+``make synth-spread-gz_align`` gives a worst slack of -21.7 to +4.3 ps over
+seeds 0 to 2, with a layout estimate of 0 to +9 ps, and the worst path is
+the A0 check from ``window_i`` into a buffer slot. The worst slack of
+synthesis is taken before the layout buffers the wide nets, so the timing of
+the unit is judged from its layout, which the Gazipur-IFU Implementation
+document gives in section 6.4. The paths of the whole design are listed in
+the Known Issues, section 1.3.
 
 The storage is listed in the following table.
 
