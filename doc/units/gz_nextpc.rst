@@ -242,7 +242,7 @@ marked with ``taken`` clear, kind ``CfiCond`` and the conditional's own
 offset and length, and its next PC is the fall-through address, ``pc`` plus
 the length. A third conditional in a line is therefore predicted by the
 slots of the next block. A second conditional in the last halfword of the
-line does not end the block, which runs to the line end as before, because a
+line does not end the block, which runs to the line end, because a
 32-bit instruction there takes its second half from the next block. The next
 PC of a taken end is the BTB target, the indirect predictor's target for an
 indirect jump when it hits, or the checkpoint's top entry for a return.
@@ -308,9 +308,10 @@ cycle of the block, with the kill. That is three cycles after the block was
 allocated at P0, which is the earliest cycle in which fetch can have taken
 it, so the block's first window and its first packet have at least the
 three fetch stages F0 to F2 to pass before they reach the aligner's A0 or the
-merge stage. A receiver keeps the cut from that cycle until the next kill or flush, a kill
-in the same cycle leaving it in place, drops every micro-op after
-``cut_o.last``, and delivers the micro-op at ``cut_o.last`` with
+merge stage. The receivers, the aligner and the merge stage, keep the cut
+from that cycle until the next kill or flush, a kill in the same cycle
+leaving it in place, drop every micro-op after ``cut_o.last``, and deliver
+the micro-op at ``cut_o.last`` with
 ``pred_taken`` set and ``pred_target`` equal to its own PC, as the Interface
 Specification requires of a return on an empty stack (section 4.7).
 
@@ -342,10 +343,6 @@ the receivers' cut, such as a rewind of an older block, would let through.
 The crossing window starts no instruction before the block's end, and it
 completes a return that a rewrite of the code has made 4 bytes long while
 the BTB still gives it 2.
-
-The aligner and the merge stage keep the cut until the next kill or flush,
-drop every micro-op after ``cut_o.last``, and deliver the micro-op at
-``cut_o.last`` with ``pred_taken`` set and its own PC as ``pred_target``.
 
 3.5 Return found by predecode on an empty stack
 -----------------------------------------------
@@ -513,9 +510,9 @@ an older block kills the cut block. No correction of the cut block itself
 acts in the cut cycle: the aligner sees the block's first window in that
 cycle at the earliest, and the micro-op cache raises its correction two
 cycles after F2, which is no earlier than P2 of the block. A later
-correction behind the return is ignored while the cut holds. The back-end sources are arbitrated as
-before: the oldest position wins, and at one position the trap wins, then the
-mistaint, then resolution lane 0, then lane 1.
+correction behind the return is ignored while the cut holds. Among the
+back-end sources the oldest position wins, and at one position the trap
+wins, then the mistaint, then resolution lane 0, then lane 1.
 
 ``trap_i`` is registered where it enters and competes in the next cycle, so
 a trap is acted on two cycles after it is presented, one later than a
@@ -741,31 +738,12 @@ selects with one-hot copies of the head pointer, one each for the block
 fields, the P3 record and the outcome records, so no decode lies ahead of
 the read.
 
-The results of ``make synth-gz_nextpc`` at the ASAP7 slow corner and 400 MHz
-are listed in the following table.
-
-.. list-table:: Synthesis of gz_nextpc.
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Figure
-     - Value
-   * - worst setup slack
-     - -8.1 ps, from ``mistaint_i`` through the restart position into
-       ``restart_after_full_q`` of the FTQ
-   * - layout estimate of the synthesis
-     - clock met with 16 ps to spare
-   * - cells, of them registers
-     - 115,095, 26,889
-   * - area
-     - 16,920 um2
-
-The draw moves the figure by several tens of picoseconds. Draws 1 and 2 of
-``make synth-spread-gz_nextpc`` give +65.5 and +38.8 ps on the same RTL, and
-the RTL before the record trim of section 3.7 gave +12.8, -22.5 and -28.7 ps
-over draws 0 to 2. The path that misses at draw 0 does not pass through the
-record trim. An earlier text gave -44.8 ps from ``mistaint_i`` into the
-restart read registers of the FTQ.
+The synthesis figures of the unit at the ASAP7 slow corner and 400 MHz are
+given in the Gazipur-IFU Implementation, section 5.7. The draw moves the
+worst slack by several tens of picoseconds. ``make synth-gz_nextpc`` (draw
+0) misses by 8.1 ps from ``mistaint_i`` through the restart position into
+``restart_after_full_q`` of the FTQ, and draws 1 and 2 of ``make
+synth-spread-gz_nextpc`` give +65.5 and +38.8 ps on the same RTL.
 
 9 Assertions
 ============
