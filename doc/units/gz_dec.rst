@@ -278,9 +278,7 @@ The registers of the unit are listed in the following table.
      - none
      - lanes that were valid when the payload was written, written with it
 
-A payload lane whose ``filled_q`` bit is clear is shown as all zeros, which is
-the value the compaction gave an empty lane before its select ignored the
-live lanes.
+A payload lane whose ``filled_q`` bit is clear is shown as all zeros.
 
 Lanes behind an exception are found on the decoded lanes before compaction,
 which gives the same result as on the packed lanes because an exception is
@@ -303,48 +301,30 @@ by a kill.
 ========
 
 The target is the clock of 400 MHz at the ASAP7 slow corner, with inputs
-arriving at 1,000 ps. ``make synth-gz_dec`` reported a worst slack of
--98.0 ps before the late-select decode of section 3.1, and +20.7 ps with it.
-A later run of the same logic gave -24.4 ps on the path through the adjacency
-sum into the payload, and with the bitwise adjacency check and the kill
-compare of the exception halt taken off the exception flag it gives +0.6 ps,
-with 10,474 cells, 1,301 of them registers, and an area of 1,255.5 um². The
-layout estimate meets the clock by 9 ps. The worst paths run from the
-encoding of one lane through its pair detection to the fused and compaction
-selects of the payload, whose fan-out of about 170 is not yet buffered at
-this step, and their slack moves by some 30 ps between runs. With the
-partial kill applied here, the run gives +18.4 ps on the path from the
-encoding of a lane through the exception flag to ``halt_idx_q``, with 10,431
-cells, 1,301 registers and an area of 1,251.0 um², and the layout estimate
-meets the clock by 19 ps on the path into ``valid_q``. The payload paths of
-the pair select, which the change did not touch, now have 43.8 ps. With
-every kill applied, the latest run gives +62.3 ps on the path from the
-encoding of a lane to the payload, with 10,480 cells, 1,301 registers and an
-area of 1,251.9 um², and the layout estimate meets the clock by 3 ps. With
-the lap on every lane, one run gives -9.4 ps on the path from the encoding of
-a lane to the payload, with 10,438 cells, 1,311 registers and an area of
-1,255.1 um², and the layout estimate meets the clock by 35 ps. The lap adds a
-compare beside the kill compare and one bit to each lane. The 72 ps between
-the two runs is more than the spread of 24 to 58 ps that seeds gave this
-unit, and its cause has not been found.
+arriving at 1,000 ps. The decode keeps the wide selects short as follows:
 
-The gain comes from three changes. The immediate and register fields of a
-compressed encoding no longer pass through the expansion, the 32-bit decode no
-longer passes through the expansion select, and the fused upper immediate
-selects a precomputed decrement. Taking the live lanes out of the payload
-select also keeps the illegal flag off the wide selects.
+- the immediate and register fields of a compressed encoding do not pass
+  through the expansion, and the 32-bit decode does not pass through the
+  expansion select (section 3.1);
+- the fused upper immediate selects a precomputed decrement;
+- the live lanes are kept out of the payload select, so the illegal flag
+  does not reach the wide selects;
+- the adjacency of a pair is checked bitwise, and the register checks of a
+  pair are made for every combination of lengths;
+- the kill compare of the exception halt is kept off the exception flag;
+- a fetch fault clears the fields of its lane after the output register
+  (section 3.4), because the 130 or so fields it clears would otherwise lie
+  on the path from the fault through the pair check into the payload;
+- the compaction picks its lanes one-hot.
 
-The RTL of the final release missed the clock in ``make synth-gz_dec`` by
-35.7 ps, from the fetch fault of lane 2 through the pair check into the
-payload of lane 1, because the fault also cleared some 130 fields in its lane.
-With those fields cleared after the register, the register checks of a pair
-made for every combination of lengths and the compaction picked one-hot, the
-same target gives +74.9 ps with 10,248 cells, 1,301 of them registers, and an
-area of 1,236.9 um², and the layout estimate meets the clock by 3 ps. The
-worst path runs from the encoding of lane 1 to the payload register of lane 2
-(20 cells). ``make pnr-gz_dec`` then meets setup by 404.0 ps at WC and 455.1 ps
-at BC, hold by 43.7 ps and 36.9 ps, recovery by 1,525.0 ps and removal by
-69.0 ps, with 13,673 cells and no router violation.
+The synthesis and layout figures of the unit are given in the Gazipur-IFU
+Implementation, sections 5.7 and 6.4. The worst path of ``make
+synth-gz_dec`` runs from the encoding of lane 1 to the payload register of
+lane 2 (20 cells). The fan-out of about 170 of the payload selects is not
+buffered in synthesis, and the slack of these paths moves by some 30 ps
+between runs. Adding the lap to every lane moved the worst slack by 72 ps,
+more than the seed spread of 24 to 58 ps of this unit, for a cause that is
+not known.
 
 5 Verification
 ==============
