@@ -242,14 +242,11 @@ reset, and the data registers are read only while their valid state is set.
 7 Timing
 ========
 
-``make synth-gz_guard`` meets the 2,500 ps clock at the ASAP7 slow corner with
-a worst slack of +372.1 ps (26,440 cells, 5,720 registers, 3,854 um2), and
-its layout estimate leaves 86 ps. The worst paths run from
-``bundle_ready_i`` to ``bundle_ready_o`` and through the output register
-enable.
-Counting fences and steering lanes in the same cycle as the classification
-missed the clock by 140 to 245 ps in synthesis, which is why fenced groups are
-staged.
+``make synth-gz_guard`` meets the 2,500 ps clock at the ASAP7 slow corner,
+with the figures of the Gazipur-IFU Implementation, section 5.7. Fenced
+groups are staged because counting fences and steering lanes in the same
+cycle as the classification misses the clock by 140 to 245 ps in
+synthesis.
 
 8 Assertions
 ============
@@ -351,7 +348,7 @@ hand. They are not part of the mutant table.
    * - Fault
      - Test
      - Result
-   * - a serializing fence no longer covers a later no-allocate one
+   * - a serializing fence does not cover a later no-allocate one
      - ``guard_fences``
      - caught
    * - no basic block ends at a control-flow micro-op
