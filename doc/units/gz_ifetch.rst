@@ -520,8 +520,8 @@ would be dropped without a user, therefore keeps the entry for another cycle
 instead of releasing it. The entry then moves again, and the buffer merges
 the late user into the copy it already holds, or takes a new copy. A join
 that the kill stops costs only that second move. Without this rule the late
-user was lost, and a line whose only user came from such a join was never
-installed after that user committed.
+user would be lost, and a line whose only user came from such a join would
+never be installed after that user commits.
 The buffer entry for a new line is the lowest free one, or else the oldest
 entry, which is dropped.
 
@@ -712,41 +712,14 @@ following table.
      - The staged and ready lines are registers, each compared once with the
        snooped line.
 
-With the second match port in F0, ``make synth-gz_ifetch`` missed the clock
-by 146.8 ps, from ``fetch_req_i`` through the page increment, the entry
-compares and the frame select into the F1 next-page frame register. With the
-match in F1, the balanced frame select and the kill on the last mux of the
-held block's matches, the same target gives the figures of the following
-table. The second row is the same run with ``SYNTH_SEED=1``, and the paths
-named below were taken from each netlist with the timer of the synthesis
-tool. Both runs were made before the dead-window logic was removed from the
-window queue.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 14 14 28 28
-
-   * - Seed
-     - Cells
-     - Worst slack
-     - Worst path
-     - Fetch paths
-   * - 0
-     - 258,970
-     - +146.0 ps
-     - ``kill_i`` to ``fetch_info_o``, port to port
-     - F1 next page +241.9 ps, ``fetch_req_i`` +127.1 ps (tag read), into
-       ``u_hit.f1_ppn_q`` +356.7 ps
-   * - 1
-     - 258,045
-     - +51.7 ps
-     - ``ftq_head_i`` into the window queue's count
-     - F1 next page +275.8 ps, ``fetch_req_i`` +286.2 ps, into
-       ``u_hit.f1_ppn_q`` +407.4 ps
-
-The layout estimate meets the clock by 2 ps and 5 ps. The worst path of the
-second draw ends in the window queue's count, whose logic these changes did
-not touch, and the count has +161.5 ps in the first draw.
+The page of a crossing window is matched in F1 and not in F0, because a
+second match port in F0 misses the clock by about 150 ps from
+``fetch_req_i`` through the page increment, the entry compares and the
+frame select into the F1 next-page frame register. The synthesis figures of
+the unit are given in the Gazipur-IFU Implementation, section 5.7. Its
+worst path is the tag check of the micro-op cache's build buffer, from
+``uopc_next_line_i`` to ``uopc_next_hit_o``, a path from an input to an
+output that the port budgets allow 500 ps.
 
 9 Verification
 ==============
