@@ -713,7 +713,7 @@ following table.
        snooped line.
 
 The page of a crossing window is matched in F1 and not in F0, because a
-second match port in F0 misses the clock by about 150 ps from
+second match port in F0 misses the clock by 146.8 ps from
 ``fetch_req_i`` through the page increment, the entry compares and the
 frame select into the F1 next-page frame register. The synthesis figures of
 the unit are given in the Gazipur-IFU Implementation, section 5.7. Its
