@@ -187,20 +187,10 @@ checked at the top level by ``top_weak_rvc_return`` and
 ``top_weak_fused_link``, and the empty-stack hold after a restart by
 ``top_pred_ras_empty_restart``.
 
-On the RTL of the final release, ``make pnr-gz_ras`` missed setup at WC by
-4.9 ps from ``repair_top_i`` through the entry read of a repaired pop to
-``value_o``. With the reads of section 3, ``make synth-gz_ras`` meets the
-clock with a worst slack of +81.0 ps, from ``repair_epoch_i`` to
-``count_o``, in 30,204 cells of which 6,371 are registers and an area of
-4,601.1 um², and its layout estimate misses by 2 ps. ``make pnr-gz_ras``
-meets setup by 14.9 ps at WC, on the same path from ``repair_top_i`` to
-``value_o``, and by 237.2 ps at BC, hold by 46.8 ps and 42.5 ps, recovery
-by 1,290.0 ps and removal by 74.1 ps, with 36,713 cells and no router
-violation.
-
-The figures below were measured before the epoch was added and were not
-measured again. ``make synth-gz_ras`` meets 400 MHz at the ASAP7 slow corner with a worst
-setup slack of +40.7 ps, on the path from ``repair_top_i`` to an entry that
-a repair writes, in 28,605 cells of which 6,369 are registers. The
-synthesis estimate of the layout misses the clock by 16 ps, on the path from
-``repair_top_i`` through the entry read of a repaired pop to ``value_o``.
+The reads of section 3 keep a subtract off the path from ``repair_top_i``
+through the entry read of a repaired pop to ``value_o``, which misses setup
+in layout by 4.9 ps at WC when the pointer is subtracted. The synthesis and
+layout figures of the unit are given in the Gazipur-IFU Implementation,
+sections 5.7 and 6.4. The worst path of ``make synth-gz_ras`` runs from
+``repair_epoch_i`` to ``count_o``, and that of ``make pnr-gz_ras`` at WC
+from ``repair_top_i`` to ``value_o``.
