@@ -388,8 +388,8 @@ is low in 139 cycles. In ``tage_corr_reset_5`` (``make
 test-tage_corr_reset_5``) eight of the sweeps end before the next reset and
 the longest takes 1,228 cycles.
 
-``ready_o`` is high in every cycle and only remains as a port for the units
-that still read it. The histories work during the sweep.
+``ready_o`` is high in every cycle and is kept as a port for the units that
+read it. The histories work during the sweep.
 
 7 Verification
 ==============
@@ -511,60 +511,37 @@ The tests are listed in the following table.
 8 Synthesis
 ===========
 
-The unit alone was synthesized at the slow corner by ``make synth-gz_tage``,
-with the results of the following table. Area is in um2 and
-includes the macros, and slack is in ps.
-
-.. list-table:: Synthesis of gz_tage.
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Figure
-     - Value
-   * - Cells
-     - 43,975
-   * - Registers
-     - 9,434
-   * - Macros
-     - 20 register file (64x64)
-   * - Area
-     - 10,462 (macros 4,586)
-   * - Worst slack at 400 MHz
-     - +52.0
-   * - Layout estimate of the spare time
-     - -25
-
-The worst path runs from the offset of a BTB hit at ``btb_rsp_i`` through
+The synthesis and layout figures of the unit are given in the Gazipur-IFU
+Implementation, sections 5.7 and 6.4. The worst path of ``make
+synth-gz_tage`` runs from the offset of a BTB hit at ``btb_rsp_i`` through
 the ranks of the base to ``rsp_o``, in the 500 ps that the port budgets
-leave to a path through the unit. The layout estimate of the same path, to
-a direction of ``rsp_o``, misses by 25 ps, because it adds port buffers and
-wires to a path that has no register in the unit. The hits of one bank are ranked among
-themselves only, and each hit picks its counter from the 16 of its region
-beside the rank compares. The base uses one register file row for both
-regions of a line, so its write mask is one net a bit, and the RAM wrapper
-gives each macro row of a folded table a mask of its own. With a mask shared
-by the four rows of a tagged table, each fold slot drove 64 mask pins from
-one gate, and synthesis missed the clock by 902.3 ps on that net; with all
-hits compared with each other and a 32-to-1 select for each hit, the unit
-had 40,405 cells.
+leave to a path through the unit. The layout estimate of the same path, to a
+direction of ``rsp_o``, misses by 25 ps, because it adds port buffers and
+wires to a path that has no register in the unit. The hits of one bank are
+ranked among themselves only, and each hit picks its counter from the 16 of
+its region beside the rank compares. The base uses one register file row
+for both regions of a line, so its write mask is one net a bit, and the RAM
+wrapper gives each macro row of a folded table a mask of its own
+(Implementation, section 6.3).
 
 The path from ``hist_update_i`` to ``rsp_o.hist`` also passes through the
 unit without a register. To keep the load of the ``valid`` and ``restore``
 inputs down, the history registers load ``rsp_o.hist`` and the lookup folds
 instead of a second multiplexer of their own, and ``path_hist_o`` is formed
-without the checkpoint. Earlier versions missed the clock by
-2,740 ps on the write decode of the usefulness counters and by 520 ps on a
-full fold of the history on the way to the table address, which led to the
-registered training, the split write decode and the folded history
-registers. With the training writes registered, the path from the step of
-``hist_update_i`` to ``rsp_o.hist`` missed by 16.3 ps at the default seed
-and met by 83.8 and 41.1 ps at seeds 1 and 2, so the step is now applied
-after the choice between the checkpoint and the registers, and that path
-meets by 114.6 ps. A version whose sweep hold waited for the decision of which
-tables a transfer writes missed by 194.7 ps, from the registered meta through
-that decision and the write address select to the write mask of the tagged
-tables. The writes are therefore decided in one cycle and registered, and
-the write port picks between them and the sweep from flops in the next.
+without the checkpoint. The step of ``hist_update_i`` is applied after the
+choice between the checkpoint and the registers, because applied before it
+the path from the step to ``rsp_o.hist`` misses by 16.3 ps at the default
+seed.
+
+The training is registered, the write decode of the usefulness counters is
+split and the history folds are kept in registers, because the write decode
+misses the clock by 2,740 ps and a full fold of the history on the way to
+the table address by 520 ps otherwise. The writes of a transfer are decided
+in one cycle and registered, and the write port picks between them and the
+sweep from flops in the next. A sweep hold that waits for the decision of
+which tables a transfer writes misses by 194.7 ps, from the registered meta
+through that decision and the write address select to the write mask of the
+tagged tables.
 
 9 Limitations
 =============
