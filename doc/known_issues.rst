@@ -417,9 +417,10 @@ reasoning.
      - the base counters of a block are picked by the conditional hits of
        the BTB answer in the same P2 cycle, a path through gz_tage without a
        register that has only been timed with the unit's port budgets. There
-       it meets by 85.1 ps to a direction of ``rsp_o`` (``make
-       synth-gz_tage``, layout estimate -51 ps) and by 51.3 ps after layout
-       (``make pnr-gz_tage``). In ``make synth-gz_nextpc`` the paths from
+       it meets in synthesis and after layout (``make synth-gz_tage``,
+       ``make pnr-gz_tage``, Implementation, sections 5.7 and 6.4), while the
+       layout estimate of synthesis misses by 25 ps on the path to a
+       direction of ``rsp_o``. In ``make synth-gz_nextpc`` the paths from
        ``tage_rsp_i`` meet by 518.9 ps and those from ``btb_rsp_i`` by
        17.1 ps, both into the P3 register. Added unit by unit, the delays
        from a hit register of gz_btb through the base ranks into that
