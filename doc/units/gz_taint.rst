@@ -14,7 +14,7 @@ and a log of the destinations written in that entry. After a mistaint it
 sets ``uop.taint`` on the first micro-op of the FTQ entry that the redirect
 opens, which is the replayed load (section 6).
 
-The stage is one register deep, like the plain stage it replaces. The taints
+The stage is one register deep. The taints
 are computed from the input bundle in the cycle the bundle is taken and are
 stored with it in the output register. In the next cycle (the record cycle)
 the bundle's destinations are folded into the map register, and the checkpoint
@@ -264,9 +264,8 @@ following table lists.
 
 The flag is kept in the stage rather than in the FTQ, because the stage
 sees every redirect and every taken micro-op, and a refetch reads the block
-again from the FTQ without the flag of the first fetch. Decode still sets
-``uop.taint`` from the flag that the fetch block carries, and the stage
-ignores it (section 3).
+again from the FTQ without the flag of the first fetch. The value of
+``uop.taint`` that reaches the stage is ignored (section 3).
 
 7 Timing
 ========
@@ -281,36 +280,13 @@ lane is selected by the lane's FTQ index beside the operand compares, and
 joins the lane taints as an entry taint.
 
 The fold and the maps before each lane for the checkpoints take, for every
-register, the youngest writer among the lanes concerned, found side by side.
-A chain of one multiplexer a lane put eight loaded stages on the paths from
-the output register to ``rs1_taint_q`` and to the checkpoints. The write bits
-of the fold are registered with the bundle. The worst path measured runs from
-``ftq_head_i`` through the age compare of the carry (section 5) into its
-valid flag, followed by paths from ``ftq_head_i`` into the argument bits of
-the restore.
+register, the youngest writer among the lanes concerned, found side by side,
+because a chain of one multiplexer a lane would put eight loaded stages on
+the paths from the output register to ``rs1_taint_q`` and to the
+checkpoints. The write bits of the fold are registered with the bundle.
 
-The figures of ``make synth-gz_taint`` at the slow corner are listed in the
-following table.
-
-.. list-table:: Synthesis of gz_taint.
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Figure
-     - Target
-     - Measured
-   * - Worst setup slack at 400 MHz
-     - 0 ps or more
-     - 100.8 ps
-   * - Slack in the layout estimate
-     - none
-     - 5 ps
-   * - Cells
-     - none
-     - 95,139, of them 11,024 flip-flops
-   * - Area
-     - none
-     - 12,299 um2
+The synthesis and layout figures of the unit are given in the Gazipur-IFU
+Implementation, sections 5.7 and 6.4.
 
 8 Assertions
 ============
@@ -514,6 +490,7 @@ A copy of the stage that drops the surviving position from the restore gives
 a counterexample on ``p_restore`` at step 5, and a copy without the dependency
 edges gives one on ``p_taint_1`` at step 2. A copy without the carry gives one
 on ``p_restore`` at step 6 in ``taint_bmc_small``. These three copies were
-run against the earlier stage with replay slots and not again since. A copy
+run against the stage of an earlier build, which kept replay slots, and not
+against the current stage. A copy
 that never sets the replay flag gives counterexamples on ``p_restore``,
 ``p_taint_0`` and ``p_taint_1`` at step 6 in ``taint_bmc_small``.
