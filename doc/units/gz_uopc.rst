@@ -413,8 +413,8 @@ is taken, so it is compared with the input lanes beside the kill, and the
 pending lanes and the output register never hold a micro-op that it covers.
 The dropped lanes are taken as usual, so the block order stays exact. A
 decoded lane reaches M three stages after F2 of its block, so decoded lanes
-are compared with the registered cut only. The decoded lanes past a cut still
-reach ``build_o``.
+are compared with the registered cut only. The decoded lanes past a cut are
+taken and dropped and do not reach ``build_o`` (``a_build_before_cut``).
 
 6 Build
 =======
@@ -517,7 +517,8 @@ count, end, privilege and domain.
 ``flush_uopc_on_switch`` clear every valid bit and the build buffer. When the
 I-cache drops a line, the cache lines and buffer lines built from it, and
 those whose last instruction crosses into it, are invalidated in the same
-cycle. Blocks whose fetch result names that line are no longer built. A
+cycle. Blocks whose fetch result names that line are not built after the
+drop. A
 buffer line that takes its ways from the tag check is not compared with an
 invalidation of a way it has not taken yet, since the check finds the line
 gone. An accepted snoop removes every buffer line and open line that waits
@@ -746,39 +747,11 @@ only from the cycle after it arrives. The assertion ``a_cut_kept`` of
 ``gz_merge`` fails when a micro-op past the cut enters the pending lanes or
 the output register, including one that was taken before the cut arrived.
 
-The merge-stage assertion that a decoded block matches the block order fired
-in the following sequence. A block on the decode path hit and was delivered
-from the cache, and the back end committed it while its decoded copy was
-still in the aligner. A later kill then took the committed block for the
-youngest one: the merge stage cleared its drop flag while the copy survived
-on the way, and the copy reached the merge stage as a block of its own. The
-copy now carries the lap of its index, so no kill covers it after the block
-has committed, and the merge stage drops it at that lap.
-
-With ``cross_lines``, the same assertion fired at seed 18 of
-``uopc_stale_end_ghost`` and at seeds 4, 8, 15 and 20 of the random traffic,
-and the decode model found a ghost block behind a block that had left at
-seeds 1, 2, 14 and 19. In each case the FTQ model had retired a block that
-ends with a crossing instruction as soon as its micro-ops were delivered.
-The correction of that instruction for the ghost block behind it then named
-an entry behind the head, which no kill compare covers, so the ghost block
-stayed in the block order. The back end of the interface cannot retire that
-entry before a micro-op of the next block arrives, and the aligner drops a
-correction of a passed block, so the model was at fault and holds its head
-now (section 9). The random traffic with ``cross_lines`` still misses the
-stimulus minimum of corrected stops at seeds 2, 3, 8, 10, 16, 17 and 20, and
-of ghost blocks at seed 6, so the combination is registered only at the seeds
-in the table.
-
-Once the FTQ model kept its head on a block that ends with a crossing
-instruction, the same assertion fired in ``uopc_page_cross_14``. A loop of
-one block hit on the decode path while the decoded copies lagged the head by
-most of a lap. The copy of index 6 from the lap before was dropped at its
-block end after the block of the new lap at index 6 had been recorded for
-discard, and the drop cleared that record. The head then stayed at index 6,
-because the next block was on the decode path behind the copy, so the copy
-was taken as the next block and its micro-ops were delivered twice. The
-record is now cleared only by a copy of its own lap.
+The random traffic with ``cross_lines`` misses the stimulus minimum of
+corrected stops at seeds 2, 3, 8, 10, 16, 17 and 20, and of ghost blocks at
+seed 6, so the combination is registered only at the seeds in the table.
+The faults that the merge-stage assertion of the block order has shown, and
+their fixes, are listed in the Design Review (CR-11, CR-25 and SW-4).
 
 The top-level testbench binds a cycle-account probe
 (``dv/top/tb_gz_account_probe.sv``) into gz_uopc. For every hot-loop kernel it
@@ -798,98 +771,35 @@ is measured by the top-level tests (section 11).
 10 Implementation
 =================
 
-The results of ``make synth-gz_uopc`` at the slow corner with a 2,500 ps
-clock are listed in the following table. They were taken before the whole-tag
-identity check, which keeps 42 more address bits for each of the 512 lines in
-flops, and before the found-line marks of F1, and the unit has not been
-synthesized since.
+The synthesis and layout figures of gz_uopc and gz_merge are given in the
+Gazipur-IFU Implementation, sections 5.7 and 6.4. gz_uopc misses the clock
+in synthesis on the occupancy count of the build buffer, from
+``u_build.head_q`` to ``u_build.count_q`` (36 cells). gz_merge misses it
+from the decoded lanes (``dec_bundle_i``) to the build port (``build_o``),
+a path from an input to an output that the port budgets allow 500 ps.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30
+The merge stage keeps its paths from the decoded lanes short as follows:
 
-   * - Figure
-     - Value
-   * - Cells
-     - 424,615
-   * - Flip-flops
-     - 92,092
-   * - Macros
-     - 48 SRAM (64x256) and 27 register files (64x64)
-   * - Area
-     - 141,206 um2, of which 79,027 um2 macros
-   * - Worst setup slack
-     - -260.3 ps
-   * - Slack in the layout estimate
-     - +11 ps
-
-The clock is missed. The worst paths run from the tag registers of the store
-through the column checks of four lines to the F2 registers (41 cells,
--260.3 ps, and about -100 ps on the other F2 bits). Two runs before earlier
-changes gave -360.7 ps, with the head line of the build buffer, the way
-choice and the check for a line already valid in the path into the buffer
-count, and -503.1 ps on the column checks, so the margin moves by more than
-100 ps between runs. A register for the head line of the build buffer ahead
-of the way choice, and the packet count and last micro-op of a block worked
-out in F2 rather than F1, are the changes the paths point to. No path of the
-join or the packet queue is among the ten worst. The cells of each submodule before
-and after the packet queue moved to macros are given in Gazipur-IFU
-Implementation, section 5.4.
-
-The figures of ``make synth-gz_merge`` at the slow corner are listed in the
-following table.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30
-
-   * - Figure
-     - Value
-   * - Cells
-     - 70,646
-   * - Flip-flops
-     - 8,803
-   * - Area
-     - 9,328 um2
-   * - Worst setup slack
-     - -12.1 ps
-   * - Slack in the layout estimate
-     - -89 ps
-
-The worst paths run from the FTQ index of a decoded lane through the discard
-lookup and the lane pick to ``dec_bundle_ready_o`` and ``build_o``. The ready
-is worked out for every pattern of dropped lanes and selected by the drop
-flags, and the kill compare of the build lanes is done in gz_uopc_build from
-a register, which took the path from ``kill_i`` to ``build_o`` (-206 ps in
-one run) off the port. The unit misses the clock by 12.1 ps from
-``dec_bundle_i`` to ``dec_bundle_ready_o`` (13 cells), and its layout
-estimate by 89 ps on the same path from port to port, where the unit
-constraints leave a fifth of the clock. The lap of decoded lanes puts its
-passed and discard compare on that path. Before it the unit gave +79.5 ps, and
--17 ps in the layout estimate, with 62,182 cells. Two runs with the drop
-flags of every index found from registers gave -128.0 and -69.8 ps. A cut
-compare of the decoded lanes against ``cut_i`` in the same cycle gave
--11.7 ps and -40 ps on the same path, so decoded lanes are compared with the
-registered cut.
-
-On the RTL of the final release ``make synth-gz_merge`` gives -45.7 ps and
-``make pnr-gz_merge`` misses setup by 16.2 ps at WC, both from ``ftq_head_i``
-to ``dec_bundle_ready_o``. A lookup of the copies for each lane from a table
-of the indices below the head, with the reset and flush in every pattern of
-dropped lanes, gave -35.6 ps in synthesis and met setup by 5.8 ps at WC in
-the layout, but with +43.1 ps and +33.7 ps of hold at WC and BC against
-+44.3 ps and +35.4 ps, +1,288.0 ps of recovery against +1,474.0 ps, and
-118,586 cells against 97,357, so it was not kept. Ten other forms, among them a
-direct compare of each lane with the head, a head compare split at bit 2, a
-one-hot lookup, the ready as a sum of products, the dropped copies cleared a
-cycle after the head passes them and every age compare from the table,
-gave -573.9 to -63.6 ps in synthesis, mostly behind the unbuffered fan-out
-of ``ftq_head_lap_i``, ``flush_i`` or a lane index.
+- the ready is worked out for every pattern of dropped lanes and selected by
+  the drop flags;
+- the copy test of each lane, from ``ftq_head_i`` to
+  ``dec_bundle_ready_o``, looks up a table of the indices below the head.
+  Other forms of the test, among them a direct compare of each lane with the
+  head, a head compare split at bit 2, a one-hot lookup and the ready as a
+  sum of products, miss by 63.6 to 573.9 ps in synthesis, mostly behind the
+  unbuffered fan-out of ``ftq_head_lap_i``, ``flush_i`` or a lane index;
+- the kill compare of the build lanes is made in gz_uopc_build from a
+  register, which keeps the path from ``kill_i`` to ``build_o`` off the
+  port, where it misses by 206 ps in one run;
+- decoded lanes are compared with the registered cut, because a compare
+  with ``cut_i`` in the same cycle lies on the path from ``dec_bundle_i``
+  to ``dec_bundle_ready_o`` (-11.7 ps in synthesis and -40 ps in the layout
+  estimate).
 
 11 Limits
 =========
 
-The following are known limits of this build:
+The following are known limits:
 
 - The merge stage takes one packet a cycle. A pass of a loop whose blocks
   leave packets of fewer than eight micro-ops (a short first or last block,
@@ -904,13 +814,11 @@ The following are known limits of this build:
   is refused.
 - A fused ``auipc``/``jalr`` pair that the BTB predicts at its first
   instruction is split by decode, and the cache builds and delivers it as
-  decode does, so ``top_weak_fused_uopc`` still sees split pairs.
+  decode does. Training places a pair at its ``jalr`` (Design Review,
+  CR-12), so only a stale BTB entry splits a pair this way.
 - Direct jumps that the block did not predict are checked but are not in the
   testbench program. The hit of a block predicted past a line that ended at
   a direct jump is therefore exercised only by the top-level tests.
-- gz_ifu holds ``cut_i`` of the merge stage low, because gz_nextpc does not
-  publish the cut yet.
-- The decoded lanes past a cut reach the build port.
 - The merge stage does not drop a bundle that gz_taint has already taken when
   a kill names it. The kills of this design reach a block before it leaves
   decode, which the steering rules above keep.
