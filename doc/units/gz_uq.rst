@@ -118,11 +118,10 @@ the single sum of the stored count, the input count and the negated output
 count. Each bank reads its row through a select over its 6 rows, so a row
 index past the last row reads zero and not an undefined value.
 
-With these changes ``make synth-gz_uq`` reports a worst slack of +286.6 ps at
-the ASAP7 slow corner against the 2,500 ps clock (it was -60.6 ps with the
-flush in the input handshake). The worst path is the combinational one from
-``flush_i`` to the output valid bits, followed by the input valid lanes into
-the stored count at +339.1 ps.
+The flush is kept out of the input handshake, because with it there the
+unit misses the 2,500 ps clock at the ASAP7 slow corner by 60.6 ps in
+synthesis. The synthesis and layout figures of the unit are given in the
+Gazipur-IFU Implementation, sections 5.7 and 6.4.
 
 4 Policy CSRs
 =============
