@@ -5,8 +5,8 @@ Fetch Unit L2 Protocol Model
 1 Design
 ========
 
-The protocol between gz_ifetch and the L2 is checked with two Murphi models
-before the fill and snoop RTL is written. Both are explicit-state models for
+The protocol between gz_ifetch and the L2 is checked with two Murphi models.
+Both are explicit-state models for
 Rumur, kept in ``model/``, and sized so that every request can collide with
 another one.
 
@@ -107,8 +107,8 @@ model adds P10 as a Rumur liveness property.
 generated C with ``-O2 -mcx16`` and two threads, and stops each run after five
 minutes. The target fails on a violation, a crash or a time-out. The
 counterexamples of section 6 are rerun by ``make -C model cex``, which fails
-unless every variant stops on a property. The results of the last run are
-given in the following table.
+unless every variant stops on a property. The results of ``make -C model``
+are given in the following table.
 
 ==============  ==========================================  ==========  ======  ======
 Run             Events                                      States      Time    Result
@@ -125,9 +125,8 @@ beyond the miss-entry state that both runs cover.
 5 Decisions
 ===========
 
-The protocol as fixed for the RTL leaves some points open, and the models had
-to settle them. These rules are part of the interface and the fetch unit's
-behaviour.
+The models settle the points that the protocol leaves open. These rules are
+part of the interface and the fetch unit's behaviour.
 
 L2 side:
 
@@ -182,17 +181,16 @@ Fetch unit side:
 * A snoop is never held in the pipeline model. Tags and valid bits are flops,
   so the lookup and the invalidate take one cycle.
 
-Note that the Gazipur-IFU Architecture, section 5, places the I-cache tags in
-one-port macros and gives snoop tag reads priority over fetch reads. The model
-follows the protocol as fixed for the RTL, with tags in flops. With tags in
-macros, a snoop would read in one cycle and invalidate in the next, and the
-same-edge rules above would have to cover both cycles.
+The models keep the I-cache tags in flops, as the RTL does. With the tags in
+one-port macros and snoop tag reads ahead of fetch reads, a snoop would read
+in one cycle and invalidate in the next, and the same-edge rules above would
+have to cover both cycles.
 
 6 Counterexamples
 =================
 
-Each rule in this section was found by the models with the rule taken out. The
-constant that removes it is given with each case, and ``make -C model cex``
+Each rule in this section is shown by a counterexample of the models with
+the rule taken out. The constant that removes it is given with each case, and ``make -C model cex``
 reproduces all of them. Cycles are counted from the prediction of the first
 block (c1). F2 allocation is at c3 and the request is accepted at c4.
 
@@ -280,7 +278,7 @@ micro-op lines it sees, and B's build entry is written into the micro-op cache
 at the same edge (P5). Fix: the commit write is cancelled when its source way
 is invalidated or evicted at that edge.
 
-6.10 Weakness found by reasoning
+6.10 Weakness shown by reasoning
 --------------------------------
 
 A block that finds no free miss entry at F2 and waits there would keep the
