@@ -135,19 +135,18 @@ negative. The logic depth of a path counts the cells that it passes.
 -------------------
 
 Synthesis gives the same netlist, byte for byte, from the same sources and
-settings. Two runs of ``make synth-gz_dec`` wrote netlists with the same
-SHA-256 sum, and ``make synth-gz_btb`` on the current RTL repeated the cell
-count, worst slack and estimate of section 5.1 exactly, as the draw of seed
-0 of ``make synth-spread-gz_align`` did for gz_align. The tool's manual
-states that the thread count does not change the result.
+settings, at any thread count (``tools/README.rst``, section 3). ``make
+synth-gz_btb`` on commit 1337a71 repeated the cell count, worst slack and
+estimate of section 5.1 exactly, as the draw of seed 0 of ``make
+synth-spread-gz_align`` did for gz_align.
 
-Figures still move by 100 to 170 ps between runs on small edits, for two
-reasons found here. First, the synthesis tool draws its gates in an order
+Figures move by 100 to 170 ps between runs on small edits, for two reasons.
+First, the synthesis tool draws its gates in an order
 that follows the text, so any edit draws many cells anew, much as another
 seed does. Second, the worst slack of ``report.txt`` is timed with ideal
 clocks and wires by fan-out on the nets as synthesis leaves them, and
 synthesis builds no buffer trees for wide nets, which it leaves to the
-layout. The worst path of that build of ``make synth-gz_ifu`` passes six
+layout. The worst path of one build of ``make synth-gz_ifu`` passes six
 nets of 27 to 63 loads, each driven by a cell of size 1 or 2, which take
 917 of its 2,652 ps. Which nets are left so changes with every draw, and the
 layout buffers and resizes all of them.
@@ -190,7 +189,8 @@ seeds 0, 1 and 2 in ps.
 
 gz_align misses the clock by this figure in every draw, and gz_nextpc in two
 of three, while the layout estimates of both are met in every draw. Seed 0
-of gz_ifu was built on the RTL of an earlier build. In the draw of seed 1 a
+of gz_ifu was built on an earlier RTL than seeds 1 and 2. In the draw of
+seed 1 a
 single full adder of size 1 drives a net of 10 loads and 46 fF, which takes
 1,307 ps of the worst path, while the estimate of that draw, with the
 buffers that the layout adds, is met with 30 ps to spare.
@@ -402,7 +402,7 @@ it with the FTQ index, the 64-byte line, the predicted target and the lane
 flags once a packet. The micro-ops are rebuilt at the queue output. The queue
 body of 8 x 1,706 bits needs one read and one write a cycle, so it goes
 through ``gz_ram_1r1w`` into 27 register-file macros (fakeregfile 64x64),
-with a write register and a copy of one packet in flops. gz_merge still joins
+with a write register and a copy of one packet in flops. gz_merge joins
 full micro-ops, because the decode path delivers them in that form.
 
 The cells of each submodule were read from the cell usage of ``make
@@ -492,7 +492,7 @@ submodules.
 
 The worst path of gz_uopc runs, before and after, from a tag register of the
 store through the column checks of the lookup to the F2 register (41 cells
-after). gz_uopc therefore still misses the clock in synthesis, while its
+after). gz_uopc therefore misses the clock in synthesis, while its
 layout estimate is met. The worst path of gz_merge runs from the FTQ index of
 a decoded lane at ``dec_bundle_i`` to ``dec_bundle_ready_o``, and its layout
 estimate misses the clock by 29 ps on that port-to-port path. The area of
@@ -579,11 +579,12 @@ cycles kept (``top_uopc_mispredict_latency``, ``top_mispredict_latency``).
 - The indirect predictor reads its confidence counters and valid bits at
   P1, at an index hashed again from the registered PC bits and path
   history, and delays their writes by one cycle, so a lookup sees the same
-  state as before. The P0 hash drives only the entry macro addresses,
+  state as a read at P0 would. The P0 hash drives only the entry macro
+  addresses,
   through a gate with the lookup valid.
 - The history update of gz_nextpc takes its history and step selects from
   copies of the restart flags, apart from the copies behind its valid and
-  restore flags, and no longer gates those fields by the valid flag.
+  restore flags, and does not gate those fields by the valid flag.
 - The micro-op cache lookup takes line D two steps from line B, which drops
   the third power of the follow relation, and finds the packet count and the
   last delivered micro-op from the runs of delivered slots of each line
@@ -606,7 +607,7 @@ ps, and the commit is the one the figure was taken on.
      - Cells
      - Slack before
      - Slack
-     - Worst path now
+     - Worst path
    * - gz_btb
      - ``make synth-gz_btb``
      - 2d42e54
@@ -640,8 +641,8 @@ ps, and the commit is the one the figure was taken on.
 The F1 column checks of gz_uopc, which set its figure of section 5.5, end
 with +331.1 ps at ``f2_q[3977]`` in ``make synth-gz_uopc`` and with
 +310.7 ps in ``make synth-gz_ifu``. The path from
-``u_nextpc.u_stage.hist_back_q`` into the indirect predictor is no longer
-among the worst paths of gz_ifu. A build of gz_ifu on commit 489e099, with
+``u_nextpc.u_stage.hist_back_q`` into the indirect predictor is not among
+the worst paths of gz_ifu. A build of gz_ifu on commit 489e099, with
 the counter and valid reads at P1 but before the address gate and the flag
 copies, gave -300.5 ps, with that path at -149.7 ps into the entry macro
 addresses through a full adder of size 1 that drove all eight of them.
@@ -705,7 +706,7 @@ commit alone.
      - Cells
      - Slack on 8f4a4d9
      - Slack
-     - Worst path now
+     - Worst path
    * - gz_merge
      - ``make synth-spread-gz_merge``, seeds 0, 1, 2
      - f356afc
@@ -756,7 +757,7 @@ commit alone.
 
 On commit f356afc the paths from ``u_merge.order_head_q`` into the packet
 queue of the micro-op cache and from ``u_nextpc.u_p0.pc_q`` into the return
-stack values are no longer among the ten worst paths of ``make
+stack values are not among the ten worst paths of ``make
 synth-gz_ifu``, the tenth of which is at -152.4 ps. The worst path into the
 return stack starts at the registered back-end target
 ``u_nextpc.u_restart.back_pc_q`` and ends at ``u_ras.value_q`` with
@@ -766,8 +767,8 @@ ends with -296.2 ps in the F1 column checks, which met the clock by
 331.1 ps before that merge, and the F1 paths also set the figure of
 ``make synth-gz_uopc`` and of ``make synth-gz_ifu`` on commit f356afc.
 On commit 6464893 the F1 paths and the steering path of the first table
-are no longer among the ten worst paths of ``make synth-gz_uopc``, all of
-which now run from ``kill_i`` through the F1 kill test and ``ready_o`` into
+are not among the ten worst paths of ``make synth-gz_uopc``, all of which
+run from ``kill_i`` through the F1 kill test and ``ready_o`` into
 the read enable of the tag registers, which loads about 1,300 flops. Every
 draw of ``make synth-spread-gz_merge`` ends at ``dec_bundle_ready_o``,
 where the copy test of the decoded lanes starts from ``ftq_head_i`` and the
@@ -1292,10 +1293,10 @@ them and gz_btb at the product size 16. The wrapper gives each macro row of
 a folded table a write mask of its own, and each row of a table of more than
 eight macros its own read and write address, gated by the row's enable, so
 that one net drives the pins of one row only. Without them, one fold slot of
-the mask of a tagged TAGE table drove 64 macro pins and missed the clock in
-synthesis by 902.3 ps, and one bit of the write address of the indirect
-targets of gz_btb drove 16 macros and missed it by 212.4 ps, and one of the
-read address by 104.1 ps once the write address was gated (``make
+the mask of a tagged TAGE table drives 64 macro pins and misses the clock in
+synthesis by 902.3 ps, one bit of the write address of the indirect targets
+of gz_btb drives 16 macros and misses it by 212.4 ps, and one bit of the read
+address misses it by 104.1 ps once the write address is gated (``make
 synth-gz_tage``, ``make synth-gz_btb``).
 
 6.4 Results
