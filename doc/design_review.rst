@@ -1104,11 +1104,16 @@ the following table with their fixes and the rule each fix keeps.
        and removes the BTB entry that named the stale end when that end lies
        in the corrected instruction. A correction that falls through with no
        branch removes the entry at the named end as well, or at its own
-       position when the BTB named no end in it. A taken resolution of a
+       position when the BTB named no end in it. A second conditional counts
+       as a named end only when the block stops at it. A 32-bit instruction
+       in the last halfword that is corrected to fall through, with no end
+       named inside it in its own line, removes the entry at the start of
+       the next line, whose block is removed and never trains. A taken resolution of a
        conditional that the BTB predicted taken at the block end, which is
        mispredicted only by its target, writes the entry again with the
        resolved target. The fix keeps the rule that the BTB entry of a
        conditional branch holds its taken target or is absent
        (Gazipur-IFU Microarchitecture, gz_nextpc, section 3.7)
-     - the training tests of the gz_nextpc bench,
-       ``top_btb_cond_target_1``, ``_2``
+     - ``nextpc_train_cond_tail``, ``_rvc_cond``, ``_none_tail``,
+       ``_cond_unnamed``, ``_cond_last_slot``, ``_cross``, ``_res_target``,
+       ``_res_not_taken``, ``top_btb_cond_target_1``, ``_2``
