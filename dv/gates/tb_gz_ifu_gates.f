@@ -10,6 +10,7 @@
 ../top/gz_tb_predict_pkg.sv
 ../top/gz_tb_weak_pkg.sv
 ../top/gz_tb_review_pkg.sv
+../top/gz_tb_cond_pkg.sv
 ../top/tb_gz_l2.sv
 ../top/tb_gz_walker.sv
 ../top/tb_gz_backend.sv

@@ -534,6 +534,7 @@ module tb_gz_backend
     committed_lines.delete();
     committed_pcs.delete();
     deferred_fill_held = 1;
+    gz_tb_cond_pkg::reset();
   endfunction
 
   // ===========================================================================
@@ -1015,6 +1016,7 @@ module tb_gz_backend
   function automatic void accept(input gz_uop_t uop);
     rob_entry_t entry;
 
+    gz_tb_cond_pkg::uop_seen(uop);
     if (path.after_exception) begin
       fail($sformatf("micro-op after an exception micro-op without a redirect: %s pos=%0d/%0d",
                      uop_text(uop), uop.pos.ftq_idx, uop.pos.offset));
@@ -1115,6 +1117,7 @@ module tb_gz_backend
         measure(entry.uop);
         gz_tb_predict_pkg::uop_accepted(entry.uop, entry.id);
         gz_tb_weak_pkg::correct_uop(entry.uop, entry.exp, entry.half);
+        if (entry.half == 0) gz_tb_cond_pkg::delivered(entry.uop, ref_model.entries[entry.exp].uop.instr);
         if (entry.half != 1 && gz_tb_review_pkg::is_return(entry.uop))
           gz_tb_review_pkg::check_switch_return(entry.uop, entry.exp);
       end
@@ -1278,6 +1281,7 @@ module tb_gz_backend
     second_sent.delete(entry.exp);
     mark_committed(ref_model.entries[entry.exp]);
     if (entry.half == 1) return;
+    gz_tb_cond_pkg::committed_entry(ref_model, ref_model.entries[entry.exp], entry.resolve_taken);
     apply_stores(ref_model.entries[entry.exp]);
     committed++;
     if (entry.exp == ref_model.entries.size() - 1) done();
@@ -1635,6 +1639,7 @@ module tb_gz_backend
     gz_tb_predict_pkg::report(figure);
     gz_tb_weak_pkg::report();
     gz_tb_review_pkg::report();
+    gz_tb_cond_pkg::report();
     // a line that only squashed micro-ops used
     if (watch_valid && request_time.exists(watch_addr[55:6])) cover_hit("watched_line_requested");
 

@@ -7,6 +7,7 @@ gz_tb_pkg.sv
 gz_tb_predict_pkg.sv
 gz_tb_weak_pkg.sv
 gz_tb_review_pkg.sv
+gz_tb_cond_pkg.sv
 tb_gz_l2.sv
 tb_gz_walker.sv
 tb_gz_backend.sv
@@ -23,4 +24,5 @@ tb_gz_reuse_probe.sv
 tb_gz_btb_train_probe.sv
 tb_gz_lap_probe.sv
 tb_gz_review_probe.sv
+tb_gz_cond_probe.sv
 tb_gz_ifu.sv
