@@ -39,9 +39,10 @@ The parts are listed in the following table.
    * - ``top/tb_gz_*_probe.sv``
      - probes bound into the design: BTB hits, micro-op cache hits and
        writes, FTQ full, kills, returns on an empty stack and micro-ops
-       queued past them, BTB training cycles and FTQ index reuse. Each
-       probe file sets ``default_nettype none``, so a bind port that names
-       no signal of its target stops the build
+       queued past them, BTB training cycles, FTQ index reuse, decode
+       corrections and conditional BTB writes. Each probe file sets
+       ``default_nettype none``, so a bind port that names no signal of its
+       target stops the build
    * - ``top/gz_tb_pkg.sv``
      - shared memory, page walk, program symbols, cover counts, knobs
    * - ``ref/gz_ref_model_pkg.sv``
@@ -448,6 +449,14 @@ The knobs are plusargs, listed in the following table with their defaults.
        resolves to ``removed_target`` and is removed by an interrupt into
        ``removed_handler``, whose ``mret`` returns to the jump, and the
        number of removals below which the run fails
+   * - ``cond_target``, ``cond_target_grace``, ``cond_target_min``
+     - 0, 25, 1
+     - check the predicted targets of taken conditionals (section 4), the
+       blocks exempt after each arming, and the checked deliveries below
+       which the run fails
+   * - ``cond_corr``
+     - none
+     - range of next PCs whose decode corrections hit ``cond_corr_in_range``
    * - ``require``
      - none
      - cover points that must be hit, separated by commas
@@ -534,6 +543,11 @@ the seen micro-op and ends the run.
        invariant, since the I-cache holds no line of a squashed path
    * - Watchdog
      - commit progresses at least every ``watchdog`` cycles
+   * - Conditional target
+     - with ``+cond_target``, a conditional branch that was resolved taken
+       on the correct path and committed is delivered with its taken target
+       whenever it is predicted taken, outside the blocks of the grace
+       (``gz_tb_cond_pkg``, section 5.8)
    * - Cover points
      - every point in ``require`` is hit
 
@@ -1399,6 +1413,104 @@ as a ``TrapInterrupt`` at the ``ecall``. A real interrupt at an older
 position after a younger trap is run only in the next-PC bench
 (``nextpc_older_after_trap``).
 
+5.8 Conditional targets after code changes
+------------------------------------------
+
+The predictors train at commit, and a micro-op delivered with ``pred_taken``
+set is predicted to ``pred_target`` (Interface Specification, section 4.7).
+Once a conditional branch has been resolved taken and has committed, the
+target it is predicted to must therefore be its own, also where a stale
+prediction made decode correct its block (Interface Specification,
+section 4.5). With ``+cond_target`` the back end checks the target of every
+correct-path conditional branch that is delivered with ``pred_taken`` set.
+The check lives in ``dv/top/gz_tb_cond_pkg.sv``. A branch is named by its PC
+and its encoding as the trace gives it, and its taken target is the PC plus
+the B-type or CB-type immediate decoded from those bits, so no expected value
+comes from the unit.
+
+A branch is armed when its first taken resolution on the correct path
+commits. From then on every delivery of it that is predicted taken must carry
+that target, and each one seen is counted as checked. Blocks predicted before
+the training write may still carry the old target, so the deliveries within
+the next 25 blocks on the micro-op port after the arming are exempt. A block
+is a run of micro-ops with one FTQ index. The bound is the 23 younger blocks
+that can share the FTQ with the branch's own when its BTB write is taken,
+and the two lookups after that write that can still answer from the state
+before it (gz_btb, section 5). In the runs below on the mended design, no
+delivery to another target came later than 3 blocks after the arming.
+
+A ``fence.i``, an ``sfence.vma`` or a ``satp`` write that commits disarms
+every branch, and a committed store disarms the branches whose bytes it
+writes. A page-table store without ``sfence.vma`` disarms nothing, so code
+reached through a mapping that changes without a fence is outside the check.
+Only correct-path deliveries are checked.
+
+The probe ``tb_gz_cond_probe``, bound to the ports of gz_nextpc, counts the
+decode corrections whose next PC lies in ``+cond_corr`` and the conditional
+BTB writes, and prints how many of those writes name the fall-through of
+the branch. The tests of ``dv/top/tests_cond_target.mk`` are listed in the
+following table. Each runs twice, the second time with the back end always
+ready, resolutions within 4 cycles and commits within 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - Test
+     - Program
+     - Check
+   * - ``top_btb_cond_target_remap_1``, ``_2``
+     - ``btb_cond_remap``
+     - S-mode under Sv39. The old code of the page at ``window`` closes a
+       loop with a ``c.bnez`` at halfword 29 of the line at ``window +
+       0xc0``, taken on 31 passes of 32. After ``sfence.vma`` the page maps
+       to new code whose loop closes with a ``bne`` at halfword 28 of that
+       line, taken on 31 passes of 32 to ``window + 0x78``, with a ``jal``
+       behind it. The stale slot lies in the second half of the ``bne``, and
+       the correction at the ``bne`` must hit ``cond_corr_in_range``. At
+       least 100 deliveries must be checked in 384 passes (``sfence_vma``,
+       ``walk_sv39``, ``btb_hit``)
+   * - ``top_btb_cond_target_smc_1``, ``_2``
+     - ``btb_cond_smc``
+     - M-mode. A 4-byte ``bne`` at the first halfword of a line closes a hot
+       loop. Stores and ``fence.i`` replace it with a ``c.bnez`` to another
+       target at the same address, and then with a ``bne`` to a third
+       target. A second function then has a ``c.bnez`` at halfword 29
+       replaced by a ``bne`` at halfword 28, as in the remap test, and
+       its correction must hit ``cond_corr_in_range``. At least 100
+       deliveries must be checked, and a stale target must be seen before
+       arming (``cond_target_stale_before``, ``fence_i``, ``snoop_store``,
+       ``btb_hit``)
+
+Every test also requires ``cond_target_armed`` and ``cond_target_checked``.
+The results of ``make test-NAME`` on the design before the BTB training of
+corrections at conditionals and of taken conditionals at a stale slot was
+mended, and on the mended design, are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Test
+     - Wrong targets before the mend
+     - Wrong targets after it
+   * - ``top_btb_cond_target_remap_1``, ``_2``
+     - 245 of 496, 245 of 494
+     - 0 of 494, 0 of 492
+   * - ``top_btb_cond_target_smc_1``, ``_2``
+     - 1001 of 1584, 995 of 1582
+     - 0 of 1529, 0 of 1537
+
+The checked deliveries include the old loops and the outer branches, which
+are right on both designs. Before the mend, every wrong delivery of the
+remap runs is the new ``bne`` predicted taken to its own fall-through (245
+in each run), after a correction at the ``bne`` wrote that address into its
+BTB entry, a write that the probe counts once. In
+``top_btb_cond_target_smc_1`` the ``c.bnez`` and the second ``bne`` are
+each delivered 378 times with the target of the first ``bne``, because a
+taken resolution at a slot that ended its block wrote no entry, and the
+``bne`` of the second function 245 times with its fall-through.
+
 6 Cover Points
 ==============
 
@@ -1444,6 +1556,16 @@ run. The following table lists those that tests require.
      - a reset after the first trap
    * - ``start_trap_first_cycle``, ``csr_first_cycle``, ``snoop_first_cycle``
      - a transfer on that port in the first cycle after reset
+   * - ``cond_target_armed``
+     - a conditional resolved taken on the correct path committed, and its
+       target is checked from then on
+   * - ``cond_target_checked``
+     - an armed conditional delivered predicted taken after its grace
+   * - ``cond_target_stale_before``
+     - a conditional delivered predicted taken to another target before it
+       was armed
+   * - ``cond_corr_in_range``
+     - a decode correction whose next PC lies in the ``cond_corr`` range
 
 7 Figures
 =========
