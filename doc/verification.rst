@@ -1445,6 +1445,12 @@ writes. A page-table store without ``sfence.vma`` disarms nothing, so code
 reached through a mapping that changes without a fence is outside the check.
 Only correct-path deliveries are checked.
 
+The check is off by default, because a BTB tag alias (gz_btb, section 10)
+predicts a branch to the target of the branch it aliases. Of 18 other
+top-level tests run with ``+cond_target=1`` added to their knobs, every one
+held except ``top_uopc_dr7_fold_alias``, whose two branches at aliasing
+addresses are predicted to each other's targets.
+
 The probe ``tb_gz_cond_probe``, bound to the ports of gz_nextpc, counts the
 decode corrections whose next PC lies in ``+cond_corr`` and the conditional
 BTB writes, and prints how many of those writes name the fall-through of
