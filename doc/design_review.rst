@@ -1116,4 +1116,5 @@ the following table with their fixes and the rule each fix keeps.
        (Gazipur-IFU Microarchitecture, gz_nextpc, section 3.7)
      - ``nextpc_train_cond_tail``, ``_rvc_cond``, ``_none_tail``,
        ``_cond_unnamed``, ``_cond_last_slot``, ``_cross``, ``_res_target``,
-       ``_res_not_taken``, ``top_btb_cond_target_1``, ``_2``
+       ``_res_not_taken``, ``top_btb_cond_target_remap_1``, ``_2``,
+       ``top_btb_cond_target_smc_1``, ``_2``
