@@ -193,6 +193,42 @@ package gz_tb_pkg;
   // PCs of committed instructions, for the commit-time training check
   bit          committed_pcs[logic [63:0]];
 
+  // Code that another agent rewrites at +rewrite_site: the encoding of each
+  // version, the cycle in which the first snoop of the line after its write
+  // was accepted (0 before that), the last cycle in which fetch took a block
+  // whose lines include the rewritten line and whether it was on the decode
+  // path.
+  bit              rewrite_valid;
+  logic [63:0]     rewrite_site;
+  logic [31:0]     rewrite_codes[$];
+  longint unsigned rewrite_snooped[$];
+  bit              rewrite_decode;
+  bit              rewrite_fetch_now;
+  bit              rewrite_fetch_decode_now;
+  longint unsigned rewrite_fetch_cycle;
+  bit              rewrite_fetch_decode;
+
+  function automatic bit rewrite_line(input logic [49:0] line);
+    return rewrite_valid && line == rewrite_site[55:6];
+  endfunction
+
+  // Version 0 is the program's own encoding. Later versions alternate
+  // between addiw and xori on the same registers, with the version as the
+  // immediate, so every version has an encoding of its own.
+  function automatic logic [31:0] rewrite_code(input int version);
+    logic [31:0] base;
+    base = rewrite_codes[0];
+    if (version == 0) return base;
+    if (version[0]) return {12'(version), base[19:15], 3'b000, base[11:7], 7'b0011011};
+    return {12'(version), base[19:15], 3'b100, base[11:7], 7'b0010011};
+  endfunction
+
+  function automatic int rewrite_version_of(input logic [31:0] instr);
+    for (int version = rewrite_codes.size() - 1; version >= 0; version--)
+      if (rewrite_codes[version] == instr) return version;
+    return -1;
+  endfunction
+
   // cover points by name
   int unsigned covers[string];
 

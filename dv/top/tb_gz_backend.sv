@@ -306,6 +306,7 @@ module tb_gz_backend
   bit              pad_fault_due;
   bit              watch_valid;
   logic [63:0]     watch_addr;
+  int              rewrite_floor;
 
   // figures
   int              region_pass;
@@ -523,6 +524,7 @@ module tb_gz_backend
     trap_is_removal = 0;
     last_redirect = 0;
     last_flush = 0;
+    rewrite_floor = 0;
     for (int lane = 0; lane < ResolveW; lane++) resolve_valid[lane] = 0;
     region_pass = 0;
     region_inside = 0;
@@ -599,6 +601,56 @@ module tb_gz_backend
   // requested again before it is used.
   function automatic bit snooped_line_used(input logic [49:0] line);
     return snoop_time.exists(line) && last_redirect > snoop_time[line];
+  endfunction
+
+  // The newest version of the rewritten code whose snoop came before the
+  // last back-end redirect, which every later lookup must see or pass.
+  function automatic int rewrite_redirect_floor();
+    for (int version = rewrite_snooped.size() - 1; version >= 1; version--)
+      if (rewrite_snooped[version] != 0 && last_redirect > rewrite_snooped[version]) return version;
+    return 0;
+  endfunction
+
+  // A correct-path micro-op at the rewritten address may carry any version
+  // written so far, but never one older than a version delivered before it
+  // or than the redirect floor. The expected micro-op is decoded from the
+  // version it carries.
+  function automatic bit rewrite_check(input gz_uop_t seen, inout gz_ref_entry_t expect_entry);
+    int version;
+    int floor;
+    if (expect_entry.uop.fused) begin
+      finish_run($sformatf("testbench: the rewritten instruction at %h is part of a fused pair", rewrite_site));
+      return 0;
+    end
+    version = rewrite_version_of(seen.instr);
+    if (version < 0) begin
+      mismatch(seen, expect_entry.uop, $sformatf("micro-op at the rewritten address carries none of the %0d versions written there",
+               rewrite_codes.size()), path.exp);
+      return 0;
+    end
+    floor = rewrite_redirect_floor();
+    if (version < rewrite_floor) begin
+      mismatch(seen, decode(seen.pc, rewrite_codes[rewrite_floor]),
+               $sformatf("rewritten code went back from version %0d to version %0d, whose line was snooped in cycle %0d%s",
+                         rewrite_floor, version, rewrite_snooped[version+1],
+                         gz_tb_predict_pkg::served_from_cache(seen) ? ", from the micro-op cache" : ""), path.exp);
+      return 0;
+    end
+    if (version < floor) begin
+      mismatch(seen, decode(seen.pc, rewrite_codes[floor]),
+               $sformatf("version %0d of the rewritten code after a redirect in cycle %0d, which followed the snoop of version %0d in cycle %0d",
+                         version, last_redirect, floor, rewrite_snooped[floor]), path.exp);
+      return 0;
+    end
+    expect_entry.uop = decode(seen.pc, rewrite_codes[version]);
+    if (verbose)
+      $display("cycle %0d: version %0d of the rewritten code at pos %0d/%0d%s", cycle, version, seen.pos.ftq_idx,
+               seen.pos.offset, gz_tb_predict_pkg::served_from_cache(seen) ? " from the micro-op cache" : "");
+    if (gz_tb_predict_pkg::served_from_cache(seen)) cover_hit("rewrite_checked_cache");
+    if (version > rewrite_floor) cover_hit("rewrite_new_delivered");
+    rewrite_floor = version;
+    cover_hit("rewrite_checked");
+    return 1;
   endfunction
 
   // after fence.i or sfence.vma every line is fetched from the L2 again
@@ -798,6 +850,9 @@ module tb_gz_backend
       half = 1;
       expect_entry = half_entry(expect_entry, 1);
     end
+    if (half == 0 && rewrite_codes.size() > 1 && expect_entry.uop.pc == rewrite_site &&
+        !(entry.uop.op inside {OpFenceNoAlloc, OpFenceSerial}) && !entry.uop.exc_valid)
+      if (!rewrite_check(entry.uop, expect_entry)) return;
     replay = entry.replayed && half == 0;
     state = path.state;
     ref_model.step(expect_entry.uop, expect_entry.priv, policy, replay, state, fence, taint);

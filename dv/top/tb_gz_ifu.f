@@ -23,4 +23,5 @@ tb_gz_reuse_probe.sv
 tb_gz_btb_train_probe.sv
 tb_gz_lap_probe.sv
 tb_gz_review_probe.sv
+tb_gz_rewrite_probe.sv
 tb_gz_ifu.sv

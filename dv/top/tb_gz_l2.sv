@@ -48,10 +48,19 @@ module tb_gz_l2
   int unsigned periodic_every;
   int unsigned periodic_next;
 
+  bit              rewrite_timed;
+  int unsigned     rewrite_gap_min;
+  int unsigned     rewrite_gap_max;
+  longint unsigned rewrite_next;
+  bit              rewrite_snoop_due;
+  longint unsigned rewrite_snoop_seen;
+
   bit          first_edge;
   logic        ready_reg;
   gz_l2_rsp_t  rsp_reg;
   gz_snoop_t   snoop_reg;
+  gz_snoop_t   snoop_q;
+  gz_snoop_t   snoop_timed;
 
   initial begin
     ready_percent    = knob("l2_ready", 80);
@@ -68,6 +77,12 @@ module tb_gz_l2
     first_cycle      = knob("first_cycle", 0) != 0;
     void'(knob_range("snoop_lines", periodic_low, periodic_high));
     periodic_every   = knob("snoop_every", 0);
+    rewrite_valid    = knob_address("rewrite_site", rewrite_site);
+    rewrite_timed    = knob("rewrite_timed", 0) != 0;
+    rewrite_decode   = knob("rewrite_decode", 0) != 0;
+    rewrite_gap_min  = knob("rewrite_gap_min", 500);
+    rewrite_gap_max  = knob("rewrite_gap_max", rewrite_gap_min);
+    rewrite_next     = knob("rewrite_from", 2000);
     if (latency_min < 20) latency_min = 20;
     if (latency_max < latency_min) latency_max = latency_min;
   end
@@ -193,6 +208,11 @@ module tb_gz_l2
 
   function automatic void pick_snoop();
     if (snoop_reg.valid) return;
+    if (rewrite_snoop_due) begin
+      snoop_reg = '{valid: 1, line: rewrite_site[55:6]};
+      rewrite_snoop_due = 0;
+      return;
+    end
     if (pick_periodic()) return;
     if (snoop_queue.size() > 0) begin
       snoop_reg = '{valid: 1, line: snoop_queue.pop_front()};
@@ -212,6 +232,61 @@ module tb_gz_l2
   endfunction
 
   // ===========================================================================
+  // Code rewritten by another agent
+  // ===========================================================================
+
+  // Writes the next version of the instruction at +rewrite_site into the
+  // memory, as a second agent would, and draws the gap to the next one. The
+  // caller queues the snoop.
+  function automatic void rewrite_write();
+    logic [31:0] code;
+    if (rewrite_codes.size() == 0) begin
+      code = mem_read32(rewrite_site);
+      if (code[1:0] != 2'b11 || rewrite_site[4:0] > 5'd28) begin
+        fail($sformatf("testbench: +rewrite_site %h is not a 32-bit instruction inside one window",
+                       rewrite_site));
+        rewrite_valid = 0;
+        return;
+      end
+      rewrite_codes.push_back(code);
+      rewrite_snooped.push_back(0);
+    end
+    if (rewrite_codes.size() > 2047) begin
+      fail("testbench: more than 2047 versions of the rewritten instruction");
+      rewrite_valid = 0;
+      return;
+    end
+    code = rewrite_code(rewrite_codes.size());
+    rewrite_codes.push_back(code);
+    rewrite_snooped.push_back(0);
+    for (int b = 0; b < 4; b++) mem_write8(rewrite_site + b, code[8*b+:8]);
+    rewrite_next = cycle + range(rewrite_gap_min, rewrite_gap_max);
+    cover_hit("rewrite");
+  endfunction
+
+  function automatic bit rewrite_due();
+    return rewrite_valid && gz_tb_pkg::cycle >= rewrite_next;
+  endfunction
+
+  // A timed rewrite is made in the cycle in which fetch takes a block of the
+  // line, and its snoop is presented for the edge that takes the block. With
+  // +rewrite_decode only a block that fetch takes on the decode path counts.
+  always @(negedge clk_i) begin
+    if (rst_ni && rewrite_fetch_cycle != 0 && rewrite_fetch_cycle == rewrite_snoop_seen) begin
+      cover_hit("snoop_at_fetch");
+      if (rewrite_fetch_decode) cover_hit("snoop_at_decode_fetch");
+      rewrite_snoop_seen = 0;
+    end
+    if (rst_ni && rewrite_timed && rewrite_due() && !snoop_q.valid && !snoop_timed.valid &&
+        (rewrite_decode ? rewrite_fetch_decode_now : rewrite_fetch_now)) begin
+      rewrite_write();
+      if (rewrite_valid) snoop_timed = '{valid: 1, line: rewrite_site[55:6]};
+    end
+  end
+
+  assign snoop_o = snoop_timed.valid ? snoop_timed : snoop_q;
+
+  // ===========================================================================
   // Process
   // ===========================================================================
 
@@ -223,6 +298,8 @@ module tb_gz_l2
       ready_reg = 0;
       rsp_reg = '0;
       snoop_reg = '0;
+      snoop_timed = '0;
+      rewrite_snoop_due = 0;
       l2_outstanding = 0;
       snoop_waiting = 0;
       if (first_cycle) snoop_reg = '{valid: 1, line: MemBase[55:6]};
@@ -237,20 +314,29 @@ module tb_gz_l2
             gz_tb_predict_pkg::uopc_last_hit + 8 >= cycle)
           cover_hit("snoop_while_streaming");
         cover_hit("snoop");
-        snoop_reg = '0;
+        if (rewrite_line(snoop_o.line)) begin
+          foreach (rewrite_snooped[version]) if (rewrite_snooped[version] == 0) rewrite_snooped[version] = cycle;
+          rewrite_snoop_seen = cycle;
+        end
+        if (snoop_timed.valid) snoop_timed = '0;
+        else snoop_reg = '0;
       end
       if (req_i.valid && req_ready_o) take_request(req_i);
+      if (!rewrite_timed && rewrite_due()) begin
+        rewrite_write();
+        rewrite_snoop_due = rewrite_valid;
+      end
       pick_response();
       pick_snoop();
       ready_reg = chance(ready_percent);
       l2_outstanding = 0;
       for (int id = 0; id < Ids; id++) if (requests[id].busy) l2_outstanding++;
-      snoop_waiting = snoop_reg.valid;
+      snoop_waiting = snoop_reg.valid || snoop_timed.valid;
       first_edge = 0;
     end
     req_ready_o <= ready_reg;
     rsp_o <= rsp_reg;
-    snoop_o <= snoop_reg;
+    snoop_q <= snoop_reg;
   end
 
 endmodule
