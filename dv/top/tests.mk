@@ -91,5 +91,6 @@ include $(ROOT)/dv/top/tests_review.mk
 include $(ROOT)/dv/top/tests_release.mk
 include $(ROOT)/dv/top/tests_trap_order.mk
 include $(ROOT)/dv/top/tests_stale_code.mk
+include $(ROOT)/dv/top/tests_snoop.mk
 include $(ROOT)/dv/top/tests_probe.mk
 include $(ROOT)/dv/top/tests_probe2.mk
