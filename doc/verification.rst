@@ -39,7 +39,8 @@ The parts are listed in the following table.
    * - ``top/tb_gz_*_probe.sv``
      - probes bound into the design: BTB hits, micro-op cache hits and
        writes, FTQ full, kills, returns on an empty stack and micro-ops
-       queued past them, BTB training cycles and FTQ index reuse. Each
+       queued past them, BTB training cycles, FTQ index reuse and block
+       fetches of a rewritten line. Each
        probe file sets ``default_nettype none``, so a bind port that names
        no signal of its target stops the build
    * - ``top/gz_tb_pkg.sv``
@@ -277,6 +278,38 @@ beat 0 first, interleaved at random across IDs. A line outside the memory
 fails. Snoops come from committed stores, at a random rate on pending or
 recent lines, and around each redirect for the lines of ``+snoop_range``.
 
+With ``+rewrite_site`` the L2 model also stands for a second agent that
+changes code without ``fence.i``. At gaps drawn from ``rewrite_gap_min`` to
+``rewrite_gap_max`` cycles it writes a new version of the 32-bit instruction
+at that address into the memory and queues a snoop of its line, which the
+port handshake then delivers. Version 0 is the program's own encoding.
+Version k is ``addiw`` for odd k and ``xori`` for even k, with the ``rd``
+and ``rs1`` of the original and k as the immediate, so every version has an
+encoding of its own and none forms a fused pair. The program writes only a
+register there that nothing reads, so the trace holds for every version. A
+store of the program itself cannot serve here, because the ISA simulator
+runs a changed instruction from its next fetch on, without ``fence.i``,
+which the Interface Specification does not ask of the unit.
+
+With ``+rewrite_timed`` a rewrite waits for a cycle in which gz_nextpc
+presents a block whose lines include the rewritten line and the fetch ready
+is high (``tb_gz_rewrite_probe``). The write and the snoop are then made at
+the falling clock edge of that cycle, so that the snoop is accepted at the
+same rising edge as the block. With ``+rewrite_decode`` only a block fetched
+on the decode path (``uopc_mode`` clear) counts. A snoop of the line that is
+accepted at the edge that takes such a block hits ``snoop_at_fetch``, and
+``snoop_at_decode_fetch`` as well when the block is on the decode path.
+
+The check of the rewritten code (section 4) follows from the Interface
+Specification, sections 9.1 and 9.2. Correct-path micro-ops reach the back
+end in the order in which their blocks were looked up. Data that a snoop
+removed is never installed and reaches only fetches that were already
+waiting for it, and a request accepted after the snoop returns data no older
+than the write. A lookup therefore never finds an older version than an
+earlier lookup found. Any version written so far is accepted until a newer
+one has been delivered, and every lookup after a back-end redirect that
+followed the snoop of a version finds that version or a newer one.
+
 The walker model walks Sv39 and Sv48 tables in the memory at response time,
 after ``walk_lat_min`` to ``walk_lat_max`` cycles.
 It returns the leaf for the unit to check, a page fault for an invalid PTE,
@@ -334,6 +367,17 @@ The knobs are plusargs, listed in the following table with their defaults.
    * - ``snoop_range``
      - none
      - lines snooped around each redirect
+   * - ``rewrite_site``
+     - none
+     - address of a 32-bit instruction that a second agent rewrites,
+       section 3.2
+   * - ``rewrite_from``, ``rewrite_gap_min``, ``rewrite_gap_max``
+     - 2,000, 500, ``rewrite_gap_min``
+     - cycle of the first rewrite, and the range of the gap drawn after each
+   * - ``rewrite_timed``, ``rewrite_decode``
+     - 0, 0
+     - 1 holds each rewrite for a block fetch of the line, and 1 counts only
+       blocks on the decode path
    * - ``untrusted_lo``, ``untrusted_hi``
      - none
      - PC range of untrusted loads
@@ -490,6 +534,12 @@ the seen micro-op and ends the run.
    * - Cache maintenance
      - a correct-path micro-op after ``fence.i`` or ``sfence.vma`` comes from
        a line requested from the L2 after that trap
+   * - Rewritten code
+     - a correct-path micro-op at ``rewrite_site`` carries a version written
+       there and equals that version as the reference decoder gives it. Its
+       version is not older than that of the correct-path micro-op at that
+       address before it, nor older than the newest version whose snoop was
+       accepted before the last back-end redirect (section 3.2)
    * - CSR port
      - ``csr_req_ready_o`` is high out of reset, a response follows one
        cycle after each request, reads return the modelled value, other
@@ -1399,6 +1449,49 @@ as a ``TrapInterrupt`` at the ``ecall``. A real interrupt at an older
 position after a younger trap is run only in the next-PC bench
 (``nextpc_older_after_trap``).
 
+5.8 Code rewritten by another agent
+-----------------------------------
+
+The tests of ``dv/top/tests_snoop.mk`` run ``snoop_accept``, a loop of 3,600
+passes over three lines in M-mode without translation. Its first line holds
+the rewritten ``add t5`` at byte 26 (``gz_rewrite_site``). Two bits of a
+xorshift pick one of two ways back to the loop head, a conditional branch
+taken in a quarter of the passes or a jump, so many passes end in a
+mispredict that restarts fetch on the decode path, and the loop runs from
+the micro-op cache in between. The back end is always ready and commits and
+resolves within 4 cycles. Every test requires ``rewrite``,
+``rewrite_new_delivered``, ``rewrite_checked_cache`` and
+``snoop_at_decode_fetch``, so it fails where none of its snoops meets a
+block fetch on the decode path. The tests are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Test
+     - Seed
+     - Rewrites
+   * - ``top_snoop_accept_timed``
+     - 1
+     - 300 to 900 cycles apart, each snooped at the edge at which fetch
+       takes a block of the line on the decode path (``+rewrite_timed``,
+       ``+rewrite_decode``)
+   * - ``top_snoop_accept_sweep_1`` to ``_3``
+     - 1 to 3
+     - 150 to 900 cycles apart and untimed, so their snoops fall at any
+       phase of the loop
+
+Before the micro-op cache kept the stale mark of a block that fetch takes in
+the cycle of a snoop, each of the four tests failed the check of the
+rewritten code, with an older version delivered from the micro-op cache
+after a newer one. ``make test-top_snoop_accept_timed`` failed at cycle
+6,810, after the eighth rewrite, and the sweeps at cycles 62,335, 34,110
+and 9,299. On the repaired design the timed test meets 107 snoops at a
+decode-path fetch of the line and the sweeps 4, 9 and 5, among 121 to 130
+rewrites. The sweeps reach the case by chance, so a change of timing can
+leave one of them without a failing snoop on a faulty design, and the timed
+test is the one that holds the case.
+
 6 Cover Points
 ==============
 
@@ -1444,6 +1537,15 @@ run. The following table lists those that tests require.
      - a reset after the first trap
    * - ``start_trap_first_cycle``, ``csr_first_cycle``, ``snoop_first_cycle``
      - a transfer on that port in the first cycle after reset
+   * - ``rewrite``, ``rewrite_new_delivered``
+     - a rewrite of the code at ``rewrite_site``, and a correct-path
+       micro-op there of a newer version than the one before it
+   * - ``rewrite_checked_cache``
+     - a checked micro-op at ``rewrite_site`` that gz_merge took from a
+       micro-op cache packet
+   * - ``snoop_at_decode_fetch``
+     - a snoop of the rewritten line accepted at the edge at which fetch
+       takes a block of the line on the decode path
 
 7 Figures
 =========
@@ -1810,6 +1912,15 @@ the same seed, so a Verilator run can find a fault that the simulator run
 misses, and can miss a point that the simulator reaches: the held kill of
 a full FTQ's youngest entry is reached at seed 1 in both, which is why
 ``top_kill_held_1`` is the listed test for it.
+
+The six cover points of the rewritten code (``rewrite``, ``rewrite_checked``,
+``rewrite_checked_cache``, ``rewrite_new_delivered``, ``snoop_at_fetch``,
+``snoop_at_decode_fetch``) were written after that run, and
+``top_snoop_accept_timed`` was listed for them, so the figures above do not
+count them. The Verilator build of ``dv/top/tb_gz_ifu.f`` was made with the
+coverage options, and ``top_snoop_accept_timed`` passed on it with its
+registered seed and plusargs and hit all six. ``make coverage`` was not run
+again.
 
 12.4 Run time
 -------------
