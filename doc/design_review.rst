@@ -1090,7 +1090,7 @@ the following table with their fixes and the rule each fix keeps.
        never delivered after the line's new data, and the program order of
        correct-path micro-ops (Interface Specification, section 4.1)
      - ``uopc_snoop_accept``, ``uopc_drop_accept``,
-       ``top_snoop_accept_1``
+       ``top_snoop_accept_timed``, ``top_snoop_accept_sweep_1`` to ``_3``
    * - ST-2
      - A stale BTB entry names a taken end in the second half of a new
        32-bit ``bne``. The decode correction at the ``bne`` (kind
