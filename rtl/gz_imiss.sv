@@ -398,9 +398,11 @@ module gz_imiss #(
       install_way_q   <= '0;
     end else begin
       unique case (install_state_q)
+        // A staged line cancelled in its start cycle may be replaced by the
+        // next one in that same cycle, so its writes never start.
         InstallIdle: begin
           if (start_evict) begin
-            install_state_q <= InstallLow;
+            install_state_q <= (probe_stage_q && stage_kill_i) ? InstallIdle : InstallLow;
             install_id_q    <= probe_id_q;
             install_stage_q <= probe_stage_q;
             install_way_q   <= probe_victim_q;
