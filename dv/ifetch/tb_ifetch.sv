@@ -2325,6 +2325,77 @@ module tb_ifetch #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // A snoop in the cycle a buffered line starts its install
+  // ---------------------------------------------------------------------------
+
+  // A and B buffer two lines, and both commit while snoops of a line never
+  // fetched hold back every install start, so one line waits in the ready
+  // register and the other fully staged behind it. The ready line is then
+  // snooped around the cycle its install starts, which lets the staged line
+  // move up in that same cycle. The staged line must still be installed
+  // only into a way of its own set that was evicted for it.
+  int unsigned start_snoops;
+
+  always @(posedge clk) begin
+    if (rst_ni && snoop.valid && snoop_ready && dut.u_miss.start_evict &&
+        dut.u_miss.probe_stage_q && snoop.line == dut.u_fill.ready_line_q && dut.u_fill.promote) begin
+      start_snoops++;
+    end
+  end
+
+  task automatic test_snoop_install_start();
+    int unsigned trial;
+    trial        = 0;
+    block_end    = 7;
+    start_snoops = 0;
+    for (int snoop_step = 0; snoop_step <= 6; snoop_step++) begin
+      logic [63:0] va;
+      gz_pline_t   line;
+      gz_pline_t   quiet;
+      gz_pline_t   ready_line;
+      gz_pline_t   staged_line;
+      gz_ftq_idx_t block_a;
+      va    = trial_va(18, trial);
+      line  = va[55:6];
+      quiet = trial_va(19, trial) >> 6;
+      trial++;
+      hold_head();
+      block_a = next_of(head_hold_idx);
+      redirect(va, PrivM, 1);
+      drain();
+      idle(40);
+      if (!buffered(line) || !buffered(line + 1)) fail("install start: lines not buffered");
+
+      // commit both while the quiet snoops run
+      for (int k = 0; k < 16; k++) snoop_now.push_back(quiet);
+      head_hold_idx = next_of(next_of(block_a));
+      while (snoop_now.size() != 0) @(negedge clk);
+      ready_line  = dut.u_fill.ready_line_q;
+      staged_line = (ready_line == line) ? line + 1 : line;
+      if (!dut.u_fill.ready_valid_q || dut.u_fill.stage_state_q != 2'd3) begin
+        fail("install start: no line waits staged behind the ready one");
+      end
+      for (int step = 0; step <= 10; step++) begin
+        @(negedge clk);
+        if (step == snoop_step) snoop_now.push_back(ready_line);
+      end
+      head_hold = 0;
+      drain();
+      idle(40);
+      if (held_way(ready_line) >= 0) fail("install start: snooped line valid after the snoop");
+      if (held_way(staged_line) < 0) fail("install start: staged line not installed");
+      if (buffered(ready_line) || buffered(staged_line)) fail("install start: line still buffered");
+
+      // the snooped line comes back new
+      present({ready_line, 6'h0});
+      drain();
+      idle(40);
+    end
+    if (start_snoops == 0) fail("case not reached: ready line snooped in its install start cycle");
+    $display("FIGURE snoop_install_start_trials %0d %0d", trial, start_snoops);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // An error on one beat of a line
   // ---------------------------------------------------------------------------
 
@@ -2785,6 +2856,7 @@ module tb_ifetch #(
       "ifetch_join_at_drop": test_join_at_drop();
       "ifetch_prefetch_buffered": test_prefetch_buffered();
       "ifetch_error_beat_refetch": test_error_beat_refetch();
+      "ifetch_snoop_install_start": test_snoop_install_start();
       default: soak(run_cycles);
     endcase
 

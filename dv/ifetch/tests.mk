@@ -63,6 +63,7 @@ $(eval $(call gz_sim_test,ifetch_join_at_move,$(IFETCH_TB),tb_ifetch,1,+test=ife
 $(eval $(call gz_sim_test,ifetch_join_at_drop,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_join_at_drop +seed=1 +deferred))
 $(eval $(call gz_sim_test,ifetch_prefetch_buffered,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_prefetch_buffered +seed=1 +deferred))
 $(eval $(call gz_sim_test,ifetch_error_beat_refetch,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_error_beat_refetch +seed=1))
+$(eval $(call gz_sim_test,ifetch_snoop_install_start,$(IFETCH_TB),tb_ifetch,1,+test=ifetch_snoop_install_start +seed=1 +deferred))
 
 # ------------------------------------------------------------------------------
 # Every test again with a 16-entry FTQ, so indices wrap sooner
@@ -108,3 +109,4 @@ $(eval $(call gz_sim_test,ifetch_join_at_move_ftq16,$(IFETCH_TB),tb_ifetch,1,-G 
 $(eval $(call gz_sim_test,ifetch_join_at_drop_ftq16,$(IFETCH_TB),tb_ifetch,1,-G FtqSize=16 +test=ifetch_join_at_drop +seed=1 +deferred))
 $(eval $(call gz_sim_test,ifetch_prefetch_buffered_ftq16,$(IFETCH_TB),tb_ifetch,1,-G FtqSize=16 +test=ifetch_prefetch_buffered +seed=1 +deferred))
 $(eval $(call gz_sim_test,ifetch_error_beat_refetch_ftq16,$(IFETCH_TB),tb_ifetch,1,-G FtqSize=16 +test=ifetch_error_beat_refetch +seed=1))
+$(eval $(call gz_sim_test,ifetch_snoop_install_start_ftq16,$(IFETCH_TB),tb_ifetch,1,-G FtqSize=16 +test=ifetch_snoop_install_start +seed=1 +deferred))
