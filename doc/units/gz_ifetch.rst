@@ -597,7 +597,9 @@ Every event that closes the miss entries also clears the fill buffer. A snoop
 drops the buffered copy of its line, and fence.i, sfence.vma and a domain
 switch empty the buffer. A snoop or a clear in the last cycle of a move, or in
 the cycle of a staged install's last write, cancels that write, and a cancelled
-install leaves its way invalid. A squash removes its blocks from every user
+install leaves its way invalid. A staged line cancelled in the cycle its
+install starts is not written at all, because the next staged line can take
+the ready register in that cycle and must not inherit the way evicted for it. A squash removes its blocks from every user
 set, as given in the following table. The restart position is taken from
 ``restart_i``.
 
@@ -918,6 +920,13 @@ table.
        demand miss. Exactly the window of the failed beat faults in each
        response, the other window has data, and the line is installed only
        after the clean response
+   * - ``ifetch_snoop_install_start``
+     - 7 trials with deferred fill: two committed lines wait in the ready and
+       staging registers while snoops of another line hold back every install
+       start, then the ready line is snooped from before to after its install
+       start, covering the start cycle; the staged line is installed only
+       into a way of its own set evicted for it, and the snooped line is not
+       valid and comes back with new data
    * - ``ifetch_uopc_mode``
      - eight blocks for the micro-op cache back to back, one report a cycle,
        with hits, next-line hits, a snooped next line and cold lines that
