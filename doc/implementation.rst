@@ -198,10 +198,10 @@ buffers that the layout adds, is met with 30 ps to spare.
 5 Synthesis results
 ===================
 
-Every unit and the whole design were built on the final RTL (the RTL of
-commit 590eb16) with ``rst_ni`` timed, with the figures of section 5.7.
-Sections 5.1 to 5.6 give the figures of earlier builds, each with the commit
-that it was measured on.
+Every unit and the whole design were built on the RTL of commit 388fb9f
+with ``rst_ni`` timed, with the figures of section 5.7. Sections 5.1 to 5.6
+give the figures of earlier builds, each with the commit that it was
+measured on.
 
 5.1 Product size
 ----------------
@@ -775,23 +775,15 @@ where the copy test of the decoded lanes starts from ``ftq_head_i`` and the
 path from an input to an output has 500 ps. The figures of gz_dec and of
 the whole design on the current RTL are those of section 5.7.
 
-5.7 Final RTL with the reset timed
----------------------------------
+5.7 Release RTL
+---------------
 
-Every unit was built on the final RTL. gz_ifetch, gz_tage and gz_uq, whose
-RTL is the same on commit da6f2a6, were built on that commit with the
-constraints of commit 218f357, in which ``rst_ni`` is timed as an input,
-each with three threads (``GATESYN_THREADS=3``). gz_dec and gz_ras were
-built again with two threads on commit e29328d, after the timing changes of
-their unit documents. gz_guard and gz_taint were built on commit 93f368d and
-gz_btb on commit 7778661. gz_align and gz_uopc were built on commit 4225bd8,
-gz_tage and gz_nextpc on commit 7dd8a1d, and gz_merge and the whole design
-on commit 90e1d2c, after the fixes of the Design Review, section 12, each
-without a thread setting on a shared machine. The constraints of those commits are the same as those of commit
-218f357. The product size is built by ``make synth-NAME``, and the reduced
-size of the units that are laid out reduced by
-``make SIZE=reduced synth-NAME``. The columns are as in section 5.1, and the
-figures are listed in the following table.
+Every unit and the whole design were built at the product size by ``make
+synth`` on commit 388fb9f with three threads (``GATESYN_THREADS=3``). The
+units of ``LAYOUT_REDUCED`` were also built at the reduced size by ``make
+SIZE=reduced synth-NAME`` on the same commit and with the same setting. The
+constraints time ``rst_ni`` as an input. The columns are as in section 5.1,
+and the figures are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -909,23 +901,23 @@ figures are listed in the following table.
      - met
    * - gz_ifetch
      - product
-     - 284,111
+     - 283,340
      - 46,739
      - 17
-     - 66,635
+     - 66,648
      - 25,796
-     - -518.8
-     - -457
+     - -437.1
+     - -439
      - missed
    * - gz_ifetch
      - reduced
-     - 244,186
+     - 244,724
      - 41,430
      - 17
-     - 61,221
+     - 61,260
      - 25,796
-     - -450.2
-     - -440
+     - -481.1
+     - -424
      - missed
    * - gz_align
      - product
@@ -959,53 +951,53 @@ figures are listed in the following table.
      - met
    * - gz_nextpc
      - product
-     - 115,095
+     - 114,329
      - 26,889
      - 0
-     - 16,920
+     - 16,918
      - 0
-     - -8.1
-     - +16
-     - missed
+     - +40.9
+     - +40
+     - met
    * - gz_nextpc
      - reduced
-     - 94,301
+     - 94,524
      - 23,105
      - 0
-     - 14,005
+     - 14,043
      - 0
-     - -18.6
-     - +52
+     - -71.3
+     - +49
      - missed
    * - gz_uopc
      - product
-     - 506,540
+     - 506,137
      - 118,441
      - 75
-     - 157,296
+     - 157,121
      - 79,027
-     - -170.7
-     - +34
+     - -184.0
+     - +21
      - missed
    * - gz_uopc
      - reduced
-     - 506,540
+     - 506,137
      - 118,441
      - 75
-     - 157,296
+     - 157,121
      - 79,027
-     - -170.7
-     - +34
+     - -184.0
+     - +21
      - missed
    * - gz_ifu
      - product
-     - 1,344,873
-     - 260,516
+     - 1,335,547
+     - 260,515
      - 176
-     - 321,885
+     - 321,249
      - 129,590
-     - -256.1
-     - -50
+     - -194.5
+     - -45
      - missed
 
 The builds that miss the clock have the worst paths of the following table.
@@ -1026,64 +1018,52 @@ Depth is in cells.
      - 12
      - -35.7
    * - gz_ifetch, product
-     - ``uopc_next_line_i[3]`` (input)
-     - ``uopc_next_hit_o`` (output)
-     - 23
-     - -518.8
-   * - gz_ifetch, reduced
      - ``uopc_next_line_i[2]`` (input)
      - ``uopc_next_hit_o`` (output)
-     - 20
-     - -450.2
+     - 22
+     - -437.1
+   * - gz_ifetch, reduced
+     - ``uopc_next_line_i[3]`` (input)
+     - ``uopc_next_hit_o`` (output)
+     - 21
+     - -481.1
    * - gz_align
      - ``window_i[147]`` (input)
      - ``slot_q[3][204]``
      - 19
      - -21.7
-   * - gz_nextpc, product
-     - ``mistaint_i[9]`` (input)
-     - ``u_ftq_if.u_ftq.restart_after_full_q``
-     - 22
-     - -8.1
    * - gz_nextpc, reduced
-     - ``mistaint_i[6]`` (input)
-     - ``u_ftq_if.u_ftq.restart_meta_q[78]``
-     - 20
-     - -18.6
-   * - gz_uopc
-     - ``u_build.head_q[3]``
-     - ``u_build.count_q[4]``
-     - 36
-     - -170.7
-   * - gz_ifu
-     - ``rst_ni`` (input)
-     - ``u_align.slot_q[0][371]``
+     - ``btb_rsp_i[243]`` (input)
+     - ``u_restart.rewind_kept_q``
      - 30
-     - -256.1
+     - -71.3
+   * - gz_uopc
+     - ``u_store.look_set_q[5]``
+     - ``f2_q[3930]``
+     - 37
+     - -184.0
+   * - gz_ifu
+     - ``u_uopc.u_build.stage_slot_q[2]``
+     - ``u_uopc.u_build.check_hit_q``
+     - 45
+     - -194.5
 
 The worst path of gz_ifetch is the tag check of the build buffer of the
 micro-op cache. It runs from the line that gz_uopc_build sends
 (``uopc_next_line_i``) through the set select and tag compare of the I-cache
 tag flops to the hit that it returns (``uopc_next_hit_o``), from an input to
 an output, which the port budgets of section 1 allow 500 ps. In the whole
-design the same logic lies between two registers of gz_uopc_build, and
-section 6.5 gives its figure between units. gz_uopc misses on the
-occupancy count of the build buffer, gz_align on the slot select from the
-incoming window into the slot registers, and gz_nextpc on the full flag and
-restart metadata of the FTQ after a mistaint report. The worst path of
-``make synth-gz_ifu`` starts at ``rst_ni``, whose net has no buffer tree
-before layout. The worst path from any other start point runs from
-``u_nextpc.u_ftq_if.u_ftq.restart_next_q[2]`` through the restart into the
-walk request of the ITLB (``u_ifetch.u_itlb.walk_req_o[100]``, 36 cells,
--245.5 ps). gz_uopc, like gz_merge and gz_taint, uses no field that the
-reduced configuration changes, so its netlists at both sizes are the same,
-byte for byte.
+design the same logic lies between two registers of gz_uopc_build and sets
+the worst path of ``make synth-gz_ifu``, and section 6.5 times it between
+units. gz_uopc misses from the set register of the store lookup into the F2
+register, gz_align on the slot select from the incoming window into the slot
+registers, and gz_nextpc at the reduced size from the BTB response into the
+kept flag of the rewind. gz_merge misses from the decoded lanes
+(``dec_bundle_i``) to the build port (``build_o``), a path from an input to
+an output.
 
-gz_merge misses the clock from the decoded lanes (``dec_bundle_i``) to the
-build port (``build_o``), a path from an input to an output that the port
-budgets allow 500 ps. Its copy test, from ``ftq_head_i`` to
-``dec_bundle_ready_o``, now looks up a table of the indices below the head
-for each lane and meets.
+gz_merge, gz_taint and gz_uopc use no field that the reduced configuration
+changes, so their netlists at both sizes are the same, byte for byte.
 
 6 Layout
 ========
@@ -1151,11 +1131,8 @@ With ``GZ_CFG_REDUCED`` defined, ``make lint`` and the elaboration check of
 every unit file list are clean, and the 105 unit tests of gz_btb, gz_ifetch,
 gz_nextpc, gz_tage, gz_taint, gz_uopc and gz_uq pass in the simulator on
 commit 73935e8 (gz_btb) and a8b8827 (the others), the last commit that
-changed their configuration. The cells of each unit at both sizes are listed
-in the following table. The figures of gz_dec, gz_guard, gz_ifetch,
-gz_merge, gz_ras, gz_taint, gz_tage and gz_uq are those of section 5.7,
-that of gz_btb at the product size is that of section 5.5, and the others
-are those of section 5.1.
+changed their configuration. The cells of each unit at both sizes, from
+the builds of section 5.7, are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -1174,7 +1151,7 @@ are those of section 5.1.
      - not built
      - product
    * - gz_align
-     - 28,729
+     - 29,286
      - not built
      - product
    * - gz_ras
@@ -1182,16 +1159,16 @@ are those of section 5.1.
      - not built
      - product
    * - gz_tage
-     - 43,907
+     - 43,975
      - not built
      - product
    * - gz_btb
-     - 44,155
-     - 37,767
+     - 43,886
+     - 43,048
      - reduced
    * - gz_merge
-     - 64,928
-     - 64,928
+     - 64,796
+     - 64,796
      - reduced
    * - gz_uq
      - 89,430
@@ -1202,16 +1179,16 @@ are those of section 5.1.
      - 95,298
      - reduced
    * - gz_nextpc
-     - 111,275
-     - 90,799
+     - 114,329
+     - 94,524
      - reduced
    * - gz_ifetch
-     - 284,111
-     - 244,186
+     - 283,340
+     - 244,724
      - reduced
    * - gz_uopc
-     - 470,335
-     - 470,335
+     - 506,137
+     - 506,137
      - reduced
 
 6.2 Flow and reports
@@ -1302,28 +1279,34 @@ synth-gz_tage``, ``make synth-gz_btb``).
 6.4 Results
 -----------
 
-Every unit was laid out on its netlist of section 5.7, on the final RTL,
-by ``make pnr-NAME PNR_CORES=3`` at the size given. gz_dec, gz_ifetch,
-gz_ras, gz_tage and gz_uq were laid out at most two at once and gz_ifetch
-alone, on the shared 8-core machine under a load of 20 to 80, with the
-report scripts of commit a5c5a4d. gz_dec and gz_ras were laid out again,
-one at a time, on their netlists of commit e29328d under a load of 40 to
-60. gz_guard and gz_taint were laid out under a load of 3 to 6 and gz_btb
-on commit 7778661 under a load of 20 to 80. gz_align, gz_tage, gz_nextpc,
-gz_uopc and gz_merge were laid out again on their netlists of section 5.7
-with two to four cores (``PNR_CORES``), up to three at once under a load of
-35 to 50. The figures
-are listed in the following table. Slack is in ps, recovery and removal are
-the worst of both corners, cells are counted after layout (with buffers, tie
-and tap cells), and the flow time is that of the flow before the corner
-report.
+gz_ifetch was laid out on its reduced netlist of section 5.7, on commit
+388fb9f, gz_nextpc on commit 8a8465d and gz_uopc on commit 5c860dc, each by
+``make pnr-NAME`` with three cores and a limit of 7,200 s (``PNR_CORES=3``,
+``PNR_TIMEOUT=7200``), one at a time on a shared machine. The reduced
+netlists of gz_nextpc and gz_uopc on commit 388fb9f are the same, byte for
+byte, as on their layout commits. Every other unit keeps the layout of the
+commit given in the table, because its netlist on commit 388fb9f is the same
+as on that commit. The sources of gz_align, gz_btb, gz_guard, gz_taint and
+gz_uq are unchanged since their layout commits (``git diff``). Those of
+gz_dec, gz_merge, gz_ras and gz_tage differ from their layout commits in
+format, comments and the written form of one decrement select in
+``gz_dec_fuse``, and each gives the same netlist, byte for byte, when ``make
+synth-NAME`` (``SIZE=reduced`` for gz_merge) is run on the sources of both
+commits. Those layouts were made by the same target with two to four cores,
+and the synthesis and layout settings have not changed since.
+
+The figures are listed in the following table. Slack is in ps, recovery and
+removal are the worst of both corners, cells are counted after layout (with
+buffers, tie and tap cells), and the flow time is that of the flow before
+the corner report.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 8 8 7 7 7 7 7 8 7 5 8 11
+   :widths: 9 7 8 8 6 7 7 7 7 8 7 4 7 8
 
    * - Unit
      - Size
+     - Commit
      - Cells
      - Util.
      - Setup WC
@@ -1337,6 +1320,7 @@ report.
      - Flow time
    * - gz_dec
      - product
+     - e29328d
      - 13,673
      - 35.8 %
      - +404.0
@@ -1350,6 +1334,7 @@ report.
      - 65 s
    * - gz_guard
      - product
+     - 93f368d
      - 43,668
      - 39.7 %
      - +357.4
@@ -1363,6 +1348,7 @@ report.
      - 85 s
    * - gz_ras
      - product
+     - e29328d
      - 36,713
      - 33.3 %
      - +14.9
@@ -1376,6 +1362,7 @@ report.
      - 170 s
    * - gz_tage
      - product
+     - 7dd8a1d
      - 57,178
      - 32.2 %
      - +52.1
@@ -1389,6 +1376,7 @@ report.
      - 192 s
    * - gz_uq
      - reduced
+     - da6f2a6
      - 62,178
      - 33.9 %
      - +290.6
@@ -1402,6 +1390,7 @@ report.
      - 11 min 3 s
    * - gz_merge
      - reduced
+     - 90e1d2c
      - 120,958
      - 44.8 %
      - +11.2
@@ -1415,6 +1404,7 @@ report.
      - 307 s
    * - gz_taint
      - reduced
+     - 93f368d
      - 133,517
      - 37.0 %
      - +364.6
@@ -1428,6 +1418,7 @@ report.
      - 190 s
    * - gz_align
      - product
+     - 4225bd8
      - 34,865
      - 33.0 %
      - +202.7
@@ -1441,6 +1432,7 @@ report.
      - 176 s
    * - gz_btb
      - reduced
+     - 7778661
      - 74,684
      - 32.3 %
      - +621.5
@@ -1454,85 +1446,99 @@ report.
      - 253 s
    * - gz_nextpc
      - reduced
-     - 119,692
-     - 34.3 %
-     - +65.4
-     - +291.1
-     - +52.7
-     - +23.0
-     - +1,228.0
-     - +86.9
+     - 8a8465d
+     - 119,813
+     - 34.0 %
+     - +110.8
+     - +308.7
+     - +53.5
+     - +23.1
+     - +1,040.0
+     - +87.8
      - 0
      - met
-     - 511 s
+     - 217 s
    * - gz_uopc
      - reduced
-     - 871,785
-     - 36.1 %
-     - -663.6
-     - +12.9
-     - -13.1
-     - +24.6
-     - +209.5
-     - +143.6
+     - 5c860dc
+     - 750,268
+     - 33.5 %
+     - -485.7
+     - -21.7
+     - +53.0
+     - +29.4
+     - +203.5
+     - +154.6
      - 0
      - missed
-     - 32 min 44 s
+     - 25 min 32 s
    * - gz_ifetch
      - reduced
-     - 335,797
-     - 33.6 %
-     - -551.5
-     - -59.8
-     - +69.6
-     - +30.1
-     - +572.0
-     - +121.6
+     - 388fb9f
+     - 328,784
+     - 33.1 %
+     - -590.3
+     - -84.8
+     - +50.3
+     - +32.2
+     - +490.0
+     - +121.7
      - 0
      - missed
-     - 15 min 32 s
+     - 18 min 22 s
 
 Every one of these layouts routes every net with no router violation, and
-its timing is taken from extracted parasitics. gz_align, gz_btb, gz_dec,
-gz_guard, gz_nextpc, gz_ras, gz_taint, gz_tage and gz_uq meet every check
-at both corners, with the smallest setup margin in gz_ras, +14.9 ps at WC
-from ``repair_top_i[4]`` to ``value_o[48]`` (13 cells), a path from an input
-to an output that the port budgets allow 500 ps, and the next in gz_tage,
-+52.1 ps at WC. gz_merge meets setup at both corners (+11.2 ps at WC) but
-misses hold at WC by 23.9 ps from the input ``pkt_i[305]`` into
-``out_uop_q[305]`` and two more bits of the micro-op register, and meets it
-at BC (+13.3 ps) on the same path. A second layout with a hold margin of 30
-ps (``PNR_FLOW_ARGS=HOLD_SLACK_MARGIN=30``) gave -17.9 ps on that path and is
-not the setting of ``make pnr-gz_merge``. gz_ifetch misses setup at both corners, by 551.5 ps at WC from ``uopc_next_line_i[0]`` to ``uopc_next_hit_o`` (27 cells) and by
-59.8 ps at BC on the same path. Its four worst paths at WC are the two tag
-checks of the micro-op cache, from ``uopc_line_i`` and ``uopc_next_line_i``
-through the set select and tag compare of the I-cache tag flops to
-``uopc_hit_o``, ``uopc_next_hit_o`` and the ways, each from an input to an
-output (-520.8 to -551.5 ps). In the whole design these paths run from
-registers of gz_uopc_build through gz_ifetch back into gz_uopc_build
-(section 6.5).
+its timing is taken from extracted parasitics. In the layouts of gz_ifetch,
+gz_nextpc and gz_uopc the finish report of the flow also counts no slew,
+capacitance or fanout violation, and the router finds no antenna violation.
+These counts were not read for the other layouts.
 
-The flow buffers the reset net. Every recovery check meets by 209.5 ps or
+gz_align, gz_btb, gz_dec, gz_guard, gz_nextpc, gz_ras, gz_taint, gz_tage and
+gz_uq meet every check at both corners. The smallest setup margin is that of
+gz_ras, +14.9 ps at WC from ``repair_top_i[4]`` to ``value_o[48]`` (13
+cells), a path from an input to an output that the port budgets allow
+500 ps. gz_nextpc meets setup by 110.8 ps at WC from ``ras_value_i[62]``
+to ``fetch_req_o[67]`` (12 cells), also from an input to an output, and hold
+by 23.1 ps at BC.
+
+gz_uopc misses setup at WC by 485.7 ps from ``fetch_info_i[94]`` to
+``ready_o`` (33 cells), a path from an input to an output, and by 21.7 ps at
+BC on the same path. The next paths at WC run from the same input to
+``order_o`` (-394.2 ps) and from ``u_build.head_q[2]`` to
+``check_next_line_o[5]`` (-393.9 ps, 32 cells). The data path from
+``rst_ni`` to ``ready_o`` misses setup at WC by 428.3 ps (26 cells), and
+the paths from ``rst_ni`` into ``f1_q`` by up to 21.9 ps (55 cells). gz_uopc
+meets hold at both corners, by 53.0 ps at WC from a read pin of a
+fakeram7_64x256 macro of the store into ``f2_q[28]`` and by 29.4 ps at BC,
+and meets recovery and removal. The tag check of the build buffer, which
+starts in gz_uopc, crosses gz_ifetch and ends in gz_uopc, is timed whole in
+section 6.5.
+
+gz_merge meets setup at both corners (+11.2 ps at WC) but misses hold at WC
+by 23.9 ps from the input ``pkt_i[305]`` into ``out_uop_q[305]`` and two
+more bits of the micro-op register, and meets it at BC (+13.3 ps) on the
+same path. gz_ifetch misses setup at both corners, by 590.3 ps at WC from
+``uopc_next_line_i[0]`` to ``uopc_next_hit_o`` (29 cells) and by 84.8 ps at
+BC from ``uopc_next_line_i[2]`` to ``uopc_next_way_o[1]`` (26 cells). Its
+five worst paths at WC are the two tag checks of the micro-op cache, from
+``uopc_line_i`` and ``uopc_next_line_i`` through the set select and tag
+compare of the I-cache tag flops to ``uopc_hit_o``, ``uopc_next_hit_o`` and
+the ways, each from an input to an output (-554.8 to -590.3 ps). In the whole design these paths run from registers of
+gz_uopc_build through gz_ifetch back into gz_uopc_build (section 6.5).
+
+The flow buffers the reset net. Every recovery check meets by 203.5 ps or
 more, and every removal check by 55.9 ps or more. In gz_uq, ``rst_ni`` is
 data to ``csr_req_ready_o``, which meets setup by 405.6 ps at WC, and to the
 CSR response registers, whose hold at BC is met by 110.8 ps. In gz_ifetch,
-``rst_ni`` is data to ``snoop_ready_o``, ``copy_valid_o``, the RAM requests
-and the registers of the I-cache tags, and the worst of these paths meets
-setup by 19.8 ps at WC, into ``u_tags.read_next_tag_o[154]`` (33 cells). Its
-recovery checks, at 572.0 ps, lie behind a reset path of 32 cells. In
+``rst_ni`` is data to ``fetch_req_ready_o``, ``copy_valid_o``,
+``snoop_ready_o`` and registers of the I-cache tags and the miss unit, and
+the worst of these paths meets setup by 132.8 ps at WC, to
+``fetch_req_ready_o`` (10 cells). Its recovery checks, at 490.0 ps and more,
+lie behind a reset path of 34 cells. In
 gz_guard and gz_taint, ``rst_ni`` is data to ``bundle_ready_o``, which meets
 setup by 411.3 ps and 376.0 ps at WC, and in gz_merge to ``order_ready_o``
-and ``dec_bundle_ready_o``, whose worst path meets it by 135.0 ps at WC.
-
-gz_uopc misses setup at WC by 663.6 ps from ``f2_q[4119]`` to
-``ready_o``, a path from a register to an output that the port budgets
-allow 1,500 ps, and by 555.0 ps from ``u_build.head_q[0]`` to
-``check_next_line_o[5]``. It misses hold at WC by 13.1 ps from a read pin of
-a fakeram7_64x256 macro of the store into ``f2_q[1616]``, and setup at WC by
-342.3 ps on the data path from ``rst_ni`` to ``ready_o``. Its recovery
-checks meet (+209.5 ps at WC), and it meets every check at BC. The tag
-check of the build buffer, which starts in gz_uopc, crosses gz_ifetch and
-ends in gz_uopc, is timed whole in section 6.5.
+and ``dec_bundle_ready_o``, whose worst path meets it by 135.0 ps at WC. In
+gz_nextpc, ``rst_ni`` is no data.
 
 6.5 Paths between units
 -----------------------
@@ -1549,14 +1555,12 @@ This run times every path between two units against the whole period, with
 setup and hold at both corners, which no layout of a unit does. It is taken
 before layout, with ideal clocks and without wire parasitics, so it does not
 cover the delay of the wires between units, the buffers and sizes that a
-layout chooses, the skew of a clock tree, on which hold between units
-depends most, or the delay of the reset net. Before layout the reset net is
-one net behind a single buffer that loads every reset pin and the ready
-outputs, so the paths from ``rst_ni`` come first in every path group. The
-paths from every other start point are therefore reported apart as well.
+layout chooses or the skew of a clock tree, on which hold between units
+depends most. The reset net is timed as synthesis leaves it, so the paths
+from ``rst_ni`` are reported apart from those of every other start point.
 
-The run was made on the netlist of gz_ifu of section 5.7 (final RTL, built
-on commit 90e1d2c) with two threads (``TIMING_THREADS=2``), in 145 s. The
+The run was made on the netlist of gz_ifu of section 5.7 (commit 388fb9f)
+with three threads (``TIMING_THREADS=3``), and the timer ran 60 s. The
 figures are listed in the following table, in ps.
 
 .. list-table::
@@ -1567,46 +1571,54 @@ figures are listed in the following table, in ps.
      - WC
      - BC
      - Worst path
-   * - Setup, paths from ``rst_ni``
-     - -25,470.0
-     - -10,230.0
-     - ``rst_ni`` to ``snoop_ready_o`` through the buffers of the reset
-       net (3 cells)
-   * - Recovery
-     - -26,370.0
-     - -10,530.0
-     - ``rst_ni`` to the set pin of ``u_btb.g_bank[0].g_way[0].idle_q``,
-       through the same buffers (3 cells)
-   * - Removal
-     - +14,310.0
-     - +6,650.0
-     - ``rst_ni`` to ``u_align.block_carry_q[0]`` through the same buffers
-   * - Hold, paths from ``rst_ni``
-     - +200.1
-     - +161.3
-     - ``rst_ni`` to ``u_taint.record_q`` (5 cells)
    * - Setup, other start points
-     - +366.6
-     - +948.8
-     - ``u_uopc.u_build.stage_valid_q[1]`` through the tag check of the
-       build buffer in gz_ifetch into ``u_uopc.u_build.check_hit_q``
-       (47 cells) at WC, and ``mistaint_i[9]`` into the FTQ restart
-       metadata of gz_nextpc at BC
+     - +277.6
+     - +928.9
+     - ``u_uopc.u_build.stage_slot_q[2]`` through the tag check of the
+       build buffer in gz_ifetch into ``u_uopc.u_build.check_next_hit_q``
+       (WC, 46 cells), and ``mistaint_i[6]`` into
+       ``u_nextpc.u_ftq_if.u_ftq.restart_meta_q[78]`` (BC, 23 cells)
    * - Hold, other start points
-     - +52.4
-     - -0.7
-     - ``u_uopc.u_queue.write_q[890]`` to a write data pin of a
+     - +52.3
+     - -0.8
+     - ``u_uopc.u_queue.write_q[13]`` to a write data pin of a
        fakeregfile_64x64 macro of the packet queue (3 cells)
+   * - Setup, paths from ``rst_ni``
+     - -52,740.0
+     - -21,470.0
+     - ``rst_ni`` to
+       ``u_uopc.u_store.g_bank[1].g_way[3].u_tag.g_flops.rdata_q[30]`` (23
+       cells)
+   * - Hold, paths from ``rst_ni``
+     - +125.8
+     - +99.2
+     - ``rst_ni`` to the chip enable of the fakeram7_64x256 macro of the
+       fill buffer of gz_ifetch (3 cells)
+   * - Recovery
+     - -53,700.0
+     - -22,100.0
+     - ``rst_ni`` to the set pin of ``u_btb.g_bank[0].g_way[0].idle_q``
+       (2 cells)
+   * - Removal
+     - +28,300.0
+     - +13,020.0
+     - ``rst_ni`` to ``u_align.block_carry_q[0]`` (2 cells)
 
-The target fails. The paths from ``rst_ni`` miss by 10 to 27 ns because
-the reset net has only a few buffers before layout, and the unit layouts,
-which buffer it, meet recovery and removal (section 6.4). The hold miss at
-BC lies inside gz_uopc, between the write register of the packet queue and
-its register-file macros, whose Liberty model holds one corner (TT) that is
-used at BC as well. Apart from these, the paths between units meet setup by
-366.6 ps at WC, and the tag check of the build buffer, which misses by
-518.8 ps in ``make synth-gz_ifetch`` under the port budgets, is the worst of
-them.
+The target fails. The hold miss at BC lies inside gz_uopc, between the
+write register of the packet queue and its register-file macros, whose
+Liberty model holds one corner (TT) that is used at BC as well. The layout
+of gz_uopc meets hold at BC by 29.4 ps. The paths between units meet setup
+by 277.6 ps at WC, on the tag check of the build buffer, which misses by
+437.1 ps in ``make synth-gz_ifetch`` under the port budgets.
+
+The paths from ``rst_ni`` miss by 21.5 to 53.7 ns, because in this netlist
+one buffer of size 2 drives the 18,196 reset pins and ``csr_req_ready_o``.
+These figures depend on how synthesis leaves the reset net, and they are no
+check of the reset. A netlist in which ``rst_ni`` drives the reset pins
+directly passes every reset check of this run, because the constraints give
+the port no driving cell and the timer then gives the net no delay. The
+recovery and removal figures of the unit layouts, which buffer the reset
+net, are those of section 6.4.
 
 7 Equivalence
 =============
@@ -1617,85 +1629,103 @@ synthesis, with the macros compared at their pins, and then the routed
 netlist of ``make pnr-NAME`` against the synthesized one, register by
 register. Only a proof passes. A difference, a proof left open within
 ``EQ_BUDGET`` seconds (3,600 by default) and a missing routed netlist fail
-the target. Every unit was proved on the final RTL, on its netlist of section 5.7 and
-its layout of section 6.4, with the default budget of 3,600 s. gz_ifetch
-and gz_tage were proved with three threads and gz_uq with two on commit
-da6f2a6, gz_dec and gz_ras with two on commit e29328d, gz_guard and
-gz_taint with three threads (``EQ_THREADS=3``) on commit 93f368d, gz_btb
-with three threads on commit 7778661, and gz_align, gz_uopc, gz_tage,
-gz_nextpc and gz_merge with the default threads on the commits of their
-builds in section 5.7. The results are
-listed in the following table.
+the target.
+
+gz_ifetch was proved on commit 388fb9f, gz_nextpc on commit 8a8465d and
+gz_uopc on commit 5c860dc, each on its netlist and layout of section 6.4,
+with a budget of 5,400 s and three threads (``EQ_BUDGET=5400``,
+``EQ_THREADS=3``). Every other unit keeps the proofs made on its layout
+commit of section 6.4, with the default budget and two to four threads,
+because its netlist and layout are those of commit 388fb9f (section 6.4).
+The results are listed in the following table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 12 36 36
+   :widths: 14 11 11 32 32
 
    * - Unit
      - Size
+     - Commit
      - RTL against netlist
      - Netlist against layout
    * - gz_dec
      - product
+     - e29328d
      - equivalent, 15 s
      - equivalent, 3 s
    * - gz_guard
      - product
+     - 93f368d
      - equivalent, 11 s
      - equivalent, 3 s
    * - gz_align
      - product
+     - 4225bd8
      - equivalent, 22 s
      - equivalent, 7 s
    * - gz_ras
      - product
+     - e29328d
      - equivalent, 41 s
      - equivalent, 4 s
    * - gz_tage
      - product
+     - 7dd8a1d
      - equivalent, 13 s
      - equivalent, 4 s
    * - gz_btb
      - reduced
+     - 7778661
      - equivalent, 30 s
      - equivalent, 7 s
    * - gz_merge
      - reduced
+     - 90e1d2c
      - equivalent, 38 s
      - equivalent, 5 s
    * - gz_uq
      - reduced
+     - da6f2a6
      - equivalent, 234 s
      - equivalent, 11 s
    * - gz_taint
      - reduced
+     - 93f368d
      - equivalent, 18 s
      - equivalent, 6 s
    * - gz_nextpc
      - reduced
-     - equivalent, 67 s
-     - equivalent, 11 s
+     - 8a8465d
+     - equivalent, 37 s
+     - equivalent, 7 s
    * - gz_ifetch
      - reduced
-     - equivalent, 88 s
-     - equivalent, 17 s
+     - 388fb9f
+     - equivalent, 91 s
+     - equivalent, 18 s
    * - gz_uopc
      - reduced
-     - equivalent, 373 s (section 7.1)
-     - equivalent, 37 s (section 7.1)
+     - 5c860dc
+     - equivalent, 502 s (section 7.1)
+     - equivalent, 57 s (section 7.1)
 
-The inner stages of synthesis instantiate the macros without declaring
-them, so the checker reads none of them as hints in a unit with macros, and
-says so in its log.
+The checker reports the assumptions of each proof. In the proofs of
+gz_ifetch, gz_nextpc and gz_uopc against the RTL the registers are left free, the RTL
+starts in whichever state matches the netlist, and an unknown value of the
+RTL may take any value. The proofs against the layout pair the registers
+one to one. No proof checks clock crossings, and the design has one clock
+(``clk_i``). The inner stages of synthesis instantiate the macros without
+declaring them, so the checker reads none of them as hints in a unit with
+macros, and says so in its log.
 
 7.1 Micro-op cache
 ------------------
 
 gz_uopc is proved at the reduced size on its synthesized netlist of
-506,540 cells, 118,441 of them registers, with 75 macros (48
+506,137 cells, 118,441 of them registers, with 75 macros (48
 fakeram7_64x256 and 27 fakeregfile_64x64) compared at their pins. The RTL
-against that netlist took 373 s and the routed netlist of 871,785 cells
-against it 37 s, on a shared machine. A proof by submodules was not needed
+against that netlist took 502 s and the routed netlist of 750,268 cells
+against it 57 s, on a shared machine. A proof by submodules was not needed
 and was not set up.
 
 8 Gate-level run
@@ -1703,26 +1733,33 @@ and was not set up.
 
 ``make gatesim`` runs a top-level test on the netlist of
 ``make synth-gz_ifu`` at the product size from unknown values in every flop
-and macro word, as described in the Gazipur-IFU Top-Level Verification, section 13.
-On the netlist of gz_ifu of section 5.7 (final RTL, 1,344,873 cells) the
-test ``ecall_roundtrip`` passed in 20 s. Reset brought every control output
-to a known value at the first clock edge, no unknown value reached an
-output in 967 checked cycles, and the 151 micro-ops committed matched the
-reference model.
+and macro word, as described in the Gazipur-IFU Top-Level Verification,
+section 13. On the netlist of gz_ifu of section 5.7 (commit 388fb9f,
+1,335,547 cells) the test ``ecall_roundtrip`` passed in 27 s. Reset brought
+every control output to a known value at the first clock edge, no unknown
+value reached an output in 986 checked cycles, and the 151 micro-ops
+committed matched the reference model.
 
 9 Not run
 =========
 
 The following steps were not run, and no figure above rests on them.
 
-- A second layout of gz_uopc or gz_ifetch to clear their misses, and a
-  mend of their paths in the RTL.
+- A layout and proofs of gz_align, gz_btb, gz_dec, gz_guard, gz_merge,
+  gz_nextpc, gz_ras, gz_taint, gz_tage, gz_uopc and gz_uq on commit
+  388fb9f. Their netlists are the same as on their layout commits
+  (section 6.4).
+- A second layout of gz_uopc, gz_ifetch or gz_merge to clear their misses,
+  and a mend of their paths in the RTL.
 - A layout of gz_ifu. The whole design is laid out by its units, and its
   product-size layout was stopped twice by the machine's memory on an
   earlier build. The paths between units are timed before layout only
   (section 6.5).
 - ``make equiv-gz_ifu``, which gave no answer within 1,800 s on an earlier
   build.
+- A timing of the reset net of the whole netlist before layout. ``make
+  timing-gz_ifu`` times it as synthesis leaves it, with an ideal driver at
+  ``rst_ni`` (section 6.5).
 - ``make pnr`` as one command. Its units were laid out one by one with
   ``make pnr-NAME``, which is the step that it repeats for each unit.
 - A second layout run of the same netlist and settings. A repeated layout

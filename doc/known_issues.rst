@@ -114,54 +114,53 @@ The items below are measured or run, and miss or are only partly done.
        takes about two cycles a pass more than on the legacy path alone, 29
        against 27 cycles for five lines. The figure comes from a trace of
        that case, and no test measures it
-   * - Taint policy on against off, hot loop
-     - met. Every kernel of the eight throughput programs gives the same
-       figure with the policy on as with it off (``top_taint_ratio_hotloop_1``
-       and the seven other ``top_taint_ratio_*`` tests of the throughput
-       programs)
    * - 400 MHz at the slow corner, whole design, synthesis
-     - missed. ``make synth-gz_ifu`` on the RTL of commit 90e1d2c gives
-       -256.1 ps (1,344,873 cells, layout estimate -50 ps) from ``rst_ni``,
-       whose net has no buffer tree before layout, into
-       ``u_align.slot_q[0][371]``. The worst path from another start point
-       runs from ``u_nextpc.u_ftq_if.u_ftq.restart_next_q[2]`` into the walk
-       request of the ITLB (-245.5 ps, 36 cells)
+     - missed. ``make synth-gz_ifu`` on commit 388fb9f gives -194.5 ps
+       (1,335,547 cells, layout estimate -45 ps) on the tag check of the
+       build buffer, from ``u_uopc.u_build.stage_slot_q[2]`` through
+       gz_ifetch into ``u_uopc.u_build.check_hit_q`` (45 cells)
    * - Paths between units, before layout
-     - missed. ``make timing-gz_ifu`` on the same netlist meets setup on
-       every path that does not start at ``rst_ni`` (+366.6 ps at WC on the
-       tag check of the build buffer, +948.8 ps at BC) and hold at WC (+52.4
-       ps), and misses hold at BC by 0.7 ps from
-       ``u_uopc.u_queue.write_q[890]`` into a register-file macro of the
-       packet queue, whose Liberty model holds one corner. The paths from
-       ``rst_ni`` miss by up to 26.4 ns (recovery, into ``u_btb``) and 25.5
-       ns (setup, to ``snoop_ready_o``), because the reset net has only a few
-       buffers before layout. Each unit layout buffers that net and meets
-       recovery and removal
+     - missed. ``make timing-gz_ifu`` on the same netlist misses hold at BC
+       by 0.8 ps from ``u_uopc.u_queue.write_q[13]`` into a register-file
+       macro of the packet queue, whose Liberty model holds one corner. The
+       layout of gz_uopc meets hold at BC. Every path that does not start at
+       ``rst_ni`` meets setup (+277.6 ps at WC on the tag check of the build
+       buffer, +928.9 ps at BC) and hold at WC (+52.3 ps)
+   * - Reset paths in the timing of the whole netlist
+     - no check of the reset. ``make timing-gz_ifu`` times the reset net as
+       synthesis leaves it, and the constraints give ``rst_ni`` no driving
+       cell. On commit 388fb9f one buffer of size 2 drives the 18,196 reset
+       pins, and the paths from ``rst_ni`` miss by up to 53.7 ns
+       (recovery at WC, into ``u_btb``). On the netlist of commit 8a8465d
+       ``rst_ni`` drove those pins directly, and every reset check of the
+       same target passed with no delay in the net. The unit layouts buffer
+       the reset net and meet recovery and removal
    * - 400 MHz at the slow corner, units alone
-     - missed by five units on the final RTL (Implementation, section 5.7):
-       gz_ifetch by 518.8 ps (``uopc_next_line_i`` to ``uopc_next_hit_o``,
-       an input-to-output path), gz_uopc by 170.7 ps (``u_build.head_q[3]``
-       to ``u_build.count_q[4]``, 36 cells), gz_merge by 35.7 ps
-       (``dec_bundle_i[343]`` to ``build_o[1416]``), gz_align by 21.7 ps
-       (``window_i[147]`` to ``slot_q[3][204]``, 19 cells) and gz_nextpc by
-       8.1 ps at the product size and 18.6 ps at the reduced size
-       (``mistaint_i`` into the FTQ full flag and restart metadata). The
-       layout of gz_nextpc meets (section 6.4). A change that took the
-       ``mistaint_i`` paths off gz_nextpc left the P2-to-P3 path from
-       ``btb_rsp_i`` missing by 25.6 ps at the reduced size, and was not kept
+     - missed by four units at the product size on commit 388fb9f
+       (Implementation, section 5.7). gz_ifetch misses by 437.1 ps
+       (``uopc_next_line_i[2]`` to ``uopc_next_hit_o``, 22 cells, an
+       input-to-output path), gz_uopc by 184.0 ps
+       (``u_store.look_set_q[5]`` to ``f2_q[3930]``, 37 cells), gz_merge by
+       35.7 ps (``dec_bundle_i[343]`` to ``build_o[1416]``, 12 cells) and
+       gz_align by 21.7 ps (``window_i[147]`` to ``slot_q[3][204]``, 19
+       cells). gz_nextpc meets at the product size and misses by 71.3 ps at
+       the reduced size (``btb_rsp_i[243]`` to ``u_restart.rewind_kept_q``,
+       30 cells), and its layout meets
    * - Layout of the units
-     - every unit is laid out by ``make pnr-NAME`` at its layout size on the
-       final RTL and routes with no router violation (Implementation,
-       section 6.4). Three miss: gz_ifetch misses setup by 551.5 ps at WC
-       and 59.8 ps at BC (``uopc_next_line_i[0]`` to ``uopc_next_hit_o``, 27
-       cells), gz_uopc misses setup by 663.6 ps at WC (``f2_q[4119]`` to
-       ``ready_o``), hold by 13.1 ps at WC (a read pin of a
-       fakeram7_64x256 macro into ``f2_q[1616]``) and setup by 342.3 ps at
-       WC on the data path from ``rst_ni`` to ``ready_o``, and gz_merge
-       misses hold by 23.9 ps at WC from the input ``pkt_i[305]`` into
-       ``out_uop_q[305]`` (-17.9 ps with a hold margin of 30 ps in a second
-       layout). gz_merge meets setup (+11.2 ps at WC), and gz_ras, which
-       missed setup by 4.9 ps on the earlier RTL, meets by 14.9 ps
+     - every unit routes with no router violation at its layout size
+       (Implementation, section 6.4). Three miss. gz_ifetch, laid out on
+       commit 388fb9f, misses setup by 590.3 ps at WC
+       (``uopc_next_line_i[0]`` to ``uopc_next_hit_o``, 29 cells) and by 84.8
+       ps at BC (``uopc_next_line_i[2]`` to ``uopc_next_way_o[1]``, 26
+       cells). gz_uopc, laid out on commit 5c860dc with the same netlist as
+       on commit 388fb9f, misses setup by 485.7 ps at WC and 21.7 ps at BC
+       (``fetch_info_i[94]`` to ``ready_o``, 33 cells) and by 428.3 ps at WC
+       on the data path from ``rst_ni`` to ``ready_o``. gz_merge, laid out on
+       commit 90e1d2c with the same netlist, misses hold by 23.9 ps at WC
+       from the input ``pkt_i[305]`` into ``out_uop_q[305]``. Its best figure
+       on that path is -17.9 ps, from a second layout of the same netlist
+       with a hold margin of 30 ps (``PNR_FLOW_ARGS=HOLD_SLACK_MARGIN=30``),
+       which is not the setting of ``make pnr-gz_merge``
    * - Layout of the whole design
      - the whole design is laid out by its units at their layout sizes,
        because ``make pnr-gz_ifu`` at the product size was stopped twice by
