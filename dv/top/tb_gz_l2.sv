@@ -268,24 +268,6 @@ module tb_gz_l2
     return rewrite_valid && gz_tb_pkg::cycle >= rewrite_next;
   endfunction
 
-  // A timed rewrite is made in the cycle in which fetch takes a block of the
-  // line, and its snoop is presented for the edge that takes the block. With
-  // +rewrite_decode only a block that fetch takes on the decode path counts.
-  always @(negedge clk_i) begin
-    if (rst_ni && rewrite_fetch_cycle != 0 && rewrite_fetch_cycle == rewrite_snoop_seen) begin
-      cover_hit("snoop_at_fetch");
-      if (rewrite_fetch_decode) cover_hit("snoop_at_decode_fetch");
-      rewrite_snoop_seen = 0;
-    end
-    if (rst_ni && rewrite_timed && rewrite_due() && !snoop_q.valid && !snoop_timed.valid &&
-        (rewrite_decode ? rewrite_fetch_decode_now : rewrite_fetch_now)) begin
-      rewrite_write();
-      if (rewrite_valid) snoop_timed = '{valid: 1, line: rewrite_site[55:6]};
-    end
-  end
-
-  assign snoop_o = snoop_timed.valid ? snoop_timed : snoop_q;
-
   // ===========================================================================
   // Process
   // ===========================================================================
@@ -338,5 +320,29 @@ module tb_gz_l2
     rsp_o <= rsp_reg;
     snoop_q <= snoop_reg;
   end
+
+  // ===========================================================================
+  // Timed rewrite
+  // ===========================================================================
+
+  // A timed rewrite is made in the cycle in which fetch takes a block of the
+  // line, and its snoop is presented for the edge that takes the block. With
+  // +rewrite_decode only a block that fetch takes on the decode path counts.
+  // The block stands after the main process, so that the random draws of
+  // that process stay those of runs without a rewrite.
+  always @(negedge clk_i) begin
+    if (rst_ni && rewrite_fetch_cycle != 0 && rewrite_fetch_cycle == rewrite_snoop_seen) begin
+      cover_hit("snoop_at_fetch");
+      if (rewrite_fetch_decode) cover_hit("snoop_at_decode_fetch");
+      rewrite_snoop_seen = 0;
+    end
+    if (rst_ni && rewrite_timed && rewrite_due() && !snoop_q.valid && !snoop_timed.valid &&
+        (rewrite_decode ? rewrite_fetch_decode_now : rewrite_fetch_now)) begin
+      rewrite_write();
+      if (rewrite_valid) snoop_timed = '{valid: 1, line: rewrite_site[55:6]};
+    end
+  end
+
+  assign snoop_o = snoop_timed.valid ? snoop_timed : snoop_q;
 
 endmodule
