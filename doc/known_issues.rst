@@ -514,8 +514,40 @@ mended.
        seeds 22 to 40, ``decode_idle_over_lap`` was also missed by
        ``top_lap_held_copy`` at seeds 22 and 35 and by
        ``top_lap_cross_hold`` at seeds 23, 25, 28, 29, 30 and 38, and
-       ``cut_with_redirect`` by ``top_cut_redirect`` at seed 29. The
-       registered tests require them at their own seeds
+       ``cut_with_redirect`` by ``top_cut_redirect`` at seed 29. At seeds
+       41 to 60, ``decode_idle_over_lap`` was missed by
+       ``top_lap_held_copy`` at seeds 42, 46 to 49 and 57 and by
+       ``top_lap_cross_hold`` at seeds 41, 44, 46, 47, 50, 52, 54, 55 and
+       59, ``fill_lines_over_buffer`` by ``top_uopcb_fill_strand`` at every
+       seed but 41, 43, 44, 46, 51 and 53, and ``deferred_install_checked``
+       by ``top_fill_random`` at seed 56. The registered tests require them
+       at their own seeds
+   * - Probe of a staged line after a duplicate
+     - when the install probe finds the ready line of the fill buffer already
+       in the I-cache, the entry is freed and the next staged line can take
+       the ready register in that cycle. The probe of that cycle still reads
+       the freed line, so while that line is present the new ready line is
+       freed as a duplicate as well, without a probe of its own, and is not
+       installed. Only time is lost, because the line is requested again at
+       its next miss. The review found one way for a buffered line to be in
+       the cache, an install by a miss entry allocated without deferred fill
+       after a policy write, and the case has not been reproduced
+   * - Snoop spacing in the fetch bench
+     - the L2 model of dv/ifetch leaves a cycle without a snoop after each
+       one, although the unit takes a snoop in every cycle. A probe on a copy
+       of the bench sent snoops in consecutive cycles at 200 to 400 per
+       mille, with and without deferred fill, with the setting toggled and
+       with eight or twelve hot lines, in 172 soaks of 20,000 cycles. Five
+       failed on the staged install that a snoop cancels in its start cycle,
+       which ``ifetch_snoop_install_start`` now covers, and passed after its
+       mend. One failed on the bench fault of the next row
+   * - Users of a line first joined as a prefetch
+     - the fetch bench takes a line as requested at its first demand
+       allocation since its last install, and a demand join to a prefetch
+       entry does not count. A line first used through such a join, buffered
+       and committed, and then allocated again before its buffered copy is
+       installed, is reported as installed with no committed user. The probe
+       with eight hot lines met this at one seed, and no registered test does
    * - Reach of the correction pair
      - ``top_weak_corr_pair_1`` reaches ``correction_pair_older_second``
        only at some seeds of the back-end timing. At seeds 10 and 23 the
