@@ -552,13 +552,10 @@ reasoning.
        after a policy write, and the case has not been reproduced
    * - Snoop spacing in the fetch bench
      - the L2 model of dv/ifetch leaves a cycle without a snoop after each
-       one, although the unit takes a snoop in every cycle. A probe on a copy
-       of the bench sent snoops in consecutive cycles at 200 to 400 per
-       mille, with and without deferred fill, with the setting toggled and
-       with eight or twelve hot lines, in 172 soaks of 20,000 cycles. Five
-       failed on the staged install that a snoop cancels in its start cycle,
-       which ``ifetch_snoop_install_start`` now covers, and passed after its
-       mend. One failed on the bench fault of the next row
+       one, although the unit takes a snoop in every cycle. Only
+       ``ifetch_snoop_install_start`` and its ``_ftq16`` copy time a snoop
+       to a chosen cycle, and no registered fetch test sends snoops in
+       consecutive cycles
    * - Users of a line first joined as a prefetch
      - the fetch bench takes a line as requested at its first demand
        allocation since its last install, and a demand join to a prefetch

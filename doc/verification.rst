@@ -1482,8 +1482,7 @@ the next 25 blocks on the micro-op port after the arming are exempt. A block
 is a run of micro-ops with one FTQ index. The bound is the 23 younger blocks
 that can share the FTQ with the branch's own when its BTB write is taken,
 and the two lookups after that write that can still answer from the state
-before it (gz_btb, section 5). In the runs below on the mended design, no
-delivery to another target came later than 3 blocks after the arming.
+before it (gz_btb, section 5).
 
 A ``fence.i``, an ``sfence.vma`` or a ``satp`` write that commits disarms
 every branch, and a committed store disarms the branches whose bytes it

@@ -773,11 +773,7 @@ the table fail (``uopc_truncate``, ``uopc_dr3_remap``, ``uopc_flush_kill``,
 and a block in F1 that keeps columns written while it waits, made
 ``uopc_write_rate`` fail.
 
-The five snoop and drop tests each failed on the earlier design, in which
-the acceptance of a block cleared the mark that a snoop or drop of the same
-cycle had set. A line of the block taken in that cycle was built and
-written with the old code, and in ``uopc_snoop_accept`` a later lookup
-delivered the old micro-ops. Seeds 24 and 31 of the random variant fall
+Seeds 24 and 31 of the random variant fall
 short of the stimulus minimum for corrections raised by the cache, so the
 variant is registered at seeds 23, 25 and 26.
 
