@@ -131,10 +131,10 @@ The items below are measured or run, and miss or are only partly done.
        synthesis leaves it, and the constraints give ``rst_ni`` no driving
        cell. On commit 388fb9f one buffer of size 2 drives the 18,196 reset
        pins, and the paths from ``rst_ni`` miss by up to 53.7 ns
-       (recovery at WC, into ``u_btb``). On the netlist of commit 8a8465d
-       ``rst_ni`` drove those pins directly, and every reset check of the
-       same target passed with no delay in the net. The unit layouts buffer
-       the reset net and meet recovery and removal
+       (recovery at WC, into ``u_btb``). A netlist in which ``rst_ni``
+       drives those pins with no buffer passes every reset check of the
+       same target, because the net then has no delay. The unit layouts
+       buffer the reset net and meet recovery and removal
    * - 400 MHz at the slow corner, units alone
      - missed by four units at the product size on commit 388fb9f
        (Implementation, section 5.7). gz_ifetch misses by 437.1 ps
