@@ -1957,17 +1957,17 @@ model and are counted as missed: a ``case`` arm of gz_dec_pkg and the
 
 The figures of ``make coverage``, with the named exclusions of section 12.2,
 are listed in the following table. They were taken by a whole ``.ci/run``
-on a clean clone with an empty home folder, on the final RTL.
+on a clean clone of commit 1e63f28 with an empty home folder.
 
 .. csv-table::
    :header: Figure, Target, Measured
    :widths: 40, 30, 30
 
-   "``coverage_line``", "90%", "99.0% (1,459 of 1,473)"
-   "``coverage_branch``", "90%", "97.7% (2,140 of 2,190)"
-   "``cover_points_hit``", "every point not waived", "117 of 117, 11 waived"
+   "``coverage_line``", "90%", "98.7% (1,464 of 1,483)"
+   "``coverage_branch``", "90%", "97.5% (2,148 of 2,201)"
+   "``cover_points_hit``", "every point not waived", "129 of 129, 11 waived"
 
-That run passed all 93 listed tests, ``top_pred_domain_switch`` among
+That run passed all 97 listed tests, ``top_pred_domain_switch`` among
 them. The points of the cases that no program reaches (Known Issues,
 section 1.4) and of benches not built for coverage are waived with their
 reasons in ``dv/coverage/cover_waivers.txt``. Verilator draws other random values than the simulator from
@@ -1975,15 +1975,6 @@ the same seed, so a Verilator run can find a fault that the simulator run
 misses, and can miss a point that the simulator reaches: the held kill of
 a full FTQ's youngest entry is reached at seed 1 in both, which is why
 ``top_kill_held_1`` is the listed test for it.
-
-The six cover points of the rewritten code (``rewrite``, ``rewrite_checked``,
-``rewrite_checked_cache``, ``rewrite_new_delivered``, ``snoop_at_fetch``,
-``snoop_at_decode_fetch``) were written after that run, and
-``top_snoop_accept_timed`` was listed for them, so the figures above do not
-count them. The Verilator build of ``dv/top/tb_gz_ifu.f`` was made with the
-coverage options, and ``top_snoop_accept_timed`` passed on it with its
-registered seed and plusargs and hit all six. ``make coverage`` was not run
-again.
 
 12.4 Run time
 -------------
@@ -1998,19 +1989,19 @@ closes the output. Every part runs even if another one fails, and any
 failing part fails the target. No test, proof or cover point is left out.
 
 The wall times of ``.ci/run`` on a clean clone with an empty home folder,
-on the final RTL, are listed in the following table. The whole run took
-17 min 33 s.
+on commit 1e63f28, are listed in the following table. The whole run took
+19 min 24 s.
 
 .. csv-table::
    :header: Part, Lane, Wall time (s)
    :widths: 40, 30, 30
 
-   "test programs", "before both lanes", "7"
+   "test programs", "before both lanes", "8"
    "lint and elaboration", "second", "22"
-   "mutants", "second", "31"
-   "``make formal``", "second", "231"
-   "tests", "second", "644"
-   "``make coverage``", "first", "1,035"
+   "mutants", "second", "36"
+   "``make formal``", "second", "250"
+   "tests", "second", "733"
+   "``make coverage``", "first", "1,143"
 
 The back-end model calls its report once, at the end of the cycle that
 finished the run, and not from each of the nine callers of its finish
