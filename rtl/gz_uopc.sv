@@ -448,6 +448,12 @@ module gz_uopc
   logic phys_ok;
   logic seq_ok;
 
+  // A snoop or a drop of the whole I-cache may change a line that fetch
+  // read from the fill buffer or a refill.
+  logic stale_event;
+
+  assign stale_event = snoop_valid_i || (icache_inval_valid_i && icache_inval_all_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       block_q <= '0;
@@ -464,11 +470,7 @@ module gz_uopc
              block_q[idx].next_way == icache_inval_way_i))) begin
           block_q[idx].next_hit <= 1'b0;
         end
-        // A snoop or a drop of the whole I-cache may change a line that
-        // fetch read from the fill buffer or a refill.
-        if (snoop_valid_i || (icache_inval_valid_i && icache_inval_all_i)) begin
-          block_q[idx].stale <= 1'b1;
-        end
+        if (stale_event) block_q[idx].stale <= 1'b1;
       end
       if (accept) begin
         block_q[fetch_req_i.ftq_idx].seen   <= 1'b0;
@@ -476,8 +478,7 @@ module gz_uopc
         block_q[fetch_req_i.ftq_idx].found  <= '0;
         // Fetch may read the old line for a block accepted in the cycle of
         // a snoop or a drop, so that snoop or drop marks it too.
-        block_q[fetch_req_i.ftq_idx].stale  <= snoop_valid_i ||
-            (icache_inval_valid_i && icache_inval_all_i);
+        block_q[fetch_req_i.ftq_idx].stale  <= stale_event;
         block_q[fetch_req_i.ftq_idx].priv   <= fetch_req_i.priv;
         block_q[fetch_req_i.ftq_idx].va_set <= fetch_req_i.start_pc[11:6];
       end
