@@ -111,9 +111,10 @@ The items below are measured or run, and miss or are only partly done.
      - missed by a loop with a run of blocks that each fall through from an
        instruction crossing into the next line. Such a loop returns to the
        decode path in every pass (section 1.4, runs of crossing blocks) and
-       takes about two cycles a pass more than on the legacy path alone, 29
-       against 27 cycles for five lines. The figure comes from a trace of
-       that case, and no test measures it
+       takes up to four cycles a pass more than on the legacy path alone (29
+       against 27 cycles for five lines, 23 against 19 for four). The
+       figures come from runs of such loops outside the test list, and no
+       test measures them
    * - 400 MHz at the slow corner, whole design, synthesis
      - missed. ``make synth-gz_ifu`` on commit 388fb9f gives -194.5 ps
        (1,335,547 cells, layout estimate -45 ps) on the tag check of the

@@ -438,8 +438,8 @@ rules, which the gz_uopc section details:
   pass, and must never run slower than on the legacy path alone. A loop with
   a run of blocks that each fall through from an instruction crossing into
   the next line does neither. It returns to the decode path in every pass and
-  takes about two cycles a pass more than on the legacy path alone, a miss
-  that the known-issues list gives in section 1.3.
+  takes more cycles a pass than on the legacy path alone, a miss that the
+  known-issues list gives in section 1.3.
 
 The FTQ holds a block from prediction to commit plus one training cycle, so
 one block a cycle is sustained while 9 + D + 1 <= 24, where 9 is the number
