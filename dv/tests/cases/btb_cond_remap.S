@@ -11,6 +11,7 @@
 // back, and the jal behind it returns to the outer loop.
 
 #include "gz_test.h"
+#include "gz_split_head.h"
 
 #define OLD_CALLS       4
 #define NEW_CALLS       12
@@ -50,24 +51,7 @@ fail:
         .balign 4096
         .globl  window
 window:
-        .option push
-        .option norvc
-1:      li      a5, INNER_PASSES
-        j       2f
-3:      addi    a0, a0, -1
-        bnez    a0, 1b
-        ret
-        .balign 64
-        .rept   14
-        addi    a3, a3, 1
-        .endr
-2:      .rept   2
-        addi    a4, a4, 1
-        .endr
-        .rept   16
-        addi    a3, a3, 1
-        .endr
-        .option pop
+        GZ_SPLIT_HEAD a5, INNER_PASSES
         .globl  gz_old_line
 gz_old_line:
         .rept   27
@@ -92,24 +76,7 @@ gz_old_end:
         .balign 4096
         .globl  code_two
 code_two:
-        .option push
-        .option norvc
-1:      li      t2, INNER_PASSES
-        j       2f
-3:      addi    a0, a0, -1
-        bnez    a0, 1b
-        ret
-        .balign 64
-        .rept   14
-        addi    a3, a3, 1
-        .endr
-2:      .rept   2
-        addi    a4, a4, 1
-        .endr
-        .rept   16
-        addi    a3, a3, 1
-        .endr
-        .option pop
+        GZ_SPLIT_HEAD t2, INNER_PASSES
         .globl  gz_new_line
 gz_new_line:
         .rept   26

@@ -13,6 +13,7 @@
 // second half of the new branch.
 
 #include "gz_test.h"
+#include "gz_split_head.h"
 
 #define FIRST_CALLS     8
 #define LATER_CALLS     12
@@ -154,32 +155,10 @@ gz_cond_long:
 // Split slot: c.bnez at halfword 29, later a bne at halfword 28
 // -----------------------------------------------------------------------------
 
-// Outer loop in the first line, loop head at +0x78, branch line at +0xc0
-.macro GZ_SPLIT_HEAD counter
-        .option push
-        .option norvc
-1:      li      \counter, INNER_PASSES
-        j       2f
-3:      addi    a0, a0, -1
-        bnez    a0, 1b
-        ret
-        .balign 64
-        .rept   14
-        addi    a3, a3, 1
-        .endr
-2:      .rept   2
-        addi    a4, a4, 1
-        .endr
-        .rept   16
-        addi    a3, a3, 1
-        .endr
-        .option pop
-.endm
-
         .balign 64
         .globl  gz_split_func
 gz_split_func:
-        GZ_SPLIT_HEAD a5
+        GZ_SPLIT_HEAD a5, INNER_PASSES
         .rept   27
         c.addi  a4, 1
         .endr
@@ -196,7 +175,7 @@ gz_split_old_branch:
         .balign 64
         .globl  gz_split_new
 gz_split_new:
-        GZ_SPLIT_HEAD t2
+        GZ_SPLIT_HEAD t2, INNER_PASSES
         .rept   26
         c.addi  a4, 1
         .endr
